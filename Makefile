@@ -1,0 +1,51 @@
+# Erhu-DEMOD build and test entry points
+
+include tools/flow.mk
+
+BUILDS := default engines2 engines4 maxk2048 llr5 llr7
+PARAMS_default := ENGINES=8 MAX_K=6144 LLR_WIDTH=6
+PARAMS_engines2 := ENGINES=2 MAX_K=6144 LLR_WIDTH=6
+PARAMS_engines4 := ENGINES=4 MAX_K=6144 LLR_WIDTH=6
+PARAMS_maxk2048 := ENGINES=8 MAX_K=2048 LLR_WIDTH=6
+PARAMS_llr5 := ENGINES=8 MAX_K=6144 LLR_WIDTH=5
+PARAMS_llr7 := ENGINES=8 MAX_K=6144 LLR_WIDTH=7
+
+TIERS ?= unit top
+ONLY ?=
+SEED ?= 1
+PYTHON ?= python3
+
+.PHONY: all lint test elab tables long clean tools-check
+
+all: lint test elab
+
+lint: tools-check
+	@set -e; for b in $(BUILDS); do \
+	  case $$b in \
+	    default) p="$(PARAMS_default)";; engines2) p="$(PARAMS_engines2)";; \
+	    engines4) p="$(PARAMS_engines4)";; maxk2048) p="$(PARAMS_maxk2048)";; \
+	    llr5) p="$(PARAMS_llr5)";; llr7) p="$(PARAMS_llr7)";; esac; \
+	  echo "lint $$b: $$p"; \
+	  verilator --lint-only -Wall -f rtl/erh_top.f -f rtl/macros.f --top-module erh_top \
+	    $$(for x in $$p; do echo -G$$x; done); \
+	  slang --quiet -f rtl/erh_top.f -f rtl/macros.f --top erh_top \
+	    $$(for x in $$p; do echo -G $$x; done); \
+	done; echo "lint clean on $(words $(BUILDS)) builds"
+
+tables:
+	$(PYTHON) model/gen_tables.py --check
+
+test: tools-check tables
+	$(PYTHON) dv/run_tests.py --tiers "$(TIERS)" --seed $(SEED) $(if $(ONLY),--only "$(ONLY)")
+
+long:
+	$(MAKE) test TIERS=long
+
+elab: tools-check
+	@mkdir -p build/elab
+	$(call ELAB_CMD,) > build/elab/elab.log 2>&1 || { cat build/elab/elab.log; exit 1; }
+	@tail -n 5 build/elab/elab.log
+	@echo "elab clean"
+
+clean:
+	rm -rf build

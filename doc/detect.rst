@@ -1,0 +1,314 @@
+Detector
+========
+
+``erh_detect`` takes the conditioned samples from ``erh_ingest``, runs them
+through the matched filter and a segmented differential UW correlator, and
+looks for a UW start in the aperture of the plan entry that is armed. It keeps
+the noise floor that sets its threshold, tells the AGC when it may step, and
+holds the lower bound on the next UW start. Every input sample is handled in
+four clocks, and the multipliers are shared over those clocks.
+
+The unit is split into ``erh_detect_mf`` (matched filter),
+``erh_detect_corr`` (correlator, statistic and sample powers),
+``erh_detect_floor`` (noise floor and threshold), ``erh_detect_search``
+(aperture, running maximum, lower bound) and ``erh_detect_cordic`` (phase of
+the correlation at the peak).
+
+All arithmetic below is in integers. ``>>`` is an arithmetic shift that
+rounds toward minus infinity, and ``clamp(x, a, b)`` limits ``x`` to the range
+from ``a`` to ``b``. A time is a sample time as carried on ``ing_time``, and
+time comparisons are made on the 32-bit difference taken as a signed number.
+
+Matched filter
+--------------
+
+The filter uses the 25 taps ``c[n]`` of ``ERH_RRC_COEFF``. Because the taps
+are symmetric, the two samples that share a tap are added first, so 13
+products are formed for each rail. The output for the sample at time ``t``
+is
+
+.. code-block:: text
+
+   A(t)  = sum over n = 0..24 of c[n] x(t + 12 - n)        (26 bits)
+   y(t)  = clamp((A(t) + 256) >> 9, -2047, 2047)            (12 bits)
+
+for I and Q alike. With the taps scaled to a centre of 511 the noise power
+gain of the filter is ``sum c[n]^2 / 2^18 = 1.79``. The output is symmetric,
+so ``-2048`` never occurs. ``det_mf_time`` is the time of the centre sample
+``t``, and ``det_mf_last`` repeats the ``ing_last`` flag of that sample. The
+output for ``t`` leaves seven clocks after sample ``t + 12`` has been taken,
+so the last 12 outputs of a capture leave only once the next capture begins.
+The first 12 samples after reset produce no output, and the filter history
+starts from zero.
+
+Correlator
+----------
+
+The UW symbol ``n`` is ``u[n] = (1 - 2 b[2n]) + j (1 - 2 b[2n+1])`` with
+``b`` the bits of ``ERH_UW_BITS``, so ``u[n]`` is one of ``+-1 +-j`` and
+products with ``conj(u[n])`` are adds. For a candidate UW start ``t`` the
+coherent segments, the differential correlation and its scaled form are
+
+.. code-block:: text
+
+   Y_j(t) = sum over m = 0..3 of conj(u[4j + m]) y(t + 8j + 2m)     j = 0..15   (16 bits)
+   D(t)   = sum over j = 1..15 of Y_j(t) conj(Y_{j-1}(t))                       (34 bits)
+   Dq(t)  = clamp((D(t) + 2^15) >> 16, -32767, 32767)   per rail                (16 bits)
+   M(t)   = Re(Dq)^2 + Im(Dq)^2                                                 (31 bits)
+   S(t)   = M(t) + M(t + 1)                                                     (32 bits)
+
+``S(t)`` is the statistic of candidate ``t``. It adds the two samples around
+the symbol instant, so a UW whose true start lies in ``[t, t + 1)`` peaks at
+``t``. A start that falls exactly on a sample gives two nearly equal values,
+and either neighbour may win.
+
+The scale of ``Dq`` is chosen so that ``Dq`` never saturates. With every
+filter output limited to 2,047 per rail, ``|Y_j|`` is at most 16,376 and
+``|D|`` at most ``15 x 16376^2``, which is ``30,690 x 2^16``.
+
+The energy of the correlator window and its scaled form are
+
+.. code-block:: text
+
+   p(t)   = y_i(t)^2 + y_q(t)^2                                   (23 bits)
+   E(t)   = sum over m = 0..63 of p(t + 2m)                       (30 bits)
+   Eq(t)  = min(65535, (E(t) + 4096) >> 13)                       (16 bits)
+
+A clean UW gives ``|Dq| = 0.94 Eq``. The energy test of candidate ``t`` is
+``256 M(t) >= DET_ENERGY x Eq(t)^2``, which a strong stretch of random data
+or noise rarely passes while a UW at -1 dB does.
+
+Threshold
+---------
+
+The threshold of candidate ``t`` is built from ``F``, the integer part of the
+noise floor after the floor step of sample ``t - 2``:
+
+.. code-block:: text
+
+   q      = F >> 6                                               (18 bits)
+   T(t)   = (DET_K x q^2) >> 18                                  (35 bits)
+
+Candidate ``t`` passes when ``S(t) > T(t)`` and its energy test holds. A pass
+is a threshold crossing for the floor freeze below. For noise alone the mean
+of ``S`` is about ``1.87 F^2 / 2^22``, so ``DET_K / 256`` is about 1.87 times
+the threshold in units of that mean.
+
+Noise floor
+-----------
+
+The floor is held as a 24-bit integer with 16 fraction bits, ``Facc``, and
+``det_floor`` is its integer part ``F``. Until the first floor step after
+reset ``Facc`` follows ``FLOOR_INIT``. A floor step is made for every
+candidate ``t`` at the sample ``tau = t``, so a crossing at ``t`` is known
+before sample ``t`` is judged. The short-window power is
+
+.. code-block:: text
+
+   W(tau) = sum over i = -8..7 of p(tau + i)                      (28 bits)
+
+and the step for ``tau`` applies these rules in order:
+
+#. If candidate ``tau`` passed, the freeze count is loaded with the longest
+   burst in the burst-length table (19,148 samples), otherwise a nonzero
+   count is decremented.
+#. The gate holds when ``W(tau) < FLOOR_GATE x F``. ``W`` is a sum of 16
+   powers and the gate has four fraction bits, so the comparison is exact.
+#. On the last step of an escape block (below), if the smallest ``W`` of the
+   block is greater than ``FLOOR_GATE x F``, then ``Facc = Wmin x 2^12``
+   (``Wmin / 16`` in floor units), the freeze count is cleared, and the step
+   ends.
+#. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
+   the freeze count is zero, then
+   ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)`` and
+   ``det_agc_step`` is pulsed.
+
+The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
+``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
+``det_agc_step`` follows the query by five clocks.
+
+Escape blocks are runs of 131,072 floor steps, counted from the first step
+after reset. The smallest ``W`` of a block is taken over every step of the
+block, whatever the gate, the freeze and the occupancy say. The escape fires
+only when even the quietest 16-sample window of about seven burst lengths
+fails the gate, which noise at the current floor and a stream of bursts at
+-1 dB never do. A noise rise that fires it reloads the floor low, because it
+comes from a minimum, and the gated average then takes over. A rise that
+leaves some windows under the gate is followed by the normal updates, because
+a noise-only stretch rarely passes the energy test and so rarely freezes the
+floor.
+
+Aperture search
+---------------
+
+One plan entry is taken at a time. ``det_arm_ready`` is high while no entry
+is held, and it is low in reset and in the first clock after it. An entry
+covers the candidates ``t`` with ``0 <= t - start < length`` and, while the
+bound is valid, ``t >= det_bound``. For each of them:
+
+#. If ``t`` passes and no maximum is held, or ``S(t)`` is greater than the
+   held maximum, ``t`` becomes the peak. The early statistic is ``S(t - 1)``.
+#. Otherwise, once a peak is held, the candidate counts toward the quiet run.
+   The candidate after the peak gives the late statistic ``S(t + 1)``.
+#. The detection is declared when the quiet run reaches 128 candidates or
+   when the aperture's last candidate has been evaluated with a peak held. A
+   peak on the last candidate waits for the next candidate for its late
+   statistic.
+#. An aperture whose last candidate is evaluated without a peak is not
+   detected.
+
+A declared detection is resolved once the phase of ``Dq`` at the peak is
+known, 17 clocks later. Every entry is resolved exactly once, in the
+order taken, with one pulse on ``det_res_valid``. A detection also sends the
+burst descriptor to ``erh_sync`` in the same clock.
+
+============================ ============================================================
+output                       value
+============================ ============================================================
+``det_res_uw_time``          peak ``t``, or zero when not detected
+``det_res_metric``           ``S`` at the peak, or zero when not detected
+``det_burst_uw_time``        peak ``t``
+``det_burst_stat_early``     ``S(t - 1)``
+``det_burst_stat_peak``      ``S(t)``
+``det_burst_stat_late``      ``S(t + 1)``
+``det_burst_phase``          ``arg Dq(t)``, 4,096 to a turn
+``det_burst_modcod``         copied from the armed entry
+``det_burst_size``           copied from the armed entry
+``det_burst_len``            copied from the armed entry
+============================ ============================================================
+
+The phase comes from a vectoring CORDIC with one iteration per clock. The
+vector is folded into the right half plane first (``x < 0`` negates both
+components and starts the angle at 32,768). Then for ``i = 0..13`` with
+``x`` and ``y`` 19 bits wide and the angle ``z`` 16 bits wide modulo 65,536:
+
+.. code-block:: text
+
+   y >= 0:  x' = x + (y >> i),  y' = y - (x >> i),  z' = z + a[i]
+   y < 0:   x' = x - (y >> i),  y' = y + (x >> i),  z' = z - a[i]
+   a = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
+   det_burst_phase = (z >> 4) + bit 3 of z, modulo 4096
+
+Because ``D`` compares segments four symbols apart, a carrier offset of
+``f`` cycles per symbol gives ``det_burst_phase`` close to ``16384 f``.
+
+Capture end and lower bound
+---------------------------
+
+A capture ends with the sample that carries ``ing_last``. When it arrives at
+time ``T`` while an entry is held with ``start <= T``, and its detection has
+not been declared or still waits for its late statistic, the entry is resolved at once as not detected, because the
+candidates near ``T`` would need samples of the next capture. The time ``T``
+is kept until ``det_search_time`` passes it, and an entry taken in that time
+with ``start <= T`` is resolved as not detected in the clock after it is
+taken. An entry whose last candidate has already been produced when it is
+taken is resolved as not detected in the same way.
+
+``det_search_time`` is one past the last candidate evaluated, which is the
+earliest UW start whose statistic is not yet produced. The bound follows
+these rules:
+
+============================================== ==========================================
+event                                          bound
+============================================== ==========================================
+detection at ``t`` of a burst of length ``B``  ``t + B``
+entry not detected                             ``start + length``
+capture end at ``T`` while the last declared   ``T + 1``, the first sample of the next
+burst is incomplete (``T < t + B + 15``)       capture
+============================================== ==========================================
+
+The first two only move the bound later. The capture-end rule may move it
+earlier, because the truncated burst no longer holds the channel, and a later
+detection result of that burst leaves the bound at ``T + 1``.
+``det_bound_valid`` and the stored capture end are cleared once
+``det_search_time`` has passed the stored time, which keeps every comparison
+within half the time range.
+
+Timing
+------
+
+======================================== ===================================================
+step                                     clocks
+======================================== ===================================================
+input sample to filter output            7 after sample ``t + 12``
+filter output to statistic ``S(t)``      13 after filter output ``t + 127``
+statistic to pass flag and floor step    1 and 2
+declaration to ``det_res_valid``         17, or one more candidate when the late statistic
+                                         is missing
+======================================== ===================================================
+
+Every multiplier result is registered before it is added. The filter uses
+eight 13 by 10 multipliers, the correlator sixteen 16 by 16 multipliers for
+``D`` (four segment pairs per clock), two 16 by 16 for ``M``, one 16 by 16 and
+one 8 by 32 for the energy test, and four 12 by 12 for the sample powers. The
+threshold uses one 18 by 18 and two 16 by 18 multipliers.
+
+Widths
+------
+
+=================== ====== ==========================================================
+value               bits   worst case
+=================== ====== ==========================================================
+filter sum ``A``    26     ``13 x 4096 x 512``, signed
+``Y_j``             16     ``4 x 4094``, signed
+segment product     30     ``16376^2``, signed
+``D``               34     ``15 x 2 x 16376^2``, signed
+``M``               31     ``2 x 32767^2``
+``S``               32     ``4 x 32767^2``
+``p``               23     ``2 x 2047^2``
+``E``               30     ``64 x 2 x 2047^2``
+``W``               28     ``16 x 2 x 2047^2``
+``e x Eq^2``        40     ``255 x 65535^2``
+``DET_K x q^2``     52     ``65535 x (2^18 - 1)^2``, 35 bits after the shift
+floor ``Facc``      40     24 integer and 16 fraction bits
+=================== ====== ==========================================================
+
+Registers
+---------
+
+=============== ======================= ========= ==========================================
+register        signal                  format    use
+=============== ======================= ========= ==========================================
+``FLOOR_INIT``  ``cfg_floor_init``      24 bits   floor after reset, in filter output power
+``DET_K``       ``cfg_det_k``           U8.8      threshold factor
+``FLOOR_CTRL``  ``cfg_floor_shift``     4 bits    averaging shift of the floor
+``FLOOR_GATE``  ``cfg_floor_gate``      U4.4      gate on the short-window power
+``DET_ENERGY``  ``cfg_det_energy``      U0.8      energy test factor
+=============== ======================= ========= ==========================================
+
+The unit tests run with the noise at 128 LSB rms per component at the
+detector input and these settings:
+
+=============== ===================== ===========================================
+register        value                 reason
+=============== ===================== ===========================================
+``FLOOR_INIT``  58,711                ``2 x 128^2 x 1.79``, the expected floor
+``DET_K``       7,680 (30.0)          about one false alarm in 4,000 apertures
+``FLOOR_CTRL``  11                    average over 2,048 samples
+``FLOOR_GATE``  32 (2.0)              passes about 99% of noise windows
+``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
+=============== ===================== ===========================================
+
+Verification
+------------
+
+``dv/unit/detect/tb_detect.sv`` plays a stream built by
+``dv/unit/detect/make_stimulus.py`` from bursts of the reference transmitter,
+acts as the plan (arming, occupancy) and checks every result against the
+transmitted UW start. ``dv/checkers/erh_detect_checker.sv`` is bound to the
+unit and checks the handshakes, the input spacing and the order of
+resolution.
+
+====================== ============================================================================
+test                   content
+====================== ============================================================================
+``detect_unit``        16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
+                       (exact sample and phase), 32 noise-only apertures, 24 QPSK 1/3 bursts at
+                       -1 dB with a 3% offset (one miss allowed), an unplanned 16 dB burst and a
+                       missed planned burst with the floor held within 10%, and two capture ends
+``detect_unit_jitter`` the same with another seed and uneven sample spacing
+``detect_target``      2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
+                       missed), and 5,000 noise-only apertures (at most 5 false alarms)
+====================== ============================================================================
+
+The target run gave 7 missed bursts and 2 false alarms.

@@ -1,0 +1,108 @@
+module erh_detect_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic ing_valid,
+    input logic [31:0] ing_time,
+    input logic ing_last,
+    input logic plan_arm_valid,
+    input logic det_arm_ready,
+    input logic [5:0] plan_arm_slot,
+    input logic [31:0] plan_arm_start,
+    input logic [15:0] plan_arm_length,
+    input logic det_res_valid,
+    input logic [5:0] det_res_slot,
+    input logic det_res_detected,
+    input logic [31:0] det_res_uw_time,
+    input logic [31:0] det_bound,
+    input logic det_bound_valid,
+    input logic [31:0] det_search_time,
+    input logic det_floor_time_valid,
+    input logic det_mf_valid,
+    input logic det_burst_valid,
+    input logic [5:0] det_burst_slot
+);
+
+  // input spacing
+  property spaced(logic strobe);
+    @(posedge clk) disable iff (!rst_n) strobe |=> !strobe [* 3];
+  endproperty
+
+  assert property (spaced(ing_valid))
+  else $error("ing_valid closer than four clocks");
+  assert property (spaced(det_mf_valid))
+  else $error("det_mf_valid closer than four clocks");
+  assert property (spaced(det_floor_time_valid))
+  else $error("det_floor_time_valid closer than four clocks");
+
+  // descriptors only with detected results
+  assert property (@(posedge clk) disable iff (!rst_n) det_burst_valid |-> det_res_valid && det_res_detected)
+  else $error("det_burst_valid without a detected result");
+  assert property (@(posedge clk) disable iff (!rst_n) det_burst_valid |-> det_burst_slot == det_res_slot)
+  else $error("burst and result slots differ");
+  assert property (@(posedge clk) disable iff (!rst_n) det_res_valid |=> !det_res_valid)
+  else $error("det_res_valid longer than one clock");
+
+  // one armed entry, resolved once
+  logic armed;
+  logic after_reset;
+  logic [5:0] armed_slot;
+  logic [31:0] armed_start;
+  logic [15:0] armed_length;
+  logic [31:0] previous_search;
+  logic [31:0] previous_bound;
+  logic previous_bound_valid;
+  logic previous_capture_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      after_reset <= 1'b1;
+      armed_slot <= 6'd0;
+      armed_start <= 32'd0;
+      armed_length <= 16'd0;
+      previous_search <= 32'd0;
+      previous_bound <= 32'd0;
+      previous_bound_valid <= 1'b0;
+      previous_capture_end <= 1'b0;
+    end else begin
+      after_reset <= 1'b0;
+      if (plan_arm_valid && det_arm_ready) begin
+        armed <= 1'b1;
+        armed_slot <= plan_arm_slot;
+        armed_start <= plan_arm_start;
+        armed_length <= plan_arm_length;
+      end else if (det_res_valid) begin
+        armed <= 1'b0;
+      end
+      previous_search <= det_search_time;
+      previous_bound <= det_bound;
+      previous_bound_valid <= det_bound_valid;
+      previous_capture_end <= ing_valid & ing_last;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) after_reset |-> !det_arm_ready)
+  else $error("det_arm_ready high in the first clock after reset");
+  assert property (@(posedge clk) disable iff (!rst_n) det_arm_ready |-> !armed || det_res_valid)
+  else $error("det_arm_ready while an entry is armed");
+  assert property (@(posedge clk) disable iff (!rst_n) det_res_valid |-> armed && det_res_slot == armed_slot)
+  else $error("result for an entry that is not armed");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_res_valid && det_res_detected |-> (det_res_uw_time - armed_start) < {16'd0, armed_length})
+  else $error("detection outside the armed aperture");
+
+  // search time and bound move forward
+  assert property (@(posedge clk) disable iff (!rst_n) !($signed(
+      det_search_time - previous_search
+  ) < 0))
+  else $error("det_search_time moved back");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_bound_valid && previous_bound_valid && !previous_capture_end |->
+                   !($signed(
+      det_bound - previous_bound
+  ) < 0))
+  else $error("det_bound moved back without a capture end");
+
+endmodule
+
+bind erh_detect erh_detect_checker u_detect_checker (.*);

@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+"""Sample stream, plan and expectations for tb_detect.
+
+Bursts come from the reference transmitter (model.erh_model.tx.make_burst),
+each at a level that puts its noise at NOISE_RMS per component, the level an
+AGC locked on the noise would give. Gaps between bursts are filled with noise
+of the same power. Every expectation is taken from the transmitter's truth.
+
+Files written to --out:
+  samples.txt  one sample a line: I Q LAST
+  plan.txt     'config' floor_init k shift gate energy allowed_missed allowed_false
+               'entry' slot start length modcod size burst_len kind uw tolerance phase phase_tolerance
+               'floor' reference_time check_time percent
+"""
+
+import argparse
+import math
+import pathlib
+import re
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from model.erh_model import air, tx  # noqa: E402
+
+NOISE_RMS = 128.0
+APERTURE = 128
+GUARD = 28
+KIND_MISS, KIND_HIT, KIND_HIT_COUNTED, KIND_MISS_COUNTED = 0, 1, 2, 3
+
+# register settings, chosen from a noise-only run of the statistic at one
+# false alarm per 4,000 apertures
+DET_K = 7680
+DET_ENERGY = 12
+FLOOR_SHIFT = 11
+FLOOR_GATE = 32
+
+
+def rrc_gain():
+    text = (ROOT / "rtl" / "include" / "erh_rrc.vh").read_text()
+    taps = [int(v) for v in re.search(r"taps 0 to 24: ([-\d ]+)", text).group(1).split()]
+    return sum(t * t for t in taps) / 2 ** 18
+
+
+class Stream:
+    def __init__(self, length, rng):
+        self.rng = rng
+        noise = rng.normal(scale=NOISE_RMS, size=(length, 2))
+        self.i = np.clip(np.floor(noise[:, 0] + 0.5), -2048, 2047).astype(np.int64)
+        self.q = np.clip(np.floor(noise[:, 1] + 0.5), -2048, 2047).astype(np.int64)
+        self.last = np.zeros(length, np.int64)
+        self.entries = []
+        self.floors = []
+        self.slot = 0
+
+    def burst(self, uw, modcod, k, esn0, freq, timing, seed, cut=None):
+        level = NOISE_RMS / math.sqrt(2 * 10 ** (-esn0 / 10))
+        lead = (air.RRC_TAPS - 1) // 2
+        i, q, truth = tx.make_burst(modcod, k, esn0, seed, freq=freq, timing=timing,
+                                    phase=self.rng.uniform(0, 2 * math.pi), lead=lead, trail=0,
+                                    level=level)
+        # place the burst so that its UW start lies in [uw, uw + 1)
+        begin = uw - int(math.floor(truth["uw_start_sample"]))
+        end = begin + len(i) if cut is None else min(begin + len(i), cut + 1)
+        self.i[begin:end] = i[:end - begin]
+        self.q[begin:end] = q[:end - begin]
+        # the detector reports the first of the two samples around the UW start
+        return int(math.floor(begin + truth["uw_start_sample"])), truth["burst_length"], truth["size_index"]
+
+    def entry(self, start, modcod, size, burst_len, kind, uw=0, tolerance=0, phase=-1, phase_tolerance=0,
+              length=APERTURE):
+        self.entries.append((self.slot, start, length, modcod, size, burst_len, kind, uw, tolerance, phase,
+                             phase_tolerance))
+        self.slot = (self.slot + 1) % 64
+
+    def write(self, folder, config):
+        folder.mkdir(parents=True, exist_ok=True)
+        with open(folder / "samples.txt", "w") as handle:
+            handle.writelines(f"{a} {b} {c}\n" for a, b, c in zip(self.i, self.q, self.last))
+        with open(folder / "plan.txt", "w") as handle:
+            handle.write("config " + " ".join(str(v) for v in config) + "\n")
+            for entry in self.entries:
+                handle.write("entry " + " ".join(str(v) for v in entry) + "\n")
+            for check in self.floors:
+                handle.write("floor " + " ".join(str(v) for v in check) + "\n")
+
+
+def expected_phase(freq):
+    # D compares segments four symbols apart
+    return int(round(4 * freq * 4096)) % 4096
+
+
+def phase_tolerance(esn0):
+    # five standard deviations of arg D from 15 products of four-symbol segments
+    spread = 4096 / (2 * math.pi) / math.sqrt(15 * 4 * 10 ** (esn0 / 10))
+    return int(math.ceil(5 * spread)) + 8
+
+
+def high_snr_sweep(stream, cursor, snr_list, offsets, seed):
+    for snr in snr_list:
+        for offset in offsets:
+            freq = stream.rng.uniform(-0.03, 0.03)
+            timing = stream.rng.uniform(0.25, 0.75)
+            uw, length, size = stream.burst(cursor + offset, 10, 256, snr, freq, timing, seed)
+            stream.entry(cursor, 10, size, length, KIND_HIT, uw, 0, expected_phase(freq), phase_tolerance(snr))
+            cursor = uw + length + GUARD
+            seed += 1
+    return cursor, seed
+
+
+def weak_bursts(stream, cursor, count, seed, kind=KIND_HIT_COUNTED):
+    for _ in range(count):
+        offset = int(stream.rng.integers(0, APERTURE))
+        freq = 0.03 * (1 if stream.rng.integers(0, 2) else -1)
+        timing = stream.rng.uniform(0.0, 1.0)
+        uw, length, size = stream.burst(cursor + offset, 0, 256, -1.0, freq, timing, seed)
+        stream.entry(cursor, 0, size, length, kind, uw, 1)
+        cursor = uw + length + GUARD
+        seed += 1
+    return cursor, seed
+
+
+def noise_apertures(stream, cursor, count, kind):
+    size = air.size_index(256)
+    length = air.burst_length(256, 0)
+    for _ in range(count):
+        stream.entry(cursor, 0, size, length, kind)
+        cursor += APERTURE
+    return cursor
+
+
+def unit(rng):
+    stream = Stream(170000, rng)
+    seed = 1000
+    cursor = 4096
+
+    cursor, seed = high_snr_sweep(stream, cursor, (10.0, 16.0), range(APERTURE), seed)
+    cursor = noise_apertures(stream, cursor + 256, 32, KIND_MISS)
+    cursor, seed = weak_bursts(stream, cursor + 256, 24, seed)
+
+    # unplanned strong burst, then a burst that its aperture misses
+    reference = cursor
+    uw, length, _ = stream.burst(cursor + 200, 10, 256, 16.0, 0.01, 0.0, seed)
+    seed += 1
+    cursor = uw + length + 512
+    uw, length, size = stream.burst(cursor + 300, 0, 256, -1.0, 0.03, 0.5, seed)
+    seed += 1
+    stream.entry(cursor, 0, size, length, KIND_MISS)
+    cursor = uw + length + GUARD
+    cursor, seed = weak_bursts(stream, cursor, 8, seed)
+    stream.floors.append((reference, cursor, 10))
+
+    # capture ends inside an open aperture
+    uw, length, size = stream.burst(cursor + 10, 10, 256, 10.0, 0.0, 0.5, seed)
+    seed += 1
+    end = uw + 100
+    stream.last[end] = 1
+    stream.entry(cursor, 10, size, length, KIND_MISS)
+    fresh = np.floor(rng.normal(scale=NOISE_RMS, size=(length, 2)) + 0.5).astype(np.int64)
+    stream.i[end + 1:end + 1 + length] = fresh[:, 0]
+    stream.q[end + 1:end + 1 + length] = fresh[:, 1]
+    cursor = end + 300
+    uw, length, size = stream.burst(cursor + 20, 10, 256, 10.0, 0.0, 0.5, seed)
+    seed += 1
+    stream.entry(cursor, 10, size, length, KIND_HIT, uw, 0)
+    cursor = uw + length + GUARD
+
+    # capture ends after a detection, while the burst is still in the air
+    end = cursor + 40 + 400
+    uw, length, size = stream.burst(cursor + 40, 0, 256, 10.0, 0.0, 0.5, seed, cut=end)
+    seed += 1
+    stream.last[end] = 1
+    stream.entry(cursor, 0, size, length, KIND_HIT, uw, 0)
+    uw, length, size = stream.burst(end + 41, 10, 256, 10.0, 0.0, 0.5, seed)
+    seed += 1
+    stream.entry(end + 1, 10, size, length, KIND_HIT, uw, 0)
+    cursor = uw + length + 1024
+    return stream, cursor, 1, 0
+
+
+def long(rng):
+    stream = Stream(2800000, rng)
+    cursor, seed = weak_bursts(stream, 4096, 2000, 5000)
+    cursor = noise_apertures(stream, cursor + 256, 5000, KIND_MISS_COUNTED)
+    return stream, cursor + 1024, 20, 5
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--scenario", choices=("unit", "long"), default="unit")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    stream, total, allowed_missed, allowed_false = (unit if args.scenario == "unit" else long)(rng)
+    stream.i = stream.i[:total]
+    stream.q = stream.q[:total]
+    stream.last = stream.last[:total]
+    floor_init = int(round(2 * NOISE_RMS ** 2 * rrc_gain()))
+    config = (floor_init, DET_K, FLOOR_SHIFT, FLOOR_GATE, DET_ENERGY, allowed_missed, allowed_false)
+    stream.write(pathlib.Path(args.out), config)
+    print(f"{args.scenario}: {total} samples, {len(stream.entries)} entries, floor init {floor_init}")
+
+
+if __name__ == "__main__":
+    main()

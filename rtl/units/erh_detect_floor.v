@@ -1,0 +1,212 @@
+module erh_detect_floor (
+    input wire clk,
+    input wire rst_n,
+    input wire det_corr_pre_valid,
+    input wire [31:0] det_corr_pre_time,
+    input wire det_corr_cand_valid,
+    input wire [31:0] det_corr_cand_stat,
+    input wire det_corr_cand_energy_ok,
+    input wire [27:0] det_corr_cand_window,
+    input wire [23:0] det_corr_cand_power,
+    input wire plan_occupied,
+    input wire [23:0] cfg_floor_init,
+    input wire [15:0] cfg_det_k,
+    input wire [3:0] cfg_floor_shift,
+    input wire [7:0] cfg_floor_gate,
+    output reg [31:0] det_floor_time,
+    output reg det_floor_time_valid,
+    output wire [23:0] det_floor,
+    output reg det_agc_step,
+    output reg det_floor_pass_valid,
+    output reg det_floor_pass
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_burstlen.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam FLOOR_WIDTH = 24;
+  localparam FRAC = 16;
+  localparam ACC_WIDTH = FLOOR_WIDTH + FRAC;
+  localparam SQ_SHIFT = 6;
+  localparam FQ_WIDTH = FLOOR_WIDTH - SQ_SHIFT;
+  localparam SQ_WIDTH = 2 * FQ_WIDTH;
+  localparam HALF = SQ_WIDTH / 2;
+  localparam KP_WIDTH = HALF + 16;
+  localparam T_WIDTH = KP_WIDTH + 1;
+  localparam WINDOW_WIDTH = 28;
+  localparam WINDOW_LOG2 = 4;
+  localparam GATE_WIDTH = FLOOR_WIDTH + 8;
+  localparam ESCAPE_LOG2 = 17;
+  localparam FREEZE_WIDTH = 16;
+
+  // a Verilog-2005 function needs an input
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [15:0] longest_burst;
+    input dummy;
+    integer modcod;
+    integer size;
+    reg [15:0] length;
+    begin
+      longest_burst = 16'd0;
+      for (modcod = 0; modcod < ERH_MODCOD_COUNT; modcod = modcod + 1) begin
+        for (size = 0; size < ERH_SIZE_COUNT; size = size + 1) begin
+          length = erh_burst_len(modcod[3:0], size[4:0]);
+          if (length > longest_burst) longest_burst = length;
+        end
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [FREEZE_WIDTH-1:0] FREEZE_LENGTH = longest_burst(1'b0);
+
+  reg [ACC_WIDTH-1:0] det_floor_acc;
+  reg [FLOOR_WIDTH-1:0] det_floor_history[0:1];
+  reg det_floor_loaded;
+  reg det_floor_tag;
+  reg [7:1] det_floor_tag_pipe;
+  reg [5:1] det_floor_stage;
+
+  wire det_floor_tag_now = ~det_floor_tag;
+
+  assign det_floor = det_floor_acc[ACC_WIDTH-1:FRAC];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_floor_stage <= 5'd0;
+      det_floor_tag <= 1'b0;
+      det_floor_tag_pipe <= 7'd0;
+    end else begin
+      det_floor_stage <= {det_floor_stage[4:1], det_corr_pre_valid};
+      det_floor_tag_pipe <= {det_floor_tag_pipe[6:1], det_floor_tag_now};
+      if (det_corr_pre_valid) det_floor_tag <= ~det_floor_tag;
+    end
+  end
+
+  // threshold from the floor two steps back
+  // the older floor is used so that the threshold does not depend on how far apart the samples come
+  reg [SQ_WIDTH-1:0] det_floor_sq_s1;
+  reg [KP_WIDTH-1:0] det_floor_kp_hi_s2;
+  // the low product only feeds bits below the threshold lsb
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [KP_WIDTH-1:0] det_floor_kp_lo_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [T_WIDTH-1:0] det_floor_threshold_s3;
+  wire [FQ_WIDTH-1:0] det_floor_fq = det_floor_history[det_floor_tag_now][FLOOR_WIDTH-1:SQ_SHIFT];
+  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s2} +
+      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s2[KP_WIDTH-1:HALF]};
+
+  always @(posedge clk) begin
+    if (det_corr_pre_valid) det_floor_sq_s1 <= det_floor_fq * det_floor_fq;
+    if (det_floor_stage[1]) begin
+      det_floor_kp_hi_s2 <= cfg_det_k * det_floor_sq_s1[SQ_WIDTH-1:HALF];
+      det_floor_kp_lo_s2 <= cfg_det_k * det_floor_sq_s1[HALF-1:0];
+    end
+    if (det_floor_stage[2]) det_floor_threshold_s3 <= det_floor_threshold;
+  end
+
+  // occupancy query
+  reg det_floor_occupied_s5;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_floor_time <= 32'd0;
+      det_floor_time_valid <= 1'b0;
+      det_floor_occupied_s5 <= 1'b0;
+    end else begin
+      det_floor_time_valid <= det_floor_stage[2];
+      if (det_floor_stage[2]) det_floor_time <= det_corr_pre_time;
+      if (det_floor_stage[5]) det_floor_occupied_s5 <= plan_occupied;
+    end
+  end
+
+  // gate level follows the floor
+  reg [GATE_WIDTH-1:0] det_floor_gate_level;
+  always @(posedge clk) det_floor_gate_level <= cfg_floor_gate * det_floor;
+
+  // crossing, freeze, gate and escape minimum
+  reg [FREEZE_WIDTH-1:0] det_floor_freeze;
+  reg det_floor_gate_ok_s6;
+  reg [WINDOW_WIDTH-1:0] det_floor_minimum;
+  reg [ESCAPE_LOG2-1:0] det_floor_block;
+  reg signed [ACC_WIDTH:0] det_floor_diff_s6;
+
+  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s3) & det_corr_cand_energy_ok;
+  wire [WINDOW_WIDTH-1:0] det_floor_minimum_next =
+      (det_floor_block == {ESCAPE_LOG2{1'b0}} || det_corr_cand_window < det_floor_minimum) ?
+      det_corr_cand_window : det_floor_minimum;
+
+  // floor update, or reload at the end of an escape block
+  wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
+  wire det_floor_block_last = &det_floor_block;
+  wire det_floor_escape = det_floor_block_last & ({4'd0, det_floor_minimum} > det_floor_gate_level);
+  wire det_floor_update = ~det_floor_escape & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
+  wire signed [ACC_WIDTH:0] det_floor_step = det_floor_diff_s6 >>> cfg_floor_shift;
+  // the sum never goes negative, its sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ACC_WIDTH:0] det_floor_updated = $signed({1'b0, det_floor_acc}) + det_floor_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ACC_WIDTH-1:0] det_floor_reloaded = {
+    {(FLOOR_WIDTH + WINDOW_LOG2 - WINDOW_WIDTH) {1'b0}},
+    det_floor_minimum,
+    {(FRAC - WINDOW_LOG2) {1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_floor_freeze <= {FREEZE_WIDTH{1'b0}};
+      det_floor_gate_ok_s6 <= 1'b0;
+      det_floor_minimum <= {WINDOW_WIDTH{1'b0}};
+      det_floor_block <= {ESCAPE_LOG2{1'b0}};
+      det_floor_diff_s6 <= {(ACC_WIDTH + 1) {1'b0}};
+      det_floor_pass_valid <= 1'b0;
+      det_floor_pass <= 1'b0;
+      det_floor_acc <= {ACC_WIDTH{1'b0}};
+      det_floor_history[0] <= {FLOOR_WIDTH{1'b0}};
+      det_floor_history[1] <= {FLOOR_WIDTH{1'b0}};
+      det_floor_loaded <= 1'b0;
+      det_agc_step <= 1'b0;
+    end else begin
+      det_floor_pass_valid <= det_corr_cand_valid;
+      det_agc_step <= 1'b0;
+
+      if (det_corr_cand_valid) begin
+        det_floor_pass <= det_floor_cross;
+        if (det_floor_cross) det_floor_freeze <= FREEZE_LENGTH;
+        else if (det_floor_frozen) det_floor_freeze <= det_floor_freeze - 1'b1;
+        det_floor_gate_ok_s6 <= {4'd0, det_corr_cand_window} < det_floor_gate_level;
+        det_floor_minimum <= det_floor_minimum_next;
+        det_floor_diff_s6 <= $signed(
+            {1'b0, det_corr_cand_power, {FRAC{1'b0}}}
+        ) - $signed(
+            {1'b0, det_floor_acc}
+        );
+      end
+
+      if (!det_floor_loaded) begin
+        det_floor_acc <= {cfg_floor_init, {FRAC{1'b0}}};
+        det_floor_history[0] <= cfg_floor_init;
+        det_floor_history[1] <= cfg_floor_init;
+      end
+
+      if (det_floor_pass_valid) begin
+        det_floor_loaded <= 1'b1;
+        det_floor_block  <= det_floor_block + 1'b1;
+        if (det_floor_escape) begin
+          det_floor_acc <= det_floor_reloaded;
+          det_floor_history[det_floor_tag_pipe[7]] <= det_floor_reloaded[ACC_WIDTH-1:FRAC];
+          det_floor_freeze <= {FREEZE_WIDTH{1'b0}};
+        end else if (det_floor_update) begin
+          det_floor_acc <= det_floor_updated[ACC_WIDTH-1:0];
+          det_floor_history[det_floor_tag_pipe[7]] <= det_floor_updated[ACC_WIDTH-1:FRAC];
+          det_agc_step <= 1'b1;
+        end else begin
+          det_floor_history[det_floor_tag_pipe[7]] <= det_floor;
+        end
+      end
+    end
+  end
+
+endmodule

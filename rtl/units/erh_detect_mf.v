@@ -1,0 +1,199 @@
+module erh_detect_mf (
+    input wire clk,
+    input wire rst_n,
+    input wire ing_valid,
+    input wire [11:0] ing_i,
+    input wire [11:0] ing_q,
+    input wire [31:0] ing_time,
+    input wire ing_last,
+    output reg det_mf_valid,
+    output reg [11:0] det_mf_i,
+    output reg [11:0] det_mf_q,
+    output reg [31:0] det_mf_time,
+    output reg det_mf_last
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_rrc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TAPS = ERH_RRC_TAPS;
+  localparam CENTRE = (ERH_RRC_TAPS - 1) / 2;
+  localparam SW = ERH_SAMPLE_WIDTH;
+  localparam CW = ERH_RRC_COEFF_WIDTH;
+  localparam PRE_WIDTH = SW + 1;
+  localparam PROD_WIDTH = PRE_WIDTH + CW;
+  localparam ACC_WIDTH = PROD_WIDTH + 4;
+  localparam SHIFT = 9;
+  localparam OUT_MAX = (1 << (ERH_MF_WIDTH - 1)) - 1;
+  localparam LANES = 4;
+
+  reg [TAPS*SW-1:0] det_mf_line_i;
+  reg [TAPS*SW-1:0] det_mf_line_q;
+  reg [CENTRE:0] det_mf_line_last;
+  reg [31:0] det_mf_newest_time;
+  reg [3:0] det_mf_fill;
+  reg det_mf_primed_s1;
+  reg [6:1] det_mf_stage;
+  reg [1:0] det_mf_group;
+
+  reg signed [PROD_WIDTH-1:0] det_mf_prod_i_s2[0:LANES-1];
+  reg signed [PROD_WIDTH-1:0] det_mf_prod_q_s2[0:LANES-1];
+  reg signed [ACC_WIDTH-1:0] det_mf_acc_i;
+  reg signed [ACC_WIDTH-1:0] det_mf_acc_q;
+  reg det_mf_primed_s6;
+  reg [31:0] det_mf_time_s6;
+  reg det_mf_last_s6;
+
+  // delay line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_line_i <= {TAPS * SW{1'b0}};
+      det_mf_line_q <= {TAPS * SW{1'b0}};
+      det_mf_line_last <= {(CENTRE + 1) {1'b0}};
+      det_mf_newest_time <= 32'd0;
+      det_mf_fill <= 4'd0;
+      det_mf_primed_s1 <= 1'b0;
+    end else if (ing_valid) begin
+      det_mf_line_i <= {det_mf_line_i[(TAPS-1)*SW-1:0], ing_i};
+      det_mf_line_q <= {det_mf_line_q[(TAPS-1)*SW-1:0], ing_q};
+      det_mf_line_last <= {det_mf_line_last[CENTRE-1:0], ing_last};
+      det_mf_newest_time <= ing_time;
+      det_mf_primed_s1 <= ({28'd0, det_mf_fill} == CENTRE);
+      if ({28'd0, det_mf_fill} != CENTRE) det_mf_fill <= det_mf_fill + 4'd1;
+    end
+  end
+
+  // phase sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_stage <= 6'd0;
+      det_mf_group <= 2'd0;
+    end else begin
+      det_mf_stage <= {det_mf_stage[5:1], ing_valid};
+      if (ing_valid) det_mf_group <= 2'd0;
+      else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3])
+        det_mf_group <= det_mf_group + 2'd1;
+    end
+  end
+
+  // symmetric taps, four per clock
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg [4:0] tap;
+      reg signed [SW-1:0] near_i;
+      reg signed [SW-1:0] near_q;
+      reg signed [SW-1:0] far_i;
+      reg signed [SW-1:0] far_q;
+      reg signed [PRE_WIDTH-1:0] pre_i;
+      reg signed [PRE_WIDTH-1:0] pre_q;
+      reg signed [CW-1:0] coeff;
+
+      always @* begin
+        tap = {1'b0, det_mf_group, 2'b00} + lane[4:0];
+        near_i = det_mf_line_i[tap*SW+:SW];
+        near_q = det_mf_line_q[tap*SW+:SW];
+        far_i = det_mf_line_i[(TAPS-1-tap)*SW+:SW];
+        far_q = det_mf_line_q[(TAPS-1-tap)*SW+:SW];
+        coeff = ERH_RRC_COEFF[tap*CW+:CW];
+        if (tap == CENTRE) begin
+          pre_i = {near_i[SW-1], near_i};
+          pre_q = {near_q[SW-1], near_q};
+        end else if (tap < CENTRE) begin
+          pre_i = {near_i[SW-1], near_i} + {far_i[SW-1], far_i};
+          pre_q = {near_q[SW-1], near_q} + {far_q[SW-1], far_q};
+        end else begin
+          pre_i = {PRE_WIDTH{1'b0}};
+          pre_q = {PRE_WIDTH{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        det_mf_prod_i_s2[lane] <= pre_i * coeff;
+        det_mf_prod_q_s2[lane] <= pre_q * coeff;
+      end
+    end
+  endgenerate
+
+  // accumulate the four groups
+  function signed [ACC_WIDTH-1:0] widen;
+    input signed [PROD_WIDTH-1:0] value;
+    begin
+      widen = {{(ACC_WIDTH - PROD_WIDTH) {value[PROD_WIDTH-1]}}, value};
+    end
+  endfunction
+
+  wire signed [ACC_WIDTH-1:0] det_mf_sum_i = widen(
+      det_mf_prod_i_s2[0]
+  ) + widen(
+      det_mf_prod_i_s2[1]
+  ) + widen(
+      det_mf_prod_i_s2[2]
+  ) + widen(
+      det_mf_prod_i_s2[3]
+  );
+  wire signed [ACC_WIDTH-1:0] det_mf_sum_q = widen(
+      det_mf_prod_q_s2[0]
+  ) + widen(
+      det_mf_prod_q_s2[1]
+  ) + widen(
+      det_mf_prod_q_s2[2]
+  ) + widen(
+      det_mf_prod_q_s2[3]
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_acc_i <= {ACC_WIDTH{1'b0}};
+      det_mf_acc_q <= {ACC_WIDTH{1'b0}};
+      det_mf_primed_s6 <= 1'b0;
+      det_mf_time_s6 <= 32'd0;
+      det_mf_last_s6 <= 1'b0;
+    end else begin
+      if (det_mf_stage[2]) begin
+        det_mf_acc_i <= det_mf_sum_i;
+        det_mf_acc_q <= det_mf_sum_q;
+        det_mf_primed_s6 <= det_mf_primed_s1;
+        det_mf_time_s6 <= det_mf_newest_time - CENTRE;
+        det_mf_last_s6 <= det_mf_line_last[CENTRE];
+      end else if (det_mf_stage[3] | det_mf_stage[4] | det_mf_stage[5]) begin
+        det_mf_acc_i <= det_mf_acc_i + det_mf_sum_i;
+        det_mf_acc_q <= det_mf_acc_q + det_mf_sum_q;
+      end
+    end
+  end
+
+  // round, saturate, output
+  function [ERH_MF_WIDTH-1:0] round_saturate;
+    input signed [ACC_WIDTH-1:0] value;
+    reg signed [ACC_WIDTH-1:0] rounded;
+    begin
+      rounded = (value + (1 <<< (SHIFT - 1))) >>> SHIFT;
+      if (rounded > OUT_MAX) round_saturate = OUT_MAX[ERH_MF_WIDTH-1:0];
+      else if (rounded < -OUT_MAX) round_saturate = -OUT_MAX[ERH_MF_WIDTH-1:0];
+      else round_saturate = rounded[ERH_MF_WIDTH-1:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_valid <= 1'b0;
+      det_mf_i <= {ERH_MF_WIDTH{1'b0}};
+      det_mf_q <= {ERH_MF_WIDTH{1'b0}};
+      det_mf_time <= 32'd0;
+      det_mf_last <= 1'b0;
+    end else begin
+      det_mf_valid <= det_mf_stage[6] & det_mf_primed_s6;
+      if (det_mf_stage[6]) begin
+        det_mf_i <= round_saturate(det_mf_acc_i);
+        det_mf_q <= round_saturate(det_mf_acc_q);
+        det_mf_time <= det_mf_time_s6;
+        det_mf_last <= det_mf_last_s6;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,325 @@
+module erh_detect_search (
+    input wire clk,
+    input wire rst_n,
+    input wire det_floor_pass_valid,
+    input wire det_floor_pass,
+    input wire [31:0] det_corr_cand_time,
+    input wire [31:0] det_corr_cand_stat,
+    input wire [15:0] det_corr_cand_d_i,
+    input wire [15:0] det_corr_cand_d_q,
+    input wire ing_valid,
+    input wire [31:0] ing_time,
+    input wire ing_last,
+    input wire plan_arm_valid,
+    output reg det_arm_ready,
+    input wire [5:0] plan_arm_slot,
+    input wire [31:0] plan_arm_start,
+    input wire [15:0] plan_arm_length,
+    input wire [3:0] plan_arm_modcod,
+    input wire [4:0] plan_arm_size,
+    input wire [15:0] plan_arm_burst_len,
+    output reg det_res_valid,
+    output reg [5:0] det_res_slot,
+    output reg det_res_detected,
+    output reg [31:0] det_res_uw_time,
+    output reg [31:0] det_res_metric,
+    output reg [31:0] det_bound,
+    output reg det_bound_valid,
+    output reg [31:0] det_search_time,
+    output reg det_burst_valid,
+    output reg [5:0] det_burst_slot,
+    output reg [31:0] det_burst_uw_time,
+    output reg [31:0] det_burst_stat_early,
+    output reg [31:0] det_burst_stat_peak,
+    output reg [31:0] det_burst_stat_late,
+    output reg [11:0] det_burst_phase,
+    output reg [3:0] det_burst_modcod,
+    output reg [4:0] det_burst_size,
+    output reg [15:0] det_burst_len
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_SEARCH = 3'd1;
+  localparam [2:0] STATE_LATE = 3'd2;
+  localparam [2:0] STATE_PHASE = 3'd3;
+  localparam [7:0] QUIET_LIMIT = 2 * ERH_UW_SYMBOLS;
+
+  reg [2:0] det_srch_state;
+  reg [2:0] det_srch_state_next;
+
+  // armed entry
+  reg det_srch_first;
+  reg [5:0] det_srch_slot;
+  reg [31:0] det_srch_start;
+  reg [15:0] det_srch_length;
+  reg [31:0] det_srch_end;
+  reg [3:0] det_srch_modcod;
+  reg [4:0] det_srch_size;
+  reg [15:0] det_srch_burst_len;
+
+  // running maximum
+  reg det_srch_peak_valid;
+  reg [31:0] det_srch_peak_time;
+  reg [31:0] det_srch_peak_stat;
+  reg [15:0] det_srch_peak_d_i;
+  reg [15:0] det_srch_peak_d_q;
+  reg [31:0] det_srch_early;
+  reg [31:0] det_srch_late;
+  reg [7:0] det_srch_quiet;
+  reg [31:0] det_srch_stat_prev;
+
+  // capture end and the burst last declared
+  reg det_srch_capture_end_valid;
+  reg [31:0] det_srch_capture_end;
+  reg det_srch_last_valid;
+  reg det_srch_last_truncated;
+  reg [31:0] det_srch_last_complete;
+
+  wire det_srch_cand = det_floor_pass_valid;
+  wire [31:0] det_srch_t = det_corr_cand_time;
+  wire det_srch_end_event = ing_valid & ing_last;
+
+  function time_before;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      time_before = ($signed(a - b) < 0);
+    end
+  endfunction
+
+  // candidate against the armed aperture
+  wire [31:0] det_srch_offset = det_srch_t - det_srch_start;
+  wire det_srch_in_aperture = (det_srch_offset < {16'd0, det_srch_length}) &
+      (~det_bound_valid | ~time_before(
+      det_srch_t, det_bound
+  ));
+  wire det_srch_aperture_last = (det_srch_offset == {16'd0, det_srch_length} - 32'd1);
+  wire det_srch_new_max = det_srch_in_aperture & det_floor_pass &
+      (~det_srch_peak_valid | (det_corr_cand_stat > det_srch_peak_stat));
+  wire det_srch_peak_after = det_srch_peak_valid | det_srch_new_max;
+  wire [7:0] det_srch_quiet_after = det_srch_new_max ? 8'd0 :
+      det_srch_quiet + {7'd0, det_srch_peak_valid & det_srch_in_aperture};
+  wire det_srch_declare = det_srch_peak_after & ((det_srch_quiet_after == QUIET_LIMIT) | det_srch_aperture_last);
+  wire det_srch_miss = det_srch_aperture_last & ~det_srch_peak_after;
+
+  wire det_srch_cut = det_srch_end_event & ~time_before(ing_time, det_srch_start);
+  wire det_srch_stale = det_srch_first & ((det_srch_capture_end_valid & ~time_before(
+      det_srch_capture_end, det_srch_start
+  )) | ~time_before(
+      det_search_time, det_srch_end
+  ));
+
+  reg det_srch_resolve;
+  reg det_srch_resolve_detected;
+  reg det_srch_cordic_start;
+  wire det_srch_cordic_done;
+  wire [11:0] det_srch_phase;
+
+  always @* begin
+    det_srch_state_next = det_srch_state;
+    det_srch_resolve = 1'b0;
+    det_srch_resolve_detected = 1'b0;
+    det_srch_cordic_start = 1'b0;
+    case (det_srch_state)
+      STATE_IDLE: begin
+        if (plan_arm_valid & det_arm_ready) det_srch_state_next = STATE_SEARCH;
+      end
+      STATE_SEARCH: begin
+        if (det_srch_cut | det_srch_stale) begin
+          det_srch_resolve = 1'b1;
+          det_srch_state_next = STATE_IDLE;
+        end else if (det_srch_cand & det_srch_declare) begin
+          if (det_srch_new_max) begin
+            det_srch_state_next = STATE_LATE;
+          end else begin
+            det_srch_state_next   = STATE_PHASE;
+            det_srch_cordic_start = 1'b1;
+          end
+        end else if (det_srch_cand & det_srch_miss) begin
+          det_srch_resolve = 1'b1;
+          det_srch_state_next = STATE_IDLE;
+        end
+      end
+      STATE_LATE: begin
+        if (det_srch_cut) begin
+          det_srch_resolve = 1'b1;
+          det_srch_state_next = STATE_IDLE;
+        end else if (det_srch_cand) begin
+          det_srch_state_next   = STATE_PHASE;
+          det_srch_cordic_start = 1'b1;
+        end
+      end
+      default: begin
+        if (det_srch_cordic_done) begin
+          det_srch_resolve = 1'b1;
+          det_srch_resolve_detected = 1'b1;
+          det_srch_state_next = STATE_IDLE;
+        end
+      end
+    endcase
+  end
+
+  erh_detect_cordic u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .det_cordic_start(det_srch_cordic_start),
+      .det_cordic_x(det_srch_peak_d_i),
+      .det_cordic_y(det_srch_peak_d_q),
+      .det_cordic_done(det_srch_cordic_done),
+      .det_cordic_phase(det_srch_phase)
+  );
+
+  wire [31:0] det_srch_bound_candidate = det_srch_resolve_detected ?
+      det_srch_peak_time + {16'd0, det_srch_burst_len} : det_srch_end;
+  wire det_srch_bound_take = det_srch_resolve &
+      ~(det_srch_resolve_detected & det_srch_last_truncated) &
+      (~det_bound_valid | time_before(
+      det_bound, det_srch_bound_candidate
+  ));
+  wire det_srch_in_air = det_srch_last_valid & time_before(ing_time, det_srch_last_complete);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_srch_state <= STATE_IDLE;
+      det_arm_ready <= 1'b0;
+      det_srch_first <= 1'b0;
+      det_srch_slot <= 6'd0;
+      det_srch_start <= 32'd0;
+      det_srch_length <= 16'd0;
+      det_srch_end <= 32'd0;
+      det_srch_modcod <= 4'd0;
+      det_srch_size <= 5'd0;
+      det_srch_burst_len <= 16'd0;
+      det_srch_peak_valid <= 1'b0;
+      det_srch_peak_time <= 32'd0;
+      det_srch_peak_stat <= 32'd0;
+      det_srch_peak_d_i <= 16'd0;
+      det_srch_peak_d_q <= 16'd0;
+      det_srch_early <= 32'd0;
+      det_srch_late <= 32'd0;
+      det_srch_quiet <= 8'd0;
+      det_srch_stat_prev <= 32'd0;
+      det_search_time <= 32'd0;
+      det_srch_capture_end_valid <= 1'b0;
+      det_srch_capture_end <= 32'd0;
+      det_srch_last_valid <= 1'b0;
+      det_srch_last_truncated <= 1'b0;
+      det_srch_last_complete <= 32'd0;
+      det_bound <= 32'd0;
+      det_bound_valid <= 1'b0;
+      det_res_valid <= 1'b0;
+      det_res_slot <= 6'd0;
+      det_res_detected <= 1'b0;
+      det_res_uw_time <= 32'd0;
+      det_res_metric <= 32'd0;
+      det_burst_valid <= 1'b0;
+      det_burst_slot <= 6'd0;
+      det_burst_uw_time <= 32'd0;
+      det_burst_stat_early <= 32'd0;
+      det_burst_stat_peak <= 32'd0;
+      det_burst_stat_late <= 32'd0;
+      det_burst_phase <= 12'd0;
+      det_burst_modcod <= 4'd0;
+      det_burst_size <= 5'd0;
+      det_burst_len <= 16'd0;
+    end else begin
+      det_srch_state  <= det_srch_state_next;
+      det_arm_ready   <= (det_srch_state_next == STATE_IDLE);
+      det_res_valid   <= 1'b0;
+      det_burst_valid <= 1'b0;
+
+      // arm
+      if (det_srch_state == STATE_IDLE && plan_arm_valid && det_arm_ready) begin
+        det_srch_first <= 1'b1;
+        det_srch_slot <= plan_arm_slot;
+        det_srch_start <= plan_arm_start;
+        det_srch_length <= plan_arm_length;
+        det_srch_end <= plan_arm_start + {16'd0, plan_arm_length};
+        det_srch_modcod <= plan_arm_modcod;
+        det_srch_size <= plan_arm_size;
+        det_srch_burst_len <= plan_arm_burst_len;
+        det_srch_peak_valid <= 1'b0;
+        det_srch_quiet <= 8'd0;
+      end else begin
+        det_srch_first <= 1'b0;
+      end
+
+      // every candidate
+      if (det_srch_cand) begin
+        det_srch_stat_prev <= det_corr_cand_stat;
+        det_search_time <= det_srch_t + 32'd1;
+      end
+
+      // running maximum
+      if (det_srch_cand && det_srch_state == STATE_SEARCH && !det_srch_stale && !det_srch_cut) begin
+        det_srch_quiet <= det_srch_quiet_after;
+        if (det_srch_new_max) begin
+          det_srch_peak_valid <= 1'b1;
+          det_srch_peak_time <= det_srch_t;
+          det_srch_peak_stat <= det_corr_cand_stat;
+          det_srch_peak_d_i <= det_corr_cand_d_i;
+          det_srch_peak_d_q <= det_corr_cand_d_q;
+          det_srch_early <= det_srch_stat_prev;
+        end else if (det_srch_peak_valid && det_srch_quiet == 8'd0) begin
+          det_srch_late <= det_corr_cand_stat;
+        end
+        if (det_srch_declare) begin
+          det_srch_last_valid <= 1'b1;
+          det_srch_last_truncated <= 1'b0;
+          det_srch_last_complete <= (det_srch_new_max ? det_srch_t : det_srch_peak_time) +
+              {16'd0, det_srch_burst_len} + ERH_FILTER_TAIL - 32'd1;
+        end
+      end
+      if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut)
+        det_srch_late <= det_corr_cand_stat;
+
+      // resolution
+      if (det_srch_resolve) begin
+        det_res_valid <= 1'b1;
+        det_res_slot <= det_srch_slot;
+        det_res_detected <= det_srch_resolve_detected;
+        det_res_uw_time <= det_srch_resolve_detected ? det_srch_peak_time : 32'd0;
+        det_res_metric <= det_srch_resolve_detected ? det_srch_peak_stat : 32'd0;
+        det_burst_valid <= det_srch_resolve_detected;
+        det_burst_slot <= det_srch_slot;
+        det_burst_uw_time <= det_srch_peak_time;
+        det_burst_stat_early <= det_srch_early;
+        det_burst_stat_peak <= det_srch_peak_stat;
+        det_burst_stat_late <= det_srch_late;
+        det_burst_phase <= det_srch_phase;
+        det_burst_modcod <= det_srch_modcod;
+        det_burst_size <= det_srch_size;
+        det_burst_len <= det_srch_burst_len;
+      end
+
+      // lower bound
+      if (det_bound_valid && time_before(det_bound, det_search_time)) det_bound_valid <= 1'b0;
+      if (det_srch_bound_take) begin
+        det_bound <= det_srch_bound_candidate;
+        det_bound_valid <= 1'b1;
+      end
+
+      // capture end
+      if (det_srch_capture_end_valid && time_before(det_srch_capture_end, det_search_time))
+        det_srch_capture_end_valid <= 1'b0;
+      if (det_srch_last_valid && time_before(det_srch_last_complete, det_search_time))
+        det_srch_last_valid <= 1'b0;
+      if (det_srch_end_event) begin
+        det_srch_capture_end_valid <= 1'b1;
+        det_srch_capture_end <= ing_time;
+        // a burst cut by the capture end must not hold the bound beyond it
+        if (det_srch_in_air) begin
+          det_bound <= ing_time + 32'd1;
+          det_bound_valid <= 1'b1;
+          det_srch_last_truncated <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,374 @@
+#!/usr/bin/env python3
+"""Generate and check the constant tables in rtl/include.
+
+Writes erh_blocksize.vh (block sizes and QPP coefficients), erh_burstlen.vh
+(burst length in samples for every MODCOD and size) and erh_rrc.vh (matched
+filter taps). With --check the tables are regenerated into a temporary folder
+and compared with the committed files, and the exit status is 1 on any
+difference or failed check.
+"""
+
+import argparse
+import filecmp
+import math
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+INCLUDE_DIR = os.path.join(ROOT, "rtl", "include")
+DOC_PATH = os.path.join(ROOT, "doc", "air_interface.rst")
+GENERATOR = "model/gen_tables.py"
+
+BLOCK_SIZES = (
+    256, 320, 384, 448, 512, 576, 640, 768,
+    896, 1024, 1152, 1280, 1408, 1536, 1792, 2048,
+    2304, 2560, 2816, 3072, 3328, 3584, 3840, 4096,
+    4352, 4608, 4864, 5120, 5376, 5632, 5888, 6144,
+)
+ENGINE_COUNTS = (8, 4, 2)
+
+# pairs up to this cyclic index distance enter the spread
+SPREAD_SPAN = 128
+
+# nonlinearity k / gcd(2 f2, k) floor, which keeps the search off the
+# near-linear interleavers that maximize spread but have poor distance
+MIN_NONLINEARITY = 4
+
+# modcod index -> (bits per symbol, puncturing period)
+MODCODS = (
+    (2, 1), (2, 2), (2, 4), (2, 6), (2, 8),
+    (3, 2), (3, 4), (3, 6), (3, 8),
+    (4, 4), (4, 6), (4, 8),
+)
+UW_SYMBOLS = 64
+PILOT_SYMBOLS = 8
+PILOT_PERIOD = 256
+TAIL_BITS = 12
+
+RRC_TAPS = 25
+RRC_ROLLOFF = 0.2
+RRC_SAMPLES_PER_SYMBOL = 2
+RRC_COEFF_WIDTH = 10
+
+
+def min_spread(k):
+    """Spread every table entry must reach: floor(sqrt(k))."""
+    return math.isqrt(k)
+
+
+# interleaver
+
+def qpp(k, f1, f2):
+    x = np.arange(k, dtype=np.int64)
+    return (f1 * x + f2 * x * x) % k
+
+
+def spread(k, f1, f2):
+    """min of d + |pi(i + d) - pi(i)| over i and 1 <= d <= SPREAD_SPAN, both cyclic.
+
+    pi(i + d) - pi(i) = f1 d + f2 d^2 + 2 f2 d i (mod k), and as i runs over Z_k
+    the last term takes every multiple of g = gcd(2 f2 d, k), so the closest
+    approach for one d is the cyclic distance of f1 d + f2 d^2 to that lattice.
+    """
+    return int(spread_vector(k, np.array([f1]), np.array([f2]))[0])
+
+
+def spread_vector(k, f1, f2, span=SPREAD_SPAN, floor=None):
+    f1 = np.asarray(f1, dtype=np.int64)
+    f2 = np.asarray(f2, dtype=np.int64)
+    best = np.full(f1.shape, np.iinfo(np.int64).max, dtype=np.int64)
+    alive = np.arange(f1.size)
+    for d in range(1, min(span, k // 2) + 1):
+        a1 = f1[alive]
+        a2 = f2[alive]
+        g = np.gcd(2 * a2 * d, k)
+        r = (a1 * d + a2 * d * d) % g
+        best[alive] = np.minimum(best[alive], d + np.minimum(r, g - r))
+        if floor is not None:
+            alive = alive[best[alive] >= floor]
+            if alive.size == 0:
+                break
+    return best
+
+
+def prime_factors(n):
+    factors = []
+    p = 2
+    while p * p <= n:
+        if n % p == 0:
+            factors.append(p)
+            while n % p == 0:
+                n //= p
+        p += 1
+    if n > 1:
+        factors.append(n)
+    return factors
+
+
+def nonlinearity(k, f2):
+    return k // np.gcd(2 * np.asarray(f2, dtype=np.int64), k)
+
+
+def search_coefficients(k):
+    """Best (f1, f2) by spread, then nonlinearity, then the smallest f2 and f1.
+
+    (f1, f2) and (k - f1, k - f2) give mirrored permutations of equal spread,
+    so f2 is kept to the lower half.
+    """
+    radical = math.prod(prime_factors(k))
+    f1_values = np.array([f for f in range(1, k) if math.gcd(f, k) == 1], dtype=np.int64)
+    f2_values = np.arange(radical, k // 2 + 1, radical, dtype=np.int64)
+    f2_values = f2_values[nonlinearity(k, f2_values) >= MIN_NONLINEARITY]
+    f1_grid, f2_grid = np.meshgrid(f1_values, f2_values)
+    f1_all = f1_grid.ravel()
+    f2_all = f2_grid.ravel()
+
+    # a strided sample sets the bar for the full pass
+    sample = np.arange(0, f1_all.size, max(1, f1_all.size // 4000))
+    floor = int(spread_vector(k, f1_all[sample], f2_all[sample]).max())
+
+    result = spread_vector(k, f1_all, f2_all, floor=floor)
+    top = result.max()
+    winners = np.flatnonzero(result == top)
+    order = np.lexsort((f1_all[winners], f2_all[winners],
+                        -nonlinearity(k, f2_all[winners])))
+    pick = winners[order[0]]
+    return int(f1_all[pick]), int(f2_all[pick]), int(top)
+
+
+def check_size(k, f1, f2):
+    errors = []
+    pi = qpp(k, f1, f2)
+    if np.unique(pi).size != k:
+        errors.append(f"K={k}: not a permutation")
+    for engines in ENGINE_COUNTS:
+        lane_length = k // engines
+        if lane_length * engines != k:
+            errors.append(f"K={k}: {engines} lanes do not divide the block")
+            continue
+        lanes = pi.reshape(engines, lane_length) // lane_length
+        if not np.all(np.sort(lanes, axis=0) == np.arange(engines)[:, None]):
+            errors.append(f"K={k}: lane conflict with {engines} engines")
+    if spread(k, f1, f2) < min_spread(k):
+        errors.append(f"K={k}: spread below {min_spread(k)}")
+    if nonlinearity(k, f2) < MIN_NONLINEARITY:
+        errors.append(f"K={k}: nonlinearity below {MIN_NONLINEARITY}")
+    return errors
+
+
+def block_table():
+    return [(k,) + search_coefficients(k) for k in BLOCK_SIZES]
+
+
+# burst length
+
+def burst_length(modcod, k):
+    bits, period = MODCODS[modcod]
+    positions = np.arange(k)
+    if period == 1:
+        kept = 2 * k
+    else:
+        kept = np.count_nonzero(positions % period == 0)
+        kept += np.count_nonzero(positions % period == period // 2)
+    coded = k + int(kept) + TAIL_BITS
+    symbols = -(-coded // bits)
+    return 2 * (UW_SYMBOLS + symbols + PILOT_SYMBOLS * (symbols // PILOT_PERIOD))
+
+
+# matched filter
+
+def rrc_taps(taps=RRC_TAPS, rolloff=RRC_ROLLOFF, sps=RRC_SAMPLES_PER_SYMBOL):
+    """Unit-energy-free RRC response at t = (n - centre) / sps symbols."""
+    t = (np.arange(taps) - (taps - 1) / 2) / sps
+    h = np.empty(taps)
+    for n, tn in enumerate(t):
+        if tn == 0:
+            h[n] = 1 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(4 * rolloff * tn) - 1) < 1e-12:
+            h[n] = rolloff / np.sqrt(2) * (
+                (1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
+                + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            h[n] = (np.sin(np.pi * tn * (1 - rolloff))
+                    + 4 * rolloff * tn * np.cos(np.pi * tn * (1 + rolloff))) / (
+                        np.pi * tn * (1 - (4 * rolloff * tn) ** 2))
+    return h
+
+
+def rrc_quantized():
+    h = rrc_taps()
+    peak = 2 ** (RRC_COEFF_WIDTH - 1) - 1
+    return [int(v) for v in np.floor(h / h.max() * peak + 0.5)]
+
+
+# verilog writers
+
+def header():
+    return f"// generated by {GENERATOR}, do not edit\n"
+
+
+def write_blocksize(path, table):
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("localparam ERH_SIZE_COEFF_WIDTH = 13;\n")
+    lines.append(f"localparam ERH_SIZE_MIN_K = {table[0][0]};\n")
+    lines.append(f"localparam ERH_SIZE_MAX_K = {table[-1][0]};\n")
+    lines.append("\n// information block size in bits\n")
+    for index, (k, _, _, _) in enumerate(table):
+        lines.append(f"localparam [15:0] ERH_SIZE_K_{index:02d} = 16'd{k};\n")
+
+    for name, column in (("k", 0), ("f1", 1), ("f2", 2)):
+        lines.append(f"\nfunction [15:0] erh_size_{name};\n")
+        lines.append("  input [4:0] index;\n")
+        lines.append("  begin\n")
+        lines.append("    case (index)\n")
+        for index, row in enumerate(table):
+            value = f"ERH_SIZE_K_{index:02d}" if column == 0 else f"16'd{row[column]}"
+            lines.append(f"      5'd{index}: erh_size_{name} = {value};\n")
+        lines.append(f"      default: erh_size_{name} = 16'd0;\n")
+        lines.append("    endcase\n")
+        lines.append("  end\n")
+        lines.append("endfunction\n")
+
+    lines.append("\n// {valid, index} of a block size in bits\n")
+    lines.append("function [5:0] erh_size_lookup_valid_index;\n")
+    lines.append("  input [15:0] kbits;\n")
+    lines.append("  begin\n")
+    lines.append("    case (kbits)\n")
+    for index in range(len(table)):
+        lines.append(f"      ERH_SIZE_K_{index:02d}: erh_size_lookup_valid_index = {{1'b1, 5'd{index}}};\n")
+    lines.append("      default: erh_size_lookup_valid_index = 6'd0;\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
+def write_burstlen(path, table):
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("// burst length in samples, uw and pilots included\n")
+    lines.append("function [15:0] erh_burst_len;\n")
+    lines.append("  input [3:0] modcod;\n")
+    lines.append("  input [4:0] size;\n")
+    lines.append("  begin\n")
+    lines.append("    case ({modcod, size})\n")
+    for modcod in range(len(MODCODS)):
+        for index, row in enumerate(table):
+            length = burst_length(modcod, row[0])
+            lines.append(f"      {{4'd{modcod}, 5'd{index}}}: erh_burst_len = 16'd{length};\n")
+    lines.append("      default: erh_burst_len = 16'd0;\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
+def write_rrc(path):
+    taps = rrc_quantized()
+    mask = (1 << RRC_COEFF_WIDTH) - 1
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("// rrc roll-off 0.2 at 2 samples per symbol, scaled so that the centre tap\n")
+    lines.append("// is 511 and rounded to nearest, tap n at [n*10 +: 10]\n")
+    lines.append("// taps 0 to 24: " + " ".join(str(v) for v in taps) + "\n")
+    lines.append(f"localparam ERH_RRC_COEFF_WIDTH = {RRC_COEFF_WIDTH};\n")
+    lines.append(f"localparam [{RRC_TAPS}*{RRC_COEFF_WIDTH}-1:0] ERH_RRC_COEFF = {{\n")
+    for n in reversed(range(RRC_TAPS)):
+        tail = "," if n else ""
+        lines.append(f"  {RRC_COEFF_WIDTH}'h{taps[n] & mask:03x}{tail}\n")
+    lines.append("};\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
+def rst_table(table):
+    rows = [("index", "K", "f1", "f2", "spread")]
+    rows += [(str(index),) + tuple(str(v) for v in row) for index, row in enumerate(table)]
+    widths = [max(len(r[c]) for r in rows) for c in range(5)]
+    rule = " ".join("=" * w for w in widths)
+
+    def line(row):
+        return " ".join(row[c].ljust(widths[c]) for c in range(5)).rstrip()
+
+    text = [rule, line(rows[0]), rule] + [line(row) for row in rows[1:]] + [rule]
+    return "\n".join(text) + "\n"
+
+
+def generate(out_dir):
+    table = block_table()
+    write_blocksize(os.path.join(out_dir, "erh_blocksize.vh"), table)
+    write_burstlen(os.path.join(out_dir, "erh_burstlen.vh"), table)
+    write_rrc(os.path.join(out_dir, "erh_rrc.vh"))
+    return table
+
+
+def check_table(table):
+    errors = []
+    sizes = [row[0] for row in table]
+    if len(sizes) != 32 or len(set(sizes)) != 32 or sizes != sorted(sizes):
+        errors.append("expected 32 distinct sizes in increasing order")
+    for k in sizes:
+        if k % 64 or not 256 <= k <= 6144:
+            errors.append(f"K={k}: not a multiple of 64 in 256..6144")
+    for k in (256, 1024, 2048, 6144):
+        if k not in sizes:
+            errors.append(f"K={k} missing")
+    if sum(k <= 2048 for k in sizes) < 14:
+        errors.append("fewer than 14 sizes up to 2048")
+    for k, f1, f2, achieved in table:
+        errors += check_size(k, f1, f2)
+        if spread(k, f1, f2) != achieved:
+            errors.append(f"K={k}: spread mismatch")
+    taps = rrc_quantized()
+    if taps != taps[::-1]:
+        errors.append("rrc taps not symmetric")
+    limit = 2 ** (RRC_COEFF_WIDTH - 1)
+    if any(not -limit <= v < limit for v in taps):
+        errors.append("rrc tap out of range")
+    for modcod in range(len(MODCODS)):
+        for k in sizes:
+            if not 0 < burst_length(modcod, k) < 1 << 16:
+                errors.append(f"burst length out of range, modcod {modcod} K={k}")
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--check", action="store_true",
+                        help="compare a fresh generation with the committed files")
+    parser.add_argument("--out", default=INCLUDE_DIR, help="output folder")
+    parser.add_argument("--rst", action="store_true", help="print the block-size table")
+    args = parser.parse_args()
+
+    if args.check:
+        with tempfile.TemporaryDirectory() as scratch:
+            table = generate(scratch)
+            errors = check_table(table)
+            for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh"):
+                committed = os.path.join(INCLUDE_DIR, name)
+                if not os.path.exists(committed):
+                    errors.append(f"{name} missing")
+                elif not filecmp.cmp(committed, os.path.join(scratch, name), shallow=False):
+                    errors.append(f"{name} differs from a fresh generation")
+        with open(DOC_PATH) as handle:
+            if rst_table(table) not in handle.read():
+                errors.append("block-size table in the air interface document is stale")
+        for message in errors:
+            print("FAIL:", message)
+        print("gen_tables check", "failed" if errors else "passed")
+        return 1 if errors else 0
+
+    table = generate(args.out)
+    errors = check_table(table)
+    for message in errors:
+        print("FAIL:", message)
+    if args.rst:
+        sys.stdout.write(rst_table(table))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

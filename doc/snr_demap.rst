@@ -1,0 +1,251 @@
+SNR estimator and demapper
+==========================
+
+``erh_snr`` measures every burst from the phase-corrected symbol stream and
+passes the stream on to ``erh_demap`` with a fixed delay. On the way it
+attaches an amplitude reference and an LLR scale to each payload segment and
+writes Es/N0 and the fade flag into the descriptor before the last symbol
+leaves. ``erh_demap`` turns each payload symbol into max-log LLRs. Both units
+take one symbol every four clocks and never wait. Integer arithmetic is exact
+unless a rounding is stated. A right shift of a signed value is arithmetic,
+and "round" means add half an LSB and shift.
+
+Ports
+-----
+
+Both units follow the symbol stream and demapper contracts of the architecture
+specification. ``erh_snr`` also takes ``cfg_ring_ratio``, because the moment
+estimator and the decision-directed residual of 16APSK depend on the ring
+radii.
+
+================== ===== ===== =====================================================
+signal             width dir   meaning
+================== ===== ===== =====================================================
+``cfg_fade_level`` 8     in    FADE_LEVEL, unsigned with 8 fraction bits
+``cfg_ring_ratio`` 8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
+``snr_amp_ref``    12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
+``snr_llr_scale``  12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
+================== ===== ===== =====================================================
+
+The LLR scale is ``(128 + f) 2^-(e + 7)`` LLR LSBs per squared symbol LSB.
+
+Ring geometry
+-------------
+
+Both units compute the 16APSK radii from ``rr = cfg_ring_ratio`` with a
+bit-serial search that needs no divider. ``R1`` (unsigned, 14 fraction bits)
+is the largest 16-bit value with ``R1^2 (1024 + 3 rr^2) <= 2^40``.
+``R2 = floor(R1 rr / 32)``. For the moment estimator,
+``s1 = floor(R1^2 / 2^14)``, ``s2 = floor(R2^2 / 2^14)``,
+``k = floor((floor(s1^2 / 2^14) + 3 floor(s2^2 / 2^14)) / 4)`` is the
+kurtosis with 14 fraction bits, and ``c`` is the largest value with
+``c^2 <= (2^15 - k) 2^14``, which is ``sqrt(2 - k)``. The search takes about 80
+clocks after a register write. Each burst uses the geometry held at its first
+symbol, so RING_RATIO must be written at least 100 clocks before the first
+symbol of a burst that should use it. For QPSK and 8PSK the radius is
+``2^14`` and ``c = 2^14``.
+
+Delay line
+----------
+
+Every input symbol and every abort pulse is written into a 32-entry delay line
+with the clock count. An entry leaves the delay line exactly 96 clocks after it
+entered, and the decision-directed tap reads it 32 clocks after it entered. The
+descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
+out. Its Es/N0 field reads zero until the final estimate is written, which
+happens before the last symbol leaves. Its fade bit is the OR of the
+synchronizer's fade bit over the burst and the unit's own fade test.
+
+Data-aided statistics
+---------------------
+
+Known symbols carry bits from ``ERH_UW_BITS`` and ``ERH_PILOT_BITS``. With
+``s = 1 - 2b`` for the I and Q bits of the known symbol and ``r = (x, y)`` the
+received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
+``y s_i - x s_q`` to ``Cq`` and ``p = x^2 + y^2`` to ``P``. A block is the UW
+(``N = 64``) or one pilot block (``N = 8``). At the end of a block
+``Q = Ci^2 + Cq^2`` and:
+
+* the UW sets ``X = Ci``, ``E = 128 P - Q``, ``n = 64``, ``v = 63`` and the
+  fade threshold ``F = Q cfg_fade_level``;
+* a pilot block with ``Q 2^14 < F`` is faded. It sets the fade flag and adds
+  nothing;
+* any other pilot block adds ``Ci`` to ``X``, ``128 P - 8 Q`` to ``E``, 8 to
+  ``n`` and 7 to ``v``.
+
+``E`` is the residual energy in units of 1/128 LSB squared. Because each
+block's own mean is removed, ``E / (128 v)`` is an unbiased estimate of N0
+that does not depend on the phase of the block. The fade test compares the
+pilot's coherent power with ``cfg_fade_level / 256`` times the UW's.
+
+Logarithm and power of two
+--------------------------
+
+``log2`` takes an unsigned value up to 64 bits and returns an unsigned value
+with 12 fraction bits. With ``m`` the position of the leading one and
+``z = x 2^(63 - m)``, ``i = z[62:57]`` and ``t = z[56:49]``::
+
+   LT[i] = round(4096 log2(1 + i / 64)),  i = 0 .. 64
+   log2(x) = 4096 m + LT[i] + floor(((LT[i+1] - LT[i]) t + 128) / 256)
+
+An input of zero gives zero. ``exp2`` takes a signed value ``L`` with 12
+fraction bits. With ``j = L[11:6]`` and ``u = L[5:0]`` it returns the integer
+part ``floor(L / 4096)`` and a mantissa with 15 fraction bits::
+
+   ET[j] = round(32768 2^(j / 64)),  j = 0 .. 64
+   mant = ET[j] + floor(((ET[j+1] - ET[j]) u + 32) / 64)
+
+Amplitude reference and LLR scale
+---------------------------------
+
+After every UW and every unfaded pilot block the unit computes, with
+``X`` clamped to at least 1 and ``E`` to at least 1::
+
+   la = log2(X) + 2048 - log2(n)
+   ls = 32768 + log2(v) - log2(E)
+
+``la`` is ``log2(2 A)`` with ``A = X / (sqrt(2) n)``, and ``ls`` is
+``log2(2 / N0)``. With ``exp2(la) = (a, mant)`` the amplitude reference is
+4095 for ``a > 11``, 0 for ``a < -1`` and otherwise
+``min(4095, floor((mant + 2^(14 - a)) / 2^(15 - a)))``. With
+``exp2(ls) = (a, mant)`` the LLR scale is ``e = 0, f = 127`` for ``a >= 0``,
+``e = 31, f = 0`` for ``a < -31`` and otherwise ``e = -a`` and
+``f = mant[14:8]``.
+
+The result applies to the payload that follows the block in the stream. The
+output and the decision-directed tap both take it at the first payload symbol
+after a known symbol and hold it until the next such symbol, so every payload
+segment uses the estimate of the UW and the pilots before it in the stream.
+
+Payload statistics
+------------------
+
+For every payload symbol the unit adds ``p`` to ``T`` (37 bits), ``p^2`` to
+``M`` (60 bits) and 1 to ``S``.
+
+The decision-directed tap folds the symbol into the first quadrant
+(``x = |r_i|``, ``y = |r_q|``) and forms projections in sixteenths of an LSB,
+with ``K45 = 23170``, ``C15 = 31651`` and ``S15 = 8481``::
+
+   u = floor(((x + y) K45 + 1024) / 2048)
+   a = floor((x C15 + y S15 + 1024) / 2048)
+   b = floor((x S15 + y C15 + 1024) / 2048)
+
+The outer projection ``po`` is ``u`` for QPSK, ``max(16 x, 16 y, u)`` for 8PSK
+and ``max(a, u, b)`` for 16APSK. The gains are
+``g = floor((floor(amp R / 2^11) + 1) / 2)`` for the outer radius ``R``
+(``2^14`` for QPSK and 8PSK, ``R2`` for 16APSK) and for ``R1``, in eighths of
+an LSB. The metric of a ring is ``g^2 - g po`` (inner ring: ``g^2 - g u``), the
+squared distance to the nearest point minus ``64 p``, in 1/64 LSB squared. The
+tap adds the smaller ring metric (the outer one for QPSK and 8PSK) to ``D``.
+
+Es/N0
+-----
+
+When the last symbol has passed the tap the unit normalizes the moments with
+``h = max(0, msb(T) - 16)``, ``t = floor(T / 2^h)`` and
+``w = floor(M / 4^h)``, and forms ``G = 2 t^2 - S w``. ``q`` is the integer
+square root of ``G``, or 0 when ``G <= 0``, and ``d = floor(c t / 2^14) - q``.
+Three estimates follow, in log2 units with 12 fraction bits, where ``X``,
+``n``, ``v`` and ``E`` are the burst's final data-aided values and
+``Et = E + 128 T + 2 D``::
+
+   LDA  = 2 log2(X) + 24576 - 2 log2(n) - log2(E)  + log2(v)
+   LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + S)
+   LMOM = log2(q) - log2(d)
+
+``LMOM`` is ``LMIN = -27213`` when ``q = 0`` and ``LMAX = 81640`` when
+``d <= 0``. ``LDA`` chooses the estimate:
+
+============= ============== ============== ============== =====================
+constellation LDD from       LDA from       LMOM from      below
+============= ============== ============== ============== =====================
+QPSK          12246 (9 dB)   not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
+8PSK          17689 (13 dB)  not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
+16APSK        20410 (15 dB)  14967 (11 dB)  not used       ``(LMOM + LDA) / 2``
+============= ============== ============== ============== =====================
+
+The average is floored. The chosen value is clamped to ``[LMIN, LMAX]``
+(-20 dB to 60 dB) and converted to decibels with 8 fraction bits as
+``floor((L 12330 + 32768) / 65536)``, which is written to the descriptor's
+Es/N0 field.
+
+The moment estimate serves the low end, where decisions are unreliable and the
+known symbols are too few. The decision-directed residual serves the high end,
+where the fourth moment of 16APSK no longer separates signal from noise. For
+16APSK between 11 and 15 dB the decisions are still biased and the data-aided
+estimate alone is used.
+
+Demapper
+--------
+
+For each payload symbol the demapper computes the projections ``u``, ``v``
+(with ``x - y``), ``a``, ``b``, ``c = x C15 - y S15`` and ``d = x S15 - y C15``
+on the signed symbol, each rounded to sixteenths as above, and the gains of the
+outer and inner rings from ``snr_amp_ref``. Two shared multipliers form the
+eight products ``g p`` over four clocks and a third forms ``g^2``. The metric of
+a point at angle ``θ`` on a ring with gain ``g`` is ``g^2 - g P(θ)``, where
+``P(θ)`` is the projection at that angle, for example ``-v`` at 135 degrees.
+For each coded bit the demapper takes the smallest metric over the points with
+the bit at 1 and over those with the bit at 0, and::
+
+   delta = min1 - min0                      (1/64 LSB squared)
+   llr = floor((delta (128 + f) + 2^(e + 12)) / 2^(e + 13))
+
+saturated to ``±(2^(LLR_WIDTH-1) - 1)``. Coded bit ``j`` is placed at
+``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. One
+multiplier scales the four bits over four clocks. The output follows the input
+by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
+clocks. ``demap_desc`` is the descriptor of the last payload symbol taken,
+which carries the final Es/N0 with the last symbol.
+
+Verification
+------------
+
+The unit testbench drives ``erh_snr`` and ``erh_demap`` together with bursts
+built in the testbench (known symbols and random payload, amplitude 300 to 500
+LSBs, Gaussian noise at a set Es/N0, 12-bit rounding). It checks the stream
+through the SNR unit, every LLR against a floating-point max-log computation
+on the demapper's inputs (within 1 LSB), LLR signs against the transmitted bits
+at high SNR, the fade flag, the abort and the Es/N0 estimate.
+
+The Es/N0 target is bias within 0.3 dB and standard deviation at most 0.5 dB
+from -2 to 16 dB. It is measured on QPSK 1/3 with ``K = 1024`` (1,542 payload
+symbols, 6 pilot blocks) and 16APSK 3/4 with ``K = 6144`` (2,051 payload
+symbols, 8 pilot blocks), 100 bursts a point in the long test.
+
+Results
+-------
+
+The long test with 100 bursts a point (simulator seed 0 of the Verilator build)
+gave the following Es/N0 errors in decibels.
+
+======== ============ =========== ============== =============
+Es/N0    QPSK bias    QPSK std    16APSK bias    16APSK std
+======== ============ =========== ============== =============
+-2       -0.01        0.63        0.08           0.70
+0        -0.05        0.47        -0.03          0.45
+2        0.02         0.37        -0.02          0.41
+4        -0.11        0.27        0.01           0.32
+6        0.00         0.26        0.00           0.33
+8        0.02         0.20        0.00           0.30
+10       0.01         0.22        -0.02          0.30
+12       -0.06        0.17        0.04           0.39
+14       -0.02        0.15        0.04           0.41
+16       -0.07        0.14        0.00           0.23
+======== ============ =========== ============== =============
+
+Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
+
+Known issues
+------------
+
+* At -2 dB neither named burst meets the 0.5 dB figure, so the long test
+  fails there. A floating-point study of an iterated soft-decision estimator
+  on the QPSK burst also stayed above 0.5 dB at -2 dB. The figure is kept.
+* Short bursts (``K = 256`` at rate 1/3) are expected to miss the figure below
+  about 6 dB, because the bound itself is above 0.5 dB. They are not in the
+  test yet.
+* With 8-symbol pilots the fade test raises false fades at low Es/N0 for
+  FADE_LEVEL values near 0.25, and a falsely faded pilot is left out of the
+  data-aided estimate. The testbench checks for false fades only from 6 dB up.

@@ -1,0 +1,71 @@
+module erh_demap_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic snr_sym_valid,
+    input logic [1:0] snr_sym_kind,
+    input logic snr_sym_abort,
+    input logic demap_llr_valid,
+    input logic [2:0] demap_llr_count,
+    input logic demap_llr_first,
+    input logic demap_llr_last,
+    input logic demap_llr_abort
+);
+
+  // input rate
+  property input_spacing;
+    @(posedge clk) disable iff (!rst_n) snr_sym_valid |=> !snr_sym_valid [* 3];
+  endproperty
+  assert property (input_spacing)
+  else $error("demapper input faster than one symbol per four clocks");
+
+  // output rate and shape
+  property output_spacing;
+    @(posedge clk) disable iff (!rst_n) demap_llr_valid |=> !demap_llr_valid [* 3];
+  endproperty
+  assert property (output_spacing)
+  else $error("llr output faster than one symbol per four clocks");
+
+  assert property (@(posedge clk) disable iff (!rst_n) demap_llr_valid |-> demap_llr_count inside {3'd2, 3'd3, 3'd4})
+  else $error("llr count out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (demap_llr_first || demap_llr_last) |-> demap_llr_valid)
+  else $error("first or last without valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) demap_llr_abort |-> !demap_llr_valid)
+  else $error("abort together with valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) snr_sym_abort |-> !snr_sym_valid)
+  else $error("snr abort together with valid");
+
+  // burst framing on the llr side
+  int llr_out;
+  bit burst_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_out <= 0;
+      burst_open <= 1'b0;
+    end else begin
+      if (demap_llr_valid) begin
+        if (demap_llr_first && llr_out != 0 && burst_open) $error("llr first inside an open burst");
+        llr_out <= demap_llr_first ? 1 : llr_out + 1;
+        burst_open <= !demap_llr_last;
+      end
+      if (demap_llr_abort) burst_open <= 1'b0;
+    end
+  end
+
+endmodule
+
+bind erh_demap erh_demap_checker u_demap_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .snr_sym_valid(snr_sym_valid),
+    .snr_sym_kind(snr_sym_kind),
+    .snr_sym_abort(snr_sym_abort),
+    .demap_llr_valid(demap_llr_valid),
+    .demap_llr_count(demap_llr_count),
+    .demap_llr_first(demap_llr_first),
+    .demap_llr_last(demap_llr_last),
+    .demap_llr_abort(demap_llr_abort)
+);

@@ -1,0 +1,146 @@
+module erh_demap_ring (
+    input wire clk,
+    input wire rst_n,
+    input wire [7:0] cfg_ring_ratio,
+    output wire ring_ready,
+    output reg [15:0] ring_r1,
+    output reg [15:0] ring_r2,
+    output reg [15:0] ring_kurt_root
+);
+
+  localparam [40:0] RADIUS_LIMIT = 41'h100_0000_0000;
+  localparam [15:0] ONE_U14 = 16'h4000;
+
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_START = 4'd1;
+  localparam [3:0] STATE_SQUARE = 4'd2;
+  localparam [3:0] STATE_TEST = 4'd3;
+  localparam [3:0] STATE_OUTER = 4'd4;
+  localparam [3:0] STATE_POWER2 = 4'd5;
+  localparam [3:0] STATE_POWER4 = 4'd6;
+  localparam [3:0] STATE_KURT = 4'd7;
+  localparam [3:0] STATE_FINISH = 4'd8;
+  localparam [3:0] STATE_DONE = 4'd9;
+
+  reg [3:0] ring_state;
+  reg [7:0] ring_ratio_held;
+  reg ring_phase_root;
+  reg [17:0] ring_divisor;
+  reg [40:0] ring_limit;
+  reg [15:0] ring_root;
+  reg [3:0] ring_bit;
+  reg [31:0] ring_square;
+  reg [31:0] ring_r1_sq;
+  reg [31:0] ring_r2_sq;
+  reg [33:0] ring_r1_quad;
+  reg [33:0] ring_r2_quad;
+
+  wire [15:0] ring_candidate = ring_root | (16'd1 << ring_bit);
+  wire [49:0] ring_scaled = ring_square * ring_divisor;
+  wire ring_fits = ring_scaled <= {9'd0, ring_limit};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // full-width products whose low or high bits are dropped by the rounding below
+  wire [23:0] ring_outer_full = {8'd0, ring_root} * {16'd0, ring_ratio_held};
+  wire [31:0] ring_r1_sq_full = {16'd0, ring_r1} * {16'd0, ring_r1};
+  wire [31:0] ring_r2_sq_full = {16'd0, ring_r2} * {16'd0, ring_r2};
+  wire [47:0] ring_r1_quad_full = {16'd0, ring_r1_sq} * {16'd0, ring_r1_sq};
+  wire [47:0] ring_r2_quad_full = {16'd0, ring_r2_sq} * {16'd0, ring_r2_sq};
+  wire [35:0] ring_kurt_sum = {2'b00, ring_r1_quad} + {1'b0, ring_r2_quad, 1'b0} + {2'b00, ring_r2_quad};
+  wire [33:0] ring_kurt = ring_kurt_sum[35:2];
+  wire [33:0] ring_kurt_gap = {17'd0, ONE_U14, 1'b0} - ring_kurt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ring_ready = (ring_state == STATE_DONE) && (ring_ratio_held == cfg_ring_ratio);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_state <= STATE_IDLE;
+      ring_ratio_held <= 8'd0;
+      ring_phase_root <= 1'b0;
+      ring_divisor <= 18'd0;
+      ring_limit <= 41'd0;
+      ring_root <= 16'd0;
+      ring_bit <= 4'd0;
+      ring_square <= 32'd0;
+      ring_r1_sq <= 32'd0;
+      ring_r2_sq <= 32'd0;
+      ring_r1_quad <= 34'd0;
+      ring_r2_quad <= 34'd0;
+      ring_r1 <= 16'd0;
+      ring_r2 <= 16'd0;
+      ring_kurt_root <= 16'd0;
+    end else begin
+      case (ring_state)
+        STATE_IDLE, STATE_DONE: begin
+          if (ring_state == STATE_IDLE || ring_ratio_held != cfg_ring_ratio) begin
+            ring_state <= STATE_START;
+          end
+        end
+
+        // inner radius: largest r1 with r1^2 (1 + 3 gamma^2) <= 4
+        STATE_START: begin
+          ring_ratio_held <= cfg_ring_ratio;
+          ring_divisor <= 18'd1024 + 18'd3 * cfg_ring_ratio * cfg_ring_ratio;
+          ring_limit <= RADIUS_LIMIT;
+          ring_phase_root <= 1'b0;
+          ring_root <= 16'd0;
+          ring_bit <= 4'd15;
+          ring_state <= STATE_SQUARE;
+        end
+
+        STATE_SQUARE: begin
+          ring_square <= ring_candidate * ring_candidate;
+          ring_state  <= STATE_TEST;
+        end
+
+        STATE_TEST: begin
+          if (ring_fits) begin
+            ring_root <= ring_candidate;
+          end
+          if (ring_bit == 4'd0) begin
+            ring_state <= ring_phase_root ? STATE_FINISH : STATE_OUTER;
+          end else begin
+            ring_bit   <= ring_bit - 4'd1;
+            ring_state <= STATE_SQUARE;
+          end
+        end
+
+        STATE_FINISH: begin
+          ring_kurt_root <= ring_root;
+          ring_state <= STATE_DONE;
+        end
+
+        STATE_OUTER: begin
+          ring_r1 <= ring_root;
+          ring_r2 <= ring_outer_full[20:5];
+          ring_state <= STATE_POWER2;
+        end
+
+        STATE_POWER2: begin
+          ring_r1_sq <= {14'd0, ring_r1_sq_full[31:14]};
+          ring_r2_sq <= {14'd0, ring_r2_sq_full[31:14]};
+          ring_state <= STATE_POWER4;
+        end
+
+        STATE_POWER4: begin
+          ring_r1_quad <= ring_r1_quad_full[47:14];
+          ring_r2_quad <= ring_r2_quad_full[47:14];
+          ring_state   <= STATE_KURT;
+        end
+
+        // second root: sqrt(2 - kurtosis) for the moment estimator
+        STATE_KURT: begin
+          ring_divisor <= 18'd1;
+          ring_limit <= (ring_kurt >= {17'd0, ONE_U14, 1'b0}) ? 41'd0 : {ring_kurt_gap[26:0], 14'd0};
+          ring_phase_root <= 1'b1;
+          ring_root <= 16'd0;
+          ring_bit <= 4'd15;
+          ring_state <= STATE_SQUARE;
+        end
+
+        default: ring_state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,483 @@
+Interface
+=========
+
+Erhu-DEMOD is seen from outside through one sample input, one AXI4-Lite
+register port, one output stream and an interrupt, all on one clock. The host
+plans the apertures in which bursts are expected by writing entries into a
+64-entry ring. The block searches every aperture in ring order and sends one
+packet per committed entry on the output stream. The packet is a report,
+followed by the decoded payload when the burst was decoded or failed its CRC.
+
+Ports
+-----
+
+The top level is ``erh_top``. Every port is synchronous to ``clk`` except
+``rst_n``.
+
+========================== ===== ====== ==============================================================
+port                       width dir    meaning
+========================== ===== ====== ==============================================================
+``clk``                    1     in     clock, 360 MHz
+``rst_n``                  1     in     asynchronous reset, active low
+``test_mode``              1     in     holds every clock gate open for scan and test, 0 in operation
+``s_axis_sample_tvalid``   1     in     a sample is offered
+``s_axis_sample_tready``   1     out    high whenever the block is out of reset
+``s_axis_sample_tdata``    24    in     ``{Q[11:0], I[11:0]}``, two's complement
+``s_axis_sample_tlast``    1     in     this sample ends the capture
+``s_axil_awvalid``         1     in     write address valid
+``s_axil_awready``         1     out    write address ready
+``s_axil_awaddr``          12    in     byte address
+``s_axil_awprot``          3     in     ignored
+``s_axil_wvalid``          1     in     write data valid
+``s_axil_wready``          1     out    write data ready
+``s_axil_wdata``           32    in     write data
+``s_axil_wstrb``           4     in     byte strobes
+``s_axil_bvalid``          1     out    write response valid
+``s_axil_bready``          1     in     write response ready
+``s_axil_bresp``           2     out    OKAY (``00``) or SLVERR (``10``)
+``s_axil_arvalid``         1     in     read address valid
+``s_axil_arready``         1     out    read address ready
+``s_axil_araddr``          12    in     byte address
+``s_axil_arprot``          3     in     ignored
+``s_axil_rvalid``          1     out    read data valid
+``s_axil_rready``          1     in     read data ready
+``s_axil_rdata``           32    out    read data
+``s_axil_rresp``           2     out    OKAY (``00``) or SLVERR (``10``)
+``m_axis_out_tvalid``      1     out    an output beat is valid
+``m_axis_out_tready``      1     in     the sink takes the beat
+``m_axis_out_tdata``       64    out    report or payload data
+``m_axis_out_tkeep``       8     out    valid bytes of the beat
+``m_axis_out_tlast``       1     out    last beat of a packet
+``m_axis_out_tuser``       1     out    set on the four report beats, clear on payload beats
+``irq``                    1     out    level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+========================== ===== ====== ==============================================================
+
+Build parameters ``ENGINES``, ``MAX_K`` and ``LLR_WIDTH`` are described in the
+architecture and can be read back from the BUILD register.
+
+Sample input
+------------
+
+A sample is transferred in every clock in which ``s_axis_sample_tvalid`` and
+``s_axis_sample_tready`` are both high. The source must keep its average rate
+at or below one sample per four clocks, and it may deliver samples in
+consecutive clocks. Transferred samples enter an 8-entry input FIFO. A sample
+that finds the FIFO full is discarded and counted in CNT_OVERRUN, and it sets
+the OVERRUN interrupt. Note that ``tready`` stays high in that case, so the
+source never sees the overrun.
+
+The sample time is the count of samples that entered the FIFO since reset,
+modulo 2^32. The first sample after reset has time 0. A discarded sample does
+not advance the sample time. Aperture starts and the UW times in the reports
+use this count. SAMPLE_TIME reads the count of samples conditioned so far,
+which is the time of the next sample to leave the FIFO.
+
+``tlast`` marks the last sample of a capture. A burst whose filter tail has not
+been received when ``tlast`` arrives is truncated, and an aperture still open
+at ``tlast`` ends as not detected. Time continues across captures, and later
+apertures work normally once samples resume. The ``tlast`` of a discarded
+sample is lost with it.
+
+A sample whose I or Q value is ``-2048`` or ``+2047`` increments
+CNT_SATURATION once. Samples discarded by an overrun are not counted.
+
+Front-end conditioning
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each sample ``x`` (I and Q alike) passes DC removal and then the AGC gain.
+
+DC removal keeps an estimate ``D`` per component with 16 fraction bits, cleared
+by reset. With ``s = DC_CTRL.SHIFT`` greater than zero the output is
+``y = sat12(x - floor(D / 2^16))`` and the estimate then becomes
+``D + floor((x * 2^16 - D) / 2^s)``. With ``s = 0`` DC removal is bypassed,
+``y = x`` and ``D`` is held at zero.
+
+The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
+sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
+``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals
+AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
+takes one step each time the detector marks a sample as a noise-floor update.
+The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
+is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
+4095. The gain therefore changes only outside the planned occupancy, and never
+inside a planned burst. Because the step instant depends on the detector
+pipeline, a run that must match the reference model bit for bit keeps the AGC
+disabled. AGC_GAIN reads the gain in force.
+
+Output stream
+-------------
+
+Every committed plan entry produces exactly one packet, and packets leave in
+ring order. A packet starts with four report beats. Packets with outcome
+decoded or CRC failed continue with the payload. Every beat follows the
+AXI4-Stream rules: once ``m_axis_out_tvalid`` is high, the beat (``tdata``,
+``tkeep``, ``tlast`` and ``tuser``) holds until it is taken. The block never
+withdraws a beat. Backpressure from the sink can stop the decoder, but it never
+stops the sample input. Detections, drops and rejects that complete while
+earlier packets wait are held in the ring and leave in order.
+
+Report beats
+~~~~~~~~~~~~
+
+Report beats carry ``tuser[0] = 1`` and ``tkeep = 0xFF``. Unused bits are zero.
+
+==== ======= ============== ==================================================================
+beat bits    field          content
+==== ======= ============== ==================================================================
+0    31:0    START          aperture start, from entry word 0
+0    47:32   APLEN          aperture length, from entry word 1
+0    63:48   TERMINAL       terminal ID, from entry word 3
+1    15:0    KBITS          block size in bits, from entry word 2
+1    19:16   MODCOD         MODCOD index, from entry word 2
+1    25:20   SLOT           ring index of the entry, 0 to 63
+1    28:26   OUTCOME        outcome code
+1    32:29   REASON         reject reason, 0 unless the outcome is rejected
+1    33      CRC_OK         1 for decoded, 0 otherwise
+1    34      FADE           fade flag of the burst
+1    47:40   ITERATIONS     half-iterations run by the decoder
+1    63:48   ESN0           Es/N0 estimate, signed, in units of 1/256 dB
+2    31:0    UW_TIME        sample time of the detected UW start
+2    63:32   METRIC         detection statistic at the peak
+3    15:0    FREQ           frequency offset, signed, 65,536 equals the symbol rate
+3    31:16   TIMING         timing offset, signed, 4,096 equals one sample
+==== ======= ============== ==================================================================
+
+The fields are filled as follows:
+
+* START, APLEN, TERMINAL, KBITS, MODCOD and SLOT always hold the entry as
+  committed.
+* UW_TIME and METRIC are set for the outcomes decoded, CRC failed, truncated
+  and dropped, and are zero for not detected and rejected.
+* FADE, ITERATIONS, ESN0, FREQ and TIMING are set for decoded and CRC failed
+  and are zero otherwise.
+
+Outcomes
+~~~~~~~~
+
+===== ================ =================================================================
+code  outcome          meaning
+===== ================ =================================================================
+0     decoded          the burst was decoded and its CRC-24 holds
+1     CRC failed       the burst was decoded and its CRC-24 fails
+2     not detected     no UW was found in the aperture
+3     truncated        the capture ended before the burst and its filter tail were received
+4     dropped          the burst was detected while every LLR bank was busy
+5     rejected         the entry failed validation and was never armed
+===== ================ =================================================================
+
+Code 7 is used inside the block for a burst held in an LLR bank and never
+appears in a report.
+
+Payload beats
+~~~~~~~~~~~~~
+
+Decoded and CRC-failed packets continue with ``K - 24`` payload bits in
+``K / 64`` beats with ``tuser[0] = 0``. Payload bit ``j`` is ``d[j]`` of the
+air interface and is placed in payload beat ``floor(j / 64)`` at bit
+``j mod 64``. Because ``K`` is a multiple of 64, the last beat carries 40 bits,
+``tkeep`` is ``0x1F`` on it and bits 63:40 are zero. Every other payload beat
+has ``tkeep = 0xFF``. A CRC-failed payload carries the decoder's hard decisions
+as they are.
+
+``tlast`` is set on the last beat of each packet, which is report beat 3 for a
+packet without payload.
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned byte addresses. Address bits 1:0
+are ignored. Bits not listed read as zero and ignore writes.
+
+The access types are:
+
+* RO, read only. A write is ignored and answered OKAY.
+* RW, read and write. Bytes whose ``wstrb`` bit is clear keep their value.
+* W1C, a written 1 clears the bit, in strobed bytes only.
+* WC, a counter. Any write clears it to zero, whatever its data and strobes.
+
+Every address not in the map answers SLVERR, and a read of it returns zero.
+
+========= ================= ====== ============== =================================================
+address   register          access reset          content
+========= ================= ====== ============== =================================================
+``0x000`` ID                RO     ``0x45524844`` block identifier
+``0x004`` BUILD             RO     build          build parameters
+``0x008`` CTRL              RW     ``0x00000000`` enable bits
+``0x00C`` STATUS            RO     live           bank states and activity
+``0x010`` IRQ_STATUS        W1C    ``0x00000000`` interrupt causes
+``0x014`` IRQ_ENABLE        RW     ``0x00000000`` interrupt mask, bit for bit
+``0x018`` PLAN_PROD         RW     ``0x00000000`` producer index, bits 6:0
+``0x01C`` PLAN_CONS         RO     ``0x00000000`` consumer index, bits 6:0
+``0x020`` AGC_TARGET        RW     ``0x00000200`` AGC target for ``|z_I| + |z_Q|``, bits 15:0
+``0x024`` AGC_CTRL          RW     ``0x01000008`` SHIFT in bits 3:0, GAIN_INIT in bits 27:16
+``0x028`` DC_CTRL           RW     ``0x00000000`` SHIFT in bits 3:0, 0 bypasses DC removal
+``0x030`` FLOOR_INIT        RW     ``0x00010000`` noise floor after reset, bits 23:0
+``0x034`` DET_K             RW     ``0x00001000`` threshold factor, unsigned with 8 fraction bits
+``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
+``0x03C`` FLOOR_GATE        RW     ``0x00000040`` gate factor, bits 7:0, 4 fraction bits
+``0x040`` DET_ENERGY        RW     ``0x00000020`` energy factor, bits 7:0, 8 fraction bits
+``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
+``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
+``0x04C`` EXT_SCALE         RW     ``0x0000000B`` extrinsic scale in sixteenths, bits 4:0
+``0x050`` ITER_CAP          RW     ``0x00000008`` full iterations per block, bits 4:0
+``0x054`` SYNC_TIMING       RW     ``0x00000408`` timing loop gains, bits 15:0
+``0x058`` SYNC_PHASE        RW     ``0x00000408`` phase loop gains, bits 15:0
+``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
+``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, bits 4:0 each
+``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
+``0x104`` CNT_SATURATION    WC     ``0x00000000`` samples at an ADC rail
+``0x108`` CNT_DETECTED      WC     ``0x00000000`` apertures in which a UW was detected
+``0x10C`` CNT_NOT_DETECTED  WC     ``0x00000000`` reports with outcome not detected
+``0x110`` CNT_DECODED       WC     ``0x00000000`` reports with outcome decoded
+``0x114`` CNT_CRC_FAILED    WC     ``0x00000000`` reports with outcome CRC failed
+``0x118`` CNT_TRUNCATED     WC     ``0x00000000`` reports with outcome truncated
+``0x11C`` CNT_DROPPED       WC     ``0x00000000`` reports with outcome dropped
+``0x120`` CNT_REJECTED      WC     ``0x00000000`` reports with outcome rejected
+``0x140`` SAMPLE_TIME       RO     ``0x00000000`` samples conditioned since reset
+``0x144`` FLOOR             RO     live           current noise floor, bits 23:0
+``0x148`` AGC_GAIN          RO     ``0x00000100`` AGC gain in force, bits 11:0
+``0x400`` PLAN entries      RW     ``0x00000000`` 64 entries of four words
+========= ================= ====== ============== =================================================
+
+Counters are 32 bits wide and wrap at 2^32. CNT_DETECTED counts when the
+detector resolves an aperture as detected. The outcome counters count when the
+last beat of the report leaves.
+
+Identification and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ============ ======================================================
+bits  BUILD field  content
+===== ============ ======================================================
+7:0   ENGINES      log-MAP engines (2, 4 or 8)
+15:8  MAX_K        largest block size divided by 64 (32 or 96)
+19:16 LLR_WIDTH    LLR width in bits (5, 6 or 7)
+===== ============ ======================================================
+
+===== ============ ======================================================
+bits  STATUS field content
+===== ============ ======================================================
+5:0   BANK_STATE   state of LLR bank ``b`` in bits ``2b+1:2b``: 0 free,
+                   1 filling, 2 full, 3 decoding
+8     ARMED        an entry is armed at the detector
+9     DECODING     the decoder is running a block
+10    RING_EMPTY   PLAN_CONS equals PLAN_PROD
+22:16 PENDING      committed entries not yet reported, 0 to 64
+===== ============ ======================================================
+
+Control
+~~~~~~~
+
+===== ============ ======================================================
+bits  CTRL field   content
+===== ============ ======================================================
+0     ENABLE       1 lets the block validate and arm plan entries
+1     AGC_ENABLE   1 lets the AGC loop adapt
+===== ============ ======================================================
+
+While ENABLE is 0 no entry is validated or armed. Committed entries wait, and
+an entry already armed runs to its outcome. The other units run whatever the
+value of ENABLE.
+
+ITER_CAP and EXT_SCALE take bits 7:0 of the written data. ITER_CAP values 0 and
+above 16 are stored as 1 and 16, and EXT_SCALE values above 16 are stored as 16. SYNC_TIMING and SYNC_PHASE hold the proportional gain in
+bits 7:0 and the integral gain in bits 15:8 of the timing and phase loops.
+MODCOD_THRESH (signed Es/N0 in units of 1/256 dB, one word per MODCOD) and
+MARGIN_TABLE (an iteration cap per word) are held for the SNR-margin iteration
+cap. In this release the decoder caps every block at ITER_CAP.
+
+Interrupts
+~~~~~~~~~~
+
+==== ============ =====================================================================
+bit  cause        set when
+==== ============ =====================================================================
+0    REPORT       the last beat of any packet leaves
+1    OVERRUN      a sample is discarded at the full input FIFO
+2    DROPPED      the last beat of a packet with outcome dropped leaves
+3    REJECTED     the last beat of a packet with outcome rejected leaves
+4    CRC_FAILED   the last beat of a packet with outcome CRC failed leaves
+5    RING_EMPTY   PLAN_CONS advances to equal PLAN_PROD
+==== ============ =====================================================================
+
+IRQ_STATUS bits are set by their cause whatever IRQ_ENABLE holds. ``irq`` is
+high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+Plan ring
+---------
+
+The plan is a ring of 64 entries at ``0x400 + 16 n`` for entry ``n``. PLAN_PROD
+and PLAN_CONS are 7-bit indices. Bits 5:0 give the entry and bit 6 is a wrap
+bit, so the ring holds ``(PLAN_PROD - PLAN_CONS) mod 128`` committed entries,
+from 0 to 64. An entry is committed when PLAN_PROD moves past it, and it is
+owned by the block from that write until the last beat of its report has left.
+PLAN_CONS then advances by one. An entry that is not owned is free.
+
+Entry words
+~~~~~~~~~~~
+
+====== ======= ========== ==============================================
+offset bits    field      content
+====== ======= ========== ==============================================
+0x0    31:0    START      aperture start, a sample time
+0x4    15:0    APLEN      aperture length in samples, 1 to 2,048
+0x8    15:0    KBITS      information block size ``K`` in bits
+0x8    19:16   MODCOD     MODCOD index
+0xC    15:0    TERMINAL   terminal ID, returned in the report
+====== ======= ========== ==============================================
+
+The aperture holds the sample times at which the first UW sample may arrive,
+from START to ``START + APLEN - 1``. Entry words can be read at any time.
+
+Host procedure
+~~~~~~~~~~~~~~
+
+The host writes the four words of one or more free entries, then writes
+PLAN_PROD with the index one past the last of them. It learns of reports from
+the output stream and may read PLAN_CONS or take the REPORT interrupt to find
+free entries. Entries must be committed in aperture order, before the detector
+has passed their start.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+A refused write answers SLVERR and changes nothing.
+
+* A write to a word of an owned entry is refused. Ownership is judged in the
+  clock in which the write is performed, and an entry whose report ends in that
+  same clock is still owned.
+* A write to PLAN_PROD is refused unless
+  ``(PLAN_PROD - PLAN_CONS) mod 128 <= (new - PLAN_CONS) mod 128 <= 64``. This
+  refuses a write that would overfill the ring or move the index backwards. A
+  write of the current value is accepted and changes nothing. A write with
+  ``wstrb[0]`` clear is ignored and answered OKAY.
+
+Validation
+~~~~~~~~~~
+
+While ENABLE is 1 the block takes committed entries in ring order and checks
+each one before it arms it at the detector. The first failing check names the
+reason:
+
+====== ================= =============================================================
+reason name              the entry is rejected when
+====== ================= =============================================================
+1      MODCOD            MODCOD is 12 or above
+2      SIZE_UNLISTED     KBITS is not one of the 32 listed block sizes
+3      SIZE_ABOVE_MAX    KBITS is above the build's MAX_K
+4      APLEN_ZERO        APLEN is 0
+5      APLEN_LONG        APLEN is above 2,048
+6      ORDER             START is not later than the reference start
+7      LATE              the aperture can no longer be searched
+====== ================= =============================================================
+
+A rejected entry is never armed and takes no detector time. Its report leaves
+in ring order with outcome rejected.
+
+Start order
+~~~~~~~~~~~
+
+Sample times are compared modulo 2^32. Time ``a`` is later than ``b`` when
+``(a - b) mod 2^32`` lies between 1 and 2^31 - 1. The reference start is the
+START of the latest entry that passed the checks 1 to 6. It is valid from then
+until reset, or until the detector's search time is later than it by 2^30
+samples or more (about 12 s at 90 Msps). While it is not valid, rule 6 does not
+apply. A long gap between passes therefore never rejects a valid entry.
+
+Late entries
+~~~~~~~~~~~~
+
+The detector publishes its search time (the earliest UW start whose statistic
+it has not yet produced) and a lower bound on the next UW start. The bound is
+the previous detected UW start plus that burst's length, or the end of the
+previous aperture when nothing was detected. An entry is late, and rejected
+with reason 7, when the search time is later than its START and either no bound
+is in force or the search time is also later than the bound. This is the rule
+that the later of START and the bound has passed, with both times compared
+against the search time. A bound stops being in force when the search time is later than it
+by 2^30 samples or more. The late rule is applied once the previous entry has
+resolved. An entry must reach validation less than 2^31 samples (about 23 s at
+90 Msps) after its START, because an older START reads as a future one.
+
+Checks 1 to 6 of the next entry are made while the current one is still armed.
+The entry is offered to the detector as soon as it is not late against the
+bound then in force, so it can be armed in the clock after the current one
+resolves and no candidate is lost. Because the bound only moves forward, an
+entry that is not late against the old bound is not late against the new one
+either. The late rejection itself waits until the detector has resolved the
+previous entry and published its new bound.
+
+Planned occupancy
+~~~~~~~~~~~~~~~~~
+
+The noise floor never learns from a sample inside the planned occupancy of a
+committed entry. The occupancy of an entry runs from START to
+``START + APLEN + B + 41``, exclusive, where ``B`` is the burst length in
+samples of its MODCOD and block size (the largest burst length of the table
+when either is invalid) and 41 covers the filter tail and the matched filter.
+An entry counts from its commit until its report leaves. Occupancies are
+scanned in ring order, so an entry whose start is out of time order covers its
+samples only once the entries before it have started.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and in
+the first clock after it rises, ``s_axis_sample_tready``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``
+and ``m_axis_out_tvalid`` are low. A reset clears the plan ring (PLAN_PROD and
+PLAN_CONS to 0 and the entry words to 0), every register to its reset value,
+the counters, the interrupt status, the input FIFO, the LLR banks and every
+burst in flight. No report is produced for an entry that was committed before
+the reset. An output packet or an AXI4-Lite transaction in progress is cut
+short, so the host and the sink must be reset with ``rst_n``.
+
+AXI4-Lite behaviour
+-------------------
+
+The write address and write data channels are accepted independently and in
+either order. The block holds one write at a time. Once it has taken both the
+address and the data it performs the write and raises ``bvalid``, and it takes
+no further address or data until the response has been accepted. Reads are
+likewise taken one at a time, and ``rvalid`` follows ``arready`` by at least
+one clock. A read and a write presented together both complete, in any order.
+A read of a register that a write changes in the same clock may return either
+value.
+
+A written value is in force from the clock in which ``bvalid`` rises. A read
+returns the state at the end of the clock before the read is performed, so a
+read in the clock of an update by the block returns the value before the
+update.
+
+Concurrent events
+-----------------
+
+============================================= ================================================================
+event                                         result
+============================================= ================================================================
+write to an owned entry                       refused with SLVERR, the entry is unchanged
+PLAN_PROD write that overfills the ring       refused with SLVERR, PLAN_PROD is unchanged
+PLAN_PROD write in the clock PLAN_CONS moves  judged against PLAN_CONS before it moves
+counter read in the clock it increments       returns the value before the increment
+counter clear in the clock it increments      the counter holds 1
+IRQ_STATUS clear in the clock its cause fires the bit stays set
+AW and AR presented together                  both complete, order free
+write address and data                        accepted in either order
+============================================= ================================================================
+
+Registers may be changed while traffic runs. They take effect as follows:
+
+================================================================= =================================================
+registers                                                         take effect
+================================================================= =================================================
+CTRL, IRQ_ENABLE                                                  in the next clock
+AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end
+FLOOR_INIT                                                        until the first floor update after reset
+DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
+SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO                   from the next burst start at the synchronizer
+EXT_SCALE, ITER_CAP                                               from the next block taken by the decoder
+================================================================= =================================================
+
+A change never applies to part of a burst or of a block. The floor follows
+FLOOR_INIT from reset until its first update, so FLOOR_INIT must be written
+before samples arrive. A later write has no effect until the next reset.

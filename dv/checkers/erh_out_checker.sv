@@ -1,0 +1,145 @@
+module erh_out_checker #(
+    parameter ENGINES = 8,
+    parameter MAX_K = 6144,
+    parameter LANE_ADDR_WIDTH = $clog2(MAX_K / ENGINES)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       out_hd_ready,
+    input logic                       iter_hd_valid,
+    input logic [LANE_ADDR_WIDTH-1:0] iter_hd_addr,
+    input logic                       iter_hd_last,
+    input logic [               65:0] iter_hd_desc,
+    input logic                       plan_rec_valid,
+    input logic                       out_rec_ready,
+    input logic [              160:0] plan_rec,
+    input logic                       out_done_valid,
+    input logic                       m_axis_out_tvalid,
+    input logic                       m_axis_out_tready,
+    input logic [               63:0] m_axis_out_tdata,
+    input logic [                7:0] m_axis_out_tkeep,
+    input logic                       m_axis_out_tlast,
+    input logic [                0:0] m_axis_out_tuser,
+    input logic                       fifo_push,
+    input logic                       fifo_full,
+    input logic                       fifo_pop,
+    input logic                       fifo_empty
+);
+
+  `include "erh_defs.vh"
+
+  logic copying;
+  logic [LANE_ADDR_WIDTH-1:0] next_addr;
+  logic [15:0] beat_index;
+  logic [5:0] block_slots[0:3];
+  logic [5:0] record_slots[0:3];
+  logic [2:0] blocks_in;
+  logic [2:0] records_in;
+  logic [2:0] pairs_out;
+
+  wire beat_taken = m_axis_out_tvalid && m_axis_out_tready;
+  wire record_banked = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] == ERH_OUTCOME_BANKED;
+  wire block_in = iter_hd_valid && iter_hd_last;
+  wire record_in = plan_rec_valid && out_rec_ready && record_banked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copying <= 1'b0;
+      next_addr <= '0;
+      beat_index <= 16'd0;
+      blocks_in <= 3'd0;
+      records_in <= 3'd0;
+      pairs_out <= 3'd0;
+    end else begin
+      if (iter_hd_valid) begin
+        copying   <= !iter_hd_last;
+        next_addr <= iter_hd_last ? '0 : iter_hd_addr + 1'b1;
+      end
+      if (beat_taken) beat_index <= m_axis_out_tlast ? 16'd0 : beat_index + 16'd1;
+      if (block_in) begin
+        block_slots[blocks_in[1:0]] <= iter_hd_desc[ERH_DESC_SLOT_LSB+:ERH_SLOT_WIDTH];
+        blocks_in <= blocks_in + 3'd1;
+      end
+      if (record_in) begin
+        record_slots[records_in[1:0]] <= plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
+        records_in <= records_in + 3'd1;
+      end
+      if (blocks_in != pairs_out && records_in != pairs_out) begin
+        assert (block_slots[pairs_out[1:0]] == record_slots[pairs_out[1:0]])
+        else
+          $error(
+              "decoded block for slot %0d met the record of slot %0d",
+              block_slots[pairs_out[1:0]],
+              record_slots[pairs_out[1:0]]
+          );
+        pairs_out <= pairs_out + 3'd1;
+      end
+    end
+  end
+
+  // output stream
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      assert (m_axis_out_tvalid !== 1'b1)
+      else $error("output beat in reset");
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid && !m_axis_out_tready |=> m_axis_out_tvalid && $stable(
+      m_axis_out_tdata
+  ) && $stable(
+      m_axis_out_tkeep
+  ) && $stable(
+      m_axis_out_tlast
+  ) && $stable(
+      m_axis_out_tuser
+  ))
+  else $error("output beat changed before tready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid |-> m_axis_out_tuser[0] == (beat_index < 16'd4))
+  else $error("tuser does not mark exactly the four report beats");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid && m_axis_out_tuser[0] |-> m_axis_out_tkeep == 8'hff)
+  else $error("report beat with partial tkeep");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid && m_axis_out_tkeep != 8'hff |-> m_axis_out_tkeep == 8'h1f && m_axis_out_tlast)
+  else $error("partial tkeep other than on the last payload beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid && m_axis_out_tlast |-> beat_index >= 16'd3)
+  else $error("packet shorter than a report");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_taken && m_axis_out_tlast |=> out_done_valid)
+  else $error("no out_done after a last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_done_valid |-> $past(
+      beat_taken && m_axis_out_tlast
+  ))
+  else $error("out_done without a last beat");
+
+  // beat fifo
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push && fifo_full))
+  else $error("beat fifo overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && fifo_empty))
+  else $error("beat fifo underflow");
+
+  // hard-decision copy
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iter_hd_valid && !copying |-> out_hd_ready && iter_hd_addr == '0)
+  else $error("copy started without a free half or away from address 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iter_hd_valid && copying |-> iter_hd_addr == next_addr)
+  else $error("copy address out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iter_hd_valid && !iter_hd_last |=> iter_hd_valid)
+  else $error("copy stalled");
+
+endmodule

@@ -1,0 +1,482 @@
+module erh_plan_axil #(
+    parameter ENGINES = 8,
+    parameter MAX_K = 6144,
+    parameter LLR_WIDTH = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output reg         s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output reg  [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output reg         s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output reg  [31:0] s_axil_rdata,
+    output reg  [ 1:0] s_axil_rresp,
+    output wire        irq,
+
+    output reg        cfg_enable,
+    output reg        cfg_agc_enable,
+    output reg [15:0] cfg_agc_target,
+    output reg [ 3:0] cfg_agc_shift,
+    output reg [11:0] cfg_agc_gain_init,
+    output reg [ 3:0] cfg_dc_shift,
+    output reg [23:0] cfg_floor_init,
+    output reg [15:0] cfg_det_k,
+    output reg [ 3:0] cfg_floor_shift,
+    output reg [ 7:0] cfg_floor_gate,
+    output reg [ 7:0] cfg_det_energy,
+    output reg [15:0] cfg_sync_timing,
+    output reg [15:0] cfg_sync_phase,
+    output reg [ 7:0] cfg_fade_level,
+    output reg [ 7:0] cfg_ring_ratio,
+    output reg [ 4:0] cfg_ext_scale,
+    output reg [ 4:0] cfg_iter_cap,
+
+    input wire [31:0] ing_time,
+    input wire [11:0] ing_gain,
+    input wire        ing_overrun_inc,
+    input wire        ing_saturation_inc,
+    input wire [23:0] det_floor,
+    input wire        det_detected_inc,
+    input wire [ 5:0] llr_bank_state,
+    input wire        iter_busy,
+    input wire        out_done_valid,
+    input wire [ 2:0] out_done_outcome,
+
+    output reg         host_wr_en,
+    output wire [ 5:0] host_wr_slot,
+    output wire [ 1:0] host_wr_word,
+    output wire [31:0] host_wr_data,
+    output wire [ 3:0] host_wr_strb,
+    input  wire        host_wr_owned,
+    output reg         host_prod_wr_en,
+    output wire [ 6:0] host_prod_wr_value,
+    input  wire        host_prod_wr_ok,
+    output wire [ 5:0] host_rd_slot,
+    output wire [ 1:0] host_rd_word,
+    input  wire [31:0] host_rd_data,
+
+    input wire [6:0] ring_prod,
+    input wire [6:0] ring_cons,
+    input wire [6:0] ring_pending,
+    input wire       ring_armed,
+    input wire       ring_empty_event
+);
+
+  // the shared include files define more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [31:0] ID_VALUE = 32'h45524844;
+  localparam integer BUILD_BLOCKS = MAX_K / 64;
+  localparam [7:0] BUILD_ENGINES = ENGINES[7:0];
+  localparam [7:0] BUILD_MAX_K = BUILD_BLOCKS[7:0];
+  localparam [3:0] BUILD_LLR_WIDTH = LLR_WIDTH[3:0];
+  localparam [31:0] BUILD_VALUE = {12'd0, BUILD_LLR_WIDTH, BUILD_MAX_K, BUILD_ENGINES};
+  localparam THRESH_WORDS = ERH_MODCOD_COUNT;
+  localparam MARGIN_WORDS = 16;
+  localparam COUNTERS = 9;
+  localparam [9:0] THRESH_INDEX = ERH_REG_MODCOD_THRESH[11:2];
+  localparam [9:0] MARGIN_INDEX = ERH_REG_MARGIN_TABLE[11:2];
+  localparam [9:0] COUNTER_INDEX = ERH_REG_CNT_OVERRUN[11:2];
+
+  // reset values
+  localparam [15:0] AGC_TARGET_RESET = 16'h0200;
+  localparam [3:0] AGC_SHIFT_RESET = 4'd8;
+  localparam [11:0] AGC_GAIN_INIT_RESET = 12'h100;
+  localparam [23:0] FLOOR_INIT_RESET = 24'h010000;
+  localparam [15:0] DET_K_RESET = 16'h1000;
+  localparam [3:0] FLOOR_SHIFT_RESET = 4'd11;
+  localparam [7:0] FLOOR_GATE_RESET = 8'h40;
+  localparam [7:0] DET_ENERGY_RESET = 8'h20;
+  localparam [7:0] FADE_LEVEL_RESET = 8'h40;
+  localparam [7:0] RING_RATIO_RESET = 8'h5b;
+  localparam [4:0] EXT_SCALE_RESET = 5'd11;
+  localparam [4:0] ITER_CAP_RESET = 5'd8;
+  localparam [15:0] SYNC_GAINS_RESET = 16'h0408;
+  localparam [4:0] MARGIN_RESET = 5'd8;
+
+  function [31:0] merge_bytes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strobes;
+    integer b;
+    begin
+      for (b = 0; b < 4; b = b + 1) begin
+        merge_bytes[b*8+:8] = strobes[b] ? new_value[b*8+:8] : old_value[b*8+:8];
+      end
+    end
+  endfunction
+
+  function [4:0] limit_sixteen;
+    input [7:0] value;
+    input zero_to_one;
+    begin
+      if (value > 8'd16) limit_sixteen = 5'd16;
+      else if (zero_to_one & (value == 8'd0)) limit_sixteen = 5'd1;
+      else limit_sixteen = value[4:0];
+    end
+  endfunction
+
+  integer        i;
+
+  // bus state
+  reg            bus_open;
+  reg            aw_full;
+  reg     [11:2] aw_addr;
+  reg            w_full;
+  reg     [31:0] w_data;
+  reg     [ 3:0] w_strb;
+  reg            ar_full;
+  reg     [11:2] ar_addr;
+
+  assign s_axil_awready = bus_open & ~aw_full & ~s_axil_bvalid;
+  assign s_axil_wready  = bus_open & ~w_full & ~s_axil_bvalid;
+  assign s_axil_arready = bus_open & ~ar_full & ~s_axil_rvalid;
+
+  wire write_go = aw_full & w_full & ~s_axil_bvalid;
+  wire read_go = ar_full & ~s_axil_rvalid;
+  wire [9:0] write_index = aw_addr[11:2];
+  wire [9:0] read_index = ar_addr[11:2];
+  wire write_entry = aw_addr[11:10] == 2'b01;
+  wire read_entry = ar_addr[11:10] == 2'b01;
+
+  assign host_wr_slot = aw_addr[9:4];
+  assign host_wr_word = aw_addr[3:2];
+  assign host_wr_data = w_data;
+  assign host_wr_strb = w_strb;
+  assign host_prod_wr_value = w_data[6:0];
+  assign host_rd_slot = ar_addr[9:4];
+  assign host_rd_word = ar_addr[3:2];
+
+  // registers
+  reg [ERH_IRQ_WIDTH-1:0] irq_status;
+  reg [ERH_IRQ_WIDTH-1:0] irq_enable;
+  reg [15:0] modcod_thresh[0:THRESH_WORDS-1];
+  reg [4:0] margin_table[0:MARGIN_WORDS-1];
+  reg [31:0] counter[0:COUNTERS-1];
+
+  assign irq = |(irq_status & irq_enable);
+
+  // write decode
+  reg write_mapped;
+  reg write_refused;
+  reg [31:0] write_old;
+
+  wire write_thresh = (write_index >= THRESH_INDEX) & (write_index < THRESH_INDEX + THRESH_WORDS);
+  wire write_margin = (write_index >= MARGIN_INDEX) & (write_index < MARGIN_INDEX + MARGIN_WORDS);
+  wire write_counter = (write_index >= COUNTER_INDEX) & (write_index < COUNTER_INDEX + COUNTERS);
+  wire [3:0] write_thresh_word = write_index[3:0] - THRESH_INDEX[3:0];
+  wire [3:0] write_margin_word = write_index[3:0] - MARGIN_INDEX[3:0];
+  wire [3:0] write_counter_word = write_index[3:0] - COUNTER_INDEX[3:0];
+
+  always @(*) begin
+    write_mapped = 1'b1;
+    write_refused = 1'b0;
+    write_old = 32'd0;
+    if (write_entry) begin
+      write_refused = host_wr_owned;
+    end else if (write_thresh) begin
+      write_old = {16'd0, modcod_thresh[write_thresh_word]};
+    end else if (write_margin) begin
+      write_old = {27'd0, margin_table[write_margin_word]};
+    end else if (write_counter) begin
+      write_old = 32'd0;
+    end else begin
+      case (write_index)
+        ERH_REG_ID[11:2], ERH_REG_BUILD[11:2], ERH_REG_STATUS[11:2], ERH_REG_PLAN_CONS[11:2],
+        ERH_REG_SAMPLE_TIME[11:2], ERH_REG_FLOOR[11:2], ERH_REG_AGC_GAIN[11:2]:
+        write_old = 32'd0;
+        ERH_REG_CTRL[11:2]: write_old = {30'd0, cfg_agc_enable, cfg_enable};
+        ERH_REG_IRQ_STATUS[11:2]: write_old = 32'd0;
+        ERH_REG_IRQ_ENABLE[11:2]: write_old = {26'd0, irq_enable};
+        ERH_REG_PLAN_PROD[11:2]: write_refused = w_strb[0] & ~host_prod_wr_ok;
+        ERH_REG_AGC_TARGET[11:2]: write_old = {16'd0, cfg_agc_target};
+        ERH_REG_AGC_CTRL[11:2]: write_old = {4'd0, cfg_agc_gain_init, 12'd0, cfg_agc_shift};
+        ERH_REG_DC_CTRL[11:2]: write_old = {28'd0, cfg_dc_shift};
+        ERH_REG_FLOOR_INIT[11:2]: write_old = {8'd0, cfg_floor_init};
+        ERH_REG_DET_K[11:2]: write_old = {16'd0, cfg_det_k};
+        ERH_REG_FLOOR_CTRL[11:2]: write_old = {28'd0, cfg_floor_shift};
+        ERH_REG_FLOOR_GATE[11:2]: write_old = {24'd0, cfg_floor_gate};
+        ERH_REG_DET_ENERGY[11:2]: write_old = {24'd0, cfg_det_energy};
+        ERH_REG_FADE_LEVEL[11:2]: write_old = {24'd0, cfg_fade_level};
+        ERH_REG_RING_RATIO[11:2]: write_old = {24'd0, cfg_ring_ratio};
+        ERH_REG_EXT_SCALE[11:2]: write_old = {27'd0, cfg_ext_scale};
+        ERH_REG_ITER_CAP[11:2]: write_old = {27'd0, cfg_iter_cap};
+        ERH_REG_SYNC_TIMING[11:2]: write_old = {16'd0, cfg_sync_timing};
+        ERH_REG_SYNC_PHASE[11:2]: write_old = {16'd0, cfg_sync_phase};
+        default: write_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  wire [31:0] write_value = merge_bytes(write_old, w_data, w_strb);
+  wire write_reg = write_go & ~write_entry;
+
+  // bus channels
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_open <= 1'b0;
+      aw_full <= 1'b0;
+      aw_addr <= 10'd0;
+      w_full <= 1'b0;
+      w_data <= 32'd0;
+      w_strb <= 4'd0;
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp <= RESP_OKAY;
+    end else begin
+      bus_open <= 1'b1;
+      if (s_axil_awvalid & s_axil_awready) begin
+        aw_full <= 1'b1;
+        aw_addr <= s_axil_awaddr[11:2];
+      end
+      if (s_axil_wvalid & s_axil_wready) begin
+        w_full <= 1'b1;
+        w_data <= s_axil_wdata;
+        w_strb <= s_axil_wstrb;
+      end
+      if (write_go) begin
+        aw_full <= 1'b0;
+        w_full <= 1'b0;
+        s_axil_bvalid <= 1'b1;
+        s_axil_bresp <= (write_mapped & ~write_refused) ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // entry and producer writes go to the ring in the perform clock
+  always @(*) begin
+    host_wr_en = write_go & write_entry;
+    host_prod_wr_en = write_reg & (write_index == ERH_REG_PLAN_PROD[11:2]) & w_strb[0];
+  end
+
+  // configuration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_enable <= 1'b0;
+      cfg_agc_enable <= 1'b0;
+      irq_enable <= {ERH_IRQ_WIDTH{1'b0}};
+      cfg_agc_target <= AGC_TARGET_RESET;
+      cfg_agc_shift <= AGC_SHIFT_RESET;
+      cfg_agc_gain_init <= AGC_GAIN_INIT_RESET;
+      cfg_dc_shift <= 4'd0;
+      cfg_floor_init <= FLOOR_INIT_RESET;
+      cfg_det_k <= DET_K_RESET;
+      cfg_floor_shift <= FLOOR_SHIFT_RESET;
+      cfg_floor_gate <= FLOOR_GATE_RESET;
+      cfg_det_energy <= DET_ENERGY_RESET;
+      cfg_fade_level <= FADE_LEVEL_RESET;
+      cfg_ring_ratio <= RING_RATIO_RESET;
+      cfg_ext_scale <= EXT_SCALE_RESET;
+      cfg_iter_cap <= ITER_CAP_RESET;
+      cfg_sync_timing <= SYNC_GAINS_RESET;
+      cfg_sync_phase <= SYNC_GAINS_RESET;
+      for (i = 0; i < THRESH_WORDS; i = i + 1) begin
+        modcod_thresh[i] <= 16'd0;
+      end
+      for (i = 0; i < MARGIN_WORDS; i = i + 1) begin
+        margin_table[i] <= MARGIN_RESET;
+      end
+    end else begin
+      if (write_reg) begin
+        if (write_thresh) begin
+          modcod_thresh[write_thresh_word] <= write_value[15:0];
+        end
+        if (write_margin) begin
+          margin_table[write_margin_word] <= write_value[4:0];
+        end
+        case (write_index)
+          ERH_REG_CTRL[11:2]: begin
+            cfg_enable <= write_value[0];
+            cfg_agc_enable <= write_value[1];
+          end
+          ERH_REG_IRQ_ENABLE[11:2]: irq_enable <= write_value[ERH_IRQ_WIDTH-1:0];
+          ERH_REG_AGC_TARGET[11:2]: cfg_agc_target <= write_value[15:0];
+          ERH_REG_AGC_CTRL[11:2]: begin
+            cfg_agc_shift <= write_value[3:0];
+            cfg_agc_gain_init <= write_value[27:16];
+          end
+          ERH_REG_DC_CTRL[11:2]: cfg_dc_shift <= write_value[3:0];
+          ERH_REG_FLOOR_INIT[11:2]: cfg_floor_init <= write_value[23:0];
+          ERH_REG_DET_K[11:2]: cfg_det_k <= write_value[15:0];
+          ERH_REG_FLOOR_CTRL[11:2]: cfg_floor_shift <= write_value[3:0];
+          ERH_REG_FLOOR_GATE[11:2]: cfg_floor_gate <= write_value[7:0];
+          ERH_REG_DET_ENERGY[11:2]: cfg_det_energy <= write_value[7:0];
+          ERH_REG_FADE_LEVEL[11:2]: cfg_fade_level <= write_value[7:0];
+          ERH_REG_RING_RATIO[11:2]: cfg_ring_ratio <= write_value[7:0];
+          ERH_REG_EXT_SCALE[11:2]: cfg_ext_scale <= limit_sixteen(write_value[7:0], 1'b0);
+          ERH_REG_ITER_CAP[11:2]: cfg_iter_cap <= limit_sixteen(write_value[7:0], 1'b1);
+          ERH_REG_SYNC_TIMING[11:2]: cfg_sync_timing <= write_value[15:0];
+          ERH_REG_SYNC_PHASE[11:2]: cfg_sync_phase <= write_value[15:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // interrupts, a cause wins over a clear in the same clock
+  reg [ERH_IRQ_WIDTH-1:0] irq_set;
+  wire [ERH_IRQ_WIDTH-1:0] irq_clear = (write_reg & (write_index == ERH_REG_IRQ_STATUS[11:2])) ?
+      write_value[ERH_IRQ_WIDTH-1:0] : {ERH_IRQ_WIDTH{1'b0}};
+
+  always @(*) begin
+    irq_set = {ERH_IRQ_WIDTH{1'b0}};
+    irq_set[ERH_IRQ_REPORT] = out_done_valid;
+    irq_set[ERH_IRQ_OVERRUN] = ing_overrun_inc;
+    irq_set[ERH_IRQ_DROPPED] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DROPPED);
+    irq_set[ERH_IRQ_REJECTED] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
+    irq_set[ERH_IRQ_CRC_FAILED] = out_done_valid & (out_done_outcome == ERH_OUTCOME_CRC_FAILED);
+    irq_set[ERH_IRQ_RING_EMPTY] = ring_empty_event;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= {ERH_IRQ_WIDTH{1'b0}};
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+    end
+  end
+
+  // counters, in register order from CNT_OVERRUN
+  reg [COUNTERS-1:0] counter_inc;
+
+  always @(*) begin
+    counter_inc = {COUNTERS{1'b0}};
+    counter_inc[0] = ing_overrun_inc;
+    counter_inc[1] = ing_saturation_inc;
+    counter_inc[2] = det_detected_inc;
+    counter_inc[3] = out_done_valid & (out_done_outcome == ERH_OUTCOME_NOT_DETECTED);
+    counter_inc[4] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DECODED);
+    counter_inc[5] = out_done_valid & (out_done_outcome == ERH_OUTCOME_CRC_FAILED);
+    counter_inc[6] = out_done_valid & (out_done_outcome == ERH_OUTCOME_TRUNCATED);
+    counter_inc[7] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DROPPED);
+    counter_inc[8] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < COUNTERS; i = i + 1) begin
+        counter[i] <= 32'd0;
+      end
+    end else begin
+      for (i = 0; i < COUNTERS; i = i + 1) begin
+        if (write_reg & write_counter & (write_counter_word == i[3:0])) begin
+          counter[i] <= {31'd0, counter_inc[i]};
+        end else begin
+          counter[i] <= counter[i] + {31'd0, counter_inc[i]};
+        end
+      end
+    end
+  end
+
+  // read
+  reg [31:0] read_value;
+  reg read_mapped;
+
+  wire read_thresh = (read_index >= THRESH_INDEX) & (read_index < THRESH_INDEX + THRESH_WORDS);
+  wire read_margin = (read_index >= MARGIN_INDEX) & (read_index < MARGIN_INDEX + MARGIN_WORDS);
+  wire read_counter = (read_index >= COUNTER_INDEX) & (read_index < COUNTER_INDEX + COUNTERS);
+  wire [3:0] read_thresh_word = read_index[3:0] - THRESH_INDEX[3:0];
+  wire [3:0] read_margin_word = read_index[3:0] - MARGIN_INDEX[3:0];
+  wire [3:0] read_counter_word = read_index[3:0] - COUNTER_INDEX[3:0];
+
+  always @(*) begin
+    read_mapped = 1'b1;
+    read_value  = 32'd0;
+    if (read_entry) begin
+      read_value = host_rd_data;
+    end else if (read_thresh) begin
+      read_value = {16'd0, modcod_thresh[read_thresh_word]};
+    end else if (read_margin) begin
+      read_value = {27'd0, margin_table[read_margin_word]};
+    end else if (read_counter) begin
+      read_value = counter[read_counter_word];
+    end else begin
+      case (read_index)
+        ERH_REG_ID[11:2]: read_value = ID_VALUE;
+        ERH_REG_BUILD[11:2]: read_value = BUILD_VALUE;
+        ERH_REG_CTRL[11:2]: read_value = {30'd0, cfg_agc_enable, cfg_enable};
+        ERH_REG_STATUS[11:2]:
+        read_value = {
+          9'd0,
+          ring_pending,
+          5'd0,
+          ring_pending == 7'd0,
+          iter_busy,
+          ring_armed,
+          2'd0,
+          llr_bank_state
+        };
+        ERH_REG_IRQ_STATUS[11:2]: read_value = {26'd0, irq_status};
+        ERH_REG_IRQ_ENABLE[11:2]: read_value = {26'd0, irq_enable};
+        ERH_REG_PLAN_PROD[11:2]: read_value = {25'd0, ring_prod};
+        ERH_REG_PLAN_CONS[11:2]: read_value = {25'd0, ring_cons};
+        ERH_REG_AGC_TARGET[11:2]: read_value = {16'd0, cfg_agc_target};
+        ERH_REG_AGC_CTRL[11:2]: read_value = {4'd0, cfg_agc_gain_init, 12'd0, cfg_agc_shift};
+        ERH_REG_DC_CTRL[11:2]: read_value = {28'd0, cfg_dc_shift};
+        ERH_REG_FLOOR_INIT[11:2]: read_value = {8'd0, cfg_floor_init};
+        ERH_REG_DET_K[11:2]: read_value = {16'd0, cfg_det_k};
+        ERH_REG_FLOOR_CTRL[11:2]: read_value = {28'd0, cfg_floor_shift};
+        ERH_REG_FLOOR_GATE[11:2]: read_value = {24'd0, cfg_floor_gate};
+        ERH_REG_DET_ENERGY[11:2]: read_value = {24'd0, cfg_det_energy};
+        ERH_REG_FADE_LEVEL[11:2]: read_value = {24'd0, cfg_fade_level};
+        ERH_REG_RING_RATIO[11:2]: read_value = {24'd0, cfg_ring_ratio};
+        ERH_REG_EXT_SCALE[11:2]: read_value = {27'd0, cfg_ext_scale};
+        ERH_REG_ITER_CAP[11:2]: read_value = {27'd0, cfg_iter_cap};
+        ERH_REG_SYNC_TIMING[11:2]: read_value = {16'd0, cfg_sync_timing};
+        ERH_REG_SYNC_PHASE[11:2]: read_value = {16'd0, cfg_sync_phase};
+        ERH_REG_SAMPLE_TIME[11:2]: read_value = ing_time;
+        ERH_REG_FLOOR[11:2]: read_value = {8'd0, det_floor};
+        ERH_REG_AGC_GAIN[11:2]: read_value = {20'd0, ing_gain};
+        default: read_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_full <= 1'b0;
+      ar_addr <= 10'd0;
+      s_axil_rvalid <= 1'b0;
+      s_axil_rdata <= 32'd0;
+      s_axil_rresp <= RESP_OKAY;
+    end else begin
+      if (s_axil_arvalid & s_axil_arready) begin
+        ar_full <= 1'b1;
+        ar_addr <= s_axil_araddr[11:2];
+      end
+      if (read_go) begin
+        ar_full <= 1'b0;
+        s_axil_rvalid <= 1'b1;
+        s_axil_rdata <= read_value;
+        s_axil_rresp <= read_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_rready) begin
+        s_axil_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // protection and byte-offset bits carry no meaning here
+  wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0],
+      write_value[31:28]};
+
+endmodule

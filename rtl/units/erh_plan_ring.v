@@ -1,0 +1,614 @@
+module erh_plan_ring #(
+    parameter MAX_K = 6144
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_enable,
+
+    input  wire        host_wr_en,
+    input  wire [ 5:0] host_wr_slot,
+    input  wire [ 1:0] host_wr_word,
+    input  wire [31:0] host_wr_data,
+    input  wire [ 3:0] host_wr_strb,
+    output wire        host_wr_owned,
+    input  wire        host_prod_wr_en,
+    input  wire [ 6:0] host_prod_wr_value,
+    output wire        host_prod_wr_ok,
+    input  wire [ 5:0] host_rd_slot,
+    input  wire [ 1:0] host_rd_word,
+    output reg  [31:0] host_rd_data,
+
+    output wire [6:0] ring_prod,
+    output wire [6:0] ring_cons,
+    output wire [6:0] ring_pending,
+    output wire       ring_armed,
+    output wire       ring_empty_event,
+
+    output wire        plan_arm_valid,
+    input  wire        det_arm_ready,
+    output wire [ 5:0] plan_arm_slot,
+    output wire [31:0] plan_arm_start,
+    output wire [15:0] plan_arm_length,
+    output wire [ 3:0] plan_arm_modcod,
+    output wire [ 4:0] plan_arm_size,
+    output wire [15:0] plan_arm_burst_len,
+    input  wire        det_res_valid,
+    input  wire [ 5:0] det_res_slot,
+    input  wire        det_res_detected,
+    input  wire [31:0] det_res_uw_time,
+    input  wire [31:0] det_res_metric,
+    input  wire [31:0] det_bound,
+    input  wire        det_bound_valid,
+    input  wire [31:0] det_search_time,
+    input  wire [31:0] det_floor_time,
+    input  wire        det_floor_time_valid,
+    output reg         plan_occupied,
+
+    input wire       sync_drop_valid,
+    input wire [5:0] sync_drop_slot,
+    input wire       llr_res_valid,
+    input wire [5:0] llr_res_slot,
+    input wire       llr_res_truncated,
+
+    output reg          plan_rec_valid,
+    input  wire         out_rec_ready,
+    output reg  [160:0] plan_rec,
+    input  wire         out_done_valid
+);
+
+  // the shared include files define more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_air.vh"
+  `include "erh_modcod.vh"
+  `include "erh_blocksize.vh"
+  `include "erh_burstlen.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [6:0] RING_FULL_COUNT = 7'd64;
+  localparam [15:0] APERTURE_LIMIT = ERH_APERTURE_MAX;
+  localparam integer MAX_K_VALUE = MAX_K;
+  localparam [15:0] MAX_K_BITS = MAX_K_VALUE[15:0];
+  localparam [16:0] OCCUPANCY_MARGIN = ERH_FILTER_TAIL + ERH_RRC_TAPS;
+  localparam [1:0] SETTLE_CLOCKS = 2'd3;
+
+  function [15:0] largest_burst_len;
+    input integer modcod_count;
+    integer modcod;
+    integer size;
+    reg [15:0] length;
+    begin
+      largest_burst_len = 16'd0;
+      for (modcod = 0; modcod < modcod_count; modcod = modcod + 1) begin
+        for (size = 0; size < ERH_SIZE_COUNT; size = size + 1) begin
+          length = erh_burst_len(modcod[3:0], size[4:0]);
+          if (length > largest_burst_len) begin
+            largest_burst_len = length;
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam [15:0] BURST_LEN_LARGEST = largest_burst_len(ERH_MODCOD_COUNT);
+
+  function time_before;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      time_before = (a - b) >= 32'h8000_0000;
+    end
+  endfunction
+
+  // a at least 2^30 later than b and not wrapped
+  function time_stale;
+    input [31:0] a;
+    input [31:0] b;
+    reg [31:0] difference;
+    begin
+      difference = a - b;
+      time_stale = (difference >= 32'h4000_0000) & (difference < 32'h8000_0000);
+    end
+  endfunction
+
+  // a later than b, modulo 2^32
+  function time_later;
+    input [31:0] a;
+    input [31:0] b;
+    reg [31:0] difference;
+    begin
+      difference = a - b;
+      time_later = (difference != 32'd0) & ~difference[31];
+    end
+  endfunction
+
+  integer i;
+
+  // plan entries
+  reg [31:0] entry_start[0:ERH_RING_DEPTH-1];
+  reg [15:0] entry_aplen[0:ERH_RING_DEPTH-1];
+  reg [15:0] entry_kbits[0:ERH_RING_DEPTH-1];
+  reg [3:0] entry_modcod[0:ERH_RING_DEPTH-1];
+  reg [15:0] entry_terminal[0:ERH_RING_DEPTH-1];
+
+  // outcome records
+  reg [ERH_RING_DEPTH-1:0] rec_resolved;
+  reg [2:0] rec_outcome[0:ERH_RING_DEPTH-1];
+  reg [3:0] rec_reason[0:ERH_RING_DEPTH-1];
+  reg [31:0] rec_uw_time[0:ERH_RING_DEPTH-1];
+  reg [31:0] rec_metric[0:ERH_RING_DEPTH-1];
+
+  // ring indices
+  reg [6:0] prod;
+  reg [6:0] cons;
+  reg [6:0] issue_ptr;
+  reg [6:0] release_ptr;
+  reg [6:0] scan_ptr;
+
+  wire [6:0] pending = prod - cons;
+  wire [5:0] host_wr_offset = host_wr_slot - cons[5:0];
+  wire [6:0] prod_new_distance = host_prod_wr_value - cons;
+
+  assign ring_prod = prod;
+  assign ring_cons = cons;
+  assign ring_pending = pending;
+  assign host_wr_owned = (pending == RING_FULL_COUNT) | ({1'b0, host_wr_offset} < pending);
+  assign host_prod_wr_ok = (prod_new_distance >= pending) & (prod_new_distance <= RING_FULL_COUNT);
+  assign ring_empty_event = out_done_valid & (cons + 7'd1 == prod);
+
+  // host access
+  always @(*) begin
+    case (host_rd_word)
+      2'd0: host_rd_data = entry_start[host_rd_slot];
+      2'd1: host_rd_data = {16'd0, entry_aplen[host_rd_slot]};
+      2'd2: host_rd_data = {12'd0, entry_modcod[host_rd_slot], entry_kbits[host_rd_slot]};
+      default: host_rd_data = {16'd0, entry_terminal[host_rd_slot]};
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
+        entry_start[i] <= 32'd0;
+        entry_aplen[i] <= 16'd0;
+        entry_kbits[i] <= 16'd0;
+        entry_modcod[i] <= 4'd0;
+        entry_terminal[i] <= 16'd0;
+      end
+    end else if (host_wr_en & ~host_wr_owned) begin
+      case (host_wr_word)
+        2'd0: begin
+          if (host_wr_strb[0]) entry_start[host_wr_slot][7:0] <= host_wr_data[7:0];
+          if (host_wr_strb[1]) entry_start[host_wr_slot][15:8] <= host_wr_data[15:8];
+          if (host_wr_strb[2]) entry_start[host_wr_slot][23:16] <= host_wr_data[23:16];
+          if (host_wr_strb[3]) entry_start[host_wr_slot][31:24] <= host_wr_data[31:24];
+        end
+        2'd1: begin
+          if (host_wr_strb[0]) entry_aplen[host_wr_slot][7:0] <= host_wr_data[7:0];
+          if (host_wr_strb[1]) entry_aplen[host_wr_slot][15:8] <= host_wr_data[15:8];
+        end
+        2'd2: begin
+          if (host_wr_strb[0]) entry_kbits[host_wr_slot][7:0] <= host_wr_data[7:0];
+          if (host_wr_strb[1]) entry_kbits[host_wr_slot][15:8] <= host_wr_data[15:8];
+          if (host_wr_strb[2]) entry_modcod[host_wr_slot] <= host_wr_data[19:16];
+        end
+        default: begin
+          if (host_wr_strb[0]) entry_terminal[host_wr_slot][7:0] <= host_wr_data[7:0];
+          if (host_wr_strb[1]) entry_terminal[host_wr_slot][15:8] <= host_wr_data[15:8];
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod <= 7'd0;
+      cons <= 7'd0;
+    end else begin
+      if (host_prod_wr_en & host_prod_wr_ok) begin
+        prod <= host_prod_wr_value;
+      end
+      if (out_done_valid) begin
+        cons <= cons + 7'd1;
+      end
+    end
+  end
+
+  // validation pipeline
+  reg         val_s1;
+  reg         val_s2;
+  reg         val_s3;
+  reg  [ 5:0] val_slot;
+  reg  [31:0] val_start;
+  reg  [15:0] val_aplen;
+  reg  [15:0] val_kbits;
+  reg  [ 3:0] val_modcod;
+  reg         val_modcod_bad_s2;
+  reg         val_size_unlisted_s2;
+  reg         val_size_above_s2;
+  reg         val_aplen_zero_s2;
+  reg         val_aplen_long_s2;
+  reg         val_order_bad_s2;
+  reg  [ 4:0] val_size_s2;
+  reg  [ 3:0] val_reason_s3;
+  reg  [15:0] val_burst_len_s3;
+
+  reg         order_valid;
+  reg  [31:0] order_start;
+  reg         order_stale;
+
+  reg         arm_full;
+  reg         arm_fresh;
+  reg  [ 5:0] arm_slot;
+  reg  [31:0] arm_start;
+  reg  [15:0] arm_length;
+  reg  [ 3:0] arm_modcod;
+  reg  [ 4:0] arm_size;
+  reg  [15:0] arm_burst_len;
+
+  reg         det_armed;
+  reg  [ 1:0] settle_count;
+
+  wire        val_busy = val_s1 | val_s2 | val_s3;
+  wire        val_take = cfg_enable & ~val_busy & ~arm_full & (issue_ptr != prod);
+  wire [ 5:0] val_read_slot = issue_ptr[5:0];
+  wire [ 5:0] size_lookup = erh_size_lookup_valid_index(val_kbits);
+  wire        val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
+  wire        val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_ptr <= 7'd0;
+      val_s1 <= 1'b0;
+      val_s2 <= 1'b0;
+      val_s3 <= 1'b0;
+      val_slot <= 6'd0;
+      val_start <= 32'd0;
+      val_aplen <= 16'd0;
+      val_kbits <= 16'd0;
+      val_modcod <= 4'd0;
+      val_modcod_bad_s2 <= 1'b0;
+      val_size_unlisted_s2 <= 1'b0;
+      val_size_above_s2 <= 1'b0;
+      val_aplen_zero_s2 <= 1'b0;
+      val_aplen_long_s2 <= 1'b0;
+      val_order_bad_s2 <= 1'b0;
+      val_size_s2 <= 5'd0;
+      val_reason_s3 <= ERH_REASON_NONE;
+      val_burst_len_s3 <= 16'd0;
+    end else begin
+      val_s1 <= val_take;
+      val_s2 <= val_s1;
+      val_s3 <= val_s2;
+
+      if (val_take) begin
+        issue_ptr  <= issue_ptr + 7'd1;
+        val_slot   <= val_read_slot;
+        val_start  <= entry_start[val_read_slot];
+        val_aplen  <= entry_aplen[val_read_slot];
+        val_kbits  <= entry_kbits[val_read_slot];
+        val_modcod <= entry_modcod[val_read_slot];
+      end
+
+      // static checks
+      if (val_s1) begin
+        val_modcod_bad_s2 <= ~erh_modcod_valid(val_modcod);
+        val_size_unlisted_s2 <= ~size_lookup[5];
+        val_size_above_s2 <= val_kbits > MAX_K_BITS;
+        val_aplen_zero_s2 <= val_aplen == 16'd0;
+        val_aplen_long_s2 <= val_aplen > APERTURE_LIMIT;
+        val_order_bad_s2 <= order_valid & ~time_later(val_start, order_start);
+        val_size_s2 <= size_lookup[4:0];
+      end
+
+      // first failing check names the reason
+      if (val_s2) begin
+        if (val_modcod_bad_s2) val_reason_s3 <= ERH_REASON_MODCOD;
+        else if (val_size_unlisted_s2) val_reason_s3 <= ERH_REASON_SIZE_UNLISTED;
+        else if (val_size_above_s2) val_reason_s3 <= ERH_REASON_SIZE_ABOVE_MAX;
+        else if (val_aplen_zero_s2) val_reason_s3 <= ERH_REASON_APLEN_ZERO;
+        else if (val_aplen_long_s2) val_reason_s3 <= ERH_REASON_APLEN_LONG;
+        else if (val_order_bad_s2) val_reason_s3 <= ERH_REASON_ORDER;
+        else val_reason_s3 <= ERH_REASON_NONE;
+        val_burst_len_s3 <= (val_modcod_bad_s2 | val_size_unlisted_s2) ? 16'd0 : erh_burst_len(
+            val_modcod, val_size_s2
+        );
+      end
+    end
+  end
+
+  // order reference, dropped once the search time is 2^30 or more past it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_valid <= 1'b0;
+      order_start <= 32'd0;
+      order_stale <= 1'b0;
+    end else begin
+      order_stale <= order_valid & time_stale(det_search_time, order_start);
+      if (val_pass_s3) begin
+        order_valid <= 1'b1;
+        order_start <= val_start;
+      end else if (order_stale) begin
+        order_valid <= 1'b0;
+      end
+    end
+  end
+
+  // late check, every time compared against the search time to stay inside one half turn
+  reg late_vs_start_s1;
+  reg bound_open_s1;
+  reg [31:0] bound_seen;
+  reg bound_stale;
+  wire arm_late = late_vs_start_s1 & ~bound_open_s1;
+  wire arm_offer = arm_full & arm_fresh & cfg_enable & ~arm_late;
+  wire arm_take = arm_offer & det_arm_ready;
+  wire        arm_reject_late = arm_full & arm_fresh & cfg_enable & arm_late & ~det_armed &
+      (settle_count == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_vs_start_s1 <= 1'b0;
+      bound_open_s1 <= 1'b0;
+      bound_seen <= 32'd0;
+      bound_stale <= 1'b0;
+    end else begin
+      late_vs_start_s1 <= time_later(det_search_time, arm_start);
+      bound_open_s1 <= det_bound_valid & ~bound_stale & ~time_later(det_search_time, det_bound);
+      if (det_bound != bound_seen) begin
+        bound_seen  <= det_bound;
+        bound_stale <= 1'b0;
+      end else if (time_stale(det_search_time, det_bound)) begin
+        bound_stale <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_full <= 1'b0;
+      arm_fresh <= 1'b0;
+      arm_slot <= 6'd0;
+      arm_start <= 32'd0;
+      arm_length <= 16'd0;
+      arm_modcod <= 4'd0;
+      arm_size <= 5'd0;
+      arm_burst_len <= 16'd0;
+      det_armed <= 1'b0;
+      settle_count <= 2'd0;
+    end else begin
+      if (val_pass_s3) begin
+        arm_full <= 1'b1;
+        arm_fresh <= 1'b0;
+        arm_slot <= val_slot;
+        arm_start <= val_start;
+        arm_length <= val_aplen;
+        arm_modcod <= val_modcod;
+        arm_size <= val_size_s2;
+        arm_burst_len <= val_burst_len_s3;
+      end else if (arm_take | arm_reject_late) begin
+        arm_full  <= 1'b0;
+        arm_fresh <= 1'b0;
+      end else if (arm_full) begin
+        arm_fresh <= 1'b1;
+      end
+
+      // the bound for the next entry is trusted a few clocks after a resolution
+      if (arm_take) begin
+        det_armed <= 1'b1;
+      end else if (det_res_valid) begin
+        det_armed <= 1'b0;
+      end
+      if (det_res_valid) begin
+        settle_count <= SETTLE_CLOCKS;
+      end else if (settle_count != 2'd0) begin
+        settle_count <= settle_count - 2'd1;
+      end
+    end
+  end
+
+  assign plan_arm_valid = arm_offer;
+  assign plan_arm_slot = arm_slot;
+  assign plan_arm_start = arm_start;
+  assign plan_arm_length = arm_length;
+  assign plan_arm_modcod = arm_modcod;
+  assign plan_arm_size = arm_size;
+  assign plan_arm_burst_len = arm_burst_len;
+  assign ring_armed = det_armed;
+
+  // record writers, each for a different slot in one clock
+  wire       reject_valid = val_reject_s3 | arm_reject_late;
+  wire [5:0] reject_slot = val_reject_s3 ? val_slot : arm_slot;
+  wire [3:0] reject_reason = val_reject_s3 ? val_reason_s3 : ERH_REASON_LATE;
+  wire [5:0] release_slot = release_ptr[5:0];
+  wire       release_take = ~plan_rec_valid & rec_resolved[release_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_resolved <= {ERH_RING_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
+        if ((reject_valid & (reject_slot == i[5:0])) |
+            (det_res_valid & ~det_res_detected & (det_res_slot == i[5:0])) |
+            (sync_drop_valid & (sync_drop_slot == i[5:0])) | (llr_res_valid & (llr_res_slot == i[5:0]))) begin
+          rec_resolved[i] <= 1'b1;
+        end else if (release_take & (release_slot == i[5:0])) begin
+          rec_resolved[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
+      if (reject_valid & (reject_slot == i[5:0])) begin
+        rec_outcome[i] <= ERH_OUTCOME_REJECTED;
+        rec_reason[i]  <= reject_reason;
+        rec_uw_time[i] <= 32'd0;
+        rec_metric[i]  <= 32'd0;
+      end
+      if (det_res_valid & (det_res_slot == i[5:0])) begin
+        rec_outcome[i] <= ERH_OUTCOME_NOT_DETECTED;
+        rec_reason[i]  <= ERH_REASON_NONE;
+        rec_uw_time[i] <= det_res_detected ? det_res_uw_time : 32'd0;
+        rec_metric[i]  <= det_res_detected ? det_res_metric : 32'd0;
+      end
+      if (sync_drop_valid & (sync_drop_slot == i[5:0])) begin
+        rec_outcome[i] <= ERH_OUTCOME_DROPPED;
+      end
+      if (llr_res_valid & (llr_res_slot == i[5:0])) begin
+        rec_outcome[i] <= llr_res_truncated ? ERH_OUTCOME_TRUNCATED : ERH_OUTCOME_BANKED;
+      end
+    end
+  end
+
+  // release in ring order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_ptr <= 7'd0;
+      plan_rec_valid <= 1'b0;
+      plan_rec <= {ERH_REC_WIDTH{1'b0}};
+    end else begin
+      if (release_take) begin
+        release_ptr <= release_ptr + 7'd1;
+        plan_rec_valid <= 1'b1;
+        plan_rec[ERH_REC_START_LSB+:ERH_TIME_WIDTH] <= entry_start[release_slot];
+        plan_rec[ERH_REC_APLEN_LSB+:ERH_APLEN_WIDTH] <= entry_aplen[release_slot];
+        plan_rec[ERH_REC_TERMINAL_LSB+:ERH_TERMINAL_WIDTH] <= entry_terminal[release_slot];
+        plan_rec[ERH_REC_KBITS_LSB+:ERH_KBITS_WIDTH] <= entry_kbits[release_slot];
+        plan_rec[ERH_REC_MODCOD_LSB+:ERH_MODCOD_WIDTH] <= entry_modcod[release_slot];
+        plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH] <= release_slot;
+        plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] <= rec_outcome[release_slot];
+        plan_rec[ERH_REC_REASON_LSB+:ERH_REASON_WIDTH] <=
+            (rec_outcome[release_slot] == ERH_OUTCOME_REJECTED) ? rec_reason[release_slot] :
+            ERH_REASON_NONE;
+        plan_rec[ERH_REC_UW_TIME_LSB+:ERH_TIME_WIDTH] <= rec_uw_time[release_slot];
+        plan_rec[ERH_REC_METRIC_LSB+:ERH_METRIC_WIDTH] <= rec_metric[release_slot];
+      end else if (out_rec_ready) begin
+        plan_rec_valid <= 1'b0;
+      end
+    end
+  end
+
+  // occupancy scan
+  localparam [2:0] SCAN_IDLE = 3'd0;
+  localparam [2:0] SCAN_READ = 3'd1;
+  localparam [2:0] SCAN_SIZE = 3'd2;
+  localparam [2:0] SCAN_LENGTH = 3'd3;
+  localparam [2:0] SCAN_SPAN = 3'd4;
+  localparam [2:0] SCAN_END = 3'd5;
+
+  reg  [ 2:0] scan_state;
+  reg  [31:0] scan_start;
+  reg  [15:0] scan_aplen;
+  reg  [15:0] scan_kbits;
+  reg  [ 3:0] scan_modcod;
+  reg         scan_known;
+  reg  [ 4:0] scan_size;
+  reg  [16:0] scan_aplen_margin;
+  reg  [15:0] scan_burst_len;
+  reg  [17:0] scan_span;
+  reg         hold_valid;
+  reg  [31:0] hold_start;
+  reg  [31:0] hold_end;
+  reg         max_valid;
+  reg  [31:0] max_end;
+  reg         query_s1;
+  reg  [31:0] query_time;
+
+  wire [ 6:0] scan_offset = scan_ptr - cons;
+  wire        scan_behind = scan_offset > pending;
+  wire [ 5:0] scan_lookup = erh_size_lookup_valid_index(scan_kbits);
+  wire        query_before_max = time_before(query_time, max_end);
+  wire        query_started = hold_valid & ~time_before(query_time, hold_start);
+  wire        query_in_hold = query_started & time_before(query_time, hold_end);
+  wire        query_in_max = max_valid & query_before_max;
+  wire        max_keep = query_in_max & time_before(hold_end, max_end);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ptr <= 7'd0;
+      scan_state <= SCAN_IDLE;
+      scan_start <= 32'd0;
+      scan_aplen <= 16'd0;
+      scan_kbits <= 16'd0;
+      scan_modcod <= 4'd0;
+      scan_known <= 1'b0;
+      scan_size <= 5'd0;
+      scan_aplen_margin <= 17'd0;
+      scan_burst_len <= 16'd0;
+      scan_span <= 18'd0;
+      hold_valid <= 1'b0;
+      hold_start <= 32'd0;
+      hold_end <= 32'd0;
+      max_valid <= 1'b0;
+      max_end <= 32'd0;
+      query_s1 <= 1'b0;
+      query_time <= 32'd0;
+      plan_occupied <= 1'b0;
+    end else begin
+      query_s1 <= det_floor_time_valid;
+      if (det_floor_time_valid) begin
+        query_time <= det_floor_time;
+      end
+
+      // answer two clocks after the pulse
+      if (query_s1) begin
+        plan_occupied <= query_in_hold | query_in_max;
+        if (query_started) begin
+          max_valid <= 1'b1;
+          max_end   <= max_keep ? max_end : hold_end;
+        end else if (max_valid & ~query_before_max) begin
+          max_valid <= 1'b0;
+        end
+      end
+
+      // an entry reported before its start leaves the scan
+      if (scan_behind) begin
+        scan_ptr   <= cons;
+        scan_state <= SCAN_IDLE;
+        hold_valid <= 1'b0;
+      end else if (query_s1 & query_started) begin
+        scan_ptr   <= scan_ptr + 7'd1;
+        hold_valid <= 1'b0;
+      end else begin
+        case (scan_state)
+          SCAN_IDLE: begin
+            if (~hold_valid & (scan_ptr != prod)) begin
+              scan_state <= SCAN_READ;
+            end
+          end
+          SCAN_READ: begin
+            scan_start  <= entry_start[scan_ptr[5:0]];
+            scan_aplen  <= entry_aplen[scan_ptr[5:0]];
+            scan_kbits  <= entry_kbits[scan_ptr[5:0]];
+            scan_modcod <= entry_modcod[scan_ptr[5:0]];
+            scan_state  <= SCAN_SIZE;
+          end
+          SCAN_SIZE: begin
+            scan_known <= scan_lookup[5] & erh_modcod_valid(scan_modcod);
+            scan_size <= scan_lookup[4:0];
+            scan_aplen_margin <= {1'b0, scan_aplen} + OCCUPANCY_MARGIN;
+            scan_state <= SCAN_LENGTH;
+          end
+          SCAN_LENGTH: begin
+            scan_burst_len <= scan_known ? erh_burst_len(
+                scan_modcod, scan_size
+            ) : BURST_LEN_LARGEST;
+            scan_state <= SCAN_SPAN;
+          end
+          SCAN_SPAN: begin
+            scan_span  <= {1'b0, scan_aplen_margin} + {2'b00, scan_burst_len};
+            scan_state <= SCAN_END;
+          end
+          default: begin
+            hold_valid <= 1'b1;
+            hold_start <= scan_start;
+            hold_end   <= scan_start + {14'd0, scan_span};
+            scan_state <= SCAN_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -4,7 +4,10 @@ module erh_reset_sync (
     output wire rst_out_n
 );
 
+  // the synchronizer output drives asynchronous resets by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] reset_sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin

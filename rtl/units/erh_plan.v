@@ -27,7 +27,6 @@ module erh_plan #(
     output wire [ 1:0] s_axil_rresp,
     output wire        irq,
 
-    output wire        cfg_enable,
     output wire        cfg_agc_enable,
     output wire [15:0] cfg_agc_target,
     output wire [ 3:0] cfg_agc_shift,
@@ -87,6 +86,7 @@ module erh_plan #(
     input  wire [  2:0] out_done_outcome
 );
 
+  wire        cfg_enable;
   wire        host_wr_en;
   wire [ 5:0] host_wr_slot;
   wire [ 1:0] host_wr_word;

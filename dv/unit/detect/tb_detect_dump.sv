@@ -1,0 +1,568 @@
+module tb_detect_dump;
+
+  `include "erh_defs.vh"
+
+  localparam MAX_SAMPLES = 4000000;
+  localparam MAX_ENTRIES = 8192;
+  localparam MAX_FLOOR_CHECKS = 65536;
+  localparam RESULT_FIELDS = 11;
+  localparam QUERY_TO_STEP = 5;
+  // the floor seen at a query may come from any of the last few steps
+  localparam FLOOR_WINDOW = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic ing_valid;
+  logic [11:0] ing_i;
+  logic [11:0] ing_q;
+  logic [31:0] ing_time;
+  logic ing_last;
+  logic det_agc_step;
+  logic plan_arm_valid;
+  logic det_arm_ready;
+  logic [5:0] plan_arm_slot;
+  logic [31:0] plan_arm_start;
+  logic [15:0] plan_arm_length;
+  logic [3:0] plan_arm_modcod;
+  logic [4:0] plan_arm_size;
+  logic [15:0] plan_arm_burst_len;
+  logic det_res_valid;
+  logic [5:0] det_res_slot;
+  logic det_res_detected;
+  logic [31:0] det_res_uw_time;
+  logic [31:0] det_res_metric;
+  logic [31:0] det_bound;
+  logic det_bound_valid;
+  logic [31:0] det_search_time;
+  logic [31:0] det_floor_time;
+  logic det_floor_time_valid;
+  logic plan_occupied;
+  logic [23:0] det_floor;
+  logic det_mf_valid;
+  logic [11:0] det_mf_i;
+  logic [11:0] det_mf_q;
+  logic [31:0] det_mf_time;
+  logic det_mf_last;
+  logic det_burst_valid;
+  logic [5:0] det_burst_slot;
+  logic [31:0] det_burst_uw_time;
+  logic [31:0] det_burst_stat_early;
+  logic [31:0] det_burst_stat_peak;
+  logic [31:0] det_burst_stat_late;
+  logic [11:0] det_burst_phase;
+  logic [3:0] det_burst_modcod;
+  logic [4:0] det_burst_size;
+  logic [15:0] det_burst_len;
+  logic [23:0] cfg_floor_init;
+  logic [15:0] cfg_det_k;
+  logic [3:0] cfg_floor_shift;
+  logic [7:0] cfg_floor_gate;
+  logic [7:0] cfg_det_energy;
+
+  erh_detect u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_valid(ing_valid),
+      .ing_i(ing_i),
+      .ing_q(ing_q),
+      .ing_time(ing_time),
+      .ing_last(ing_last),
+      .det_agc_step(det_agc_step),
+      .plan_arm_valid(plan_arm_valid),
+      .det_arm_ready(det_arm_ready),
+      .plan_arm_slot(plan_arm_slot),
+      .plan_arm_start(plan_arm_start),
+      .plan_arm_length(plan_arm_length),
+      .plan_arm_modcod(plan_arm_modcod),
+      .plan_arm_size(plan_arm_size),
+      .plan_arm_burst_len(plan_arm_burst_len),
+      .det_res_valid(det_res_valid),
+      .det_res_slot(det_res_slot),
+      .det_res_detected(det_res_detected),
+      .det_res_uw_time(det_res_uw_time),
+      .det_res_metric(det_res_metric),
+      .det_bound(det_bound),
+      .det_bound_valid(det_bound_valid),
+      .det_search_time(det_search_time),
+      .det_floor_time(det_floor_time),
+      .det_floor_time_valid(det_floor_time_valid),
+      .plan_occupied(plan_occupied),
+      .det_floor(det_floor),
+      .det_mf_valid(det_mf_valid),
+      .det_mf_i(det_mf_i),
+      .det_mf_q(det_mf_q),
+      .det_mf_time(det_mf_time),
+      .det_mf_last(det_mf_last),
+      .det_burst_valid(det_burst_valid),
+      .det_burst_slot(det_burst_slot),
+      .det_burst_uw_time(det_burst_uw_time),
+      .det_burst_stat_early(det_burst_stat_early),
+      .det_burst_stat_peak(det_burst_stat_peak),
+      .det_burst_stat_late(det_burst_stat_late),
+      .det_burst_phase(det_burst_phase),
+      .det_burst_modcod(det_burst_modcod),
+      .det_burst_size(det_burst_size),
+      .det_burst_len(det_burst_len),
+      .cfg_floor_init(cfg_floor_init),
+      .cfg_det_k(cfg_det_k),
+      .cfg_floor_shift(cfg_floor_shift),
+      .cfg_floor_gate(cfg_floor_gate),
+      .cfg_det_energy(cfg_det_energy)
+  );
+
+  // stimulus
+  int sample_count;
+  logic [11:0] sample_i[MAX_SAMPLES];
+  logic [11:0] sample_q[MAX_SAMPLES];
+  logic sample_last[MAX_SAMPLES];
+
+  int entry_count;
+  int entry_slot[MAX_ENTRIES];
+  int unsigned entry_start[MAX_ENTRIES];
+  int entry_length[MAX_ENTRIES];
+  int entry_modcod[MAX_ENTRIES];
+  int entry_size[MAX_ENTRIES];
+  int entry_burst_len[MAX_ENTRIES];
+
+  // model expectations
+  int expect_count;
+  longint unsigned expect_field[MAX_ENTRIES][RESULT_FIELDS];
+  int floor_check_count;
+  int unsigned floor_check_time[MAX_FLOOR_CHECKS];
+  int floor_check_value[MAX_FLOOR_CHECKS][FLOOR_WINDOW];
+  int next_floor_check;
+
+  int occupancy_tail;
+  int jitter;
+  int error_count;
+  int mismatch_count;
+  int dump_fd;
+  int trace_fd;
+
+  task automatic fail(input string message);
+    begin
+      error_count++;
+      $error("%s", message);
+    end
+  endtask
+
+  task automatic stop_now(input string message);
+    begin
+      $error("%s", message);
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  task automatic read_stimulus(input string folder);
+    int fd;
+    int code;
+    int values[11];
+    int config_values[7];
+    string key;
+    begin
+      fd = $fopen({folder, "/samples.txt"}, "r");
+      if (fd == 0) stop_now({"cannot open ", folder, "/samples.txt"});
+      sample_count = 0;
+      while (!$feof(
+          fd
+      )) begin
+        code = $fscanf(fd, "%d %d %d\n", values[0], values[1], values[2]);
+        if (code != 3) break;
+        if (sample_count >= MAX_SAMPLES) stop_now("too many samples");
+        sample_i[sample_count] = values[0][11:0];
+        sample_q[sample_count] = values[1][11:0];
+        sample_last[sample_count] = values[2][0];
+        sample_count++;
+      end
+      $fclose(fd);
+
+      fd = $fopen({folder, "/plan.txt"}, "r");
+      if (fd == 0) stop_now({"cannot open ", folder, "/plan.txt"});
+      entry_count = 0;
+      while (!$feof(
+          fd
+      )) begin
+        code = $fscanf(fd, "%s", key);
+        if (code != 1) break;
+        if (key == "config") begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d\n",
+              config_values[0],
+              config_values[1],
+              config_values[2],
+              config_values[3],
+              config_values[4],
+              config_values[5],
+              config_values[6]
+          );
+          if (code != 7) stop_now("bad config line");
+          cfg_floor_init = config_values[0][23:0];
+          cfg_det_k = config_values[1][15:0];
+          cfg_floor_shift = config_values[2][3:0];
+          cfg_floor_gate = config_values[3][7:0];
+          cfg_det_energy = config_values[4][7:0];
+        end else if (key == "entry") begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d\n",
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7],
+              values[8],
+              values[9],
+              values[10]
+          );
+          if (code != 11) stop_now("bad entry line");
+          if (entry_count >= MAX_ENTRIES) stop_now("too many entries");
+          entry_slot[entry_count] = values[0];
+          entry_start[entry_count] = values[1];
+          entry_length[entry_count] = values[2];
+          entry_modcod[entry_count] = values[3];
+          entry_size[entry_count] = values[4];
+          entry_burst_len[entry_count] = values[5];
+          entry_count++;
+        end else if (key == "floor") begin
+          code = $fscanf(fd, "%d %d %d\n", values[0], values[1], values[2]);
+          if (code != 3) stop_now("bad floor line");
+        end else if (key == "settle") begin
+          code = $fscanf(fd, "%d\n", values[0]);
+          if (code != 1) stop_now("bad settle line");
+        end else if (key == "level") begin
+          code = $fscanf(fd, "%d %d\n", values[0], values[1]);
+          if (code != 2) stop_now("bad level line");
+        end else begin
+          stop_now({"unknown plan line ", key});
+        end
+      end
+      $fclose(fd);
+      if (sample_count == 0 || entry_count == 0) stop_now("empty stimulus");
+    end
+  endtask
+
+  task automatic read_expected(input string path);
+    int fd;
+    int code;
+    longint unsigned values[RESULT_FIELDS];
+    int floor_time;
+    int floor_values[FLOOR_WINDOW];
+    string key;
+    begin
+      fd = $fopen(path, "r");
+      if (fd == 0) stop_now({"cannot open ", path});
+      expect_count = 0;
+      floor_check_count = 0;
+      while (!$feof(
+          fd
+      )) begin
+        code = $fscanf(fd, "%s", key);
+        if (code != 1) break;
+        if (key == "result") begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d\n",
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7],
+              values[8],
+              values[9],
+              values[10]
+          );
+          if (code != RESULT_FIELDS) stop_now("bad result line in the expected file");
+          if (expect_count >= MAX_ENTRIES) stop_now("too many expected results");
+          for (int field = 0; field < RESULT_FIELDS; field++)
+          expect_field[expect_count][field] = values[field];
+          expect_count++;
+        end else if (key == "floorwin") begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d\n",
+              floor_time,
+              floor_values[0],
+              floor_values[1],
+              floor_values[2],
+              floor_values[3],
+              floor_values[4],
+              floor_values[5]
+          );
+          if (code != 1 + FLOOR_WINDOW) stop_now("bad floorwin line in the expected file");
+          if (floor_check_count >= MAX_FLOOR_CHECKS) stop_now("too many floor checks");
+          floor_check_time[floor_check_count] = floor_time;
+          for (int lag = 0; lag < FLOOR_WINDOW; lag++)
+          floor_check_value[floor_check_count][lag] = floor_values[lag];
+          floor_check_count++;
+        end else begin
+          stop_now({"unknown line in the expected file: ", key});
+        end
+      end
+      $fclose(fd);
+    end
+  endtask
+
+  // samples, one every four clocks, or uneven with +jitter
+  int next_sample;
+  int gap;
+  initial begin
+    ing_valid = 1'b0;
+    ing_i = 12'd0;
+    ing_q = 12'd0;
+    ing_time = 32'd0;
+    ing_last = 1'b0;
+    next_sample = 0;
+    wait (rst_n);
+    repeat (3) @(posedge clk);
+    while (next_sample < sample_count) begin
+      ing_valid <= 1'b1;
+      ing_i <= sample_i[next_sample];
+      ing_q <= sample_q[next_sample];
+      ing_time <= next_sample;
+      ing_last <= sample_last[next_sample];
+      @(posedge clk);
+      ing_valid <= 1'b0;
+      ing_last  <= 1'b0;
+      gap = 3;
+      if (jitter != 0 && $urandom_range(0, 7) == 0) gap = gap + $urandom_range(1, 4);
+      repeat (gap) @(posedge clk);
+      next_sample++;
+    end
+  end
+
+  // plan side: entries armed in order
+  int next_arm;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_arm_valid <= 1'b0;
+      plan_arm_slot <= 6'd0;
+      plan_arm_start <= 32'd0;
+      plan_arm_length <= 16'd0;
+      plan_arm_modcod <= 4'd0;
+      plan_arm_size <= 5'd0;
+      plan_arm_burst_len <= 16'd0;
+      next_arm <= 0;
+    end else if (plan_arm_valid && det_arm_ready) begin
+      plan_arm_valid <= 1'b0;
+      next_arm <= next_arm + 1;
+    end else if (!plan_arm_valid && next_arm < entry_count) begin
+      plan_arm_valid <= 1'b1;
+      plan_arm_slot <= entry_slot[next_arm][5:0];
+      plan_arm_start <= entry_start[next_arm];
+      plan_arm_length <= entry_length[next_arm][15:0];
+      plan_arm_modcod <= entry_modcod[next_arm][3:0];
+      plan_arm_size <= entry_size[next_arm][4:0];
+      plan_arm_burst_len <= entry_burst_len[next_arm][15:0];
+    end
+  end
+
+  // planned occupancy of every entry, from its start to start + aperture + burst + tail
+  int occupancy_first;
+  function automatic bit occupied(input int unsigned time_value);
+    bit hit;
+    begin
+      hit = 1'b0;
+      while (occupancy_first < entry_count &&
+             int'(time_value - entry_start[occupancy_first]) >=
+             entry_length[occupancy_first] + entry_burst_len[occupancy_first] + occupancy_tail + 4096)
+      occupancy_first++;
+      for (
+          int index = occupancy_first;
+          index < entry_count && int'(time_value - entry_start[index]) >= -4096;
+          index++
+      ) begin
+        if (int'(time_value - entry_start[index]) >= 0 &&
+            int'(time_value - entry_start[index]) <
+            entry_length[index] + entry_burst_len[index] + occupancy_tail)
+          hit = 1'b1;
+      end
+      occupied = hit;
+    end
+  endfunction
+
+  logic occupied_s1;
+  logic occupied_s2;
+  int unsigned query_time_pipe[QUERY_TO_STEP];
+  bit query_valid_pipe[QUERY_TO_STEP];
+  always @(posedge clk) begin
+    occupied_s1 <= det_floor_time_valid ? occupied(det_floor_time) : 1'b0;
+    occupied_s2 <= occupied_s1;
+    for (int stage = QUERY_TO_STEP - 1; stage > 0; stage--) begin
+      query_time_pipe[stage]  <= query_time_pipe[stage-1];
+      query_valid_pipe[stage] <= query_valid_pipe[stage-1];
+    end
+    query_time_pipe[0]  <= det_floor_time;
+    query_valid_pipe[0] <= det_floor_time_valid;
+  end
+  assign plan_occupied = occupied_s2;
+
+  // floor trace and floor checks
+  int floor_mismatch_count;
+  int floor_checked;
+  bit floor_match;
+  always @(posedge clk) begin
+    if (rst_n && det_floor_time_valid) begin
+      if (trace_fd != 0) $fdisplay(trace_fd, "query %0d %0d", det_floor_time, det_floor);
+      while (next_floor_check < floor_check_count &&
+             int'(det_floor_time - floor_check_time[next_floor_check]) > 0)
+      next_floor_check++;
+      if (next_floor_check < floor_check_count && det_floor_time == floor_check_time[next_floor_check]) begin
+        floor_match = 1'b0;
+        for (int lag = 0; lag < FLOOR_WINDOW; lag++)
+        if (floor_check_value[next_floor_check][lag] == int'(det_floor)) floor_match = 1'b1;
+        floor_checked++;
+        if (!floor_match) begin
+          floor_mismatch_count++;
+          if (floor_mismatch_count <= 10)
+            fail($sformatf(
+                 "floor %0d at query %0d, model %0d after step %0d",
+                 det_floor,
+                 det_floor_time,
+                 floor_check_value[next_floor_check][0],
+                 det_floor_time
+                 ));
+        end
+        next_floor_check++;
+      end
+    end
+    if (rst_n && det_agc_step && trace_fd != 0) begin
+      if (!query_valid_pipe[QUERY_TO_STEP-1]) $fdisplay(trace_fd, "step none");
+      else $fdisplay(trace_fd, "step %0d", query_time_pipe[QUERY_TO_STEP-1]);
+    end
+  end
+
+  // results: dump, and compare with the model when given
+  int next_result;
+  longint unsigned seen[RESULT_FIELDS];
+  always @(posedge clk) begin
+    if (rst_n && det_res_valid) begin
+      seen[0]  = 64'(det_res_slot);
+      seen[1]  = 64'(det_res_detected);
+      seen[2]  = 64'(det_res_uw_time);
+      seen[3]  = 64'(det_res_metric);
+      seen[4]  = det_burst_valid ? 64'(det_burst_stat_early) : 64'd0;
+      seen[5]  = det_burst_valid ? 64'(det_burst_stat_peak) : 64'd0;
+      seen[6]  = det_burst_valid ? 64'(det_burst_stat_late) : 64'd0;
+      seen[7]  = det_burst_valid ? 64'(det_burst_phase) : 64'd0;
+      seen[8]  = det_burst_valid ? 64'(det_burst_modcod) : 64'(entry_modcod[next_result]);
+      seen[9]  = det_burst_valid ? 64'(det_burst_size) : 64'(entry_size[next_result]);
+      seen[10] = det_burst_valid ? 64'(det_burst_len) : 64'(entry_burst_len[next_result]);
+      if (dump_fd != 0)
+        $fdisplay(
+            dump_fd,
+            "result %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            seen[0],
+            seen[1],
+            seen[2],
+            seen[3],
+            seen[4],
+            seen[5],
+            seen[6],
+            seen[7],
+            seen[8],
+            seen[9],
+            seen[10]
+        );
+      if (det_burst_valid != det_res_detected)
+        fail("burst descriptor and detected result disagree");
+      if (det_burst_valid && (det_burst_slot != det_res_slot || det_burst_uw_time != det_res_uw_time))
+        fail("burst descriptor slot or time differs from the result");
+      if (next_result >= expect_count) begin
+        fail("more results than the model gives");
+      end else begin
+        for (int field = 0; field < RESULT_FIELDS; field++) begin
+          if (seen[field] != expect_field[next_result][field]) begin
+            mismatch_count++;
+            if (mismatch_count <= 10)
+              fail($sformatf(
+                   "entry %0d field %0d: design %0d, model %0d",
+                   next_result,
+                   field,
+                   seen[field],
+                   expect_field[next_result][field]
+                   ));
+          end
+        end
+      end
+      next_result++;
+    end
+    if (rst_n && det_burst_valid && !det_res_valid) fail("burst descriptor without a result");
+  end
+
+  // run, watchdog and verdict
+  longint cycle;
+  longint cycle_limit;
+  initial begin
+    string folder;
+    string path;
+    error_count = 0;
+    mismatch_count = 0;
+    floor_mismatch_count = 0;
+    floor_checked = 0;
+    next_floor_check = 0;
+    expect_count = 0;
+    floor_check_count = 0;
+    occupancy_first = 0;
+    next_result = 0;
+    jitter = 0;
+    dump_fd = 0;
+    trace_fd = 0;
+    occupancy_tail = 41;
+    cfg_floor_init = 24'd0;
+    cfg_det_k = 16'd0;
+    cfg_floor_shift = 4'd0;
+    cfg_floor_gate = 8'd0;
+    cfg_det_energy = 8'd0;
+    if (!$value$plusargs("stim=%s", folder)) stop_now("no +stim folder");
+    void'($value$plusargs("jitter=%d", jitter));
+    void'($value$plusargs("tail=%d", occupancy_tail));
+    read_stimulus(folder);
+    if (!$value$plusargs("expect=%s", path)) stop_now("no +expect file from the model");
+    read_expected(path);
+    if (expect_count != entry_count)
+      stop_now($sformatf("model gives %0d results for %0d entries", expect_count, entry_count));
+    if ($value$plusargs("dump=%s", path)) begin
+      dump_fd = $fopen(path, "w");
+      if (dump_fd == 0) stop_now({"cannot write ", path});
+    end
+    if ($value$plusargs("trace=%s", path)) begin
+      trace_fd = $fopen(path, "w");
+      if (trace_fd == 0) stop_now({"cannot write ", path});
+    end
+    $display("stimulus %s: %0d samples, %0d entries, %0d expected results, %0d floor checks",
+             folder, sample_count, entry_count, expect_count, floor_check_count);
+
+    cycle_limit = 64'd8 * sample_count + 100000;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    while (cycle < cycle_limit && (next_result < entry_count || next_sample < sample_count)) begin
+      @(posedge clk);
+      cycle++;
+    end
+    if (next_result < entry_count)
+      fail($sformatf("watchdog: %0d of %0d entries resolved", next_result, entry_count));
+    if (next_sample < sample_count) fail("watchdog: stimulus not played out");
+    repeat (64) @(posedge clk);
+    if (dump_fd != 0) $fclose(dump_fd);
+    if (trace_fd != 0) $fclose(trace_fd);
+
+    $display("results %0d, field mismatches %0d, floor checks %0d with %0d mismatches",
+             next_result, mismatch_count, floor_checked, floor_mismatch_count);
+    if (floor_check_count > 0 && floor_checked == 0) fail("no floor check was reached");
+    if (error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -6,7 +6,7 @@ set io_min_delay 50
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n test_mode}]]
+set data_inputs [get_ports {s_axis_sample_* s_axil_* m_axis_out_tready}]
 set_input_delay -max $io_max_delay -clock clk $data_inputs
 set_input_delay -min $io_min_delay -clock clk $data_inputs
 set_output_delay -max $io_max_delay -clock clk [all_outputs]

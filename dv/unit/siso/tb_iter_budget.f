@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/common/erh_ram_1r1w.v
+rtl/common/erh_clkgate.v
+rtl/macros/fakeregfile_128x64.v
+rtl/units/erh_qpp.v
+rtl/units/erh_qpp_net.v
+rtl/units/erh_siso_maxstar.v
+rtl/units/erh_siso_acs.v
+rtl/units/erh_siso_terms.v
+rtl/units/erh_siso_ext.v
+rtl/units/erh_siso.v
+rtl/units/erh_iter.v
+dv/checkers/erh_iter_checker.sv
+dv/unit/siso/tb_iter_budget.sv

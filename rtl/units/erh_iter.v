@@ -1,0 +1,594 @@
+module erh_iter #(
+    parameter ENGINES = 8,
+    parameter MAX_K = 6144,
+    parameter LLR_WIDTH = 6
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             test_mode,
+    input  wire [                      4:0] cfg_ext_scale,
+    input  wire [                      4:0] cfg_iter_cap,
+    input  wire                             llr_full_valid,
+    input  wire [                      1:0] llr_full_bank,
+    input  wire [                     65:0] llr_full_desc,
+    output reg                              iter_take,
+    output reg  [                      1:0] iter_rd_bank,
+    output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_sys_addr,
+    output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_par_addr,
+    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_sys,
+    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_par1,
+    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_par2,
+    input  wire [         12*LLR_WIDTH-1:0] llr_tail,
+    output reg                              iter_release,
+    output reg  [                      1:0] iter_release_bank,
+    input  wire                             out_hd_ready,
+    output reg                              iter_hd_valid,
+    output reg  [$clog2(MAX_K/ENGINES)-1:0] iter_hd_addr,
+    output wire [              ENGINES-1:0] iter_hd_bits,
+    output reg                              iter_hd_last,
+    output wire [                     65:0] iter_hd_desc,
+    output wire [                      7:0] iter_hd_iterations,
+    output wire                             iter_busy
+);
+
+  // the shared include files hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_blocksize.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam E = ENGINES;
+  localparam W = LLR_WIDTH;
+  localparam MW = W + 8;
+  localparam EXT_WIDTH = W + 2;
+  localparam WORD_WIDTH = W + 3;
+  localparam LANE_MAX = MAX_K / ENGINES;
+  localparam ADDR_WIDTH = $clog2(LANE_MAX);
+  localparam LEN_WIDTH = $clog2(LANE_MAX + 1);
+  localparam BANK_WIDTH = $clog2(ENGINES);
+  localparam ENGINE_SHIFT = $clog2(ENGINES);
+  localparam SEL_WIDTH = E * BANK_WIDTH;
+  localparam TAG_DEPTH = 256;
+  localparam TAG_ADDR_WIDTH = 8;
+  localparam TAG_WIDTH = ADDR_WIDTH + SEL_WIDTH;
+  localparam HALF_WIDTH = 6;
+  localparam CAP_MAX = 16;
+
+  localparam [MW-1:0] METRIC_UNLIKELY = -512;
+  localparam [8*MW-1:0] METRIC_KNOWN = {{7{METRIC_UNLIKELY}}, {MW{1'b0}}};
+  localparam [8*MW-1:0] METRIC_EQUAL = {8 * MW{1'b0}};
+
+  // block states
+  localparam STATE_WIDTH = 3;
+  localparam [STATE_WIDTH-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_WIDTH-1:0] STATE_SETUP = 3'd1;
+  localparam [STATE_WIDTH-1:0] STATE_HALF = 3'd2;
+  localparam [STATE_WIDTH-1:0] STATE_COPY_WAIT = 3'd3;
+  localparam [STATE_WIDTH-1:0] STATE_COPY = 3'd4;
+  localparam [STATE_WIDTH-1:0] STATE_RELEASE = 3'd5;
+
+  // lane identity for natural order
+  wire [SEL_WIDTH-1:0] iter_identity_sel;
+  genvar lane;
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_identity
+      assign iter_identity_sel[lane*BANK_WIDTH+:BANK_WIDTH] = lane[BANK_WIDTH-1:0];
+    end
+  endgenerate
+
+  reg  [   STATE_WIDTH-1:0] iter_state;
+  reg  [    HALF_WIDTH-1:0] iter_half;
+  reg  [    HALF_WIDTH-1:0] iter_half_total;
+  reg  [               4:0] iter_scale;
+  reg  [ERH_DESC_WIDTH-1:0] iter_desc;
+  reg  [ERH_SIZE_WIDTH-1:0] iter_size;
+  reg  [     LEN_WIDTH-1:0] iter_length;
+  reg  [    ADDR_WIDTH-1:0] iter_last_addr;
+  reg                       iter_half_go;
+  reg                       iter_engine_run;
+  reg  [    ADDR_WIDTH-1:0] iter_copy_addr;
+
+  wire                      iter_interleaved;
+  wire                      iter_wb_done;
+  wire                      iter_stop_now;
+  wire [               4:0] iter_cap_clamped;
+  wire [              15:0] iter_k_lookup;
+
+  assign iter_interleaved = iter_half[0];
+  assign iter_busy = iter_state != STATE_IDLE;
+  assign iter_cap_clamped = (cfg_iter_cap == 5'd0) ? 5'd1 : ((cfg_iter_cap > CAP_MAX) ? CAP_MAX[4:0] : cfg_iter_cap);
+  assign iter_k_lookup = erh_size_k(iter_size);
+
+  // stopping decision, taken when a half-iteration has written its last word
+  assign iter_stop_now = iter_half == iter_half_total - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_state        <= STATE_IDLE;
+      iter_half         <= {HALF_WIDTH{1'b0}};
+      iter_half_total   <= {HALF_WIDTH{1'b0}};
+      iter_scale        <= 5'd0;
+      iter_desc         <= {ERH_DESC_WIDTH{1'b0}};
+      iter_size         <= {ERH_SIZE_WIDTH{1'b0}};
+      iter_length       <= {LEN_WIDTH{1'b0}};
+      iter_last_addr    <= {ADDR_WIDTH{1'b0}};
+      iter_rd_bank      <= 2'd0;
+      iter_take         <= 1'b0;
+      iter_half_go      <= 1'b0;
+      iter_release      <= 1'b0;
+      iter_release_bank <= 2'd0;
+      iter_copy_addr    <= {ADDR_WIDTH{1'b0}};
+    end else begin
+      iter_take    <= 1'b0;
+      iter_half_go <= 1'b0;
+      iter_release <= 1'b0;
+      case (iter_state)
+        STATE_IDLE: begin
+          if (llr_full_valid) begin
+            iter_take       <= 1'b1;
+            iter_rd_bank    <= llr_full_bank;
+            iter_desc       <= llr_full_desc;
+            iter_size       <= llr_full_desc[ERH_DESC_SIZE_LSB+:ERH_SIZE_WIDTH];
+            iter_scale      <= cfg_ext_scale;
+            iter_half_total <= {iter_cap_clamped, 1'b0};
+            iter_state      <= STATE_SETUP;
+          end
+        end
+        STATE_SETUP: begin
+          /* verilator lint_off WIDTHTRUNC */
+          // a listed block size divided by the engine count always fits the lane length
+          iter_length  <= iter_k_lookup >> ENGINE_SHIFT;
+          iter_last_addr <= (iter_k_lookup >> ENGINE_SHIFT) - 1'b1;
+          /* verilator lint_on WIDTHTRUNC */
+          iter_half    <= {HALF_WIDTH{1'b0}};
+          iter_half_go <= 1'b1;
+          iter_state   <= STATE_HALF;
+        end
+        STATE_HALF: begin
+          if (iter_wb_done) begin
+            if (iter_stop_now) begin
+              iter_state <= STATE_COPY_WAIT;
+            end else begin
+              iter_half    <= iter_half + 1'b1;
+              iter_half_go <= 1'b1;
+            end
+          end
+        end
+        STATE_COPY_WAIT: begin
+          if (out_hd_ready) begin
+            iter_copy_addr <= {ADDR_WIDTH{1'b0}};
+            iter_state     <= STATE_COPY;
+          end
+        end
+        STATE_COPY: begin
+          iter_copy_addr <= iter_copy_addr + 1'b1;
+          if (iter_copy_addr == iter_last_addr) begin
+            iter_state <= STATE_RELEASE;
+          end
+        end
+        STATE_RELEASE: begin
+          if (iter_hd_last) begin
+            iter_release      <= 1'b1;
+            iter_release_bank <= iter_rd_bank;
+            iter_state        <= STATE_IDLE;
+          end
+        end
+        default: iter_state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // issue source: a counter in natural order, the interleaver otherwise
+  reg                   nat_active;
+  reg  [ADDR_WIDTH-1:0] nat_t;
+  reg                   qpp_stepping;
+  reg  [ADDR_WIDTH-1:0] qpp_step_count;
+  reg  [ADDR_WIDTH-1:0] qpp_beat;
+  wire                  qpp_start;
+  wire                  qpp_step;
+  wire                  qpp_valid;
+  wire [ADDR_WIDTH-1:0] qpp_addr;
+  wire [ SEL_WIDTH-1:0] qpp_lane_bank;
+
+  assign qpp_start = iter_half_go & iter_interleaved;
+  assign qpp_step  = qpp_stepping;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nat_active     <= 1'b0;
+      nat_t          <= {ADDR_WIDTH{1'b0}};
+      qpp_stepping   <= 1'b0;
+      qpp_step_count <= {ADDR_WIDTH{1'b0}};
+      qpp_beat       <= {ADDR_WIDTH{1'b0}};
+    end else begin
+      if (iter_half_go & ~iter_interleaved) begin
+        nat_active <= 1'b1;
+        nat_t      <= {ADDR_WIDTH{1'b0}};
+      end else if (nat_active) begin
+        nat_t <= nat_t + 1'b1;
+        if (nat_t == iter_last_addr) begin
+          nat_active <= 1'b0;
+        end
+      end
+
+      if (qpp_start) begin
+        qpp_stepping   <= iter_length != {{(LEN_WIDTH - 1) {1'b0}}, 1'b1};
+        qpp_step_count <= {{(ADDR_WIDTH - 1) {1'b0}}, 1'b1};
+        qpp_beat       <= {ADDR_WIDTH{1'b0}};
+      end else begin
+        if (qpp_stepping) begin
+          qpp_step_count <= qpp_step_count + 1'b1;
+          if (qpp_step_count == iter_last_addr) begin
+            qpp_stepping <= 1'b0;
+          end
+        end
+        if (qpp_valid) begin
+          qpp_beat <= qpp_beat + 1'b1;
+        end
+      end
+    end
+  end
+
+  erh_qpp #(
+      .ENGINES(E),
+      .MAX_K  (MAX_K)
+  ) u_qpp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qpp_start    (qpp_start),
+      .qpp_size     (iter_size),
+      .qpp_step     (qpp_step),
+      .qpp_valid    (qpp_valid),
+      .qpp_addr     (qpp_addr),
+      .qpp_lane_bank(qpp_lane_bank)
+  );
+
+  // issue stage: bank, extrinsic and tag addresses
+  reg                  iss_valid;
+  reg [ADDR_WIDTH-1:0] iss_t;
+  reg [ADDR_WIDTH-1:0] iss_addr;
+  reg [ SEL_WIDTH-1:0] iss_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid <= 1'b0;
+      iss_t     <= {ADDR_WIDTH{1'b0}};
+      iss_addr  <= {ADDR_WIDTH{1'b0}};
+      iss_sel   <= {SEL_WIDTH{1'b0}};
+    end else begin
+      iss_valid <= nat_active | (qpp_valid & iter_interleaved & (iter_state == STATE_HALF));
+      if (iter_interleaved) begin
+        iss_t    <= qpp_beat;
+        iss_addr <= qpp_addr;
+        iss_sel  <= qpp_lane_bank;
+      end else begin
+        iss_t    <= nat_t;
+        iss_addr <= nat_t;
+        iss_sel  <= iter_identity_sel;
+      end
+    end
+  end
+
+  assign iter_rd_sys_addr = iss_addr;
+  assign iter_rd_par_addr = iss_t;
+
+  // extrinsic memory, one lane of extrinsic and hard decision per engine
+  wire                    ext_rd_en;
+  wire [  ADDR_WIDTH-1:0] ext_rd_addr;
+  wire [E*WORD_WIDTH-1:0] ext_rd_data;
+  wire                    ext_wr_en;
+  wire [  ADDR_WIDTH-1:0] ext_wr_addr;
+  wire [E*WORD_WIDTH-1:0] ext_wr_data;
+  wire                    iter_zero_apriori;
+
+  assign iter_zero_apriori = iter_half == {HALF_WIDTH{1'b0}};
+  assign ext_rd_en = (iss_valid & ~iter_zero_apriori) | (iter_state == STATE_COPY);
+  assign ext_rd_addr = (iter_state == STATE_COPY) ? iter_copy_addr : iss_addr;
+
+  erh_ram_1r1w #(
+      .DEPTH(LANE_MAX),
+      .WIDTH(E * WORD_WIDTH)
+  ) u_ext_ram (
+      .clk        (clk),
+      .ram_rd_en  (ext_rd_en),
+      .ram_rd_addr(ext_rd_addr),
+      .ram_rd_data(ext_rd_data),
+      .ram_wr_en  (ext_wr_en),
+      .ram_wr_addr(ext_wr_addr),
+      .ram_wr_data(ext_wr_data)
+  );
+
+  // step tags, kept from issue to write-back
+  wire [ TAG_WIDTH-1:0] tag_rd_data;
+  wire                  siso_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the tag ring is indexed by the step modulo its depth
+  wire [ADDR_WIDTH-1:0] siso_out_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  siso_out_last;
+
+  erh_ram_1r1w #(
+      .DEPTH(TAG_DEPTH),
+      .WIDTH(TAG_WIDTH)
+  ) u_tag_ram (
+      .clk        (clk),
+      .ram_rd_en  (siso_out_valid),
+      .ram_rd_addr(siso_out_addr[TAG_ADDR_WIDTH-1:0]),
+      .ram_rd_data(tag_rd_data),
+      .ram_wr_en  (iss_valid),
+      .ram_wr_addr(iss_t[TAG_ADDR_WIDTH-1:0]),
+      .ram_wr_data({iss_addr, iss_sel})
+  );
+
+  // read data stage
+  reg                    rd_valid;
+  reg  [ ADDR_WIDTH-1:0] rd_t;
+  reg  [  SEL_WIDTH-1:0] rd_sel;
+  reg                    in_valid;
+  reg  [ ADDR_WIDTH-1:0] in_t;
+  reg  [        E*W-1:0] in_par;
+  wire [        E*W-1:0] in_sys;
+  wire [E*EXT_WIDTH-1:0] rd_ext;
+  wire [E*EXT_WIDTH-1:0] in_ext;
+  reg                    in_zero_apriori;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+      in_valid <= 1'b0;
+    end else begin
+      rd_valid <= iss_valid;
+      in_valid <= rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_t            <= iss_t;
+    rd_sel          <= iss_sel;
+    in_t            <= rd_t;
+    in_par          <= iter_interleaved ? llr_rd_par2 : llr_rd_par1;
+    in_zero_apriori <= iter_zero_apriori;
+  end
+
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_rd_ext
+      assign rd_ext[lane*EXT_WIDTH+:EXT_WIDTH] = ext_rd_data[lane*WORD_WIDTH+:EXT_WIDTH];
+    end
+  endgenerate
+
+  erh_qpp_net #(
+      .ENGINES(E),
+      .WIDTH  (W),
+      .INVERSE(0)
+  ) u_sys_net (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .net_in (llr_rd_sys),
+      .net_sel(rd_sel),
+      .net_out(in_sys)
+  );
+
+  erh_qpp_net #(
+      .ENGINES(E),
+      .WIDTH  (EXT_WIDTH),
+      .INVERSE(0)
+  ) u_ext_net (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .net_in (rd_ext),
+      .net_sel(rd_sel),
+      .net_out(in_ext)
+  );
+
+  // per-half engine settings
+  reg  [6*W-1:0] iter_tail_sel;
+  wire           siso_start;
+
+  always @(posedge clk) begin
+    if (iter_half_go) begin
+      iter_tail_sel <= iter_interleaved ? llr_tail[6*W+:6*W] : llr_tail[0+:6*W];
+    end
+  end
+
+  assign siso_start = in_valid & (in_t == {ADDR_WIDTH{1'b0}});
+
+  // engine clocks run from the start of a half-iteration to its last write-back
+  wire siso_clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_engine_run <= 1'b0;
+    end else if (iter_half_go) begin
+      iter_engine_run <= 1'b1;
+    end else if (iter_wb_done) begin
+      iter_engine_run <= 1'b0;
+    end
+  end
+
+  erh_clkgate u_siso_clkgate (
+      .clk_in        (clk),
+      .clkgate_enable(iter_engine_run),
+      .test_mode     (test_mode),
+      .clk_out       (siso_clk)
+  );
+
+  // engines and edge metrics
+  // Lanes run in lockstep, so only lane 0 paces the write-back, and the edge
+  // metrics that no neighbour takes (alpha of the last lane, beta of lane 0) are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           E-1:0] siso_out_valid_lane;
+  wire [           E-1:0] siso_out_last_lane;
+  wire [E*ADDR_WIDTH-1:0] siso_out_addr_lane;
+  wire [ E*EXT_WIDTH-1:0] siso_out_ext;
+  wire [           E-1:0] siso_out_hd;
+  wire [           E-1:0] siso_alpha_edge_valid;
+  wire [      E*8*MW-1:0] siso_alpha_edge;
+  wire [           E-1:0] siso_beta_edge_valid;
+  wire [      E*8*MW-1:0] siso_beta_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [  (E-1)*8*MW-1:0] edge_alpha_natural;
+  reg  [  (E-1)*8*MW-1:0] edge_alpha_interleaved;
+  reg  [  (E-1)*8*MW-1:0] edge_beta_natural;
+  reg  [  (E-1)*8*MW-1:0] edge_beta_interleaved;
+
+  wire                    iter_edges_known;
+  assign iter_edges_known = iter_half[HALF_WIDTH-1:1] != {(HALF_WIDTH - 1) {1'b0}};
+
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_engine
+      wire [8*MW-1:0] siso_alpha_init;
+      wire [8*MW-1:0] siso_beta_init;
+
+      if (lane == 0) begin : g_first
+        assign siso_alpha_init = METRIC_KNOWN;
+      end else begin : g_alpha
+        assign siso_alpha_init = ~iter_edges_known ? METRIC_EQUAL
+                               : (iter_interleaved ? edge_alpha_interleaved[(lane-1)*8*MW+:8*MW]
+                                                   : edge_alpha_natural[(lane-1)*8*MW+:8*MW]);
+      end
+
+      if (lane == E - 1) begin : g_last
+        assign siso_beta_init = METRIC_EQUAL;
+      end else begin : g_beta
+        assign siso_beta_init = ~iter_edges_known ? METRIC_EQUAL
+                              : (iter_interleaved ? edge_beta_interleaved[lane*8*MW+:8*MW]
+                                                  : edge_beta_natural[lane*8*MW+:8*MW]);
+      end
+
+      erh_siso #(
+          .LLR_WIDTH(W),
+          .LANE_MAX (LANE_MAX)
+      ) u_siso (
+          .clk(siso_clk),
+          .rst_n(rst_n),
+          .iter_start(siso_start),
+          .iter_length(iter_length),
+          .iter_alpha_init(siso_alpha_init),
+          .iter_beta_init(siso_beta_init),
+          .iter_tail_enable(lane == E - 1),
+          .iter_tail(iter_tail_sel),
+          .iter_ext_scale(iter_scale),
+          .iter_in_valid(in_valid),
+          .iter_in_sys(in_sys[lane*W+:W]),
+          .iter_in_par(in_par[lane*W+:W]),
+          .iter_in_apriori(in_zero_apriori ? {EXT_WIDTH{1'b0}} : in_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
+          .siso_out_valid(siso_out_valid_lane[lane]),
+          .siso_out_addr(siso_out_addr_lane[lane*ADDR_WIDTH+:ADDR_WIDTH]),
+          .siso_out_ext(siso_out_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
+          .siso_out_hd(siso_out_hd[lane]),
+          .siso_out_last(siso_out_last_lane[lane]),
+          .siso_alpha_edge_valid(siso_alpha_edge_valid[lane]),
+          .siso_alpha_edge(siso_alpha_edge[lane*8*MW+:8*MW]),
+          .siso_beta_edge_valid(siso_beta_edge_valid[lane]),
+          .siso_beta_edge(siso_beta_edge[lane*8*MW+:8*MW])
+      );
+
+      // lane E - 1 hands no alpha on, lane 0 no beta
+      if (lane < E - 1) begin : g_alpha_store
+        always @(posedge clk) begin
+          if (siso_alpha_edge_valid[lane]) begin
+            if (iter_interleaved) begin
+              edge_alpha_interleaved[lane*8*MW+:8*MW] <= siso_alpha_edge[lane*8*MW+:8*MW];
+            end else begin
+              edge_alpha_natural[lane*8*MW+:8*MW] <= siso_alpha_edge[lane*8*MW+:8*MW];
+            end
+          end
+        end
+      end
+
+      if (lane > 0) begin : g_beta_store
+        always @(posedge clk) begin
+          if (siso_beta_edge_valid[lane]) begin
+            if (iter_interleaved) begin
+              edge_beta_interleaved[(lane-1)*8*MW+:8*MW] <= siso_beta_edge[lane*8*MW+:8*MW];
+            end else begin
+              edge_beta_natural[(lane-1)*8*MW+:8*MW] <= siso_beta_edge[lane*8*MW+:8*MW];
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign siso_out_valid = siso_out_valid_lane[0];
+  assign siso_out_addr  = siso_out_addr_lane[ADDR_WIDTH-1:0];
+  assign siso_out_last  = siso_out_last_lane[0];
+
+  // write-back through the inverse network
+  reg                        wb_valid;
+  reg                        wb_last;
+  reg     [E*WORD_WIDTH-1:0] wb_word;
+  reg                        wb_net_valid;
+  reg                        wb_net_last;
+  reg     [  ADDR_WIDTH-1:0] wb_net_addr;
+  wire    [   SEL_WIDTH-1:0] wb_sel;
+  wire    [  ADDR_WIDTH-1:0] wb_addr;
+
+  integer                    index;
+  always @(posedge clk) begin
+    for (index = 0; index < E; index = index + 1) begin
+      wb_word[index*WORD_WIDTH+:WORD_WIDTH] <= {
+        siso_out_hd[index], siso_out_ext[index*EXT_WIDTH+:EXT_WIDTH]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid     <= 1'b0;
+      wb_last      <= 1'b0;
+      wb_net_valid <= 1'b0;
+      wb_net_last  <= 1'b0;
+    end else begin
+      wb_valid     <= siso_out_valid & (iter_state == STATE_HALF);
+      wb_last      <= siso_out_valid & siso_out_last & (iter_state == STATE_HALF);
+      wb_net_valid <= wb_valid;
+      wb_net_last  <= wb_last;
+    end
+  end
+
+  assign {wb_addr, wb_sel} = tag_rd_data;
+
+  always @(posedge clk) begin
+    wb_net_addr <= wb_addr;
+  end
+
+  erh_qpp_net #(
+      .ENGINES(E),
+      .WIDTH  (WORD_WIDTH),
+      .INVERSE(1)
+  ) u_wb_net (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .net_in (wb_word),
+      .net_sel(wb_sel),
+      .net_out(ext_wr_data)
+  );
+
+  assign ext_wr_en = wb_net_valid;
+  assign ext_wr_addr = wb_net_addr;
+  assign iter_wb_done = wb_net_valid & wb_net_last;
+
+  // hand-over of the final hard decisions
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_hd
+      assign iter_hd_bits[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_hd_valid <= 1'b0;
+      iter_hd_last  <= 1'b0;
+      iter_hd_addr  <= {ADDR_WIDTH{1'b0}};
+    end else begin
+      iter_hd_valid <= iter_state == STATE_COPY;
+      iter_hd_last  <= (iter_state == STATE_COPY) & (iter_copy_addr == iter_last_addr);
+      iter_hd_addr  <= iter_copy_addr;
+    end
+  end
+
+  assign iter_hd_desc = iter_desc;
+  assign iter_hd_iterations = {{(8 - HALF_WIDTH) {1'b0}}, iter_half_total};
+
+endmodule

@@ -1,0 +1,82 @@
+module erh_siso_acs #(
+    parameter METRIC_WIDTH = 14,
+    parameter BACKWARD = 0
+) (
+    input  wire [8*METRIC_WIDTH-1:0] acs_metric,
+    input  wire [  METRIC_WIDTH-1:0] acs_g_a,
+    input  wire [  METRIC_WIDTH-1:0] acs_g_b,
+    input  wire [  METRIC_WIDTH-1:0] acs_g_ab,
+    input  wire [  METRIC_WIDTH-1:0] acs_g_amb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the backward trellis always lists u = 0 first, so it never needs the negated terms
+    input  wire [  METRIC_WIDTH-1:0] acs_g_nab,
+    input  wire [  METRIC_WIDTH-1:0] acs_g_namb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [8*METRIC_WIDTH-1:0] acs_next
+);
+
+  localparam MW = METRIC_WIDTH;
+
+  // The two branches that meet in a state always differ in both u and c,
+  // so their metric difference is one of +-(A + B) or +-(A - B), all precomputed.
+  genvar state;
+  generate
+    for (state = 0; state < 8; state = state + 1) begin : g_state
+      localparam R1 = (state >> 2) & 1;
+      localparam R2 = (state >> 1) & 1;
+      localparam R3 = state & 1;
+
+      // forward: the two predecessors differ in r3
+      // backward: the two successors differ in u
+      localparam U0 = BACKWARD ? 0 : (R1 ^ R3);
+      localparam FEEDBACK0 = BACKWARD ? (R2 ^ R3) : R1;
+      localparam SOURCE0 = BACKWARD ? ((FEEDBACK0 << 2) | (R1 << 1) | R2) : ((R2 << 2) | (R3 << 1));
+      localparam SOURCE1 = BACKWARD ? (((1 - FEEDBACK0) << 2) | (R1 << 1) | R2) : (SOURCE0 | 1);
+      localparam PARITY0 = BACKWARD ? (FEEDBACK0 ^ R1 ^ R3) : (R1 ^ ((SOURCE0 >> 2) & 1));
+
+      wire [MW-1:0] acs_m0;
+      wire [MW-1:0] acs_m1;
+      wire [MW-1:0] acs_g0;
+      wire [MW-1:0] acs_g1;
+      wire [MW-1:0] acs_gdiff;
+      wire [MW-1:0] acs_cand0;
+      wire [MW-1:0] acs_cand1;
+      wire [MW-1:0] acs_diff;
+
+      assign acs_m0 = acs_metric[SOURCE0*MW+:MW];
+      assign acs_m1 = acs_metric[SOURCE1*MW+:MW];
+
+      if (U0 == 0 && PARITY0 == 0) begin : g_00
+        assign acs_g0 = acs_g_ab;
+        assign acs_g1 = {MW{1'b0}};
+        assign acs_gdiff = acs_g_ab;
+      end else if (U0 == 0) begin : g_01
+        assign acs_g0 = acs_g_a;
+        assign acs_g1 = acs_g_b;
+        assign acs_gdiff = acs_g_amb;
+      end else if (PARITY0 == 0) begin : g_10
+        assign acs_g0 = acs_g_b;
+        assign acs_g1 = acs_g_a;
+        assign acs_gdiff = acs_g_namb;
+      end else begin : g_11
+        assign acs_g0 = {MW{1'b0}};
+        assign acs_g1 = acs_g_ab;
+        assign acs_gdiff = acs_g_nab;
+      end
+
+      assign acs_cand0 = acs_m0 + acs_g0;
+      assign acs_cand1 = acs_m1 + acs_g1;
+      assign acs_diff  = acs_m0 - acs_m1 + acs_gdiff;
+
+      erh_siso_maxstar #(
+          .METRIC_WIDTH(MW)
+      ) u_maxstar (
+          .maxstar_a   (acs_cand0),
+          .maxstar_b   (acs_cand1),
+          .maxstar_diff(acs_diff),
+          .maxstar_out (acs_next[state*MW+:MW])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all lint test elab tables long clean tools-check
+.PHONY: all lint test elab tables long mutants synth clean tools-check
 
 all: lint test elab
 
@@ -40,6 +40,9 @@ test: tools-check tables
 
 long:
 	$(MAKE) test TIERS=long
+
+mutants: tools-check
+	$(PYTHON) dv/mutants/run.py
 
 elab: tools-check
 	@mkdir -p build/elab

@@ -21,7 +21,9 @@ module erh_iter_checker #(
     input logic                          iter_release,
     input logic                          iter_hd_valid,
     input logic                          iter_hd_last,
-    input logic                          iter_busy
+    input logic                          iter_busy,
+    input logic                          siso_clk,
+    input logic                          test_mode
 );
 
   localparam int L_MAX = MAX_K / ENGINES;
@@ -144,6 +146,14 @@ module erh_iter_checker #(
     end
   end
 
+  // engine clocks are gated outside half-iterations
+  always @(posedge siso_clk) begin
+    if (rst_n && !test_mode) begin
+      assert (half_running)
+      else $error("engine clock running outside a half-iteration");
+    end
+  end
+
 endmodule
 
 bind erh_iter erh_iter_checker #(
@@ -165,5 +175,7 @@ bind erh_iter erh_iter_checker #(
     .iter_release    (iter_release),
     .iter_hd_valid   (iter_hd_valid),
     .iter_hd_last    (iter_hd_last),
-    .iter_busy       (iter_busy)
+    .iter_busy       (iter_busy),
+    .siso_clk        (siso_clk),
+    .test_mode       (test_mode)
 );

@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/units/erh_qpp.v
+rtl/units/erh_qpp_net.v
+dv/checkers/erh_qpp_checker.sv
+dv/unit/qpp/tb_qpp.sv

@@ -34,6 +34,7 @@ lint: tools-check
 
 tables:
 	$(PYTHON) model/gen_tables.py --check
+	$(PYTHON) model/test_model.py
 
 test: tools-check tables
 	$(PYTHON) dv/run_tests.py --tiers "$(TIERS)" --seed $(SEED) $(if $(ONLY),--only "$(ONLY)")

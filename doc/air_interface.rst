@@ -199,15 +199,15 @@ to 128, where both ``i + d`` and the difference are taken modulo ``K`` and
 ``|x|`` is the cyclic distance ``min(x mod K, K - x mod K)``. Pairs more than
 128 apart cannot lower a spread below 129, so for every size in the table this
 is the full cyclic spread. The nonlinearity of a pair is
-``K / gcd(2 f2, K)``, the number of distinct offsets ``pi(i + d) - pi(i)``
-takes for one ``d``.
+``K / gcd(2 f2, K)``, the number of distinct values that
+``pi(i + 1) - pi(i)`` takes.
 
 Every pair in the table passes three checks:
 
-* ``pi`` is a permutation of ``0`` to ``K - 1``;
-* for 8, 4 and 2 engines and every lane address ``t``, the positions
-  ``pi(iL + t)`` for ``i = 0`` to ``E - 1`` fall in ``E`` distinct lanes;
-* the spread is at least ``floor(sqrt(K))`` and the nonlinearity is at
+* ``pi`` is a permutation of ``0`` to ``K - 1``.
+* For 8, 4 and 2 engines and every lane address ``t``, the positions
+  ``pi(iL + t)`` for ``i = 0`` to ``E - 1`` fall in ``E`` distinct lanes.
+* The spread is at least ``floor(sqrt(K))`` and the nonlinearity is at
   least 4.
 
 The coefficients are found by an exhaustive search over ``f1`` coprime to

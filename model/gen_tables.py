@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Generate and check the constant tables in rtl/include.
-
-Writes erh_blocksize.vh (block sizes and QPP coefficients), erh_burstlen.vh
-(burst length in samples for every MODCOD and size) and erh_rrc.vh (matched
-filter taps). With --check the tables are regenerated into a temporary folder
-and compared with the committed files, and the exit status is 1 on any
-difference or failed check.
-"""
+"""Generate and check the constant tables in rtl/include."""
 
 import argparse
 import filecmp
@@ -55,7 +48,6 @@ RRC_COEFF_WIDTH = 10
 
 
 def min_spread(k):
-    """Spread every table entry must reach: floor(sqrt(k))."""
     return math.isqrt(k)
 
 
@@ -181,7 +173,7 @@ def burst_length(modcod, k):
 # matched filter
 
 def rrc_taps(taps=RRC_TAPS, rolloff=RRC_ROLLOFF, sps=RRC_SAMPLES_PER_SYMBOL):
-    """Unit-energy-free RRC response at t = (n - centre) / sps symbols."""
+    """RRC response at t = (n - centre) / sps symbols, peak 1 - rolloff + 4 rolloff / pi."""
     t = (np.arange(taps) - (taps - 1) / 2) / sps
     h = np.empty(taps)
     for n, tn in enumerate(t):
@@ -343,6 +335,7 @@ def main():
     parser.add_argument("--rst", action="store_true", help="print the block-size table")
     args = parser.parse_args()
 
+    # a fresh generation in a scratch folder must equal the committed files
     if args.check:
         with tempfile.TemporaryDirectory() as scratch:
             table = generate(scratch)

@@ -19,3 +19,18 @@ ELAB_CMD = gatesyn lint --top erh_top --rules chip --no-latches --blackbox erh_c
 tools-check:
 	@for t in $(SIM_TOOL) $(ELAB_TOOL) verilator slang python3; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# synthesis at the slow corner; macros' libraries come last because the first library sets the time unit
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/fakeram7_256x32.lib $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
+	$(ASAP7_LIB_DIR)/fakeram_256x64.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+
+# $(1) top, $(2) sdc, $(3) output folder, $(4) parameters as NAME=VALUE
+SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads 8 \
+	--dont-use '*x1p*_ASAP7*' --sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
+	$(foreach p,$(4),-G $(p)) -o $(3)/$(1).v --stat $(3)/$(1).stat -f rtl/erh_top.f

@@ -112,12 +112,12 @@ and the step for ``tau`` applies these rules in order:
 #. If candidate ``tau`` passed, the freeze count is loaded with the longest
    burst in the burst-length table (19,148 samples), otherwise a nonzero
    count is decremented.
-#. The gate holds when ``W(tau) < FLOOR_GATE x F``. ``W`` is a sum of 16
-   powers and the gate has four fraction bits, so the comparison is exact.
-#. On the last step of an escape block (below), if the smallest ``W`` of the
-   block is greater than ``FLOOR_GATE x F``, then ``Facc = Wmin x 2^12``
-   (``Wmin / 16`` in floor units), the freeze count is cleared, and the step
-   ends.
+#. The gate holds when ``W(tau) < FLOOR_GATE x F``, with ``F`` the floor
+   after step ``tau - 1``. ``W`` is a sum of 16 powers and the gate has four
+   fraction bits, so the comparison is exact.
+#. If a reload is pending (see the floor escape), ``Facc`` takes the reload
+   value, the freeze count is cleared, the reload is no longer pending and
+   the step ends.
 #. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
    the freeze count is zero, then
    ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)`` and
@@ -127,16 +127,70 @@ The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
 ``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
 ``det_agc_step`` follows the query by five clocks.
 
-Escape blocks are runs of 131,072 floor steps, counted from the first step
-after reset. The smallest ``W`` of a block is taken over every step of the
-block, whatever the gate, the freeze and the occupancy say. The escape fires
-only when even the quietest 16-sample window of about seven burst lengths
-fails the gate, which noise at the current floor and a stream of bursts at
--1 dB never do. A noise rise that fires it reloads the floor low, because it
-comes from a minimum, and the gated average then takes over. A rise that
-leaves some windows under the gate is followed by the normal updates, because
-a noise-only stretch rarely passes the energy test and so rarely freezes the
-floor.
+Floor escape
+^^^^^^^^^^^^
+
+The gated average cannot climb to a noise level far above ``F``. Every
+window then fails the gate, and the statistic, which grows with the square
+of the noise, crosses often enough to keep the freeze loaded. The AGC steps
+only with the floor, so it cannot help either. A stream of detected bursts
+closer than the freeze length also stops the average, in either direction.
+The escape therefore keeps a second estimate of the noise from block means
+of ``p`` that ignore the gate and the freeze, and reloads ``F`` from it when
+every block of a window lies on the same side of ``F``.
+
+The powers of unoccupied steps are collected in segments of 32 consecutive
+steps. A segment is begun by the first unoccupied step after reset, after an
+occupied step or after the previous segment closed. An occupied step
+discards the segment being formed and the held segment. When a segment
+closes with its 32nd power, the held segment, if there is one, is added to
+the block sum, and the closed segment becomes the held segment. A power thus
+reaches a block only after 32 further unoccupied steps. This keeps the
+filter response ahead of a planned burst out of the block means, because it
+begins up to 24 samples before the UW start, which may be the aperture
+start.
+
+A block is 32 added segments, which is 1,024 powers, and the window is 64
+blocks. Blocks and windows are counted from reset. Occupied steps do not
+advance either count, and the block sum is kept across them. At the step
+``tau`` that adds the last segment of a block
+
+.. code-block:: text
+
+   B      = (block sum) >> 10                                      (23 bits)
+   Bmin   = B for the first block of a window, else min(Bmin, B)   (23 bits)
+   Bmax   = B for the first block of a window, else max(Bmax, B)   (23 bits)
+
+and the block sum restarts from zero. When the block is the 64th of its
+window, the window restarts, and a reload is made pending if
+``Bmin > F`` or ``Bmax < F``, with ``F`` the floor after step ``tau``. The
+reload value is ``Facc = Bmin x 71 x 2^10``, which is ``F = Bmin x 71 / 64``
+for either direction. The reload is made by rule 3 at the next floor step,
+whatever the occupancy, the gate and the freeze of that step.
+
+The factor 71/64 (1.109) removes the bias of the minimum. Adjacent filter
+outputs are correlated, so a block mean of noise power behaves like the mean
+of about 540 independent powers and has a standard deviation of 0.043 of the
+mean power. The smallest of 64 such means is on average 0.902 of the mean
+power, with 1% and 99% points at 0.857 and 0.936. A reload therefore lands
+between 0.95 and 1.04 of the noise power. The gated average settles near
+0.97 of the noise power, where the chance that all 64 blocks lie above it is
+below ``10^-6`` per window, so the escape stays idle while the floor is
+right. It fires once the floor is about 0.5 dB or more from the noise.
+
+Recovery from a change of the noise takes at most two windows (131,072
+block powers) after the change, because the window that holds the change
+also holds blocks from before it, which keep ``Bmin`` below or ``Bmax`` above
+the old floor. Using the minimum for a raise and the maximum for a fall
+means that bursts in the blocks can only hold back a fall, never cause one.
+
+A burst outside the planned occupancy (unplanned, or from a rejected entry)
+raises only the blocks it overlaps, and the window minimum passes over them.
+The window spans 65,536 powers, about 3.4 of the longest bursts, so such
+bursts must cover every block of a window to cause a raise. A reload that is
+too high is undone by the gated average, or by the escape in the first
+window whose blocks all lie below it. Note that the escape stays idle while the planned occupancy leaves no
+gap of 64 steps, because no segment can be added.
 
 Aperture search
 ---------------
@@ -260,6 +314,10 @@ segment product     30     ``16376^2``, signed
 ``W``               28     ``16 x 2 x 2047^2``
 ``e x Eq^2``        40     ``255 x 65535^2``
 ``DET_K x q^2``     52     ``65535 x (2^18 - 1)^2``, 35 bits after the shift
+escape segment      28     ``32 x 2 x 2047^2``
+escape block sum    33     ``1024 x 2 x 2047^2``
+``B``, extremes     23     ``2 x 2047^2``
+``Bmin x 71``       30     reload before the shift, 24 bits as ``F``
 floor ``Facc``      40     24 integer and 16 fraction bits
 =================== ====== ==========================================================
 
@@ -283,7 +341,7 @@ detector input and these settings:
 register        value                 reason
 =============== ===================== ===========================================
 ``FLOOR_INIT``  58,711                ``2 x 128^2 x 1.79``, the expected floor
-``DET_K``       7,680 (30.0)          about one false alarm in 4,000 apertures
+``DET_K``       8,064 (31.5)          one false alarm in 4,000 apertures needs 7,873
 ``FLOOR_CTRL``  11                    average over 2,048 samples
 ``FLOOR_GATE``  32 (2.0)              passes about 99% of noise windows
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
@@ -311,4 +369,5 @@ test                   content
                        missed), and 5,000 noise-only apertures (at most 5 false alarms)
 ====================== ============================================================================
 
-The target run gave 7 missed bursts and 2 false alarms.
+With ``DET_K`` at 8,064 the target run gave 7 missed bursts and 2 false
+alarms.

@@ -212,10 +212,10 @@ address   register          access reset          content
 ``0x024`` AGC_CTRL          RW     ``0x01000008`` SHIFT in bits 3:0, GAIN_INIT in bits 27:16
 ``0x028`` DC_CTRL           RW     ``0x00000000`` SHIFT in bits 3:0, 0 bypasses DC removal
 ``0x030`` FLOOR_INIT        RW     ``0x00010000`` noise floor after reset, bits 23:0
-``0x034`` DET_K             RW     ``0x00001000`` threshold factor, unsigned with 8 fraction bits
+``0x034`` DET_K             RW     ``0x00001F80`` threshold factor, unsigned with 8 fraction bits
 ``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
-``0x03C`` FLOOR_GATE        RW     ``0x00000040`` gate factor, bits 7:0, 4 fraction bits
-``0x040`` DET_ENERGY        RW     ``0x00000020`` energy factor, bits 7:0, 8 fraction bits
+``0x03C`` FLOOR_GATE        RW     ``0x00000020`` gate factor, bits 7:0, 4 fraction bits
+``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits
 ``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x0000000B`` extrinsic scale in sixteenths, bits 4:0

@@ -36,11 +36,15 @@ module erh_detect_floor (
   localparam HALF = SQ_WIDTH / 2;
   localparam KP_WIDTH = HALF + 16;
   localparam T_WIDTH = KP_WIDTH + 1;
-  localparam WINDOW_WIDTH = 28;
-  localparam WINDOW_LOG2 = 4;
   localparam GATE_WIDTH = FLOOR_WIDTH + 8;
-  localparam ESCAPE_LOG2 = 17;
   localparam FREEZE_WIDTH = 16;
+  localparam POWER_WIDTH = 23;
+  localparam SEGMENT_LOG2 = 5;
+  localparam SEGMENT_WIDTH = POWER_WIDTH + SEGMENT_LOG2;
+  localparam BLOCK_LOG2 = 10;
+  localparam BLOCK_WIDTH = POWER_WIDTH + BLOCK_LOG2;
+  localparam WINDOW_LOG2 = 6;
+  localparam RELOAD_WIDTH = POWER_WIDTH + 7;
 
   // a Verilog-2005 function needs an input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,41 +130,29 @@ module erh_detect_floor (
   reg [GATE_WIDTH-1:0] det_floor_gate_level;
   always @(posedge clk) det_floor_gate_level <= cfg_floor_gate * det_floor;
 
-  // crossing, freeze, gate and escape minimum
+  // crossing, freeze and gate
   reg [FREEZE_WIDTH-1:0] det_floor_freeze;
   reg det_floor_gate_ok_s6;
-  reg [WINDOW_WIDTH-1:0] det_floor_minimum;
-  reg [ESCAPE_LOG2-1:0] det_floor_block;
   reg signed [ACC_WIDTH:0] det_floor_diff_s6;
+  reg [POWER_WIDTH-1:0] det_floor_power_s6;
+  reg det_floor_escape_pending;
+  reg [ACC_WIDTH-1:0] det_floor_reloaded;
 
   wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s3) & det_corr_cand_energy_ok;
-  wire [WINDOW_WIDTH-1:0] det_floor_minimum_next =
-      (det_floor_block == {ESCAPE_LOG2{1'b0}} || det_corr_cand_window < det_floor_minimum) ?
-      det_corr_cand_window : det_floor_minimum;
-
-  // floor update, or reload at the end of an escape block
   wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
-  wire det_floor_block_last = &det_floor_block;
-  wire det_floor_escape = det_floor_block_last & ({4'd0, det_floor_minimum} > det_floor_gate_level);
-  wire det_floor_update = ~det_floor_escape & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
+  wire det_floor_update = ~det_floor_escape_pending & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
   wire signed [ACC_WIDTH:0] det_floor_step = det_floor_diff_s6 >>> cfg_floor_shift;
   // the sum never goes negative, its sign bit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [ACC_WIDTH:0] det_floor_updated = $signed({1'b0, det_floor_acc}) + det_floor_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ACC_WIDTH-1:0] det_floor_reloaded = {
-    {(FLOOR_WIDTH + WINDOW_LOG2 - WINDOW_WIDTH) {1'b0}},
-    det_floor_minimum,
-    {(FRAC - WINDOW_LOG2) {1'b0}}
-  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_floor_freeze <= {FREEZE_WIDTH{1'b0}};
       det_floor_gate_ok_s6 <= 1'b0;
-      det_floor_minimum <= {WINDOW_WIDTH{1'b0}};
-      det_floor_block <= {ESCAPE_LOG2{1'b0}};
       det_floor_diff_s6 <= {(ACC_WIDTH + 1) {1'b0}};
+      det_floor_power_s6 <= {POWER_WIDTH{1'b0}};
       det_floor_pass_valid <= 1'b0;
       det_floor_pass <= 1'b0;
       det_floor_acc <= {ACC_WIDTH{1'b0}};
@@ -177,7 +169,7 @@ module erh_detect_floor (
         if (det_floor_cross) det_floor_freeze <= FREEZE_LENGTH;
         else if (det_floor_frozen) det_floor_freeze <= det_floor_freeze - 1'b1;
         det_floor_gate_ok_s6 <= {4'd0, det_corr_cand_window} < det_floor_gate_level;
-        det_floor_minimum <= det_floor_minimum_next;
+        det_floor_power_s6 <= det_corr_cand_power[POWER_WIDTH-1:0];
         det_floor_diff_s6 <= $signed(
             {1'b0, det_corr_cand_power, {FRAC{1'b0}}}
         ) - $signed(
@@ -193,8 +185,7 @@ module erh_detect_floor (
 
       if (det_floor_pass_valid) begin
         det_floor_loaded <= 1'b1;
-        det_floor_block  <= det_floor_block + 1'b1;
-        if (det_floor_escape) begin
+        if (det_floor_escape_pending) begin
           det_floor_acc <= det_floor_reloaded;
           det_floor_history[det_floor_tag_pipe[7]] <= det_floor_reloaded[ACC_WIDTH-1:FRAC];
           det_floor_freeze <= {FREEZE_WIDTH{1'b0}};
@@ -205,6 +196,108 @@ module erh_detect_floor (
         end else begin
           det_floor_history[det_floor_tag_pipe[7]] <= det_floor;
         end
+      end
+    end
+  end
+
+  // escape segments
+  // a segment only joins a block once the next segment has also closed without occupancy,
+  // so the filter output ahead of a planned burst never reaches a block mean
+  reg [SEGMENT_LOG2-1:0] det_floor_segment_count;
+  reg [SEGMENT_WIDTH-1:0] det_floor_segment_sum;
+  reg [SEGMENT_WIDTH-1:0] det_floor_held_sum;
+  reg det_floor_held;
+  reg [BLOCK_LOG2-SEGMENT_LOG2-1:0] det_floor_block_segments;
+  reg [BLOCK_WIDTH-1:0] det_floor_block_sum;
+  reg [POWER_WIDTH-1:0] det_floor_block_mean_s7;
+  reg det_floor_block_done_s7;
+
+  wire det_floor_segment_last = &det_floor_segment_count;
+  wire [SEGMENT_WIDTH-1:0] det_floor_segment_next =
+      det_floor_segment_sum + {{(SEGMENT_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_power_s6};
+  wire [BLOCK_WIDTH-1:0] det_floor_block_next =
+      det_floor_block_sum + {{(BLOCK_WIDTH - SEGMENT_WIDTH) {1'b0}}, det_floor_held_sum};
+  wire det_floor_commit = ~det_floor_occupied_s5 & det_floor_segment_last & det_floor_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_floor_segment_count <= {SEGMENT_LOG2{1'b0}};
+      det_floor_segment_sum <= {SEGMENT_WIDTH{1'b0}};
+      det_floor_held_sum <= {SEGMENT_WIDTH{1'b0}};
+      det_floor_held <= 1'b0;
+      det_floor_block_segments <= {(BLOCK_LOG2 - SEGMENT_LOG2) {1'b0}};
+      det_floor_block_sum <= {BLOCK_WIDTH{1'b0}};
+      det_floor_block_mean_s7 <= {POWER_WIDTH{1'b0}};
+      det_floor_block_done_s7 <= 1'b0;
+    end else begin
+      det_floor_block_done_s7 <= det_floor_pass_valid & det_floor_commit & (&det_floor_block_segments);
+
+      if (det_floor_pass_valid) begin
+        if (det_floor_occupied_s5) begin
+          det_floor_segment_count <= {SEGMENT_LOG2{1'b0}};
+          det_floor_segment_sum <= {SEGMENT_WIDTH{1'b0}};
+          det_floor_held <= 1'b0;
+        end else if (det_floor_segment_last) begin
+          det_floor_segment_count <= {SEGMENT_LOG2{1'b0}};
+          det_floor_segment_sum <= {SEGMENT_WIDTH{1'b0}};
+          det_floor_held_sum <= det_floor_segment_next;
+          det_floor_held <= 1'b1;
+        end else begin
+          det_floor_segment_count <= det_floor_segment_count + 1'b1;
+          det_floor_segment_sum   <= det_floor_segment_next;
+        end
+
+        if (det_floor_commit) begin
+          det_floor_block_segments <= det_floor_block_segments + 1'b1;
+          if (&det_floor_block_segments) begin
+            det_floor_block_sum <= {BLOCK_WIDTH{1'b0}};
+            det_floor_block_mean_s7 <= det_floor_block_next[BLOCK_WIDTH-1:BLOCK_LOG2];
+          end else begin
+            det_floor_block_sum <= det_floor_block_next;
+          end
+        end
+      end
+    end
+  end
+
+  // window extremes and escape decision
+  // the decision lands before the next floor step, which is at least four clocks away
+  reg [WINDOW_LOG2-1:0] det_floor_window_blocks;
+  reg [POWER_WIDTH-1:0] det_floor_window_min;
+  reg [POWER_WIDTH-1:0] det_floor_window_max;
+  reg det_floor_window_done_s8;
+
+  wire [RELOAD_WIDTH-1:0] det_floor_min_wide = {
+    {(RELOAD_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_window_min
+  };
+  wire [RELOAD_WIDTH-1:0] det_floor_min_scaled =
+      (det_floor_min_wide << 6) + (det_floor_min_wide << 2) + (det_floor_min_wide << 1) + det_floor_min_wide;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_floor_window_blocks <= {WINDOW_LOG2{1'b0}};
+      det_floor_window_min <= {POWER_WIDTH{1'b0}};
+      det_floor_window_max <= {POWER_WIDTH{1'b0}};
+      det_floor_window_done_s8 <= 1'b0;
+      det_floor_escape_pending <= 1'b0;
+      det_floor_reloaded <= {ACC_WIDTH{1'b0}};
+    end else begin
+      det_floor_window_done_s8 <= det_floor_block_done_s7 & (&det_floor_window_blocks);
+
+      if (det_floor_block_done_s7) begin
+        det_floor_window_blocks <= det_floor_window_blocks + 1'b1;
+        if (det_floor_window_blocks == {WINDOW_LOG2{1'b0}} || det_floor_block_mean_s7 < det_floor_window_min)
+          det_floor_window_min <= det_floor_block_mean_s7;
+        if (det_floor_window_blocks == {WINDOW_LOG2{1'b0}} || det_floor_block_mean_s7 > det_floor_window_max)
+          det_floor_window_max <= det_floor_block_mean_s7;
+      end
+
+      if (det_floor_window_done_s8) begin
+        det_floor_escape_pending <= ({1'b0, det_floor_window_min} > det_floor) |
+            ({1'b0, det_floor_window_max} < det_floor);
+        det_floor_reloaded <= {det_floor_min_scaled, {(ACC_WIDTH - RELOAD_WIDTH) {1'b0}}};
+      end else if (det_floor_pass_valid) begin
+        det_floor_escape_pending <= 1'b0;
       end
     end
   end

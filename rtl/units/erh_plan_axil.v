@@ -102,10 +102,10 @@ module erh_plan_axil #(
   localparam [3:0] AGC_SHIFT_RESET = 4'd8;
   localparam [11:0] AGC_GAIN_INIT_RESET = 12'h100;
   localparam [23:0] FLOOR_INIT_RESET = 24'h010000;
-  localparam [15:0] DET_K_RESET = 16'h1000;
+  localparam [15:0] DET_K_RESET = 16'h1F80;
   localparam [3:0] FLOOR_SHIFT_RESET = 4'd11;
-  localparam [7:0] FLOOR_GATE_RESET = 8'h40;
-  localparam [7:0] DET_ENERGY_RESET = 8'h20;
+  localparam [7:0] FLOOR_GATE_RESET = 8'h20;
+  localparam [7:0] DET_ENERGY_RESET = 8'h0c;
   localparam [7:0] FADE_LEVEL_RESET = 8'h40;
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd11;

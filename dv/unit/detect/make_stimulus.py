@@ -33,7 +33,7 @@ KIND_MISS, KIND_HIT, KIND_HIT_COUNTED, KIND_MISS_COUNTED = 0, 1, 2, 3
 
 # register settings, chosen from a noise-only run of the statistic at one
 # false alarm per 4,000 apertures
-DET_K = 7680
+DET_K = 8064
 DET_ENERGY = 12
 FLOOR_SHIFT = 11
 FLOOR_GATE = 32

@@ -220,8 +220,8 @@ address   register          access reset          content
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x0000000B`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000008`` full iterations per block, bits 4:0
-``0x054`` SYNC_TIMING       RW     ``0x00000408`` timing loop gains, bits 15:0
-``0x058`` SYNC_PHASE        RW     ``0x00000408`` phase loop gains, bits 15:0
+``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
+``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
 ``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, bits 4:0 each
 ``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
@@ -280,8 +280,9 @@ an entry already armed runs to its outcome. The other units run whatever the
 value of ENABLE.
 
 ITER_CAP and EXT_SCALE take bits 7:0 of the written data. ITER_CAP values 0 and
-above 16 are stored as 1 and 16, and EXT_SCALE values above 16 are stored as 16. SYNC_TIMING and SYNC_PHASE hold the proportional gain in
-bits 7:0 and the integral gain in bits 15:8 of the timing and phase loops.
+above 16 are stored as 1 and 16, and EXT_SCALE values above 16 are stored as 16. SYNC_TIMING and SYNC_PHASE hold the proportional shift in
+bits 4:0 and the integral shift in bits 12:8 of the timing and phase loops. A
+larger shift gives a smaller gain, and the other bits are reserved.
 MODCOD_THRESH (signed Es/N0 in units of 1/256 dB, one word per MODCOD) and
 MARGIN_TABLE (an iteration cap per word) are held for the SNR-margin iteration
 cap. In this release the decoder caps every block at ITER_CAP.

@@ -110,7 +110,8 @@ module erh_plan_axil #(
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd11;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
-  localparam [15:0] SYNC_GAINS_RESET = 16'h0408;
+  localparam [15:0] SYNC_TIMING_RESET = 16'h0e08;
+  localparam [15:0] SYNC_PHASE_RESET = 16'h0c06;
   localparam [4:0] MARGIN_RESET = 5'd8;
 
   function [31:0] merge_bytes;
@@ -288,8 +289,8 @@ module erh_plan_axil #(
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
-      cfg_sync_timing <= SYNC_GAINS_RESET;
-      cfg_sync_phase <= SYNC_GAINS_RESET;
+      cfg_sync_timing <= SYNC_TIMING_RESET;
+      cfg_sync_phase <= SYNC_PHASE_RESET;
       for (i = 0; i < THRESH_WORDS; i = i + 1) begin
         modcod_thresh[i] <= 16'd0;
       end

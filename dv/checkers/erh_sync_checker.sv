@@ -1,0 +1,141 @@
+module erh_sync_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        det_mf_valid,
+    input logic        det_burst_valid,
+    input logic        sync_bank_req,
+    input logic        llr_bank_ack,
+    input logic        sync_drop_valid,
+    input logic        sync_sym_valid,
+    input logic [ 1:0] sync_sym_kind,
+    input logic        sync_sym_first,
+    input logic        sync_sym_last,
+    input logic        sync_sym_abort,
+    input logic [31:0] sync_write_end,
+    input logic [31:0] sync_fetch_time,
+    input logic        sync_tim_busy,
+    input logic        sync_queue_full,
+    input logic        sync_job_valid,
+    input logic        sync_job_full
+);
+
+  // the sample buffer holds 4,096 samples, the main pass must stay well inside it
+  localparam int LAG_LIMIT = 3800;
+  localparam int SYMBOL_GAP = 4;
+
+  logic in_burst;
+  int   symbol_gap;
+  int   sample_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_burst   <= 1'b0;
+      symbol_gap <= SYMBOL_GAP;
+      sample_gap <= SYMBOL_GAP;
+    end else begin
+      if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
+      if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
+      symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
+      sample_gap <= det_mf_valid ? 1 : sample_gap + 1;
+    end
+  end
+
+  property p_symbol_spacing;
+    @(posedge clk) disable iff (!rst_n) sync_sym_valid |-> symbol_gap >= SYMBOL_GAP;
+  endproperty
+  a_symbol_spacing :
+  assert property (p_symbol_spacing)
+  else $error("sync symbols closer than four clocks");
+
+  property p_sample_spacing;
+    @(posedge clk) disable iff (!rst_n) det_mf_valid |-> sample_gap >= SYMBOL_GAP;
+  endproperty
+  a_sample_spacing :
+  assert property (p_sample_spacing)
+  else $error("matched-filter samples closer than four clocks");
+
+  property p_bank_answer;
+    @(posedge clk) disable iff (!rst_n) sync_bank_req |=> llr_bank_ack;
+  endproperty
+  a_bank_answer :
+  assert property (p_bank_answer)
+  else $error("bank request without an answer one clock later");
+
+  property p_abort_alone;
+    @(posedge clk) disable iff (!rst_n) sync_sym_abort |-> !sync_sym_valid;
+  endproperty
+  a_abort_alone :
+  assert property (p_abort_alone)
+  else $error("abort together with a symbol");
+
+  property p_kind_legal;
+    @(posedge clk) disable iff (!rst_n) sync_sym_valid |-> sync_sym_kind != 2'd3;
+  endproperty
+  a_kind_legal :
+  assert property (p_kind_legal)
+  else $error("illegal symbol kind");
+
+  property p_first_opens;
+    @(posedge clk) disable iff (!rst_n) sync_sym_valid && sync_sym_first |-> !in_burst;
+  endproperty
+  a_first_opens :
+  assert property (p_first_opens)
+  else $error("first symbol inside a burst");
+
+  property p_inside_burst;
+    @(posedge clk) disable iff (!rst_n) sync_sym_valid && !sync_sym_first |-> in_burst;
+  endproperty
+  a_inside_burst :
+  assert property (p_inside_burst)
+  else $error("symbol outside a burst");
+
+  property p_lag;
+    @(posedge clk) disable iff (!rst_n) sync_tim_busy |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
+  endproperty
+  a_lag :
+  assert property (p_lag)
+  else $error("main pass about to fall out of the sample buffer");
+
+  property p_queue_room;
+    @(posedge clk) disable iff (!rst_n) det_burst_valid |-> !sync_queue_full;
+  endproperty
+  a_queue_room :
+  assert property (p_queue_room)
+  else $error("fifth detection while four are queued");
+
+  property p_job_room;
+    @(posedge clk) disable iff (!rst_n) sync_job_valid |-> !sync_job_full;
+  endproperty
+  a_job_room :
+  assert property (p_job_room)
+  else $error("release job queue overflow");
+
+  property p_drop_alone;
+    @(posedge clk) disable iff (!rst_n) sync_drop_valid |-> !sync_bank_req;
+  endproperty
+  a_drop_alone :
+  assert property (p_drop_alone)
+  else $error("drop and bank request together");
+
+endmodule
+
+bind erh_sync erh_sync_checker u_sync_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .det_mf_valid   (det_mf_valid),
+    .det_burst_valid(det_burst_valid),
+    .sync_bank_req  (sync_bank_req),
+    .llr_bank_ack   (llr_bank_ack),
+    .sync_drop_valid(sync_drop_valid),
+    .sync_sym_valid (sync_sym_valid),
+    .sync_sym_kind  (sync_sym_kind),
+    .sync_sym_first (sync_sym_first),
+    .sync_sym_last  (sync_sym_last),
+    .sync_sym_abort (sync_sym_abort),
+    .sync_write_end (sync_write_end),
+    .sync_fetch_time(sync_fetch_time),
+    .sync_tim_busy  (sync_tim_busy),
+    .sync_queue_full(sync_queue_full),
+    .sync_job_valid (sync_job_valid),
+    .sync_job_full  (sync_job_full)
+);

@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/macros/fakeram7_256x32.v
+rtl/macros/fakeram7_2048x39.v
+rtl/macros/fakeram_256x64.v
+rtl/common/erh_fifo.v
+rtl/common/erh_ram_1rw.v
+rtl/units/erh_sync_cordic.v
+rtl/units/erh_sync_prepass.v
+rtl/units/erh_sync_timing.v
+rtl/units/erh_sync_phase.v
+rtl/units/erh_sync_release.v
+rtl/units/erh_sync.v
+dv/checkers/erh_sync_checker.sv
+dv/unit/sync/tb_sync.sv

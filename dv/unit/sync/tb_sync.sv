@@ -1,0 +1,493 @@
+`timescale 1ns / 1ps
+
+module tb_sync;
+
+  `include "erh_defs.vh"
+
+  localparam int MAX_SAMPLES = 400000;
+  localparam int MAX_BURSTS = 64;
+  localparam int MAX_SYMS = 200000;
+  localparam int MAX_POINTS = 16;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int SCALE = 16384;
+  localparam real PI = 3.14159265358979;
+  localparam int START_LIMIT = 600;
+  localparam int FREQ_TOLERANCE = 131;
+  localparam int TIMING_TOLERANCE = 51;
+  localparam int PHASE_WINDOW = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic det_mf_valid = 1'b0;
+  logic [11:0] det_mf_i = '0;
+  logic [11:0] det_mf_q = '0;
+  logic [31:0] det_mf_time = '0;
+  logic det_mf_last = 1'b0;
+  logic det_burst_valid = 1'b0;
+  logic [5:0] det_burst_slot = '0;
+  logic [31:0] det_burst_uw_time = '0;
+  logic [11:0] det_burst_phase = '0;
+  logic [3:0] det_burst_modcod = '0;
+  logic [4:0] det_burst_size = '0;
+  logic [15:0] det_burst_len = '0;
+  logic sync_bank_req;
+  logic llr_bank_ack = 1'b0;
+  logic llr_bank_ok = 1'b0;
+  logic [1:0] llr_bank_id = '0;
+  logic sync_drop_valid;
+  logic [5:0] sync_drop_slot;
+  logic sync_sym_valid;
+  logic [11:0] sync_sym_i;
+  logic [11:0] sync_sym_q;
+  logic [1:0] sync_sym_kind;
+  logic sync_sym_first;
+  logic sync_sym_last;
+  logic sync_sym_abort;
+  logic [65:0] sync_desc;
+  logic [15:0] cfg_sync_timing;
+  logic [15:0] cfg_sync_phase;
+  logic [7:0] cfg_fade_level;
+
+  always #1 clk = ~clk;
+
+  erh_sync u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_sync_timing     (cfg_sync_timing),
+      .cfg_sync_phase      (cfg_sync_phase),
+      .cfg_fade_level      (cfg_fade_level),
+      .det_mf_valid        (det_mf_valid),
+      .det_mf_i            (det_mf_i),
+      .det_mf_q            (det_mf_q),
+      .det_mf_time         (det_mf_time),
+      .det_mf_last         (det_mf_last),
+      .det_burst_valid     (det_burst_valid),
+      .det_burst_slot      (det_burst_slot),
+      .det_burst_uw_time   (det_burst_uw_time),
+      .det_burst_stat_early(32'd0),
+      .det_burst_stat_peak (32'd0),
+      .det_burst_stat_late (32'd0),
+      .det_burst_phase     (det_burst_phase),
+      .det_burst_modcod    (det_burst_modcod),
+      .det_burst_size      (det_burst_size),
+      .det_burst_len       (det_burst_len),
+      .sync_bank_req       (sync_bank_req),
+      .llr_bank_ack        (llr_bank_ack),
+      .llr_bank_ok         (llr_bank_ok),
+      .llr_bank_id         (llr_bank_id),
+      .sync_drop_valid     (sync_drop_valid),
+      .sync_drop_slot      (sync_drop_slot),
+      .sync_sym_valid      (sync_sym_valid),
+      .sync_sym_i          (sync_sym_i),
+      .sync_sym_q          (sync_sym_q),
+      .sync_sym_kind       (sync_sym_kind),
+      .sync_sym_first      (sync_sym_first),
+      .sync_sym_last       (sync_sym_last),
+      .sync_sym_abort      (sync_sym_abort),
+      .sync_desc           (sync_desc)
+  );
+
+  // stimulus tables
+  int mf_i[MAX_SAMPLES];
+  int mf_q[MAX_SAMPLES];
+  int mf_last[MAX_SAMPLES];
+  int sample_count;
+
+  int b_release[MAX_BURSTS];
+  int b_slot[MAX_BURSTS];
+  int b_t0[MAX_BURSTS];
+  int b_phase[MAX_BURSTS];
+  int b_modcod[MAX_BURSTS];
+  int b_size[MAX_BURSTS];
+  int b_len[MAX_BURSTS];
+  int b_bank_ok[MAX_BURSTS];
+  int b_truncated[MAX_BURSTS];
+  int b_offset[MAX_BURSTS];
+  int b_freq[MAX_BURSTS];
+  int b_symbols[MAX_BURSTS];
+  int b_points[MAX_BURSTS];
+  int b_first_sym[MAX_BURSTS];
+  int b_ser_limit[MAX_BURSTS];
+  int b_mer_limit[MAX_BURSTS];
+  int b_phase_limit[MAX_BURSTS];
+  int b_fade[MAX_BURSTS];
+  int burst_count;
+
+  int s_kind[MAX_SYMS];
+  int s_re[MAX_SYMS];
+  int s_im[MAX_SYMS];
+  int p_re[MAX_BURSTS][MAX_POINTS];
+  int p_im[MAX_BURSTS][MAX_POINTS];
+
+  int errors = 0;
+  string stim_dir;
+
+  // stop at the first mismatch, the simulators differ in what $error does next
+  task automatic fail(input string message);
+    errors++;
+    if ($test$plusargs("survey")) begin
+      $display("survey: %s", message);
+      return;
+    end
+    $display("TEST FAILED");
+    $error("%s", message);
+    $finish;
+  endtask
+
+  task automatic load();
+    int fd;
+    int count;
+    int a, b, c, d, e, f, g, h, i, j, k, l, m, n, o, r, v;
+    int total_syms;
+    fd = $fopen({stim_dir, "/stim_mf.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open the sample file");
+      $display("TEST FAILED");
+      $finish;
+    end
+    sample_count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%d %d %d\n", a, b, c);
+      if (count == 3) begin
+        mf_i[sample_count] = a;
+        mf_q[sample_count] = b;
+        mf_last[sample_count] = c;
+        sample_count++;
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({stim_dir, "/stim_bursts.txt"}, "r");
+    burst_count = 0;
+    total_syms = 0;
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", a, b, c, d, e, f, g, h, i, j, k, l, m,
+                      n, o, r, v);
+      if (count == 17) begin
+        b_fade[burst_count] = v;
+        b_phase_limit[burst_count] = r;
+        b_ser_limit[burst_count] = n;
+        b_mer_limit[burst_count] = o;
+        b_release[burst_count] = a;
+        b_slot[burst_count] = b;
+        b_t0[burst_count] = c;
+        b_phase[burst_count] = d;
+        b_modcod[burst_count] = e;
+        b_size[burst_count] = f;
+        b_len[burst_count] = g;
+        b_bank_ok[burst_count] = h;
+        b_truncated[burst_count] = i;
+        b_offset[burst_count] = j;
+        b_freq[burst_count] = k;
+        b_symbols[burst_count] = l;
+        b_points[burst_count] = m;
+        b_first_sym[burst_count] = total_syms;
+        total_syms += l;
+        burst_count++;
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({stim_dir, "/stim_syms.txt"}, "r");
+    for (int index = 0; index < total_syms; index++) begin
+      count = $fscanf(fd, "%d %d %d\n", a, b, c);
+      if (count != 3) begin
+        $display("TEST FAILED");
+        $error("short symbol file");
+        $finish;
+      end
+      s_kind[index] = a;
+      s_re[index]   = b;
+      s_im[index]   = c;
+    end
+    $fclose(fd);
+
+    fd = $fopen({stim_dir, "/stim_points.txt"}, "r");
+    for (int burst = 0; burst < burst_count; burst++) begin
+      for (int p = 0; p < b_points[burst]; p++) begin
+        count = $fscanf(fd, "%d %d", a, b);
+        if (count != 2) begin
+          $display("TEST FAILED");
+          $error("short constellation file");
+          $finish;
+        end
+        p_re[burst][p] = a;
+        p_im[burst][p] = b;
+      end
+    end
+    $fclose(fd);
+    if (sample_count == 0 || burst_count == 0) fail("empty stimulus");
+    $display("loaded %0d samples, %0d bursts, %0d symbols", sample_count, burst_count, total_syms);
+  endtask
+
+  // sample and descriptor driver
+  int next_release = 0;
+
+  task automatic drive();
+    int gap;
+    for (int t = 0; t < sample_count; t++) begin
+      @(posedge clk);
+      det_mf_valid <= 1'b1;
+      det_mf_i <= 12'(mf_i[t]);
+      det_mf_q <= 12'(mf_q[t]);
+      det_mf_time <= 32'(t);
+      det_mf_last <= mf_last[t] != 0;
+      @(posedge clk);
+      det_mf_valid <= 1'b0;
+      det_mf_last  <= 1'b0;
+      if (next_release < burst_count && b_release[next_release] <= t) begin
+        det_burst_valid <= 1'b1;
+        det_burst_slot <= 6'(b_slot[next_release]);
+        det_burst_uw_time <= 32'(b_t0[next_release]);
+        det_burst_phase <= 12'(b_phase[next_release]);
+        det_burst_modcod <= 4'(b_modcod[next_release]);
+        det_burst_size <= 5'(b_size[next_release]);
+        det_burst_len <= 16'(b_len[next_release]);
+        next_release++;
+      end
+      @(posedge clk);
+      det_burst_valid <= 1'b0;
+      gap = ($urandom % 4 == 0) ? 2 : 1;
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // LLR bank answers, one clock after each request
+  int requests = 0;
+  always @(posedge clk) begin
+    llr_bank_ack <= 1'b0;
+    llr_bank_ok  <= 1'b0;
+    if (sync_bank_req) begin
+      llr_bank_ack <= 1'b1;
+      llr_bank_ok  <= b_bank_ok[requests] != 0;
+      llr_bank_id  <= 2'(requests % 3);
+      requests++;
+    end
+  end
+
+  // output monitor
+  int current = 0;
+  int position = 0;
+  int last_valid_cycle = -100;
+  int cycle = 0;
+  bit resolved[MAX_BURSTS];
+  real rx_re[MAX_SYMS];
+  real rx_im[MAX_SYMS];
+  int worst_lag = 0;
+  real worst_window = 0.0;
+
+  always @(posedge clk) cycle++;
+
+  task automatic check_burst(input int b);
+    int base;
+    real amp_num, amp_den, amp;
+    real err_power, sig_power, mer;
+    int errors_sym, payload;
+    real window_re, window_im, window_phase;
+    int  window_count;
+    real rms_sum;
+    int freq_est, timing_est;
+    base = b_first_sym[b];
+    amp_num = 0.0;
+    amp_den = 0.0;
+    for (int n = 0; n < b_symbols[b]; n++) begin
+      if (s_kind[base+n] == int'(ERH_SYM_UW)) begin
+        amp_num += rx_re[n] * s_re[base+n] + rx_im[n] * s_im[base+n];
+        amp_den += real'(s_re[base+n]) * s_re[base+n] + real'(s_im[base+n]) * s_im[base+n];
+      end
+    end
+    amp = amp_num / amp_den;
+    if (amp <= 0.0) begin
+      fail($sformatf("burst %0d: UW does not correlate", b));
+      return;
+    end
+    err_power = 0.0;
+    sig_power = 0.0;
+    errors_sym = 0;
+    payload = 0;
+    window_re = 0.0;
+    window_im = 0.0;
+    window_count = 0;
+    rms_sum = 0.0;
+    for (int n = 0; n < b_symbols[b]; n++) begin
+      real yr, yi, dr, di, phase_err, best, distance;
+      int choice;
+      yr = rx_re[n] / amp;
+      yi = rx_im[n] / amp;
+      dr = yr - s_re[base+n];
+      di = yi - s_im[base+n];
+      err_power += dr * dr + di * di;
+      sig_power += real'(s_re[base+n]) * s_re[base+n] + real'(s_im[base+n]) * s_im[base+n];
+      phase_err = $atan2(yi * s_re[base+n] - yr * s_im[base+n], yr * s_re[base+n] + yi * s_im[base+n]);
+      rms_sum += phase_err * phase_err;
+      // phase of the window's correlation with the transmitted symbols
+      window_re += yr * s_re[base+n] + yi * s_im[base+n];
+      window_im += yi * s_re[base+n] - yr * s_im[base+n];
+      window_count++;
+      if (window_count == PHASE_WINDOW) begin
+        window_phase = $atan2(window_im, window_re);
+        if (window_phase > worst_window) worst_window = window_phase;
+        if (-window_phase > worst_window) worst_window = -window_phase;
+        if (window_phase * 1000.0 > b_phase_limit[b] || -window_phase * 1000.0 > b_phase_limit[b])
+          fail($sformatf(
+               "burst %0d: phase error %f rad over the %0d symbols up to %0d", b, window_phase, PHASE_WINDOW, n));
+        window_re = 0.0;
+        window_im = 0.0;
+        window_count = 0;
+      end
+      if (s_kind[base+n] == int'(ERH_SYM_PAYLOAD)) begin
+        best   = 1.0e30;
+        choice = 0;
+        for (int p = 0; p < b_points[b]; p++) begin
+          distance = (yr - p_re[b][p]) * (yr - p_re[b][p]) + (yi - p_im[b][p]) * (yi - p_im[b][p]);
+          if (distance < best) begin
+            best   = distance;
+            choice = p;
+          end
+        end
+        payload++;
+        if (p_re[b][choice] != s_re[base+n] || p_im[b][choice] != s_im[base+n]) errors_sym++;
+      end
+    end
+    mer = 10.0 * $log10(sig_power / err_power);
+    freq_est = int'($signed(sync_desc[ERH_DESC_FREQ_LSB+:16]));
+    timing_est = int'($signed(sync_desc[ERH_DESC_TIMING_LSB+:16]));
+    $display(
+        "burst %0d: modcod %0d, %0d symbols, MER %0.2f dB, %0d of %0d payload decisions wrong, rms phase %0.3f rad, freq %0d (true %0d), timing %0d (true %0d)",
+        b, b_modcod[b], b_symbols[b], mer, errors_sym, payload, $sqrt(rms_sum / b_symbols[b]), freq_est, b_freq[b],
+        timing_est, b_offset[b]);
+    if (mer * 100.0 < b_mer_limit[b]) fail($sformatf("burst %0d: MER %f dB", b, mer));
+    if (errors_sym * 1000 > payload * b_ser_limit[b]) fail($sformatf("burst %0d: %0d wrong decisions", b, errors_sym));
+    if (freq_est - b_freq[b] > FREQ_TOLERANCE || b_freq[b] - freq_est > FREQ_TOLERANCE)
+      fail($sformatf("burst %0d: frequency %0d, true %0d", b, freq_est, b_freq[b]));
+    if (timing_est - b_offset[b] > TIMING_TOLERANCE || b_offset[b] - timing_est > TIMING_TOLERANCE)
+      fail($sformatf("burst %0d: timing %0d, true %0d", b, timing_est, b_offset[b]));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sync_drop_valid) begin
+        if (current >= burst_count || b_bank_ok[current] != 0 || sync_drop_slot != 6'(b_slot[current]))
+          fail($sformatf("unexpected drop of slot %0d", sync_drop_slot));
+        else begin
+          $display("burst %0d: dropped as expected", current);
+          resolved[current] = 1;
+          current++;
+          position = 0;
+        end
+      end
+      if (sync_sym_valid) begin
+        if (cycle - last_valid_cycle < 4) fail("symbols closer than four clocks");
+        last_valid_cycle = cycle;
+        if (current >= burst_count) fail("symbol after the last burst");
+        else if (b_bank_ok[current] == 0) fail($sformatf("symbol for dropped burst %0d", current));
+        else begin
+          if (sync_sym_kind != 2'(s_kind[b_first_sym[current]+position]))
+            fail($sformatf(
+                 "burst %0d symbol %0d: kind %0d, expected %0d",
+                 current,
+                 position,
+                 sync_sym_kind,
+                 s_kind[b_first_sym[current]+position]
+                 ));
+          if (sync_sym_first != (position == 0)) fail($sformatf("burst %0d symbol %0d: first flag", current, position));
+          if (sync_sym_last != (position == b_symbols[current] - 1))
+            fail($sformatf("burst %0d symbol %0d: last flag", current, position));
+          if (sync_desc[ERH_DESC_SLOT_LSB+:6] != 6'(b_slot[current]) ||
+              sync_desc[ERH_DESC_MODCOD_LSB+:4] != 4'(b_modcod[current]) ||
+              sync_desc[ERH_DESC_SIZE_LSB+:5] != 5'(b_size[current]))
+            fail($sformatf("burst %0d: descriptor fields", current));
+          rx_re[position] = $signed(sync_sym_i);
+          rx_im[position] = $signed(sync_sym_q);
+          position++;
+          if (sync_sym_last) begin
+            if (b_truncated[current] != 0) fail($sformatf("burst %0d: completed, expected an abort", current));
+            if (sync_desc[ERH_DESC_FADE_BIT] != (b_fade[current] != 0))
+              fail($sformatf(
+                   "burst %0d: fade flag %0d, expected %0d", current, sync_desc[ERH_DESC_FADE_BIT], b_fade[current]));
+            check_burst(current);
+            resolved[current] = 1;
+            current++;
+            position = 0;
+          end
+        end
+      end
+      if (sync_sym_abort) begin
+        if (sync_sym_valid) fail("abort with valid");
+        if (current >= burst_count || b_truncated[current] == 0)
+          fail($sformatf("unexpected abort at burst %0d", current));
+        else begin
+          if (sync_desc[ERH_DESC_SLOT_LSB+:6] != 6'(b_slot[current])) fail("abort descriptor slot");
+          $display("burst %0d: aborted as expected after %0d symbols", current, position);
+          resolved[current] = 1;
+          current++;
+          position = 0;
+        end
+      end
+    end
+  end
+
+  // a main pass must start soon after its detection, or lag is carrying over from the burst before
+  int detect_cycle[MAX_BURSTS];
+  int detected = 0;
+  int started = 0;
+  int worst_start = 0;
+  logic [1:0] timing_state_prev = '0;
+  always @(posedge clk) begin
+    timing_state_prev <= u_dut.u_timing.tim_state;
+    if (det_burst_valid) begin
+      detect_cycle[detected] = cycle;
+      detected++;
+    end
+    if (u_dut.sync_main_start) begin
+      while (started < burst_count && b_bank_ok[started] == 0) started++;
+      if (cycle - detect_cycle[started] > worst_start) worst_start = cycle - detect_cycle[started];
+      if (cycle - detect_cycle[started] > START_LIMIT)
+        fail($sformatf(
+             "burst %0d: main pass starts %0d clocks after its detection", started, cycle - detect_cycle[started]));
+      started++;
+    end
+    if (u_dut.u_timing.tim_state == 2'd2 && timing_state_prev == 2'd1) begin
+      int lag;
+      lag = int'(u_dut.sync_write_end - u_dut.u_timing.tim_fetch);
+      if (lag > worst_lag) worst_lag = lag;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("stim_dir=%s", stim_dir)) stim_dir = "build/tests/sync_unit";
+    cfg_sync_timing = 16'h0e08;
+    cfg_sync_phase  = 16'h0c06;
+    cfg_fade_level  = 8'd64;
+    void'($value$plusargs("sync_timing=%h", cfg_sync_timing));
+    void'($value$plusargs("sync_phase=%h", cfg_sync_phase));
+    load();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    drive();
+    repeat (20000) @(posedge clk);
+    for (int b = 0; b < burst_count; b++) begin
+      if (!resolved[b]) fail($sformatf("burst %0d never resolved", b));
+    end
+    $display("worst lag at a main-pass end %0d samples, worst start %0d clocks after detection", worst_lag,
+             worst_start);
+    $display("worst phase error over %0d symbols %0.3f rad", PHASE_WINDOW, worst_window);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

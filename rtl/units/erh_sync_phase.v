@@ -1,0 +1,777 @@
+module erh_sync_phase (
+    input  wire        clk,
+    input  wire        rst_n,
+    // bits 7:5 and 15:13 of the phase gain register are reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [15:0] cfg_sync_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 7:0] cfg_fade_level,
+    input  wire        ph_start,
+    input  wire [15:0] ph_symbols,
+    input  wire [ 1:0] ph_const,
+    input  wire [ 1:0] ph_tag,
+    input  wire        ph_sym_valid,
+    input  wire [13:0] ph_sym_i,
+    input  wire [13:0] ph_sym_q,
+    input  wire [15:0] ph_sym_index,
+    input  wire        ph_end_valid,
+    input  wire        ph_end_abort,
+    output reg         ph_loop_release,
+    output wire        ph_idle,
+    output reg         ph_wr_valid,
+    output reg  [ 8:0] ph_wr_addr,
+    output reg  [23:0] ph_wr_data,
+    output reg         ph_pilot_valid,
+    output reg  [ 2:0] ph_pilot_index,
+    output reg  [23:0] ph_pilot_data,
+    output reg         ph_job_valid,
+    output reg  [71:0] ph_job_data,
+    output reg         ph_delta_valid,
+    output reg  [23:0] ph_delta,
+    output reg         ph_fade_set
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_air.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam YW = 14;
+  localparam SW = ERH_SYM_WIDTH;
+  localparam GW = 18;
+  localparam BUFFER_DEPTH = 264;
+  localparam [8:0] BUFFER_LAST = 9'd263;
+  localparam [15:0] INV_K = 16'd19898;
+  // round(2^24 / 264), the pilot spacing in symbols
+  localparam [15:0] INV_PERIOD = 16'd63550;
+  localparam [1:0] JOB_ABORT = 2'd3;
+
+  localparam STATE_WIDTH = 4;
+  localparam [STATE_WIDTH-1:0] PH_IDLE = 4'd0;
+  localparam [STATE_WIDTH-1:0] PH_UW_FEED = 4'd1;
+  localparam [STATE_WIDTH-1:0] PH_UW_WAIT = 4'd2;
+  localparam [STATE_WIDTH-1:0] PH_UW_INIT = 4'd3;
+  localparam [STATE_WIDTH-1:0] PH_UW_REF = 4'd4;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_WAIT = 4'd5;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_FADE = 4'd6;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_SLOPE = 4'd7;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_START = 4'd8;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_JOB = 4'd9;
+  localparam [STATE_WIDTH-1:0] PH_PAYLOAD_JOB = 4'd10;
+  localparam [STATE_WIDTH-1:0] PH_END = 4'd11;
+
+  function [SW-1:0] ph_sat_sym;
+    input [YW+1:0] value;
+    begin
+      if (!value[YW+1] && (value[YW:SW-1] != {(YW - SW + 2) {1'b0}})) begin
+        ph_sat_sym = {1'b0, {(SW - 1) {1'b1}}};
+      end else if (value[YW+1] && (value[YW:SW-1] != {(YW - SW + 2) {1'b1}})) begin
+        ph_sat_sym = {1'b1, {(SW - 1) {1'b0}}};
+      end else begin
+        ph_sat_sym = value[SW-1:0];
+      end
+    end
+  endfunction
+
+  // angle of a known QPSK point, bit 0 maps to +1
+  function [15:0] ph_qpsk_angle;
+    input bit_i;
+    input bit_q;
+    begin
+      case ({
+        bit_i, bit_q
+      })
+        2'b00:   ph_qpsk_angle = 16'd8192;
+        2'b10:   ph_qpsk_angle = 16'd24576;
+        2'b11:   ph_qpsk_angle = 16'd40960;
+        default: ph_qpsk_angle = 16'd57344;
+      endcase
+    end
+  endfunction
+
+  reg         [STATE_WIDTH-1:0] ph_state;
+  reg                           ph_busy;
+  reg         [           15:0] ph_last_index;
+  reg         [            1:0] ph_const_r;
+  reg         [            1:0] ph_tag_r;
+  reg         [            8:0] ph_wp;
+  reg         [            8:0] ph_segment_start;
+  reg         [            8:0] ph_uncovered;
+  reg         [            8:0] ph_period;
+  reg                           ph_end_pending;
+  reg                           ph_end_abort_r;
+  reg                           ph_pilot_pending;
+  reg                           ph_final_pending;
+  reg                           ph_loop_ready;
+  reg                           ph_gear;
+  reg         [            5:0] ph_gear_count;
+
+  // loop state
+  reg         [           23:0] ph_phase;
+  reg         [           23:0] ph_freq;
+  reg         [           19:0] ph_ring_threshold;
+  reg         [           47:0] ph_fade_ref;
+
+  // uw gains
+  reg signed  [         GW+2:0] ph_gain_a;
+  reg signed  [         GW+2:0] ph_gain_b;
+  reg signed  [         GW-1:0] ph_gain_pilot;
+
+  // input stage
+  wire                          ph_in_uw;
+  wire                          ph_in_pilot;
+  wire                          ph_uw_bit_i;
+  wire                          ph_uw_bit_q;
+  wire signed [         YW-1:0] ph_y_i;
+  wire signed [         YW-1:0] ph_y_q;
+  wire signed [           YW:0] ph_uw_term_i;
+  wire signed [           YW:0] ph_uw_term_q;
+  wire signed [         YW+1:0] ph_y_i_wide;
+  wire signed [         YW+1:0] ph_y_q_wide;
+  wire                          ph_track;
+
+  assign ph_y_i = ph_sym_i;
+  assign ph_y_q = ph_sym_q;
+  assign ph_y_i_wide = {{2{ph_y_i[YW-1]}}, ph_y_i};
+  assign ph_y_q_wide = {{2{ph_y_q[YW-1]}}, ph_y_q};
+  assign ph_in_uw = (ph_sym_index < ERH_UW_SYMBOLS);
+  assign ph_in_pilot = (ph_period >= ERH_PILOT_PERIOD);
+  assign ph_uw_bit_i = ERH_UW_BITS[{ph_sym_index[5:0], 1'b0}];
+  assign ph_uw_bit_q = ERH_UW_BITS[{ph_sym_index[5:0], 1'b1}];
+  assign ph_uw_term_i = (ph_uw_bit_i ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i}) +
+                        (ph_uw_bit_q ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q});
+  assign ph_uw_term_q = (ph_uw_bit_i ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q}) -
+                        (ph_uw_bit_q ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i});
+  assign ph_track = ph_sym_valid && !ph_in_uw;
+
+  // tracking cordics: angle and level of y, and y turned back by the loop phase
+  wire        ph_vec_valid;
+  // the tag carries spare bits so both tracking cordics share one layout
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [21:0] ph_vec_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] ph_vec_mag;
+  wire [15:0] ph_vec_y_unused;
+  wire [15:0] ph_vec_angle;
+  wire        ph_rot_valid;
+  wire [ 4:0] ph_rot_tag;
+  wire [15:0] ph_rot_x;
+  wire [15:0] ph_rot_y;
+  wire [15:0] ph_rot_angle_unused;
+  wire        ph_final_symbol;
+
+  assign ph_final_symbol = (ph_sym_index == ph_last_index);
+
+  erh_sync_cordic #(
+      .VECTORING (1),
+      .WIDTH     (YW),
+      .ITERATIONS(14),
+      .TAG_WIDTH (22)
+  ) u_track_angle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (ph_track),
+      .cordic_tag_in   ({ph_phase[23:8], ph_in_pilot, ph_final_symbol, ph_period[2:0], 1'b0}),
+      .cordic_x_in     (ph_y_i),
+      .cordic_y_in     (ph_y_q),
+      .cordic_angle_in (16'd0),
+      .cordic_valid_out(ph_vec_valid),
+      .cordic_tag_out  (ph_vec_tag),
+      .cordic_x_out    (ph_vec_mag),
+      .cordic_y_out    (ph_vec_y_unused),
+      .cordic_angle_out(ph_vec_angle)
+  );
+
+  erh_sync_cordic #(
+      .VECTORING (0),
+      .WIDTH     (YW),
+      .ITERATIONS(14),
+      .TAG_WIDTH (5)
+  ) u_track_rotate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (ph_track),
+      .cordic_tag_in   ({ph_in_pilot, ph_final_symbol, ph_period[2:0]}),
+      .cordic_x_in     (ph_y_i),
+      .cordic_y_in     (ph_y_q),
+      .cordic_angle_in (-ph_phase[23:8]),
+      .cordic_valid_out(ph_rot_valid),
+      .cordic_tag_out  (ph_rot_tag),
+      .cordic_x_out    (ph_rot_x),
+      .cordic_y_out    (ph_rot_y),
+      .cordic_angle_out(ph_rot_angle_unused)
+  );
+
+  // decision and phase error
+  reg               ph_err_valid_e1;
+  reg signed [15:0] ph_err_value_e1;
+  reg        [16:0] ph_err_scale_e1;
+  reg               ph_err_valid_e2;
+  // products keep only the bits at and above the rounding point
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [33:0] ph_err_product_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg               ph_err_valid_e3;
+  reg signed [15:0] ph_err_e3;
+
+  wire       [15:0] ph_theta_z;
+  wire              ph_vec_pilot;
+  wire       [ 2:0] ph_vec_pilot_index;
+  wire              ph_pilot_bit_i;
+  wire              ph_pilot_bit_q;
+  wire              ph_outer_ring;
+
+  assign ph_theta_z = ph_vec_angle - ph_vec_tag[21:6];
+  assign ph_vec_pilot = ph_vec_tag[5];
+  assign ph_vec_pilot_index = ph_vec_tag[3:1];
+  assign ph_pilot_bit_i = ERH_PILOT_BITS[{ph_vec_pilot_index, 1'b0}];
+  assign ph_pilot_bit_q = ERH_PILOT_BITS[{ph_vec_pilot_index, 1'b1}];
+  assign ph_outer_ring = ({4'd0, ph_vec_mag} > ph_ring_threshold);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_err_valid_e1 <= 1'b0;
+      ph_err_valid_e2 <= 1'b0;
+      ph_err_valid_e3 <= 1'b0;
+    end else begin
+      ph_err_valid_e1 <= ph_vec_valid;
+      ph_err_valid_e2 <= ph_err_valid_e1;
+      ph_err_valid_e3 <= ph_err_valid_e2;
+    end
+  end
+
+  // the error is (M theta - offset) / M, folded onto the nearest point of an M-fold symmetric ring
+  always @(posedge clk) begin
+    if (ph_vec_pilot) begin
+      ph_err_value_e1 <= ph_theta_z - ph_qpsk_angle(ph_pilot_bit_i, ph_pilot_bit_q);
+      ph_err_scale_e1 <= 17'd65536;
+    end else if (ph_const_r == ERH_CONST_8PSK) begin
+      ph_err_value_e1 <= {ph_theta_z[12:0], 3'd0};
+      ph_err_scale_e1 <= 17'd8192;
+    end else if ((ph_const_r == ERH_CONST_16APSK) && ph_outer_ring) begin
+      ph_err_value_e1 <= {ph_theta_z[12:0], 3'd0} + {ph_theta_z[13:0], 2'd0} - 16'h8000;
+      ph_err_scale_e1 <= 17'd5461;
+    end else if (ph_const_r == ERH_CONST_16APSK) begin
+      // inner-ring angles are about three times noisier than outer ones, so they steer the loop at an eighth
+      ph_err_value_e1 <= {ph_theta_z[13:0], 2'd0} - 16'h8000;
+      ph_err_scale_e1 <= 17'd2048;
+    end else begin
+      ph_err_value_e1 <= {ph_theta_z[13:0], 2'd0} - 16'h8000;
+      ph_err_scale_e1 <= 17'd16384;
+    end
+    ph_err_product_e2 <= ph_err_value_e1 * $signed({1'b0, ph_err_scale_e1});
+    ph_err_e3 <= ph_err_product_e2[31:16];
+  end
+
+  // loop filter, the phase also steps by the frequency at every tracked symbol
+  wire [4:0] ph_kp_shift;
+  wire [4:0] ph_ki_shift;
+  wire signed [23:0] ph_err_wide;
+  wire signed [23:0] ph_err_prop;
+  wire signed [23:0] ph_err_int;
+
+  // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
+  assign ph_kp_shift = (ph_gear && (cfg_sync_phase[4:0] > 5'd2)) ? cfg_sync_phase[4:0] - 5'd2 : cfg_sync_phase[4:0];
+  assign ph_ki_shift = cfg_sync_phase[12:8];
+  assign ph_err_wide = {ph_err_e3, 8'd0};
+  assign ph_err_prop = ph_err_wide >>> ph_kp_shift;
+  assign ph_err_int  = ph_err_wide >>> ph_ki_shift;
+
+  // rotated symbol, gain removed
+  reg                  ph_rot_valid_r1;
+  reg         [   4:0] ph_rot_tag_r1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [  31:0] ph_rot_i_r1;
+  reg signed  [  31:0] ph_rot_q_r1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SW-1:0] ph_z_i;
+  wire signed [SW-1:0] ph_z_q;
+  wire                 ph_z_pilot;
+  wire        [   2:0] ph_z_index;
+  wire                 ph_z_final;
+  wire                 ph_z_bit_i;
+  wire                 ph_z_bit_q;
+  wire signed [  SW:0] ph_z_term_i;
+  wire signed [  SW:0] ph_z_term_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_rot_valid_r1 <= 1'b0;
+      ph_rot_tag_r1   <= 5'd0;
+    end else begin
+      ph_rot_valid_r1 <= ph_rot_valid;
+      ph_rot_tag_r1   <= ph_rot_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    ph_rot_i_r1 <= $signed(ph_rot_x) * $signed({1'b0, INV_K});
+    ph_rot_q_r1 <= $signed(ph_rot_y) * $signed({1'b0, INV_K});
+  end
+
+  assign ph_z_i = ph_sat_sym(ph_rot_i_r1[YW+16:15]);
+  assign ph_z_q = ph_sat_sym(ph_rot_q_r1[YW+16:15]);
+  assign ph_z_pilot = ph_rot_tag_r1[4];
+  assign ph_z_final = ph_rot_tag_r1[3];
+  assign ph_z_index = ph_rot_tag_r1[2:0];
+  assign ph_z_bit_i = ERH_PILOT_BITS[{ph_z_index, 1'b0}];
+  assign ph_z_bit_q = ERH_PILOT_BITS[{ph_z_index, 1'b1}];
+  assign ph_z_term_i = (ph_z_bit_i ? -{ph_z_i[SW-1], ph_z_i} : {ph_z_i[SW-1], ph_z_i}) +
+                       (ph_z_bit_q ? -{ph_z_q[SW-1], ph_z_q} : {ph_z_q[SW-1], ph_z_q});
+  assign ph_z_term_q = (ph_z_bit_i ? -{ph_z_q[SW-1], ph_z_q} : {ph_z_q[SW-1], ph_z_q}) -
+                       (ph_z_bit_q ? -{ph_z_i[SW-1], ph_z_i} : {ph_z_i[SW-1], ph_z_i});
+
+  // shared cordic for the uw and pilot gains
+  reg                  ph_gain_valid_in;
+  reg         [   1:0] ph_gain_tag_in;
+  reg         [GW-1:0] ph_gain_x_in;
+  reg         [GW-1:0] ph_gain_y_in;
+  wire                 ph_gain_valid;
+  wire        [   1:0] ph_gain_tag;
+  wire        [GW+1:0] ph_gain_mag;
+  wire        [GW+1:0] ph_gain_y_unused;
+  wire        [  15:0] ph_gain_angle;
+  reg signed  [GW-1:0] ph_gain_pilot_q;
+  reg         [   1:0] ph_feed_count;
+  reg         [  15:0] ph_angle_a;
+  reg         [  15:0] ph_angle_b;
+  reg         [  15:0] ph_angle_uw;
+  reg         [GW+1:0] ph_mag_uw;
+  reg         [  15:0] ph_angle_pilot;
+  reg         [GW+1:0] ph_mag_pilot;
+  reg         [  39:0] ph_power_uw;
+  reg         [  39:0] ph_power_pilot;
+  reg                  ph_pilot_faded;
+  reg         [  23:0] ph_residual_new;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [  40:0] ph_slope_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         [  23:0] ph_slope;
+  reg         [  23:0] ph_segment_phase;
+  reg signed  [GW+2:0] ph_gain_a_q;
+  reg signed  [GW+2:0] ph_gain_b_q;
+
+  // the uw sum is scaled to eight symbols, its low bits and spare sign bit are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [GW+3:0] ph_gain_uw;
+  wire signed [GW+3:0] ph_gain_uw_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [  24:0] ph_residual_step;
+
+  assign ph_gain_uw = {ph_gain_a[GW+2], ph_gain_a} + {ph_gain_b[GW+2], ph_gain_b};
+  assign ph_gain_uw_q = {ph_gain_a_q[GW+2], ph_gain_a_q} + {ph_gain_b_q[GW+2], ph_gain_b_q};
+  assign ph_residual_step = {ph_residual_new[23], ph_residual_new};
+
+  erh_sync_cordic #(
+      .VECTORING (1),
+      .WIDTH     (GW),
+      .ITERATIONS(14),
+      .TAG_WIDTH (2)
+  ) u_gain_angle (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (ph_gain_valid_in),
+      .cordic_tag_in   (ph_gain_tag_in),
+      .cordic_x_in     (ph_gain_x_in),
+      .cordic_y_in     (ph_gain_y_in),
+      .cordic_angle_in (16'd0),
+      .cordic_valid_out(ph_gain_valid),
+      .cordic_tag_out  (ph_gain_tag),
+      .cordic_x_out    (ph_gain_mag),
+      .cordic_y_out    (ph_gain_y_unused),
+      .cordic_angle_out(ph_gain_angle)
+  );
+
+  // uw frequency step: difference of the half-uw angles over 32 symbols, in 2^-24 turns per symbol
+  wire [15:0] ph_half_diff;
+  wire [23:0] ph_uw_delta;
+  wire [23:0] ph_uw_mid;
+
+  assign ph_half_diff = ph_angle_b - ph_angle_a;
+  assign ph_uw_delta = {{5{ph_half_diff[15]}}, ph_half_diff, 3'd0};
+  assign ph_uw_mid = {ph_angle_uw, 8'd0};
+
+  // symbol buffer pointers
+  function [8:0] ph_wrap_add;
+    input [8:0] base;
+    input [8:0] step;
+    reg [9:0] sum;
+    begin
+      sum = {1'b0, base} + {1'b0, step};
+      ph_wrap_add = (sum >= BUFFER_DEPTH) ? sum[8:0] - BUFFER_DEPTH[8:0] : sum[8:0];
+    end
+  endfunction
+
+  // job words: kind, address, count, start phase, slope, first, last, tag
+  function [71:0] ph_job;
+    input [1:0] kind;
+    input [8:0] addr;
+    input [8:0] count;
+    input [23:0] start;
+    input [23:0] slope;
+    input first;
+    input last;
+    input [1:0] tag;
+    begin
+      ph_job = {kind, addr, count, start, slope, first, last, tag};
+    end
+  endfunction
+
+  wire ph_symbol_pipe_busy;
+  reg [11:0] ph_pipe_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_pipe_valid <= 12'd0;
+    end else begin
+      ph_pipe_valid <= {ph_pipe_valid[10:0], ph_track};
+    end
+  end
+
+  assign ph_symbol_pipe_busy = (ph_pipe_valid != 12'd0) | ph_rot_valid_r1 | ph_err_valid_e1 | ph_err_valid_e2 |
+                               ph_err_valid_e3;
+  assign ph_idle = !ph_busy;
+
+  wire       ph_buffer_write;
+  wire [8:0] ph_uncovered_take;
+
+  assign ph_buffer_write = (ph_sym_valid && ph_in_uw) || (ph_rot_valid_r1 && !ph_z_pilot);
+  assign ph_uncovered_take = (ph_state == PH_UW_INIT) ? ERH_UW_SYMBOLS[8:0] :
+                             (ph_state == PH_PAYLOAD_JOB) ? ERH_PILOT_PERIOD[8:0] :
+                             ((ph_state == PH_END) && !ph_final_pending) ? ph_uncovered : 9'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_state <= PH_IDLE;
+      ph_busy <= 1'b0;
+      ph_last_index <= 16'd0;
+      ph_const_r <= 2'd0;
+      ph_tag_r <= 2'd0;
+      ph_wp <= 9'd0;
+      ph_segment_start <= 9'd0;
+      ph_uncovered <= 9'd0;
+      ph_period <= 9'd0;
+      ph_end_pending <= 1'b0;
+      ph_end_abort_r <= 1'b0;
+      ph_pilot_pending <= 1'b0;
+      ph_final_pending <= 1'b0;
+      ph_gear <= 1'b0;
+      ph_gear_count <= 6'd0;
+      ph_phase <= 24'd0;
+      ph_freq <= 24'd0;
+      ph_ring_threshold <= 20'd0;
+      ph_fade_ref <= 48'd0;
+      ph_gain_a <= {(GW + 3) {1'b0}};
+      ph_gain_b <= {(GW + 3) {1'b0}};
+      ph_gain_pilot <= {GW{1'b0}};
+      ph_gain_pilot_q <= {GW{1'b0}};
+      ph_gain_a_q <= {(GW + 3) {1'b0}};
+      ph_gain_b_q <= {(GW + 3) {1'b0}};
+      ph_loop_ready <= 1'b0;
+      ph_loop_release <= 1'b0;
+      ph_wr_valid <= 1'b0;
+      ph_wr_addr <= 9'd0;
+      ph_wr_data <= 24'd0;
+      ph_pilot_valid <= 1'b0;
+      ph_pilot_index <= 3'd0;
+      ph_pilot_data <= 24'd0;
+      ph_job_valid <= 1'b0;
+      ph_job_data <= 72'd0;
+      ph_delta_valid <= 1'b0;
+      ph_delta <= 24'd0;
+      ph_fade_set <= 1'b0;
+      ph_gain_valid_in <= 1'b0;
+      ph_gain_tag_in <= 2'd0;
+      ph_gain_x_in <= {GW{1'b0}};
+      ph_gain_y_in <= {GW{1'b0}};
+      ph_feed_count <= 2'd0;
+      ph_angle_a <= 16'd0;
+      ph_angle_b <= 16'd0;
+      ph_angle_uw <= 16'd0;
+      ph_mag_uw <= {(GW + 2) {1'b0}};
+      ph_angle_pilot <= 16'd0;
+      ph_mag_pilot <= {(GW + 2) {1'b0}};
+      ph_power_uw <= 40'd0;
+      ph_power_pilot <= 40'd0;
+      ph_pilot_faded <= 1'b0;
+      ph_residual_new <= 24'd0;
+      ph_slope_product <= 41'sd0;
+      ph_slope <= 24'd0;
+      ph_segment_phase <= 24'd0;
+    end else begin
+      ph_loop_release <= 1'b0;
+      ph_wr_valid <= 1'b0;
+      ph_pilot_valid <= 1'b0;
+      ph_job_valid <= 1'b0;
+      ph_delta_valid <= 1'b0;
+      ph_fade_set <= 1'b0;
+      ph_gain_valid_in <= 1'b0;
+
+      if (ph_start) begin
+        ph_busy <= 1'b1;
+        ph_last_index <= ph_symbols - 16'd1;
+        ph_const_r <= ph_const;
+        ph_tag_r <= ph_tag;
+        ph_segment_start <= ph_wp;
+        ph_uncovered <= 9'd0;
+        ph_period <= 9'd0;
+        ph_gain_a <= {(GW + 3) {1'b0}};
+        ph_gain_b <= {(GW + 3) {1'b0}};
+        ph_gain_a_q <= {(GW + 3) {1'b0}};
+        ph_gain_b_q <= {(GW + 3) {1'b0}};
+        ph_loop_ready <= 1'b0;
+        ph_final_pending <= 1'b0;
+      end
+
+      if (ph_end_valid) begin
+        ph_end_pending <= 1'b1;
+        ph_end_abort_r <= ph_end_abort;
+      end
+
+      // uw symbols: accumulate the two half gains
+      if (ph_sym_valid && ph_in_uw) begin
+        if (ph_sym_index[5]) begin
+          ph_gain_b   <= ph_gain_b + {{(GW + 2 - YW) {ph_uw_term_i[YW]}}, ph_uw_term_i};
+          ph_gain_b_q <= ph_gain_b_q + {{(GW + 2 - YW) {ph_uw_term_q[YW]}}, ph_uw_term_q};
+        end else begin
+          ph_gain_a   <= ph_gain_a + {{(GW + 2 - YW) {ph_uw_term_i[YW]}}, ph_uw_term_i};
+          ph_gain_a_q <= ph_gain_a_q + {{(GW + 2 - YW) {ph_uw_term_q[YW]}}, ph_uw_term_q};
+        end
+      end
+
+      // loop phase, one step per tracked symbol plus the error corrections, and recentred on every pilot
+      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_valid_e3 ? ph_err_prop : 24'd0) +
+                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new : 24'd0);
+      if (ph_err_valid_e3) begin
+        ph_freq <= ph_freq + ph_err_int;
+      end
+      if (ph_track) begin
+        ph_period <= (ph_period == BUFFER_LAST) ? 9'd0 : ph_period + 9'd1;
+      end
+      if (ph_start) begin
+        ph_gear <= 1'b1;
+        ph_gear_count <= 6'd0;
+      end else if (ph_err_valid_e3 && ph_gear) begin
+        ph_gear_count <= ph_gear_count + 6'd1;
+        if (ph_gear_count == 6'd63) begin
+          ph_gear <= 1'b0;
+        end
+      end
+
+      // buffer and pilot writes
+      if (ph_sym_valid && ph_in_uw) begin
+        ph_wr_valid <= 1'b1;
+        ph_wr_addr <= ph_wp;
+        ph_wr_data <= {ph_sat_sym(ph_y_q_wide), ph_sat_sym(ph_y_i_wide)};
+        ph_wp <= ph_wrap_add(ph_wp, 9'd1);
+      end else if (ph_rot_valid_r1 && !ph_z_pilot) begin
+        ph_wr_valid <= 1'b1;
+        ph_wr_addr <= ph_wp;
+        ph_wr_data <= {ph_z_q, ph_z_i};
+        ph_wp <= ph_wrap_add(ph_wp, 9'd1);
+      end
+
+      // symbols written and not yet handed to a job
+      if (!ph_start) begin
+        ph_uncovered <= ph_uncovered + {8'd0, ph_buffer_write} - ph_uncovered_take;
+      end
+
+      if (ph_rot_valid_r1 && ph_z_pilot) begin
+        ph_pilot_valid <= 1'b1;
+        ph_pilot_index <= ph_z_index;
+        ph_pilot_data  <= {ph_z_q, ph_z_i};
+        if (ph_z_index == 3'd0) begin
+          ph_gain_pilot   <= {{(GW - SW - 1) {ph_z_term_i[SW]}}, ph_z_term_i};
+          ph_gain_pilot_q <= {{(GW - SW - 1) {ph_z_term_q[SW]}}, ph_z_term_q};
+        end else begin
+          ph_gain_pilot   <= ph_gain_pilot + {{(GW - SW - 1) {ph_z_term_i[SW]}}, ph_z_term_i};
+          ph_gain_pilot_q <= ph_gain_pilot_q + {{(GW - SW - 1) {ph_z_term_q[SW]}}, ph_z_term_q};
+        end
+        if (ph_z_index == 3'd7) begin
+          ph_pilot_pending <= 1'b1;
+          ph_final_pending <= ph_z_final;
+        end
+      end
+
+      case (ph_state)
+        PH_IDLE: begin
+          if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS) && !ph_end_pending) begin
+            ph_feed_count <= 2'd0;
+            ph_state <= PH_UW_FEED;
+          end else if (ph_pilot_pending) begin
+            ph_pilot_pending <= 1'b0;
+            ph_gain_valid_in <= 1'b1;
+            ph_gain_tag_in <= 2'd3;
+            ph_gain_x_in <= ph_gain_pilot;
+            ph_gain_y_in <= ph_gain_pilot_q;
+            ph_state <= PH_PILOT_WAIT;
+          end else if (ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid) begin
+            ph_state <= PH_END;
+          end
+        end
+
+        PH_UW_FEED: begin
+          ph_gain_valid_in <= 1'b1;
+          ph_gain_tag_in <= ph_feed_count;
+          ph_feed_count <= ph_feed_count + 2'd1;
+          case (ph_feed_count)
+            2'd0: begin
+              ph_gain_x_in <= ph_gain_a[GW+1:2];
+              ph_gain_y_in <= ph_gain_a_q[GW+1:2];
+            end
+            2'd1: begin
+              ph_gain_x_in <= ph_gain_b[GW+1:2];
+              ph_gain_y_in <= ph_gain_b_q[GW+1:2];
+            end
+            default: begin
+              ph_gain_x_in <= ph_gain_uw[GW+2:3];
+              ph_gain_y_in <= ph_gain_uw_q[GW+2:3];
+              ph_state <= PH_UW_WAIT;
+            end
+          endcase
+        end
+
+        PH_UW_WAIT: begin
+          if (ph_gain_valid) begin
+            case (ph_gain_tag)
+              2'd0: ph_angle_a <= ph_gain_angle;
+              2'd1: ph_angle_b <= ph_gain_angle;
+              default: begin
+                ph_angle_uw <= ph_gain_angle;
+                ph_mag_uw <= ph_gain_mag;
+                ph_state <= PH_UW_INIT;
+              end
+            endcase
+          end
+        end
+
+        PH_UW_INIT: begin
+          // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
+          ph_phase <= ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]};
+          ph_freq <= ph_uw_delta;
+          ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
+          ph_power_uw <= ph_mag_uw * ph_mag_uw;
+          ph_delta_valid <= 1'b1;
+          ph_delta <= ph_uw_delta;
+          ph_job_valid <= 1'b1;
+          ph_job_data <= ph_job(
+              ERH_SYM_UW,
+              ph_segment_start,
+              ERH_UW_SYMBOLS[8:0],
+              ph_uw_mid - {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]},
+              ph_uw_delta,
+              1'b1,
+              1'b0,
+              ph_tag_r
+          );
+          ph_segment_start <= ph_wrap_add(ph_segment_start, ERH_UW_SYMBOLS[8:0]);
+          ph_state <= PH_UW_REF;
+        end
+
+        PH_UW_REF: begin
+          ph_fade_ref <= ph_power_uw * cfg_fade_level;
+          ph_loop_ready <= 1'b1;
+          ph_loop_release <= 1'b1;
+          ph_state <= PH_IDLE;
+        end
+
+        PH_PILOT_WAIT: begin
+          if (ph_gain_valid) begin
+            ph_angle_pilot <= ph_gain_angle;
+            ph_mag_pilot <= ph_gain_mag;
+            ph_state <= PH_PILOT_FADE;
+          end
+        end
+
+        PH_PILOT_FADE: begin
+          ph_power_pilot <= ph_mag_pilot * ph_mag_pilot;
+          ph_residual_new <= {ph_angle_pilot, 8'd0};
+          ph_state <= PH_PILOT_SLOPE;
+        end
+
+        PH_PILOT_SLOPE: begin
+          // a faded pilot carries the previous residual across
+          if ({ph_power_pilot, 8'd0} < ph_fade_ref) begin
+            ph_pilot_faded   <= 1'b1;
+            ph_residual_new  <= 24'd0;
+            ph_slope_product <= 41'sd0;
+          end else begin
+            ph_pilot_faded   <= 1'b0;
+            ph_slope_product <= ph_residual_step * $signed({1'b0, INV_PERIOD});
+          end
+          ph_state <= PH_PILOT_START;
+        end
+
+        PH_PILOT_START: begin
+          ph_slope <= {{7{ph_slope_product[40]}}, ph_slope_product[40:24]};
+          ph_fade_set <= ph_pilot_faded;
+          ph_state <= PH_PILOT_JOB;
+        end
+
+        PH_PILOT_JOB: begin
+          // payload segment centre offsets start 4.5 symbols after the previous pilot centre
+          ph_segment_phase <= {ph_slope[21:0], 2'd0} + {ph_slope[23], ph_slope[23:1]};
+          ph_loop_release  <= 1'b1;
+          if (ph_final_pending) begin
+            ph_state <= PH_IDLE;
+          end else begin
+            ph_job_valid <= 1'b1;
+            ph_job_data <= ph_job(
+                ERH_SYM_PILOT, 9'd0, ERH_PILOT_SYMBOLS[8:0], ph_residual_new, 24'd0, 1'b0, 1'b0, ph_tag_r
+            );
+            ph_state <= PH_PAYLOAD_JOB;
+          end
+        end
+
+        PH_PAYLOAD_JOB: begin
+          ph_job_valid <= 1'b1;
+          ph_job_data <= ph_job(
+              ERH_SYM_PAYLOAD,
+              ph_segment_start,
+              ERH_PILOT_PERIOD[8:0],
+              ph_segment_phase,
+              ph_slope,
+              1'b0,
+              ph_final_pending,
+              ph_tag_r
+          );
+          ph_segment_start <= ph_wrap_add(ph_segment_start, ERH_PILOT_PERIOD[8:0]);
+          ph_final_pending <= 1'b0;
+          ph_state <= ph_final_pending ? PH_END : PH_IDLE;
+        end
+
+        default: begin
+          ph_end_pending <= 1'b0;
+          if (ph_end_abort_r) begin
+            ph_job_valid <= 1'b1;
+            ph_job_data <= ph_job(JOB_ABORT, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b0, ph_tag_r);
+            ph_wp <= ph_segment_start;
+            ph_busy <= 1'b0;
+            ph_loop_ready <= 1'b0;
+            ph_final_pending <= 1'b0;
+            ph_state <= PH_IDLE;
+          end else if (ph_final_pending) begin
+            ph_job_valid <= 1'b1;
+            ph_job_data <= ph_job(
+                ERH_SYM_PILOT, 9'd0, ERH_PILOT_SYMBOLS[8:0], ph_residual_new, 24'd0, 1'b0, 1'b0, ph_tag_r
+            );
+            ph_state <= PH_PAYLOAD_JOB;
+          end else begin
+            if (ph_uncovered != 9'd0) begin
+              ph_job_valid <= 1'b1;
+              ph_job_data <= ph_job(
+                  ERH_SYM_PAYLOAD, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b1, ph_tag_r
+              );
+            end
+            ph_segment_start <= ph_wrap_add(ph_segment_start, ph_uncovered);
+            ph_busy <= 1'b0;
+            ph_loop_ready <= 1'b0;
+            ph_state <= PH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,338 @@
+module erh_sync_release (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         rel_wr_valid,
+    input  wire [  8:0] rel_wr_addr,
+    input  wire [ 23:0] rel_wr_data,
+    input  wire         rel_pilot_valid,
+    input  wire [  2:0] rel_pilot_index,
+    input  wire [ 23:0] rel_pilot_data,
+    input  wire         rel_job_valid,
+    input  wire [ 71:0] rel_job_data,
+    input  wire [263:0] rel_desc_store,
+    output reg          rel_credit_valid,
+    output reg  [  8:0] rel_credit_count,
+    output wire         rel_job_full,
+    output reg          sync_sym_valid,
+    output reg  [ 11:0] sync_sym_i,
+    output reg  [ 11:0] sync_sym_q,
+    output reg  [  1:0] sync_sym_kind,
+    output reg          sync_sym_first,
+    output reg          sync_sym_last,
+    output reg          sync_sym_abort,
+    output reg  [ 65:0] sync_desc
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SW = ERH_SYM_WIDTH;
+  localparam BUFFER_DEPTH = 264;
+  localparam [8:0] BUFFER_LAST = 9'd263;
+  localparam JOB_DEPTH = 8;
+  localparam [1:0] JOB_ABORT = 2'd3;
+  localparam [15:0] INV_K = 16'd19898;
+  localparam SYMBOL_GAP = 3;
+  localparam PIPE_DEPTH = 11;
+
+  // job queue
+  wire        rel_job_empty;
+  wire [71:0] rel_job_head;
+  wire [ 3:0] rel_job_count_unused;
+  reg         rel_job_pop;
+
+  erh_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH(72)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (rel_job_valid),
+      .fifo_wdata(rel_job_data),
+      .fifo_full (rel_job_full),
+      .fifo_pop  (rel_job_pop),
+      .fifo_rdata(rel_job_head),
+      .fifo_empty(rel_job_empty),
+      .fifo_count(rel_job_count_unused)
+  );
+
+  wire [ 1:0] rel_head_kind;
+  wire [ 8:0] rel_head_addr;
+  wire [ 8:0] rel_head_count;
+  wire [23:0] rel_head_start;
+  wire [23:0] rel_head_slope;
+  wire        rel_head_first;
+  wire        rel_head_last;
+  wire [ 1:0] rel_head_tag;
+
+  assign {rel_head_kind, rel_head_addr, rel_head_count, rel_head_start, rel_head_slope, rel_head_first,
+          rel_head_last, rel_head_tag} = rel_job_head;
+
+  // symbol buffer and pilot registers
+  reg         rel_ram_read;
+  reg  [ 8:0] rel_addr;
+  wire        rel_ram_en;
+  wire        rel_ram_we;
+  wire [ 8:0] rel_ram_addr;
+  wire [23:0] rel_ram_rdata;
+  reg  [23:0] rel_pilot_mem [0:ERH_PILOT_SYMBOLS-1];
+
+  assign rel_ram_en   = rel_wr_valid | rel_ram_read;
+  assign rel_ram_we   = rel_wr_valid;
+  assign rel_ram_addr = rel_wr_valid ? rel_wr_addr : rel_addr;
+
+  erh_ram_1rw #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(24)
+  ) u_symbol_buffer (
+      .clk      (clk),
+      .ram_en   (rel_ram_en),
+      .ram_we   (rel_ram_we),
+      .ram_addr (rel_ram_addr),
+      .ram_wdata(rel_wr_data),
+      .ram_rdata(rel_ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rel_pilot_valid) begin
+      rel_pilot_mem[rel_pilot_index] <= rel_pilot_data;
+    end
+  end
+
+  // job walk
+  localparam STATE_WIDTH = 2;
+  localparam [STATE_WIDTH-1:0] REL_IDLE = 2'd0;
+  localparam [STATE_WIDTH-1:0] REL_RUN = 2'd1;
+  localparam [STATE_WIDTH-1:0] REL_ABORT = 2'd2;
+
+  reg  [STATE_WIDTH-1:0] rel_state;
+  reg  [            1:0] rel_kind;
+  reg  [            8:0] rel_left;
+  reg  [           23:0] rel_phase;
+  reg  [           23:0] rel_slope;
+  reg                    rel_first;
+  reg                    rel_last;
+  reg  [            1:0] rel_tag;
+  reg  [            1:0] rel_gap;
+  reg  [            8:0] rel_abort_count;
+  reg  [ PIPE_DEPTH-1:0] rel_pipe;
+
+  wire                   rel_issue;
+  wire                   rel_issue_last;
+
+  assign rel_issue = (rel_state == REL_RUN) && (rel_gap == 2'd0) && ((rel_kind == ERH_SYM_PILOT) || !rel_wr_valid);
+  assign rel_issue_last = (rel_left == 9'd1);
+
+  // read stage
+  reg         rel_valid_r1;
+  reg         rel_from_ram_r1;
+  reg  [ 1:0] rel_kind_r1;
+  reg         rel_first_r1;
+  reg         rel_last_r1;
+  reg  [ 1:0] rel_tag_r1;
+  reg  [15:0] rel_angle_r1;
+  reg  [23:0] rel_pilot_r1;
+  wire [23:0] rel_data_r1;
+
+  assign rel_data_r1 = rel_from_ram_r1 ? rel_ram_rdata : rel_pilot_r1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_r1 <= 1'b0;
+      rel_from_ram_r1 <= 1'b0;
+      rel_kind_r1 <= 2'd0;
+      rel_first_r1 <= 1'b0;
+      rel_last_r1 <= 1'b0;
+      rel_tag_r1 <= 2'd0;
+      rel_angle_r1 <= 16'd0;
+      rel_pilot_r1 <= 24'd0;
+      rel_credit_valid <= 1'b0;
+      rel_credit_count <= 9'd0;
+    end else begin
+      rel_valid_r1 <= rel_issue;
+      rel_from_ram_r1 <= rel_kind != ERH_SYM_PILOT;
+      rel_kind_r1 <= rel_kind;
+      rel_first_r1 <= rel_first;
+      rel_last_r1 <= rel_last & rel_issue_last;
+      rel_tag_r1 <= rel_tag;
+      rel_angle_r1 <= -rel_phase[23:8];
+      rel_pilot_r1 <= rel_pilot_mem[3'd0-rel_left[2:0]];
+      // an entry is free once its read data has been taken
+      rel_credit_valid <= (rel_valid_r1 && rel_from_ram_r1) || (rel_state == REL_ABORT && rel_pipe == 0 &&
+                                                                !rel_valid_r1 && rel_abort_count != 9'd0);
+      rel_credit_count <= (rel_valid_r1 && rel_from_ram_r1) ? 9'd1 : rel_abort_count;
+    end
+  end
+
+  wire        rel_rot_valid;
+  wire [ 5:0] rel_rot_tag;
+  wire [13:0] rel_rot_x;
+  wire [13:0] rel_rot_y;
+  wire [15:0] rel_rot_angle_unused;
+
+  erh_sync_cordic #(
+      .VECTORING (0),
+      .WIDTH     (SW),
+      .ITERATIONS(14),
+      .TAG_WIDTH (6)
+  ) u_release_rotate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (rel_valid_r1),
+      .cordic_tag_in   ({rel_kind_r1, rel_first_r1, rel_last_r1, rel_tag_r1}),
+      .cordic_x_in     (rel_data_r1[SW-1:0]),
+      .cordic_y_in     (rel_data_r1[2*SW-1:SW]),
+      .cordic_angle_in (rel_angle_r1),
+      .cordic_valid_out(rel_rot_valid),
+      .cordic_tag_out  (rel_rot_tag),
+      .cordic_x_out    (rel_rot_x),
+      .cordic_y_out    (rel_rot_y),
+      .cordic_angle_out(rel_rot_angle_unused)
+  );
+
+  reg               rel_gain_valid;
+  reg        [ 5:0] rel_gain_tag;
+  // the low product bits fall below the output rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [30:0] rel_gain_i;
+  reg signed [30:0] rel_gain_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_gain_valid <= 1'b0;
+      rel_gain_tag   <= 6'd0;
+    end else begin
+      rel_gain_valid <= rel_rot_valid;
+      rel_gain_tag   <= rel_rot_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    rel_gain_i <= $signed(rel_rot_x) * $signed({1'b0, INV_K});
+    rel_gain_q <= $signed(rel_rot_y) * $signed({1'b0, INV_K});
+  end
+
+  function [SW-1:0] rel_sat;
+    input [15:0] value;
+    begin
+      if (!value[15] && (value[14:SW-1] != {(16 - SW) {1'b0}})) begin
+        rel_sat = {1'b0, {(SW - 1) {1'b1}}};
+      end else if (value[15] && (value[14:SW-1] != {(16 - SW) {1'b1}})) begin
+        rel_sat = {1'b1, {(SW - 1) {1'b0}}};
+      end else begin
+        rel_sat = value[SW-1:0];
+      end
+    end
+  endfunction
+
+  // descriptor of the burst on the output
+  wire [ERH_DESC_WIDTH-1:0] rel_desc_of_gain;
+  wire [ERH_DESC_WIDTH-1:0] rel_desc_of_job;
+
+  assign rel_desc_of_gain = rel_desc_store[rel_gain_tag[1:0]*ERH_DESC_WIDTH+:ERH_DESC_WIDTH];
+  assign rel_desc_of_job  = rel_desc_store[rel_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_sym_valid <= 1'b0;
+      sync_sym_i <= {SW{1'b0}};
+      sync_sym_q <= {SW{1'b0}};
+      sync_sym_kind <= 2'd0;
+      sync_sym_first <= 1'b0;
+      sync_sym_last <= 1'b0;
+      sync_sym_abort <= 1'b0;
+      sync_desc <= {ERH_DESC_WIDTH{1'b0}};
+    end else begin
+      sync_sym_valid <= rel_gain_valid;
+      sync_sym_abort <= 1'b0;
+      if (rel_gain_valid) begin
+        sync_sym_i <= rel_sat(rel_gain_i[30:15]);
+        sync_sym_q <= rel_sat(rel_gain_q[30:15]);
+        sync_sym_kind <= rel_gain_tag[5:4];
+        sync_sym_first <= rel_gain_tag[3];
+        sync_sym_last <= rel_gain_tag[2];
+        // the fade flag can rise at any pilot, so it is refreshed with every symbol
+        if (rel_gain_tag[3]) begin
+          sync_desc <= rel_desc_of_gain;
+        end else begin
+          sync_desc[ERH_DESC_FADE_BIT] <= sync_desc[ERH_DESC_FADE_BIT] | rel_desc_of_gain[ERH_DESC_FADE_BIT];
+        end
+      end
+      if (rel_state == REL_ABORT && rel_pipe == 0 && !rel_valid_r1) begin
+        sync_sym_abort <= 1'b1;
+        sync_desc <= rel_desc_of_job;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_state <= REL_IDLE;
+      rel_kind <= 2'd0;
+      rel_left <= 9'd0;
+      rel_addr <= 9'd0;
+      rel_phase <= 24'd0;
+      rel_slope <= 24'd0;
+      rel_first <= 1'b0;
+      rel_last <= 1'b0;
+      rel_tag <= 2'd0;
+      rel_gap <= 2'd0;
+      rel_abort_count <= 9'd0;
+      rel_job_pop <= 1'b0;
+      rel_pipe <= {PIPE_DEPTH{1'b0}};
+    end else begin
+      rel_job_pop <= 1'b0;
+      rel_pipe <= {rel_pipe[PIPE_DEPTH-2:0], rel_valid_r1};
+      if (rel_gap != 2'd0) begin
+        rel_gap <= rel_gap - 2'd1;
+      end
+      case (rel_state)
+        REL_IDLE: begin
+          if (!rel_job_empty && !rel_job_pop) begin
+            rel_job_pop <= 1'b1;
+            rel_kind <= rel_head_kind;
+            rel_left <= rel_head_count;
+            rel_addr <= rel_head_addr;
+            rel_phase <= rel_head_start;
+            rel_slope <= rel_head_slope;
+            rel_first <= rel_head_first;
+            rel_last <= rel_head_last;
+            rel_tag <= rel_head_tag;
+            rel_abort_count <= rel_head_count;
+            if (rel_head_kind == JOB_ABORT) begin
+              rel_state <= REL_ABORT;
+            end else if (rel_head_count != 9'd0) begin
+              rel_state <= REL_RUN;
+            end
+          end
+        end
+        REL_RUN: begin
+          if (rel_issue) begin
+            rel_gap   <= SYMBOL_GAP;
+            rel_left  <= rel_left - 9'd1;
+            rel_addr  <= (rel_addr == BUFFER_LAST) ? 9'd0 : rel_addr + 9'd1;
+            rel_phase <= rel_phase + rel_slope;
+            rel_first <= 1'b0;
+            if (rel_issue_last) begin
+              rel_state <= REL_IDLE;
+            end
+          end
+        end
+        default: begin
+          // the abort leaves after every symbol already on its way
+          if (rel_pipe == 0 && !rel_valid_r1) begin
+            rel_state <= REL_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(*) begin
+    rel_ram_read = rel_issue && (rel_kind != ERH_SYM_PILOT);
+  end
+
+endmodule

@@ -1,0 +1,675 @@
+module erh_sync_timing (
+    input  wire        clk,
+    input  wire        rst_n,
+    // bits 7:5 and 15:13 of the timing gain register are reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [15:0] cfg_sync_timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        tim_start,
+    input  wire [31:0] tim_uw_time,
+    input  wire [15:0] tim_burst_len,
+    input  wire [15:0] tim_offset,
+    input  wire [23:0] tim_nco_step,
+    input  wire [ 5:0] tim_energy_log,
+    input  wire [31:0] tim_write_end,
+    input  wire        tim_cap_valid,
+    input  wire [31:0] tim_cap_time,
+    input  wire        tim_grant,
+    output wire        tim_read,
+    output wire [11:0] tim_read_addr,
+    input  wire [23:0] tim_read_data,
+    input  wire        tim_loop_release,
+    input  wire        tim_credit_valid,
+    input  wire [ 8:0] tim_credit_count,
+    input  wire        tim_credit_pilot,
+    output wire        tim_sym_valid,
+    output wire [13:0] tim_sym_i,
+    output wire [13:0] tim_sym_q,
+    output wire [15:0] tim_sym_index,
+    output reg         tim_end_valid,
+    output reg         tim_end_abort,
+    output wire        tim_busy,
+    output wire [31:0] tim_fetch_time
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam XW = 13;
+  localparam YW = 14;
+  localparam FRAC_WIDTH = 20;
+  localparam MU_WIDTH = 12;
+  localparam COEFF_WIDTH = 18;
+  localparam FIFO_DEPTH = 16;
+  localparam FETCH_LATENCY = 11;
+  localparam FARROW_LATENCY = 8;
+  localparam GARDNER_LATENCY = 4;
+  localparam SYMBOL_BUFFER_DEPTH = 264;
+  localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
+  localparam [8:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
+  localparam signed [35:0] STEP_LIMIT = 36'sd262144;
+  localparam [15:0] INV_K = 16'd19898;
+  localparam [15:0] SIXTH = 16'd10923;
+
+  localparam STATE_WIDTH = 2;
+  localparam [STATE_WIDTH-1:0] TIM_IDLE = 2'd0;
+  localparam [STATE_WIDTH-1:0] TIM_RUN = 2'd1;
+  localparam [STATE_WIDTH-1:0] TIM_TAIL = 2'd2;
+  localparam [STATE_WIDTH-1:0] TIM_END = 2'd3;
+
+  reg  [STATE_WIDTH-1:0] tim_state;
+  reg  [           31:0] tim_t0;
+  reg  [           16:0] tim_complete_span;
+  reg  [           16:0] tim_interp_total;
+  reg  [           16:0] tim_interp_count;
+  reg  [           23:0] tim_step;
+  reg  [            5:0] tim_log;
+  reg                    tim_abort_pending;
+
+  // burst bounds and truncation
+  wire [           31:0] tim_cap_span;
+  wire                   tim_truncated;
+  wire [           31:0] tim_fetch_last;
+  wire [           31:0] tim_written_span;
+
+  assign tim_cap_span = tim_cap_time - tim_t0;
+  assign tim_truncated = tim_cap_valid && (tim_cap_span < {15'd0, tim_complete_span});
+  assign tim_fetch_last = tim_truncated ? tim_cap_time : tim_t0 + {15'd0, tim_complete_span};
+  assign tim_written_span = tim_write_end - tim_t0;
+
+  // fetch and derotation
+  reg  [             31:0] tim_fetch;
+  reg  [             23:0] tim_nco;
+  reg  [              4:0] tim_fetch_inflight;
+  reg  [FETCH_LATENCY-1:0] tim_fetch_pipe;
+  reg                      tim_read_s1;
+  reg  [             15:0] tim_nco_s1;
+
+  // only the sign of the room is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             31:0] tim_fetch_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [             31:0] tim_fetch_ahead;
+  wire                     tim_fetch_want;
+  wire [              4:0] tim_fifo_count;
+
+  assign tim_fetch_room = tim_fetch_last - tim_fetch;
+  assign tim_fetch_ahead = tim_write_end - tim_fetch;
+  assign tim_fetch_want = (tim_state == TIM_RUN) && !tim_fetch_room[31] && (tim_fetch_ahead != 32'd0) &&
+                          !tim_fetch_ahead[31] && ({1'b0, tim_fifo_count} + {1'b0, tim_fetch_inflight} < FIFO_DEPTH);
+  assign tim_read = tim_fetch_want & tim_grant;
+  assign tim_read_addr = tim_fetch[11:0];
+  assign tim_fetch_time = tim_fetch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_read_s1 <= 1'b0;
+      tim_nco_s1  <= 16'd0;
+    end else begin
+      tim_read_s1 <= tim_read;
+      tim_nco_s1  <= -tim_nco[23:8];
+    end
+  end
+
+  wire        tim_rot_valid;
+  wire [XW:0] tim_rot_x;
+  wire [XW:0] tim_rot_y;
+  wire [15:0] tim_rot_angle_unused;
+  wire        tim_rot_tag_unused;
+
+  erh_sync_cordic #(
+      .VECTORING (0),
+      .WIDTH     (ERH_MF_WIDTH),
+      .ITERATIONS(14),
+      .TAG_WIDTH (1)
+  ) u_nco_rotate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (tim_read_s1),
+      .cordic_tag_in   (1'b0),
+      .cordic_x_in     (tim_read_data[ERH_MF_WIDTH-1:0]),
+      .cordic_y_in     (tim_read_data[2*ERH_MF_WIDTH-1:ERH_MF_WIDTH]),
+      .cordic_angle_in (tim_nco_s1),
+      .cordic_valid_out(tim_rot_valid),
+      .cordic_tag_out  (tim_rot_tag_unused),
+      .cordic_x_out    (tim_rot_x),
+      .cordic_y_out    (tim_rot_y),
+      .cordic_angle_out(tim_rot_angle_unused)
+  );
+
+  // remove the rotator gain
+  reg                   tim_gain_valid_s10;
+  // low product bits and the clamped top of the step adjustment are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [XW+16:0] tim_gain_i_s10;
+  reg signed  [XW+16:0] tim_gain_q_s10;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ XW+1:0] tim_derot_i_wide;
+  wire signed [ XW+1:0] tim_derot_q_wide;
+  wire signed [ XW-1:0] tim_derot_i;
+  wire signed [ XW-1:0] tim_derot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_gain_valid_s10 <= 1'b0;
+    end else begin
+      tim_gain_valid_s10 <= tim_rot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_gain_i_s10 <= $signed(tim_rot_x) * $signed({1'b0, INV_K});
+    tim_gain_q_s10 <= $signed(tim_rot_y) * $signed({1'b0, INV_K});
+  end
+
+  assign tim_derot_i_wide = tim_gain_i_s10[XW+16:15];
+  assign tim_derot_q_wide = tim_gain_q_s10[XW+16:15];
+  assign tim_derot_i = erh_sat_x(tim_derot_i_wide);
+  assign tim_derot_q = erh_sat_x(tim_derot_q_wide);
+
+  function [XW-1:0] erh_sat_x;
+    input [XW+1:0] value;
+    begin
+      if (!value[XW+1] && (value[XW:XW-1] != 2'b00)) begin
+        erh_sat_x = {1'b0, {(XW - 1) {1'b1}}};
+      end else if (value[XW+1] && (value[XW:XW-1] != 2'b11)) begin
+        erh_sat_x = {1'b1, {(XW - 1) {1'b0}}};
+      end else begin
+        erh_sat_x = value[XW-1:0];
+      end
+    end
+  endfunction
+
+  // sample fifo, cleared at each burst start
+  reg  [2*XW-1:0] tim_fifo_mem   [0:FIFO_DEPTH-1];
+  reg  [     3:0] tim_fifo_rd;
+  reg  [     3:0] tim_fifo_wr;
+  reg  [     4:0] tim_fifo_level;
+  wire            tim_fifo_pop;
+  wire [2*XW-1:0] tim_fifo_head;
+
+  assign tim_fifo_count = tim_fifo_level;
+  assign tim_fifo_head  = tim_fifo_mem[tim_fifo_rd];
+
+  always @(posedge clk) begin
+    if (tim_gain_valid_s10) begin
+      tim_fifo_mem[tim_fifo_wr] <= {tim_derot_q, tim_derot_i};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_fifo_rd <= 4'd0;
+      tim_fifo_wr <= 4'd0;
+      tim_fifo_level <= 5'd0;
+    end else if (tim_start) begin
+      tim_fifo_rd <= 4'd0;
+      tim_fifo_wr <= 4'd0;
+      tim_fifo_level <= 5'd0;
+    end else begin
+      if (tim_gain_valid_s10) begin
+        tim_fifo_wr <= tim_fifo_wr + 4'd1;
+      end
+      if (tim_fifo_pop) begin
+        tim_fifo_rd <= tim_fifo_rd + 4'd1;
+      end
+      tim_fifo_level <= tim_fifo_level + {4'd0, tim_gain_valid_s10} - {4'd0, tim_fifo_pop};
+    end
+  end
+
+  // four-sample window x[m-1] to x[m+2]
+  reg        [        XW-1:0] tim_win_i          [0:3];
+  reg        [        XW-1:0] tim_win_q          [0:3];
+  reg        [           2:0] tim_win_count;
+  reg        [          31:0] tim_win_last;
+  reg        [          31:0] tim_base;
+  reg        [FRAC_WIDTH-1:0] tim_frac;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [          35:0] tim_step_adjust;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [           1:0] tim_gap;
+  reg        [           9:0] tim_credit_used;
+
+  reg                         tim_hold;
+  reg        [           8:0] tim_period;
+  wire                        tim_block_end;
+  wire       [          31:0] tim_win_need;
+  wire                        tim_win_aligned;
+  wire                        tim_interp_strobe;
+  wire       [          15:0] tim_interp_symbol;
+  wire                        tim_interp_allowed;
+  wire                        tim_interp_issue;
+  wire       [FRAC_WIDTH+1:0] tim_frac_next;
+
+  assign tim_win_need = tim_base + 32'd2 - tim_win_last;
+  assign tim_win_aligned = (tim_win_count == 3'd4) && (tim_win_need == 32'd0);
+  assign tim_fifo_pop = (tim_state != TIM_IDLE) && (tim_fifo_level != 5'd0) &&
+                        ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  assign tim_interp_strobe = !tim_interp_count[0];
+  assign tim_interp_symbol = tim_interp_count[16:1];
+  assign tim_interp_allowed = !tim_interp_strobe || ((tim_credit_used < SYMBOL_BUFFER_DEPTH) && !tim_hold);
+  assign tim_interp_issue = (tim_state == TIM_RUN) && (tim_interp_count != tim_interp_total) &&
+                            tim_win_aligned && (tim_gap == 2'd0) && tim_interp_allowed;
+  assign tim_frac_next = {2'b00, tim_frac} + {2'b01, {FRAC_WIDTH{1'b0}}} + tim_step_adjust[FRAC_WIDTH+1:0];
+
+  integer win_index;
+  always @(posedge clk) begin
+    if (tim_fifo_pop) begin
+      for (win_index = 0; win_index < 3; win_index = win_index + 1) begin
+        tim_win_i[win_index] <= tim_win_i[win_index+1];
+        tim_win_q[win_index] <= tim_win_q[win_index+1];
+      end
+      tim_win_i[3] <= tim_fifo_head[XW-1:0];
+      tim_win_q[3] <= tim_fifo_head[2*XW-1:XW];
+    end
+  end
+
+  // farrow stage 1, coefficients times six
+  reg                                    tim_far_valid [1:FARROW_LATENCY];
+  reg                                    tim_far_strobe[1:FARROW_LATENCY];
+  reg         [                    15:0] tim_far_symbol[1:FARROW_LATENCY];
+  reg         [            MU_WIDTH-1:0] tim_far_mu    [             1:5];
+  reg signed  [                  XW-1:0] tim_far_x0_i  [             1:7];
+  reg signed  [                  XW-1:0] tim_far_x0_q  [             1:7];
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c2_i_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c2_q_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c3_i_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c3_q_s1;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s2;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s2;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c2_i_s2;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c2_q_s2;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s3;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s3;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s4;
+  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s4;
+  // each horner product drops its fraction bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [  COEFF_WIDTH+MU_WIDTH:0] tim_p3_i_s2;
+  reg signed  [  COEFF_WIDTH+MU_WIDTH:0] tim_p3_q_s2;
+  reg signed  [           COEFF_WIDTH:0] tim_a2_i_s3;
+  reg signed  [           COEFF_WIDTH:0] tim_a2_q_s3;
+  reg signed  [COEFF_WIDTH+MU_WIDTH+1:0] tim_p2_i_s4;
+  reg signed  [COEFF_WIDTH+MU_WIDTH+1:0] tim_p2_q_s4;
+  reg signed  [         COEFF_WIDTH+1:0] tim_a1_i_s5;
+  reg signed  [         COEFF_WIDTH+1:0] tim_a1_q_s5;
+  reg signed  [COEFF_WIDTH+MU_WIDTH+2:0] tim_p1_i_s6;
+  reg signed  [COEFF_WIDTH+MU_WIDTH+2:0] tim_p1_q_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [        COEFF_WIDTH+23:0] tim_q_i_s7;
+  reg signed  [        COEFF_WIDTH+23:0] tim_q_q_s7;
+  reg signed  [                  YW-1:0] tim_y_i_s8;
+  reg signed  [                  YW-1:0] tim_y_q_s8;
+
+  wire signed [         COEFF_WIDTH-1:0] tim_xm_i;
+  wire signed [         COEFF_WIDTH-1:0] tim_x0_i;
+  wire signed [         COEFF_WIDTH-1:0] tim_x1_i;
+  wire signed [         COEFF_WIDTH-1:0] tim_x2_i;
+  wire signed [         COEFF_WIDTH-1:0] tim_xm_q;
+  wire signed [         COEFF_WIDTH-1:0] tim_x0_q;
+  wire signed [         COEFF_WIDTH-1:0] tim_x1_q;
+  wire signed [         COEFF_WIDTH-1:0] tim_x2_q;
+  wire signed [              MU_WIDTH:0] tim_mu_s2;
+  wire signed [              MU_WIDTH:0] tim_mu_s4;
+  wire signed [              MU_WIDTH:0] tim_mu_s6;
+  wire signed [         COEFF_WIDTH+6:0] tim_q_i_s6;
+  wire signed [         COEFF_WIDTH+6:0] tim_q_q_s6;
+  wire signed [         COEFF_WIDTH+4:0] tim_y_i_sum;
+  wire signed [         COEFF_WIDTH+4:0] tim_y_q_sum;
+
+  assign tim_xm_i = {{(COEFF_WIDTH - XW) {tim_win_i[0][XW-1]}}, tim_win_i[0]};
+  assign tim_x0_i = {{(COEFF_WIDTH - XW) {tim_win_i[1][XW-1]}}, tim_win_i[1]};
+  assign tim_x1_i = {{(COEFF_WIDTH - XW) {tim_win_i[2][XW-1]}}, tim_win_i[2]};
+  assign tim_x2_i = {{(COEFF_WIDTH - XW) {tim_win_i[3][XW-1]}}, tim_win_i[3]};
+  assign tim_xm_q = {{(COEFF_WIDTH - XW) {tim_win_q[0][XW-1]}}, tim_win_q[0]};
+  assign tim_x0_q = {{(COEFF_WIDTH - XW) {tim_win_q[1][XW-1]}}, tim_win_q[1]};
+  assign tim_x1_q = {{(COEFF_WIDTH - XW) {tim_win_q[2][XW-1]}}, tim_win_q[2]};
+  assign tim_x2_q = {{(COEFF_WIDTH - XW) {tim_win_q[3][XW-1]}}, tim_win_q[3]};
+  assign tim_mu_s2 = {1'b0, tim_far_mu[1]};
+  assign tim_mu_s4 = {1'b0, tim_far_mu[3]};
+  assign tim_mu_s6 = {1'b0, tim_far_mu[5]};
+  assign tim_q_i_s6 = tim_p1_i_s6[COEFF_WIDTH+MU_WIDTH+2:MU_WIDTH-4];
+  assign tim_q_q_s6 = tim_p1_q_s6[COEFF_WIDTH+MU_WIDTH+2:MU_WIDTH-4];
+  assign tim_y_i_sum = {{(COEFF_WIDTH + 5 - XW) {tim_far_x0_i[7][XW-1]}}, tim_far_x0_i[7]} + {tim_q_i_s7[COEFF_WIDTH+23], tim_q_i_s7[COEFF_WIDTH+23:20]};
+  assign tim_y_q_sum = {{(COEFF_WIDTH + 5 - XW) {tim_far_x0_q[7][XW-1]}}, tim_far_x0_q[7]} + {tim_q_q_s7[COEFF_WIDTH+23], tim_q_q_s7[COEFF_WIDTH+23:20]};
+
+  function [YW-1:0] erh_sat_y;
+    input [COEFF_WIDTH+4:0] value;
+    begin
+      if (!value[COEFF_WIDTH+4] && (value[COEFF_WIDTH+3:YW-1] != {(COEFF_WIDTH + 5 - YW) {1'b0}})) begin
+        erh_sat_y = {1'b0, {(YW - 1) {1'b1}}};
+      end else if (value[COEFF_WIDTH+4] && (value[COEFF_WIDTH+3:YW-1] != {(COEFF_WIDTH + 5 - YW) {1'b1}})) begin
+        erh_sat_y = {1'b1, {(YW - 1) {1'b0}}};
+      end else begin
+        erh_sat_y = value[YW-1:0];
+      end
+    end
+  endfunction
+
+  integer far_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (far_index = 1; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
+        tim_far_valid[far_index] <= 1'b0;
+      end
+    end else begin
+      tim_far_valid[1] <= tim_interp_issue;
+      for (far_index = 2; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
+        tim_far_valid[far_index] <= tim_far_valid[far_index-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_far_strobe[1] <= tim_interp_strobe;
+    tim_far_symbol[1] <= tim_interp_symbol;
+    tim_far_mu[1] <= tim_frac[FRAC_WIDTH-1:FRAC_WIDTH-MU_WIDTH];
+    tim_far_x0_i[1] <= tim_win_i[1];
+    tim_far_x0_q[1] <= tim_win_q[1];
+    for (far_index = 2; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
+      tim_far_strobe[far_index] <= tim_far_strobe[far_index-1];
+      tim_far_symbol[far_index] <= tim_far_symbol[far_index-1];
+    end
+    for (far_index = 2; far_index <= 5; far_index = far_index + 1) begin
+      tim_far_mu[far_index] <= tim_far_mu[far_index-1];
+    end
+    for (far_index = 2; far_index <= 7; far_index = far_index + 1) begin
+      tim_far_x0_i[far_index] <= tim_far_x0_i[far_index-1];
+      tim_far_x0_q[far_index] <= tim_far_x0_q[far_index-1];
+    end
+
+    tim_c1_i_s1 <= -(tim_xm_i <<< 1) - (tim_x0_i <<< 1) - tim_x0_i + (tim_x1_i <<< 2) + (tim_x1_i <<< 1) - tim_x2_i;
+    tim_c1_q_s1 <= -(tim_xm_q <<< 1) - (tim_x0_q <<< 1) - tim_x0_q + (tim_x1_q <<< 2) + (tim_x1_q <<< 1) - tim_x2_q;
+    tim_c2_i_s1 <= (tim_xm_i <<< 1) + tim_xm_i - (tim_x0_i <<< 2) - (tim_x0_i <<< 1) + (tim_x1_i <<< 1) + tim_x1_i;
+    tim_c2_q_s1 <= (tim_xm_q <<< 1) + tim_xm_q - (tim_x0_q <<< 2) - (tim_x0_q <<< 1) + (tim_x1_q <<< 1) + tim_x1_q;
+    tim_c3_i_s1 <= -tim_xm_i + (tim_x0_i <<< 1) + tim_x0_i - (tim_x1_i <<< 1) - tim_x1_i + tim_x2_i;
+    tim_c3_q_s1 <= -tim_xm_q + (tim_x0_q <<< 1) + tim_x0_q - (tim_x1_q <<< 1) - tim_x1_q + tim_x2_q;
+
+    // horner steps, each product registered before its add
+    tim_p3_i_s2 <= tim_c3_i_s1 * tim_mu_s2;
+    tim_p3_q_s2 <= tim_c3_q_s1 * tim_mu_s2;
+    tim_c2_i_s2 <= tim_c2_i_s1;
+    tim_c2_q_s2 <= tim_c2_q_s1;
+    tim_c1_i_s2 <= tim_c1_i_s1;
+    tim_c1_q_s2 <= tim_c1_q_s1;
+
+    tim_a2_i_s3 <= tim_p3_i_s2[COEFF_WIDTH+MU_WIDTH:MU_WIDTH] + {tim_c2_i_s2[COEFF_WIDTH-1], tim_c2_i_s2};
+    tim_a2_q_s3 <= tim_p3_q_s2[COEFF_WIDTH+MU_WIDTH:MU_WIDTH] + {tim_c2_q_s2[COEFF_WIDTH-1], tim_c2_q_s2};
+    tim_c1_i_s3 <= tim_c1_i_s2;
+    tim_c1_q_s3 <= tim_c1_q_s2;
+
+    tim_p2_i_s4 <= tim_a2_i_s3 * tim_mu_s4;
+    tim_p2_q_s4 <= tim_a2_q_s3 * tim_mu_s4;
+    tim_c1_i_s4 <= tim_c1_i_s3;
+    tim_c1_q_s4 <= tim_c1_q_s3;
+
+    tim_a1_i_s5 <= tim_p2_i_s4[COEFF_WIDTH+MU_WIDTH+1:MU_WIDTH] + {{2{tim_c1_i_s4[COEFF_WIDTH-1]}}, tim_c1_i_s4};
+    tim_a1_q_s5 <= tim_p2_q_s4[COEFF_WIDTH+MU_WIDTH+1:MU_WIDTH] + {{2{tim_c1_q_s4[COEFF_WIDTH-1]}}, tim_c1_q_s4};
+
+    tim_p1_i_s6 <= tim_a1_i_s5 * tim_mu_s6;
+    tim_p1_q_s6 <= tim_a1_q_s5 * tim_mu_s6;
+
+    // divide by six, the product keeps four fraction bits of the horner result
+    tim_q_i_s7  <= tim_q_i_s6 * $signed({1'b0, SIXTH});
+    tim_q_q_s7  <= tim_q_q_s6 * $signed({1'b0, SIXTH});
+
+    tim_y_i_s8  <= erh_sat_y(tim_y_i_sum);
+    tim_y_q_s8  <= erh_sat_y(tim_y_q_sum);
+  end
+
+  assign tim_sym_valid = tim_far_valid[FARROW_LATENCY] & tim_far_strobe[FARROW_LATENCY];
+  assign tim_sym_i = tim_y_i_s8;
+  assign tim_sym_q = tim_y_q_s8;
+  assign tim_sym_index = tim_far_symbol[FARROW_LATENCY];
+
+  // gardner detector, error = Re{mid * conj(previous - current)}
+  reg                               tim_have_prev;
+  reg signed  [             YW-1:0] tim_prev_i;
+  reg signed  [             YW-1:0] tim_prev_q;
+  reg signed  [             YW-1:0] tim_mid_i;
+  reg signed  [             YW-1:0] tim_mid_q;
+  reg                               tim_ted_valid_g1;
+  reg signed  [             2*YW:0] tim_ted_i_g1;
+  reg signed  [             2*YW:0] tim_ted_q_g1;
+  reg                               tim_ted_valid_g2;
+  reg signed  [           2*YW+1:0] tim_ted_g2;
+  reg                               tim_ted_valid_g3;
+  reg signed  [               23:0] tim_ted_g3;
+  reg signed  [               35:0] tim_integral;
+  reg         [GARDNER_LATENCY-1:0] tim_ted_pipe;
+
+  wire signed [               YW:0] tim_diff_i;
+  wire signed [               YW:0] tim_diff_q;
+  wire        [                5:0] tim_norm_down;
+  wire        [                5:0] tim_norm_up;
+  wire signed [               47:0] tim_ted_wide;
+  wire signed [               47:0] tim_ted_scaled;
+  wire signed [               23:0] tim_ted_sat;
+  wire signed [               35:0] tim_ted_fine;
+  wire signed [               35:0] tim_integral_next;
+  wire signed [               35:0] tim_adjust_next;
+  wire        [                4:0] tim_kp_shift;
+  wire        [                4:0] tim_ki_shift;
+
+  assign tim_kp_shift = cfg_sync_timing[4:0];
+  assign tim_ki_shift = cfg_sync_timing[12:8];
+  assign tim_diff_i = {tim_prev_i[YW-1], tim_prev_i} - {tim_y_i_s8[YW-1], tim_y_i_s8};
+  assign tim_diff_q = {tim_prev_q[YW-1], tim_prev_q} - {tim_y_q_s8[YW-1], tim_y_q_s8};
+
+  // normalize by the UW energy so that the loop gain does not follow the signal level
+  assign tim_norm_down = tim_log - 6'd19;
+  assign tim_norm_up = 6'd19 - tim_log;
+  assign tim_ted_wide = {{(48 - 2 * YW - 2) {tim_ted_g2[2*YW+1]}}, tim_ted_g2};
+  assign tim_ted_scaled = (tim_log > 6'd19) ? (tim_ted_wide >>> tim_norm_down) : (tim_ted_wide <<< tim_norm_up);
+  assign tim_ted_sat = (tim_ted_scaled > 48'sd8388607) ? 24'sd8388607 :
+                       (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[23:0];
+  assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};
+  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift);
+  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + tim_integral;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_have_prev <= 1'b0;
+      tim_ted_valid_g1 <= 1'b0;
+      tim_ted_valid_g2 <= 1'b0;
+      tim_ted_valid_g3 <= 1'b0;
+      tim_integral <= 36'sd0;
+      tim_step_adjust <= 36'sd0;
+    end else begin
+      tim_ted_valid_g1 <= tim_sym_valid && tim_have_prev;
+      tim_ted_valid_g2 <= tim_ted_valid_g1;
+      tim_ted_valid_g3 <= tim_ted_valid_g2;
+      if (tim_start) begin
+        tim_have_prev <= 1'b0;
+        tim_integral <= 36'sd0;
+        tim_step_adjust <= 36'sd0;
+      end else begin
+        if (tim_sym_valid) begin
+          tim_have_prev <= 1'b1;
+        end
+        if (tim_ted_valid_g3) begin
+          tim_integral <= (tim_integral_next > STEP_LIMIT) ? STEP_LIMIT :
+                          (tim_integral_next < -STEP_LIMIT) ? -STEP_LIMIT : tim_integral_next;
+          tim_step_adjust <= (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT :
+                             (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT : tim_adjust_next;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tim_far_valid[FARROW_LATENCY]) begin
+      if (tim_far_strobe[FARROW_LATENCY]) begin
+        tim_prev_i <= tim_y_i_s8;
+        tim_prev_q <= tim_y_q_s8;
+      end else begin
+        tim_mid_i <= tim_y_i_s8;
+        tim_mid_q <= tim_y_q_s8;
+      end
+    end
+    tim_ted_i_g1 <= tim_mid_i * tim_diff_i;
+    tim_ted_q_g1 <= tim_mid_q * tim_diff_q;
+    tim_ted_g2   <= {tim_ted_i_g1[2*YW], tim_ted_i_g1} + {tim_ted_q_g1[2*YW], tim_ted_q_g1};
+    tim_ted_g3   <= tim_ted_sat;
+  end
+
+  // pipeline occupancy, for the end of a burst
+  wire tim_far_busy;
+  assign tim_far_busy = tim_far_valid[1] | tim_far_valid[2] | tim_far_valid[3] | tim_far_valid[4] |
+                        tim_far_valid[5] | tim_far_valid[6] | tim_far_valid[7] | tim_far_valid[8];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_fetch_pipe <= {FETCH_LATENCY{1'b0}};
+      tim_ted_pipe   <= {GARDNER_LATENCY{1'b0}};
+    end else begin
+      tim_fetch_pipe <= {tim_fetch_pipe[FETCH_LATENCY-2:0], tim_read};
+      tim_ted_pipe   <= {tim_ted_pipe[GARDNER_LATENCY-2:0], tim_sym_valid};
+    end
+  end
+
+  // the symbol after the uw and after each pilot block waits until the phase loop has taken that block in
+  assign tim_block_end = tim_interp_issue && tim_interp_strobe &&
+                         ((tim_interp_symbol == UW_LAST_INDEX) ||
+                          ((tim_interp_symbol > UW_LAST_INDEX) && (tim_period == PERIOD_LAST)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_hold   <= 1'b0;
+      tim_period <= 9'd0;
+    end else if (tim_start) begin
+      tim_hold   <= 1'b0;
+      tim_period <= 9'd0;
+    end else begin
+      if (tim_block_end) begin
+        tim_hold <= 1'b1;
+      end else if (tim_loop_release) begin
+        tim_hold <= 1'b0;
+      end
+      if (tim_interp_issue && tim_interp_strobe && (tim_interp_symbol > UW_LAST_INDEX)) begin
+        tim_period <= (tim_period == PERIOD_LAST) ? 9'd0 : tim_period + 9'd1;
+      end
+    end
+  end
+
+  // symbol buffer credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_credit_used <= 10'd0;
+    end else begin
+      tim_credit_used <= tim_credit_used + {9'd0, tim_interp_issue & tim_interp_strobe} -
+                         (tim_credit_valid ? {1'b0, tim_credit_count} : 10'd0) - {9'd0, tim_credit_pilot};
+    end
+  end
+
+  // control
+  wire tim_stuck;
+  wire [31:0] tim_past_cap;
+  wire [1:0] tim_offset_whole;
+  wire [23:0] tim_nco_init;
+
+  assign tim_past_cap = tim_fetch - tim_cap_time;
+  assign tim_stuck = tim_truncated && !tim_past_cap[31] && (tim_past_cap != 32'd0) && (tim_fetch_inflight == 5'd0) &&
+                     (tim_fifo_level == 5'd0) && !tim_win_aligned;
+  assign tim_offset_whole = tim_offset[9:8];
+  // the first fetch is at t0 + offset - 1, one to two samples either side of t0
+  assign tim_nco_init = (tim_offset_whole == 2'd3) ? -(tim_nco_step <<< 1) :
+                        (tim_offset_whole == 2'd0) ? -tim_nco_step :
+                        (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step;
+  assign tim_busy = (tim_state != TIM_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_state <= TIM_IDLE;
+      tim_t0 <= 32'd0;
+      tim_complete_span <= 17'd0;
+      tim_interp_total <= 17'd0;
+      tim_interp_count <= 17'd0;
+      tim_step <= 24'd0;
+      tim_log <= 6'd0;
+      tim_abort_pending <= 1'b0;
+      tim_fetch <= 32'd0;
+      tim_nco <= 24'd0;
+      tim_fetch_inflight <= 5'd0;
+      tim_win_count <= 3'd0;
+      tim_win_last <= 32'd0;
+      tim_base <= 32'd0;
+      tim_frac <= {FRAC_WIDTH{1'b0}};
+      tim_gap <= 2'd0;
+      tim_end_valid <= 1'b0;
+      tim_end_abort <= 1'b0;
+    end else begin
+      tim_end_valid <= 1'b0;
+      tim_fetch_inflight <= tim_fetch_inflight + {4'd0, tim_read} - {4'd0, tim_gain_valid_s10};
+      if (tim_read) begin
+        tim_fetch <= tim_fetch + 32'd1;
+        tim_nco   <= tim_nco + tim_step;
+      end
+      if (tim_fifo_pop) begin
+        tim_win_last <= tim_win_last + 32'd1;
+        if (tim_win_count != 3'd4) begin
+          tim_win_count <= tim_win_count + 3'd1;
+        end
+      end
+      if (tim_gap != 2'd0) begin
+        tim_gap <= tim_gap - 2'd1;
+      end
+      if (tim_interp_issue) begin
+        tim_interp_count <= tim_interp_count + 17'd1;
+        tim_base <= tim_base + {30'd0, tim_frac_next[FRAC_WIDTH+1:FRAC_WIDTH]};
+        tim_frac <= tim_frac_next[FRAC_WIDTH-1:0];
+        tim_gap <= 2'd1;
+      end
+
+      case (tim_state)
+        TIM_IDLE: begin
+          if (tim_start) begin
+            tim_t0 <= tim_uw_time;
+            tim_complete_span <= {1'b0, tim_burst_len} + ERH_FILTER_TAIL - 1;
+            tim_interp_total <= {1'b0, tim_burst_len} - 17'd1;
+            tim_interp_count <= 17'd0;
+            tim_step <= tim_nco_step;
+            tim_log <= tim_energy_log;
+            tim_base <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]};
+            tim_frac <= {tim_offset[7:0], {(FRAC_WIDTH - 8) {1'b0}}};
+            tim_fetch <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]} - 32'd1;
+            tim_win_last <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]} - 32'd2;
+            tim_nco <= tim_nco_init;
+            tim_win_count <= 3'd0;
+            tim_abort_pending <= 1'b0;
+            tim_state <= TIM_RUN;
+          end
+        end
+        TIM_RUN: begin
+          if (tim_stuck) begin
+            tim_abort_pending <= 1'b1;
+            tim_state <= TIM_END;
+          end else if (tim_interp_count == tim_interp_total) begin
+            tim_state <= TIM_TAIL;
+          end
+        end
+        TIM_TAIL: begin
+          if (tim_truncated) begin
+            tim_abort_pending <= 1'b1;
+            tim_state <= TIM_END;
+          end else if (tim_written_span > {15'd0, tim_complete_span}) begin
+            tim_state <= TIM_END;
+          end
+        end
+        default: begin
+          if (!tim_far_busy && (tim_ted_pipe == {GARDNER_LATENCY{1'b0}}) && (tim_fetch_inflight == 5'd0) &&
+              (tim_fetch_pipe == {FETCH_LATENCY{1'b0}})) begin
+            tim_end_valid <= 1'b1;
+            tim_end_abort <= tim_abort_pending;
+            tim_state <= TIM_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

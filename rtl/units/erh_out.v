@@ -29,8 +29,6 @@ module erh_out #(
     output wire [ 0:0] m_axis_out_tuser
 );
 
-  localparam L_MAX = MAX_K / ENGINES;
-
   // the shared include files define more than this module uses
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
@@ -39,8 +37,9 @@ module erh_out #(
 
   localparam WORD_BITS = 64;
   localparam WORD_ADDR_WIDTH = LANE_ADDR_WIDTH - 6;
-  localparam LANE_WORDS = (L_MAX + WORD_BITS - 1) / WORD_BITS;
   localparam LANE_WIDTH = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam BUFFER_ADDR_WIDTH = 1 + LANE_WIDTH + WORD_ADDR_WIDTH;
+  localparam BUFFER_DEPTH = 1 << BUFFER_ADDR_WIDTH;
   localparam LOG2_ENGINES = $clog2(ENGINES);
   localparam BEAT_WIDTH = WORD_BITS + 8 + 2;
   localparam FIFO_DEPTH = 4;
@@ -49,6 +48,7 @@ module erh_out #(
   localparam [7:0] KEEP_LAST = 8'h1f;
   localparam [63:0] LAST_MASK = {24'd0, 40'hff_ffff_ffff};
   localparam integer LAST_LANE = ENGINES - 1;
+  localparam [LANE_WIDTH-1:0] FIRST_DRAIN_LANE = 1;
 
   function [23:0] crc_update;
     input [23:0] crc;
@@ -66,10 +66,8 @@ module erh_out #(
 
   integer i;
   reg [WORD_BITS-1:0] fill_lane_word;
-  genvar h;
-  genvar lane;
 
-  // payload halves, one lane memory per engine
+  // payload halves in one buffer, addressed {half, lane, word}
   reg [1:0] half_full;
   reg [ERH_DESC_WIDTH-1:0] half_desc[0:1];
   reg [ERH_ITER_WIDTH-1:0] half_iterations[0:1];
@@ -115,17 +113,78 @@ module erh_out #(
     end
   end
 
+  // lane words into the buffer
+  // Lane n of a completed word is written n clocks after completion while the next word fills the
+  // gather register from bit 0, so the low ENGINES bits of every lane are kept aside. Words complete
+  // at least ENGINES clocks apart because the shortest lane (K = 256) holds 32 bits.
+  reg drain_active;
+  reg drain_block_end;
+  reg drain_half;
+  reg [LANE_WIDTH-1:0] drain_lane;
+  reg [WORD_ADDR_WIDTH-1:0] drain_word;
+  reg [(ENGINES-1)*ENGINES-1:0] drain_low;
+  reg [WORD_BITS-1:0] drain_data;
+  reg buffer_wr_en;
+  reg [BUFFER_ADDR_WIDTH-1:0] buffer_wr_addr;
+  reg [WORD_BITS-1:0] buffer_wr_data;
+  wire drain_done = drain_active & (drain_lane == LAST_LANE[LANE_WIDTH-1:0]);
+
+  always @(*) begin
+    drain_data = gather[0+:WORD_BITS];
+    for (i = 1; i < ENGINES; i = i + 1) begin
+      if (drain_lane == i[LANE_WIDTH-1:0]) begin
+        drain_data = gather[i*WORD_BITS+:WORD_BITS];
+        drain_data[ENGINES-1:0] = drain_low[(i-1)*ENGINES+:ENGINES];
+      end
+    end
+  end
+
+  always @(*) begin
+    buffer_wr_en = fill_write | drain_active;
+    if (fill_write) begin
+      buffer_wr_addr = {fill_half, {LANE_WIDTH{1'b0}}, fill_word};
+      buffer_wr_data = fill_data[0+:WORD_BITS];
+    end else begin
+      buffer_wr_addr = {drain_half, drain_lane, drain_word};
+      buffer_wr_data = drain_data;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_active <= 1'b0;
+      drain_block_end <= 1'b0;
+      drain_half <= 1'b0;
+      drain_lane <= {LANE_WIDTH{1'b0}};
+      drain_word <= {WORD_ADDR_WIDTH{1'b0}};
+      drain_low <= {((ENGINES - 1) * ENGINES) {1'b0}};
+    end else if (fill_write) begin
+      drain_active <= 1'b1;
+      drain_block_end <= iter_hd_last;
+      drain_half <= fill_half;
+      drain_lane <= FIRST_DRAIN_LANE;
+      drain_word <= fill_word;
+      for (i = 1; i < ENGINES; i = i + 1) begin
+        drain_low[(i-1)*ENGINES+:ENGINES] <= fill_data[i*WORD_BITS+:ENGINES];
+      end
+    end else if (drain_active) begin
+      drain_lane <= drain_lane + 1'b1;
+      if (drain_done) begin
+        drain_active <= 1'b0;
+      end
+    end
+  end
+
   // read port, one lane word per clock
   reg read_active;
   reg read_for_crc;
   reg [LANE_WIDTH-1:0] read_lane;
   reg [WORD_ADDR_WIDTH-1:0] read_word;
-  reg [LANE_WIDTH-1:0] data_lane;
   reg data_valid;
   reg data_last_word;
   reg [WORD_ADDR_WIDTH-1:0] lane_last_word;
   reg [6:0] lane_tail_bits;
-  wire [WORD_BITS-1:0] lane_rd_data[0:1][0:ENGINES-1];
+  wire [WORD_BITS-1:0] word_raw;
   wire fifo_full;
   wire fifo_empty;
   wire [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
@@ -134,34 +193,24 @@ module erh_out #(
   wire read_lane_end = read_word == lane_last_word;
   wire read_pass_end = read_lane_end & (read_lane == LAST_LANE[LANE_WIDTH-1:0]);
 
-  generate
-    for (h = 0; h < 2; h = h + 1) begin : g_half
-      for (lane = 0; lane < ENGINES; lane = lane + 1) begin : g_lane
-        localparam [0:0] HALF = h;
-        localparam [LANE_WIDTH-1:0] LANE_INDEX = lane;
-
-        erh_ram_1r1w #(
-            .DEPTH(LANE_WORDS),
-            .WIDTH(WORD_BITS)
-        ) u_lane_ram (
-            .clk        (clk),
-            .ram_rd_en  (read_issue & (read_half == HALF) & (read_lane == LANE_INDEX)),
-            .ram_rd_addr(read_word),
-            .ram_rd_data(lane_rd_data[h][lane]),
-            .ram_wr_en  (fill_write & (fill_half == HALF)),
-            .ram_wr_addr(fill_word),
-            .ram_wr_data(fill_data[lane*WORD_BITS+:WORD_BITS])
-        );
-      end
-    end
-  endgenerate
+  erh_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(WORD_BITS)
+  ) u_payload_ram (
+      .clk        (clk),
+      .ram_rd_en  (read_issue),
+      .ram_rd_addr({read_half, read_lane, read_word}),
+      .ram_rd_data(word_raw),
+      .ram_wr_en  (buffer_wr_en),
+      .ram_wr_addr(buffer_wr_addr),
+      .ram_wr_data(buffer_wr_data)
+  );
 
   // funnel into natural order
   reg [WORD_BITS-1:0] funnel_bits;
   reg [5:0] funnel_count;
   reg [15:0] beat_count;
   reg [15:0] beat_total;
-  wire [WORD_BITS-1:0] word_raw = lane_rd_data[read_half][data_lane];
   wire [6:0] word_size = data_last_word ? lane_tail_bits : 7'd64;
   wire [WORD_BITS-1:0] word_mask = (word_size == 7'd64) ? {WORD_BITS{1'b1}} :
       ~({WORD_BITS{1'b1}} << word_size[5:0]);
@@ -303,8 +352,8 @@ module erh_out #(
       out_done_outcome <= 3'd0;
     end else begin
       out_done_valid <= 1'b0;
-      if (iter_hd_valid & iter_hd_last) begin
-        half_full[fill_half] <= 1'b1;
+      if (drain_done & drain_block_end) begin
+        half_full[drain_half] <= 1'b1;
       end
 
       case (out_state)
@@ -396,7 +445,6 @@ module erh_out #(
       read_for_crc <= 1'b0;
       read_lane <= {LANE_WIDTH{1'b0}};
       read_word <= {WORD_ADDR_WIDTH{1'b0}};
-      data_lane <= {LANE_WIDTH{1'b0}};
       data_valid <= 1'b0;
       data_last_word <= 1'b0;
       funnel_bits <= {WORD_BITS{1'b0}};
@@ -405,7 +453,6 @@ module erh_out #(
     end else begin
       data_valid <= read_issue;
       if (read_issue) begin
-        data_lane <= read_lane;
         data_last_word <= read_lane_end;
         if (read_lane_end) begin
           read_word <= {WORD_ADDR_WIDTH{1'b0}};

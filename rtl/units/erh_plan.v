@@ -96,8 +96,10 @@ module erh_plan #(
   wire        host_prod_wr_en;
   wire [ 6:0] host_prod_wr_value;
   wire        host_prod_wr_ok;
+  wire        host_rd_en;
   wire [ 5:0] host_rd_slot;
   wire [ 1:0] host_rd_word;
+  wire        host_rd_ready;
   wire [31:0] host_rd_data;
   wire [ 6:0] ring_prod;
   wire [ 6:0] ring_cons;
@@ -171,8 +173,10 @@ module erh_plan #(
       .host_prod_wr_en   (host_prod_wr_en),
       .host_prod_wr_value(host_prod_wr_value),
       .host_prod_wr_ok   (host_prod_wr_ok),
+      .host_rd_en        (host_rd_en),
       .host_rd_slot      (host_rd_slot),
       .host_rd_word      (host_rd_word),
+      .host_rd_ready     (host_rd_ready),
       .host_rd_data      (host_rd_data),
       .ring_prod         (ring_prod),
       .ring_cons         (ring_cons),
@@ -196,8 +200,10 @@ module erh_plan #(
       .host_prod_wr_en     (host_prod_wr_en),
       .host_prod_wr_value  (host_prod_wr_value),
       .host_prod_wr_ok     (host_prod_wr_ok),
+      .host_rd_en          (host_rd_en),
       .host_rd_slot        (host_rd_slot),
       .host_rd_word        (host_rd_word),
+      .host_rd_ready       (host_rd_ready),
       .host_rd_data        (host_rd_data),
       .ring_prod           (ring_prod),
       .ring_cons           (ring_cons),

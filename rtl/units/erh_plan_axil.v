@@ -65,8 +65,10 @@ module erh_plan_axil #(
     output reg         host_prod_wr_en,
     output wire [ 6:0] host_prod_wr_value,
     input  wire        host_prod_wr_ok,
+    output wire        host_rd_en,
     output wire [ 5:0] host_rd_slot,
     output wire [ 1:0] host_rd_word,
+    input  wire        host_rd_ready,
     input  wire [31:0] host_rd_data,
 
     input wire [6:0] ring_prod,
@@ -153,11 +155,16 @@ module erh_plan_axil #(
   assign s_axil_arready = bus_open & ~ar_full & ~s_axil_rvalid;
 
   wire write_go = aw_full & w_full & ~s_axil_bvalid;
-  wire read_go = ar_full & ~s_axil_rvalid;
+  wire read_waiting = ar_full & ~s_axil_rvalid;
   wire [9:0] write_index = aw_addr[11:2];
   wire [9:0] read_index = ar_addr[11:2];
   wire write_entry = aw_addr[11:10] == 2'b01;
   wire read_entry = ar_addr[11:10] == 2'b01;
+
+  // entry words come from a RAM and arrive at least one clock later than the registers
+  wire read_go = read_waiting & (~read_entry | host_rd_ready);
+
+  assign host_rd_en = read_waiting & read_entry;
 
   assign host_wr_slot = aw_addr[9:4];
   assign host_wr_word = aw_addr[3:2];

@@ -14,9 +14,11 @@ module erh_plan_ring #(
     input  wire        host_prod_wr_en,
     input  wire [ 6:0] host_prod_wr_value,
     output wire        host_prod_wr_ok,
+    input  wire        host_rd_en,
     input  wire [ 5:0] host_rd_slot,
     input  wire [ 1:0] host_rd_word,
-    output reg  [31:0] host_rd_data,
+    output wire        host_rd_ready,
+    output wire [31:0] host_rd_data,
 
     output wire [6:0] ring_prod,
     output wire [6:0] ring_cons,
@@ -124,13 +126,6 @@ module erh_plan_ring #(
 
   integer i;
 
-  // plan entries
-  reg [31:0] entry_start[0:ERH_RING_DEPTH-1];
-  reg [15:0] entry_aplen[0:ERH_RING_DEPTH-1];
-  reg [15:0] entry_kbits[0:ERH_RING_DEPTH-1];
-  reg [3:0] entry_modcod[0:ERH_RING_DEPTH-1];
-  reg [15:0] entry_terminal[0:ERH_RING_DEPTH-1];
-
   // outcome records
   reg [ERH_RING_DEPTH-1:0] rec_resolved;
   reg [2:0] rec_outcome[0:ERH_RING_DEPTH-1];
@@ -156,49 +151,48 @@ module erh_plan_ring #(
   assign host_prod_wr_ok = (prod_new_distance >= pending) & (prod_new_distance <= RING_FULL_COUNT);
   assign ring_empty_event = out_done_valid & (cons + 7'd1 == prod);
 
-  // host access
-  always @(*) begin
-    case (host_rd_word)
-      2'd0: host_rd_data = entry_start[host_rd_slot];
-      2'd1: host_rd_data = {16'd0, entry_aplen[host_rd_slot]};
-      2'd2: host_rd_data = {12'd0, entry_modcod[host_rd_slot], entry_kbits[host_rd_slot]};
-      default: host_rd_data = {16'd0, entry_terminal[host_rd_slot]};
-    endcase
-  end
+  // entry store
+  wire [31:0] entry_start;
+  wire [15:0] entry_aplen;
+  wire [15:0] entry_kbits;
+  wire [ 3:0] entry_modcod;
+  wire [15:0] entry_terminal;
+  wire        release_rd_req;
+  wire        release_rd_grant;
+  wire        val_rd_req;
+  wire        val_rd_grant;
+  wire        scan_rd_req;
+  wire        scan_rd_grant;
+  wire [ 5:0] release_slot = release_ptr[5:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
-        entry_start[i] <= 32'd0;
-        entry_aplen[i] <= 16'd0;
-        entry_kbits[i] <= 16'd0;
-        entry_modcod[i] <= 4'd0;
-        entry_terminal[i] <= 16'd0;
-      end
-    end else if (host_wr_en & ~host_wr_owned) begin
-      case (host_wr_word)
-        2'd0: begin
-          if (host_wr_strb[0]) entry_start[host_wr_slot][7:0] <= host_wr_data[7:0];
-          if (host_wr_strb[1]) entry_start[host_wr_slot][15:8] <= host_wr_data[15:8];
-          if (host_wr_strb[2]) entry_start[host_wr_slot][23:16] <= host_wr_data[23:16];
-          if (host_wr_strb[3]) entry_start[host_wr_slot][31:24] <= host_wr_data[31:24];
-        end
-        2'd1: begin
-          if (host_wr_strb[0]) entry_aplen[host_wr_slot][7:0] <= host_wr_data[7:0];
-          if (host_wr_strb[1]) entry_aplen[host_wr_slot][15:8] <= host_wr_data[15:8];
-        end
-        2'd2: begin
-          if (host_wr_strb[0]) entry_kbits[host_wr_slot][7:0] <= host_wr_data[7:0];
-          if (host_wr_strb[1]) entry_kbits[host_wr_slot][15:8] <= host_wr_data[15:8];
-          if (host_wr_strb[2]) entry_modcod[host_wr_slot] <= host_wr_data[19:16];
-        end
-        default: begin
-          if (host_wr_strb[0]) entry_terminal[host_wr_slot][7:0] <= host_wr_data[7:0];
-          if (host_wr_strb[1]) entry_terminal[host_wr_slot][15:8] <= host_wr_data[15:8];
-        end
-      endcase
-    end
-  end
+  erh_plan_entries u_entries (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_wr_en      (host_wr_en & ~host_wr_owned),
+      .host_wr_slot    (host_wr_slot),
+      .host_wr_word    (host_wr_word),
+      .host_wr_data    (host_wr_data),
+      .host_wr_strb    (host_wr_strb),
+      .host_rd_en      (host_rd_en),
+      .host_rd_slot    (host_rd_slot),
+      .host_rd_word    (host_rd_word),
+      .host_rd_ready   (host_rd_ready),
+      .host_rd_data    (host_rd_data),
+      .release_rd_req  (release_rd_req),
+      .release_rd_slot (release_slot),
+      .release_rd_grant(release_rd_grant),
+      .val_rd_req      (val_rd_req),
+      .val_rd_slot     (issue_ptr[5:0]),
+      .val_rd_grant    (val_rd_grant),
+      .scan_rd_req     (scan_rd_req),
+      .scan_rd_slot    (scan_ptr[5:0]),
+      .scan_rd_grant   (scan_rd_grant),
+      .entry_start     (entry_start),
+      .entry_aplen     (entry_aplen),
+      .entry_kbits     (entry_kbits),
+      .entry_modcod    (entry_modcod),
+      .entry_terminal  (entry_terminal)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,6 +209,7 @@ module erh_plan_ring #(
   end
 
   // validation pipeline
+  reg         val_s0;
   reg         val_s1;
   reg         val_s2;
   reg         val_s3;
@@ -249,16 +244,18 @@ module erh_plan_ring #(
   reg         det_armed;
   reg  [ 1:0] settle_count;
 
-  wire        val_busy = val_s1 | val_s2 | val_s3;
-  wire        val_take = cfg_enable & ~val_busy & ~arm_full & (issue_ptr != prod);
-  wire [ 5:0] val_read_slot = issue_ptr[5:0];
+  wire        val_busy = val_s0 | val_s1 | val_s2 | val_s3;
+  wire        val_take = val_rd_grant;
   wire [ 5:0] size_lookup = erh_size_lookup_valid_index(val_kbits);
   wire        val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
   wire        val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
 
+  assign val_rd_req = cfg_enable & ~val_busy & ~arm_full & (issue_ptr != prod);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_ptr <= 7'd0;
+      val_s0 <= 1'b0;
       val_s1 <= 1'b0;
       val_s2 <= 1'b0;
       val_s3 <= 1'b0;
@@ -277,17 +274,20 @@ module erh_plan_ring #(
       val_reason_s3 <= ERH_REASON_NONE;
       val_burst_len_s3 <= 16'd0;
     end else begin
-      val_s1 <= val_take;
+      val_s0 <= val_take;
+      val_s1 <= val_s0;
       val_s2 <= val_s1;
       val_s3 <= val_s2;
 
       if (val_take) begin
-        issue_ptr  <= issue_ptr + 7'd1;
-        val_slot   <= val_read_slot;
-        val_start  <= entry_start[val_read_slot];
-        val_aplen  <= entry_aplen[val_read_slot];
-        val_kbits  <= entry_kbits[val_read_slot];
-        val_modcod <= entry_modcod[val_read_slot];
+        issue_ptr <= issue_ptr + 7'd1;
+        val_slot  <= issue_ptr[5:0];
+      end
+      if (val_s0) begin
+        val_start  <= entry_start;
+        val_aplen  <= entry_aplen;
+        val_kbits  <= entry_kbits;
+        val_modcod <= entry_modcod;
       end
 
       // static checks
@@ -419,8 +419,10 @@ module erh_plan_ring #(
   wire       reject_valid = val_reject_s3 | arm_reject_late;
   wire [5:0] reject_slot = val_reject_s3 ? val_slot : arm_slot;
   wire [3:0] reject_reason = val_reject_s3 ? val_reason_s3 : ERH_REASON_LATE;
-  wire [5:0] release_slot = release_ptr[5:0];
-  wire       release_take = ~plan_rec_valid & rec_resolved[release_slot];
+  reg        release_wait;
+  wire       release_take = release_rd_grant;
+
+  assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,17 +467,26 @@ module erh_plan_ring #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_ptr <= 7'd0;
+      release_wait <= 1'b0;
       plan_rec_valid <= 1'b0;
       plan_rec <= {ERH_REC_WIDTH{1'b0}};
     end else begin
+      release_wait <= release_take;
+
+      // entry fields arrive from the store one clock after the outcome fields
+      if (release_wait) begin
+        plan_rec_valid <= 1'b1;
+        plan_rec[ERH_REC_START_LSB+:ERH_TIME_WIDTH] <= entry_start;
+        plan_rec[ERH_REC_APLEN_LSB+:ERH_APLEN_WIDTH] <= entry_aplen;
+        plan_rec[ERH_REC_TERMINAL_LSB+:ERH_TERMINAL_WIDTH] <= entry_terminal;
+        plan_rec[ERH_REC_KBITS_LSB+:ERH_KBITS_WIDTH] <= entry_kbits;
+        plan_rec[ERH_REC_MODCOD_LSB+:ERH_MODCOD_WIDTH] <= entry_modcod;
+      end else if (out_rec_ready) begin
+        plan_rec_valid <= 1'b0;
+      end
+
       if (release_take) begin
         release_ptr <= release_ptr + 7'd1;
-        plan_rec_valid <= 1'b1;
-        plan_rec[ERH_REC_START_LSB+:ERH_TIME_WIDTH] <= entry_start[release_slot];
-        plan_rec[ERH_REC_APLEN_LSB+:ERH_APLEN_WIDTH] <= entry_aplen[release_slot];
-        plan_rec[ERH_REC_TERMINAL_LSB+:ERH_TERMINAL_WIDTH] <= entry_terminal[release_slot];
-        plan_rec[ERH_REC_KBITS_LSB+:ERH_KBITS_WIDTH] <= entry_kbits[release_slot];
-        plan_rec[ERH_REC_MODCOD_LSB+:ERH_MODCOD_WIDTH] <= entry_modcod[release_slot];
         plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH] <= release_slot;
         plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] <= rec_outcome[release_slot];
         plan_rec[ERH_REC_REASON_LSB+:ERH_REASON_WIDTH] <=
@@ -483,8 +494,6 @@ module erh_plan_ring #(
             ERH_REASON_NONE;
         plan_rec[ERH_REC_UW_TIME_LSB+:ERH_TIME_WIDTH] <= rec_uw_time[release_slot];
         plan_rec[ERH_REC_METRIC_LSB+:ERH_METRIC_WIDTH] <= rec_metric[release_slot];
-      end else if (out_rec_ready) begin
-        plan_rec_valid <= 1'b0;
       end
     end
   end
@@ -496,6 +505,7 @@ module erh_plan_ring #(
   localparam [2:0] SCAN_LENGTH = 3'd3;
   localparam [2:0] SCAN_SPAN = 3'd4;
   localparam [2:0] SCAN_END = 3'd5;
+  localparam [2:0] SCAN_WAIT = 3'd6;
 
   reg  [ 2:0] scan_state;
   reg  [31:0] scan_start;
@@ -523,6 +533,8 @@ module erh_plan_ring #(
   wire        query_in_hold = query_started & time_before(query_time, hold_end);
   wire        query_in_max = max_valid & query_before_max;
   wire        max_keep = query_in_max & time_before(hold_end, max_end);
+
+  assign scan_rd_req = (scan_state == SCAN_READ) & ~scan_behind;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,10 +590,15 @@ module erh_plan_ring #(
             end
           end
           SCAN_READ: begin
-            scan_start  <= entry_start[scan_ptr[5:0]];
-            scan_aplen  <= entry_aplen[scan_ptr[5:0]];
-            scan_kbits  <= entry_kbits[scan_ptr[5:0]];
-            scan_modcod <= entry_modcod[scan_ptr[5:0]];
+            if (scan_rd_grant) begin
+              scan_state <= SCAN_WAIT;
+            end
+          end
+          SCAN_WAIT: begin
+            scan_start  <= entry_start;
+            scan_aplen  <= entry_aplen;
+            scan_kbits  <= entry_kbits;
+            scan_modcod <= entry_modcod;
             scan_state  <= SCAN_SIZE;
           end
           SCAN_SIZE: begin

@@ -1,0 +1,355 @@
+module erh_snr_calc (
+    input wire clk,
+    input wire rst_n,
+
+    input wire calc_ref_start,
+    input wire calc_final_start,
+
+    input wire signed [26:0] snr_da_corr,
+    input wire [47:0] snr_da_energy,
+    input wire [9:0] snr_da_count,
+    input wire [9:0] snr_da_dof,
+    input wire [1:0] snr_in_const,
+    input wire [15:0] snr_in_r1,
+    input wire [15:0] snr_in_r2,
+
+    input wire signed [26:0] fin_da_corr,
+    input wire [47:0] fin_da_energy,
+    input wire [9:0] fin_da_count,
+    input wire [9:0] fin_da_dof,
+    input wire [36:0] fin_pay_sum2,
+    input wire [59:0] fin_pay_sum4,
+    input wire [13:0] fin_pay_count,
+    input wire [1:0] fin_const,
+    input wire [15:0] fin_kurt_root,
+    input wire fin_fade,
+    input wire fin_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the residual sum is non-negative once the payload power is added
+    input wire signed [47:0] tap_dd_total,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output reg [11:0] ref_amp,
+    output reg [11:0] ref_scale,
+    output reg [14:0] ref_gain_outer,
+    output reg [14:0] ref_gain_inner,
+    output reg [29:0] ref_energy_outer,
+    output reg [29:0] ref_energy_inner,
+
+    output reg calc_esn0_valid,
+    output reg signed [15:0] calc_esn0,
+    output reg calc_esn0_fade,
+    output reg calc_esn0_tag
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // the shared include files define constants for every unit
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [15:0] RADIUS_ONE = 16'h4000;
+
+  localparam signed [19:0] LOG_MIN = -20'sd27213;
+  localparam signed [19:0] LOG_MAX = 20'sd81640;
+  localparam signed [19:0] LOG_4DB = 20'sd5443;
+  localparam signed [19:0] LOG_9DB = 20'sd12246;
+  localparam signed [19:0] LOG_11DB = 20'sd14967;
+  localparam signed [19:0] LOG_13DB = 20'sd17689;
+  localparam signed [19:0] LOG_15DB = 20'sd20410;
+  localparam [13:0] DB_PER_LOG = 14'd12330;
+
+  // shared log and exp units
+  reg [63:0] math_log_in;
+  wire [17:0] math_log_out;
+  reg signed [19:0] math_exp_in;
+  wire signed [7:0] math_exp_int;
+  wire [16:0] math_exp_mant;
+
+  erh_snr_math u_math (
+      .clk(clk),
+      .math_log_in(math_log_in),
+      .math_log_out(math_log_out),
+      .math_exp_in(math_exp_in),
+      .math_exp_int(math_exp_int),
+      .math_exp_mant(math_exp_mant)
+  );
+
+  // reference and final programs
+  localparam [1:0] CALC_IDLE = 2'd0;
+  localparam [1:0] CALC_REF = 2'd1;
+  localparam [1:0] CALC_FINAL = 2'd2;
+
+  reg [1:0] calc_mode;
+  reg [5:0] calc_step;
+  reg calc_ref_pending;
+  reg calc_final_pending;
+
+  reg [17:0] calc_log_x;
+  reg [17:0] calc_log_count;
+  reg [17:0] calc_log_dof;
+  reg [17:0] calc_log_energy;
+  reg [17:0] calc_log_total;
+  reg [17:0] calc_log_total_dof;
+  reg [17:0] calc_log_root;
+  reg [17:0] calc_log_den;
+
+  reg [5:0] calc_shift;
+  reg [16:0] calc_t;
+  reg [35:0] calc_f;
+  reg [35:0] calc_disc;
+  reg calc_disc_bad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // wide working registers of which the program reads a slice
+  reg [37:0] calc_rem;
+  reg [17:0] calc_root;
+  reg [35:0] calc_work;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [19:0] calc_den;
+  reg signed [19:0] calc_est_da;
+  reg signed [19:0] calc_est_dd;
+  reg signed [19:0] calc_est_mom;
+  reg signed [19:0] calc_est;
+  wire [47:0] calc_total_energy = fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
+  wire [26:0] calc_corr_clamped = (fin_da_corr[26] || fin_da_corr == 27'sd0) ? 27'd1 : fin_da_corr;
+  wire [26:0] ref_corr_clamped = (snr_da_corr[26] || snr_da_corr == 27'sd0) ? 27'd1 : snr_da_corr;
+
+  reg [5:0] calc_sum2_msb;
+  integer msb_index;
+  always @(*) begin
+    calc_sum2_msb = 6'd0;
+    for (msb_index = 0; msb_index < 37; msb_index = msb_index + 1) begin
+      if (fin_pay_sum2[msb_index]) calc_sum2_msb = msb_index[5:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // full-width products whose low or high bits are dropped by the rounding below
+  wire [59:0] calc_f_full = fin_pay_sum4 >> {calc_shift, 1'b0};
+  wire [36:0] calc_t_full = fin_pay_sum2 >> calc_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [37:0] calc_trial = {18'd0, calc_root, 2'b01};
+  wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
+  wire [33:0] calc_t_sq = calc_t * calc_t;
+  wire [49:0] calc_sf = calc_f * fin_pay_count;
+  wire [32:0] calc_ct = calc_t * fin_kurt_root;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // full-width products whose low or high bits are dropped by the rounding below
+  wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
+  wire signed [33:0] calc_db = calc_est * $signed({1'b0, DB_PER_LOG}) + 34'sd32768;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // amplitude and scale from exp2
+  wire [4:0] calc_amp_shift = 5'd15 - math_exp_int[4:0];
+  wire [16:0] calc_amp_round = (math_exp_mant + (17'd1 << (calc_amp_shift - 5'd1))) >> calc_amp_shift;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // full-width products whose low or high bits are dropped by the rounding below
+  wire [27:0] calc_gain_outer = {16'd0, ref_amp} * {12'd0, (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE};
+  wire [27:0] calc_gain_inner = {16'd0, ref_amp} * {12'd0, snr_in_r1};
+  wire [16:0] calc_gain_outer_round = calc_gain_outer[27:11] + 17'd1;
+  wire [16:0] calc_gain_inner_round = calc_gain_inner[27:11] + 17'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    math_log_in = 64'd1;
+    math_exp_in = 20'sd0;
+    if (calc_mode == CALC_REF) begin
+      case (calc_step)
+        6'd0: math_log_in = {37'd0, ref_corr_clamped};
+        6'd1: math_log_in = {54'd0, snr_da_count};
+        6'd2: math_log_in = {54'd0, snr_da_dof};
+        6'd3: math_log_in = (snr_da_energy == 48'd0) ? 64'd1 : {16'd0, snr_da_energy};
+        default: math_log_in = 64'd1;
+      endcase
+      if (calc_step == 6'd7) begin
+        math_exp_in = $signed({2'b00, calc_log_x}) + 20'sd2048 - $signed({2'b00, calc_log_count});
+      end else if (calc_step == 6'd8) begin
+        math_exp_in = 20'sd32768 + $signed({2'b00, calc_log_dof}) -
+            $signed({2'b00, calc_log_energy});
+      end
+    end else if (calc_mode == CALC_FINAL) begin
+      case (calc_step)
+        6'd24: math_log_in = {37'd0, calc_corr_clamped};
+        6'd25: math_log_in = {54'd0, fin_da_count};
+        6'd26: math_log_in = {54'd0, fin_da_dof};
+        6'd27: math_log_in = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
+        6'd28:
+        math_log_in = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
+        6'd29: math_log_in = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
+        6'd30: math_log_in = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
+        6'd31: math_log_in = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
+        default: math_log_in = 64'd1;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_mode <= CALC_IDLE;
+      calc_step <= 6'd0;
+      calc_ref_pending <= 1'b0;
+      calc_final_pending <= 1'b0;
+      ref_amp <= 12'd0;
+      ref_scale <= 12'd0;
+      ref_gain_outer <= 15'd0;
+      ref_gain_inner <= 15'd0;
+      ref_energy_outer <= 30'd0;
+      ref_energy_inner <= 30'd0;
+      calc_esn0_valid <= 1'b0;
+      calc_esn0 <= 16'sd0;
+      calc_esn0_fade <= 1'b0;
+      calc_esn0_tag <= 1'b0;
+    end else begin
+      calc_esn0_valid <= 1'b0;
+      if (calc_ref_start) calc_ref_pending <= 1'b1;
+      if (calc_final_start) calc_final_pending <= 1'b1;
+
+      case (calc_mode)
+        CALC_IDLE: begin
+          calc_step <= 6'd0;
+          if (calc_final_pending) begin
+            calc_final_pending <= 1'b0;
+            calc_mode <= CALC_FINAL;
+          end else if (calc_ref_pending) begin
+            calc_ref_pending <= 1'b0;
+            calc_mode <= CALC_REF;
+          end
+        end
+
+        CALC_REF: begin
+          calc_step <= calc_step + 6'd1;
+          case (calc_step)
+            6'd3: calc_log_x <= math_log_out;
+            6'd4: calc_log_count <= math_log_out;
+            6'd5: calc_log_dof <= math_log_out;
+            6'd6: calc_log_energy <= math_log_out;
+            // amplitude reference, twice the amplitude, saturated
+            6'd8: begin
+              if (math_exp_int > 8'sd11) ref_amp <= 12'd4095;
+              else if (math_exp_int < -8'sd1) ref_amp <= 12'd0;
+              else if (calc_amp_round > 17'd4095) ref_amp <= 12'd4095;
+              else ref_amp <= calc_amp_round[11:0];
+            end
+            // llr scale as five exponent bits over seven mantissa bits
+            6'd9: begin
+              if (math_exp_int >= 8'sd0) ref_scale <= {5'd0, 7'd127};
+              else if (math_exp_int < -8'sd31) ref_scale <= {5'd31, 7'd0};
+              else ref_scale <= {5'd0 - math_exp_int[4:0], math_exp_mant[14:8]};
+            end
+            6'd10: begin
+              ref_gain_outer <= calc_gain_outer_round[15:1];
+              ref_gain_inner <= calc_gain_inner_round[15:1];
+            end
+            6'd11: begin
+              ref_energy_outer <= ref_gain_outer * ref_gain_outer;
+              ref_energy_inner <= ref_gain_inner * ref_gain_inner;
+              calc_mode <= CALC_IDLE;
+            end
+            default: ;
+          endcase
+        end
+
+        CALC_FINAL: begin
+          calc_step <= calc_step + 6'd1;
+          case (calc_step)
+            // normalize the payload moments
+            6'd0: calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
+            6'd1: begin
+              calc_t <= calc_t_full[16:0];
+              calc_f <= calc_f_full[35:0];
+            end
+            6'd2: begin
+              calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[35:0]) || (calc_sf[49:36] != 14'd0);
+              calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[35:0];
+              calc_rem <= 38'd0;
+              calc_root <= 18'd0;
+            end
+            // integer square root, two bits per clock
+            6'd3, 6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11,
+            6'd12, 6'd13, 6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20: begin
+              calc_disc <= {calc_disc[33:0], 2'b00};
+              if (calc_rem_shifted >= calc_trial) begin
+                calc_rem  <= calc_rem_shifted - calc_trial;
+                calc_root <= {calc_root[16:0], 1'b1};
+              end else begin
+                calc_rem  <= calc_rem_shifted;
+                calc_root <= {calc_root[16:0], 1'b0};
+              end
+            end
+            6'd21: begin
+              if (calc_disc_bad) calc_root <= 18'd0;
+              calc_work <= {3'd0, calc_ct};
+            end
+            6'd22: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
+            6'd27: calc_log_x <= math_log_out;
+            6'd28: calc_log_count <= math_log_out;
+            6'd29: calc_log_dof <= math_log_out;
+            6'd30: calc_log_energy <= math_log_out;
+            6'd31: calc_log_total <= math_log_out;
+            6'd32: calc_log_total_dof <= math_log_out;
+            6'd33: calc_log_root <= math_log_out;
+            6'd34: calc_log_den <= math_log_out;
+            // three estimates in log2 units of 1/4096
+            6'd35: begin
+              calc_est_da <= $signed(
+                  {1'b0, calc_log_x, 1'b0}
+              ) + 20'sd24576 - $signed(
+                  {1'b0, calc_log_count, 1'b0}
+              ) - $signed(
+                  {2'b00, calc_log_energy}
+              ) + $signed(
+                  {2'b00, calc_log_dof}
+              );
+              calc_est_dd <= $signed(
+                  {1'b0, calc_log_x, 1'b0}
+              ) + 20'sd24576 - $signed(
+                  {1'b0, calc_log_count, 1'b0}
+              ) - $signed(
+                  {2'b00, calc_log_total}
+              ) + $signed(
+                  {2'b00, calc_log_total_dof}
+              );
+              if (calc_root == 18'd0) calc_est_mom <= LOG_MIN;
+              else if (calc_den <= 20'sd0) calc_est_mom <= LOG_MAX;
+              else calc_est_mom <= $signed({2'b00, calc_log_root}) - $signed({2'b00, calc_log_den});
+            end
+            // estimator choice by the data-aided estimate
+            6'd36: begin
+              case (fin_const)
+                ERH_CONST_QPSK: begin
+                  if (calc_est_da >= LOG_9DB) calc_est <= calc_est_dd;
+                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_est_mom;
+                  else calc_est <= calc_avg[20:1];
+                end
+                ERH_CONST_8PSK: begin
+                  if (calc_est_da >= LOG_13DB) calc_est <= calc_est_dd;
+                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_est_mom;
+                  else calc_est <= calc_avg[20:1];
+                end
+                default: begin
+                  if (calc_est_da >= LOG_15DB) calc_est <= calc_est_dd;
+                  else if (calc_est_da >= LOG_11DB) calc_est <= calc_est_da;
+                  else calc_est <= calc_avg[20:1];
+                end
+              endcase
+            end
+            6'd37: begin
+              if (calc_est < LOG_MIN) calc_est <= LOG_MIN;
+              else if (calc_est > LOG_MAX) calc_est <= LOG_MAX;
+            end
+            6'd38: begin
+              calc_esn0 <= calc_db[31:16];
+              calc_esn0_valid <= 1'b1;
+              calc_esn0_fade <= fin_fade;
+              calc_esn0_tag <= fin_tag;
+              calc_mode <= CALC_IDLE;
+            end
+            default: ;
+          endcase
+        end
+
+        default: calc_mode <= CALC_IDLE;
+      endcase
+    end
+  end
+
+endmodule

@@ -57,11 +57,11 @@ QPSK carries ``b0`` on I and ``b1`` on Q, each as ``(1 - 2b) / sqrt(2)``.
 
 8PSK places the point at angle ``n pi / 4`` with this Gray map:
 
-=== ===== ===== ===== ===== ===== ===== ===== =====
-n   0     1     2     3     4     5     6     7
-=== ===== ===== ===== ===== ===== ===== ===== =====
-bits 000  001   011   010   110   111   101   100
-=== ===== ===== ===== ===== ===== ===== ===== =====
+==== ===== ===== ===== ===== ===== ===== ===== =====
+n    0     1     2     3     4     5     6     7
+==== ===== ===== ===== ===== ===== ===== ===== =====
+bits 000   001   011   010   110   111   101   100
+==== ===== ===== ===== ===== ===== ===== ===== =====
 
 16APSK has 4 points on an inner ring of radius ``R1`` at angles
 ``pi / 4 + k pi / 2`` and 12 points on an outer ring of radius ``R2`` at

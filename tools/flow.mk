@@ -7,7 +7,7 @@ PNR_TOOL := laypnr
 EQUIV_TOOL := eqcheck
 
 # simulation of one test: {filelist} {top} {seed} {args} {build} are filled in by dv/run_tests.py
-export ERH_SIM_CMD := poppy sim -f {filelist} --top {top} --seed {seed} {args}
+export ERH_SIM_CMD := poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} {args}
 export ERH_PARAM_FMT := -G {name}={value}
 
 # synthesis lint of the whole design: latches, loops, undriven and multiply driven nets are refused

@@ -24,7 +24,14 @@ SPAN = 2 * (UW_SYMBOLS - 1) + 1
 ENERGY_TERMS = 64
 WINDOW_BEFORE = 8
 WINDOW_AFTER = 7
-ESCAPE_STEPS = 131072
+SEGMENT_STEPS = 32
+BLOCK_SEGMENTS = 32
+WINDOW_BLOCKS = 64
+BLOCK_POWERS = SEGMENT_STEPS * BLOCK_SEGMENTS
+WINDOW_POWERS = BLOCK_POWERS * WINDOW_BLOCKS
+RELOAD_FACTOR = 71
+# a noise change is followed by a reload within two windows of block powers
+ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
 QUIET_RUN = 128
 OCCUPANCY_TAIL = 41
@@ -135,7 +142,7 @@ def read_stimulus(folder):
             entries.append(Entry(*values[:9]))
         elif words[0] == "floor":
             checks.append(tuple(int(v) for v in words[1:]))
-        elif words[0] not in ("settle", "level"):
+        elif words[0] not in ("settle", "level", "factor"):
             raise ValueError(f"{folder}/plan.txt: unknown line {line!r}")
     if config is None:
         raise ValueError(f"{folder}/plan.txt has no config line")
@@ -226,17 +233,22 @@ def statistics(xi, xq):
 
 
 def statistics_float(xi, xq):
-    """Float path: returns S, M and Eq with the integer path's scaling but no rounding or clamping."""
+    """Float path: the integer path's scaling without rounding or clamping."""
     yi = matched_filter_float(xi)
     yq = matched_filter_float(xq)
     count = len(yi) - SPAN
+    if count <= 0:
+        raise ValueError("stimulus too short for one candidate")
     real, imag = segments(yi, yq, count + 1)
     d_real, d_imag = differential(real, imag)
-    m = (d_real * d_real + d_imag * d_imag) / 2.0 ** 32
+    dq_real = d_real / 2.0 ** 16
+    dq_imag = d_imag / 2.0 ** 16
+    m = dq_real * dq_real + dq_imag * dq_imag
     s = m[:count] + m[1:count + 1]
     p = yi * yi + yq * yq
-    eq = window_sum(p, range(0, 2 * ENERGY_TERMS, 2))[:count] / 2.0 ** 13
-    return s, m[:count], eq
+    eq = window_sum(p, range(0, 2 * ENERGY_TERMS, 2))[:count + 1] / 2.0 ** 13
+    w = window_sum(p, range(-WINDOW_BEFORE, WINDOW_AFTER + 1))[:count]
+    return Statistics(yi, yq, dq_real, dq_imag, m, s, eq, p, w, count)
 
 
 def energy_pass(m, eq, det_energy):
@@ -267,63 +279,156 @@ class FloorTrace:
     floor: np.ndarray
     update: np.ndarray
     escapes: list
+    # floor that set the threshold of each candidate
+    level: np.ndarray = None
 
 
-def run_floor(stats, config, occupied):
+@dataclasses.dataclass
+class FloorState:
+    """Floor, freeze and escape registers, carried from one run of steps to the next."""
+
+    facc: float
+    history: list
+    freeze: int = 0
+    segment: float = 0
+    segment_steps: int = 0
+    held: float = None
+    block: float = 0
+    block_segments: int = 0
+    window_blocks: int = 0
+    block_low: float = 0
+    block_high: float = 0
+    reload: float = None
+
+    @classmethod
+    def reset(cls, floor_init, exact=True):
+        facc = floor_init << 16 if exact else float(floor_init)
+        return cls(facc, [floor_init, floor_init])
+
+
+def run_floor(stats, config, occupied, state=None, exact=True):
+    """Floor steps for every candidate of stats.
+
+    With exact set, Facc carries 16 fraction bits and every shift rounds down
+    as in the detector. Otherwise Facc is the floor itself in floating point,
+    and stats holds the float statistic.
+    """
     count = stats.count
-    s = stats.s.tolist()
+    s = stats.s[:count].tolist()
     energy_ok = energy_pass(stats.m[:count], stats.eq[:count], config.det_energy).tolist()
-    w = stats.w.tolist()
+    w = stats.w[:count].tolist()
     p = stats.p[:count].tolist()
-    occupied = occupied.tolist()
+    occupied = occupied[:count].tolist()
     freeze_load = longest_burst()
     gate = config.floor_gate
     shift = config.floor_shift
     det_k = config.det_k
+    gate_lag = config.gate_lag
+    scale = 2.0 ** -shift
+    k_float = det_k / 256 / 2 ** 22
 
-    facc = config.floor_init << 16
-    history = [config.floor_init] * 2
+    if state is None:
+        state = FloorState.reset(config.floor_init, exact)
+    facc = state.facc
+    history = list(state.history)
+    freeze = state.freeze
+    segment = state.segment
+    segment_steps = state.segment_steps
+    held = state.held
+    block = state.block
+    block_segments = state.block_segments
+    window_blocks = state.window_blocks
+    block_low = state.block_low
+    block_high = state.block_high
+    reload = state.reload
+
     passed = [False] * count
     floor = [0] * count
+    level = [0] * count
     update = [False] * count
     escapes = []
-    freeze = 0
-    block_min = None
 
     for tau in range(count):
-        # threshold from the floor two steps back
-        crossed = s[tau] > threshold(det_k, history[-2]) and energy_ok[tau]
+        # crossing and freeze, threshold from two steps back
+        f_threshold = history[-2]
+        level[tau] = f_threshold
+        if exact:
+            crossed = s[tau] > threshold(det_k, f_threshold) and energy_ok[tau]
+        else:
+            crossed = s[tau] > k_float * f_threshold * f_threshold and energy_ok[tau]
         passed[tau] = crossed
-
         if crossed:
             freeze = freeze_load
         elif freeze:
             freeze -= 1
 
-        f_gate = history[-config.gate_lag]
-        gate_open = w[tau] < gate * f_gate
-        block_min = w[tau] if block_min is None else min(block_min, w[tau])
-
-        if tau % ESCAPE_STEPS == ESCAPE_STEPS - 1:
-            quiet = block_min
-            block_min = None
-            if quiet > gate * f_gate:
-                facc = quiet << 12
-                freeze = 0
-                escapes.append((tau, quiet))
-                current = facc >> 16
-                history = [history[-1], current]
-                floor[tau] = current
-                continue
-
-        if not occupied[tau] and gate_open and freeze == 0:
-            facc += ((p[tau] << 16) - facc) >> shift
+        # gate, reload and average
+        gate_open = w[tau] < gate * history[-gate_lag]
+        if reload is not None:
+            facc = reload
+            reload = None
+            freeze = 0
+        elif not occupied[tau] and gate_open and freeze == 0:
+            if exact:
+                facc += ((p[tau] << 16) - facc) >> shift
+            else:
+                facc += (p[tau] - facc) * scale
             update[tau] = True
-        current = facc >> 16
+        current = facc >> 16 if exact else facc
         history = [history[-1], current]
         floor[tau] = current
 
-    return FloorTrace(np.array(passed), np.array(floor, dtype=np.int64), np.array(update), escapes)
+        # escape segments, blocks and windows
+        # A reload step still adds its power to the segment being formed.
+        if occupied[tau]:
+            segment = 0
+            segment_steps = 0
+            held = None
+            continue
+        segment += p[tau]
+        segment_steps += 1
+        if segment_steps < SEGMENT_STEPS:
+            continue
+        if held is not None:
+            block += held
+            block_segments += 1
+        held = segment
+        segment = 0
+        segment_steps = 0
+        if block_segments < BLOCK_SEGMENTS:
+            continue
+        mean = block >> 10 if exact else block / BLOCK_POWERS
+        block = 0
+        block_segments = 0
+        if window_blocks == 0:
+            block_low = mean
+            block_high = mean
+        else:
+            block_low = min(block_low, mean)
+            block_high = max(block_high, mean)
+        window_blocks += 1
+        if window_blocks < WINDOW_BLOCKS:
+            continue
+        window_blocks = 0
+        if block_low > current or block_high < current:
+            reload = block_low * RELOAD_FACTOR << 10 if exact else block_low * RELOAD_FACTOR / 64
+            escapes.append((tau, block_low, block_high, current))
+
+    state.facc = facc
+    state.history = history
+    state.freeze = freeze
+    state.segment = segment
+    state.segment_steps = segment_steps
+    state.held = held
+    state.block = block
+    state.block_segments = block_segments
+    state.window_blocks = window_blocks
+    state.block_low = block_low
+    state.block_high = block_high
+    state.reload = reload
+    dtype = np.int64 if exact else np.float64
+    return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
+                      np.array(level, dtype=dtype))
 
 
 # phase of Dq at the peak
@@ -502,7 +607,8 @@ def noise_tail(apertures, noise_rms=128.0, seed=1, chunk_apertures=8192, det_ene
             stats = statistics(xi, xq)
             s, m, eq = stats.s, stats.m, stats.eq
         else:
-            s, m, eq = statistics_float(xi, xq)
+            stats = statistics_float(xi, xq)
+            s, m, eq = stats.s, stats.m, stats.eq
         window = slice(TAPS, TAPS + block * APERTURE)
         ok = energy_pass(m[window], eq[window], det_energy)
         s = s[window] / unit
@@ -579,6 +685,117 @@ def threshold_report(apertures, seed, det_k_doc, apertures_per_alarm=4000, integ
     }
 
 
+# false alarms with the running floor
+
+def poisson_bounds(events, confidence=0.95):
+    """Two-sided exact bounds on the mean of a Poisson count."""
+    tail = (1 - confidence) / 2
+
+    def cdf(k, mean):
+        term = math.exp(-mean)
+        total = term
+        for n in range(1, k + 1):
+            term *= mean / n
+            total += term
+        return total
+
+    def solve(target, k):
+        low, high = 0.0, 10.0 * (k + 10)
+        for _ in range(200):
+            middle = (low + high) / 2
+            if cdf(k, middle) > target:
+                low = middle
+            else:
+                high = middle
+        return (low + high) / 2
+
+    lower = 0.0 if events == 0 else solve(1 - tail, events - 1)
+    return lower, solve(tail, events)
+
+
+def slice_statistics(stats, begin, end):
+    return Statistics(None, None, None, None, stats.m[begin:end], stats.s[begin:end], stats.eq[begin:end],
+                      stats.p[begin:end], stats.w[begin:end], end - begin)
+
+
+def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk_apertures=8192,
+                 settle_apertures=256):
+    """Noise-only false alarms per aperture with the floor running as in the detector.
+
+    Every candidate is a floor step outside the occupancy. An aperture is a run
+    of 128 candidates and counts as a false alarm when any of them passes. The
+    first settle_apertures apertures let the floor settle and are not counted.
+    Also returns, per aperture, the smallest DET_K that would have kept it
+    quiet on the same floor trajectory.
+    """
+    rng = np.random.default_rng(seed)
+    state = FloorState.reset(config.floor_init, integer)
+    alarms = []
+    needed = []
+    floors = []
+    escapes = 0
+    done = 0
+    total = apertures + settle_apertures
+    while done < total:
+        block = min(chunk_apertures, total - done)
+        length = block * APERTURE + SPAN + 2 * TAPS
+        xi = rng.normal(scale=noise_rms, size=length)
+        xq = rng.normal(scale=noise_rms, size=length)
+        if integer:
+            xi = np.clip(np.floor(xi + 0.5), -2048, 2047).astype(np.int64)
+            xq = np.clip(np.floor(xq + 0.5), -2048, 2047).astype(np.int64)
+            stats = statistics(xi, xq)
+        else:
+            stats = statistics_float(xi, xq)
+        # candidates clear of the filter start
+        stats = slice_statistics(stats, TAPS, TAPS + block * APERTURE)
+        trace = run_floor(stats, config, np.zeros(stats.count, dtype=bool), state, exact=integer)
+        escapes += len(trace.escapes)
+
+        ok = energy_pass(stats.m, stats.eq, config.det_energy)
+        if integer:
+            q = np.maximum(trace.level >> 6, 1)
+            k_min = -((-stats.s << 18) // (q * q))
+        else:
+            k_min = stats.s * 2.0 ** 30 / (trace.level * trace.level)
+        k_min = np.where(ok, k_min, 0)
+        alarms.append(trace.passed.reshape(block, APERTURE).any(axis=1))
+        needed.append(k_min.reshape(block, APERTURE).max(axis=1))
+        floors.append(trace.floor[::APERTURE])
+        done += block
+
+    alarms = np.concatenate(alarms)[settle_apertures:]
+    needed = np.concatenate(needed)[settle_apertures:]
+    floors = np.concatenate(floors)[settle_apertures:]
+    return alarms, needed, floors, escapes
+
+
+def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=4000):
+    alarms, needed, floors, escapes = false_alarms(apertures, config, seed=seed, integer=integer)
+    count = int(alarms.sum())
+    low, high = poisson_bounds(count)
+    taps = rrc_taps()
+    noise_floor = 2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18
+    ranked = np.sort(needed)[::-1]
+    allowed = len(ranked) // apertures_per_alarm
+    return {
+        "path": "integer" if integer else "float",
+        "seed": seed,
+        "apertures": len(alarms),
+        "det_k": config.det_k,
+        "false_alarms": count,
+        "rate": count / len(alarms),
+        "rate_low_95": low / len(alarms),
+        "rate_high_95": high / len(alarms),
+        "apertures_per_alarm": len(alarms) / count if count else float("inf"),
+        "det_k_for_rate": int(math.ceil(ranked[allowed])) if allowed >= 1 else -1,
+        "floor_mean_ratio": float(np.mean(floors)) / noise_floor,
+        "floor_min_ratio": float(np.min(floors)) / noise_floor,
+        "floor_max_ratio": float(np.max(floors)) / noise_floor,
+        "escapes": escapes,
+    }
+
+
 # command line
 
 def write_results(path, results, trace=None, stride=0):
@@ -600,12 +817,27 @@ def main():
     tail = commands.add_parser("threshold", help="threshold factor from a noise-only run")
     tail.add_argument("--apertures", type=int, default=400000)
     tail.add_argument("--seed", type=int, default=1)
-    tail.add_argument("--det-k", type=int, default=7680)
+    tail.add_argument("--det-k", type=int, default=8064)
     tail.add_argument("--integer", action="store_true", help="bit-exact statistic on 12-bit noise")
     tail.add_argument("--floor-ratio", type=float, default=1.0, help="settled floor over the mean power")
+    alarm = commands.add_parser("alarms", help="noise-only false alarms with the running floor")
+    alarm.add_argument("--apertures", type=int, default=400000)
+    alarm.add_argument("--seed", type=int, default=1)
+    alarm.add_argument("--det-k", type=int, default=8064)
+    alarm.add_argument("--floor-gate", type=int, default=32)
+    alarm.add_argument("--det-energy", type=int, default=12)
+    alarm.add_argument("--floor-shift", type=int, default=11)
+    alarm.add_argument("--float", action="store_true", help="float statistic and floor")
     args = parser.parse_args()
 
-    if args.command == "run":
+    if args.command == "alarms":
+        taps = rrc_taps()
+        floor_init = int(round(2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
+        config = Config(floor_init, args.det_k, args.floor_shift, args.floor_gate, args.det_energy)
+        report = alarm_report(args.apertures, config, seed=args.seed, integer=not args.float)
+        for key, value in report.items():
+            print(f"{key:24} {value:.6g}" if isinstance(value, float) else f"{key:24} {value}")
+    elif args.command == "run":
         xi, xq, last, config, entries, _ = read_stimulus(args.stim)
         _, trace, results = run_model(xi, xq, last, config, entries)
         write_results(args.out, results, trace, args.floor_stride)

@@ -239,6 +239,9 @@ module tb_detect_dump;
         end else if (key == "level") begin
           code = $fscanf(fd, "%d %d\n", values[0], values[1]);
           if (code != 2) stop_now("bad level line");
+        end else if (key == "factor") begin
+          code = $fscanf(fd, "%d\n", values[0]);
+          if (code != 1) stop_now("bad factor line");
         end else begin
           stop_now({"unknown plan line ", key});
         end

@@ -133,6 +133,8 @@ module tb_detect_noise_rise;
   int entry_tolerance[MAX_ENTRIES];
 
   int unsigned settle_time;
+  // allowed floor ratio to the noise level, in percent
+  int level_factor;
   int level_count;
   int unsigned level_time[MAX_LEVELS];
   longint level_expected[MAX_LEVELS];
@@ -243,6 +245,10 @@ module tb_detect_noise_rise;
           if (code != 1) stop_now("bad settle line");
           settle_time = values[0];
           settle_seen = 1'b1;
+        end else if (key == "factor") begin
+          code = $fscanf(fd, "%d\n", values[0]);
+          if (code != 1 || values[0] <= 100) stop_now("bad factor line");
+          level_factor = values[0];
         end else if (key == "level") begin
           code = $fscanf(fd, "%d %d\n", values[0], values[1]);
           if (code != 2) stop_now("bad level line");
@@ -256,8 +262,8 @@ module tb_detect_noise_rise;
         end
       end
       $fclose(fd);
-      if (sample_count == 0 || entry_count == 0 || level_count == 0 || !settle_seen)
-        stop_now("stimulus lacks samples, entries, levels or the settling time");
+      if (sample_count == 0 || entry_count == 0 || level_count == 0 || !settle_seen || level_factor == 0)
+        stop_now("stimulus lacks samples, entries, levels, the level factor or the settling time");
     end
   endtask
 
@@ -379,15 +385,16 @@ module tb_detect_noise_rise;
         det_floor_time == level_time[next_level]) begin
       level_sampled[next_level] = 1'b1;
       level_seen[next_level] = 64'(det_floor);
-      if (longint'(det_floor) * 2 < level_expected[next_level] ||
-          longint'(det_floor) > level_expected[next_level] * 2) begin
+      if (longint'(det_floor) * level_factor < level_expected[next_level] * 100 ||
+          longint'(det_floor) * 100 > level_expected[next_level] * level_factor) begin
         level_failures++;
         if (level_failures <= 5)
           fail($sformatf(
-               "floor %0d at %0d, noise gives %0d, outside a factor of 2",
+               "floor %0d at %0d, noise gives %0d, outside a factor of %0d%%",
                det_floor,
                det_floor_time,
-               level_expected[next_level]
+               level_expected[next_level],
+               level_factor
                ));
       end
       next_level++;
@@ -472,6 +479,7 @@ module tb_detect_noise_rise;
     false_alarms = 0;
     missed = 0;
     settle_time = 0;
+    level_factor = 0;
     cfg_floor_init = 24'd0;
     cfg_det_k = 16'd0;
     cfg_floor_shift = 4'd0;
@@ -501,8 +509,9 @@ module tb_detect_noise_rise;
       $display(
           "floor at %0d: %0d, noise gives %0d", level_time[0], level_seen[0], level_expected[0]
       );
-    $display("floor updates %0d before and %0d after settling, %0d of %0d level checks off",
-             steps_before, steps_after, level_failures, level_count);
+    $display(
+        "floor updates %0d before and %0d after settling, %0d of %0d level checks outside %0d%%",
+        steps_before, steps_after, level_failures, level_count, level_factor);
     $display("after settling: %0d false alarms, %0d bursts missed or misplaced", false_alarms,
              missed);
     $display("while settling: %0d of %0d noise-only entries detected, %0d of %0d bursts found",

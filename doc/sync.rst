@@ -7,18 +7,29 @@ into a circular sample buffer. For each detection the unit asks for an LLR
 bank, estimates the fractional timing from the buffered UW, and then runs the
 main pass: an NCO removes the coarse frequency, a cubic Farrow interpolator
 picks the symbol and midpoint instants, and a Gardner detector with a
-proportional-integral loop tracks the timing. The symbols go through a
-decision-directed phase loop, are held until the next pilot block has been
-measured, and leave in the order of the symbol stream with the phase
-interpolated between pilots.
+proportional-integral loop tracks the timing. The UW gives the phase and a
+fine frequency, and the first pilot block corrects that frequency before the
+decision-directed phase loop is allowed to steer. The symbols are held until
+the next pilot block has been measured and leave in the order of the symbol
+stream with the phase interpolated between pilots.
 
-The unit is split into ``erh_sync_prepass`` (UW segment energies and
-fractional timing), ``erh_sync_timing`` (fetch, NCO, Farrow, Gardner),
-``erh_sync_phase`` (UW gain, phase loop, pilots, fade, release jobs),
-``erh_sync_release`` (symbol buffer, pilot registers, final rotation, stream)
-and ``erh_sync_cordic`` (the pipelined CORDIC used in both modes).
-``erh_sync`` holds the sample buffer, the descriptor queue, the bank request
-and the descriptor store.
+The unit is split into these modules:
+
+=========================== ==================================================
+module                      content
+=========================== ==================================================
+``erh_sync``                sample buffer, descriptor queue, bank request,
+                            descriptor store
+``erh_sync_prepass``        UW segment energies and fractional timing
+``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
+``erh_sync_farrow``         cubic Farrow interpolator
+``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
+``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
+``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
+``erh_sync_release``        symbol buffer, pilot registers, final rotation,
+                            stream
+``erh_sync_cordic``         pipelined CORDIC used in both modes
+=========================== ==================================================
 
 All arithmetic is in integers. ``>>`` is an arithmetic shift that rounds
 toward minus infinity. Angles are fractions of a turn: 16 bits for a turn in
@@ -209,21 +220,29 @@ lasts about 25 clocks.
 Phase
 -----
 
-UW symbols are stored as they come and summed against the UW in two halves,
-``Ga`` over symbols 0 to 31 and ``Gb`` over 32 to 63. A shared vectoring
-CORDIC (18-bit inputs) then gives the angles of ``Ga / 4``, ``Gb / 4`` and
-``(Ga + Gb) / 8`` and the magnitude ``M_uw`` of the last. With angles in 16
-bits per turn:
+The UW symbols are stored as they come and summed against the UW in eight
+segments of eight symbols. Each segment sum ``S_j`` goes through a shared
+vectoring CORDIC (18-bit inputs) as soon as it is complete, so the eight
+angles ``a_j`` (16 bits per turn) and magnitudes are ready a few clocks after
+the last UW symbol. Each angle is unwrapped against the previous one, and a
+line is fitted through the unwrapped angles ``u_j``:
 
 .. code-block:: text
 
-   D    = (angle(Gb) - angle(Ga)) x 2^3          frequency step, 2^-24 turn per symbol
-   mid  = angle(Ga + Gb) x 2^8                   phase at the UW centre
-   phi  = mid + 32.5 D                           loop phase at payload symbol 0
-   nu   = D                                      loop frequency
-   ring = (M_uw >> 4) + (M_uw >> 7)              16APSK ring threshold, about 0.8 of the
-                                                 symbol amplitude times the CORDIC gain
-   ref  = M_uw^2 x FADE_LEVEL                    fade reference
+   D    = (sum over j of (2j - 7) u_j) x 24966 >> 16     frequency step, 2^-24 turn per symbol
+   mid  = (sum over j of u_j) x 2^5                      phase at the UW centre, 2^-24 turn
+   M_uw = (sum over j of |S_j|) >> 3                     UW level times the CORDIC gain
+   phi  = mid + 32.5 D                                   loop phase at payload symbol 0
+   nu   = D                                              loop frequency
+   ring = (M_uw >> 4) + (M_uw >> 7)                      16APSK ring threshold, about 0.8 of the
+                                                         symbol amplitude times the CORDIC gain
+   ref  = M_uw^2 x FADE_LEVEL                            fade reference
+
+The constant 24966 is ``round(2^24 / 672)``, the least-squares slope for
+segment centres eight symbols apart. The segment differences wrap only when
+the frequency left by ``arg D`` exceeds a sixteenth of a turn per symbol,
+where the two-half difference used before wrapped at a sixty-fourth. At -1 dB
+``arg D`` leaves more than that in about 3% of bursts.
 
 Payload and pilot symbols ``y`` enter two CORDICs at once. The vectoring one
 gives ``|y|`` and ``angle(y)``, and the rotating one gives ``z = y e^(-j phi)``
@@ -250,10 +269,17 @@ about three times as noisy as outer ones. The loop then updates
    phi' = phi + nu (at every tracked symbol) + ((e x 2^8) >> Kp)
    nu'  = nu + ((e x 2^8) >> Ki)
 
-with the SYNC_PHASE shifts. For the first 64 errors of a burst the
-proportional shift is two less, to pull in the error left by extrapolating the
-UW phase. The error reaches the loop 12 clocks after its symbol, three symbols
-later at the catch-up rate.
+with the SYNC_PHASE shifts. The error reaches the loop 12 clocks after its
+symbol, three symbols later at the catch-up rate.
+
+In a burst with at least one pilot block (328 symbols or more) the errors are
+discarded until the first pilot block has been processed, so the loop phase
+follows the UW line exactly. At -1 dB the UW leaves about 1.6 rad of phase
+uncertainty at the first pilot, and a loop that steers on its own decisions
+over that distance slips a quarter turn in a fifth of the bursts. In a burst
+without pilots the loop runs from payload symbol 0, and for its first 64
+errors the proportional shift is two less, to pull in the error left by
+extrapolating the UW phase.
 
 Pilots
 ------
@@ -261,26 +287,39 @@ Pilots
 The eight rotated pilot symbols go into eight registers rather than the
 symbol buffer, and their sum against the pilot sequence, ``Gp``, goes through
 the shared CORDIC. Its angle is the residual ``r`` of the loop at that pilot,
-which lies within half a turn of the loop phase by construction. The residual
-is then added to the loop phase, so the loop starts every pilot period
-centred on the pilot, and the residual of the previous pilot is zero in the
+which lies within half a turn of the loop phase by construction. The phase of
+each held payload symbol is interpolated between the previous anchor and the
+pilot centre with a constant reciprocal. The previous anchor is the UW centre
+(292 symbols before the first pilot centre) or the previous pilot centre (264
+symbols):
+
+.. code-block:: text
+
+   s     = (r x 57456) >> 24        first pilot, 2^-24 turn per symbol
+   s     = (r x 63550) >> 24        every later pilot
+   start = 32.5 s                   first pilot, first payload symbol after the UW
+   start = 4.5 s                    later pilots, first payload symbol after the previous pilot
+
+When the pilot has been measured the loop is corrected before the next symbol
+reaches it:
+
+.. code-block:: text
+
+   nu'  = nu + s
+   phi' = phi + r + 4.5 s
+
+so the loop starts every pilot period centred on the pilot at the frequency
+the pilots measured, and the residual of the previous pilot is zero in the
 frame of the next one. A pilot whose power is below the fade threshold,
 
 .. code-block:: text
 
    2^8 Mp^2 < M_uw^2 x FADE_LEVEL
 
-is not used: its residual is taken as zero, which carries the previous one
-across, and the descriptor's fade bit is set. The UW also counts as a
-residual of zero. The phase of each held payload symbol is interpolated
-between the pilot centres, 264 symbols apart, with a constant reciprocal:
-
-.. code-block:: text
-
-   s     = (r x 63550) >> 24        2^-24 turn per symbol
-   start = 4.5 s                    first payload symbol after the previous pilot
-
-Symbols after the last pilot are released with no further correction.
+is not used: its residual and slope are taken as zero, which carries the
+previous ones across, and the descriptor's fade bit is set. The UW also counts
+as a residual of zero. Symbols after the last pilot are released with no
+further correction.
 
 Symbol buffer and release
 -------------------------
@@ -385,7 +424,7 @@ test              content                                             result
                   whose first pilot block is 20 dB down
 ``sync_unit_``    the same plan with stimulus seed 2                  passes
 ``seed2``
-``sync_long``     26 bursts of random MODCOD and size at 10 dB, two   fails
+``sync_long``     26 bursts of random MODCOD and size at 10 dB, two   passes
                   of them the 16APSK 3/4 target burst
 ``sync_lowsnr``   40 QPSK 1/3 bursts at -1 dB with up to 3% offset    fails
 ================= =================================================== =========
@@ -396,41 +435,78 @@ Measured on ``sync_unit`` (stimulus seed 1):
 burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
                  (dB)    (dB)     errors       (1/65536 cycle)  (1/256 sample)
 ======= ======== ======= ======== ============ ================ ==============
-0       1        10      9.59     1 of 262     34               19
-1       6        10      9.45     35 of 260    -40              6
-2       10       10      9.53     100 of 345   -30              4
-4       0        10      9.33     3 of 390     10               -11
-5       8        20      19.93    0 of 218     -8               6
-6       11       20      19.70    0 of 323     -9               -1
-8       3        10      9.83     1 of 689     14               9
-9       1        10      9.49     5 of 1030    -5               4
+0       1        10      9.77     0 of 262     25               19
+1       6        10      9.72     26 of 260    -25              6
+2       10       10      9.67     89 of 345    -22              4
+4       0        10      9.40     1 of 390     3                -11
+5       8        20      19.87    0 of 218     -11              6
+6       11       20      19.77    0 of 323     -7               -1
+8       3        10      9.86     0 of 689     21               9
+9       1        10      9.39     5 of 1030    4                4
 ======= ======== ======= ======== ============ ================ ==============
 
 Burst 3 was dropped and burst 7 aborted as planned, and burst 9 carried the
 fade flag. Every main pass started at most 193 clocks after its detection,
-and the worst phase error over 32 symbols was 0.23 rad. The two target
-bursts of ``sync_long`` reached 9.35 and 10.07 dB with 26% and 24% symbol
-errors, against 23% for an ideal receiver.
+and the worst phase error over 32 symbols was 0.18 rad (0.20 rad with seed
+2). The two target bursts of ``sync_long`` reached 9.32 and 10.09 dB with 27%
+and 24% symbol errors, against 23% for an ideal receiver. Its 332-symbol 8PSK
+burst had 12% symbol errors (limit 15%) and its 153-symbol 16APSK burst 27%
+(limit 35%).
+
+Low Es/N0
+---------
+
+The phase schemes were compared in floating point on 1,000 QPSK 1/3 bursts
+of 1,024 bits at -1 dB from the model transmitter, with offsets up to 3%,
+random timing and phase, the detector's 12-bit ``arg D`` removed and symbols
+taken at the true timing (``python3 -m model.erh_model.sync_study``). A block
+is a run of 32 payload symbols, and a wrong turn is a first-pilot residual
+more than half a turn from the true one.
+
+====================================== ======= ======== ====== ========= ========
+scheme                                 blocks  blocks   wrong  phase     MER
+                                       > 45    > 1.1    turn   error     (dB)
+                                       degree  rad             rms (rad)
+====================================== ======= ======== ====== ========= ========
+two UW halves, loop from the UW (6/12) 195     144      116    0.650     -1.75
+UW segments, loop from the UW (6/12)   172     110      80     0.563     -1.56
+UW segments, pilots only               131     92       74     0.550     -1.52
+UW segments, loop after pilot 1 (8/16) 133     92       74     0.548     -1.52
+UW segments, loop after pilot 1 (6/12) 155     107      74     0.572     -1.57
+pilots only, turn by likelihood        118     78       60     0.505     -1.43
+pilots only, true turn                 67      24       1      0.258     -1.07
+====================================== ======= ======== ====== ========= ========
+
+The counts are bursts with at least one such block. The unit is built as the
+row "UW segments, loop after pilot 1", with the loop gains of the SYNC_PHASE
+register. The likelihood row chooses the first pilot's turn from the held
+payload (exact QPSK log-likelihood over the three candidate turns, with a
+prior from the UW) and is not built. The last row shows that, with every turn
+right, an 8-symbol pilot at -1 dB still puts about 2% of bursts over 1.1 rad.
 
 Known limitations
 -----------------
 
 The figures below were measured with the unit testbench.
 
-* At -1 dB, 10 of the 40 QPSK 1/3 bursts of ``sync_lowsnr`` show a phase
-  error above 1.1 rad over 32 symbols, which is a whole-point slip, and the
-  mean modulation error ratio is -1.9 dB against -1 dB. The UW leaves up to
-  0.002 cycles per symbol of frequency error, and the decision-directed loop
-  does not always pull it in before it slips. The target of 0.2% slipped
-  bursts is not met. The pre-pass timing error also reaches 0.25 sample at
-  this level, beyond the test's 0.2 sample.
-* The loop lags a residual frequency error by the error divided by its
-  proportional gain, and bursts too short for a pilot rely on the loop alone.
-  In ``sync_long`` a 332-symbol 8PSK burst reached 20% symbol errors (limit
-  15%) and a 153-symbol 16APSK burst 38% (limit 35%).
-* Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB,
-  and the interpolation carries it into the neighbouring payload. Errors of
-  0.3 rad over 32 symbols occur for 8PSK at 10 dB, at the test's limit.
+* ``sync_lowsnr`` fails. Six of its 40 bursts have a phase error above 1.1 rad
+  over 32 symbols (three of them are whole-turn slips at a pilot), four have
+  a modulation error ratio below -3 dB, and the mean is -1.5 dB. Six bursts
+  carry a fade flag, because an 8-symbol pilot at -1 dB falls below a
+  FADE_LEVEL of 64 in about 4% of pilots. The pre-pass timing error reaches
+  0.31 sample (0.14 sample rms) against the test's 0.2 sample.
+* The target of 0.2% whole-turn slips at -1 dB cannot be met with a
+  one-pilot-period symbol buffer. The UW predicts the first pilot's phase to
+  about 1.6 rad, and even the exact likelihood over the held payload leaves
+  6% wrong turns in the float study. A hand estimate from the same
+  statistics, not simulated, puts 0.2% within reach when the turn is chosen
+  from the UW, three pilots and their payload, which needs a symbol buffer of
+  three pilot periods (792 symbols). By that estimate a burst with fewer than
+  three pilots cannot reach 0.2% with any buffer.
+* A faded first pilot leaves the loop on the UW frequency.
+* Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
+  and 0.28 rad at -1 dB, and the interpolation carries it into the
+  neighbouring payload.
 * At 20 dB the modulation error ratio is 19.4 to 20.1 dB.
 * A fifth queued detection is only dropped and reported, and a fifth capture
   end inside the buffered span is lost.

@@ -42,15 +42,14 @@ module erh_sync_phase (
   localparam GW = 18;
   localparam BUFFER_DEPTH = 264;
   localparam [8:0] BUFFER_LAST = 9'd263;
-  localparam [15:0] INV_K = 16'd19898;
-  // round(2^24 / 264), the pilot spacing in symbols
+  // round(2^24 / 264), the pilot spacing in symbols, and round(2^24 / 292) from the uw centre to the first pilot
   localparam [15:0] INV_PERIOD = 16'd63550;
+  localparam [15:0] INV_FIRST = 16'd57456;
+  localparam [15:0] FIRST_PILOT_BURST = ERH_UW_SYMBOLS + ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS;
   localparam [1:0] JOB_ABORT = 2'd3;
 
   localparam STATE_WIDTH = 4;
   localparam [STATE_WIDTH-1:0] PH_IDLE = 4'd0;
-  localparam [STATE_WIDTH-1:0] PH_UW_FEED = 4'd1;
-  localparam [STATE_WIDTH-1:0] PH_UW_WAIT = 4'd2;
   localparam [STATE_WIDTH-1:0] PH_UW_INIT = 4'd3;
   localparam [STATE_WIDTH-1:0] PH_UW_REF = 4'd4;
   localparam [STATE_WIDTH-1:0] PH_PILOT_WAIT = 4'd5;
@@ -74,22 +73,6 @@ module erh_sync_phase (
     end
   endfunction
 
-  // angle of a known QPSK point, bit 0 maps to +1
-  function [15:0] ph_qpsk_angle;
-    input bit_i;
-    input bit_q;
-    begin
-      case ({
-        bit_i, bit_q
-      })
-        2'b00:   ph_qpsk_angle = 16'd8192;
-        2'b10:   ph_qpsk_angle = 16'd24576;
-        2'b11:   ph_qpsk_angle = 16'd40960;
-        default: ph_qpsk_angle = 16'd57344;
-      endcase
-    end
-  endfunction
-
   reg         [STATE_WIDTH-1:0] ph_state;
   reg                           ph_busy;
   reg         [           15:0] ph_last_index;
@@ -106,6 +89,8 @@ module erh_sync_phase (
   reg                           ph_loop_ready;
   reg                           ph_gear;
   reg         [            5:0] ph_gear_count;
+  reg                           ph_hold;
+  reg                           ph_first_pilot;
 
   // loop state
   reg         [           23:0] ph_phase;
@@ -113,9 +98,9 @@ module erh_sync_phase (
   reg         [           19:0] ph_ring_threshold;
   reg         [           47:0] ph_fade_ref;
 
-  // uw gains
-  reg signed  [         GW+2:0] ph_gain_a;
-  reg signed  [         GW+2:0] ph_gain_b;
+  // uw segment and pilot gains
+  reg signed  [         GW-1:0] ph_segment_i;
+  reg signed  [         GW-1:0] ph_segment_q;
   reg signed  [         GW-1:0] ph_gain_pilot;
 
   // input stage
@@ -145,124 +130,41 @@ module erh_sync_phase (
                         (ph_uw_bit_q ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i});
   assign ph_track = ph_sym_valid && !ph_in_uw;
 
-  // tracking cordics: angle and level of y, and y turned back by the loop phase
-  wire        ph_vec_valid;
-  // the tag carries spare bits so both tracking cordics share one layout
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [21:0] ph_vec_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [15:0] ph_vec_mag;
-  wire [15:0] ph_vec_y_unused;
-  wire [15:0] ph_vec_angle;
-  wire        ph_rot_valid;
-  wire [ 4:0] ph_rot_tag;
-  wire [15:0] ph_rot_x;
-  wire [15:0] ph_rot_y;
-  wire [15:0] ph_rot_angle_unused;
-  wire        ph_final_symbol;
+  wire                 ph_final_symbol;
+  wire                 ph_err_valid_e3;
+  wire signed [  15:0] ph_err_e3;
+  wire                 ph_rot_valid_r1;
+  wire                 ph_z_pilot;
+  wire                 ph_z_final;
+  wire        [   2:0] ph_z_index;
+  wire signed [SW-1:0] ph_z_i;
+  wire signed [SW-1:0] ph_z_q;
+  wire                 ph_symbol_pipe_busy;
 
   assign ph_final_symbol = (ph_sym_index == ph_last_index);
 
-  erh_sync_cordic #(
-      .VECTORING (1),
-      .WIDTH     (YW),
-      .ITERATIONS(14),
-      .TAG_WIDTH (22)
-  ) u_track_angle (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cordic_valid_in (ph_track),
-      .cordic_tag_in   ({ph_phase[23:8], ph_in_pilot, ph_final_symbol, ph_period[2:0], 1'b0}),
-      .cordic_x_in     (ph_y_i),
-      .cordic_y_in     (ph_y_q),
-      .cordic_angle_in (16'd0),
-      .cordic_valid_out(ph_vec_valid),
-      .cordic_tag_out  (ph_vec_tag),
-      .cordic_x_out    (ph_vec_mag),
-      .cordic_y_out    (ph_vec_y_unused),
-      .cordic_angle_out(ph_vec_angle)
+  erh_sync_phase_track u_track (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trk_valid         (ph_track),
+      .trk_i             (ph_y_i),
+      .trk_q             (ph_y_q),
+      .trk_phase         (ph_phase[23:8]),
+      .trk_pilot         (ph_in_pilot),
+      .trk_final         (ph_final_symbol),
+      .trk_index         (ph_period[2:0]),
+      .trk_const         (ph_const_r),
+      .trk_ring_threshold(ph_ring_threshold),
+      .trk_err_valid     (ph_err_valid_e3),
+      .trk_err           (ph_err_e3),
+      .trk_z_valid       (ph_rot_valid_r1),
+      .trk_z_pilot       (ph_z_pilot),
+      .trk_z_final       (ph_z_final),
+      .trk_z_index       (ph_z_index),
+      .trk_z_i           (ph_z_i),
+      .trk_z_q           (ph_z_q),
+      .trk_busy          (ph_symbol_pipe_busy)
   );
-
-  erh_sync_cordic #(
-      .VECTORING (0),
-      .WIDTH     (YW),
-      .ITERATIONS(14),
-      .TAG_WIDTH (5)
-  ) u_track_rotate (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cordic_valid_in (ph_track),
-      .cordic_tag_in   ({ph_in_pilot, ph_final_symbol, ph_period[2:0]}),
-      .cordic_x_in     (ph_y_i),
-      .cordic_y_in     (ph_y_q),
-      .cordic_angle_in (-ph_phase[23:8]),
-      .cordic_valid_out(ph_rot_valid),
-      .cordic_tag_out  (ph_rot_tag),
-      .cordic_x_out    (ph_rot_x),
-      .cordic_y_out    (ph_rot_y),
-      .cordic_angle_out(ph_rot_angle_unused)
-  );
-
-  // decision and phase error
-  reg               ph_err_valid_e1;
-  reg signed [15:0] ph_err_value_e1;
-  reg        [16:0] ph_err_scale_e1;
-  reg               ph_err_valid_e2;
-  // products keep only the bits at and above the rounding point
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [33:0] ph_err_product_e2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg               ph_err_valid_e3;
-  reg signed [15:0] ph_err_e3;
-
-  wire       [15:0] ph_theta_z;
-  wire              ph_vec_pilot;
-  wire       [ 2:0] ph_vec_pilot_index;
-  wire              ph_pilot_bit_i;
-  wire              ph_pilot_bit_q;
-  wire              ph_outer_ring;
-
-  assign ph_theta_z = ph_vec_angle - ph_vec_tag[21:6];
-  assign ph_vec_pilot = ph_vec_tag[5];
-  assign ph_vec_pilot_index = ph_vec_tag[3:1];
-  assign ph_pilot_bit_i = ERH_PILOT_BITS[{ph_vec_pilot_index, 1'b0}];
-  assign ph_pilot_bit_q = ERH_PILOT_BITS[{ph_vec_pilot_index, 1'b1}];
-  assign ph_outer_ring = ({4'd0, ph_vec_mag} > ph_ring_threshold);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_err_valid_e1 <= 1'b0;
-      ph_err_valid_e2 <= 1'b0;
-      ph_err_valid_e3 <= 1'b0;
-    end else begin
-      ph_err_valid_e1 <= ph_vec_valid;
-      ph_err_valid_e2 <= ph_err_valid_e1;
-      ph_err_valid_e3 <= ph_err_valid_e2;
-    end
-  end
-
-  // the error is (M theta - offset) / M, folded onto the nearest point of an M-fold symmetric ring
-  always @(posedge clk) begin
-    if (ph_vec_pilot) begin
-      ph_err_value_e1 <= ph_theta_z - ph_qpsk_angle(ph_pilot_bit_i, ph_pilot_bit_q);
-      ph_err_scale_e1 <= 17'd65536;
-    end else if (ph_const_r == ERH_CONST_8PSK) begin
-      ph_err_value_e1 <= {ph_theta_z[12:0], 3'd0};
-      ph_err_scale_e1 <= 17'd8192;
-    end else if ((ph_const_r == ERH_CONST_16APSK) && ph_outer_ring) begin
-      ph_err_value_e1 <= {ph_theta_z[12:0], 3'd0} + {ph_theta_z[13:0], 2'd0} - 16'h8000;
-      ph_err_scale_e1 <= 17'd5461;
-    end else if (ph_const_r == ERH_CONST_16APSK) begin
-      // inner-ring angles are about three times noisier than outer ones, so they steer the loop at an eighth
-      ph_err_value_e1 <= {ph_theta_z[13:0], 2'd0} - 16'h8000;
-      ph_err_scale_e1 <= 17'd2048;
-    end else begin
-      ph_err_value_e1 <= {ph_theta_z[13:0], 2'd0} - 16'h8000;
-      ph_err_scale_e1 <= 17'd16384;
-    end
-    ph_err_product_e2 <= ph_err_value_e1 * $signed({1'b0, ph_err_scale_e1});
-    ph_err_e3 <= ph_err_product_e2[31:16];
-  end
 
   // loop filter, the phase also steps by the frequency at every tracked symbol
   wire [4:0] ph_kp_shift;
@@ -276,45 +178,14 @@ module erh_sync_phase (
   assign ph_ki_shift = cfg_sync_phase[12:8];
   assign ph_err_wide = {ph_err_e3, 8'd0};
   assign ph_err_prop = ph_err_wide >>> ph_kp_shift;
-  assign ph_err_int  = ph_err_wide >>> ph_ki_shift;
+  assign ph_err_int = ph_err_wide >>> ph_ki_shift;
 
-  // rotated symbol, gain removed
-  reg                  ph_rot_valid_r1;
-  reg         [   4:0] ph_rot_tag_r1;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  31:0] ph_rot_i_r1;
-  reg signed  [  31:0] ph_rot_q_r1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [SW-1:0] ph_z_i;
-  wire signed [SW-1:0] ph_z_q;
-  wire                 ph_z_pilot;
-  wire        [   2:0] ph_z_index;
-  wire                 ph_z_final;
-  wire                 ph_z_bit_i;
-  wire                 ph_z_bit_q;
-  wire signed [  SW:0] ph_z_term_i;
-  wire signed [  SW:0] ph_z_term_q;
+  // pilot symbol against its known value
+  wire               ph_z_bit_i;
+  wire               ph_z_bit_q;
+  wire signed [SW:0] ph_z_term_i;
+  wire signed [SW:0] ph_z_term_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_rot_valid_r1 <= 1'b0;
-      ph_rot_tag_r1   <= 5'd0;
-    end else begin
-      ph_rot_valid_r1 <= ph_rot_valid;
-      ph_rot_tag_r1   <= ph_rot_tag;
-    end
-  end
-
-  always @(posedge clk) begin
-    ph_rot_i_r1 <= $signed(ph_rot_x) * $signed({1'b0, INV_K});
-    ph_rot_q_r1 <= $signed(ph_rot_y) * $signed({1'b0, INV_K});
-  end
-
-  assign ph_z_i = ph_sat_sym(ph_rot_i_r1[YW+16:15]);
-  assign ph_z_q = ph_sat_sym(ph_rot_q_r1[YW+16:15]);
-  assign ph_z_pilot = ph_rot_tag_r1[4];
-  assign ph_z_final = ph_rot_tag_r1[3];
-  assign ph_z_index = ph_rot_tag_r1[2:0];
   assign ph_z_bit_i = ERH_PILOT_BITS[{ph_z_index, 1'b0}];
   assign ph_z_bit_q = ERH_PILOT_BITS[{ph_z_index, 1'b1}];
   assign ph_z_term_i = (ph_z_bit_i ? -{ph_z_i[SW-1], ph_z_i} : {ph_z_i[SW-1], ph_z_i}) +
@@ -333,11 +204,6 @@ module erh_sync_phase (
   wire        [GW+1:0] ph_gain_y_unused;
   wire        [  15:0] ph_gain_angle;
   reg signed  [GW-1:0] ph_gain_pilot_q;
-  reg         [   1:0] ph_feed_count;
-  reg         [  15:0] ph_angle_a;
-  reg         [  15:0] ph_angle_b;
-  reg         [  15:0] ph_angle_uw;
-  reg         [GW+1:0] ph_mag_uw;
   reg         [  15:0] ph_angle_pilot;
   reg         [GW+1:0] ph_mag_pilot;
   reg         [  39:0] ph_power_uw;
@@ -349,19 +215,20 @@ module erh_sync_phase (
   /* verilator lint_on UNUSEDSIGNAL */
   reg         [  23:0] ph_slope;
   reg         [  23:0] ph_segment_phase;
-  reg signed  [GW+2:0] ph_gain_a_q;
-  reg signed  [GW+2:0] ph_gain_b_q;
-
-  // the uw sum is scaled to eight symbols, its low bits and spare sign bit are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [GW+3:0] ph_gain_uw;
-  wire signed [GW+3:0] ph_gain_uw_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [  24:0] ph_residual_step;
+  wire        [  23:0] ph_ahead;
+  wire        [  15:0] ph_inverse;
+  wire                 ph_segment_end;
+  wire signed [GW-1:0] ph_segment_i_next;
+  wire signed [GW-1:0] ph_segment_q_next;
 
-  assign ph_gain_uw = {ph_gain_a[GW+2], ph_gain_a} + {ph_gain_b[GW+2], ph_gain_b};
-  assign ph_gain_uw_q = {ph_gain_a_q[GW+2], ph_gain_a_q} + {ph_gain_b_q[GW+2], ph_gain_b_q};
   assign ph_residual_step = {ph_residual_new[23], ph_residual_new};
+  // the loop restarts 4.5 symbols past the pilot centre
+  assign ph_ahead = {ph_slope[21:0], 2'd0} + {ph_slope[23], ph_slope[23:1]};
+  assign ph_inverse = ph_first_pilot ? INV_FIRST : INV_PERIOD;
+  assign ph_segment_end = ph_sym_valid && ph_in_uw && (ph_sym_index[2:0] == 3'd7);
+  assign ph_segment_i_next = ph_segment_i + {{(GW - YW - 1) {ph_uw_term_i[YW]}}, ph_uw_term_i};
+  assign ph_segment_q_next = ph_segment_q + {{(GW - YW - 1) {ph_uw_term_q[YW]}}, ph_uw_term_q};
 
   erh_sync_cordic #(
       .VECTORING (1),
@@ -383,14 +250,24 @@ module erh_sync_phase (
       .cordic_angle_out(ph_gain_angle)
   );
 
-  // uw frequency step: difference of the half-uw angles over 32 symbols, in 2^-24 turns per symbol
-  wire [15:0] ph_half_diff;
-  wire [23:0] ph_uw_delta;
-  wire [23:0] ph_uw_mid;
+  // uw phase, frequency and level from the eight segment gains
+  wire          ph_uw_done;
+  wire [  23:0] ph_uw_delta;
+  wire [  23:0] ph_uw_mid;
+  wire [GW+1:0] ph_mag_uw;
 
-  assign ph_half_diff = ph_angle_b - ph_angle_a;
-  assign ph_uw_delta = {{5{ph_half_diff[15]}}, ph_half_diff, 3'd0};
-  assign ph_uw_mid = {ph_angle_uw, 8'd0};
+  erh_sync_uwfreq u_uwfreq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .uwf_clear(ph_start),
+      .uwf_valid(ph_gain_valid && (ph_gain_tag == 2'd0)),
+      .uwf_angle(ph_gain_angle),
+      .uwf_mag  (ph_gain_mag),
+      .uwf_done (ph_uw_done),
+      .uwf_step (ph_uw_delta),
+      .uwf_mid  (ph_uw_mid),
+      .uwf_level(ph_mag_uw)
+  );
 
   // symbol buffer pointers
   function [8:0] ph_wrap_add;
@@ -418,19 +295,6 @@ module erh_sync_phase (
     end
   endfunction
 
-  wire ph_symbol_pipe_busy;
-  reg [11:0] ph_pipe_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_pipe_valid <= 12'd0;
-    end else begin
-      ph_pipe_valid <= {ph_pipe_valid[10:0], ph_track};
-    end
-  end
-
-  assign ph_symbol_pipe_busy = (ph_pipe_valid != 12'd0) | ph_rot_valid_r1 | ph_err_valid_e1 | ph_err_valid_e2 |
-                               ph_err_valid_e3;
   assign ph_idle = !ph_busy;
 
   wire       ph_buffer_write;
@@ -458,16 +322,16 @@ module erh_sync_phase (
       ph_final_pending <= 1'b0;
       ph_gear <= 1'b0;
       ph_gear_count <= 6'd0;
+      ph_hold <= 1'b0;
+      ph_first_pilot <= 1'b0;
       ph_phase <= 24'd0;
       ph_freq <= 24'd0;
       ph_ring_threshold <= 20'd0;
       ph_fade_ref <= 48'd0;
-      ph_gain_a <= {(GW + 3) {1'b0}};
-      ph_gain_b <= {(GW + 3) {1'b0}};
+      ph_segment_i <= {GW{1'b0}};
+      ph_segment_q <= {GW{1'b0}};
       ph_gain_pilot <= {GW{1'b0}};
       ph_gain_pilot_q <= {GW{1'b0}};
-      ph_gain_a_q <= {(GW + 3) {1'b0}};
-      ph_gain_b_q <= {(GW + 3) {1'b0}};
       ph_loop_ready <= 1'b0;
       ph_loop_release <= 1'b0;
       ph_wr_valid <= 1'b0;
@@ -485,11 +349,6 @@ module erh_sync_phase (
       ph_gain_tag_in <= 2'd0;
       ph_gain_x_in <= {GW{1'b0}};
       ph_gain_y_in <= {GW{1'b0}};
-      ph_feed_count <= 2'd0;
-      ph_angle_a <= 16'd0;
-      ph_angle_b <= 16'd0;
-      ph_angle_uw <= 16'd0;
-      ph_mag_uw <= {(GW + 2) {1'b0}};
       ph_angle_pilot <= 16'd0;
       ph_mag_pilot <= {(GW + 2) {1'b0}};
       ph_power_uw <= 40'd0;
@@ -516,10 +375,8 @@ module erh_sync_phase (
         ph_segment_start <= ph_wp;
         ph_uncovered <= 9'd0;
         ph_period <= 9'd0;
-        ph_gain_a <= {(GW + 3) {1'b0}};
-        ph_gain_b <= {(GW + 3) {1'b0}};
-        ph_gain_a_q <= {(GW + 3) {1'b0}};
-        ph_gain_b_q <= {(GW + 3) {1'b0}};
+        ph_segment_i <= {GW{1'b0}};
+        ph_segment_q <= {GW{1'b0}};
         ph_loop_ready <= 1'b0;
         ph_final_pending <= 1'b0;
       end
@@ -529,30 +386,34 @@ module erh_sync_phase (
         ph_end_abort_r <= ph_end_abort;
       end
 
-      // uw symbols: accumulate the two half gains
-      if (ph_sym_valid && ph_in_uw) begin
-        if (ph_sym_index[5]) begin
-          ph_gain_b   <= ph_gain_b + {{(GW + 2 - YW) {ph_uw_term_i[YW]}}, ph_uw_term_i};
-          ph_gain_b_q <= ph_gain_b_q + {{(GW + 2 - YW) {ph_uw_term_q[YW]}}, ph_uw_term_q};
-        end else begin
-          ph_gain_a   <= ph_gain_a + {{(GW + 2 - YW) {ph_uw_term_i[YW]}}, ph_uw_term_i};
-          ph_gain_a_q <= ph_gain_a_q + {{(GW + 2 - YW) {ph_uw_term_q[YW]}}, ph_uw_term_q};
-        end
+      // uw segments of eight symbols
+      if (ph_segment_end) begin
+        ph_segment_i <= {GW{1'b0}};
+        ph_segment_q <= {GW{1'b0}};
+      end else if (ph_sym_valid && ph_in_uw) begin
+        ph_segment_i <= ph_segment_i_next;
+        ph_segment_q <= ph_segment_q_next;
       end
 
-      // loop phase, one step per tracked symbol plus the error corrections, and recentred on every pilot
-      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_valid_e3 ? ph_err_prop : 24'd0) +
-                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new : 24'd0);
-      if (ph_err_valid_e3) begin
-        ph_freq <= ph_freq + ph_err_int;
-      end
+      // loop phase and frequency, recentred and corrected by every pilot
+      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + ((ph_err_valid_e3 && !ph_hold) ? ph_err_prop : 24'd0) +
+                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead : 24'd0);
+      ph_freq <= ph_freq + ((ph_err_valid_e3 && !ph_hold) ? ph_err_int : 24'd0) +
+                 ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0);
       if (ph_track) begin
         ph_period <= (ph_period == BUFFER_LAST) ? 9'd0 : ph_period + 9'd1;
       end
+      // a burst with a pilot block ignores the error until the first pilot has fixed the frequency
       if (ph_start) begin
         ph_gear <= 1'b1;
         ph_gear_count <= 6'd0;
-      end else if (ph_err_valid_e3 && ph_gear) begin
+        ph_hold <= (ph_symbols >= FIRST_PILOT_BURST);
+        ph_first_pilot <= 1'b1;
+      end else if (ph_state == PH_PILOT_JOB) begin
+        ph_gear <= 1'b0;
+        ph_hold <= 1'b0;
+        ph_first_pilot <= 1'b0;
+      end else if (ph_err_valid_e3 && ph_gear && !ph_hold) begin
         ph_gear_count <= ph_gear_count + 6'd1;
         if (ph_gear_count == 6'd63) begin
           ph_gear <= 1'b0;
@@ -597,9 +458,10 @@ module erh_sync_phase (
       case (ph_state)
         PH_IDLE: begin
           if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS) && !ph_end_pending) begin
-            ph_feed_count <= 2'd0;
-            ph_state <= PH_UW_FEED;
-          end else if (ph_pilot_pending) begin
+            if (ph_uw_done) begin
+              ph_state <= PH_UW_INIT;
+            end
+          end else if (ph_pilot_pending && !ph_segment_end) begin
             ph_pilot_pending <= 1'b0;
             ph_gain_valid_in <= 1'b1;
             ph_gain_tag_in <= 2'd3;
@@ -608,41 +470,6 @@ module erh_sync_phase (
             ph_state <= PH_PILOT_WAIT;
           end else if (ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid) begin
             ph_state <= PH_END;
-          end
-        end
-
-        PH_UW_FEED: begin
-          ph_gain_valid_in <= 1'b1;
-          ph_gain_tag_in <= ph_feed_count;
-          ph_feed_count <= ph_feed_count + 2'd1;
-          case (ph_feed_count)
-            2'd0: begin
-              ph_gain_x_in <= ph_gain_a[GW+1:2];
-              ph_gain_y_in <= ph_gain_a_q[GW+1:2];
-            end
-            2'd1: begin
-              ph_gain_x_in <= ph_gain_b[GW+1:2];
-              ph_gain_y_in <= ph_gain_b_q[GW+1:2];
-            end
-            default: begin
-              ph_gain_x_in <= ph_gain_uw[GW+2:3];
-              ph_gain_y_in <= ph_gain_uw_q[GW+2:3];
-              ph_state <= PH_UW_WAIT;
-            end
-          endcase
-        end
-
-        PH_UW_WAIT: begin
-          if (ph_gain_valid) begin
-            case (ph_gain_tag)
-              2'd0: ph_angle_a <= ph_gain_angle;
-              2'd1: ph_angle_b <= ph_gain_angle;
-              default: begin
-                ph_angle_uw <= ph_gain_angle;
-                ph_mag_uw <= ph_gain_mag;
-                ph_state <= PH_UW_INIT;
-              end
-            endcase
           end
         end
 
@@ -677,7 +504,7 @@ module erh_sync_phase (
         end
 
         PH_PILOT_WAIT: begin
-          if (ph_gain_valid) begin
+          if (ph_gain_valid && (ph_gain_tag == 2'd3)) begin
             ph_angle_pilot <= ph_gain_angle;
             ph_mag_pilot <= ph_gain_mag;
             ph_state <= PH_PILOT_FADE;
@@ -698,7 +525,7 @@ module erh_sync_phase (
             ph_slope_product <= 41'sd0;
           end else begin
             ph_pilot_faded   <= 1'b0;
-            ph_slope_product <= ph_residual_step * $signed({1'b0, INV_PERIOD});
+            ph_slope_product <= ph_residual_step * $signed({1'b0, ph_inverse});
           end
           ph_state <= PH_PILOT_START;
         end
@@ -710,15 +537,22 @@ module erh_sync_phase (
         end
 
         PH_PILOT_JOB: begin
-          // payload segment centre offsets start 4.5 symbols after the previous pilot centre
-          ph_segment_phase <= {ph_slope[21:0], 2'd0} + {ph_slope[23], ph_slope[23:1]};
-          ph_loop_release  <= 1'b1;
+          // held payload starts 4.5 symbols after the previous pilot centre, or 32.5 after the uw centre
+          ph_segment_phase <= ph_first_pilot ? {ph_slope[18:0], 5'd0} + {ph_slope[23], ph_slope[23:1]} : ph_ahead;
+          ph_loop_release <= 1'b1;
           if (ph_final_pending) begin
             ph_state <= PH_IDLE;
           end else begin
             ph_job_valid <= 1'b1;
             ph_job_data <= ph_job(
-                ERH_SYM_PILOT, 9'd0, ERH_PILOT_SYMBOLS[8:0], ph_residual_new, 24'd0, 1'b0, 1'b0, ph_tag_r
+                ERH_SYM_PILOT,
+                9'd0,
+                ERH_PILOT_SYMBOLS[8:0],
+                ph_residual_new,
+                24'd0,
+                1'b0,
+                1'b0,
+                ph_tag_r
             );
             ph_state <= PH_PAYLOAD_JOB;
           end
@@ -745,7 +579,9 @@ module erh_sync_phase (
           ph_end_pending <= 1'b0;
           if (ph_end_abort_r) begin
             ph_job_valid <= 1'b1;
-            ph_job_data <= ph_job(JOB_ABORT, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b0, ph_tag_r);
+            ph_job_data <= ph_job(
+                JOB_ABORT, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b0, ph_tag_r
+            );
             ph_wp <= ph_segment_start;
             ph_busy <= 1'b0;
             ph_loop_ready <= 1'b0;
@@ -754,14 +590,28 @@ module erh_sync_phase (
           end else if (ph_final_pending) begin
             ph_job_valid <= 1'b1;
             ph_job_data <= ph_job(
-                ERH_SYM_PILOT, 9'd0, ERH_PILOT_SYMBOLS[8:0], ph_residual_new, 24'd0, 1'b0, 1'b0, ph_tag_r
+                ERH_SYM_PILOT,
+                9'd0,
+                ERH_PILOT_SYMBOLS[8:0],
+                ph_residual_new,
+                24'd0,
+                1'b0,
+                1'b0,
+                ph_tag_r
             );
             ph_state <= PH_PAYLOAD_JOB;
           end else begin
             if (ph_uncovered != 9'd0) begin
               ph_job_valid <= 1'b1;
               ph_job_data <= ph_job(
-                  ERH_SYM_PAYLOAD, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b1, ph_tag_r
+                  ERH_SYM_PAYLOAD,
+                  ph_segment_start,
+                  ph_uncovered,
+                  24'd0,
+                  24'd0,
+                  1'b0,
+                  1'b1,
+                  ph_tag_r
               );
             end
             ph_segment_start <= ph_wrap_add(ph_segment_start, ph_uncovered);
@@ -771,6 +621,13 @@ module erh_sync_phase (
           end
         end
       endcase
+
+      if (ph_segment_end) begin
+        ph_gain_valid_in <= 1'b1;
+        ph_gain_tag_in <= 2'd0;
+        ph_gain_x_in <= ph_segment_i_next;
+        ph_gain_y_in <= ph_segment_q_next;
+      end
     end
   end
 

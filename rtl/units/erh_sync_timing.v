@@ -41,17 +41,14 @@ module erh_sync_timing (
   localparam YW = 14;
   localparam FRAC_WIDTH = 20;
   localparam MU_WIDTH = 12;
-  localparam COEFF_WIDTH = 18;
   localparam FIFO_DEPTH = 16;
   localparam FETCH_LATENCY = 11;
-  localparam FARROW_LATENCY = 8;
   localparam GARDNER_LATENCY = 4;
   localparam SYMBOL_BUFFER_DEPTH = 264;
   localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
   localparam [8:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
   localparam signed [35:0] STEP_LIMIT = 36'sd262144;
   localparam [15:0] INV_K = 16'd19898;
-  localparam [15:0] SIXTH = 16'd10923;
 
   localparam STATE_WIDTH = 2;
   localparam [STATE_WIDTH-1:0] TIM_IDLE = 2'd0;
@@ -266,165 +263,40 @@ module erh_sync_timing (
     end
   end
 
-  // farrow stage 1, coefficients times six
-  reg                                    tim_far_valid [1:FARROW_LATENCY];
-  reg                                    tim_far_strobe[1:FARROW_LATENCY];
-  reg         [                    15:0] tim_far_symbol[1:FARROW_LATENCY];
-  reg         [            MU_WIDTH-1:0] tim_far_mu    [             1:5];
-  reg signed  [                  XW-1:0] tim_far_x0_i  [             1:7];
-  reg signed  [                  XW-1:0] tim_far_x0_q  [             1:7];
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c2_i_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c2_q_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c3_i_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c3_q_s1;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s2;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s2;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c2_i_s2;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c2_q_s2;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s3;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s3;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_i_s4;
-  reg signed  [         COEFF_WIDTH-1:0] tim_c1_q_s4;
-  // each horner product drops its fraction bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  COEFF_WIDTH+MU_WIDTH:0] tim_p3_i_s2;
-  reg signed  [  COEFF_WIDTH+MU_WIDTH:0] tim_p3_q_s2;
-  reg signed  [           COEFF_WIDTH:0] tim_a2_i_s3;
-  reg signed  [           COEFF_WIDTH:0] tim_a2_q_s3;
-  reg signed  [COEFF_WIDTH+MU_WIDTH+1:0] tim_p2_i_s4;
-  reg signed  [COEFF_WIDTH+MU_WIDTH+1:0] tim_p2_q_s4;
-  reg signed  [         COEFF_WIDTH+1:0] tim_a1_i_s5;
-  reg signed  [         COEFF_WIDTH+1:0] tim_a1_q_s5;
-  reg signed  [COEFF_WIDTH+MU_WIDTH+2:0] tim_p1_i_s6;
-  reg signed  [COEFF_WIDTH+MU_WIDTH+2:0] tim_p1_q_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [        COEFF_WIDTH+23:0] tim_q_i_s7;
-  reg signed  [        COEFF_WIDTH+23:0] tim_q_q_s7;
-  reg signed  [                  YW-1:0] tim_y_i_s8;
-  reg signed  [                  YW-1:0] tim_y_q_s8;
+  // interpolator
+  wire [4*XW-1:0] tim_win_i_flat;
+  wire [4*XW-1:0] tim_win_q_flat;
+  wire            tim_far_valid;
+  wire            tim_far_strobe;
+  wire            tim_far_busy;
+  wire [    15:0] tim_far_symbol;
+  wire [  YW-1:0] tim_y_i_s8;
+  wire [  YW-1:0] tim_y_q_s8;
 
-  wire signed [         COEFF_WIDTH-1:0] tim_xm_i;
-  wire signed [         COEFF_WIDTH-1:0] tim_x0_i;
-  wire signed [         COEFF_WIDTH-1:0] tim_x1_i;
-  wire signed [         COEFF_WIDTH-1:0] tim_x2_i;
-  wire signed [         COEFF_WIDTH-1:0] tim_xm_q;
-  wire signed [         COEFF_WIDTH-1:0] tim_x0_q;
-  wire signed [         COEFF_WIDTH-1:0] tim_x1_q;
-  wire signed [         COEFF_WIDTH-1:0] tim_x2_q;
-  wire signed [              MU_WIDTH:0] tim_mu_s2;
-  wire signed [              MU_WIDTH:0] tim_mu_s4;
-  wire signed [              MU_WIDTH:0] tim_mu_s6;
-  wire signed [         COEFF_WIDTH+6:0] tim_q_i_s6;
-  wire signed [         COEFF_WIDTH+6:0] tim_q_q_s6;
-  wire signed [         COEFF_WIDTH+4:0] tim_y_i_sum;
-  wire signed [         COEFF_WIDTH+4:0] tim_y_q_sum;
+  assign tim_win_i_flat = {tim_win_i[3], tim_win_i[2], tim_win_i[1], tim_win_i[0]};
+  assign tim_win_q_flat = {tim_win_q[3], tim_win_q[2], tim_win_q[1], tim_win_q[0]};
 
-  assign tim_xm_i = {{(COEFF_WIDTH - XW) {tim_win_i[0][XW-1]}}, tim_win_i[0]};
-  assign tim_x0_i = {{(COEFF_WIDTH - XW) {tim_win_i[1][XW-1]}}, tim_win_i[1]};
-  assign tim_x1_i = {{(COEFF_WIDTH - XW) {tim_win_i[2][XW-1]}}, tim_win_i[2]};
-  assign tim_x2_i = {{(COEFF_WIDTH - XW) {tim_win_i[3][XW-1]}}, tim_win_i[3]};
-  assign tim_xm_q = {{(COEFF_WIDTH - XW) {tim_win_q[0][XW-1]}}, tim_win_q[0]};
-  assign tim_x0_q = {{(COEFF_WIDTH - XW) {tim_win_q[1][XW-1]}}, tim_win_q[1]};
-  assign tim_x1_q = {{(COEFF_WIDTH - XW) {tim_win_q[2][XW-1]}}, tim_win_q[2]};
-  assign tim_x2_q = {{(COEFF_WIDTH - XW) {tim_win_q[3][XW-1]}}, tim_win_q[3]};
-  assign tim_mu_s2 = {1'b0, tim_far_mu[1]};
-  assign tim_mu_s4 = {1'b0, tim_far_mu[3]};
-  assign tim_mu_s6 = {1'b0, tim_far_mu[5]};
-  assign tim_q_i_s6 = tim_p1_i_s6[COEFF_WIDTH+MU_WIDTH+2:MU_WIDTH-4];
-  assign tim_q_q_s6 = tim_p1_q_s6[COEFF_WIDTH+MU_WIDTH+2:MU_WIDTH-4];
-  assign tim_y_i_sum = {{(COEFF_WIDTH + 5 - XW) {tim_far_x0_i[7][XW-1]}}, tim_far_x0_i[7]} + {tim_q_i_s7[COEFF_WIDTH+23], tim_q_i_s7[COEFF_WIDTH+23:20]};
-  assign tim_y_q_sum = {{(COEFF_WIDTH + 5 - XW) {tim_far_x0_q[7][XW-1]}}, tim_far_x0_q[7]} + {tim_q_q_s7[COEFF_WIDTH+23], tim_q_q_s7[COEFF_WIDTH+23:20]};
+  erh_sync_farrow u_farrow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .far_issue     (tim_interp_issue),
+      .far_strobe_in (tim_interp_strobe),
+      .far_symbol_in (tim_interp_symbol),
+      .far_mu_in     (tim_frac[FRAC_WIDTH-1:FRAC_WIDTH-MU_WIDTH]),
+      .far_win_i_in  (tim_win_i_flat),
+      .far_win_q_in  (tim_win_q_flat),
+      .far_valid_out (tim_far_valid),
+      .far_strobe_out(tim_far_strobe),
+      .far_symbol_out(tim_far_symbol),
+      .far_y_i       (tim_y_i_s8),
+      .far_y_q       (tim_y_q_s8),
+      .far_busy      (tim_far_busy)
+  );
 
-  function [YW-1:0] erh_sat_y;
-    input [COEFF_WIDTH+4:0] value;
-    begin
-      if (!value[COEFF_WIDTH+4] && (value[COEFF_WIDTH+3:YW-1] != {(COEFF_WIDTH + 5 - YW) {1'b0}})) begin
-        erh_sat_y = {1'b0, {(YW - 1) {1'b1}}};
-      end else if (value[COEFF_WIDTH+4] && (value[COEFF_WIDTH+3:YW-1] != {(COEFF_WIDTH + 5 - YW) {1'b1}})) begin
-        erh_sat_y = {1'b1, {(YW - 1) {1'b0}}};
-      end else begin
-        erh_sat_y = value[YW-1:0];
-      end
-    end
-  endfunction
-
-  integer far_index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (far_index = 1; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
-        tim_far_valid[far_index] <= 1'b0;
-      end
-    end else begin
-      tim_far_valid[1] <= tim_interp_issue;
-      for (far_index = 2; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
-        tim_far_valid[far_index] <= tim_far_valid[far_index-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    tim_far_strobe[1] <= tim_interp_strobe;
-    tim_far_symbol[1] <= tim_interp_symbol;
-    tim_far_mu[1] <= tim_frac[FRAC_WIDTH-1:FRAC_WIDTH-MU_WIDTH];
-    tim_far_x0_i[1] <= tim_win_i[1];
-    tim_far_x0_q[1] <= tim_win_q[1];
-    for (far_index = 2; far_index <= FARROW_LATENCY; far_index = far_index + 1) begin
-      tim_far_strobe[far_index] <= tim_far_strobe[far_index-1];
-      tim_far_symbol[far_index] <= tim_far_symbol[far_index-1];
-    end
-    for (far_index = 2; far_index <= 5; far_index = far_index + 1) begin
-      tim_far_mu[far_index] <= tim_far_mu[far_index-1];
-    end
-    for (far_index = 2; far_index <= 7; far_index = far_index + 1) begin
-      tim_far_x0_i[far_index] <= tim_far_x0_i[far_index-1];
-      tim_far_x0_q[far_index] <= tim_far_x0_q[far_index-1];
-    end
-
-    tim_c1_i_s1 <= -(tim_xm_i <<< 1) - (tim_x0_i <<< 1) - tim_x0_i + (tim_x1_i <<< 2) + (tim_x1_i <<< 1) - tim_x2_i;
-    tim_c1_q_s1 <= -(tim_xm_q <<< 1) - (tim_x0_q <<< 1) - tim_x0_q + (tim_x1_q <<< 2) + (tim_x1_q <<< 1) - tim_x2_q;
-    tim_c2_i_s1 <= (tim_xm_i <<< 1) + tim_xm_i - (tim_x0_i <<< 2) - (tim_x0_i <<< 1) + (tim_x1_i <<< 1) + tim_x1_i;
-    tim_c2_q_s1 <= (tim_xm_q <<< 1) + tim_xm_q - (tim_x0_q <<< 2) - (tim_x0_q <<< 1) + (tim_x1_q <<< 1) + tim_x1_q;
-    tim_c3_i_s1 <= -tim_xm_i + (tim_x0_i <<< 1) + tim_x0_i - (tim_x1_i <<< 1) - tim_x1_i + tim_x2_i;
-    tim_c3_q_s1 <= -tim_xm_q + (tim_x0_q <<< 1) + tim_x0_q - (tim_x1_q <<< 1) - tim_x1_q + tim_x2_q;
-
-    // horner steps, each product registered before its add
-    tim_p3_i_s2 <= tim_c3_i_s1 * tim_mu_s2;
-    tim_p3_q_s2 <= tim_c3_q_s1 * tim_mu_s2;
-    tim_c2_i_s2 <= tim_c2_i_s1;
-    tim_c2_q_s2 <= tim_c2_q_s1;
-    tim_c1_i_s2 <= tim_c1_i_s1;
-    tim_c1_q_s2 <= tim_c1_q_s1;
-
-    tim_a2_i_s3 <= tim_p3_i_s2[COEFF_WIDTH+MU_WIDTH:MU_WIDTH] + {tim_c2_i_s2[COEFF_WIDTH-1], tim_c2_i_s2};
-    tim_a2_q_s3 <= tim_p3_q_s2[COEFF_WIDTH+MU_WIDTH:MU_WIDTH] + {tim_c2_q_s2[COEFF_WIDTH-1], tim_c2_q_s2};
-    tim_c1_i_s3 <= tim_c1_i_s2;
-    tim_c1_q_s3 <= tim_c1_q_s2;
-
-    tim_p2_i_s4 <= tim_a2_i_s3 * tim_mu_s4;
-    tim_p2_q_s4 <= tim_a2_q_s3 * tim_mu_s4;
-    tim_c1_i_s4 <= tim_c1_i_s3;
-    tim_c1_q_s4 <= tim_c1_q_s3;
-
-    tim_a1_i_s5 <= tim_p2_i_s4[COEFF_WIDTH+MU_WIDTH+1:MU_WIDTH] + {{2{tim_c1_i_s4[COEFF_WIDTH-1]}}, tim_c1_i_s4};
-    tim_a1_q_s5 <= tim_p2_q_s4[COEFF_WIDTH+MU_WIDTH+1:MU_WIDTH] + {{2{tim_c1_q_s4[COEFF_WIDTH-1]}}, tim_c1_q_s4};
-
-    tim_p1_i_s6 <= tim_a1_i_s5 * tim_mu_s6;
-    tim_p1_q_s6 <= tim_a1_q_s5 * tim_mu_s6;
-
-    // divide by six, the product keeps four fraction bits of the horner result
-    tim_q_i_s7  <= tim_q_i_s6 * $signed({1'b0, SIXTH});
-    tim_q_q_s7  <= tim_q_q_s6 * $signed({1'b0, SIXTH});
-
-    tim_y_i_s8  <= erh_sat_y(tim_y_i_sum);
-    tim_y_q_s8  <= erh_sat_y(tim_y_q_sum);
-  end
-
-  assign tim_sym_valid = tim_far_valid[FARROW_LATENCY] & tim_far_strobe[FARROW_LATENCY];
+  assign tim_sym_valid = tim_far_valid & tim_far_strobe;
   assign tim_sym_i = tim_y_i_s8;
   assign tim_sym_q = tim_y_q_s8;
-  assign tim_sym_index = tim_far_symbol[FARROW_LATENCY];
+  assign tim_sym_index = tim_far_symbol;
 
   // gardner detector, error = Re{mid * conj(previous - current)}
   reg                               tim_have_prev;
@@ -502,8 +374,8 @@ module erh_sync_timing (
   end
 
   always @(posedge clk) begin
-    if (tim_far_valid[FARROW_LATENCY]) begin
-      if (tim_far_strobe[FARROW_LATENCY]) begin
+    if (tim_far_valid) begin
+      if (tim_far_strobe) begin
         tim_prev_i <= tim_y_i_s8;
         tim_prev_q <= tim_y_q_s8;
       end else begin
@@ -518,9 +390,6 @@ module erh_sync_timing (
   end
 
   // pipeline occupancy, for the end of a burst
-  wire tim_far_busy;
-  assign tim_far_busy = tim_far_valid[1] | tim_far_valid[2] | tim_far_valid[3] | tim_far_valid[4] |
-                        tim_far_valid[5] | tim_far_valid[6] | tim_far_valid[7] | tim_far_valid[8];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,6 +5,9 @@ rtl/macros/fakeram_256x64.v
 rtl/common/erh_fifo.v
 rtl/common/erh_ram_1rw.v
 rtl/units/erh_sync_cordic.v
+rtl/units/erh_sync_farrow.v
+rtl/units/erh_sync_uwfreq.v
+rtl/units/erh_sync_phase_track.v
 rtl/units/erh_sync_prepass.v
 rtl/units/erh_sync_timing.v
 rtl/units/erh_sync_phase.v

@@ -1,0 +1,127 @@
+module erh_sync_uwfreq (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        uwf_clear,
+    input  wire        uwf_valid,
+    input  wire [15:0] uwf_angle,
+    input  wire [19:0] uwf_mag,
+    output reg         uwf_done,
+    output reg  [23:0] uwf_step,
+    output reg  [23:0] uwf_mid,
+    output reg  [19:0] uwf_level
+);
+
+  localparam [2:0] LAST_SEGMENT = 3'd7;
+  localparam UW = 20;
+  localparam AW = 26;
+  // round(2^16 x 2^8 / 672), where 672 = 8 x sum of (2j - 7)^2 / 2 turns the weighted sum into a step per symbol
+  localparam [15:0] FIT_SCALE = 16'd24966;
+
+  reg         [    2:0] uwf_count;
+  reg         [   15:0] uwf_prev;
+  reg signed  [ UW-1:0] uwf_unwrapped_s1;
+  reg signed  [    4:0] uwf_weight_s1;
+  reg                   uwf_valid_s1;
+  reg                   uwf_last_s1;
+  reg signed  [ UW+4:0] uwf_product_s2;
+  reg                   uwf_valid_s2;
+  reg                   uwf_last_s2;
+  reg signed  [ AW-1:0] uwf_fit;
+  reg signed  [ UW+2:0] uwf_sum;
+  reg         [   22:0] uwf_mag_sum;
+  reg                   uwf_last_s3;
+  // the step keeps bits 39:16 of the scaled fit
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [AW+16:0] uwf_step_product_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                   uwf_last_s4;
+
+  wire        [   15:0] uwf_diff;
+  wire signed [ UW-1:0] uwf_unwrapped_next;
+  // the mid phase keeps the low 19 bits of the angle sum, a wrap of whole turns
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ UW+2:0] uwf_sum_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign uwf_diff = uwf_angle - uwf_prev;
+  assign uwf_unwrapped_next = (uwf_count == 3'd0) ? {{(UW - 16) {uwf_angle[15]}}, uwf_angle} :
+                                                    uwf_unwrapped_s1 + {{(UW - 16) {uwf_diff[15]}}, uwf_diff};
+  assign uwf_sum_next = uwf_sum + {{3{uwf_unwrapped_s1[UW-1]}}, uwf_unwrapped_s1};
+
+  // unwrap each segment angle against the previous one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uwf_count <= 3'd0;
+      uwf_prev <= 16'd0;
+      uwf_unwrapped_s1 <= {UW{1'b0}};
+      uwf_weight_s1 <= 5'sd0;
+      uwf_valid_s1 <= 1'b0;
+      uwf_last_s1 <= 1'b0;
+    end else begin
+      uwf_valid_s1 <= 1'b0;
+      uwf_last_s1  <= 1'b0;
+      if (uwf_clear) begin
+        uwf_count <= 3'd0;
+      end else if (uwf_valid) begin
+        uwf_count <= uwf_count + 3'd1;
+        uwf_prev <= uwf_angle;
+        uwf_unwrapped_s1 <= uwf_unwrapped_next;
+        uwf_weight_s1 <= $signed({1'b0, uwf_count, 1'b0}) - 5'sd7;
+        uwf_valid_s1 <= 1'b1;
+        uwf_last_s1 <= (uwf_count == LAST_SEGMENT);
+      end
+    end
+  end
+
+  // weighted line fit, the product is registered before it is summed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uwf_product_s2 <= {(UW + 5) {1'b0}};
+      uwf_valid_s2 <= 1'b0;
+      uwf_last_s2 <= 1'b0;
+      uwf_fit <= {AW{1'b0}};
+      uwf_sum <= {(UW + 3) {1'b0}};
+      uwf_mag_sum <= 23'd0;
+      uwf_last_s3 <= 1'b0;
+      uwf_step_product_s4 <= {(AW + 17) {1'b0}};
+      uwf_last_s4 <= 1'b0;
+      uwf_done <= 1'b0;
+      uwf_step <= 24'd0;
+      uwf_mid <= 24'd0;
+      uwf_level <= 20'd0;
+    end else begin
+      uwf_product_s2 <= uwf_unwrapped_s1 * uwf_weight_s1;
+      uwf_valid_s2 <= uwf_valid_s1;
+      uwf_last_s2 <= uwf_last_s1;
+      uwf_last_s3 <= uwf_valid_s2 && uwf_last_s2;
+      uwf_last_s4 <= uwf_last_s3;
+
+      if (uwf_clear) begin
+        uwf_fit <= {AW{1'b0}};
+        uwf_sum <= {(UW + 3) {1'b0}};
+        uwf_mag_sum <= 23'd0;
+        uwf_done <= 1'b0;
+      end else begin
+        if (uwf_valid_s1) begin
+          uwf_sum <= uwf_sum_next;
+        end
+        if (uwf_valid_s2) begin
+          uwf_fit <= uwf_fit + {{(AW - UW - 5) {uwf_product_s2[UW+4]}}, uwf_product_s2};
+        end
+        if (uwf_valid) begin
+          uwf_mag_sum <= uwf_mag_sum + {3'd0, uwf_mag};
+        end
+      end
+
+      uwf_step_product_s4 <= uwf_fit * $signed({1'b0, FIT_SCALE});
+      if (uwf_last_s4) begin
+        uwf_step  <= uwf_step_product_s4[39:16];
+        // mean of the segment angles, the phase at the uw centre
+        uwf_mid   <= {uwf_sum[18:0], 5'd0};
+        uwf_level <= uwf_mag_sum[22:3];
+        uwf_done  <= 1'b1;
+      end
+    end
+  end
+
+endmodule

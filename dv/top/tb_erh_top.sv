@@ -1,0 +1,516 @@
+`timescale 1ns / 1ps
+
+module tb_erh_top;
+
+  import erh_tb_pkg::*;
+  import erh_bfm_pkg::*;
+
+  parameter ENGINES = 8;
+  parameter MAX_K = 6144;
+  parameter LLR_WIDTH = 6;
+
+  `include "erh_regmap.vh"
+
+  localparam real CLOCK_PERIOD = 2.778;
+  localparam int LEAD_IN = 6000;
+  localparam int SHORT_LEAD_IN = 600;
+  localparam int TRAILER = 800;
+  localparam int REPORT_WAIT = 60000;
+  localparam int RESPONSE_SLVERR = 2;
+  localparam real TIMING_TOLERANCE = 0.25;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  logic test_mode = 0;
+
+  erh_axil_if axil (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  erh_sample_if samples (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic        out_tvalid;
+  logic        out_tready;
+  logic [63:0] out_tdata;
+  logic [ 7:0] out_tkeep;
+  logic        out_tlast;
+  logic [ 0:0] out_tuser;
+  logic        irq;
+
+  always #(CLOCK_PERIOD / 2.0) clk = ~clk;
+
+  erh_top #(
+      .ENGINES  (ENGINES),
+      .MAX_K    (MAX_K),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .test_mode           (test_mode),
+      .s_axis_sample_tvalid(samples.tvalid),
+      .s_axis_sample_tready(samples.tready),
+      .s_axis_sample_tdata (samples.tdata),
+      .s_axis_sample_tlast (samples.tlast),
+      .s_axil_awvalid      (axil.awvalid),
+      .s_axil_awready      (axil.awready),
+      .s_axil_awaddr       (axil.awaddr),
+      .s_axil_awprot       (3'b000),
+      .s_axil_wvalid       (axil.wvalid),
+      .s_axil_wready       (axil.wready),
+      .s_axil_wdata        (axil.wdata),
+      .s_axil_wstrb        (axil.wstrb),
+      .s_axil_bvalid       (axil.bvalid),
+      .s_axil_bready       (axil.bready),
+      .s_axil_bresp        (axil.bresp),
+      .s_axil_arvalid      (axil.arvalid),
+      .s_axil_arready      (axil.arready),
+      .s_axil_araddr       (axil.araddr),
+      .s_axil_arprot       (3'b000),
+      .s_axil_rvalid       (axil.rvalid),
+      .s_axil_rready       (axil.rready),
+      .s_axil_rdata        (axil.rdata),
+      .s_axil_rresp        (axil.rresp),
+      .m_axis_out_tvalid   (out_tvalid),
+      .m_axis_out_tready   (out_tready),
+      .m_axis_out_tdata    (out_tdata),
+      .m_axis_out_tkeep    (out_tkeep),
+      .m_axis_out_tlast    (out_tlast),
+      .m_axis_out_tuser    (out_tuser),
+      .irq                 (irq)
+  );
+
+  erh_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(out_tvalid),
+      .tready(out_tready),
+      .tdata (out_tdata),
+      .tkeep (out_tkeep),
+      .tlast (out_tlast),
+      .tuser (out_tuser)
+  );
+
+  // test state
+
+  string test_name;
+  int seed;
+  longint cycle = 0;
+  longint watchdog_limit;
+  int failures = 0;
+  int checked_packets = 0;
+  int next_slot = 0;
+  int dump_file = 0;
+  erh_rng rng;
+  erh_axil_host host;
+  erh_sample_source driver;
+  erh_transmitter tx;
+  erh_plan_model model;
+  erh_expect expected[$];
+  erh_expect history[$];
+  real floor_settled = -1.0;
+  real noise_rms = 181.0;
+
+  always @(posedge clk) cycle++;
+
+  always @(negedge rst_n) if (driver != null) driver.accepted = 0;
+
+  // Failures are counted and $error is raised once at the end, because a run
+  // under Verilator stops at its first $error.
+  function automatic void fail(string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    failures++;
+  endfunction
+
+  // cycle watchdog
+
+  initial begin
+    if (!$value$plusargs("ERH_WATCHDOG=%d", watchdog_limit)) watchdog_limit = 2_000_000;
+    wait (cycle >= watchdog_limit);
+    $display("TEST FAILED");
+    $error("watchdog: %0d cycles without finishing %s", watchdog_limit, test_name);
+    $finish;
+  end
+
+  // test steps
+
+  class erh_top_test;
+
+    // reset and configuration
+
+    task apply_reset(int cycles = 8);
+      @(posedge clk);
+      rst_n <= 0;
+      driver.stop = 1;
+      repeat (cycles) @(posedge clk);
+      rst_n <= 1;
+      @(posedge clk);
+      model.reset();
+      next_slot = 0;
+    endtask
+
+    task enable_block();
+      host.write_ok(ERH_REG_CTRL, 32'h1);
+    endtask
+
+    function int size_index_of(int kbits);
+      bit [5:0] found;
+      found = erh_size_lookup_valid_index(kbits[15:0]);
+      return int'(found[4:0]);
+    endfunction
+
+    task write_entry(erh_entry entry, int slot);
+      bit [11:0] base;
+      base = ERH_REG_PLAN_BASE + 12'(16 * slot);
+      host.write_ok(base + 12'(ERH_PLAN_WORD_START), entry.start);
+      host.write_ok(base + 12'(ERH_PLAN_WORD_APLEN), {16'd0, entry.aplen});
+      host.write_ok(base + 12'(ERH_PLAN_WORD_FORMAT), {12'd0, entry.modcod, entry.kbits});
+      host.write_ok(base + 12'(ERH_PLAN_WORD_TERMINAL), {16'd0, entry.terminal});
+    endtask
+
+    // writes the entries, commits them and adds their predictions
+    task commit_entries(erh_entry entries[$], erh_burst bursts[$]);
+      erh_expect prediction;
+      foreach (entries[n]) begin
+        entries[n].slot = next_slot % ERH_RING_DEPTH;
+        write_entry(entries[n], entries[n].slot);
+        next_slot++;
+      end
+      host.write_ok(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)));
+      foreach (entries[n]) begin
+        entries[n].commit_time = driver.accepted;
+        prediction = model.predict(entries[n], bursts, entries[n].commit_time);
+        if (model.problem != "") fail({"test setup: ", model.problem});
+        model.problem = "";
+        expected.push_back(prediction);
+        history.push_back(prediction);
+        log_entry(prediction);
+      end
+    endtask
+
+    // bursts and captures
+
+    function erh_burst make_burst(int modcod, int kbits, real esn0_db, real freq);
+      erh_burst burst;
+      burst = new(modcod, size_index_of(kbits));
+      burst.esn0_db = esn0_db;
+      burst.freq = freq;
+      burst.fill_random(rng);
+      tx.build(burst);
+      return burst;
+    endfunction
+
+    function erh_capture make_capture(int samples, longint base_time);
+      erh_capture capture;
+      capture = new(samples, base_time, rng);
+      capture.noise_rms = noise_rms;
+      return capture;
+    endfunction
+
+    // ends the capture with tlast on the sample at last_time
+    function void close_capture(erh_capture capture, longint last_time);
+      int index;
+      index = int'(last_time - capture.base_time);
+      capture.last[index] = 1;
+      capture.finish();
+    endfunction
+
+    // scenario and report dump for the model
+
+    function void log_entry(erh_expect prediction);
+      if (dump_file == 0) return;
+      $fdisplay(dump_file, "entry %0d %0d %0d %0d %0d %0d %0d", prediction.entry.slot,
+                prediction.entry.start, prediction.entry.aplen, prediction.entry.modcod,
+                prediction.entry.kbits, prediction.entry.terminal, prediction.entry.commit_time);
+    endfunction
+
+    function void log_burst(erh_burst burst);
+      string bits;
+      if (dump_file == 0) return;
+      bits = "";
+      for (int n = 0; n < burst.payload.size(); n += 4) begin
+        bits = {
+          bits,
+          $sformatf(
+              "%h",
+              {
+                (n + 3 < burst.payload.size()) ? burst.payload[n+3] : 1'b0,
+                (n + 2 < burst.payload.size()) ? burst.payload[n+2] : 1'b0,
+                (n + 1 < burst.payload.size()) ? burst.payload[n+1] : 1'b0,
+                burst.payload[n]
+              }
+          )
+        };
+      end
+      $fdisplay(dump_file, "burst %0d %0d %0d %0d %f %f %s", burst.uw_time, burst.modcod, burst.k,
+                burst.length, burst.esn0_db, burst.freq, bits);
+      if ($test$plusargs("ERH_DUMP_SYMBOLS")) begin
+        foreach (burst.sym_i[n])
+        $fdisplay(dump_file, "symbol %0d %.5f %.5f", n, burst.sym_i[n], burst.sym_q[n]);
+      end
+    endfunction
+
+    function void log_event(string what, longint value);
+      if (dump_file != 0) $fdisplay(dump_file, "%s %0d", what, value);
+    endfunction
+
+    function void log_packet(erh_packet packet);
+      string line;
+      if (dump_file == 0) return;
+      line = "packet";
+      foreach (packet.data[b])
+      line = {line, $sformatf(" %h:%h:%0d", packet.data[b], packet.keep[b], packet.user[b])};
+      $fdisplay(dump_file, "%s", line);
+    endfunction
+
+    // scoreboard
+
+    function bit near(real value, real target, real tolerance);
+      return (value >= target - tolerance) && (value <= target + tolerance);
+    endfunction
+
+    function real signed16(bit [15:0] value);
+      return real'($signed(value));
+    endfunction
+
+    function void check_report(erh_report report, erh_expect want);
+      string tag;
+      bit detected;
+      real uw_error;
+      real timing;
+      bit mismatch;
+
+      mismatch = 0;
+      tag = $sformatf("slot %0d", want.entry.slot);
+      if (report.slot != 6'(want.entry.slot))
+        fail($sformatf("%s: report carries slot %0d", tag, report.slot));
+      if (report.start != want.entry.start || report.aplen != want.entry.aplen
+          || report.terminal != want.entry.terminal || report.kbits != want.entry.kbits
+          || report.modcod != want.entry.modcod) begin
+        fail($sformatf("%s: entry fields differ: %s", tag, report.text()));
+      end
+
+      if (!want.any_outcome && report.outcome != want.outcome) begin
+        fail($sformatf(
+             "%s: outcome %0d, %0d expected (%s)", tag, report.outcome, want.outcome, report.text()
+             ));
+        if (want.burst != null && report.payload.size() == want.burst.payload.size()) begin
+          int errors;
+          errors = 0;
+          foreach (report.payload[n]) if (report.payload[n] != want.burst.payload[n]) errors++;
+          $display("%s: %0d of %0d payload bits differ", tag, errors, report.payload.size());
+        end
+        mismatch = 1;
+      end
+      if (report.outcome == ERH_OUTCOME_BANKED || report.outcome == 3'd6) begin
+        fail($sformatf("%s: outcome code %0d is not reportable", tag, report.outcome));
+      end
+      if (report.reason != want.reason && report.outcome == ERH_OUTCOME_REJECTED) begin
+        fail($sformatf("%s: reason %0d, %0d expected", tag, report.reason, want.reason));
+      end
+      if (report.outcome != ERH_OUTCOME_REJECTED && report.reason != 0) begin
+        fail($sformatf("%s: reason %0d on outcome %0d", tag, report.reason, report.outcome));
+      end
+      if (report.crc_ok != (report.outcome == ERH_OUTCOME_DECODED)) begin
+        fail($sformatf("%s: CRC_OK %0d on outcome %0d", tag, report.crc_ok, report.outcome));
+      end
+
+      detected = report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED,
+                                        ERH_OUTCOME_TRUNCATED, ERH_OUTCOME_DROPPED};
+      if (!detected && (report.uw_time != 0 || report.metric != 0)) begin
+        fail($sformatf("%s: UW time or metric set without a detection", tag));
+      end
+      if (report.outcome != ERH_OUTCOME_DECODED && report.outcome != ERH_OUTCOME_CRC_FAILED
+          && (report.fade || report.iterations != 0 || report.esn0 != 0 || report.freq != 0
+              || report.timing != 0)) begin
+        fail($sformatf("%s: measurement fields set on outcome %0d", tag, report.outcome));
+      end
+      if (want.any_outcome) return;
+
+      // UW time within one sample of the truth, metric nonzero
+      if (want.burst != null && detected) begin
+        uw_error = real'(longint'(report.uw_time) - longint'(want.burst.uw_time[31:0]));
+        if (!near(uw_error, 0.0, 1.0)) begin
+          fail($sformatf("%s: UW time %0d, truth %0d", tag, report.uw_time, want.burst.uw_time));
+        end
+        if (report.metric == 0) fail($sformatf("%s: zero metric on a detection", tag));
+      end
+
+      if (report.outcome != ERH_OUTCOME_DECODED || mismatch) return;
+      if (report.iterations != want.iterations) begin
+        fail($sformatf(
+             "%s: %0d half-iterations, %0d expected", tag, report.iterations, want.iterations));
+      end
+      if (report.payload.size() != want.burst.payload.size()) begin
+        fail($sformatf(
+             "%s: payload of %0d bits, %0d expected",
+             tag,
+             report.payload.size(),
+             want.burst.payload.size()
+             ));
+      end else begin
+        foreach (report.payload[n]) begin
+          if (report.payload[n] != want.burst.payload[n]) begin
+            fail($sformatf("%s: payload differs first at bit %0d", tag, n));
+            break;
+          end
+        end
+      end
+
+      // Measurements are held to tolerances against the transmitted truth until a
+      // bit-exact front-end model exists.
+      if (!near(signed16(report.esn0) / 256.0, want.burst.esn0_db, 1.5)) begin
+        fail($sformatf(
+             "%s: Es/N0 %.2f dB, truth %.2f dB",
+             tag,
+             signed16(
+                 report.esn0
+             ) / 256.0,
+             want.burst.esn0_db
+             ));
+      end
+      if (!near(signed16(report.freq) / 65536.0, want.burst.freq, 0.005)) begin
+        fail($sformatf(
+             "%s: frequency %.4f, truth %.4f of the symbol rate",
+             tag,
+             signed16(
+                 report.freq
+             ) / 65536.0,
+             want.burst.freq
+             ));
+      end
+      // bursts sit on the sample grid, so the fractional timing truth is zero
+      timing = signed16(report.timing) / 4096.0;
+      if (!near(timing, 0.0, TIMING_TOLERANCE)) begin
+        fail($sformatf("%s: timing %.3f samples, truth 0", tag, timing));
+      end
+      if (report.fade) fail($sformatf("%s: fade flag on a burst without fade", tag));
+    endfunction
+
+    // Waits for every predicted packet, counting idle cycles once the input has
+    // stopped. A packet that is still missing is reported once and stays
+    // expected, so a late one lines up.
+    task collect(int wait_cycles = REPORT_WAIT);
+      erh_packet packet;
+      erh_report report;
+      erh_expect want;
+      int idle;
+
+      idle = 0;
+      while (expected.size() != 0 && idle < wait_cycles) begin
+        @(posedge clk);
+        if (!driver.busy) idle++;
+        while (u_sink.packets.size() != 0) begin
+          packet = u_sink.packets.pop_front();
+          log_packet(packet);
+          idle = 0;
+          checked_packets++;
+          report = new();
+          if (!report.parse(packet)) fail($sformatf("packet shape: %s", report.error));
+          if (expected.size() == 0) begin
+            fail($sformatf("packet without a committed entry: %s", report.text()));
+            continue;
+          end
+          want = expected.pop_front();
+          check_report(report, want);
+        end
+      end
+      foreach (expected[n]) begin
+        bit [31:0] status_word;
+        if (expected[n].overdue) continue;
+        expected[n].overdue = 1;
+        host.read_ok(ERH_REG_STATUS, status_word);
+        fail($sformatf(
+             "report for slot %0d did not arrive within %0d idle cycles, STATUS %h",
+             expected[n].entry.slot,
+             wait_cycles,
+             status_word
+             ));
+      end
+    endtask
+    // no packet may appear within the given cycles
+    task expect_silence(int wait_cycles, string why);
+      repeat (wait_cycles) @(posedge clk);
+      if (u_sink.packets.size() != 0) begin
+        fail($sformatf("%s: %0d unexpected packets", why, u_sink.packets.size()));
+        u_sink.packets.delete();
+      end
+    endtask
+
+    task wait_driver();
+      wait (!driver.busy);
+    endtask
+
+    function int count_outcome(erh_expect list[$], bit [2:0] outcome);
+      int total;
+      total = 0;
+      foreach (list[n]) if (list[n].outcome == outcome && !list[n].any_outcome) total++;
+      return total;
+    endfunction
+
+    // settles the noise floor once, then reuses it after every reset
+    task settle_floor(int samples);
+      erh_capture capture;
+      bit [31:0] value;
+      if (floor_settled >= 0.0) begin
+        host.write_ok(ERH_REG_FLOOR_INIT, 32'(longint'(floor_settled)));
+        samples = SHORT_LEAD_IN;
+      end
+      capture = make_capture(samples, driver.accepted);
+      capture.finish();
+      driver.play(capture);
+      repeat (64) @(posedge clk);
+      host.read_ok(ERH_REG_FLOOR, value);
+      if (floor_settled < 0.0) floor_settled = real'(value);
+      $display("noise floor %0d after %0d samples", value, samples);
+    endtask
+
+    `include "tb_erh_top_tests.svh"
+
+  endclass
+
+  erh_top_test test;
+
+  initial begin
+    if (!$value$plusargs("ERH_TEST=%s", test_name)) test_name = "decode_k1024";
+    if (!$value$plusargs("ERH_SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("ERH_NOISE_RMS=%f", noise_rms)) noise_rms = 181.0;
+    begin
+      string dump_path;
+      if ($value$plusargs("ERH_DUMP=%s", dump_path)) dump_file = $fopen(dump_path, "w");
+      if (dump_file != 0) $fdisplay(dump_file, "build %0d %0d %0d", ENGINES, MAX_K, LLR_WIDTH);
+    end
+    rng = new(64'(seed));
+    host = new(axil);
+    driver = new(samples);
+    if (!$value$plusargs("ERH_INTERVAL=%d", driver.regular_interval))
+      driver.regular_interval = ERH_CLOCKS_PER_SAMPLE;
+    tx = new();
+    model = new(MAX_K);
+    u_sink.reseed(64'(seed) + 64'd77);
+    $display("test %s seed %0d ENGINES %0d MAX_K %0d LLR_WIDTH %0d", test_name, seed, ENGINES,
+             MAX_K, LLR_WIDTH);
+
+    test = new();
+    #0.5 rst_n = 0;
+    test.apply_reset(16);
+    test.run_test(test_name);
+    if (expected.size() != 0) begin
+      test.collect(REPORT_WAIT);
+      foreach (expected[n]) fail($sformatf("slot %0d never reported", expected[n].entry.slot));
+    end
+
+    if (host.errors != 0) failures += host.errors;
+    if (dump_file != 0) $fclose(dump_file);
+    $display("%0d packets checked", checked_packets);
+    if (failures == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $error("%0d checks failed", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,809 @@
+    // scenario helpers
+
+    function erh_entry entry_of(longint start, int aplen, int modcod, int kbits,
+                                          int terminal = 0);
+      erh_entry entry;
+      entry = new(start, aplen, modcod, kbits, terminal);
+      return entry;
+    endfunction
+
+    function void place(erh_capture capture, erh_burst burst, longint uw_time);
+      capture.add_burst(tx, burst, uw_time);
+      log_burst(burst);
+    endfunction
+
+    task run_capture(erh_capture capture, erh_entry entries[$], longint last_time);
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    task reset_and_forget(int cycles = 8);
+      apply_reset(cycles);
+      history.delete();
+      u_sink.packets.delete();
+      log_event("reset", 0);
+    endtask
+
+    // outcome counters against the reports checked since the last reset
+    task check_counters();
+      int detected;
+      foreach (history[n]) if (history[n].any_outcome) return;
+      detected = count_outcome(history, ERH_OUTCOME_DECODED)
+          + count_outcome(history, ERH_OUTCOME_CRC_FAILED)
+          + count_outcome(history, ERH_OUTCOME_TRUNCATED) + count_outcome(history, ERH_OUTCOME_DROPPED);
+      host.expect_read(ERH_REG_CNT_DETECTED, 32'(detected), '1, "CNT_DETECTED");
+      host.expect_read(ERH_REG_CNT_NOT_DETECTED, 32'(count_outcome(history, ERH_OUTCOME_NOT_DETECTED)),
+                         '1, "CNT_NOT_DETECTED");
+      host.expect_read(ERH_REG_CNT_DECODED, 32'(count_outcome(history, ERH_OUTCOME_DECODED)), '1,
+                         "CNT_DECODED");
+      host.expect_read(ERH_REG_CNT_CRC_FAILED, 32'(count_outcome(history, ERH_OUTCOME_CRC_FAILED)),
+                         '1, "CNT_CRC_FAILED");
+      host.expect_read(ERH_REG_CNT_TRUNCATED, 32'(count_outcome(history, ERH_OUTCOME_TRUNCATED)),
+                         '1, "CNT_TRUNCATED");
+      host.expect_read(ERH_REG_CNT_DROPPED, 32'(count_outcome(history, ERH_OUTCOME_DROPPED)), '1,
+                         "CNT_DROPPED");
+      host.expect_read(ERH_REG_CNT_REJECTED, 32'(count_outcome(history, ERH_OUTCOME_REJECTED)), '1,
+                         "CNT_REJECTED");
+      host.expect_read(ERH_REG_PLAN_CONS, 32'(next_slot % (2 * ERH_RING_DEPTH)), '1, "PLAN_CONS");
+    endtask
+
+    // one burst in a fresh capture, offset samples into its aperture
+    task single_burst(int modcod, int kbits, real esn0_db, real freq, int offset = 40);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+
+      base = driver.accepted;
+      burst = make_burst(modcod, kbits, esn0_db, freq);
+      uw_time = base + 300 + offset;
+      last_time = uw_time + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      entries.push_back(entry_of(base + 300, 128, modcod, kbits, 16'h0a00 + kbits / 64));
+      run_capture(capture, entries, last_time);
+    endtask
+
+    // decoding
+
+    task test_decode(int kbits);
+      real esn0_db;
+      real freq;
+      int modcod;
+      if (!$value$plusargs("ERH_ESN0=%f", esn0_db)) esn0_db = 8.0;
+      if (!$value$plusargs("ERH_FREQ=%f", freq)) freq = 0.01;
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      enable_block();
+      settle_floor(LEAD_IN);
+      single_burst(modcod, kbits, esn0_db, freq, int'(rng.below(80)));
+      check_counters();
+    endtask
+
+    task test_back_to_back();
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int offset;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      u_sink.ready_percent = 30;
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < 10; n++) begin
+        bursts.push_back(make_burst(0, 256, 6.0 + 6.0 * rng.uniform(), 0.04 * (rng.uniform() - 0.5)));
+        offset = 1 + int'(rng.below(100));
+        entries.push_back(entry_of(uw_time - offset, 128, 0, 256, n));
+        if (n < 9) uw_time += bursts[n].length + 2 * ERH_PILOT_SYMBOLS;
+      end
+      last_time = uw_time + bursts[9].length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + 2 * ERH_PILOT_SYMBOLS;
+      end
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    task test_noise_only();
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint last_time;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      burst = make_burst(0, 256, 10.0, 0.0);
+      last_time = base + 700 + burst.length + 300 + 256 + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, base + 700);
+      entries.push_back(entry_of(base + 200, 256, 0, 256, 1));
+      entries.push_back(entry_of(base + 640, 128, 0, 256, 2));
+      entries.push_back(entry_of(base + 700 + burst.length + 300, 256, 0, 256, 3));
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    // validation
+
+    task test_rejects();
+      erh_capture capture;
+      erh_burst first;
+      erh_burst second;
+      erh_entry entries[$];
+      longint base;
+      longint last_time;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      first = make_burst(0, 256, 10.0, 0.0);
+      second = make_burst(0, 256, 10.0, 0.0);
+      last_time = base + 2500 + second.length + 2600;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, first, base + 300);
+      place(capture, second, base + 2500);
+      entries.push_back(entry_of(base + 250, 128, 0, 256, 10));
+      entries.push_back(entry_of(base + 1300, 100, 12, 256, 11));
+      entries.push_back(entry_of(base + 1310, 0, 13, 256, 12));
+      entries.push_back(entry_of(base + 1320, 100, 0, 1000, 13));
+      entries.push_back(entry_of(base + 1400, 64, 0, 4096, 14));
+      entries.push_back(entry_of(base + 1500, 0, 0, 256, 15));
+      entries.push_back(entry_of(base + 1600, ERH_APERTURE_MAX + 1, 0, 256, 16));
+      entries.push_back(entry_of(base + 250, 128, 0, 256, 17));
+      entries.push_back(entry_of(base + 2450, 128, 0, 256, 18));
+      run_capture(capture, entries, last_time);
+
+      // an entry committed long after its start and after the bound
+      base = driver.accepted;
+      second = make_burst(0, 256, 10.0, 0.0);
+      last_time = base + 600 + second.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, second, base + 600);
+      entries.delete();
+      entries.push_back(entry_of(base - 1800, 128, 0, 256, 19));
+      entries.push_back(entry_of(base + 560, 128, 0, 256, 20));
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    // registers
+
+    task expect_write(bit [11:0] addr, bit [31:0] data, int want, string what,
+                                bit [3:0] strobe = 4'hf);
+      int status;
+      host.write(addr, data, status, strobe);
+      if (status != want) fail($sformatf("%s: write %h gave response %0d, %0d expected", what, addr,
+                                         status, want));
+    endtask
+
+    task expect_read_status(bit [11:0] addr, int want, string what);
+      bit [31:0] data;
+      int status;
+      host.read(addr, data, status);
+      if (status != want) fail($sformatf("%s: read %h gave response %0d, %0d expected", what, addr,
+                                         status, want));
+      if (want == RESPONSE_SLVERR && data != 0) fail($sformatf("%s: refused read returned %h", what,
+                                                               data));
+    endtask
+
+    function bit [31:0] reset_value(bit [11:0] addr);
+      case (addr)
+        ERH_REG_ID: return 32'h4552_4844;
+        ERH_REG_BUILD: return 32'(ENGINES) | (32'(MAX_K / 64) << 8) | (32'(LLR_WIDTH) << 16);
+        ERH_REG_AGC_TARGET: return 32'h200;
+        ERH_REG_AGC_CTRL: return 32'h0100_0008;
+        ERH_REG_FLOOR_INIT: return 32'h0001_0000;
+        ERH_REG_DET_K: return 32'h1f80;
+        ERH_REG_FLOOR_CTRL: return 32'hb;
+        ERH_REG_FLOOR_GATE: return 32'h20;
+        ERH_REG_DET_ENERGY: return 32'h0c;
+        ERH_REG_FADE_LEVEL: return 32'h40;
+        ERH_REG_RING_RATIO: return 32'h5b;
+        ERH_REG_EXT_SCALE: return 32'hb;
+        ERH_REG_ITER_CAP: return 32'h8;
+        ERH_REG_SYNC_TIMING: return 32'he08;
+        ERH_REG_SYNC_PHASE: return 32'hc06;
+        ERH_REG_AGC_GAIN: return 32'h100;
+        default: begin
+          if (addr >= ERH_REG_MARGIN_TABLE && addr < ERH_REG_MARGIN_TABLE + 12'd64) return 32'h8;
+          return 0;
+        end
+      endcase
+    endfunction
+
+    // every register and plan word except the live STATUS and FLOOR
+    task check_reset_values();
+      bit [11:0] addresses[$];
+      addresses = '{ERH_REG_ID, ERH_REG_BUILD, ERH_REG_CTRL, ERH_REG_IRQ_STATUS, ERH_REG_IRQ_ENABLE,
+                    ERH_REG_PLAN_PROD, ERH_REG_PLAN_CONS, ERH_REG_AGC_TARGET, ERH_REG_AGC_CTRL,
+                    ERH_REG_DC_CTRL, ERH_REG_FLOOR_INIT, ERH_REG_DET_K, ERH_REG_FLOOR_CTRL,
+                    ERH_REG_FLOOR_GATE, ERH_REG_DET_ENERGY, ERH_REG_FADE_LEVEL, ERH_REG_RING_RATIO,
+                    ERH_REG_EXT_SCALE, ERH_REG_ITER_CAP, ERH_REG_SYNC_TIMING, ERH_REG_SYNC_PHASE,
+                    ERH_REG_SAMPLE_TIME, ERH_REG_AGC_GAIN};
+      for (int n = 0; n < ERH_MODCOD_COUNT; n++) addresses.push_back(ERH_REG_MODCOD_THRESH + 12'(4 * n));
+      for (int n = 0; n < 16; n++) addresses.push_back(ERH_REG_MARGIN_TABLE + 12'(4 * n));
+      for (int a = ERH_REG_CNT_OVERRUN; a <= ERH_REG_CNT_REJECTED; a += 4) addresses.push_back(12'(a));
+      for (int n = 0; n < 4 * ERH_RING_DEPTH; n++) addresses.push_back(ERH_REG_PLAN_BASE + 12'(4 * n));
+      foreach (addresses[n])
+        host.expect_read(addresses[n], reset_value(addresses[n]),
+                         (addresses[n] == ERH_REG_BUILD) ? 32'h000f_ffff : '1, "reset value");
+      host.expect_read(ERH_REG_STATUS, 32'h0000_0400, 32'h007f_073f, "STATUS reset");
+    endtask
+
+    // writes two patterns and reads them back through the field mask
+    task check_rw(bit [11:0] addr, bit [31:0] mask, bit [31:0] restore, string what);
+      host.write_ok(addr, 32'h5a5a_5a5a);
+      host.expect_read(addr, 32'h5a5a_5a5a & mask, '1, what);
+      host.write_ok(addr, 32'ha5a5_a5a5);
+      host.expect_read(addr, 32'ha5a5_a5a5 & mask, '1, what);
+      host.write_ok(addr, restore);
+    endtask
+
+    task test_registers();
+      bit [31:0] value;
+      erh_entry entries[$];
+
+      check_reset_values();
+
+      // read and write
+      check_rw(ERH_REG_IRQ_ENABLE, 32'h3f, reset_value(ERH_REG_IRQ_ENABLE), "IRQ_ENABLE");
+      check_rw(ERH_REG_AGC_TARGET, 32'hffff, reset_value(ERH_REG_AGC_TARGET), "AGC_TARGET");
+      check_rw(ERH_REG_AGC_CTRL, 32'h0fff_000f, reset_value(ERH_REG_AGC_CTRL), "AGC_CTRL");
+      check_rw(ERH_REG_DC_CTRL, 32'hf, reset_value(ERH_REG_DC_CTRL), "DC_CTRL");
+      check_rw(ERH_REG_FLOOR_INIT, 32'hff_ffff, reset_value(ERH_REG_FLOOR_INIT), "FLOOR_INIT");
+      check_rw(ERH_REG_DET_K, 32'hffff, reset_value(ERH_REG_DET_K), "DET_K");
+      check_rw(ERH_REG_FLOOR_CTRL, 32'hf, reset_value(ERH_REG_FLOOR_CTRL), "FLOOR_CTRL");
+      check_rw(ERH_REG_FLOOR_GATE, 32'hff, reset_value(ERH_REG_FLOOR_GATE), "FLOOR_GATE");
+      check_rw(ERH_REG_DET_ENERGY, 32'hff, reset_value(ERH_REG_DET_ENERGY), "DET_ENERGY");
+      check_rw(ERH_REG_FADE_LEVEL, 32'hff, reset_value(ERH_REG_FADE_LEVEL), "FADE_LEVEL");
+      check_rw(ERH_REG_RING_RATIO, 32'hff, reset_value(ERH_REG_RING_RATIO), "RING_RATIO");
+      check_rw(ERH_REG_SYNC_TIMING, 32'h1f1f, reset_value(ERH_REG_SYNC_TIMING), "SYNC_TIMING");
+      check_rw(ERH_REG_SYNC_PHASE, 32'h1f1f, reset_value(ERH_REG_SYNC_PHASE), "SYNC_PHASE");
+      for (int n = 0; n < ERH_MODCOD_COUNT; n++)
+        check_rw(ERH_REG_MODCOD_THRESH + 12'(4 * n), 32'hffff, 0, "MODCOD_THRESH");
+      for (int n = 0; n < 16; n++)
+        check_rw(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h1f, 32'h8, "MARGIN_TABLE");
+      for (int n = 0; n < 4; n++)
+        check_rw(ERH_REG_PLAN_BASE + 12'(16 * 5 + 4 * n), (n == 1 || n == 3) ? 32'hffff :
+                     (n == 2) ? 32'hf_ffff : '1, 0, "plan entry word");
+
+      // stored limits
+      host.write_ok(ERH_REG_ITER_CAP, 0);
+      host.expect_read(ERH_REG_ITER_CAP, 1, '1, "ITER_CAP of 0");
+      host.write_ok(ERH_REG_ITER_CAP, 31);
+      host.expect_read(ERH_REG_ITER_CAP, 16, '1, "ITER_CAP above 16");
+      host.write_ok(ERH_REG_ITER_CAP, 5);
+      host.expect_read(ERH_REG_ITER_CAP, 5, '1, "ITER_CAP");
+      host.write_ok(ERH_REG_ITER_CAP, reset_value(ERH_REG_ITER_CAP));
+      host.write_ok(ERH_REG_EXT_SCALE, 29);
+      host.expect_read(ERH_REG_EXT_SCALE, 16, '1, "EXT_SCALE above 16");
+      host.write_ok(ERH_REG_EXT_SCALE, reset_value(ERH_REG_EXT_SCALE));
+      host.expect_read(ERH_REG_EXT_SCALE, reset_value(ERH_REG_EXT_SCALE), '1, "EXT_SCALE");
+
+      // byte strobes
+      host.write_ok(ERH_REG_AGC_TARGET, 32'h1234);
+      expect_write(ERH_REG_AGC_TARGET, 32'h0000_5678, 0, "strobed byte", 4'b0001);
+      host.expect_read(ERH_REG_AGC_TARGET, 32'h1278, '1, "AGC_TARGET after a byte write");
+      host.write_ok(ERH_REG_AGC_TARGET, reset_value(ERH_REG_AGC_TARGET));
+
+      // read-only, unmapped and aliased addresses
+      expect_write(ERH_REG_ID, 32'h0, 0, "write to ID");
+      host.expect_read(ERH_REG_ID, 32'h4552_4844, '1, "ID after a write");
+      expect_write(ERH_REG_SAMPLE_TIME, 32'h55, 0, "write to SAMPLE_TIME");
+      host.expect_read(ERH_REG_SAMPLE_TIME, 0, '1, "SAMPLE_TIME after a write");
+      expect_write(12'h02c, 32'h1, RESPONSE_SLVERR, "unmapped write");
+      expect_read_status(12'h02c, RESPONSE_SLVERR, "unmapped read");
+      expect_read_status(12'h200, RESPONSE_SLVERR, "unmapped read");
+      host.expect_read(ERH_REG_ITER_CAP | 12'h3, 8, '1, "address bits 1:0 ignored");
+
+      // owned entries and the producer index, while nothing is issued
+      entries.push_back(entry_of(1000, 64, 12, 256, 1));
+      entries.push_back(entry_of(2000, 64, 0, 1000, 2));
+      entries.push_back(entry_of(3000, 0, 0, 256, 3));
+      foreach (entries[n]) begin
+        entries[n].slot = n;
+        write_entry(entries[n], n);
+      end
+      host.write_ok(ERH_REG_PLAN_PROD, 3);
+      next_slot = 3;
+      host.expect_read(ERH_REG_STATUS, 32'h0003_0000, 32'h007f_0400, "STATUS with three pending");
+      expect_write(ERH_REG_PLAN_BASE + 12'd16, 32'h77, RESPONSE_SLVERR, "write to an owned entry");
+      host.expect_read(ERH_REG_PLAN_BASE + 12'd16, 2000, '1, "owned entry unchanged");
+      expect_write(ERH_REG_PLAN_BASE + 12'(16 * 3), 32'h77, 0, "write to a free entry");
+      host.write_ok(ERH_REG_PLAN_BASE + 12'(16 * 3), 0);
+      expect_write(ERH_REG_PLAN_PROD, 65, RESPONSE_SLVERR, "overfilling producer index");
+      expect_write(ERH_REG_PLAN_PROD, 2, RESPONSE_SLVERR, "producer index moved back");
+      host.expect_read(ERH_REG_PLAN_PROD, 3, '1, "PLAN_PROD after refused writes");
+      expect_write(ERH_REG_PLAN_PROD, 3, 0, "producer index rewritten");
+      expect_write(ERH_REG_PLAN_PROD, 40, 0, "producer index with byte 0 off", 4'b1110);
+      host.expect_read(ERH_REG_PLAN_PROD, 3, '1, "PLAN_PROD after an unstrobed write");
+
+      // the entries resolve as rejected once enabled
+      foreach (entries[n]) begin
+        erh_expect prediction;
+        erh_burst none[$];
+        entries[n].commit_time = 0;
+        prediction = model.predict(entries[n], none, 0);
+        log_entry(prediction);
+        expected.push_back(prediction);
+        history.push_back(prediction);
+      end
+      if (irq) fail("irq high with every cause masked");
+      enable_block();
+      collect(20000);
+      repeat (20) @(posedge clk);
+      check_counters();
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h29, '1, "IRQ_STATUS after rejected reports");
+      host.expect_read(ERH_REG_STATUS, 32'h0000_0400, 32'h007f_0700, "STATUS when drained");
+      if (irq) fail("irq high with every cause masked");
+      host.write_ok(ERH_REG_IRQ_ENABLE, 32'h8);
+      repeat (2) @(posedge clk);
+      if (!irq) fail("irq low with REJECTED set and enabled");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'h0);
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h29, '1, "IRQ_STATUS after writing zero");
+      expect_write(ERH_REG_IRQ_STATUS, 32'h8, 0, "clearing REJECTED", 4'b0010);
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h29, '1, "IRQ_STATUS after an unstrobed clear");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'h8);
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h21, '1, "IRQ_STATUS after clearing REJECTED");
+      repeat (2) @(posedge clk);
+      if (irq) fail("irq high after its cause was cleared");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'h3f);
+      host.expect_read(ERH_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS cleared");
+
+      // counters clear on any write
+      expect_write(ERH_REG_CNT_REJECTED, 32'h0, 0, "counter clear", 4'b0000);
+      host.expect_read(ERH_REG_CNT_REJECTED, 0, '1, "CNT_REJECTED cleared");
+      history.delete();
+
+      // saturation counted once per sample at either rail
+      begin
+        erh_capture capture;
+        capture = make_capture(64, driver.accepted);
+        capture.finish();
+        for (int n = 0; n < 64; n++) begin
+          case (n % 4)
+            0: capture.words[n] = {12'd0, 12'h800};
+            1: capture.words[n] = {12'h7ff, 12'd5};
+            2: capture.words[n] = {12'h800, 12'h7ff};
+            default: capture.words[n] = {12'd3, 12'hffd};
+          endcase
+        end
+        driver.play(capture);
+        repeat (40) @(posedge clk);
+        host.expect_read(ERH_REG_CNT_SATURATION, 48, '1, "CNT_SATURATION");
+        host.expect_read(ERH_REG_SAMPLE_TIME, 64, '1, "SAMPLE_TIME after 64 samples");
+        host.write_ok(ERH_REG_CNT_SATURATION, 32'hffff_ffff);
+        host.expect_read(ERH_REG_CNT_SATURATION, 0, '1, "CNT_SATURATION cleared");
+      end
+
+      // a read and a write at once
+      fork
+        host.write_ok(ERH_REG_FADE_LEVEL, 32'h33);
+      join_none
+      begin
+        int read_status;
+        host.read(ERH_REG_ID, value, read_status);
+        if (read_status != 0 || value != 32'h4552_4844) fail("read beside a write");
+      end
+      repeat (40) @(posedge clk);
+      host.expect_read(ERH_REG_FADE_LEVEL, 32'h33, '1, "FADE_LEVEL written beside a read");
+    endtask
+
+    // resets
+
+    // releases reset and presents a read of ID in the first clock after it
+    task release_with_access(int cycles);
+      bit [31:0] value;
+      int status;
+      @(posedge clk);
+      rst_n <= 0;
+      driver.stop = 1;
+      repeat (cycles) @(posedge clk);
+      wait (!host.busy);
+      rst_n <= 1;
+      host.start_now = 1;
+      host.read(ERH_REG_ID, value, status);
+      if (status != 0 || value != 32'h4552_4844) begin
+        fail($sformatf("read in the first clock after reset gave %h, response %0d", value, status));
+      end
+      host.start_now = 1;
+      host.write(ERH_REG_CTRL, 32'h1, status);
+      if (status != 0) fail("write right after reset refused");
+      model.reset();
+      next_slot = 0;
+      history.delete();
+      expected.delete();
+      log_event("reset", 0);
+    endtask
+
+    task expect_cleared(string why);
+      host.expect_read(ERH_REG_PLAN_PROD, 0, '1, why);
+      host.expect_read(ERH_REG_PLAN_CONS, 0, '1, why);
+      host.expect_read(ERH_REG_STATUS, 32'h0000_0400, 32'h007f_073f, why);
+      host.expect_read(ERH_REG_IRQ_STATUS, 0, '1, why);
+      for (int a = ERH_REG_CNT_OVERRUN; a <= ERH_REG_CNT_REJECTED; a += 4)
+        host.expect_read(12'(a), 0, '1, why);
+      host.expect_read(ERH_REG_PLAN_BASE, 0, '1, why);
+    endtask
+
+    // starts one burst and returns once it is playing
+    task start_burst(output longint uw_time, output int length);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint last_time;
+
+      base = driver.accepted;
+      burst = make_burst(0, 1024, 10.0, 0.0);
+      uw_time = base + 300;
+      length = burst.length;
+      last_time = uw_time + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      entries.push_back(entry_of(base + 260, 128, 0, 1024, 7));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+    endtask
+
+    task recover(string after_what);
+      expect_silence(2000, after_what);
+      expect_cleared(after_what);
+      u_sink.ready_percent = 100;
+      settle_floor(LEAD_IN);
+      single_burst(0, 256, 10.0, 0.0);
+      check_counters();
+    endtask
+
+    task test_resets();
+      longint uw_time;
+      int length;
+
+      // alone
+      release_with_access(8);
+      expect_cleared("after a reset alone");
+      settle_floor(LEAD_IN);
+
+      // in mid-burst
+      start_burst(uw_time, length);
+      wait (driver.accepted >= uw_time + length / 2);
+      release_with_access(3);
+      wait_driver();
+      recover("reset in mid-burst");
+
+      // in mid-decode, once the burst has been received
+      start_burst(uw_time, length);
+      wait_driver();
+      begin
+        bit [31:0] status_word;
+        int polls;
+        polls = 0;
+        do begin
+          host.read_ok(ERH_REG_STATUS, status_word);
+          polls++;
+        end while (!status_word[9] && polls < 2000 && u_sink.packets.size() == 0);
+        if (!status_word[9]) fail("decoder never seen running before the reset");
+      end
+      release_with_access(5);
+      recover("reset in mid-decode");
+
+      // in mid-packet, with the sink nearly stalled
+      u_sink.ready_percent = 2;
+      start_burst(uw_time, length);
+      wait (u_sink.current.data.size() >= 6);
+      release_with_access(4);
+      if (u_sink.cut_packets == 0) fail("no packet was cut by the reset");
+      recover("reset in mid-packet");
+
+      // in mid-access, with the write response held back
+      host.bready_delay = 30;
+      fork
+        begin
+          int status;
+          host.write(ERH_REG_DET_K, 32'h0777, status);
+          if (status != HOST_ABORTED) fail("write cut by reset still completed");
+        end
+      join_none
+      wait (axil.bvalid);
+      repeat (3) @(posedge clk);
+      @(posedge clk);
+      rst_n <= 0;
+      wait (!host.busy);
+      host.bready_delay = 0;
+      release_with_access(2);
+      host.expect_read(ERH_REG_DET_K, reset_value(ERH_REG_DET_K), '1, "DET_K back to reset after a cut write");
+      recover("reset in mid-access");
+    endtask
+
+    // sample spacing
+
+    task test_spacing();
+      erh_capture capture;
+      erh_entry entries[$];
+      bit [31:0] time_now;
+      bit [31:0] overruns;
+      longint offered;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+
+      driver.spacing = SPACING_JITTER;
+      single_burst(0, 1024, 8.0, -0.01);
+      driver.spacing = SPACING_GROUPED;
+      single_burst(0, 1024, 8.0, 0.015);
+      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "no overrun with jitter");
+      check_counters();
+
+      // sustained over-rate across an armed aperture, any outcome
+      driver.spacing = SPACING_OVER_RATE;
+      driver.over_rate_interval = 2;
+      capture = make_capture(12000, driver.accepted);
+      begin
+        erh_burst burst;
+        erh_expect prediction;
+        burst = make_burst(0, 256, 10.0, 0.0);
+        place(capture, burst, capture.base_time + 2000);
+        entries.push_back(entry_of(capture.base_time + 1950, 128, 0, 256, 9));
+        capture.finish();
+        commit_entries(entries, capture.bursts);
+        expected[expected.size()-1].any_outcome = 1;
+        log_event("free", expected[expected.size()-1].entry.slot);
+      end
+      offered = driver.accepted;
+      driver.play(capture);
+      offered = driver.accepted - offered;
+      repeat (100) @(posedge clk);
+      host.read_ok(ERH_REG_SAMPLE_TIME, time_now);
+      host.read_ok(ERH_REG_CNT_OVERRUN, overruns);
+      if (overruns == 0) fail("over-rate input counted no overrun");
+      if (longint'(time_now) + longint'(overruns) != driver.accepted) begin
+        fail($sformatf("SAMPLE_TIME %0d plus %0d overruns, %0d samples offered", time_now, overruns,
+                       driver.accepted));
+      end
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h2, 32'h2, "OVERRUN interrupt");
+
+      // the block carries on at the normal rate, on its own time
+      driver.spacing = SPACING_REGULAR;
+      driver.accepted = longint'(time_now);
+      begin
+        erh_capture tail;
+        tail = make_capture(2000, driver.accepted);
+        tail.finish();
+        fork
+          driver.play(tail);
+        join_none
+        collect();
+        wait_driver();
+      end
+      single_burst(0, 256, 10.0, 0.0);
+      host.expect_read(ERH_REG_CNT_OVERRUN, overruns, '1, "no overrun after the rate drops");
+    endtask
+
+    // capture ends
+
+    // burst whose capture ends at its UW time plus cut, or at its filter tail plus cut
+    task burst_with_end(int kbits, bit from_tail, longint cut);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+
+      base = driver.accepted;
+      burst = make_burst(0, kbits, 10.0, 0.0);
+      uw_time = base + 300;
+      last_time = uw_time + cut;
+      if (from_tail) last_time += burst.length + ERH_FILTER_TAIL - 1;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      entries.push_back(entry_of(uw_time - 30, 64, 0, kbits, 5));
+      run_capture(capture, entries, last_time);
+    endtask
+
+    task test_tlast();
+      erh_capture capture;
+      erh_entry entries[$];
+      longint base;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+
+      // one before, at and one after the filter tail
+      burst_with_end(256, 1, -1);
+      burst_with_end(256, 1, 0);
+      burst_with_end(256, 1, 1);
+
+      // three bursts cut in the middle leave every bank free
+      burst_with_end(1024, 0, 1000);
+      burst_with_end(1024, 0, 2000);
+      burst_with_end(1024, 0, 300);
+      burst_with_end(1024, 1, 0);
+
+      // an aperture open at tlast
+      base = driver.accepted;
+      capture = make_capture(400, base);
+      entries.push_back(entry_of(base + 200, 1000, 0, 256, 6));
+      run_capture(capture, entries, base + 399);
+      single_burst(0, 256, 10.0, 0.0);
+      check_counters();
+    endtask
+
+    // bound and order corner cases
+
+    task test_bound_after_truncation();
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint first_uw;
+      longint last_time;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+
+      // the first burst is cut 300 samples after its UW
+      base = driver.accepted;
+      burst = make_burst(0, 1024, 10.0, 0.0);
+      first_uw = base + 300;
+      capture = make_capture(601, base);
+      place(capture, burst, first_uw);
+      entries.push_back(entry_of(first_uw - 20, 64, 0, 1024, 1));
+      run_capture(capture, entries, first_uw + 300);
+
+      // the next capture holds a burst that starts below the old bound
+      base = driver.accepted;
+      burst = make_burst(0, 256, 10.0, 0.0);
+      if (base + 300 >= first_uw + burst.length) fail("test setup: second burst is not below the bound");
+      last_time = base + 300 + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, base + 300);
+      entries.delete();
+      entries.push_back(entry_of(base + 250, 128, 0, 256, 2));
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    task test_bound_after_reject();
+      erh_capture capture;
+      erh_burst loud;
+      erh_burst later;
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      loud = make_burst(0, 1024, 16.0, 0.0);
+      later = make_burst(0, 256, 8.0, 0.0);
+      uw_time = base + 300;
+      last_time = uw_time + loud.length + 400 + later.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, loud, uw_time);
+      place(capture, later, uw_time + loud.length + 400);
+
+      // the rejected entry ends long before the bound, the last aperture opens inside the loud burst
+      entries.push_back(entry_of(uw_time - 40, 128, 0, 1024, 1));
+      entries.push_back(entry_of(uw_time + 100, 200, 14, 256, 2));
+      entries.push_back(entry_of(uw_time + loud.length - 1500, ERH_APERTURE_MAX, 0, 256, 3));
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    task test_overlap();
+      erh_capture capture;
+      erh_burst first;
+      erh_burst second;
+      erh_entry entries[$];
+      longint base;
+      longint aperture;
+      longint last_time;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      aperture = base + 300;
+      first = make_burst(4, 256, 10.0, 0.0);
+      second = make_burst(4, 256, 10.0, 0.0);
+      last_time = aperture + 720 + second.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, first, aperture + 5);
+      place(capture, second, aperture + 5 + first.length + 2 * ERH_PILOT_SYMBOLS);
+      if (second.uw_time >= aperture + 720 || second.uw_time < aperture + 320)
+        fail("test setup: second burst outside its aperture");
+      entries.push_back(entry_of(aperture, 400, 4, 256, 1));
+      entries.push_back(entry_of(aperture + 320, 400, 4, 256, 2));
+      run_capture(capture, entries, last_time);
+      check_counters();
+    endtask
+
+    // The reference start expires only 2^30 samples after it is passed, far beyond
+    // simulation, so the modulo rule is checked at the ports instead.
+    task test_long_gap();
+      erh_capture capture;
+      erh_entry entries[$];
+      bit [31:0] status_word;
+      longint base;
+
+      // with no reference start, a start 2^31 + 100 ahead is late, and it becomes the reference
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      capture = make_capture(600, base);
+      entries.push_back(entry_of(base + 64'h8000_0000 + 100, 128, 0, 256, 1));
+      entries.push_back(entry_of(base + 300, 128, 0, 256, 2));
+      run_capture(capture, entries, base + 599);
+
+      // exactly 2^31 ahead of the reference is not later
+      reset_and_forget();
+      enable_block();
+      settle_floor(LEAD_IN);
+      base = driver.accepted;
+      capture = make_capture(600, base);
+      entries.delete();
+      entries.push_back(entry_of(base + 300, 128, 0, 256, 3));
+      entries.push_back(entry_of(base + 300 + 64'h8000_0000, 128, 0, 256, 4));
+      run_capture(capture, entries, base + 599);
+      check_counters();
+
+      // 2^31 - 1 ahead is later and not late, so it is armed and waits
+      entries.delete();
+      entries.push_back(entry_of(base + 300 + 64'h7fff_ffff, 128, 0, 256, 5));
+      entries[0].slot = next_slot % ERH_RING_DEPTH;
+      write_entry(entries[0], entries[0].slot);
+      next_slot++;
+      host.write_ok(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)));
+      repeat (200) @(posedge clk);
+      host.read_ok(ERH_REG_STATUS, status_word);
+      if (!status_word[8] || status_word[22:16] != 1) begin
+        fail($sformatf("entry 2^31 - 1 ahead not armed and pending, STATUS %h", status_word));
+      end
+      expect_silence(2000, "entry far ahead");
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "decode_k1024": test_decode(1024);
+        "decode_k6144": test_decode(6144);
+        "back_to_back": test_back_to_back();
+        "noise_only": test_noise_only();
+        "rejects": test_rejects();
+        "registers": test_registers();
+        "resets": test_resets();
+        "spacing": test_spacing();
+        "tlast": test_tlast();
+        "bound_after_truncation": test_bound_after_truncation();
+        "bound_after_reject": test_bound_after_reject();
+        "overlap": test_overlap();
+        "long_gap": test_long_gap();
+        default: fail({"unknown test ", name});
+      endcase
+    endtask

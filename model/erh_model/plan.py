@@ -1,0 +1,158 @@
+"""Plan ring outcomes predicted from a scenario of entries, bursts and captures."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import air
+
+DECODED = 0
+CRC_FAILED = 1
+NOT_DETECTED = 2
+TRUNCATED = 3
+DROPPED = 4
+REJECTED = 5
+
+REASON_NONE = 0
+REASON_MODCOD = 1
+REASON_SIZE_UNLISTED = 2
+REASON_SIZE_ABOVE_MAX = 3
+REASON_APLEN_ZERO = 4
+REASON_APLEN_LONG = 5
+REASON_ORDER = 6
+REASON_LATE = 7
+
+MODCOD_COUNT = 12
+APERTURE_MAX = 2048
+TIME_MASK = (1 << 32) - 1
+
+
+def later(a, b):
+    """True when sample time a is later than b, modulo 2^32."""
+    difference = (a - b) & TIME_MASK
+    return 1 <= difference < (1 << 31)
+
+
+def signed_time(value):
+    value &= TIME_MASK
+    return value - (1 << 32) if value >= (1 << 31) else value
+
+
+@dataclass
+class Entry:
+    slot: int
+    start: int
+    aplen: int
+    modcod: int
+    kbits: int
+    terminal: int
+    commit_time: int
+    free: bool = False
+
+
+@dataclass
+class Burst:
+    uw_time: int
+    modcod: int
+    k: int
+    length: int
+    esn0_db: float
+    freq: float
+    payload: np.ndarray
+
+
+@dataclass
+class Prediction:
+    entry: Entry
+    outcome: int
+    reason: int = REASON_NONE
+    burst: Burst = None
+    iterations: int = 0
+
+
+@dataclass
+class PlanModel:
+    """Validation, detection window and capture rules of the plan ring.
+
+    An entry committed more than late_margin samples after its effective start
+    is late, one committed at or before it is in time, and anything between is
+    left undecided. The bound is released at the end of a capture, so a burst
+    in the next capture may start below it.
+    """
+
+    max_k: int = 6144
+    iter_cap: int = 8
+    late_margin: int = 1024
+    release_bound_at_end: bool = True
+    sizes: list = field(default_factory=lambda: [k for k, _, _ in air.block_sizes()])
+    reference: int = None
+    bound: int = None
+    capture_end: int = None
+    problems: list = field(default_factory=list)
+
+    def reset(self):
+        self.reference = None
+        self.bound = None
+        self.capture_end = None
+
+    def end_capture(self):
+        if self.release_bound_at_end:
+            self.bound = None
+
+    def raise_bound(self, value):
+        value &= TIME_MASK
+        if self.bound is None or later(value, self.bound):
+            self.bound = value
+
+    def check(self, entry):
+        if entry.modcod >= MODCOD_COUNT:
+            return REASON_MODCOD
+        if entry.kbits not in self.sizes:
+            return REASON_SIZE_UNLISTED
+        if entry.kbits > self.max_k:
+            return REASON_SIZE_ABOVE_MAX
+        if entry.aplen == 0:
+            return REASON_APLEN_ZERO
+        if entry.aplen > APERTURE_MAX:
+            return REASON_APLEN_LONG
+        if self.reference is not None and not later(entry.start, self.reference):
+            return REASON_ORDER
+        return REASON_NONE
+
+    def predict(self, entry, bursts):
+        reason = self.check(entry)
+        if reason != REASON_NONE:
+            return Prediction(entry, REJECTED, reason)
+
+        self.reference = entry.start & TIME_MASK
+        effective = entry.start & TIME_MASK
+        if self.bound is not None and later(self.bound, effective):
+            effective = self.bound
+        age = signed_time(entry.commit_time - effective)
+        if age > self.late_margin:
+            return Prediction(entry, REJECTED, REASON_LATE)
+        if age > 0:
+            self.problems.append(f"slot {entry.slot}: neither clearly late nor in time")
+
+        aperture_end = (entry.start + entry.aplen) & TIME_MASK
+        found = None
+        for burst in bursts:
+            uw = burst.uw_time & TIME_MASK
+            if later(entry.start, uw) or not later(aperture_end, uw):
+                continue
+            if self.bound is not None and later(self.bound, uw):
+                continue
+            found = burst
+            break
+
+        if found is None:
+            self.raise_bound(aperture_end)
+            return Prediction(entry, NOT_DETECTED)
+
+        self.raise_bound(found.uw_time + found.length)
+        if found.modcod != entry.modcod or found.k != entry.kbits:
+            self.problems.append(f"slot {entry.slot}: burst format differs from its entry")
+        tail_end = found.uw_time + found.length + air.FILTER_TAIL - 1
+        if self.capture_end is not None and self.capture_end < tail_end:
+            return Prediction(entry, TRUNCATED, burst=found)
+        return Prediction(entry, DECODED, burst=found, iterations=2 * self.iter_cap)

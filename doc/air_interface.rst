@@ -105,8 +105,9 @@ CRC
 
 The ``K - 24`` payload bits ``d`` are followed by a CRC-24 with polynomial
 ``0x864CFB`` (x^24 + x^23 + x^18 + x^17 + x^14 + x^11 + x^10 + x^7 + x^6 + x^5
-+ x^4 + x^3 + x + 1). The register starts at zero and takes the payload first
-bit first. For each bit ``b`` the feedback is ``b xor r[23]`` and the register
++ x^4 + x^3 + x + 1). The register starts at all ones (``0xFFFFFF``) and takes
+the payload first bit first. The non-zero start makes a block of all zeros fail
+the check, so a receiver that delivers only zeros never reports a decode. For each bit ``b`` the feedback is ``b xor r[23]`` and the register
 becomes ``(r << 1) xor (feedback ? poly : 0)``. The CRC is appended from
 ``r[23]`` down to ``r[0]``, so that the information block is
 ``u = d, r[23], ..., r[0]``.

@@ -180,7 +180,7 @@ package erh_tb_pkg;
 
     static function void crc24(input bit data[], output bit [23:0] crc);
       bit feedback;
-      crc = 24'd0;
+      crc = ERH_CRC_INIT;
       foreach (data[i]) begin
         feedback = data[i] ^ crc[23];
         crc = {crc[22:0], 1'b0} ^ (feedback ? ERH_CRC_POLY : 24'd0);

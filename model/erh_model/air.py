@@ -24,6 +24,7 @@ PILOT_SYMBOLS = 8
 PILOT_PERIOD = 256
 TAIL_BITS = 12
 CRC_POLY = 0x864CFB
+CRC_INIT = 0xFFFFFF
 CRC_WIDTH = 24
 
 RRC_TAPS = 25
@@ -66,7 +67,7 @@ def qpp(k, f1, f2):
 # crc and turbo code
 
 def crc24(bits):
-    register = 0
+    register = CRC_INIT
     for bit in bits:
         feedback = int(bit) ^ (register >> 23)
         register = ((register << 1) & 0xFFFFFF) ^ (CRC_POLY if feedback else 0)

@@ -5,8 +5,9 @@
 localparam [127:0] ERH_UW_BITS = 128'ha93989c97b04922e7ac70ba00cbe0214;
 localparam [15:0] ERH_PILOT_BITS = 16'h59bf;
 
-// crc-24, msb first, zero initial value, no final inversion
+// crc-24, msb first, all-ones initial value, no final inversion
 localparam [23:0] ERH_CRC_POLY = 24'h864cfb;
+localparam [23:0] ERH_CRC_INIT = 24'hffffff;
 localparam ERH_CRC_WIDTH = 24;
 
 // code rates

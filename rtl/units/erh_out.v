@@ -420,14 +420,14 @@ module erh_out #(
     if (!rst_n) begin
       crc_valid_s1 <= 1'b0;
       crc_data_s1 <= {WORD_BITS{1'b0}};
-      crc <= 24'd0;
+      crc <= ERH_CRC_INIT;
     end else begin
       crc_valid_s1 <= beat_out & read_for_crc;
       if (beat_out & read_for_crc) begin
         crc_data_s1 <= beat_data;
       end
       if (start_pass & (out_state == OUT_WAIT_BLOCK)) begin
-        crc <= 24'd0;
+        crc <= ERH_CRC_INIT;
       end else if (crc_valid_s1) begin
         crc <= crc_update(crc, crc_data_s1);
       end

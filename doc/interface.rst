@@ -151,6 +151,11 @@ The fields are filled as follows:
 * FADE, ITERATIONS, ESN0, FREQ and TIMING are set for decoded and CRC failed
   and are zero otherwise.
 
+UW_TIME is the detector's candidate, the earlier of the two samples around the
+centre of the first UW symbol. The synchronizer's estimate of that centre is
+``UW_TIME + TIMING / 4096`` samples, so TIMING normally lies between 0 and 4,096.
+FREQ is the frequency offset estimated from the UW and refined on the pilots.
+
 Outcomes
 ~~~~~~~~
 
@@ -391,7 +396,9 @@ Late entries
 The detector publishes its search time (the earliest UW start whose statistic
 it has not yet produced) and a lower bound on the next UW start. The bound is
 the previous detected UW start plus that burst's length, or the end of the
-previous aperture when nothing was detected. An entry is late, and rejected
+previous aperture when nothing was detected. A capture end moves the bound to
+the first sample of the next capture when it comes earlier than that, because
+a burst cut short by ``tlast`` no longer occupies the samples after it. An entry is late, and rejected
 with reason 7, when the search time is later than its START and either no bound
 is in force or the search time is also later than the bound. This is the rule
 that the later of START and the bound has passed, with both times compared

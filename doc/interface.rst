@@ -396,9 +396,10 @@ Late entries
 The detector publishes its search time (the earliest UW start whose statistic
 it has not yet produced) and a lower bound on the next UW start. The bound is
 the previous detected UW start plus that burst's length, or the end of the
-previous aperture when nothing was detected. A capture end moves the bound to
-the first sample of the next capture when it comes earlier than that, because
-a burst cut short by ``tlast`` no longer occupies the samples after it. An entry is late, and rejected
+previous aperture when nothing was detected. When a capture ends while the bound
+lies beyond its last sample, the bound moves back to the first sample of the
+next capture, because a burst cut short by ``tlast`` occupies none of the
+samples after it. An entry is late, and rejected
 with reason 7, when the search time is later than its START and either no bound
 is in force or the search time is also later than the bound. This is the rule
 that the later of START and the bound has passed, with both times compared

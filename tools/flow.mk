@@ -32,5 +32,5 @@ ASAP7_SLOW_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 
 # $(1) top, $(2) sdc, $(3) output folder, $(4) parameters as NAME=VALUE
 SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads 8 \
-	--dont-use '*x1p*_ASAP7*' --sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
+	--sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
 	$(foreach p,$(4),-G $(p)) -o $(3)/$(1).v --stat $(3)/$(1).stat -f rtl/erh_top.f

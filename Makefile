@@ -51,5 +51,12 @@ elab: tools-check
 	@tail -n 5 build/elab/elab.log
 	@echo "elab clean"
 
+# full-size synthesis at the slow corner, outside continuous integration
+synth: tools-check
+	@mkdir -p build/synth/default
+	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
+	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
+	@grep -E "FLOW-040|FLOW-042" build/synth/default/synth.log
+
 clean:
 	rm -rf build

@@ -1,0 +1,200 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case.
+The table gives the fix taken into the architecture and the test or run that
+covers it today. Test names are those of ``dv/tests.list``. A finding whose
+test is missing or failing says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - A strong burst in a short aperture: correlator sidelobes and random data
+       cross the noise threshold before the UW, so taking the first peak
+       starts several symbols early and the CRC fails.
+     - critical
+     - Running maximum over the candidates of the aperture, declared after one
+       UW length without a new maximum or at the aperture's end. The sample
+       buffer covers the added latency.
+     - ``detect_unit``: 16APSK bursts at 10 and 16 dB at each of the 128
+       offsets of a 128-sample aperture, every one detected at the true sample.
+   * - 2
+     - The noise floor learns from a missed, rejected or unplanned burst, rises
+       well above N0 and detection collapses for the rest of the stream.
+     - critical
+     - The floor and the AGC update only outside the planned occupancy of every
+       committed entry, skip samples above a multiple of the floor, and freeze
+       for one maximum burst length after any crossing.
+     - ``detect_unit``: an unplanned 16 dB burst and a planned burst whose
+       aperture misses it leave the floor within 10 % and the following bursts
+       detected. A rejected entry that still transmits is not yet a test case.
+   * - 3
+     - At -1 dB the UW frequency estimate leaves 1.6 rad of phase uncertainty at
+       the first pilot, and unwrapping against it slips a whole turn in about
+       5 % of QPSK bursts.
+     - major
+     - Pilots are unwrapped against the phase of a decision-directed loop that
+       runs as symbols arrive, with a fourth-power check if slips stay above
+       0.2 %.
+     - ``sync_lowsnr`` fails: 6 of 40 QPSK 1/3 bursts at -1 dB with a 3 %
+       offset exceed 1.1 rad, 3 of them whole-turn slips. The float study
+       (``model/erh_model/sync_study.py``) shows that no scheme within a
+       one-pilot-period symbol buffer reaches 0.2 %. Listed as a known issue.
+   * - 4
+     - An overlap rule at issue rejects back-to-back bursts whose apertures are
+       wider than the guard, and after a rejected entry with an unlisted size
+       it reads a table row that does not exist.
+     - major
+     - No overlap rule at issue. One register holds the earliest allowed UW
+       start for the next entry, and zero or oversized aperture lengths are
+       rejected.
+     - ``top_back_to_back``, ``top_overlap``, ``top_bound_after_reject``,
+       ``top_rejects``.
+   * - 5
+     - Hard decisions leave each window in reverse order, so a per-lane CRC fed
+       as produced checks a permuted block, and the first half-iteration
+       compares against the previous block.
+     - major
+     - Decisions are gathered per window and folded in ascending order. The
+       first half-iteration reads zero a priori and skips the agreement check.
+     - Zero a priori in half-iteration 0 and iteration counts equal to the
+       model's: ``siso_*`` and the ``dec_*`` tests. The stopping rule is not
+       built yet, so its part of the finding has no test.
+   * - 6
+     - A capture that ends on a burst's last sample never delivers the filter
+       tail, the bank stays FILLING and every later report waits for the next
+       capture.
+     - major
+     - A burst is truncated when ``tlast`` arrives before its stated 16-sample
+       filter tail, and integrators extend captures by that tail.
+     - ``top_tlast`` and ``top_bound_after_truncation`` fail: the report still
+       waits for later input. Listed as a known issue.
+   * - 7
+     - Samples from a clock-crossing FIFO arrive with jitter or in consecutive
+       clocks, and a one-sample input register counts them as overruns.
+     - major
+     - An 8-entry input FIFO, overrun only when it is full, average rate at
+       most one sample per four clocks.
+     - ``top_spacing``: jittered and grouped samples with no loss, and
+       sustained over-rate input that counts overruns without a hang.
+   * - 8
+     - UW and pilots alone cannot reach 0.5 dB standard deviation of Es/N0 at
+       -2 dB, and the pilot self-fit adds bias.
+     - major
+     - Payload moments and decision-directed residual power are combined with
+       the data-aided estimate, with the bias corrections stated.
+     - ``snr_demap_sweep`` fails at -2 dB (0.63 dB for QPSK 1/3 at K = 1,024,
+       0.70 dB for 16APSK 3/4 at K = 6,144) and meets the figure from 0 to
+       16 dB. Listed as a known issue.
+   * - 9
+     - A threshold taken from a Gaussian tail gives about ten times the
+       intended false alarms, and the 5,000-aperture test then fails often.
+     - major
+     - k is taken from the true tail of the statistic at one false alarm per
+       4,000 apertures, the floor averages over at least 2,000 samples and the
+       statistic sums the two samples around the symbol instant.
+     - The detector model measured 1.74e-4 false alarms per aperture at the
+       DET_K reset value over 1,200,000 apertures. ``detect_target``: 7 missed
+       of 2,000 bursts at -1 dB and 2 false alarms in 5,000 noise-only
+       apertures.
+   * - 10
+     - Six builds, 200 full-size bursts and the target runs need far more
+       clocks than ten minutes allow.
+     - major
+     - Test tiers: short bursts per landing, targets on the smallest assembly
+       that holds them, full-size runs in a longer tier, accuracy in the model.
+     - The tiers of ``dv/tests.list`` (``unit``, ``top``, ``long``). CI run
+       times are given in the README.
+   * - 11
+     - Twenty errors per point give about 0.12 dB of uncertainty on the
+       difference of two independent curves.
+     - minor
+     - Fixed-point and floating-point decoders run in pairs on the same
+       payloads and noise, with the crossing fitted over at least three points.
+     - ``model/accuracy.py`` pairs the runs and fits the crossing. Only smoke
+       runs of 20 to 40 bursts were made. The 2,000-burst run has not been
+       made.
+   * - 12
+     - A reset during an output packet leaves the sink without ``tlast``.
+     - minor
+     - The host and the sink are reset together with ``rst_n``, as the
+       interface specification states.
+     - ``top_resets``: resets in mid-burst, mid-decode, mid-packet and
+       mid-access, then an access right after the reset ends.
+   * - 13
+     - The latency budget left out the drain of the last held payload segment.
+     - minor
+     - The budget now includes it, about 48 us against 60 us.
+     - The throughput run that reports the worst last-symbol-to-last-byte time
+       has not been made yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 30 44
+
+   * - #
+     - failing case
+     - fix
+     - test or run
+   * - 1
+     - After more than 2^31 samples between apertures the modulo-2^32 order
+       check rejects a valid entry, and a stale lower bound refuses its burst.
+     - The reference start and the lower bound stop counting once the search
+       time is 2^30 samples past them.
+     - ``top_long_gap`` checks the order rule at the ports. It fails today
+       because a late-rejected entry does not become the reference start.
+       The 2^30 expiry itself is out of reach in simulation.
+   * - 2
+     - A 10 dB noise rise, or a floor start 10 dB low, gates every sample out
+       of the floor average and holds the freeze, so the floor and the AGC
+       never recover.
+     - A floor escape on 1,024-sample block means outside occupancy, reloading
+       the floor from the window's smallest block after a window whose blocks
+       all lie above the floor, or from the largest when all lie below.
+     - ``detect_noise_init``, ``detect_noise_step``, ``detect_noise_fall``,
+       ``detect_noise_small_rise``, ``detect_noise_deep_step`` against truth,
+       and the ``detect_model_noise_*`` tests bit-exact against the model.
+   * - 3
+     - After a truncated burst the bound lies in the next capture, and after a
+       rejected entry the bound can move backwards.
+     - Rejected entries leave the bound unchanged, other entries only move it
+       later, and a capture end moves it to the first sample of the next
+       capture.
+     - ``top_bound_after_reject`` passes. ``top_bound_after_truncation`` fails
+       on the report that waits for later input (first review, finding 6).
+   * - 4
+     - Strong payload of a missed or rejected burst crosses the noise threshold
+       in the next aperture and is declared as a burst.
+     - The statistic must also exceed a register fraction of the squared energy
+       in the correlator's window.
+     - The energy test is in the detector and in its bit-exact model
+       (``detect_model_seed1``). No test yet places a strong payload inside
+       the next aperture.
+   * - 5
+     - Overlapping apertures are rejected as late although their bursts can
+       still be found.
+     - An entry is late only when the later of its start and the lower bound
+       has passed, and the next entry is validated in advance.
+     - ``top_overlap``.
+   * - 6
+     - At -1 dB the decision-directed loop cannot carry phase to the first
+       pilot, and a fourth-power test over 256 symbols cannot choose the turn.
+     - The loop is held until the first pilot, the UW frequency is line-fitted
+       over eight segments and every pilot corrects the loop frequency. A
+       joint choice of frequency and turn over several pilots would need a
+       three-period symbol buffer and is not built.
+     - ``sync_lowsnr`` fails, as for finding 3.

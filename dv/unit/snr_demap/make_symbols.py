@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+"""Write symbol-stream stimulus for erh_snr and erh_demap and the model's expected outputs.
+
+stimulus.txt, one operation a line:
+  0 kind i q first last desc   one symbol (desc in hex)
+  1                            abort pulse
+  2 ring_ratio fade_level      new configuration, written with idle clocks around it
+  3 clocks                     idle clocks between bursts
+expect_sym.txt, one line per event leaving erh_snr:
+  0 kind i q first last amp scale check desc   check 0 leaves desc out, 1 compares it less its fade bit,
+                                               2 all of it
+  1                                            abort pulse
+expect_llr.txt, one line per event leaving erh_demap:
+  0 count first last llr0 llr1 llr2 llr3 desc  desc is compared at last
+  1                                            abort pulse
+"""
+
+import argparse
+import json
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from model.erh_model import air  # noqa: E402
+from model.erh_model import snr_demap as model  # noqa: E402
+
+SCENARIOS = {
+    "qpsk": dict(modcods=(0, 1, 2, 3, 4), abort_kind=model.SYM_PAYLOAD),
+    "8psk": dict(modcods=(5, 6, 7, 8), abort_kind=model.SYM_UW),
+    "16apsk": dict(modcods=(9, 10, 11), abort_kind=model.SYM_PILOT),
+}
+SIZES = (256, 320, 512, 768, 1024)
+DEFAULT_RING_RATIO = 91
+DEFAULT_FADE_LEVEL = 64
+
+
+def stream_order(payload):
+    """UW, each pilot block followed by the segment before it, then the tail."""
+    uw = air.known_symbols(air.UW_BITS, air.UW_SYMBOLS)
+    pilot = air.known_symbols(air.PILOT_BITS, air.PILOT_SYMBOLS)
+    kinds = [model.SYM_UW] * air.UW_SYMBOLS
+    symbols = [uw]
+    blocks = len(payload) // air.PILOT_PERIOD
+    for block in range(blocks):
+        kinds += [model.SYM_PILOT] * air.PILOT_SYMBOLS + [model.SYM_PAYLOAD] * air.PILOT_PERIOD
+        symbols += [pilot, payload[block * air.PILOT_PERIOD:(block + 1) * air.PILOT_PERIOD]]
+    tail = payload[blocks * air.PILOT_PERIOD:]
+    kinds += [model.SYM_PAYLOAD] * len(tail)
+    symbols.append(tail)
+    return np.array(kinds), np.concatenate(symbols)
+
+
+def quantize(values):
+    return np.clip(np.floor(values + 0.5), -2047, 2047).astype(np.int64)
+
+
+def make_burst(rng, spec, ring_ratio):
+    """Received symbols of one burst: amplitude times the transmitted point, a small phase, noise."""
+    bits, _ = air.MODCODS[spec["modcod"]]
+    payload_bits = rng.integers(0, 2, spec["k"] - air.CRC_WIDTH).astype(np.int8)
+    _, coded, payload, _ = air.transmit(payload_bits, spec["k"], spec["modcod"], ring_ratio / 32)
+    if spec.get("payload_symbols"):
+        payload = payload[:spec["payload_symbols"]]
+        coded = coded[:spec["payload_symbols"] * bits]
+    kinds, clean = stream_order(payload)
+    amplitude = spec["amplitude"]
+    sigma = amplitude * math.sqrt(0.5 * 10 ** (-spec["esn0_db"] / 10))
+    received = amplitude * clean * np.exp(1j * spec["phase"])
+    if spec.get("faded_pilot") is not None:
+        start = air.UW_SYMBOLS + spec["faded_pilot"] * (air.PILOT_SYMBOLS + air.PILOT_PERIOD)
+        received[start:start + air.PILOT_SYMBOLS] *= 0.05
+    received = received + sigma * (rng.normal(size=len(clean)) + 1j * rng.normal(size=len(clean)))
+    return kinds, quantize(received.real), quantize(received.imag), coded
+
+
+def descriptor(rng, modcod, sync_fade):
+    desc = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 16)) << 62)
+    desc &= ~(0xF << model.DESC_MODCOD_LSB) & ~(0xFFFF << model.DESC_ESN0_LSB) & ~(1 << model.DESC_FADE_BIT)
+    return desc | (modcod << model.DESC_MODCOD_LSB) | (int(sync_fade) << model.DESC_FADE_BIT)
+
+
+def burst_plan(scenario, rng):
+    modcods = SCENARIOS[scenario]["modcods"]
+    plan = []
+    for n, esn0 in enumerate((-2, 0, 2, 4, 6, 8, 10, 12, 14, 16)):
+        plan.append(dict(esn0_db=esn0, modcod=modcods[n % len(modcods)], k=SIZES[n % len(SIZES)],
+                         amplitude=float(rng.uniform(300, 500)), idle=int(rng.choice((0, 0, 8, 60)))))
+    plan += [
+        # scale at its upper clamp, then small and large amplitudes
+        dict(esn0_db=60, modcod=modcods[0], k=256, amplitude=420.0),
+        dict(esn0_db=10, modcod=modcods[-1], k=320, amplitude=40.0),
+        dict(esn0_db=12, modcod=modcods[0], k=512, amplitude=1000.0, idle=0),
+        # faded second pilot block, then the synchronizer's fade bit from mid-burst
+        dict(esn0_db=10, modcod=modcods[0], k=2048, amplitude=400.0, faded_pilot=1),
+        dict(esn0_db=8, modcod=modcods[-1], k=512, amplitude=380.0, sync_fade=True),
+        # payload a whole number of pilot periods, so that a pilot block precedes the last segment
+        dict(esn0_db=9, modcod=modcods[0], k=2048, amplitude=350.0, payload_symbols=512, idle=0),
+        dict(esn0_db=7, modcod=modcods[-1], k=1024, amplitude=450.0, abort_kind=SCENARIOS[scenario]["abort_kind"]),
+        dict(esn0_db=11, modcod=modcods[0], k=768, amplitude=410.0, idle=0),
+        dict(esn0_db=5, modcod=modcods[-1], k=512, amplitude=330.0, fade_level=128),
+    ]
+    if scenario == "16apsk":
+        plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0, ring_ratio=80))
+        plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0))
+    for spec in plan:
+        spec["phase"] = float(rng.uniform(-0.05, 0.05))
+    return plan
+
+
+def abort_point(kinds, kind):
+    """Stream index where the abort replaces a symbol: inside the first run of that kind after the UW."""
+    positions = np.flatnonzero(kinds == kind)
+    if kind == model.SYM_UW:
+        return int(positions[40])
+    if kind == model.SYM_PILOT:
+        return int(positions[4])
+    return int(positions[len(positions) // 2])
+
+
+def build(scenario, seed):
+    """The stimulus as a list of operations and the bursts behind it."""
+    rng = np.random.default_rng(seed)
+    operations = []
+    bursts = []
+    ring_ratio = DEFAULT_RING_RATIO
+    fade_level = DEFAULT_FADE_LEVEL
+    for spec in burst_plan(scenario, rng):
+        wanted = (spec.get("ring_ratio", DEFAULT_RING_RATIO), spec.get("fade_level", DEFAULT_FADE_LEVEL))
+        if wanted != (ring_ratio, fade_level):
+            ring_ratio, fade_level = wanted
+            operations.append((2, ring_ratio, fade_level))
+        elif spec.get("idle"):
+            operations.append((3, spec["idle"]))
+        kinds, xi, xq, coded = make_burst(rng, spec, ring_ratio)
+        desc = descriptor(rng, spec["modcod"], False)
+        sync_fade = np.zeros(len(kinds), dtype=np.int64)
+        if spec.get("sync_fade"):
+            sync_fade[len(kinds) // 2:] = 1
+        count = len(kinds)
+        if spec.get("abort_kind") is not None:
+            count = abort_point(kinds, spec["abort_kind"])
+        for n in range(count):
+            symbol_desc = desc | (int(sync_fade[n]) << model.DESC_FADE_BIT)
+            operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
+                               symbol_desc))
+        if count < len(kinds):
+            operations.append((1,))
+        bursts.append(dict(spec=spec, kinds=kinds[:count], xi=xi[:count], xq=xq[:count], desc=desc,
+                           sync_fade=sync_fade[:count], ring_ratio=ring_ratio, fade_level=fade_level,
+                           aborted=count < len(kinds), coded=coded))
+    return operations, bursts
+
+
+def read_stimulus(path):
+    """Bursts of a stimulus file, with the configuration that held at each."""
+    bursts = []
+    ring_ratio = DEFAULT_RING_RATIO
+    fade_level = DEFAULT_FADE_LEVEL
+    current = None
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        words = line.split()
+        code = int(words[0])
+        if code == 0:
+            kind, x, y, first, last = (int(w) for w in words[1:6])
+            desc = int(words[6], 16)
+            if first:
+                current = dict(kinds=[], xi=[], xq=[], desc=desc, sync_fade=[], ring_ratio=ring_ratio,
+                               fade_level=fade_level, aborted=False)
+                bursts.append(current)
+            if current is None:
+                raise ValueError(f"{path}:{number}: symbol outside a burst")
+            current["kinds"].append(kind)
+            current["xi"].append(x)
+            current["xq"].append(y)
+            current["sync_fade"].append((desc >> model.DESC_FADE_BIT) & 1)
+            if last:
+                current = None
+        elif code == 1:
+            if current is None:
+                raise ValueError(f"{path}:{number}: abort outside a burst")
+            current["aborted"] = True
+            current = None
+        elif code == 2:
+            ring_ratio, fade_level = int(words[1]), int(words[2])
+        elif code != 3:
+            raise ValueError(f"{path}:{number}: unknown operation {code}")
+    return bursts
+
+
+def run_model(burst, llr_width):
+    return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"],
+                           burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"])
+
+
+def expected_lines(bursts, llr_width):
+    """Lines of expect_sym.txt and expect_llr.txt, and one summary per burst."""
+    sym_lines = []
+    llr_lines = []
+    summaries = []
+    for burst in bursts:
+        result = run_model(burst, llr_width)
+        kinds = burst["kinds"]
+        payload = 0
+        for n, kind in enumerate(kinds):
+            first = int(n == 0)
+            last = int(n == len(kinds) - 1 and not burst["aborted"])
+            if last:
+                check, desc = 2, result.desc
+            else:
+                check, desc = int(first), result.desc_first
+            amp = scale = 0
+            if kind == model.SYM_PAYLOAD:
+                amp, scale = result.amp[payload], result.scale[payload]
+            sym_lines.append(f"0 {kind} {burst['xi'][n]} {burst['xq'][n]} {first} {last} {amp} {scale} {check} "
+                             f"{desc:017x}")
+            if kind == model.SYM_PAYLOAD:
+                llrs = list(result.llr[payload]) + [0] * (4 - len(result.llr[payload]))
+                llr_first = int(payload == 0)
+                llr_desc = result.desc if last else 0
+                llr_lines.append(f"0 {len(result.llr[payload])} {llr_first} {last} "
+                                 + " ".join(str(v) for v in llrs) + f" {llr_desc:017x}")
+                payload += 1
+        if burst["aborted"]:
+            sym_lines.append("1")
+            llr_lines.append("1")
+        esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
+        summaries.append(dict(symbols=len(kinds), payload=payload, aborted=burst["aborted"],
+                              esn0_db=esn0 / 256, fade=result.fade, ring_ratio=burst["ring_ratio"],
+                              fade_level=burst["fade_level"], estimates=result.estimates))
+    return sym_lines, llr_lines, summaries
+
+
+def write_stimulus(path, operations):
+    with open(path, "w") as handle:
+        for op in operations:
+            if op[0] == 0:
+                handle.write(" ".join(str(v) for v in op[:6]) + f" {op[6]:017x}\n")
+            else:
+                handle.write(" ".join(str(v) for v in op) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--scenario", choices=sorted(SCENARIOS), required=True)
+    parser.add_argument("--llr-width", type=int, choices=(5, 6, 7), default=6)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    operations, built = build(args.scenario, args.seed)
+    write_stimulus(out / "stimulus.txt", operations)
+
+    # expected values come from the file just written, the same input the testbench reads
+    bursts = read_stimulus(out / "stimulus.txt")
+    sym_lines, llr_lines, summaries = expected_lines(bursts, args.llr_width)
+    (out / "expect_sym.txt").write_text("\n".join(sym_lines) + "\n")
+    (out / "expect_llr.txt").write_text("\n".join(llr_lines) + "\n")
+    for summary, burst in zip(summaries, built):
+        spec = dict(burst["spec"])
+        summary["spec"] = spec
+    (out / "bursts.json").write_text(json.dumps(dict(scenario=args.scenario, seed=args.seed,
+                                                     llr_width=args.llr_width, bursts=summaries), indent=1))
+    print(f"{len(bursts)} bursts, {len(sym_lines)} symbol events, {len(llr_lines)} llr events in {out}")
+
+
+if __name__ == "__main__":
+    main()

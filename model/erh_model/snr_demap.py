@@ -1,0 +1,489 @@
+"""Bit-exact model of the SNR estimator and the demapper, with a float twin.
+
+A burst is given as the symbol stream that enters ``erh_snr``: kinds, I and Q
+in stream order (UW, each pilot block followed by the payload segment before
+it, then the tail). ``run_burst`` returns what leaves the two units for it.
+"""
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import air
+
+SYM_UW = 0
+SYM_PILOT = 1
+SYM_PAYLOAD = 2
+
+CONST_QPSK = 0
+CONST_8PSK = 1
+CONST_16APSK = 2
+CONST_BITS = {CONST_QPSK: 2, CONST_8PSK: 3, CONST_16APSK: 4}
+
+DESC_MODCOD_LSB = 6
+DESC_ESN0_LSB = 49
+DESC_FADE_BIT = 65
+DESC_WIDTH = 66
+
+UNIT = 1 << 14
+K45 = 23170
+C15 = 31651
+S15 = 8481
+LMIN = -27213
+LMAX = 81640
+
+# thresholds on LDA: (LDD from, LDA from, LMOM from); None is not used
+CHOICE = {
+    CONST_QPSK: (12246, None, 5443),
+    CONST_8PSK: (17689, None, 5443),
+    CONST_16APSK: (20410, 14967, None),
+}
+
+
+def constellation_of(modcod):
+    if modcod <= 4:
+        return CONST_QPSK
+    if modcod <= 8:
+        return CONST_8PSK
+    return CONST_16APSK
+
+
+def desc_modcod(desc):
+    return (desc >> DESC_MODCOD_LSB) & 0xF
+
+
+# logarithm and power of two
+
+def _round(value):
+    return math.floor(value + 0.5)
+
+
+LOG_TABLE = [_round(4096 * math.log2(1 + i / 64)) for i in range(65)]
+EXP_TABLE = [_round(32768 * 2 ** (j / 64)) for j in range(65)]
+
+
+def log2_fixed(x):
+    x = int(x)
+    if x < 0 or x >= 1 << 64:
+        raise ValueError(f"log2 input {x} is outside 0 .. 2^64 - 1")
+    if x == 0:
+        return 0
+    m = x.bit_length() - 1
+    z = x << (63 - m)
+    i = (z >> 57) & 63
+    t = (z >> 49) & 255
+    return 4096 * m + LOG_TABLE[i] + ((LOG_TABLE[i + 1] - LOG_TABLE[i]) * t + 128) // 256
+
+
+def exp2_fixed(value):
+    value = int(value)
+    j = (value >> 6) & 63
+    u = value & 63
+    mant = EXP_TABLE[j] + ((EXP_TABLE[j + 1] - EXP_TABLE[j]) * u + 32) // 64
+    return value >> 12, mant
+
+
+def amp_ref_word(la):
+    a, mant = exp2_fixed(la)
+    if a > 11:
+        return 4095
+    if a < -1:
+        return 0
+    return min(4095, (mant + (1 << (14 - a))) >> (15 - a))
+
+
+def llr_scale_word(ls):
+    a, mant = exp2_fixed(ls)
+    if a >= 0:
+        return 127
+    if a < -31:
+        return 31 << 7
+    return ((-a) << 7) | ((mant >> 8) & 127)
+
+
+def scale_value(word):
+    return (128 + (word & 127)) / 2 ** ((word >> 7) + 7)
+
+
+# ring geometry
+
+@dataclass(frozen=True)
+class Geometry:
+    r1: int
+    r2: int
+    c: int
+
+
+def ring_geometry(ring_ratio, constellation=CONST_16APSK):
+    if constellation != CONST_16APSK:
+        return Geometry(UNIT, UNIT, UNIT)
+    weight = 1024 + 3 * ring_ratio * ring_ratio
+    r1 = 0
+    for position in range(15, -1, -1):
+        trial = r1 | (1 << position)
+        if trial * trial * weight <= 1 << 40:
+            r1 = trial
+    r2 = r1 * ring_ratio // 32
+    s1 = r1 * r1 >> 14
+    s2 = r2 * r2 >> 14
+    kurtosis = ((s1 * s1 >> 14) + 3 * (s2 * s2 >> 14)) // 4
+    # below RING_RATIO 32 the kurtosis passes 2 and the root has no real value
+    radicand = ((1 << 15) - kurtosis) << 14
+    c = math.isqrt(radicand) if radicand > 0 else 0
+    return Geometry(r1, r2, c)
+
+
+def ring_gain(amp, radius):
+    return ((amp * radius >> 11) + 1) >> 1
+
+
+# projections in sixteenths of an LSB
+
+def projections(x, y):
+    """u, v, a, b, c, d of a symbol, floored after adding half an LSB."""
+    x = np.asarray(x, dtype=np.int64)
+    y = np.asarray(y, dtype=np.int64)
+    u = ((x + y) * K45 + 1024) >> 11
+    v = ((x - y) * K45 + 1024) >> 11
+    a = (x * C15 + y * S15 + 1024) >> 11
+    b = (x * S15 + y * C15 + 1024) >> 11
+    c = (x * C15 - y * S15 + 1024) >> 11
+    d = (x * S15 - y * C15 + 1024) >> 11
+    return dict(x=16 * x, y=16 * y, u=u, v=v, a=a, b=b, c=c, d=d)
+
+
+# the projection onto each point angle, in degrees, as (sign, name)
+ANGLE_PROJECTION = {
+    0: (1, "x"), 15: (1, "a"), 45: (1, "u"), 75: (1, "b"), 90: (1, "y"), 105: (-1, "d"),
+    135: (-1, "v"), 165: (-1, "c"), 180: (-1, "x"), 195: (-1, "a"), 225: (-1, "u"),
+    255: (-1, "b"), 270: (-1, "y"), 285: (1, "d"), 315: (1, "v"), 345: (1, "c"),
+}
+
+
+def point_table(constellation, ring_ratio):
+    """Per label: (outer ring, angle in degrees); label bit m-1-j is coded bit j."""
+    bits = CONST_BITS[constellation]
+    points = air.constellation(bits, ring_ratio / 32)
+    table = []
+    for point in points:
+        angle = int(round(math.degrees(math.atan2(point.imag, point.real)))) % 360
+        outer = constellation != CONST_16APSK or abs(point) > 1.0
+        table.append((outer, angle))
+    return table
+
+
+# data-aided blocks
+
+def known_bits(kind, index):
+    if kind == SYM_UW:
+        value, n = air.UW_BITS, index
+    else:
+        value, n = air.PILOT_BITS, index % air.PILOT_SYMBOLS
+    return (value >> (2 * n)) & 1, (value >> (2 * n + 1)) & 1
+
+
+@dataclass
+class DataAided:
+    x: int = 0
+    e: int = 0
+    n: int = 0
+    v: int = 0
+    f: int = 0
+
+
+@dataclass
+class Burst:
+    """Everything the two units give for one burst."""
+
+    amp: list = field(default_factory=list)
+    scale: list = field(default_factory=list)
+    llr: list = field(default_factory=list)
+    desc_first: int = 0
+    desc: int = 0
+    esn0: int = 0
+    fade: bool = False
+    aborted: bool = False
+    estimates: dict = field(default_factory=dict)
+
+
+def _choose(constellation, lda, ldd, lmom):
+    ldd_from, lda_from, lmom_from = CHOICE[constellation]
+    if lda >= ldd_from:
+        return ldd
+    if lda_from is not None and lda >= lda_from:
+        return lda
+    if lmom_from is not None and lda >= lmom_from:
+        return lmom
+    return (lmom + lda) >> 1
+
+
+def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum):
+    h = max(0, t_sum.bit_length() - 1 - 16) if t_sum > 0 else 0
+    t = t_sum >> h
+    w = m_sum >> (2 * h)
+    g = 2 * t * t - count * w
+    q = math.isqrt(g) if g > 0 else 0
+    d = (geometry.c * t >> 14) - q
+    x = max(da.x, 1)
+    e = max(da.e, 1)
+    et = max(da.e + 128 * t_sum + 2 * d_sum, 1)
+    lda = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(e) + log2_fixed(da.v)
+    ldd = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(et) + log2_fixed(da.v + count)
+    if q == 0:
+        lmom = LMIN
+    elif d <= 0:
+        lmom = LMAX
+    else:
+        lmom = log2_fixed(q) - log2_fixed(d)
+    chosen = min(max(_choose(constellation, lda, ldd, lmom), LMIN), LMAX)
+    db = (chosen * 12330 + 32768) >> 16
+    return db, dict(lda=lda, ldd=ldd, lmom=lmom, chosen=chosen, q=q, d=d, h=h)
+
+
+def demap_symbol(x, y, amp, scale_word, constellation, geometry, table, llr_width):
+    """Integer max-log LLRs of one payload symbol, coded bit 0 first."""
+    bits = CONST_BITS[constellation]
+    proj = projections(x, y)
+    outer_gain = ring_gain(amp, geometry.r2)
+    inner_gain = ring_gain(amp, geometry.r1)
+    metrics = []
+    for outer, angle in table:
+        gain = outer_gain if outer else inner_gain
+        sign, name = ANGLE_PROJECTION[angle]
+        metrics.append(gain * gain - gain * sign * int(proj[name]))
+    e = scale_word >> 7
+    f = scale_word & 127
+    limit = (1 << (llr_width - 1)) - 1
+    llrs = []
+    for j in range(bits):
+        mask = 1 << (bits - 1 - j)
+        min1 = min(m for label, m in enumerate(metrics) if label & mask)
+        min0 = min(m for label, m in enumerate(metrics) if not label & mask)
+        delta = min1 - min0
+        value = (delta * (128 + f) + (1 << (e + 12))) >> (e + 13)
+        llrs.append(min(max(value, -limit), limit))
+    return llrs
+
+
+def tap_metric(x, y, amp, constellation, geometry):
+    ax = abs(int(x))
+    ay = abs(int(y))
+    proj = projections(ax, ay)
+    u = int(proj["u"])
+    if constellation == CONST_QPSK:
+        outer_proj = u
+    elif constellation == CONST_8PSK:
+        outer_proj = max(16 * ax, 16 * ay, u)
+    else:
+        outer_proj = max(int(proj["a"]), u, int(proj["b"]))
+    outer_gain = ring_gain(amp, geometry.r2)
+    metric = outer_gain * outer_gain - outer_gain * outer_proj
+    if constellation == CONST_16APSK:
+        inner_gain = ring_gain(amp, geometry.r1)
+        metric = min(metric, inner_gain * inner_gain - inner_gain * u)
+    return metric
+
+
+def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False):
+    """Integer model of one burst.
+
+    ``desc`` is the descriptor on ``sync_desc`` at the first symbol, and
+    ``sync_fade`` the synchronizer's fade bit at every symbol (default: the
+    bit of ``desc``). An aborted burst ends after the symbols given.
+    """
+    constellation = constellation_of(desc_modcod(desc))
+    geometry = ring_geometry(ring_ratio, constellation)
+    table = point_table(constellation, ring_ratio)
+    if sync_fade is None:
+        sync_fade = [(desc >> DESC_FADE_BIT) & 1] * len(kinds)
+
+    result = Burst(aborted=aborted)
+    da = DataAided()
+    block_kind = None
+    block_count = 0
+    ci = cq = power = 0
+    uw_index = pilot_index = 0
+    amp = scale = 0
+    fade = False
+    t_sum = m_sum = count = d_sum = 0
+
+    for kind, x, y, fade_bit in zip(kinds, xi, xq, sync_fade):
+        x = int(x)
+        y = int(y)
+        fade = fade or bool(fade_bit)
+        p = x * x + y * y
+        if kind in (SYM_UW, SYM_PILOT):
+            if kind == SYM_UW:
+                bit_i, bit_q = known_bits(kind, uw_index)
+                uw_index += 1
+            else:
+                bit_i, bit_q = known_bits(kind, pilot_index)
+                pilot_index += 1
+            if block_kind != kind:
+                block_kind, block_count, ci, cq, power = kind, 0, 0, 0, 0
+            s_i = 1 - 2 * bit_i
+            s_q = 1 - 2 * bit_q
+            ci += x * s_i + y * s_q
+            cq += y * s_i - x * s_q
+            power += p
+            block_count += 1
+            size = air.UW_SYMBOLS if kind == SYM_UW else air.PILOT_SYMBOLS
+            if block_count == size:
+                q = ci * ci + cq * cq
+                if kind == SYM_UW:
+                    da = DataAided(x=ci, e=128 * power - q, n=64, v=63, f=q * fade_level)
+                elif q << 14 < da.f:
+                    fade = True
+                else:
+                    da.x += ci
+                    da.e += 128 * power - 8 * q
+                    da.n += 8
+                    da.v += 7
+                block_kind = None
+                la = log2_fixed(max(da.x, 1)) + 2048 - log2_fixed(da.n)
+                ls = 32768 + log2_fixed(da.v) - log2_fixed(max(da.e, 1))
+                amp = amp_ref_word(la)
+                scale = llr_scale_word(ls)
+            continue
+
+        result.amp.append(amp)
+        result.scale.append(scale)
+        result.llr.append(demap_symbol(x, y, amp, scale, constellation, geometry, table, llr_width))
+        t_sum += p
+        m_sum += p * p
+        count += 1
+        d_sum += tap_metric(x, y, amp, constellation, geometry)
+
+    esn0_mask = 0xFFFF << DESC_ESN0_LSB
+    result.desc_first = desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)
+    if aborted:
+        return result
+    db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum)
+    result.esn0 = db & 0xFFFF
+    result.fade = fade
+    result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
+        | (int(fade) << DESC_FADE_BIT)
+    result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, dd=d_sum)
+    return result
+
+
+# float path of the same estimator
+
+def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
+    """Same estimator in floating point: exact logs, roots and projections.
+
+    Returns the amplitude reference (2 A) and LLR scale (2 / N0) per payload
+    symbol and the Es/N0 in dB.
+    """
+    gamma = ring_ratio / 32
+    if constellation == CONST_16APSK:
+        r1 = 2 / math.sqrt(1 + 3 * gamma * gamma)
+        r2 = gamma * r1
+        kurtosis = (4 * r1 ** 4 + 12 * r2 ** 4) / 16
+        c = math.sqrt(max(2 - kurtosis, 0.0))
+    else:
+        r1 = r2 = c = 1.0
+    points = air.constellation(CONST_BITS[constellation], gamma)
+
+    x_sum = e_sum = 0.0
+    n = v = 0
+    f = 0.0
+    ci = cq = power = 0.0
+    block_kind = None
+    block_count = uw_index = pilot_index = 0
+    amp = scale = 0.0
+    amps, scales = [], []
+    t_sum = m_sum = d_sum = 0.0
+    count = 0
+    for kind, x, y in zip(kinds, xi, xq):
+        x = float(x)
+        y = float(y)
+        p = x * x + y * y
+        if kind in (SYM_UW, SYM_PILOT):
+            index = uw_index if kind == SYM_UW else pilot_index
+            bit_i, bit_q = known_bits(kind, index)
+            if kind == SYM_UW:
+                uw_index += 1
+            else:
+                pilot_index += 1
+            if block_kind != kind:
+                block_kind, block_count, ci, cq, power = kind, 0, 0.0, 0.0, 0.0
+            s_i = 1 - 2 * bit_i
+            s_q = 1 - 2 * bit_q
+            ci += x * s_i + y * s_q
+            cq += y * s_i - x * s_q
+            power += p
+            block_count += 1
+            size = air.UW_SYMBOLS if kind == SYM_UW else air.PILOT_SYMBOLS
+            if block_count == size:
+                q = ci * ci + cq * cq
+                if kind == SYM_UW:
+                    x_sum, e_sum, n, v, f = ci, power - q / 128, 64, 63, q * fade_level
+                elif q * 16384 < f:
+                    pass
+                else:
+                    x_sum += ci
+                    e_sum += power - q / 16
+                    n += 8
+                    v += 7
+                block_kind = None
+                amplitude = max(x_sum, 1e-9) / (math.sqrt(2) * n)
+                n0 = max(e_sum, 1e-9) / v
+                amp = 2 * amplitude
+                scale = 2 / n0
+            continue
+        amps.append(amp)
+        scales.append(scale)
+        t_sum += p
+        m_sum += p * p
+        count += 1
+        nearest = np.min(np.abs(complex(x, y) - amp / 2 * points) ** 2)
+        d_sum += nearest - p
+
+    if n == 0:
+        return np.array(amps), np.array(scales), float("nan")
+    amplitude = max(x_sum, 1e-9) / (math.sqrt(2) * n)
+    lda = math.log2(amplitude ** 2 / (max(e_sum, 1e-9) / v))
+    ldd = math.log2(amplitude ** 2 / ((max(e_sum, 1e-9) + t_sum + d_sum) / (v + count)))
+    g = 2 * t_sum * t_sum - count * m_sum
+    q = math.sqrt(g) if g > 0 else 0.0
+    d = c * t_sum - q
+    lmin, lmax = LMIN / 4096, LMAX / 4096
+    if q == 0:
+        lmom = lmin
+    elif d <= 0:
+        lmom = lmax
+    else:
+        lmom = math.log2(q / d)
+    ldd_from, lda_from, lmom_from = (None if v_ is None else v_ / 4096 for v_ in CHOICE[constellation])
+    if lda >= ldd_from:
+        chosen = ldd
+    elif lda_from is not None and lda >= lda_from:
+        chosen = lda
+    elif lmom_from is not None and lda >= lmom_from:
+        chosen = lmom
+    else:
+        chosen = (lmom + lda) / 2
+    chosen = min(max(chosen, lmin), lmax)
+    return np.array(amps), np.array(scales), 10 * math.log10(2) * chosen
+
+
+def demap_float(x, y, amp, scale_word, constellation, ring_ratio, llr_width):
+    """Float max-log LLRs on the demapper's own inputs, unrounded and unsaturated."""
+    geometry = ring_geometry(ring_ratio, constellation)
+    points = []
+    for outer, angle in point_table(constellation, ring_ratio):
+        radius = (geometry.r2 if outer else geometry.r1) / UNIT
+        points.append(radius * complex(math.cos(math.radians(angle)), math.sin(math.radians(angle))))
+    points = np.array(points)
+    received = complex(x, y)
+    distance = np.abs(received - amp / 2 * points) ** 2
+    bits = CONST_BITS[constellation]
+    labels = np.arange(len(points))
+    scale = scale_value(scale_word)
+    llrs = []
+    for j in range(bits):
+        one = (labels >> (bits - 1 - j)) & 1 == 1
+        llrs.append(scale * (distance[one].min() - distance[~one].min()))
+    return llrs

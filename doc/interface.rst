@@ -287,7 +287,7 @@ value of ENABLE.
 ITER_CAP and EXT_SCALE take bits 7:0 of the written data. ITER_CAP values 0 and
 above 16 are stored as 1 and 16, and EXT_SCALE values above 16 are stored as 16. SYNC_TIMING and SYNC_PHASE hold the proportional shift in
 bits 4:0 and the integral shift in bits 12:8 of the timing and phase loops. A
-larger shift gives a smaller gain, and the other bits are reserved.
+larger shift gives a smaller gain. The other bits are reserved and read as zero.
 MODCOD_THRESH (signed Es/N0 in units of 1/256 dB, one word per MODCOD) and
 MARGIN_TABLE (an iteration cap per word) are held for the SNR-margin iteration
 cap. In this release the decoder caps every block at ITER_CAP.
@@ -385,10 +385,15 @@ Start order
 
 Sample times are compared modulo 2^32. Time ``a`` is later than ``b`` when
 ``(a - b) mod 2^32`` lies between 1 and 2^31 - 1. The reference start is the
-START of the latest entry that passed the checks 1 to 6. It is valid from then
-until reset, or until the detector's search time is later than it by 2^30
-samples or more (about 12 s at 90 Msps). While it is not valid, rule 6 does not
-apply. A long gap between passes therefore never rejects a valid entry.
+START of the latest entry that passed the checks 1 to 6, including an entry
+that is then rejected as late. It is valid from then until reset, or until the
+detector's search time reaches the reference start plus 2^30, modulo 2^32. In
+normal operation that is 2^30 samples (about 12 s at 90 Msps) after the search
+time has passed the reference start. The search time advances by one per
+sample, so a reference start that already lies 2^30 to 2^31 - 1 samples behind
+the search time when its entry passes stays valid until the search time has
+gone round to it again. While the reference start is not valid, rule 6 does
+not apply. A long gap between passes therefore never rejects a valid entry.
 
 Late entries
 ~~~~~~~~~~~~

@@ -27,23 +27,23 @@ module erh_plan_axil #(
     output reg  [ 1:0] s_axil_rresp,
     output wire        irq,
 
-    output reg        cfg_enable,
-    output reg        cfg_agc_enable,
-    output reg [15:0] cfg_agc_target,
-    output reg [ 3:0] cfg_agc_shift,
-    output reg [11:0] cfg_agc_gain_init,
-    output reg [ 3:0] cfg_dc_shift,
-    output reg [23:0] cfg_floor_init,
-    output reg [15:0] cfg_det_k,
-    output reg [ 3:0] cfg_floor_shift,
-    output reg [ 7:0] cfg_floor_gate,
-    output reg [ 7:0] cfg_det_energy,
-    output reg [15:0] cfg_sync_timing,
-    output reg [15:0] cfg_sync_phase,
-    output reg [ 7:0] cfg_fade_level,
-    output reg [ 7:0] cfg_ring_ratio,
-    output reg [ 4:0] cfg_ext_scale,
-    output reg [ 4:0] cfg_iter_cap,
+    output reg         cfg_enable,
+    output reg         cfg_agc_enable,
+    output reg  [15:0] cfg_agc_target,
+    output reg  [ 3:0] cfg_agc_shift,
+    output reg  [11:0] cfg_agc_gain_init,
+    output reg  [ 3:0] cfg_dc_shift,
+    output reg  [23:0] cfg_floor_init,
+    output reg  [15:0] cfg_det_k,
+    output reg  [ 3:0] cfg_floor_shift,
+    output reg  [ 7:0] cfg_floor_gate,
+    output reg  [ 7:0] cfg_det_energy,
+    output wire [15:0] cfg_sync_timing,
+    output wire [15:0] cfg_sync_phase,
+    output reg  [ 7:0] cfg_fade_level,
+    output reg  [ 7:0] cfg_ring_ratio,
+    output reg  [ 4:0] cfg_ext_scale,
+    output reg  [ 4:0] cfg_iter_cap,
 
     input wire [31:0] ing_time,
     input wire [11:0] ing_gain,
@@ -112,8 +112,10 @@ module erh_plan_axil #(
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd11;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
-  localparam [15:0] SYNC_TIMING_RESET = 16'h0e08;
-  localparam [15:0] SYNC_PHASE_RESET = 16'h0c06;
+  localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd8;
+  localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd14;
+  localparam [4:0] PHASE_KP_SHIFT_RESET = 5'd6;
+  localparam [4:0] PHASE_KI_SHIFT_RESET = 5'd12;
   localparam [4:0] MARGIN_RESET = 5'd8;
 
   function [31:0] merge_bytes;
@@ -180,8 +182,14 @@ module erh_plan_axil #(
   reg [15:0] modcod_thresh[0:THRESH_WORDS-1];
   reg [4:0] margin_table[0:MARGIN_WORDS-1];
   reg [31:0] counter[0:COUNTERS-1];
+  reg [4:0] timing_kp_shift;
+  reg [4:0] timing_ki_shift;
+  reg [4:0] phase_kp_shift;
+  reg [4:0] phase_ki_shift;
 
   assign irq = |(irq_status & irq_enable);
+  assign cfg_sync_timing = {3'd0, timing_ki_shift, 3'd0, timing_kp_shift};
+  assign cfg_sync_phase = {3'd0, phase_ki_shift, 3'd0, phase_kp_shift};
 
   // write decode
   reg write_mapped;
@@ -296,8 +304,10 @@ module erh_plan_axil #(
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
-      cfg_sync_timing <= SYNC_TIMING_RESET;
-      cfg_sync_phase <= SYNC_PHASE_RESET;
+      timing_kp_shift <= TIMING_KP_SHIFT_RESET;
+      timing_ki_shift <= TIMING_KI_SHIFT_RESET;
+      phase_kp_shift <= PHASE_KP_SHIFT_RESET;
+      phase_ki_shift <= PHASE_KI_SHIFT_RESET;
       for (i = 0; i < THRESH_WORDS; i = i + 1) begin
         modcod_thresh[i] <= 16'd0;
       end
@@ -333,8 +343,14 @@ module erh_plan_axil #(
           ERH_REG_RING_RATIO[11:2]: cfg_ring_ratio <= write_value[7:0];
           ERH_REG_EXT_SCALE[11:2]: cfg_ext_scale <= limit_sixteen(write_value[7:0], 1'b0);
           ERH_REG_ITER_CAP[11:2]: cfg_iter_cap <= limit_sixteen(write_value[7:0], 1'b1);
-          ERH_REG_SYNC_TIMING[11:2]: cfg_sync_timing <= write_value[15:0];
-          ERH_REG_SYNC_PHASE[11:2]: cfg_sync_phase <= write_value[15:0];
+          ERH_REG_SYNC_TIMING[11:2]: begin
+            timing_kp_shift <= write_value[4:0];
+            timing_ki_shift <= write_value[12:8];
+          end
+          ERH_REG_SYNC_PHASE[11:2]: begin
+            phase_kp_shift <= write_value[4:0];
+            phase_ki_shift <= write_value[12:8];
+          end
           default: ;
         endcase
       end

@@ -231,6 +231,8 @@ module erh_plan_ring #(
   reg         order_valid;
   reg  [31:0] order_start;
   reg         order_stale;
+  reg         order_compared;
+  reg         order_outside;
 
   reg         arm_full;
   reg         arm_fresh;
@@ -317,19 +319,33 @@ module erh_plan_ring #(
     end
   end
 
-  // order reference, dropped once the search time is 2^30 or more past it
+  // order reference
+  // The reference is dropped only when the search time steps into the window 2^30 to 2^31 - 1 past
+  // it. A start that already lies in that window when its entry passes stays the reference until
+  // the search time comes round again. order_stale lags order_start by one clock, so the first
+  // comparison after a new start is skipped.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_valid <= 1'b0;
       order_start <= 32'd0;
       order_stale <= 1'b0;
+      order_compared <= 1'b0;
+      order_outside <= 1'b0;
     end else begin
-      order_stale <= order_valid & time_stale(det_search_time, order_start);
+      order_stale <= time_stale(det_search_time, order_start);
       if (val_pass_s3) begin
         order_valid <= 1'b1;
         order_start <= val_start;
-      end else if (order_stale) begin
-        order_valid <= 1'b0;
+        order_compared <= 1'b0;
+        order_outside <= 1'b0;
+      end else begin
+        order_compared <= 1'b1;
+        if (order_compared & ~order_stale) begin
+          order_outside <= 1'b1;
+        end
+        if (order_compared & order_stale & order_outside) begin
+          order_valid <= 1'b0;
+        end
       end
     end
   end

@@ -268,12 +268,14 @@ event                                          bound
 detection at ``t`` of a burst of length ``B``  ``t + B``
 entry not detected                             ``start + length``
 capture end at ``T`` while the last declared   ``T + 1``, the first sample of the next
-burst is incomplete (``T < t + B + 15``)       capture
+burst is incomplete (``T < t + B + 15``), or   capture
+while the bound lies beyond ``T``
 ============================================== ==========================================
 
 The first two only move the bound later. The capture-end rule may move it
-earlier, because the truncated burst no longer holds the channel, and a later
-detection result of that burst leaves the bound at ``T + 1``.
+earlier, because neither a truncated burst nor an aperture cut by the capture
+end holds the samples after it. While the capture end ``T`` is kept, a result
+whose bound would lie beyond ``T`` sets it to ``T + 1`` instead.
 ``det_bound_valid`` and the stored capture end are cleared once
 ``det_search_time`` has passed the stored time, which keeps every comparison
 within half the time range.

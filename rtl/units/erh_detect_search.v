@@ -174,8 +174,14 @@ module erh_detect_search (
       .det_cordic_phase(det_srch_phase)
   );
 
-  wire [31:0] det_srch_bound_candidate = det_srch_resolve_detected ?
+  wire [31:0] det_srch_bound_result = det_srch_resolve_detected ?
       det_srch_peak_time + {16'd0, det_srch_burst_len} : det_srch_end;
+
+  // a result that reaches past a capture end is held at the next capture's first sample
+  wire det_srch_bound_clamp = det_srch_capture_end_valid &
+      time_before(det_srch_capture_end, det_srch_bound_result);
+  wire [31:0] det_srch_bound_candidate = det_srch_bound_clamp ?
+      det_srch_capture_end + 32'd1 : det_srch_bound_result;
   wire det_srch_bound_take = det_srch_resolve &
       ~(det_srch_resolve_detected & det_srch_last_truncated) &
       (~det_bound_valid | time_before(
@@ -312,11 +318,13 @@ module erh_detect_search (
       if (det_srch_end_event) begin
         det_srch_capture_end_valid <= 1'b1;
         det_srch_capture_end <= ing_time;
-        // a burst cut by the capture end must not hold the bound beyond it
+        // neither a burst nor an aperture cut by the capture end holds the bound beyond it
         if (det_srch_in_air) begin
+          det_srch_last_truncated <= 1'b1;
+        end
+        if (det_srch_in_air || (det_bound_valid && time_before(ing_time, det_bound))) begin
           det_bound <= ing_time + 32'd1;
           det_bound_valid <= 1'b1;
-          det_srch_last_truncated <= 1'b1;
         end
       end
     end

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all lint test elab tables long mutants synth clean tools-check
+.PHONY: all lint test elab tables long mutants formal equiv synth clean tools-check
 
 all: lint test elab
 
@@ -44,6 +44,24 @@ long:
 
 mutants: tools-check
 	$(PYTHON) dv/mutants/run.py
+
+FORMAL_JOBS := llrbuf_own:safety llrbuf_own:progress llrbuf_own:reach plan_order:order plan_order:reach
+
+formal:
+	@mkdir -p build/formal
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; \
+	  if (cd formal && sby -f -d ../build/formal/$${file}_$$task $$file.sby $$task \
+	      > ../build/formal/$${file}_$$task.log 2>&1); then \
+	    echo "formal $$file $$task: pass"; \
+	  else \
+	    tail -n 20 build/formal/$${file}_$$task.log; \
+	    echo "formal $$file $$task: did not pass"; exit 1; \
+	  fi; \
+	done
+
+equiv:
+	dv/mutants/equiv/prove.sh
 
 elab: tools-check
 	@mkdir -p build/elab

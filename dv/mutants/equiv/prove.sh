@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/equiv/prove.sh [ID ...]   (default: every ID with a configuration here)
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$root"
+
+if [ $# -eq 0 ]; then
+  set -- $(ls dv/mutants/equiv/*.eqy | xargs -n1 basename | sed 's/\.eqy$//')
+fi
+
+status=0
+for id in "$@"; do
+  config=dv/mutants/equiv/$id.eqy
+  work=build/equiv/$id
+  if [ ! -f "$config" ]; then
+    echo "$id: no configuration $config"
+    status=1
+    continue
+  fi
+
+  # mutated copy of the sources
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl "$work/rtl"
+  if ! python3 - "$id" "$work" <<'PYTHON'; then
+import pathlib
+import sys
+
+identifier, work = sys.argv[1], pathlib.Path(sys.argv[2])
+lines = pathlib.Path("dv/mutants/mutants.tsv").read_text().splitlines()
+header = lines[0].split("\t")
+rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+row = next((r for r in rows if r["id"] == identifier), None)
+if row is None:
+    sys.exit(f"{identifier}: not in mutants.tsv")
+target = work / row["file"]
+text = target.read_text().splitlines(keepends=True)
+number = int(row["line"])
+if number > len(text) or text[number - 1].strip() != row["old"]:
+    sys.exit(f"{identifier}: line {number} of {row['file']} no longer holds the original text")
+text[number - 1] = text[number - 1].replace(row["old"], row["new"])
+target.write_text("".join(text))
+PYTHON
+    echo "$id: could not apply the fault"
+    status=1
+    continue
+  fi
+
+  # only a full proof counts
+  if eqy -f -d "$work/eqy" "$config" > "$work/eqy.log" 2>&1 && [ -f "$work/eqy/PASS" ]; then
+    echo "$id: equivalent"
+  else
+    echo "$id: not proven, see $work/eqy.log"
+    tail -n 5 "$work/eqy.log"
+    status=1
+  fi
+done
+
+exit $status

@@ -1,0 +1,313 @@
+module erh_plan_formal #(
+    parameter int MAX_K = 2048
+) (
+    input logic        clk,
+    input logic        cfg_enable,
+    input logic        host_wr_en,
+    input logic [ 5:0] host_wr_slot,
+    input logic [ 1:0] host_wr_word,
+    input logic [31:0] host_wr_data,
+    input logic [ 3:0] host_wr_strb,
+    input logic        host_prod_wr_en,
+    input logic [ 6:0] host_prod_wr_value,
+    input logic        host_rd_en,
+    input logic [ 5:0] host_rd_slot,
+    input logic [ 1:0] host_rd_word,
+    input logic        det_arm_ready,
+    input logic        det_res_valid,
+    input logic [ 5:0] det_res_slot,
+    input logic        det_res_detected,
+    input logic [31:0] det_res_uw_time,
+    input logic [31:0] det_res_metric,
+    input logic [31:0] det_bound,
+    input logic        det_bound_valid,
+    input logic [31:0] det_search_time,
+    input logic [31:0] det_floor_time,
+    input logic        det_floor_time_valid,
+    input logic        sync_drop_valid,
+    input logic [ 5:0] sync_drop_slot,
+    input logic        llr_res_valid,
+    input logic [ 5:0] llr_res_slot,
+    input logic        llr_res_truncated,
+    input logic        out_rec_ready,
+    input logic        out_done_valid
+);
+
+  `include "erh_defs.vh"
+
+  localparam int SLOTS = ERH_RING_DEPTH;
+
+  logic in_reset = 1'b1;
+  always_ff @(posedge clk) in_reset <= 1'b0;
+  wire          rst_n = ~in_reset;
+
+  logic         host_wr_owned;
+  logic         host_prod_wr_ok;
+  logic         host_rd_ready;
+  logic [ 31:0] host_rd_data;
+  logic [  6:0] ring_prod;
+  logic [  6:0] ring_cons;
+  logic [  6:0] ring_pending;
+  logic         ring_armed;
+  logic         ring_empty_event;
+  logic         plan_arm_valid;
+  logic [  5:0] plan_arm_slot;
+  logic [ 31:0] plan_arm_start;
+  logic [ 15:0] plan_arm_length;
+  logic [  3:0] plan_arm_modcod;
+  logic [  4:0] plan_arm_size;
+  logic [ 15:0] plan_arm_burst_len;
+  logic         plan_occupied;
+  logic         plan_rec_valid;
+  logic [160:0] plan_rec;
+
+  erh_plan_ring #(
+      .MAX_K(MAX_K)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_enable          (cfg_enable),
+      .host_wr_en          (host_wr_en),
+      .host_wr_slot        (host_wr_slot),
+      .host_wr_word        (host_wr_word),
+      .host_wr_data        (host_wr_data),
+      .host_wr_strb        (host_wr_strb),
+      .host_wr_owned       (host_wr_owned),
+      .host_prod_wr_en     (host_prod_wr_en),
+      .host_prod_wr_value  (host_prod_wr_value),
+      .host_prod_wr_ok     (host_prod_wr_ok),
+      .host_rd_en          (host_rd_en),
+      .host_rd_slot        (host_rd_slot),
+      .host_rd_ready       (host_rd_ready),
+      .host_rd_word        (host_rd_word),
+      .host_rd_data        (host_rd_data),
+      .ring_prod           (ring_prod),
+      .ring_cons           (ring_cons),
+      .ring_pending        (ring_pending),
+      .ring_armed          (ring_armed),
+      .ring_empty_event    (ring_empty_event),
+      .plan_arm_valid      (plan_arm_valid),
+      .det_arm_ready       (det_arm_ready),
+      .plan_arm_slot       (plan_arm_slot),
+      .plan_arm_start      (plan_arm_start),
+      .plan_arm_length     (plan_arm_length),
+      .plan_arm_modcod     (plan_arm_modcod),
+      .plan_arm_size       (plan_arm_size),
+      .plan_arm_burst_len  (plan_arm_burst_len),
+      .det_res_valid       (det_res_valid),
+      .det_res_slot        (det_res_slot),
+      .det_res_detected    (det_res_detected),
+      .det_res_uw_time     (det_res_uw_time),
+      .det_res_metric      (det_res_metric),
+      .det_bound           (det_bound),
+      .det_bound_valid     (det_bound_valid),
+      .det_search_time     (det_search_time),
+      .det_floor_time      (det_floor_time),
+      .det_floor_time_valid(det_floor_time_valid),
+      .plan_occupied       (plan_occupied),
+      .sync_drop_valid     (sync_drop_valid),
+      .sync_drop_slot      (sync_drop_slot),
+      .llr_res_valid       (llr_res_valid),
+      .llr_res_slot        (llr_res_slot),
+      .llr_res_truncated   (llr_res_truncated),
+      .plan_rec_valid      (plan_rec_valid),
+      .out_rec_ready       (out_rec_ready),
+      .plan_rec            (plan_rec),
+      .out_done_valid      (out_done_valid)
+  );
+
+  // rejects are the plan's own outcome
+  wire              reject_valid = u_dut.reject_valid;
+  wire  [      5:0] reject_slot = u_dut.reject_slot;
+
+  wire  [      5:0] record_slot = plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
+  wire  [      2:0] record_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
+  wire              record_taken = plan_rec_valid & out_rec_ready;
+  wire              prod_written = host_prod_wr_en & host_prod_wr_ok;
+  wire  [      6:0] pending = ring_prod - ring_cons;
+
+  // detector, synchronizer, LLR buffer and output as seen by the ring
+  logic             armed;
+  logic [      5:0] armed_slot;
+  logic [SLOTS-1:0] detected;
+  logic [      6:0] taken;
+
+  // outcome written since the entry was last committed
+  logic [SLOTS-1:0] resolved;
+  logic [      2:0] outcome                                                           [0:SLOTS-1];
+  logic [SLOTS-1:0] committing;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      committing[slot] = prod_written &&
+          ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      armed_slot <= 6'd0;
+      detected <= '0;
+      taken <= 7'd0;
+      resolved <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) outcome[slot] <= 3'd0;
+    end else begin
+      if (plan_arm_valid && det_arm_ready) begin
+        armed <= 1'b1;
+        armed_slot <= plan_arm_slot;
+      end else if (det_res_valid) begin
+        armed <= 1'b0;
+      end
+      if (record_taken) taken <= taken + 7'd1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (det_res_valid && det_res_slot == 6'(slot) && det_res_detected) detected[slot] <= 1'b1;
+        else if ((sync_drop_valid && sync_drop_slot == 6'(slot)) ||
+                 (llr_res_valid && llr_res_slot == 6'(slot)))
+          detected[slot] <= 1'b0;
+
+        if (committing[slot]) begin
+          resolved[slot] <= 1'b0;
+        end else if (reject_valid && reject_slot == 6'(slot)) begin
+          resolved[slot] <= 1'b1;
+          outcome[slot]  <= ERH_OUTCOME_REJECTED;
+        end else if (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected) begin
+          resolved[slot] <= 1'b1;
+          outcome[slot]  <= ERH_OUTCOME_NOT_DETECTED;
+        end else if (sync_drop_valid && sync_drop_slot == 6'(slot)) begin
+          resolved[slot] <= 1'b1;
+          outcome[slot]  <= ERH_OUTCOME_DROPPED;
+        end else if (llr_res_valid && llr_res_slot == 6'(slot)) begin
+          resolved[slot] <= 1'b1;
+          outcome[slot]  <= llr_res_truncated ? ERH_OUTCOME_TRUNCATED : ERH_OUTCOME_BANKED;
+        end
+      end
+    end
+  end
+
+  // the record shown while it waits
+  wire head_committed = (taken - ring_cons) < pending;
+  logic [5:0] record_slot_before;
+  logic [2:0] record_outcome_before;
+  logic record_held_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_held_before <= 1'b0;
+      record_slot_before <= 6'd0;
+      record_outcome_before <= 3'd0;
+    end else begin
+      record_held_before <= plan_rec_valid && !out_rec_ready;
+      record_slot_before <= record_slot;
+      record_outcome_before <= record_outcome;
+    end
+  end
+
+  // interface contract of the units around the ring
+  always_comb begin
+    if (rst_n) begin
+      if (det_arm_ready) assume (!armed || det_res_valid);
+      if (det_res_valid) assume (armed && det_res_slot == armed_slot);
+      if (sync_drop_valid) assume (detected[sync_drop_slot]);
+      if (llr_res_valid) assume (detected[llr_res_slot]);
+      if (sync_drop_valid && llr_res_valid) assume (sync_drop_slot != llr_res_slot);
+      if (out_done_valid) assume (taken != ring_cons);
+    end
+  end
+
+  // report order
+  always_comb begin
+    if (rst_n) begin
+      assert (pending <= 7'd64);
+      assert (!out_done_valid || pending != 7'd0);
+      assert (!plan_rec_valid || record_slot == taken[5:0]);
+      assert (!plan_rec_valid || head_committed);
+      assert (!plan_rec_valid || resolved[record_slot]);
+      assert (!plan_rec_valid || record_outcome == outcome[record_slot]);
+      assert (!record_held_before || (plan_rec_valid && record_slot == record_slot_before &&
+                                      record_outcome == record_outcome_before));
+      assert (!(reject_valid && det_res_valid && reject_slot == det_res_slot));
+      assert (!(reject_valid && sync_drop_valid && reject_slot == sync_drop_slot));
+      assert (!(reject_valid && llr_res_valid && reject_slot == llr_res_slot));
+    end
+  end
+
+
+  // ring state that the proof relies on, itself proven
+  wire  [      6:0] release_ptr = u_dut.release_ptr;
+  wire  [      6:0] issue_ptr = u_dut.issue_ptr;
+  wire  [SLOTS-1:0] rec_resolved = u_dut.rec_resolved;
+  wire              val_busy = u_dut.val_busy;
+  wire              release_wait = u_dut.release_wait;
+  wire  [      5:0] val_slot = u_dut.val_slot;
+  wire              arm_full = u_dut.arm_full;
+  wire  [      5:0] arm_slot = u_dut.arm_slot;
+  wire  [      6:0] released = release_ptr - ring_cons;
+  wire  [      6:0] issued = issue_ptr - ring_cons;
+  logic [      6:0] slot_offset                        [0:SLOTS-1];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_offset[slot] = {1'b0, 6'(6'(slot) - ring_cons[5:0])};
+    end
+  end
+
+  function automatic logic issued_open(input logic [5:0] slot);
+    logic [6:0] offset;
+    offset = {1'b0, 6'(slot - ring_cons[5:0])};
+    return offset >= released && offset < issued;
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      assert (taken + {6'd0, plan_rec_valid} + {6'd0, release_wait} == release_ptr);
+      assert (!(plan_rec_valid && release_wait));
+      assert (released <= issued && issued <= pending);
+      assert (!(val_busy && arm_full));
+      assert ((u_dut.val_s0 + u_dut.val_s1 + u_dut.val_s2 + u_dut.val_s3) <= 3'd1);
+      assert (u_dut.det_armed == armed);
+      if (val_busy) begin
+        assert (val_slot == 6'(issue_ptr - 7'd1) && issued_open(val_slot));
+        assert (!resolved[val_slot] && !detected[val_slot]);
+        assert (!armed || armed_slot != val_slot);
+      end
+      if (arm_full) begin
+        assert (issued_open(arm_slot) && !resolved[arm_slot] && !detected[arm_slot]);
+        assert (!armed || armed_slot != arm_slot);
+      end
+      if (armed) begin
+        assert (issued_open(armed_slot) && !resolved[armed_slot] && !detected[armed_slot]);
+      end
+      if (plan_rec_valid || release_wait) begin
+        assert (record_slot == 6'(release_ptr - 7'd1) && slot_offset[record_slot] < released);
+        assert (record_outcome == outcome[record_slot] && resolved[record_slot]);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_offset[slot] >= released && slot_offset[slot] < issued) begin
+          assert (rec_resolved[slot] == resolved[slot]);
+          assert (!rec_resolved[slot] || u_dut.rec_outcome[slot] == outcome[slot]);
+          assert (!(detected[slot] && resolved[slot]));
+        end else begin
+          assert (!rec_resolved[slot] && !detected[slot]);
+        end
+        if (slot_offset[slot] >= issued && slot_offset[slot] < pending) begin
+          assert (!resolved[slot]);
+        end
+        if (slot_offset[slot] < released) begin
+          assert (resolved[slot]);
+        end
+      end
+    end
+  end
+
+  // reachability
+  always_comb begin
+    if (rst_n) begin
+      cover (plan_rec_valid && record_outcome == ERH_OUTCOME_BANKED);
+      cover (plan_rec_valid && record_outcome == ERH_OUTCOME_REJECTED);
+      cover (pending == 7'd64 && plan_rec_valid);
+      cover (taken == 7'd2 && ring_cons == 7'd1);
+    end
+  end
+
+endmodule

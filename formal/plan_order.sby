@@ -1,0 +1,36 @@
+[tasks]
+order
+induct
+reach
+
+[options]
+order: mode bmc
+order: depth 24
+induct: mode prove
+induct: depth 3
+reach: mode cover
+reach: depth 18
+
+[engines]
+order: smtbmc yices
+induct: smtbmc yices
+reach: smtbmc yices
+
+[script]
+read_slang -I include fakeregfile_128x64.v erh_ram_1r1w.v erh_plan_entries.v erh_plan_ring.v erh_plan_formal.sv --top erh_plan_formal
+prep -top erh_plan_formal
+flatten
+cutpoint w:u_dut.u_entries.ram_rd_data
+opt_clean
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+include ../rtl/include
+../rtl/macros/fakeregfile_128x64.v
+../rtl/common/erh_ram_1r1w.v
+../rtl/units/erh_plan_entries.v
+../rtl/units/erh_plan_ring.v
+erh_plan_formal.sv

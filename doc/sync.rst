@@ -46,6 +46,9 @@ port                        width dir  use
 ``cfg_sync_timing``         16    in   timing loop gains, see Registers
 ``cfg_sync_phase``          16    in   phase loop gains, see Registers
 ``cfg_fade_level``          8     in   pilot fade threshold, U0.8
+``ing_valid``               1     in   an input sample, from the ingest unit
+``ing_last``                1     in   that sample ends the capture
+``ing_time``                32    in   its sample time
 ``det_mf_*``                bus   in   matched-filter samples
 ``det_burst_*``             bus   in   detections
 ``sync_bank_req``           1     out  pulse at a burst start
@@ -64,6 +67,9 @@ FADE_LEVEL register, which the SNR unit also reads.
 
 The three detector statistics ``det_burst_stat_*`` are accepted and not used,
 because the pre-pass measures the timing from the buffered UW itself.
+``det_mf_last`` is also accepted and not used. It reaches the unit with the
+filtered sample of the capture end, which depends on the 12 input samples
+after it, so capture ends are taken from ``ing_last`` instead.
 
 Registers
 ---------
@@ -103,9 +109,11 @@ burst is processed. A detection that arrives while four are queued is
 reported at once on ``sync_drop_*``, and the bound checker flags it, because
 the detector's spacing of bursts should never allow it.
 
-Capture ends are kept in a second ``erh_fifo`` of four times. Before a burst
-starts, every capture end older than its UW time is popped, so the head is the
-first capture end at or after the burst.
+Capture ends are kept in a second ``erh_fifo`` of four times. The time of an
+input sample with ``ing_last`` is pushed one clock after it arrives, and the
+time one past the newest input sample (``ing_end``) is updated in the same
+clock. Before a burst starts, every capture end older than its UW time is
+popped, so the head is the first capture end at or after the burst.
 
 Burst start
 -----------
@@ -143,22 +151,24 @@ make a parabola fit biased by up to half a sample:
 
    num   = E_(c+1) - E_(c-1)
    den   = E_c - min(E_(c-1), E_(c+1))
-   delta = num / (2 den)   in 1/256 sample, clamped to +-256, 0 when den <= 0
-   offset = 256 c + delta
+   delta = num / (2 den)   in 1/4096 sample, clamped to +-4096, 0 when den <= 0
+   offset = 4096 c + delta
 
 The division is a normalization of ``den`` to 16 bits with its leading one
 at bit 15, a 32-entry reciprocal table indexed by bits 14:10 (entry ``i`` is
 ``round(2^31 / ((32 + i + 0.5) 2^10))``) and a product with the equally
-shifted numerator, of which bits 34:24 are ``delta``. The position of the
+shifted numerator, of which bits 34:20 are ``delta``. The position of the
 leading one of ``E_c``, ``L``, is kept to normalize the Gardner detector.
 
-The offset is the descriptor's timing field, in samples times 256 relative
-to ``det_burst_uw_time``.
+The offset is the descriptor's timing field, at 4,096 per sample. The UW start
+lies at ``UW_TIME + TIMING / 4096`` samples, where ``UW_TIME`` is
+``det_burst_uw_time``, the detector's candidate and the earlier of the two
+samples around the symbol instant.
 
 Main pass
 ---------
 
-The first symbol instant is ``t0 + offset / 256``, split into a base sample
+The first symbol instant is ``t0 + offset / 4096``, split into a base sample
 ``m`` and a 20-bit fraction ``mu``. Samples are fetched from ``m - 1`` onward,
 each derotated by the NCO and pushed into a 16-entry FIFO. The NCO step per
 sample and its start are
@@ -365,7 +375,7 @@ slot, MODCOD,   from the detection
 size
 bank            ``llr_bank_id`` of the grant
 frequency       ``4 arg D + (D >> 8)``, cycles per symbol times 2^16
-timing          pre-pass offset, samples times 256, relative to ``det_burst_uw_time``
+timing          pre-pass offset, 4,096 per sample, relative to ``det_burst_uw_time``
 Es/N0           zero, filled in by the SNR unit
 fade            set by the first pilot below the fade threshold
 =============== ====================================================================
@@ -373,15 +383,44 @@ fade            set by the first pilot below the fade threshold
 Truncation
 ----------
 
-A burst with UW time ``t0`` and length ``B`` is truncated when a capture end
-``T`` with ``T - t0 < B + 15`` is at the head of the capture-end queue. The
-main pass then never fetches past ``T``. It ends when it has issued every
-interpolant, or when it needs a sample past ``T`` and has nothing left to
-work on. A burst that is not truncated ends once sample ``t0 + B + 15`` has
-been written. On a truncated end the phase stage queues an abort job in place
-of the remaining jobs, which frees the held symbols and makes the release
-engine pulse ``sync_sym_abort`` with the burst's descriptor once every earlier
-symbol has left. Symbols released before the abort stay part of the stream.
+The truncation rule counts from the UW start rounded to the nearest sample,
+``s = t0 + round(offset / 4096)``, with halves rounded up. A burst of ``B``
+samples is complete when its capture end ``T`` satisfies ``T >= s + B + 15``
+and truncated otherwise. A capture end on sample ``s + B + 14`` therefore
+truncates the burst, and one on ``s + B + 15`` completes it. Every decision is
+taken from input times, so it never waits for filtered samples that depend on
+the next capture.
+
+A burst is decided as follows:
+
+#. When the head of the capture-end queue satisfies ``T - t0 < B + 14`` during
+   the pre-pass, the burst is truncated whatever the pre-pass would find. The
+   pre-pass is abandoned, the descriptor is written with a timing of zero and
+   the main pass starts and ends at once.
+#. During the main pass the burst is truncated as soon as a capture end with
+   ``T < s + B + 15`` is at the head. The main pass stops issuing
+   interpolants, drains its pipelines and ends with an abort, even when
+   samples before ``T`` are still unprocessed.
+#. The burst is complete when the main pass has issued every interpolant and
+   either a capture end with ``T >= s + B + 15`` is at the head or input
+   sample ``s + B + 14`` has arrived without one.
+
+When the capture has ended, the filtered samples up to ``T - 12`` exist
+without further input. The main pass never fetches a sample later than that,
+and it never fetches past ``s + B + 14`` in any case. A complete burst needs
+samples up to about ``s + B + 2``, so the limit is reached only when the
+timing loop has moved the interpolants by more than a sample. If the window
+still needs samples when every existing sample has been fetched, zeros are
+shifted in so that the remaining interpolants are issued and the burst ends.
+
+On a truncated end the phase stage queues an abort job in place of the
+remaining jobs, which frees the held symbols and makes the release engine
+pulse ``sync_sym_abort`` with the burst's descriptor once every earlier symbol
+has left. Symbols released before the abort stay part of the stream. The units
+downstream take the descriptor from the first symbol of a burst, so a burst
+aborted before any of its symbols was released is sent as one UW symbol of
+value zero with ``sync_sym_first`` set, followed four clocks later by the
+abort.
 
 Timing and rates
 ----------------
@@ -402,13 +441,26 @@ Verification
 The unit testbench ``tb_sync`` drives bursts from the model transmitter,
 filtered by the quantized matched filter, into the unit with descriptors at
 the true UW time and the ``arg D`` that the detector would report, about 300
-samples after each UW start. It models the LLR bank answers and checks every
-symbol's kind and flags, the descriptor fields, the frequency (within 131,
-that is 0.002 cycles per symbol) and timing (within 51, 0.2 sample) against
-the transmitted truth, the fade flag, the modulation error ratio, the payload
-symbol errors and the phase error over every 32 symbols. The bound checker
-``erh_sync_checker`` checks the symbol spacing, the bank answer, the abort,
-the burst framing, the sample-buffer lag and the job queue.
+samples after each UW start. Each filtered sample is driven after the input
+sample 12 later, as the detector delivers it. The testbench models the LLR
+bank answers and checks every symbol's kind and flags, the descriptor fields,
+the frequency (within 131, that is 0.002 cycles per symbol) and timing (within
+819, 0.2 sample) against the transmitted truth, the fade flag, the modulation
+error ratio, the payload symbol errors and the phase error over every 32
+symbols. An aborted burst must have had a first symbol, and a zero payload
+symbol is accepted only directly before the abort.
+
+When a capture end is followed by silence, the testbench stops both the input
+and the filtered samples for that many clocks and requires every burst with a
+UW time before the capture end to have ended (last symbol or abort) within
+4,000 clocks.
+
+The bound checker ``erh_sync_checker`` checks the symbol spacing, the bank
+answer, the abort, the burst framing, the sample-buffer lag and the job queue.
+It also checks that the main pass of a complete burst never fetches a sample
+later than ``T - 12`` once the capture has ended, that a truncated main pass
+ends within 64 clocks, and that every abort follows a first symbol of its
+burst.
 
 The plusargs ``+sync_timing=`` and ``+sync_phase=`` override the loop
 registers, and ``+survey`` reports every failed check instead of stopping at
@@ -427,31 +479,45 @@ test              content                                             result
 ``sync_long``     26 bursts of random MODCOD and size at 10 dB, two   passes
                   of them the 16APSK 3/4 target burst
 ``sync_lowsnr``   40 QPSK 1/3 bursts at -1 dB with up to 3% offset    fails
+``sync_tail``     three QPSK 1/2 bursts whose captures end on         passes
+                  ``s + B + 14``, ``s + B + 15`` and ``s + B + 16``
+                  with 50,000 silent clocks after each, one ending on
+                  ``s + B + 15`` with the next capture right after
+                  it, then an 8PSK burst
 ================= =================================================== =========
 
 Measured on ``sync_unit`` (stimulus seed 1):
 
 ======= ======== ======= ======== ============ ================ ==============
 burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
-                 (dB)    (dB)     errors       (1/65536 cycle)  (1/256 sample)
+                 (dB)    (dB)     errors       (1/65536 cycle)  (1/4096 sample)
 ======= ======== ======= ======== ============ ================ ==============
-0       1        10      9.77     0 of 262     25               19
-1       6        10      9.72     26 of 260    -25              6
-2       10       10      9.67     89 of 345    -22              4
-4       0        10      9.40     1 of 390     3                -11
-5       8        20      19.87    0 of 218     -11              6
-6       11       20      19.77    0 of 323     -7               -1
-8       3        10      9.86     0 of 689     21               9
-9       1        10      9.39     5 of 1030    4                4
+0       1        10      9.70     0 of 262     25               300
+1       6        10      9.70     24 of 260    -25              113
+2       10       10      9.68     92 of 345    -22              75
+4       0        10      9.34     4 of 390     3                -161
+5       8        20      19.86    0 of 218     -11              96
+6       11       20      19.71    0 of 323     -7               -16
+8       3        10      9.90     0 of 689     21               166
+9       1        10      9.46     5 of 1030    4                70
 ======= ======== ======= ======== ============ ================ ==============
 
-Burst 3 was dropped and burst 7 aborted as planned, and burst 9 carried the
-fade flag. Every main pass started at most 193 clocks after its detection,
-and the worst phase error over 32 symbols was 0.18 rad (0.20 rad with seed
-2). The two target bursts of ``sync_long`` reached 9.32 and 10.09 dB with 27%
-and 24% symbol errors, against 23% for an ideal receiver. Its 332-symbol 8PSK
-burst had 12% symbol errors (limit 15%) and its 153-symbol 16APSK burst 27%
-(limit 35%).
+Burst 3 was dropped as planned. The capture end of burst 7 is known from the
+input before its main pass starts, so it was aborted with the zero payload
+symbol alone. Burst 9 carried the fade flag. Every main pass started at most
+193 clocks after its detection, and the worst phase error over 32 symbols was
+0.19 rad (0.23 rad with seed 2). The two target bursts of ``sync_long``
+reached 9.28 and 10.16 dB with 26% and 24% symbol errors, against 23% for an
+ideal receiver. Its 332-symbol 8PSK burst had 12% symbol errors (limit 15%)
+and its 153-symbol 16APSK burst 24% (limit 35%).
+
+In ``sync_tail`` the burst cut on ``s + B + 14`` was aborted after 328 of its
+334 symbols, and the other three completed. Every burst before a silent
+capture end ended between 1,058 and 1,093 clocks after it, most of it the
+release of the held payload at one symbol per four clocks. With the fetch
+limit moved from ``T - 12`` to ``T`` in a copy of the main pass, the checker
+fails on the fourth burst, and with the truncation compare made inclusive the
+testbench fails on the second.
 
 Low Es/N0
 ---------
@@ -509,6 +575,9 @@ The figures below were measured with the unit testbench.
   neighbouring payload.
 * At 20 dB the modulation error ratio is 19.4 to 20.1 dB.
 * A fifth queued detection is only dropped and reported, and a fifth capture
-  end inside the buffered span is lost.
-* An abort can reach the stream before any symbol of its burst has been
-  released.
+  end inside the buffered span is lost. A burst whose capture end was lost
+  waits for input beyond it.
+* The zero padding of the interpolator window after a capture end is not
+  reached by any unit test, because the stimulus has no sample-clock drift.
+* The zero payload symbol before an early abort reaches the demapper and
+  the LLR bank, which is freed by the abort that follows.

@@ -14,6 +14,10 @@ module erh_sync_checker (
     input logic [31:0] sync_write_end,
     input logic [31:0] sync_fetch_time,
     input logic        sync_tim_busy,
+    input logic        sync_tim_read,
+    input logic        sync_cap_empty,
+    input logic [31:0] sync_cap_head,
+    input logic        sync_truncated,
     input logic        sync_queue_full,
     input logic        sync_job_valid,
     input logic        sync_job_full
@@ -22,17 +26,23 @@ module erh_sync_checker (
   // the sample buffer holds 4,096 samples, the main pass must stay well inside it
   localparam int LAG_LIMIT = 3800;
   localparam int SYMBOL_GAP = 4;
+  localparam int MF_HALF_SPAN = 12;
+  // the main pass drains its fetch and interpolator pipelines, about 25 clocks
+  localparam int ABORT_LIMIT = 64;
 
   logic in_burst;
   int   symbol_gap;
   int   sample_gap;
+  int   truncated_clocks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_burst   <= 1'b0;
+      in_burst <= 1'b0;
       symbol_gap <= SYMBOL_GAP;
       sample_gap <= SYMBOL_GAP;
+      truncated_clocks <= 0;
     end else begin
+      truncated_clocks <= (sync_tim_busy && sync_truncated) ? truncated_clocks + 1 : 0;
       if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
       if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
       symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
@@ -96,6 +106,30 @@ module erh_sync_checker (
   assert property (p_lag)
   else $error("main pass about to fall out of the sample buffer");
 
+  // only samples up to the capture end minus the filter half-span exist without further input
+  property p_no_read_past_capture;
+    @(posedge clk) disable iff (!rst_n) sync_tim_read && !sync_cap_empty && !sync_truncated |-> $signed(
+        sync_cap_head - 32'(MF_HALF_SPAN) - sync_fetch_time
+    ) >= 0;
+  endproperty
+  a_no_read_past_capture :
+  assert property (p_no_read_past_capture)
+  else $error("main pass reads a sample that needs input after the capture end");
+
+  property p_truncated_ends;
+    @(posedge clk) disable iff (!rst_n) truncated_clocks < ABORT_LIMIT;
+  endproperty
+  a_truncated_ends :
+  assert property (p_truncated_ends)
+  else $error("truncated burst still in the main pass");
+
+  property p_abort_after_first;
+    @(posedge clk) disable iff (!rst_n) sync_sym_abort |-> in_burst;
+  endproperty
+  a_abort_after_first :
+  assert property (p_abort_after_first)
+  else $error("abort without a first symbol of its burst");
+
   property p_queue_room;
     @(posedge clk) disable iff (!rst_n) det_burst_valid |-> !sync_queue_full;
   endproperty
@@ -135,6 +169,10 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_write_end (sync_write_end),
     .sync_fetch_time(sync_fetch_time),
     .sync_tim_busy  (sync_tim_busy),
+    .sync_tim_read  (sync_tim_read),
+    .sync_cap_empty (sync_cap_empty),
+    .sync_cap_head  (sync_cap_head),
+    .sync_truncated (sync_truncated),
     .sync_queue_full(sync_queue_full),
     .sync_job_valid (sync_job_valid),
     .sync_job_full  (sync_job_full)

@@ -4,11 +4,17 @@ module erh_sync (
     input  wire [15:0] cfg_sync_timing,
     input  wire [15:0] cfg_sync_phase,
     input  wire [ 7:0] cfg_fade_level,
+    input  wire        ing_valid,
+    input  wire        ing_last,
+    input  wire [31:0] ing_time,
     input  wire        det_mf_valid,
     input  wire [11:0] det_mf_i,
     input  wire [11:0] det_mf_q,
     input  wire [31:0] det_mf_time,
+    // capture ends come from the ingest side, the filtered flag lags the last sample by the filter half-span
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        det_mf_last,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        det_burst_valid,
     input  wire [ 5:0] det_burst_slot,
     input  wire [31:0] det_burst_uw_time,
@@ -58,18 +64,15 @@ module erh_sync (
   reg                      sync_mf_valid_s1;
   reg [              23:0] sync_mf_data_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_mf_time_s1;
-  reg                      sync_mf_last_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_write_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_mf_valid_s1 <= 1'b0;
-      sync_mf_last_s1  <= 1'b0;
       sync_mf_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
       sync_write_end   <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_mf_valid_s1 <= det_mf_valid;
-      sync_mf_last_s1  <= det_mf_valid & det_mf_last;
       if (det_mf_valid) begin
         sync_mf_time_s1 <= det_mf_time;
       end
@@ -82,6 +85,31 @@ module erh_sync (
   always @(posedge clk) begin
     if (det_mf_valid) begin
       sync_mf_data_s1 <= {det_mf_q, det_mf_i};
+    end
+  end
+
+  // input side: arrival of samples and capture ends
+  reg                      sync_ing_valid_s1;
+  reg                      sync_ing_last_s1;
+  reg [ERH_TIME_WIDTH-1:0] sync_ing_time_s1;
+  reg [ERH_TIME_WIDTH-1:0] sync_ing_end;
+
+  // the input end and the capture-end queue change on the same clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_ing_valid_s1 <= 1'b0;
+      sync_ing_last_s1  <= 1'b0;
+      sync_ing_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_ing_end      <= {ERH_TIME_WIDTH{1'b0}};
+    end else begin
+      sync_ing_valid_s1 <= ing_valid;
+      sync_ing_last_s1  <= ing_valid & ing_last;
+      if (ing_valid) begin
+        sync_ing_time_s1 <= ing_time;
+      end
+      if (sync_ing_valid_s1) begin
+        sync_ing_end <= sync_ing_time_s1 + 1'b1;
+      end
     end
   end
 
@@ -126,8 +154,8 @@ module erh_sync (
   ) u_capture_ends (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (sync_mf_last_s1),
-      .fifo_wdata(sync_mf_time_s1),
+      .fifo_push (sync_ing_last_s1),
+      .fifo_wdata(sync_ing_time_s1),
       .fifo_full (sync_cap_full_unused),
       .fifo_pop  (sync_cap_pop),
       .fifo_rdata(sync_cap_head),
@@ -176,11 +204,13 @@ module erh_sync (
   wire [15:0] sync_pre_offset;
   wire [ 5:0] sync_pre_log;
   reg         sync_pre_start;
+  wire        sync_pre_cancel;
 
   erh_sync_prepass u_prepass (
       .clk           (clk),
       .rst_n         (rst_n),
       .pre_start     (sync_pre_start),
+      .pre_cancel    (sync_pre_cancel),
       .pre_uw_time   (sync_head_uw_time),
       .pre_write_end (sync_write_end),
       .pre_grant     (sync_pre_grant),
@@ -211,6 +241,7 @@ module erh_sync (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] sync_fetch_time;
   wire        sync_job_full;
+  wire        sync_truncated;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] sync_nco_step;
 
@@ -228,6 +259,7 @@ module erh_sync (
       .tim_nco_step    (sync_nco_step),
       .tim_energy_log  (sync_log),
       .tim_write_end   (sync_write_end),
+      .tim_ing_end     (sync_ing_end),
       .tim_cap_valid   (!sync_cap_empty),
       .tim_cap_time    (sync_cap_head),
       .tim_grant       (sync_tim_grant),
@@ -245,6 +277,7 @@ module erh_sync (
       .tim_end_valid   (sync_end_valid),
       .tim_end_abort   (sync_end_abort),
       .tim_busy        (sync_tim_busy),
+      .tim_truncated   (sync_truncated),
       .tim_fetch_time  (sync_fetch_time)
   );
 
@@ -345,9 +378,22 @@ module erh_sync (
   wire                      sync_cap_stale;
   reg                       sync_bank_drop;
   reg  [ERH_SLOT_WIDTH-1:0] sync_desc_drop_slot;
+  wire [ERH_TIME_WIDTH-1:0] sync_cap_span;
+  wire                      sync_sure_truncated;
+  wire                      sync_pre_finish;
+  wire [              15:0] sync_pre_timing;
 
-  assign sync_cap_age   = sync_head_uw_time - sync_cap_head;
+  assign sync_cap_age = sync_head_uw_time - sync_cap_head;
   assign sync_cap_stale = !sync_cap_empty && !sync_cap_age[31] && (sync_cap_age != 32'd0);
+
+  // the UW start is at least one sample before the candidate, so this end truncates whatever the pre-pass finds
+  assign sync_cap_span = sync_cap_head - sync_head_uw_time;
+  assign sync_sure_truncated = !sync_cap_empty &&
+                               (sync_cap_span < {{(ERH_TIME_WIDTH - ERH_BLEN_WIDTH) {1'b0}}, sync_head_len} +
+                                                ERH_FILTER_TAIL - 2);
+  assign sync_pre_cancel = (sync_state == SYNC_PRE) && sync_sure_truncated && !sync_pre_done;
+  assign sync_pre_finish = (sync_state == SYNC_PRE) && (sync_pre_done || sync_sure_truncated);
+  assign sync_pre_timing = sync_pre_done ? sync_pre_offset : 16'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,8 +448,9 @@ module erh_sync (
           end
         end
         SYNC_PRE: begin
-          if (sync_pre_done) begin
-            sync_offset <= sync_pre_offset;
+          // a burst already cut short skips the rest of the pre-pass, it may wait on samples that never come
+          if (sync_pre_finish) begin
+            sync_offset <= sync_pre_timing;
             sync_log <= sync_pre_log;
             sync_main_start <= 1'b1;
             sync_coarse_phase <= sync_head_phase;
@@ -428,7 +475,7 @@ module erh_sync (
   assign sync_desc_new = {
     1'b0,
     {ERH_ESN0_WIDTH{1'b0}},
-    sync_pre_offset,
+    sync_pre_timing,
     sync_coarse_freq_new,
     sync_bank,
     sync_head_size,
@@ -442,7 +489,7 @@ module erh_sync (
     if (!rst_n) begin
       sync_desc_store <= {(4 * ERH_DESC_WIDTH) {1'b0}};
     end else begin
-      if (sync_state == SYNC_PRE && sync_pre_done) begin
+      if (sync_pre_finish) begin
         sync_desc_store[sync_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH] <= sync_desc_new;
       end
       if (sync_delta_valid) begin

@@ -2,6 +2,7 @@ module erh_sync_prepass (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        pre_start,
+    input  wire        pre_cancel,
     input  wire [31:0] pre_uw_time,
     input  wire [31:0] pre_write_end,
     input  wire        pre_grant,
@@ -272,8 +273,8 @@ module erh_sync_prepass (
   wire        [ENERGY_WIDTH-1:0] pre_energy_floor;
   wire        [             1:0] pre_best_low;
   wire        [             1:0] pre_best_high;
-  wire signed [            10:0] pre_delta;
-  wire signed [            10:0] pre_delta_clipped;
+  wire signed [            14:0] pre_delta;
+  wire signed [            14:0] pre_delta_clipped;
   wire        [             5:0] pre_shift_down;
   wire        [             5:0] pre_shift_up;
   wire signed [ENERGY_WIDTH+1:0] pre_num_shifted;
@@ -286,8 +287,8 @@ module erh_sync_prepass (
   assign pre_energy_mid = pre_energy[pre_centre];
   assign pre_energy_high = pre_energy[pre_centre+2'd1];
   assign pre_energy_floor = (pre_energy_low < pre_energy_high) ? pre_energy_low : pre_energy_high;
-  assign pre_delta = pre_product[34:24];
-  assign pre_delta_clipped = (pre_delta > 11'sd256) ? 11'sd256 : (pre_delta < -11'sd256) ? -11'sd256 : pre_delta;
+  assign pre_delta = pre_product[34:20];
+  assign pre_delta_clipped = (pre_delta > 15'sd4096) ? 15'sd4096 : (pre_delta < -15'sd4096) ? -15'sd4096 : pre_delta;
   assign pre_shift_down = pre_den_log - 6'd15;
   assign pre_shift_up = 6'd15 - pre_den_log;
   assign pre_den_shifted = (pre_den_log > 6'd15) ? (pre_den >>> pre_shift_down) : (pre_den <<< pre_shift_up);
@@ -319,75 +320,79 @@ module erh_sync_prepass (
       pre_energy_log <= 6'd0;
     end else begin
       pre_done <= 1'b0;
-      case (pre_state)
-        PRE_IDLE: begin
-          if (pre_start) begin
-            pre_t0 <= pre_uw_time;
-            pre_issue_count <= 8'd0;
-            pre_issue_index <= 8'd0;
-            pre_state <= PRE_READ;
+      if (pre_cancel) begin
+        pre_state <= PRE_IDLE;
+      end else begin
+        case (pre_state)
+          PRE_IDLE: begin
+            if (pre_start) begin
+              pre_t0 <= pre_uw_time;
+              pre_issue_count <= 8'd0;
+              pre_issue_index <= 8'd0;
+              pre_state <= PRE_READ;
+            end
           end
-        end
-        PRE_READ: begin
-          if (pre_read) begin
-            pre_issue_count <= pre_issue_count + 8'd1;
-            pre_issue_index <= pre_issue_index + 8'd1;
+          PRE_READ: begin
+            if (pre_read) begin
+              pre_issue_count <= pre_issue_count + 8'd1;
+              pre_issue_index <= pre_issue_index + 8'd1;
+            end
+            if (pre_issue_count == PRE_SAMPLES) begin
+              pre_drain_count <= 4'd0;
+              pre_state <= PRE_DRAIN;
+            end
           end
-          if (pre_issue_count == PRE_SAMPLES) begin
-            pre_drain_count <= 4'd0;
-            pre_state <= PRE_DRAIN;
+          PRE_DRAIN: begin
+            pre_drain_count <= pre_drain_count + 4'd1;
+            if (pre_drain_count == 4'd5) begin
+              pre_state <= PRE_PICK;
+            end
           end
-        end
-        PRE_DRAIN: begin
-          pre_drain_count <= pre_drain_count + 4'd1;
-          if (pre_drain_count == 4'd5) begin
-            pre_state <= PRE_PICK;
+          PRE_PICK: begin
+            pre_best <= (pre_energy[pre_best_high] > pre_energy[pre_best_low]) ? pre_best_high : pre_best_low;
+            if (pre_energy[pre_best_high] > pre_energy[pre_best_low]) begin
+              pre_centre <= 2'd2;
+            end else begin
+              pre_centre <= 2'd1;
+            end
+            pre_state <= PRE_FIT;
           end
-        end
-        PRE_PICK: begin
-          pre_best <= (pre_energy[pre_best_high] > pre_energy[pre_best_low]) ? pre_best_high : pre_best_low;
-          if (pre_energy[pre_best_high] > pre_energy[pre_best_low]) begin
-            pre_centre <= 2'd2;
-          end else begin
-            pre_centre <= 2'd1;
+          PRE_FIT: begin
+            // the peak is closer to a triangle than a parabola once data and noise add a floor
+            pre_num <= $signed({2'b00, pre_energy_high}) - $signed({2'b00, pre_energy_low});
+            pre_den <= $signed({2'b00, pre_energy_mid}) - $signed({2'b00, pre_energy_floor});
+            pre_energy_log <= pre_best_log;
+            pre_state <= PRE_NORM;
           end
-          pre_state <= PRE_FIT;
-        end
-        PRE_FIT: begin
-          // the peak is closer to a triangle than a parabola once data and noise add a floor
-          pre_num <= $signed({2'b00, pre_energy_high}) - $signed({2'b00, pre_energy_low});
-          pre_den <= $signed({2'b00, pre_energy_mid}) - $signed({2'b00, pre_energy_floor});
-          pre_energy_log <= pre_best_log;
-          pre_state <= PRE_NORM;
-        end
-        PRE_NORM: begin
-          pre_den_log <= pre_leading_one(pre_den);
-          pre_state   <= PRE_SHIFT;
-        end
-        PRE_SHIFT: begin
-          pre_den_norm <= pre_den_shifted[15:0];
-          pre_num_norm <= pre_num_saturated;
-          pre_state <= PRE_RECIP;
-        end
-        PRE_RECIP: begin
-          pre_recip_value <= pre_recip(pre_den_norm[14:10]);
-          pre_state <= PRE_MULT;
-        end
-        PRE_MULT: begin
-          pre_product <= pre_num_norm * $signed({1'b0, pre_recip_value});
-          pre_state   <= PRE_FINISH;
-        end
-        default: begin
-          // a flat or dipped centre gives no usable fit
-          if (pre_den <= 0) begin
-            pre_offset <= {6'd0, pre_centre - 2'd1, 8'd0};
-          end else begin
-            pre_offset <= {6'd0, pre_centre - 2'd1, 8'd0} + {{5{pre_delta_clipped[10]}}, pre_delta_clipped};
+          PRE_NORM: begin
+            pre_den_log <= pre_leading_one(pre_den);
+            pre_state   <= PRE_SHIFT;
           end
-          pre_done  <= 1'b1;
-          pre_state <= PRE_IDLE;
-        end
-      endcase
+          PRE_SHIFT: begin
+            pre_den_norm <= pre_den_shifted[15:0];
+            pre_num_norm <= pre_num_saturated;
+            pre_state <= PRE_RECIP;
+          end
+          PRE_RECIP: begin
+            pre_recip_value <= pre_recip(pre_den_norm[14:10]);
+            pre_state <= PRE_MULT;
+          end
+          PRE_MULT: begin
+            pre_product <= pre_num_norm * $signed({1'b0, pre_recip_value});
+            pre_state   <= PRE_FINISH;
+          end
+          default: begin
+            // a flat or dipped centre gives no usable fit
+            if (pre_den <= 0) begin
+              pre_offset <= {2'd0, pre_centre - 2'd1, 12'd0};
+            end else begin
+              pre_offset <= {2'd0, pre_centre - 2'd1, 12'd0} + {pre_delta_clipped[14], pre_delta_clipped};
+            end
+            pre_done  <= 1'b1;
+            pre_state <= PRE_IDLE;
+          end
+        endcase
+      end
     end
   end
 

@@ -106,6 +106,7 @@ module erh_sync_release (
   localparam [STATE_WIDTH-1:0] REL_IDLE = 2'd0;
   localparam [STATE_WIDTH-1:0] REL_RUN = 2'd1;
   localparam [STATE_WIDTH-1:0] REL_ABORT = 2'd2;
+  localparam [STATE_WIDTH-1:0] REL_MARK = 2'd3;
 
   reg  [STATE_WIDTH-1:0] rel_state;
   reg  [            1:0] rel_kind;
@@ -118,6 +119,12 @@ module erh_sync_release (
   reg  [            1:0] rel_gap;
   reg  [            8:0] rel_abort_count;
   reg  [ PIPE_DEPTH-1:0] rel_pipe;
+  reg                    rel_open;
+  reg                    rel_payload_sent;
+  reg  [            1:0] rel_quiet;
+  wire                   rel_drained;
+  wire                   rel_mark_now;
+  wire                   rel_abort_now;
 
   wire                   rel_issue;
   wire                   rel_issue_last;
@@ -160,8 +167,7 @@ module erh_sync_release (
       rel_angle_r1 <= -rel_phase[23:8];
       rel_pilot_r1 <= rel_pilot_mem[3'd0-rel_left[2:0]];
       // an entry is free once its read data has been taken
-      rel_credit_valid <= (rel_valid_r1 && rel_from_ram_r1) || (rel_state == REL_ABORT && rel_pipe == 0 &&
-                                                                !rel_valid_r1 && rel_abort_count != 9'd0);
+      rel_credit_valid <= (rel_valid_r1 && rel_from_ram_r1) || (rel_abort_now && rel_abort_count != 9'd0);
       rel_credit_count <= (rel_valid_r1 && rel_from_ram_r1) ? 9'd1 : rel_abort_count;
     end
   end
@@ -232,8 +238,12 @@ module erh_sync_release (
   wire [ERH_DESC_WIDTH-1:0] rel_desc_of_gain;
   wire [ERH_DESC_WIDTH-1:0] rel_desc_of_job;
 
+  assign rel_drained = (rel_pipe == {PIPE_DEPTH{1'b0}}) && !rel_valid_r1 && !rel_rot_valid && !rel_gain_valid;
+  assign rel_mark_now = (rel_state == REL_MARK) && rel_drained && (rel_quiet == 2'd3);
+  assign rel_abort_now = (rel_state == REL_ABORT) && rel_drained && (rel_gap == 2'd0);
+
   assign rel_desc_of_gain = rel_desc_store[rel_gain_tag[1:0]*ERH_DESC_WIDTH+:ERH_DESC_WIDTH];
-  assign rel_desc_of_job  = rel_desc_store[rel_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH];
+  assign rel_desc_of_job = rel_desc_store[rel_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +256,7 @@ module erh_sync_release (
       sync_sym_abort <= 1'b0;
       sync_desc <= {ERH_DESC_WIDTH{1'b0}};
     end else begin
-      sync_sym_valid <= rel_gain_valid;
+      sync_sym_valid <= rel_gain_valid | rel_mark_now;
       sync_sym_abort <= 1'b0;
       if (rel_gain_valid) begin
         sync_sym_i <= rel_sat(rel_gain_i[30:15]);
@@ -261,10 +271,32 @@ module erh_sync_release (
           sync_desc[ERH_DESC_FADE_BIT] <= sync_desc[ERH_DESC_FADE_BIT] | rel_desc_of_gain[ERH_DESC_FADE_BIT];
         end
       end
-      if (rel_state == REL_ABORT && rel_pipe == 0 && !rel_valid_r1) begin
+      // the demapper and the bank writer take the descriptor from payload symbols only, so an abort before
+      // any payload of its burst is led by one zero payload symbol
+      if (rel_mark_now) begin
+        sync_sym_i <= {SW{1'b0}};
+        sync_sym_q <= {SW{1'b0}};
+        sync_sym_kind <= ERH_SYM_PAYLOAD;
+        sync_sym_first <= !rel_open;
+        sync_sym_last <= 1'b0;
+        if (!rel_open) begin
+          sync_desc <= rel_desc_of_job;
+        end
+      end
+      if (rel_abort_now) begin
         sync_sym_abort <= 1'b1;
         sync_desc <= rel_desc_of_job;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_quiet <= 2'd0;
+    end else if (sync_sym_valid) begin
+      rel_quiet <= 2'd0;
+    end else if (rel_quiet != 2'd3) begin
+      rel_quiet <= rel_quiet + 2'd1;
     end
   end
 
@@ -283,6 +315,8 @@ module erh_sync_release (
       rel_abort_count <= 9'd0;
       rel_job_pop <= 1'b0;
       rel_pipe <= {PIPE_DEPTH{1'b0}};
+      rel_open <= 1'b0;
+      rel_payload_sent <= 1'b0;
     end else begin
       rel_job_pop <= 1'b0;
       rel_pipe <= {rel_pipe[PIPE_DEPTH-2:0], rel_valid_r1};
@@ -302,8 +336,19 @@ module erh_sync_release (
             rel_last <= rel_head_last;
             rel_tag <= rel_head_tag;
             rel_abort_count <= rel_head_count;
+            if (rel_head_first) begin
+              rel_open <= 1'b1;
+              rel_payload_sent <= 1'b0;
+            end
+            if ((rel_head_kind == ERH_SYM_PAYLOAD) && (rel_head_count != 9'd0)) begin
+              rel_payload_sent <= 1'b1;
+            end
+            if (rel_head_last) begin
+              rel_open <= 1'b0;
+              rel_payload_sent <= 1'b0;
+            end
             if (rel_head_kind == JOB_ABORT) begin
-              rel_state <= REL_ABORT;
+              rel_state <= rel_payload_sent ? REL_ABORT : REL_MARK;
             end else if (rel_head_count != 9'd0) begin
               rel_state <= REL_RUN;
             end
@@ -321,9 +366,18 @@ module erh_sync_release (
             end
           end
         end
+        REL_MARK: begin
+          if (rel_mark_now) begin
+            rel_open  <= 1'b1;
+            rel_gap   <= SYMBOL_GAP;
+            rel_state <= REL_ABORT;
+          end
+        end
         default: begin
           // the abort leaves after every symbol already on its way
-          if (rel_pipe == 0 && !rel_valid_r1) begin
+          if (rel_abort_now) begin
+            rel_open <= 1'b0;
+            rel_payload_sent <= 1'b0;
             rel_state <= REL_IDLE;
           end
         end

@@ -12,6 +12,7 @@ module erh_sync_timing (
     input  wire [23:0] tim_nco_step,
     input  wire [ 5:0] tim_energy_log,
     input  wire [31:0] tim_write_end,
+    input  wire [31:0] tim_ing_end,
     input  wire        tim_cap_valid,
     input  wire [31:0] tim_cap_time,
     input  wire        tim_grant,
@@ -29,6 +30,7 @@ module erh_sync_timing (
     output reg         tim_end_valid,
     output reg         tim_end_abort,
     output wire        tim_busy,
+    output wire        tim_truncated,
     output wire [31:0] tim_fetch_time
 );
 
@@ -41,6 +43,9 @@ module erh_sync_timing (
   localparam YW = 14;
   localparam FRAC_WIDTH = 20;
   localparam MU_WIDTH = 12;
+  localparam OFFSET_FRAC = 12;
+  localparam [31:0] MF_HALF_SPAN = 32'd12;
+  localparam [16:0] TAIL_SPAN = ERH_FILTER_TAIL - 1;
   localparam FIFO_DEPTH = 16;
   localparam FETCH_LATENCY = 11;
   localparam GARDNER_LATENCY = 4;
@@ -58,7 +63,7 @@ module erh_sync_timing (
 
   reg  [STATE_WIDTH-1:0] tim_state;
   reg  [           31:0] tim_t0;
-  reg  [           16:0] tim_complete_span;
+  reg  [           16:0] tim_end_span;
   reg  [           16:0] tim_interp_total;
   reg  [           16:0] tim_interp_count;
   reg  [           23:0] tim_step;
@@ -66,15 +71,22 @@ module erh_sync_timing (
   reg                    tim_abort_pending;
 
   // burst bounds and truncation
+  wire [           31:0] tim_end_span_wide;
   wire [           31:0] tim_cap_span;
-  wire                   tim_truncated;
+  wire [           31:0] tim_ing_span;
+  wire                   tim_cap_near;
+  wire                   tim_complete;
   wire [           31:0] tim_fetch_last;
-  wire [           31:0] tim_written_span;
 
+  assign tim_end_span_wide = {15'd0, tim_end_span};
   assign tim_cap_span = tim_cap_time - tim_t0;
-  assign tim_truncated = tim_cap_valid && (tim_cap_span < {15'd0, tim_complete_span});
-  assign tim_fetch_last = tim_truncated ? tim_cap_time : tim_t0 + {15'd0, tim_complete_span};
-  assign tim_written_span = tim_write_end - tim_t0;
+  assign tim_ing_span = tim_ing_end - tim_t0;
+  assign tim_truncated = tim_cap_valid && (tim_cap_span < tim_end_span_wide);
+  assign tim_complete = !tim_truncated && (tim_cap_valid || (tim_ing_span >= tim_end_span_wide));
+
+  // after a capture end only samples up to the end minus the filter half-span exist without further input
+  assign tim_cap_near = tim_cap_valid && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 32'd1);
+  assign tim_fetch_last = tim_cap_near ? tim_cap_time - MF_HALF_SPAN : tim_t0 + tim_end_span_wide - 32'd1;
 
   // fetch and derotation
   reg  [             31:0] tim_fetch;
@@ -220,6 +232,9 @@ module erh_sync_timing (
   reg        [        XW-1:0] tim_win_i          [0:3];
   reg        [        XW-1:0] tim_win_q          [0:3];
   reg        [           2:0] tim_win_count;
+  wire                        tim_pad;
+  wire                        tim_win_shift;
+  wire       [      2*XW-1:0] tim_win_in;
   reg        [          31:0] tim_win_last;
   reg        [          31:0] tim_base;
   reg        [FRAC_WIDTH-1:0] tim_frac;
@@ -251,15 +266,22 @@ module erh_sync_timing (
                             tim_win_aligned && (tim_gap == 2'd0) && tim_interp_allowed;
   assign tim_frac_next = {2'b00, tim_frac} + {2'b01, {FRAC_WIDTH{1'b0}}} + tim_step_adjust[FRAC_WIDTH+1:0];
 
+  // once every sample that exists has been fetched the window is filled with zeros, so the burst can finish
+  assign tim_pad = (tim_state == TIM_RUN) && tim_fetch_room[31] && (tim_fetch_inflight == 5'd0) &&
+                   (tim_fifo_level == 5'd0) && (tim_interp_count != tim_interp_total) &&
+                   ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  assign tim_win_shift = tim_fifo_pop | tim_pad;
+  assign tim_win_in = tim_pad ? {(2 * XW) {1'b0}} : tim_fifo_head;
+
   integer win_index;
   always @(posedge clk) begin
-    if (tim_fifo_pop) begin
+    if (tim_win_shift) begin
       for (win_index = 0; win_index < 3; win_index = win_index + 1) begin
         tim_win_i[win_index] <= tim_win_i[win_index+1];
         tim_win_q[win_index] <= tim_win_q[win_index+1];
       end
-      tim_win_i[3] <= tim_fifo_head[XW-1:0];
-      tim_win_q[3] <= tim_fifo_head[2*XW-1:XW];
+      tim_win_i[3] <= tim_win_in[XW-1:0];
+      tim_win_q[3] <= tim_win_in[2*XW-1:XW];
     end
   end
 
@@ -436,26 +458,25 @@ module erh_sync_timing (
   end
 
   // control
-  wire tim_stuck;
-  wire [31:0] tim_past_cap;
-  wire [1:0] tim_offset_whole;
+  wire [ 1:0] tim_offset_whole;
   wire [23:0] tim_nco_init;
+  wire [ 3:0] tim_offset_round;
+  wire [31:0] tim_offset_base;
 
-  assign tim_past_cap = tim_fetch - tim_cap_time;
-  assign tim_stuck = tim_truncated && !tim_past_cap[31] && (tim_past_cap != 32'd0) && (tim_fetch_inflight == 5'd0) &&
-                     (tim_fifo_level == 5'd0) && !tim_win_aligned;
-  assign tim_offset_whole = tim_offset[9:8];
+  assign tim_offset_whole = tim_offset[OFFSET_FRAC+1:OFFSET_FRAC];
   // the first fetch is at t0 + offset - 1, one to two samples either side of t0
   assign tim_nco_init = (tim_offset_whole == 2'd3) ? -(tim_nco_step <<< 1) :
                         (tim_offset_whole == 2'd0) ? -tim_nco_step :
                         (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step;
+  assign tim_offset_base = tim_uw_time + {{(32 - 16 + OFFSET_FRAC) {tim_offset[15]}}, tim_offset[15:OFFSET_FRAC]};
+  assign tim_offset_round = tim_offset[15:OFFSET_FRAC] + {3'd0, tim_offset[OFFSET_FRAC-1]};
   assign tim_busy = (tim_state != TIM_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_state <= TIM_IDLE;
       tim_t0 <= 32'd0;
-      tim_complete_span <= 17'd0;
+      tim_end_span <= 17'd0;
       tim_interp_total <= 17'd0;
       tim_interp_count <= 17'd0;
       tim_step <= 24'd0;
@@ -478,7 +499,7 @@ module erh_sync_timing (
         tim_fetch <= tim_fetch + 32'd1;
         tim_nco   <= tim_nco + tim_step;
       end
-      if (tim_fifo_pop) begin
+      if (tim_win_shift) begin
         tim_win_last <= tim_win_last + 32'd1;
         if (tim_win_count != 3'd4) begin
           tim_win_count <= tim_win_count + 3'd1;
@@ -498,15 +519,16 @@ module erh_sync_timing (
         TIM_IDLE: begin
           if (tim_start) begin
             tim_t0 <= tim_uw_time;
-            tim_complete_span <= {1'b0, tim_burst_len} + ERH_FILTER_TAIL - 1;
+            // the tail is counted from the UW start rounded to the nearest sample
+            tim_end_span <= {1'b0, tim_burst_len} + TAIL_SPAN + {{13{tim_offset_round[3]}}, tim_offset_round};
             tim_interp_total <= {1'b0, tim_burst_len} - 17'd1;
             tim_interp_count <= 17'd0;
             tim_step <= tim_nco_step;
             tim_log <= tim_energy_log;
-            tim_base <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]};
-            tim_frac <= {tim_offset[7:0], {(FRAC_WIDTH - 8) {1'b0}}};
-            tim_fetch <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]} - 32'd1;
-            tim_win_last <= tim_uw_time + {{24{tim_offset[15]}}, tim_offset[15:8]} - 32'd2;
+            tim_base <= tim_offset_base;
+            tim_frac <= {tim_offset[OFFSET_FRAC-1:0], {(FRAC_WIDTH - OFFSET_FRAC) {1'b0}}};
+            tim_fetch <= tim_offset_base - 32'd1;
+            tim_win_last <= tim_offset_base - 32'd2;
             tim_nco <= tim_nco_init;
             tim_win_count <= 3'd0;
             tim_abort_pending <= 1'b0;
@@ -514,7 +536,8 @@ module erh_sync_timing (
           end
         end
         TIM_RUN: begin
-          if (tim_stuck) begin
+          // a truncated burst ends at once, its last samples may depend on the next capture
+          if (tim_truncated) begin
             tim_abort_pending <= 1'b1;
             tim_state <= TIM_END;
           end else if (tim_interp_count == tim_interp_total) begin
@@ -525,7 +548,7 @@ module erh_sync_timing (
           if (tim_truncated) begin
             tim_abort_pending <= 1'b1;
             tim_state <= TIM_END;
-          end else if (tim_written_span > {15'd0, tim_complete_span}) begin
+          end else if (tim_complete) begin
             tim_state <= TIM_END;
           end
         end

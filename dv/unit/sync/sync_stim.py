@@ -7,12 +7,13 @@ descriptor per burst. Expected symbols are derived from the transmitted coded
 bits only.
 
 Files written into --out:
-  stim_mf.txt      one sample per line: i q last
+  stim_mf.txt      one sample per line: i q last pause (last marks the input sample that ends a
+                   capture, pause is the number of clocks without input after it)
   stim_bursts.txt  one burst per line: release slot uw_time phase modcod size len
                    bank_ok truncated offset freq symbols points ser_limit mer_limit
                    phase_limit fade (ser_limit in tenths of a percent, mer_limit in
                    hundredths of a dB, phase_limit in milliradians over 32 symbols,
-                   fade 1 when the first pilot block is faded)
+                   fade 1 when the first pilot block is faded, offset at 4096 per sample)
   stim_syms.txt    every burst's symbols in stream order: kind re im, scaled by 2^14
   stim_points.txt  every burst's constellation: count, then re im pairs scaled by 2^14
 """
@@ -37,6 +38,8 @@ GUARD_SAMPLES = 16
 FILTER_TAIL = 16
 MF_SHIFT = 9
 DETECT_LATENCY = 300
+TIMING_SCALE = 4096
+TAIL_PAUSE = 50000
 FADE_GAIN = 0.1
 SCALE = 1 << 14
 KIND_UW, KIND_PILOT, KIND_PAYLOAD = 0, 1, 2
@@ -163,22 +166,33 @@ def phase_limit(modcod, esn0):
 
 
 def plan(scenario, rng):
-    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade)."""
+    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade, tail_end).
+
+    tail_end, when not None, is (offset, pause): the capture ends at the rounded UW start plus
+    B + 15 + offset and the input stays silent for pause clocks after it.
+    """
+    if scenario == "tail":
+        return [(1, 256, 10.0, True, False, 16, False, (-1, TAIL_PAUSE)),
+                (1, 256, 10.0, True, False, 16, False, (0, TAIL_PAUSE)),
+                (1, 256, 10.0, True, False, 16, False, (1, TAIL_PAUSE)),
+                (1, 256, 10.0, True, False, 16, False, (0, 0)),
+                (6, 512, 10.0, True, False, 16, False, None)]
     if scenario == "unit":
-        return [(1, 256, 10.0, True, False, 0, False), (6, 512, 10.0, True, False, 0, False),
-                (10, 1024, 10.0, True, False, 0, False), (2, 512, 10.0, False, False, 0, False),
-                (0, 256, 10.0, True, False, 0, False), (8, 512, 20.0, True, False, 0, False),
-                (11, 1024, 20.0, True, False, 0, False), (7, 256, 10.0, True, True, 0, False),
-                (3, 1024, 10.0, True, False, 200, False), (1, 1024, 10.0, True, False, 0, True)]
+        bursts = [(1, 256, 10.0, True, False, 0, False), (6, 512, 10.0, True, False, 0, False),
+                  (10, 1024, 10.0, True, False, 0, False), (2, 512, 10.0, False, False, 0, False),
+                  (0, 256, 10.0, True, False, 0, False), (8, 512, 20.0, True, False, 0, False),
+                  (11, 1024, 20.0, True, False, 0, False), (7, 256, 10.0, True, True, 0, False),
+                  (3, 1024, 10.0, True, False, 200, False), (1, 1024, 10.0, True, False, 0, True)]
+        return [burst + (None,) for burst in bursts]
     if scenario == "lowsnr":
-        return [(0, int(rng.choice([256, 512, 1024])), -1.0, True, False, 0, False) for _ in range(40)]
+        return [(0, int(rng.choice([256, 512, 1024])), -1.0, True, False, 0, False, None) for _ in range(40)]
     bursts = []
     for n in range(24):
         modcod = int(rng.integers(0, 12))
         k = int(rng.choice([256, 512, 1024, 2048]))
-        bursts.append((modcod, k, 10.0, bool(n % 11 != 5), n == 17, 200 if n == 18 else 0, n == 20))
-    bursts.append((10, 6144, 10.0, True, False, 0, False))
-    bursts.append((10, 6144, 10.0, True, False, 0, False))
+        bursts.append((modcod, k, 10.0, bool(n % 11 != 5), n == 17, 200 if n == 18 else 0, n == 20, None))
+    bursts.append((10, 6144, 10.0, True, False, 0, False, None))
+    bursts.append((10, 6144, 10.0, True, False, 0, False, None))
     return bursts
 
 
@@ -186,7 +200,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", default="unit", choices=["unit", "long", "lowsnr"])
+    parser.add_argument("--scenario", default="unit", choices=["unit", "long", "lowsnr", "tail"])
     parser.add_argument("--tx-module", default="model.erh_model.tx")
     options = parser.parse_args()
 
@@ -201,11 +215,16 @@ def main():
     syms = []
     points_rows = []
     last_flags = {}
+    pauses = {}
     with tempfile.TemporaryDirectory() as scratch:
         work = pathlib.Path(scratch)
-        for index, (modcod, k, esn0, bank_ok, truncate, gap, fade) in enumerate(plan(options.scenario, rng)):
+        for index, (modcod, k, esn0, bank_ok, truncate, gap, fade, tail_end) in enumerate(
+                plan(options.scenario, rng)):
             freq = float(rng.uniform(-0.03, 0.03))
             timing = float(rng.uniform(0.0, 1.0))
+            if tail_end is not None:
+                # well away from half a sample, so that the rounded start is not in doubt
+                timing = float(rng.uniform(0.1, 0.3))
             args = dict(modcod=modcod, k=k, esn0=esn0, freq=round(freq, 5), timing=round(timing, 4),
                         phase=round(float(rng.uniform(-np.pi, np.pi)), 4), seed=options.seed * 1000 + index)
             samples, truth = transmit(options.tx_module, args, work)
@@ -227,24 +246,37 @@ def main():
             t0 = int(np.floor(true_start))
             if truncate:
                 last_flags[position + GUARD_SAMPLES // 2 + burst_len // 2] = True
+            if tail_end is not None:
+                end_offset, pause_clocks = tail_end
+                capture_end = int(np.floor(true_start + 0.5)) + burst_len + FILTER_TAIL - 1 + end_offset
+                truncate = capture_end < int(np.floor(true_start + 0.5)) + burst_len + FILTER_TAIL - 1
+                last_flags[capture_end] = True
+                if pause_clocks:
+                    pauses[capture_end] = pause_clocks
             order = stream_order([int(c) for c in truth["coded_bits"]], modcod, ratio)
             if 2 * len(order) != burst_len:
                 sys.exit(f"burst {index}: framing gives {2 * len(order)} samples, truth says {burst_len}")
             rows.append(dict(slot=index % 64, t0=t0, modcod=modcod, size=int(truth["size_index"]), len=burst_len,
                              bank_ok=int(bank_ok), truncated=int(truncate),
-                             offset=int(round((true_start - t0) * 256)), freq=int(round(freq * 65536)),
+                             offset=int(round((true_start - t0) * TIMING_SCALE)), freq=int(round(freq * 65536)),
                              symbols=len(order), ser=ser_limit(modcod, esn0), mer=int(round((esn0 - 2.0) * 100)),
                              phase_limit=phase_limit(modcod, esn0), fade=int(fade)))
             syms.append(order)
             points = list(constellation(modcod, ratio).values())
             points_rows.append(points)
             position += len(cut)
+            if tail_end is not None and capture_end >= position:
+                stream.append(np.zeros(capture_end + 1 - position, complex))
+                position = capture_end + 1
     stream.append(np.zeros(400, complex))
     x = np.concatenate(stream)
     mf = matched_filter(np.round(x), taps)
     last = np.zeros(len(mf), dtype=int)
+    pause = np.zeros(len(mf), dtype=int)
     for t in last_flags:
         last[t] = 1
+    for t, clocks in pauses.items():
+        pause[t] = clocks
     last[-1] = 1
 
     for row in rows:
@@ -252,8 +284,8 @@ def main():
         row["release"] = row["t0"] + DETECT_LATENCY
 
     with open(out / "stim_mf.txt", "w") as f:
-        for value, flag in zip(mf, last):
-            f.write(f"{int(value.real)} {int(value.imag)} {flag}\n")
+        for value, flag, clocks in zip(mf, last, pause):
+            f.write(f"{int(value.real)} {int(value.imag)} {flag} {clocks}\n")
     with open(out / "stim_bursts.txt", "w") as f:
         for row, points in zip(rows, points_rows):
             f.write(f"{row['release']} {row['slot']} {row['t0']} {row['phase']} {row['modcod']} {row['size']} "

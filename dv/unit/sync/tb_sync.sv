@@ -13,12 +13,18 @@ module tb_sync;
   localparam real PI = 3.14159265358979;
   localparam int START_LIMIT = 600;
   localparam int FREQ_TOLERANCE = 131;
-  localparam int TIMING_TOLERANCE = 51;
+  localparam int TIMING_TOLERANCE = 819;
   localparam int PHASE_WINDOW = 32;
+  localparam int MF_HALF_SPAN = 12;
+  // clocks from a capture end to the end of every burst before it, when no input follows
+  localparam int END_LIMIT = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
+  logic ing_valid = 1'b0;
+  logic ing_last = 1'b0;
+  logic [31:0] ing_time = '0;
   logic det_mf_valid = 1'b0;
   logic [11:0] det_mf_i = '0;
   logic [11:0] det_mf_q = '0;
@@ -57,6 +63,9 @@ module tb_sync;
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .ing_valid           (ing_valid),
+      .ing_last            (ing_last),
+      .ing_time            (ing_time),
       .det_mf_valid        (det_mf_valid),
       .det_mf_i            (det_mf_i),
       .det_mf_q            (det_mf_q),
@@ -92,6 +101,7 @@ module tb_sync;
   int mf_i[MAX_SAMPLES];
   int mf_q[MAX_SAMPLES];
   int mf_last[MAX_SAMPLES];
+  int mf_pause[MAX_SAMPLES];
   int sample_count;
 
   int b_release[MAX_BURSTS];
@@ -150,12 +160,17 @@ module tb_sync;
     while (!$feof(
         fd
     )) begin
-      count = $fscanf(fd, "%d %d %d\n", a, b, c);
-      if (count == 3) begin
+      count = $fscanf(fd, "%d %d %d %d\n", a, b, c, d);
+      if (count == 4) begin
         mf_i[sample_count] = a;
         mf_q[sample_count] = b;
         mf_last[sample_count] = c;
+        mf_pause[sample_count] = d;
         sample_count++;
+      end else if (count > 0) begin
+        $error("sample file line %0d unreadable", sample_count + 1);
+        $display("TEST FAILED");
+        $finish;
       end
     end
     $fclose(fd);
@@ -225,38 +240,6 @@ module tb_sync;
     $display("loaded %0d samples, %0d bursts, %0d symbols", sample_count, burst_count, total_syms);
   endtask
 
-  // sample and descriptor driver
-  int next_release = 0;
-
-  task automatic drive();
-    int gap;
-    for (int t = 0; t < sample_count; t++) begin
-      @(posedge clk);
-      det_mf_valid <= 1'b1;
-      det_mf_i <= 12'(mf_i[t]);
-      det_mf_q <= 12'(mf_q[t]);
-      det_mf_time <= 32'(t);
-      det_mf_last <= mf_last[t] != 0;
-      @(posedge clk);
-      det_mf_valid <= 1'b0;
-      det_mf_last  <= 1'b0;
-      if (next_release < burst_count && b_release[next_release] <= t) begin
-        det_burst_valid <= 1'b1;
-        det_burst_slot <= 6'(b_slot[next_release]);
-        det_burst_uw_time <= 32'(b_t0[next_release]);
-        det_burst_phase <= 12'(b_phase[next_release]);
-        det_burst_modcod <= 4'(b_modcod[next_release]);
-        det_burst_size <= 5'(b_size[next_release]);
-        det_burst_len <= 16'(b_len[next_release]);
-        next_release++;
-      end
-      @(posedge clk);
-      det_burst_valid <= 1'b0;
-      gap = ($urandom % 4 == 0) ? 2 : 1;
-      repeat (gap) @(posedge clk);
-    end
-  endtask
-
   // LLR bank answers, one clock after each request
   int requests = 0;
   always @(posedge clk) begin
@@ -280,6 +263,7 @@ module tb_sync;
   real rx_im[MAX_SYMS];
   int worst_lag = 0;
   real worst_window = 0.0;
+  bit marker_seen = 0;
 
   always @(posedge clk) cycle++;
 
@@ -386,7 +370,15 @@ module tb_sync;
         last_valid_cycle = cycle;
         if (current >= burst_count) fail("symbol after the last burst");
         else if (b_bank_ok[current] == 0) fail($sformatf("symbol for dropped burst %0d", current));
-        else begin
+        else if (marker_seen) fail($sformatf("burst %0d: symbol after the zero payload that leads an abort", current));
+        else if (b_truncated[current] != 0 && sync_sym_kind == 2'(ERH_SYM_PAYLOAD) && sync_sym_i == '0 &&
+                 sync_sym_q == '0) begin
+          // an abort before any payload of its burst is led by one zero payload symbol
+          if (sync_sym_first != (position == 0)) fail($sformatf("burst %0d: first flag of the abort lead", current));
+          if (sync_desc[ERH_DESC_SLOT_LSB+:6] != 6'(b_slot[current]))
+            fail($sformatf("burst %0d: descriptor slot with the abort lead", current));
+          marker_seen = 1;
+        end else begin
           if (sync_sym_kind != 2'(s_kind[b_first_sym[current]+position]))
             fail($sformatf(
                  "burst %0d symbol %0d: kind %0d, expected %0d",
@@ -423,7 +415,10 @@ module tb_sync;
           fail($sformatf("unexpected abort at burst %0d", current));
         else begin
           if (sync_desc[ERH_DESC_SLOT_LSB+:6] != 6'(b_slot[current])) fail("abort descriptor slot");
-          $display("burst %0d: aborted as expected after %0d symbols", current, position);
+          if (position == 0 && !marker_seen) fail($sformatf("burst %0d: abort without a first symbol", current));
+          $display("burst %0d: aborted as expected after %0d symbols%s", current, position,
+                   marker_seen ? " and the zero payload lead" : "");
+          marker_seen = 0;
           resolved[current] = 1;
           current++;
           position = 0;
@@ -431,6 +426,78 @@ module tb_sync;
       end
     end
   end
+
+  // input and matched-filter driver, each filtered sample follows the input sample it needs last
+  int next_release = 0;
+  int worst_end = -1;
+
+  task automatic drive();
+    int gap;
+    int t;
+    for (int k = 0; k < sample_count; k++) begin
+      t = k - MF_HALF_SPAN;
+      @(posedge clk);
+      ing_valid <= 1'b1;
+      ing_time  <= 32'(k);
+      ing_last  <= mf_last[k] != 0;
+      @(posedge clk);
+      ing_valid <= 1'b0;
+      ing_last  <= 1'b0;
+      if (t >= 0) begin
+        det_mf_valid <= 1'b1;
+        det_mf_i <= 12'(mf_i[t]);
+        det_mf_q <= 12'(mf_q[t]);
+        det_mf_time <= 32'(t);
+        det_mf_last <= mf_last[t] != 0;
+      end
+      @(posedge clk);
+      det_mf_valid <= 1'b0;
+      det_mf_last  <= 1'b0;
+      if (t >= 0 && next_release < burst_count && b_release[next_release] <= t) begin
+        det_burst_valid <= 1'b1;
+        det_burst_slot <= 6'(b_slot[next_release]);
+        det_burst_uw_time <= 32'(b_t0[next_release]);
+        det_burst_phase <= 12'(b_phase[next_release]);
+        det_burst_modcod <= 4'(b_modcod[next_release]);
+        det_burst_size <= 5'(b_size[next_release]);
+        det_burst_len <= 16'(b_len[next_release]);
+        next_release++;
+      end
+      @(posedge clk);
+      det_burst_valid <= 1'b0;
+      gap = ($urandom % 4 == 0) ? 1 : 0;
+      repeat (gap) @(posedge clk);
+      if (mf_pause[k] != 0) capture_pause(k, mf_pause[k]);
+    end
+  endtask
+
+  // no input after a capture end: every burst that started before it must end in time
+  task automatic capture_pause(input int capture_end, input int clocks);
+    int start;
+    int waited;
+    bit open;
+    start  = cycle;
+    waited = 0;
+    open   = 1;
+    while (open && waited < clocks) begin
+      @(posedge clk);
+      waited++;
+      open = 0;
+      for (int b = 0; b < next_release; b++) begin
+        if (b_t0[b] < capture_end && !resolved[b]) open = 1;
+      end
+    end
+    if (open) begin
+      fail($sformatf("capture end at %0d: a burst before it is still open after %0d clocks", capture_end, clocks));
+      return;
+    end
+    $display("capture end at %0d: every burst before it ended %0d clocks later", capture_end, waited);
+    if (waited > worst_end) worst_end = waited;
+    if (waited > END_LIMIT)
+      fail($sformatf(
+           "capture end at %0d: bursts before it ended %0d clocks later, limit %0d", capture_end, waited, END_LIMIT));
+    repeat (clocks - waited) @(posedge clk);
+  endtask
 
   // a main pass must start soon after its detection, or lag is carrying over from the burst before
   int detect_cycle[MAX_BURSTS];
@@ -478,6 +545,7 @@ module tb_sync;
     $display("worst lag at a main-pass end %0d samples, worst start %0d clocks after detection", worst_lag,
              worst_start);
     $display("worst phase error over %0d symbols %0.3f rad", PHASE_WINDOW, worst_window);
+    if (worst_end >= 0) $display("worst end after a silent capture end %0d clocks", worst_end);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

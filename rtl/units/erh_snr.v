@@ -413,10 +413,17 @@ module erh_snr (
   reg fin_fade;
   reg fin_tag;
   reg snr_last_tag;
+  reg snr_last_fade;
+  reg [1:0] snr_last_const;
+  reg [15:0] snr_last_kurt_root;
 
+  // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
       snr_last_tag <= snr_tag_next;
+      snr_last_fade <= (snr_sync_fade && !sync_sym_first) || sync_desc[ERH_DESC_FADE_BIT];
+      snr_last_const <= snr_in_const;
+      snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
     end
     if (snr_m4_pipe[2] && snr_m4_last) begin
       fin_da_corr <= snr_da_corr;
@@ -426,9 +433,9 @@ module erh_snr (
       fin_pay_sum2 <= snr_pay_sum2;
       fin_pay_sum4 <= (snr_m4_first ? 60'd0 : snr_pay_sum4) + snr_m4_square;
       fin_pay_count <= snr_pay_count;
-      fin_const <= snr_in_const;
-      fin_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
-      fin_fade <= snr_fade_flag || snr_sync_fade;
+      fin_const <= snr_last_const;
+      fin_kurt_root <= snr_last_kurt_root;
+      fin_fade <= snr_fade_flag || snr_last_fade;
       fin_tag <= snr_last_tag;
     end
   end

@@ -83,76 +83,148 @@ module erh_snr_math (
     end
   endfunction
 
-  // exp2 table, entry i is round(32768 2^(i/64))
+  // exp2 table, entry j is round(32768 2^(j/64))
   function [16:0] exp_table;
-    input [6:0] index;
+    input [5:0] index;
     begin
       case (index)
-        7'd0: exp_table = 17'd32768;
-        7'd1: exp_table = 17'd33125;
-        7'd2: exp_table = 17'd33486;
-        7'd3: exp_table = 17'd33850;
-        7'd4: exp_table = 17'd34219;
-        7'd5: exp_table = 17'd34591;
-        7'd6: exp_table = 17'd34968;
-        7'd7: exp_table = 17'd35349;
-        7'd8: exp_table = 17'd35734;
-        7'd9: exp_table = 17'd36123;
-        7'd10: exp_table = 17'd36516;
-        7'd11: exp_table = 17'd36914;
-        7'd12: exp_table = 17'd37316;
-        7'd13: exp_table = 17'd37722;
-        7'd14: exp_table = 17'd38133;
-        7'd15: exp_table = 17'd38548;
-        7'd16: exp_table = 17'd38968;
-        7'd17: exp_table = 17'd39392;
-        7'd18: exp_table = 17'd39821;
-        7'd19: exp_table = 17'd40255;
-        7'd20: exp_table = 17'd40693;
-        7'd21: exp_table = 17'd41136;
-        7'd22: exp_table = 17'd41584;
-        7'd23: exp_table = 17'd42037;
-        7'd24: exp_table = 17'd42495;
-        7'd25: exp_table = 17'd42958;
-        7'd26: exp_table = 17'd43425;
-        7'd27: exp_table = 17'd43898;
-        7'd28: exp_table = 17'd44376;
-        7'd29: exp_table = 17'd44859;
-        7'd30: exp_table = 17'd45348;
-        7'd31: exp_table = 17'd45842;
-        7'd32: exp_table = 17'd46341;
-        7'd33: exp_table = 17'd46846;
-        7'd34: exp_table = 17'd47356;
-        7'd35: exp_table = 17'd47871;
-        7'd36: exp_table = 17'd48393;
-        7'd37: exp_table = 17'd48920;
-        7'd38: exp_table = 17'd49452;
-        7'd39: exp_table = 17'd49991;
-        7'd40: exp_table = 17'd50535;
-        7'd41: exp_table = 17'd51085;
-        7'd42: exp_table = 17'd51642;
-        7'd43: exp_table = 17'd52204;
-        7'd44: exp_table = 17'd52773;
-        7'd45: exp_table = 17'd53347;
-        7'd46: exp_table = 17'd53928;
-        7'd47: exp_table = 17'd54515;
-        7'd48: exp_table = 17'd55109;
-        7'd49: exp_table = 17'd55709;
-        7'd50: exp_table = 17'd56316;
-        7'd51: exp_table = 17'd56929;
-        7'd52: exp_table = 17'd57549;
-        7'd53: exp_table = 17'd58176;
-        7'd54: exp_table = 17'd58809;
-        7'd55: exp_table = 17'd59449;
-        7'd56: exp_table = 17'd60097;
-        7'd57: exp_table = 17'd60751;
-        7'd58: exp_table = 17'd61413;
-        7'd59: exp_table = 17'd62081;
-        7'd60: exp_table = 17'd62757;
-        7'd61: exp_table = 17'd63441;
-        7'd62: exp_table = 17'd64132;
-        7'd63: exp_table = 17'd64830;
-        default: exp_table = 17'd65536;
+        6'd0: exp_table = 17'd32768;
+        6'd1: exp_table = 17'd33125;
+        6'd2: exp_table = 17'd33486;
+        6'd3: exp_table = 17'd33850;
+        6'd4: exp_table = 17'd34219;
+        6'd5: exp_table = 17'd34591;
+        6'd6: exp_table = 17'd34968;
+        6'd7: exp_table = 17'd35349;
+        6'd8: exp_table = 17'd35734;
+        6'd9: exp_table = 17'd36123;
+        6'd10: exp_table = 17'd36516;
+        6'd11: exp_table = 17'd36914;
+        6'd12: exp_table = 17'd37316;
+        6'd13: exp_table = 17'd37722;
+        6'd14: exp_table = 17'd38133;
+        6'd15: exp_table = 17'd38548;
+        6'd16: exp_table = 17'd38968;
+        6'd17: exp_table = 17'd39392;
+        6'd18: exp_table = 17'd39821;
+        6'd19: exp_table = 17'd40255;
+        6'd20: exp_table = 17'd40693;
+        6'd21: exp_table = 17'd41136;
+        6'd22: exp_table = 17'd41584;
+        6'd23: exp_table = 17'd42037;
+        6'd24: exp_table = 17'd42495;
+        6'd25: exp_table = 17'd42958;
+        6'd26: exp_table = 17'd43425;
+        6'd27: exp_table = 17'd43898;
+        6'd28: exp_table = 17'd44376;
+        6'd29: exp_table = 17'd44859;
+        6'd30: exp_table = 17'd45348;
+        6'd31: exp_table = 17'd45842;
+        6'd32: exp_table = 17'd46341;
+        6'd33: exp_table = 17'd46846;
+        6'd34: exp_table = 17'd47356;
+        6'd35: exp_table = 17'd47871;
+        6'd36: exp_table = 17'd48393;
+        6'd37: exp_table = 17'd48920;
+        6'd38: exp_table = 17'd49452;
+        6'd39: exp_table = 17'd49991;
+        6'd40: exp_table = 17'd50535;
+        6'd41: exp_table = 17'd51085;
+        6'd42: exp_table = 17'd51642;
+        6'd43: exp_table = 17'd52204;
+        6'd44: exp_table = 17'd52773;
+        6'd45: exp_table = 17'd53347;
+        6'd46: exp_table = 17'd53928;
+        6'd47: exp_table = 17'd54515;
+        6'd48: exp_table = 17'd55109;
+        6'd49: exp_table = 17'd55709;
+        6'd50: exp_table = 17'd56316;
+        6'd51: exp_table = 17'd56929;
+        6'd52: exp_table = 17'd57549;
+        6'd53: exp_table = 17'd58176;
+        6'd54: exp_table = 17'd58809;
+        6'd55: exp_table = 17'd59449;
+        6'd56: exp_table = 17'd60097;
+        6'd57: exp_table = 17'd60751;
+        6'd58: exp_table = 17'd61413;
+        6'd59: exp_table = 17'd62081;
+        6'd60: exp_table = 17'd62757;
+        6'd61: exp_table = 17'd63441;
+        6'd62: exp_table = 17'd64132;
+        default: exp_table = 17'd64830;
+      endcase
+    end
+  endfunction
+
+  // exp2 step table, entry j is exp_table(j + 1) - exp_table(j)
+  function [9:0] exp_step_table;
+    input [5:0] index;
+    begin
+      case (index)
+        6'd0: exp_step_table = 10'd357;
+        6'd1: exp_step_table = 10'd361;
+        6'd2: exp_step_table = 10'd364;
+        6'd3: exp_step_table = 10'd369;
+        6'd4: exp_step_table = 10'd372;
+        6'd5: exp_step_table = 10'd377;
+        6'd6: exp_step_table = 10'd381;
+        6'd7: exp_step_table = 10'd385;
+        6'd8: exp_step_table = 10'd389;
+        6'd9: exp_step_table = 10'd393;
+        6'd10: exp_step_table = 10'd398;
+        6'd11: exp_step_table = 10'd402;
+        6'd12: exp_step_table = 10'd406;
+        6'd13: exp_step_table = 10'd411;
+        6'd14: exp_step_table = 10'd415;
+        6'd15: exp_step_table = 10'd420;
+        6'd16: exp_step_table = 10'd424;
+        6'd17: exp_step_table = 10'd429;
+        6'd18: exp_step_table = 10'd434;
+        6'd19: exp_step_table = 10'd438;
+        6'd20: exp_step_table = 10'd443;
+        6'd21: exp_step_table = 10'd448;
+        6'd22: exp_step_table = 10'd453;
+        6'd23: exp_step_table = 10'd458;
+        6'd24: exp_step_table = 10'd463;
+        6'd25: exp_step_table = 10'd467;
+        6'd26: exp_step_table = 10'd473;
+        6'd27: exp_step_table = 10'd478;
+        6'd28: exp_step_table = 10'd483;
+        6'd29: exp_step_table = 10'd489;
+        6'd30: exp_step_table = 10'd494;
+        6'd31: exp_step_table = 10'd499;
+        6'd32: exp_step_table = 10'd505;
+        6'd33: exp_step_table = 10'd510;
+        6'd34: exp_step_table = 10'd515;
+        6'd35: exp_step_table = 10'd522;
+        6'd36: exp_step_table = 10'd527;
+        6'd37: exp_step_table = 10'd532;
+        6'd38: exp_step_table = 10'd539;
+        6'd39: exp_step_table = 10'd544;
+        6'd40: exp_step_table = 10'd550;
+        6'd41: exp_step_table = 10'd557;
+        6'd42: exp_step_table = 10'd562;
+        6'd43: exp_step_table = 10'd569;
+        6'd44: exp_step_table = 10'd574;
+        6'd45: exp_step_table = 10'd581;
+        6'd46: exp_step_table = 10'd587;
+        6'd47: exp_step_table = 10'd594;
+        6'd48: exp_step_table = 10'd600;
+        6'd49: exp_step_table = 10'd607;
+        6'd50: exp_step_table = 10'd613;
+        6'd51: exp_step_table = 10'd620;
+        6'd52: exp_step_table = 10'd627;
+        6'd53: exp_step_table = 10'd633;
+        6'd54: exp_step_table = 10'd640;
+        6'd55: exp_step_table = 10'd648;
+        6'd56: exp_step_table = 10'd654;
+        6'd57: exp_step_table = 10'd662;
+        6'd58: exp_step_table = 10'd668;
+        6'd59: exp_step_table = 10'd676;
+        6'd60: exp_step_table = 10'd684;
+        6'd61: exp_step_table = 10'd691;
+        6'd62: exp_step_table = 10'd698;
+        default: exp_step_table = 10'd706;
       endcase
     end
   endfunction
@@ -206,11 +278,10 @@ module erh_snr_math (
 
   // exp2 of a signed log value
   wire [ 5:0] exp_index = math_exp_in[11:6];
+  wire [16:0] exp_low = exp_table(exp_index);
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [16:0] exp_low = exp_table({1'b0, exp_index});
-  wire [16:0] exp_high = exp_table({1'b0, exp_index} + 7'd1);
-  wire [15:0] exp_step = ({6'd0, exp_high[9:0]} - {6'd0, exp_low[9:0]}) * {10'd0, math_exp_in[5:0]} + 16'd32;
+  // the low six bits of the step are dropped by the rounding below
+  wire [15:0] exp_step = {6'd0, exp_step_table(exp_index)} * {10'd0, math_exp_in[5:0]} + 16'd32;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

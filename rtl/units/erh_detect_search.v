@@ -189,6 +189,10 @@ module erh_detect_search (
   ));
   wire det_srch_in_air = det_srch_last_valid & time_before(ing_time, det_srch_last_complete);
 
+  // bound as it stands after this clock's result, for a capture end in the same clock
+  wire [31:0] det_srch_bound_next = det_srch_bound_take ? det_srch_bound_candidate : det_bound;
+  wire det_srch_bound_next_valid = det_srch_bound_take | det_bound_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_srch_state <= STATE_IDLE;
@@ -322,7 +326,9 @@ module erh_detect_search (
         if (det_srch_in_air) begin
           det_srch_last_truncated <= 1'b1;
         end
-        if (det_srch_in_air || (det_bound_valid && time_before(ing_time, det_bound))) begin
+        if (det_srch_in_air || (det_srch_bound_next_valid && time_before(
+                ing_time, det_srch_bound_next
+            ))) begin
           det_bound <= ing_time + 32'd1;
           det_bound_valid <= 1'b1;
         end

@@ -47,8 +47,13 @@ def run(lines, iter_cap):
             elif kind == "burst":
                 uw_time, modcod, k, length = (int(w) for w in words[1:5])
                 payload = payload_from_hex(words[7], k - report.CRC_WIDTH)
-                bursts.append(plan.Burst(uw_time, modcod, k, length, float(words[5]),
-                                         float(words[6]), payload))
+                burst = plan.Burst(uw_time, modcod, k, length, float(words[5]), float(words[6]),
+                                   payload)
+                if len(words) > 8:
+                    burst.delay = float(words[8])
+                    burst.wrong_crc = bool(int(words[9]))
+                    burst.esn0_known = bool(int(words[10]))
+                bursts.append(burst)
             elif kind == "entry":
                 entry = plan.Entry(*(int(w) for w in words[1:8]))
                 pending.append(model.predict(entry, bursts))
@@ -62,7 +67,15 @@ def run(lines, iter_cap):
             elif kind == "capture_end":
                 model.capture_end = int(words[1])
             elif kind == "capture_done":
-                model.end_capture()
+                model.end_capture(int(words[1]))
+            elif kind == "outcome":
+                slot, outcome = int(words[1]), int(words[2])
+                for prediction in reversed(pending):
+                    if prediction.entry.slot == slot:
+                        prediction.outcome = outcome
+                        if outcome not in (plan.DECODED, plan.CRC_FAILED):
+                            prediction.iterations = 0
+                        break
             elif kind == "reset":
                 model.reset()
                 pending.clear()

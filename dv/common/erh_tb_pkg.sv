@@ -128,7 +128,11 @@ package erh_tb_pkg;
     longint uw_time;
     real esn0_db;
     real freq;
+    real delay;
     real ring_ratio;
+    bit wrong_crc;
+    bit esn0_known;
+    real power_db;
 
     function new(int modcod, int size_index);
       this.modcod = modcod;
@@ -136,6 +140,10 @@ package erh_tb_pkg;
       k = block_bits(size_index);
       esn0_db = 10.0;
       freq = 0.0;
+      delay = 0.0;
+      wrong_crc = 0;
+      esn0_known = 1;
+      power_db = 0.0;
       // RING_RATIO reset value, 5 fraction bits
       ring_ratio = 91.0 / 32.0;
     endfunction
@@ -144,21 +152,32 @@ package erh_tb_pkg;
       payload = new[k - ERH_CRC_WIDTH];
       foreach (payload[i]) payload[i] = rng.coin();
     endfunction
+
+    // sample time of the centre of the first UW symbol
+    function real centre();
+      return real'(uw_time) + delay;
+    endfunction
   endclass
 
   // transmitter
 
   class erh_transmitter;
     real taps[ERH_RRC_TAPS];
+    real energy;
 
     function new();
-      real energy;
       energy = 0.0;
       for (int n = 0; n < ERH_RRC_TAPS; n++) begin
         taps[n] = rrc(real'(n - RRC_HALF) / ERH_SAMPLES_PER_SYMBOL);
         energy += taps[n] * taps[n];
       end
       for (int n = 0; n < ERH_RRC_TAPS; n++) taps[n] = taps[n] / $sqrt(energy);
+    endfunction
+
+    // pulse whose peak lies delay samples after the centre tap
+    function void delayed_taps(real delay, output real shape[ERH_RRC_TAPS]);
+      for (int n = 0; n < ERH_RRC_TAPS; n++)
+      shape[n] = rrc((real'(n - RRC_HALF) - delay) / ERH_SAMPLES_PER_SYMBOL) / $sqrt(energy);
     endfunction
 
     static function real rrc(real t);
@@ -234,6 +253,7 @@ package erh_tb_pkg;
       int f2;
 
       crc24(burst.payload, crc);
+      if (burst.wrong_crc) crc[0] = ~crc[0];
       burst.info = new[burst.k];
       foreach (burst.payload[i]) burst.info[i] = burst.payload[i];
       for (int i = 0; i < ERH_CRC_WIDTH; i++) burst.info[burst.k-ERH_CRC_WIDTH+i] = crc[23-i];
@@ -386,6 +406,11 @@ package erh_tb_pkg;
     function void clear();
       enabled = 0;
     endfunction
+
+    // mean power change over count samples, in dB
+    virtual function real power_db(int count);
+      return 0.0;
+    endfunction
   endclass
 
   class erh_freq_drift extends erh_impairment;
@@ -443,6 +468,17 @@ package erh_tb_pkg;
         si[first+n] = re;
       end
     endfunction
+
+    virtual function real power_db(int count);
+      real gain;
+      real total;
+      total = 0.0;
+      for (int n = 0; n < count; n++) begin
+        gain = 1.0 - depth * (0.5 - 0.5 * $cos(2.0 * PI * n / period));
+        total += gain * gain;
+      end
+      return 10.0 * $log10(total / count);
+    endfunction
   endclass
 
   // timing drift stretches the burst by ppm with linear interpolation
@@ -488,6 +524,7 @@ package erh_tb_pkg;
     longint base_time;
     real noise_rms;
     real clip_level;
+    int quant_step;
     erh_burst bursts[$];
     erh_impairment impairments[$];
     erh_rng rng;
@@ -500,6 +537,7 @@ package erh_tb_pkg;
       this.rng = rng;
       noise_rms = 64.0;
       clip_level = 0.0;
+      quant_step = 1;
       foreach (si[n]) begin
         si[n]   = 0.0;
         sq[n]   = 0.0;
@@ -523,6 +561,7 @@ package erh_tb_pkg;
       int count;
       real burst_i[];
       real burst_q[];
+      real shape[ERH_RRC_TAPS];
 
       burst.uw_time = uw_time;
       bursts.push_back(burst);
@@ -535,12 +574,14 @@ package erh_tb_pkg;
         burst_q[n] = 0.0;
       end
       amplitude = noise_rms * $sqrt(10.0 ** (burst.esn0_db / 10.0));
+      if (burst.delay != 0.0) tx.delayed_taps(burst.delay, shape);
+      else shape = tx.taps;
       foreach (burst.sym_i[s]) begin
         centre = ERH_SAMPLES_PER_SYMBOL * s + RRC_HALF;
         for (int t = 0; t < ERH_RRC_TAPS; t++) begin
           index = centre + t - RRC_HALF;
-          burst_i[index] += amplitude * tx.taps[t] * burst.sym_i[s];
-          burst_q[index] += amplitude * tx.taps[t] * burst.sym_q[s];
+          burst_i[index] += amplitude * shape[t] * burst.sym_i[s];
+          burst_q[index] += amplitude * shape[t] * burst.sym_q[s];
         end
       end
 
@@ -572,6 +613,10 @@ package erh_tb_pkg;
           if (value_i < -clip_level) value_i = -clip_level;
           if (value_q > clip_level) value_q = clip_level;
           if (value_q < -clip_level) value_q = -clip_level;
+        end
+        if (quant_step > 1) begin
+          value_i = quant_step * $floor(value_i / quant_step + 0.5);
+          value_q = quant_step * $floor(value_q / quant_step + 0.5);
         end
         words[n] = {quantize(value_q), quantize(value_i)};
       end
@@ -746,21 +791,21 @@ package erh_tb_pkg;
     bit [31:0] bound;
     longint late_margin;
     longint capture_end;
-    bit release_bound_at_end;
     string problem;
 
     function new(int max_k);
       this.max_k = max_k;
       iter_cap = 8;
       late_margin = 1024;
-      release_bound_at_end = 1;
       reset();
     endfunction
 
-    // dropping the bound at tlast is an assumption that no written rule covers yet
+    // a bound past the last sample moves back to the first sample of the next capture
     function void end_capture(longint last_time);
+      bit [31:0] next_first;
       capture_end = last_time;
-      if (release_bound_at_end) bound_valid = 0;
+      next_first  = last_time[31:0] + 32'd1;
+      if (bound_valid && after(bound, next_first)) bound = next_first;
     endfunction
 
     function void raise_bound(bit [31:0] value);
@@ -857,7 +902,7 @@ package erh_tb_pkg;
           + ERH_FILTER_TAIL - 1) begin
         result.outcome = ERH_OUTCOME_TRUNCATED;
       end else begin
-        result.outcome = ERH_OUTCOME_DECODED;
+        result.outcome = result.burst.wrong_crc ? ERH_OUTCOME_CRC_FAILED : ERH_OUTCOME_DECODED;
         result.iterations = 8'(2 * iter_cap);
       end
       return result;

@@ -18,6 +18,8 @@ module tb_erh_top;
   localparam int REPORT_WAIT = 60000;
   localparam int RESPONSE_SLVERR = 2;
   localparam real TIMING_TOLERANCE = 0.25;
+  localparam real TIMING_UNIT = 4096.0;
+  localparam real CLOCK_MHZ = 360.0;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -112,8 +114,21 @@ module tb_erh_top;
   erh_expect history[$];
   real floor_settled = -1.0;
   real noise_rms = 181.0;
+  longint port_samples = 0;
+  longint symbol_cycle[longint];
+  longint latency_limit = 0;
+  longint worst_latency = -1;
 
   always @(posedge clk) cycle++;
+
+  // clock of each watched sample transfer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_samples <= 0;
+    else if (samples.tvalid && samples.tready) begin
+      if (symbol_cycle.exists(port_samples)) symbol_cycle[port_samples] = cycle;
+      port_samples <= port_samples + 1;
+    end
+  end
 
   always @(negedge rst_n) if (driver != null) driver.accepted = 0;
 
@@ -192,11 +207,14 @@ module tb_erh_top;
 
     // bursts and captures
 
-    function erh_burst make_burst(int modcod, int kbits, real esn0_db, real freq);
+    function erh_burst make_burst(int modcod, int kbits, real esn0_db, real freq, real delay = 0.0,
+                                  bit wrong_crc = 0);
       erh_burst burst;
       burst = new(modcod, size_index_of(kbits));
       burst.esn0_db = esn0_db;
       burst.freq = freq;
+      burst.delay = delay;
+      burst.wrong_crc = wrong_crc;
       burst.fill_random(rng);
       tx.build(burst);
       return burst;
@@ -244,8 +262,9 @@ module tb_erh_top;
           )
         };
       end
-      $fdisplay(dump_file, "burst %0d %0d %0d %0d %f %f %s", burst.uw_time, burst.modcod, burst.k,
-                burst.length, burst.esn0_db, burst.freq, bits);
+      $fdisplay(dump_file, "burst %0d %0d %0d %0d %f %f %s %f %0d %0d", burst.uw_time,
+                burst.modcod, burst.k, burst.length, burst.esn0_db + burst.power_db, burst.freq,
+                bits, burst.delay, burst.wrong_crc, burst.esn0_known);
       if ($test$plusargs("ERH_DUMP_SYMBOLS")) begin
         foreach (burst.sym_i[n])
         $fdisplay(dump_file, "symbol %0d %.5f %.5f", n, burst.sym_i[n], burst.sym_q[n]);
@@ -329,16 +348,18 @@ module tb_erh_top;
       end
       if (want.any_outcome) return;
 
-      // UW time within one sample of the truth, metric nonzero
+      // UW time within one sample of the sample before the true centre
       if (want.burst != null && detected) begin
-        uw_error = real'(longint'(report.uw_time) - longint'(want.burst.uw_time[31:0]));
+        uw_error = real'(longint'(report.uw_time) - longint'(want.burst.uw_time[31:0])) -
+            $floor(want.burst.delay);
         if (!near(uw_error, 0.0, 1.0)) begin
-          fail($sformatf("%s: UW time %0d, truth %0d", tag, report.uw_time, want.burst.uw_time));
+          fail($sformatf("%s: UW time %0d, centre %.3f", tag, report.uw_time, want.burst.centre()));
         end
         if (report.metric == 0) fail($sformatf("%s: zero metric on a detection", tag));
       end
 
-      if (report.outcome != ERH_OUTCOME_DECODED || mismatch) return;
+      if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) || mismatch)
+        return;
       if (report.iterations != want.iterations) begin
         fail($sformatf(
              "%s: %0d half-iterations, %0d expected", tag, report.iterations, want.iterations));
@@ -361,14 +382,16 @@ module tb_erh_top;
 
       // Measurements are held to tolerances against the transmitted truth until a
       // bit-exact front-end model exists.
-      if (!near(signed16(report.esn0) / 256.0, want.burst.esn0_db, 1.5)) begin
+      if (want.burst.esn0_known && !near(
+              signed16(report.esn0) / 256.0, want.burst.esn0_db + want.burst.power_db, 1.5
+          )) begin
         fail($sformatf(
              "%s: Es/N0 %.2f dB, truth %.2f dB",
              tag,
              signed16(
                  report.esn0
              ) / 256.0,
-             want.burst.esn0_db
+             want.burst.esn0_db + want.burst.power_db
              ));
       end
       if (!near(signed16(report.freq) / 65536.0, want.burst.freq, 0.005)) begin
@@ -381,10 +404,19 @@ module tb_erh_top;
              want.burst.freq
              ));
       end
-      // bursts sit on the sample grid, so the fractional timing truth is zero
-      timing = signed16(report.timing) / 4096.0;
-      if (!near(timing, 0.0, TIMING_TOLERANCE)) begin
-        fail($sformatf("%s: timing %.3f samples, truth 0", tag, timing));
+      timing = real'(longint'(report.uw_time) - longint'(want.burst.uw_time[31:0])) +
+          signed16(report.timing) / TIMING_UNIT;
+      if (!near(timing, want.burst.delay, TIMING_TOLERANCE)) begin
+        fail($sformatf(
+             "%s: UW_TIME %0d and TIMING %0d put the centre at %.3f, truth %.3f",
+             tag,
+             report.uw_time,
+             signed16(
+                 report.timing
+             ),
+             real'(want.burst.uw_time) + timing,
+             want.burst.centre()
+             ));
       end
       if (report.fade) fail($sformatf("%s: fade flag on a burst without fade", tag));
     endfunction
@@ -415,6 +447,7 @@ module tb_erh_top;
           end
           want = expected.pop_front();
           check_report(report, want);
+          note_latency(packet, want);
         end
       end
       foreach (expected[n]) begin
@@ -430,6 +463,29 @@ module tb_erh_top;
              ));
       end
     endtask
+    // last symbol to last byte, for bursts whose last symbol is watched
+    function void note_latency(erh_packet packet, erh_expect want);
+      longint last_symbol;
+      longint latency;
+      if (latency_limit == 0 || want.burst == null) return;
+      last_symbol = want.burst.uw_time + want.burst.length - ERH_SAMPLES_PER_SYMBOL;
+      if (!symbol_cycle.exists(last_symbol) || symbol_cycle[last_symbol] < 0) begin
+        fail($sformatf("slot %0d: last symbol transfer not seen", want.entry.slot));
+        return;
+      end
+      latency = packet.end_cycle - symbol_cycle[last_symbol];
+      if (latency > worst_latency) worst_latency = latency;
+      if (latency > latency_limit) begin
+        fail($sformatf(
+             "slot %0d: last byte %0d clocks (%.2f us) after the last symbol, limit %0d",
+             want.entry.slot,
+             latency,
+             latency / CLOCK_MHZ,
+             latency_limit
+             ));
+      end
+    endfunction
+
     // no packet may appear within the given cycles
     task expect_silence(int wait_cycles, string why);
       repeat (wait_cycles) @(posedge clk);

@@ -58,36 +58,86 @@
     endtask
 
     // one burst in a fresh capture, offset samples into its aperture
-    task single_burst(int modcod, int kbits, real esn0_db, real freq, int offset = 40);
+    task single_burst(int modcod, int kbits, real esn0_db, real freq, int offset = 40,
+                      real delay = 0.0);
+      burst_alone(make_burst(modcod, kbits, esn0_db, freq, delay), offset);
+    endtask
+
+    task burst_alone(erh_burst burst, int offset = 40, erh_impairment impairment = null,
+                     real clip_level = 0.0, int quant_step = 1);
       erh_capture capture;
-      erh_burst burst;
       erh_entry entries[$];
       longint base;
       longint uw_time;
       longint last_time;
 
       base = driver.accepted;
-      burst = make_burst(modcod, kbits, esn0_db, freq);
       uw_time = base + 300 + offset;
       last_time = uw_time + burst.length + TRAILER;
       capture = make_capture(int'(last_time - base + 1), base);
+      if (impairment != null) begin
+        impairment.enabled = 1;
+        capture.impairments.push_back(impairment);
+      end
+      capture.clip_level = clip_level;
+      capture.quant_step = quant_step;
       place(capture, burst, uw_time);
-      entries.push_back(entry_of(base + 300, 128, modcod, kbits, 16'h0a00 + kbits / 64));
+      entries.push_back(entry_of(base + 300, 128, burst.modcod, burst.k, 16'h0a00 + burst.k / 64));
       run_capture(capture, entries, last_time);
     endtask
+
+    // one burst in its own capture, played without waiting for its report
+    task play_alone(erh_burst burst, int terminal);
+      erh_capture capture;
+      erh_entry entries[$];
+      longint base;
+      longint last_time;
+
+      base = driver.accepted;
+      last_time = base + 300 + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, base + 300);
+      entries.push_back(entry_of(base + 260, 128, burst.modcod, burst.k, terminal));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      driver.play(capture);
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // outcome the plan model cannot know, such as a drop for want of a bank
+    function void set_outcome(erh_expect want, bit [2:0] outcome);
+      want.outcome = outcome;
+      if (outcome != ERH_OUTCOME_DECODED && outcome != ERH_OUTCOME_CRC_FAILED) want.iterations = 0;
+      if (dump_file != 0) $fdisplay(dump_file, "outcome %0d %0d", want.entry.slot, outcome);
+    endfunction
+
+    function int busy_banks(bit [31:0] status_word);
+      int count;
+      count = 0;
+      for (int b = 0; b < ERH_BANKS; b++)
+        if (status_word[ERH_BANK_WIDTH*b+:ERH_BANK_WIDTH] != ERH_BANK_FREE) count++;
+      return count;
+    endfunction
 
     // decoding
 
     task test_decode(int kbits);
       real esn0_db;
       real freq;
+      real delay;
       int modcod;
+      int offset;
       if (!$value$plusargs("ERH_ESN0=%f", esn0_db)) esn0_db = 8.0;
       if (!$value$plusargs("ERH_FREQ=%f", freq)) freq = 0.01;
       if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_DELAY=%f", delay)) delay = rng.uniform();
+      offset = int'(rng.below(80));
       enable_block();
       settle_floor(LEAD_IN);
-      single_burst(modcod, kbits, esn0_db, freq, int'(rng.below(80)));
+      single_burst(modcod, kbits, esn0_db, freq, offset, delay);
       check_counters();
     endtask
 
@@ -411,7 +461,8 @@
 
     // resets
 
-    // releases reset and presents a read of ID in the first clock after it
+    // releases reset and presents a read of ID in the first clock after it, or with
+    // write_first a write and samples
     task release_with_access(int cycles);
       bit [31:0] value;
       int status;
@@ -420,6 +471,10 @@
       driver.stop = 1;
       repeat (cycles) @(posedge clk);
       wait (!host.busy);
+      if (write_first) begin
+        release_with_write();
+        return;
+      end
       rst_n <= 1;
       host.start_now = 1;
       host.read(ERH_REG_ID, value, status);
@@ -429,6 +484,55 @@
       host.start_now = 1;
       host.write(ERH_REG_CTRL, 32'h1, status);
       if (status != 0) fail("write right after reset refused");
+      model.reset();
+      next_slot = 0;
+      history.delete();
+      expected.delete();
+      log_event("reset", 0);
+    endtask
+
+    bit write_first = 0;
+
+    // AW, W and a sample are all offered in the first clock after reset
+    task release_with_write();
+      bit [31:0] value;
+      int status;
+      int offered;
+
+      wait (!driver.busy);
+      rst_n <= 1;
+      samples.tvalid <= 1;
+      samples.tdata <= 24'h010_020;
+      samples.tlast <= 0;
+      fork
+        begin
+          host.start_now = 1;
+          host.write(ERH_REG_FADE_LEVEL, 32'h5a, status);
+          if (status != 0) fail($sformatf("write in the first clock after reset gave %0d", status));
+        end
+        begin
+          offered = 0;
+          while (offered < 4) begin
+            @(posedge clk);
+            if (samples.tvalid && samples.tready) begin
+              offered++;
+              samples.tvalid <= 0;
+              repeat (ERH_CLOCKS_PER_SAMPLE - 1) @(posedge clk);
+              samples.tvalid <= 1;
+            end
+          end
+          samples.tvalid <= 0;
+        end
+      join
+      driver.accepted = offered;
+      repeat (40) @(posedge clk);
+      host.expect_read(ERH_REG_FADE_LEVEL, 32'h5a, '1, "FADE_LEVEL written in the first clock");
+      host.expect_read(ERH_REG_SAMPLE_TIME, 32'(offered), '1, "SAMPLE_TIME after the first clock");
+      host.write_ok(ERH_REG_FADE_LEVEL, reset_value(ERH_REG_FADE_LEVEL));
+      host.write_ok(ERH_REG_CTRL, 32'h1);
+
+      // the samples reached the floor before FLOOR_INIT, so settle it again
+      floor_settled = -1.0;
       model.reset();
       next_slot = 0;
       history.delete();
@@ -481,9 +585,11 @@
       check_counters();
     endtask
 
-    task test_resets();
+    task test_resets(bit write_at_release);
       longint uw_time;
       int length;
+
+      write_first = write_at_release;
 
       // alone
       release_with_access(8);
@@ -789,6 +895,187 @@
       expect_silence(2000, "entry far ahead");
     endtask
 
+    // drops and CRC failures
+
+    task test_dropped();
+      erh_expect dropped;
+      bit [31:0] status_word;
+      int sent;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+
+      // fill every bank behind a stalled sink
+      u_sink.ready_percent = 0;
+      sent = 0;
+      status_word = 0;
+      while (busy_banks(status_word) < ERH_BANKS && sent < 8) begin
+        play_alone(make_burst(0, 256, 10.0, 0.0, rng.uniform()), sent);
+        sent++;
+        repeat (4000) @(posedge clk);
+        host.read_ok(ERH_REG_STATUS, status_word);
+      end
+      $display("%0d bursts held behind the stalled sink, STATUS %h", sent, status_word);
+      if (busy_banks(status_word) < ERH_BANKS) fail("the banks never all became busy");
+      if (sent < ERH_BANKS) fail($sformatf("%0d bursts made every bank busy", sent));
+
+      // the next detection finds no bank
+      play_alone(make_burst(0, 256, 10.0, 0.0, rng.uniform()), sent);
+      dropped = expected[expected.size()-1];
+      set_outcome(dropped, ERH_OUTCOME_DROPPED);
+      repeat (2000) @(posedge clk);
+      if (u_sink.packets.size() != 0 || u_sink.current.data.size() != 0)
+        fail("the stalled sink took a beat");
+      host.expect_read(ERH_REG_CNT_DETECTED, 32'(sent + 1), '1, "CNT_DETECTED behind the stall");
+      host.expect_read(ERH_REG_CNT_DROPPED, 0, '1, "CNT_DROPPED before its report leaves");
+      host.expect_read(ERH_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS before any report leaves");
+      host.write_ok(ERH_REG_IRQ_ENABLE, 32'(1 << ERH_IRQ_DROPPED));
+      repeat (2) @(posedge clk);
+      if (irq) fail("irq high before the dropped report left");
+
+      // drain, then later bursts decode
+      u_sink.ready_percent = 100;
+      collect();
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h25, '1, "IRQ_STATUS after the dropped report");
+      if (!irq) fail("irq low with DROPPED set and enabled");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'(1 << ERH_IRQ_DROPPED));
+      repeat (2) @(posedge clk);
+      if (irq) fail("irq high after DROPPED was cleared");
+      single_burst(0, 256, 10.0, 0.0, 20, rng.uniform());
+      single_burst(0, 1024, 8.0, 0.01, 60, rng.uniform());
+      check_counters();
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h21, '1, "IRQ_STATUS after later decodes");
+    endtask
+
+    // the transmitter inverts the last CRC bit, so the codeword is clean and the CRC fails
+    task test_crc_failed();
+      enable_block();
+      settle_floor(LEAD_IN);
+      host.write_ok(ERH_REG_IRQ_ENABLE, 32'(1 << ERH_IRQ_CRC_FAILED));
+
+      burst_alone(make_burst(0, 1024, 10.0, 0.005, rng.uniform(), 1));
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h31, '1, "IRQ_STATUS after a CRC failure");
+      if (!irq) fail("irq low with CRC_FAILED set and enabled");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'(1 << ERH_IRQ_CRC_FAILED));
+      repeat (2) @(posedge clk);
+      if (irq) fail("irq high after CRC_FAILED was cleared");
+
+      burst_alone(make_burst(10, 6144, 16.0, -0.005, rng.uniform(), 1));
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h31, '1, "IRQ_STATUS after a 16APSK CRC failure");
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'h3f);
+
+      single_burst(0, 256, 10.0, 0.0, 40, rng.uniform());
+      host.expect_read(ERH_REG_IRQ_STATUS, 32'h21, '1, "IRQ_STATUS after a decode");
+      check_counters();
+    endtask
+
+    // throughput target
+
+    task test_throughput();
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int count;
+      int guard;
+
+      if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 50;
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      enable_block();
+      host.write_ok(ERH_REG_ITER_CAP, 8);
+      model.iter_cap = 8;
+      settle_floor(LEAD_IN);
+      u_sink.ready_percent = 100;
+      latency_limit = 21600;
+
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < count; n++) begin
+        bursts.push_back(make_burst(10, 6144, 16.0, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+        entries.push_back(entry_of(uw_time - guard / 2, 128, 10, 6144, n));
+        symbol_cycle[uw_time+bursts[n].length-ERH_SAMPLES_PER_SYMBOL] = -1;
+        uw_time += bursts[n].length + guard;
+      end
+      last_time = uw_time - guard + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + guard;
+      end
+      run_capture(capture, entries, last_time);
+      check_counters();
+      $display("worst last symbol to last byte over %0d bursts: %0d clocks, %.2f us", count,
+               worst_latency, worst_latency / CLOCK_MHZ);
+    endtask
+
+    // channel impairments, one at a time
+
+    task impaired_case(string what, erh_impairment impairment, real clip_level = 0.0,
+                       int quant_step = 1, real esn0_db = 10.0);
+      erh_burst burst;
+      int failed_before;
+
+      failed_before = failures + host.errors;
+      burst = make_burst(0, 1024, esn0_db, 0.0, rng.uniform());
+      // clipping adds distortion that the transmitted Es/N0 does not count
+      if (clip_level > 0.0 || esn0_db > 20.0) burst.esn0_known = 0;
+      if (impairment != null) burst.power_db = impairment.power_db(burst.length);
+      burst_alone(burst, int'(rng.below(80)), impairment, clip_level, quant_step);
+      if (failures + host.errors == failed_before) $display("case %s: decoded", what);
+      else
+        $display(
+            "case %s: QPSK 1/3 K 1024 at %.1f dB, delay %.3f, clip %.0f, step %0d: expected decoded, %0d checks failed above",
+            what,
+            esn0_db,
+            burst.delay,
+            clip_level,
+            quant_step,
+            failures + host.errors - failed_before
+        );
+      if (impairment != null) impairment.clear();
+    endtask
+
+    task test_impairments();
+      erh_freq_drift drift;
+      erh_timing_drift stretch;
+      erh_phase_noise jitter;
+      erh_scintillation fading;
+      bit [31:0] saturated;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+
+      drift = new();
+      drift.rate = 3.0e-7;
+      impaired_case("frequency drift 3e-7 cycles per sample squared", drift);
+
+      stretch = new();
+      stretch.ppm = 100.0;
+      impaired_case("timing drift 100 ppm", stretch);
+
+      jitter = new();
+      jitter.step_rad = 0.004;
+      impaired_case("phase noise 0.004 rad per sample", jitter);
+
+      fading = new();
+      fading.depth = 0.3;
+      fading.phase_rad = 0.2;
+      fading.period = 1500.0;
+      impaired_case("scintillation 30 percent, 0.2 rad, 1500 samples", fading);
+
+      impaired_case("clipping at 600", null, 600.0);
+      impaired_case("quantization step 64", null, 0.0, 64);
+
+      host.write_ok(ERH_REG_CNT_SATURATION, 0);
+      impaired_case("full scale at 22 dB", null, 0.0, 1, 22.0);
+      host.read_ok(ERH_REG_CNT_SATURATION, saturated);
+      if (saturated == 0) fail("full-scale burst counted no saturation");
+      check_counters();
+    endtask
+
     task run_test(string name);
       case (name)
         "decode_k1024": test_decode(1024);
@@ -797,13 +1084,18 @@
         "noise_only": test_noise_only();
         "rejects": test_rejects();
         "registers": test_registers();
-        "resets": test_resets();
+        "resets": test_resets(0);
         "spacing": test_spacing();
         "tlast": test_tlast();
         "bound_after_truncation": test_bound_after_truncation();
         "bound_after_reject": test_bound_after_reject();
         "overlap": test_overlap();
         "long_gap": test_long_gap();
+        "dropped": test_dropped();
+        "crc_failed": test_crc_failed();
+        "throughput": test_throughput();
+        "impairments": test_impairments();
+        "reset_first_cycle": test_resets(1);
         default: fail({"unknown test ", name});
       endcase
     endtask

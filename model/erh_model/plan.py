@@ -59,6 +59,9 @@ class Burst:
     esn0_db: float
     freq: float
     payload: np.ndarray
+    delay: float = 0.0
+    wrong_crc: bool = False
+    esn0_known: bool = True
 
 
 @dataclass
@@ -76,14 +79,13 @@ class PlanModel:
 
     An entry committed more than late_margin samples after its effective start
     is late, one committed at or before it is in time, and anything between is
-    left undecided. The bound is released at the end of a capture, so a burst
-    in the next capture may start below it.
+    left undecided. A bound beyond the last sample of a capture moves back to
+    the first sample of the next one.
     """
 
     max_k: int = 6144
     iter_cap: int = 8
     late_margin: int = 1024
-    release_bound_at_end: bool = True
     sizes: list = field(default_factory=lambda: [k for k, _, _ in air.block_sizes()])
     reference: int = None
     bound: int = None
@@ -95,9 +97,10 @@ class PlanModel:
         self.bound = None
         self.capture_end = None
 
-    def end_capture(self):
-        if self.release_bound_at_end:
-            self.bound = None
+    def end_capture(self, last_time):
+        next_first = (last_time + 1) & TIME_MASK
+        if self.bound is not None and later(self.bound, next_first):
+            self.bound = next_first
 
     def raise_bound(self, value):
         value &= TIME_MASK
@@ -155,4 +158,5 @@ class PlanModel:
         tail_end = found.uw_time + found.length + air.FILTER_TAIL - 1
         if self.capture_end is not None and self.capture_end < tail_end:
             return Prediction(entry, TRUNCATED, burst=found)
-        return Prediction(entry, DECODED, burst=found, iterations=2 * self.iter_cap)
+        outcome = CRC_FAILED if found.wrong_crc else DECODED
+        return Prediction(entry, outcome, burst=found, iterations=2 * self.iter_cap)

@@ -1,5 +1,6 @@
 """Report packets: field layout, parsing and comparison with a prediction."""
 
+import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -136,11 +137,11 @@ def compare(report, prediction):
     if burst is None or not detected:
         return found
     uw_error = signed(report.uw_time - (burst.uw_time & plan.TIME_MASK), 32)
-    if abs(uw_error) > UW_TIME_TOLERANCE:
-        found.append(f"{tag}: UW time {report.uw_time}, truth {burst.uw_time}")
+    if abs(uw_error - math.floor(burst.delay)) > UW_TIME_TOLERANCE:
+        found.append(f"{tag}: UW time {report.uw_time}, centre {burst.uw_time + burst.delay:.3f}")
     if report.metric == 0:
         found.append(f"{tag}: zero metric on a detection")
-    if report.outcome != plan.DECODED:
+    if report.outcome not in (plan.DECODED, plan.CRC_FAILED):
         return found
 
     if report.iterations != prediction.iterations:
@@ -150,14 +151,15 @@ def compare(report, prediction):
     elif np.any(report.payload != burst.payload):
         first = int(np.flatnonzero(report.payload != burst.payload)[0])
         found.append(f"{tag}: payload differs first at bit {first}")
-    if abs(report.esn0 / 256 - burst.esn0_db) > ESN0_TOLERANCE_DB:
+    if burst.esn0_known and abs(report.esn0 / 256 - burst.esn0_db) > ESN0_TOLERANCE_DB:
         found.append(f"{tag}: Es/N0 {report.esn0 / 256:.2f} dB, truth {burst.esn0_db:.2f} dB")
     if abs(report.freq / 65536 - burst.freq) > FREQ_TOLERANCE:
         found.append(f"{tag}: frequency {report.freq / 65536:.4f}, truth {burst.freq:.4f}")
-    # bursts sit on the sample grid, so the fractional timing truth is zero
-    timing = report.timing / 4096
-    if abs(timing) > TIMING_TOLERANCE:
-        found.append(f"{tag}: timing {timing:.3f} samples, truth 0")
+    # UW_TIME plus TIMING estimates the centre of the first UW symbol
+    centre = uw_error + report.timing / 4096
+    if abs(centre - burst.delay) > TIMING_TOLERANCE:
+        found.append(f"{tag}: UW_TIME and TIMING put the centre at {burst.uw_time + centre:.3f}, "
+                     f"truth {burst.uw_time + burst.delay:.3f}")
     if report.fade:
         found.append(f"{tag}: fade flag on a burst without fade")
     return found

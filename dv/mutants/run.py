@@ -16,6 +16,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+PROVED = ROOT / "dv" / "mutants" / "proved.tsv"
 COPY_DIRS = ["rtl", "dv", "model", "tools"]
 
 
@@ -58,6 +59,9 @@ def main():
     options = parser.parse_args()
     rows = load(TABLE)
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
+    proved = {row["id"] for row in load(PROVED)}
+    if len(waived) > 2:
+        sys.exit("more than two waivers")
     if not rows:
         sys.exit("no mutants listed")
     outcome = {}
@@ -65,10 +69,14 @@ def main():
         for identifier, verdict in pool.map(lambda r: run_row(r, options.timeout), rows):
             outcome[identifier] = verdict
             print(f"{identifier} {verdict}", flush=True)
-    bad = [i for i, v in outcome.items() if v in ("survived", "build error", "time-out") and i not in waived]
+    accounted = set(waived) | proved
+    bad = [i for i, v in outcome.items() if v in ("build error", "time-out")
+           or (v == "survived" and i not in accounted)]
     gone = [i for i, v in outcome.items() if v == "line gone"]
     killed = sum(1 for v in outcome.values() if v == "killed")
-    print(f"killed {killed} of {len(rows)}, waived {len(waived)}, line gone {len(gone)}")
+    survived_proved = sorted(i for i, v in outcome.items() if v == "survived" and i in proved)
+    print(f"killed {killed} of {len(rows)}, proved equivalent {len(survived_proved)} (checked by make equiv), "
+          f"waived {len(waived)}, line gone {len(gone)}")
     print(f"{killed} passed, {len(bad)} failed")
     return 1 if bad or gone else 0
 

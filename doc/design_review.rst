@@ -78,8 +78,11 @@ First review
      - major
      - A burst is truncated when ``tlast`` arrives before its stated 16-sample
        filter tail, and integrators extend captures by that tail.
-     - ``top_tlast`` and ``top_bound_after_truncation`` fail: the report still
-       waits for later input. Listed as a known issue.
+     - ``top_tlast``: ``tlast`` one sample before, at and after the tail,
+       cuts in mid-burst and inside an open aperture, with no further input.
+       ``sync_tail`` checks the same boundary in the synchronizer, and
+       ``top_bound_after_truncation`` the burst that follows in the next
+       capture.
    * - 7
      - Samples from a clock-crossing FIFO arrive with jitter or in consecutive
        clocks, and a one-sample input register counts them as overruns.
@@ -130,14 +133,16 @@ First review
      - minor
      - The host and the sink are reset together with ``rst_n``, as the
        interface specification states.
-     - ``top_resets``: resets in mid-burst, mid-decode, mid-packet and
-       mid-access, then an access right after the reset ends.
+     - ``top_resets`` and ``top_reset_first_cycle``: resets in mid-burst,
+       mid-decode, mid-packet and mid-access, then a write and a sample in the
+       first clock after the reset ends.
    * - 13
      - The latency budget left out the drain of the last held payload segment.
      - minor
      - The budget now includes it, about 48 us against 60 us.
-     - The throughput run that reports the worst last-symbol-to-last-byte time
-       has not been made yet.
+     - ``top_throughput`` (50 bursts of 16APSK 3/4 at K = 6,144, tier
+       ``long``) and ``top_throughput_10`` report the worst last-symbol-to-last
+       byte time, 16,449 clocks (45.7 us).
 
 Second review
 -------------
@@ -155,9 +160,9 @@ Second review
        check rejects a valid entry, and a stale lower bound refuses its burst.
      - The reference start and the lower bound stop counting once the search
        time is 2^30 samples past them.
-     - ``top_long_gap`` checks the order rule at the ports. It fails today
-       because a late-rejected entry does not become the reference start.
-       The 2^30 expiry itself is out of reach in simulation.
+     - ``top_long_gap`` checks the order rule at the ports, and
+       ``plan_rules`` drives the search time directly to check the 2^30
+       boundary, which a top-level simulation cannot reach.
    * - 2
      - A 10 dB noise rise, or a floor start 10 dB low, gates every sample out
        of the floor average and holds the freeze, so the floor and the AGC
@@ -174,8 +179,8 @@ Second review
      - Rejected entries leave the bound unchanged, other entries only move it
        later, and a capture end moves it to the first sample of the next
        capture.
-     - ``top_bound_after_reject`` passes. ``top_bound_after_truncation`` fails
-       on the report that waits for later input (first review, finding 6).
+     - ``top_bound_after_reject``, ``top_bound_after_truncation`` and the
+       aperture cut by ``tlast`` in ``top_tlast``.
    * - 4
      - Strong payload of a missed or rejected burst crosses the noise threshold
        in the next aperture and is declared as a burst.

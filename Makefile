@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all lint test elab tables long mutants formal equiv synth clean tools-check
+.PHONY: all lint test elab tables long mutants formal equiv coverage synth clean tools-check
 
 all: lint test elab
 
@@ -62,6 +62,9 @@ formal:
 
 equiv:
 	dv/mutants/equiv/prove.sh
+
+coverage: tables
+	$(PYTHON) dv/coverage.py --tiers "$(TIERS)" $(if $(ONLY),--only "$(ONLY)")
 
 elab: tools-check
 	@mkdir -p build/elab

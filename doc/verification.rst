@@ -63,22 +63,30 @@ the decoder:
 The number of symbols in a burst is not constrained, so short and empty
 bursts are included.
 
-========================================================= =====================================
-property                                                  checked as
-========================================================= =====================================
-a position or tail write goes to a FILLING bank           ``dep_wr_*``, ``dep_tail_*``
-a bank's memories are written only while it is FILLING   write enable per bank
-a bank's memories are read only while it is DECODING      read enable per bank
-a bank is DECODING exactly while the decoder holds it     state against the taken banks
-every bank granted to a burst still on the stream is
-FILLING, and no two such bursts share a bank              state against the grant order
-a grant goes to the lowest FREE bank, which then is
-FILLING                                                   state one clock before the ack
-a request is refused only when no bank is FREE            state one clock before the ack
-at most one bank becomes FULL per clock                   state changes
-a bank is FULL exactly while it waits in fill order, and
-``llr_full_bank`` is the oldest of them                   a fill-order model
-========================================================= =====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - property
+     - checked as
+   * - a position or tail write goes to a FILLING bank
+     - ``dep_wr_*``, ``dep_tail_*``
+   * - a bank's memories are written only while it is FILLING
+     - write enable per bank
+   * - a bank's memories are read only while it is DECODING
+     - read enable per bank
+   * - a bank is DECODING exactly while the decoder holds it
+     - state against the taken banks
+   * - every bank granted to a burst still on the stream is FILLING, and no two such bursts share a bank
+     - state against the grant order
+   * - a grant goes to the lowest FREE bank, which then is FILLING
+     - state one clock before the ack
+   * - a request is refused only when no bank is FREE
+     - state one clock before the ack
+   * - at most one bank becomes FULL per clock
+     - state changes
+   * - a bank is FULL exactly while it waits in fill order, and ``llr_full_bank`` is the oldest of them
+     - a fill-order model
 
 The progress task adds a fair decoder. It holds one bank at a time, takes a
 presented bank after at most 2 clocks of waiting (``TAKE_WAIT``) and releases
@@ -180,3 +188,141 @@ it starts the revised design from an arbitrary state. In that state
 ``dep_wr_valid`` can be set with different addresses, which the reset state
 excludes. The fault is equivalent from reset, but eqy cannot show it, and it
 is not waived.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured with Verilator, because the
+simulator counts none. ``make coverage`` runs ``dv/coverage.py`` over the
+``unit`` and ``top`` tiers of ``dv/tests.list`` (``TIERS`` and ``ONLY``
+select others, as for ``make test``). Every test is built with
+``--binary --timing --assert --coverage-line --coverage-user``. Toggle
+coverage is not collected. One model is built for each distinct file list,
+top module and parameter set, and tests that differ only in their plusargs
+share it. The prep commands of each test run first, from the repository root
+and with ``ERH_TEST_BUILD`` set, as in ``make test``. Each test then runs with
+``+verilator+seed+1`` and writes its own data file.
+
+A test passes when it prints ``TEST PASSED``, prints no ``TEST FAILED`` and
+exits with 0. Only the data of passing tests are merged. A test listed in
+``dv/known_issues.list`` is run and reported, but its failure does not fail
+the coverage run and its data are left out. The last line of the output is
+``N passed, N failed`` over the tests.
+
+The design top (``rtl/erh_top.f`` with ``rtl/macros.f``) is also built once
+and run for zero time. Its counts are cleared before the merge, so it adds no
+hits, but it lists every point of the RTL at the default parameters. A file
+that no test reaches is therefore counted as uncovered instead of being left
+out. This model is compiled without C++ optimization because it simulates
+nothing.
+
+The outputs are placed in ``build/coverage``:
+
+====================== =========================================================
+file                   contents
+====================== =========================================================
+``report.txt``         per-file figures, totals, cover points and failures
+``merged.dat``         the merged Verilator data file
+``coverage.info``      the same data in lcov format
+``annotated/``         sources annotated by ``verilator_coverage``
+``logs/``              one log per test, prep commands included
+``builds/``            one model folder per build, with its ``build.log``
+====================== =========================================================
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+Each point in the data file carries a type (``t``), a kind (``o``), its first
+line (``l``), a column (``n``), the source lines it stands for (``S``) and an
+instance (``h``). Points with the same file, line, column, type and kind are
+taken as one point, and their counts are summed over instances, tests and
+build parameters. A point is hit when that sum is not zero.
+
+* A source line is counted when a ``line`` or ``branch`` point names it in
+  ``l`` or ``S``. It is covered when one of those points is hit. These are the
+  ``DA`` lines of ``coverage.info``.
+* A branch is one arm of a decision. Verilator 5.052 writes ``if`` and
+  ``else`` arms and both arms of ``?:`` as ``branch`` points (kinds ``if``,
+  ``else``, ``cond_then``, ``cond_else``). It writes the arms of ``if`` and
+  ``else if`` chains as ``line`` points of kind ``elsif``, ``if`` or ``else``,
+  and every ``case`` item, ``default`` included, as a ``line`` point of kind
+  ``case``. All of these count as branches. A ``line`` point of kind
+  ``block`` counts as lines only.
+
+Note that only procedural code has points. A continuous ``assign`` has none
+unless it contains ``?:``, so a module of instances and assignments shows
+"no points". Code in a generate branch that no build elaborates has no points
+either. The lcov branch records (``BRDA``) are kept per instance and grouped
+by line, so their summary differs from the branch figure, which is given only
+in ``report.txt``.
+
+The figures cover ``rtl/units`` and ``rtl/common``. Testbenches, checkers,
+the include files (the generated tables among them) and the macro models in
+``rtl/macros`` are not counted. A point of an unknown type or kind, or a line
+of the data file that cannot be read, stops the run.
+
+Cover points are counted wherever they are written, in the RTL, a testbench
+or a bound checker. Every ``cover property`` and every covergroup bin is one point,
+summed over instances like the code points.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+The coverage run fails (exit 1) if any of the following holds:
+
+* a build fails, or a test fails that is not a known issue
+* line or branch coverage over the counted files is below 90%
+* a cover point is never hit, or the data contain no cover point at all
+* an exclusion matches no point, or an excluded point is hit
+* a file in ``rtl/units`` or ``rtl/common`` is in no build
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` lists code that cannot be reached by design,
+one entry per line. An entry gives the file, then either the lines (``N`` or
+``N-M``) or a regular expression between slashes that is matched against the
+first line of each point (``\s`` stands for a blank), optionally ``@kind`` to
+take one arm only, and then the reason. The chosen points leave both the line
+and the branch figures. A hole that a test can reach is closed by a test, not
+by an exclusion.
+
+================================ ==================================== ==========================================
+file                             excluded                             reason
+================================ ==================================== ==========================================
+``rtl/units/erh_iter.v``         ``default`` arm of ``iter_state``    six named states in three bits, and only
+                                                                      named states are ever assigned
+``rtl/units/erh_snr_calc.v``     ``default`` arm of ``calc_mode``     three named states in two bits, and only
+                                                                      named states are ever assigned
+``rtl/units/erh_detect_floor.v`` constant function ``longest_burst``  evaluated during elaboration to set the
+                                                                      localparam ``FREEZE_LENGTH``
+================================ ==================================== ==========================================
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from one run of ``dv/coverage.py`` over the ``unit``
+and ``top`` tiers, with 146 tests passed and none failed, and the run passed.
+From empty build folders the same run took 11 minutes on 8 cores that other
+jobs shared, most of it in the C++ compiles of 41 models. It has not been
+timed on 2 cores.
+
+======== ================ ==========
+metric   covered / total  percent
+======== ================ ==========
+lines    4,338 / 4,401    98.6
+branches 1,929 / 1,995    96.7
+======== ================ ==========
+
+Three files are below the target in one of the figures:
+
+================================ =========== =============
+file                             lines (%)   branches (%)
+================================ =========== =============
+``rtl/units/erh_ingest.v``       93.2        78.3
+``rtl/units/erh_sync_farrow.v``  95.2        60.0
+``rtl/units/erh_sync_timing.v``  96.9        89.4
+================================ =========== =============
+
+All 24 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
+hit.

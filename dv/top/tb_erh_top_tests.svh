@@ -1076,6 +1076,242 @@
       check_counters();
     endtask
 
+    // floor and detection around bursts outside the plan
+
+    localparam real FLOOR_TOLERANCE = 0.1;
+    localparam int UNLISTED_K = 1000;
+    localparam int GUARD = 2 * ERH_PILOT_SYMBOLS;
+
+    longint floor_reference;
+    int watch_first;
+    longint sample_at_report[$];
+
+    // the floor freeze length, which is the longest burst of the table
+    function int longest_burst();
+      int longest;
+      longest = 0;
+      for (int m = 0; m < ERH_MODCOD_COUNT; m++)
+        for (int s = 0; s < 32; s++)
+          if (int'(erh_burst_len(4'(m), 5'(s))) > longest) longest = int'(erh_burst_len(4'(m), 5'(s)));
+      return longest;
+    endfunction
+
+    task check_floor(string where);
+      bit [31:0] value;
+      host.read_ok(ERH_REG_FLOOR, value);
+      $display("noise floor %0d %s", value[23:0], where);
+      if (!near(real'(value[23:0]), real'(floor_reference), FLOOR_TOLERANCE * floor_reference))
+        fail($sformatf("noise floor %0d %s, %0d before the stream", value[23:0], where,
+                       floor_reference));
+    endtask
+
+    task floor_at(longint sample_time, string where);
+      wait (driver.accepted >= sample_time);
+      check_floor(where);
+    endtask
+
+    // notes the input sample time as each of the next reports is checked
+    task watch_reports(int count);
+      watch_first = checked_packets;
+      sample_at_report.delete();
+      fork
+        for (int n = 1; n <= count; n++) begin
+          wait (checked_packets >= watch_first + n);
+          sample_at_report.push_back(driver.accepted);
+        end
+      join_none
+    endtask
+
+    // the burst must reach the port only once the report of entry index has left
+    function void expect_report_before(int index, erh_burst burst, string what);
+      longint first_sample;
+      first_sample = burst.uw_time - RRC_HALF;
+      if (index >= sample_at_report.size())
+        fail($sformatf("test setup: report %0d not seen before the %s", index, what));
+      else if (sample_at_report[index] > first_sample)
+        fail($sformatf(
+             "test setup: report %0d left at sample %0d, after the %s began at %0d",
+             index,
+             sample_at_report[index],
+             what,
+             first_sample
+             ));
+    endfunction
+
+    function erh_entry planned(erh_burst burst, int terminal);
+      return entry_of(burst.uw_time - 1 - longint'(rng.below(100)), 128, burst.modcod, burst.k,
+                      terminal);
+    endfunction
+
+    task test_rejected_transmits();
+      erh_capture capture;
+      erh_burst stream[$];
+      erh_burst rejected;
+      erh_burst unplanned;
+      erh_burst all[$];
+      erh_entry entries[$];
+      bit [31:0] value;
+      real esn0_db;
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int freeze;
+
+      if (!$value$plusargs("ERH_ESN0=%f", esn0_db)) esn0_db = 3.0;
+      freeze = longest_burst();
+      enable_block();
+      settle_floor(LEAD_IN);
+      host.read_ok(ERH_REG_FLOOR, value);
+      floor_reference = longint'(value[23:0]);
+
+      for (int n = 0; n < 8; n++)
+        stream.push_back(make_burst(0, 1024, esn0_db, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+      rejected = make_burst(0, 1024, 10.0, 0.0, rng.uniform());
+      unplanned = make_burst(0, 1024, 16.0, 0.0, rng.uniform());
+
+      // Every detection freezes the floor for the longest burst. The rejected and the
+      // unplanned burst are placed 3,000 samples after that freeze has run out, where the
+      // floor learns again.
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < 2; n++) begin
+        stream[n].uw_time = uw_time;
+        uw_time += stream[n].length + GUARD;
+      end
+      rejected.uw_time = stream[1].uw_time + freeze + 3000;
+      uw_time = rejected.uw_time + rejected.length + 2000;
+      for (int n = 2; n < 4; n++) begin
+        stream[n].uw_time = uw_time;
+        uw_time += stream[n].length + GUARD;
+      end
+      unplanned.uw_time = stream[3].uw_time + freeze + 3000;
+      uw_time = unplanned.uw_time + unplanned.length + 2000;
+      for (int n = 4; n < 8; n++) begin
+        stream[n].uw_time = uw_time;
+        uw_time += stream[n].length + GUARD;
+      end
+      last_time = stream[7].uw_time + stream[7].length + TRAILER;
+
+      capture = make_capture(int'(last_time - base + 1), base);
+      all = {stream[0:1], rejected, stream[2:3], unplanned, stream[4:7]};
+      foreach (all[n]) place(capture, all[n], all[n].uw_time);
+      for (int n = 0; n < 2; n++) entries.push_back(planned(stream[n], n));
+      entries.push_back(entry_of(rejected.uw_time - 40, 128, 0, UNLISTED_K, 2));
+      for (int n = 2; n < 8; n++) entries.push_back(planned(stream[n], n + 1));
+      if (rejected.uw_time + rejected.length + ERH_FILTER_TAIL >= entries[3].start
+          || unplanned.uw_time + unplanned.length + ERH_FILTER_TAIL >= entries[5].start)
+        fail("test setup: a strong burst runs into the next aperture");
+
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      if (expected[expected.size()-7].outcome != ERH_OUTCOME_REJECTED)
+        fail("test setup: the entry with an unlisted size is not predicted rejected");
+      watch_reports(entries.size());
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+        begin
+          floor_at(rejected.uw_time - 100, "before the rejected burst");
+          floor_at(rejected.uw_time + rejected.length + 1000, "after the rejected burst");
+          floor_at(unplanned.uw_time - 100, "before the unplanned burst");
+          floor_at(unplanned.uw_time + unplanned.length + 1000, "after the unplanned burst");
+        end
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+
+      // the rejected entry and the two bursts before the unplanned one are off the ring
+      expect_report_before(2, rejected, "rejected burst");
+      expect_report_before(4, unplanned, "unplanned burst");
+      repeat (200) @(posedge clk);
+      check_floor("after the stream");
+      check_counters();
+    endtask
+
+    // A rejected or blanked burst is followed after the guard by a burst whose aperture
+    // opens lead samples before its UW, inside the payload of the first.
+    task next_aperture_case(int modcod, int kbits, bit blank, int lead, int terminal,
+                            ref int passed);
+      erh_capture capture;
+      erh_burst front;
+      erh_burst target;
+      erh_entry entries[$];
+      longint base;
+      longint last_time;
+      int failed_before;
+      string how;
+
+      failed_before = failures + host.errors;
+      how = blank ? "UW blanked" : "entry rejected";
+      front = make_burst(modcod, kbits, 10.0, 0.02 * (rng.uniform() - 0.5), rng.uniform());
+      if (blank) begin
+        for (int s = 0; s < ERH_UW_SYMBOLS; s++) begin
+          front.sym_i[s] = 0.0;
+          front.sym_q[s] = 0.0;
+        end
+      end
+      target = make_burst(0, 1024, 10.0, 0.02 * (rng.uniform() - 0.5), rng.uniform());
+
+      base = driver.accepted;
+      front.uw_time = base + 300;
+      target.uw_time = front.uw_time + front.length + GUARD;
+      if (target.uw_time - lead < front.uw_time + ERH_SAMPLES_PER_SYMBOL * ERH_UW_SYMBOLS)
+        fail("test setup: the aperture opens before the payload");
+      last_time = target.uw_time + target.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, front, front.uw_time);
+      place(capture, target, target.uw_time);
+      entries.push_back(planned(front, terminal));
+      if (!blank) entries[0].kbits = 16'(UNLISTED_K);
+      entries.push_back(entry_of(target.uw_time - lead, lead + 200, 0, 1024, terminal + 1));
+
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      if (blank) set_outcome(expected[expected.size()-2], ERH_OUTCOME_NOT_DETECTED);
+      else if (expected[expected.size()-2].outcome != ERH_OUTCOME_REJECTED)
+        fail("test setup: the entry with an unlisted size is not predicted rejected");
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+
+      if (failures + host.errors == failed_before) begin
+        passed++;
+        $display("case MODCOD %0d K %0d, %s: next burst found at its UW and decoded", modcod,
+                 kbits, how);
+      end else begin
+        $display(
+            "case MODCOD %0d K %0d at 10 dB, %s, aperture opening %0d samples early: %0d checks failed above",
+            modcod, kbits, how, lead, failures + host.errors - failed_before);
+      end
+    endtask
+
+    task test_payload_in_next_aperture();
+      int modcods[3] = '{0, 6, 10};
+      int sizes[3] = '{1024, 2048, 2048};
+      int cases;
+      int passed;
+
+      if (!$value$plusargs("ERH_CASES=%d", cases)) cases = 6;
+      enable_block();
+      settle_floor(LEAD_IN);
+      passed = 0;
+      for (int n = 0; n < cases; n++)
+        next_aperture_case(modcods[(n/2)%3], sizes[(n/2)%3], n % 2 == 1, 1000, 2 * n, passed);
+      $display("%0d of %0d cases passed", passed, cases);
+      check_counters();
+    endtask
+
     task run_test(string name);
       case (name)
         "decode_k1024": test_decode(1024);
@@ -1096,6 +1332,8 @@
         "throughput": test_throughput();
         "impairments": test_impairments();
         "reset_first_cycle": test_resets(1);
+        "rejected_transmits": test_rejected_transmits();
+        "payload_in_next_aperture": test_payload_in_next_aperture();
         default: fail({"unknown test ", name});
       endcase
     endtask

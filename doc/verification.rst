@@ -1,6 +1,60 @@
 Verification
 ============
 
+Every test is a SystemVerilog testbench listed in ``dv/tests.list`` with its
+file list, top module, tier and plusargs. ``make test`` runs the ``unit`` and
+``top`` tiers in the simulator, ``make long`` the ``long`` tier. A test passes
+when it prints ``TEST PASSED`` and exits with 0. Expected values come from the
+reference model in ``model/`` or from the transmitted payload and channel
+truth, never from the design. A test that fails today stays in the list and is
+named, with its reason, in ``dv/known_issues.list``. It still runs, and its
+failure is reported without failing the run.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 64 18
+
+   * - group
+     - what is checked
+     - tier
+   * - ``detect_*``
+     - detection at the true sample, floor rules and escape, capture ends, detection target, bit-exact against the model
+     - unit
+   * - ``sync_*``
+     - symbol stream, truncation boundary, drops, low SNR
+     - unit, long
+   * - ``snr_demap_*``
+     - Es/N0 figures, LLRs against a float max-log, bit-exact chain against the model
+     - unit, long
+   * - ``siso_*``
+     - one engine bit-exact against the model's half-iterations
+     - unit
+   * - ``iter_*``
+     - decoding, hand-over and the cycle budget on every build
+     - unit
+   * - ``dec_*``
+     - LLR banks and decoder bit-exact against the model for all 32 sizes, five rates and every build
+     - unit, long
+   * - ``qpp*``, ``llrbuf*``
+     - interleaver addresses and lane network, depuncturing and bank states
+     - unit
+   * - ``plan_*``
+     - entry store, start order and reserved register bits
+     - unit
+   * - ``top_*``
+     - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
+     - top, long
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/checkers/erh_cover.sv``, bound to ``erh_top``: every outcome leaving the
+block, every reject reason, all three banks busy, a drop, a truncation, an
+input overrun and a saturated sample, a detection and a miss, output
+backpressure, a decoder held at the hand-over, a decoder take and the
+interrupt. ``make coverage`` requires every one of them to be hit.
+
 Formal proofs
 -------------
 

@@ -38,7 +38,9 @@ First review
        for one maximum burst length after any crossing.
      - ``detect_unit``: an unplanned 16 dB burst and a planned burst whose
        aperture misses it leave the floor within 10 % and the following bursts
-       detected. A rejected entry that still transmits is not yet a test case.
+       detected. ``top_rejected_transmits``: a rejected entry whose burst is
+       still sent at 10 dB and an unplanned 16 dB burst leave the floor within
+       10 % and the following bursts decoded.
    * - 3
      - At -1 dB the UW frequency estimate leaves 1.6 rad of phase uncertainty at
        the first pilot, and unwrapping against it slips a whole turn in about
@@ -186,9 +188,12 @@ Second review
        in the next aperture and is declared as a burst.
      - The statistic must also exceed a register fraction of the squared energy
        in the correlator's window.
-     - The energy test is in the detector and in its bit-exact model
-       (``detect_model_seed1``). No test yet places a strong payload inside
-       the next aperture.
+     - ``top_payload_in_next_aperture`` on five seeds: two pass and three fail,
+       because strong payload still passes the energy test in about 4 % of
+       1,000-candidate apertures and in 18 % of bursts whose UW was lost. A
+       higher DET_ENERGY removes the false detections but costs 4 to 13 %
+       missed detections at -1 dB, so the default stays. Still open and
+       listed as a known issue.
    * - 5
      - Overlapping apertures are rejected as late although their bursts can
        still be found.

@@ -3,9 +3,7 @@ Turbo decoder arithmetic
 
 The decoder is defined here to the bit, so that the reference model and the
 RTL give the same extrinsic values, hard decisions and iteration counts. The
-code itself is defined in the air interface specification. This page covers
-the lane layout, the half-iteration schedule and the fixed-point log-MAP
-recursion.
+code itself is defined in the air interface specification.
 
 Units and widths
 ----------------
@@ -41,10 +39,51 @@ interleaved  ``Ls[pi(k)]``        ``Lp2[k]``       ``X[pi(k)]``       ``pi(k)``
 ============ ==================== ================ ================== =====================
 
 ``X`` is the extrinsic memory in natural order. Half-iteration 0 reads
-``la = 0`` for every position. A block runs ``2 N`` half-iterations, where
-``N`` is ITER_CAP, and its output is the hard decision of the last
-half-iteration at every natural position. The report's iteration count is the
-number of half-iterations run.
+``la = 0`` for every position. The hard decision of an interleaved
+half-iteration at step ``k`` belongs to natural position ``pi(k)``, so every
+half-iteration leaves one decision per natural position.
+
+Iteration cap
+-------------
+
+A block runs at most ``2 N`` half-iterations, where the cap ``N`` in full
+iterations comes from the SNR-margin table. The margin of the block is formed
+as a 17-bit signed value::
+
+   M = ESN0 - MODCOD_THRESH[m]
+   i = min(max(floor(M / 128) + 4, 0), 15)
+   N = min(CAP, MARGIN_TABLE[i])
+
+ESN0 is the Es/N0 estimate of the block's descriptor, the value its report
+carries, and ``m`` is its MODCOD. Both ESN0 and MODCOD_THRESH are signed in
+units of 1/256 dB, so each index step is 0.5 dB. Index 4 holds margins from 0
+up to 0.5 dB, index 0 every margin below -1.5 dB and index 15 every margin from
+5.5 dB up. CAP and the table entries are used as stored, which keeps them
+between 1 and 16. The decoder samples CAP, STOP_ENABLE, MODCOD_THRESH and
+MARGIN_TABLE when it takes the block.
+
+Stopping rule
+-------------
+
+With STOP_ENABLE at 0 a block runs ``2 N`` half-iterations and delivers the
+hard decisions of the last one. The report's iteration count is then ``2 N``.
+
+With STOP_ENABLE at 1 the block is checked after every natural half-iteration
+``n = 2, 4, ..., 2 N - 2``. It ends after half-iteration ``n`` when both of the
+following hold:
+
+1. The ``K`` hard decisions of half-iteration ``n`` pass the CRC of the air
+   interface specification. The CRC-24 register, started at ``0xFFFFFF`` and
+   run over all ``K`` decisions in natural order, ends at zero. This is the
+   same as the register run over the first ``K - 24`` decisions being equal to
+   the last 24.
+2. The hard decision of half-iteration ``n`` equals that of half-iteration
+   ``n - 1`` at every natural position.
+
+A block that ends this way delivers the hard decisions of half-iteration
+``n`` and reports ``n + 1`` half-iterations, so an early stop always gives an
+odd count of at least 3. A block that is never stopped runs all ``2 N``
+half-iterations as above. With ``N = 1`` no check takes place.
 
 Trellis
 -------

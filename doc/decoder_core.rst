@@ -11,24 +11,76 @@ Block sequence
 --------------
 
 The core waits in idle until ``llr_full_valid`` is high. It then pulses
-``iter_take``, latches the bank, the descriptor, EXT_SCALE and ITER_CAP, and
-looks up ``K`` for the descriptor's size index in the block-size table. The
-lane length is ``L = K / ENGINES``. The block then runs ``2 N``
-half-iterations back to back, where ``N`` is ITER_CAP. A value of 0 is taken
-as 1 and a value above 16 as 16. Each half-iteration starts in the clock after
-the previous one wrote its last word to the extrinsic memory, so a read can
-never overtake a pending write.
+``iter_take`` and latches the bank, the descriptor, EXT_SCALE, CAP and
+STOP_ENABLE, the MODCOD_THRESH word of the block's MODCOD and all 16
+MARGIN_TABLE words. It looks up ``K`` for the descriptor's size index in the
+block-size table, and the lane length is ``L = K / ENGINES``. Three registered
+steps after the take form the margin, the table index and the cap ``N``, long
+before the first half-iteration ends. CAP and the table words are clamped to 1
+to 16 once more on the way in.
 
-After the last half-iteration the core waits for ``out_hd_ready`` and reads the
-extrinsic memory from lane address 0 to ``L - 1``, one word per clock without a
-stall. Bit ``i`` of ``iter_hd_bits`` is the hard decision stored in lane ``i``.
-The last word carries ``iter_hd_last``, the descriptor and the count of
-half-iterations. One clock after the last word the core pulses
-``iter_release`` for its bank and returns to idle.
-
+Each half-iteration starts in the clock after the previous one wrote its last
+word to the extrinsic memory, so a read can never overtake a pending write.
 The decision to end the block is taken in one place, when a half-iteration has
-written its last word. It compares the half-iteration count with ``2 N``, and an
-early stopping rule can be added there without changing the schedule.
+written its last word:
+
+* After half-iteration ``2 N - 1`` the block ends with ``2 N`` half-iterations.
+* After a natural half-iteration ``n >= 2`` with STOP_ENABLE set, the core
+  waits in the check state for the stop result. A pass ends the block with
+  ``n + 1`` half-iterations, and a failure starts half-iteration ``n + 1``.
+* After every other half-iteration the next one starts at once.
+
+At the end the core waits for ``out_hd_ready`` and reads the extrinsic memory
+from lane address 0 to ``L - 1``, one word per clock without a stall. Bit ``i``
+of ``iter_hd_bits`` is the hard decision stored in lane ``i``, which is that of
+the last half-iteration run. The last word carries ``iter_hd_last``, the
+descriptor and the count of half-iterations. One clock after the last word the
+core pulses ``iter_release`` for its bank and returns to idle.
+
+Stop check
+----------
+
+``erh_iter_stop`` forms the stop result during every natural half-iteration
+from the write-back stream, so that no pass over the memory is needed.
+
+The agreement check uses the tag ring. Its entry for a step is written in the
+read stage and carries, besides the address and banks, the ``ENGINES`` hard
+decisions read together with the a priori values. In natural order these are
+the decisions of the previous half-iteration at the step's natural positions.
+At write-back every lane's new decision is compared with its entry, and any
+difference sets a flag that the next half-iteration clears.
+
+For the CRC every lane gathers the decisions of one window in a 32-bit
+register, bit ``a mod 32`` for lane address ``a``. The engine returns a window
+in reverse order, so the decision at ``a mod 32 = 0`` completes it. The register
+is then folded into the lane's own CRC state with one 32-bit parallel update
+and cleared. The first fold of a half-iteration starts from zero. A short last
+window of ``r`` positions folds with ``32 - r`` trailing zeros, which
+multiplies every lane's state by the same ``x^(32 - r)``.
+
+The lane states ``C_i`` are then combined in a tree of ``log2 ENGINES``
+registered levels. Level ``j`` joins neighbouring groups as
+``x^(L 2^j) C_left + C_right`` modulo the CRC polynomial, with the left group
+holding the lower lanes. The root equals ``x^P`` times the register that a
+serial CRC with zero start would reach, where
+``P = 32 ceil(L / 32) - L``. The CRC therefore passes when the root equals
+``x^(K + P) 0xFFFFFF`` modulo the polynomial, which one more clock compares.
+The shift matrices and the start values are constants per block
+size in ``erh_stopcrc.vh``, which ``model/gen_tables.py`` generates.
+
+============== ================================================================
+clock          stop check step
+============== ================================================================
+write-back     new and stored decisions compared, window register filled
+fold           window folded into the lane state
+tree           one clock per level
+compare        root against the start value's contribution, flag of disagreement
+============== ================================================================
+
+The result is ready 5 clocks after the last write-back with 8 engines (one
+clock less for every halving of ``ENGINES``). Only a checked half-iteration
+waits for it, so the wait adds 5 clocks to at most ``N - 1`` half-iterations
+of a block.
 
 Half-iteration pipeline
 -----------------------
@@ -42,10 +94,10 @@ and its bank field for every lane. Both orders then use the same pipeline.
 stage        operation
 ============ ==================================================================
 issue        address registers drive the systematic read, the parity read at
-             ``t`` and the extrinsic read, and the step's address and banks are
-             written to the tag ring at ``t mod 256``
-read         bank and extrinsic data arrive, and the parity of the
-             half-iteration's encoder is selected
+             ``t`` and the extrinsic read
+read         bank and extrinsic data arrive, the parity of the half-iteration's
+             encoder is selected, and the step's address, banks and stored
+             hard decisions are written to the tag ring at ``t mod 256``
 network      ``erh_qpp_net`` moves the systematic and extrinsic words to their
              engines (identity selects in natural order)
 engine       one position per engine per clock
@@ -122,7 +174,8 @@ input buffers      engine   2 x 128 x (3 LLR_WIDTH + 2)                  1r1w
 alpha stack        engine   32 x 8 (LLR_WIDTH + 8)                       1r1w
 branch-term stack  engine   32 x (2 LLR_WIDTH + 5)                       1r1w
 extrinsic memory   core     L_MAX x ENGINES (LLR_WIDTH + 3)              1r1w
-tag ring           core     256 x (log2 L_MAX + ENGINES log2 ENGINES)    1r1w
+tag ring           core     256 x (log2 L_MAX + ENGINES log2 ENGINES     1r1w
+                            + ENGINES)
 edge metrics       core     2 kinds x 2 x (ENGINES - 1) lanes            flops
 ================== ======== ============================================ =======
 
@@ -139,14 +192,17 @@ where the interleaver adds its latency of 12 clocks. The bound checker fails a
 half-iteration longer than ``L + 150`` clocks.
 
 The following counts were measured in the simulator from ``iter_take`` to
-``iter_release`` with ``out_hd_ready`` high.
+``iter_release`` with ``out_hd_ready`` high, on blocks that are never stopped.
+With STOP_ENABLE set every natural half-iteration from the third on waits for
+its stop result.
 
-========= ======= ========== ============= ================
-K         ENGINES iterations cycles        budget
-========= ======= ========== ============= ================
-6,144     8       8          14,955        17,496
-320       8       3          994
-========= ======= ========== ============= ================
+========= ======= ========== =========== ============= ================
+K         ENGINES iterations STOP_ENABLE cycles        budget
+========= ======= ========== =========== ============= ================
+6,144     8       8          0           14,955        17,496
+6,144     8       8          1           14,990        17,496
+320       8       3          0           994
+========= ======= ========== =========== ============= ================
 
 Engine ports
 ------------

@@ -224,11 +224,11 @@ address   register          access reset          content
 ``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x0000000B`` extrinsic scale in sixteenths, bits 4:0
-``0x050`` ITER_CAP          RW     ``0x00000008`` full iterations per block, bits 4:0
+``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
 ``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
-``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, bits 4:0 each
+``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, iteration cap in bits 4:0 each
 ``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
 ``0x104`` CNT_SATURATION    WC     ``0x00000000`` samples at an ADC rail
 ``0x108`` CNT_DETECTED      WC     ``0x00000000`` apertures in which a UW was detected
@@ -284,13 +284,29 @@ While ENABLE is 0 no entry is validated or armed. Committed entries wait, and
 an entry already armed runs to its outcome. The other units run whatever the
 value of ENABLE.
 
-ITER_CAP and EXT_SCALE take bits 7:0 of the written data. ITER_CAP values 0 and
-above 16 are stored as 1 and 16, and EXT_SCALE values above 16 are stored as 16. SYNC_TIMING and SYNC_PHASE hold the proportional shift in
-bits 4:0 and the integral shift in bits 12:8 of the timing and phase loops. A
-larger shift gives a smaller gain. The other bits are reserved and read as zero.
-MODCOD_THRESH (signed Es/N0 in units of 1/256 dB, one word per MODCOD) and
-MARGIN_TABLE (an iteration cap per word) are held for the SNR-margin iteration
-cap. In this release the decoder caps every block at ITER_CAP.
+EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored
+as 16. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 and
+the integral shift in bits 12:8 of the timing and phase loops. A larger shift
+gives a smaller gain. The other bits are reserved and read as zero.
+
+ITER_CAP, MODCOD_THRESH and MARGIN_TABLE set the number of iterations the
+turbo decoder runs on a block. The rule is defined in the turbo decoder
+arithmetic specification (sections Iteration cap and Stopping rule).
+
+============== ====== =============================================================
+register       bits   content
+============== ====== =============================================================
+ITER_CAP       4:0    CAP, the largest number of full iterations of any block
+ITER_CAP       8      STOP_ENABLE, 1 lets a block end early by the stopping rule
+MODCOD_THRESH  15:0   word ``m`` at ``0x080 + 4 m``, Es/N0 threshold of MODCOD ``m``,
+                      signed, in units of 1/256 dB
+MARGIN_TABLE   4:0    word ``i`` at ``0x0C0 + 4 i``, cap in full iterations for
+                      margin index ``i``
+============== ====== =============================================================
+
+ITER_CAP takes bits 8:0 of the written data. CAP and every MARGIN_TABLE word
+are taken from bits 7:0 of the written data, and values 0 and above 16 are
+stored as 1 and 16. MODCOD_THRESH takes bits 15:0.
 
 Interrupts
 ~~~~~~~~~~
@@ -489,7 +505,7 @@ AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next 
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
 SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO                   from the next burst start at the synchronizer
-EXT_SCALE, ITER_CAP                                               from the next block taken by the decoder
+EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next block taken by the decoder
 ================================================================= =================================================
 
 A change never applies to part of a burst or of a block. The floor follows

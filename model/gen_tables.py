@@ -46,6 +46,14 @@ RRC_ROLLOFF = 0.2
 RRC_SAMPLES_PER_SYMBOL = 2
 RRC_COEFF_WIDTH = 10
 
+CRC_POLY = 0x864CFB
+CRC_INIT = 0xFFFFFF
+CRC_WIDTH = 24
+CRC_MASK = (1 << CRC_WIDTH) - 1
+CRC_FOLD_BITS = 32
+CRC_ENGINE_LOG2 = (0, 1, 2, 3, 4)
+CRC_SPLITS = (2, 4, 8, 16)
+
 
 def min_spread(k):
     return math.isqrt(k)
@@ -196,6 +204,99 @@ def rrc_quantized():
     return [int(v) for v in np.floor(h / h.max() * peak + 0.5)]
 
 
+# crc-24 over gf(2), bit i of a register is the coefficient of x^i
+
+def crc_times_x(register):
+    carry = register >> (CRC_WIDTH - 1)
+    return ((register << 1) & CRC_MASK) ^ (CRC_POLY if carry else 0)
+
+
+def crc_power(n):
+    register = 1
+    for _ in range(n):
+        register = crc_times_x(register)
+    return register
+
+
+def crc_serial(register, bits):
+    for bit in bits:
+        feedback = bit ^ (register >> (CRC_WIDTH - 1))
+        register = ((register << 1) & CRC_MASK) ^ (CRC_POLY if feedback else 0)
+    return register
+
+
+def crc_multiply(a, b):
+    product = 0
+    for j in range(CRC_WIDTH):
+        if (b >> j) & 1:
+            product ^= a
+        a = crc_times_x(a)
+    return product
+
+
+def crc_rows(columns):
+    return [sum(((columns[j] >> b) & 1) << j for j in range(len(columns)))
+            for b in range(CRC_WIDTH)]
+
+
+def crc_shift_rows(n):
+    # row b selects the state bits that reach bit b of x^n times the state
+    column = crc_power(n)
+    columns = []
+    for _ in range(CRC_WIDTH):
+        columns.append(column)
+        column = crc_times_x(column)
+    return crc_rows(columns)
+
+
+def crc_fold_rows():
+    state = crc_rows([crc_serial(1 << j, [0] * CRC_FOLD_BITS) for j in range(CRC_WIDTH)])
+    word = []
+    for j in range(CRC_FOLD_BITS):
+        bits = [0] * CRC_FOLD_BITS
+        bits[j] = 1
+        word.append(crc_serial(0, bits))
+    return state, crc_rows(word)
+
+
+def crc_padding(lane):
+    return -lane % CRC_FOLD_BITS
+
+
+def crc_target(k, engines):
+    lane = k // engines
+    return crc_multiply(crc_power(k + crc_padding(lane)), CRC_INIT)
+
+
+def crc_combine(bits, engines):
+    """Lane-parallel CRC as the decoder forms it, for the check below."""
+    k = len(bits)
+    lane = k // engines
+    width = lane + crc_padding(lane)
+    fold_state, fold_word = crc_fold_rows()
+    states = []
+    for engine in range(engines):
+        padded = list(bits[engine * lane:(engine + 1) * lane]) + [0] * crc_padding(lane)
+        state = 0
+        for start in range(0, width, CRC_FOLD_BITS):
+            window = sum(b << j for j, b in enumerate(padded[start:start + CRC_FOLD_BITS]))
+            state = sum((parity(state & fold_state[b]) ^ parity(window & fold_word[b])) << b
+                        for b in range(CRC_WIDTH))
+            state &= CRC_MASK
+        states.append(state)
+    group = 1
+    while len(states) > 1:
+        rows = crc_shift_rows(lane * group)
+        states = [sum(parity(states[2 * i] & rows[b]) << b for b in range(CRC_WIDTH))
+                  ^ states[2 * i + 1] for i in range(len(states) // 2)]
+        group *= 2
+    return states[0] == crc_target(k, engines)
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
 # verilog writers
 
 def header():
@@ -276,6 +377,58 @@ def write_rrc(path):
         handle.writelines(lines)
 
 
+def write_stopcrc(path, table):
+    digits = CRC_WIDTH * CRC_WIDTH // 4
+    fold_state, fold_word = crc_fold_rows()
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("// 32-bit fold of a window into a crc-24 state, bit b of the new state is the\n")
+    lines.append("// parity of the state under word b of the first mask and the window under\n")
+    lines.append("// word b of the second\n")
+    lines.append(f"localparam ERH_CRC_FOLD_BITS = {CRC_FOLD_BITS};\n")
+    value = sum(row << (CRC_WIDTH * b) for b, row in enumerate(fold_state))
+    lines.append(f"localparam [{CRC_WIDTH}*{CRC_WIDTH}-1:0] ERH_CRC_FOLD_STATE = "
+                 f"{CRC_WIDTH * CRC_WIDTH}'h{value:0{digits}x};\n")
+    value = sum(row << (CRC_FOLD_BITS * b) for b, row in enumerate(fold_word))
+    lines.append(f"localparam [{CRC_WIDTH}*{CRC_FOLD_BITS}-1:0] ERH_CRC_FOLD_WORD = "
+                 f"{CRC_WIDTH * CRC_FOLD_BITS}'h{value:0{CRC_WIDTH * CRC_FOLD_BITS // 4}x};\n")
+
+    lines.append("\n// rows of the product with x^(K / 2^(split + 1)), word b selects the state\n")
+    lines.append("// bits that reach bit b\n")
+    lines.append(f"function [{CRC_WIDTH}*{CRC_WIDTH}-1:0] erh_crc_shift;\n")
+    lines.append("  input [1:0] split;\n")
+    lines.append("  input [4:0] size;\n")
+    lines.append("  begin\n")
+    lines.append("    case ({split, size})\n")
+    for split, divisor in enumerate(CRC_SPLITS):
+        for index, row in enumerate(table):
+            rows = crc_shift_rows(row[0] // divisor)
+            value = sum(r << (CRC_WIDTH * b) for b, r in enumerate(rows))
+            lines.append(f"      {{2'd{split}, 5'd{index}}}: erh_crc_shift = "
+                         f"{CRC_WIDTH * CRC_WIDTH}'h{value:0{digits}x};\n")
+    lines.append(f"      default: erh_crc_shift = {CRC_WIDTH * CRC_WIDTH}'d0;\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+
+    lines.append("\n// root of the lane tree for a block that passes the crc, x^(K + P) times the\n")
+    lines.append("// start value, P the padding of the lane's last window\n")
+    lines.append("function [23:0] erh_crc_target;\n")
+    lines.append("  input [2:0] engines_log2;\n")
+    lines.append("  input [4:0] size;\n")
+    lines.append("  begin\n")
+    lines.append("    case ({engines_log2, size})\n")
+    for engines_log2 in CRC_ENGINE_LOG2:
+        for index, row in enumerate(table):
+            target = crc_target(row[0], 1 << engines_log2)
+            lines.append(f"      {{3'd{engines_log2}, 5'd{index}}}: erh_crc_target = 24'h{target:06x};\n")
+    lines.append("      default: erh_crc_target = 24'd0;\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
 def rst_table(table):
     rows = [("index", "K", "f1", "f2", "spread")]
     rows += [(str(index),) + tuple(str(v) for v in row) for index, row in enumerate(table)]
@@ -294,6 +447,7 @@ def generate(out_dir):
     write_blocksize(os.path.join(out_dir, "erh_blocksize.vh"), table)
     write_burstlen(os.path.join(out_dir, "erh_burstlen.vh"), table)
     write_rrc(os.path.join(out_dir, "erh_rrc.vh"))
+    write_stopcrc(os.path.join(out_dir, "erh_stopcrc.vh"), table)
     return table
 
 
@@ -324,6 +478,26 @@ def check_table(table):
         for k in sizes:
             if not 0 < burst_length(modcod, k) < 1 << 16:
                 errors.append(f"burst length out of range, modcod {modcod} K={k}")
+    errors += check_stopcrc(sizes)
+    return errors
+
+
+def check_stopcrc(sizes):
+    # the lane-parallel form must agree with the serial crc on passing and failing blocks
+    errors = []
+    generator = np.random.default_rng(24)
+    for k in sizes[::5] + [sizes[1], sizes[-1]]:
+        for engines_log2 in CRC_ENGINE_LOG2:
+            engines = 1 << engines_log2
+            payload = [int(b) for b in generator.integers(0, 2, k - CRC_WIDTH)]
+            register = crc_serial(CRC_INIT, payload)
+            block = payload + [(register >> (CRC_WIDTH - 1 - j)) & 1 for j in range(CRC_WIDTH)]
+            if crc_serial(CRC_INIT, block) != 0 or not crc_combine(block, engines):
+                errors.append(f"K={k}, {engines} engines: crc pass not recognized")
+            flipped = list(block)
+            flipped[int(generator.integers(0, k))] ^= 1
+            if crc_combine(flipped, engines):
+                errors.append(f"K={k}, {engines} engines: crc failure not recognized")
     return errors
 
 
@@ -340,7 +514,7 @@ def main():
         with tempfile.TemporaryDirectory() as scratch:
             table = generate(scratch)
             errors = check_table(table)
-            for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh"):
+            for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh", "erh_stopcrc.vh"):
                 committed = os.path.join(INCLUDE_DIR, name)
                 if not os.path.exists(committed):
                     errors.append(f"{name} missing")

@@ -33,6 +33,8 @@ rtl/units/erh_sync_timing.v
 rtl/units/erh_demap.v
 rtl/units/erh_detect.v
 rtl/units/erh_ingest.v
+rtl/units/erh_iter_cap.v
+rtl/units/erh_iter_stop.v
 rtl/units/erh_iter.v
 rtl/units/erh_llrbuf.v
 rtl/units/erh_out.v

@@ -87,6 +87,9 @@
 #define ERH_IRQ_CRC_FAILED (1u << 4)
 #define ERH_IRQ_RING_EMPTY (1u << 5)
 
+#define ERH_ITER_CAP(cap) ((uint32_t)(cap) & 0x1fu)
+#define ERH_ITER_CAP_STOP_ENABLE (1u << 8)
+
 #define ERH_AGC_CTRL(shift, gain_init) ((((uint32_t)(gain_init) & 0xfffu) << 16) | ((uint32_t)(shift) & 0xfu))
 
 #define ERH_PLAN_INDEX_MASK 0x7fu

@@ -29,6 +29,7 @@ localparam [11:0] ERH_REG_FADE_LEVEL = 12'h044;
 localparam [11:0] ERH_REG_RING_RATIO = 12'h048;
 localparam [11:0] ERH_REG_EXT_SCALE = 12'h04c;
 localparam [11:0] ERH_REG_ITER_CAP = 12'h050;
+localparam ERH_ITER_CAP_STOP_BIT = 8;
 localparam [11:0] ERH_REG_SYNC_TIMING = 12'h054;
 localparam [11:0] ERH_REG_SYNC_PHASE = 12'h058;
 

@@ -8,6 +8,9 @@ module erh_iter #(
     input  wire                             test_mode,
     input  wire [                      4:0] cfg_ext_scale,
     input  wire [                      4:0] cfg_iter_cap,
+    input  wire                             cfg_iter_stop,
+    input  wire [                12*16-1:0] cfg_modcod_thresh,
+    input  wire [                 16*5-1:0] cfg_margin_table,
     input  wire                             llr_full_valid,
     input  wire [                      1:0] llr_full_bank,
     input  wire [                     65:0] llr_full_desc,
@@ -50,9 +53,8 @@ module erh_iter #(
   localparam SEL_WIDTH = E * BANK_WIDTH;
   localparam TAG_DEPTH = 256;
   localparam TAG_ADDR_WIDTH = 8;
-  localparam TAG_WIDTH = ADDR_WIDTH + SEL_WIDTH;
+  localparam TAG_WIDTH = ADDR_WIDTH + SEL_WIDTH + E;
   localparam HALF_WIDTH = 6;
-  localparam CAP_MAX = 16;
 
   localparam [MW-1:0] METRIC_UNLIKELY = -512;
   localparam [8*MW-1:0] METRIC_KNOWN = {{7{METRIC_UNLIKELY}}, {MW{1'b0}}};
@@ -66,6 +68,7 @@ module erh_iter #(
   localparam [STATE_WIDTH-1:0] STATE_COPY_WAIT = 3'd3;
   localparam [STATE_WIDTH-1:0] STATE_COPY = 3'd4;
   localparam [STATE_WIDTH-1:0] STATE_RELEASE = 3'd5;
+  localparam [STATE_WIDTH-1:0] STATE_CHECK = 3'd6;
 
   // lane identity for natural order
   wire [SEL_WIDTH-1:0] iter_identity_sel;
@@ -78,7 +81,7 @@ module erh_iter #(
 
   reg  [   STATE_WIDTH-1:0] iter_state;
   reg  [    HALF_WIDTH-1:0] iter_half;
-  reg  [    HALF_WIDTH-1:0] iter_half_total;
+  reg  [    HALF_WIDTH-1:0] iter_half_run;
   reg  [               4:0] iter_scale;
   reg  [ERH_DESC_WIDTH-1:0] iter_desc;
   reg  [ERH_SIZE_WIDTH-1:0] iter_size;
@@ -91,22 +94,42 @@ module erh_iter #(
   wire                      iter_interleaved;
   wire                      iter_wb_done;
   wire                      iter_stop_now;
-  wire [               4:0] iter_cap_clamped;
+  wire                      iter_check_now;
+  wire                      iter_take_now;
+  wire [    HALF_WIDTH-1:0] iter_half_total;
+  wire                      iter_stop_enable;
+  wire                      stop_done;
+  wire                      stop_pass;
   wire [              15:0] iter_k_lookup;
 
   assign iter_interleaved = iter_half[0];
   assign iter_busy = iter_state != STATE_IDLE;
-  assign iter_cap_clamped = (cfg_iter_cap == 5'd0) ? 5'd1 : ((cfg_iter_cap > CAP_MAX) ? CAP_MAX[4:0] : cfg_iter_cap);
+  assign iter_take_now = (iter_state == STATE_IDLE) & llr_full_valid;
   assign iter_k_lookup = erh_size_k(iter_size);
 
-  // stopping decision, taken when a half-iteration has written its last word
-  assign iter_stop_now = iter_half == iter_half_total - 1'b1;
+  erh_iter_cap u_cap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cap_take         (iter_take_now),
+      .cap_modcod       (llr_full_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]),
+      .cap_desc_esn0    (llr_full_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH]),
+      .cfg_iter_cap     (cfg_iter_cap),
+      .cfg_iter_stop    (cfg_iter_stop),
+      .cfg_modcod_thresh(cfg_modcod_thresh),
+      .cfg_margin_table (cfg_margin_table),
+      .cap_half_total   (iter_half_total),
+      .cap_stop_enable  (iter_stop_enable)
+  );
+
+  // end of block after the last half-iteration, stop check after a natural one from the third on
+  assign iter_stop_now  = iter_half == iter_half_total - 1'b1;
+  assign iter_check_now = iter_stop_enable & ~iter_interleaved & (iter_half != {HALF_WIDTH{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iter_state        <= STATE_IDLE;
       iter_half         <= {HALF_WIDTH{1'b0}};
-      iter_half_total   <= {HALF_WIDTH{1'b0}};
+      iter_half_run     <= {HALF_WIDTH{1'b0}};
       iter_scale        <= 5'd0;
       iter_desc         <= {ERH_DESC_WIDTH{1'b0}};
       iter_size         <= {ERH_SIZE_WIDTH{1'b0}};
@@ -125,13 +148,12 @@ module erh_iter #(
       case (iter_state)
         STATE_IDLE: begin
           if (llr_full_valid) begin
-            iter_take       <= 1'b1;
-            iter_rd_bank    <= llr_full_bank;
-            iter_desc       <= llr_full_desc;
-            iter_size       <= llr_full_desc[ERH_DESC_SIZE_LSB+:ERH_SIZE_WIDTH];
-            iter_scale      <= cfg_ext_scale;
-            iter_half_total <= {iter_cap_clamped, 1'b0};
-            iter_state      <= STATE_SETUP;
+            iter_take    <= 1'b1;
+            iter_rd_bank <= llr_full_bank;
+            iter_desc    <= llr_full_desc;
+            iter_size    <= llr_full_desc[ERH_DESC_SIZE_LSB+:ERH_SIZE_WIDTH];
+            iter_scale   <= cfg_ext_scale;
+            iter_state   <= STATE_SETUP;
           end
         end
         STATE_SETUP: begin
@@ -147,10 +169,25 @@ module erh_iter #(
         STATE_HALF: begin
           if (iter_wb_done) begin
             if (iter_stop_now) begin
-              iter_state <= STATE_COPY_WAIT;
+              iter_half_run <= iter_half + 1'b1;
+              iter_state    <= STATE_COPY_WAIT;
+            end else if (iter_check_now) begin
+              iter_state <= STATE_CHECK;
             end else begin
               iter_half    <= iter_half + 1'b1;
               iter_half_go <= 1'b1;
+            end
+          end
+        end
+        STATE_CHECK: begin
+          if (stop_done) begin
+            if (stop_pass) begin
+              iter_half_run <= iter_half + 1'b1;
+              iter_state    <= STATE_COPY_WAIT;
+            end else begin
+              iter_half    <= iter_half + 1'b1;
+              iter_half_go <= 1'b1;
+              iter_state   <= STATE_HALF;
             end
           end
         end
@@ -298,32 +335,21 @@ module erh_iter #(
       .ram_wr_data(ext_wr_data)
   );
 
-  // step tags, kept from issue to write-back
-  wire [ TAG_WIDTH-1:0] tag_rd_data;
-  wire                  siso_out_valid;
+  // step tags, kept from the read stage to write-back
+  wire [  TAG_WIDTH-1:0] tag_rd_data;
+  wire                   siso_out_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // the tag ring is indexed by the step modulo its depth
-  wire [ADDR_WIDTH-1:0] siso_out_addr;
+  wire [ ADDR_WIDTH-1:0] siso_out_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  siso_out_last;
-
-  erh_ram_1r1w #(
-      .DEPTH(TAG_DEPTH),
-      .WIDTH(TAG_WIDTH)
-  ) u_tag_ram (
-      .clk        (clk),
-      .ram_rd_en  (siso_out_valid),
-      .ram_rd_addr(siso_out_addr[TAG_ADDR_WIDTH-1:0]),
-      .ram_rd_data(tag_rd_data),
-      .ram_wr_en  (iss_valid),
-      .ram_wr_addr(iss_t[TAG_ADDR_WIDTH-1:0]),
-      .ram_wr_data({iss_addr, iss_sel})
-  );
+  wire                   siso_out_last;
 
   // read data stage
   reg                    rd_valid;
   reg  [ ADDR_WIDTH-1:0] rd_t;
   reg  [  SEL_WIDTH-1:0] rd_sel;
+  reg  [ ADDR_WIDTH-1:0] rd_addr;
+  wire [          E-1:0] rd_hd_prior;
   reg                    in_valid;
   reg  [ ADDR_WIDTH-1:0] in_t;
   reg  [        E*W-1:0] in_par;
@@ -345,6 +371,7 @@ module erh_iter #(
   always @(posedge clk) begin
     rd_t            <= iss_t;
     rd_sel          <= iss_sel;
+    rd_addr         <= iss_addr;
     in_t            <= rd_t;
     in_par          <= iter_interleaved ? llr_rd_par2 : llr_rd_par1;
     in_zero_apriori <= iter_zero_apriori;
@@ -355,6 +382,26 @@ module erh_iter #(
       assign rd_ext[lane*EXT_WIDTH+:EXT_WIDTH] = ext_rd_data[lane*WORD_WIDTH+:EXT_WIDTH];
     end
   endgenerate
+
+  // the stored decisions of the previous half-iteration travel with the step
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_rd_hd
+      assign rd_hd_prior[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
+    end
+  endgenerate
+
+  erh_ram_1r1w #(
+      .DEPTH(TAG_DEPTH),
+      .WIDTH(TAG_WIDTH)
+  ) u_tag_ram (
+      .clk        (clk),
+      .ram_rd_en  (siso_out_valid),
+      .ram_rd_addr(siso_out_addr[TAG_ADDR_WIDTH-1:0]),
+      .ram_rd_data(tag_rd_data),
+      .ram_wr_en  (rd_valid),
+      .ram_wr_addr(rd_t[TAG_ADDR_WIDTH-1:0]),
+      .ram_wr_data({rd_addr, rd_sel, rd_hd_prior})
+  );
 
   erh_qpp_net #(
       .ENGINES(E),
@@ -523,6 +570,9 @@ module erh_iter #(
   reg     [  ADDR_WIDTH-1:0] wb_net_addr;
   wire    [   SEL_WIDTH-1:0] wb_sel;
   wire    [  ADDR_WIDTH-1:0] wb_addr;
+  wire    [           E-1:0] wb_hd_prior;
+  wire    [           E-1:0] wb_hd;
+  reg     [             4:0] wb_offset;
 
   integer                    index;
   always @(posedge clk) begin
@@ -531,7 +581,14 @@ module erh_iter #(
         siso_out_hd[index], siso_out_ext[index*EXT_WIDTH+:EXT_WIDTH]
       };
     end
+    wb_offset <= siso_out_addr[4:0];
   end
+
+  generate
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_wb_hd
+      assign wb_hd[lane] = wb_word[lane*WORD_WIDTH+EXT_WIDTH];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,7 +604,7 @@ module erh_iter #(
     end
   end
 
-  assign {wb_addr, wb_sel} = tag_rd_data;
+  assign {wb_addr, wb_sel, wb_hd_prior} = tag_rd_data;
 
   always @(posedge clk) begin
     wb_net_addr <= wb_addr;
@@ -569,6 +626,23 @@ module erh_iter #(
   assign ext_wr_addr = wb_net_addr;
   assign iter_wb_done = wb_net_valid & wb_net_last;
 
+  // crc and agreement of every natural half-iteration
+  erh_iter_stop #(
+      .ENGINES(E)
+  ) u_stop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stop_start   (iter_half_go & ~iter_interleaved),
+      .stop_size    (iter_size),
+      .stop_valid   (wb_valid & ~iter_interleaved),
+      .stop_last    (wb_last),
+      .stop_offset  (wb_offset),
+      .stop_hd      (wb_hd),
+      .stop_hd_prior(wb_hd_prior),
+      .stop_done    (stop_done),
+      .stop_pass    (stop_pass)
+  );
+
   // hand-over of the final hard decisions
   generate
     for (lane = 0; lane < E; lane = lane + 1) begin : g_hd
@@ -589,6 +663,6 @@ module erh_iter #(
   end
 
   assign iter_hd_desc = iter_desc;
-  assign iter_hd_iterations = {{(8 - HALF_WIDTH) {1'b0}}, iter_half_total};
+  assign iter_hd_iterations = {{(8 - HALF_WIDTH) {1'b0}}, iter_half_run};
 
 endmodule

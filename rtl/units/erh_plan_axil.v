@@ -27,23 +27,26 @@ module erh_plan_axil #(
     output reg  [ 1:0] s_axil_rresp,
     output wire        irq,
 
-    output reg         cfg_enable,
-    output reg         cfg_agc_enable,
-    output reg  [15:0] cfg_agc_target,
-    output reg  [ 3:0] cfg_agc_shift,
-    output reg  [11:0] cfg_agc_gain_init,
-    output reg  [ 3:0] cfg_dc_shift,
-    output reg  [23:0] cfg_floor_init,
-    output reg  [15:0] cfg_det_k,
-    output reg  [ 3:0] cfg_floor_shift,
-    output reg  [ 7:0] cfg_floor_gate,
-    output reg  [ 7:0] cfg_det_energy,
-    output wire [15:0] cfg_sync_timing,
-    output wire [15:0] cfg_sync_phase,
-    output reg  [ 7:0] cfg_fade_level,
-    output reg  [ 7:0] cfg_ring_ratio,
-    output reg  [ 4:0] cfg_ext_scale,
-    output reg  [ 4:0] cfg_iter_cap,
+    output reg          cfg_enable,
+    output reg          cfg_agc_enable,
+    output reg  [ 15:0] cfg_agc_target,
+    output reg  [  3:0] cfg_agc_shift,
+    output reg  [ 11:0] cfg_agc_gain_init,
+    output reg  [  3:0] cfg_dc_shift,
+    output reg  [ 23:0] cfg_floor_init,
+    output reg  [ 15:0] cfg_det_k,
+    output reg  [  3:0] cfg_floor_shift,
+    output reg  [  7:0] cfg_floor_gate,
+    output reg  [  7:0] cfg_det_energy,
+    output wire [ 15:0] cfg_sync_timing,
+    output wire [ 15:0] cfg_sync_phase,
+    output reg  [  7:0] cfg_fade_level,
+    output reg  [  7:0] cfg_ring_ratio,
+    output reg  [  4:0] cfg_ext_scale,
+    output reg  [  4:0] cfg_iter_cap,
+    output reg          cfg_iter_stop,
+    output wire [191:0] cfg_modcod_thresh,
+    output wire [ 79:0] cfg_margin_table,
 
     input wire [31:0] ing_time,
     input wire [11:0] ing_gain,
@@ -112,6 +115,7 @@ module erh_plan_axil #(
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd11;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
+  localparam ITER_STOP_RESET = 1'b1;
   localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd8;
   localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd14;
   localparam [4:0] PHASE_KP_SHIFT_RESET = 5'd6;
@@ -182,6 +186,39 @@ module erh_plan_axil #(
   reg [15:0] modcod_thresh[0:THRESH_WORDS-1];
   reg [4:0] margin_table[0:MARGIN_WORDS-1];
   reg [31:0] counter[0:COUNTERS-1];
+
+  // Word reads go through views with all 16 words of a 4-bit index, so that no read passes the end
+  // of a table. The padding words are never selected.
+  localparam INDEX_WORDS = 16;
+  wire [15:0] modcod_thresh_view[0:INDEX_WORDS-1];
+  wire [31:0] counter_view[0:INDEX_WORDS-1];
+
+  genvar word;
+  generate
+    for (word = 0; word < INDEX_WORDS; word = word + 1) begin : g_view
+      if (word < THRESH_WORDS) begin : g_thresh
+        assign modcod_thresh_view[word] = modcod_thresh[word];
+      end else begin : g_thresh_pad
+        assign modcod_thresh_view[word] = 16'd0;
+      end
+      if (word < COUNTERS) begin : g_counter
+        assign counter_view[word] = counter[word];
+      end else begin : g_counter_pad
+        assign counter_view[word] = 32'd0;
+      end
+    end
+  endgenerate
+
+  // tables to the decoder
+  generate
+    for (word = 0; word < THRESH_WORDS; word = word + 1) begin : g_thresh_bus
+      assign cfg_modcod_thresh[word*16+:16] = modcod_thresh[word];
+    end
+    for (word = 0; word < MARGIN_WORDS; word = word + 1) begin : g_margin_bus
+      assign cfg_margin_table[word*5+:5] = margin_table[word];
+    end
+  endgenerate
+
   reg [4:0] timing_kp_shift;
   reg [4:0] timing_ki_shift;
   reg [4:0] phase_kp_shift;
@@ -210,7 +247,7 @@ module erh_plan_axil #(
     if (write_entry) begin
       write_refused = host_wr_owned;
     end else if (write_thresh) begin
-      write_old = {16'd0, modcod_thresh[write_thresh_word]};
+      write_old = {16'd0, modcod_thresh_view[write_thresh_word]};
     end else if (write_margin) begin
       write_old = {27'd0, margin_table[write_margin_word]};
     end else if (write_counter) begin
@@ -235,7 +272,8 @@ module erh_plan_axil #(
         ERH_REG_FADE_LEVEL[11:2]: write_old = {24'd0, cfg_fade_level};
         ERH_REG_RING_RATIO[11:2]: write_old = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: write_old = {27'd0, cfg_ext_scale};
-        ERH_REG_ITER_CAP[11:2]: write_old = {27'd0, cfg_iter_cap};
+        ERH_REG_ITER_CAP[11:2]:
+        write_old = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: write_old = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: write_old = {16'd0, cfg_sync_phase};
         default: write_mapped = 1'b0;
@@ -304,6 +342,7 @@ module erh_plan_axil #(
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
+      cfg_iter_stop <= ITER_STOP_RESET;
       timing_kp_shift <= TIMING_KP_SHIFT_RESET;
       timing_ki_shift <= TIMING_KI_SHIFT_RESET;
       phase_kp_shift <= PHASE_KP_SHIFT_RESET;
@@ -320,7 +359,7 @@ module erh_plan_axil #(
           modcod_thresh[write_thresh_word] <= write_value[15:0];
         end
         if (write_margin) begin
-          margin_table[write_margin_word] <= write_value[4:0];
+          margin_table[write_margin_word] <= limit_sixteen(write_value[7:0], 1'b1);
         end
         case (write_index)
           ERH_REG_CTRL[11:2]: begin
@@ -342,7 +381,10 @@ module erh_plan_axil #(
           ERH_REG_FADE_LEVEL[11:2]: cfg_fade_level <= write_value[7:0];
           ERH_REG_RING_RATIO[11:2]: cfg_ring_ratio <= write_value[7:0];
           ERH_REG_EXT_SCALE[11:2]: cfg_ext_scale <= limit_sixteen(write_value[7:0], 1'b0);
-          ERH_REG_ITER_CAP[11:2]: cfg_iter_cap <= limit_sixteen(write_value[7:0], 1'b1);
+          ERH_REG_ITER_CAP[11:2]: begin
+            cfg_iter_cap  <= limit_sixteen(write_value[7:0], 1'b1);
+            cfg_iter_stop <= write_value[ERH_ITER_CAP_STOP_BIT];
+          end
           ERH_REG_SYNC_TIMING[11:2]: begin
             timing_kp_shift <= write_value[4:0];
             timing_ki_shift <= write_value[12:8];
@@ -429,11 +471,11 @@ module erh_plan_axil #(
     if (read_entry) begin
       read_value = host_rd_data;
     end else if (read_thresh) begin
-      read_value = {16'd0, modcod_thresh[read_thresh_word]};
+      read_value = {16'd0, modcod_thresh_view[read_thresh_word]};
     end else if (read_margin) begin
       read_value = {27'd0, margin_table[read_margin_word]};
     end else if (read_counter) begin
-      read_value = counter[read_counter_word];
+      read_value = counter_view[read_counter_word];
     end else begin
       case (read_index)
         ERH_REG_ID[11:2]: read_value = ID_VALUE;
@@ -465,7 +507,8 @@ module erh_plan_axil #(
         ERH_REG_FADE_LEVEL[11:2]: read_value = {24'd0, cfg_fade_level};
         ERH_REG_RING_RATIO[11:2]: read_value = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: read_value = {27'd0, cfg_ext_scale};
-        ERH_REG_ITER_CAP[11:2]: read_value = {27'd0, cfg_iter_cap};
+        ERH_REG_ITER_CAP[11:2]:
+        read_value = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: read_value = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: read_value = {16'd0, cfg_sync_phase};
         ERH_REG_SAMPLE_TIME[11:2]: read_value = ing_time;

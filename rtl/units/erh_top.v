@@ -69,6 +69,9 @@ module erh_top #(
   wire [                           7:0] cfg_ring_ratio;
   wire [                           4:0] cfg_ext_scale;
   wire [                           4:0] cfg_iter_cap;
+  wire                                  cfg_iter_stop;
+  wire [                       12*16-1:0] cfg_modcod_thresh;
+  wire [                        16*5-1:0] cfg_margin_table;
 
   // ingest
   wire                                  ing_valid;
@@ -266,6 +269,9 @@ module erh_top #(
       .cfg_ring_ratio      (cfg_ring_ratio),
       .cfg_ext_scale       (cfg_ext_scale),
       .cfg_iter_cap        (cfg_iter_cap),
+      .cfg_iter_stop       (cfg_iter_stop),
+      .cfg_modcod_thresh   (cfg_modcod_thresh),
+      .cfg_margin_table    (cfg_margin_table),
       .ing_time            (ing_time),
       .ing_gain            (ing_gain),
       .ing_overrun_inc     (ing_overrun_inc),
@@ -493,6 +499,9 @@ module erh_top #(
       .test_mode         (test_mode),
       .cfg_ext_scale     (cfg_ext_scale),
       .cfg_iter_cap      (cfg_iter_cap),
+      .cfg_iter_stop     (cfg_iter_stop),
+      .cfg_modcod_thresh (cfg_modcod_thresh),
+      .cfg_margin_table  (cfg_margin_table),
       .llr_full_valid    (llr_full_valid),
       .llr_full_bank     (llr_full_bank),
       .llr_full_desc     (llr_full_desc),

@@ -21,6 +21,9 @@ module tb_iter_budget;
 
   reg  [           4:0] cfg_ext_scale;
   reg  [           4:0] cfg_iter_cap;
+  reg                   cfg_iter_stop;
+  wire [     12*16-1:0] cfg_modcod_thresh = '0;
+  wire [      16*5-1:0] cfg_margin_table = {16{5'd16}};
   reg                   llr_full_valid;
   reg  [           1:0] llr_full_bank;
   reg  [          65:0] llr_full_desc;
@@ -53,6 +56,9 @@ module tb_iter_budget;
       .test_mode         (1'b0),
       .cfg_ext_scale     (cfg_ext_scale),
       .cfg_iter_cap      (cfg_iter_cap),
+      .cfg_iter_stop     (cfg_iter_stop),
+      .cfg_modcod_thresh (cfg_modcod_thresh),
+      .cfg_margin_table  (cfg_margin_table),
       .llr_full_valid    (llr_full_valid),
       .llr_full_bank     (llr_full_bank),
       .llr_full_desc     (llr_full_desc),
@@ -211,6 +217,7 @@ module tb_iter_budget;
   integer scale;
   integer budget;
   integer flips;
+  integer stop;
   integer blocks;
   integer take_cycle;
   integer release_cycle;
@@ -223,9 +230,11 @@ module tb_iter_budget;
     if (!$value$plusargs("budget=%d", budget)) budget = 0;
     if (!$value$plusargs("flips=%d", flips)) flips = 30;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 2;
+    if (!$value$plusargs("stop=%d", stop)) stop = 0;
     if (erh_size_k(size_index[4:0]) > MAX_K) finish_failed("block size above MAX_K");
     cfg_ext_scale = scale[4:0];
     cfg_iter_cap = cap[4:0];
+    cfg_iter_stop = stop != 0;
     llr_full_valid = 1'b0;
     llr_full_bank = 2'd0;
     llr_full_desc = '0;

@@ -15,6 +15,8 @@ rtl/units/erh_siso_acs.v
 rtl/units/erh_siso_terms.v
 rtl/units/erh_siso_ext.v
 rtl/units/erh_siso.v
+rtl/units/erh_iter_cap.v
+rtl/units/erh_iter_stop.v
 rtl/units/erh_iter.v
 dv/checkers/erh_llrbuf_checker.sv
 dv/checkers/erh_qpp_checker.sv

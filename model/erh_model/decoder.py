@@ -10,6 +10,14 @@ WINDOW = 32
 MAXSTAR_TABLE = np.array([5, 3, 2, 1, 1, 0, 0, 0], dtype=np.int64)
 KNOWN_STATE_OTHERS = -512
 
+# iteration cap registers
+CAP_MAX = 16
+MARGIN_ENTRIES = 16
+MARGIN_ZERO_INDEX = 4
+MARGIN_STEP_SHIFT = 7
+CAP_WRITE_MASK = 0xFF
+MODCOD_COUNT = 12
+
 
 def build_trellis():
     next_state = np.zeros((8, 2), dtype=np.int64)
@@ -34,6 +42,34 @@ def build_trellis():
 
 NEXT, PARITY, PREVIOUS, PREVIOUS_INPUT = build_trellis()
 INPUT = np.array([0, 1])
+
+
+# iteration cap of a block
+
+def stored_cap(value):
+    """A cap as ITER_CAP and MARGIN_TABLE store it from bits 7:0 of the written data."""
+    return min(max(int(value) & CAP_WRITE_MASK, 1), CAP_MAX)
+
+
+def signed16(value):
+    value = int(value) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def margin_index(esn0, threshold):
+    """Entry of the margin table for two signed 16-bit values in 1/256 dB."""
+    margin = signed16(esn0) - signed16(threshold)
+    return min(max((margin >> MARGIN_STEP_SHIFT) + MARGIN_ZERO_INDEX, 0), MARGIN_ENTRIES - 1)
+
+
+def block_cap(cap, esn0, modcod, thresholds, table):
+    """Full iterations N of a block from ITER_CAP, its Es/N0 estimate and MODCOD."""
+    entry = table[margin_index(esn0, thresholds[modcod])]
+    return min(stored_cap(cap), stored_cap(entry))
+
+
+def crc_passes(hard):
+    return not np.any(air.crc24(hard))
 
 
 class FixedArithmetic:
@@ -178,10 +214,17 @@ class DecodeResult:
     hard: np.ndarray
     iterations: int
     halves: list
+    checks: list = field(default_factory=list)
 
 
-def decode(arith, sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap, keep_lanes=False):
-    """Run 2 * iter_cap half-iterations; channel LLRs in the arithmetic's own unit."""
+def decode(arith, sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap, keep_lanes=False,
+           stop=False):
+    """Run up to 2 * iter_cap half-iterations; channel LLRs in the arithmetic's own unit.
+
+    With stop set, the block ends after the first natural-order half-iteration
+    n >= 2 whose hard decisions pass the CRC and equal those of half-iteration
+    n - 1. Every check is recorded as (n, crc passed, decisions unchanged).
+    """
     k = len(sys_llr)
     length = k // engines
     pi = air.qpp(k, f1, f2)
@@ -193,6 +236,7 @@ def decode(arith, sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_c
     edges = {0: None, 1: None}
     tails = [tail_metrics(arith, np.asarray(tail_llr, dtype=arith.dtype), e) for e in (0, 1)]
     halves = []
+    checks = []
 
     for half in range(2 * iter_cap):
         kind = half % 2
@@ -224,14 +268,22 @@ def decode(arith, sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_c
                                   "extrinsic": lane_extrinsic}
         halves.append(record)
 
-    return DecodeResult(hard.copy(), 2 * iter_cap, halves)
+        if stop and kind == 0 and half >= 2:
+            crc = crc_passes(hard)
+            unchanged = np.array_equal(hard, halves[half - 1].hard)
+            checks.append((half, crc, unchanged))
+            if crc and unchanged:
+                return DecodeResult(hard.copy(), half + 1, halves, checks)
+
+    return DecodeResult(hard.copy(), 2 * iter_cap, halves, checks)
 
 
 def decode_fixed(sys_q, par1_q, par2_q, tail_q, f1, f2, engines, llr_width, ext_scale, iter_cap,
-                 keep_lanes=False):
+                 keep_lanes=False, stop=False):
     arith = FixedArithmetic(llr_width, ext_scale)
-    return decode(arith, sys_q, par1_q, par2_q, tail_q, f1, f2, engines, iter_cap, keep_lanes)
+    return decode(arith, sys_q, par1_q, par2_q, tail_q, f1, f2, engines, iter_cap, keep_lanes, stop)
 
 
-def decode_float(sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap):
-    return decode(FloatArithmetic(), sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap)
+def decode_float(sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap, stop=False):
+    return decode(FloatArithmetic(), sys_llr, par1_llr, par2_llr, tail_llr, f1, f2, engines, iter_cap,
+                  stop=stop)

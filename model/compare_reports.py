@@ -53,6 +53,8 @@ def run(lines, iter_cap):
                     burst.delay = float(words[8])
                     burst.wrong_crc = bool(int(words[9]))
                     burst.esn0_known = bool(int(words[10]))
+                if len(words) > 11:
+                    burst.faded = bool(int(words[11]))
                 bursts.append(burst)
             elif kind == "entry":
                 entry = plan.Entry(*(int(w) for w in words[1:8]))
@@ -75,6 +77,19 @@ def run(lines, iter_cap):
                         prediction.outcome = outcome
                         if outcome not in (plan.DECODED, plan.CRC_FAILED):
                             prediction.iterations = 0
+                        break
+            elif kind == "iteration":
+                values = [int(w) for w in words[1:]]
+                model.iter_cap, model.iter_stop = values[0], bool(values[1])
+                model.thresholds = values[2:2 + plan.MODCOD_COUNT]
+                model.margins = values[2 + plan.MODCOD_COUNT:]
+            elif kind in ("iterations", "may_fail"):
+                for prediction in reversed(pending):
+                    if prediction.entry.slot == int(words[1]):
+                        if kind == "iterations":
+                            prediction.iterations = int(words[2])
+                        else:
+                            prediction.decode_or_fail = True
                         break
             elif kind == "reset":
                 model.reset()

@@ -13,6 +13,11 @@ package erh_tb_pkg;
   localparam int SAMPLE_MAX = (1 << (ERH_SAMPLE_WIDTH - 1)) - 1;
   localparam int HOST_ABORTED = -1;
   localparam int HOST_TIMED_OUT = -2;
+  localparam real SAMPLE_RATE_HZ = 90.0e6;
+  localparam int MARGIN_ENTRIES = 16;
+  localparam int ITER_CAP_RESET = 8;
+  localparam int MARGIN_RESET = 8;
+  localparam int ITER_STOP_BIT = 8;
 
   typedef enum int {
     SPACING_REGULAR,
@@ -62,6 +67,25 @@ package erh_tb_pkg;
     data = payload_symbols(modcod, size_index);
     return ERH_SAMPLES_PER_SYMBOL *
         (ERH_UW_SYMBOLS + data + ERH_PILOT_SYMBOLS * (data / ERH_PILOT_PERIOD));
+  endfunction
+
+  // stored form of ITER_CAP and MARGIN_TABLE caps
+  function automatic int clamp_cap(int value);
+    if (value < 1) return 1;
+    if (value > 16) return 16;
+    return value;
+  endfunction
+
+  // cap N of a block from its Es/N0 estimate, both in 1/256 dB
+  function automatic int iteration_cap(int esn0, int threshold, int cap,
+                                       int margins[MARGIN_ENTRIES]);
+    int margin;
+    int index;
+    margin = esn0 - threshold;
+    index  = (margin >>> 7) + 4;
+    if (index < 0) index = 0;
+    if (index > MARGIN_ENTRIES - 1) index = MARGIN_ENTRIES - 1;
+    return (margins[index] < cap) ? margins[index] : cap;
   endfunction
 
   // random source
@@ -133,6 +157,7 @@ package erh_tb_pkg;
     bit wrong_crc;
     bit esn0_known;
     real power_db;
+    bit faded;
 
     function new(int modcod, int size_index);
       this.modcod = modcod;
@@ -144,6 +169,7 @@ package erh_tb_pkg;
       wrong_crc = 0;
       esn0_known = 1;
       power_db = 0.0;
+      faded = 0;
       // RING_RATIO reset value, 5 fraction bits
       ring_ratio = 91.0 / 32.0;
     endfunction
@@ -156,6 +182,11 @@ package erh_tb_pkg;
     // sample time of the centre of the first UW symbol
     function real centre();
       return real'(uw_time) + delay;
+    endfunction
+
+    // burst symbol index of the first symbol of pilot block n, counted from 0
+    static function int pilot_symbol(int block);
+      return ERH_UW_SYMBOLS + ERH_PILOT_PERIOD * (block + 1) + ERH_PILOT_SYMBOLS * block;
     endfunction
   endclass
 
@@ -431,8 +462,14 @@ package erh_tb_pkg;
     endfunction
   endclass
 
+  // Wiener phase, each sample adds a Gaussian step of step_rad deviation
   class erh_phase_noise extends erh_impairment;
     real step_rad;
+
+    // a Lorentzian linewidth gives a step variance of 2 pi linewidth / sample rate
+    function void set_linewidth(real linewidth_hz);
+      step_rad = $sqrt(2.0 * PI * linewidth_hz / SAMPLE_RATE_HZ);
+    endfunction
 
     virtual function void apply(ref real si[], ref real sq[], input int first, input int count,
                                 erh_rng rng);
@@ -477,6 +514,46 @@ package erh_tb_pkg;
         gain = 1.0 - depth * (0.5 - 0.5 * $cos(2.0 * PI * n / period));
         total += gain * gain;
       end
+      return 10.0 * $log10(total / count);
+    endfunction
+  endclass
+
+  // deep fade of the signal over a run of symbols, the noise is left as it is
+  class erh_fade extends erh_impairment;
+    int first_symbol;
+    int symbols;
+    real depth_db;
+
+    // burst samples covered, from the sample before the first symbol centre
+    function int low_sample();
+      return ERH_SAMPLES_PER_SYMBOL * first_symbol - 1;
+    endfunction
+
+    function int high_sample();
+      return ERH_SAMPLES_PER_SYMBOL * (first_symbol + symbols) - 1;
+    endfunction
+
+    virtual function void apply(ref real si[], ref real sq[], input int first, input int count,
+                                erh_rng rng);
+      real gain;
+      int index;
+      if (!enabled) return;
+      gain = 10.0 ** (-depth_db / 20.0);
+      for (int n = low_sample(); n < high_sample(); n++) begin
+        index = first + RRC_HALF + n;
+        if (index < first || index >= first + count) continue;
+        si[index] = gain * si[index];
+        sq[index] = gain * sq[index];
+      end
+    endfunction
+
+    virtual function real power_db(int count);
+      real gain;
+      real total;
+      gain  = 10.0 ** (-depth_db / 20.0);
+      total = 0.0;
+      for (int n = 0; n < count; n++)
+        total += (n >= low_sample() && n < high_sample()) ? gain * gain : 1.0;
       return 10.0 * $log10(total / count);
     endfunction
   endclass
@@ -768,6 +845,7 @@ package erh_tb_pkg;
 
   // expected report with the truth it came from
 
+  // iterations is 0 where the stopping rule decides, or the exact count a test demands
   class erh_expect;
     erh_entry entry;
     erh_burst burst;
@@ -776,7 +854,17 @@ package erh_tb_pkg;
     bit measured;
     bit [7:0] iterations;
     bit any_outcome;
+    bit decode_or_fail;
+    bit decode_failed;
     bit overdue;
+    int iter_cap;
+    bit iter_stop;
+    int threshold;
+    int margins[MARGIN_ENTRIES];
+
+    function int cap_for(int esn0);
+      return iteration_cap(esn0, threshold, iter_cap, margins);
+    endfunction
   endclass
 
 
@@ -785,6 +873,9 @@ package erh_tb_pkg;
   class erh_plan_model;
     int max_k;
     int iter_cap;
+    bit iter_stop;
+    int modcod_thresh[ERH_MODCOD_COUNT];
+    int margin_table[MARGIN_ENTRIES];
     bit previous_valid;
     bit [31:0] previous_start;
     bit bound_valid;
@@ -795,7 +886,6 @@ package erh_tb_pkg;
 
     function new(int max_k);
       this.max_k = max_k;
-      iter_cap = 8;
       late_margin = 1024;
       reset();
     endfunction
@@ -813,7 +903,12 @@ package erh_tb_pkg;
       bound_valid = 1;
     endfunction
 
+    // registers of the iteration cap at their reset values
     function void reset();
+      iter_cap = ITER_CAP_RESET;
+      iter_stop = 1;
+      foreach (modcod_thresh[m]) modcod_thresh[m] = 0;
+      foreach (margin_table[i]) margin_table[i] = MARGIN_RESET;
       previous_valid = 0;
       previous_start = '0;
       bound_valid = 0;
@@ -903,7 +998,10 @@ package erh_tb_pkg;
         result.outcome = ERH_OUTCOME_TRUNCATED;
       end else begin
         result.outcome = result.burst.wrong_crc ? ERH_OUTCOME_CRC_FAILED : ERH_OUTCOME_DECODED;
-        result.iterations = 8'(2 * iter_cap);
+        result.iter_cap = iter_cap;
+        result.iter_stop = iter_stop;
+        result.threshold = modcod_thresh[entry.modcod];
+        result.margins = margin_table;
       end
       return result;
     endfunction

@@ -118,6 +118,9 @@ module tb_erh_top;
   longint symbol_cycle[longint];
   longint latency_limit = 0;
   longint worst_latency = -1;
+  bit verbose_iterations = 0;
+  int demand_iterations = 0;
+  bit allow_failure = 0;
 
   always @(posedge clk) cycle++;
 
@@ -202,6 +205,12 @@ module tb_erh_top;
         expected.push_back(prediction);
         history.push_back(prediction);
         log_entry(prediction);
+        prediction.decode_or_fail = allow_failure;
+        if (allow_failure && dump_file != 0)
+          $fdisplay(dump_file, "may_fail %0d", prediction.entry.slot);
+        if (demand_iterations != 0
+            && prediction.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})
+          expect_iterations(prediction, demand_iterations);
       end
     endtask
 
@@ -262,9 +271,9 @@ module tb_erh_top;
           )
         };
       end
-      $fdisplay(dump_file, "burst %0d %0d %0d %0d %f %f %s %f %0d %0d", burst.uw_time,
+      $fdisplay(dump_file, "burst %0d %0d %0d %0d %f %f %s %f %0d %0d %0d", burst.uw_time,
                 burst.modcod, burst.k, burst.length, burst.esn0_db + burst.power_db, burst.freq,
-                bits, burst.delay, burst.wrong_crc, burst.esn0_known);
+                bits, burst.delay, burst.wrong_crc, burst.esn0_known, burst.faded);
       if ($test$plusargs("ERH_DUMP_SYMBOLS")) begin
         foreach (burst.sym_i[n])
         $fdisplay(dump_file, "symbol %0d %.5f %.5f", n, burst.sym_i[n], burst.sym_q[n]);
@@ -311,6 +320,12 @@ module tb_erh_top;
         fail($sformatf("%s: entry fields differ: %s", tag, report.text()));
       end
 
+      // a decode that the channel may defeat is held to the outcome it reports
+      if (want.decode_or_fail && want.outcome == ERH_OUTCOME_DECODED
+          && report.outcome == ERH_OUTCOME_CRC_FAILED) begin
+        want.outcome = ERH_OUTCOME_CRC_FAILED;
+        want.decode_failed = 1;
+      end
       if (!want.any_outcome && report.outcome != want.outcome) begin
         fail($sformatf(
              "%s: outcome %0d, %0d expected (%s)", tag, report.outcome, want.outcome, report.text()
@@ -360,10 +375,7 @@ module tb_erh_top;
 
       if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) || mismatch)
         return;
-      if (report.iterations != want.iterations) begin
-        fail($sformatf(
-             "%s: %0d half-iterations, %0d expected", tag, report.iterations, want.iterations));
-      end
+      check_iterations(report, want, tag);
       if (report.payload.size() != want.burst.payload.size()) begin
         fail($sformatf(
              "%s: payload of %0d bits, %0d expected",
@@ -371,6 +383,12 @@ module tb_erh_top;
              report.payload.size(),
              want.burst.payload.size()
              ));
+      end else if (want.decode_failed) begin
+        int errors;
+        errors = 0;
+        foreach (report.payload[n]) if (report.payload[n] != want.burst.payload[n]) errors++;
+        $display("%s: CRC failed with %0d of %0d payload bits wrong", tag, errors,
+                 report.payload.size());
       end else begin
         foreach (report.payload[n]) begin
           if (report.payload[n] != want.burst.payload[n]) begin
@@ -418,7 +436,33 @@ module tb_erh_top;
              want.burst.centre()
              ));
       end
-      if (report.fade) fail($sformatf("%s: fade flag on a burst without fade", tag));
+      if (report.fade && !want.burst.faded)
+        fail($sformatf("%s: fade flag on a burst without fade", tag));
+      if (!report.fade && want.burst.faded)
+        fail($sformatf("%s: no fade flag on a burst faded across a pilot block", tag));
+    endfunction
+
+    // The cap comes from the report's own ESN0, whose accuracy is checked on its own.
+    // A decoded block may stop after an even half-iteration from 2 to 2N - 2.
+    function void check_iterations(erh_report report, erh_expect want, string tag);
+      int cap;
+      int count;
+      bit allowed;
+      cap = want.cap_for(int'($signed(report.esn0)));
+      count = int'(report.iterations);
+      if (report.outcome == ERH_OUTCOME_CRC_FAILED || !want.iter_stop) allowed = count == 2 * cap;
+      else allowed = count == 2 * cap || (count % 2 == 1 && count >= 3 && count <= 2 * cap - 1);
+      if (verbose_iterations)
+        $display("%s: ESN0 %.2f dB, cap %0d, %0d half-iterations, outcome %0d", tag,
+                 signed16(report.esn0) / 256.0, cap, count, report.outcome);
+      if (!allowed) begin
+        fail($sformatf(
+             "%s: %0d half-iterations on outcome %0d, cap %0d from ESN0 %0d, stop %0d", tag, count,
+             report.outcome, cap, $signed(report.esn0), want.iter_stop));
+      end else if (want.iterations != 0 && count != int'(want.iterations)) begin
+        fail($sformatf(
+             "%s: %0d half-iterations, %0d expected", tag, count, want.iterations));
+      end
     endfunction
 
     // Waits for every predicted packet, counting idle cycles once the input has

@@ -114,6 +114,44 @@
       if (dump_file != 0) $fdisplay(dump_file, "outcome %0d %0d", want.entry.slot, outcome);
     endfunction
 
+    // a count that the stopping rule allows and the test demands exactly
+    function void expect_iterations(erh_expect want, int count);
+      want.iterations = 8'(count);
+      if (dump_file != 0) $fdisplay(dump_file, "iterations %0d %0d", want.entry.slot, count);
+    endfunction
+
+    // iteration cap registers, mirrored in the plan model
+
+    function void log_iteration();
+      string line;
+      if (dump_file == 0) return;
+      line = $sformatf("iteration %0d %0d", model.iter_cap, model.iter_stop);
+      foreach (model.modcod_thresh[m]) line = {line, $sformatf(" %0d", model.modcod_thresh[m])};
+      foreach (model.margin_table[i]) line = {line, $sformatf(" %0d", model.margin_table[i])};
+      $fdisplay(dump_file, "%s", line);
+    endfunction
+
+    task write_iter_cap(int cap, bit stop);
+      host.write_ok(ERH_REG_ITER_CAP, 32'(cap & 255) | (32'(stop) << ITER_STOP_BIT));
+      model.iter_cap  = clamp_cap(cap & 255);
+      model.iter_stop = stop;
+      log_iteration();
+    endtask
+
+    task write_threshold(int modcod, real esn0_db);
+      bit [15:0] value;
+      value = 16'(int'(esn0_db * 256.0));
+      host.write_ok(ERH_REG_MODCOD_THRESH + 12'(4 * modcod), {16'd0, value});
+      model.modcod_thresh[modcod] = int'($signed(value));
+      log_iteration();
+    endtask
+
+    task write_margin(int index, int cap);
+      host.write_ok(ERH_REG_MARGIN_TABLE + 12'(4 * index), 32'(cap & 255));
+      model.margin_table[index] = clamp_cap(cap & 255);
+      log_iteration();
+    endtask
+
     function int busy_banks(bit [31:0] status_word);
       int count;
       count = 0;
@@ -270,7 +308,7 @@
         ERH_REG_FADE_LEVEL: return 32'h40;
         ERH_REG_RING_RATIO: return 32'h5b;
         ERH_REG_EXT_SCALE: return 32'hb;
-        ERH_REG_ITER_CAP: return 32'h8;
+        ERH_REG_ITER_CAP: return 32'h108;
         ERH_REG_SYNC_TIMING: return 32'he08;
         ERH_REG_SYNC_PHASE: return 32'hc06;
         ERH_REG_AGC_GAIN: return 32'h100;
@@ -331,8 +369,16 @@
       check_rw(ERH_REG_SYNC_PHASE, 32'h1f1f, reset_value(ERH_REG_SYNC_PHASE), "SYNC_PHASE");
       for (int n = 0; n < ERH_MODCOD_COUNT; n++)
         check_rw(ERH_REG_MODCOD_THRESH + 12'(4 * n), 32'hffff, 0, "MODCOD_THRESH");
+      for (int n = 0; n < 16; n++) begin
+        host.write_ok(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'ha5a5_a505);
+        host.expect_read(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h5, '1, "MARGIN_TABLE");
+        host.write_ok(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h5a5a_5a5a);
+        host.expect_read(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h10, '1, "MARGIN_TABLE");
+        host.write_ok(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'(n + 1));
+      end
       for (int n = 0; n < 16; n++)
-        check_rw(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h1f, 32'h8, "MARGIN_TABLE");
+        host.expect_read(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'(n + 1), '1, "MARGIN_TABLE word");
+      for (int n = 0; n < 16; n++) host.write_ok(ERH_REG_MARGIN_TABLE + 12'(4 * n), 32'h8);
       for (int n = 0; n < 4; n++)
         check_rw(ERH_REG_PLAN_BASE + 12'(16 * 5 + 4 * n), (n == 1 || n == 3) ? 32'hffff :
                      (n == 2) ? 32'hf_ffff : '1, 0, "plan entry word");
@@ -344,7 +390,37 @@
       host.expect_read(ERH_REG_ITER_CAP, 16, '1, "ITER_CAP above 16");
       host.write_ok(ERH_REG_ITER_CAP, 5);
       host.expect_read(ERH_REG_ITER_CAP, 5, '1, "ITER_CAP");
+      host.write_ok(ERH_REG_ITER_CAP, 32'h100);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h101, '1, "ITER_CAP of 0 with STOP_ENABLE");
+      host.write_ok(ERH_REG_ITER_CAP, 32'h1ff);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h110, '1, "ITER_CAP with bits 7:5 set");
+      host.write_ok(ERH_REG_ITER_CAP, 32'hffff_fe0c);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h00c, '1, "ITER_CAP with bits 31:9 set");
+      host.write_ok(ERH_REG_ITER_CAP, 32'h5a5a_5a5a);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h010, '1, "ITER_CAP pattern");
+      host.write_ok(ERH_REG_ITER_CAP, 32'ha5a5_a5a5);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h110, '1, "ITER_CAP pattern");
+      expect_write(ERH_REG_ITER_CAP, 32'h0000_0000, 0, "STOP_ENABLE byte", 4'b0010);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h010, '1, "ITER_CAP after clearing byte 1");
+      expect_write(ERH_REG_ITER_CAP, 32'h0000_0109, 0, "CAP byte", 4'b0001);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h009, '1, "ITER_CAP after writing byte 0");
+      expect_write(ERH_REG_ITER_CAP, 32'h0000_0100, 0, "STOP_ENABLE byte", 4'b0010);
+      host.expect_read(ERH_REG_ITER_CAP, 32'h109, '1, "ITER_CAP after setting byte 1");
       host.write_ok(ERH_REG_ITER_CAP, reset_value(ERH_REG_ITER_CAP));
+      host.expect_read(ERH_REG_ITER_CAP, 32'h108, '1, "ITER_CAP restored");
+      host.write_ok(ERH_REG_MARGIN_TABLE, 0);
+      host.expect_read(ERH_REG_MARGIN_TABLE, 1, '1, "MARGIN_TABLE of 0");
+      host.write_ok(ERH_REG_MARGIN_TABLE + 12'd60, 17);
+      host.expect_read(ERH_REG_MARGIN_TABLE + 12'd60, 16, '1, "MARGIN_TABLE above 16");
+      host.write_ok(ERH_REG_MARGIN_TABLE + 12'd60, 32'hffff_ff00);
+      host.expect_read(ERH_REG_MARGIN_TABLE + 12'd60, 1, '1, "MARGIN_TABLE with bits 31:8 set");
+      host.write_ok(ERH_REG_MARGIN_TABLE + 12'd60, 32'h0000_0021);
+      host.expect_read(ERH_REG_MARGIN_TABLE + 12'd60, 16, '1, "MARGIN_TABLE of 33");
+      host.write_ok(ERH_REG_MARGIN_TABLE, 32'h8);
+      host.write_ok(ERH_REG_MARGIN_TABLE + 12'd60, 32'h8);
+      host.write_ok(ERH_REG_MODCOD_THRESH + 12'd44, 32'hffff_8000);
+      host.expect_read(ERH_REG_MODCOD_THRESH + 12'd44, 32'h8000, '1, "MODCOD_THRESH bits 31:16");
+      host.write_ok(ERH_REG_MODCOD_THRESH + 12'd44, 0);
       host.write_ok(ERH_REG_EXT_SCALE, 29);
       host.expect_read(ERH_REG_EXT_SCALE, 16, '1, "EXT_SCALE above 16");
       host.write_ok(ERH_REG_EXT_SCALE, reset_value(ERH_REG_EXT_SCALE));
@@ -364,7 +440,7 @@
       expect_write(12'h02c, 32'h1, RESPONSE_SLVERR, "unmapped write");
       expect_read_status(12'h02c, RESPONSE_SLVERR, "unmapped read");
       expect_read_status(12'h200, RESPONSE_SLVERR, "unmapped read");
-      host.expect_read(ERH_REG_ITER_CAP | 12'h3, 8, '1, "address bits 1:0 ignored");
+      host.expect_read(ERH_REG_ITER_CAP | 12'h3, 32'h108, '1, "address bits 1:0 ignored");
 
       // owned entries and the producer index, while nothing is issued
       entries.push_back(entry_of(1000, 64, 12, 256, 1));
@@ -604,6 +680,8 @@
       recover("reset in mid-burst");
 
       // in mid-decode, once the burst has been received
+      // a clean block can stop after three half-iterations, too soon to be seen decoding
+      write_iter_cap(ITER_CAP_RESET, 0);
       start_burst(uw_time, length);
       wait_driver();
       begin
@@ -984,8 +1062,7 @@
       if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 50;
       guard = 8 * ERH_SAMPLES_PER_SYMBOL;
       enable_block();
-      host.write_ok(ERH_REG_ITER_CAP, 8);
-      model.iter_cap = 8;
+      write_iter_cap(8, 0);
       settle_floor(LEAD_IN);
       u_sink.ready_percent = 100;
       latency_limit = 21600;
@@ -1312,6 +1389,210 @@
       check_counters();
     endtask
 
+    // iteration cap and early stop
+
+    // a clean block stops after half-iteration 2, when decoder 1 agrees with decoder 2
+    task clean_stop(int modcod, int kbits, real esn0_db, bit wrong_crc = 0);
+      demand_iterations = wrong_crc ? 2 * model.iter_cap : 3;
+      burst_alone(make_burst(modcod, kbits, esn0_db, 0.02 * (rng.uniform() - 0.5), rng.uniform(),
+                             wrong_crc), int'(rng.below(80)));
+      demand_iterations = 0;
+    endtask
+
+    task test_early_stop();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      clean_stop(0, 1024, 14.0);
+      clean_stop(3, 2048, 14.0);
+      clean_stop(6, 1024, 16.0);
+      clean_stop(10, 2048, 16.0);
+
+      // agreeing halves without a CRC pass run to the cap
+      clean_stop(0, 1024, 14.0, 1);
+      clean_stop(10, 2048, 16.0, 1);
+
+      // near the waterfall any count the rule allows
+      single_burst(0, 1024, 2.0, 0.005, 40, rng.uniform());
+      single_burst(5, 1024, 7.0, -0.005, 40, rng.uniform());
+      check_counters();
+    endtask
+
+    // CRC-failed burst, whose count is exactly twice the intended cap
+    task cap_case(int modcod, int kbits, real esn0_db, int cap);
+      demand_iterations = 2 * cap;
+      burst_alone(make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform(), 1),
+                  int'(rng.below(80)));
+      demand_iterations = 0;
+    endtask
+
+    // Margins sit at least 1 dB inside their table span, so an Es/N0 estimate within
+    // 1 dB of the truth selects the intended cap.
+    task test_margin_caps();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      write_iter_cap(6, 1);
+      write_threshold(0, 7.0);
+      write_threshold(6, 9.0);
+      for (int i = 0; i < MARGIN_ENTRIES; i++)
+        write_margin(i, (i < 3) ? 0 : (i < 8) ? 2 : (i < 12) ? 3 : 31);
+
+      cap_case(0, 512, 13.0, 6);
+      cap_case(0, 512, 4.0, 1);
+      cap_case(0, 512, 8.0, 2);
+      cap_case(6, 1024, 12.0, 3);
+      single_burst(0, 512, 13.0, 0.01, 40, rng.uniform());
+      single_burst(6, 1024, 16.0, -0.01, 40, rng.uniform());
+
+      // a new threshold applies from the next block, to its own MODCOD only
+      write_threshold(0, -2.0);
+      cap_case(0, 512, 4.0, 6);
+      cap_case(6, 1024, 12.0, 3);
+
+      // one full iteration leaves nothing to check
+      write_iter_cap(0, 1);
+      cap_case(0, 512, 11.0, 1);
+      demand_iterations = 2;
+      single_burst(0, 512, 11.0, 0.0, 40, rng.uniform());
+      demand_iterations = 0;
+      check_counters();
+    endtask
+
+    task test_no_stop();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      write_iter_cap(5, 0);
+      demand_iterations = 10;
+      single_burst(0, 1024, 14.0, 0.01, 40, rng.uniform());
+      single_burst(10, 2048, 16.0, -0.01, 40, rng.uniform());
+
+      for (int i = 0; i < MARGIN_ENTRIES; i++) write_margin(i, 3);
+      demand_iterations = 6;
+      single_burst(0, 1024, 14.0, 0.0, 40, rng.uniform());
+      demand_iterations = 0;
+
+      write_iter_cap(5, 1);
+      clean_stop(0, 1024, 14.0);
+      check_counters();
+    endtask
+
+    // aperture corners
+
+    // burst whose UW lies lead samples after the aperture start
+    task aperture_case(int aplen, int lead, real delay, int terminal);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+
+      base = driver.accepted;
+      burst = make_burst(0, 256, 10.0, 0.01 * (rng.uniform() - 0.5), delay);
+      uw_time = base + 300 + lead;
+      last_time = uw_time + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      entries.push_back(entry_of(uw_time - lead, aplen, 0, 256, terminal));
+      run_capture(capture, entries, last_time);
+    endtask
+
+    task test_aperture_edges();
+      enable_block();
+      settle_floor(LEAD_IN);
+      aperture_case(128, 0, 0.3, 1);
+      aperture_case(128, 127, 0.3, 2);
+      aperture_case(128, 127, 0.7, 3);
+      aperture_case(1, 0, 0.4, 4);
+      aperture_case(2, 1, 0.6, 5);
+      aperture_case(ERH_APERTURE_MAX, ERH_APERTURE_MAX - 1, 0.5, 6);
+      check_counters();
+    endtask
+
+    // fade across one pilot block and margin symbols either side of it
+
+    task fade_case(int modcod, int kbits, real esn0_db, int block, int margin, bit may_fail = 0);
+      erh_fade fade;
+      erh_burst burst;
+      int failed_before;
+
+      failed_before = failures + host.errors;
+      burst = make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
+      fade = new();
+      fade.first_symbol = erh_burst::pilot_symbol(block) - margin;
+      fade.symbols = ERH_PILOT_SYMBOLS + 2 * margin;
+      fade.depth_db = 30.0;
+      if (erh_burst::pilot_symbol(block) + ERH_PILOT_SYMBOLS + margin > burst.sym_i.size())
+        fail($sformatf("test setup: K %0d has no pilot block %0d", kbits, block));
+      burst.faded = 1;
+      burst.power_db = fade.power_db(burst.length);
+
+      // payload moments over a long fade have no defined truth
+      if (may_fail) burst.esn0_known = 0;
+      allow_failure = may_fail;
+      burst_alone(burst, int'(rng.below(80)), fade);
+      allow_failure = 0;
+      $display("case MODCOD %0d K %0d at %.1f dB, pilot block %0d and %0d symbols either side faded by %.0f dB: %0d checks failed",
+               modcod, kbits, esn0_db, block, margin, fade.depth_db,
+               failures + host.errors - failed_before);
+    endtask
+
+    task test_fade_pilot();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      fade_case(0, 1024, 10.0, 1, 2);
+      fade_case(1, 2048, 8.0, 0, 2);
+      fade_case(6, 2048, 14.0, 2, 2);
+
+      // a fade of 56 symbols may defeat the code, and the report must then say so
+      fade_case(0, 1024, 10.0, 3, 24, 1);
+      fade_case(6, 2048, 14.0, 2, 24, 1);
+      single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+      check_counters();
+    endtask
+
+    // Wiener phase noise of a given linewidth at the 90 Msps sample rate
+
+    task phase_case(int modcod, int kbits, real esn0_db, real linewidth_hz);
+      erh_phase_noise noise;
+      int failed_before;
+
+      failed_before = failures + host.errors;
+      noise = new();
+      noise.set_linewidth(linewidth_hz);
+      burst_alone(make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform()),
+                  int'(rng.below(80)), noise);
+      $display("case MODCOD %0d K %0d at %.1f dB, linewidth %.0f Hz (%.4f rad per sample): %0d checks failed",
+               modcod, kbits, esn0_db, linewidth_hz, noise.step_rad,
+               failures + host.errors - failed_before);
+    endtask
+
+    task test_phase_noise();
+      enable_block();
+      settle_floor(LEAD_IN);
+      phase_case(0, 1024, 8.0, 1000.0);
+      phase_case(6, 1024, 14.0, 500.0);
+      phase_case(10, 1024, 18.0, 200.0);
+      check_counters();
+    endtask
+
+    // short decode on each build
+
+    task test_builds();
+      enable_block();
+      host.expect_read(ERH_REG_BUILD, reset_value(ERH_REG_BUILD), 32'h000f_ffff, "BUILD");
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      single_burst(0, 1024, 6.0, 0.01, int'(rng.below(80)), rng.uniform());
+      single_burst(6, 2048, 13.0, -0.01, int'(rng.below(80)), rng.uniform());
+      cap_case(10, 2048, 17.0, 8);
+      single_burst(1, 256, 8.0, 0.0, int'(rng.below(80)), rng.uniform());
+      check_counters();
+    endtask
+
     task run_test(string name);
       case (name)
         "decode_k1024": test_decode(1024);
@@ -1334,6 +1615,13 @@
         "reset_first_cycle": test_resets(1);
         "rejected_transmits": test_rejected_transmits();
         "payload_in_next_aperture": test_payload_in_next_aperture();
+        "early_stop": test_early_stop();
+        "margin_caps": test_margin_caps();
+        "no_stop": test_no_stop();
+        "aperture_edges": test_aperture_edges();
+        "fade_pilot": test_fade_pilot();
+        "phase_noise": test_phase_noise();
+        "builds": test_builds();
         default: fail({"unknown test ", name});
       endcase
     endtask

@@ -25,12 +25,33 @@ REASON_LATE = 7
 MODCOD_COUNT = 12
 APERTURE_MAX = 2048
 TIME_MASK = (1 << 32) - 1
+MARGIN_ENTRIES = 16
+ITER_CAP_RESET = 8
+MARGIN_RESET = 8
 
 
 def later(a, b):
     """True when sample time a is later than b, modulo 2^32."""
     difference = (a - b) & TIME_MASK
     return 1 <= difference < (1 << 31)
+
+
+def clamp_cap(value):
+    """Stored form of an ITER_CAP or MARGIN_TABLE cap."""
+    return min(max(value & 255, 1), 16)
+
+
+def iteration_cap(esn0, threshold, cap, margins):
+    """Full iterations N of a block from its Es/N0 estimate, both in 1/256 dB."""
+    index = min(max((esn0 - threshold) // 128 + 4, 0), MARGIN_ENTRIES - 1)
+    return min(cap, margins[index])
+
+
+def allowed_iterations(count, outcome, cap, stop):
+    """True when a report's half-iteration count fits the stopping rule."""
+    if outcome == CRC_FAILED or not stop:
+        return count == 2 * cap
+    return count == 2 * cap or (count % 2 == 1 and 3 <= count <= 2 * cap - 1)
 
 
 def signed_time(value):
@@ -62,6 +83,7 @@ class Burst:
     delay: float = 0.0
     wrong_crc: bool = False
     esn0_known: bool = True
+    faded: bool = False
 
 
 @dataclass
@@ -71,6 +93,14 @@ class Prediction:
     reason: int = REASON_NONE
     burst: Burst = None
     iterations: int = 0
+    iter_cap: int = ITER_CAP_RESET
+    iter_stop: bool = True
+    threshold: int = 0
+    margins: tuple = (MARGIN_RESET,) * MARGIN_ENTRIES
+    decode_or_fail: bool = False
+
+    def cap_for(self, esn0):
+        return iteration_cap(esn0, self.threshold, self.iter_cap, self.margins)
 
 
 @dataclass
@@ -80,11 +110,15 @@ class PlanModel:
     An entry committed more than late_margin samples after its effective start
     is late, one committed at or before it is in time, and anything between is
     left undecided. A bound beyond the last sample of a capture moves back to
-    the first sample of the next one.
+    the first sample of the next one. The iteration registers are taken into
+    each prediction as they stand when its entry is committed.
     """
 
     max_k: int = 6144
-    iter_cap: int = 8
+    iter_cap: int = ITER_CAP_RESET
+    iter_stop: bool = True
+    thresholds: list = field(default_factory=lambda: [0] * MODCOD_COUNT)
+    margins: list = field(default_factory=lambda: [MARGIN_RESET] * MARGIN_ENTRIES)
     late_margin: int = 1024
     sizes: list = field(default_factory=lambda: [k for k, _, _ in air.block_sizes()])
     reference: int = None
@@ -93,6 +127,10 @@ class PlanModel:
     problems: list = field(default_factory=list)
 
     def reset(self):
+        self.iter_cap = ITER_CAP_RESET
+        self.iter_stop = True
+        self.thresholds = [0] * MODCOD_COUNT
+        self.margins = [MARGIN_RESET] * MARGIN_ENTRIES
         self.reference = None
         self.bound = None
         self.capture_end = None
@@ -159,4 +197,6 @@ class PlanModel:
         if self.capture_end is not None and self.capture_end < tail_end:
             return Prediction(entry, TRUNCATED, burst=found)
         outcome = CRC_FAILED if found.wrong_crc else DECODED
-        return Prediction(entry, outcome, burst=found, iterations=2 * self.iter_cap)
+        return Prediction(entry, outcome, burst=found, iter_cap=self.iter_cap,
+                          iter_stop=self.iter_stop, threshold=self.thresholds[entry.modcod],
+                          margins=tuple(self.margins))

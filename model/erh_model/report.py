@@ -127,7 +127,10 @@ def compare(report, prediction):
     if entry.free:
         return found
 
-    if report.outcome != prediction.outcome:
+    # a decode that the channel may defeat is held to the outcome it reports
+    failed = (prediction.decode_or_fail and prediction.outcome == plan.DECODED
+              and report.outcome == plan.CRC_FAILED)
+    if report.outcome != prediction.outcome and not failed:
         found.append(f"{tag}: outcome {report.outcome}, {prediction.outcome} expected")
         return found
     if report.outcome == plan.REJECTED and report.reason != prediction.reason:
@@ -144,11 +147,16 @@ def compare(report, prediction):
     if report.outcome not in (plan.DECODED, plan.CRC_FAILED):
         return found
 
-    if report.iterations != prediction.iterations:
+    # the cap follows the report's own ESN0, whose accuracy is checked below
+    cap = prediction.cap_for(report.esn0)
+    if not plan.allowed_iterations(report.iterations, report.outcome, cap, prediction.iter_stop):
+        found.append(f"{tag}: {report.iterations} half-iterations on outcome {report.outcome}, "
+                     f"cap {cap} from ESN0 {report.esn0}, stop {int(prediction.iter_stop)}")
+    elif prediction.iterations and report.iterations != prediction.iterations:
         found.append(f"{tag}: {report.iterations} half-iterations, {prediction.iterations} expected")
     if report.payload.size != burst.payload.size:
         found.append(f"{tag}: payload of {report.payload.size} bits, {burst.payload.size} expected")
-    elif np.any(report.payload != burst.payload):
+    elif not failed and np.any(report.payload != burst.payload):
         first = int(np.flatnonzero(report.payload != burst.payload)[0])
         found.append(f"{tag}: payload differs first at bit {first}")
     if burst.esn0_known and abs(report.esn0 / 256 - burst.esn0_db) > ESN0_TOLERANCE_DB:
@@ -160,6 +168,7 @@ def compare(report, prediction):
     if abs(centre - burst.delay) > TIMING_TOLERANCE:
         found.append(f"{tag}: UW_TIME and TIMING put the centre at {burst.uw_time + centre:.3f}, "
                      f"truth {burst.uw_time + burst.delay:.3f}")
-    if report.fade:
-        found.append(f"{tag}: fade flag on a burst without fade")
+    if report.fade != burst.faded:
+        found.append(f"{tag}: fade flag {report.fade} on a burst "
+                     f"{'faded across a pilot block' if burst.faded else 'without fade'}")
     return found

@@ -186,14 +186,24 @@ Second review
    * - 4
      - Strong payload of a missed or rejected burst crosses the noise threshold
        in the next aperture and is declared as a burst.
-     - The statistic must also exceed a register fraction of the squared energy
-       in the correlator's window.
-     - ``top_payload_in_next_aperture`` on five seeds: two pass and three fail,
-       because strong payload still passes the energy test in about 4 % of
-       1,000-candidate apertures and in 18 % of bursts whose UW was lost. A
-       higher DET_ENERGY removes the false detections but costs 4 to 13 %
-       missed detections at -1 dB, so the default stays. Still open and
-       listed as a known issue.
+     - The statistic must exceed a register fraction of the squared window
+       energy, and a window with at least twice the predicted noise energy
+       must also pass the signal test. Its statistic must reach a quarter of
+       the squared signal energy, and each half of the window must carry an
+       eighth of that energy. The quiet run, the declaration and the lower
+       bound are unchanged, so the detection latency and the sample buffer
+       of the synchronizer are not affected.
+     - ``top_payload_in_next_aperture`` on five seeds passes. On the model,
+       10 and 16 dB payload of three MODCODs in apertures opening 1,000 and
+       2,000 candidates before a UW, or holding payload alone, gave no false
+       declaration over 1,194 bursts, against 11 to 32 per 199 without the
+       test. In the aperture of a burst whose UW was lost, 16 samples after
+       the previous burst, 10 dB bursts gave 5 false declarations in 600 and
+       16 dB bursts none, against 78 to 154 per 200 without the test. The two
+       that were examined came from a window that holds the last few symbols
+       of the previous burst and stays below twice the noise energy, which
+       the test does not cover. ``detect_target`` gave 8 missed bursts and 2
+       false alarms against 7 and 2 before.
    * - 5
      - Overlapping apertures are rejected as late although their bursts can
        still be found.

@@ -78,6 +78,12 @@ A clean UW gives ``|Dq| = 0.94 Eq``. The energy test of candidate ``t`` is
 ``256 M(t) >= DET_ENERGY x Eq(t)^2``, which a strong stretch of random data
 or noise rarely passes while a UW at -1 dB does.
 
+The signal test below also needs the energy of the later half of the window:
+
+.. code-block:: text
+
+   H(t)   = sum over m = 32..63 of p(t + 2m)                      (29 bits)
+
 Threshold
 ---------
 
@@ -89,10 +95,52 @@ noise floor after the floor step of sample ``t - 2``:
    q      = F >> 6                                               (18 bits)
    T(t)   = (DET_K x q^2) >> 18                                  (35 bits)
 
-Candidate ``t`` passes when ``S(t) > T(t)`` and its energy test holds. A pass
-is a threshold crossing for the floor freeze below. For noise alone the mean
-of ``S`` is about ``1.87 F^2 / 2^22``, so ``DET_K / 256`` is about 1.87 times
-the threshold in units of that mean.
+Candidate ``t`` crosses the threshold when ``S(t) > T(t)`` and its energy
+test holds. A crossing loads the floor freeze below. The candidate passes when
+it crosses and its signal test holds, and only passes take part in the
+aperture search. For noise alone the mean of ``S`` is about
+``1.87 F^2 / 2^22``, so ``DET_K / 256`` is about 1.87 times the threshold in
+units of that mean.
+
+Signal test
+-----------
+
+The energy test is set for a UW at -1 dB, so strong random data passes it now
+and then. That data is the payload of a burst whose UW was lost or whose entry
+was rejected, and it can lie in the aperture of the next entry. A candidate
+whose window is strong must therefore also look like a UW. Its statistic must
+be close to the square of the signal energy in the window, and that energy
+must be spread over the whole window. With ``F`` the same floor as for the
+threshold of candidate ``t``:
+
+.. code-block:: text
+
+   Es(t)  = min(65535, max(0, E(t) - 64 F) >> 13)                (16 bits)
+
+The window of ``t`` is strong when ``E(t) >= 128 F``, which is twice the noise
+energy that the floor predicts for 64 filter outputs. A window that is not
+strong always passes the signal test. A strong window passes when all three
+of these hold:
+
+.. code-block:: text
+
+   4 S(t)         >= Es(t)^2
+   8 H(t) - E(t)  >= 192 F
+   7 E(t) - 8 H(t) >= 192 F
+
+The last two hold when each half of the window carries at least one eighth of
+the signal energy ``E(t) - 64 F``. The comparisons are exact integer
+comparisons.
+
+A UW gives ``256 S / Es^2`` between about 250 and 330 at 10 dB and above, and
+above 75 in 999 of 1,000 bursts at -1 dB. Random data that fills the window
+gives a median of about 16 and stays below 50, so the factor of 64 separates
+the two at every level where the window is strong. A window that holds only
+the first or last few symbols of a strong burst concentrates its signal in one
+half and fails the spread conditions. Below 3 dB the window is not strong and
+the test has no effect, so the threshold and the energy test alone decide, as
+they must for a weak UW. The floor freeze is loaded by every crossing, whether
+or not it passes.
 
 Noise floor
 -----------
@@ -109,7 +157,7 @@ before sample ``t`` is judged. The short-window power is
 
 and the step for ``tau`` applies these rules in order:
 
-#. If candidate ``tau`` passed, the freeze count is loaded with the longest
+#. If candidate ``tau`` crossed, the freeze count is loaded with the longest
    burst in the burst-length table (19,148 samples), otherwise a nonzero
    count is decremented.
 #. The gate holds when ``W(tau) < FLOOR_GATE x F``, with ``F`` the floor
@@ -297,7 +345,8 @@ Every multiplier result is registered before it is added. The filter uses
 eight 13 by 10 multipliers, the correlator sixteen 16 by 16 multipliers for
 ``D`` (four segment pairs per clock), two 16 by 16 for ``M``, one 16 by 16 and
 one 8 by 32 for the energy test, and four 12 by 12 for the sample powers. The
-threshold uses one 18 by 18 and two 16 by 18 multipliers.
+threshold uses one 18 by 18 and two 16 by 18 multipliers, and the signal test
+one 16 by 16.
 
 Widths
 ------
@@ -314,6 +363,9 @@ segment product     30     ``16376^2``, signed
 ``p``               23     ``2 x 2047^2``
 ``E``               30     ``64 x 2 x 2047^2``
 ``W``               28     ``16 x 2 x 2047^2``
+``H``               29     ``32 x 2 x 2047^2``
+``Es^2``            32     ``65535^2``
+``7 E - 8 H``       34     ``7 x 64 x 2 x 2047^2``, signed
 ``e x Eq^2``        40     ``255 x 65535^2``
 ``DET_K x q^2``     52     ``65535 x (2^18 - 1)^2``, 35 bits after the shift
 escape segment      28     ``32 x 2 x 2047^2``
@@ -371,5 +423,8 @@ test                   content
                        missed), and 5,000 noise-only apertures (at most 5 false alarms)
 ====================== ============================================================================
 
-With ``DET_K`` at 8,064 the target run gave 7 missed bursts and 2 false
-alarms.
+With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed
+bursts and 2 false alarms. The top-level tests ``top_payload_in_next_aperture``
+place a 10 dB burst whose entry is rejected or whose UW is blanked before a
+burst whose aperture opens 1,000 samples early, inside the first payload. The
+first must not be detected and the second must be found at its UW.

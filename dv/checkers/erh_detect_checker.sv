@@ -19,7 +19,13 @@ module erh_detect_checker (
     input logic det_floor_time_valid,
     input logic det_mf_valid,
     input logic det_burst_valid,
-    input logic [5:0] det_burst_slot
+    input logic [5:0] det_burst_slot,
+    input logic det_corr_pre_valid,
+    input logic [29:0] det_corr_pre_energy,
+    input logic [28:0] det_corr_pre_half,
+    input logic det_corr_cand_valid,
+    input logic det_floor_pass_valid,
+    input logic det_floor_pass
 );
 
   // input spacing
@@ -33,6 +39,28 @@ module erh_detect_checker (
   else $error("det_mf_valid closer than four clocks");
   assert property (spaced(det_floor_time_valid))
   else $error("det_floor_time_valid closer than four clocks");
+
+  // signal test registers are read six clocks after they are loaded
+  assert property (spaced(det_corr_pre_valid))
+  else $error("det_corr_pre_valid closer than four clocks");
+  assert property (@(posedge clk) disable iff (!rst_n) det_corr_pre_valid |-> ##6 det_corr_cand_valid)
+  else $error("candidate not six clocks after its early data");
+  assert property (@(posedge clk) disable iff (!rst_n) det_corr_cand_valid |-> $past(
+      det_corr_pre_valid, 6
+  ))
+  else $error("candidate without early data six clocks before");
+  assert property (@(posedge clk) disable iff (!rst_n) det_corr_cand_valid |=> det_floor_pass_valid)
+  else $error("pass flag not one clock after the candidate");
+
+  // the later half never holds more than the whole window
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_corr_pre_valid |-> {1'b0, det_corr_pre_half} <= det_corr_pre_energy)
+  else $error("half-window energy above the window energy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) det_floor_pass_valid |-> $past(
+      det_corr_cand_valid
+  ))
+  else $error("pass flag without a candidate");
 
   // descriptors only with detected results
   assert property (@(posedge clk) disable iff (!rst_n) det_burst_valid |-> det_res_valid && det_res_detected)

@@ -55,6 +55,8 @@ module erh_detect (
 
   wire det_corr_pre_valid;
   wire [31:0] det_corr_pre_time;
+  wire [29:0] det_corr_pre_energy;
+  wire [28:0] det_corr_pre_half;
   wire det_corr_cand_valid;
   wire [31:0] det_corr_cand_time;
   wire [31:0] det_corr_cand_stat;
@@ -91,6 +93,8 @@ module erh_detect (
       .cfg_det_energy(cfg_det_energy),
       .det_corr_pre_valid(det_corr_pre_valid),
       .det_corr_pre_time(det_corr_pre_time),
+      .det_corr_pre_energy(det_corr_pre_energy),
+      .det_corr_pre_half(det_corr_pre_half),
       .det_corr_cand_valid(det_corr_cand_valid),
       .det_corr_cand_time(det_corr_cand_time),
       .det_corr_cand_stat(det_corr_cand_stat),
@@ -106,6 +110,8 @@ module erh_detect (
       .rst_n(rst_n),
       .det_corr_pre_valid(det_corr_pre_valid),
       .det_corr_pre_time(det_corr_pre_time),
+      .det_corr_pre_energy(det_corr_pre_energy),
+      .det_corr_pre_half(det_corr_pre_half),
       .det_corr_cand_valid(det_corr_cand_valid),
       .det_corr_cand_stat(det_corr_cand_stat),
       .det_corr_cand_energy_ok(det_corr_cand_energy_ok),

@@ -8,6 +8,8 @@ module erh_detect_corr (
     input wire [7:0] cfg_det_energy,
     output reg det_corr_pre_valid,
     output reg [31:0] det_corr_pre_time,
+    output reg [29:0] det_corr_pre_energy,
+    output reg [28:0] det_corr_pre_half,
     output reg det_corr_cand_valid,
     output reg [31:0] det_corr_cand_time,
     output reg [31:0] det_corr_cand_stat,
@@ -45,12 +47,14 @@ module erh_detect_corr (
   localparam ENERGY_SHIFT = 13;
   localparam EQ_WIDTH = 16;
   localparam WINDOW_WIDTH = 28;
+  localparam HALF_WIDTH = 29;
   localparam MAG_WIDTH = 31;
   localparam STAGES = 12;
 
   // line positions of the tapped samples
   localparam POS_NEWEST = 0;
   localparam POS_ENERGY_OLD = SPAN + 1;
+  localparam POS_HALF_OLD = ERH_UW_SYMBOLS;
   localparam POS_WINDOW_NEW = CAND_OFFSET - WINDOW_HALF + 1;
   localparam POS_WINDOW_OLD = CAND_OFFSET + WINDOW_HALF + 1;
   localparam POS_CAND = CAND_OFFSET;
@@ -289,9 +293,12 @@ module erh_detect_corr (
   reg [POWER_WIDTH-1:0] det_corr_power_win_new_s3;
   reg [POWER_WIDTH-1:0] det_corr_power_win_old_s3;
   reg [POWER_WIDTH-1:0] det_corr_power_cand_s4;
+  reg [POWER_WIDTH-1:0] det_corr_power_half_old_s4;
   reg [ENERGY_WIDTH-1:0] det_corr_energy;
   reg [ENERGY_WIDTH-1:0] det_corr_energy_prev;
   reg [WINDOW_WIDTH-1:0] det_corr_window;
+  reg [HALF_WIDTH-1:0] det_corr_half;
+  reg [HALF_WIDTH-1:0] det_corr_half_prev;
 
   // the top bits are zero because the filter output saturates at +-2047
   /* verilator lint_off UNUSEDSIGNAL */
@@ -324,8 +331,8 @@ module erh_detect_corr (
     end else begin
       det_corr_sq_a_in_i = det_corr_line[POS_CAND*ENTRY+SW+:SW];
       det_corr_sq_a_in_q = det_corr_line[POS_CAND*ENTRY+:SW];
-      det_corr_sq_b_in_i = {SW{1'b0}};
-      det_corr_sq_b_in_q = {SW{1'b0}};
+      det_corr_sq_b_in_i = det_corr_line[POS_HALF_OLD*ENTRY+SW+:SW];
+      det_corr_sq_b_in_q = det_corr_line[POS_HALF_OLD*ENTRY+:SW];
     end
   end
 
@@ -342,8 +349,10 @@ module erh_detect_corr (
       det_corr_power_win_new_s3 <= {1'b0, det_corr_sq_a_i} + {1'b0, det_corr_sq_a_q};
       det_corr_power_win_old_s3 <= {1'b0, det_corr_sq_b_i} + {1'b0, det_corr_sq_b_q};
     end
-    if (det_corr_stage[4])
+    if (det_corr_stage[4]) begin
       det_corr_power_cand_s4 <= {1'b0, det_corr_sq_a_i} + {1'b0, det_corr_sq_a_q};
+      det_corr_power_half_old_s4 <= {1'b0, det_corr_sq_b_i} + {1'b0, det_corr_sq_b_q};
+    end
   end
 
   // running sums, exact because the line starts from zero
@@ -352,6 +361,8 @@ module erh_detect_corr (
       det_corr_energy <= {ENERGY_WIDTH{1'b0}};
       det_corr_energy_prev <= {ENERGY_WIDTH{1'b0}};
       det_corr_window <= {WINDOW_WIDTH{1'b0}};
+      det_corr_half <= {HALF_WIDTH{1'b0}};
+      det_corr_half_prev <= {HALF_WIDTH{1'b0}};
     end else begin
       if (det_corr_stage[3]) begin
         det_corr_energy <= det_corr_energy_prev + {{(ENERGY_WIDTH - POWER_WIDTH) {1'b0}}, det_corr_power_new_s2} -
@@ -361,6 +372,12 @@ module erh_detect_corr (
       if (det_corr_stage[4])
         det_corr_window <= det_corr_window + {{(WINDOW_WIDTH - POWER_WIDTH) {1'b0}}, det_corr_power_win_new_s3} -
             {{(WINDOW_WIDTH - POWER_WIDTH) {1'b0}}, det_corr_power_win_old_s3};
+      // later half of the window, interleaved like the energy
+      if (det_corr_stage[5]) begin
+        det_corr_half <= det_corr_half_prev + {{(HALF_WIDTH - POWER_WIDTH) {1'b0}}, det_corr_power_new_s2} -
+            {{(HALF_WIDTH - POWER_WIDTH) {1'b0}}, det_corr_power_half_old_s4};
+        det_corr_half_prev <= det_corr_half;
+      end
     end
   end
 
@@ -428,11 +445,18 @@ module erh_detect_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_corr_pre_valid <= 1'b0;
-      det_corr_pre_time  <= 32'd0;
+      det_corr_pre_valid  <= 1'b0;
+      det_corr_pre_time   <= 32'd0;
+      det_corr_pre_energy <= {ENERGY_WIDTH{1'b0}};
+      det_corr_pre_half   <= {HALF_WIDTH{1'b0}};
     end else begin
       det_corr_pre_valid <= det_corr_stage[6] & det_corr_cand_s5;
-      if (det_corr_stage[6]) det_corr_pre_time <= det_corr_time_s5;
+      // the previous slot's sums belong to the candidate of this slot
+      if (det_corr_stage[6]) begin
+        det_corr_pre_time   <= det_corr_time_s5;
+        det_corr_pre_energy <= det_corr_energy_prev;
+        det_corr_pre_half   <= det_corr_half_prev;
+      end
     end
   end
 

@@ -3,6 +3,8 @@ module erh_detect_floor (
     input wire rst_n,
     input wire det_corr_pre_valid,
     input wire [31:0] det_corr_pre_time,
+    input wire [29:0] det_corr_pre_energy,
+    input wire [28:0] det_corr_pre_half,
     input wire det_corr_cand_valid,
     input wire [31:0] det_corr_cand_stat,
     input wire det_corr_cand_energy_ok,
@@ -45,6 +47,11 @@ module erh_detect_floor (
   localparam BLOCK_WIDTH = POWER_WIDTH + BLOCK_LOG2;
   localparam WINDOW_LOG2 = 6;
   localparam RELOAD_WIDTH = POWER_WIDTH + 7;
+  localparam ENERGY_WIDTH = 30;
+  localparam HALF_WIDTH = 29;
+  localparam SPREAD_WIDTH = ENERGY_WIDTH + 5;
+  localparam ES_WIDTH = 16;
+  localparam ES_SHIFT = 13;
 
   // a Verilog-2005 function needs an input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -112,6 +119,66 @@ module erh_detect_floor (
     if (det_floor_stage[2]) det_floor_threshold_s3 <= det_floor_threshold;
   end
 
+  // signal test, against the same floor as the threshold
+  reg signed [SPREAD_WIDTH-1:0] det_floor_late_s1;
+  reg signed [SPREAD_WIDTH-1:0] det_floor_early_s1;
+  reg signed [SPREAD_WIDTH-1:0] det_floor_noise_s1;
+  reg signed [ENERGY_WIDTH+1:0] det_floor_excess_s1;
+  reg det_floor_strong_s1;
+  reg det_floor_strong_s2;
+  reg det_floor_spread_s2;
+  reg [ES_WIDTH-1:0] det_floor_es_s2;
+  reg det_floor_strong_s3;
+  reg det_floor_spread_s3;
+  reg [2*ES_WIDTH-1:0] det_floor_es2_s3;
+
+  wire [FLOOR_WIDTH-1:0] det_floor_level = det_floor_history[det_floor_tag_now];
+  wire [SPREAD_WIDTH-1:0] det_floor_energy_wide = {
+    {(SPREAD_WIDTH - ENERGY_WIDTH) {1'b0}}, det_corr_pre_energy
+  };
+  wire [SPREAD_WIDTH-1:0] det_floor_half_wide = {
+    {(SPREAD_WIDTH - HALF_WIDTH) {1'b0}}, det_corr_pre_half
+  };
+  wire [SPREAD_WIDTH-1:0] det_floor_level_wide = {
+    {(SPREAD_WIDTH - FLOOR_WIDTH) {1'b0}}, det_floor_level
+  };
+  wire [ENERGY_WIDTH+1:0] det_floor_excess_top = det_floor_excess_s1[ENERGY_WIDTH+1:0] >> ES_SHIFT;
+
+  always @(posedge clk) begin
+    if (det_corr_pre_valid) begin
+      det_floor_late_s1 <= $signed(det_floor_half_wide << 3) - $signed(det_floor_energy_wide);
+      det_floor_early_s1 <= $signed(
+          det_floor_energy_wide << 3
+      ) - $signed(
+          det_floor_energy_wide
+      ) - $signed(
+          det_floor_half_wide << 3
+      );
+      det_floor_noise_s1 <= $signed((det_floor_level_wide << 7) + (det_floor_level_wide << 6));
+      det_floor_excess_s1 <= $signed(
+          {2'b00, det_corr_pre_energy}
+      ) - $signed(
+          {2'b00, det_floor_level, 6'd0}
+      );
+      det_floor_strong_s1 <= {1'b0, det_corr_pre_energy} >= {det_floor_level, 7'd0};
+    end
+    if (det_floor_stage[1]) begin
+      det_floor_strong_s2 <= det_floor_strong_s1;
+      det_floor_spread_s2 <= (det_floor_late_s1 >= det_floor_noise_s1) & (det_floor_early_s1 >= det_floor_noise_s1);
+      if (det_floor_excess_s1 < 0) det_floor_es_s2 <= {ES_WIDTH{1'b0}};
+      else if (|det_floor_excess_top[ENERGY_WIDTH+1:ES_WIDTH]) det_floor_es_s2 <= {ES_WIDTH{1'b1}};
+      else det_floor_es_s2 <= det_floor_excess_top[ES_WIDTH-1:0];
+    end
+    if (det_floor_stage[2]) begin
+      det_floor_strong_s3 <= det_floor_strong_s2;
+      det_floor_spread_s3 <= det_floor_spread_s2;
+      det_floor_es2_s3 <= det_floor_es_s2 * det_floor_es_s2;
+    end
+  end
+
+  wire det_floor_signal_ok = ~det_floor_strong_s3 |
+      (det_floor_spread_s3 & ({det_corr_cand_stat, 2'b00} >= {2'b00, det_floor_es2_s3}));
+
   // occupancy query
   reg det_floor_occupied_s5;
   always @(posedge clk or negedge rst_n) begin
@@ -165,7 +232,7 @@ module erh_detect_floor (
       det_agc_step <= 1'b0;
 
       if (det_corr_cand_valid) begin
-        det_floor_pass <= det_floor_cross;
+        det_floor_pass <= det_floor_cross & det_floor_signal_ok;
         if (det_floor_cross) det_floor_freeze <= FREEZE_LENGTH;
         else if (det_floor_frozen) det_floor_freeze <= det_floor_freeze - 1'b1;
         det_floor_gate_ok_s6 <= {4'd0, det_corr_cand_window} < det_floor_gate_level;

@@ -10,8 +10,8 @@ picks the symbol and midpoint instants, and a Gardner detector with a
 proportional-integral loop tracks the timing. The UW gives the phase and a
 fine frequency, and the first pilot block corrects that frequency before the
 decision-directed phase loop is allowed to steer. The symbols are held until
-the next pilot block has been measured and leave in the order of the symbol
-stream with the phase interpolated between pilots.
+the next pilot block has been measured and leave with the phase interpolated
+between pilots.
 
 The unit is split into these modules:
 
@@ -31,10 +31,34 @@ module                      content
 ``erh_sync_cordic``         pipelined CORDIC used in both modes
 =========================== ==================================================
 
-All arithmetic is in integers. ``>>`` is an arithmetic shift that rounds
-toward minus infinity. Angles are fractions of a turn: 16 bits for a turn in
-the CORDICs and 24 bits for a turn in the loop and release accumulators.
-Times are sample times, compared on their 32-bit difference.
+Arithmetic
+----------
+
+All arithmetic is in integers and two's complement. ``>>`` is an arithmetic
+shift that rounds toward minus infinity, and ``x 2^n`` is a shift to the left.
+Every quantity is kept in the width given for it and wraps, unless it is said
+to be clamped. ``clampN(x)`` limits ``x`` to the range of an N-bit signed
+number, ``-2^(N-1)`` to ``2^(N-1) - 1``. ``mod`` returns a value from zero
+up.
+
+Angles are fractions of a turn, 16 bits to a turn in the CORDICs and the
+error paths and 24 bits to a turn in the loop and release accumulators. An
+angle of 24 bits is applied to a CORDIC as its upper 16 bits (``phi[23:8]``).
+``arg D`` is ``det_burst_phase`` read as a signed 12-bit number, 4,096 to a
+turn over four symbols. Times are sample times, compared on their 32-bit
+difference taken as a signed number. ``t0`` is ``det_burst_uw_time`` and ``B``
+is ``det_burst_len``, the burst length in samples, which is even. ``x(t)`` is
+the matched-filter sample of time ``t`` (12 bits per rail, I in the lower
+half of the sample-buffer word).
+
+The UW symbols are ``u[n] = (1 - 2 b[2n]) + j (1 - 2 b[2n+1])`` with ``b``
+the bits of ``ERH_UW_BITS``, and pilot ``n`` of a block is ``p[n]``, formed
+the same way from ``ERH_PILOT_BITS``. A product with ``conj(u[n])`` is
+
+.. code-block:: text
+
+   Re = (1 - 2 b[2n]) Re(x) + (1 - 2 b[2n+1]) Im(x)
+   Im = (1 - 2 b[2n]) Im(x) - (1 - 2 b[2n+1]) Re(x)
 
 Ports
 -----
@@ -101,7 +125,9 @@ sample is registered and written in the next clock. The write has the port
 first, the pre-pass second and the main pass last, so with one write in four
 clocks at least three clocks in four are left for reads. ``write_end`` is one
 past the time of the last sample written. A read is issued only for a time
-before ``write_end``.
+before ``write_end``. A sample is overwritten 4,096 samples later, and the
+bound checker requires the main pass to stay within 3,800 samples of the
+newest one.
 
 Detections are queued in an ``erh_fifo`` of four entries (slot, UW time,
 ``arg D``, MODCOD, size, burst length). The head stays in the queue while its
@@ -123,213 +149,322 @@ and the phase stage is idle. ``sync_bank_req`` is pulsed and the answer is
 sampled one clock later. Without ``llr_bank_ok`` the slot is reported on
 ``sync_drop_*``, the entry is popped and nothing else is done with the burst.
 With a bank, its number goes into the descriptor and the pre-pass starts.
+Bursts are processed one at a time in the order of their detections.
 
 Pre-pass
 --------
 
-The pre-pass reads the 130 samples from ``t0 - 1`` to ``t0 + 128``, where
-``t0`` is ``det_burst_uw_time``, at up to one per clock. For each whole-sample
-offset ``k`` from -1 to 2 it forms the 16 segment sums of four UW symbols and
-their energy
+The pre-pass reads the 130 samples from ``t0 - 1`` to ``t0 + 128`` without
+NCO. For each whole-sample offset ``k`` from -1 to 2 it forms the 16 segment
+sums of four UW symbols and their energy
 
 .. code-block:: text
 
    Y_k[j] = sum over m = 0..3 of conj(u[4j + m]) x(t0 + k + 8j + 2m)     (15 bits)
-   E_k    = sum over j = 0..15 of Re(Y_k[j])^2 + Im(Y_k[j])^2           (36 bits)
+   E_k    = sum over j = 0..15 of Re(Y_k[j])^2 + Im(Y_k[j])^2           (36 bits, unsigned)
 
-with ``u[n]`` the UW symbols ``+-1 +-j``. Each sample feeds the two offsets of
-its parity, and one segment closes per sample, so a single squarer pair is
-enough. The energies are non-coherent over segments and so tolerate a 3%
-carrier offset.
+Each sample feeds the two offsets of its parity, and one segment closes per
+sample, so a single squarer pair is enough. The energies are non-coherent over
+segments and so tolerate a 3% carrier offset.
 
 The centre ``c`` is offset 0 when ``max(E_-1, E_0) >= max(E_1, E_2)`` and
 offset 1 otherwise. The fractional part comes from a triangle fit through the
 centre and its neighbours, because the data and noise floor under the peak
-make a parabola fit biased by up to half a sample:
+make a parabola fit biased by up to half a sample. The fit is a normalized
+division with a 32-entry reciprocal table:
 
 .. code-block:: text
 
-   num   = E_(c+1) - E_(c-1)
-   den   = E_c - min(E_(c-1), E_(c+1))
-   delta = num / (2 den)   in 1/4096 sample, clamped to +-4096, 0 when den <= 0
-   offset = 4096 c + delta
+   num    = E_(c+1) - E_(c-1)                                  (38 bits)
+   den    = E_c - min(E_(c-1), E_(c+1))                        (38 bits)
+   h      = position of the leading one of den
+   dn     = den >> (h - 15)  or  den x 2^(15 - h)              (16 bits, bit 15 set)
+   nn     = clamp18(num >> (h - 15))  or  clamp18(num x 2^(15 - h))
+   r      = R[dn[14:10]],   R[i] = round(2^31 / ((32 + i + 0.5) 2^10))
+   delta  = clamp(nn r >> 20, -4096, 4096)
+   offset = 4096 c + delta          when den > 0
+   offset = 4096 c                  when den <= 0
 
-The division is a normalization of ``den`` to 16 bits with its leading one
-at bit 15, a 32-entry reciprocal table indexed by bits 14:10 (entry ``i`` is
-``round(2^31 / ((32 + i + 0.5) 2^10))``) and a product with the equally
-shifted numerator, of which bits 34:20 are ``delta``. The position of the
-leading one of ``E_c``, ``L``, is kept to normalize the Gardner detector.
+The right shift is used when ``h > 15`` and the left shift otherwise. The
+left-shifted numerator is formed without loss before the clamp. ``nn r`` is a
+35-bit signed product and never wraps. ``delta`` is ``num / (2 den)`` in
+1/4096 sample. The table ``R`` runs from 64,528 for ``i = 0`` down to 33,026
+for ``i = 31``. The offset is a 16-bit signed number from -4,096 to 8,192.
+
+``L`` is the position of the leading one of the largest of the four energies
+(0 for an energy of zero), where a tie goes to the smaller ``k``. It sets the
+normalization of the Gardner detector.
 
 The offset is the descriptor's timing field, at 4,096 per sample. The UW start
 lies at ``UW_TIME + TIMING / 4096`` samples, where ``UW_TIME`` is
 ``det_burst_uw_time``, the detector's candidate and the earlier of the two
 samples around the symbol instant.
 
+CORDIC
+------
+
+Every angle and rotation is made by ``erh_sync_cordic`` with 14 iterations,
+two per register stage, on ``W``-bit inputs widened to ``W + 2`` bits. Its
+angle table is
+
+.. code-block:: text
+
+   A[i] = round(2^16 atan(2^-i) / (2 pi))
+        = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1      i = 0..13
+
+In vectoring mode an input with ``x < 0`` is negated and starts with
+``z = 2^15``, otherwise ``z = 0``. In rotating mode by an angle ``a`` the
+input is negated and ``z = a + 2^15`` when bits 15 and 14 of ``a`` differ,
+otherwise ``z = a``. Then for ``i = 0..13``
+
+.. code-block:: text
+
+   ccw = (y < 0)          vectoring
+   ccw = (z >= 0)         rotating, z as a signed 16-bit number
+   ccw:    x' = x - (y >> i),  y' = y + (x >> i),  z' = z - A[i]
+   other:  x' = x + (y >> i),  y' = y - (x >> i),  z' = z + A[i]
+
+with ``z`` kept in 16 bits. Vectoring gives the magnitude times the gain
+``K = 1.6468`` in ``x`` and the angle of the input in ``z``. Rotating gives
+the input turned counter-clockwise by ``a`` and multiplied by ``K``. Where
+the gain is removed, each output rail is
+
+.. code-block:: text
+
+   g(v) = clampN((v x 19898) >> 15)
+
+with ``19898 = round(2^15 / K)`` and ``N`` the width of the destination.
+
+============================ ===== ======== ==============================
+use                          ``W`` mode     output
+============================ ===== ======== ==============================
+NCO derotation               12    rotating ``g`` to 13 bits
+UW segments and pilot sum    18    vector   angle, magnitude (20 bits)
+tracking angle               14    vector   angle, magnitude (16 bits)
+tracking rotation            14    rotating ``g`` to 12 bits
+release                      12    rotating ``g`` to 12 bits
+============================ ===== ======== ==============================
+
+The release CORDIC is used for every symbol, also at an angle of zero, so a
+symbol released at phase zero still passes through ``g``.
+
 Main pass
 ---------
 
-The first symbol instant is ``t0 + offset / 4096``, split into a base sample
-``m`` and a 20-bit fraction ``mu``. Samples are fetched from ``m - 1`` onward,
-each derotated by the NCO and pushed into a 16-entry FIFO. The NCO step per
-sample and its start are
+The first symbol instant is ``t0 + offset / 4096``, split into the base sample
+``m = t0 + (offset >> 12)`` and the 20-bit fraction
+``mu = (offset mod 4096) x 2^8``. Samples are fetched from ``m - 1`` onward,
+in order and without gaps, each derotated by the NCO and pushed into a
+16-entry FIFO. The NCO step and the angle of the sample at time ``t`` are
 
 .. code-block:: text
 
-   step  = arg D x 2^9                 (24 bits, 2^-24 turn per sample)
-   phase = step x (first fetch - t0)   (one of -2, -1, 0, 1 steps)
+   step    = arg D x 2^9                             (24 bits, 2^-24 turn per sample)
+   phase_t = (step (t - t0)) mod 2^24
+   xd(t)   = g(rotate(x(t), -phase_t[23:8]))         (13 bits per rail)
 
-and the sample is turned by ``-phase[23:8]`` in a rotating CORDIC of 14
-iterations, two per register stage, followed by the gain correction
-``x 19898 >> 15`` (1 / 1.6468) and a clamp to 13 bits. Fetch to FIFO takes
-11 clocks.
+with the rotation by the 16-bit angle ``(-phase_t[23:8]) mod 2^16``. Fetch to
+FIFO takes 11 clocks.
 
-A four-sample window ``x(m-1) .. x(m+2)`` shifts one sample per clock from
+A four-sample window ``xd(m-1) .. xd(m+2)`` shifts one sample per clock from
 the FIFO until it is aligned with ``m``. An interpolant is issued at most
-every second clock, alternately a symbol instant and a midpoint. The cubic
-Lagrange interpolator is evaluated in Farrow form with the coefficients
-scaled by six, ``mu`` taken as 12 bits:
+every second clock, alternately a symbol instant and a midpoint, starting with
+a symbol instant. With ``u`` the upper 12 bits of ``mu`` (0 to 4,095), the
+cubic Lagrange interpolator is evaluated in Farrow form with the coefficients
+scaled by six:
 
 .. code-block:: text
 
-   6 c1 = -2 x(m-1) - 3 x(m) + 6 x(m+1) - x(m+2)
-   6 c2 =  3 x(m-1) - 6 x(m) + 3 x(m+1)
-   6 c3 = -x(m-1) + 3 x(m) - 3 x(m+1) + x(m+2)
-   a2   = (6 c3 mu >> 12) + 6 c2
-   a1   = (a2 mu >> 12) + 6 c1
-   y    = x(m) + (((a1 mu >> 8) x 10923) >> 20)    clamped to 14 bits
+   C1 = -2 xd(m-1) - 3 xd(m) + 6 xd(m+1) - xd(m+2)              (18 bits)
+   C2 =  3 xd(m-1) - 6 xd(m) + 3 xd(m+1)                        (18 bits)
+   C3 = -xd(m-1) + 3 xd(m) - 3 xd(m+1) + xd(m+2)                (18 bits)
+   a2 = ((C3 u) >> 12) + C2                                     (19 bits)
+   a1 = ((a2 u) >> 12) + C1                                     (20 bits)
+   q  = (a1 u) >> 8                                             (25 bits)
+   y  = clamp14(xd(m) + ((q x 10923) >> 20))
 
-Each product is registered before its add, so the interpolator takes eight
-clocks. After each interpolant the position moves by one sample plus the loop
-correction ``w``:
+for each rail. None of the intermediate values can wrap. Each product is
+registered before its add, so the interpolator takes eight clocks. After
+each interpolant, symbol instant and midpoint alike, the position moves by
+one sample plus the loop correction ``w``:
 
 .. code-block:: text
 
    mu' = mu + 2^20 + w,   m' = m + (mu' >> 20),   mu' = mu' mod 2^20
 
-At each symbol instant after the first, the Gardner error and its
-normalization by the UW energy are
+At each symbol instant ``n`` from 1 on, the Gardner error is taken on the
+symbol ``y_n``, the midpoint ``y_(n-1/2)`` issued just before it and the
+symbol ``y_(n-1)``, and the loop is updated in this order:
 
 .. code-block:: text
 
-   e  = Re(mid) Re(prev - cur) + Im(mid) Im(prev - cur)          (30 bits)
-   en = e x 2^(19 - L), clamped to 24 bits
-   I' = I + ((en x 2^10) >> Ki)                                  (clamped to +-2^18)
-   w  = ((en x 2^10) >> Kp) + I                                  (clamped to +-2^18)
+   e  = Re(y_(n-1/2)) Re(y_(n-1) - y_n) + Im(y_(n-1/2)) Im(y_(n-1) - y_n)    (30 bits)
+   en = clamp24(e >> (L - 19))   when L > 19
+   en = clamp24(e x 2^(19 - L))  otherwise, formed in 48 bits
+   w  = clamp((en x 2^10 >> Kp) + I, -2^18, 2^18)       with I before this update
+   I  = clamp(I + (en x 2^10 >> Ki), -2^18, 2^18)
 
 where ``Kp`` and ``Ki`` are the SYNC_TIMING shifts. ``w`` and ``I`` are in
-2^-20 sample.
+2^-20 sample and start from zero with every burst, so the first interpolants
+move by exactly one sample. The error of symbol ``n`` sets the ``w`` of the
+steps after symbol ``n + 3`` and after the midpoint that follows it, so the
+steps up to symbol 3 use ``w = 0``. Each correction waits in a queue of three
+until it is due. It is always ready in time, because the six interpolants up
+to symbol ``n + 3`` take at least 12 clocks, the time from a symbol instant to
+its correction.
 
-The main pass issues ``B - 1`` interpolants for a burst of ``B`` samples,
-which is ``B / 2`` symbols. It reads at up to three samples in four clocks
-and consumes at most two, so it gains one sample of lag in every four clocks
-until it is waiting on the input. The symbol after the UW and the symbol after
-each pilot block are held until the phase stage has finished that block, so
-that the loop state is updated before the next symbol reaches it. A hold
-lasts about 25 clocks.
+The main pass issues ``B - 1`` interpolants, which are the ``B / 2`` symbols
+with their midpoints between them. It reads at up to three samples in four
+clocks and consumes at most two, so it gains one sample of lag in every four
+clocks until it is waiting on the input. The symbol after the UW and the
+symbol after each pilot block are held until the phase stage has finished
+that block, so that the loop state is updated before the next symbol reaches
+it. The midpoint before a held symbol is issued. A hold lasts about 25
+clocks. The holds, the lag and the symbol-buffer limit decide when an
+interpolant is issued, never its value.
 
 Phase
 -----
 
-The UW symbols are stored as they come and summed against the UW in eight
-segments of eight symbols. Each segment sum ``S_j`` goes through a shared
-vectoring CORDIC (18-bit inputs) as soon as it is complete, so the eight
-angles ``a_j`` (16 bits per turn) and magnitudes are ready a few clocks after
-the last UW symbol. Each angle is unwrapped against the previous one, and a
-line is fitted through the unwrapped angles ``u_j``:
+The interpolants of the symbol instants go to the phase stage in order. The
+64 UW symbols are written to the symbol buffer as ``clamp12(y)`` and summed
+against the UW in eight segments of eight symbols:
 
 .. code-block:: text
 
-   D    = (sum over j of (2j - 7) u_j) x 24966 >> 16     frequency step, 2^-24 turn per symbol
-   mid  = (sum over j of u_j) x 2^5                      phase at the UW centre, 2^-24 turn
-   M_uw = (sum over j of |S_j|) >> 3                     UW level times the CORDIC gain
-   phi  = mid + 32.5 D                                   loop phase at payload symbol 0
-   nu   = D                                              loop frequency
-   ring = (M_uw >> 4) + (M_uw >> 7)                      16APSK ring threshold, about 0.8 of the
-                                                         symbol amplitude times the CORDIC gain
-   ref  = M_uw^2 x FADE_LEVEL                            fade reference
+   S_j = sum over n = 8j..8j+7 of conj(u[n]) y_n       (terms 15 bits, sum 18 bits)
 
-The constant 24966 is ``round(2^24 / 672)``, the least-squares slope for
-segment centres eight symbols apart. The segment differences wrap only when
-the frequency left by ``arg D`` exceeds a sixteenth of a turn per symbol,
+Neither the terms nor the sums can wrap, because the interpolator keeps
+``|y|`` below about 5,200. Each ``S_j`` goes through the shared vectoring
+CORDIC as soon as it is complete, which gives its angle ``a_j`` (16 bits) and
+magnitude ``|S_j|`` (20 bits, with the gain). The angles are unwrapped in
+order and a line is fitted through them:
+
+.. code-block:: text
+
+   v_0  = a_0 as a signed 16-bit number                          (20 bits)
+   v_j  = v_(j-1) + ((a_j - a_(j-1)) mod 2^16 as a signed number)  j = 1..7
+   F    = sum over j of (2j - 7) v_j                             (26 bits)
+   D    = (F x 24966) >> 16                                      (24 bits)
+   mid  = (sum over j of v_j) x 2^5                              (24 bits)
+   M_uw = (sum over j of |S_j|) >> 3                             (20 bits)
+   phi  = mid + 32 D + (D >> 1)                                  loop phase, 24 bits
+   nu   = D                                                      loop frequency, 24 bits
+   ring = (M_uw >> 4) + (M_uw >> 7)                              16APSK ring threshold
+   ref  = M_uw^2 x FADE_LEVEL                                    fade reference, 48 bits
+
+``D`` is the frequency step in 2^-24 turn per symbol and ``mid`` the phase at
+the UW centre. The constant 24966 is ``round(2^24 / 672)``, the least-squares
+slope for segment centres eight symbols apart. ``phi`` is the loop phase at
+payload symbol 0, 32.5 symbols after the UW centre. ``ring`` is about 0.8 of
+the symbol amplitude times the CORDIC gain. The segment differences wrap only
+when the frequency left by ``arg D`` exceeds a sixteenth of a turn per symbol,
 where the two-half difference used before wrapped at a sixty-fourth. At -1 dB
 ``arg D`` leaves more than that in about 3% of bursts.
 
-Payload and pilot symbols ``y`` enter two CORDICs at once. The vectoring one
-gives ``|y|`` and ``angle(y)``, and the rotating one gives ``z = y e^(-j phi)``
-with the gain removed and a clamp to 12 bits, which is written to the symbol
-buffer. The error is taken on ``theta = angle(y) - phi[23:8]``:
-
-============================ ===================================== ========
-symbol                       error before scaling                  scale
-============================ ===================================== ========
-pilot ``n``                  ``theta - angle(p[n])``               1
-QPSK, 16APSK inner ring      ``4 theta - 2^15``                    1/4
-8PSK                         ``8 theta``                           1/8
-16APSK outer ring            ``12 theta - 2^15``                   1/12
-============================ ===================================== ========
-
-The value before scaling wraps in 16 bits, which folds it onto the nearest
-point, and the scale is a product with 16384, 8192 or 5461 followed by
-``>> 16``. A 16APSK symbol is on the outer ring when ``|y| > ring``. Its inner
-ring error is scaled by 1/32 instead of 1/4, because inner-ring angles are
-about three times as noisy as outer ones. The loop then updates
+Every symbol after the UW is tracked, payload and pilots alike. A tracked
+symbol ``y`` enters two CORDICs at once with the loop phase ``phi`` of that
+moment. The vectoring one gives ``|y|`` and ``angle(y)``, and the rotating one
+gives the symbol for the buffer:
 
 .. code-block:: text
 
-   phi' = phi + nu (at every tracked symbol) + ((e x 2^8) >> Kp)
-   nu'  = nu + ((e x 2^8) >> Ki)
+   z     = g(rotate(y, -phi[23:8]))          12 bits per rail
+   theta = (angle(y) - phi[23:8]) mod 2^16
 
-with the SYNC_PHASE shifts. The error reaches the loop 12 clocks after its
-symbol, three symbols later at the catch-up rate.
+A pilot's ``z`` goes to the pilot registers and every other ``z`` to the
+symbol buffer. The phase error ``e`` is formed from ``theta`` as a 16-bit
+value that wraps, which folds it onto the nearest point, and a scale:
 
-In a burst with at least one pilot block (328 symbols or more) the errors are
-discarded until the first pilot block has been processed, so the loop phase
-follows the UW line exactly. At -1 dB the UW leaves about 1.6 rad of phase
-uncertainty at the first pilot, and a loop that steers on its own decisions
-over that distance slips a quarter turn in a fifth of the bursts. In a burst
-without pilots the loop runs from payload symbol 0, and for its first 64
-errors the proportional shift is two less, to pull in the error left by
-extrapolating the UW phase.
+============================ ===================================== ==========
+symbol                       value before scaling (16 bits)        scale
+============================ ===================================== ==========
+pilot ``n``                  ``theta - angle(p[n])``               65536
+QPSK                         ``4 theta - 2^15``                    16384
+8PSK                         ``8 theta``                           8192
+16APSK, ``|y| > ring``       ``12 theta - 2^15``                   5461
+16APSK, ``|y| <= ring``      ``4 theta - 2^15``                    2048
+============================ ===================================== ==========
+
+.. code-block:: text
+
+   e = (value x scale) >> 16                  16 bits
+
+``angle(p[n])`` is 8192, 24576, 40960 or 57344 for ``p[n]`` of ``1 + j``,
+``-1 + j``, ``-1 - j`` and ``1 - j``. The inner ring of 16APSK is scaled by
+1/32 instead of 1/4, because inner-ring angles are about three times as noisy
+as outer ones. The loop registers change as follows:
+
+.. code-block:: text
+
+   at every tracked symbol, after it has taken phi:   phi = phi + nu
+   at every phase error that is used:                 phi = phi + ((e x 2^8) >> Kp)
+                                                      nu  = nu  + ((e x 2^8) >> Ki)
+
+with the SYNC_PHASE shifts and ``e x 2^8`` in 24 bits. The error of tracked
+symbol ``n`` is applied after symbol ``n + 2`` has taken ``phi`` and made its
+step with the ``nu`` of that moment, and before symbol ``n + 3`` takes
+``phi``, so symbol ``k`` and its step see the errors up to symbol ``k - 3``. The errors of the last three symbols of a burst reach no symbol.
+An error waits in a queue of two until it is due. It always arrives in time,
+because it takes 12 clocks and three symbols take at least 12.
+
+In a burst with at least one pilot block (328 symbols or more) every error is
+discarded until the first pilot block has been processed, pilot errors
+included, so the loop phase follows the UW line exactly up to the first
+pilot. At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
+pilot, and a loop that steers on its own decisions over that distance slips a
+quarter turn in a fifth of the bursts. In a burst without pilots the loop runs
+from payload symbol 0, and for its first 64 errors ``Kp`` is reduced by two
+when it is larger than 2, to pull in the error left by extrapolating the UW
+phase.
 
 Pilots
 ------
 
-The eight rotated pilot symbols go into eight registers rather than the
-symbol buffer, and their sum against the pilot sequence, ``Gp``, goes through
-the shared CORDIC. Its angle is the residual ``r`` of the loop at that pilot,
-which lies within half a turn of the loop phase by construction. The phase of
-each held payload symbol is interpolated between the previous anchor and the
-pilot centre with a constant reciprocal. The previous anchor is the UW centre
-(292 symbols before the first pilot centre) or the previous pilot centre (264
+The eight pilot symbols of a block count 256 to 263 of the tracked symbols in
+their pilot period. Their ``z`` are summed against the pilot sequence and the
+sum goes through the shared CORDIC:
+
+.. code-block:: text
+
+   Gp = sum over n = 0..7 of conj(p[n]) z_n       (terms 14 bits, sum 18 bits)
+   r  = angle(Gp) x 2^8                           residual, 24 bits
+   Mp = |Gp| with the gain                        20 bits
+
+``r`` is the residual of the loop at that pilot, which lies within half a turn
+of the loop phase by construction. A term reaches 4,096 when both rails of a
+clipped pilot are -2,048, which is why the terms have 14 bits. The pilot is
+faded when
+
+.. code-block:: text
+
+   Mp^2 x 2^8 < ref
+
+and then ``r`` and ``s`` are taken as zero, which carries the previous
+residual across, and the descriptor's fade bit is set. Otherwise the phase of
+the held payload is interpolated between the previous anchor and the pilot
+centre with a constant reciprocal. The previous anchor is the UW centre (292
+symbols before the first pilot centre) or the previous pilot centre (264
 symbols):
 
 .. code-block:: text
 
-   s     = (r x 57456) >> 24        first pilot, 2^-24 turn per symbol
-   s     = (r x 63550) >> 24        every later pilot
-   start = 32.5 s                   first pilot, first payload symbol after the UW
-   start = 4.5 s                    later pilots, first payload symbol after the previous pilot
+   s = (r x 57456) >> 24        first pilot, 57456 = round(2^24 / 292)
+   s = (r x 63550) >> 24        every later pilot, 63550 = round(2^24 / 264)
 
 When the pilot has been measured the loop is corrected before the next symbol
 reaches it:
 
 .. code-block:: text
 
-   nu'  = nu + s
-   phi' = phi + r + 4.5 s
+   nu  = nu + s
+   phi = phi + r + 4 s + (s >> 1)
 
 so the loop starts every pilot period centred on the pilot at the frequency
 the pilots measured, and the residual of the previous pilot is zero in the
-frame of the next one. A pilot whose power is below the fade threshold,
-
-.. code-block:: text
-
-   2^8 Mp^2 < M_uw^2 x FADE_LEVEL
-
-is not used: its residual and slope are taken as zero, which carries the
-previous ones across, and the descriptor's fade bit is set. The UW also counts
-as a residual of zero. Symbols after the last pilot are released with no
-further correction.
+frame of the next one. The errors of the block's last two pilots are applied
+after this correction, as the next two symbols enter. The UW counts as a
+residual of zero.
 
 Symbol buffer and release
 -------------------------
@@ -342,31 +477,47 @@ pipeline, and stops issuing symbol instants at 264, so the buffer never
 overflows. The phase stage writes with priority, and the release engine reads
 in the clocks between.
 
-Each finished part of a burst is queued as a job of 72 bits (kind, address,
-count, start phase, slope, first, last, burst tag) in an ``erh_fifo`` of
-eight. The jobs of a burst are:
+Each finished part of a burst is queued as a job of 73 bits (kind, address,
+count, start phase, slope, first, last, burst tag, fade) in an ``erh_fifo``
+of eight. The fade bit of a job is set when a pilot of the burst measured
+before the job was queued has faded. The release engine takes the jobs in
+order. Symbol ``k`` of a job, counted from 0, leaves as
 
-#. the UW, 64 symbols, phase ``mid - 31.5 D + n D``, after the UW estimates;
-#. for each pilot block, its eight pilots at phase ``r`` and then the 256
-   held payload symbols with the interpolated phase, once the pilot is
-   measured;
-#. at the end, the payload after the last pilot at phase zero, with the last
-   flag.
+.. code-block:: text
 
-When the last symbol of the burst is a pilot, that block's two jobs wait for
-the end of the burst and the payload job carries the last flag. The release
-engine reads one symbol at most every four clocks, turns it by minus its phase
-in a third CORDIC, removes the gain and clamps it to 12 bits. ``sync_desc`` is
-loaded from the descriptor store with the first symbol of a burst, and its
-fade bit is refreshed with every symbol. From the read to ``sync_sym_valid``
-takes 11 clocks.
+   out_k = g(rotate(z_k, -(start + k slope)[23:8]))       12 bits per rail
+
+with ``start + k slope`` in 24 bits, where ``z_k`` is the stored symbol. The
+jobs of a burst are:
+
+================================= ======= =========================== =========
+job                               count   start                       slope
+================================= ======= =========================== =========
+UW, after the UW estimates        64      ``mid - 32 D + (D >> 1)``   ``D``
+pilot block, once measured        8       ``r``                       0
+payload before the first pilot    256     ``32 s + (s >> 1)``         ``s``
+payload before a later pilot      256     ``4 s + (s >> 1)``          ``s``
+payload after the last pilot      rest    0                           0
+================================= ======= =========================== =========
+
+The stream is therefore the UW, then for every pilot block its pilots
+followed by the payload before them, then the payload after the last pilot.
+``sync_sym_first`` is set on the first UW symbol and ``sync_sym_last`` on the
+last symbol of the last job. When the last symbol of the burst is a pilot,
+that block's two jobs wait for the end of the burst and its payload job
+carries the last flag. In a burst without pilots the payload is released at
+phase zero after the UW. The release engine reads one symbol at most every
+four clocks, and from the read to ``sync_sym_valid`` takes 11 clocks.
 
 Descriptor
 ----------
 
 The descriptor store holds four entries, indexed by a burst tag that counts
 started bursts. The entry is written when the pre-pass ends and updated when
-the UW estimates and each pilot are done.
+the UW estimates and each pilot are done. ``sync_desc`` is loaded from the
+store with the first symbol of a burst and again with the abort. Its fade bit
+is taken from the job of every symbol, so it rises with the first job queued
+after a faded pilot, which is that pilot's own block.
 
 =============== ====================================================================
 field           value
@@ -374,33 +525,41 @@ field           value
 slot, MODCOD,   from the detection
 size
 bank            ``llr_bank_id`` of the grant
-frequency       ``4 arg D + (D >> 8)``, cycles per symbol times 2^16
-timing          pre-pass offset, 4,096 per sample, relative to ``det_burst_uw_time``
+frequency       ``(4 arg D + (D >> 8)) mod 2^16``, cycles per symbol times 2^16,
+                ``4 arg D`` until the UW estimates are done
+timing          pre-pass offset, 4,096 per sample, relative to ``det_burst_uw_time``,
+                zero when the pre-pass was abandoned
 Es/N0           zero, filled in by the SNR unit
 fade            set by the first pilot below the fade threshold
 =============== ====================================================================
+
+The fade bit is final on the last symbol, because the last job is queued only
+after every pilot has been measured.
 
 Truncation
 ----------
 
 The truncation rule counts from the UW start rounded to the nearest sample,
-``s = t0 + round(offset / 4096)``, with halves rounded up. A burst of ``B``
-samples is complete when its capture end ``T`` satisfies ``T >= s + B + 15``
-and truncated otherwise. A capture end on sample ``s + B + 14`` therefore
-truncates the burst, and one on ``s + B + 15`` completes it. Every decision is
-taken from input times, so it never waits for filtered samples that depend on
-the next capture.
+``s = t0 + ((offset + 2048) >> 12)``, so halves are rounded up. A burst of
+``B`` samples is complete when its capture end ``T`` satisfies
+``T >= s + B + 15`` and truncated otherwise. A capture end on sample
+``s + B + 14`` therefore truncates the burst, and one on ``s + B + 15``
+completes it. Every decision is taken from input times, so it never waits for
+filtered samples that depend on the next capture.
 
 A burst is decided as follows:
 
-#. When the head of the capture-end queue satisfies ``T - t0 < B + 14`` during
-   the pre-pass, the burst is truncated whatever the pre-pass would find. The
-   pre-pass is abandoned, the descriptor is written with a timing of zero and
-   the main pass starts and ends at once.
-#. During the main pass the burst is truncated as soon as a capture end with
-   ``T < s + B + 15`` is at the head. The main pass stops issuing
-   interpolants, drains its pipelines and ends with an abort, even when
-   samples before ``T`` are still unprocessed.
+#. When the head of the capture-end queue satisfies ``T - t0 < 140`` during
+   the pre-pass, the pre-pass is abandoned, because its last sample,
+   ``t0 + 128``, needs input from the next capture. The descriptor is written
+   with a timing of zero, and the main pass starts with an offset of zero and
+   ends before the UW is complete, so no symbol is released. Any other capture
+   end lets the pre-pass finish.
+#. The burst is truncated when a capture end with ``T < s + B + 15`` is at the
+   head during its main pass. The main pass runs on over the samples up to
+   ``T - 12`` and ends with an abort at the first interpolant that needs a
+   later sample. What it has produced by then is released, so the part of the
+   burst that leaves depends only on ``T``.
 #. The burst is complete when the main pass has issued every interpolant and
    either a capture end with ``T >= s + B + 15`` is at the head or input
    sample ``s + B + 14`` has arrived without one.
@@ -412,15 +571,31 @@ samples up to about ``s + B + 2``, so the limit is reached only when the
 timing loop has moved the interpolants by more than a sample. If the window
 still needs samples when every existing sample has been fetched, zeros are
 shifted in so that the remaining interpolants are issued and the burst ends.
+A window sample later than ``min(T - 12, s + B + 14)`` of a complete burst is
+therefore zero, and every earlier one is the filtered sample. A truncated
+burst is never padded.
 
-On a truncated end the phase stage queues an abort job in place of the
-remaining jobs, which frees the held symbols and makes the release engine
-pulse ``sync_sym_abort`` with the burst's descriptor once every earlier symbol
-has left. Symbols released before the abort stay part of the stream. The units
-downstream take the descriptor from the first symbol of a burst, so a burst
-aborted before any of its symbols was released is sent as one UW symbol of
-value zero with ``sync_sym_first`` set, followed four clocks later by the
-abort.
+On a truncated end the phase stage first finishes the UW, when all 64 of its
+symbols were interpolated, and every pilot block that was completed, and then
+queues an abort job in place of the remaining jobs. That frees the held
+symbols and makes the release engine pulse ``sync_sym_abort`` with the burst's
+descriptor once every earlier symbol has left. Symbols released before the
+abort stay part of the stream. The units downstream take the descriptor from
+the payload symbols, so a burst aborted before any of its payload symbols was
+released is sent one payload symbol of value zero, followed four clocks later
+by the abort. That symbol carries ``sync_sym_first`` and the descriptor when
+no symbol of the burst had left before it.
+
+Clock-level dependence
+----------------------
+
+The symbols, their flags, the descriptors and the aborts that leave the unit
+are set by the samples, the capture ends, the detections, the bank answers and
+the registers alone. The clock at which samples arrive only moves them in
+time. This holds as long as none of the overflow cases of Known limitations
+occurs (a fifth queued detection, a fifth capture end inside the buffered
+span, a main pass more than 3,800 samples behind the input), which the bound
+checker reports.
 
 Timing and rates
 ----------------
@@ -429,7 +604,7 @@ Every multiplier result is registered before it is added, and a CORDIC stage
 is two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-In the unit test every main pass started at most 194 clocks after its
+In the unit test every main pass started at most 195 clocks after its
 detection, so the lag of a back-to-back stream with 8-symbol guards does not
 carry from one burst to the next. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
@@ -459,8 +634,15 @@ The bound checker ``erh_sync_checker`` checks the symbol spacing, the bank
 answer, the abort, the burst framing, the sample-buffer lag and the job queue.
 It also checks that the main pass of a complete burst never fetches a sample
 later than ``T - 12`` once the capture has ended, that a truncated main pass
-ends within 64 clocks, and that every abort follows a first symbol of its
-burst.
+never goes 64 clocks without reading a sample, interpolating a symbol or
+releasing one, and that every abort follows a first symbol of its burst. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase`` check
+the loop lags: a timing correction is never due before it has been computed,
+every tracked symbol takes its phase with exactly the errors up to three
+symbols before it, and neither queue overflows.
+
+The ``sync_model_*`` tests compare every released symbol, descriptor and
+abort with the reference model bit for bit, on the stimuli above and on
+bursts cut inside and after the UW.
 
 The plusargs ``+sync_timing=`` and ``+sync_phase=`` override the loop
 registers, and ``+survey`` reports every failed check instead of stopping at
@@ -493,23 +675,27 @@ burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
                  (dB)    (dB)     errors       (1/65536 cycle)  (1/4096 sample)
 ======= ======== ======= ======== ============ ================ ==============
 0       1        10      9.70     0 of 262     25               300
-1       6        10      9.70     24 of 260    -25              113
-2       10       10      9.68     92 of 345    -22              75
-4       0        10      9.34     4 of 390     3                -161
-5       8        20      19.86    0 of 218     -11              96
-6       11       20      19.71    0 of 323     -7               -16
-8       3        10      9.90     0 of 689     21               166
-9       1        10      9.46     5 of 1030    4                70
+1       6        10      9.69     25 of 260    -25              113
+2       10       10      9.68     93 of 345    -22              75
+4       0        10      9.37     3 of 390     3                -161
+5       8        20      19.85    0 of 218     -11              96
+6       11       20      19.72    0 of 323     -7               -16
+8       3        10      9.93     0 of 689     21               166
+9       1        10      9.47     5 of 1030    4                70
 ======= ======== ======= ======== ============ ================ ==============
 
-Burst 3 was dropped as planned. The capture end of burst 7 is known from the
-input before its main pass starts, so it was aborted with the zero payload
-symbol alone. Burst 9 carried the fade flag. Every main pass started at most
-193 clocks after its detection, and the worst phase error over 32 symbols was
+Burst 3 was dropped as planned. Burst 7 was truncated in its middle, before
+its first pilot, so its UW was released and followed by the zero payload
+symbol and the abort. Burst 9 carried the fade flag. Every main pass started at most
+195 clocks after its detection, and the worst phase error over 32 symbols was
 0.19 rad (0.23 rad with seed 2). The two target bursts of ``sync_long``
-reached 9.28 and 10.16 dB with 26% and 24% symbol errors, against 23% for an
-ideal receiver. Its 332-symbol 8PSK burst had 12% symbol errors (limit 15%)
-and its 153-symbol 16APSK burst 24% (limit 35%).
+reached 9.29 and 10.17 dB with 27% and 23% symbol errors, against 23% for an
+ideal receiver. Its 332-symbol 8PSK burst had 11% symbol errors (limit 15%)
+and its 153-symbol 16APSK burst 25% (limit 35%).
+
+The simulator seed changes only the one-clock gaps between input samples. The
+symbol streams of ``sync_unit`` and ``sync_tail``, descriptors included, are
+the same for the seeds 1, 3, 7 and 11.
 
 In ``sync_tail`` the burst cut on ``s + B + 14`` was aborted after 328 of its
 334 symbols, and the other three completed. Every burst before a silent
@@ -555,12 +741,12 @@ Known limitations
 
 The figures below were measured with the unit testbench.
 
-* ``sync_lowsnr`` fails. Six of its 40 bursts have a phase error above 1.1 rad
-  over 32 symbols (three of them are whole-turn slips at a pilot), four have
-  a modulation error ratio below -3 dB, and the mean is -1.5 dB. Six bursts
-  carry a fade flag, because an 8-symbol pilot at -1 dB falls below a
-  FADE_LEVEL of 64 in about 4% of pilots. The pre-pass timing error reaches
-  0.31 sample (0.14 sample rms) against the test's 0.2 sample.
+* ``sync_lowsnr`` fails. Four of its 40 bursts have a phase error above
+  1.1 rad over 32 symbols, four have a modulation error ratio below -3 dB,
+  and the mean is -1.5 dB. Five bursts carry a fade flag, because an
+  8-symbol pilot at -1 dB falls below a FADE_LEVEL of 64 in about 4% of
+  pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample rms)
+  against the test's 0.2 sample.
 * The target of 0.2% whole-turn slips at -1 dB cannot be met with a
   one-pilot-period symbol buffer. The UW predicts the first pilot's phase to
   about 1.6 rad, and even the exact likelihood over the held payload leaves
@@ -581,3 +767,5 @@ The figures below were measured with the unit testbench.
   reached by any unit test, because the stimulus has no sample-clock drift.
 * The zero payload symbol before an early abort reaches the demapper and
   the LLR bank, which is freed by the abort that follows.
+* The saturation of the pre-pass numerator, which needs ``num`` above
+  ``2^21 den``, is not reached by any test.

@@ -18,6 +18,7 @@ module erh_sync_checker (
     input logic        sync_cap_empty,
     input logic [31:0] sync_cap_head,
     input logic        sync_truncated,
+    input logic        sync_tsym_valid,
     input logic        sync_queue_full,
     input logic        sync_job_valid,
     input logic        sync_job_full
@@ -27,7 +28,7 @@ module erh_sync_checker (
   localparam int LAG_LIMIT = 3800;
   localparam int SYMBOL_GAP = 4;
   localparam int MF_HALF_SPAN = 12;
-  // the main pass drains its fetch and interpolator pipelines, about 25 clocks
+  // a truncated main pass reads, interpolates or releases at least every hold of about 25 clocks
   localparam int ABORT_LIMIT = 64;
 
   logic in_burst;
@@ -42,7 +43,8 @@ module erh_sync_checker (
       sample_gap <= SYMBOL_GAP;
       truncated_clocks <= 0;
     end else begin
-      truncated_clocks <= (sync_tim_busy && sync_truncated) ? truncated_clocks + 1 : 0;
+      truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid) ?
+          truncated_clocks + 1 : 0;
       if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
       if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
       symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
@@ -108,7 +110,7 @@ module erh_sync_checker (
 
   // only samples up to the capture end minus the filter half-span exist without further input
   property p_no_read_past_capture;
-    @(posedge clk) disable iff (!rst_n) sync_tim_read && !sync_cap_empty && !sync_truncated |-> $signed(
+    @(posedge clk) disable iff (!rst_n) sync_tim_read && !sync_cap_empty |-> $signed(
         sync_cap_head - 32'(MF_HALF_SPAN) - sync_fetch_time
     ) >= 0;
   endproperty
@@ -121,7 +123,7 @@ module erh_sync_checker (
   endproperty
   a_truncated_ends :
   assert property (p_truncated_ends)
-  else $error("truncated burst still in the main pass");
+  else $error("truncated main pass stalled");
 
   property p_abort_after_first;
     @(posedge clk) disable iff (!rst_n) sync_sym_abort |-> in_burst;
@@ -173,7 +175,87 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_cap_empty (sync_cap_empty),
     .sync_cap_head  (sync_cap_head),
     .sync_truncated (sync_truncated),
+    .sync_tsym_valid(sync_tsym_valid),
     .sync_queue_full(sync_queue_full),
     .sync_job_valid (sync_job_valid),
     .sync_job_full  (sync_job_full)
+);
+
+module erh_sync_timing_lag_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tim_w_pop,
+    input logic       tim_w_push,
+    input logic [1:0] tim_w_count
+);
+
+  property p_w_ready;
+    @(posedge clk) disable iff (!rst_n) tim_w_pop |-> tim_w_count != 2'd0;
+  endproperty
+  a_w_ready :
+  assert property (p_w_ready)
+  else $error("timing correction due before it was computed");
+
+  property p_w_room;
+    @(posedge clk) disable iff (!rst_n) tim_w_push && !tim_w_pop |-> tim_w_count != 2'd3;
+  endproperty
+  a_w_room :
+  assert property (p_w_room)
+  else $error("timing correction queue overflow");
+
+endmodule
+
+module erh_sync_phase_lag_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ph_start,
+    input logic       ph_track,
+    input logic       ph_err_push,
+    input logic       ph_err_from_queue,
+    input logic [1:0] ph_err_count,
+    input logic [2:0] ph_err_gap
+);
+
+  logic [1:0] tracked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tracked <= 2'd0;
+    else if (ph_start) tracked <= 2'd0;
+    else if (ph_track && tracked != 2'd2) tracked <= tracked + 2'd1;
+  end
+
+  // symbol n takes its phase with the errors up to symbol n - 3 applied and none later
+  property p_err_lag;
+    @(posedge clk) disable iff (!rst_n) ph_track |-> ph_err_gap == {1'b0, tracked};
+  endproperty
+  a_err_lag :
+  assert property (p_err_lag)
+  else $error("phase error not applied exactly three symbols later");
+
+  property p_err_room;
+    @(posedge clk) disable iff (!rst_n) ph_err_push && !ph_err_from_queue |-> ph_err_count != 2'd2;
+  endproperty
+  a_err_room :
+  assert property (p_err_room)
+  else $error("phase error queue overflow");
+
+endmodule
+
+bind erh_sync_timing erh_sync_timing_lag_checker u_lag_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tim_w_pop  (tim_w_pop),
+    .tim_w_push (tim_w_push),
+    .tim_w_count(tim_w_count)
+);
+
+bind erh_sync_phase erh_sync_phase_lag_checker u_lag_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ph_start         (ph_start),
+    .ph_track         (ph_track),
+    .ph_err_push      (ph_err_push),
+    .ph_err_from_queue(ph_err_from_queue),
+    .ph_err_count     (ph_err_count),
+    .ph_err_gap       (ph_err_gap)
 );

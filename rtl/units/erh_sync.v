@@ -53,6 +53,7 @@ module erh_sync (
   localparam QUEUE_WIDTH = ERH_SLOT_WIDTH + ERH_TIME_WIDTH + ERH_PHASE_WIDTH + ERH_MODCOD_WIDTH + ERH_SIZE_WIDTH +
                            ERH_BLEN_WIDTH;
   localparam CAPTURE_DEPTH = 4;
+  localparam [ERH_TIME_WIDTH-1:0] PRE_SPAN = 2 * ERH_UW_SYMBOLS + (ERH_RRC_TAPS - 1) / 2;
 
   // the detector statistics are part of the contract, timing comes from the pre-pass energies instead
   /* verilator lint_off UNUSEDSIGNAL */
@@ -283,6 +284,7 @@ module erh_sync (
 
   // phase recovery
   reg  [ 1:0] sync_tag;
+  reg  [ 1:0] sync_phase_tag;
   wire        sync_ph_idle;
   wire        sync_wr_valid;
   wire [ 8:0] sync_wr_addr;
@@ -291,6 +293,7 @@ module erh_sync (
   wire [23:0] sync_pilot_data;
   wire        sync_job_valid;
   wire [71:0] sync_job_data;
+  wire        sync_job_fade;
   wire        sync_delta_valid;
   // the report keeps 16 fraction bits of the frequency
   /* verilator lint_off UNUSEDSIGNAL */
@@ -323,6 +326,7 @@ module erh_sync (
       .ph_pilot_data  (sync_pilot_data),
       .ph_job_valid   (sync_job_valid),
       .ph_job_data    (sync_job_data),
+      .ph_job_fade    (sync_job_fade),
       .ph_delta_valid (sync_delta_valid),
       .ph_delta       (sync_delta),
       .ph_fade_set    (sync_fade_set)
@@ -348,6 +352,7 @@ module erh_sync (
       .rel_pilot_data  (sync_pilot_data),
       .rel_job_valid   (sync_job_valid),
       .rel_job_data    (sync_job_data),
+      .rel_job_fade    (sync_job_fade),
       .rel_desc_store  (sync_desc_store),
       .rel_credit_valid(sync_credit_valid),
       .rel_credit_count(sync_credit_count),
@@ -379,20 +384,18 @@ module erh_sync (
   reg                       sync_bank_drop;
   reg  [ERH_SLOT_WIDTH-1:0] sync_desc_drop_slot;
   wire [ERH_TIME_WIDTH-1:0] sync_cap_span;
-  wire                      sync_sure_truncated;
+  wire                      sync_pre_starved;
   wire                      sync_pre_finish;
   wire [              15:0] sync_pre_timing;
 
   assign sync_cap_age = sync_head_uw_time - sync_cap_head;
   assign sync_cap_stale = !sync_cap_empty && !sync_cap_age[31] && (sync_cap_age != 32'd0);
 
-  // the UW start is at least one sample before the candidate, so this end truncates whatever the pre-pass finds
+  // the last pre-pass sample, t0 + 128, needs input up to t0 + 140, which a capture ending earlier never brings
   assign sync_cap_span = sync_cap_head - sync_head_uw_time;
-  assign sync_sure_truncated = !sync_cap_empty &&
-                               (sync_cap_span < {{(ERH_TIME_WIDTH - ERH_BLEN_WIDTH) {1'b0}}, sync_head_len} +
-                                                ERH_FILTER_TAIL - 2);
-  assign sync_pre_cancel = (sync_state == SYNC_PRE) && sync_sure_truncated && !sync_pre_done;
-  assign sync_pre_finish = (sync_state == SYNC_PRE) && (sync_pre_done || sync_sure_truncated);
+  assign sync_pre_starved = !sync_cap_empty && (sync_cap_span < PRE_SPAN);
+  assign sync_pre_cancel = (sync_state == SYNC_PRE) && sync_pre_starved && !sync_pre_done;
+  assign sync_pre_finish = (sync_state == SYNC_PRE) && (sync_pre_done || sync_pre_starved);
   assign sync_pre_timing = sync_pre_done ? sync_pre_offset : 16'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -409,6 +412,7 @@ module erh_sync (
       sync_offset <= 16'd0;
       sync_log <= 6'd0;
       sync_tag <= 2'd0;
+      sync_phase_tag <= 2'd0;
       sync_coarse_phase <= {ERH_PHASE_WIDTH{1'b0}};
     end else begin
       sync_bank_req <= 1'b0;
@@ -448,11 +452,12 @@ module erh_sync (
           end
         end
         SYNC_PRE: begin
-          // a burst already cut short skips the rest of the pre-pass, it may wait on samples that never come
+          // a capture that ends inside the pre-pass span skips the rest, it would wait on the next capture
           if (sync_pre_finish) begin
             sync_offset <= sync_pre_timing;
             sync_log <= sync_pre_log;
             sync_main_start <= 1'b1;
+            sync_phase_tag <= sync_tag;
             sync_coarse_phase <= sync_head_phase;
             sync_state <= SYNC_MAIN;
           end
@@ -492,11 +497,12 @@ module erh_sync (
       if (sync_pre_finish) begin
         sync_desc_store[sync_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH] <= sync_desc_new;
       end
+      // the phase stage can finish the uw and a pilot after the main pass has ended and the tag has moved on
       if (sync_delta_valid) begin
-        sync_desc_store[sync_tag*ERH_DESC_WIDTH+ERH_DESC_FREQ_LSB+:ERH_FREQ_WIDTH] <= sync_fine_freq;
+        sync_desc_store[sync_phase_tag*ERH_DESC_WIDTH+ERH_DESC_FREQ_LSB+:ERH_FREQ_WIDTH] <= sync_fine_freq;
       end
       if (sync_fade_set) begin
-        sync_desc_store[sync_tag*ERH_DESC_WIDTH+ERH_DESC_FADE_BIT] <= 1'b1;
+        sync_desc_store[sync_phase_tag*ERH_DESC_WIDTH+ERH_DESC_FADE_BIT] <= 1'b1;
       end
     end
   end

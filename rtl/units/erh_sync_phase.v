@@ -26,6 +26,7 @@ module erh_sync_phase (
     output reg  [23:0] ph_pilot_data,
     output reg         ph_job_valid,
     output reg  [71:0] ph_job_data,
+    output reg         ph_job_fade,
     output reg         ph_delta_valid,
     output reg  [23:0] ph_delta,
     output reg         ph_fade_set
@@ -166,6 +167,53 @@ module erh_sync_phase (
       .trk_busy          (ph_symbol_pipe_busy)
   );
 
+  // the error of tracked symbol n is applied once symbol n + 2 has taken its phase, so the lag is counted in symbols
+  reg  [ 2:0] ph_err_gap;
+  reg  [16:0] ph_err_queue      [0:1];
+  reg  [ 1:0] ph_err_count;
+  wire [16:0] ph_err_arrival;
+  wire [16:0] ph_err_head;
+  wire        ph_err_head_valid;
+  wire        ph_err_due;
+  wire        ph_err_apply;
+  wire        ph_err_apply_used;
+  wire        ph_err_from_queue;
+  wire        ph_err_push;
+
+  assign ph_err_arrival = {!ph_hold, ph_err_e3};
+  assign ph_err_head = (ph_err_count != 2'd0) ? ph_err_queue[0] : ph_err_arrival;
+  assign ph_err_head_valid = (ph_err_count != 2'd0) || ph_err_valid_e3;
+  assign ph_err_due = (ph_err_gap >= 3'd3) || ((ph_err_gap == 3'd2) && ph_track);
+  assign ph_err_apply = ph_err_head_valid && ph_err_due;
+  assign ph_err_apply_used = ph_err_apply && ph_err_head[16];
+  assign ph_err_from_queue = ph_err_apply && (ph_err_count != 2'd0);
+  assign ph_err_push = ph_err_valid_e3 && ((ph_err_count != 2'd0) || !ph_err_apply);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_err_gap <= 3'd0;
+      ph_err_count <= 2'd0;
+      ph_err_queue[0] <= 17'd0;
+      ph_err_queue[1] <= 17'd0;
+    end else if (ph_start) begin
+      ph_err_gap   <= 3'd0;
+      ph_err_count <= 2'd0;
+    end else begin
+      ph_err_gap <= ph_err_gap + {2'd0, ph_track} - {2'd0, ph_err_apply};
+      if (ph_err_from_queue) begin
+        ph_err_queue[0] <= ph_err_queue[1];
+      end
+      if (ph_err_push) begin
+        if (ph_err_count == {1'b0, ph_err_from_queue}) begin
+          ph_err_queue[0] <= ph_err_arrival;
+        end else begin
+          ph_err_queue[1] <= ph_err_arrival;
+        end
+      end
+      ph_err_count <= ph_err_count + {1'b0, ph_err_push} - {1'b0, ph_err_from_queue};
+    end
+  end
+
   // loop filter, the phase also steps by the frequency at every tracked symbol
   wire [4:0] ph_kp_shift;
   wire [4:0] ph_ki_shift;
@@ -176,22 +224,22 @@ module erh_sync_phase (
   // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
   assign ph_kp_shift = (ph_gear && (cfg_sync_phase[4:0] > 5'd2)) ? cfg_sync_phase[4:0] - 5'd2 : cfg_sync_phase[4:0];
   assign ph_ki_shift = cfg_sync_phase[12:8];
-  assign ph_err_wide = {ph_err_e3, 8'd0};
+  assign ph_err_wide = {ph_err_head[15:0], 8'd0};
   assign ph_err_prop = ph_err_wide >>> ph_kp_shift;
-  assign ph_err_int = ph_err_wide >>> ph_ki_shift;
+  assign ph_err_int  = ph_err_wide >>> ph_ki_shift;
 
   // pilot symbol against its known value
-  wire               ph_z_bit_i;
-  wire               ph_z_bit_q;
-  wire signed [SW:0] ph_z_term_i;
-  wire signed [SW:0] ph_z_term_q;
+  wire                 ph_z_bit_i;
+  wire                 ph_z_bit_q;
+  wire signed [SW+1:0] ph_z_term_i;
+  wire signed [SW+1:0] ph_z_term_q;
 
   assign ph_z_bit_i = ERH_PILOT_BITS[{ph_z_index, 1'b0}];
   assign ph_z_bit_q = ERH_PILOT_BITS[{ph_z_index, 1'b1}];
-  assign ph_z_term_i = (ph_z_bit_i ? -{ph_z_i[SW-1], ph_z_i} : {ph_z_i[SW-1], ph_z_i}) +
-                       (ph_z_bit_q ? -{ph_z_q[SW-1], ph_z_q} : {ph_z_q[SW-1], ph_z_q});
-  assign ph_z_term_q = (ph_z_bit_i ? -{ph_z_q[SW-1], ph_z_q} : {ph_z_q[SW-1], ph_z_q}) -
-                       (ph_z_bit_q ? -{ph_z_i[SW-1], ph_z_i} : {ph_z_i[SW-1], ph_z_i});
+  assign ph_z_term_i = (ph_z_bit_i ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i}) +
+                       (ph_z_bit_q ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q});
+  assign ph_z_term_q = (ph_z_bit_i ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q}) -
+                       (ph_z_bit_q ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i});
 
   // shared cordic for the uw and pilot gains
   reg                  ph_gain_valid_in;
@@ -209,6 +257,7 @@ module erh_sync_phase (
   reg         [  39:0] ph_power_uw;
   reg         [  39:0] ph_power_pilot;
   reg                  ph_pilot_faded;
+  reg                  ph_burst_fade;
   reg         [  23:0] ph_residual_new;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [  40:0] ph_slope_product;
@@ -354,6 +403,8 @@ module erh_sync_phase (
       ph_power_uw <= 40'd0;
       ph_power_pilot <= 40'd0;
       ph_pilot_faded <= 1'b0;
+      ph_burst_fade <= 1'b0;
+      ph_job_fade <= 1'b0;
       ph_residual_new <= 24'd0;
       ph_slope_product <= 41'sd0;
       ph_slope <= 24'd0;
@@ -366,9 +417,11 @@ module erh_sync_phase (
       ph_delta_valid <= 1'b0;
       ph_fade_set <= 1'b0;
       ph_gain_valid_in <= 1'b0;
+      ph_job_fade <= ph_burst_fade;
 
       if (ph_start) begin
         ph_busy <= 1'b1;
+        ph_burst_fade <= 1'b0;
         ph_last_index <= ph_symbols - 16'd1;
         ph_const_r <= ph_const;
         ph_tag_r <= ph_tag;
@@ -396,10 +449,9 @@ module erh_sync_phase (
       end
 
       // loop phase and frequency, recentred and corrected by every pilot
-      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + ((ph_err_valid_e3 && !ph_hold) ? ph_err_prop : 24'd0) +
+      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) +
                   ((ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead : 24'd0);
-      ph_freq <= ph_freq + ((ph_err_valid_e3 && !ph_hold) ? ph_err_int : 24'd0) +
-                 ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0);
+      ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0);
       if (ph_track) begin
         ph_period <= (ph_period == BUFFER_LAST) ? 9'd0 : ph_period + 9'd1;
       end
@@ -413,7 +465,7 @@ module erh_sync_phase (
         ph_gear <= 1'b0;
         ph_hold <= 1'b0;
         ph_first_pilot <= 1'b0;
-      end else if (ph_err_valid_e3 && ph_gear && !ph_hold) begin
+      end else if (ph_err_apply_used && ph_gear) begin
         ph_gear_count <= ph_gear_count + 6'd1;
         if (ph_gear_count == 6'd63) begin
           ph_gear <= 1'b0;
@@ -443,11 +495,11 @@ module erh_sync_phase (
         ph_pilot_index <= ph_z_index;
         ph_pilot_data  <= {ph_z_q, ph_z_i};
         if (ph_z_index == 3'd0) begin
-          ph_gain_pilot   <= {{(GW - SW - 1) {ph_z_term_i[SW]}}, ph_z_term_i};
-          ph_gain_pilot_q <= {{(GW - SW - 1) {ph_z_term_q[SW]}}, ph_z_term_q};
+          ph_gain_pilot   <= {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
+          ph_gain_pilot_q <= {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
         end else begin
-          ph_gain_pilot   <= ph_gain_pilot + {{(GW - SW - 1) {ph_z_term_i[SW]}}, ph_z_term_i};
-          ph_gain_pilot_q <= ph_gain_pilot_q + {{(GW - SW - 1) {ph_z_term_q[SW]}}, ph_z_term_q};
+          ph_gain_pilot   <= ph_gain_pilot + {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
+          ph_gain_pilot_q <= ph_gain_pilot_q + {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
         end
         if (ph_z_index == 3'd7) begin
           ph_pilot_pending <= 1'b1;
@@ -457,7 +509,8 @@ module erh_sync_phase (
 
       case (ph_state)
         PH_IDLE: begin
-          if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS) && !ph_end_pending) begin
+          // a complete uw is always estimated and released, also when the burst has already ended
+          if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS)) begin
             if (ph_uw_done) begin
               ph_state <= PH_UW_INIT;
             end
@@ -533,6 +586,9 @@ module erh_sync_phase (
         PH_PILOT_START: begin
           ph_slope <= {{7{ph_slope_product[40]}}, ph_slope_product[40:24]};
           ph_fade_set <= ph_pilot_faded;
+          if (ph_pilot_faded) begin
+            ph_burst_fade <= 1'b1;
+          end
           ph_state <= PH_PILOT_JOB;
         end
 

@@ -253,33 +253,34 @@ module erh_sync_prepass (
   end
 
   // peak and a triangle through the centre and its neighbours
-  reg         [             1:0] pre_best;
-  reg         [             1:0] pre_centre;
-  reg signed  [ENERGY_WIDTH+1:0] pre_num;
-  reg signed  [ENERGY_WIDTH+1:0] pre_den;
-  reg         [             5:0] pre_den_log;
-  reg signed  [            17:0] pre_num_norm;
+  reg         [              1:0] pre_best;
+  reg         [              1:0] pre_centre;
+  reg signed  [ ENERGY_WIDTH+1:0] pre_num;
+  reg signed  [ ENERGY_WIDTH+1:0] pre_den;
+  reg         [              5:0] pre_den_log;
+  reg signed  [             17:0] pre_num_norm;
   // only the table index and the top product bits are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  reg         [            15:0] pre_den_norm;
-  reg signed  [            34:0] pre_product;
-  wire signed [ENERGY_WIDTH+1:0] pre_den_shifted;
+  reg         [             15:0] pre_den_norm;
+  reg signed  [             34:0] pre_product;
+  wire signed [ ENERGY_WIDTH+1:0] pre_den_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [            16:0] pre_recip_value;
+  reg         [             16:0] pre_recip_value;
 
-  wire        [ENERGY_WIDTH-1:0] pre_energy_low;
-  wire        [ENERGY_WIDTH-1:0] pre_energy_mid;
-  wire        [ENERGY_WIDTH-1:0] pre_energy_high;
-  wire        [ENERGY_WIDTH-1:0] pre_energy_floor;
-  wire        [             1:0] pre_best_low;
-  wire        [             1:0] pre_best_high;
-  wire signed [            14:0] pre_delta;
-  wire signed [            14:0] pre_delta_clipped;
-  wire        [             5:0] pre_shift_down;
-  wire        [             5:0] pre_shift_up;
-  wire signed [ENERGY_WIDTH+1:0] pre_num_shifted;
-  wire signed [            17:0] pre_num_saturated;
-  wire        [             5:0] pre_best_log;
+  wire        [ ENERGY_WIDTH-1:0] pre_energy_low;
+  wire        [ ENERGY_WIDTH-1:0] pre_energy_mid;
+  wire        [ ENERGY_WIDTH-1:0] pre_energy_high;
+  wire        [ ENERGY_WIDTH-1:0] pre_energy_floor;
+  wire        [              1:0] pre_best_low;
+  wire        [              1:0] pre_best_high;
+  wire signed [             14:0] pre_delta;
+  wire signed [             14:0] pre_delta_clipped;
+  wire        [              5:0] pre_shift_down;
+  wire        [              5:0] pre_shift_up;
+  wire signed [ENERGY_WIDTH+16:0] pre_num_wide;
+  wire signed [ENERGY_WIDTH+16:0] pre_num_shifted;
+  wire signed [             17:0] pre_num_saturated;
+  wire        [              5:0] pre_best_log;
 
   assign pre_best_low = (pre_energy[1] > pre_energy[0]) ? 2'd1 : 2'd0;
   assign pre_best_high = (pre_energy[3] > pre_energy[2]) ? 2'd3 : 2'd2;
@@ -292,11 +293,13 @@ module erh_sync_prepass (
   assign pre_shift_down = pre_den_log - 6'd15;
   assign pre_shift_up = 6'd15 - pre_den_log;
   assign pre_den_shifted = (pre_den_log > 6'd15) ? (pre_den >>> pre_shift_down) : (pre_den <<< pre_shift_up);
-  assign pre_num_shifted = (pre_den_log > 6'd15) ? (pre_num >>> pre_shift_down) : (pre_num <<< pre_shift_up);
+  // widened by the largest up shift, so a numerator far above a small divisor saturates instead of wrapping
+  assign pre_num_wide = {{15{pre_num[ENERGY_WIDTH+1]}}, pre_num};
+  assign pre_num_shifted = (pre_den_log > 6'd15) ? (pre_num_wide >>> pre_shift_down) : (pre_num_wide <<< pre_shift_up);
 
   // the numerator can exceed the divisor when the centre is not the peak, the offset is clipped later anyway
-  assign pre_num_saturated = (pre_num_shifted > 38'sd131071) ? 18'sd131071 :
-                             (pre_num_shifted < -38'sd131072) ? -18'sd131072 : pre_num_shifted[17:0];
+  assign pre_num_saturated = (pre_num_shifted > 53'sd131071) ? 18'sd131071 :
+                             (pre_num_shifted < -53'sd131072) ? -18'sd131072 : pre_num_shifted[17:0];
   assign pre_best_log = pre_leading_one({2'b00, pre_energy[pre_best]});
 
   always @(posedge clk or negedge rst_n) begin

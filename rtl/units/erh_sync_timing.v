@@ -229,10 +229,11 @@ module erh_sync_timing (
   end
 
   // four-sample window x[m-1] to x[m+2]
-  reg        [        XW-1:0] tim_win_i          [0:3];
-  reg        [        XW-1:0] tim_win_q          [0:3];
+  reg        [        XW-1:0] tim_win_i       [0:3];
+  reg        [        XW-1:0] tim_win_q       [0:3];
   reg        [           2:0] tim_win_count;
   wire                        tim_pad;
+  wire                        tim_starved;
   wire                        tim_win_shift;
   wire       [      2*XW-1:0] tim_win_in;
   reg        [          31:0] tim_win_last;
@@ -242,18 +243,31 @@ module erh_sync_timing (
   reg signed [          35:0] tim_step_adjust;
   /* verilator lint_on UNUSEDSIGNAL */
   reg        [           1:0] tim_gap;
-  reg        [           9:0] tim_credit_used;
 
-  reg                         tim_hold;
-  reg        [           8:0] tim_period;
-  wire                        tim_block_end;
-  wire       [          31:0] tim_win_need;
-  wire                        tim_win_aligned;
-  wire                        tim_interp_strobe;
-  wire       [          15:0] tim_interp_symbol;
-  wire                        tim_interp_allowed;
-  wire                        tim_interp_issue;
-  wire       [FRAC_WIDTH+1:0] tim_frac_next;
+  // corrections wait until the symbol three later, so the loop lag is counted in symbols
+  localparam W_QUEUE_DEPTH = 3;
+  localparam [15:0] W_LAG = 16'd3;
+  reg signed  [          19:0] tim_w_queue        [0:W_QUEUE_DEPTH-1];
+  reg         [           1:0] tim_w_count;
+  wire                         tim_w_push;
+  wire                         tim_w_pop;
+  wire                         tim_w_due;
+  wire signed [          19:0] tim_w_new;
+  wire signed [          35:0] tim_w_head;
+  wire        [           1:0] tim_w_slot;
+  wire        [FRAC_WIDTH+1:0] tim_w_now;
+  reg         [           9:0] tim_credit_used;
+
+  reg                          tim_hold;
+  reg         [           8:0] tim_period;
+  wire                         tim_block_end;
+  wire        [          31:0] tim_win_need;
+  wire                         tim_win_aligned;
+  wire                         tim_interp_strobe;
+  wire        [          15:0] tim_interp_symbol;
+  wire                         tim_interp_allowed;
+  wire                         tim_interp_issue;
+  wire        [FRAC_WIDTH+1:0] tim_frac_next;
 
   assign tim_win_need = tim_base + 32'd2 - tim_win_last;
   assign tim_win_aligned = (tim_win_count == 3'd4) && (tim_win_need == 32'd0);
@@ -264,12 +278,12 @@ module erh_sync_timing (
   assign tim_interp_allowed = !tim_interp_strobe || ((tim_credit_used < SYMBOL_BUFFER_DEPTH) && !tim_hold);
   assign tim_interp_issue = (tim_state == TIM_RUN) && (tim_interp_count != tim_interp_total) &&
                             tim_win_aligned && (tim_gap == 2'd0) && tim_interp_allowed;
-  assign tim_frac_next = {2'b00, tim_frac} + {2'b01, {FRAC_WIDTH{1'b0}}} + tim_step_adjust[FRAC_WIDTH+1:0];
+  assign tim_frac_next = {2'b00, tim_frac} + {2'b01, {FRAC_WIDTH{1'b0}}} + tim_w_now;
 
-  // once every sample that exists has been fetched the window is filled with zeros, so the burst can finish
-  assign tim_pad = (tim_state == TIM_RUN) && tim_fetch_room[31] && (tim_fetch_inflight == 5'd0) &&
-                   (tim_fifo_level == 5'd0) && (tim_interp_count != tim_interp_total) &&
-                   ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  // with every existing sample fetched, a complete burst pads the window with zeros and a truncated one ends
+  assign tim_starved = tim_fetch_room[31] && (tim_fetch_inflight == 5'd0) && (tim_fifo_level == 5'd0) &&
+                       ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  assign tim_pad = (tim_state == TIM_RUN) && tim_starved && !tim_truncated && (tim_interp_count != tim_interp_total);
   assign tim_win_shift = tim_fifo_pop | tim_pad;
   assign tim_win_in = tim_pad ? {(2 * XW) {1'b0}} : tim_fifo_head;
 
@@ -346,6 +360,7 @@ module erh_sync_timing (
   wire signed [               35:0] tim_ted_fine;
   wire signed [               35:0] tim_integral_next;
   wire signed [               35:0] tim_adjust_next;
+
   wire        [                4:0] tim_kp_shift;
   wire        [                4:0] tim_ki_shift;
 
@@ -364,6 +379,41 @@ module erh_sync_timing (
   assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};
   assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift);
   assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + tim_integral;
+
+  assign tim_w_new = (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT[19:0] :
+                     (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT[19:0] : tim_adjust_next[19:0];
+  assign tim_w_push = tim_ted_valid_g3;
+  // the select comes from the interpolant count alone, to keep the issue decision out of the step adder
+  assign tim_w_due = tim_interp_strobe && (tim_interp_symbol > W_LAG);
+  assign tim_w_pop = tim_interp_issue && tim_w_due;
+  assign tim_w_head = {{16{tim_w_queue[0][19]}}, tim_w_queue[0]};
+  assign tim_w_now = tim_w_due ? tim_w_head[FRAC_WIDTH+1:0] : tim_step_adjust[FRAC_WIDTH+1:0];
+  assign tim_w_slot = tim_w_count - {1'b0, tim_w_pop};
+
+  integer w_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_w_count <= 2'd0;
+      for (w_index = 0; w_index < W_QUEUE_DEPTH; w_index = w_index + 1) begin
+        tim_w_queue[w_index] <= 20'sd0;
+      end
+    end else if (tim_start) begin
+      tim_w_count <= 2'd0;
+    end else begin
+      if (tim_w_pop) begin
+        tim_w_queue[0] <= tim_w_queue[1];
+        tim_w_queue[1] <= tim_w_queue[2];
+      end
+      if (tim_w_push) begin
+        case (tim_w_slot)
+          2'd0: tim_w_queue[0] <= tim_w_new;
+          2'd1: tim_w_queue[1] <= tim_w_new;
+          default: tim_w_queue[2] <= tim_w_new;
+        endcase
+      end
+      tim_w_count <= tim_w_count + {1'b0, tim_w_push} - {1'b0, tim_w_pop};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,8 +438,9 @@ module erh_sync_timing (
         if (tim_ted_valid_g3) begin
           tim_integral <= (tim_integral_next > STEP_LIMIT) ? STEP_LIMIT :
                           (tim_integral_next < -STEP_LIMIT) ? -STEP_LIMIT : tim_integral_next;
-          tim_step_adjust <= (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT :
-                             (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT : tim_adjust_next;
+        end
+        if (tim_w_pop) begin
+          tim_step_adjust <= tim_w_head;
         end
       end
     end
@@ -536,8 +587,8 @@ module erh_sync_timing (
           end
         end
         TIM_RUN: begin
-          // a truncated burst ends at once, its last samples may depend on the next capture
-          if (tim_truncated) begin
+          // a truncated burst runs on the samples before its capture end and stops at the first one it lacks
+          if (tim_truncated && tim_starved) begin
             tim_abort_pending <= 1'b1;
             tim_state <= TIM_END;
           end else if (tim_interp_count == tim_interp_total) begin

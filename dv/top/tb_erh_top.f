@@ -7,5 +7,8 @@ dv/common/erh_tb_pkg.sv
 dv/common/erh_bfm_pkg.sv
 dv/common/erh_axis_sink.sv
 dv/checkers/erh_top_checker.sv
+dv/checkers/erh_ingest_checker.sv
+dv/checkers/erh_out_checker.sv
 dv/checkers/erh_cover.sv
+dv/top/erh_llr_probe.sv
 dv/top/tb_erh_top.sv

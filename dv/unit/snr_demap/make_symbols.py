@@ -27,6 +27,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
 from model.erh_model import air  # noqa: E402
+from model.erh_model import detect, sync, tx  # noqa: E402
 from model.erh_model import snr_demap as model  # noqa: E402
 
 SCENARIOS = {
@@ -35,6 +36,9 @@ SCENARIOS = {
     "16apsk": dict(modcods=(9, 10, 11), abort_kind=model.SYM_PILOT),
 }
 SIZES = (256, 320, 512, 768, 1024)
+# symbols from the synchronizer model: (modcod, k, Es/N0 in dB), offsets and timing random
+SYNC_PLAN = ((0, 1024, -1.0), (1, 1024, 3.0), (4, 512, 6.0), (6, 512, 6.0), (8, 256, 12.0), (10, 1024, 10.0),
+             (11, 512, 14.0), (0, 2048, 2.0), (9, 320, 8.0), (5, 1024, 4.0))
 DEFAULT_RING_RATIO = 91
 DEFAULT_FADE_LEVEL = 64
 
@@ -122,8 +126,55 @@ def abort_point(kinds, kind):
     return int(positions[len(positions) // 2])
 
 
+def sync_burst(rng, modcod, k, esn0_db, seed):
+    """One burst from the transmitter through the matched filter and the synchronizer model."""
+    freq = float(rng.uniform(-0.03, 0.03))
+    timing = float(rng.uniform(0.0, 1.0))
+    phase = float(rng.uniform(-math.pi, math.pi))
+    i, q, truth = tx.make_burst(modcod, k, esn0_db, seed, freq, timing, phase,
+                                ring_ratio=DEFAULT_RING_RATIO / 32)
+    xi = detect.matched_filter(i)
+    xq = detect.matched_filter(q)
+    t0 = int(np.floor(truth["uw_start_sample"]))
+    # arg D from the UW segment products, rounded to 4,096 a turn
+    uw = np.array([complex(a, b) for a, b in sync.UW])
+    taken = (xi[t0 + 2 * np.arange(air.UW_SYMBOLS)] + 1j * xq[t0 + 2 * np.arange(air.UW_SYMBOLS)]) * np.conj(uw)
+    segments = taken.reshape(16, 4).sum(axis=1)
+    arg_d = int(round(np.angle(np.sum(segments[1:] * np.conj(segments[:-1]))) / (2 * np.pi) * 4096)) % 4096
+    result = sync.run_burst(xi, xq, t0, arg_d, modcod, truth["burst_length"], sync.Config())
+    kinds = np.array([s[0] for s in result.symbols])
+    values_i = np.array([s[1] for s in result.symbols])
+    values_q = np.array([s[2] for s in result.symbols])
+    fade = np.zeros(len(kinds), dtype=np.int64)
+    if result.fade:
+        # the bit rises with the pilot block of the first faded pilot
+        faded = next(n for n, (_, _, bad) in enumerate(result.residuals) if bad)
+        fade[air.UW_SYMBOLS + faded * (air.PILOT_SYMBOLS + air.PILOT_PERIOD):] = 1
+    coded = np.array([int(c) for c in truth["coded_bits"]], dtype=np.int8)
+    desc = sync.descriptor(int(rng.integers(0, 64)), modcod, truth["size_index"], int(rng.integers(0, 3)),
+                           result.freq, result.offset, False)
+    spec = dict(modcod=modcod, k=k, esn0_db=esn0_db, freq=freq, timing=timing, phase=phase)
+    return spec, kinds, values_i, values_q, fade, desc, coded
+
+
+def build_sync(seed):
+    rng = np.random.default_rng(seed)
+    operations = []
+    bursts = []
+    for index, (modcod, k, esn0_db) in enumerate(SYNC_PLAN):
+        spec, kinds, xi, xq, fade, desc, coded = sync_burst(rng, modcod, k, esn0_db, seed * 100 + index)
+        for n in range(len(kinds)):
+            operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
+                               desc | (int(fade[n]) << model.DESC_FADE_BIT)))
+        bursts.append(dict(spec=spec, kinds=kinds, xi=xi, xq=xq, desc=desc, sync_fade=fade,
+                           ring_ratio=DEFAULT_RING_RATIO, fade_level=DEFAULT_FADE_LEVEL, aborted=False, coded=coded))
+    return operations, bursts
+
+
 def build(scenario, seed):
     """The stimulus as a list of operations and the bursts behind it."""
+    if scenario == "sync":
+        return build_sync(seed)
     rng = np.random.default_rng(seed)
     operations = []
     bursts = []
@@ -246,7 +297,7 @@ def write_stimulus(path, operations):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", choices=sorted(SCENARIOS), required=True)
+    parser.add_argument("--scenario", choices=sorted(SCENARIOS) + ["sync"], required=True)
     parser.add_argument("--llr-width", type=int, choices=(5, 6, 7), default=6)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)

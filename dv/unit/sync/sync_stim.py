@@ -165,12 +165,35 @@ def phase_limit(modcod, esn0):
     return 300 if modcod <= 8 else 500
 
 
+MODEL_SCENARIOS = {
+    # QPSK 1/3 and 1/2 at K = 1,024 and 6,144, Es/N0 3 and -1 dB, offsets at the +-3 % ends and random
+    "model_qpsk13": [(0, 1024, 3.0, 0.03), (0, 6144, 3.0, None), (0, 1024, -1.0, -0.03), (0, 6144, -1.0, None)],
+    "model_qpsk12": [(1, 1024, 3.0, -0.03), (1, 6144, 3.0, 0.03), (1, 1024, -1.0, None), (1, 6144, -1.0, None)],
+    "model_8psk": [(5, 1024, 10.0, 0.03), (6, 2048, 3.0, None), (7, 512, 10.0, -0.03), (8, 1024, 3.0, None)],
+    "model_16apsk": [(9, 1024, 10.0, -0.03), (10, 6144, 10.0, None), (11, 512, 3.0, 0.03), (10, 1024, 3.0, None)],
+}
+
+
 def plan(scenario, rng):
-    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade, tail_end).
+    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade, tail_end[, freq]).
 
     tail_end, when not None, is (offset, pause): the capture ends at the rounded UW start plus
-    B + 15 + offset and the input stays silent for pause clocks after it.
+    B + 15 + offset and the input stays silent for pause clocks after it, or (offset, pause, "uw")
+    for a capture end at the rounded UW start plus offset. freq, when given and not None, replaces
+    the random offset in cycles per symbol.
     """
+    if scenario == "cut":
+        # captures that end inside the pre-pass span, inside the UW and after it
+        return [(1, 256, 10.0, True, False, 16, False, None),
+                (0, 256, 10.0, True, False, 16, False, (100, 2000, "uw")),
+                (1, 256, 10.0, True, False, 16, False, (139, 0, "uw")),
+                (1, 256, 10.0, True, False, 16, False, (140, 2000, "uw")),
+                (1, 256, 10.0, True, False, 16, False, (500, 0, "uw")),
+                (1, 256, 10.0, True, False, 16, False, (600, 2000, "uw")),
+                (6, 512, 10.0, True, False, 16, False, None)]
+    if scenario in MODEL_SCENARIOS:
+        return [(modcod, k, esn0, True, False, 0, False, None, freq)
+                for modcod, k, esn0, freq in MODEL_SCENARIOS[scenario]]
     if scenario == "tail":
         return [(1, 256, 10.0, True, False, 16, False, (-1, TAIL_PAUSE)),
                 (1, 256, 10.0, True, False, 16, False, (0, TAIL_PAUSE)),
@@ -200,7 +223,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", default="unit", choices=["unit", "long", "lowsnr", "tail"])
+    parser.add_argument("--scenario", default="unit",
+                        choices=["unit", "long", "lowsnr", "tail", "cut"] + list(MODEL_SCENARIOS))
     parser.add_argument("--tx-module", default="model.erh_model.tx")
     options = parser.parse_args()
 
@@ -218,9 +242,11 @@ def main():
     pauses = {}
     with tempfile.TemporaryDirectory() as scratch:
         work = pathlib.Path(scratch)
-        for index, (modcod, k, esn0, bank_ok, truncate, gap, fade, tail_end) in enumerate(
-                plan(options.scenario, rng)):
+        for index, burst in enumerate(plan(options.scenario, rng)):
+            modcod, k, esn0, bank_ok, truncate, gap, fade, tail_end = burst[:8]
             freq = float(rng.uniform(-0.03, 0.03))
+            if len(burst) > 8 and burst[8] is not None:
+                freq = burst[8]
             timing = float(rng.uniform(0.0, 1.0))
             if tail_end is not None:
                 # well away from half a sample, so that the rounded start is not in doubt
@@ -247,8 +273,10 @@ def main():
             if truncate:
                 last_flags[position + GUARD_SAMPLES // 2 + burst_len // 2] = True
             if tail_end is not None:
-                end_offset, pause_clocks = tail_end
-                capture_end = int(np.floor(true_start + 0.5)) + burst_len + FILTER_TAIL - 1 + end_offset
+                end_offset, pause_clocks = tail_end[:2]
+                capture_end = int(np.floor(true_start + 0.5)) + end_offset
+                if len(tail_end) < 3:
+                    capture_end += burst_len + FILTER_TAIL - 1
                 truncate = capture_end < int(np.floor(true_start + 0.5)) + burst_len + FILTER_TAIL - 1
                 last_flags[capture_end] = True
                 if pause_clocks:

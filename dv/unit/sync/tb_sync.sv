@@ -132,6 +132,26 @@ module tb_sync;
 
   int errors = 0;
   string stim_dir;
+  string dump_path;
+  int dump_fd = 0;
+
+  // model's expected stream, one block per detection
+  localparam int MISMATCH_LINES = 3;
+  string expect_path;
+  bit expect_loaded = 0;
+  bit truth_report = 0;
+  int e_dropped[MAX_BURSTS];
+  int e_truncated[MAX_BURSTS];
+  int e_count[MAX_BURSTS];
+  int e_first[MAX_BURSTS];
+  logic [65:0] e_desc[MAX_BURSTS];
+  int e_kind[MAX_SYMS];
+  int e_i[MAX_SYMS];
+  int e_q[MAX_SYMS];
+  int model_compared = 0;
+  int model_equal = 0;
+  int model_cases = 0;
+  int burst_mismatches[MAX_BURSTS];
 
   // stop at the first mismatch, the simulators differ in what $error does next
   task automatic fail(input string message);
@@ -143,6 +163,15 @@ module tb_sync;
     $display("TEST FAILED");
     $error("%s", message);
     $finish;
+  endtask
+
+  // a check against the transmitted truth, only reported where the model comparison decides
+  int truth_misses = 0;
+  task automatic truth_fail(input string message);
+    if (truth_report) begin
+      truth_misses++;
+      $display("truth: %s", message);
+    end else fail(message);
   endtask
 
   task automatic load();
@@ -240,6 +269,94 @@ module tb_sync;
     $display("loaded %0d samples, %0d bursts, %0d symbols", sample_count, burst_count, total_syms);
   endtask
 
+  task automatic load_expected();
+    int fd;
+    int count;
+    int a, b, c, d;
+    logic [65:0] desc;
+    int total;
+    fd = $fopen(expect_path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED");
+      $error("cannot open the expected-output file");
+      $finish;
+    end
+    total = 0;
+    for (int burst = 0; burst < burst_count; burst++) begin
+      count = $fscanf(fd, "%d %d %d %d %h\n", a, b, c, d, desc);
+      if (count != 5 || a != burst || total + d > MAX_SYMS) begin
+        $display("TEST FAILED");
+        $error("expected-output header of burst %0d unreadable", burst);
+        $finish;
+      end
+      e_dropped[burst] = b;
+      e_truncated[burst] = c;
+      e_count[burst] = d;
+      e_first[burst] = total;
+      e_desc[burst] = desc;
+      for (int n = 0; n < d; n++) begin
+        count = $fscanf(fd, "%d %d %d\n", a, b, c);
+        if (count != 3) begin
+          $display("TEST FAILED");
+          $error("expected-output symbol %0d of burst %0d unreadable", n, burst);
+          $finish;
+        end
+        e_kind[total] = a;
+        e_i[total] = b;
+        e_q[total] = c;
+        total++;
+      end
+      if ((e_dropped[burst] != 0) != (b_bank_ok[burst] == 0) || e_truncated[burst] != b_truncated[burst])
+        fail($sformatf("burst %0d: model and stimulus disagree on drop or truncation", burst));
+    end
+    $fclose(fd);
+    expect_loaded = 1;
+    $display("loaded the model's %0d symbols", total);
+  endtask
+
+  task automatic model_case(input int burst, input string message);
+    model_cases++;
+    burst_mismatches[burst]++;
+    if (burst_mismatches[burst] <= MISMATCH_LINES) $display("model mismatch: burst %0d %s", burst, message);
+  endtask
+
+  // one released symbol against the model, and the descriptor on the first and last
+  task automatic compare_symbol(input int burst, input int index);
+    int at;
+    int seen_i;
+    int seen_q;
+    bit same;
+    logic [65:0] mask;
+    if (index >= e_count[burst]) begin
+      model_case(burst, $sformatf("symbol %0d: the model has %0d symbols", index, e_count[burst]));
+      return;
+    end
+    at = e_first[burst] + index;
+    seen_i = int'($signed(sync_sym_i));
+    seen_q = int'($signed(sync_sym_q));
+    same = sync_sym_kind == 2'(e_kind[at]) && seen_i == e_i[at] && seen_q == e_q[at];
+    model_compared++;
+    if (same) model_equal++;
+    else
+      model_case(burst, $sformatf(
+                 "symbol %0d: kind %0d (%0d, %0d), model kind %0d (%0d, %0d)",
+                 index,
+                 sync_sym_kind,
+                 seen_i,
+                 seen_q,
+                 e_kind[at],
+                 e_i[at],
+                 e_q[at]
+                 ));
+    // the fade bit may rise a job early, it is final on the last symbol
+    mask = '1;
+    if (!sync_sym_last) mask[ERH_DESC_FADE_BIT] = 1'b0;
+    if (index == 0 || sync_sym_last) begin
+      if ((sync_desc & mask) != (e_desc[burst] & mask))
+        model_case(burst, $sformatf("symbol %0d: descriptor %017h, model %017h", index, sync_desc, e_desc[burst]));
+    end
+  endtask
+
   // LLR bank answers, one clock after each request
   int requests = 0;
   always @(posedge clk) begin
@@ -287,7 +404,7 @@ module tb_sync;
     end
     amp = amp_num / amp_den;
     if (amp <= 0.0) begin
-      fail($sformatf("burst %0d: UW does not correlate", b));
+      truth_fail($sformatf("burst %0d: UW does not correlate", b));
       return;
     end
     err_power = 0.0;
@@ -318,8 +435,8 @@ module tb_sync;
         if (window_phase > worst_window) worst_window = window_phase;
         if (-window_phase > worst_window) worst_window = -window_phase;
         if (window_phase * 1000.0 > b_phase_limit[b] || -window_phase * 1000.0 > b_phase_limit[b])
-          fail($sformatf(
-               "burst %0d: phase error %f rad over the %0d symbols up to %0d", b, window_phase, PHASE_WINDOW, n));
+          truth_fail($sformatf(
+                     "burst %0d: phase error %f rad over the %0d symbols up to %0d", b, window_phase, PHASE_WINDOW, n));
         window_re = 0.0;
         window_im = 0.0;
         window_count = 0;
@@ -345,13 +462,37 @@ module tb_sync;
         "burst %0d: modcod %0d, %0d symbols, MER %0.2f dB, %0d of %0d payload decisions wrong, rms phase %0.3f rad, freq %0d (true %0d), timing %0d (true %0d)",
         b, b_modcod[b], b_symbols[b], mer, errors_sym, payload, $sqrt(rms_sum / b_symbols[b]), freq_est, b_freq[b],
         timing_est, b_offset[b]);
-    if (mer * 100.0 < b_mer_limit[b]) fail($sformatf("burst %0d: MER %f dB", b, mer));
-    if (errors_sym * 1000 > payload * b_ser_limit[b]) fail($sformatf("burst %0d: %0d wrong decisions", b, errors_sym));
+    if (mer * 100.0 < b_mer_limit[b]) truth_fail($sformatf("burst %0d: MER %f dB", b, mer));
+    if (errors_sym * 1000 > payload * b_ser_limit[b])
+      truth_fail($sformatf("burst %0d: %0d wrong decisions", b, errors_sym));
     if (freq_est - b_freq[b] > FREQ_TOLERANCE || b_freq[b] - freq_est > FREQ_TOLERANCE)
-      fail($sformatf("burst %0d: frequency %0d, true %0d", b, freq_est, b_freq[b]));
+      truth_fail($sformatf("burst %0d: frequency %0d, true %0d", b, freq_est, b_freq[b]));
     if (timing_est - b_offset[b] > TIMING_TOLERANCE || b_offset[b] - timing_est > TIMING_TOLERANCE)
-      fail($sformatf("burst %0d: timing %0d, true %0d", b, timing_est, b_offset[b]));
+      truth_fail($sformatf("burst %0d: timing %0d, true %0d", b, timing_est, b_offset[b]));
   endtask
+
+  // every output event for the model comparison
+  always @(posedge clk) begin
+    if (rst_n && dump_fd != 0) begin
+      if (sync_drop_valid) $fdisplay(dump_fd, "drop %0d", sync_drop_slot);
+      if (sync_sym_valid)
+        $fdisplay(
+            dump_fd,
+            "sym %0d %0d %0d %0d %0d %017h",
+            sync_sym_kind,
+            $signed(
+                sync_sym_i
+            ),
+            $signed(
+                sync_sym_q
+            ),
+            sync_sym_first,
+            sync_sym_last,
+            sync_desc
+        );
+      if (sync_sym_abort) $fdisplay(dump_fd, "abort %017h", sync_desc);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -396,12 +537,14 @@ module tb_sync;
             fail($sformatf("burst %0d: descriptor fields", current));
           rx_re[position] = $signed(sync_sym_i);
           rx_im[position] = $signed(sync_sym_q);
+          if (expect_loaded) compare_symbol(current, position);
           position++;
           if (sync_sym_last) begin
             if (b_truncated[current] != 0) fail($sformatf("burst %0d: completed, expected an abort", current));
             if (sync_desc[ERH_DESC_FADE_BIT] != (b_fade[current] != 0))
-              fail($sformatf(
-                   "burst %0d: fade flag %0d, expected %0d", current, sync_desc[ERH_DESC_FADE_BIT], b_fade[current]));
+              truth_fail(
+                  $sformatf(
+                  "burst %0d: fade flag %0d, expected %0d", current, sync_desc[ERH_DESC_FADE_BIT], b_fade[current]));
             check_burst(current);
             resolved[current] = 1;
             current++;
@@ -415,6 +558,9 @@ module tb_sync;
           fail($sformatf("unexpected abort at burst %0d", current));
         else begin
           if (sync_desc[ERH_DESC_SLOT_LSB+:6] != 6'(b_slot[current])) fail("abort descriptor slot");
+          if (expect_loaded && (sync_desc[ERH_DESC_FREQ_LSB-1:0] != e_desc[current][ERH_DESC_FREQ_LSB-1:0] ||
+                                sync_desc[ERH_DESC_TIMING_LSB+:16] != e_desc[current][ERH_DESC_TIMING_LSB+:16]))
+            model_case(current, $sformatf("abort descriptor %017h, model %017h", sync_desc, e_desc[current]));
           if (position == 0 && !marker_seen) fail($sformatf("burst %0d: abort without a first symbol", current));
           $display("burst %0d: aborted as expected after %0d symbols%s", current, position,
                    marker_seen ? " and the zero payload lead" : "");
@@ -430,6 +576,17 @@ module tb_sync;
   // input and matched-filter driver, each filtered sample follows the input sample it needs last
   int next_release = 0;
   int worst_end = -1;
+  // +gap_seed= draws the input gaps from its own sequence, +gap_max= makes them up to that many clocks
+  bit own_gaps = 0;
+  int unsigned gap_state = 0;
+  int gap_max = 1;
+
+  function automatic int next_gap();
+    if (!own_gaps) return ($urandom % 4 == 0) ? 1 : 0;
+    gap_state = gap_state * 1103515245 + 12345;
+    if (((gap_state >> 16) & 3) != 0) return 0;
+    return 1 + int'((gap_state >> 18) % int'(gap_max));
+  endfunction
 
   task automatic drive();
     int gap;
@@ -465,7 +622,7 @@ module tb_sync;
       end
       @(posedge clk);
       det_burst_valid <= 1'b0;
-      gap = ($urandom % 4 == 0) ? 1 : 0;
+      gap = next_gap();
       repeat (gap) @(posedge clk);
       if (mf_pause[k] != 0) capture_pause(k, mf_pause[k]);
     end
@@ -533,7 +690,16 @@ module tb_sync;
     cfg_fade_level  = 8'd64;
     void'($value$plusargs("sync_timing=%h", cfg_sync_timing));
     void'($value$plusargs("sync_phase=%h", cfg_sync_phase));
+    own_gaps = $value$plusargs("gap_seed=%d", gap_state);
+    void'($value$plusargs("gap_max=%d", gap_max));
+    if (gap_max < 1) gap_max = 1;
     load();
+    truth_report = $test$plusargs("truth_report");
+    if ($value$plusargs("expect=%s", expect_path)) load_expected();
+    if ($value$plusargs("dump=%s", dump_path)) begin
+      dump_fd = $fopen(dump_path, "w");
+      if (dump_fd == 0) fail("cannot open the dump file");
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -546,6 +712,17 @@ module tb_sync;
              worst_start);
     $display("worst phase error over %0d symbols %0.3f rad", PHASE_WINDOW, worst_window);
     if (worst_end >= 0) $display("worst end after a silent capture end %0d clocks", worst_end);
+    if (dump_fd != 0) $fclose(dump_fd);
+    if (truth_report) $display("%0d checks against the transmitted truth missed, reported only", truth_misses);
+    if (expect_loaded) begin
+      $display("model comparison: %0d of %0d symbols equal, %0d mismatches", model_equal, model_compared, model_cases);
+      for (int b = 0; b < burst_count; b++) begin
+        if (burst_mismatches[b] != 0)
+          $display("model comparison: burst %0d has %0d mismatches", b, burst_mismatches[b]);
+      end
+      if (model_compared == 0) fail("no symbol compared with the model");
+      if (model_cases != 0) fail("released symbols differ from the model");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -1,0 +1,173 @@
+module erh_llr_probe #(
+    parameter int LLR_WIDTH = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ing_valid,
+    input logic [             11:0] ing_i,
+    input logic [             11:0] ing_q,
+    input logic [             31:0] ing_time,
+    input logic                     ing_last,
+    input logic                     det_mf_valid,
+    input logic [             11:0] det_mf_i,
+    input logic [             11:0] det_mf_q,
+    input logic [             31:0] det_mf_time,
+    input logic                     det_burst_valid,
+    input logic [              5:0] det_burst_slot,
+    input logic [             31:0] det_burst_uw_time,
+    input logic [             11:0] det_burst_phase,
+    input logic [              3:0] det_burst_modcod,
+    input logic [              4:0] det_burst_size,
+    input logic [             15:0] det_burst_len,
+    input logic                     llr_bank_ack,
+    input logic                     llr_bank_ok,
+    input logic [              1:0] llr_bank_id,
+    input logic                     sync_drop_valid,
+    input logic [              5:0] sync_drop_slot,
+    input logic                     sync_sym_valid,
+    input logic [             11:0] sync_sym_i,
+    input logic [             11:0] sync_sym_q,
+    input logic [              1:0] sync_sym_kind,
+    input logic                     sync_sym_first,
+    input logic                     sync_sym_last,
+    input logic                     sync_sym_abort,
+    input logic [             65:0] sync_desc,
+    input logic                     demap_llr_valid,
+    input logic [4*LLR_WIDTH - 1:0] demap_llr_data,
+    input logic [              2:0] demap_llr_count,
+    input logic                     demap_llr_first,
+    input logic                     demap_llr_last,
+    input logic                     demap_llr_abort,
+    input logic [             65:0] demap_desc,
+    input logic [             15:0] cfg_sync_timing,
+    input logic [             15:0] cfg_sync_phase,
+    input logic [              7:0] cfg_fade_level,
+    input logic [              7:0] cfg_ring_ratio
+);
+
+  // +llr_probe=FOLDER dumps the unit interfaces there and runs the model chain on them at the end
+  string folder;
+  int dump = 0;
+
+  initial begin
+    if ($value$plusargs("llr_probe=%s", folder)) begin
+      dump = $fopen({folder, "/probe.txt"}, "w");
+      if (dump == 0) $display("TEST FAILED: cannot open %s/probe.txt", folder);
+      else $fdisplay(dump, "width %0d", LLR_WIDTH);
+    end
+  end
+
+  function automatic int llr_at(int index);
+    return int'($signed(demap_llr_data[index*LLR_WIDTH+:LLR_WIDTH]));
+  endfunction
+
+  always @(posedge clk) begin
+    if (dump != 0 && rst_n) begin
+      if (ing_valid) $fdisplay(dump, "ing %0d %0d %0d %0d", ing_time, $signed(ing_i), $signed(ing_q), ing_last);
+      if (det_mf_valid) $fdisplay(dump, "mf %0d %0d %0d", det_mf_time, $signed(det_mf_i), $signed(det_mf_q));
+      if (det_burst_valid) begin
+        $fdisplay(dump, "cfg %0d %0d %0d %0d", cfg_sync_timing, cfg_sync_phase, cfg_fade_level, cfg_ring_ratio);
+        $fdisplay(dump, "det %0d %0d %0d %0d %0d %0d", det_burst_slot, det_burst_uw_time, det_burst_phase,
+                  det_burst_modcod, det_burst_size, det_burst_len);
+      end
+      if (llr_bank_ack) $fdisplay(dump, "bank %0d %0d", llr_bank_ok, llr_bank_id);
+      if (sync_drop_valid) $fdisplay(dump, "drop %0d", sync_drop_slot);
+      if (sync_sym_valid)
+        $fdisplay(
+            dump,
+            "sym %0d %0d %0d %0d %0d %017h",
+            sync_sym_kind,
+            $signed(
+                sync_sym_i
+            ),
+            $signed(
+                sync_sym_q
+            ),
+            sync_sym_first,
+            sync_sym_last,
+            sync_desc
+        );
+      if (sync_sym_abort) $fdisplay(dump, "abort %017h", sync_desc);
+      if (demap_llr_valid)
+        $fdisplay(
+            dump,
+            "llr %0d %0d %0d %0d %0d %0d %0d %017h",
+            demap_llr_count,
+            demap_llr_first,
+            demap_llr_last,
+            llr_at(
+                0
+            ),
+            llr_at(
+                1
+            ),
+            llr_at(
+                2
+            ),
+            llr_at(
+                3
+            ),
+            demap_desc
+        );
+      if (demap_llr_abort) $fdisplay(dump, "llr_abort %017h", demap_desc);
+    end
+  end
+
+  // the comparison runs when the simulation ends, so that the test's own verdict line is followed by this one
+  final begin
+    int status;
+    if (dump != 0) begin
+      $fclose(dump);
+      status = $system({"python3 dv/top/llr_chain.py --probe ", folder, "/probe.txt"});
+      if (status != 0) $display("TEST FAILED: LLRs differ from the model chain, see %s", folder);
+    end
+  end
+
+endmodule
+
+bind erh_top erh_llr_probe #(
+    .LLR_WIDTH(LLR_WIDTH)
+) u_llr_probe (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .ing_valid        (ing_valid),
+    .ing_i            (ing_i),
+    .ing_q            (ing_q),
+    .ing_time         (ing_time),
+    .ing_last         (ing_last),
+    .det_mf_valid     (det_mf_valid),
+    .det_mf_i         (det_mf_i),
+    .det_mf_q         (det_mf_q),
+    .det_mf_time      (det_mf_time),
+    .det_burst_valid  (det_burst_valid),
+    .det_burst_slot   (det_burst_slot),
+    .det_burst_uw_time(det_burst_uw_time),
+    .det_burst_phase  (det_burst_phase),
+    .det_burst_modcod (det_burst_modcod),
+    .det_burst_size   (det_burst_size),
+    .det_burst_len    (det_burst_len),
+    .llr_bank_ack     (llr_bank_ack),
+    .llr_bank_ok      (llr_bank_ok),
+    .llr_bank_id      (llr_bank_id),
+    .sync_drop_valid  (sync_drop_valid),
+    .sync_drop_slot   (sync_drop_slot),
+    .sync_sym_valid   (sync_sym_valid),
+    .sync_sym_i       (sync_sym_i),
+    .sync_sym_q       (sync_sym_q),
+    .sync_sym_kind    (sync_sym_kind),
+    .sync_sym_first   (sync_sym_first),
+    .sync_sym_last    (sync_sym_last),
+    .sync_sym_abort   (sync_sym_abort),
+    .sync_desc        (sync_desc),
+    .demap_llr_valid  (demap_llr_valid),
+    .demap_llr_data   (demap_llr_data),
+    .demap_llr_count  (demap_llr_count),
+    .demap_llr_first  (demap_llr_first),
+    .demap_llr_last   (demap_llr_last),
+    .demap_llr_abort  (demap_llr_abort),
+    .demap_desc       (demap_desc),
+    .cfg_sync_timing  (cfg_sync_timing),
+    .cfg_sync_phase   (cfg_sync_phase),
+    .cfg_fade_level   (cfg_fade_level),
+    .cfg_ring_ratio   (cfg_ring_ratio)
+);

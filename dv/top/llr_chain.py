@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Run the model chain on the samples that erh_llr_probe saw enter the detector and require equal LLRs.
+
+The samples go through the matched-filter, synchronizer, SNR and demapper models. The
+detections, the bank answers and the two clock-level freedoms of the synchronizer (the
+symbols released before an abort and the fade bit before the last symbol) are taken from the
+unit, everything else from the model.
+"""
+
+import argparse
+import importlib.util
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
+
+from model.erh_model import detect, sync  # noqa: E402
+import make_symbols  # noqa: E402
+
+# both unit folders hold a compare_model.py, so the synchronizer's is loaded by path
+_spec = importlib.util.spec_from_file_location("sync_compare", ROOT / "dv" / "unit" / "sync" / "compare_model.py")
+sync_compare = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(sync_compare)
+
+
+def read_probe(path):
+    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, events=[], llr=[])
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        kind, values = words[0], words[1:]
+        try:
+            if kind == "width":
+                probe["width"] = int(values[0])
+            elif kind == "ing":
+                t, i, q, last = (int(v) for v in values)
+                probe["ing"][t] = (i, q, last)
+            elif kind == "mf":
+                probe["mf"].append(tuple(int(v) for v in values))
+            elif kind == "cfg":
+                probe["config"] = tuple(int(v) for v in values)
+            elif kind == "det":
+                slot, uw_time, phase, modcod, size, length = (int(v) for v in values)
+                probe["detections"].append(sync.Detection(release=0, slot=slot, t0=uw_time, arg_d=phase,
+                                                          modcod=modcod, size=size, burst_len=length,
+                                                          bank_ok=True))
+            elif kind == "bank":
+                probe["banks"].append((int(values[0]), int(values[1])))
+            elif kind == "drop":
+                probe["events"].append(("drop", int(values[0]), None))
+            elif kind == "sym":
+                probe["events"].append(("sym", [int(v) for v in values[:5]], int(values[5], 16)))
+            elif kind == "abort":
+                probe["events"].append(("abort", None, int(values[0], 16)))
+            elif kind == "llr":
+                probe["llr"].append(("0", [int(v) for v in values[:7]], int(values[7], 16)))
+            elif kind == "llr_abort":
+                probe["llr"].append(("1", None, int(values[0], 16)))
+            else:
+                raise ValueError(kind)
+        except (ValueError, IndexError):
+            sys.exit(f"{path}:{number}: unparsed probe line: {line}")
+    return probe
+
+
+def capture(probe):
+    """Input samples by time, with zeros where the probe saw none."""
+    times = sorted(probe["ing"])
+    if not times or times[0] != 0 or times[-1] != len(times) - 1:
+        raise SystemExit("the probe's input samples do not run from time 0 without a gap")
+    xi = np.array([probe["ing"][t][0] for t in times], dtype=np.int64)
+    xq = np.array([probe["ing"][t][1] for t in times], dtype=np.int64)
+    last = np.array([probe["ing"][t][2] for t in times], dtype=np.int64)
+    return xi, xq, last
+
+
+def check_filter(probe, mi, mq, cases):
+    compared = 0
+    for t, value_i, value_q in probe["mf"]:
+        if t >= len(mi):
+            continue
+        compared += 1
+        if (value_i, value_q) != (int(mi[t]), int(mq[t])):
+            cases.append(f"matched filter at time {t}: ({value_i}, {value_q}), model ({mi[t]}, {mq[t]})")
+    return compared
+
+
+def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
+    """The SNR unit's input per banked burst: model values, the unit's abort point and fade bits."""
+    bursts = []
+    cursor = 0
+    for outcome in outcomes:
+        if outcome.dropped:
+            cursor += 1
+            continue
+        seen = []
+        while cursor < len(events) and events[cursor][0] == "sym":
+            seen.append(events[cursor])
+            cursor += 1
+            if seen[-1][1][4]:
+                break
+        aborted = cursor < len(events) and events[cursor][0] == "abort" and not (seen and seen[-1][1][4])
+        if aborted:
+            cursor += 1
+        symbols = outcome.result.symbols if outcome.result else []
+        model_part = list(symbols[:len(seen)])
+        if aborted and seen and seen[-1][1][:3] == [sync.SYM_PAYLOAD, 0, 0]:
+            # the zero payload symbol that leads an early abort
+            model_part = list(symbols[:len(seen) - 1]) + [(sync.SYM_PAYLOAD, 0, 0)]
+        fade = [(desc >> sync.DESC_FADE_BIT) & 1 for _, _, desc in seen]
+        desc = outcome.desc & ~(1 << sync.DESC_FADE_BIT)
+        bursts.append(dict(kinds=[s[0] for s in model_part], xi=[s[1] for s in model_part],
+                           xq=[s[2] for s in model_part], desc=desc | (fade[0] << sync.DESC_FADE_BIT if fade else 0),
+                           sync_fade=fade, ring_ratio=ring_ratio, fade_level=fade_level, aborted=aborted))
+    return bursts
+
+
+def check_llrs(probe, bursts, width, cases):
+    _, expected, _ = make_symbols.expected_lines(bursts, width)
+    seen = probe["llr"]
+    if len(seen) != len(expected):
+        cases.append(f"{len(seen)} LLR events seen, the model chain gives {len(expected)}")
+    equal = 0
+    for n, (line, (code, values, desc)) in enumerate(zip(expected, seen)):
+        words = line.split()
+        if words[0] != code:
+            cases.append(f"LLR event {n}: {'abort' if code == '1' else 'symbol'} seen, model "
+                         f"{'abort' if words[0] == '1' else 'symbol'}")
+            continue
+        if code == "1":
+            equal += 1
+            continue
+        want = [int(v) for v in words[1:8]]
+        if values != want:
+            cases.append(f"LLR event {n}: count first last llrs {values}, model {want}")
+            continue
+        if want[2] and desc != int(words[8], 16):
+            cases.append(f"LLR event {n}: demap_desc {desc:017x}, model {words[8]}")
+            continue
+        equal += 1
+    return equal, len(expected)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--probe", required=True, help="probe.txt written by erh_llr_probe")
+    parser.add_argument("--limit", type=int, default=10)
+    args = parser.parse_args()
+
+    probe = read_probe(pathlib.Path(args.probe))
+    if probe["width"] is None or probe["config"] is None:
+        sys.exit("the probe file has no width or no configuration line")
+    sync_timing, sync_phase, fade_level, ring_ratio = probe["config"]
+    config = sync.Config.from_registers(sync_timing, sync_phase, fade_level)
+    xi, xq, last = capture(probe)
+    mi = detect.matched_filter(xi)
+    mq = detect.matched_filter(xq)
+
+    cases = []
+    filtered = check_filter(probe, mi, mq, cases)
+
+    # bank answers in request order; a detection dropped at the full queue asks for none
+    detections = probe["detections"]
+    if len(probe["banks"]) != len(detections):
+        sys.exit(f"{len(detections)} detections but {len(probe['banks'])} bank answers")
+    for detection, (ok, _) in zip(detections, probe["banks"]):
+        detection.bank_ok = bool(ok)
+    outcomes = sync.run_stimulus(mi, mq, last, detections, config, [bank for _, bank in probe["banks"]])
+    report = sync_compare.Comparison()
+    cursor = 0
+    for index, outcome in enumerate(outcomes):
+        cursor = sync_compare.compare_burst(index, outcome, probe["events"], cursor, report)
+    if cursor != len(probe["events"]):
+        report.case(f"{len(probe['events']) - cursor} synchronizer events after the last burst")
+    cases += report.cases
+
+    bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio)
+    equal, total = check_llrs(probe, bursts, probe["width"], cases)
+
+    print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "
+          f"and {equal} of {total} LLR events equal over {len(detections)} detections")
+    for text in cases[:args.limit]:
+        print("  " + text)
+    if total == 0 or report.symbols == 0:
+        print("model chain: nothing compared")
+        return 1
+    return 1 if cases else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

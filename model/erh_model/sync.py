@@ -1,0 +1,489 @@
+"""Bit-exact model of the synchronizer, from matched-filter samples and a detection to the symbol stream.
+
+``run_burst`` takes the filtered samples of the whole capture (indexed by sample
+time), one detection and the loop registers, and returns the released stream of
+that burst with its descriptor fields. ``run_stimulus`` runs every detection of
+a stimulus in order, with the bank answers and capture ends of the testbench.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import air
+
+SYM_UW = 0
+SYM_PILOT = 1
+SYM_PAYLOAD = 2
+
+UW_SYMBOLS = air.UW_SYMBOLS
+PILOT_SYMBOLS = air.PILOT_SYMBOLS
+PILOT_PERIOD = air.PILOT_PERIOD
+UW_SEGMENTS = 8
+PREPASS_SEGMENTS = 16
+TIMING_SCALE = 4096
+TRUNCATION_MARGIN = 15
+FILTER_SPAN = 12
+PREPASS_LAST = 128
+
+DESC_SLOT_LSB = 0
+DESC_MODCOD_LSB = 6
+DESC_SIZE_LSB = 10
+DESC_BANK_LSB = 15
+DESC_FREQ_LSB = 17
+DESC_TIMING_LSB = 33
+DESC_ESN0_LSB = 49
+DESC_FADE_BIT = 65
+
+CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
+CORDIC_GAIN_INVERSE = 19898
+HALF_TURN = 1 << 15
+TURN = 1 << 16
+LOOP_TURN = 1 << 24
+UW_SLOPE = 24966
+FIRST_PILOT_SLOPE = 57456
+PILOT_SLOPE = 63550
+W_LIMIT = 1 << 18
+BOOST_ERRORS = 64
+BOOST_SHIFT = 2
+# the error of a tracked symbol steers the loop this many symbols later
+ERROR_DELAY = 3
+
+QPSK_SCALE = 16384
+PSK8_SCALE = 8192
+OUTER_SCALE = 5461
+INNER_SCALE = 2048
+
+
+def clamp(value, bits):
+    high = (1 << (bits - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def constellation_of(modcod):
+    if modcod <= 4:
+        return 0
+    if modcod <= 8:
+        return 1
+    return 2
+
+
+def known_points(value, count):
+    """UW or pilot symbols as integer pairs (+-1, +-1)."""
+    return [(1 - 2 * ((value >> (2 * n)) & 1), 1 - 2 * ((value >> (2 * n + 1)) & 1)) for n in range(count)]
+
+
+UW = known_points(air.UW_BITS, UW_SYMBOLS)
+PILOT = known_points(air.PILOT_BITS, PILOT_SYMBOLS)
+
+
+# CORDICs, 16 bits to a turn
+
+def cordic_vector(x, y):
+    """Angle (0 .. 65535) and magnitude times the CORDIC gain."""
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, HALF_TURN
+    for i, angle in enumerate(CORDIC_ANGLES):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + angle
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - angle
+    return z & (TURN - 1), x
+
+
+def cordic_rotate(x, y, angle):
+    """(x + jy) turned counter-clockwise by angle, times the CORDIC gain."""
+    z = angle & (TURN - 1)
+    if (z >> 14 & 1) != (z >> 15 & 1):
+        x, y, z = -x, -y, z + HALF_TURN
+    z = wrap(z, 16)
+    for i, step in enumerate(CORDIC_ANGLES):
+        if z >= 0:
+            x, y, z = x - (y >> i), y + (x >> i), wrap(z - step, 16)
+        else:
+            x, y, z = x + (y >> i), y - (x >> i), wrap(z + step, 16)
+    return x, y
+
+
+def remove_gain(value):
+    return (value * CORDIC_GAIN_INVERSE) >> 15
+
+
+def turn_back(x, y, angle, bits):
+    """Rotation by minus angle, gain removed, clamped."""
+    rx, ry = cordic_rotate(x, y, -angle)
+    return clamp(remove_gain(rx), bits), clamp(remove_gain(ry), bits)
+
+
+# pre-pass
+
+RECIPROCAL = [int(np.floor(2 ** 31 / ((32 + i + 0.5) * 2 ** 10) + 0.5)) for i in range(32)]
+
+
+def segment_energy(xi, xq, t0, k):
+    total = 0
+    for j in range(PREPASS_SEGMENTS):
+        re = im = 0
+        for m in range(4):
+            ur, ui = UW[4 * j + m]
+            t = t0 + k + 8 * j + 2 * m
+            re += ur * xi[t] + ui * xq[t]
+            im += ur * xq[t] - ui * xi[t]
+        total += re * re + im * im
+    return total
+
+
+def triangle_delta(num, den):
+    if den <= 0:
+        return 0
+    shift = den.bit_length() - 16
+    if shift >= 0:
+        den_n, num_n = den >> shift, num >> shift
+    else:
+        den_n, num_n = den << -shift, num << -shift
+    num_n = clamp(num_n, 18)
+    index = (den_n >> 10) & 31
+    delta = (num_n * RECIPROCAL[index]) >> 20
+    return max(-TIMING_SCALE, min(TIMING_SCALE, delta))
+
+
+@dataclass
+class Prepass:
+    energies: list
+    centre: int
+    delta: int
+    offset: int
+    lead: int
+
+
+def prepass(xi, xq, t0):
+    energies = [segment_energy(xi, xq, t0, k) for k in (-1, 0, 1, 2)]
+    e = dict(zip((-1, 0, 1, 2), energies))
+    c = 0 if max(e[-1], e[0]) >= max(e[1], e[2]) else 1
+    num = e[c + 1] - e[c - 1]
+    den = e[c] - min(e[c - 1], e[c + 1])
+    delta = triangle_delta(num, den)
+    largest = max(energies)
+    return Prepass(energies, c, delta, TIMING_SCALE * c + delta, max(largest.bit_length() - 1, 0))
+
+
+# main pass
+
+def farrow(window, mu12):
+    xm1, x0, x1, x2 = window
+    c1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
+    c2 = 3 * xm1 - 6 * x0 + 3 * x1
+    c3 = -xm1 + 3 * x0 - 3 * x1 + x2
+    a2 = ((c3 * mu12) >> 12) + c2
+    a1 = ((a2 * mu12) >> 12) + c1
+    return clamp(x0 + ((((a1 * mu12) >> 8) * 10923) >> 20), 14)
+
+
+@dataclass
+class Config:
+    timing_p: int = 8
+    timing_i: int = 14
+    phase_p: int = 6
+    phase_i: int = 12
+    fade_level: int = 64
+
+    @classmethod
+    def from_registers(cls, sync_timing=0x0E08, sync_phase=0x0C06, fade_level=64):
+        return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31, fade_level)
+
+
+def derotated(xi, xq, t0, arg_d, limit):
+    """NCO output for sample t, zero past the fetch limit."""
+    step = (wrap(arg_d, 12) << 9) & (LOOP_TURN - 1)
+    cache = {}
+
+    def sample(t):
+        if t > limit:
+            return 0, 0
+        if t not in cache:
+            phase = (step * (t - t0)) & (LOOP_TURN - 1)
+            cache[t] = turn_back(int(xi[t]), int(xq[t]), phase >> 8, 13)
+        return cache[t]
+
+    return sample
+
+
+def main_pass(sample, t0, offset, lead, symbols, config):
+    """Strobes and midpoints; the error of strobe n sets the w of the two steps after strobe n + 3."""
+    m = t0 + (offset >> 12)
+    mu = (offset & (TIMING_SCALE - 1)) << 8
+    integral = 0
+    w = 0
+    out = []
+    mids = []
+    pending = []
+    for n in range(2 * symbols - 1):
+        window = [sample(m + d) for d in (-1, 0, 1, 2)]
+        u = mu >> 8
+        y = (farrow([v[0] for v in window], u), farrow([v[1] for v in window], u))
+        if n % 2 == 0:
+            strobe = n // 2
+            if out:
+                prev, mid = out[-1], mids[-1]
+                e = wrap(mid[0] * (prev[0] - y[0]) + mid[1] * (prev[1] - y[1]), 30)
+                if lead > 19:
+                    en = clamp(e >> (lead - 19), 24)
+                else:
+                    en = clamp(e << (19 - lead), 24)
+                en <<= 10
+                pending.append((strobe, max(-W_LIMIT, min(W_LIMIT, (en >> config.timing_p) + integral))))
+                integral = max(-W_LIMIT, min(W_LIMIT, integral + (en >> config.timing_i)))
+            out.append(y)
+        else:
+            mids.append(y)
+        if pending and n == 2 * (pending[0][0] + ERROR_DELAY):
+            w = pending.pop(0)[1]
+        mu += (1 << 20) + w
+        m += mu >> 20
+        mu &= (1 << 20) - 1
+    return out
+
+
+# phase
+
+@dataclass
+class UwEstimate:
+    angles: list
+    unwrapped: list
+    magnitudes: list
+    slope: int
+    mid: int
+    level: int
+    ring: int
+    ref: int
+
+
+def uw_estimate(uw_symbols, fade_level):
+    angles, magnitudes = [], []
+    for j in range(UW_SEGMENTS):
+        re = im = 0
+        for n in range(8 * j, 8 * j + 8):
+            ur, ui = UW[n]
+            yr, yi = uw_symbols[n]
+            re += ur * yr + ui * yi
+            im += ur * yi - ui * yr
+        angle, magnitude = cordic_vector(re, im)
+        angles.append(angle)
+        magnitudes.append(magnitude)
+    unwrapped = [wrap(angles[0], 16)]
+    for j in range(1, UW_SEGMENTS):
+        unwrapped.append(unwrapped[-1] + wrap(angles[j] - angles[j - 1], 16))
+    slope = wrap((sum((2 * j - 7) * u for j, u in enumerate(unwrapped)) * UW_SLOPE) >> 16, 24)
+    mid = wrap(sum(unwrapped) << 5, 24)
+    level = sum(magnitudes) >> 3
+    ring = (level >> 4) + (level >> 7)
+    return UwEstimate(angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level)
+
+
+def symbol_error(theta, kind, constellation, magnitude, ring, pilot_index):
+    if kind == SYM_PILOT:
+        reference = {(1, 1): 8192, (-1, 1): 24576, (-1, -1): 40960, (1, -1): 57344}[PILOT[pilot_index]]
+        return wrap(theta - reference, 16)
+    if constellation == 0:
+        value, scale = 4 * theta - HALF_TURN, QPSK_SCALE
+    elif constellation == 1:
+        value, scale = 8 * theta, PSK8_SCALE
+    elif magnitude > ring:
+        value, scale = 12 * theta - HALF_TURN, OUTER_SCALE
+    else:
+        value, scale = 4 * theta - HALF_TURN, INNER_SCALE
+    return (wrap(value, 16) * scale) >> 16
+
+
+@dataclass
+class Job:
+    kind: int
+    symbols: list
+    start: int
+    slope: int
+
+
+@dataclass
+class BurstResult:
+    symbols: list = field(default_factory=list)
+    offset: int = 0
+    freq: int = 0
+    fade: bool = False
+    prepass: Prepass = None
+    uw: UwEstimate = None
+    interpolants: list = field(default_factory=list)
+    residuals: list = field(default_factory=list)
+
+
+def track(symbols, uw, constellation, config, result):
+    """Loop phase, rotated symbols and pilot residuals; returns the release jobs."""
+    payload_count = len(symbols) - UW_SYMBOLS
+    payload_count -= PILOT_SYMBOLS * (payload_count // (PILOT_PERIOD + PILOT_SYMBOLS))
+    has_pilots = payload_count >= PILOT_PERIOD
+    phi = wrap(uw.mid + 32 * uw.slope + (uw.slope >> 1), 24)
+    nu = uw.slope
+    steering = not has_pilots
+    errors_used = 0
+    pending = []
+    jobs = [Job(SYM_UW, [(clamp(yr, 12), clamp(yi, 12)) for yr, yi in symbols[:UW_SYMBOLS]],
+                wrap(uw.mid - 32 * uw.slope + (uw.slope >> 1), 24), uw.slope)]
+    held = []
+    pilots = []
+    first_pilot = True
+
+    def apply(error):
+        nonlocal phi, nu, errors_used
+        shift = config.phase_p
+        if not has_pilots and errors_used < BOOST_ERRORS and shift > BOOST_SHIFT:
+            shift -= BOOST_SHIFT
+        phi = wrap(phi + ((wrap(error << 8, 24)) >> shift), 24)
+        nu = wrap(nu + ((wrap(error << 8, 24)) >> config.phase_i), 24)
+        errors_used += 1
+
+    for n in range(UW_SYMBOLS, len(symbols)):
+        position = n - UW_SYMBOLS
+        in_period = position % (PILOT_PERIOD + PILOT_SYMBOLS)
+        kind = SYM_PILOT if in_period >= PILOT_PERIOD else SYM_PAYLOAD
+        yr, yi = symbols[n]
+        angle, magnitude = cordic_vector(yr, yi)
+        loop_angle = (phi >> 8) & (TURN - 1)
+        z = turn_back(yr, yi, loop_angle, 12)
+        theta = wrap(angle - loop_angle, 16)
+        error = wrap(symbol_error(theta, kind, constellation, magnitude, uw.ring, in_period - PILOT_PERIOD), 16)
+        phi = wrap(phi + nu, 24)
+        # symbol k sees the errors up to symbol k - 3
+        while pending and pending[0][0] + ERROR_DELAY - 1 <= n:
+            apply(pending.pop(0)[1])
+        if steering:
+            pending.append((n, error))
+        if kind == SYM_PAYLOAD:
+            held.append(z)
+            continue
+        pilots.append(z)
+        if len(pilots) < PILOT_SYMBOLS:
+            continue
+        re = im = 0
+        for (pr, pi), (zr, zi) in zip(PILOT, pilots):
+            re += pr * zr + pi * zi
+            im += pr * zi - pi * zr
+        angle_p, level_p = cordic_vector(re, im)
+        r = wrap(angle_p << 8, 24)
+        s = (r * (FIRST_PILOT_SLOPE if first_pilot else PILOT_SLOPE)) >> 24
+        faded = (level_p * level_p) << 8 < uw.ref
+        if faded:
+            r = s = 0
+            result.fade = True
+        result.residuals.append((r, s, faded))
+        start = wrap((32 * s if first_pilot else 4 * s) + (s >> 1), 24)
+        jobs.append(Job(SYM_PILOT, pilots, r, 0))
+        jobs.append(Job(SYM_PAYLOAD, held, start, s))
+        nu = wrap(nu + s, 24)
+        phi = wrap(phi + r + 4 * s + (s >> 1), 24)
+        steering = True
+        first_pilot = False
+        held, pilots = [], []
+    if held:
+        jobs.append(Job(SYM_PAYLOAD, held, 0, 0))
+    return jobs
+
+
+def release(jobs):
+    stream = []
+    for job in jobs:
+        phase = job.start
+        for zr, zi in job.symbols:
+            stream.append((job.kind,) + turn_back(zr, zi, (phase >> 8) & (TURN - 1), 12))
+            phase = wrap(phase + job.slope, 24)
+    return stream
+
+
+def run_burst(xi, xq, t0, arg_d, modcod, burst_len, config, capture_end=None):
+    xi = [int(v) for v in xi]
+    xq = [int(v) for v in xq]
+    result = BurstResult()
+    pre = prepass(xi, xq, t0)
+    result.prepass = pre
+    result.offset = pre.offset
+    start = t0 + ((pre.offset + TIMING_SCALE // 2) >> 12)
+    limit_end = start + burst_len + TRUNCATION_MARGIN - 1
+    if capture_end is not None:
+        limit_end = min(limit_end, capture_end - FILTER_SPAN)
+    sample = derotated(xi, xq, t0, arg_d, min(limit_end, len(xi) - 1))
+    count = burst_len // 2
+    symbols = main_pass(sample, t0, pre.offset, pre.lead, count, config)
+    result.interpolants = symbols
+    uw = uw_estimate(symbols[:UW_SYMBOLS], config.fade_level)
+    result.uw = uw
+    result.freq = wrap(4 * wrap(arg_d, 12) + (uw.slope >> 8), 16)
+    jobs = track(symbols, uw, constellation_of(modcod), config, result)
+    result.symbols = release(jobs)
+    return result
+
+
+# stimulus of the unit testbench
+
+def descriptor(slot, modcod, size, bank, freq, timing, fade):
+    return (slot | modcod << DESC_MODCOD_LSB | size << DESC_SIZE_LSB | bank << DESC_BANK_LSB
+            | (freq & 0xFFFF) << DESC_FREQ_LSB | (timing & 0xFFFF) << DESC_TIMING_LSB | int(fade) << DESC_FADE_BIT)
+
+
+@dataclass
+class Detection:
+    release: int
+    slot: int
+    t0: int
+    arg_d: int
+    modcod: int
+    size: int
+    burst_len: int
+    bank_ok: bool
+
+
+@dataclass
+class Outcome:
+    """What leaves the unit for one detection."""
+    detection: Detection
+    dropped: bool = False
+    truncated: bool = False
+    capture_end: int = None
+    bank: int = 0
+    result: BurstResult = None
+    desc: int = 0
+
+
+def run_stimulus(xi, xq, last, detections, config, banks=None):
+    """Every detection in order; banks holds the bank of each grant, by default the request count mod 3."""
+    xi = [int(v) for v in xi]
+    xq = [int(v) for v in xq]
+    capture_ends = [int(t) for t in np.flatnonzero(last)]
+    outcomes = []
+    for request, det in enumerate(detections):
+        outcome = Outcome(det)
+        outcomes.append(outcome)
+        if not det.bank_ok:
+            outcome.dropped = True
+            continue
+        outcome.bank = request % 3 if banks is None else banks[request]
+        ends = [t for t in capture_ends if t >= det.t0]
+        end = ends[0] if ends else None
+        outcome.capture_end = end
+        # a capture end that leaves no samples for the pre-pass abandons it with a timing of zero
+        if end is not None and end - FILTER_SPAN < det.t0 + PREPASS_LAST:
+            outcome.truncated = True
+            outcome.desc = descriptor(det.slot, det.modcod, det.size, outcome.bank, 4 * wrap(det.arg_d, 12), 0,
+                                      False)
+            continue
+        result = run_burst(xi, xq, det.t0, det.arg_d, det.modcod, det.burst_len, config, end)
+        outcome.result = result
+        start = det.t0 + ((result.offset + TIMING_SCALE // 2) >> 12)
+        if end is not None and end < start + det.burst_len + TRUNCATION_MARGIN:
+            outcome.truncated = True
+        outcome.desc = descriptor(det.slot, det.modcod, det.size, outcome.bank, result.freq, result.offset,
+                                  result.fade)
+    return outcomes

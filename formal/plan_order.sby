@@ -1,26 +1,23 @@
 [tasks]
 order
-induct
 reach
 
 [options]
-order: mode bmc
-order: depth 24
-induct: mode prove
-induct: depth 3
+order: mode prove
+order: depth 1
 reach: mode cover
 reach: depth 18
 
 [engines]
-order: smtbmc yices
-induct: smtbmc yices
+order: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
 read_slang -I include fakeregfile_128x64.v erh_ram_1r1w.v erh_plan_entries.v erh_plan_ring.v erh_plan_formal.sv --top erh_plan_formal
 prep -top erh_plan_formal
 flatten
-cutpoint w:u_dut.u_entries.ram_rd_data
+order: cutpoint w:u_dut.u_entries.ram_rd_data w:u_dut.val_reason_s3 w:u_dut.arm_late
+reach: cutpoint w:u_dut.u_entries.ram_rd_data
 opt_clean
 memory_map -formal
 techmap

@@ -35,15 +35,27 @@ module erh_axil_checker (
     end
   end
 
-  // nothing is accepted in reset, and an unknown ready before the first clock edge is not a 1
-  always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
-      assert (s_axil_awready !== 1'b1 && s_axil_wready !== 1'b1 && s_axil_arready !== 1'b1)
-      else $error("axil ready in reset");
-      assert (s_axil_bvalid !== 1'b1 && s_axil_rvalid !== 1'b1)
-      else $error("axil response in reset");
-    end
-  end
+  // reset
+  // A ready or response that is still unknown before the first clock edge is not taken as high.
+  axil_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      s_axil_awready !== 1'b1 && s_axil_wready !== 1'b1 && s_axil_arready !== 1'b1)
+  else $error("axil ready in reset");
+
+  axil_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> s_axil_bvalid !== 1'b1 && s_axil_rvalid !== 1'b1)
+  else $error("axil response in reset");
+
+  axil_request_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      s_axil_awvalid !== 1'b1 && s_axil_wvalid !== 1'b1 && s_axil_arvalid !== 1'b1)
+  else $error("host request in reset");
+
+  axil_ready_after_release :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("axil ready in the first clock after reset");
 
   // slave side
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,23 +37,33 @@ module erh_demap_checker (
   assert property (@(posedge clk) disable iff (!rst_n) snr_sym_abort |-> !snr_sym_valid)
   else $error("snr abort together with valid");
 
+  // reset
+  demap_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      snr_sym_valid !== 1'b1 && demap_llr_valid !== 1'b1 && demap_llr_abort !== 1'b1)
+  else $error("symbol, llr or abort in reset");
+
   // burst framing on the llr side
   int llr_out;
   bit burst_open;
 
-  always @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_out <= 0;
       burst_open <= 1'b0;
     end else begin
       if (demap_llr_valid) begin
-        if (demap_llr_first && llr_out != 0 && burst_open) $error("llr first inside an open burst");
         llr_out <= demap_llr_first ? 1 : llr_out + 1;
         burst_open <= !demap_llr_last;
       end
       if (demap_llr_abort) burst_open <= 1'b0;
     end
   end
+
+  demap_first_in_open_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demap_llr_valid && demap_llr_first |-> llr_out == 0 || !burst_open)
+  else $error("llr first inside an open burst");
 
 endmodule
 

@@ -300,7 +300,20 @@ module erh_plan_formal_props (
     input logic         plan_rec_valid,
     input logic         out_rec_ready,
     input logic [160:0] plan_rec,
-    input logic         out_done_valid
+    input logic         out_done_valid,
+    input logic [  6:0] release_ptr,
+    input logic [  6:0] issue_ptr,
+    input logic [ 63:0] rec_resolved,
+    input logic [  2:0] rec_outcome       [0:63],
+    input logic         release_wait,
+    input logic         val_s0,
+    input logic         val_s1,
+    input logic         val_s2,
+    input logic         val_s3,
+    input logic [  5:0] val_slot,
+    input logic         arm_full,
+    input logic [  5:0] arm_slot,
+    input logic         det_armed
 );
 
   `include "erh_defs.vh"
@@ -443,6 +456,86 @@ module erh_plan_formal_props (
                          (llr_res_valid && reject_slot == llr_res_slot)))
   else $error("plan: reject and another outcome for one entry in one clock");
 
+  // ring state that the unbounded proof relies on
+  wire       val_busy = val_s0 | val_s1 | val_s2 | val_s3;
+  wire [6:0] released = release_ptr - ring_cons;
+  wire [6:0] issued = issue_ptr - ring_cons;
+
+  function automatic logic issued_open(input logic [5:0] slot);
+    logic [6:0] offset;
+    offset = {1'b0, 6'(slot - ring_cons[5:0])};
+    return offset >= released && offset < issued;
+  endfunction
+
+  ring_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken + {6'd0, plan_rec_valid} + {6'd0, release_wait} == release_ptr && !(plan_rec_valid && release_wait))
+  else $error("plan ring: release index does not match the records taken");
+
+  ring_index_order :
+  assert property (@(posedge clk) disable iff (!rst_n) released <= issued && issued <= pending)
+  else $error("plan ring: release, issue and commit indices out of order");
+
+  ring_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(val_busy && arm_full) && (3'(val_s0) + 3'(val_s1) + 3'(val_s2) + 3'(val_s3)) <= 3'd1)
+  else $error("plan ring: more than one entry between issue and arming");
+
+  ring_armed_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) det_armed == armed)
+  else $error("plan ring: armed flag does not match the detector handshake");
+
+  ring_validated_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      val_busy |-> val_slot == 6'(issue_ptr - 7'd1) && issued_open(
+      val_slot
+  ) && !resolved[val_slot] && !detected[val_slot] && (!armed || armed_slot != val_slot))
+  else $error("plan ring: entry in validation is not the last one issued, or already has a result");
+
+  ring_offered_open :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_full |-> issued_open(
+      arm_slot
+  ) && !resolved[arm_slot] && !detected[arm_slot] && (!armed || armed_slot != arm_slot))
+  else $error("plan ring: entry waiting to be armed is not open");
+
+  ring_armed_open :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> issued_open(
+      armed_slot
+  ) && !resolved[armed_slot] && !detected[armed_slot])
+  else $error("plan ring: armed entry is not open");
+
+  ring_record_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_rec_valid || release_wait |-> record_slot == 6'(release_ptr - 7'd1) &&
+      {1'b0, 6'(record_slot - ring_cons[5:0])} < released && resolved[record_slot] &&
+      record_outcome == outcome[record_slot])
+  else $error("plan ring: record in release is not the last entry released");
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    wire [6:0] offset = {1'b0, 6'(6'(slot) - ring_cons[5:0])};
+    wire in_window = offset >= released && offset < issued;
+
+    ring_slot_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_window |-> rec_resolved[slot] == resolved[slot] && !(detected[slot] && resolved[slot]) &&
+        (!rec_resolved[slot] || rec_outcome[slot] == outcome[slot]))
+    else $error("plan ring: open entry %0d does not match its model", slot);
+
+    ring_slot_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_window |-> !rec_resolved[slot] && !detected[slot])
+    else $error("plan ring: entry %0d has a result or a burst outside the issued entries", slot);
+
+    ring_slot_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offset >= issued && offset < pending |-> !resolved[slot])
+    else $error("plan ring: committed entry %0d has a result before it was issued", slot);
+
+    ring_slot_released :
+    assert property (@(posedge clk) disable iff (!rst_n) offset < released |-> resolved[slot])
+    else $error("plan ring: released entry %0d has no result", slot);
+  end
+
 endmodule
 
 bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
@@ -469,5 +562,18 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .plan_rec_valid    (plan_rec_valid),
     .out_rec_ready     (out_rec_ready),
     .plan_rec          (plan_rec),
-    .out_done_valid    (out_done_valid)
+    .out_done_valid    (out_done_valid),
+    .release_ptr       (release_ptr),
+    .issue_ptr         (issue_ptr),
+    .rec_resolved      (rec_resolved),
+    .rec_outcome       (rec_outcome),
+    .release_wait      (release_wait),
+    .val_s0            (val_s0),
+    .val_s1            (val_s1),
+    .val_s2            (val_s2),
+    .val_s3            (val_s3),
+    .val_slot          (val_slot),
+    .arm_full          (arm_full),
+    .arm_slot          (arm_slot),
+    .det_armed         (det_armed)
 );

@@ -1,24 +1,26 @@
 module erh_llrbuf_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       llr_bank_ack,
-    input logic       llr_bank_ok,
-    input logic [1:0] llr_bank_id,
-    input logic       llr_res_valid,
-    input logic       llr_res_truncated,
-    input logic       llr_full_valid,
-    input logic [1:0] llr_full_bank,
-    input logic       iter_take,
-    input logic       iter_release,
-    input logic [1:0] iter_release_bank,
-    input logic [5:0] llr_bank_state,
-    input logic       dep_wr_valid,
-    input logic [1:0] dep_wr_bank,
-    input logic       dep_tail_valid,
-    input logic [1:0] dep_tail_bank,
-    input logic       dep_done_valid,
-    input logic [1:0] dep_done_bank,
-    input logic       dep_done_complete
+    input logic        clk,
+    input logic        rst_n,
+    input logic        llr_bank_ack,
+    input logic        llr_bank_ok,
+    input logic [ 1:0] llr_bank_id,
+    input logic        llr_res_valid,
+    input logic        llr_res_truncated,
+    input logic        sync_bank_req,
+    input logic        llr_full_valid,
+    input logic [ 1:0] llr_full_bank,
+    input logic [65:0] llr_full_desc,
+    input logic        iter_take,
+    input logic        iter_release,
+    input logic [ 1:0] iter_release_bank,
+    input logic [ 5:0] llr_bank_state,
+    input logic        dep_wr_valid,
+    input logic [ 1:0] dep_wr_bank,
+    input logic        dep_tail_valid,
+    input logic [ 1:0] dep_tail_bank,
+    input logic        dep_done_valid,
+    input logic [ 1:0] dep_done_bank,
+    input logic        dep_done_complete
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -73,9 +75,9 @@ module erh_llrbuf_checker (
       logic released;
       was = state_before[bank*2+:2];
       now = llr_bank_state[bank*2+:2];
-      granted = llr_bank_ack && llr_bank_ok && llr_bank_id == bank;
-      taken = take_before && full_valid_before && full_bank_before == bank;
-      released = release_before && release_bank_before == bank && was == DECODING;
+      granted = llr_bank_ack && llr_bank_ok && llr_bank_id == bank[1:0];
+      taken = take_before && full_valid_before && full_bank_before == bank[1:0];
+      released = release_before && release_bank_before == bank[1:0] && was == DECODING;
       filled_now[bank] = (was == FILLING) && (now == FULL);
       aborted_now[bank] = (was == FILLING) && (now == FREE);
       case (was)
@@ -152,29 +154,91 @@ module erh_llrbuf_checker (
 
   // fill order
   logic [1:0] fill_order[$];
+  int fill_size;
+  logic [1:0] fill_front;
+  logic [1:0] presented_front;
+  logic presented_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_order.delete();
     end else begin
-      if (take_before && full_valid_before && primed) begin
-        if (fill_order.size() == 0) begin
-          $error("llrbuf: take with no bank filled");
-        end else begin
-          if (fill_order[0] != full_bank_before) begin
-            $error("llrbuf: bank %0d taken ahead of bank %0d", full_bank_before, fill_order[0]);
-          end
-          void'(fill_order.pop_front());
-        end
+      if (take_before && full_valid_before && primed && fill_order.size() != 0) begin
+        void'(fill_order.pop_front());
       end
       for (int bank = 0; bank < 3; bank++) begin
         if (primed && filled_now[bank]) fill_order.push_back(bank[1:0]);
       end
-      if (llr_full_valid && !take_before && fill_order.size() != 0 && llr_full_bank != fill_order[0]) begin
-        $error("llrbuf: bank %0d presented ahead of bank %0d", llr_full_bank, fill_order[0]);
+    end
+  end
+
+  // oldest FULL bank, with this clock's fill appended to an empty queue
+  always_comb begin
+    fill_size = fill_order.size();
+    fill_front = (fill_size != 0) ? fill_order[0] : 2'd0;
+    presented_front = fill_front;
+    presented_known = fill_size != 0;
+    for (int bank = 0; bank < 3; bank++) begin
+      if (!presented_known && primed && filled_now[bank]) begin
+        presented_front = bank[1:0];
+        presented_known = 1'b1;
       end
     end
   end
+
+  llrbuf_take_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_before && full_valid_before && primed |-> fill_size != 0)
+  else $error("llrbuf: take with no bank filled");
+
+  llrbuf_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_before && full_valid_before && primed && fill_size != 0 |-> full_bank_before == fill_front)
+  else
+    $error(
+        "llrbuf: bank %0d taken ahead of bank %0d", $sampled(full_bank_before), $sampled(fill_front)
+    );
+
+  llrbuf_present_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_full_valid && !take_before && presented_known |-> llr_full_bank == presented_front)
+  else
+    $error(
+        "llrbuf: bank %0d presented ahead of bank %0d",
+        $sampled(
+            llr_full_bank
+        ),
+        $sampled(
+            presented_front
+        )
+    );
+
+  // handshakes
+  llrbuf_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      llr_full_valid !== 1'b1 && llr_res_valid !== 1'b1 && llr_bank_ack !== 1'b1)
+  else $error("llrbuf: FULL bank, result or grant in reset");
+
+  llrbuf_full_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_full_valid && !iter_take |=> llr_full_valid && $stable(
+      llr_full_bank
+  ) && $stable(
+      llr_full_desc
+  ))
+  else $error("llrbuf: FULL bank withdrawn or changed before the take");
+
+  llrbuf_ack_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_bank_req |=> llr_bank_ack)
+  else $error("llrbuf: no ack one clock after a bank request");
+
+  llrbuf_ack_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_bank_ack |-> $past(sync_bank_req))
+  else $error("llrbuf: ack without a request");
+
+  llrbuf_ok_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_bank_ok |-> llr_bank_ack)
+  else $error("llrbuf: bank given without an ack");
 
   // every bank taken is returned by the end of the run
   int taken_count;
@@ -208,8 +272,10 @@ bind erh_llrbuf erh_llrbuf_checker u_llrbuf_checker (
     .llr_bank_id      (llr_bank_id),
     .llr_res_valid    (llr_res_valid),
     .llr_res_truncated(llr_res_truncated),
+    .sync_bank_req    (sync_bank_req),
     .llr_full_valid   (llr_full_valid),
     .llr_full_bank    (llr_full_bank),
+    .llr_full_desc    (llr_full_desc),
     .iter_take        (iter_take),
     .iter_release     (iter_release),
     .iter_release_bank(iter_release_bank),

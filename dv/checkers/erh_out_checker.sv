@@ -41,6 +41,7 @@ module erh_out_checker #(
   wire record_banked = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] == ERH_OUTCOME_BANKED;
   wire block_in = iter_hd_valid && iter_hd_last;
   wire record_in = plan_rec_valid && out_rec_ready && record_banked;
+  wire pair_ready = blocks_in != pairs_out && records_in != pairs_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,27 +65,47 @@ module erh_out_checker #(
         record_slots[records_in[1:0]] <= plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
         records_in <= records_in + 3'd1;
       end
-      if (blocks_in != pairs_out && records_in != pairs_out) begin
-        assert (block_slots[pairs_out[1:0]] == record_slots[pairs_out[1:0]])
-        else
-          $error(
-              "decoded block for slot %0d met the record of slot %0d",
-              block_slots[pairs_out[1:0]],
-              record_slots[pairs_out[1:0]]
-          );
-        pairs_out <= pairs_out + 3'd1;
-      end
+      if (pair_ready) pairs_out <= pairs_out + 3'd1;
     end
   end
+
+  // decoded blocks and their banked records meet in ring order
+  out_block_meets_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_ready |-> block_slots[pairs_out[1:0]] == record_slots[pairs_out[1:0]])
+  else
+    $error(
+        "decoded block for slot %0d met the record of slot %0d",
+        $sampled(
+            block_slots[pairs_out[1:0]]
+        ),
+        $sampled(
+            record_slots[pairs_out[1:0]]
+        )
+    );
+
+  // reset
+  out_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> m_axis_out_tvalid !== 1'b1 && out_done_valid !== 1'b1)
+  else $error("output beat or done pulse in reset");
+
+  out_valid_after_release :
+  assert property (@(posedge clk) $rose(rst_n) |-> !m_axis_out_tvalid)
+  else $error("output beat in the first clock after reset");
+
+  out_sources_in_reset :
+  assert property (@(posedge clk) !rst_n |-> plan_rec_valid !== 1'b1 && iter_hd_valid !== 1'b1)
+  else $error("record or hard decisions offered in reset");
+
+  // records from the plan
+  out_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_rec_valid && !out_rec_ready |=> plan_rec_valid && $stable(
+      plan_rec
+  ))
+  else $error("record withdrawn or changed before it was taken");
 
   // output stream
-  always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
-      assert (m_axis_out_tvalid !== 1'b1)
-      else $error("output beat in reset");
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_out_tvalid && !m_axis_out_tready |=> m_axis_out_tvalid && $stable(
       m_axis_out_tdata
@@ -143,3 +164,30 @@ module erh_out_checker #(
   else $error("copy stalled");
 
 endmodule
+
+bind erh_out erh_out_checker #(
+    .ENGINES(ENGINES),
+    .MAX_K  (MAX_K)
+) u_out_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .out_hd_ready     (out_hd_ready),
+    .iter_hd_valid    (iter_hd_valid),
+    .iter_hd_addr     (iter_hd_addr),
+    .iter_hd_last     (iter_hd_last),
+    .iter_hd_desc     (iter_hd_desc),
+    .plan_rec_valid   (plan_rec_valid),
+    .out_rec_ready    (out_rec_ready),
+    .plan_rec         (plan_rec),
+    .out_done_valid   (out_done_valid),
+    .m_axis_out_tvalid(m_axis_out_tvalid),
+    .m_axis_out_tready(m_axis_out_tready),
+    .m_axis_out_tdata (m_axis_out_tdata),
+    .m_axis_out_tkeep (m_axis_out_tkeep),
+    .m_axis_out_tlast (m_axis_out_tlast),
+    .m_axis_out_tuser (m_axis_out_tuser),
+    .fifo_push        (fifo_push),
+    .fifo_full        (fifo_full),
+    .fifo_pop         (fifo_pop),
+    .fifo_empty       (fifo_empty)
+);

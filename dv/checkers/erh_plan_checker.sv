@@ -6,6 +6,11 @@ module erh_plan_checker (
     input logic         plan_arm_valid,
     input logic         det_arm_ready,
     input logic [  5:0] plan_arm_slot,
+    input logic [ 31:0] plan_arm_start,
+    input logic [ 15:0] plan_arm_length,
+    input logic [  3:0] plan_arm_modcod,
+    input logic [  4:0] plan_arm_size,
+    input logic [ 15:0] plan_arm_burst_len,
     input logic         det_res_valid,
     input logic [  5:0] det_res_slot,
     input logic         plan_rec_valid,
@@ -76,6 +81,29 @@ module erh_plan_checker (
       plan_rec
   ))
   else $error("record changed before it was taken");
+
+  // handshakes
+  plan_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> plan_arm_valid !== 1'b1 && plan_rec_valid !== 1'b1)
+  else $error("entry offered or record released in reset");
+
+  // An offered entry may be withdrawn without a take, because it can turn late while it waits.
+  plan_arm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_arm_valid && !det_arm_ready |=> !plan_arm_valid || ($stable(
+      plan_arm_slot
+  ) && $stable(
+      plan_arm_start
+  ) && $stable(
+      plan_arm_length
+  ) && $stable(
+      plan_arm_modcod
+  ) && $stable(
+      plan_arm_size
+  ) && $stable(
+      plan_arm_burst_len
+  )))
+  else $error("offered entry changed before it was taken");
 
   // one armed entry at a time, resolved in issue order
   assert property (@(posedge clk) disable iff (!rst_n)

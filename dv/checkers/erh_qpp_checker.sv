@@ -55,6 +55,10 @@ module erh_qpp_checker #(
 
   assign addr_repeated = !first_word && seen_count != {1'b0, qpp_len_run} && seen_addr[qpp_addr];
 
+  qpp_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> qpp_valid !== 1'b1)
+  else $error("qpp: address in reset");
+
   qpp_banks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) qpp_valid |-> banks_distinct(qpp_lane_bank))
   else $error("qpp: two lanes in one bank");

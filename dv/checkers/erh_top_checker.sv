@@ -34,18 +34,16 @@ module erh_top_checker (
   `include "erh_defs.vh"
   `include "erh_regmap.vh"
 
-  // readies are low in reset and in the first clock after it
+  // readies and valids are low in reset and in the first clock after it
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_ready_low_in_reset :
-      assert (!s_axis_sample_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready)
-      else $error("ready output high in reset");
-      a_out_idle_in_reset :
-      assert (!m_axis_out_tvalid && !s_axil_bvalid && !s_axil_rvalid)
-      else $error("valid output high in reset");
-    end
-  end
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axis_sample_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("ready output high in reset");
+
+  a_out_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_out_tvalid && !s_axil_bvalid && !s_axil_rvalid)
+  else $error("valid output high in reset");
 
   property p_ready_low_after_release;
     @(posedge clk) $rose(
@@ -55,6 +53,52 @@ module erh_top_checker (
   a_ready_low_after_release :
   assert property (p_ready_low_after_release)
   else $error("ready output high in the first clock after reset");
+
+  a_out_idle_after_release :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !m_axis_out_tvalid && !s_axil_bvalid && !s_axil_rvalid)
+  else $error("valid output high in the first clock after reset");
+
+  // sources hold their requests until they are taken
+
+  a_host_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      s_axil_awvalid !== 1'b1 && s_axil_wvalid !== 1'b1 && s_axil_arvalid !== 1'b1)
+  else $error("host request in reset");
+
+  a_hold_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else $error("host changed or dropped a write address before awready");
+
+  a_hold_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else $error("host changed or dropped write data before wready");
+
+  a_hold_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else $error("host changed or dropped a read address before arready");
+
+  a_hold_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_sample_tvalid && !s_axis_sample_tready |=> s_axis_sample_tvalid &&
+      $stable(
+      s_axis_sample_tdata
+  ) && $stable(
+      s_axis_sample_tlast
+  ))
+  else $error("sample source changed or dropped a sample before tready");
 
   // slave outputs hold while stalled
 
@@ -120,20 +164,14 @@ module erh_top_checker (
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (s_axil_bvalid) begin
-        a_b_after_request :
-        assert (writes_answered < writes_addressed && writes_answered < writes_with_data)
-        else $error("write response without an accepted address and data");
-      end
-      if (s_axil_rvalid) begin
-        a_r_after_request :
-        assert (reads_answered < reads_addressed)
-        else $error("read data without an accepted address");
-      end
-    end
-  end
+  a_b_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> writes_answered < writes_addressed && writes_answered < writes_with_data)
+  else $error("write response without an accepted address and data");
+
+  a_r_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads_answered < reads_addressed)
+  else $error("read data without an accepted address");
 
   // reports leave in ring order, one per committed entry
 
@@ -179,26 +217,34 @@ module erh_top_checker (
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && m_axis_out_tvalid && m_axis_out_tready && beat == 1) begin
-      a_report_in_ring_order :
-      assert (m_axis_out_tdata[ERH_RPT1_SLOT_LSB+:ERH_SLOT_WIDTH] == reported[ERH_SLOT_WIDTH-1:0])
-      else
-        $error(
-            "report for slot %0d, slot %0d expected",
-            m_axis_out_tdata[ERH_RPT1_SLOT_LSB+:ERH_SLOT_WIDTH],
+  wire report_slot_beat = m_axis_out_tvalid && m_axis_out_tready && beat == 1;
+  wire [ERH_SLOT_WIDTH-1:0] report_slot = m_axis_out_tdata[ERH_RPT1_SLOT_LSB+:ERH_SLOT_WIDTH];
+
+  a_report_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_slot_beat |-> report_slot == reported[ERH_SLOT_WIDTH-1:0])
+  else
+    $error(
+        "report for slot %0d, slot %0d expected",
+        $sampled(
+            report_slot
+        ),
+        $sampled(
             reported[ERH_SLOT_WIDTH-1:0]
-        );
-      a_report_committed :
-      assert (reported != produced)
-      else $error("report for slot %0d, which was never committed", reported[ERH_SLOT_WIDTH-1:0]);
-    end
-    if (rst_n && m_axis_out_tvalid && beat < ERH_REPORT_BEATS) begin
-      a_report_beat_flagged :
-      assert (m_axis_out_tuser[0])
-      else $error("report beat %0d without tuser", beat);
-    end
-  end
+        )
+    );
+
+  a_report_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) report_slot_beat |-> reported != produced)
+  else
+    $error(
+        "report for slot %0d, which was never committed", $sampled(reported[ERH_SLOT_WIDTH-1:0])
+    );
+
+  a_report_beat_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_out_tvalid && beat < ERH_REPORT_BEATS |-> m_axis_out_tuser[0])
+  else $error("report beat %0d without tuser", $sampled(beat));
 
 endmodule
 

@@ -103,18 +103,24 @@ module erh_llrbuf #(
   );
 
   // bank states
-  reg  [  1:0] llr_state       [0:ERH_BANKS-1];
-  reg  [ 65:0] llr_desc        [0:ERH_BANKS-1];
-  reg  [W-1:0] llr_tail_mem    [0:ERH_BANKS-1] [0:ERH_TAIL_BITS-1];
+  reg [  1:0] llr_state   [0:ERH_BANKS-1];
+  reg [ 65:0] llr_desc    [0:ERH_BANKS-1];
+  reg [W-1:0] llr_tail_mem[0:ERH_BANKS-1] [0:ERH_TAIL_BITS-1];
+
+  // Bank code 3 names no bank. Reads by a bank code go through views with a constant entry for it,
+  // so that no read passes the end of an array, and every such read is masked or never happens.
+  localparam BANK_CODES = 4;
+  wire [ 1:0] llr_state_view  [0:BANK_CODES-1];
+  wire [65:0] llr_desc_view   [0:BANK_CODES-1];
 
   // fill-order queue of FULL banks
-  reg  [  1:0] llr_queue       [0:ERH_BANKS-1];
-  reg  [  1:0] llr_queue_count;
-  wire         llr_queue_pop;
+  reg  [ 1:0] llr_queue       [ 0:ERH_BANKS-1];
+  reg  [ 1:0] llr_queue_count;
+  wire        llr_queue_pop;
 
   assign llr_full_valid = (llr_queue_count != 2'd0);
   assign llr_full_bank  = llr_queue[0];
-  assign llr_full_desc  = llr_desc[llr_queue[0]];
+  assign llr_full_desc  = llr_desc_view[llr_queue[0]];
   assign llr_queue_pop  = iter_take & llr_full_valid;
 
   // grant, lowest-numbered FREE bank
@@ -128,6 +134,16 @@ module erh_llrbuf #(
     for (bank = 0; bank < ERH_BANKS; bank = bank + 1) begin : g_free
       assign llr_free[bank] = (llr_state[bank] == ERH_BANK_FREE);
       assign llr_bank_state[bank*ERH_BANK_WIDTH+:ERH_BANK_WIDTH] = llr_state[bank];
+    end
+
+    for (bank = 0; bank < BANK_CODES; bank = bank + 1) begin : g_view
+      if (bank < ERH_BANKS) begin : g_bank_view
+        assign llr_state_view[bank] = llr_state[bank];
+        assign llr_desc_view[bank]  = llr_desc[bank];
+      end else begin : g_no_bank
+        assign llr_state_view[bank] = ERH_BANK_FREE;
+        assign llr_desc_view[bank]  = 66'd0;
+      end
     end
   endgenerate
 
@@ -187,7 +203,7 @@ module erh_llrbuf #(
   // queue update, a push behind a pop in the same clock
   wire llr_queue_push;
   assign llr_queue_push = dep_done_valid & (dep_done_bank != 2'd3) &
-                          (llr_state[dep_done_bank] == ERH_BANK_FILLING) &
+                          (llr_state_view[dep_done_bank] == ERH_BANK_FILLING) &
                           ~(dep_abort_valid & (dep_abort_bank == dep_done_bank));
 
   always @(posedge clk or negedge rst_n) begin
@@ -215,7 +231,7 @@ module erh_llrbuf #(
   wire       llr_abort_result;
 
   assign llr_abort_result = dep_abort_valid & (dep_abort_bank != 2'd3) &
-                            (llr_state[dep_abort_bank] == ERH_BANK_FILLING);
+                            (llr_state_view[dep_abort_bank] == ERH_BANK_FILLING);
 
   always @(posedge clk) begin
     if (llr_queue_push) begin
@@ -260,13 +276,14 @@ module erh_llrbuf #(
     end
   endgenerate
 
-  wire [1:0] llr_tail_bank;
-  assign llr_tail_bank = (iter_rd_bank == 2'd3) ? 2'd2 : iter_rd_bank;
-
   integer index;
   always @(posedge clk) begin
     for (index = 0; index < ERH_TAIL_BITS; index = index + 1) begin
-      llr_tail[index*W+:W] <= llr_tail_mem[llr_tail_bank][index];
+      case (iter_rd_bank)
+        2'd0: llr_tail[index*W+:W] <= llr_tail_mem[0][index];
+        2'd1: llr_tail[index*W+:W] <= llr_tail_mem[1][index];
+        default: llr_tail[index*W+:W] <= llr_tail_mem[2][index];
+      endcase
     end
   end
 

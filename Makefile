@@ -61,7 +61,7 @@ formal:
 	done
 
 equiv:
-	dv/mutants/equiv/prove.sh
+	dv/mutants/equiv/run_proved.sh
 
 coverage: tables
 	$(PYTHON) dv/coverage.py --tiers "$(TIERS)" $(if $(ONLY),--only "$(ONLY)")

@@ -47,6 +47,15 @@ Test plan
    * - ``top_*``
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
+   * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
+     - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0
+     - top
+   * - ``top_aperture_edges``, ``top_fade_pilot``, ``top_phase_noise``
+     - UW on the first and last sample of 1, 2, 128 and 2,048-sample apertures, a 30 dB fade across a pilot block (fade flag set and an outcome that matches the payload), Wiener phase noise of 200 Hz to 1 kHz linewidth
+     - top
+   * - ``top_builds_*``
+     - BUILD register and four short decodes, one CRC-failed, on each build other than the default
+     - top
 
 The cover points of the test plan are ``cover property`` statements in
 ``dv/checkers/erh_cover.sv``, bound to ``erh_top``: every outcome leaving the
@@ -60,14 +69,14 @@ Formal proofs
 
 Two properties of the block are checked on the RTL with SymbiYosys: the
 ownership of the LLR banks in ``erh_llrbuf`` and the order of the report
-records in ``erh_plan_ring``. The first is proven for all time. The second is
-proven to a bounded depth only. Each proof has a harness in ``formal/`` that
-instantiates the unit, drives its inputs as free signals and constrains them
-by the interface contract of the architecture specification. The properties
+records in ``erh_plan_ring``. Both are proven for all time. Each proof has a
+harness in ``formal/`` that instantiates the unit, drives its inputs as free
+signals and constrains them by the interface contract of the architecture
+specification. The properties
 are immediate assertions, because the proof front end takes no concurrent
 SVA. The same properties are written again as concurrent SVA in
 ``dv/checkers/erh_formal_props.sv``, which is bound to both units and checks
-them in every simulation that includes it.
+them in every simulation that includes it (see Simulation copies).
 
 ``make formal`` runs every task below. A task passes only when SymbiYosys
 reports PASS. A failed, undecided or aborted task fails the target.
@@ -78,13 +87,14 @@ task                     unit           method                       result     
 ``llrbuf_own safety``    ``erh_llrbuf`` unbounded, abc pdr           PASS         16 s
 ``llrbuf_own progress``  ``erh_llrbuf`` unbounded, abc pdr           PASS         49 s
 ``llrbuf_own reach``     ``erh_llrbuf`` cover, depth 40              all reached  4 s
-``plan_order order``     ``erh_plan``   bounded, 24 clocks           PASS         2 to 5 min
+``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         8 to 15 min
+                                        depth 1, bitwuzla
 ``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  70 s
-``plan_order induct``    ``erh_plan``   k-induction, depth 3         not closed   stopped
 ======================== ============== ============================ ============ ===========
 
-``plan_order induct`` is not part of ``make formal``, because it did not finish
-(see Report ordering).
+The run times were measured on a shared 8-core machine. ``plan_order order``
+needs about 5 minutes of processor time, nearly all of it in the inductive
+step.
 
 The cover tasks show that the constrained inputs still reach the states of
 interest. A contract that is too tight would make every assertion pass
@@ -99,8 +109,8 @@ The proof uses the smallest build, ``ENGINES = 2``, ``MAX_K = 256`` and
 and the descriptor store drive no property and are removed before the proof,
 so the result holds for the other builds only as far as the control logic is
 independent of the build parameters. The descriptor fields other than the
-bank are left free. Reads of an array with bank index 3 are undefined in the
-RTL and are replaced by free values.
+bank are left free. Bank code 3 names no bank. The RTL reads it from views
+with a constant fourth entry, so no read of a bank array is undefined.
 
 The environment follows the contract of the synchronizer, the demapper and
 the decoder:
@@ -185,17 +195,20 @@ a record waiting for ``out_rec_ready`` is held unchanged         slot and outcom
 a reject and another outcome never name one entry in one clock   record writers
 ================================================================ ===========================
 
-The proof is bounded to 24 clocks after reset. A record takes at least three
-clocks to be released and taken, and an entry five clocks to be validated, so
-the depth covers a handful of records and does not reach the wrap of the 7-bit
-indices. The harness also holds helper assertions on the ring state, which
-relate the release and issue indices, the validation pipeline, the arming
-register and the outcome flags of every entry to the per-entry model. They
-hold to the same depth. With them, k-induction of depth 3 (``plan_order
-induct``) was still running after 5 minutes in the inductive step, and abc pdr
-had not converged after 2 minutes, so the unbounded proof is open. The helper
-assertions stay in the harness only, because they name registers inside the
-ring.
+For the ordering task the reason code of the validation pipeline
+(``val_reason_s3``) and the late check (``arm_late``) are also replaced by
+free values in every clock. An entry can therefore pass validation, be
+rejected, or turn late at any time, which includes every sequence the real
+checks produce. The entry words, the time comparisons and the size lookup
+then drive no property and are removed. The reach task keeps the real checks.
+
+The harness holds helper assertions on the ring state. They relate the
+release and issue indices, the validation pipeline, the entry waiting to be
+armed, the armed flag and the outcome flags and codes of every entry to the
+per-entry model. With them the assertions are inductive at depth 1, so the
+proof covers the wrap of the 7-bit indices and every ring occupancy. The
+inductive step is solved with bitwuzla, because yices had not finished it
+after 10 minutes and abc pdr had not converged after 18 minutes.
 
 The proof does not show that a resolved entry is released within a bounded
 time. The release competes with host accesses for the read port of the entry
@@ -207,41 +220,61 @@ Simulation copies
 
 ``dv/checkers/erh_formal_props.sv`` holds the properties above as concurrent
 assertions and the interface contract as assumptions, which the simulator
-checks like assertions. It leaves out the fair decoder, the progress bound and
-the helper assertions of the ring. The checker is included by
-``formal/llrbuf_props.f`` (the LLR buffer unit testbench) and
+checks like assertions. The helper assertions of the ring are included, and
+reach the registers inside ``erh_plan_ring`` through the bind. The fair
+decoder and the progress bound are left out, because the decoder of a real
+run holds a bank for thousands of clocks, far beyond ``HOLD_MAX``. The checker
+is included by ``formal/llrbuf_props.f`` (the LLR buffer unit testbench) and
 ``formal/top_props.f`` (the top-level testbench).
 
 Mutant equivalence
 ------------------
 
-Two faults of the mutant table are not detected by their tests. Each is
-compared with the original RTL by eqy at one build. The faulty copy is made
-by ``dv/mutants/equiv/prove.sh`` under ``build/equiv/<id>``, and the script
-fails unless eqy proves every partition equivalent.
+Six faults of the mutant table are not detected by their tests. Four are
+proven equivalent to the original RTL and two are waived, each with its reason
+in ``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
+repeats each proof, and ``make equiv`` runs every one of them. A proof that
+fails or does not finish fails the target. The faulty copy is made under
+``build/equiv/<id>`` from the table's old and new text.
 
-==== ================================= ====================================== ==========================
-id   fault                             compared at                            result
-==== ================================= ====================================== ==========================
-M10  generate loop over ``lane <=      ``erh_qpp``, default build             equivalent, 169 partitions
-     ENGINES`` in ``erh_qpp``
-M13  reset value of ``dep_wr_addr``    ``erh_llrbuf``, ``ENGINES = 2``,       not proven, 6 of 434
-     all ones                          ``MAX_K = 256``, ``LLR_WIDTH = 5``     partitions fail
-==== ================================= ====================================== ==========================
+==== ================================= ========================================= ==========================
+id   fault                             method and scope                          result
+==== ================================= ========================================= ==========================
+M10  generate loop over ``lane <=      eqy from an arbitrary state, ``erh_qpp``,  equivalent
+     ENGINES`` in ``erh_qpp``          default build
+M13  reset value of ``dep_wr_addr``    miter from reset, ``erh_llrbuf``,          equivalent
+     all ones                          ``ENGINES = 2``, ``MAX_K = 256``,
+                                       ``LLR_WIDTH = 5``
+M22  reset value of                    eqy from the reset state,                  equivalent
+     ``val_aplen_long_s2`` set         ``erh_plan_ring``, ``MAX_K = 256``
+M26  ``<`` to ``<=`` on the lower      eqy from an arbitrary state,               equivalent
+     gain limit of the AGC             ``erh_ingest``
+M16  reset value of                    waived                                     not proven
+     ``det_corr_cand_s5`` set
+M24  reset value of the gather         waived                                     not proven
+     register of ``erh_out`` set
+==== ================================= ========================================= ==========================
 
 The extra lane of M10 reads and writes outside its vectors. The front end must
 be told to accept those selects (``-Wno-index-oob``, ``-Wno-range-oob``), and
 the lane has no load once they are dropped.
 
-M13 is compared at ``erh_llrbuf``, the only reader of ``dep_wr_addr``, with
-the lane memories as black boxes and both designs started from their reset
-state. ``dep_wr_addr`` and ``dep_wr_valid`` are not matched between the two
-designs, so that the address multiplexer of each bank is proven together with
-both registers. eqy still fails the partition of the bank addresses, because
-it starts the revised design from an arbitrary state. In that state
-``dep_wr_valid`` can be set with different addresses, which the reset state
-excludes. The fault is equivalent from reset, but eqy cannot show it, and it
-is not waived.
+A fault in a reset value cannot be shown equivalent from an arbitrary start
+state, because the two designs differ exactly there. M22 is compared by eqy
+after both designs have been reset by simulation (``sim -w``), with the
+mutated register and the stage flag that qualifies it left unmatched, so that
+they are proven together with their reader. M13 does not close that way,
+because the lane memory addresses of ``erh_llrbuf`` are driven from the
+mutated register whether or not a write takes place. It is checked instead by
+``dv/mutants/equiv/reset_miter.sh``, which builds a miter of the two designs
+with SymbiYosys, starts both from reset with equal values in every register
+that has no reset, replaces each memory by a free read value that both designs
+share, and asserts equal outputs and equal memory requests while a request is
+enabled. abc pdr proves the miter and a cover task shows that the assumptions
+leave runs of the stated depth. The same miter found M24 not equivalent, but
+only with decoder inputs that break the decoder's transfer rules (addresses out
+of order, data while the buffer is not ready), so M24 is waived with the
+reason given in the table.
 
 Coverage
 --------

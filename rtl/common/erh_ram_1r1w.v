@@ -19,26 +19,39 @@ module erh_ram_1r1w #(
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_SLOTS = 1 << ROW_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam SLOTS = 1 << ADDR_WIDTH;
 
   generate
     if (DEPTH * WIDTH <= MACRO_THRESHOLD) begin : g_flops
-      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rd_data_q;
+      reg  [WIDTH-1:0] ram_mem       [0:DEPTH-1];
+      wire [WIDTH-1:0] ram_read_view [0:SLOTS-1];
+      reg  [WIDTH-1:0] ram_rd_data_q;
+
+      // read view padded with zero words up to the full address range
+      genvar slot;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
+        if (slot < DEPTH) begin : g_word
+          assign ram_read_view[slot] = ram_mem[slot];
+        end else begin : g_pad
+          assign ram_read_view[slot] = {WIDTH{1'b0}};
+        end
+      end
 
       always @(posedge clk) begin
         if (ram_wr_en) begin
           ram_mem[ram_wr_addr] <= ram_wr_data;
         end
         if (ram_rd_en) begin
-          ram_rd_data_q <= ram_mem[ram_rd_addr];
+          ram_rd_data_q <= ram_read_view[ram_rd_addr];
         end
       end
 
       assign ram_rd_data = ram_rd_data_q;
     end else begin : g_macros
       wire [PADDED_WIDTH-1:0] ram_wr_data_padded;
-      wire [PADDED_WIDTH-1:0] ram_row_rd_data[0:ROWS-1];
+      wire [PADDED_WIDTH-1:0] ram_row_rd_data[0:ROW_SLOTS-1];
       wire [ROW_WIDTH-1:0] ram_rd_row;
       wire [ROW_WIDTH-1:0] ram_wr_row;
       wire [MACRO_ADDR_WIDTH-1:0] ram_rd_macro_addr;
@@ -71,6 +84,12 @@ module erh_ram_1r1w #(
         if (ram_rd_en) begin
           ram_rd_row_q <= ram_rd_row;
         end
+      end
+
+      // rows past the tiling read as zero
+      genvar pad;
+      for (pad = ROWS; pad < ROW_SLOTS; pad = pad + 1) begin : g_row_pad
+        assign ram_row_rd_data[pad] = {PADDED_WIDTH{1'b0}};
       end
 
       assign ram_rd_data_padded = ram_row_rd_data[ram_rd_row_q];

@@ -3,12 +3,12 @@ module erh_ram_1rw #(
     parameter WIDTH = 32,
     parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire                     clk,
-    input  wire                     ram_en,
-    input  wire                     ram_we,
-    input  wire [ADDR_WIDTH-1:0]    ram_addr,
-    input  wire [     WIDTH-1:0]    ram_wdata,
-    output wire [     WIDTH-1:0]    ram_rdata
+    input  wire                  clk,
+    input  wire                  ram_en,
+    input  wire                  ram_we,
+    input  wire [ADDR_WIDTH-1:0] ram_addr,
+    input  wire [     WIDTH-1:0] ram_wdata,
+    output wire [     WIDTH-1:0] ram_rdata
 );
 
   localparam MACRO_THRESHOLD = 4096;
@@ -21,19 +21,32 @@ module erh_ram_1rw #(
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_SLOTS = 1 << ROW_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam SLOTS = 1 << ADDR_WIDTH;
 
   generate
     if (DEPTH * WIDTH <= MACRO_THRESHOLD) begin : g_flops
-      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rdata_q;
+      reg  [WIDTH-1:0] ram_mem      [0:DEPTH-1];
+      wire [WIDTH-1:0] ram_read_view[0:SLOTS-1];
+      reg  [WIDTH-1:0] ram_rdata_q;
+
+      // read view padded with zero words up to the full address range
+      genvar slot;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
+        if (slot < DEPTH) begin : g_word
+          assign ram_read_view[slot] = ram_mem[slot];
+        end else begin : g_pad
+          assign ram_read_view[slot] = {WIDTH{1'b0}};
+        end
+      end
 
       always @(posedge clk) begin
         if (ram_en) begin
           if (ram_we) begin
             ram_mem[ram_addr] <= ram_wdata;
           end else begin
-            ram_rdata_q <= ram_mem[ram_addr];
+            ram_rdata_q <= ram_read_view[ram_addr];
           end
         end
       end
@@ -41,7 +54,7 @@ module erh_ram_1rw #(
       assign ram_rdata = ram_rdata_q;
     end else begin : g_macros
       wire [PADDED_WIDTH-1:0] ram_wdata_padded;
-      wire [PADDED_WIDTH-1:0] ram_row_rdata[0:ROWS-1];
+      wire [PADDED_WIDTH-1:0] ram_row_rdata[0:ROW_SLOTS-1];
       wire [ROW_WIDTH-1:0] ram_row;
       wire [MACRO_ADDR_WIDTH-1:0] ram_macro_addr;
       reg [ROW_WIDTH-1:0] ram_row_q;
@@ -67,6 +80,12 @@ module erh_ram_1rw #(
         if (ram_en && !ram_we) begin
           ram_row_q <= ram_row;
         end
+      end
+
+      // rows past the tiling read as zero
+      genvar pad;
+      for (pad = ROWS; pad < ROW_SLOTS; pad = pad + 1) begin : g_row_pad
+        assign ram_row_rdata[pad] = {PADDED_WIDTH{1'b0}};
       end
 
       assign ram_rdata_padded = ram_row_rdata[ram_row_q];

@@ -148,33 +148,33 @@ module erh_detect_corr (
   reg signed [PAIR_WIDTH-1:0] det_corr_pair_re_s3[0:3];
   reg signed [PAIR_WIDTH-1:0] det_corr_pair_im_s3[0:3];
 
+  // segments moved down by one, so a slot reads both members of its pair at one index
+  // the top word is zero because the last slot of the last group has no pair
+  wire [SEGMENTS*SEG_WIDTH-1:0] det_corr_next_i_s1;
+  wire [SEGMENTS*SEG_WIDTH-1:0] det_corr_next_q_s1;
+
+  assign det_corr_next_i_s1 = {{SEG_WIDTH{1'b0}}, det_corr_y_i_s1[SEGMENTS*SEG_WIDTH-1:SEG_WIDTH]};
+  assign det_corr_next_q_s1 = {{SEG_WIDTH{1'b0}}, det_corr_y_q_s1[SEGMENTS*SEG_WIDTH-1:SEG_WIDTH]};
+
   genvar slot;
   generate
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_slot
-      reg [4:0] index;
-      reg signed [SEG_WIDTH-1:0] a_i;
-      reg signed [SEG_WIDTH-1:0] a_q;
-      reg signed [SEG_WIDTH-1:0] b_i;
-      reg signed [SEG_WIDTH-1:0] b_q;
+      wire [3:0] index;
+      wire signed [SEG_WIDTH-1:0] a_i;
+      wire signed [SEG_WIDTH-1:0] a_q;
+      wire signed [SEG_WIDTH-1:0] b_i;
+      wire signed [SEG_WIDTH-1:0] b_q;
       reg signed [PROD_WIDTH-1:0] prod_ii_s2;
       reg signed [PROD_WIDTH-1:0] prod_qq_s2;
       reg signed [PROD_WIDTH-1:0] prod_qi_s2;
       reg signed [PROD_WIDTH-1:0] prod_iq_s2;
 
-      always @* begin
-        index = {1'b0, det_corr_group, 2'b00} + slot[4:0] + 5'd1;
-        if (index < SEGMENTS) begin
-          a_i = det_corr_y_i_s1[index*SEG_WIDTH+:SEG_WIDTH];
-          a_q = det_corr_y_q_s1[index*SEG_WIDTH+:SEG_WIDTH];
-          b_i = det_corr_y_i_s1[(index-5'd1)*SEG_WIDTH+:SEG_WIDTH];
-          b_q = det_corr_y_q_s1[(index-5'd1)*SEG_WIDTH+:SEG_WIDTH];
-        end else begin
-          a_i = {SEG_WIDTH{1'b0}};
-          a_q = {SEG_WIDTH{1'b0}};
-          b_i = {SEG_WIDTH{1'b0}};
-          b_q = {SEG_WIDTH{1'b0}};
-        end
-      end
+      assign index = {det_corr_group, slot[1:0]};
+
+      assign a_i   = det_corr_next_i_s1[index*SEG_WIDTH+:SEG_WIDTH];
+      assign a_q   = det_corr_next_q_s1[index*SEG_WIDTH+:SEG_WIDTH];
+      assign b_i   = det_corr_y_i_s1[index*SEG_WIDTH+:SEG_WIDTH];
+      assign b_q   = det_corr_y_q_s1[index*SEG_WIDTH+:SEG_WIDTH];
 
       always @(posedge clk) begin
         prod_ii_s2 <= a_i * b_i;

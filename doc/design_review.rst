@@ -49,8 +49,8 @@ First review
      - Pilots are unwrapped against the phase of a decision-directed loop that
        runs as symbols arrive, with a fourth-power check if slips stay above
        0.2 %.
-     - ``sync_lowsnr`` fails: 6 of 40 QPSK 1/3 bursts at -1 dB with a 3 %
-       offset exceed 1.1 rad, 3 of them whole-turn slips. The float study
+     - ``sync_lowsnr`` fails: 4 of 40 QPSK 1/3 bursts at -1 dB with a 3 %
+       offset exceed 1.1 rad of phase error over 32 symbols. The float study
        (``model/erh_model/sync_study.py``) shows that no scheme within a
        one-pilot-period symbol buffer reaches 0.2 %. Listed as a known issue.
    * - 4

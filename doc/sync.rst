@@ -767,5 +767,9 @@ The figures below were measured with the unit testbench.
   reached by any unit test, because the stimulus has no sample-clock drift.
 * The zero payload symbol before an early abort reaches the demapper and
   the LLR bank, which is freed by the abort that follows.
-* The saturation of the pre-pass numerator, which needs ``num`` above
-  ``2^21 den``, is not reached by any test.
+* The saturation of the pre-pass numerator engages when ``|num|`` exceeds
+  about ``2^17 den / dn``, a few times ``den``, which happens only for a
+  detection two or more samples off the UW. ``delta`` is then at its clamp
+  already, so the saturation changes only which value a wider numerator
+  would have wrapped to. ``sync_model_prepass_clamp`` reaches it at both
+  signs.

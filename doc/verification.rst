@@ -23,21 +23,48 @@ Test plan
    * - ``detect_*``
      - detection at the true sample, floor rules and escape, capture ends, detection target, bit-exact against the model
      - unit
+   * - ``detect_payload*``
+     - strong payload ahead of an aperture, a blanked UW and a weak burst anywhere in its aperture, declared bursts and misses against the model's rule
+     - unit, long
    * - ``sync_*``
      - symbol stream, truncation boundary, drops, low SNR
+     - unit, long
+   * - ``sync_model_*``
+     - every symbol and the whole descriptor bit-exact against the synchronizer model, with input gaps, all four modulations, capture ends inside the pre-pass span, the UW and the payload, and detections one to three samples off the UW that clamp the pre-pass numerator at both signs
      - unit, long
    * - ``snr_demap_*``
      - Es/N0 figures, LLRs against a float max-log, bit-exact chain against the model
      - unit, long
+   * - ``snr_demap_chain_sync*``
+     - SNR unit and demapper bit-exact on the symbols of the synchronizer model, LLR widths 6 and 5
+     - unit
    * - ``siso_*``
      - one engine bit-exact against the model's half-iterations
      - unit
    * - ``iter_*``
      - decoding, hand-over and the cycle budget on every build
      - unit
+   * - ``iter_budget_stop``
+     - cycle budget of an 8-iteration block of 6,144 bits with STOP_ENABLE set, where every natural half-iteration waits for its stop result
+     - unit
    * - ``dec_*``
      - LLR banks and decoder bit-exact against the model for all 32 sizes, five rates and every build
      - unit, long
+   * - ``dec_stop_*``
+     - early stop at high Es/N0 over rates, modulations, sizes with a short last window and every build, with truncated bursts and output stalls, iteration count against the model
+     - unit
+   * - ``dec_crc_*``
+     - a CRC that passes while decisions still change, and blocks whose CRC fails, which run to a cap of 3 or 4 iterations with STOP_ENABLE set
+     - unit
+   * - ``dec_margin_index``, ``dec_stop_margin``
+     - margin index at both clamps and on each side of every step against programmed thresholds, and the table's cap together with early stopping
+     - unit
+   * - ``dec_reconfigure``
+     - CAP, STOP_ENABLE, EXT_SCALE, thresholds and margin table changed two clocks after every take apply from the next block only
+     - unit
+   * - ``dec_mix200``
+     - 200 random blocks of every size and MODCOD around their waterfall, with early stopping and the margin table
+     - long
    * - ``qpp*``, ``llrbuf*``
      - interleaver addresses and lane network, depuncturing and bank states
      - unit
@@ -47,6 +74,9 @@ Test plan
    * - ``top_*``
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
+   * - ``top_llr_chain_*``
+     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, on decodes, back-to-back bursts, drops, ``tlast``, impairments, 8PSK, 16APSK and LLR widths 5 and 7
+     - top
    * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
      - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0
      - top
@@ -62,7 +92,12 @@ The cover points of the test plan are ``cover property`` statements in
 block, every reject reason, all three banks busy, a drop, a truncation, an
 input overrun and a saturated sample, a detection and a miss, output
 backpressure, a decoder held at the hand-over, a decoder take and the
-interrupt. ``make coverage`` requires every one of them to be hit.
+interrupt. Three more watch the iteration count at the decoder's hand-over:
+a block that stopped early, a block that ran its full cap of at least two
+iterations with STOP_ENABLE set, and a block that ran to a cap from the
+margin table below CAP. The checker forms the cap from the descriptor and the
+``cfg_*`` levels at ``iter_take``. ``make coverage`` requires every cover point
+to be hit.
 
 Formal proofs
 -------------
@@ -377,7 +412,7 @@ by an exclusion.
 ================================ ==================================== ==========================================
 file                             excluded                             reason
 ================================ ==================================== ==========================================
-``rtl/units/erh_iter.v``         ``default`` arm of ``iter_state``    six named states in three bits, and only
+``rtl/units/erh_iter.v``         ``default`` arm of ``iter_state``    seven named states in three bits, and only
                                                                       named states are ever assigned
 ``rtl/units/erh_snr_calc.v``     ``default`` arm of ``calc_mode``     three named states in two bits, and only
                                                                       named states are ever assigned
@@ -389,27 +424,31 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``dv/coverage.py`` over the ``unit``
-and ``top`` tiers, with 146 tests passed and none failed, and the run passed.
-From empty build folders the same run took 11 minutes on 8 cores that other
-jobs shared, most of it in the C++ compiles of 41 models. It has not been
-timed on 2 cores.
+and ``top`` tiers, with 223 tests passed and none failed, and the run passed.
+It took 21 minutes with two parallel jobs (``--jobs 2``) on a shared 8-core
+machine, most of it in the C++ compiles of 45 models.
+``sync_model_prepass_clamp`` was added after this run.
 
 ======== ================ ==========
 metric   covered / total  percent
 ======== ================ ==========
-lines    4,338 / 4,401    98.6
-branches 1,929 / 1,995    96.7
+lines    4,542 / 4,597    98.8
+branches 2,015 / 2,071    97.3
 ======== ================ ==========
 
-Three files are below the target in one of the figures:
+Two files are below the target in one of the figures:
 
 ================================ =========== =============
 file                             lines (%)   branches (%)
 ================================ =========== =============
 ``rtl/units/erh_ingest.v``       93.2        78.3
 ``rtl/units/erh_sync_farrow.v``  95.2        60.0
-``rtl/units/erh_sync_timing.v``  96.9        89.4
 ================================ =========== =============
 
-All 24 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
+``erh_iter_cap.v`` and ``erh_iter_stop.v`` are fully covered, and
+``erh_iter.v`` and ``erh_detect_floor.v`` each miss one branch. The three
+branches that ``erh_sync_prepass.v`` missed in this run are reached by
+``sync_model_prepass_clamp`` when it runs alone under Verilator.
+
+All 27 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
 hit.

@@ -173,14 +173,19 @@ MODEL_SCENARIOS = {
     "model_16apsk": [(9, 1024, 10.0, -0.03), (10, 6144, 10.0, None), (11, 512, 3.0, 0.03), (10, 1024, 3.0, None)],
 }
 
+# detections one to three samples off the UW start, with the UW timing fraction and the sample shift
+CLAMP_BURSTS = [(1, 256, 20.0, 0.25, 2), (1, 256, 20.0, 0.5, -2), (0, 256, 10.0, 0.0, 1), (6, 512, 10.0, 0.75, 3),
+                (10, 1024, 10.0, None, 0)]
+
 
 def plan(scenario, rng):
-    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade, tail_end[, freq]).
+    """Burst list: (modcod, k, esn0, bank_ok, truncate, capture_gap, fade, tail_end[, freq[, timing, shift]]).
 
     tail_end, when not None, is (offset, pause): the capture ends at the rounded UW start plus
     B + 15 + offset and the input stays silent for pause clocks after it, or (offset, pause, "uw")
     for a capture end at the rounded UW start plus offset. freq, when given and not None, replaces
-    the random offset in cycles per symbol.
+    the random offset in cycles per symbol. timing, when not None, replaces the random UW fraction, and
+    shift moves the detection by whole samples from the sample at or just before the UW start.
     """
     if scenario == "cut":
         # captures that end inside the pre-pass span, inside the UW and after it
@@ -191,6 +196,9 @@ def plan(scenario, rng):
                 (1, 256, 10.0, True, False, 16, False, (500, 0, "uw")),
                 (1, 256, 10.0, True, False, 16, False, (600, 2000, "uw")),
                 (6, 512, 10.0, True, False, 16, False, None)]
+    if scenario == "prepass_clamp":
+        return [(modcod, k, esn0, True, False, 16, False, None, None, timing, shift)
+                for modcod, k, esn0, timing, shift in CLAMP_BURSTS]
     if scenario in MODEL_SCENARIOS:
         return [(modcod, k, esn0, True, False, 0, False, None, freq)
                 for modcod, k, esn0, freq in MODEL_SCENARIOS[scenario]]
@@ -219,12 +227,36 @@ def plan(scenario, rng):
     return bursts
 
 
+def check_clamp(mf, rows):
+    """Refuse a stimulus unless the normalized pre-pass numerator leaves 18 bits at both signs."""
+    sys.path.insert(0, str(ROOT))
+    from model.erh_model import sync as model
+
+    xi = [int(v) for v in mf.real]
+    xq = [int(v) for v in mf.imag]
+    signs = set()
+    for row in rows:
+        energies = dict(zip((-1, 0, 1, 2), model.prepass(xi, xq, row["t0"]).energies))
+        centre = 0 if max(energies[-1], energies[0]) >= max(energies[1], energies[2]) else 1
+        num = energies[centre + 1] - energies[centre - 1]
+        den = energies[centre] - min(energies[centre - 1], energies[centre + 1])
+        if den <= 0:
+            continue
+        shift = den.bit_length() - 16
+        normalized = num >> shift if shift >= 0 else num << -shift
+        if normalized != model.clamp(normalized, 18):
+            signs.add(1 if normalized > 0 else -1)
+            print(f"burst at {row['t0']}: numerator {normalized} clamped, den {den}")
+    if signs != {1, -1}:
+        sys.exit("the pre-pass numerator is not clamped at both signs")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scenario", default="unit",
-                        choices=["unit", "long", "lowsnr", "tail", "cut"] + list(MODEL_SCENARIOS))
+                        choices=["unit", "long", "lowsnr", "tail", "cut", "prepass_clamp"] + list(MODEL_SCENARIOS))
     parser.add_argument("--tx-module", default="model.erh_model.tx")
     options = parser.parse_args()
 
@@ -251,6 +283,9 @@ def main():
             if tail_end is not None:
                 # well away from half a sample, so that the rounded start is not in doubt
                 timing = float(rng.uniform(0.1, 0.3))
+            if len(burst) > 9 and burst[9] is not None:
+                timing = burst[9]
+            shift = burst[10] if len(burst) > 10 else 0
             args = dict(modcod=modcod, k=k, esn0=esn0, freq=round(freq, 5), timing=round(timing, 4),
                         phase=round(float(rng.uniform(-np.pi, np.pi)), 4), seed=options.seed * 1000 + index)
             samples, truth = transmit(options.tx_module, args, work)
@@ -269,7 +304,7 @@ def main():
             true_start = position + GUARD_SAMPLES // 2 + (uw_start - base)
             stream.append(cut)
             # the detector's peak candidate is the sample at or just before the true UW start
-            t0 = int(np.floor(true_start))
+            t0 = int(np.floor(true_start)) + shift
             if truncate:
                 last_flags[position + GUARD_SAMPLES // 2 + burst_len // 2] = True
             if tail_end is not None:
@@ -310,6 +345,8 @@ def main():
     for row in rows:
         row["phase"] = arg_d(mf, row["t0"])
         row["release"] = row["t0"] + DETECT_LATENCY
+    if options.scenario == "prepass_clamp":
+        check_clamp(mf, rows)
 
     with open(out / "stim_mf.txt", "w") as f:
         for value, flag, clocks in zip(mf, last, pause):

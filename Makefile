@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all lint test elab tables long mutants formal equiv coverage synth clean tools-check
+.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth clean tools-check
 
 all: lint test elab
 
@@ -72,12 +72,33 @@ elab: tools-check
 	@tail -n 5 build/elab/elab.log
 	@echo "elab clean"
 
+# decoder accuracy against floating-point log-MAP, outside continuous integration
+ACCURACY_ARGS ?=
+accuracy:
+	$(PYTHON) model/accuracy.py $(ACCURACY_ARGS)
+
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check
 	@mkdir -p build/synth/default
 	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
 	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
 	@grep -E "FLOW-040|FLOW-042" build/synth/default/synth.log
+
+# every per-landing check; the proofs run beside the simulations because they use one core each
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	@mkdir -p build
+	@set -e; \
+	$(MAKE) formal > build/ci-formal.log 2>&1 & formal=$$!; \
+	$(MAKE) equiv > build/ci-equiv.log 2>&1 & equiv=$$!; \
+	status=0; \
+	$(MAKE) mutants || status=1; \
+	$(MAKE) coverage || status=1; \
+	$(MAKE) test || status=1; \
+	wait $$formal || status=1; cat build/ci-formal.log; \
+	wait $$equiv || status=1; cat build/ci-equiv.log; \
+	if [ $$status -ne 0 ]; then echo "ci failed"; exit 1; fi; echo "ci passed"
 
 clean:
 	rm -rf build

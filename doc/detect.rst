@@ -132,15 +132,25 @@ The last two hold when each half of the window carries at least one eighth of
 the signal energy ``E(t) - 64 F``. The comparisons are exact integer
 comparisons.
 
-A UW gives ``256 S / Es^2`` between about 250 and 330 at 10 dB and above, and
-above 75 in 999 of 1,000 bursts at -1 dB. Random data that fills the window
+A UW gives ``256 S / Es^2`` between about 250 and 330 at 10 dB and above. At
+-1 dB the lowest value over 1,986 detected UWs of the model was 65.5, so the
+margin there is thin. Random data that fills the window
 gives a median of about 16 and stays below 50, so the factor of 64 separates
 the two at every level where the window is strong. A window that holds only
 the first or last few symbols of a strong burst concentrates its signal in one
-half and fails the spread conditions. Below 3 dB the window is not strong and
-the test has no effect, so the threshold and the energy test alone decide, as
-they must for a weak UW. The floor freeze is loaded by every crossing, whether
-or not it passes.
+half and fails the spread conditions. A weak UW mostly has a window below
+the strong level, where the threshold and the energy test alone decide, but
+noise lifts 272 of the 1,986 windows of the model at -1 dB above it, and those
+UWs pass on the ratio above. The floor freeze is loaded by every crossing,
+whether or not it passes.
+
+A window that holds only a few symbols of a strong burst can stay just below
+the strong level (1.86 to 1.99 times the noise energy in the cases seen), skip
+the test and pass on the energy test alone. This leaves about 1 % false
+declarations at 10 dB in the aperture of a burst whose UW was lost
+(``detect_payload_edge``, a known issue). A strong level of ``112 F`` removed
+them in the model at the same missed-detection count at -1 dB, and is not
+built.
 
 Noise floor
 -----------
@@ -421,6 +431,10 @@ test                   content
 ``detect_unit_jitter`` the same with another seed and uneven sample spacing
 ``detect_target``      2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
                        missed), and 5,000 noise-only apertures (at most 5 false alarms)
+``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
+                       against the transmitted truth (``detect_payload_long`` and
+                       ``detect_payload_edge`` in the long tier)
+``detect_model_*``     descriptors and floor against the model, including the payload scenario
 ====================== ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed

@@ -22,7 +22,7 @@ Test plan
      - tier
    * - ``detect_*``
      - detection at the true sample, floor rules and escape, capture ends, detection target, bit-exact against the model
-     - unit
+     - unit, long
    * - ``detect_payload*``
      - strong payload ahead of an aperture, a blanked UW and a weak burst anywhere in its aperture, declared bursts and misses against the model's rule
      - unit, long

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model.erh_model import air, decoder, tx, vectors  # noqa: E402
+from model.erh_model import air, decoder, detect, snr_demap, sync, tx, vectors  # noqa: E402
 import model.gen_tables as gen_tables  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -235,6 +235,135 @@ class TestDecoder(unittest.TestCase):
         self.assertTrue(np.array_equal(result.hard, u))
         self.assertEqual(result.iterations, 2)
 
+    def clean_block(self, k, seed, corrupt_crc=False):
+        _, f1, f2 = air.block_sizes()[air.size_index(k)]
+        rng = np.random.default_rng(seed)
+        u = air.add_crc(rng.integers(0, 2, k - 24))
+        if corrupt_crc:
+            u[-1] ^= 1
+        z1, z2, tail = air.turbo_encode(u, f1, f2)
+        sign = lambda bits: 8 * (1 - 2 * np.asarray(bits, dtype=np.int64))
+        return u, (sign(u), sign(z1), sign(z2), sign(tail), f1, f2)
+
+    def test_clean_block_stops_at_three(self):
+        u, parts = self.clean_block(1024, 9)
+        result = decoder.decode_fixed(*parts, 8, 6, 11, 8, stop=True)
+        self.assertTrue(np.array_equal(result.hard, u))
+        self.assertEqual(result.iterations, 3)
+        self.assertEqual(result.checks, [(2, True, True)])
+        self.assertEqual(decoder.decode_fixed(*parts, 8, 6, 11, 8).iterations, 16)
+
+    def test_wrong_crc_never_stops(self):
+        u, parts = self.clean_block(512, 10, corrupt_crc=True)
+        result = decoder.decode_fixed(*parts, 8, 6, 11, 6, stop=True)
+        self.assertTrue(np.array_equal(result.hard, u))
+        self.assertEqual(result.iterations, 12)
+        self.assertEqual(result.checks, [(n, False, True) for n in (2, 4, 6, 8, 10)])
+
+    def test_cap_of_one_takes_no_check(self):
+        _, parts = self.clean_block(256, 11)
+        result = decoder.decode_fixed(*parts, 8, 6, 11, 1, stop=True)
+        self.assertEqual(result.iterations, 2)
+        self.assertEqual(result.checks, [])
+
+    def test_stopping_point_from_unstopped_run(self):
+        # the first natural-order half-iteration from 2 on that passes both tests ends the block
+        unstable = 0
+        for k, modcod, esn0_db, seed in ((1024, 0, 1.0, 3), (320, 3, 3.0, 5), (2048, 0, -0.6, 8),
+                                          (768, 10, 10.0, 2), (256, 0, 0.5, 4), (1024, 0, -2.0, 6)):
+            _, f1, f2 = air.block_sizes()[air.size_index(k)]
+            parts = self.blocks(k, modcod, esn0_db, seed, 6)
+            full = decoder.decode_fixed(*parts, f1, f2, 8, 6, 11, 8)
+            expected = 16
+            for n in range(2, 16, 2):
+                hard = full.halves[n].hard
+                crc = not np.any(air.crc24(hard))
+                same = np.array_equal(hard, full.halves[n - 1].hard)
+                unstable += crc and not same
+                if crc and same:
+                    expected = n + 1
+                    break
+            result = decoder.decode_fixed(*parts, f1, f2, 8, 6, 11, 8, stop=True)
+            self.assertEqual(result.iterations, expected, (k, modcod, esn0_db, seed))
+            self.assertTrue(np.array_equal(result.hard, full.halves[expected - 1].hard))
+        self.assertGreater(unstable, 0)
+
+    def test_margin_index(self):
+        cases = ((0, 0, 4), (127, 0, 4), (128, 0, 5), (-1, 0, 3), (-128, 0, 3), (-129, 0, 2),
+                 (-384, 0, 1), (-385, 0, 0), (1407, 0, 14), (1408, 0, 15), (1000, 1000, 4),
+                 (-32768, 32767, 0), (32767, -32768, 15), (0x8000, 0x7FFF, 0), (0xFFFF, 0, 3),
+                 (-200, -700, 7))
+        for esn0, threshold, index in cases:
+            self.assertEqual(decoder.margin_index(esn0, threshold), index, (esn0, threshold))
+
+    def test_block_cap(self):
+        table = list(range(1, 17))
+        thresholds = [0] * 12
+        thresholds[5] = 512
+        self.assertEqual(decoder.block_cap(16, 0, 0, thresholds, table), 5)
+        self.assertEqual(decoder.block_cap(16, 0, 5, thresholds, table), 1)
+        self.assertEqual(decoder.block_cap(3, 0, 0, thresholds, table), 3)
+        self.assertEqual(decoder.block_cap(0, 0, 0, thresholds, table), 1)
+        self.assertEqual(decoder.block_cap(31, 32767, 0, thresholds, table), 16)
+        self.assertEqual(decoder.block_cap(40, 32767, 0, thresholds, table), 16)
+        self.assertEqual(decoder.block_cap(0x103, 32767, 0, thresholds, table), 3)
+        self.assertEqual(decoder.block_cap(16, 0, 0, thresholds, [0] * 16), 1)
+        self.assertEqual(decoder.block_cap(16, 0, 0, thresholds, [20] * 16), 16)
+
+    def test_crc_by_hand(self):
+        # one zero bit: feedback 1, so the register becomes 0xFFFFFE xor 0x864CFB
+        def bits(value):
+            return [(value >> n) & 1 for n in range(23, -1, -1)]
+        self.assertEqual(list(air.crc24([0])), bits(0x79B305))
+        self.assertEqual(list(air.crc24([1])), bits(0xFFFFFE))
+        self.assertEqual(list(air.crc24([])), bits(0xFFFFFF))
+        self.assertTrue(decoder.crc_passes(np.array([0] + bits(0x79B305))))
+        self.assertFalse(decoder.crc_passes(np.array([0] + bits(0x79B304))))
+        self.assertFalse(decoder.crc_passes(np.zeros(256, dtype=np.int8)))
+
+    def test_crc_against_polynomial_division(self):
+        rng = np.random.default_rng(13)
+        for n in (1, 23, 24, 25, 232, 1000):
+            message = rng.integers(0, 2, n)
+            value = int("".join(map(str, message)), 2)
+            remainder = (value << 24) ^ (0xFFFFFF << n)
+            for shift in range(n + 23, 23, -1):
+                if remainder >> shift & 1:
+                    remainder ^= (0x1000000 | air.CRC_POLY) << (shift - 24)
+            self.assertEqual(int("".join(map(str, air.crc24(message))), 2), remainder)
+
+    def test_float_path_stops_only_when_asked(self):
+        u, parts = self.clean_block(512, 12)
+        sys_q, par1_q, par2_q, tail_q, f1, f2 = parts
+        llr = [np.asarray(p) / 2.0 for p in (sys_q, par1_q, par2_q, tail_q)]
+        self.assertEqual(decoder.decode_float(*llr, f1, f2, 8, 4).iterations, 8)
+        stopped = decoder.decode_float(*llr, f1, f2, 8, 4, stop=True)
+        self.assertEqual(stopped.iterations, 3)
+        self.assertTrue(np.array_equal(stopped.hard, u))
+
+    def test_vector_sets(self):
+        with tempfile.TemporaryDirectory() as scratch:
+            cases = os.path.join(scratch, "cases.txt")
+            with open(cases, "w") as handle:
+                handle.write("# two blocks\n--expect-iterations 3\n--iter-cap 1 --esn0-field -700\n")
+            out = os.path.join(scratch, "sets")
+            command = [sys.executable, "-m", "model.erh_model.vectors", "--sets", cases, "--k", "256",
+                       "--esn0", "4", "--stop", "--out", out]
+            subprocess.run(command, check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
+            with open(os.path.join(out, "sets.txt")) as handle:
+                self.assertEqual(handle.read().split(), ["2"])
+            metas = []
+            for name in ("set_000", "set_001"):
+                with open(os.path.join(out, name, "meta.txt")) as handle:
+                    metas.append(dict(line.split() for line in handle))
+            self.assertEqual([m["half_iterations"] for m in metas], ["3", "2"])
+            self.assertEqual([m["esn0_field"] for m in metas], ["1024", "-700"])
+            self.assertEqual([m["stop_enable"] for m in metas], ["1", "1"])
+            wrong = subprocess.run(command[:3] + [cases, "--k", "256", "--esn0", "4", "--out",
+                                                  os.path.join(scratch, "wrong")],
+                                   cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+            self.assertNotEqual(wrong.returncode, 0)
+
     def test_float_and_fixed_agree_at_high_snr(self):
         k = 512
         _, f1, f2 = air.block_sizes()[air.size_index(k)]
@@ -248,6 +377,210 @@ class TestDecoder(unittest.TestCase):
         floating = decoder.decode_float(*air.depuncture(llr, k, 1), f1, f2, 8, 4)
         self.assertTrue(np.array_equal(fixed.hard, u))
         self.assertTrue(np.array_equal(floating.hard, u))
+
+
+def sync_burst(modcod, k, esn0_db, seed, freq, timing, phase, fade_first_pilot=False):
+    """Filtered samples of one burst, its detection and the stream the transmitter sent."""
+    i, q, truth = tx.make_burst(modcod, k, esn0_db, seed, freq, timing, phase)
+    if fade_first_pilot:
+        first = int(np.floor(truth["uw_start_sample"])) + 2 * (air.UW_SYMBOLS + air.PILOT_PERIOD - 1)
+        span = slice(first, first + 2 * (air.PILOT_SYMBOLS + 2))
+        i[span] = np.floor(i[span] * 0.1 + 0.5)
+        q[span] = np.floor(q[span] * 0.1 + 0.5)
+    xi = detect.matched_filter(i)
+    xq = detect.matched_filter(q)
+    t0 = int(np.floor(truth["uw_start_sample"]))
+    uw = np.array(sync.UW[:64]) @ np.array([1, 1j])
+    taken = (xi[t0 + 2 * np.arange(64)] + 1j * xq[t0 + 2 * np.arange(64)]) * np.conj(uw)
+    segments = taken.reshape(16, 4).sum(axis=1)
+    arg_d = int(round(np.angle(np.sum(segments[1:] * np.conj(segments[:-1]))) / (2 * np.pi) * 4096)) % 4096
+    bits = [int(c) for c in truth["coded_bits"]]
+    m = air.MODCODS[modcod][0]
+    bits += [0] * (-len(bits) % m)
+    payload = air.map_bits(np.array(bits), m, truth["ring_ratio"])
+    sent = [(sync.SYM_UW, s) for s in air.known_symbols(air.UW_BITS, air.UW_SYMBOLS)]
+    pilot = air.known_symbols(air.PILOT_BITS, air.PILOT_SYMBOLS)
+    for start in range(0, len(payload), air.PILOT_PERIOD):
+        segment = payload[start:start + air.PILOT_PERIOD]
+        if len(segment) == air.PILOT_PERIOD:
+            sent += [(sync.SYM_PILOT, s) for s in pilot]
+        sent += [(sync.SYM_PAYLOAD, s) for s in segment]
+    return xi, xq, t0, arg_d, truth, sent
+
+
+class TestSync(unittest.TestCase):
+
+    def test_cordic_vector_angle_and_gain(self):
+        for angle in np.linspace(-np.pi, np.pi, 37):
+            x, y = int(round(3000 * np.cos(angle))), int(round(3000 * np.sin(angle)))
+            z, magnitude = sync.cordic_vector(x, y)
+            error = sync.wrap(z - int(round(angle / (2 * np.pi) * 65536)), 16)
+            self.assertLessEqual(abs(error), 8)
+            self.assertLessEqual(abs(magnitude - 1.64676 * 3000), 12)
+
+    def test_turn_back_undoes_a_rotation(self):
+        for angle in range(0, 65536, 4099):
+            x, y = 1500, -700
+            rad = angle / 65536 * 2 * np.pi
+            rx = x * np.cos(rad) - y * np.sin(rad)
+            ry = x * np.sin(rad) + y * np.cos(rad)
+            back = sync.turn_back(int(round(rx)), int(round(ry)), angle, 13)
+            self.assertLessEqual(abs(back[0] - x), 4)
+            self.assertLessEqual(abs(back[1] - y), 4)
+
+    def test_triangle_fit_matches_division(self):
+        rng = np.random.default_rng(3)
+        for _ in range(500):
+            den = int(rng.integers(1, 1 << 34))
+            num = int(rng.integers(-2 * den, 2 * den))
+            exact = num / (2 * den) * 4096
+            clamped = max(-4096, min(4096, exact))
+            self.assertLessEqual(abs(sync.triangle_delta(num, den) - clamped), 2 + 0.02 * abs(clamped))
+        self.assertEqual(sync.triangle_delta(5, 0), 0)
+        self.assertEqual(sync.triangle_delta(10 ** 6, 10), 4096)
+
+    def test_farrow_is_the_cubic_through_the_window(self):
+        window = [-700, 300, 1100, -200]
+        self.assertEqual(sync.farrow(window, 0), 300)
+        for mu12 in (512, 1024, 2048, 3500):
+            mu = mu12 / 4096
+            lagrange = (window[0] * -mu * (mu - 1) * (mu - 2) / 6 + window[1] * (mu + 1) * (mu - 1) * (mu - 2) / 2
+                        + window[2] * -(mu + 1) * mu * (mu - 2) / 2 + window[3] * (mu + 1) * mu * (mu - 1) / 6)
+            self.assertLessEqual(abs(sync.farrow(window, mu12) - lagrange), 2)
+
+    def check_clean_burst(self, modcod, k, freq, timing, seed):
+        xi, xq, t0, arg_d, truth, sent = sync_burst(modcod, k, 60.0, seed, freq, timing, 1.0)
+        result = sync.run_burst(xi, xq, t0, arg_d, modcod, truth["burst_length"], sync.Config())
+        self.assertEqual([s[0] for s in result.symbols], [kind for kind, _ in sent])
+        received = np.array([complex(s[1], s[2]) for s in result.symbols])
+        ideal = np.array([value for _, value in sent])
+        gain = np.vdot(ideal, received) / np.vdot(ideal, ideal)
+        error = np.abs(received - gain * ideal)
+        # the 2-sample cubic interpolation and the filter's own ISI leave about -28 dB at half-sample timing
+        mer = 10 * np.log10(np.mean(np.abs(gain * ideal) ** 2) / np.mean(error ** 2))
+        self.assertLess(abs(np.angle(gain)), 0.05)
+        self.assertGreater(mer, 25.0)
+        self.assertLessEqual(error.max(), 0.12 * abs(gain), f"worst {error.max():.1f} LSB on amplitude {abs(gain):.0f}")
+        self.assertLessEqual(abs(result.offset - (truth["uw_start_sample"] - t0) * 4096), 410)
+        self.assertLessEqual(abs(sync.wrap(result.freq, 16) - freq * 65536), 30)
+        self.assertFalse(result.fade)
+        return abs(gain)
+
+    def test_clean_qpsk_burst_lands_on_the_points(self):
+        self.check_clean_burst(0, 1024, 0.021, 0.35, 5)
+        self.check_clean_burst(1, 512, -0.03, 0.8, 6)
+
+    def test_clean_8psk_and_16apsk_bursts_land_on_the_points(self):
+        self.check_clean_burst(6, 512, -0.012, 0.6, 7)
+        self.check_clean_burst(10, 1024, 0.03, 0.1, 8)
+
+    def test_short_burst_without_pilots(self):
+        self.check_clean_burst(8, 256, 0.015, 0.45, 9)
+
+    def test_faded_first_pilot_sets_the_fade_bit(self):
+        xi, xq, t0, arg_d, truth, _ = sync_burst(1, 1024, 20.0, 10, 0.01, 0.3, 0.0, fade_first_pilot=True)
+        result = sync.run_burst(xi, xq, t0, arg_d, 1, truth["burst_length"], sync.Config())
+        self.assertTrue(result.fade)
+        self.assertEqual(result.residuals[0][2], True)
+        self.assertFalse(any(faded for _, _, faded in result.residuals[1:]))
+
+    def test_chain_to_llrs(self):
+        # synchronizer model symbols into the SNR and demapper model: a clean burst decodes by sign alone
+        for modcod, k, freq, timing in ((1, 1024, -0.02, 0.7), (7, 512, 0.025, 0.2), (11, 1024, 0.01, 0.5)):
+            xi, xq, t0, arg_d, truth, _ = sync_burst(modcod, k, 30.0, 11 + modcod, freq, timing, -2.0)
+            result = sync.run_burst(xi, xq, t0, arg_d, modcod, truth["burst_length"], sync.Config())
+            desc = sync.descriptor(3, modcod, truth["size_index"], 1, result.freq, result.offset, result.fade)
+            kinds = [s[0] for s in result.symbols]
+            out = snr_demap.run_burst(kinds, [s[1] for s in result.symbols], [s[2] for s in result.symbols], desc,
+                                      64, 91, 6)
+            coded = np.array([int(c) for c in truth["coded_bits"]])
+            hard = np.array([int(v < 0) for llrs in out.llr for v in llrs])[:len(coded)]
+            self.assertEqual(len(out.llr), kinds.count(sync.SYM_PAYLOAD))
+            self.assertTrue(np.array_equal(hard, coded), f"modcod {modcod}: {np.sum(hard != coded)} bits wrong")
+            self.assertTrue(all(min(abs(v) for v in llrs) > 0 for llrs in out.llr))
+
+    def test_uw_line_fit(self):
+        uw = np.array(sync.UW) @ np.array([1, 1j])
+        for freq, phase in ((0.003, 0.4), (-0.02, -2.5), (0.05, 3.0)):
+            n = np.arange(64)
+            y = 600 * uw / np.sqrt(2) * np.exp(1j * (2 * np.pi * freq * n + phase))
+            estimate = sync.uw_estimate([(int(round(v.real)), int(round(v.imag))) for v in y], 64)
+            self.assertAlmostEqual(estimate.slope / 2 ** 24, freq, delta=2e-4)
+            centre = (phase / (2 * np.pi) + freq * 31.5) * 2 ** 24
+            self.assertLessEqual(abs(sync.wrap(int(round(estimate.mid - centre)), 24)), 2 ** 24 * 2e-3)
+
+    def test_pilot_residual_is_interpolated(self):
+        # the carrier drifts away from the UW line after the UW; pilots and their payload must follow it
+        bits = np.random.default_rng(4).integers(0, 2, 2 * 600)
+        burst = [(sync.SYM_UW, complex(a, b)) for a, b in sync.UW]
+        payload = [complex(1 - 2 * bits[2 * k], 1 - 2 * bits[2 * k + 1]) for k in range(600)]
+        pilot = [complex(a, b) for a, b in sync.PILOT]
+        for start in range(0, 600, 256):
+            segment = payload[start:start + 256]
+            burst += [(sync.SYM_PAYLOAD, v) for v in segment]
+            if len(segment) == 256:
+                burst += [(sync.SYM_PILOT, v) for v in pilot]
+        drift = 0.3 / 292
+        air_phase = [0.0] * 64 + [drift * (k - 31.5) for k in range(64, len(burst))]
+        interpolants = [(int(round(v.real)), int(round(v.imag))) for v in
+                        (420 * value * np.exp(1j * angle) for (_, value), angle in zip(burst, air_phase))]
+        result = sync.BurstResult()
+        estimate = sync.uw_estimate(interpolants[:64], 64)
+        stream = sync.release(sync.track(interpolants, estimate, 0, sync.Config(), result))
+        sent = [value for kind, value in burst if kind == sync.SYM_UW]
+        for block in range(2):
+            start = 64 + 264 * block
+            sent += [value for kind, value in burst[start + 256:start + 264]]
+            sent += [value for kind, value in burst[start:start + 256]]
+        sent += [value for kind, value in burst[64 + 528:]]
+        errors = [abs(np.angle(complex(s[1], s[2]) / value)) for s, value in zip(stream, sent)]
+        self.assertEqual(len(stream), len(burst))
+        self.assertLess(max(errors[:64 + 264]), 0.08)
+        self.assertAlmostEqual(result.residuals[0][0] / 2 ** 24 * 2 * np.pi, 0.3, delta=0.03)
+
+    def test_descriptor_fields(self):
+        desc = sync.descriptor(9, 10, 17, 2, -5, 4100, True)
+        self.assertEqual(desc & 63, 9)
+        self.assertEqual((desc >> sync.DESC_MODCOD_LSB) & 15, 10)
+        self.assertEqual((desc >> sync.DESC_SIZE_LSB) & 31, 17)
+        self.assertEqual((desc >> sync.DESC_BANK_LSB) & 3, 2)
+        self.assertEqual((desc >> sync.DESC_FREQ_LSB) & 0xFFFF, 0xFFFB)
+        self.assertEqual((desc >> sync.DESC_TIMING_LSB) & 0xFFFF, 4100)
+        self.assertEqual((desc >> sync.DESC_ESN0_LSB) & 0xFFFF, 0)
+        self.assertEqual(desc >> sync.DESC_FADE_BIT, 1)
+
+
+class TestDetector(unittest.TestCase):
+
+    def test_payload_stream_layout(self):
+        xi, xq, committed, truth = detect.payload_stream("next", 3, seed=5)
+        self.assertEqual([entry.armed for entry in committed], [False, True] * 3)
+        for front, target, uw in zip(committed[0::2], committed[1::2], truth):
+            self.assertGreaterEqual(uw - target.start, 1000)
+            self.assertLessEqual(uw - target.start, 2000)
+            self.assertEqual(target.start + target.length, uw + detect.STUDY_AFTER)
+            # the aperture opens inside the front payload
+            self.assertLess(front.start + detect.APERTURE + 2 * detect.UW_SYMBOLS, target.start)
+            self.assertGreater(front.start + front.length + front.burst_len, target.start + 1000)
+        self.assertTrue(np.all(np.abs(xi) <= 2048) and np.all(np.abs(xq) <= 2048))
+
+    def test_strong_payload_not_declared(self):
+        # 10 dB is checked against the design in the unit-bench payload tests
+        for scenario in ("payload", "lost"):
+            summary = detect.payload_summary(detect.payload_trials(scenario, 30, seed=1, front_esn0=16.0))
+            self.assertEqual(summary["false_declarations"], 0, f"{scenario} at 16 dB")
+
+    def test_uw_after_strong_payload_found(self):
+        for front, target, allowed in ((10.0, 10.0, 0), (16.0, 16.0, 0), (16.0, -1.0, 1)):
+            outcomes = detect.payload_trials("next", 30, seed=1, front_esn0=front, target_esn0=target)
+            summary = detect.payload_summary(outcomes)
+            self.assertEqual(summary["false_before_uw"], 0, f"{front} dB payload, {target} dB UW")
+            self.assertLessEqual(summary["missed_uw"], allowed, f"{front} dB payload, {target} dB UW")
+
+    def test_weak_uw_alone(self):
+        summary = detect.payload_summary(detect.payload_trials("weak", 40, seed=2, target_esn0=-1.0))
+        self.assertEqual(summary["apertures"], 40)
+        self.assertLessEqual(summary["missed_uw"], 2)
 
 
 if __name__ == "__main__":

@@ -33,6 +33,9 @@ RELOAD_FACTOR = 71
 # a noise change is followed by a reload within two windows of block powers
 ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
+# strong window and spread margin of the signal test
+STRONG_WINDOW = 2 * ENERGY_TERMS
+SPREAD_MARGIN = 192
 QUIET_RUN = 128
 OCCUPANCY_TAIL = 41
 TIME_MASK = (1 << 32) - 1
@@ -96,6 +99,8 @@ class Entry:
     kind: int = 0
     uw: int = 0
     tolerance: int = 0
+    # a committed entry that is never armed still holds its planned occupancy
+    armed: bool = True
 
 
 @dataclasses.dataclass
@@ -140,6 +145,9 @@ def read_stimulus(folder):
         elif words[0] == "entry":
             values = [int(v) for v in words[1:]]
             entries.append(Entry(*values[:9]))
+        elif words[0] == "occupy":
+            start, length, burst_len = (int(v) for v in words[1:4])
+            entries.append(Entry(-1, start, length, 0, 0, burst_len, armed=False))
         elif words[0] == "floor":
             checks.append(tuple(int(v) for v in words[1:]))
         elif words[0] not in ("settle", "level", "factor"):
@@ -210,6 +218,9 @@ class Statistics:
     p: np.ndarray
     w: np.ndarray
     count: int
+    # window energy E and its later half H, unscaled
+    energy: np.ndarray = None
+    half: np.ndarray = None
 
 
 def statistics(xi, xq):
@@ -227,9 +238,10 @@ def statistics(xi, xq):
     s = m[:count] + m[1:count + 1]
     p = yi * yi + yq * yq
     energy = window_sum(p, range(0, 2 * ENERGY_TERMS, 2))[:count + 1]
+    half = window_sum(p, range(ENERGY_TERMS, 2 * ENERGY_TERMS, 2))[:count + 1]
     eq = np.minimum(65535, (energy + 4096) >> 13)
     w = window_sum(p, range(-WINDOW_BEFORE, WINDOW_AFTER + 1))[:count]
-    return Statistics(yi, yq, dq_real, dq_imag, m, s, eq, p, w, count)
+    return Statistics(yi, yq, dq_real, dq_imag, m, s, eq, p, w, count, energy, half)
 
 
 def statistics_float(xi, xq):
@@ -246,9 +258,11 @@ def statistics_float(xi, xq):
     m = dq_real * dq_real + dq_imag * dq_imag
     s = m[:count] + m[1:count + 1]
     p = yi * yi + yq * yq
-    eq = window_sum(p, range(0, 2 * ENERGY_TERMS, 2))[:count + 1] / 2.0 ** 13
+    energy = window_sum(p, range(0, 2 * ENERGY_TERMS, 2))[:count + 1]
+    half = window_sum(p, range(ENERGY_TERMS, 2 * ENERGY_TERMS, 2))[:count + 1]
+    eq = energy / 2.0 ** 13
     w = window_sum(p, range(-WINDOW_BEFORE, WINDOW_AFTER + 1))[:count]
-    return Statistics(yi, yq, dq_real, dq_imag, m, s, eq, p, w, count)
+    return Statistics(yi, yq, dq_real, dq_imag, m, s, eq, p, w, count, energy, half)
 
 
 def energy_pass(m, eq, det_energy):
@@ -258,6 +272,18 @@ def energy_pass(m, eq, det_energy):
 def threshold(det_k, floor):
     q = floor >> 6
     return (det_k * q * q) >> 18
+
+
+def signal_pass(s, energy, half, floor, exact=True):
+    """Signal test of one candidate, with floor the threshold's floor."""
+    if energy < STRONG_WINDOW * floor:
+        return True
+    if exact:
+        excess = min(65535, max(0, energy - ENERGY_TERMS * floor) >> 13)
+    else:
+        excess = max(0.0, energy - ENERGY_TERMS * floor) / 2.0 ** 13
+    return (4 * s >= excess * excess and 8 * half - energy >= SPREAD_MARGIN * floor
+            and 7 * energy - 8 * half >= SPREAD_MARGIN * floor)
 
 
 # floor and threshold crossings
@@ -281,6 +307,8 @@ class FloorTrace:
     escapes: list
     # floor that set the threshold of each candidate
     level: np.ndarray = None
+    # threshold crossings, which load the freeze whether or not they pass
+    crossed: np.ndarray = None
 
 
 @dataclasses.dataclass
@@ -318,6 +346,8 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     energy_ok = energy_pass(stats.m[:count], stats.eq[:count], config.det_energy).tolist()
     w = stats.w[:count].tolist()
     p = stats.p[:count].tolist()
+    energy = stats.energy[:count].tolist()
+    half = stats.half[:count].tolist()
     occupied = occupied[:count].tolist()
     freeze_load = longest_burst()
     gate = config.floor_gate
@@ -343,6 +373,7 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     reload = state.reload
 
     passed = [False] * count
+    crossings = [False] * count
     floor = [0] * count
     level = [0] * count
     update = [False] * count
@@ -356,7 +387,9 @@ def run_floor(stats, config, occupied, state=None, exact=True):
             crossed = s[tau] > threshold(det_k, f_threshold) and energy_ok[tau]
         else:
             crossed = s[tau] > k_float * f_threshold * f_threshold and energy_ok[tau]
-        passed[tau] = crossed
+        # only a crossing that looks like a UW takes part in the search
+        crossings[tau] = crossed
+        passed[tau] = crossed and signal_pass(s[tau], energy[tau], half[tau], f_threshold, exact)
         if crossed:
             freeze = freeze_load
         elif freeze:
@@ -428,7 +461,7 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     state.reload = reload
     dtype = np.int64 if exact else np.float64
     return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
-                      np.array(level, dtype=dtype))
+                      np.array(level, dtype=dtype), np.array(crossings))
 
 
 # phase of Dq at the peak
@@ -575,7 +608,8 @@ def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG):
     stats = statistics(xi, xq)
     occupied = occupancy(entries, stats.count, config.occupancy_tail)
     trace = run_floor(stats, config, occupied)
-    results = Search(stats, trace, entries, last, arrival_lag).run()
+    armed = [entry for entry in entries if entry.armed]
+    results = Search(stats, trace, armed, last, arrival_lag).run()
     return stats, trace, results
 
 
@@ -715,7 +749,8 @@ def poisson_bounds(events, confidence=0.95):
 
 def slice_statistics(stats, begin, end):
     return Statistics(None, None, None, None, stats.m[begin:end], stats.s[begin:end], stats.eq[begin:end],
-                      stats.p[begin:end], stats.w[begin:end], end - begin)
+                      stats.p[begin:end], stats.w[begin:end], end - begin, stats.energy[begin:end],
+                      stats.half[begin:end])
 
 
 def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk_apertures=8192,
@@ -796,6 +831,194 @@ def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=40
     }
 
 
+# strong payload ahead of a UW
+
+# fronts of about 3,300 samples, so that their payload fills a 2,000-candidate aperture
+STUDY_FRONTS = ((0, 1024), (6, 3072), (10, 4608))
+STUDY_TARGET = (0, 256)
+STUDY_GUARD = 28
+STUDY_AFTER = 200
+STUDY_GAP = 512
+STUDY_TOLERANCE = 1
+STUDY_SCENARIOS = ("next", "payload", "lost", "weak")
+
+
+def unit_config(noise_rms=128.0):
+    taps = rrc_taps()
+    floor_init = int(round(2 * noise_rms ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
+    return Config(floor_init, 8064, 11, 32, 12)
+
+
+class StudyStream:
+    def __init__(self, length, rng, noise_rms):
+        self.rng = rng
+        self.noise_rms = noise_rms
+        noise = np.floor(rng.normal(scale=noise_rms, size=(length, 2)) + 0.5)
+        self.i = np.clip(noise[:, 0], -2048, 2047).astype(np.int64)
+        self.q = np.clip(noise[:, 1], -2048, 2047).astype(np.int64)
+
+    def burst(self, uw, modcod, k, esn0, freq, blank_uw=False):
+        """Place a burst whose UW starts in [uw, uw + 1) and return its length."""
+        bits = self.rng.integers(0, 2, k - air.CRC_WIDTH).astype(np.int8)
+        _, _, _, symbols = air.transmit(bits, k, modcod)
+        if blank_uw:
+            symbols = symbols.copy()
+            symbols[:UW_SYMBOLS] = 0
+        shaped = air.shape(symbols, self.rng.uniform(0.0, 1.0))
+        level = self.noise_rms / math.sqrt(2 * 10 ** (-esn0 / 10))
+        i, q = air.channel(shaped, esn0, self.rng, freq, self.rng.uniform(0, 2 * math.pi), level)
+        begin = uw - CENTRE
+        self.i[begin:begin + len(i)] = i
+        self.q[begin:begin + len(q)] = q
+        return air.burst_length(k, modcod)
+
+
+def study_entry(slot, start, length, modcod, k):
+    return Entry(slot % 64, start, length, modcod, air.size_index(k), air.burst_length(k, modcod))
+
+
+def payload_stream(scenario, trials, seed=1, front_esn0=10.0, target_esn0=10.0, lead=(1000, 2000),
+                   aperture=APERTURE, noise_rms=128.0):
+    """Samples, committed entries and UW truth of one scenario, an entry and a truth per trial.
+
+    next     strong front burst of a rejected entry, then an aperture that opens
+             lead candidates before the UW of the next burst and closes 200 after it
+    payload  the same aperture over the front payload, with no burst after it
+    lost     the front burst with its UW blanked, in its own aperture
+    weak     a burst alone at target_esn0 with a 3% carrier offset, anywhere in
+             an aperture of the given length
+
+    The front's entry is committed in every scenario, so its planned occupancy
+    keeps the floor off the front burst.
+    """
+    if scenario not in STUDY_SCENARIOS:
+        raise ValueError(f"unknown scenario {scenario}")
+    rng = np.random.default_rng(seed)
+    target_modcod, target_k = STUDY_TARGET
+    longest = max(air.burst_length(k, m) for m, k in STUDY_FRONTS) + TAPS
+    trial_length = APERTURE + longest + STUDY_GUARD + max(lead[1], aperture) + air.burst_length(
+        target_k, target_modcod) + STUDY_AFTER + OCCUPANCY_TAIL + STUDY_GAP
+    stream = StudyStream(4096 + trials * trial_length + 2 * SPAN, rng, noise_rms)
+
+    committed = []
+    truth = []
+    cursor = 4096
+    for trial in range(trials):
+        modcod, k = STUDY_FRONTS[trial % len(STUDY_FRONTS)]
+        if scenario == "weak":
+            offset = int(rng.integers(0, aperture))
+            freq = 0.03 * (1 if rng.integers(0, 2) else -1)
+            length = stream.burst(cursor + offset, target_modcod, target_k, target_esn0, freq)
+            entry = study_entry(trial, cursor, aperture, target_modcod, target_k)
+            committed.append(entry)
+            truth.append(cursor + offset)
+            cursor += aperture + length + OCCUPANCY_TAIL + STUDY_GAP
+            continue
+
+        offset = int(rng.integers(0, APERTURE))
+        front_uw = cursor + offset
+        freq = 0.01 * rng.uniform(-1, 1)
+        front_length = stream.burst(front_uw, modcod, k, front_esn0, freq, blank_uw=scenario == "lost")
+        front = study_entry(trial, cursor, APERTURE, modcod, k)
+        front.armed = scenario == "lost"
+        committed.append(front)
+        if scenario == "lost":
+            truth.append(None)
+            cursor += APERTURE + front_length + OCCUPANCY_TAIL + STUDY_GAP
+            continue
+
+        uw = front_uw + front_length + STUDY_GUARD
+        opening = int(rng.integers(lead[0], lead[1] + 1))
+        entry = study_entry(trial, uw - opening, opening + STUDY_AFTER, target_modcod, target_k)
+        committed.append(entry)
+        if scenario == "next":
+            stream.burst(uw, target_modcod, target_k, target_esn0, 0.01 * rng.uniform(-1, 1))
+            truth.append(uw)
+        else:
+            truth.append(None)
+        cursor = uw + STUDY_AFTER + entry.burst_len + OCCUPANCY_TAIL + STUDY_GAP
+
+    total = cursor + SPAN + TAPS
+    return stream.i[:total], stream.q[:total], committed, truth
+
+
+def payload_trials(scenario, trials, seed=1, front_esn0=10.0, target_esn0=10.0, lead=(1000, 2000),
+                   aperture=APERTURE, config=None, noise_rms=128.0):
+    """Outcome of every aperture of one scenario, judged against the transmitted UW start."""
+    config = config or unit_config(noise_rms)
+    xi, xq, committed, truth = payload_stream(scenario, trials, seed, front_esn0, target_esn0, lead, aperture,
+                                              noise_rms)
+    searched = [entry for entry in committed if entry.armed]
+    stats, trace, results = run_model(xi, xq, np.zeros(len(xi), dtype=np.int64), config, committed)
+    if len(results) != len(searched):
+        raise RuntimeError(f"{len(searched)} entries but {len(results)} results")
+
+    outcomes = []
+    for entry, result, uw in zip(searched, results, truth):
+        peak_ratio = energy_ratio = signal_ratio = 0.0
+        strong = False
+        if result.detected:
+            t = result.uw_time
+            level = int(trace.level[t])
+            peak_ratio = result.peak / max(threshold(config.det_k, level), 1)
+            energy_ratio = 256 * int(stats.m[t]) / max(config.det_energy * int(stats.eq[t]) ** 2, 1)
+            excess = min(65535, max(0, int(stats.energy[t]) - ENERGY_TERMS * level) >> 13)
+            strong = int(stats.energy[t]) >= STRONG_WINDOW * level
+            signal_ratio = 256 * result.peak / max(excess * excess, 1)
+        if uw is not None and result.detected and abs(result.uw_time - uw) <= STUDY_TOLERANCE:
+            outcome = "hit"
+        elif result.detected:
+            outcome = "false"
+        else:
+            outcome = "miss" if uw is not None else "quiet"
+        outcomes.append({"outcome": outcome, "start": entry.start, "length": entry.length, "uw": uw,
+                         "declared": result.uw_time if result.detected else None, "peak_ratio": peak_ratio,
+                         "energy_ratio": energy_ratio, "signal_ratio": signal_ratio, "strong": strong,
+                         "reason": result.reason})
+    return outcomes
+
+
+# name, scenario, front Es/N0, target Es/N0, aperture of a lone burst
+PAYLOAD_CASES = (
+    ("10 dB payload, 10 dB UW", "next", 10.0, 10.0, APERTURE),
+    ("16 dB payload, 16 dB UW", "next", 16.0, 16.0, APERTURE),
+    ("16 dB payload, -1 dB UW", "next", 16.0, -1.0, APERTURE),
+    ("6 dB payload, no UW", "payload", 6.0, 0.0, APERTURE),
+    ("10 dB payload, no UW", "payload", 10.0, 0.0, APERTURE),
+    ("16 dB payload, no UW", "payload", 16.0, 0.0, APERTURE),
+    ("6 dB burst, UW lost", "lost", 6.0, 0.0, APERTURE),
+    ("10 dB burst, UW lost", "lost", 10.0, 0.0, APERTURE),
+    ("16 dB burst, UW lost", "lost", 16.0, 0.0, APERTURE),
+    ("-1 dB UW alone, 128 candidates", "weak", 0.0, -1.0, APERTURE),
+    ("-1 dB UW alone, 2,000 candidates", "weak", 0.0, -1.0, 2000),
+)
+
+
+def payload_summary(outcomes):
+    counts = {name: sum(o["outcome"] == name for o in outcomes) for name in ("hit", "miss", "false", "quiet")}
+    apertures = len(outcomes)
+    _, high = poisson_bounds(counts["false"])
+    with_uw = sum(o["uw"] is not None for o in outcomes)
+    summary = {
+        "apertures": apertures,
+        "false_declarations": counts["false"],
+        "false_rate": counts["false"] / apertures,
+        "false_rate_high_95": high / apertures,
+        "missed_uw": counts["miss"] + sum(o["outcome"] == "false" and o["uw"] is not None for o in outcomes),
+        "with_uw": with_uw,
+    }
+    before = [o for o in outcomes if o["outcome"] == "false" and o["uw"] is not None and o["declared"] < o["uw"]]
+    summary["false_before_uw"] = len(before)
+    ratios = [o["energy_ratio"] for o in outcomes if o["outcome"] == "false"]
+    summary["false_energy_ratio_max"] = max(ratios) if ratios else 0.0
+    ratios = [o["energy_ratio"] for o in outcomes if o["outcome"] == "hit"]
+    summary["hit_energy_ratio_min"] = min(ratios) if ratios else 0.0
+    ratios = [o["signal_ratio"] for o in outcomes if o["outcome"] == "hit" and o["strong"]]
+    summary["hit_signal_ratio_min"] = min(ratios) if ratios else 0.0
+    summary["hit_strong"] = len(ratios)
+    return summary
+
+
 # command line
 
 def write_results(path, results, trace=None, stride=0):
@@ -828,9 +1051,27 @@ def main():
     alarm.add_argument("--det-energy", type=int, default=12)
     alarm.add_argument("--floor-shift", type=int, default=11)
     alarm.add_argument("--float", action="store_true", help="float statistic and floor")
+    study = commands.add_parser("payload", help="strong payload ahead of a UW, counted against the truth")
+    study.add_argument("--trials", type=int, default=300)
+    study.add_argument("--seed", type=int, default=1)
+    study.add_argument("--det-energy", type=int, default=12)
     args = parser.parse_args()
 
-    if args.command == "alarms":
+    if args.command == "payload":
+        print(f"{'case':34} {'apertures':>9} {'false':>6} {'rate':>7} {'high95':>7} {'missed':>7} "
+              f"{'early':>6} {'false e':>8} {'hit e':>7} {'hit 256S/Es2':>12}")
+        config = unit_config()
+        config.det_energy = args.det_energy
+        for name, scenario, front, target, aperture in PAYLOAD_CASES:
+            outcomes = payload_trials(scenario, args.trials, seed=args.seed, front_esn0=front,
+                                      target_esn0=target, aperture=aperture, config=config)
+            row = payload_summary(outcomes)
+            missed = f"{row['missed_uw']}/{row['with_uw']}" if row["with_uw"] else "-"
+            print(f"{name:34} {row['apertures']:9} {row['false_declarations']:6} {row['false_rate']:7.3f} "
+                  f"{row['false_rate_high_95']:7.3f} {missed:>7} {row['false_before_uw']:6} "
+                  f"{row['false_energy_ratio_max']:8.2f} {row['hit_energy_ratio_min']:7.2f} "
+                  f"{row['hit_signal_ratio_min']:12.1f}")
+    elif args.command == "alarms":
         taps = rrc_taps()
         floor_init = int(round(2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
         config = Config(floor_init, args.det_k, args.floor_shift, args.floor_gate, args.det_energy)

@@ -23,6 +23,7 @@ FLOOR_WINDOW = 6
 def write_expected(stim, path, floor_every):
     xi, xq, last, config, entries, _ = detect.read_stimulus(stim)
     stats, trace, results = detect.run_model(xi, xq, last, config, entries)
+    entries = [entry for entry in entries if entry.armed]
     with open(path, "w") as handle:
         for result in results:
             handle.write(result.line() + "\n")
@@ -138,6 +139,7 @@ def main():
 
     xi, xq, last, config, entries, _ = detect.read_stimulus(args.stim)
     _, trace, results = detect.run_model(xi, xq, last, config, entries)
+    entries = [entry for entry in entries if entry.armed]
     seen = read_results(args.dump)
     queries, steps = read_trace(args.trace) if args.trace else (None, None)
     agree = compare(entries, results, seen, trace, queries, steps)

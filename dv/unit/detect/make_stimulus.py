@@ -10,6 +10,7 @@ Files written to --out:
   samples.txt  one sample a line: I Q LAST
   plan.txt     'config' floor_init k shift gate energy allowed_missed allowed_false
                'entry' slot start length modcod size burst_len kind uw tolerance phase phase_tolerance
+               'occupy' start length burst_len, a committed entry that is never armed
                'floor' reference_time check_time percent
 """
 
@@ -24,7 +25,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
-from model.erh_model import air, tx  # noqa: E402
+from model.erh_model import air, detect, tx  # noqa: E402
 
 NOISE_RMS = 128.0
 APERTURE = 128
@@ -53,6 +54,7 @@ class Stream:
         self.q = np.clip(np.floor(noise[:, 1] + 0.5), -2048, 2047).astype(np.int64)
         self.last = np.zeros(length, np.int64)
         self.entries = []
+        self.spares = []
         self.floors = []
         self.slot = 0
 
@@ -84,6 +86,8 @@ class Stream:
             handle.write("config " + " ".join(str(v) for v in config) + "\n")
             for entry in self.entries:
                 handle.write("entry " + " ".join(str(v) for v in entry) + "\n")
+            for spare in self.spares:
+                handle.write("occupy " + " ".join(str(v) for v in spare) + "\n")
             for check in self.floors:
                 handle.write("floor " + " ".join(str(v) for v in check) + "\n")
 
@@ -188,15 +192,72 @@ def long(rng):
     return stream, cursor + 1024, 20, 5
 
 
+# scenario, front Es/N0, target Es/N0, trials
+PAYLOAD_CASES = (
+    ("next", 10.0, 10.0, 24),
+    ("next", 16.0, 16.0, 24),
+    ("next", 16.0, -1.0, 24),
+    ("payload", 10.0, 0.0, 24),
+    ("payload", 16.0, 0.0, 24),
+    ("lost", 10.0, 0.0, 24),
+    ("lost", 16.0, 0.0, 24),
+    ("weak", 0.0, -1.0, 48),
+)
+
+# many edges of 10 dB bursts, the level of the top-level payload cases
+EDGE_CASES = (
+    ("lost", 10.0, 0.0, 400),
+    ("payload", 10.0, 0.0, 200),
+)
+
+
+def payload(rng, cases=PAYLOAD_CASES, repeat=1):
+    """Strong payload ahead of an aperture, from the model's scenario generator."""
+    parts_i = []
+    parts_q = []
+    entries = []
+    base = 0
+    for scenario, front, target, trials in cases:
+        seed = int(rng.integers(1, 2 ** 31))
+        xi, xq, committed, truth = detect.payload_stream(scenario, trials * repeat, seed, front, target)
+        parts_i.append(xi)
+        parts_q.append(xq)
+        uws = iter(truth)
+        for entry in committed:
+            entries.append((entry, base, next(uws) if entry.armed else None, target))
+        base += len(xi)
+
+    stream = Stream(base, rng)
+    stream.i = np.concatenate(parts_i)
+    stream.q = np.concatenate(parts_q)
+    stream.last = np.zeros(base, np.int64)
+    for entry, offset, uw, target in entries:
+        start = entry.start + offset
+        if not entry.armed:
+            stream.spares.append((start, entry.length, entry.burst_len))
+        elif uw is None:
+            stream.entry(start, entry.modcod, entry.size, entry.burst_len, KIND_MISS, length=entry.length)
+        else:
+            kind = KIND_HIT_COUNTED if target < 0 else KIND_HIT
+            stream.entry(start, entry.modcod, entry.size, entry.burst_len, kind, uw + offset, 1,
+                         length=entry.length)
+    weak = repeat * sum(trials for scenario, front, target, trials in cases if target < 0)
+    return stream, base, weak // 100 + 1, 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", choices=("unit", "long"), default="unit")
+    parser.add_argument("--scenario", default="unit",
+                        choices=("unit", "long", "payload", "payload_long", "payload_edge"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    stream, total, allowed_missed, allowed_false = (unit if args.scenario == "unit" else long)(rng)
+    build = {"unit": unit, "long": long, "payload": payload,
+             "payload_long": lambda generator: payload(generator, repeat=4),
+             "payload_edge": lambda generator: payload(generator, EDGE_CASES)}[args.scenario]
+    stream, total, allowed_missed, allowed_false = build(rng)
     stream.i = stream.i[:total]
     stream.q = stream.q[:total]
     stream.last = stream.last[:total]

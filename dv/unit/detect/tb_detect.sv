@@ -5,7 +5,7 @@ module tb_detect;
   localparam MAX_SAMPLES = 4000000;
   localparam MAX_ENTRIES = 8192;
   localparam MAX_CHECKS = 64;
-  localparam OCCUPANCY_TAIL = 2 * ERH_FILTER_TAIL;
+  localparam OCCUPANCY_TAIL = 41;
 
   // expectation kinds
   localparam KIND_MISS = 0;
@@ -134,6 +134,11 @@ module tb_detect;
   int entry_phase[MAX_ENTRIES];
   int entry_phase_tolerance[MAX_ENTRIES];
 
+  // committed entries that are never armed, with their occupancy only
+  int spare_count;
+  int unsigned spare_start[MAX_ENTRIES];
+  int spare_span[MAX_ENTRIES];
+
   int check_count;
   int unsigned check_reference[MAX_CHECKS];
   int unsigned check_time[MAX_CHECKS];
@@ -162,6 +167,7 @@ module tb_detect;
     int value_i;
     int value_q;
     int value_last;
+    int spare_value[3];
     string key;
     begin
       fd = $fopen({folder, "/samples.txt"}, "r");
@@ -190,6 +196,7 @@ module tb_detect;
         $finish;
       end
       entry_count = 0;
+      spare_count = 0;
       check_count = 0;
       while (!$feof(
           fd
@@ -227,6 +234,16 @@ module tb_detect;
           );
           if (code != 11) fail("bad entry line");
           entry_count++;
+        end else if (key == "occupy") begin
+          code = $fscanf(fd, "%d %d %d\n", spare_value[0], spare_value[1], spare_value[2]);
+          if (code != 3) fail("bad occupy line");
+          if (spare_count < MAX_ENTRIES) begin
+            spare_start[spare_count] = spare_value[0];
+            spare_span[spare_count]  = spare_value[1] + spare_value[2];
+            spare_count++;
+          end else begin
+            fail("too many occupy lines");
+          end
         end else if (key == "floor") begin
           code = $fscanf(
               fd,
@@ -306,6 +323,7 @@ module tb_detect;
 
   // planned occupancy, answered two clocks after the query; queries come in time order
   int occupancy_first;
+  int spare_first;
   function automatic bit occupied(input int unsigned time_value);
     int index;
     int unsigned offset;
@@ -322,6 +340,17 @@ module tb_detect;
       ) begin
         offset = time_value - entry_start[index];
         if (offset < entry_length[index] + entry_burst_len[index] + OCCUPANCY_TAIL) occupied = 1'b1;
+      end
+      while (spare_first < spare_count &&
+             int'(time_value - spare_start[spare_first]) >= spare_span[spare_first] + OCCUPANCY_TAIL + 4096)
+      spare_first++;
+      for (
+          index = spare_first;
+          index < spare_count && int'(time_value - spare_start[index]) >= -4096;
+          index++
+      ) begin
+        offset = time_value - spare_start[index];
+        if (offset < spare_span[index] + OCCUPANCY_TAIL) occupied = 1'b1;
       end
     end
   endfunction
@@ -482,6 +511,7 @@ module tb_detect;
     error_count = 0;
     agc_steps = 0;
     occupancy_first = 0;
+    spare_first = 0;
     next_result = 0;
     detected_count = 0;
     missed_counted = 0;

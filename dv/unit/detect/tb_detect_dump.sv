@@ -126,6 +126,11 @@ module tb_detect_dump;
   int entry_size[MAX_ENTRIES];
   int entry_burst_len[MAX_ENTRIES];
 
+  // committed entries that are never armed, with their occupancy only
+  int spare_count;
+  int unsigned spare_start[MAX_ENTRIES];
+  int spare_span[MAX_ENTRIES];
+
   // model expectations
   int expect_count;
   longint unsigned expect_field[MAX_ENTRIES][RESULT_FIELDS];
@@ -182,6 +187,7 @@ module tb_detect_dump;
       fd = $fopen({folder, "/plan.txt"}, "r");
       if (fd == 0) stop_now({"cannot open ", folder, "/plan.txt"});
       entry_count = 0;
+      spare_count = 0;
       while (!$feof(
           fd
       )) begin
@@ -233,6 +239,13 @@ module tb_detect_dump;
         end else if (key == "floor") begin
           code = $fscanf(fd, "%d %d %d\n", values[0], values[1], values[2]);
           if (code != 3) stop_now("bad floor line");
+        end else if (key == "occupy") begin
+          code = $fscanf(fd, "%d %d %d\n", values[0], values[1], values[2]);
+          if (code != 3) stop_now("bad occupy line");
+          if (spare_count >= MAX_ENTRIES) stop_now("too many occupy lines");
+          spare_start[spare_count] = values[0];
+          spare_span[spare_count]  = values[1] + values[2];
+          spare_count++;
         end else if (key == "settle") begin
           code = $fscanf(fd, "%d\n", values[0]);
           if (code != 1) stop_now("bad settle line");
@@ -371,6 +384,7 @@ module tb_detect_dump;
 
   // planned occupancy of every entry, from its start to start + aperture + burst + tail
   int occupancy_first;
+  int spare_first;
   function automatic bit occupied(input int unsigned time_value);
     bit hit;
     begin
@@ -387,6 +401,18 @@ module tb_detect_dump;
         if (int'(time_value - entry_start[index]) >= 0 &&
             int'(time_value - entry_start[index]) <
             entry_length[index] + entry_burst_len[index] + occupancy_tail)
+          hit = 1'b1;
+      end
+      while (spare_first < spare_count &&
+             int'(time_value - spare_start[spare_first]) >= spare_span[spare_first] + occupancy_tail + 4096)
+      spare_first++;
+      for (
+          int index = spare_first;
+          index < spare_count && int'(time_value - spare_start[index]) >= -4096;
+          index++
+      ) begin
+        if (int'(time_value - spare_start[index]) >= 0 &&
+            int'(time_value - spare_start[index]) < spare_span[index] + occupancy_tail)
           hit = 1'b1;
       end
       occupied = hit;
@@ -516,6 +542,7 @@ module tb_detect_dump;
     expect_count = 0;
     floor_check_count = 0;
     occupancy_first = 0;
+    spare_first = 0;
     next_result = 0;
     jitter = 0;
     dump_fd = 0;

@@ -243,6 +243,9 @@ Known issues
 * At -2 dB neither named burst meets the 0.5 dB figure, so the long test
   fails there. A floating-point study of an iterated soft-decision estimator
   on the QPSK burst also stayed above 0.5 dB at -2 dB. The figure is kept.
+  A run in the simulator with seed 1 gave 0.64 and 0.71 dB there.
+* In that run one 16APSK burst of 100 at 4 dB raised the fade flag without a
+  fade. Its cause has not been traced.
 * Short bursts (``K = 256`` at rate 1/3) are expected to miss the figure below
   about 6 dB, because the bound itself is above 0.5 dB. They are not in the
   test yet.

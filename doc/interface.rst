@@ -223,7 +223,7 @@ address   register          access reset          content
 ``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits
 ``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
-``0x04C`` EXT_SCALE         RW     ``0x0000000B`` extrinsic scale in sixteenths, bits 4:0
+``0x04C`` EXT_SCALE         RW     ``0x00000010`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
 ``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
@@ -285,7 +285,10 @@ an entry already armed runs to its outcome. The other units run whatever the
 value of ENABLE.
 
 EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored
-as 16. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 and
+as 16. The reset value of 16 passes extrinsics unscaled. The decoder carries
+the log-MAP correction, so a smaller value only damps the exchange between the
+two decoders, and at 8 iterations 11 cost about 0.6 dB at 16APSK 3/4 with
+K = 6,144. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 and
 the integral shift in bits 12:8 of the timing and phase loops. A larger shift
 gives a smaller gain. The other bits are reserved and read as zero.
 

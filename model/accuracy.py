@@ -86,7 +86,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--bursts", type=int, default=2000, help="bursts per point")
     parser.add_argument("--llr-width", type=int, default=6)
-    parser.add_argument("--ext-scale", type=int, default=11)
+    parser.add_argument("--ext-scale", type=int, default=16)
     parser.add_argument("--iter-cap", type=int, default=8)
     parser.add_argument("--engines", type=int, default=8)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())

@@ -307,7 +307,7 @@
         ERH_REG_DET_ENERGY: return 32'h0c;
         ERH_REG_FADE_LEVEL: return 32'h40;
         ERH_REG_RING_RATIO: return 32'h5b;
-        ERH_REG_EXT_SCALE: return 32'hb;
+        ERH_REG_EXT_SCALE: return 32'h10;
         ERH_REG_ITER_CAP: return 32'h108;
         ERH_REG_SYNC_TIMING: return 32'he08;
         ERH_REG_SYNC_PHASE: return 32'hc06;

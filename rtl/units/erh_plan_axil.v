@@ -113,7 +113,7 @@ module erh_plan_axil #(
   localparam [7:0] DET_ENERGY_RESET = 8'h0c;
   localparam [7:0] FADE_LEVEL_RESET = 8'h40;
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
-  localparam [4:0] EXT_SCALE_RESET = 5'd11;
+  localparam [4:0] EXT_SCALE_RESET = 5'd16;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
   localparam ITER_STOP_RESET = 1'b1;
   localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd8;

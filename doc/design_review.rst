@@ -187,8 +187,8 @@ Second review
      - Strong payload of a missed or rejected burst crosses the noise threshold
        in the next aperture and is declared as a burst.
      - The statistic must exceed a register fraction of the squared window
-       energy, and a window with at least twice the predicted noise energy
-       must also pass the signal test. Its statistic must reach a quarter of
+       energy, and a window with at least 1.75 times the predicted noise
+       energy must also pass the signal test. Its statistic must reach a quarter of
        the squared signal energy, and each half of the window must carry an
        eighth of that energy. The quiet run, the declaration and the lower
        bound are unchanged, so the detection latency and the sample buffer
@@ -201,8 +201,9 @@ Second review
        the previous burst, 10 dB bursts gave 5 false declarations in 600 and
        16 dB bursts none, against 78 to 154 per 200 without the test. The two
        that were examined came from a window that holds the last few symbols
-       of the previous burst and stays below twice the noise energy, which
-       the test does not cover. ``detect_target`` gave 8 missed bursts and 2
+       of the previous burst and stayed below the first strong level of twice
+       the noise energy. At 1.75 times, ``detect_payload_edge`` declares none
+       of its 600 apertures. ``detect_target`` gave 8 missed bursts and 2
        false alarms against 7 and 2 before.
    * - 5
      - Overlapping apertures are rejected as late although their bursts can

@@ -117,9 +117,9 @@ threshold of candidate ``t``:
 
    Es(t)  = min(65535, max(0, E(t) - 64 F) >> 13)                (16 bits)
 
-The window of ``t`` is strong when ``E(t) >= 128 F``, which is twice the noise
-energy that the floor predicts for 64 filter outputs. A window that is not
-strong always passes the signal test. A strong window passes when all three
+The window of ``t`` is strong when ``E(t) >= 112 F``, which is 1.75 times the
+noise energy that the floor predicts for 64 filter outputs. A window that is
+not strong always passes the signal test. A strong window passes when all three
 of these hold:
 
 .. code-block:: text
@@ -138,19 +138,26 @@ margin there is thin. Random data that fills the window
 gives a median of about 16 and stays below 50, so the factor of 64 separates
 the two at every level where the window is strong. A window that holds only
 the first or last few symbols of a strong burst concentrates its signal in one
-half and fails the spread conditions. A weak UW mostly has a window below
-the strong level, where the threshold and the energy test alone decide, but
-noise lifts 272 of the 1,986 windows of the model at -1 dB above it, and those
-UWs pass on the ratio above. The floor freeze is loaded by every crossing,
-whether or not it passes.
+half and fails the spread conditions. The floor freeze is loaded by every
+crossing, whether or not it passes.
 
-A window that holds only a few symbols of a strong burst can stay just below
-the strong level (1.86 to 1.99 times the noise energy in the cases seen), skip
-the test and pass on the energy test alone. This leaves about 1 % false
-declarations at 10 dB in the aperture of a burst whose UW was lost
-(``detect_payload_edge``, a known issue). A strong level of ``112 F`` removed
-them in the model at the same missed-detection count at -1 dB, and is not
-built.
+The strong level is set below twice the noise energy because a window that
+holds only a few symbols of a strong burst can reach 1.86 to 1.99 times the
+noise energy. At ``128 F`` such a window skipped the test and passed on the
+energy test alone, which gave about 1 % false declarations at 10 dB in the
+aperture of a burst whose UW was lost. At ``112 F`` the model declared none of
+600 apertures of bursts with a blanked UW and none of 300 apertures over 10 dB
+payload. Over eight streams of 2,000 UWs at -1 dB the model missed 130 UWs at
+``112 F`` against 119 at ``128 F``, 0.07 % of UWs more, and its worst stream
+missed 20. Nine of the eleven UWs lost by the change fail a spread condition,
+because near ``112 F`` the signal energy is only about ``48 F`` and the noise in
+the later half decides. A level of ``96 F`` missed 18 of 2,000 on the stream
+where ``112 F`` and ``128 F`` missed 14.
+
+The lower level puts most weak UWs through the test. On the ``detect_target``
+stimulus (2,000 UWs at -1 dB and 5,000 noise-only apertures) the model makes
+1,994 declarations, and 1,209 of their windows are strong (328 at ``128 F``).
+Those pass on the ratio above, the lowest at 65.2.
 
 Noise floor
 -----------
@@ -434,7 +441,8 @@ test                   content
 ``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
                        against the transmitted truth (``detect_payload_long`` and
                        ``detect_payload_edge`` in the long tier)
-``detect_model_*``     descriptors and floor against the model, including the payload scenario
+``detect_model_*``     descriptors and floor against the model, including the payload scenario and
+                       the windows just below the strong level (``detect_model_payload_edge``)
 ====================== ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed

@@ -577,6 +577,16 @@ class TestDetector(unittest.TestCase):
             self.assertEqual(summary["false_before_uw"], 0, f"{front} dB payload, {target} dB UW")
             self.assertLessEqual(summary["missed_uw"], allowed, f"{front} dB payload, {target} dB UW")
 
+    def test_strong_level(self):
+        floor = 1000
+        self.assertTrue(detect.signal_pass(0, 112 * floor - 1, 0, floor))
+        self.assertFalse(detect.signal_pass(0, 112 * floor, 56 * floor, floor))
+        # 48 F of signal gives Es = 5, so the ratio needs S >= 7
+        self.assertFalse(detect.signal_pass(6, 112 * floor, 56 * floor, floor))
+        self.assertTrue(detect.signal_pass(7, 112 * floor, 56 * floor, floor))
+        self.assertFalse(detect.signal_pass(7, 112 * floor, 32 * floor, floor))
+        self.assertFalse(detect.signal_pass(7, 112 * floor, 80 * floor, floor))
+
     def test_weak_uw_alone(self):
         summary = detect.payload_summary(detect.payload_trials("weak", 40, seed=2, target_esn0=-1.0))
         self.assertEqual(summary["apertures"], 40)

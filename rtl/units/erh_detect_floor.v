@@ -124,7 +124,7 @@ module erh_detect_floor (
   reg signed [SPREAD_WIDTH-1:0] det_floor_early_s1;
   reg signed [SPREAD_WIDTH-1:0] det_floor_noise_s1;
   reg signed [ENERGY_WIDTH+1:0] det_floor_excess_s1;
-  reg det_floor_strong_s1;
+  reg [ENERGY_WIDTH-1:0] det_floor_strong_margin_s1;
   reg det_floor_strong_s2;
   reg det_floor_spread_s2;
   reg [ES_WIDTH-1:0] det_floor_es_s2;
@@ -160,10 +160,11 @@ module erh_detect_floor (
       ) - $signed(
           {2'b00, det_floor_level, 6'd0}
       );
-      det_floor_strong_s1 <= {1'b0, det_corr_pre_energy} >= {det_floor_level, 7'd0};
+      det_floor_strong_margin_s1 <= {1'b0, det_floor_level, 5'd0} + {2'b00, det_floor_level, 4'd0};
     end
     if (det_floor_stage[1]) begin
-      det_floor_strong_s2 <= det_floor_strong_s1;
+      // E >= 112 F taken as E - 64 F >= 48 F, so no stage holds more than one add
+      det_floor_strong_s2 <= det_floor_excess_s1 >= $signed({2'b00, det_floor_strong_margin_s1});
       det_floor_spread_s2 <= (det_floor_late_s1 >= det_floor_noise_s1) & (det_floor_early_s1 >= det_floor_noise_s1);
       if (det_floor_excess_s1 < 0) det_floor_es_s2 <= {ES_WIDTH{1'b0}};
       else if (|det_floor_excess_top[ENERGY_WIDTH+1:ES_WIDTH]) det_floor_es_s2 <= {ES_WIDTH{1'b1}};

@@ -244,11 +244,24 @@ Known issues
   fails there. A floating-point study of an iterated soft-decision estimator
   on the QPSK burst also stayed above 0.5 dB at -2 dB. The figure is kept.
   A run in the simulator with seed 1 gave 0.64 and 0.71 dB there.
-* In that run one 16APSK burst of 100 at 4 dB raised the fade flag without a
-  fade. Its cause has not been traced.
+* In that run one 16APSK burst of 100 at 6 dB raised the fade flag without a
+  fade, which the test counts as a failure from 6 dB up. Its cause has not
+  been traced.
 * Short bursts (``K = 256`` at rate 1/3) are expected to miss the figure below
   about 6 dB, because the bound itself is above 0.5 dB. They are not in the
   test yet.
 * With 8-symbol pilots the fade test raises false fades at low Es/N0 for
   FADE_LEVEL values near 0.25, and a falsely faded pilot is left out of the
   data-aided estimate. The testbench checks for false fades only from 6 dB up.
+* A deep fade inside a burst is not erased. The faded symbols are demapped
+  with the burst's amplitude reference and LLR scale, so they leave as noise
+  at about a third of full scale, and 44 % of their LLRs have the wrong sign.
+  A QPSK 1/3 burst at 10 dB with 56 symbols faded by 30 dB across a pilot
+  block failed its CRC in 74 of 200 model runs and in 4 of 13 seeds of
+  ``top_fade_pilot``, each with 2 bits wrong, where an ideal receiver failed
+  none. The faded symbols also count as decision errors, so ESN0 reads about
+  0.6 dB low for QPSK and 2.3 dB low for 8PSK 2/3. Erasing every payload symbol
+  whose 8-symbol local power falls below FADE_LEVEL times the UW's symbol power
+  (zero LLRs, left out of the estimates) brought the QPSK case to 1 of 200 in
+  the model, with about one false erasure per burst at -1 dB and no change in
+  CRC failures there. It is not built.

@@ -217,6 +217,7 @@ signal                 width         meaning
 ``*_desc``             66            burst descriptor, valid from first to last
 ``snr_amp_ref``        12            amplitude reference, with payload symbols
 ``snr_llr_scale``      12            LLR scale, with payload symbols
+``snr_sym_erase``      1             the payload symbol lies in a deep fade, its LLRs are zero
 ====================== ============= ===========================================================
 
 The descriptor holds the ring index, MODCOD, size index, bank, frequency and

@@ -221,7 +221,7 @@ address   register          access reset          content
 ``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
 ``0x03C`` FLOOR_GATE        RW     ``0x00000020`` gate factor, bits 7:0, 4 fraction bits
 ``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits
-``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
+``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot and payload fade level, bits 7:0, 8 fraction bits
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x00000010`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8

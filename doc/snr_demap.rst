@@ -25,6 +25,7 @@ signal             width dir   meaning
 ``cfg_ring_ratio`` 8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
 ``snr_amp_ref``    12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
 ``snr_llr_scale``  12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
+``snr_sym_erase``  1     out   the payload symbol is erased, to ``erh_demap``
 ================== ===== ===== =====================================================
 
 The LLR scale is ``(128 + f) 2^-(e + 7)`` LLR LSBs per squared symbol LSB.
@@ -48,9 +49,9 @@ symbol of a burst that should use it. For QPSK and 8PSK the radius is
 Delay line
 ----------
 
-Every input symbol and every abort pulse is written into a 32-entry delay line
-with the clock count. An entry leaves the delay line exactly 96 clocks after it
-entered, and the decision-directed tap reads it 32 clocks after it entered. The
+Every input symbol and every abort pulse is written into a 64-entry delay line
+with the clock count. An entry leaves the delay line exactly 128 clocks after
+it entered, and the decision-directed tap reads it 64 clocks after it entered. The
 descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
 out. Its Es/N0 field reads zero until the final estimate is written, which
 happens before the last symbol leaves. Its fade bit is the OR of the
@@ -117,11 +118,45 @@ output and the decision-directed tap both take it at the first payload symbol
 after a known symbol and hold it until the next such symbol, so every payload
 segment uses the estimate of the UW and the pilots before it in the stream.
 
+Fade erasure
+------------
+
+A payload symbol inside a deep fade is erased. Its LLRs are all zero and it
+is left out of the payload statistics and of ``D``.
+
+The payload symbols of a burst are numbered ``k = 0, 1, ...`` in stream order,
+which is their order on air with the pilots left out, and ``p_k = x^2 + y^2``
+(24 bits) is the power of each. A segment is a run of payload symbols between
+two known blocks in the stream, or between a known block and the end of the
+burst. The window of symbol ``k`` holds the payload symbols ``j`` with
+``k - 4 <= j <= k + 3`` and ``j >= 0`` that are not in a later segment than
+``k``. It holds ``n_k`` symbols (1 to 8), and their powers sum to ``W_k`` (27
+bits). Symbol ``k`` is erased when::
+
+   W_k 2^21 < n_k F
+
+where ``F = Q cfg_fade_level`` is the fade threshold of the burst's UW (49
+bits, see Data-aided statistics). The comparison is exact in 53 bits. Because
+``Q`` of the UW is ``8192`` times its coherent symbol power, the rule compares
+the window's mean power with ``cfg_fade_level / 256`` times the UW's symbol
+power, the same level as the pilot fade test.
+
+The window looks back across pilot blocks but not forward, because the payload
+after a pilot block reaches the unit one pilot period after the payload before
+it. The window stays inside the burst. The last three payload symbols before
+an abort are not erased, because the LLR buffer discards the burst.
+
+The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
+segment arrives, 11 clocks after that symbol enters. It must be made before
+``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
+within 52 clocks after symbol ``k``. The symbol stream meets this because the
+payload of a pilot period is released as one job.
+
 Payload statistics
 ------------------
 
-For every payload symbol the unit adds ``p`` to ``T`` (37 bits), ``p^2`` to
-``M`` (60 bits) and 1 to ``S``.
+For every payload symbol that is not erased the unit adds ``p`` to ``T`` (37
+bits), ``p^2`` to ``M`` (60 bits) and 1 to ``S``.
 
 The decision-directed tap folds the symbol into the first quadrant
 (``x = |r_i|``, ``y = |r_q|``) and forms projections in sixteenths of an LSB,
@@ -192,7 +227,8 @@ the bit at 1 and over those with the bit at 0, and::
    delta = min1 - min0                      (1/64 LSB squared)
    llr = floor((delta (128 + f) + 2^(e + 12)) / 2^(e + 13))
 
-saturated to ``±(2^(LLR_WIDTH-1) - 1)``. Coded bit ``j`` is placed at
+saturated to ``±(2^(LLR_WIDTH-1) - 1)``. Every LLR of a symbol with
+``snr_sym_erase`` asserted is zero. Coded bit ``j`` is placed at
 ``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. One
 multiplier scales the four bits over four clocks. The output follows the input
 by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
@@ -253,15 +289,10 @@ Known issues
 * With 8-symbol pilots the fade test raises false fades at low Es/N0 for
   FADE_LEVEL values near 0.25, and a falsely faded pilot is left out of the
   data-aided estimate. The testbench checks for false fades only from 6 dB up.
-* A deep fade inside a burst is not erased. The faded symbols are demapped
-  with the burst's amplitude reference and LLR scale, so they leave as noise
-  at about a third of full scale, and 44 % of their LLRs have the wrong sign.
-  A QPSK 1/3 burst at 10 dB with 56 symbols faded by 30 dB across a pilot
-  block failed its CRC in 74 of 200 model runs and in 4 of 13 seeds of
-  ``top_fade_pilot``, each with 2 bits wrong, where an ideal receiver failed
-  none. The faded symbols also count as decision errors, so ESN0 reads about
-  0.6 dB low for QPSK and 2.3 dB low for 8PSK 2/3. Erasing every payload symbol
-  whose 8-symbol local power falls below FADE_LEVEL times the UW's symbol power
-  (zero LLRs, left out of the estimates) brought the QPSK case to 1 of 200 in
-  the model, with about one false erasure per burst at -1 dB and no change in
-  CRC failures there. It is not built.
+* The erasure window is short at the ends of a segment, so a 16APSK window of
+  four or five symbols that all lie on the inner ring (0.16 of the mean power)
+  can fall below a FADE_LEVEL of 0.25 without a fade. Two such symbols were
+  erased in a run of ``snr_demap_sweep``'s bench. Their LLRs are lost, which
+  the code absorbs, but the rule does not tell the inner ring from a fade.
+* With the erasure, the 56-symbol fade of ``top_fade_pilot`` still fails the
+  CRC of the QPSK 1/3 burst on one of 13 seeds (1 of 200 in the model).

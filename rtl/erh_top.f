@@ -22,6 +22,7 @@ rtl/units/erh_siso_terms.v
 rtl/units/erh_snr_math.v
 rtl/units/erh_snr_tap.v
 rtl/units/erh_snr_calc.v
+rtl/units/erh_snr_erase.v
 rtl/units/erh_sync_cordic.v
 rtl/units/erh_sync_farrow.v
 rtl/units/erh_sync_uwfreq.v

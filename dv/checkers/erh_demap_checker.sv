@@ -79,3 +79,32 @@ bind erh_demap erh_demap_checker u_demap_checker (
     .demap_llr_last(demap_llr_last),
     .demap_llr_abort(demap_llr_abort)
 );
+
+module erh_snr_erase_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic snr_erase_late,
+    input logic snr_sym_valid,
+    input logic [1:0] snr_sym_kind,
+    input logic snr_sym_erase
+);
+
+  // erase decisions in time
+  snr_erase_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !snr_erase_late)
+  else $error("erase decision made after the symbol passed the tap");
+
+  snr_erase_on_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_sym_erase |-> snr_sym_valid && snr_sym_kind == 2'd2)
+  else $error("erase flag without a payload symbol");
+
+endmodule
+
+bind erh_snr erh_snr_erase_checker u_snr_erase_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .snr_erase_late(snr_erase_late),
+    .snr_sym_valid(snr_sym_valid),
+    .snr_sym_kind(snr_sym_kind),
+    .snr_sym_erase(snr_sym_erase)
+);

@@ -11,6 +11,7 @@ module erh_demap #(
     input wire snr_sym_first,
     input wire snr_sym_last,
     input wire snr_sym_abort,
+    input wire snr_sym_erase,
     input wire [65:0] snr_desc,
     input wire [11:0] snr_amp_ref,
     input wire [11:0] snr_llr_scale,
@@ -88,6 +89,7 @@ module erh_demap #(
   reg [PIPE_DEPTH-1:0] demap_first_pipe;
   reg [PIPE_DEPTH-1:0] demap_last_pipe;
   reg demap_seen_payload;
+  reg [PIPE_DEPTH-1:0] demap_erase_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,8 +97,10 @@ module erh_demap #(
       demap_abort_pipe <= {PIPE_DEPTH{1'b0}};
       demap_first_pipe <= {PIPE_DEPTH{1'b0}};
       demap_last_pipe <= {PIPE_DEPTH{1'b0}};
+      demap_erase_pipe <= {PIPE_DEPTH{1'b0}};
       demap_seen_payload <= 1'b0;
     end else begin
+      demap_erase_pipe <= {demap_erase_pipe[PIPE_DEPTH-2:0], demap_in_payload && snr_sym_erase};
       demap_pipe <= {demap_pipe[PIPE_DEPTH-2:0], demap_in_payload};
       demap_abort_pipe <= {demap_abort_pipe[PIPE_DEPTH-2:0], snr_sym_abort};
       demap_first_pipe <= {demap_first_pipe[PIPE_DEPTH-2:0], demap_in_payload && !demap_seen_payload};
@@ -489,6 +493,9 @@ module erh_demap #(
         demap_llr_data[3*LLR_WIDTH+:LLR_WIDTH] <= (demap_count_s4 == 3'd4) ? demap_llr_next : {LLR_WIDTH{1'b0}};
         if (demap_count_s4 == 3'd2) begin
           demap_llr_data[2*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
+        end
+        if (demap_erase_pipe[11]) begin
+          demap_llr_data <= {4 * LLR_WIDTH{1'b0}};
         end
         demap_llr_count <= demap_count_s4;
         demap_llr_first <= demap_first_pipe[11];

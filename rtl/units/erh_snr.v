@@ -21,6 +21,7 @@ module erh_snr (
     output reg snr_sym_first,
     output reg snr_sym_last,
     output reg snr_sym_abort,
+    output reg snr_sym_erase,
     output reg [65:0] snr_desc,
     output reg [11:0] snr_amp_ref,
     output reg [11:0] snr_llr_scale
@@ -33,11 +34,11 @@ module erh_snr (
   `include "erh_modcod.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DELAY_DEPTH = 32;
-  localparam DELAY_PTR_WIDTH = 5;
+  localparam DELAY_DEPTH = 64;
+  localparam DELAY_PTR_WIDTH = 6;
   localparam STAMP_WIDTH = 8;
-  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd32;
-  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd96;
+  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd64;
+  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd128;
   localparam ENTRY_WIDTH = 31;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
@@ -61,6 +62,7 @@ module erh_snr (
   // delay line with a tap for the decision-directed path
   reg [ENTRY_WIDTH-1:0] snr_delay_entry[0:DELAY_DEPTH-1];
   reg [STAMP_WIDTH-1:0] snr_delay_stamp[0:DELAY_DEPTH-1];
+  reg snr_delay_erase[0:DELAY_DEPTH-1];
   reg [DELAY_PTR_WIDTH:0] snr_wr_ptr;
   reg [DELAY_PTR_WIDTH:0] snr_tap_ptr;
   reg [DELAY_PTR_WIDTH:0] snr_out_ptr;
@@ -87,10 +89,26 @@ module erh_snr (
   wire [ENTRY_WIDTH-1:0] snr_tap_entry = snr_delay_entry[snr_tap_index];
   wire [ENTRY_WIDTH-1:0] snr_out_entry = snr_delay_entry[snr_out_index];
 
+  // erase decisions land while the symbol is still ahead of the tap
+  wire ers_dec_valid;
+  wire ers_dec_erase;
+  wire [DELAY_PTR_WIDTH:0] ers_dec_ptr;
+  wire [DELAY_PTR_WIDTH:0] ers_dec_ahead = ers_dec_ptr - snr_tap_ptr;
+  wire [DELAY_PTR_WIDTH:0] ers_line_fill = snr_wr_ptr - snr_tap_ptr;
+  wire ers_dec_in_line = ers_dec_ahead < ers_line_fill;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  wire snr_erase_late = ers_dec_valid && !ers_dec_in_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (snr_in_push) begin
       snr_delay_entry[snr_wr_ptr[DELAY_PTR_WIDTH-1:0]] <= snr_in_entry;
       snr_delay_stamp[snr_wr_ptr[DELAY_PTR_WIDTH-1:0]] <= snr_now;
+      snr_delay_erase[snr_wr_ptr[DELAY_PTR_WIDTH-1:0]] <= 1'b0;
+    end
+    if (ers_dec_valid && ers_dec_erase && ers_dec_in_line) begin
+      snr_delay_erase[ers_dec_ptr[DELAY_PTR_WIDTH-1:0]] <= 1'b1;
     end
   end
 
@@ -183,6 +201,7 @@ module erh_snr (
   reg snr_bit_i_s1;
   reg snr_bit_q_s1;
   reg snr_block_end_s1;
+  reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,6 +221,7 @@ module erh_snr (
       snr_bit_i_s1 <= snr_known_bit_i;
       snr_bit_q_s1 <= snr_known_bit_q;
       snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
+      snr_ptr_s1 <= snr_wr_ptr;
     end
   end
 
@@ -223,6 +243,7 @@ module erh_snr (
   reg [23:0] snr_power_s2;
   reg signed [13:0] snr_corr_i_s2;
   reg signed [13:0] snr_corr_q_s2;
+  reg [DELAY_PTR_WIDTH:0] snr_ptr_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,6 +262,7 @@ module erh_snr (
       snr_power_s2 <= snr_i_sq + snr_q_sq;
       snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
       snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
+      snr_ptr_s2 <= snr_ptr_s1;
     end
   end
 
@@ -351,46 +373,21 @@ module erh_snr (
     end
   end
 
-  // payload moments, fourth power over two clocks
-  reg snr_pay_first_pending;
-  reg [36:0] snr_pay_sum2;
-  reg [13:0] snr_pay_count;
+  // payload power squared over two clocks
   reg [23:0] snr_m4_power;
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
-  reg snr_m4_first;
-  reg snr_m4_last;
-  reg [59:0] snr_pay_sum4;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
   wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_pipe[0] ? snr_m4_power[11:0] : snr_m4_power[23:12]};
-  wire [59:0] snr_m4_square = {12'd0, snr_m4_high, 12'd0} + {24'd0, snr_m4_low};
+  wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_pay_first_pending <= 1'b1;
-      snr_pay_sum2 <= 37'd0;
-      snr_pay_count <= 14'd0;
       snr_m4_pipe <= 3'd0;
-      snr_m4_first <= 1'b0;
-      snr_m4_last <= 1'b0;
-      snr_pay_sum4 <= 60'd0;
     end else begin
       snr_m4_pipe <= {snr_m4_pipe[1:0], snr_pay_s2};
-      if (snr_valid_s2 && snr_first_s2) begin
-        snr_pay_first_pending <= 1'b1;
-      end
-      if (snr_pay_s2) begin
-        snr_pay_first_pending <= 1'b0;
-        snr_m4_first <= snr_pay_first_pending || snr_first_s2;
-        snr_m4_last <= snr_last_s2;
-        snr_pay_sum2 <= ((snr_pay_first_pending || snr_first_s2) ? 37'd0 : snr_pay_sum2) + {13'd0, snr_power_s2};
-        snr_pay_count <= ((snr_pay_first_pending || snr_first_s2) ? 14'd0 : snr_pay_count) + 14'd1;
-      end
-      if (snr_m4_pipe[2]) begin
-        snr_pay_sum4 <= (snr_m4_first ? 60'd0 : snr_pay_sum4) + snr_m4_square;
-      end
     end
   end
 
@@ -398,6 +395,56 @@ module erh_snr (
     if (snr_pay_s2) snr_m4_power <= snr_power_s2;
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
+  end
+
+  // fade erasure decision
+  wire [23:0] ers_dec_power;
+  wire [47:0] ers_dec_square;
+  wire ers_dec_first;
+  wire ers_dec_last;
+
+  erh_snr_erase #(
+      .DELAY_PTR_WIDTH(DELAY_PTR_WIDTH)
+  ) u_erase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snr_valid_s2(snr_valid_s2),
+      .snr_first_s2(snr_first_s2),
+      .snr_last_s2(snr_last_s2),
+      .snr_pay_s2(snr_pay_s2),
+      .snr_ptr_s2(snr_ptr_s2),
+      .snr_m4_done(snr_m4_pipe[2]),
+      .snr_m4_power(snr_m4_power),
+      .snr_m4_square(snr_m4_square),
+      .snr_fade_threshold(snr_fade_threshold),
+      .ers_dec_valid(ers_dec_valid),
+      .ers_dec_erase(ers_dec_erase),
+      .ers_dec_ptr(ers_dec_ptr),
+      .ers_dec_power(ers_dec_power),
+      .ers_dec_square(ers_dec_square),
+      .ers_dec_first(ers_dec_first),
+      .ers_dec_last(ers_dec_last)
+  );
+
+  // payload moments of the symbols kept
+  reg [36:0] snr_pay_sum2;
+  reg [13:0] snr_pay_count;
+  reg [59:0] snr_pay_sum4;
+
+  wire [36:0] snr_pay_sum2_next = (ers_dec_first ? 37'd0 : snr_pay_sum2) + (ers_dec_erase ? 37'd0 : {13'd0, ers_dec_power});
+  wire [13:0] snr_pay_count_next = (ers_dec_first ? 14'd0 : snr_pay_count) + {13'd0, !ers_dec_erase};
+  wire [59:0] snr_pay_sum4_next = (ers_dec_first ? 60'd0 : snr_pay_sum4) + (ers_dec_erase ? 60'd0 : {12'd0, ers_dec_square});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_pay_sum2  <= 37'd0;
+      snr_pay_count <= 14'd0;
+      snr_pay_sum4  <= 60'd0;
+    end else if (ers_dec_valid) begin
+      snr_pay_sum2  <= snr_pay_sum2_next;
+      snr_pay_count <= snr_pay_count_next;
+      snr_pay_sum4  <= snr_pay_sum4_next;
+    end
   end
 
   // burst snapshot for the final estimate
@@ -425,14 +472,14 @@ module erh_snr (
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
     end
-    if (snr_m4_pipe[2] && snr_m4_last) begin
+    if (ers_dec_valid && ers_dec_last) begin
       fin_da_corr <= snr_da_corr;
       fin_da_energy <= snr_da_energy;
       fin_da_count <= snr_da_count;
       fin_da_dof <= snr_da_dof;
-      fin_pay_sum2 <= snr_pay_sum2;
-      fin_pay_sum4 <= (snr_m4_first ? 60'd0 : snr_pay_sum4) + snr_m4_square;
-      fin_pay_count <= snr_pay_count;
+      fin_pay_sum2 <= snr_pay_sum2_next;
+      fin_pay_sum4 <= snr_pay_sum4_next;
+      fin_pay_count <= snr_pay_count_next;
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= snr_fade_flag || snr_last_fade;
@@ -464,6 +511,7 @@ module erh_snr (
       .tap_abort(tap_abort),
       .tap_first(snr_tap_entry[26]),
       .tap_last(snr_tap_entry[27]),
+      .tap_erase(snr_delay_erase[snr_tap_index]),
       .tap_kind(snr_tap_entry[25:24]),
       .tap_i(snr_tap_entry[11:0]),
       .tap_q(snr_tap_entry[23:12]),
@@ -534,6 +582,7 @@ module erh_snr (
       snr_sym_first <= 1'b0;
       snr_sym_last <= 1'b0;
       snr_sym_abort <= 1'b0;
+      snr_sym_erase <= 1'b0;
       snr_desc <= {ERH_DESC_WIDTH{1'b0}};
       snr_amp_ref <= 12'd0;
       snr_llr_scale <= 12'd0;
@@ -542,6 +591,7 @@ module erh_snr (
     end else begin
       snr_sym_valid <= out_valid;
       snr_sym_abort <= out_abort;
+      snr_sym_erase <= out_valid && (out_kind == ERH_SYM_PAYLOAD) && snr_delay_erase[snr_out_index];
       if (out_valid) begin
         snr_sym_i <= snr_out_entry[11:0];
         snr_sym_q <= snr_out_entry[23:12];

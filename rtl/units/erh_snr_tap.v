@@ -6,6 +6,7 @@ module erh_snr_tap (
     input wire tap_abort,
     input wire tap_first,
     input wire tap_last,
+    input wire tap_erase,
     input wire [1:0] tap_kind,
     input wire signed [11:0] tap_i,
     input wire signed [11:0] tap_q,
@@ -78,7 +79,9 @@ module erh_snr_tap (
   );
   wire signed [32:0] tap_metric = (tap_const == ERH_CONST_16APSK && tap_metric_inner < tap_metric_outer) ?
       tap_metric_inner : tap_metric_outer;
-  wire signed [47:0] tap_dd_next = (tap_first_pipe[4] ? 48'sd0 : tap_dd_sum) + {{15{tap_metric[32]}}, tap_metric};
+  reg [4:0] tap_erase_pipe;
+  wire signed [47:0] tap_dd_next = (tap_first_pipe[4] ? 48'sd0 : tap_dd_sum) +
+      (tap_erase_pipe[4] ? 48'sd0 : {{15{tap_metric[32]}}, tap_metric});
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_prev_known <= 1'b0;
@@ -89,6 +92,7 @@ module erh_snr_tap (
       tap_energy_outer <= 30'd0;
       tap_energy_inner <= 30'd0;
       tap_pipe <= 5'd0;
+      tap_erase_pipe <= 5'd0;
       tap_first_pipe <= 5'd0;
       tap_last_pipe <= 5'd0;
       tap_dd_sum <= 48'sd0;
@@ -96,6 +100,7 @@ module erh_snr_tap (
       tap_dd_done <= 1'b0;
     end else begin
       tap_pipe <= {tap_pipe[3:0], tap_payload};
+      tap_erase_pipe <= {tap_erase_pipe[3:0], tap_payload && tap_erase};
       tap_first_pipe <= {tap_first_pipe[3:0], tap_payload && tap_pay_first};
       tap_last_pipe <= {tap_last_pipe[3:0], tap_payload && tap_last};
       tap_dd_done <= 1'b0;

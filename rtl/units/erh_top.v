@@ -147,6 +147,7 @@ module erh_top #(
   wire                                  snr_sym_first;
   wire                                  snr_sym_last;
   wire                                  snr_sym_abort;
+  wire                                  snr_sym_erase;
   wire [                ERH_DESC_WIDTH-1:0] snr_desc;
   wire [                          11:0] snr_amp_ref;
   wire [                          11:0] snr_llr_scale;
@@ -422,6 +423,7 @@ module erh_top #(
       .snr_sym_first (snr_sym_first),
       .snr_sym_last  (snr_sym_last),
       .snr_sym_abort (snr_sym_abort),
+      .snr_sym_erase (snr_sym_erase),
       .snr_desc      (snr_desc),
       .snr_amp_ref   (snr_amp_ref),
       .snr_llr_scale (snr_llr_scale)
@@ -440,6 +442,7 @@ module erh_top #(
       .snr_sym_first  (snr_sym_first),
       .snr_sym_last   (snr_sym_last),
       .snr_sym_abort  (snr_sym_abort),
+      .snr_sym_erase  (snr_sym_erase),
       .snr_desc       (snr_desc),
       .snr_amp_ref    (snr_amp_ref),
       .snr_llr_scale  (snr_llr_scale),

@@ -550,6 +550,111 @@ class TestSync(unittest.TestCase):
         self.assertEqual(desc >> sync.DESC_FADE_BIT, 1)
 
 
+class TestSnrErasure(unittest.TestCase):
+    # noise-free QPSK at x = y = 400: the level 64 erases a window whose mean power is below 80,000
+    SIDE = 400
+    DESC = snr_demap.CONST_QPSK << snr_demap.DESC_MODCOD_LSB
+
+    def stream(self, powers):
+        """UW, then each pilot block and the segment before it on air, then the tail, at the given payload powers."""
+        kinds, xi, xq = [], [], []
+
+        def known(kind, bits, count):
+            for n in range(count):
+                kinds.append(kind)
+                xi.append(self.SIDE * (1 - 2 * ((bits >> (2 * n)) & 1)))
+                xq.append(self.SIDE * (1 - 2 * ((bits >> (2 * n + 1)) & 1)))
+
+        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS)
+        for k, side in enumerate(powers):
+            if k % air.PILOT_PERIOD == 0 and len(powers) - k >= air.PILOT_PERIOD:
+                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS)
+            kinds.append(snr_demap.SYM_PAYLOAD)
+            xi.append(side[0])
+            xq.append(-side[1])
+        return kinds, xi, xq
+
+    def erased(self, sides, aborted=False):
+        kinds, xi, xq = self.stream(sides)
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, aborted=aborted)
+        self.assertEqual(len(out.erased), len(sides))
+        for flag, llrs in zip(out.erased, out.llr):
+            if flag:
+                self.assertFalse(any(llrs))
+        if not aborted:
+            self.assertEqual(out.estimates["s"], len(sides) - sum(out.erased))
+        return [k for k, flag in enumerate(out.erased) if flag]
+
+    def test_threshold_of_the_uw(self):
+        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+        uw_power = 2 * self.SIDE ** 2
+        self.assertEqual(out.estimates["s"], 300)
+        self.assertEqual(out.estimates["t"], 300 * uw_power)
+        self.assertFalse(any(out.erased))
+
+    def test_erased_run(self):
+        sides = [(self.SIDE, self.SIDE)] * 300
+        sides[100:120] = [(0, 0)] * 20
+        # 7 of 8 window symbols faded erases, 6 does not
+        self.assertEqual(self.erased(sides), list(range(103, 118)))
+
+    def test_window_just_above_the_level(self):
+        half = self.SIDE // 2
+        sides = [(half, half)] * 300
+        self.assertEqual(self.erased(sides), [])
+        sides[150] = (half - 1, half)
+        self.assertEqual(self.erased(sides), list(range(147, 155)))
+
+    def test_burst_edges(self):
+        sides = [(self.SIDE, self.SIDE)] * 300
+        sides[:4] = [(0, 0)] * 4
+        sides[-5:] = [(0, 0)] * 5
+        self.assertEqual(self.erased(sides), [0, 1, 298, 299])
+
+    def test_window_stops_at_a_pilot_block(self):
+        period = air.PILOT_PERIOD
+        sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
+        # the last 4 of a segment erase its last symbol, which an 8-wide air window would keep
+        sides[period - 4:period] = [(0, 0)] * 4
+        self.assertEqual(self.erased(sides), [period - 1])
+        # the window looks back across the pilot block
+        sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
+        sides[period - 4:period + 4] = [(0, 0)] * 8
+        self.assertEqual(self.erased(sides), [period - 1, period, period + 1])
+        # the tail follows the last segment in the stream with no known block between them
+        sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
+        sides[2 * period - 4:2 * period + 3] = [(0, 0)] * 7
+        self.assertEqual(self.erased(sides), [2 * period - 1, 2 * period])
+
+    def test_faded_pilot_leaves_the_payload(self):
+        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 600)
+        first = kinds.index(snr_demap.SYM_PILOT, air.UW_SYMBOLS + air.PILOT_SYMBOLS)
+        for n in range(first, first + air.PILOT_SYMBOLS):
+            xi[n] //= 40
+            xq[n] //= 40
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+        self.assertTrue(out.fade)
+        self.assertFalse(any(out.erased))
+
+    def test_abort_keeps_the_last_three(self):
+        sides = [(self.SIDE, self.SIDE)] * 100 + [(0, 0)] * 20
+        self.assertEqual(self.erased(sides, aborted=True), list(range(103, 117)))
+
+    def test_deep_fade_in_noise(self):
+        rng = np.random.default_rng(5)
+        count = 1542
+        sides = [(int(round(self.SIDE + rng.normal(0, 80))), int(round(self.SIDE + rng.normal(0, 80))))
+                 for _ in range(count)]
+        clean = self.erased(sides)
+        self.assertEqual(clean, [])
+        for k in range(600, 648):
+            sides[k] = (int(round(rng.normal(0, 80))), int(round(rng.normal(0, 80))))
+        erased = self.erased(sides)
+        self.assertTrue(set(range(604, 644)) <= set(erased), erased)
+        self.assertTrue(set(erased) <= set(range(597, 651)), erased)
+
+
 class TestDetector(unittest.TestCase):
 
     def test_payload_stream_layout(self):

@@ -204,6 +204,7 @@ class Burst:
     esn0: int = 0
     fade: bool = False
     aborted: bool = False
+    erased: list = field(default_factory=list)
     estimates: dict = field(default_factory=dict)
 
 
@@ -285,6 +286,29 @@ def tap_metric(x, y, amp, constellation, geometry):
     return metric
 
 
+# fade erasure
+
+ERASE_BEFORE = 4
+ERASE_AFTER = 3
+ERASE_SHIFT = 21
+
+
+def erased_payload(powers, segments, threshold, aborted=False):
+    """Erasure flag of every payload symbol from its power, its segment and the UW's fade threshold F."""
+    count = len(powers)
+    flags = []
+    for k in range(count):
+        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
+                  if segments[j] <= segments[k]]
+        total = sum(powers[j] for j in window)
+        flags.append(total * (1 << ERASE_SHIFT) < len(window) * threshold)
+    # the decision of the last three waits for symbols that an abort never brings
+    if aborted:
+        for k in range(max(0, count - ERASE_AFTER), count):
+            flags[k] = False
+    return flags
+
+
 def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False):
     """Integer model of one burst.
 
@@ -307,6 +331,8 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     amp = scale = 0
     fade = False
     t_sum = m_sum = count = d_sum = 0
+    payload = []
+    segment = 0
 
     for kind, x, y, fade_bit in zip(kinds, xi, xq, sync_fade):
         x = int(x)
@@ -314,6 +340,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         fade = fade or bool(fade_bit)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
+            segment += 1
             if kind == SYM_UW:
                 bit_i, bit_q = known_bits(kind, uw_index)
                 uw_index += 1
@@ -349,6 +376,13 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
 
         result.amp.append(amp)
         result.scale.append(scale)
+        payload.append((x, y, p, segment))
+
+    result.erased = erased_payload([p for _, _, p, _ in payload], [s for _, _, _, s in payload], da.f, aborted)
+    for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
+        if erased:
+            result.llr.append([0] * CONST_BITS[constellation])
+            continue
         result.llr.append(demap_symbol(x, y, amp, scale, constellation, geometry, table, llr_width))
         t_sum += p
         m_sum += p * p
@@ -364,17 +398,18 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)
-    result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, dd=d_sum)
+    result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, dd=d_sum,
+                            erased=sum(result.erased))
     return result
 
 
 # float path of the same estimator
 
-def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
+def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborted=False):
     """Same estimator in floating point: exact logs, roots and projections.
 
-    Returns the amplitude reference (2 A) and LLR scale (2 / N0) per payload
-    symbol and the Es/N0 in dB.
+    Returns the amplitude reference (2 A), LLR scale (2 / N0) and erasure flag
+    per payload symbol and the Es/N0 in dB.
     """
     gamma = ring_ratio / 32
     if constellation == CONST_16APSK:
@@ -396,11 +431,14 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
     amps, scales = [], []
     t_sum = m_sum = d_sum = 0.0
     count = 0
+    payload = []
+    segment = 0
     for kind, x, y in zip(kinds, xi, xq):
         x = float(x)
         y = float(y)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
+            segment += 1
             index = uw_index if kind == SYM_UW else pilot_index
             bit_i, bit_q = known_bits(kind, index)
             if kind == SYM_UW:
@@ -435,6 +473,12 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
             continue
         amps.append(amp)
         scales.append(scale)
+        payload.append((x, y, p, segment, amp))
+
+    erased = erased_payload([entry[2] for entry in payload], [entry[3] for entry in payload], f, aborted)
+    for (x, y, p, _, amp), gone in zip(payload, erased):
+        if gone:
+            continue
         t_sum += p
         m_sum += p * p
         count += 1
@@ -442,7 +486,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
         d_sum += nearest - p
 
     if n == 0:
-        return np.array(amps), np.array(scales), float("nan")
+        return np.array(amps), np.array(scales), float("nan"), erased
     amplitude = max(x_sum, 1e-9) / (math.sqrt(2) * n)
     lda = math.log2(amplitude ** 2 / (max(e_sum, 1e-9) / v))
     ldd = math.log2(amplitude ** 2 / ((max(e_sum, 1e-9) + t_sum + d_sum) / (v + count)))
@@ -466,7 +510,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio):
     else:
         chosen = (lmom + lda) / 2
     chosen = min(max(chosen, lmin), lmax)
-    return np.array(amps), np.array(scales), 10 * math.log10(2) * chosen
+    return np.array(amps), np.array(scales), 10 * math.log10(2) * chosen, erased
 
 
 def demap_float(x, y, amp, scale_word, constellation, ring_ratio, llr_width):

@@ -23,6 +23,7 @@ ESN0_TOLERANCE_DB = 0.1
 # above this the tap's rounding is comparable with the residual itself
 ESN0_CHECKED_DB = 20.0
 LLR_TOLERANCE = 1.0
+SNR_DELAY = 128
 
 
 def signed16(value):
@@ -52,11 +53,18 @@ def check_float(stim, llr_width, limit):
     bursts = make_symbols.read_stimulus(stim / "stimulus.txt")
     failures = []
     worst = dict(amp=0.0, scale=0.0, esn0=0.0, llr=0.0)
+    erasures = 0
     for index, burst in enumerate(bursts):
         result = make_symbols.run_model(burst, llr_width)
         constellation = model.constellation_of(model.desc_modcod(burst["desc"]))
-        amps, scales, esn0_db = model.run_burst_float(burst["kinds"], burst["xi"], burst["xq"], constellation,
-                                                      burst["fade_level"], burst["ring_ratio"])
+        amps, scales, esn0_db, erased = model.run_burst_float(burst["kinds"], burst["xi"], burst["xq"], constellation,
+                                                              burst["fade_level"], burst["ring_ratio"],
+                                                              burst["aborted"])
+        if list(erased) != list(result.erased):
+            failures.append(f"burst {index}: erasures {sum(result.erased)}, float {sum(erased)}, "
+                            f"first difference at payload "
+                            f"{next(n for n, pair in enumerate(zip(erased, result.erased)) if pair[0] != pair[1])}")
+        erasures += sum(result.erased)
         payload = [n for n, kind in enumerate(burst["kinds"]) if kind == model.SYM_PAYLOAD]
         limit_llr = 2 ** (llr_width - 1) - 1
         for position, n in enumerate(payload):
@@ -70,6 +78,10 @@ def check_float(stim, llr_width, limit):
                 worst["scale"] = max(worst["scale"], abs(1 - ratio))
                 if not SCALE_LOW <= ratio <= SCALE_HIGH:
                     failures.append(f"burst {index} payload {position}: llr scale ratio {ratio:.4f} to float")
+            if result.erased[position]:
+                if any(result.llr[position]):
+                    failures.append(f"burst {index} payload {position}: erased with llrs {result.llr[position]}")
+                continue
             floats = model.demap_float(burst["xi"][n], burst["xq"][n], result.amp[position],
                                        result.scale[position], constellation, burst["ring_ratio"], llr_width)
             for bit, (value, exact) in enumerate(zip(result.llr[position], floats)):
@@ -86,7 +98,8 @@ def check_float(stim, llr_width, limit):
             if error > ESN0_TOLERANCE_DB:
                 failures.append(f"burst {index}: Es/N0 {esn0_of(result.desc):.3f} dB, float {esn0_db:.3f} dB")
     print(f"integer against float over {len(bursts)} bursts: amp_ref {100 * worst['amp']:.3f} %, "
-          f"llr scale {100 * worst['scale']:.3f} %, llr {worst['llr']:.3f} lsb, Es/N0 {worst['esn0']:.3f} dB")
+          f"llr scale {100 * worst['scale']:.3f} %, llr {worst['llr']:.3f} lsb, Es/N0 {worst['esn0']:.3f} dB, "
+          f"{erasures} payload symbols erased")
     for line in failures[:limit]:
         print("  " + line)
     return not failures
@@ -99,7 +112,7 @@ def compare_dump(stim, dump, llr_width, limit):
     expect_llr = [line.split() for line in (stim / "expect_llr.txt").read_text().splitlines()]
     seen_sym = [line.split() for line in (dump / "dump_sym.txt").read_text().splitlines()]
     seen_llr = [line.split() for line in (dump / "dump_llr.txt").read_text().splitlines()]
-    cases = dict(stream=[], amp=[], desc=[], delay=[], llr=[], demapper=[])
+    cases = dict(stream=[], amp=[], erase=[], desc=[], delay=[], llr=[], demapper=[])
 
     # snr unit events, one dump line per expected line
     payload_inputs = []
@@ -109,21 +122,24 @@ def compare_dump(stim, dump, llr_width, limit):
             if seen[0] != "1":
                 cases["stream"].append(f"burst {burst} event {n}: abort expected, symbol seen")
             continue
-        kind, value_i, value_q, first, last, amp, scale, check = (int(v) for v in expected[1:9])
-        desc = int(expected[9], 16)
+        kind, value_i, value_q, first, last, amp, scale, erase, check = (int(v) for v in expected[1:10])
+        desc = int(expected[10], 16)
         if seen[0] != "0":
             cases["stream"].append(f"burst {burst} event {n}: symbol expected, abort seen")
             continue
-        got = [int(v) for v in seen[1:9]]
-        got_desc = int(seen[9], 16)
+        got = [int(v) for v in seen[1:10]]
+        got_desc = int(seen[10], 16)
         want = [kind, value_i, value_q, first, last]
         if got[:5] != want:
             cases["stream"].append(f"burst {burst} event {n}: {got[:5]}, expected {want}")
         if kind == model.SYM_PAYLOAD:
-            payload_inputs.append((burst, got[1], got[2], got[5], got[6]))
+            payload_inputs.append((burst, got[1], got[2], got[5], got[6], got[7]))
             if (got[5], got[6]) != (amp, scale):
                 cases["amp"].append(f"burst {burst} event {n}: amp_ref {got[5]} llr_scale {got[6]}, "
                                     f"expected {amp} {scale}")
+            if got[7] != erase:
+                cases["erase"].append(f"burst {burst} event {n}: symbol ({got[1]}, {got[2]}) erase {got[7]}, "
+                                      f"expected {erase}")
         mask = (1 << model.DESC_WIDTH) - 1
         if check == 1:
             mask &= ~(1 << model.DESC_FADE_BIT)
@@ -131,8 +147,8 @@ def compare_dump(stim, dump, llr_width, limit):
             cases["desc"].append(f"burst {burst} event {n}: Es/N0 {esn0_of(got_desc):.3f} dB fade "
                                  f"{got_desc >> model.DESC_FADE_BIT}, expected {esn0_of(desc):.3f} dB fade "
                                  f"{desc >> model.DESC_FADE_BIT} (desc {got_desc:017x}, expected {desc:017x})")
-        if got[7] != 96:
-            cases["delay"].append(f"burst {burst} event {n}: snr delay {got[7]}")
+        if got[8] != SNR_DELAY:
+            cases["delay"].append(f"burst {burst} event {n}: snr delay {got[8]}")
     if len(seen_sym) != len(expect_sym):
         cases["stream"].append(f"{len(seen_sym)} snr events seen, {len(expect_sym)} expected")
 
@@ -151,21 +167,24 @@ def compare_dump(stim, dump, llr_width, limit):
         if int(seen[8]) != 12:
             cases["delay"].append(f"burst {burst} event {n}: demapper delay {seen[8]}")
         if payload < len(payload_inputs):
-            index, value_i, value_q, amp, scale = payload_inputs[payload]
+            index, value_i, value_q, amp, scale, erase = payload_inputs[payload]
             info = bursts[index]
             constellation = model.constellation_of(model.desc_modcod(info["desc"]))
             geometry = model.ring_geometry(info["ring_ratio"], constellation)
             table = model.point_table(constellation, info["ring_ratio"])
             own = model.demap_symbol(value_i, value_q, amp, scale, constellation, geometry, table, llr_width)
+            if erase:
+                own = [0] * len(own)
             own += [0] * (4 - len(own))
             if got[3:7] != own:
                 cases["demapper"].append(f"burst {index} payload event {n}: symbol ({value_i}, {value_q}) amp_ref "
-                                         f"{amp} llr_scale {scale}: llrs {got[3:7]}, model {own}")
+                                         f"{amp} llr_scale {scale} erase {erase}: llrs {got[3:7]}, model {own}")
         payload += 1
     if len(seen_llr) != len(expect_llr):
         cases["llr"].append(f"{len(seen_llr)} llr events seen, {len(expect_llr)} expected")
 
-    titles = dict(stream="snr pass-through", amp="amp_ref and llr_scale", desc="descriptor (Es/N0, fade)",
+    titles = dict(stream="snr pass-through", amp="amp_ref and llr_scale", erase="snr_sym_erase",
+                  desc="descriptor (Es/N0, fade)",
                   delay="fixed delays", llr="llrs against the model file",
                   demapper="llrs against the model on the demapper's inputs")
     for key, title in titles.items():

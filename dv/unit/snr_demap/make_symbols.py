@@ -7,9 +7,9 @@ stimulus.txt, one operation a line:
   2 ring_ratio fade_level      new configuration, written with idle clocks around it
   3 clocks                     idle clocks between bursts
 expect_sym.txt, one line per event leaving erh_snr:
-  0 kind i q first last amp scale check desc   check 0 leaves desc out, 1 compares it less its fade bit,
-                                               2 all of it
-  1                                            abort pulse
+  0 kind i q first last amp scale erase check desc   check 0 leaves desc out, 1 compares it less its fade bit,
+                                                     2 all of it
+  1                                                  abort pulse
 expect_llr.txt, one line per event leaving erh_demap:
   0 count first last llr0 llr1 llr2 llr3 desc  desc is compared at last
   1                                            abort pulse
@@ -34,7 +34,9 @@ SCENARIOS = {
     "qpsk": dict(modcods=(0, 1, 2, 3, 4), abort_kind=model.SYM_PAYLOAD),
     "8psk": dict(modcods=(5, 6, 7, 8), abort_kind=model.SYM_UW),
     "16apsk": dict(modcods=(9, 10, 11), abort_kind=model.SYM_PILOT),
+    "fade": dict(modcods=(0, 6, 10), abort_kind=model.SYM_PAYLOAD),
 }
+DEEP_FADE = 10 ** (-30 / 20)
 SIZES = (256, 320, 512, 768, 1024)
 # symbols from the synchronizer model: (modcod, k, Es/N0 in dB), offsets and timing random
 SYNC_PLAN = ((0, 1024, -1.0), (1, 1024, 3.0), (4, 512, 6.0), (6, 512, 6.0), (8, 256, 12.0), (10, 1024, 10.0),
@@ -59,6 +61,54 @@ def stream_order(payload):
     return np.array(kinds), np.concatenate(symbols)
 
 
+def air_positions(kinds):
+    """Position on air after the UW of every symbol in stream order."""
+    positions = np.zeros(len(kinds), dtype=np.int64)
+    payload = pilot = 0
+    for n, kind in enumerate(kinds):
+        if kind == model.SYM_UW:
+            positions[n] = n - air.UW_SYMBOLS
+        elif kind == model.SYM_PILOT:
+            block = pilot // air.PILOT_SYMBOLS
+            positions[n] = (block + 1) * air.PILOT_PERIOD + block * air.PILOT_SYMBOLS + pilot % air.PILOT_SYMBOLS
+            pilot += 1
+        else:
+            positions[n] = payload + (payload // air.PILOT_PERIOD) * air.PILOT_SYMBOLS
+            payload += 1
+    return positions
+
+
+def fade_plan(rng):
+    """Fades inside the payload, as (first, length, gain) with positions on air after the UW."""
+    period = air.PILOT_PERIOD + air.PILOT_SYMBOLS
+    level = math.sqrt(DEFAULT_FADE_LEVEL / 256)
+    plan = [
+        # 56 symbols across the second pilot block, as in the top-level case
+        dict(esn0_db=10, modcod=0, k=1024, fades=((2 * air.PILOT_PERIOD + air.PILOT_SYMBOLS - 24, 56, DEEP_FADE),)),
+        dict(esn0_db=14, modcod=6, k=2048, fades=((3 * period - 8 - 24, 56, DEEP_FADE),)),
+        dict(esn0_db=16, modcod=10, k=2048, fades=((period - 8 - 24, 56, DEEP_FADE),)),
+        # burst edges: the first 6 and the last 7 payload symbols
+        dict(esn0_db=12, modcod=0, k=1024, fades=((0, 6, DEEP_FADE),)),
+        dict(esn0_db=12, modcod=0, k=1024, edge="end", fades=()),
+        # the last 4 payload symbols of a segment, which the window does not see past the pilot block
+        dict(esn0_db=20, modcod=0, k=1024, fades=((air.PILOT_PERIOD - 4, 4, DEEP_FADE),)),
+        # long runs just above and just below the level
+        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, 1.04 * level),)),
+        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, 0.96 * level),)),
+        # short fades that a window of 8 must not erase, and an abort inside a fade
+        dict(esn0_db=8, modcod=6, k=1024, fades=((40, 3, DEEP_FADE), (600, 5, DEEP_FADE))),
+        dict(esn0_db=10, modcod=0, k=1024, fades=((700, 64, DEEP_FADE),), abort_kind=model.SYM_PAYLOAD),
+        # no fade at the bottom of the Es/N0 range
+        dict(esn0_db=-2, modcod=0, k=1024, fades=()),
+        dict(esn0_db=-2, modcod=10, k=2048, fades=()),
+    ]
+    for spec in plan:
+        spec["amplitude"] = float(rng.uniform(300, 500))
+        spec["phase"] = float(rng.uniform(-0.05, 0.05))
+        spec["idle"] = int(rng.choice((0, 8, 60)))
+    return plan
+
+
 def quantize(values):
     return np.clip(np.floor(values + 0.5), -2047, 2047).astype(np.int64)
 
@@ -72,12 +122,16 @@ def make_burst(rng, spec, ring_ratio):
         payload = payload[:spec["payload_symbols"]]
         coded = coded[:spec["payload_symbols"] * bits]
     kinds, clean = stream_order(payload)
+    if spec.get("edge") == "end":
+        spec["fades"] = ((int(air_positions(kinds)[-1]) - 6, 7, DEEP_FADE),)
     amplitude = spec["amplitude"]
     sigma = amplitude * math.sqrt(0.5 * 10 ** (-spec["esn0_db"] / 10))
     received = amplitude * clean * np.exp(1j * spec["phase"])
     if spec.get("faded_pilot") is not None:
         start = air.UW_SYMBOLS + spec["faded_pilot"] * (air.PILOT_SYMBOLS + air.PILOT_PERIOD)
         received[start:start + air.PILOT_SYMBOLS] *= 0.05
+    for first, length, gain in spec.get("fades", ()):
+        received *= np.where((first <= air_positions(kinds)) & (air_positions(kinds) < first + length), gain, 1.0)
     received = received + sigma * (rng.normal(size=len(clean)) + 1j * rng.normal(size=len(clean)))
     return kinds, quantize(received.real), quantize(received.imag), coded
 
@@ -89,6 +143,8 @@ def descriptor(rng, modcod, sync_fade):
 
 
 def burst_plan(scenario, rng):
+    if scenario == "fade":
+        return fade_plan(rng)
     modcods = SCENARIOS[scenario]["modcods"]
     plan = []
     for n, esn0 in enumerate((-2, 0, 2, 4, 6, 8, 10, 12, 14, 16)):
@@ -195,6 +251,9 @@ def build(scenario, seed):
         count = len(kinds)
         if spec.get("abort_kind") is not None:
             count = abort_point(kinds, spec["abort_kind"])
+            if spec.get("fades") and spec["abort_kind"] == model.SYM_PAYLOAD:
+                # the abort lands 30 symbols into the first fade
+                count = int(np.flatnonzero(air_positions(kinds) == spec["fades"][0][0] + 30)[0])
         for n in range(count):
             symbol_desc = desc | (int(sync_fade[n]) << model.DESC_FADE_BIT)
             operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
@@ -264,11 +323,12 @@ def expected_lines(bursts, llr_width):
                 check, desc = 2, result.desc
             else:
                 check, desc = int(first), result.desc_first
-            amp = scale = 0
+            amp = scale = erase = 0
             if kind == model.SYM_PAYLOAD:
                 amp, scale = result.amp[payload], result.scale[payload]
-            sym_lines.append(f"0 {kind} {burst['xi'][n]} {burst['xq'][n]} {first} {last} {amp} {scale} {check} "
-                             f"{desc:017x}")
+                erase = int(result.erased[payload])
+            sym_lines.append(f"0 {kind} {burst['xi'][n]} {burst['xq'][n]} {first} {last} {amp} {scale} {erase} "
+                             f"{check} {desc:017x}")
             if kind == model.SYM_PAYLOAD:
                 llrs = list(result.llr[payload]) + [0] * (4 - len(result.llr[payload]))
                 llr_first = int(payload == 0)
@@ -281,6 +341,7 @@ def expected_lines(bursts, llr_width):
             llr_lines.append("1")
         esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
         summaries.append(dict(symbols=len(kinds), payload=payload, aborted=burst["aborted"],
+                              erased=sum(result.erased),
                               esn0_db=esn0 / 256, fade=result.fade, ring_ratio=burst["ring_ratio"],
                               fade_level=burst["fade_level"], estimates=result.estimates))
     return sym_lines, llr_lines, summaries
@@ -318,7 +379,9 @@ def main():
         summary["spec"] = spec
     (out / "bursts.json").write_text(json.dumps(dict(scenario=args.scenario, seed=args.seed,
                                                      llr_width=args.llr_width, bursts=summaries), indent=1))
-    print(f"{len(bursts)} bursts, {len(sym_lines)} symbol events, {len(llr_lines)} llr events in {out}")
+    erased = sum(summary["erased"] for summary in summaries)
+    print(f"{len(bursts)} bursts, {len(sym_lines)} symbol events, {len(llr_lines)} llr events, {erased} erased "
+          f"in {out}")
 
 
 if __name__ == "__main__":

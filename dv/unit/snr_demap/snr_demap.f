@@ -3,6 +3,7 @@ rtl/units/erh_demap_ring.v
 rtl/units/erh_snr_math.v
 rtl/units/erh_snr_tap.v
 rtl/units/erh_snr_calc.v
+rtl/units/erh_snr_erase.v
 rtl/units/erh_snr.v
 rtl/units/erh_demap.v
 dv/checkers/erh_demap_checker.sv

@@ -37,6 +37,7 @@ module tb_snr_demap;
   logic [65:0] snr_desc;
   logic [11:0] snr_amp_ref;
   logic [11:0] snr_llr_scale;
+  logic snr_sym_erase;
 
   logic demap_llr_valid;
   logic [4*LLR_WIDTH-1:0] demap_llr_data;
@@ -68,7 +69,8 @@ module tb_snr_demap;
       .snr_sym_abort(snr_sym_abort),
       .snr_desc(snr_desc),
       .snr_amp_ref(snr_amp_ref),
-      .snr_llr_scale(snr_llr_scale)
+      .snr_llr_scale(snr_llr_scale),
+      .snr_sym_erase(snr_sym_erase)
   );
 
   erh_demap #(
@@ -86,6 +88,7 @@ module tb_snr_demap;
       .snr_desc(snr_desc),
       .snr_amp_ref(snr_amp_ref),
       .snr_llr_scale(snr_llr_scale),
+      .snr_sym_erase(snr_sym_erase),
       .cfg_ring_ratio(cfg_ring_ratio),
       .demap_llr_valid(demap_llr_valid),
       .demap_llr_data(demap_llr_data),
@@ -346,6 +349,7 @@ module tb_snr_demap;
   int ref_q[$];
   int ref_amp[$];
   int ref_scale[$];
+  bit ref_erase[$];
 
   always @(posedge clk) begin
     if (rst_n && snr_sym_valid && snr_sym_kind == ERH_SYM_PAYLOAD) begin
@@ -353,12 +357,14 @@ module tb_snr_demap;
       ref_q.push_back($signed(snr_sym_q));
       ref_amp.push_back(snr_amp_ref);
       ref_scale.push_back(snr_llr_scale);
+      ref_erase.push_back(snr_sym_erase);
     end
   end
 
   // float max-log reference and llr checks
   real llr_worst = 0.0;
   int  llr_checked = 0;
+  int  erased_seen = 0;
   int  sign_errors = 0;
   real esn0_estimate;
   real amp_estimate;
@@ -376,7 +382,11 @@ module tb_snr_demap;
         amp   = ref_amp[0] / 2.0;
         scale = (128.0 + (ref_scale[0] & 127)) / 128.0 / $pow(2.0, ref_scale[0] >> 7);
         bits  = expect_bits[0];
-        for (int b = 0; b < count; b++) begin
+        if (ref_erase[0]) erased_seen++;
+        for (int b = 0; b < count && ref_erase[0]; b++) begin
+          if (demap_llr_data[b*LLR_WIDTH+:LLR_WIDTH] != '0) fail($sformatf("llr bit %0d of an erased symbol is not zero", b));
+        end
+        for (int b = 0; b < count && !ref_erase[0]; b++) begin
           best0 = 1.0e30;
           best1 = 1.0e30;
           for (int n = 0; n < point_count; n++) begin
@@ -411,6 +421,7 @@ module tb_snr_demap;
         void'(ref_q.pop_front());
         void'(ref_amp.pop_front());
         void'(ref_scale.pop_front());
+        void'(ref_erase.pop_front());
         void'(expect_bits.pop_front());
         void'(expect_i.pop_front());
         void'(expect_q.pop_front());
@@ -494,6 +505,7 @@ module tb_snr_demap;
     ref_q.delete();
     ref_amp.delete();
     ref_scale.delete();
+    ref_erase.delete();
     if (aborts_seen != 1 || llr_aborts_seen != 1) fail("abort not forwarded exactly once");
     run_burst(ERH_CONST_16APSK, 300, 14.0, 400.0, -1, 1'b0);
 
@@ -507,7 +519,8 @@ module tb_snr_demap;
       check_point("16apsk-2051", ERH_CONST_16APSK, 2051, 6.0);
     end
 
-    $display("llr checks %0d, worst difference from float max-log %.3f lsb", llr_checked, llr_worst);
+    $display("llr checks %0d, worst difference from float max-log %.3f lsb, %0d payload symbols erased", llr_checked,
+             llr_worst, erased_seen);
     repeat (200) @(posedge clk);
     if (pass_kind.size() != 0 || expect_bits.size() != 0) fail("symbols left in flight");
     if (errors == 0) begin

@@ -34,6 +34,7 @@ module tb_snr_demap_dump;
   logic [65:0] snr_desc;
   logic [11:0] snr_amp_ref;
   logic [11:0] snr_llr_scale;
+  logic snr_sym_erase;
 
   // demapper input, from erh_snr or, with +demap_only, from the model's expected snr stream
   bit demap_only = 1'b0;
@@ -47,6 +48,7 @@ module tb_snr_demap_dump;
   logic [65:0] direct_desc = '0;
   logic [11:0] direct_amp_ref = '0;
   logic [11:0] direct_llr_scale = '0;
+  logic direct_erase = 1'b0;
 
   wire in_valid = demap_only ? direct_valid : snr_sym_valid;
   wire [11:0] in_i = demap_only ? direct_i : snr_sym_i;
@@ -58,6 +60,7 @@ module tb_snr_demap_dump;
   wire [65:0] in_desc = demap_only ? direct_desc : snr_desc;
   wire [11:0] in_amp_ref = demap_only ? direct_amp_ref : snr_amp_ref;
   wire [11:0] in_llr_scale = demap_only ? direct_llr_scale : snr_llr_scale;
+  wire in_erase = demap_only ? direct_erase : snr_sym_erase;
 
   logic demap_llr_valid;
   logic [4*LLR_WIDTH-1:0] demap_llr_data;
@@ -89,7 +92,8 @@ module tb_snr_demap_dump;
       .snr_sym_abort(snr_sym_abort),
       .snr_desc(snr_desc),
       .snr_amp_ref(snr_amp_ref),
-      .snr_llr_scale(snr_llr_scale)
+      .snr_llr_scale(snr_llr_scale),
+      .snr_sym_erase(snr_sym_erase)
   );
 
   erh_demap #(
@@ -108,6 +112,7 @@ module tb_snr_demap_dump;
       .snr_desc(in_desc),
       .snr_amp_ref(in_amp_ref),
       .snr_llr_scale(in_llr_scale),
+      .snr_sym_erase(in_erase),
       .demap_llr_valid(demap_llr_valid),
       .demap_llr_data(demap_llr_data),
       .demap_llr_count(demap_llr_count),
@@ -171,11 +176,12 @@ module tb_snr_demap_dump;
   // stream out of the snr unit
   int sym_checked = 0;
   int amp_checked = 0;
+  int erase_checked = 0;
   int desc_checked = 0;
   int aborts_checked = 0;
 
   task automatic check_sym();
-    int code, operation, kind, value_i, value_q, first, last, amp, scale, desc_check;
+    int code, operation, kind, value_i, value_q, first, last, amp, scale, erase, desc_check;
     logic [65:0] desc;
     longint latency;
     logic [65:0] mask;
@@ -197,7 +203,7 @@ module tb_snr_demap_dump;
     end
     code = $fscanf(
         expect_sym_file,
-        "%d %d %d %d %d %d %d %d %h",
+        "%d %d %d %d %d %d %d %d %d %h",
         kind,
         value_i,
         value_q,
@@ -205,14 +211,15 @@ module tb_snr_demap_dump;
         last,
         amp,
         scale,
+        erase,
         desc_check,
         desc
     );
-    if (code != 9) fatal("cannot read expect_sym.txt");
+    if (code != 10) fatal("cannot read expect_sym.txt");
     if (dump_sym_file != 0) begin
-      $fdisplay(dump_sym_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %h", snr_sym_abort ? 1 : 0,
+      $fdisplay(dump_sym_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h", snr_sym_abort ? 1 : 0,
                 snr_sym_kind, $signed(snr_sym_i), $signed(snr_sym_q), snr_sym_first, snr_sym_last,
-                snr_amp_ref, snr_llr_scale, latency, snr_desc);
+                snr_amp_ref, snr_llr_scale, snr_sym_erase, latency, snr_desc);
     end
     if (!snr_sym_valid || snr_sym_abort) begin
       mismatch($sformatf("snr event %0d: symbol expected, abort seen", sym_checked));
@@ -248,8 +255,12 @@ module tb_snr_demap_dump;
                amp,
                scale
                ));
+    end else if (kind == ERH_SYM_PAYLOAD && snr_sym_erase != erase[0]) begin
+      mismatch($sformatf(
+               "snr symbol %0d: snr_sym_erase %0d, expected %0d", sym_checked, snr_sym_erase, erase));
     end
     if (kind == ERH_SYM_PAYLOAD) amp_checked++;
+    if (kind == ERH_SYM_PAYLOAD && erase != 0) erase_checked++;
 
     // the fade bit may still rise after the first symbol
     mask = '1;
@@ -415,7 +426,7 @@ module tb_snr_demap_dump;
 
   // with +demap_only the model's expected snr stream stands in for erh_snr
   task automatic drive_direct();
-    int code, operation, kind, value_i, value_q, first, last, amp, scale, desc_check;
+    int code, operation, kind, value_i, value_q, first, last, amp, scale, erase, desc_check;
     logic [65:0] desc;
     code = $fscanf(expect_sym_file, "%d", operation);
     if (code != 1) fatal("expect_sym.txt ends before stimulus.txt");
@@ -425,7 +436,7 @@ module tb_snr_demap_dump;
     end else begin
       code = $fscanf(
           expect_sym_file,
-          "%d %d %d %d %d %d %d %d %h",
+          "%d %d %d %d %d %d %d %d %d %h",
           kind,
           value_i,
           value_q,
@@ -433,10 +444,11 @@ module tb_snr_demap_dump;
           last,
           amp,
           scale,
+          erase,
           desc_check,
           desc
       );
-      if (code != 9) fatal("cannot read expect_sym.txt");
+      if (code != 10) fatal("cannot read expect_sym.txt");
       direct_valid <= 1'b1;
       direct_i <= value_i[11:0];
       direct_q <= value_q[11:0];
@@ -445,6 +457,7 @@ module tb_snr_demap_dump;
       direct_last <= last[0];
       direct_amp_ref <= amp[11:0];
       direct_llr_scale <= scale[11:0];
+      direct_erase <= erase[0];
       direct_desc <= desc;
     end
     @(posedge clk);
@@ -501,7 +514,7 @@ module tb_snr_demap_dump;
     if (!$value$plusargs("stim=%s", stim_folder)) fatal("no +stim folder given");
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
-    if (!$value$plusargs("snr_delay=%d", snr_delay)) snr_delay = 96;
+    if (!$value$plusargs("snr_delay=%d", snr_delay)) snr_delay = 128;
     if (!$value$plusargs("demap_delay=%d", demap_delay)) demap_delay = 12;
     demap_only = $test$plusargs("demap_only");
     open_file({stim_folder, "/stimulus.txt"}, "r", stim_file);
@@ -527,8 +540,8 @@ module tb_snr_demap_dump;
     if (llr_checked == 0 || bursts_checked == 0) mismatch("nothing was checked");
 
     $display(
-        "checked %0d snr events (%0d payload, %0d descriptors, %0d aborts), %0d llr events (%0d bursts, %0d aborts)",
-        sym_checked, amp_checked, desc_checked, aborts_checked, llr_checked, bursts_checked,
+        "checked %0d snr events (%0d payload, %0d erased, %0d descriptors, %0d aborts), %0d llr events (%0d bursts, %0d aborts)",
+        sym_checked, amp_checked, erase_checked, desc_checked, aborts_checked, llr_checked, bursts_checked,
         llr_aborts_checked);
     if (dump_sym_file != 0) $fclose(dump_sym_file);
     if (dump_llr_file != 0) $fclose(dump_llr_file);

@@ -33,8 +33,9 @@ clocks per input sample.
   Gardner loop, pilot-aided phase with a decision-directed loop, both loops
   corrected at a fixed symbol lag so that the symbols depend on the samples
   alone and not on their spacing in clocks.
-- Data-aided and payload-moment Es/N0, fade flag, max-log demapping of the
-  three constellations with 5, 6 or 7-bit LLRs.
+- Data-aided and payload-moment Es/N0, fade flag, erasure of payload symbols
+  inside a deep fade, max-log demapping of the three constellations with 5, 6
+  or 7-bit LLRs.
 - Three LLR banks with depuncturing of five code rates and clean ownership
   between demodulator and decoder, drop when all banks are full.
 - A QPP-interleaved turbo decoder with 2, 4 or 8 sliding-window log-MAP engines
@@ -84,10 +85,10 @@ run.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| decoder loss at FER 1e-2, QPSK 1/3, K = 1,024 | at most 0.25 dB | 0.104 dB, 2,000 bursts per point | `make accuracy` |
-| decoder loss at FER 1e-2, 16APSK 3/4, K = 1,024 | at most 0.25 dB | 0.169 dB, 2,000 bursts per point | `make accuracy` |
-| decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | 0.231 dB from 300 bursts per point only | `make accuracy ACCURACY_ARGS="--bursts 300 --only K=6144"` |
-| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.599 dB from 300 bursts per point only, missed | `make accuracy ACCURACY_ARGS="--bursts 300 --only K=6144"` |
+| decoder loss at FER 1e-2, QPSK 1/3, K = 1,024 | at most 0.25 dB | 0.090 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
+| decoder loss at FER 1e-2, 16APSK 3/4, K = 1,024 | at most 0.25 dB | 0.063 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
+| decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | -0.021 dB from 1,000 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 1000 --only K=6144"` |
+| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.006 dB from 300 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 300 --only K=6144"` |
 | RTL decoder bit-exact to the model | 200 bursts | 200 distinct blocks of every size and MODCOD with the stopping rule, plus one block in each of about 150 decoder tests | `make long` (`dec_mix200`), `make test` (`dec_*`) |
 | LLRs bit-exact to the model at the top level | every burst | every LLR of 10 top-level runs, symbols of 13 synchronizer runs | `make test` (`top_llr_chain_*`, `sync_model_*`) |
 | 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 14,955 cycles (41.5 us), 14,990 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
@@ -100,7 +101,7 @@ run.
 | Es/N0 standard deviation, -2 dB | at most 0.5 dB | 0.63 to 0.71 dB over two runs, missed | `make long` (`snr_demap_sweep`) |
 | whole-turn phase slips, QPSK 1/3, -1 dB | under 0.2 % of bursts | 4 of 40 bursts over 1.1 rad, missed | `make long` (`sync_lowsnr`) |
 | line and branch coverage, unit and top tiers | 90 % each | 98.8 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
-| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate, 2 ps spare, 413,808 cells, 146 + 2 + 18 memory macros | `make synth` |
+| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate, 11 ps spare, 419,241 cells, 146 + 2 + 18 memory macros | `make synth` |
 
 Place and route (`make pnr`) is not built.
 

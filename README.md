@@ -88,7 +88,7 @@ run.
 | decoder loss at FER 1e-2, QPSK 1/3, K = 1,024 | at most 0.25 dB | 0.090 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
 | decoder loss at FER 1e-2, 16APSK 3/4, K = 1,024 | at most 0.25 dB | 0.063 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
 | decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | -0.021 dB from 1,000 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 1000 --only K=6144"` |
-| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.006 dB from 300 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 300 --only K=6144"` |
+| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.018 dB from 1,000 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 1000 --only K=6144"` |
 | RTL decoder bit-exact to the model | 200 bursts | 200 distinct blocks of every size and MODCOD with the stopping rule, plus one block in each of about 150 decoder tests | `make long` (`dec_mix200`), `make test` (`dec_*`) |
 | LLRs bit-exact to the model at the top level | every burst | every LLR of 10 top-level runs, symbols of 13 synchronizer runs | `make test` (`top_llr_chain_*`, `sync_model_*`) |
 | 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 14,955 cycles (41.5 us), 14,990 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |

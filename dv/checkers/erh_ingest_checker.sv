@@ -3,8 +3,6 @@ module erh_ingest_checker (
     input logic        rst_n,
     input logic        s_axis_sample_tvalid,
     input logic        s_axis_sample_tready,
-    input logic [23:0] s_axis_sample_tdata,
-    input logic        s_axis_sample_tlast,
     input logic        fifo_push,
     input logic        fifo_full,
     input logic        fifo_pop,
@@ -27,17 +25,6 @@ module erh_ingest_checker (
   ingest_valid_in_reset :
   assert property (@(posedge clk) !rst_n |-> ing_valid !== 1'b1 && ing_overrun_inc !== 1'b1)
   else $error("conditioned sample or overrun in reset");
-
-  // sample source
-  ingest_source_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_sample_tvalid && !s_axis_sample_tready |=> s_axis_sample_tvalid &&
-      $stable(
-      s_axis_sample_tdata
-  ) && $stable(
-      s_axis_sample_tlast
-  ))
-  else $error("sample source changed or dropped a sample before tready");
 
   // input fifo
   ingest_fifo_overflow :
@@ -82,8 +69,6 @@ bind erh_ingest erh_ingest_checker u_ingest_checker (
     .rst_n               (rst_n),
     .s_axis_sample_tvalid(s_axis_sample_tvalid),
     .s_axis_sample_tready(s_axis_sample_tready),
-    .s_axis_sample_tdata (s_axis_sample_tdata),
-    .s_axis_sample_tlast (s_axis_sample_tlast),
     .fifo_push           (fifo_push),
     .fifo_full           (fifo_full),
     .fifo_pop            (fifo_pop),

@@ -77,6 +77,10 @@ ACCURACY_ARGS ?=
 accuracy:
 	$(PYTHON) model/accuracy.py $(ACCURACY_ARGS)
 
+# decoding thresholds of the random traffic test, written into its testbench include
+traffic-thresholds:
+	$(PYTHON) model/traffic_thresholds.py
+
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check
 	@mkdir -p build/synth/default

@@ -5,6 +5,7 @@
 dv/common/erh_tb_if.sv
 dv/common/erh_tb_pkg.sv
 dv/common/erh_bfm_pkg.sv
+dv/common/erh_traffic_pkg.sv
 dv/common/erh_axis_sink.sv
 dv/checkers/erh_top_checker.sv
 dv/checkers/erh_ingest_checker.sv

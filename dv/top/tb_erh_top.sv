@@ -4,6 +4,7 @@ module tb_erh_top;
 
   import erh_tb_pkg::*;
   import erh_bfm_pkg::*;
+  import erh_traffic_pkg::*;
 
   parameter ENGINES = 8;
   parameter MAX_K = 6144;
@@ -568,6 +569,7 @@ module tb_erh_top;
     endtask
 
     `include "tb_erh_top_tests.svh"
+    `include "erh_random_traffic.svh"
 
   endclass
 

@@ -1622,6 +1622,7 @@
         "fade_pilot": test_fade_pilot();
         "phase_noise": test_phase_noise();
         "builds": test_builds();
+        "random_traffic": test_random_traffic();
         default: fail({"unknown test ", name});
       endcase
     endtask

@@ -1,0 +1,141 @@
+package erh_traffic_pkg;
+
+  import erh_tb_pkg::*;
+
+  `include "erh_traffic_thresholds.svh"
+
+  localparam real TRAFFIC_TOP_ESN0_DB = 16.0;
+  localparam real TRAFFIC_FREQ_SPAN = 0.03;
+  localparam int TRAFFIC_GUARD = 8 * ERH_SAMPLES_PER_SYMBOL;
+  localparam int TRAFFIC_CAP_LOW = 4;
+  localparam int TRAFFIC_SCALE_LOW = 12;
+  localparam int TRAFFIC_SCALE_RESET = 16;
+
+  // payload-buffer halves, banks and the burst that finds them all busy
+  localparam int TRAFFIC_DROP_DEPTH = 2 + ERH_BANKS + 1;
+
+  typedef enum int {
+    TRAFFIC_BURST,
+    TRAFFIC_EMPTY,
+    TRAFFIC_INVALID,
+    TRAFFIC_LATE
+  } erh_traffic_kind_e;
+
+  // iteration and extrinsic registers as written, with the clock and sample time of the write
+
+  class erh_decoder_setting;
+    int cap;
+    bit stop;
+    int ext_scale;
+    int thresholds[ERH_MODCOD_COUNT];
+    int margins[MARGIN_ENTRIES];
+    longint write_cycle;
+    longint write_sample;
+
+    function new();
+      cap = ITER_CAP_RESET;
+      stop = 1;
+      ext_scale = TRAFFIC_SCALE_RESET;
+      foreach (thresholds[m]) thresholds[m] = 0;
+      foreach (margins[i]) margins[i] = MARGIN_RESET;
+      write_cycle = 0;
+      write_sample = 0;
+    endfunction
+
+    function erh_decoder_setting copy();
+      erh_decoder_setting result;
+      result = new();
+      result.cap = cap;
+      result.stop = stop;
+      result.ext_scale = ext_scale;
+      result.thresholds = thresholds;
+      result.margins = margins;
+      return result;
+    endfunction
+
+    // the half-iteration counts that the stopping rule allows under this setting
+    function bit allows(int modcod, int esn0, int count, bit crc_failed);
+      int block_cap;
+      block_cap = iteration_cap(esn0, thresholds[modcod], cap, margins);
+      if (count == 2 * block_cap) return 1;
+      if (crc_failed || !stop) return 0;
+      return count % 2 == 1 && count >= 3 && count <= 2 * block_cap - 1;
+    endfunction
+
+    function string text();
+      return $sformatf("CAP %0d STOP %0d EXT_SCALE %0d written at sample %0d", cap, stop, ext_scale,
+                       write_sample);
+    endfunction
+  endclass
+
+  // one planned ring entry and the burst on air in its aperture
+
+  class erh_traffic_entry;
+    erh_traffic_kind_e kind;
+    erh_entry entry;
+    erh_burst burst;
+    int segment;
+    longint earliest_commit;
+    bit may_fail;
+    bit [2:0] predicted;
+    bit [2:0] seen;
+    bit reported;
+    longint end_cycle;
+    string note;
+
+    function new(erh_traffic_kind_e kind, erh_entry entry, int segment);
+      this.kind = kind;
+      this.entry = entry;
+      this.segment = segment;
+      burst = null;
+      earliest_commit = -1;
+      may_fail = 0;
+      note = "";
+    endfunction
+  endclass
+
+  // a register rewrite at a sample time
+
+  class erh_traffic_rewrite;
+    longint at_sample;
+    erh_decoder_setting setting;
+    bit [ERH_MODCOD_COUNT-1:0] threshold_written;
+    bit cap_written;
+    bit scale_written;
+  endclass
+
+  // output readiness from a sample time on, 0 for a full stall
+
+  class erh_traffic_sink_step;
+    longint at_sample;
+    int ready_percent;
+  endclass
+
+  // contiguous samples played as one capture, with tlast on the last one when cut is set
+
+  class erh_traffic_segment;
+    longint first;
+    longint last;
+    bit cut;
+    erh_burst bursts[$];
+    longint uw_times[$];
+    erh_capture capture;
+  endclass
+
+  // a planned stream from one reset to the next
+
+  class erh_traffic_stream;
+    erh_traffic_entry entries[$];
+    erh_traffic_segment segments[$];
+    erh_traffic_rewrite rewrites[$];
+    erh_traffic_sink_step sink_steps[$];
+    longint stall_first[$];
+    longint stall_last[$];
+    longint reset_sample;
+
+    function new();
+      reset_sample = -1;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,775 @@
+    // random traffic
+
+    localparam int TRAFFIC_LEAD = 2500;
+    localparam int TRAFFIC_RESET_LEAD = 8000;
+    localparam int TRAFFIC_LATE_SLACK = 200;
+    localparam int TRAFFIC_EMPTY_CLEARANCE = 200;
+    localparam int TRAFFIC_DETECT_SPAN = 400;
+    localparam int TRAFFIC_IDLE_LIMIT = 200000;
+
+    erh_traffic_entry traffic_items[$];
+    erh_expect traffic_expect[$];
+    erh_traffic_entry traffic_done[$];
+    erh_decoder_setting traffic_settings[$];
+    erh_burst traffic_bursts[$];
+    int traffic_reported = 0;
+    int traffic_segment_open = 0;
+    bit traffic_abort = 0;
+    bit traffic_player_done = 0;
+    bit traffic_commits_done = 0;
+    bit traffic_host_locked = 0;
+    int traffic_outcomes[8];
+    int traffic_near_failed = 0;
+    int traffic_near_total = 0;
+    int traffic_drops_seen = 0;
+    int traffic_drops_required = 0;
+
+    // host access shared by the committer and the register writer
+
+    task traffic_lock();
+      while (traffic_host_locked) @(posedge clk);
+      traffic_host_locked = 1;
+    endtask
+
+    function void traffic_unlock();
+      traffic_host_locked = 0;
+    endfunction
+
+    // a write cut by the planned reset is expected, any other refusal fails
+    task traffic_write(bit [11:0] addr, bit [31:0] data, bit start_now = 0);
+      int status;
+      host.start_now = start_now;
+      host.write(addr, data, status);
+      if (status == HOST_ABORTED && traffic_abort) return;
+      if (status != 0) fail($sformatf("write %h = %h gave status %0d", addr, data, status));
+    endtask
+
+    // decoder settings as written, one record per register write
+
+    function void traffic_setting_reset();
+      erh_decoder_setting setting;
+      traffic_settings.delete();
+      setting = new();
+      setting.write_cycle = cycle;
+      setting.write_sample = driver.accepted;
+      traffic_settings.push_back(setting);
+    endfunction
+
+    function erh_decoder_setting traffic_setting_now();
+      return traffic_settings[traffic_settings.size()-1].copy();
+    endfunction
+
+    function void traffic_setting_note(erh_decoder_setting setting, longint started);
+      setting.write_cycle = started;
+      setting.write_sample = driver.accepted;
+      traffic_settings.push_back(setting);
+      model.iter_cap = setting.cap;
+      model.iter_stop = setting.stop;
+      foreach (setting.thresholds[m]) model.modcod_thresh[m] = setting.thresholds[m];
+      model.margin_table = setting.margins;
+    endfunction
+
+    // a non-decreasing margin table from the weakest cap upwards
+    task traffic_program_margins();
+      erh_decoder_setting setting;
+      int value;
+      longint started;
+      value = TRAFFIC_CAP_LOW + int'(rng.below(4));
+      for (int i = 0; i < MARGIN_ENTRIES; i++) begin
+        setting = traffic_setting_now();
+        setting.margins[i] = value;
+        started = cycle;
+        traffic_write(ERH_REG_MARGIN_TABLE + 12'(4 * i), 32'(value));
+        if (traffic_abort) return;
+        traffic_setting_note(setting, started);
+        value = clamp_cap(value + int'(rng.below(3)));
+      end
+    endtask
+
+    task traffic_apply_rewrite(erh_traffic_rewrite rewrite);
+      erh_decoder_setting setting;
+      longint started;
+      for (int m = 0; m < ERH_MODCOD_COUNT; m++) begin
+        if (!rewrite.threshold_written[m]) continue;
+        setting = traffic_setting_now();
+        setting.thresholds[m] = rewrite.setting.thresholds[m];
+        started = cycle;
+        traffic_write(ERH_REG_MODCOD_THRESH + 12'(4 * m), 32'(rewrite.setting.thresholds[m] & 16'hffff));
+        if (traffic_abort) return;
+        traffic_setting_note(setting, started);
+      end
+      if (rewrite.cap_written) begin
+        setting = traffic_setting_now();
+        setting.cap = rewrite.setting.cap;
+        setting.stop = rewrite.setting.stop;
+        started = cycle;
+        traffic_write(ERH_REG_ITER_CAP, 32'(setting.cap) | (32'(setting.stop) << ITER_STOP_BIT));
+        if (traffic_abort) return;
+        traffic_setting_note(setting, started);
+      end
+      if (rewrite.scale_written) begin
+        setting = traffic_setting_now();
+        setting.ext_scale = rewrite.setting.ext_scale;
+        started = cycle;
+        traffic_write(ERH_REG_EXT_SCALE, 32'(setting.ext_scale));
+        if (traffic_abort) return;
+        traffic_setting_note(setting, started);
+      end
+    endtask
+
+    // planning
+
+    function int traffic_size_count();
+      int count;
+      count = 0;
+      for (int s = 0; s < ERH_SIZE_COUNT; s++) if (block_bits(s) <= MAX_K) count++;
+      return count;
+    endfunction
+
+    function int traffic_aperture_width();
+      int pick;
+      pick = int'(rng.below(100));
+      if (pick < 20) return 1 + int'(rng.below(16));
+      if (pick < 70) return 17 + int'(rng.below(240));
+      return 257 + int'(rng.below(ERH_APERTURE_MAX - 256));
+    endfunction
+
+    function int traffic_gap();
+      int pick;
+      pick = int'(rng.below(100));
+      if (pick < 30) return TRAFFIC_GUARD;
+      if (pick < 70) return TRAFFIC_GUARD + int'(rng.below(2000));
+      return 2000 + int'(rng.below(6000));
+    endfunction
+
+    function erh_traffic_rewrite traffic_draw_rewrite(longint at_sample);
+      erh_traffic_rewrite rewrite;
+      rewrite = new();
+      rewrite.at_sample = at_sample;
+      rewrite.setting = new();
+      rewrite.threshold_written = '0;
+      rewrite.cap_written = rng.below(100) < 50;
+      rewrite.scale_written = rng.below(100) < 40;
+      if (rng.below(100) < 40 || !(rewrite.cap_written || rewrite.scale_written)) begin
+        for (int n = 0; n <= int'(rng.below(3)); n++) begin
+          int modcod;
+          modcod = int'(rng.below(ERH_MODCOD_COUNT));
+          rewrite.threshold_written[modcod] = 1;
+          rewrite.setting.thresholds[modcod] = int'((-4.0 + 16.0 * rng.uniform()) * 256.0);
+        end
+      end
+      rewrite.setting.cap = TRAFFIC_CAP_LOW + int'(rng.below(16 - TRAFFIC_CAP_LOW + 1));
+      rewrite.setting.stop = rng.below(100) < 70;
+      rewrite.setting.ext_scale = TRAFFIC_SCALE_LOW + int'(rng.below(TRAFFIC_SCALE_RESET - TRAFFIC_SCALE_LOW + 1));
+      return rewrite;
+    endfunction
+
+    // an entry that fails one of the checks 1 to 6
+    function erh_entry traffic_invalid_entry(longint reference_start, bit reference_valid, output string note);
+      erh_entry entry;
+      int kind;
+      int kbits;
+      longint start;
+      start = reference_start + 1 + rng.below(100);
+      kbits = block_bits(int'(rng.below(traffic_size_count())));
+      kind = int'(rng.below(6));
+      if (kind == 5 && !reference_valid) kind = 1;
+      if (kind == 4 && MAX_K >= ERH_SIZE_MAX_K) kind = 1;
+      case (kind)
+        0: begin
+          entry = entry_of(start, 1 + int'(rng.below(ERH_APERTURE_MAX)), ERH_MODCOD_COUNT + int'(rng.below(4)), kbits);
+          note = "MODCOD out of range";
+        end
+        1: begin
+          do kbits = int'(rng.below(65536)); while (erh_plan_model::size_lookup(16'(kbits)) >= 6'd32);
+          entry = entry_of(start, 1 + int'(rng.below(ERH_APERTURE_MAX)), int'(rng.below(ERH_MODCOD_COUNT)), kbits);
+          note = "unlisted block size";
+        end
+        2: begin
+          entry = entry_of(start, 0, int'(rng.below(ERH_MODCOD_COUNT)), kbits);
+          note = "zero aperture";
+        end
+        3: begin
+          entry = entry_of(start, ERH_APERTURE_MAX + 1 + int'(rng.below(65535 - ERH_APERTURE_MAX)),
+                           int'(rng.below(ERH_MODCOD_COUNT)), kbits);
+          note = "oversized aperture";
+        end
+        4: begin
+          do kbits = block_bits(int'(rng.below(ERH_SIZE_COUNT))); while (kbits <= MAX_K);
+          entry = entry_of(start, 1 + int'(rng.below(ERH_APERTURE_MAX)), int'(rng.below(ERH_MODCOD_COUNT)), kbits);
+          note = "block size above the build";
+        end
+        default: begin
+          entry = entry_of(reference_start - rng.below(300), 1 + int'(rng.below(ERH_APERTURE_MAX)),
+                           int'(rng.below(ERH_MODCOD_COUNT)), kbits);
+          note = "start out of order";
+        end
+      endcase
+      entry.terminal = 16'(rng.below(65536));
+      return entry;
+    endfunction
+
+    function erh_traffic_stream plan_traffic(int count, longint base, int lead);
+      erh_traffic_stream stream;
+      erh_traffic_segment segment;
+      erh_traffic_entry item;
+      erh_traffic_sink_step step;
+      erh_burst burst;
+      longint previous_end;
+      longint reference_start;
+      bit reference_valid;
+      longint floor_start;
+      longint uw;
+      int gap;
+      int stall_left;
+      int sizes;
+
+      stream = new();
+      segment = new();
+      segment.first = base;
+      segment.cut = 0;
+      stream.segments.push_back(segment);
+      sizes = traffic_size_count();
+      previous_end = base;
+      reference_start = base;
+      reference_valid = 0;
+      floor_start = base + 1;
+      stall_left = 0;
+
+      for (int n = 0; n < count; n++) begin
+        gap = (n == 0) ? lead : traffic_gap();
+        uw = previous_end + gap;
+
+        // register rewrite between this burst and the previous one
+        if (n > 0 && rng.below(100) < 25)
+          stream.rewrites.push_back(traffic_draw_rewrite(previous_end + rng.below(gap / 2 + 1)));
+
+        // late entry in a long gap, committed once its start and the bound have passed
+        if (n > 0 && gap >= 3400 && rng.below(100) < 40) begin
+          item = new(TRAFFIC_LATE, entry_of(reference_start + 1 + rng.below(64), 1 + int'(rng.below(ERH_APERTURE_MAX)),
+                                            int'(rng.below(ERH_MODCOD_COUNT)),
+                                            block_bits(int'(rng.below(sizes))), int'(rng.below(65536))),
+                     stream.segments.size() - 1);
+          item.earliest_commit = ((longint'(item.entry.start) > previous_end) ? longint'(item.entry.start) :
+                                  previous_end) + model.late_margin + TRAFFIC_LATE_SLACK;
+          item.note = "late start";
+          stream.entries.push_back(item);
+          reference_start = item.entry.start;
+          reference_valid = 1;
+          floor_start = item.earliest_commit + 3 * TRAFFIC_LATE_SLACK;
+        end
+
+        // aperture with nothing on air
+        if (n > 0 && gap >= 1200 && rng.below(100) < 40) begin
+          longint low;
+          longint room;
+          int width;
+          low = previous_end + TRAFFIC_EMPTY_CLEARANCE;
+          if (low < floor_start) low = floor_start;
+          room = uw - TRAFFIC_DETECT_SPAN - low;
+          if (room > 0) begin
+            width = 1 + int'(rng.below(int'((room < ERH_APERTURE_MAX) ? room : ERH_APERTURE_MAX)));
+            item = new(TRAFFIC_EMPTY, entry_of(low + rng.below(int'(room) - width + 1), width,
+                                               int'(rng.below(ERH_MODCOD_COUNT)),
+                                               block_bits(int'(rng.below(sizes))), int'(rng.below(65536))),
+                       stream.segments.size() - 1);
+            item.note = "nothing on air";
+            stream.entries.push_back(item);
+            reference_start = item.entry.start;
+            reference_valid = 1;
+          end
+        end
+
+        // entry that validation rejects
+        if (rng.below(100) < 15) begin
+          string note;
+          item = new(TRAFFIC_INVALID, traffic_invalid_entry(reference_start, reference_valid, note),
+                     stream.segments.size() - 1);
+          item.note = note;
+          stream.entries.push_back(item);
+        end
+
+        // the burst
+        begin
+          int modcod;
+          int width;
+          int burst_lead;
+          longint lead_low;
+          longint lead_high;
+          real threshold;
+          real esn0_db;
+          bit wrong_crc;
+
+          modcod = int'(rng.below(ERH_MODCOD_COUNT));
+          threshold = traffic_threshold_db(modcod);
+          wrong_crc = rng.below(100) < 6;
+          if (wrong_crc)
+            esn0_db = threshold + TRAFFIC_MAY_FAIL_MARGIN_DB +
+                (TRAFFIC_TOP_ESN0_DB - threshold - TRAFFIC_MAY_FAIL_MARGIN_DB) * rng.uniform();
+          else esn0_db = threshold + (TRAFFIC_TOP_ESN0_DB - threshold) * rng.uniform();
+          burst = make_burst(modcod, block_bits(int'(rng.below(sizes))), esn0_db,
+                             TRAFFIC_FREQ_SPAN * (2.0 * rng.uniform() - 1.0), rng.uniform(), wrong_crc);
+
+          // UW inside the aperture, the aperture ending before the next UW
+          width = traffic_aperture_width();
+          lead_high = width - 1;
+          if (uw - reference_start - 1 < lead_high) lead_high = uw - reference_start - 1;
+          if (uw - floor_start < lead_high) lead_high = uw - floor_start;
+          if (lead_high < 0) lead_high = 0;
+          lead_low = width - burst.length;
+          if (lead_low < 0) lead_low = 0;
+          if (lead_low > lead_high) begin
+            width = int'(lead_high) + burst.length;
+            lead_low = lead_high;
+          end
+          burst_lead = int'(lead_low + rng.below(int'(lead_high - lead_low + 1)));
+
+          // a UW on an aperture edge keeps its centre clear of the neighbouring sample
+          if (burst_lead == 0 || burst_lead == width - 1) burst.delay = 0.25 + 0.5 * rng.uniform();
+
+          item = new(TRAFFIC_BURST, entry_of(uw - burst_lead, width, modcod, burst.k, int'(rng.below(65536))),
+                     stream.segments.size() - 1);
+          item.burst = burst;
+          item.may_fail = !wrong_crc && esn0_db < threshold + TRAFFIC_MAY_FAIL_MARGIN_DB;
+          item.note = $sformatf("MODCOD %0d K %0d at %.2f dB (threshold %.1f), freq %.4f, delay %.3f%s",
+                                modcod, burst.k, esn0_db, threshold, burst.freq, burst.delay,
+                                wrong_crc ? ", wrong CRC" : "");
+          stream.entries.push_back(item);
+          reference_start = item.entry.start;
+          reference_valid = 1;
+          burst.uw_time = uw;
+          segment.bursts.push_back(burst);
+          segment.uw_times.push_back(uw);
+        end
+
+        // output readiness, with stalls over several bursts
+        if (stall_left > 0) begin
+          stall_left--;
+          if (stall_left == 0) begin
+            step = new();
+            step.at_sample = uw + TRAFFIC_DETECT_SPAN;
+            step.ready_percent = 20 + int'(rng.below(81));
+            stream.sink_steps.push_back(step);
+            stream.stall_last.push_back(step.at_sample);
+          end
+        end else if (rng.below(100) < 12) begin
+          step = new();
+          step.at_sample = uw - 100;
+          step.ready_percent = 0;
+          stream.sink_steps.push_back(step);
+          stream.stall_first.push_back(step.at_sample);
+          stall_left = TRAFFIC_DROP_DEPTH + int'(rng.below(3));
+        end else if (rng.below(100) < 30) begin
+          step = new();
+          step.at_sample = uw - 100;
+          step.ready_percent = 5 + int'(rng.below(96));
+          stream.sink_steps.push_back(step);
+        end
+
+        // capture cut inside the burst, the next capture starting at the following sample
+        if (n < count - 1 && burst.length > 400 && rng.below(100) < 10) begin
+          segment.last = uw + 300 + rng.below(burst.length + ERH_FILTER_TAIL + 20 - 300);
+          segment.cut = 1;
+          previous_end = segment.last + 1;
+          floor_start = previous_end;
+          segment = new();
+          segment.first = previous_end;
+          segment.cut = 0;
+          stream.segments.push_back(segment);
+        end else begin
+          previous_end = uw + burst.length;
+        end
+      end
+
+      segment.last = previous_end + TRAILER;
+      if (stall_left > 0) begin
+        step = new();
+        step.at_sample = previous_end;
+        step.ready_percent = 100;
+        stream.sink_steps.push_back(step);
+        stream.stall_last.push_back(step.at_sample);
+      end
+
+      // captures
+      foreach (stream.segments[s]) begin
+        erh_traffic_segment part;
+        part = stream.segments[s];
+        part.capture = make_capture(int'(part.last - part.first + 1), part.first);
+        foreach (part.bursts[b]) begin
+          part.capture.add_burst(tx, part.bursts[b], part.uw_times[b]);
+          log_burst(part.bursts[b]);
+        end
+        if (part.cut) part.capture.last[part.last-part.first] = 1;
+        part.capture.finish();
+      end
+      return stream;
+    endfunction
+
+    // execution
+
+    task traffic_play(erh_traffic_stream stream, bit at_release);
+      foreach (stream.segments[s]) begin
+        erh_traffic_segment part;
+        if (traffic_abort) break;
+        part = stream.segments[s];
+        if (s == 0 && at_release) begin
+          // the first sample is offered in the first clock after reset
+          samples.tvalid <= 1;
+          samples.tdata <= part.capture.words[0];
+          samples.tlast <= part.capture.last[0];
+          do @(posedge clk); while (!samples.tready);
+          driver.accepted++;
+          samples.tvalid <= 0;
+          samples.tlast <= 0;
+          driver.play(part.capture, 1);
+        end else driver.play(part.capture);
+      end
+      traffic_player_done = 1;
+    endtask
+
+    // brings the plan model to the capture of the entry, ending the captures before it
+    function void traffic_model_segment(erh_traffic_stream stream, int segment);
+      while (traffic_segment_open < segment) begin
+        if (stream.segments[traffic_segment_open].cut)
+          model.end_capture(stream.segments[traffic_segment_open].last);
+        traffic_segment_open++;
+      end
+      model.capture_end = stream.segments[segment].cut ? stream.segments[segment].last : -1;
+    endfunction
+
+    task traffic_commit(erh_traffic_stream stream, erh_traffic_entry item);
+      erh_expect prediction;
+      bit [11:0] base;
+
+      item.entry.slot = next_slot % ERH_RING_DEPTH;
+      base = ERH_REG_PLAN_BASE + 12'(16 * item.entry.slot);
+      traffic_lock();
+      traffic_write(base + 12'(ERH_PLAN_WORD_START), item.entry.start);
+      traffic_write(base + 12'(ERH_PLAN_WORD_APLEN), {16'd0, item.entry.aplen});
+      traffic_write(base + 12'(ERH_PLAN_WORD_FORMAT), {12'd0, item.entry.modcod, item.entry.kbits});
+      traffic_write(base + 12'(ERH_PLAN_WORD_TERMINAL), {16'd0, item.entry.terminal});
+      traffic_write(ERH_REG_PLAN_PROD, 32'((next_slot + 1) % (2 * ERH_RING_DEPTH)));
+      traffic_unlock();
+      if (traffic_abort) return;
+      next_slot++;
+
+      item.entry.commit_time = driver.accepted;
+      traffic_model_segment(stream, item.segment);
+      prediction = model.predict(item.entry, traffic_bursts, item.entry.commit_time);
+      if (model.problem != "") fail({"test setup: ", model.problem});
+      model.problem = "";
+      if ((item.kind == TRAFFIC_LATE) != (prediction.reason == ERH_REASON_LATE))
+        fail($sformatf("test setup: slot %0d (%s) committed at %0d predicts reason %0d", item.entry.slot,
+                       item.note, item.entry.commit_time, prediction.reason));
+      if ((item.kind == TRAFFIC_BURST) != (prediction.burst != null))
+        fail($sformatf("test setup: slot %0d (%s) finds %s burst", item.entry.slot, item.note,
+                       (prediction.burst == null) ? "no" : "a"));
+      prediction.decode_or_fail = item.may_fail;
+      item.predicted = prediction.outcome;
+      traffic_expect.push_back(prediction);
+      traffic_items.push_back(item);
+      history.push_back(prediction);
+      log_entry(prediction);
+    endtask
+
+    task traffic_feed(erh_traffic_stream stream, bit at_release);
+      if (at_release) begin
+        traffic_lock();
+        traffic_write(ERH_REG_CTRL, 32'h1, 1);
+        traffic_program_margins();
+        traffic_unlock();
+      end
+      foreach (stream.entries[e]) begin
+        erh_traffic_entry item;
+        item = stream.entries[e];
+        if (item.earliest_commit >= 0) wait (driver.accepted >= item.earliest_commit || traffic_abort);
+        while (next_slot - traffic_reported >= ERH_RING_DEPTH && !traffic_abort) @(posedge clk);
+        if (traffic_abort) break;
+        traffic_commit(stream, item);
+        if (traffic_abort) break;
+      end
+      traffic_commits_done = 1;
+    endtask
+
+    task traffic_rewrites(erh_traffic_stream stream);
+      foreach (stream.rewrites[r]) begin
+        wait (driver.accepted >= stream.rewrites[r].at_sample || traffic_abort || traffic_player_done);
+        if (traffic_abort) break;
+        traffic_lock();
+        traffic_apply_rewrite(stream.rewrites[r]);
+        traffic_unlock();
+      end
+    endtask
+
+    task traffic_steer_sink(erh_traffic_stream stream);
+      foreach (stream.sink_steps[s]) begin
+        wait (driver.accepted >= stream.sink_steps[s].at_sample || traffic_abort || traffic_player_done);
+        if (traffic_abort) break;
+        u_sink.ready_percent = stream.sink_steps[s].ready_percent;
+      end
+      if (!traffic_abort) u_sink.ready_percent = 100;
+    endtask
+
+    task traffic_reset_at(erh_traffic_stream stream);
+      wait (driver.accepted >= stream.reset_sample || traffic_player_done);
+      repeat (rng.below(4)) @(posedge clk);
+      $display("reset at sample %0d, cycle %0d, %0d entries without a report", driver.accepted, cycle,
+               traffic_expect.size());
+      traffic_abort = 1;
+      rst_n <= 0;
+      driver.stop = 1;
+    endtask
+
+    // scoreboard additions
+
+    // Earlier bursts whose report had not left when this UW arrived bound the busy banks
+    // from above, because a bank is freed before the last beat of its report leaves.
+    function int traffic_holding(erh_traffic_entry item);
+      longint arrival;
+      int count;
+      arrival = 0;
+      if (symbol_cycle.exists(item.burst.uw_time) && symbol_cycle[item.burst.uw_time] >= 0)
+        arrival = symbol_cycle[item.burst.uw_time];
+      count = 0;
+      foreach (traffic_done[n]) begin
+        if (!(traffic_done[n].seen inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED, ERH_OUTCOME_TRUNCATED}))
+          continue;
+        if (traffic_done[n].end_cycle >= arrival) count++;
+      end
+      return count;
+    endfunction
+
+    // the setting a block may have been taken with: in force after its last sample
+    // arrived and before its report ended
+    function void traffic_pick_setting(erh_report report, erh_expect want, longint end_cycle);
+      erh_decoder_setting chosen;
+      erh_decoder_setting fallback;
+      longint burst_end;
+      bit candidate;
+      string tried;
+      burst_end = want.burst.uw_time + want.burst.length;
+      chosen = null;
+      fallback = null;
+      tried = "";
+      foreach (traffic_settings[i]) begin
+        candidate = traffic_settings[i].write_cycle < end_cycle &&
+            (i == traffic_settings.size() - 1 || traffic_settings[i+1].write_sample >= burst_end);
+        if (!candidate) continue;
+        fallback = traffic_settings[i];
+        tried = {tried, " [", traffic_settings[i].text(), "]"};
+        if (traffic_settings[i].allows(int'(report.modcod), int'($signed(report.esn0)), int'(report.iterations),
+                                       report.outcome == ERH_OUTCOME_CRC_FAILED)) begin
+          chosen = traffic_settings[i];
+          break;
+        end
+      end
+      if (chosen == null) begin
+        $display("slot %0d: no setting in force allows %0d half-iterations:%s", want.entry.slot,
+                 report.iterations, tried);
+        chosen = (fallback != null) ? fallback : traffic_settings[traffic_settings.size()-1];
+      end
+      want.iter_cap = chosen.cap;
+      want.iter_stop = chosen.stop;
+      want.threshold = chosen.thresholds[report.modcod];
+      want.margins = chosen.margins;
+    endfunction
+
+    function void traffic_take(erh_packet packet);
+      erh_report report;
+      erh_expect want;
+      erh_traffic_entry item;
+      int failed_before;
+
+      log_packet(packet);
+      checked_packets++;
+      report = new();
+      if (!report.parse(packet)) fail($sformatf("packet shape: %s", report.error));
+      if (traffic_expect.size() == 0) begin
+        fail($sformatf("packet without a committed entry: %s", report.text()));
+        return;
+      end
+      want = traffic_expect.pop_front();
+      item = traffic_items.pop_front();
+      traffic_reported++;
+
+      if (report.outcome == ERH_OUTCOME_DROPPED && want.burst != null
+          && want.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED, ERH_OUTCOME_TRUNCATED}) begin
+        int holding;
+        holding = traffic_holding(item);
+        if (holding >= ERH_BANKS) set_outcome(want, ERH_OUTCOME_DROPPED);
+        else
+          $display("slot %0d: dropped while at most %0d earlier bursts could hold a bank", want.entry.slot,
+                   holding);
+      end
+      if (report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED} && want.burst != null)
+        traffic_pick_setting(report, want, packet.end_cycle);
+
+      failed_before = failures;
+      check_report(report, want);
+      if (failures != failed_before)
+        $display("slot %0d: %s, entry start %0d aperture %0d, burst UW %0d, committed at %0d",
+                 want.entry.slot, item.note, want.entry.start, want.entry.aplen,
+                 (want.burst != null) ? want.burst.uw_time : -1, want.entry.commit_time);
+
+      item.seen = report.outcome;
+      item.reported = 1;
+      item.end_cycle = packet.end_cycle;
+      traffic_done.push_back(item);
+      traffic_outcomes[report.outcome]++;
+      if (report.outcome == ERH_OUTCOME_DROPPED) traffic_drops_seen++;
+      if (item.may_fail && want.burst != null) begin
+        traffic_near_total++;
+        if (report.outcome == ERH_OUTCOME_CRC_FAILED) begin
+          traffic_near_failed++;
+          $display("slot %0d: %s failed its CRC within %.1f dB of its threshold", want.entry.slot, item.note,
+                   TRAFFIC_MAY_FAIL_MARGIN_DB);
+        end
+      end
+    endfunction
+
+    task traffic_collect();
+      int idle;
+      idle = 0;
+      while (!traffic_abort) begin
+        @(posedge clk);
+        if (traffic_player_done) idle++;
+        while (u_sink.packets.size() != 0) begin
+          traffic_take(u_sink.packets.pop_front());
+          idle = 0;
+        end
+        if (traffic_player_done && traffic_commits_done && traffic_expect.size() == 0) break;
+        if (idle >= TRAFFIC_IDLE_LIMIT) begin
+          foreach (traffic_expect[n])
+            fail($sformatf("slot %0d (%s) not reported within %0d idle clocks", traffic_expect[n].entry.slot,
+                           traffic_items[n].note, TRAFFIC_IDLE_LIMIT));
+          break;
+        end
+      end
+
+      // packets that ended in the clock of the reset
+      while (u_sink.packets.size() != 0) traffic_take(u_sink.packets.pop_front());
+    endtask
+
+    // At least one burst is dropped when the sink is stalled over enough detections
+    // to fill both payload-buffer halves and every bank.
+    function void traffic_check_drops(erh_traffic_stream stream);
+      foreach (stream.stall_first[w]) begin
+        int banked;
+        int dropped;
+        if (w >= stream.stall_last.size()) break;
+        banked = 0;
+        dropped = 0;
+        foreach (traffic_done[n]) begin
+          erh_traffic_entry item;
+          item = traffic_done[n];
+          if (item.burst == null) continue;
+          if (item.burst.uw_time < stream.stall_first[w]
+              || item.burst.uw_time + TRAFFIC_DETECT_SPAN > stream.stall_last[w])
+            continue;
+          if (item.predicted inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) banked++;
+          if (item.seen == ERH_OUTCOME_DROPPED) dropped++;
+        end
+        $display("stall from sample %0d to %0d: %0d bursts to decode, %0d dropped", stream.stall_first[w],
+                 stream.stall_last[w], banked, dropped);
+        if (banked >= TRAFFIC_DROP_DEPTH) begin
+          traffic_drops_required++;
+          if (dropped == 0)
+            fail($sformatf("no drop among %0d bursts detected behind a stalled sink", banked));
+        end
+      end
+    endfunction
+
+    task run_traffic(erh_traffic_stream stream, bit at_release);
+      traffic_player_done = 0;
+      traffic_commits_done = 0;
+      traffic_segment_open = 0;
+      traffic_bursts.delete();
+      foreach (stream.segments[s]) begin
+        erh_traffic_segment part;
+        part = stream.segments[s];
+        foreach (part.bursts[b]) begin
+          traffic_bursts.push_back(part.bursts[b]);
+          symbol_cycle[part.bursts[b].uw_time] = -1;
+        end
+      end
+      fork
+        traffic_play(stream, at_release);
+        traffic_feed(stream, at_release);
+        traffic_rewrites(stream);
+        traffic_steer_sink(stream);
+        traffic_collect();
+        if (stream.reset_sample >= 0) traffic_reset_at(stream);
+      join
+    endtask
+
+    // every bank returned, the ring drained and the counters and interrupts as reported
+    task traffic_check_end();
+      bit [31:0] want_irq;
+      repeat (50) @(posedge clk);
+      host.expect_read(ERH_REG_STATUS, 32'h0000_0400, 32'h007f_073f, "STATUS after the stream");
+      check_counters();
+      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "CNT_OVERRUN after the stream");
+      want_irq = 32'(1 << ERH_IRQ_REPORT) | 32'(1 << ERH_IRQ_RING_EMPTY);
+      if (count_outcome(history, ERH_OUTCOME_DROPPED) != 0) want_irq |= 32'(1 << ERH_IRQ_DROPPED);
+      if (count_outcome(history, ERH_OUTCOME_REJECTED) != 0) want_irq |= 32'(1 << ERH_IRQ_REJECTED);
+      if (count_outcome(history, ERH_OUTCOME_CRC_FAILED) != 0) want_irq |= 32'(1 << ERH_IRQ_CRC_FAILED);
+      host.expect_read(ERH_REG_IRQ_STATUS, want_irq, '1, "IRQ_STATUS after the stream");
+    endtask
+
+    task test_random_traffic();
+      erh_traffic_stream first;
+      erh_traffic_stream second;
+      int count;
+      bit with_reset;
+
+      if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 10;
+      with_reset = $test$plusargs("ERH_RESET");
+      foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      traffic_setting_reset();
+      traffic_program_margins();
+
+      first = plan_traffic(with_reset ? count / 2 + 1 : count, driver.accepted, TRAFFIC_LEAD);
+      if (with_reset) begin
+        erh_traffic_segment last;
+        second = plan_traffic(count - count / 2, 0, TRAFFIC_RESET_LEAD);
+        last = first.segments[first.segments.size()-1];
+        first.reset_sample = first.segments[0].first + TRAFFIC_LEAD +
+            rng.below(int'(last.last - first.segments[0].first - TRAFFIC_LEAD));
+      end
+      $display("stream of %0d entries in %0d captures, %0d rewrites, %0d stalls", first.entries.size(),
+               first.segments.size(), first.rewrites.size(), first.stall_first.size());
+      run_traffic(first, 0);
+
+      if (with_reset) begin
+        repeat (2 + rng.below(6)) @(posedge clk);
+        wait (!host.busy);
+        model.reset();
+        next_slot = 0;
+        history.delete();
+        traffic_expect.delete();
+        traffic_items.delete();
+        traffic_done.delete();
+        traffic_reported = 0;
+        symbol_cycle.delete();
+        u_sink.packets.delete();
+        traffic_host_locked = 0;
+        traffic_abort = 0;
+        u_sink.ready_percent = 100;
+        $display("stream of %0d entries resumes in the first clock after reset", second.entries.size());
+        rst_n <= 1;
+        traffic_setting_reset();
+        run_traffic(second, 1);
+        traffic_check_drops(second);
+      end else traffic_check_drops(first);
+
+      traffic_check_end();
+      $display("outcomes: %0d decoded, %0d CRC failed, %0d not detected, %0d truncated, %0d dropped, %0d rejected",
+               traffic_outcomes[ERH_OUTCOME_DECODED], traffic_outcomes[ERH_OUTCOME_CRC_FAILED],
+               traffic_outcomes[ERH_OUTCOME_NOT_DETECTED], traffic_outcomes[ERH_OUTCOME_TRUNCATED],
+               traffic_outcomes[ERH_OUTCOME_DROPPED], traffic_outcomes[ERH_OUTCOME_REJECTED]);
+      $display("%0d of %0d bursts within %.1f dB of their threshold failed their CRC, %0d stalls required a drop",
+               traffic_near_failed, traffic_near_total, TRAFFIC_MAY_FAIL_MARGIN_DB, traffic_drops_required);
+    endtask

@@ -86,6 +86,9 @@ Test plan
    * - ``top_builds_*``
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
      - top
+   * - ``top_random_traffic_*``
+     - random streams of planned bursts with invalid, late and empty entries, ``tlast`` cuts, backpressure and stalls that drop bursts, register rewrites and a reset, every report, payload, counter and bank against the plan model and the transmitted payload (see Random traffic)
+     - top, long
 
 The cover points of the test plan are ``cover property`` statements in
 ``dv/checkers/erh_cover.sv``, bound to ``erh_top``: every outcome leaving the
@@ -98,6 +101,118 @@ iterations with STOP_ENABLE set, and a block that ran to a cap from the
 margin table below CAP. The checker forms the cap from the descriptor and the
 ``cfg_*`` levels at ``iter_take``. ``make coverage`` requires every cover point
 to be hit.
+
+Random traffic
+~~~~~~~~~~~~~~
+
+The random traffic test (``+ERH_TEST=random_traffic``) plans a stream of
+bursts from its seed (``+ERH_SEED``), plays it through ``erh_top`` and checks
+it with the scoreboard of the directed tests, with the plan model and the
+transmitted payload as the truth. ``+ERH_BURSTS`` sets the number of bursts on
+air and ``+ERH_RESET`` adds a reset. The host commits entries ahead of their
+apertures as the ring has room, in ring order, while the input plays.
+
+Every burst draws its MODCOD from all 12, its block size from the listed sizes
+up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of
+its MODCOD (see below) to 16 dB, its frequency offset uniformly within 3% of
+the symbol rate and its fractional timing uniformly within one sample. 6% of
+the bursts carry an inverted CRC bit and are drawn at least 1 dB above their
+threshold. The stream is drawn as follows:
+
+================================ ================================================================
+item                             draw
+================================ ================================================================
+gap to the next UW               the 8-symbol guard (30%), up to 2,000 samples (40%), 2,000 to
+                                 8,000 samples (30%)
+aperture width                   1 to 16 (20%), 17 to 256 (50%), 257 to 2,048 samples (30%)
+aperture position                any that holds the UW, starts after the previous entry and ends
+                                 before the next UW, which lets it open inside the previous burst
+invalid entry                    before 15% of the bursts: MODCOD 12 to 15, an unlisted size, a
+                                 size above ``MAX_K``, APLEN 0, APLEN above 2,048, or a start not
+                                 later than the reference start
+late entry                       in 40% of the gaps of 3,400 samples or more, committed 1,224
+                                 samples after both its start and the end of the previous burst
+entry with nothing on air        in 40% of the gaps of 1,200 samples or more, 200 samples clear of
+                                 the previous burst and 400 ahead of the next UW
+``tlast`` cut                    in 10% of the bursts over 400 samples, from 300 samples after the
+                                 UW to 20 samples past the filter tail
+register rewrite                 in 25% of the gaps, within its first half: ITER_CAP with
+                                 STOP_ENABLE (CAP 4 to 16), EXT_SCALE (12 to 16) and one to three
+                                 MODCOD_THRESH words (-4 to 12 dB)
+output readiness                 from each burst on, a stall over the next 6 to 8 bursts (12%) or
+                                 a ready probability of 5% to 100% (30%)
+reset                            with ``+ERH_RESET``, at a random clock in the first half of the
+                                 stream
+================================ ================================================================
+
+The margin table is written once after every reset with non-decreasing caps
+from 4 to 16. After the reset the second half of the stream offers its first
+sample and a CTRL write in the first clock, and samples run on while the
+registers are written. A UW on the first or last sample of its aperture takes
+its timing from 0.25 to 0.75 sample, to avoid a candidate that noise moves
+across the aperture edge. The burst after a ``tlast`` cut has its aperture in
+the next capture, because an aperture open at ``tlast`` ends as not detected.
+
+The scoreboard holds every report to the outcome that the plan model predicts
+at commit, in ring order, with these additions:
+
+* A burst drawn less than 1 dB above its threshold may end CRC failed instead
+  of decoded, and its payload is then not compared. Every other decoded burst
+  must match its payload bit for bit.
+* A drop is accepted in place of a decoded, CRC-failed or truncated outcome
+  only when at least three earlier detected bursts had not finished their
+  report when the first UW sample of the dropped burst entered the block. A
+  bank is freed when its hard decisions are copied into the payload buffer,
+  before the report ends, so with fewer than three such bursts a bank was
+  free.
+* A stall over the detection of 6 bursts to decode must drop at least one of
+  them, because the two payload-buffer halves and the three banks hold five.
+* Every register write opens a new decoder setting. The iteration count of a
+  decoded or CRC-failed report must be one that the stopping rule allows under
+  a setting in force between the arrival of the last sample of its burst and
+  the end of its report.
+* At the end STATUS must show every bank free, no entry pending and the ring
+  empty. CNT_DETECTED, the outcome counters and PLAN_CONS must match the
+  reports since the last reset, CNT_OVERRUN must be zero and IRQ_STATUS must
+  hold exactly the causes of those reports.
+* Every committed entry must be reported before the input has been idle for
+  200,000 clocks, and the cycle watchdog (``+ERH_WATCHDOG``) bounds the run.
+
+Decoding thresholds
+^^^^^^^^^^^^^^^^^^^
+
+The threshold of a MODCOD is the Es/N0 at which the fixed-point decoder of the
+model reaches FER 1e-2 on K = 256 with ideal symbols through AWGN, 6-bit LLRs,
+8 engines, 4 iterations and EXT_SCALE 12, the weakest setting that the test
+writes. ``make traffic-thresholds`` measures it with 300 bursts per 0.25 dB
+step, fits log10 FER as a straight line over the steps with some but not all
+bursts in error, rounds the crossing up to 0.1 dB and writes the table into
+``dv/top/erh_traffic_thresholds.svh``. It then decodes 1,000 bursts at the
+threshold plus 1 dB.
+
+====== ============== ============== ===============================
+MODCOD modulation     threshold (dB) bursts failed at threshold + 1 dB
+====== ============== ============== ===============================
+0      QPSK 1/3       0.4            0 of 1,000
+1      QPSK 1/2       2.7            0 of 1,000
+2      QPSK 2/3       5.1            0 of 1,000
+3      QPSK 3/4       6.2            0 of 1,000
+4      QPSK 4/5       6.6            0 of 1,000
+5      8PSK 1/2       6.1            0 of 1,000
+6      8PSK 2/3       9.0            0 of 1,000
+7      8PSK 3/4       10.3           0 of 1,000
+8      8PSK 4/5       11.0           0 of 1,000
+9      16APSK 2/3     11.0           0 of 1,000
+10     16APSK 3/4     12.5           0 of 1,000
+11     16APSK 4/5     13.2           0 of 1,000
+====== ============== ============== ===============================
+
+The table is measured in the weakest setting on the shortest block. Larger
+blocks, more iterations and an EXT_SCALE nearer 16 are expected to decode at
+least as well, which was not measured separately. The synchronizer, the
+Es/N0 estimate and the demapper are not in this figure, and a CRC failure of a
+burst 1 dB or more above its threshold is a test failure. The 5 and 7-bit
+builds use the same table, which was measured with 6-bit LLRs.
 
 Formal proofs
 -------------

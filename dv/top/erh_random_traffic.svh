@@ -773,3 +773,35 @@
       $display("%0d of %0d bursts within %.1f dB of their threshold failed their CRC, %0d stalls required a drop",
                traffic_near_failed, traffic_near_total, TRAFFIC_MAY_FAIL_MARGIN_DB, traffic_drops_required);
     endtask
+
+    // one drawn burst again, alone and repeated, to narrow a stream failure
+    task test_traffic_case();
+      int modcod;
+      int kbits;
+      int repeat_count;
+      int failed;
+      real esn0_db;
+      real freq;
+      real delay;
+      bit [31:0] crc_failed;
+
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_K=%d", kbits)) kbits = 1024;
+      if (!$value$plusargs("ERH_ESN0=%f", esn0_db)) esn0_db = 8.0;
+      if (!$value$plusargs("ERH_FREQ=%f", freq)) freq = 0.0;
+      if (!$value$plusargs("ERH_REPEAT=%d", repeat_count)) repeat_count = 1;
+      allow_failure = $test$plusargs("ERH_MAY_FAIL");
+      enable_block();
+      settle_floor(LEAD_IN);
+      failed = 0;
+      for (int n = 0; n < repeat_count; n++) begin
+        int failed_before;
+        failed_before = failures;
+        if (!$value$plusargs("ERH_DELAY=%f", delay)) delay = rng.uniform();
+        single_burst(modcod, kbits, esn0_db, freq, 40, delay);
+        if (failures != failed_before) failed++;
+      end
+      host.read_ok(ERH_REG_CNT_CRC_FAILED, crc_failed);
+      $display("case MODCOD %0d K %0d at %.2f dB, freq %.4f: %0d of %0d bursts failed a check, %0d CRC failures",
+               modcod, kbits, esn0_db, freq, failed, repeat_count, crc_failed);
+    endtask

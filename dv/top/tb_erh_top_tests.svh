@@ -1623,6 +1623,7 @@
         "phase_noise": test_phase_noise();
         "builds": test_builds();
         "random_traffic": test_random_traffic();
+        "traffic_case": test_traffic_case();
         default: fail({"unknown test ", name});
       endcase
     endtask

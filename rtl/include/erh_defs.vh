@@ -10,6 +10,16 @@ localparam ERH_PHASE_WIDTH = 12;
 localparam ERH_CLOCKS_PER_SAMPLE = 4;
 localparam ERH_SAMPLES_PER_SYMBOL = 2;
 localparam ERH_INPUT_FIFO_DEPTH = 8;
+localparam ERH_SAMPLE_BUS_WIDTH = 2 * ERH_SAMPLE_WIDTH;
+localparam ERH_GAIN_WIDTH = 12;
+
+// detector
+localparam ERH_FLOOR_WIDTH = 24;
+localparam ERH_CORR_DIFF_WIDTH = 16;
+localparam ERH_CORR_ENERGY_WIDTH = 30;
+localparam ERH_CORR_HALF_WIDTH = 29;
+localparam ERH_CORR_WINDOW_WIDTH = 28;
+localparam ERH_CORR_POWER_WIDTH = 2 * ERH_MF_WIDTH;
 
 // air interface framing
 localparam ERH_UW_SYMBOLS = 64;
@@ -32,6 +42,7 @@ localparam ERH_MODCOD_COUNT = 12;
 localparam ERH_SIZE_WIDTH = 5;
 localparam ERH_SIZE_COUNT = 32;
 localparam ERH_BLEN_WIDTH = 16;
+localparam ERH_ENTRY_WORD_WIDTH = 2;
 
 // outcome codes
 localparam ERH_OUTCOME_WIDTH = 3;
@@ -72,6 +83,33 @@ localparam [1:0] ERH_BANK_FREE = 2'd0;
 localparam [1:0] ERH_BANK_FILLING = 2'd1;
 localparam [1:0] ERH_BANK_FULL = 2'd2;
 localparam [1:0] ERH_BANK_DECODING = 2'd3;
+localparam ERH_BANK_STATE_WIDTH = ERH_BANKS * ERH_BANK_WIDTH;
+
+// llr transfer and decoder
+localparam ERH_SYMBOL_BITS_MAX = 4;
+localparam ERH_LLR_COUNT_WIDTH = 3;
+localparam ERH_PARITY_STREAMS = 2;
+localparam ERH_TAIL_INDEX_WIDTH = 4;
+localparam ERH_TRELLIS_STATES = 8;
+localparam ERH_HALF_ITER_WIDTH = 6;
+
+// configuration fields
+localparam ERH_AGC_TARGET_WIDTH = 16;
+localparam ERH_AGC_SHIFT_WIDTH = 4;
+localparam ERH_DC_SHIFT_WIDTH = 4;
+localparam ERH_DET_K_WIDTH = 16;
+localparam ERH_FLOOR_SHIFT_WIDTH = 4;
+localparam ERH_FLOOR_GATE_WIDTH = 8;
+localparam ERH_DET_ENERGY_WIDTH = 8;
+localparam ERH_SYNC_TIMING_WIDTH = 16;
+localparam ERH_SYNC_PHASE_WIDTH = 16;
+localparam ERH_FADE_LEVEL_WIDTH = 8;
+localparam ERH_RING_RATIO_WIDTH = 8;
+localparam ERH_EXT_SCALE_WIDTH = 5;
+localparam ERH_ITER_CAP_WIDTH = 5;
+localparam ERH_THRESH_WIDTH = 16;
+localparam ERH_MARGIN_TABLE_ENTRIES = 16;
+localparam ERH_MARGIN_TABLE_WIDTH = 5;
 
 // report measurement widths
 localparam ERH_METRIC_WIDTH = 32;
@@ -104,6 +142,11 @@ localparam ERH_REC_REASON_LSB = 93;
 localparam ERH_REC_UW_TIME_LSB = 97;
 localparam ERH_REC_METRIC_LSB = 129;
 localparam ERH_REC_WIDTH = 161;
+
+// output stream
+localparam ERH_AXIS_DATA_WIDTH = 64;
+localparam ERH_AXIS_KEEP_WIDTH = ERH_AXIS_DATA_WIDTH / 8;
+localparam ERH_AXIS_USER_WIDTH = 1;
 
 // report packet, four 64-bit beats with tuser[0] set
 // beat 0

@@ -3,6 +3,9 @@
 
 localparam ERH_AXIL_ADDR_WIDTH = 12;
 localparam ERH_AXIL_DATA_WIDTH = 32;
+localparam ERH_AXIL_STRB_WIDTH = ERH_AXIL_DATA_WIDTH / 8;
+localparam ERH_AXIL_PROT_WIDTH = 3;
+localparam ERH_AXIL_RESP_WIDTH = 2;
 
 // identification and control
 localparam [11:0] ERH_REG_ID = 12'h000;

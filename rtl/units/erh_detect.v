@@ -1,70 +1,124 @@
 module erh_detect (
-    input wire clk,
-    input wire rst_n,
-
-    input wire ing_valid,
-    input wire [11:0] ing_i,
-    input wire [11:0] ing_q,
-    input wire [31:0] ing_time,
-    input wire ing_last,
-    output wire det_agc_step,
-
-    input wire plan_arm_valid,
-    output wire det_arm_ready,
-    input wire [5:0] plan_arm_slot,
-    input wire [31:0] plan_arm_start,
-    input wire [15:0] plan_arm_length,
-    input wire [3:0] plan_arm_modcod,
-    input wire [4:0] plan_arm_size,
-    input wire [15:0] plan_arm_burst_len,
-    output wire det_res_valid,
-    output wire [5:0] det_res_slot,
-    output wire det_res_detected,
-    output wire [31:0] det_res_uw_time,
-    output wire [31:0] det_res_metric,
-    output wire [31:0] det_bound,
-    output wire det_bound_valid,
-    output wire [31:0] det_search_time,
-    output wire [31:0] det_floor_time,
-    output wire det_floor_time_valid,
-    input wire plan_occupied,
-    output wire [23:0] det_floor,
-
-    output wire det_mf_valid,
-    output wire [11:0] det_mf_i,
-    output wire [11:0] det_mf_q,
-    output wire [31:0] det_mf_time,
-    output wire det_mf_last,
-    output wire det_burst_valid,
-    output wire [5:0] det_burst_slot,
-    output wire [31:0] det_burst_uw_time,
-    output wire [31:0] det_burst_stat_early,
-    output wire [31:0] det_burst_stat_peak,
-    output wire [31:0] det_burst_stat_late,
-    output wire [11:0] det_burst_phase,
-    output wire [3:0] det_burst_modcod,
-    output wire [4:0] det_burst_size,
-    output wire [15:0] det_burst_len,
-
-    input wire [23:0] cfg_floor_init,
-    input wire [15:0] cfg_det_k,
-    input wire [ 3:0] cfg_floor_shift,
-    input wire [ 7:0] cfg_floor_gate,
-    input wire [ 7:0] cfg_det_energy
+    clk,
+    rst_n,
+    ing_valid,
+    ing_i,
+    ing_q,
+    ing_time,
+    ing_last,
+    det_agc_step,
+    plan_arm_valid,
+    det_arm_ready,
+    plan_arm_slot,
+    plan_arm_start,
+    plan_arm_length,
+    plan_arm_modcod,
+    plan_arm_size,
+    plan_arm_burst_len,
+    det_res_valid,
+    det_res_slot,
+    det_res_detected,
+    det_res_uw_time,
+    det_res_metric,
+    det_bound,
+    det_bound_valid,
+    det_search_time,
+    det_floor_time,
+    det_floor_time_valid,
+    plan_occupied,
+    det_floor,
+    det_mf_valid,
+    det_mf_i,
+    det_mf_q,
+    det_mf_time,
+    det_mf_last,
+    det_burst_valid,
+    det_burst_slot,
+    det_burst_uw_time,
+    det_burst_stat_early,
+    det_burst_stat_peak,
+    det_burst_stat_late,
+    det_burst_phase,
+    det_burst_modcod,
+    det_burst_size,
+    det_burst_len,
+    cfg_floor_init,
+    cfg_det_k,
+    cfg_floor_shift,
+    cfg_floor_gate,
+    cfg_det_energy
 );
 
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire ing_valid;
+  input wire [ERH_SAMPLE_WIDTH-1:0] ing_i;
+  input wire [ERH_SAMPLE_WIDTH-1:0] ing_q;
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire ing_last;
+  output wire det_agc_step;
+
+  input wire plan_arm_valid;
+  output wire det_arm_ready;
+  input wire [ERH_SLOT_WIDTH-1:0] plan_arm_slot;
+  input wire [ERH_TIME_WIDTH-1:0] plan_arm_start;
+  input wire [ERH_APLEN_WIDTH-1:0] plan_arm_length;
+  input wire [ERH_MODCOD_WIDTH-1:0] plan_arm_modcod;
+  input wire [ERH_SIZE_WIDTH-1:0] plan_arm_size;
+  input wire [ERH_BLEN_WIDTH-1:0] plan_arm_burst_len;
+  output wire det_res_valid;
+  output wire [ERH_SLOT_WIDTH-1:0] det_res_slot;
+  output wire det_res_detected;
+  output wire [ERH_TIME_WIDTH-1:0] det_res_uw_time;
+  output wire [ERH_METRIC_WIDTH-1:0] det_res_metric;
+  output wire [ERH_TIME_WIDTH-1:0] det_bound;
+  output wire det_bound_valid;
+  output wire [ERH_TIME_WIDTH-1:0] det_search_time;
+  output wire [ERH_TIME_WIDTH-1:0] det_floor_time;
+  output wire det_floor_time_valid;
+  input wire plan_occupied;
+  output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+
+  output wire det_mf_valid;
+  output wire [ERH_MF_WIDTH-1:0] det_mf_i;
+  output wire [ERH_MF_WIDTH-1:0] det_mf_q;
+  output wire [ERH_TIME_WIDTH-1:0] det_mf_time;
+  output wire det_mf_last;
+  output wire det_burst_valid;
+  output wire [ERH_SLOT_WIDTH-1:0] det_burst_slot;
+  output wire [ERH_TIME_WIDTH-1:0] det_burst_uw_time;
+  output wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_early;
+  output wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_peak;
+  output wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_late;
+  output wire [ERH_PHASE_WIDTH-1:0] det_burst_phase;
+  output wire [ERH_MODCOD_WIDTH-1:0] det_burst_modcod;
+  output wire [ERH_SIZE_WIDTH-1:0] det_burst_size;
+  output wire [ERH_BLEN_WIDTH-1:0] det_burst_len;
+
+  input wire [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
+  input wire [ERH_DET_K_WIDTH-1:0] cfg_det_k;
+  input wire [ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
+  input wire [ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
+  input wire [ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
+
   wire det_corr_pre_valid;
-  wire [31:0] det_corr_pre_time;
-  wire [29:0] det_corr_pre_energy;
-  wire [28:0] det_corr_pre_half;
+  wire [ERH_TIME_WIDTH-1:0] det_corr_pre_time;
+  wire [ERH_CORR_ENERGY_WIDTH-1:0] det_corr_pre_energy;
+  wire [ERH_CORR_HALF_WIDTH-1:0] det_corr_pre_half;
   wire det_corr_cand_valid;
-  wire [31:0] det_corr_cand_time;
-  wire [31:0] det_corr_cand_stat;
+  wire [ERH_TIME_WIDTH-1:0] det_corr_cand_time;
+  wire [ERH_METRIC_WIDTH-1:0] det_corr_cand_stat;
   wire det_corr_cand_energy_ok;
-  wire [15:0] det_corr_cand_d_i;
-  wire [15:0] det_corr_cand_d_q;
-  wire [27:0] det_corr_cand_window;
-  wire [23:0] det_corr_cand_power;
+  wire [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_i;
+  wire [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_q;
+  wire [ERH_CORR_WINDOW_WIDTH-1:0] det_corr_cand_window;
+  wire [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
   wire det_floor_pass_valid;
   wire det_floor_pass;
 

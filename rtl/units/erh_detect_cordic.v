@@ -1,12 +1,25 @@
 module erh_detect_cordic (
-    input wire clk,
-    input wire rst_n,
-    input wire det_cordic_start,
-    input wire [15:0] det_cordic_x,
-    input wire [15:0] det_cordic_y,
-    output reg det_cordic_done,
-    output reg [11:0] det_cordic_phase
+    clk,
+    rst_n,
+    det_cordic_start,
+    det_cordic_x,
+    det_cordic_y,
+    det_cordic_done,
+    det_cordic_phase
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire det_cordic_start;
+  input wire [ERH_CORR_DIFF_WIDTH-1:0] det_cordic_x;
+  input wire [ERH_CORR_DIFF_WIDTH-1:0] det_cordic_y;
+  output reg det_cordic_done;
+  output reg [ERH_PHASE_WIDTH-1:0] det_cordic_phase;
 
   localparam STEPS = 14;
   localparam XY_WIDTH = 19;

@@ -1,23 +1,23 @@
 module erh_detect_corr (
-    input wire clk,
-    input wire rst_n,
-    input wire det_mf_valid,
-    input wire [11:0] det_mf_i,
-    input wire [11:0] det_mf_q,
-    input wire [31:0] det_mf_time,
-    input wire [7:0] cfg_det_energy,
-    output reg det_corr_pre_valid,
-    output reg [31:0] det_corr_pre_time,
-    output reg [29:0] det_corr_pre_energy,
-    output reg [28:0] det_corr_pre_half,
-    output reg det_corr_cand_valid,
-    output reg [31:0] det_corr_cand_time,
-    output reg [31:0] det_corr_cand_stat,
-    output reg det_corr_cand_energy_ok,
-    output reg [15:0] det_corr_cand_d_i,
-    output reg [15:0] det_corr_cand_d_q,
-    output reg [27:0] det_corr_cand_window,
-    output reg [23:0] det_corr_cand_power
+    clk,
+    rst_n,
+    det_mf_valid,
+    det_mf_i,
+    det_mf_q,
+    det_mf_time,
+    cfg_det_energy,
+    det_corr_pre_valid,
+    det_corr_pre_time,
+    det_corr_pre_energy,
+    det_corr_pre_half,
+    det_corr_cand_valid,
+    det_corr_cand_time,
+    det_corr_cand_stat,
+    det_corr_cand_energy_ok,
+    det_corr_cand_d_i,
+    det_corr_cand_d_q,
+    det_corr_cand_window,
+    det_corr_cand_power
 );
 
   // shared constants, most of them unused here
@@ -25,6 +25,26 @@ module erh_detect_corr (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire det_mf_valid;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_i;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_q;
+  input wire [ERH_TIME_WIDTH-1:0] det_mf_time;
+  input wire [ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
+  output reg det_corr_pre_valid;
+  output reg [ERH_TIME_WIDTH-1:0] det_corr_pre_time;
+  output reg [ERH_CORR_ENERGY_WIDTH-1:0] det_corr_pre_energy;
+  output reg [ERH_CORR_HALF_WIDTH-1:0] det_corr_pre_half;
+  output reg det_corr_cand_valid;
+  output reg [ERH_TIME_WIDTH-1:0] det_corr_cand_time;
+  output reg [ERH_METRIC_WIDTH-1:0] det_corr_cand_stat;
+  output reg det_corr_cand_energy_ok;
+  output reg [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_i;
+  output reg [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_q;
+  output reg [ERH_CORR_WINDOW_WIDTH-1:0] det_corr_cand_window;
+  output reg [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
 
   localparam SW = ERH_MF_WIDTH;
   localparam ENTRY = 2 * SW;
@@ -40,14 +60,14 @@ module erh_detect_corr (
   localparam QUAD_WIDTH = PAIR_WIDTH + 2;
   localparam D_WIDTH = 34;
   localparam D_SHIFT = 16;
-  localparam DQ_WIDTH = 16;
+  localparam DQ_WIDTH = ERH_CORR_DIFF_WIDTH;
   localparam DQ_MAX = (1 << (DQ_WIDTH - 1)) - 1;
-  localparam POWER_WIDTH = 2 * SW;
-  localparam ENERGY_WIDTH = 30;
+  localparam POWER_WIDTH = ERH_CORR_POWER_WIDTH;
+  localparam ENERGY_WIDTH = ERH_CORR_ENERGY_WIDTH;
   localparam ENERGY_SHIFT = 13;
   localparam EQ_WIDTH = 16;
-  localparam WINDOW_WIDTH = 28;
-  localparam HALF_WIDTH = 29;
+  localparam WINDOW_WIDTH = ERH_CORR_WINDOW_WIDTH;
+  localparam HALF_WIDTH = ERH_CORR_HALF_WIDTH;
   localparam MAG_WIDTH = 31;
   localparam STAGES = 12;
 

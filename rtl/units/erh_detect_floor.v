@@ -1,26 +1,26 @@
 module erh_detect_floor (
-    input wire clk,
-    input wire rst_n,
-    input wire det_corr_pre_valid,
-    input wire [31:0] det_corr_pre_time,
-    input wire [29:0] det_corr_pre_energy,
-    input wire [28:0] det_corr_pre_half,
-    input wire det_corr_cand_valid,
-    input wire [31:0] det_corr_cand_stat,
-    input wire det_corr_cand_energy_ok,
-    input wire [27:0] det_corr_cand_window,
-    input wire [23:0] det_corr_cand_power,
-    input wire plan_occupied,
-    input wire [23:0] cfg_floor_init,
-    input wire [15:0] cfg_det_k,
-    input wire [3:0] cfg_floor_shift,
-    input wire [7:0] cfg_floor_gate,
-    output reg [31:0] det_floor_time,
-    output reg det_floor_time_valid,
-    output wire [23:0] det_floor,
-    output reg det_agc_step,
-    output reg det_floor_pass_valid,
-    output reg det_floor_pass
+    clk,
+    rst_n,
+    det_corr_pre_valid,
+    det_corr_pre_time,
+    det_corr_pre_energy,
+    det_corr_pre_half,
+    det_corr_cand_valid,
+    det_corr_cand_stat,
+    det_corr_cand_energy_ok,
+    det_corr_cand_window,
+    det_corr_cand_power,
+    plan_occupied,
+    cfg_floor_init,
+    cfg_det_k,
+    cfg_floor_shift,
+    cfg_floor_gate,
+    det_floor_time,
+    det_floor_time_valid,
+    det_floor,
+    det_agc_step,
+    det_floor_pass_valid,
+    det_floor_pass
 );
 
   // shared constants, most of them unused here
@@ -29,7 +29,30 @@ module erh_detect_floor (
   `include "erh_burstlen.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam FLOOR_WIDTH = 24;
+  input wire clk;
+  input wire rst_n;
+  input wire det_corr_pre_valid;
+  input wire [ERH_TIME_WIDTH-1:0] det_corr_pre_time;
+  input wire [ERH_CORR_ENERGY_WIDTH-1:0] det_corr_pre_energy;
+  input wire [ERH_CORR_HALF_WIDTH-1:0] det_corr_pre_half;
+  input wire det_corr_cand_valid;
+  input wire [ERH_METRIC_WIDTH-1:0] det_corr_cand_stat;
+  input wire det_corr_cand_energy_ok;
+  input wire [ERH_CORR_WINDOW_WIDTH-1:0] det_corr_cand_window;
+  input wire [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
+  input wire plan_occupied;
+  input wire [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
+  input wire [ERH_DET_K_WIDTH-1:0] cfg_det_k;
+  input wire [ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
+  input wire [ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
+  output reg [ERH_TIME_WIDTH-1:0] det_floor_time;
+  output reg det_floor_time_valid;
+  output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+  output reg det_agc_step;
+  output reg det_floor_pass_valid;
+  output reg det_floor_pass;
+
+  localparam FLOOR_WIDTH = ERH_FLOOR_WIDTH;
   localparam FRAC = 16;
   localparam ACC_WIDTH = FLOOR_WIDTH + FRAC;
   localparam SQ_SHIFT = 6;
@@ -47,8 +70,8 @@ module erh_detect_floor (
   localparam BLOCK_WIDTH = POWER_WIDTH + BLOCK_LOG2;
   localparam WINDOW_LOG2 = 6;
   localparam RELOAD_WIDTH = POWER_WIDTH + 7;
-  localparam ENERGY_WIDTH = 30;
-  localparam HALF_WIDTH = 29;
+  localparam ENERGY_WIDTH = ERH_CORR_ENERGY_WIDTH;
+  localparam HALF_WIDTH = ERH_CORR_HALF_WIDTH;
   localparam SPREAD_WIDTH = ENERGY_WIDTH + 5;
   localparam ES_WIDTH = 16;
   localparam ES_SHIFT = 13;

@@ -1,16 +1,16 @@
 module erh_detect_mf (
-    input wire clk,
-    input wire rst_n,
-    input wire ing_valid,
-    input wire [11:0] ing_i,
-    input wire [11:0] ing_q,
-    input wire [31:0] ing_time,
-    input wire ing_last,
-    output reg det_mf_valid,
-    output reg [11:0] det_mf_i,
-    output reg [11:0] det_mf_q,
-    output reg [31:0] det_mf_time,
-    output reg det_mf_last
+    clk,
+    rst_n,
+    ing_valid,
+    ing_i,
+    ing_q,
+    ing_time,
+    ing_last,
+    det_mf_valid,
+    det_mf_i,
+    det_mf_q,
+    det_mf_time,
+    det_mf_last
 );
 
   // shared constants, most of them unused here
@@ -18,6 +18,19 @@ module erh_detect_mf (
   `include "erh_defs.vh"
   `include "erh_rrc.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ing_valid;
+  input wire [ERH_SAMPLE_WIDTH-1:0] ing_i;
+  input wire [ERH_SAMPLE_WIDTH-1:0] ing_q;
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire ing_last;
+  output reg det_mf_valid;
+  output reg [ERH_MF_WIDTH-1:0] det_mf_i;
+  output reg [ERH_MF_WIDTH-1:0] det_mf_q;
+  output reg [ERH_TIME_WIDTH-1:0] det_mf_time;
+  output reg det_mf_last;
 
   localparam TAPS = ERH_RRC_TAPS;
   localparam CENTRE = (ERH_RRC_TAPS - 1) / 2;

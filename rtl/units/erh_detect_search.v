@@ -1,47 +1,85 @@
 module erh_detect_search (
-    input wire clk,
-    input wire rst_n,
-    input wire det_floor_pass_valid,
-    input wire det_floor_pass,
-    input wire [31:0] det_corr_cand_time,
-    input wire [31:0] det_corr_cand_stat,
-    input wire [15:0] det_corr_cand_d_i,
-    input wire [15:0] det_corr_cand_d_q,
-    input wire ing_valid,
-    input wire [31:0] ing_time,
-    input wire ing_last,
-    input wire plan_arm_valid,
-    output reg det_arm_ready,
-    input wire [5:0] plan_arm_slot,
-    input wire [31:0] plan_arm_start,
-    input wire [15:0] plan_arm_length,
-    input wire [3:0] plan_arm_modcod,
-    input wire [4:0] plan_arm_size,
-    input wire [15:0] plan_arm_burst_len,
-    output reg det_res_valid,
-    output reg [5:0] det_res_slot,
-    output reg det_res_detected,
-    output reg [31:0] det_res_uw_time,
-    output reg [31:0] det_res_metric,
-    output reg [31:0] det_bound,
-    output reg det_bound_valid,
-    output reg [31:0] det_search_time,
-    output reg det_burst_valid,
-    output reg [5:0] det_burst_slot,
-    output reg [31:0] det_burst_uw_time,
-    output reg [31:0] det_burst_stat_early,
-    output reg [31:0] det_burst_stat_peak,
-    output reg [31:0] det_burst_stat_late,
-    output reg [11:0] det_burst_phase,
-    output reg [3:0] det_burst_modcod,
-    output reg [4:0] det_burst_size,
-    output reg [15:0] det_burst_len
+    clk,
+    rst_n,
+    det_floor_pass_valid,
+    det_floor_pass,
+    det_corr_cand_time,
+    det_corr_cand_stat,
+    det_corr_cand_d_i,
+    det_corr_cand_d_q,
+    ing_valid,
+    ing_time,
+    ing_last,
+    plan_arm_valid,
+    det_arm_ready,
+    plan_arm_slot,
+    plan_arm_start,
+    plan_arm_length,
+    plan_arm_modcod,
+    plan_arm_size,
+    plan_arm_burst_len,
+    det_res_valid,
+    det_res_slot,
+    det_res_detected,
+    det_res_uw_time,
+    det_res_metric,
+    det_bound,
+    det_bound_valid,
+    det_search_time,
+    det_burst_valid,
+    det_burst_slot,
+    det_burst_uw_time,
+    det_burst_stat_early,
+    det_burst_stat_peak,
+    det_burst_stat_late,
+    det_burst_phase,
+    det_burst_modcod,
+    det_burst_size,
+    det_burst_len
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire det_floor_pass_valid;
+  input wire det_floor_pass;
+  input wire [ERH_TIME_WIDTH-1:0] det_corr_cand_time;
+  input wire [ERH_METRIC_WIDTH-1:0] det_corr_cand_stat;
+  input wire [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_i;
+  input wire [ERH_CORR_DIFF_WIDTH-1:0] det_corr_cand_d_q;
+  input wire ing_valid;
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire ing_last;
+  input wire plan_arm_valid;
+  output reg det_arm_ready;
+  input wire [ERH_SLOT_WIDTH-1:0] plan_arm_slot;
+  input wire [ERH_TIME_WIDTH-1:0] plan_arm_start;
+  input wire [ERH_APLEN_WIDTH-1:0] plan_arm_length;
+  input wire [ERH_MODCOD_WIDTH-1:0] plan_arm_modcod;
+  input wire [ERH_SIZE_WIDTH-1:0] plan_arm_size;
+  input wire [ERH_BLEN_WIDTH-1:0] plan_arm_burst_len;
+  output reg det_res_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] det_res_slot;
+  output reg det_res_detected;
+  output reg [ERH_TIME_WIDTH-1:0] det_res_uw_time;
+  output reg [ERH_METRIC_WIDTH-1:0] det_res_metric;
+  output reg [ERH_TIME_WIDTH-1:0] det_bound;
+  output reg det_bound_valid;
+  output reg [ERH_TIME_WIDTH-1:0] det_search_time;
+  output reg det_burst_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] det_burst_slot;
+  output reg [ERH_TIME_WIDTH-1:0] det_burst_uw_time;
+  output reg [ERH_METRIC_WIDTH-1:0] det_burst_stat_early;
+  output reg [ERH_METRIC_WIDTH-1:0] det_burst_stat_peak;
+  output reg [ERH_METRIC_WIDTH-1:0] det_burst_stat_late;
+  output reg [ERH_PHASE_WIDTH-1:0] det_burst_phase;
+  output reg [ERH_MODCOD_WIDTH-1:0] det_burst_modcod;
+  output reg [ERH_SIZE_WIDTH-1:0] det_burst_size;
+  output reg [ERH_BLEN_WIDTH-1:0] det_burst_len;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_SEARCH = 3'd1;

@@ -1,33 +1,54 @@
 module erh_ingest (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        s_axis_sample_tvalid,
-    output wire        s_axis_sample_tready,
-    input  wire [23:0] s_axis_sample_tdata,
-    input  wire        s_axis_sample_tlast,
-
-    input wire        cfg_agc_enable,
-    input wire [15:0] cfg_agc_target,
-    input wire [ 3:0] cfg_agc_shift,
-    input wire [11:0] cfg_agc_gain_init,
-    input wire [ 3:0] cfg_dc_shift,
-    input wire        det_agc_step,
-
-    output reg         ing_valid,
-    output reg  [11:0] ing_i,
-    output reg  [11:0] ing_q,
-    output wire [31:0] ing_time,
-    output reg         ing_last,
-    output reg         ing_overrun_inc,
-    output reg         ing_saturation_inc,
-    output wire [11:0] ing_gain
+    clk,
+    rst_n,
+    s_axis_sample_tvalid,
+    s_axis_sample_tready,
+    s_axis_sample_tdata,
+    s_axis_sample_tlast,
+    cfg_agc_enable,
+    cfg_agc_target,
+    cfg_agc_shift,
+    cfg_agc_gain_init,
+    cfg_dc_shift,
+    det_agc_step,
+    ing_valid,
+    ing_i,
+    ing_q,
+    ing_time,
+    ing_last,
+    ing_overrun_inc,
+    ing_saturation_inc,
+    ing_gain
 );
 
   // the shared include file defines more than this module uses
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axis_sample_tvalid;
+  output wire s_axis_sample_tready;
+  input wire [ERH_SAMPLE_BUS_WIDTH-1:0] s_axis_sample_tdata;
+  input wire s_axis_sample_tlast;
+
+  input wire cfg_agc_enable;
+  input wire [ERH_AGC_TARGET_WIDTH-1:0] cfg_agc_target;
+  input wire [ERH_AGC_SHIFT_WIDTH-1:0] cfg_agc_shift;
+  input wire [ERH_GAIN_WIDTH-1:0] cfg_agc_gain_init;
+  input wire [ERH_DC_SHIFT_WIDTH-1:0] cfg_dc_shift;
+  input wire det_agc_step;
+
+  output reg ing_valid;
+  output reg [ERH_SAMPLE_WIDTH-1:0] ing_i;
+  output reg [ERH_SAMPLE_WIDTH-1:0] ing_q;
+  output wire [ERH_TIME_WIDTH-1:0] ing_time;
+  output reg ing_last;
+  output reg ing_overrun_inc;
+  output reg ing_saturation_inc;
+  output wire [ERH_GAIN_WIDTH-1:0] ing_gain;
 
   localparam FIFO_WIDTH = 2 * ERH_SAMPLE_WIDTH + 1;
   localparam DC_WIDTH = ERH_SAMPLE_WIDTH + 16;

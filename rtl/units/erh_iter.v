@@ -3,35 +3,35 @@ module erh_iter #(
     parameter MAX_K = 6144,
     parameter LLR_WIDTH = 6
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             test_mode,
-    input  wire [                      4:0] cfg_ext_scale,
-    input  wire [                      4:0] cfg_iter_cap,
-    input  wire                             cfg_iter_stop,
-    input  wire [                12*16-1:0] cfg_modcod_thresh,
-    input  wire [                 16*5-1:0] cfg_margin_table,
-    input  wire                             llr_full_valid,
-    input  wire [                      1:0] llr_full_bank,
-    input  wire [                     65:0] llr_full_desc,
-    output reg                              iter_take,
-    output reg  [                      1:0] iter_rd_bank,
-    output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_sys_addr,
-    output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_par_addr,
-    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_sys,
-    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_par1,
-    input  wire [    ENGINES*LLR_WIDTH-1:0] llr_rd_par2,
-    input  wire [         12*LLR_WIDTH-1:0] llr_tail,
-    output reg                              iter_release,
-    output reg  [                      1:0] iter_release_bank,
-    input  wire                             out_hd_ready,
-    output reg                              iter_hd_valid,
-    output reg  [$clog2(MAX_K/ENGINES)-1:0] iter_hd_addr,
-    output wire [              ENGINES-1:0] iter_hd_bits,
-    output reg                              iter_hd_last,
-    output wire [                     65:0] iter_hd_desc,
-    output wire [                      7:0] iter_hd_iterations,
-    output wire                             iter_busy
+    clk,
+    rst_n,
+    test_mode,
+    cfg_ext_scale,
+    cfg_iter_cap,
+    cfg_iter_stop,
+    cfg_modcod_thresh,
+    cfg_margin_table,
+    llr_full_valid,
+    llr_full_bank,
+    llr_full_desc,
+    iter_take,
+    iter_rd_bank,
+    iter_rd_sys_addr,
+    iter_rd_par_addr,
+    llr_rd_sys,
+    llr_rd_par1,
+    llr_rd_par2,
+    llr_tail,
+    iter_release,
+    iter_release_bank,
+    out_hd_ready,
+    iter_hd_valid,
+    iter_hd_addr,
+    iter_hd_bits,
+    iter_hd_last,
+    iter_hd_desc,
+    iter_hd_iterations,
+    iter_busy
 );
 
   // the shared include files hold constants for every unit
@@ -39,6 +39,36 @@ module erh_iter #(
   `include "erh_defs.vh"
   `include "erh_blocksize.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire test_mode;
+  input wire [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
+  input wire [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
+  input wire cfg_iter_stop;
+  input wire [ERH_MODCOD_COUNT * ERH_THRESH_WIDTH-1:0] cfg_modcod_thresh;
+  input wire [ERH_MARGIN_TABLE_ENTRIES * ERH_MARGIN_TABLE_WIDTH-1:0] cfg_margin_table;
+  input wire llr_full_valid;
+  input wire [ERH_BANK_WIDTH-1:0] llr_full_bank;
+  input wire [ERH_DESC_WIDTH-1:0] llr_full_desc;
+  output reg iter_take;
+  output reg [ERH_BANK_WIDTH-1:0] iter_rd_bank;
+  output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_sys_addr;
+  output wire [$clog2(MAX_K/ENGINES)-1:0] iter_rd_par_addr;
+  input wire [ENGINES*LLR_WIDTH-1:0] llr_rd_sys;
+  input wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par1;
+  input wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par2;
+  input wire [ERH_TAIL_BITS * LLR_WIDTH-1:0] llr_tail;
+  output reg iter_release;
+  output reg [ERH_BANK_WIDTH-1:0] iter_release_bank;
+  input wire out_hd_ready;
+  output reg iter_hd_valid;
+  output reg [$clog2(MAX_K/ENGINES)-1:0] iter_hd_addr;
+  output wire [ENGINES-1:0] iter_hd_bits;
+  output reg iter_hd_last;
+  output wire [ERH_DESC_WIDTH-1:0] iter_hd_desc;
+  output wire [ERH_ITER_WIDTH-1:0] iter_hd_iterations;
+  output wire iter_busy;
 
   localparam E = ENGINES;
   localparam W = LLR_WIDTH;

@@ -1,25 +1,37 @@
 module erh_iter_cap (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             cap_take,
-    input  wire [      3:0] cap_modcod,
-    input  wire [     15:0] cap_desc_esn0,
-    input  wire [      4:0] cfg_iter_cap,
-    input  wire             cfg_iter_stop,
-    input  wire [12*16-1:0] cfg_modcod_thresh,
-    input  wire [ 16*5-1:0] cfg_margin_table,
-    output reg  [      5:0] cap_half_total,
-    output reg              cap_stop_enable
+    clk,
+    rst_n,
+    cap_take,
+    cap_modcod,
+    cap_desc_esn0,
+    cfg_iter_cap,
+    cfg_iter_stop,
+    cfg_modcod_thresh,
+    cfg_margin_table,
+    cap_half_total,
+    cap_stop_enable
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire cap_take;
+  input wire [ERH_MODCOD_WIDTH-1:0] cap_modcod;
+  input wire [ERH_ESN0_WIDTH-1:0] cap_desc_esn0;
+  input wire [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
+  input wire cfg_iter_stop;
+  input wire [ERH_MODCOD_COUNT * ERH_THRESH_WIDTH-1:0] cfg_modcod_thresh;
+  input wire [ERH_MARGIN_TABLE_ENTRIES * ERH_MARGIN_TABLE_WIDTH-1:0] cfg_margin_table;
+  output reg [ERH_HALF_ITER_WIDTH-1:0] cap_half_total;
+  output reg cap_stop_enable;
+
   localparam CAP_MAX = 16;
-  localparam THRESH_WIDTH = 16;
+  localparam THRESH_WIDTH = ERH_THRESH_WIDTH;
   localparam MARGIN_WIDTH = ERH_ESN0_WIDTH + 1;
-  localparam MARGIN_WORDS = 16;
+  localparam MARGIN_WORDS = ERH_MARGIN_TABLE_ENTRIES;
   localparam INDEX_WIDTH = 4;
   localparam QUOTIENT_WIDTH = MARGIN_WIDTH - 7;
   localparam [INDEX_WIDTH-1:0] INDEX_ZERO_DB = 4'd4;

@@ -1,22 +1,35 @@
 module erh_iter_stop #(
     parameter ENGINES = 8
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               stop_start,
-    input  wire [        4:0] stop_size,
-    input  wire               stop_valid,
-    input  wire               stop_last,
-    input  wire [        4:0] stop_offset,
-    input  wire [ENGINES-1:0] stop_hd,
-    input  wire [ENGINES-1:0] stop_hd_prior,
-    output reg                stop_done,
-    output reg                stop_pass
+    clk,
+    rst_n,
+    stop_start,
+    stop_size,
+    stop_valid,
+    stop_last,
+    stop_offset,
+    stop_hd,
+    stop_hd_prior,
+    stop_done,
+    stop_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_stopcrc.vh"
+  `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop_start;
+  input wire [ERH_SIZE_WIDTH-1:0] stop_size;
+  input wire stop_valid;
+  input wire stop_last;
+  input wire [$clog2(ERH_CRC_FOLD_BITS)-1:0] stop_offset;
+  input wire [ENGINES-1:0] stop_hd;
+  input wire [ENGINES-1:0] stop_hd_prior;
+  output reg stop_done;
+  output reg stop_pass;
 
   localparam E = ENGINES;
   localparam CRC_WIDTH = 24;

@@ -4,36 +4,36 @@ module erh_llrbuf #(
     parameter LLR_WIDTH = 6,
     parameter ADDR_WIDTH = $clog2(MAX_K / ENGINES)
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         sync_bank_req,
-    output reg                          llr_bank_ack,
-    output reg                          llr_bank_ok,
-    output reg  [                  1:0] llr_bank_id,
-    input  wire                         demap_llr_valid,
-    input  wire [      4*LLR_WIDTH-1:0] demap_llr_data,
-    input  wire [                  2:0] demap_llr_count,
-    input  wire                         demap_llr_first,
-    input  wire                         demap_llr_last,
-    input  wire                         demap_llr_abort,
-    input  wire [                 65:0] demap_desc,
-    output reg                          llr_res_valid,
-    output reg  [                  5:0] llr_res_slot,
-    output reg                          llr_res_truncated,
-    output wire                         llr_full_valid,
-    output wire [                  1:0] llr_full_bank,
-    output wire [                 65:0] llr_full_desc,
-    input  wire                         iter_take,
-    input  wire [                  1:0] iter_rd_bank,
-    input  wire [       ADDR_WIDTH-1:0] iter_rd_sys_addr,
-    input  wire [       ADDR_WIDTH-1:0] iter_rd_par_addr,
-    output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_sys,
-    output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par1,
-    output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par2,
-    output reg  [     12*LLR_WIDTH-1:0] llr_tail,
-    input  wire                         iter_release,
-    input  wire [                  1:0] iter_release_bank,
-    output wire [                  5:0] llr_bank_state
+    clk,
+    rst_n,
+    sync_bank_req,
+    llr_bank_ack,
+    llr_bank_ok,
+    llr_bank_id,
+    demap_llr_valid,
+    demap_llr_data,
+    demap_llr_count,
+    demap_llr_first,
+    demap_llr_last,
+    demap_llr_abort,
+    demap_desc,
+    llr_res_valid,
+    llr_res_slot,
+    llr_res_truncated,
+    llr_full_valid,
+    llr_full_bank,
+    llr_full_desc,
+    iter_take,
+    iter_rd_bank,
+    iter_rd_sys_addr,
+    iter_rd_par_addr,
+    llr_rd_sys,
+    llr_rd_par1,
+    llr_rd_par2,
+    llr_tail,
+    iter_release,
+    iter_release_bank,
+    llr_bank_state
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,32 +41,63 @@ module erh_llrbuf #(
   `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire sync_bank_req;
+  output reg llr_bank_ack;
+  output reg llr_bank_ok;
+  output reg [ERH_BANK_WIDTH-1:0] llr_bank_id;
+  input wire demap_llr_valid;
+  input wire [ERH_SYMBOL_BITS_MAX * LLR_WIDTH-1:0] demap_llr_data;
+  input wire [ERH_LLR_COUNT_WIDTH-1:0] demap_llr_count;
+  input wire demap_llr_first;
+  input wire demap_llr_last;
+  input wire demap_llr_abort;
+  input wire [ERH_DESC_WIDTH-1:0] demap_desc;
+  output reg llr_res_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] llr_res_slot;
+  output reg llr_res_truncated;
+  output wire llr_full_valid;
+  output wire [ERH_BANK_WIDTH-1:0] llr_full_bank;
+  output wire [ERH_DESC_WIDTH-1:0] llr_full_desc;
+  input wire iter_take;
+  input wire [ERH_BANK_WIDTH-1:0] iter_rd_bank;
+  input wire [ADDR_WIDTH-1:0] iter_rd_sys_addr;
+  input wire [ADDR_WIDTH-1:0] iter_rd_par_addr;
+  output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_sys;
+  output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par1;
+  output wire [ENGINES*LLR_WIDTH-1:0] llr_rd_par2;
+  output reg [ERH_TAIL_BITS * LLR_WIDTH-1:0] llr_tail;
+  input wire iter_release;
+  input wire [ERH_BANK_WIDTH-1:0] iter_release_bank;
+  output wire [ERH_BANK_STATE_WIDTH-1:0] llr_bank_state;
+
   localparam W = LLR_WIDTH;
   localparam L_MAX = MAX_K / ENGINES;
   localparam LANE_WIDTH = $clog2(ENGINES);
 
   // depuncturer
-  wire                  dep_wr_valid;
-  wire [           1:0] dep_wr_bank;
-  wire [LANE_WIDTH-1:0] dep_wr_lane;
-  wire [ADDR_WIDTH-1:0] dep_wr_addr;
-  wire [         W-1:0] dep_wr_sys;
-  wire [       2*W-1:0] dep_wr_par;
-  wire                  dep_tail_valid;
-  wire [           1:0] dep_tail_bank;
-  wire [           3:0] dep_tail_index;
-  wire [         W-1:0] dep_tail_llr;
-  wire                  dep_done_valid;
-  wire [           1:0] dep_done_bank;
-  wire [           5:0] dep_done_slot;
-  wire [          65:0] dep_done_desc;
+  wire                            dep_wr_valid;
+  wire [      ERH_BANK_WIDTH-1:0] dep_wr_bank;
+  wire [          LANE_WIDTH-1:0] dep_wr_lane;
+  wire [          ADDR_WIDTH-1:0] dep_wr_addr;
+  wire [                   W-1:0] dep_wr_sys;
+  wire [                 2*W-1:0] dep_wr_par;
+  wire                            dep_tail_valid;
+  wire [      ERH_BANK_WIDTH-1:0] dep_tail_bank;
+  wire [ERH_TAIL_INDEX_WIDTH-1:0] dep_tail_index;
+  wire [                   W-1:0] dep_tail_llr;
+  wire                            dep_done_valid;
+  wire [      ERH_BANK_WIDTH-1:0] dep_done_bank;
+  wire [      ERH_SLOT_WIDTH-1:0] dep_done_slot;
+  wire [      ERH_DESC_WIDTH-1:0] dep_done_desc;
   /* verilator lint_off UNUSEDSIGNAL */
   // observed by the bound checker only
-  wire                  dep_done_complete;
+  wire                            dep_done_complete;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  dep_abort_valid;
-  wire [           1:0] dep_abort_bank;
-  wire [           5:0] dep_abort_slot;
+  wire                            dep_abort_valid;
+  wire [      ERH_BANK_WIDTH-1:0] dep_abort_bank;
+  wire [      ERH_SLOT_WIDTH-1:0] dep_abort_slot;
 
   erh_llrbuf_depunct #(
       .ENGINES  (ENGINES),

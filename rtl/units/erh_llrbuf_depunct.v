@@ -5,33 +5,33 @@ module erh_llrbuf_depunct #(
     parameter ADDR_WIDTH = $clog2(MAX_K / ENGINES),
     parameter LANE_WIDTH = (ENGINES > 1) ? $clog2(ENGINES) : 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   demap_llr_valid,
-    input  wire [4*LLR_WIDTH-1:0] demap_llr_data,
-    input  wire [            2:0] demap_llr_count,
-    input  wire                   demap_llr_first,
-    input  wire                   demap_llr_last,
-    input  wire                   demap_llr_abort,
-    input  wire [           65:0] demap_desc,
-    output reg                    dep_wr_valid,
-    output reg  [            1:0] dep_wr_bank,
-    output reg  [ LANE_WIDTH-1:0] dep_wr_lane,
-    output reg  [ ADDR_WIDTH-1:0] dep_wr_addr,
-    output reg  [  LLR_WIDTH-1:0] dep_wr_sys,
-    output reg  [2*LLR_WIDTH-1:0] dep_wr_par,
-    output reg                    dep_tail_valid,
-    output reg  [            1:0] dep_tail_bank,
-    output reg  [            3:0] dep_tail_index,
-    output reg  [  LLR_WIDTH-1:0] dep_tail_llr,
-    output reg                    dep_done_valid,
-    output reg  [            1:0] dep_done_bank,
-    output reg  [            5:0] dep_done_slot,
-    output reg  [           65:0] dep_done_desc,
-    output reg                    dep_done_complete,
-    output reg                    dep_abort_valid,
-    output reg  [            1:0] dep_abort_bank,
-    output reg  [            5:0] dep_abort_slot
+    clk,
+    rst_n,
+    demap_llr_valid,
+    demap_llr_data,
+    demap_llr_count,
+    demap_llr_first,
+    demap_llr_last,
+    demap_llr_abort,
+    demap_desc,
+    dep_wr_valid,
+    dep_wr_bank,
+    dep_wr_lane,
+    dep_wr_addr,
+    dep_wr_sys,
+    dep_wr_par,
+    dep_tail_valid,
+    dep_tail_bank,
+    dep_tail_index,
+    dep_tail_llr,
+    dep_done_valid,
+    dep_done_bank,
+    dep_done_slot,
+    dep_done_desc,
+    dep_done_complete,
+    dep_abort_valid,
+    dep_abort_bank,
+    dep_abort_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,6 +41,34 @@ module erh_llrbuf_depunct #(
   `include "erh_modcod.vh"
   `include "erh_blocksize.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire demap_llr_valid;
+  input wire [ERH_SYMBOL_BITS_MAX * LLR_WIDTH-1:0] demap_llr_data;
+  input wire [ERH_LLR_COUNT_WIDTH-1:0] demap_llr_count;
+  input wire demap_llr_first;
+  input wire demap_llr_last;
+  input wire demap_llr_abort;
+  input wire [ERH_DESC_WIDTH-1:0] demap_desc;
+  output reg dep_wr_valid;
+  output reg [ERH_BANK_WIDTH-1:0] dep_wr_bank;
+  output reg [LANE_WIDTH-1:0] dep_wr_lane;
+  output reg [ADDR_WIDTH-1:0] dep_wr_addr;
+  output reg [LLR_WIDTH-1:0] dep_wr_sys;
+  output reg [ERH_PARITY_STREAMS * LLR_WIDTH-1:0] dep_wr_par;
+  output reg dep_tail_valid;
+  output reg [ERH_BANK_WIDTH-1:0] dep_tail_bank;
+  output reg [ERH_TAIL_INDEX_WIDTH-1:0] dep_tail_index;
+  output reg [LLR_WIDTH-1:0] dep_tail_llr;
+  output reg dep_done_valid;
+  output reg [ERH_BANK_WIDTH-1:0] dep_done_bank;
+  output reg [ERH_SLOT_WIDTH-1:0] dep_done_slot;
+  output reg [ERH_DESC_WIDTH-1:0] dep_done_desc;
+  output reg dep_done_complete;
+  output reg dep_abort_valid;
+  output reg [ERH_BANK_WIDTH-1:0] dep_abort_bank;
+  output reg [ERH_SLOT_WIDTH-1:0] dep_abort_slot;
 
   localparam W = LLR_WIDTH;
   localparam LEN_WIDTH = $clog2(MAX_K / ENGINES + 1);

@@ -3,30 +3,27 @@ module erh_out #(
     parameter MAX_K = 6144,
     parameter LANE_ADDR_WIDTH = $clog2(MAX_K / ENGINES)
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    output wire                       out_hd_ready,
-    input  wire                       iter_hd_valid,
-    input  wire [LANE_ADDR_WIDTH-1:0] iter_hd_addr,
-    input  wire [        ENGINES-1:0] iter_hd_bits,
-    input  wire                       iter_hd_last,
-    input  wire [               65:0] iter_hd_desc,
-    input  wire [                7:0] iter_hd_iterations,
-
-    input  wire         plan_rec_valid,
-    output wire         out_rec_ready,
-    input  wire [160:0] plan_rec,
-    output reg          out_done_valid,
-    output reg  [  5:0] out_done_slot,
-    output reg  [  2:0] out_done_outcome,
-
-    output wire        m_axis_out_tvalid,
-    input  wire        m_axis_out_tready,
-    output wire [63:0] m_axis_out_tdata,
-    output wire [ 7:0] m_axis_out_tkeep,
-    output wire        m_axis_out_tlast,
-    output wire [ 0:0] m_axis_out_tuser
+    clk,
+    rst_n,
+    out_hd_ready,
+    iter_hd_valid,
+    iter_hd_addr,
+    iter_hd_bits,
+    iter_hd_last,
+    iter_hd_desc,
+    iter_hd_iterations,
+    plan_rec_valid,
+    out_rec_ready,
+    plan_rec,
+    out_done_valid,
+    out_done_slot,
+    out_done_outcome,
+    m_axis_out_tvalid,
+    m_axis_out_tready,
+    m_axis_out_tdata,
+    m_axis_out_tkeep,
+    m_axis_out_tlast,
+    m_axis_out_tuser
 );
 
   // the shared include files define more than this module uses
@@ -35,7 +32,32 @@ module erh_out #(
   `include "erh_air.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam WORD_BITS = 64;
+  input wire clk;
+  input wire rst_n;
+
+  output wire out_hd_ready;
+  input wire iter_hd_valid;
+  input wire [LANE_ADDR_WIDTH-1:0] iter_hd_addr;
+  input wire [ENGINES-1:0] iter_hd_bits;
+  input wire iter_hd_last;
+  input wire [ERH_DESC_WIDTH-1:0] iter_hd_desc;
+  input wire [ERH_ITER_WIDTH-1:0] iter_hd_iterations;
+
+  input wire plan_rec_valid;
+  output wire out_rec_ready;
+  input wire [ERH_REC_WIDTH-1:0] plan_rec;
+  output reg out_done_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] out_done_slot;
+  output reg [ERH_OUTCOME_WIDTH-1:0] out_done_outcome;
+
+  output wire m_axis_out_tvalid;
+  input wire m_axis_out_tready;
+  output wire [ERH_AXIS_DATA_WIDTH-1:0] m_axis_out_tdata;
+  output wire [ERH_AXIS_KEEP_WIDTH-1:0] m_axis_out_tkeep;
+  output wire m_axis_out_tlast;
+  output wire [ERH_AXIS_USER_WIDTH-1:0] m_axis_out_tuser;
+
+  localparam WORD_BITS = ERH_AXIS_DATA_WIDTH;
   localparam WORD_ADDR_WIDTH = LANE_ADDR_WIDTH - 6;
   localparam LANE_WIDTH = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam BUFFER_ADDR_WIDTH = 1 + LANE_WIDTH + WORD_ADDR_WIDTH;

@@ -3,82 +3,77 @@ module erh_plan_axil #(
     parameter MAX_K = 6144,
     parameter LLR_WIDTH = 6
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output reg         s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output reg  [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output reg         s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output reg  [31:0] s_axil_rdata,
-    output reg  [ 1:0] s_axil_rresp,
-    output wire        irq,
-
-    output reg          cfg_enable,
-    output reg          cfg_agc_enable,
-    output reg  [ 15:0] cfg_agc_target,
-    output reg  [  3:0] cfg_agc_shift,
-    output reg  [ 11:0] cfg_agc_gain_init,
-    output reg  [  3:0] cfg_dc_shift,
-    output reg  [ 23:0] cfg_floor_init,
-    output reg  [ 15:0] cfg_det_k,
-    output reg  [  3:0] cfg_floor_shift,
-    output reg  [  7:0] cfg_floor_gate,
-    output reg  [  7:0] cfg_det_energy,
-    output wire [ 15:0] cfg_sync_timing,
-    output wire [ 15:0] cfg_sync_phase,
-    output reg  [  7:0] cfg_fade_level,
-    output reg  [  7:0] cfg_ring_ratio,
-    output reg  [  4:0] cfg_ext_scale,
-    output reg  [  4:0] cfg_iter_cap,
-    output reg          cfg_iter_stop,
-    output wire [191:0] cfg_modcod_thresh,
-    output wire [ 79:0] cfg_margin_table,
-
-    input wire [31:0] ing_time,
-    input wire [11:0] ing_gain,
-    input wire        ing_overrun_inc,
-    input wire        ing_saturation_inc,
-    input wire [23:0] det_floor,
-    input wire        det_detected_inc,
-    input wire [ 5:0] llr_bank_state,
-    input wire        iter_busy,
-    input wire        out_done_valid,
-    input wire [ 2:0] out_done_outcome,
-
-    output reg         host_wr_en,
-    output wire [ 5:0] host_wr_slot,
-    output wire [ 1:0] host_wr_word,
-    output wire [31:0] host_wr_data,
-    output wire [ 3:0] host_wr_strb,
-    input  wire        host_wr_owned,
-    output reg         host_prod_wr_en,
-    output wire [ 6:0] host_prod_wr_value,
-    input  wire        host_prod_wr_ok,
-    output wire        host_rd_en,
-    output wire [ 5:0] host_rd_slot,
-    output wire [ 1:0] host_rd_word,
-    input  wire        host_rd_ready,
-    input  wire [31:0] host_rd_data,
-
-    input wire [6:0] ring_prod,
-    input wire [6:0] ring_cons,
-    input wire [6:0] ring_pending,
-    input wire       ring_armed,
-    input wire       ring_empty_event
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    cfg_enable,
+    cfg_agc_enable,
+    cfg_agc_target,
+    cfg_agc_shift,
+    cfg_agc_gain_init,
+    cfg_dc_shift,
+    cfg_floor_init,
+    cfg_det_k,
+    cfg_floor_shift,
+    cfg_floor_gate,
+    cfg_det_energy,
+    cfg_sync_timing,
+    cfg_sync_phase,
+    cfg_fade_level,
+    cfg_ring_ratio,
+    cfg_ext_scale,
+    cfg_iter_cap,
+    cfg_iter_stop,
+    cfg_modcod_thresh,
+    cfg_margin_table,
+    ing_time,
+    ing_gain,
+    ing_overrun_inc,
+    ing_saturation_inc,
+    det_floor,
+    det_detected_inc,
+    llr_bank_state,
+    iter_busy,
+    out_done_valid,
+    out_done_outcome,
+    host_wr_en,
+    host_wr_slot,
+    host_wr_word,
+    host_wr_data,
+    host_wr_strb,
+    host_wr_owned,
+    host_prod_wr_en,
+    host_prod_wr_value,
+    host_prod_wr_ok,
+    host_rd_en,
+    host_rd_slot,
+    host_rd_word,
+    host_rd_ready,
+    host_rd_data,
+    ring_prod,
+    ring_cons,
+    ring_pending,
+    ring_armed,
+    ring_empty_event
 );
 
   // the shared include files define more than this module uses
@@ -86,6 +81,83 @@ module erh_plan_axil #(
   `include "erh_defs.vh"
   `include "erh_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [ERH_AXIL_ADDR_WIDTH-1:0] s_axil_awaddr;
+  input wire [ERH_AXIL_PROT_WIDTH-1:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [ERH_AXIL_DATA_WIDTH-1:0] s_axil_wdata;
+  input wire [ERH_AXIL_STRB_WIDTH-1:0] s_axil_wstrb;
+  output reg s_axil_bvalid;
+  input wire s_axil_bready;
+  output reg [ERH_AXIL_RESP_WIDTH-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [ERH_AXIL_ADDR_WIDTH-1:0] s_axil_araddr;
+  input wire [ERH_AXIL_PROT_WIDTH-1:0] s_axil_arprot;
+  output reg s_axil_rvalid;
+  input wire s_axil_rready;
+  output reg [ERH_AXIL_DATA_WIDTH-1:0] s_axil_rdata;
+  output reg [ERH_AXIL_RESP_WIDTH-1:0] s_axil_rresp;
+  output wire irq;
+
+  output reg cfg_enable;
+  output reg cfg_agc_enable;
+  output reg [ERH_AGC_TARGET_WIDTH-1:0] cfg_agc_target;
+  output reg [ERH_AGC_SHIFT_WIDTH-1:0] cfg_agc_shift;
+  output reg [ERH_GAIN_WIDTH-1:0] cfg_agc_gain_init;
+  output reg [ERH_DC_SHIFT_WIDTH-1:0] cfg_dc_shift;
+  output reg [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
+  output reg [ERH_DET_K_WIDTH-1:0] cfg_det_k;
+  output reg [ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
+  output reg [ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
+  output reg [ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
+  output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
+  output reg [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output reg [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+  output reg [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
+  output reg [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
+  output reg cfg_iter_stop;
+  output wire [ERH_MODCOD_COUNT * ERH_THRESH_WIDTH-1:0] cfg_modcod_thresh;
+  output wire [ERH_MARGIN_TABLE_ENTRIES * ERH_MARGIN_TABLE_WIDTH-1:0] cfg_margin_table;
+
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire [ERH_GAIN_WIDTH-1:0] ing_gain;
+  input wire ing_overrun_inc;
+  input wire ing_saturation_inc;
+  input wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+  input wire det_detected_inc;
+  input wire [ERH_BANK_STATE_WIDTH-1:0] llr_bank_state;
+  input wire iter_busy;
+  input wire out_done_valid;
+  input wire [ERH_OUTCOME_WIDTH-1:0] out_done_outcome;
+
+  output reg host_wr_en;
+  output wire [ERH_SLOT_WIDTH-1:0] host_wr_slot;
+  output wire [ERH_ENTRY_WORD_WIDTH-1:0] host_wr_word;
+  output wire [ERH_AXIL_DATA_WIDTH-1:0] host_wr_data;
+  output wire [ERH_AXIL_STRB_WIDTH-1:0] host_wr_strb;
+  input wire host_wr_owned;
+  output reg host_prod_wr_en;
+  output wire [ERH_RING_PTR_WIDTH-1:0] host_prod_wr_value;
+  input wire host_prod_wr_ok;
+  output wire host_rd_en;
+  output wire [ERH_SLOT_WIDTH-1:0] host_rd_slot;
+  output wire [ERH_ENTRY_WORD_WIDTH-1:0] host_rd_word;
+  input wire host_rd_ready;
+  input wire [ERH_AXIL_DATA_WIDTH-1:0] host_rd_data;
+
+  input wire [ERH_RING_PTR_WIDTH-1:0] ring_prod;
+  input wire [ERH_RING_PTR_WIDTH-1:0] ring_cons;
+  input wire [ERH_RING_PTR_WIDTH-1:0] ring_pending;
+  input wire ring_armed;
+  input wire ring_empty_event;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -96,7 +168,7 @@ module erh_plan_axil #(
   localparam [3:0] BUILD_LLR_WIDTH = LLR_WIDTH[3:0];
   localparam [31:0] BUILD_VALUE = {12'd0, BUILD_LLR_WIDTH, BUILD_MAX_K, BUILD_ENGINES};
   localparam THRESH_WORDS = ERH_MODCOD_COUNT;
-  localparam MARGIN_WORDS = 16;
+  localparam MARGIN_WORDS = ERH_MARGIN_TABLE_ENTRIES;
   localparam COUNTERS = 9;
   localparam [9:0] THRESH_INDEX = ERH_REG_MODCOD_THRESH[11:2];
   localparam [9:0] MARGIN_INDEX = ERH_REG_MARGIN_TABLE[11:2];

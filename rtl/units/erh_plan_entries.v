@@ -1,40 +1,68 @@
 module erh_plan_entries (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_wr_en,
-    input wire [ 5:0] host_wr_slot,
-    input wire [ 1:0] host_wr_word,
-    input wire [31:0] host_wr_data,
-    input wire [ 3:0] host_wr_strb,
-
-    input  wire        host_rd_en,
-    input  wire [ 5:0] host_rd_slot,
-    input  wire [ 1:0] host_rd_word,
-    output reg         host_rd_ready,
-    output reg  [31:0] host_rd_data,
-
-    input  wire       release_rd_req,
-    input  wire [5:0] release_rd_slot,
-    output wire       release_rd_grant,
-    input  wire       val_rd_req,
-    input  wire [5:0] val_rd_slot,
-    output wire       val_rd_grant,
-    input  wire       scan_rd_req,
-    input  wire [5:0] scan_rd_slot,
-    output wire       scan_rd_grant,
-
-    output wire [31:0] entry_start,
-    output wire [15:0] entry_aplen,
-    output wire [15:0] entry_kbits,
-    output wire [ 3:0] entry_modcod,
-    output wire [15:0] entry_terminal
+    clk,
+    rst_n,
+    host_wr_en,
+    host_wr_slot,
+    host_wr_word,
+    host_wr_data,
+    host_wr_strb,
+    host_rd_en,
+    host_rd_slot,
+    host_rd_word,
+    host_rd_ready,
+    host_rd_data,
+    release_rd_req,
+    release_rd_slot,
+    release_rd_grant,
+    val_rd_req,
+    val_rd_slot,
+    val_rd_grant,
+    scan_rd_req,
+    scan_rd_slot,
+    scan_rd_grant,
+    entry_start,
+    entry_aplen,
+    entry_kbits,
+    entry_modcod,
+    entry_terminal
 );
 
   // the shared include files define more than this module uses
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
+  `include "erh_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_wr_en;
+  input wire [ERH_SLOT_WIDTH-1:0] host_wr_slot;
+  input wire [ERH_ENTRY_WORD_WIDTH-1:0] host_wr_word;
+  input wire [ERH_AXIL_DATA_WIDTH-1:0] host_wr_data;
+  input wire [ERH_AXIL_STRB_WIDTH-1:0] host_wr_strb;
+
+  input wire host_rd_en;
+  input wire [ERH_SLOT_WIDTH-1:0] host_rd_slot;
+  input wire [ERH_ENTRY_WORD_WIDTH-1:0] host_rd_word;
+  output reg host_rd_ready;
+  output reg [ERH_AXIL_DATA_WIDTH-1:0] host_rd_data;
+
+  input wire release_rd_req;
+  input wire [ERH_SLOT_WIDTH-1:0] release_rd_slot;
+  output wire release_rd_grant;
+  input wire val_rd_req;
+  input wire [ERH_SLOT_WIDTH-1:0] val_rd_slot;
+  output wire val_rd_grant;
+  input wire scan_rd_req;
+  input wire [ERH_SLOT_WIDTH-1:0] scan_rd_slot;
+  output wire scan_rd_grant;
+
+  output wire [ERH_TIME_WIDTH-1:0] entry_start;
+  output wire [ERH_APLEN_WIDTH-1:0] entry_aplen;
+  output wire [ERH_KBITS_WIDTH-1:0] entry_kbits;
+  output wire [ERH_MODCOD_WIDTH-1:0] entry_modcod;
+  output wire [ERH_TERMINAL_WIDTH-1:0] entry_terminal;
 
   localparam START_LSB = 0;
   localparam APLEN_LSB = START_LSB + ERH_TIME_WIDTH;

@@ -1,61 +1,56 @@
 module erh_plan_ring #(
     parameter MAX_K = 6144
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire cfg_enable,
-
-    input  wire        host_wr_en,
-    input  wire [ 5:0] host_wr_slot,
-    input  wire [ 1:0] host_wr_word,
-    input  wire [31:0] host_wr_data,
-    input  wire [ 3:0] host_wr_strb,
-    output wire        host_wr_owned,
-    input  wire        host_prod_wr_en,
-    input  wire [ 6:0] host_prod_wr_value,
-    output wire        host_prod_wr_ok,
-    input  wire        host_rd_en,
-    input  wire [ 5:0] host_rd_slot,
-    input  wire [ 1:0] host_rd_word,
-    output wire        host_rd_ready,
-    output wire [31:0] host_rd_data,
-
-    output wire [6:0] ring_prod,
-    output wire [6:0] ring_cons,
-    output wire [6:0] ring_pending,
-    output wire       ring_armed,
-    output wire       ring_empty_event,
-
-    output wire        plan_arm_valid,
-    input  wire        det_arm_ready,
-    output wire [ 5:0] plan_arm_slot,
-    output wire [31:0] plan_arm_start,
-    output wire [15:0] plan_arm_length,
-    output wire [ 3:0] plan_arm_modcod,
-    output wire [ 4:0] plan_arm_size,
-    output wire [15:0] plan_arm_burst_len,
-    input  wire        det_res_valid,
-    input  wire [ 5:0] det_res_slot,
-    input  wire        det_res_detected,
-    input  wire [31:0] det_res_uw_time,
-    input  wire [31:0] det_res_metric,
-    input  wire [31:0] det_bound,
-    input  wire        det_bound_valid,
-    input  wire [31:0] det_search_time,
-    input  wire [31:0] det_floor_time,
-    input  wire        det_floor_time_valid,
-    output reg         plan_occupied,
-
-    input wire       sync_drop_valid,
-    input wire [5:0] sync_drop_slot,
-    input wire       llr_res_valid,
-    input wire [5:0] llr_res_slot,
-    input wire       llr_res_truncated,
-
-    output reg          plan_rec_valid,
-    input  wire         out_rec_ready,
-    output reg  [160:0] plan_rec,
-    input  wire         out_done_valid
+    clk,
+    rst_n,
+    cfg_enable,
+    host_wr_en,
+    host_wr_slot,
+    host_wr_word,
+    host_wr_data,
+    host_wr_strb,
+    host_wr_owned,
+    host_prod_wr_en,
+    host_prod_wr_value,
+    host_prod_wr_ok,
+    host_rd_en,
+    host_rd_slot,
+    host_rd_word,
+    host_rd_ready,
+    host_rd_data,
+    ring_prod,
+    ring_cons,
+    ring_pending,
+    ring_armed,
+    ring_empty_event,
+    plan_arm_valid,
+    det_arm_ready,
+    plan_arm_slot,
+    plan_arm_start,
+    plan_arm_length,
+    plan_arm_modcod,
+    plan_arm_size,
+    plan_arm_burst_len,
+    det_res_valid,
+    det_res_slot,
+    det_res_detected,
+    det_res_uw_time,
+    det_res_metric,
+    det_bound,
+    det_bound_valid,
+    det_search_time,
+    det_floor_time,
+    det_floor_time_valid,
+    plan_occupied,
+    sync_drop_valid,
+    sync_drop_slot,
+    llr_res_valid,
+    llr_res_slot,
+    llr_res_truncated,
+    plan_rec_valid,
+    out_rec_ready,
+    plan_rec,
+    out_done_valid
 );
 
   // the shared include files define more than this module uses
@@ -65,7 +60,64 @@ module erh_plan_ring #(
   `include "erh_modcod.vh"
   `include "erh_blocksize.vh"
   `include "erh_burstlen.vh"
+  `include "erh_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_enable;
+
+  input wire host_wr_en;
+  input wire [ERH_SLOT_WIDTH-1:0] host_wr_slot;
+  input wire [ERH_ENTRY_WORD_WIDTH-1:0] host_wr_word;
+  input wire [ERH_AXIL_DATA_WIDTH-1:0] host_wr_data;
+  input wire [ERH_AXIL_STRB_WIDTH-1:0] host_wr_strb;
+  output wire host_wr_owned;
+  input wire host_prod_wr_en;
+  input wire [ERH_RING_PTR_WIDTH-1:0] host_prod_wr_value;
+  output wire host_prod_wr_ok;
+  input wire host_rd_en;
+  input wire [ERH_SLOT_WIDTH-1:0] host_rd_slot;
+  input wire [ERH_ENTRY_WORD_WIDTH-1:0] host_rd_word;
+  output wire host_rd_ready;
+  output wire [ERH_AXIL_DATA_WIDTH-1:0] host_rd_data;
+
+  output wire [ERH_RING_PTR_WIDTH-1:0] ring_prod;
+  output wire [ERH_RING_PTR_WIDTH-1:0] ring_cons;
+  output wire [ERH_RING_PTR_WIDTH-1:0] ring_pending;
+  output wire ring_armed;
+  output wire ring_empty_event;
+
+  output wire plan_arm_valid;
+  input wire det_arm_ready;
+  output wire [ERH_SLOT_WIDTH-1:0] plan_arm_slot;
+  output wire [ERH_TIME_WIDTH-1:0] plan_arm_start;
+  output wire [ERH_APLEN_WIDTH-1:0] plan_arm_length;
+  output wire [ERH_MODCOD_WIDTH-1:0] plan_arm_modcod;
+  output wire [ERH_SIZE_WIDTH-1:0] plan_arm_size;
+  output wire [ERH_BLEN_WIDTH-1:0] plan_arm_burst_len;
+  input wire det_res_valid;
+  input wire [ERH_SLOT_WIDTH-1:0] det_res_slot;
+  input wire det_res_detected;
+  input wire [ERH_TIME_WIDTH-1:0] det_res_uw_time;
+  input wire [ERH_METRIC_WIDTH-1:0] det_res_metric;
+  input wire [ERH_TIME_WIDTH-1:0] det_bound;
+  input wire det_bound_valid;
+  input wire [ERH_TIME_WIDTH-1:0] det_search_time;
+  input wire [ERH_TIME_WIDTH-1:0] det_floor_time;
+  input wire det_floor_time_valid;
+  output reg plan_occupied;
+
+  input wire sync_drop_valid;
+  input wire [ERH_SLOT_WIDTH-1:0] sync_drop_slot;
+  input wire llr_res_valid;
+  input wire [ERH_SLOT_WIDTH-1:0] llr_res_slot;
+  input wire llr_res_truncated;
+
+  output reg plan_rec_valid;
+  input wire out_rec_ready;
+  output reg [ERH_REC_WIDTH-1:0] plan_rec;
+  input wire out_done_valid;
 
   localparam [6:0] RING_FULL_COUNT = 7'd64;
   localparam [15:0] APERTURE_LIMIT = ERH_APERTURE_MAX;
@@ -152,18 +204,18 @@ module erh_plan_ring #(
   assign ring_empty_event = out_done_valid & (cons + 7'd1 == prod);
 
   // entry store
-  wire [31:0] entry_start;
-  wire [15:0] entry_aplen;
-  wire [15:0] entry_kbits;
-  wire [ 3:0] entry_modcod;
-  wire [15:0] entry_terminal;
-  wire        release_rd_req;
-  wire        release_rd_grant;
-  wire        val_rd_req;
-  wire        val_rd_grant;
-  wire        scan_rd_req;
-  wire        scan_rd_grant;
-  wire [ 5:0] release_slot = release_ptr[5:0];
+  wire [    ERH_TIME_WIDTH-1:0] entry_start;
+  wire [   ERH_APLEN_WIDTH-1:0] entry_aplen;
+  wire [   ERH_KBITS_WIDTH-1:0] entry_kbits;
+  wire [  ERH_MODCOD_WIDTH-1:0] entry_modcod;
+  wire [ERH_TERMINAL_WIDTH-1:0] entry_terminal;
+  wire                          release_rd_req;
+  wire                          release_rd_grant;
+  wire                          val_rd_req;
+  wire                          val_rd_grant;
+  wire                          scan_rd_req;
+  wire                          scan_rd_grant;
+  wire [                   5:0] release_slot = release_ptr[5:0];
 
   erh_plan_entries u_entries (
       .clk             (clk),

@@ -5,20 +5,30 @@ module erh_qpp #(
     parameter ADDR_WIDTH = $clog2(MAX_K / ENGINES),
     parameter BANK_WIDTH = $clog2(ENGINES)
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          qpp_start,
-    input  wire [                   4:0] qpp_size,
-    input  wire                          qpp_step,
-    output reg                           qpp_valid,
-    output wire [        ADDR_WIDTH-1:0] qpp_addr,
-    output wire [ENGINES*BANK_WIDTH-1:0] qpp_lane_bank
+    clk,
+    rst_n,
+    qpp_start,
+    qpp_size,
+    qpp_step,
+    qpp_valid,
+    qpp_addr,
+    qpp_lane_bank
 );
 
   /* verilator lint_off UNUSEDPARAM */
   // generated table, its size bounds are not needed here
   `include "erh_blocksize.vh"
+  `include "erh_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire qpp_start;
+  input wire [ERH_SIZE_WIDTH-1:0] qpp_size;
+  input wire qpp_step;
+  output reg qpp_valid;
+  output wire [ADDR_WIDTH-1:0] qpp_addr;
+  output wire [ENGINES*BANK_WIDTH-1:0] qpp_lane_bank;
 
   localparam QPP_LATENCY = 12;
 

@@ -5,29 +5,57 @@ module erh_siso #(
     parameter LEN_WIDTH = $clog2(LANE_MAX + 1),
     parameter METRIC_WIDTH = LLR_WIDTH + 8
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      iter_start,
-    input  wire [     LEN_WIDTH-1:0] iter_length,
-    input  wire [8*METRIC_WIDTH-1:0] iter_alpha_init,
-    input  wire [8*METRIC_WIDTH-1:0] iter_beta_init,
-    input  wire                      iter_tail_enable,
-    input  wire [   6*LLR_WIDTH-1:0] iter_tail,
-    input  wire [               4:0] iter_ext_scale,
-    input  wire                      iter_in_valid,
-    input  wire [     LLR_WIDTH-1:0] iter_in_sys,
-    input  wire [     LLR_WIDTH-1:0] iter_in_par,
-    input  wire [     LLR_WIDTH+1:0] iter_in_apriori,
-    output wire                      siso_out_valid,
-    output wire [    ADDR_WIDTH-1:0] siso_out_addr,
-    output wire [     LLR_WIDTH+1:0] siso_out_ext,
-    output wire                      siso_out_hd,
-    output wire                      siso_out_last,
-    output reg                       siso_alpha_edge_valid,
-    output wire [8*METRIC_WIDTH-1:0] siso_alpha_edge,
-    output reg                       siso_beta_edge_valid,
-    output reg  [8*METRIC_WIDTH-1:0] siso_beta_edge
+    clk,
+    rst_n,
+    iter_start,
+    iter_length,
+    iter_alpha_init,
+    iter_beta_init,
+    iter_tail_enable,
+    iter_tail,
+    iter_ext_scale,
+    iter_in_valid,
+    iter_in_sys,
+    iter_in_par,
+    iter_in_apriori,
+    siso_out_valid,
+    siso_out_addr,
+    siso_out_ext,
+    siso_out_hd,
+    siso_out_last,
+    siso_alpha_edge_valid,
+    siso_alpha_edge,
+    siso_beta_edge_valid,
+    siso_beta_edge
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire iter_start;
+  input wire [LEN_WIDTH-1:0] iter_length;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] iter_alpha_init;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] iter_beta_init;
+  input wire iter_tail_enable;
+  input wire [(ERH_TAIL_BITS / 2) * LLR_WIDTH-1:0] iter_tail;
+  input wire [ERH_EXT_SCALE_WIDTH-1:0] iter_ext_scale;
+  input wire iter_in_valid;
+  input wire [LLR_WIDTH-1:0] iter_in_sys;
+  input wire [LLR_WIDTH-1:0] iter_in_par;
+  input wire [LLR_WIDTH+1:0] iter_in_apriori;
+  output wire siso_out_valid;
+  output wire [ADDR_WIDTH-1:0] siso_out_addr;
+  output wire [LLR_WIDTH+1:0] siso_out_ext;
+  output wire siso_out_hd;
+  output wire siso_out_last;
+  output reg siso_alpha_edge_valid;
+  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_alpha_edge;
+  output reg siso_beta_edge_valid;
+  output reg [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_beta_edge;
 
   localparam W = LLR_WIDTH;
   localparam MW = METRIC_WIDTH;

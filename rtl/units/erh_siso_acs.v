@@ -2,18 +2,32 @@ module erh_siso_acs #(
     parameter METRIC_WIDTH = 14,
     parameter BACKWARD = 0
 ) (
-    input  wire [8*METRIC_WIDTH-1:0] acs_metric,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_a,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_b,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_ab,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_amb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the backward trellis always lists u = 0 first, so it never needs the negated terms
-    input  wire [  METRIC_WIDTH-1:0] acs_g_nab,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_namb,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [8*METRIC_WIDTH-1:0] acs_next
+    acs_metric,
+    acs_g_a,
+    acs_g_b,
+    acs_g_ab,
+    acs_g_amb,
+    acs_g_nab,
+    acs_g_namb,
+    acs_next
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] acs_metric;
+  input wire [METRIC_WIDTH-1:0] acs_g_a;
+  input wire [METRIC_WIDTH-1:0] acs_g_b;
+  input wire [METRIC_WIDTH-1:0] acs_g_ab;
+  input wire [METRIC_WIDTH-1:0] acs_g_amb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the backward trellis always lists u = 0 first, so it never needs the negated terms
+  input wire [METRIC_WIDTH-1:0] acs_g_nab;
+  input wire [METRIC_WIDTH-1:0] acs_g_namb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] acs_next;
 
   localparam MW = METRIC_WIDTH;
 

@@ -3,23 +3,45 @@ module erh_siso_ext #(
     parameter ADDR_WIDTH = 10,
     parameter METRIC_WIDTH = LLR_WIDTH + 8
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      ext_valid,
-    input  wire [    ADDR_WIDTH-1:0] ext_addr,
-    input  wire                      ext_last,
-    input  wire [8*METRIC_WIDTH-1:0] ext_alpha,
-    input  wire [8*METRIC_WIDTH-1:0] ext_beta,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_a,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_b,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_ab,
-    input  wire [               4:0] ext_scale,
-    output reg                       siso_out_valid,
-    output reg  [    ADDR_WIDTH-1:0] siso_out_addr,
-    output reg  [     LLR_WIDTH+1:0] siso_out_ext,
-    output reg                       siso_out_hd,
-    output reg                       siso_out_last
+    clk,
+    rst_n,
+    ext_valid,
+    ext_addr,
+    ext_last,
+    ext_alpha,
+    ext_beta,
+    ext_g_a,
+    ext_g_b,
+    ext_g_ab,
+    ext_scale,
+    siso_out_valid,
+    siso_out_addr,
+    siso_out_ext,
+    siso_out_hd,
+    siso_out_last
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ext_valid;
+  input wire [ADDR_WIDTH-1:0] ext_addr;
+  input wire ext_last;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] ext_alpha;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] ext_beta;
+  input wire [METRIC_WIDTH-1:0] ext_g_a;
+  input wire [METRIC_WIDTH-1:0] ext_g_b;
+  input wire [METRIC_WIDTH-1:0] ext_g_ab;
+  input wire [ERH_EXT_SCALE_WIDTH-1:0] ext_scale;
+  output reg siso_out_valid;
+  output reg [ADDR_WIDTH-1:0] siso_out_addr;
+  output reg [LLR_WIDTH+1:0] siso_out_ext;
+  output reg siso_out_hd;
+  output reg siso_out_last;
 
   localparam MW = METRIC_WIDTH;
   localparam EXT_WIDTH = LLR_WIDTH + 2;

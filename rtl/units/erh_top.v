@@ -3,49 +3,84 @@ module erh_top #(
     parameter MAX_K = 6144,
     parameter LLR_WIDTH = 6
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        test_mode,
-
-    input  wire        s_axis_sample_tvalid,
-    output wire        s_axis_sample_tready,
-    input  wire [23:0] s_axis_sample_tdata,
-    input  wire        s_axis_sample_tlast,
-
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output wire [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-
-    output wire        m_axis_out_tvalid,
-    input  wire        m_axis_out_tready,
-    output wire [63:0] m_axis_out_tdata,
-    output wire [ 7:0] m_axis_out_tkeep,
-    output wire        m_axis_out_tlast,
-    output wire [ 0:0] m_axis_out_tuser,
-
-    output wire        irq
+    clk,
+    rst_n,
+    test_mode,
+    s_axis_sample_tvalid,
+    s_axis_sample_tready,
+    s_axis_sample_tdata,
+    s_axis_sample_tlast,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    m_axis_out_tvalid,
+    m_axis_out_tready,
+    m_axis_out_tdata,
+    m_axis_out_tkeep,
+    m_axis_out_tlast,
+    m_axis_out_tuser,
+    irq
 );
 
   // shared constants, only the widths are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
+  `include "erh_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire test_mode;
+
+  input wire s_axis_sample_tvalid;
+  output wire s_axis_sample_tready;
+  input wire [ERH_SAMPLE_BUS_WIDTH-1:0] s_axis_sample_tdata;
+  input wire s_axis_sample_tlast;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [ERH_AXIL_ADDR_WIDTH-1:0] s_axil_awaddr;
+  input wire [ERH_AXIL_PROT_WIDTH-1:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [ERH_AXIL_DATA_WIDTH-1:0] s_axil_wdata;
+  input wire [ERH_AXIL_STRB_WIDTH-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [ERH_AXIL_RESP_WIDTH-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [ERH_AXIL_ADDR_WIDTH-1:0] s_axil_araddr;
+  input wire [ERH_AXIL_PROT_WIDTH-1:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [ERH_AXIL_DATA_WIDTH-1:0] s_axil_rdata;
+  output wire [ERH_AXIL_RESP_WIDTH-1:0] s_axil_rresp;
+
+  output wire m_axis_out_tvalid;
+  input wire m_axis_out_tready;
+  output wire [ERH_AXIS_DATA_WIDTH-1:0] m_axis_out_tdata;
+  output wire [ERH_AXIS_KEEP_WIDTH-1:0] m_axis_out_tkeep;
+  output wire m_axis_out_tlast;
+  output wire [ERH_AXIS_USER_WIDTH-1:0] m_axis_out_tuser;
+
+  output wire irq;
 
   localparam L_MAX = MAX_K / ENGINES;
   localparam LANE_ADDR_WIDTH = $clog2(L_MAX);
@@ -54,24 +89,24 @@ module erh_top #(
 
   // configuration
   wire                                  cfg_agc_enable;
-  wire [                          15:0] cfg_agc_target;
-  wire [                           3:0] cfg_agc_shift;
-  wire [                          11:0] cfg_agc_gain_init;
-  wire [                           3:0] cfg_dc_shift;
-  wire [                          23:0] cfg_floor_init;
-  wire [                          15:0] cfg_det_k;
-  wire [                           3:0] cfg_floor_shift;
-  wire [                           7:0] cfg_floor_gate;
-  wire [                           7:0] cfg_det_energy;
-  wire [                          15:0] cfg_sync_timing;
-  wire [                          15:0] cfg_sync_phase;
-  wire [                           7:0] cfg_fade_level;
-  wire [                           7:0] cfg_ring_ratio;
-  wire [                           4:0] cfg_ext_scale;
-  wire [                           4:0] cfg_iter_cap;
+  wire [      ERH_AGC_TARGET_WIDTH-1:0] cfg_agc_target;
+  wire [       ERH_AGC_SHIFT_WIDTH-1:0] cfg_agc_shift;
+  wire [            ERH_GAIN_WIDTH-1:0] cfg_agc_gain_init;
+  wire [        ERH_DC_SHIFT_WIDTH-1:0] cfg_dc_shift;
+  wire [           ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
+  wire [           ERH_DET_K_WIDTH-1:0] cfg_det_k;
+  wire [     ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
+  wire [      ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
+  wire [      ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
+  wire [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  wire [      ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
+  wire [      ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  wire [      ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+  wire [       ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
+  wire [        ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
   wire                                  cfg_iter_stop;
-  wire [                       12*16-1:0] cfg_modcod_thresh;
-  wire [                        16*5-1:0] cfg_margin_table;
+  wire [ERH_MODCOD_COUNT * ERH_THRESH_WIDTH-1:0] cfg_modcod_thresh;
+  wire [ERH_MARGIN_TABLE_ENTRIES * ERH_MARGIN_TABLE_WIDTH-1:0] cfg_margin_table;
 
   // ingest
   wire                                  ing_valid;
@@ -81,7 +116,7 @@ module erh_top #(
   wire                                  ing_last;
   wire                                  ing_overrun_inc;
   wire                                  ing_saturation_inc;
-  wire [                          11:0] ing_gain;
+  wire [            ERH_GAIN_WIDTH-1:0] ing_gain;
 
   // plan to detector
   wire                                  plan_arm_valid;
@@ -103,7 +138,7 @@ module erh_top #(
   wire [                ERH_TIME_WIDTH-1:0] det_floor_time;
   wire                                  det_floor_time_valid;
   wire                                  plan_occupied;
-  wire [                          23:0] det_floor;
+  wire [           ERH_FLOOR_WIDTH-1:0] det_floor;
   wire                                  det_agc_step;
 
   // detector to synchronizer
@@ -154,8 +189,8 @@ module erh_top #(
 
   // demapper to llr buffer
   wire                                  demap_llr_valid;
-  wire [                 4*LLR_WIDTH-1:0] demap_llr_data;
-  wire [                           2:0] demap_llr_count;
+  wire [ERH_SYMBOL_BITS_MAX * LLR_WIDTH-1:0] demap_llr_data;
+  wire [       ERH_LLR_COUNT_WIDTH-1:0] demap_llr_count;
   wire                                  demap_llr_first;
   wire                                  demap_llr_last;
   wire                                  demap_llr_abort;

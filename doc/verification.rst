@@ -64,7 +64,7 @@ Test plan
      - unit
    * - ``dec_mix200``
      - 200 random blocks of every size and MODCOD around their waterfall, with early stopping and the margin table
-     - long
+     - unit
    * - ``qpp*``, ``llrbuf*``
      - interleaver addresses and lane network, depuncturing and bank states
      - unit

@@ -109,8 +109,13 @@ The random traffic test (``+ERH_TEST=random_traffic``) plans a stream of
 bursts from its seed (``+ERH_SEED``), plays it through ``erh_top`` and checks
 it with the scoreboard of the directed tests, with the plan model and the
 transmitted payload as the truth. ``+ERH_BURSTS`` sets the number of bursts on
-air and ``+ERH_RESET`` adds a reset. The host commits entries ahead of their
-apertures as the ring has room, in ring order, while the input plays.
+air and ``+ERH_RESET`` adds a reset. ``+ERH_DENSE`` raises the rates of the
+mixed-in items to the dense figures of the table below. ``+ERH_SPACING`` plays
+each capture with regular, jittered or grouped sample spacing, drawn from a
+generator of its own so that the stream itself is unchanged, and lets the
+input FIFO drain for 32 clocks before each capture because a grouped capture
+starts with a group of consecutive samples. The host commits entries ahead of
+their apertures as the ring has room, in ring order, while the input plays.
 
 Every burst draws its MODCOD from all 12, its block size from the listed sizes
 up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of
@@ -122,25 +127,27 @@ threshold. The stream is drawn as follows:
 ================================ ================================================================
 item                             draw
 ================================ ================================================================
-gap to the next UW               the 8-symbol guard (30%), up to 2,000 samples (40%), 2,000 to
-                                 8,000 samples (30%)
+gap to the next UW               the 8-symbol guard (30%, dense 50%), 16 to 2,000 samples (40%,
+                                 dense 20%), 2,000 to 8,000 samples (30%)
 aperture width                   1 to 16 (20%), 17 to 256 (50%), 257 to 2,048 samples (30%)
 aperture position                any that holds the UW, starts after the previous entry and ends
                                  before the next UW, which lets it open inside the previous burst
-invalid entry                    before 15% of the bursts: MODCOD 12 to 15, an unlisted size, a
-                                 size above ``MAX_K``, APLEN 0, APLEN above 2,048, or a start not
-                                 later than the reference start
-late entry                       in 40% of the gaps of 3,400 samples or more, committed 1,224
-                                 samples after both its start and the end of the previous burst
-entry with nothing on air        in 40% of the gaps of 1,200 samples or more, 200 samples clear of
-                                 the previous burst and 400 ahead of the next UW
-``tlast`` cut                    in 10% of the bursts over 400 samples, from 300 samples after the
-                                 UW to 20 samples past the filter tail
-register rewrite                 in 25% of the gaps, within its first half: ITER_CAP with
-                                 STOP_ENABLE (CAP 4 to 16), EXT_SCALE (12 to 16) and one to three
-                                 MODCOD_THRESH words (-4 to 12 dB)
-output readiness                 from each burst on, a stall over the next 6 to 8 bursts (12%) or
-                                 a ready probability of 5% to 100% (30%)
+invalid entry                    before 15% (dense 40%) of the bursts: MODCOD 12 to 15, an
+                                 unlisted size, a size above ``MAX_K``, APLEN 0, APLEN above
+                                 2,048, or a start not later than the reference start
+late entry                       in 40% (dense 80%) of the gaps of 3,400 samples or more,
+                                 committed 1,224 samples after both its start and the end of the
+                                 previous burst
+entry with nothing on air        in 40% (dense 80%) of the gaps of 1,200 samples or more, 200
+                                 samples clear of the previous burst and 400 ahead of the next UW
+``tlast`` cut                    in 10% (dense 30%) of the bursts over 400 samples, from 300
+                                 samples after the UW to 20 samples past the filter tail
+register rewrite                 in 25% (dense 60%) of the gaps, within its first half: ITER_CAP
+                                 with STOP_ENABLE (CAP 4 to 16), EXT_SCALE (12 to 16) and one to
+                                 three MODCOD_THRESH words (-4 to 12 dB)
+output readiness                 from each burst on, a stall over the next 6 to 8 bursts (12%,
+                                 dense 25%) or a ready probability of 5% to 100% (30% of the
+                                 rest)
 reset                            with ``+ERH_RESET``, at a random clock in the first half of the
                                  stream
 ================================ ================================================================

@@ -23,6 +23,13 @@
     int traffic_near_total = 0;
     int traffic_drops_seen = 0;
     int traffic_drops_required = 0;
+    bit traffic_dense = 0;
+    erh_rng traffic_spacing_rng = null;
+
+    // rates of the mixed-in items, raised by +ERH_DENSE
+    function bit traffic_chance(int percent, int dense_percent);
+      return rng.below(100) < (traffic_dense ? dense_percent : percent);
+    endfunction
 
     // host access shared by the committer and the register writer
 
@@ -137,7 +144,7 @@
     function int traffic_gap();
       int pick;
       pick = int'(rng.below(100));
-      if (pick < 30) return TRAFFIC_GUARD;
+      if (pick < (traffic_dense ? 50 : 30)) return TRAFFIC_GUARD;
       if (pick < 70) return TRAFFIC_GUARD + int'(rng.below(2000));
       return 2000 + int'(rng.below(6000));
     endfunction
@@ -241,11 +248,11 @@
         uw = previous_end + gap;
 
         // register rewrite between this burst and the previous one
-        if (n > 0 && rng.below(100) < 25)
+        if (n > 0 && traffic_chance(25, 60))
           stream.rewrites.push_back(traffic_draw_rewrite(previous_end + rng.below(gap / 2 + 1)));
 
         // late entry in a long gap, committed once its start and the bound have passed
-        if (n > 0 && gap >= 3400 && rng.below(100) < 40) begin
+        if (n > 0 && gap >= 3400 && traffic_chance(40, 80)) begin
           item = new(TRAFFIC_LATE, entry_of(reference_start + 1 + rng.below(64), 1 + int'(rng.below(ERH_APERTURE_MAX)),
                                             int'(rng.below(ERH_MODCOD_COUNT)),
                                             block_bits(int'(rng.below(sizes))), int'(rng.below(65536))),
@@ -260,7 +267,7 @@
         end
 
         // aperture with nothing on air
-        if (n > 0 && gap >= 1200 && rng.below(100) < 40) begin
+        if (n > 0 && gap >= 1200 && traffic_chance(40, 80)) begin
           longint low;
           longint room;
           int width;
@@ -281,7 +288,7 @@
         end
 
         // entry that validation rejects
-        if (rng.below(100) < 15) begin
+        if (traffic_chance(15, 40)) begin
           string note;
           item = new(TRAFFIC_INVALID, traffic_invalid_entry(reference_start, reference_valid, note),
                      stream.segments.size() - 1);
@@ -352,7 +359,7 @@
             stream.sink_steps.push_back(step);
             stream.stall_last.push_back(step.at_sample);
           end
-        end else if (rng.below(100) < 12) begin
+        end else if (traffic_chance(12, 25)) begin
           step = new();
           step.at_sample = uw - 100;
           step.ready_percent = 0;
@@ -367,7 +374,7 @@
         end
 
         // capture cut inside the burst, the next capture starting at the following sample
-        if (n < count - 1 && burst.length > 400 && rng.below(100) < 10) begin
+        if (n < count - 1 && burst.length > 400 && traffic_chance(10, 30)) begin
           segment.last = uw + 300 + rng.below(burst.length + ERH_FILTER_TAIL + 20 - 300);
           segment.cut = 1;
           previous_end = segment.last + 1;
@@ -412,6 +419,16 @@
         erh_traffic_segment part;
         if (traffic_abort) break;
         part = stream.segments[s];
+        // the input FIFO drains before a new spacing, because a grouped capture
+        // restarts its group of consecutive samples
+        if (traffic_spacing_rng != null) begin
+          if (!(s == 0 && at_release)) repeat (ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE) @(posedge clk);
+          case (traffic_spacing_rng.below(3))
+            0: driver.spacing = SPACING_JITTER;
+            1: driver.spacing = SPACING_GROUPED;
+            default: driver.spacing = SPACING_REGULAR;
+          endcase
+        end
         if (s == 0 && at_release) begin
           // the first sample is offered in the first clock after reset
           samples.tvalid <= 1;
@@ -424,6 +441,7 @@
           driver.play(part.capture, 1);
         end else driver.play(part.capture);
       end
+      driver.spacing = SPACING_REGULAR;
       traffic_player_done = 1;
     endtask
 
@@ -724,6 +742,8 @@
 
       if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 10;
       with_reset = $test$plusargs("ERH_RESET");
+      traffic_dense = $test$plusargs("ERH_DENSE");
+      if ($test$plusargs("ERH_SPACING")) traffic_spacing_rng = new(64'(seed) + 64'd4099);
       foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
 
       enable_block();

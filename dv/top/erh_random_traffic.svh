@@ -18,6 +18,7 @@
     bit traffic_player_done = 0;
     bit traffic_commits_done = 0;
     bit traffic_host_locked = 0;
+    bit traffic_stuck = 0;
     int traffic_outcomes[8];
     int traffic_near_failed = 0;
     int traffic_near_total = 0;
@@ -500,9 +501,11 @@
       foreach (stream.entries[e]) begin
         erh_traffic_entry item;
         item = stream.entries[e];
-        if (item.earliest_commit >= 0) wait (driver.accepted >= item.earliest_commit || traffic_abort);
-        while (next_slot - traffic_reported >= ERH_RING_DEPTH && !traffic_abort) @(posedge clk);
-        if (traffic_abort) break;
+        if (item.earliest_commit >= 0)
+          wait (driver.accepted >= item.earliest_commit || traffic_abort || traffic_stuck);
+        while (next_slot - traffic_reported >= ERH_RING_DEPTH && !traffic_abort && !traffic_stuck)
+          @(posedge clk);
+        if (traffic_abort || traffic_stuck) break;
         traffic_commit(stream, item);
         if (traffic_abort) break;
       end
@@ -657,6 +660,7 @@
         end
         if (traffic_player_done && traffic_commits_done && traffic_expect.size() == 0) break;
         if (idle >= TRAFFIC_IDLE_LIMIT) begin
+          traffic_stuck = 1;
           foreach (traffic_expect[n])
             fail($sformatf("slot %0d (%s) not reported within %0d idle clocks", traffic_expect[n].entry.slot,
                            traffic_items[n].note, TRAFFIC_IDLE_LIMIT));

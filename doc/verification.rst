@@ -185,6 +185,23 @@ at commit, in ring order, with these additions:
 * Every committed entry must be reported before the input has been idle for
   200,000 clocks, and the cycle watchdog (``+ERH_WATCHDOG``) bounds the run.
 
+The fields FREQ, TIMING, ESN0 and FADE are held to the tolerances of the
+directed tests, and FADE to the transmitted truth at every Es/N0. The checks
+have these limits:
+
+* The drop rule is a necessary condition only. Behind a stall three reports
+  usually wait, so a drop while a bank is still free can pass there.
+* The iteration count passes when any setting that may have been in force
+  allows it. A block taken with the wrong one of two such settings is missed
+  when both allow its count.
+* EXT_SCALE has no check of its own and is seen only through decoding.
+
+The top tier runs five seeds of 16 bursts, which took 71 s in all, one core
+each, under ``make test``: two on the default build, one with a reset, one on the ``MAX_K = 2,048`` build and one
+with dense items and drawn spacing. The long tier runs fifteen seeds of 60 to
+80 bursts over every build, four of them dense. A seed that fails stays in the
+list and is named in ``dv/known_issues.list`` with its reason.
+
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^
 

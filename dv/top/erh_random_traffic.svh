@@ -24,6 +24,7 @@
     int traffic_near_total = 0;
     int traffic_drops_seen = 0;
     int traffic_drops_required = 0;
+    int traffic_cut_dropped = 0;
     bit traffic_dense = 0;
     erh_rng traffic_spacing_rng = null;
 
@@ -485,6 +486,10 @@
                        (prediction.burst == null) ? "no" : "a"));
       prediction.decode_or_fail = item.may_fail;
       item.predicted = prediction.outcome;
+      if ($test$plusargs("ERH_TRAFFIC_LIST"))
+        $display("slot %0d committed at %0d: start %0d aperture %0d, %s, UW %0d, outcome %0d reason %0d",
+                 item.entry.slot, item.entry.commit_time, item.entry.start, item.entry.aplen, item.note,
+                 (item.burst != null) ? item.burst.uw_time : -1, prediction.outcome, prediction.reason);
       traffic_expect.push_back(prediction);
       traffic_items.push_back(item);
       history.push_back(prediction);
@@ -638,6 +643,7 @@
       traffic_done.push_back(item);
       traffic_outcomes[report.outcome]++;
       if (report.outcome == ERH_OUTCOME_DROPPED) traffic_drops_seen++;
+      if (report.outcome == ERH_OUTCOME_DROPPED && item.predicted == ERH_OUTCOME_TRUNCATED) traffic_cut_dropped++;
       if (item.may_fail && want.burst != null) begin
         traffic_near_total++;
         if (report.outcome == ERH_OUTCOME_CRC_FAILED) begin
@@ -736,6 +742,15 @@
       if (count_outcome(history, ERH_OUTCOME_REJECTED) != 0) want_irq |= 32'(1 << ERH_IRQ_REJECTED);
       if (count_outcome(history, ERH_OUTCOME_CRC_FAILED) != 0) want_irq |= 32'(1 << ERH_IRQ_CRC_FAILED);
       host.expect_read(ERH_REG_IRQ_STATUS, want_irq, '1, "IRQ_STATUS after the stream");
+
+      // the interrupt line under a random mask
+      begin
+        bit [31:0] mask;
+        mask = 32'(rng.below(64));
+        host.write_ok(ERH_REG_IRQ_ENABLE, mask);
+        repeat (2) @(posedge clk);
+        if (irq != |(want_irq & mask)) fail($sformatf("irq %0d with IRQ_ENABLE %h", irq, mask));
+      end
     endtask
 
     task test_random_traffic();
@@ -796,6 +811,7 @@
                traffic_outcomes[ERH_OUTCOME_DROPPED], traffic_outcomes[ERH_OUTCOME_REJECTED]);
       $display("%0d of %0d bursts within %.1f dB of their threshold failed their CRC, %0d stalls required a drop",
                traffic_near_failed, traffic_near_total, TRAFFIC_MAY_FAIL_MARGIN_DB, traffic_drops_required);
+      $display("%0d bursts cut by tlast were dropped", traffic_cut_dropped);
     endtask
 
     // one drawn burst again, alone and repeated, to narrow a stream failure
@@ -815,6 +831,7 @@
       if (!$value$plusargs("ERH_FREQ=%f", freq)) freq = 0.0;
       if (!$value$plusargs("ERH_REPEAT=%d", repeat_count)) repeat_count = 1;
       allow_failure = $test$plusargs("ERH_MAY_FAIL");
+      verbose_iterations = $test$plusargs("ERH_VERBOSE");
       enable_block();
       settle_floor(LEAD_IN);
       failed = 0;
@@ -822,10 +839,49 @@
         int failed_before;
         failed_before = failures;
         if (!$value$plusargs("ERH_DELAY=%f", delay)) delay = rng.uniform();
-        single_burst(modcod, kbits, esn0_db, freq, 40, delay);
+        if ($test$plusargs("ERH_LEAD_MODCOD")) traffic_pair(modcod, kbits, esn0_db, freq, delay);
+        else single_burst(modcod, kbits, esn0_db, freq, 40, delay);
         if (failures != failed_before) failed++;
       end
       host.read_ok(ERH_REG_CNT_CRC_FAILED, crc_failed);
       $display("case MODCOD %0d K %0d at %.2f dB, freq %.4f: %0d of %0d bursts failed a check, %0d CRC failures",
                modcod, kbits, esn0_db, freq, failed, repeat_count, crc_failed);
     endtask
+
+    // the burst behind a leading one, gap samples after its end
+    task traffic_pair(int modcod, int kbits, real esn0_db, real freq, real delay);
+      erh_capture capture;
+      erh_burst lead;
+      erh_burst burst;
+      erh_entry entries[$];
+      int lead_modcod;
+      int lead_kbits;
+      int gap;
+      int aperture;
+      real lead_esn0;
+      real lead_freq;
+      longint base;
+      longint lead_uw;
+      longint uw;
+      longint last_time;
+
+      void'($value$plusargs("ERH_LEAD_MODCOD=%d", lead_modcod));
+      if (!$value$plusargs("ERH_LEAD_K=%d", lead_kbits)) lead_kbits = 1024;
+      if (!$value$plusargs("ERH_LEAD_ESN0=%f", lead_esn0)) lead_esn0 = 14.0;
+      if (!$value$plusargs("ERH_LEAD_FREQ=%f", lead_freq)) lead_freq = 0.0;
+      if (!$value$plusargs("ERH_GAP=%d", gap)) gap = TRAFFIC_GUARD;
+      if (!$value$plusargs("ERH_APERTURE=%d", aperture)) aperture = 128;
+      lead = make_burst(lead_modcod, lead_kbits, lead_esn0, lead_freq, rng.uniform());
+      burst = make_burst(modcod, kbits, esn0_db, freq, delay);
+      base = driver.accepted;
+      lead_uw = base + 300;
+      uw = lead_uw + lead.length + gap;
+      last_time = uw + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, lead, lead_uw);
+      place(capture, burst, uw);
+      entries.push_back(entry_of(lead_uw - 40, 128, lead_modcod, lead_kbits, 1));
+      entries.push_back(entry_of(uw - aperture / 2, aperture, modcod, kbits, 2));
+      run_capture(capture, entries, last_time);
+    endtask
+

@@ -116,6 +116,8 @@ generator of its own so that the stream itself is unchanged, and lets the
 input FIFO drain for 32 clocks before each capture because a grouped capture
 starts with a group of consecutive samples. The host commits entries ahead of
 their apertures as the ring has room, in ring order, while the input plays.
+With ``+ERH_TIGHT`` it holds each entry that expects a search until 64 to 575
+samples before its aperture opens, a margin drawn from a third generator.
 
 Every burst draws its MODCOD from all 12, its block size from the listed sizes
 up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of

@@ -27,6 +27,7 @@
     int traffic_cut_dropped = 0;
     bit traffic_dense = 0;
     erh_rng traffic_spacing_rng = null;
+    erh_rng traffic_tight_rng = null;
 
     // rates of the mixed-in items, raised by +ERH_DENSE
     function bit traffic_chance(int percent, int dense_percent);
@@ -508,6 +509,13 @@
         item = stream.entries[e];
         if (item.earliest_commit >= 0)
           wait (driver.accepted >= item.earliest_commit || traffic_abort || traffic_stuck);
+
+        // with +ERH_TIGHT an entry is committed shortly before its aperture opens
+        if (traffic_tight_rng != null && item.kind inside {TRAFFIC_BURST, TRAFFIC_EMPTY}) begin
+          longint due;
+          due = longint'(item.entry.start) - 64 - traffic_tight_rng.below(512);
+          wait (driver.accepted >= due || traffic_abort || traffic_stuck || traffic_player_done);
+        end
         while (next_slot - traffic_reported >= ERH_RING_DEPTH && !traffic_abort && !traffic_stuck)
           @(posedge clk);
         if (traffic_abort || traffic_stuck) break;
@@ -763,6 +771,7 @@
       with_reset = $test$plusargs("ERH_RESET");
       traffic_dense = $test$plusargs("ERH_DENSE");
       if ($test$plusargs("ERH_SPACING")) traffic_spacing_rng = new(64'(seed) + 64'd4099);
+      if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
       foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
 
       enable_block();

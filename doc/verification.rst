@@ -199,10 +199,12 @@ have these limits:
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
 The top tier runs five seeds of 16 bursts, which took 71 s in all, one core
-each, under ``make test``: two on the default build, one with a reset, one on the ``MAX_K = 2,048`` build and one
-with dense items and drawn spacing. The long tier runs fifteen seeds of 60 to
-80 bursts over every build, four of them dense. A seed that fails stays in the
-list and is named in ``dv/known_issues.list`` with its reason.
+each, under ``make test``: two on the default build, one with a reset, one on
+the ``MAX_K = 2,048`` build and one with dense items and drawn spacing. The
+long tier runs 21 seeds of 40 to 80 bursts over every build, ten of them dense
+and three with ``+ERH_TIGHT``. Five of them (seeds 306, 317, 318, 411 and 420)
+were added because they failed in exploratory runs. A seed that fails stays in
+the list and is named in ``dv/known_issues.list`` with its reason.
 
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^

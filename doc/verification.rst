@@ -180,10 +180,15 @@ at commit, in ring order, with these additions:
   decoded or CRC-failed report must be one that the stopping rule allows under
   a setting in force between the arrival of the last sample of its burst and
   the end of its report.
+* Every 500 to 3,500 clocks one outcome counter, PLAN_CONS or the PENDING
+  field of STATUS is read while traffic runs. It must lie between the reports
+  collected before the read and one more than those collected after it,
+  because the testbench takes a packet up to a clock after its last beat.
 * At the end STATUS must show every bank free, no entry pending and the ring
   empty. CNT_DETECTED, the outcome counters and PLAN_CONS must match the
   reports since the last reset, CNT_OVERRUN must be zero and IRQ_STATUS must
-  hold exactly the causes of those reports.
+  hold exactly the causes of those reports. ``irq`` must then follow a random
+  IRQ_ENABLE.
 * Every committed entry must be reported before the input has been idle for
   200,000 clocks, and the cycle watchdog (``+ERH_WATCHDOG``) bounds the run.
 

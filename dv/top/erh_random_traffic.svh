@@ -28,6 +28,10 @@
     bit traffic_dense = 0;
     erh_rng traffic_spacing_rng = null;
     erh_rng traffic_tight_rng = null;
+    erh_rng traffic_poll_rng = null;
+    int traffic_phase_outcomes[8];
+    bit traffic_collect_done = 0;
+    int traffic_polls = 0;
 
     // rates of the mixed-in items, raised by +ERH_DENSE
     function bit traffic_chance(int percent, int dense_percent);
@@ -650,6 +654,7 @@
       item.end_cycle = packet.end_cycle;
       traffic_done.push_back(item);
       traffic_outcomes[report.outcome]++;
+      traffic_phase_outcomes[report.outcome]++;
       if (report.outcome == ERH_OUTCOME_DROPPED) traffic_drops_seen++;
       if (report.outcome == ERH_OUTCOME_DROPPED && item.predicted == ERH_OUTCOME_TRUNCATED) traffic_cut_dropped++;
       if (item.may_fail && want.burst != null) begin
@@ -684,6 +689,64 @@
 
       // packets that ended in the clock of the reset
       while (u_sink.packets.size() != 0) traffic_take(u_sink.packets.pop_front());
+      traffic_collect_done = 1;
+    endtask
+
+    function bit [11:0] traffic_counter_address(int outcome);
+      case (outcome)
+        ERH_OUTCOME_DECODED: return ERH_REG_CNT_DECODED;
+        ERH_OUTCOME_CRC_FAILED: return ERH_REG_CNT_CRC_FAILED;
+        ERH_OUTCOME_NOT_DETECTED: return ERH_REG_CNT_NOT_DETECTED;
+        ERH_OUTCOME_TRUNCATED: return ERH_REG_CNT_TRUNCATED;
+        ERH_OUTCOME_DROPPED: return ERH_REG_CNT_DROPPED;
+        default: return ERH_REG_CNT_REJECTED;
+      endcase
+    endfunction
+
+    // An outcome counter, PLAN_CONS or PENDING read while traffic runs must lie between
+    // the reports collected before the read and one more than those collected after it,
+    // because the collector takes a packet up to a clock after its last beat.
+    task traffic_poll();
+      bit [31:0] value;
+      int status;
+      int choice;
+      int low;
+      int high;
+      int committed;
+      bit [11:0] address;
+      while (!traffic_collect_done && !traffic_abort) begin
+        repeat (500 + traffic_poll_rng.below(3000)) @(posedge clk);
+        if (traffic_collect_done || traffic_abort) break;
+        choice = int'(traffic_poll_rng.below(8));
+        address = (choice < 6) ? traffic_counter_address(choice) : (choice == 6) ? ERH_REG_PLAN_CONS : ERH_REG_STATUS;
+        traffic_lock();
+        committed = next_slot;
+        low = (choice < 6) ? traffic_phase_outcomes[choice] : traffic_reported;
+        host.read(address, value, status);
+        high = ((choice < 6) ? traffic_phase_outcomes[choice] : traffic_reported) + 1;
+        traffic_unlock();
+        if (status == HOST_ABORTED && traffic_abort) break;
+        traffic_polls++;
+        if (status != 0) begin
+          fail($sformatf("read %h during traffic gave status %0d", address, status));
+          continue;
+        end
+        case (choice)
+          6: begin
+            if ((int'(value) - low % (2 * ERH_RING_DEPTH) + 2 * ERH_RING_DEPTH) % (2 * ERH_RING_DEPTH) > high - low)
+              fail($sformatf("PLAN_CONS %0d with %0d to %0d reports seen", value, low, high));
+          end
+          7: begin
+            if (!(int'(value[22:16]) inside {[committed - high : committed - low]}))
+              fail($sformatf("STATUS PENDING %0d with %0d committed and %0d to %0d reports seen", value[22:16],
+                             committed, low, high));
+          end
+          default: begin
+            if (!(int'(value) inside {[low : high]}))
+              fail($sformatf("counter %h reads %0d with %0d to %0d such reports seen", address, value, low, high));
+          end
+        endcase
+      end
     endtask
 
     // At least one burst is dropped when the sink is stalled over enough detections
@@ -718,6 +781,8 @@
     task run_traffic(erh_traffic_stream stream, bit at_release);
       traffic_player_done = 0;
       traffic_commits_done = 0;
+      traffic_collect_done = 0;
+      foreach (traffic_phase_outcomes[n]) traffic_phase_outcomes[n] = 0;
       traffic_segment_open = 0;
       traffic_bursts.delete();
       foreach (stream.segments[s]) begin
@@ -734,6 +799,7 @@
         traffic_rewrites(stream);
         traffic_steer_sink(stream);
         traffic_collect();
+        traffic_poll();
         if (stream.reset_sample >= 0) traffic_reset_at(stream);
       join
     endtask
@@ -772,6 +838,7 @@
       traffic_dense = $test$plusargs("ERH_DENSE");
       if ($test$plusargs("ERH_SPACING")) traffic_spacing_rng = new(64'(seed) + 64'd4099);
       if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
+      traffic_poll_rng = new(64'(seed) + 64'd16381);
       foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
 
       enable_block();
@@ -820,7 +887,8 @@
                traffic_outcomes[ERH_OUTCOME_DROPPED], traffic_outcomes[ERH_OUTCOME_REJECTED]);
       $display("%0d of %0d bursts within %.1f dB of their threshold failed their CRC, %0d stalls required a drop",
                traffic_near_failed, traffic_near_total, TRAFFIC_MAY_FAIL_MARGIN_DB, traffic_drops_required);
-      $display("%0d bursts cut by tlast were dropped", traffic_cut_dropped);
+      $display("%0d bursts cut by tlast were dropped, %0d register reads during traffic", traffic_cut_dropped,
+               traffic_polls);
     endtask
 
     // one drawn burst again, alone and repeated, to narrow a stream failure

@@ -118,6 +118,11 @@ starts with a group of consecutive samples. The host commits entries ahead of
 their apertures as the ring has room, in ring order, while the input plays.
 With ``+ERH_TIGHT`` it holds each entry that expects a search until 64 to 575
 samples before its aperture opens, a margin drawn from a third generator.
+With ``+ERH_TOGGLE`` half of the gaps of 3,000 samples or more behind a whole
+burst of 1,000 samples or more clear CTRL.ENABLE 100 samples after the burst
+and set it again up to 1,000 samples later. Such a gap holds no late or empty
+entry, and the next aperture opens at least 600 samples after ENABLE returns,
+so every outcome stays as planned.
 
 Every burst draws its MODCOD from all 12, its block size from the listed sizes
 up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of
@@ -203,11 +208,12 @@ have these limits:
   when both allow its count.
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
-The top tier runs five seeds of 16 bursts, which took 71 s in all, one core
-each, under ``make test``: two on the default build, one with a reset, one on
-the ``MAX_K = 2,048`` build and one with dense items and drawn spacing. The
-long tier runs 21 seeds of 40 to 80 bursts over every build, ten of them dense
-and three with ``+ERH_TIGHT``. Five of them (seeds 306, 317, 318, 411 and 420)
+The top tier runs six seeds of 16 bursts, which took 71 s in all for the first
+five, one core each, under ``make test``: two on the default build, one with a
+reset, one on the ``MAX_K = 2,048`` build, one with dense items and drawn
+spacing and one with ENABLE toggles. The long tier runs 22 seeds of 40 to 80
+bursts over every build, eleven of them dense, four with ``+ERH_TIGHT`` and one
+with ``+ERH_TOGGLE``. Five of them (seeds 306, 317, 318, 411 and 420)
 were added because they failed in exploratory runs. A seed that fails stays in
 the list and is named in ``dv/known_issues.list`` with its reason.
 

@@ -131,6 +131,8 @@ package erh_traffic_pkg;
     erh_traffic_sink_step sink_steps[$];
     longint stall_first[$];
     longint stall_last[$];
+    longint disable_at[$];
+    longint enable_at[$];
     longint reset_sample;
 
     function new();

@@ -29,6 +29,7 @@
     erh_rng traffic_spacing_rng = null;
     erh_rng traffic_tight_rng = null;
     erh_rng traffic_poll_rng = null;
+    erh_rng traffic_toggle_rng = null;
     int traffic_phase_outcomes[8];
     bit traffic_collect_done = 0;
     int traffic_polls = 0;
@@ -235,8 +236,11 @@
       longint floor_start;
       longint uw;
       int gap;
+      bit toggled;
       int stall_left;
       int sizes;
+      bit previous_whole;
+      int previous_length;
 
       stream = new();
       segment = new();
@@ -249,6 +253,8 @@
       reference_valid = 0;
       floor_start = base + 1;
       stall_left = 0;
+      previous_whole = 0;
+      previous_length = 0;
 
       for (int n = 0; n < count; n++) begin
         gap = (n == 0) ? lead : traffic_gap();
@@ -258,8 +264,22 @@
         if (n > 0 && traffic_chance(25, 60))
           stream.rewrites.push_back(traffic_draw_rewrite(previous_end + rng.below(gap / 2 + 1)));
 
+        // With +ERH_TOGGLE, ENABLE is cleared for a while in a long gap behind a long burst,
+        // whose entry resolved long before. The next aperture opens 600 samples after
+        // ENABLE returns, so every outcome stays as planned.
+        toggled = 0;
+        if (traffic_toggle_rng != null && n > 0 && gap >= 3000 && previous_whole && previous_length >= 1000
+            && traffic_toggle_rng.below(100) < 50) begin
+          longint back_on;
+          back_on = previous_end + 100 + traffic_toggle_rng.below(1000);
+          stream.disable_at.push_back(previous_end + 100);
+          stream.enable_at.push_back(back_on);
+          if (floor_start < back_on + 600) floor_start = back_on + 600;
+          toggled = 1;
+        end
+
         // late entry in a long gap, committed once its start and the bound have passed
-        if (n > 0 && gap >= 3400 && traffic_chance(40, 80)) begin
+        if (n > 0 && !toggled && gap >= 3400 && traffic_chance(40, 80)) begin
           item = new(TRAFFIC_LATE, entry_of(reference_start + 1 + rng.below(64), 1 + int'(rng.below(ERH_APERTURE_MAX)),
                                             int'(rng.below(ERH_MODCOD_COUNT)),
                                             block_bits(int'(rng.below(sizes))), int'(rng.below(65536))),
@@ -274,7 +294,7 @@
         end
 
         // aperture with nothing on air
-        if (n > 0 && gap >= 1200 && traffic_chance(40, 80)) begin
+        if (n > 0 && !toggled && gap >= 1200 && traffic_chance(40, 80)) begin
           longint low;
           longint room;
           int width;
@@ -390,8 +410,11 @@
           segment.first = previous_end;
           segment.cut = 0;
           stream.segments.push_back(segment);
+          previous_whole = 0;
         end else begin
           previous_end = uw + burst.length;
+          previous_whole = 1;
+          previous_length = burst.length;
         end
       end
 
@@ -535,6 +558,21 @@
         if (traffic_abort) break;
         traffic_lock();
         traffic_apply_rewrite(stream.rewrites[r]);
+        traffic_unlock();
+      end
+    endtask
+
+    task traffic_toggle(erh_traffic_stream stream);
+      foreach (stream.disable_at[t]) begin
+        wait (driver.accepted >= stream.disable_at[t] || traffic_abort || traffic_player_done);
+        if (traffic_abort || traffic_player_done) break;
+        traffic_lock();
+        traffic_write(ERH_REG_CTRL, 32'h0);
+        traffic_unlock();
+        wait (driver.accepted >= stream.enable_at[t] || traffic_abort);
+        if (traffic_abort) break;
+        traffic_lock();
+        traffic_write(ERH_REG_CTRL, 32'h1);
         traffic_unlock();
       end
     endtask
@@ -800,6 +838,7 @@
         traffic_steer_sink(stream);
         traffic_collect();
         traffic_poll();
+        traffic_toggle(stream);
         if (stream.reset_sample >= 0) traffic_reset_at(stream);
       join
     endtask
@@ -839,6 +878,7 @@
       if ($test$plusargs("ERH_SPACING")) traffic_spacing_rng = new(64'(seed) + 64'd4099);
       if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
       traffic_poll_rng = new(64'(seed) + 64'd16381);
+      if ($test$plusargs("ERH_TOGGLE")) traffic_toggle_rng = new(64'(seed) + 64'd32749);
       foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
 
       enable_block();
@@ -854,8 +894,9 @@
         first.reset_sample = first.segments[0].first + TRAFFIC_LEAD +
             rng.below(int'(last.last - first.segments[0].first - TRAFFIC_LEAD));
       end
-      $display("stream of %0d entries in %0d captures, %0d rewrites, %0d stalls", first.entries.size(),
-               first.segments.size(), first.rewrites.size(), first.stall_first.size());
+      $display("stream of %0d entries in %0d captures, %0d rewrites, %0d stalls, %0d ENABLE toggles",
+               first.entries.size(), first.segments.size(), first.rewrites.size(), first.stall_first.size(),
+               first.disable_at.size());
       run_traffic(first, 0);
 
       if (with_reset) begin

@@ -424,9 +424,12 @@ Verification
 ``dv/unit/detect/tb_detect.sv`` plays a stream built by
 ``dv/unit/detect/make_stimulus.py`` from bursts of the reference transmitter,
 acts as the plan (arming, occupancy) and checks every result against the
-transmitted UW start. ``dv/checkers/erh_detect_checker.sv`` is bound to the
-unit and checks the handshakes, the input spacing and the order of
-resolution.
+transmitted UW start. The same testbench runs in two more modes, chosen with a
+plusarg. With ``+mode=model`` every result field and the floor are compared
+bit-exact with the model, and with ``+mode=noise`` the floor is compared with
+the noise level once it has settled after a change of noise.
+``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
+handshakes, the input spacing and the order of resolution.
 
 ====================== ============================================================================
 test                   content

@@ -96,8 +96,8 @@ def simulate(stim, expected, dump, trace, jitter, build, seed):
     template = os.environ.get("ERH_SIM_CMD")
     if not template:
         sys.exit("ERH_SIM_CMD is not set: run through make, which takes it from the tool include")
-    args = f"+stim={stim} +expect={expected} +dump={dump} +trace={trace}" + (" +jitter=1" if jitter else "")
-    command = template.format(filelist="dv/unit/detect/tb_detect_dump.f", top="tb_detect_dump", seed=seed,
+    args = f"+mode=model +stim={stim} +expect={expected} +dump={dump} +trace={trace}" + (" +jitter=1" if jitter else "")
+    command = template.format(filelist="dv/unit/detect/tb_detect.f", top="tb_detect", seed=seed,
                               build=build, args=args)
     log = pathlib.Path(build) / "sim.log"
     with open(log, "w") as out:
@@ -112,9 +112,9 @@ def main():
     parser.add_argument("--stim", required=True, help="folder made by make_stimulus.py")
     parser.add_argument("--expect", help="write the model's results to this file and stop")
     parser.add_argument("--floor-every", type=int, default=16, help="floor check spacing in samples")
-    parser.add_argument("--dump", help="design results written by tb_detect_dump")
-    parser.add_argument("--trace", help="floor trace written by tb_detect_dump")
-    parser.add_argument("--run", metavar="BUILD", help="run tb_detect_dump in this folder, then compare")
+    parser.add_argument("--dump", help="design results written by tb_detect in model mode")
+    parser.add_argument("--trace", help="floor trace written by tb_detect in model mode")
+    parser.add_argument("--run", metavar="BUILD", help="run tb_detect in model mode in this folder, then compare")
     parser.add_argument("--jitter", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()

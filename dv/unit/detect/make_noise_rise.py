@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Noise-floor recovery stimulus for tb_detect_noise_rise and tb_detect_dump.
+"""Noise-floor recovery stimulus for tb_detect in its noise and model modes.
 
 The files follow make_stimulus.py, with three more plan lines: 'settle T',
 from which every check applies, 'level T F', the floor that the noise at

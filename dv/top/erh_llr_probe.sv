@@ -45,6 +45,11 @@ module erh_llr_probe #(
     input logic [              7:0] cfg_ring_ratio
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "erh_sync_dump.svh"
+
   // +llr_probe=FOLDER dumps the unit interfaces there and runs the model chain on them at the end
   string folder;
   int dump = 0;
@@ -71,23 +76,8 @@ module erh_llr_probe #(
                   det_burst_modcod, det_burst_size, det_burst_len);
       end
       if (llr_bank_ack) $fdisplay(dump, "bank %0d %0d", llr_bank_ok, llr_bank_id);
-      if (sync_drop_valid) $fdisplay(dump, "drop %0d", sync_drop_slot);
-      if (sync_sym_valid)
-        $fdisplay(
-            dump,
-            "sym %0d %0d %0d %0d %0d %017h",
-            sync_sym_kind,
-            $signed(
-                sync_sym_i
-            ),
-            $signed(
-                sync_sym_q
-            ),
-            sync_sym_first,
-            sync_sym_last,
-            sync_desc
-        );
-      if (sync_sym_abort) $fdisplay(dump, "abort %017h", sync_desc);
+      erh_sync_dump_write(dump, sync_drop_valid, sync_drop_slot, sync_sym_valid, sync_sym_kind, sync_sym_i,
+                          sync_sym_q, sync_sym_first, sync_sym_last, sync_sym_abort, sync_desc);
       if (demap_llr_valid)
         $fdisplay(
             dump,

@@ -18,8 +18,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
+sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 from model.erh_model import detect, sync  # noqa: E402
+import erh_sync_dump  # noqa: E402
 import make_symbols  # noqa: E402
 
 # both unit folders hold a compare_model.py, so the synchronizer's is loaded by path
@@ -52,12 +54,11 @@ def read_probe(path):
                                                           bank_ok=True))
             elif kind == "bank":
                 probe["banks"].append((int(values[0]), int(values[1])))
-            elif kind == "drop":
-                probe["events"].append(("drop", int(values[0]), None))
-            elif kind == "sym":
-                probe["events"].append(("sym", [int(v) for v in values[:5]], int(values[5], 16)))
-            elif kind == "abort":
-                probe["events"].append(("abort", None, int(values[0], 16)))
+            elif kind in ("drop", "sym", "abort"):
+                event = erh_sync_dump.sync_event(words)
+                if event is None:
+                    raise ValueError(kind)
+                probe["events"].append(event)
             elif kind == "llr":
                 probe["llr"].append(("0", [int(v) for v in values[:7]], int(values[7], 16)))
             elif kind == "llr_abort":

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/top
++incdir+dv/common
 -f rtl/erh_top.f
 -f rtl/macros.f
 dv/common/erh_tb_if.sv

@@ -15,8 +15,10 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 from model.erh_model import sync as model  # noqa: E402
+import erh_sync_dump  # noqa: E402
 
 FIELDS = dict(slot=(model.DESC_SLOT_LSB, 6), modcod=(model.DESC_MODCOD_LSB, 4), size=(model.DESC_SIZE_LSB, 5),
               bank=(model.DESC_BANK_LSB, 2), freq=(model.DESC_FREQ_LSB, 16), timing=(model.DESC_TIMING_LSB, 16),
@@ -46,14 +48,10 @@ def read_dump(path):
         words = line.split()
         if not words:
             continue
-        if words[0] == "sym" and len(words) == 7:
-            events.append(("sym", [int(w) for w in words[1:6]], int(words[6], 16)))
-        elif words[0] == "abort" and len(words) == 2:
-            events.append(("abort", None, int(words[1], 16)))
-        elif words[0] == "drop" and len(words) == 2:
-            events.append(("drop", int(words[1]), None))
-        else:
+        event = erh_sync_dump.sync_event(words)
+        if event is None:
             sys.exit(f"{path}:{number}: unreadable dump line: {line}")
+        events.append(event)
     return events
 
 

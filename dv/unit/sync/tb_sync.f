@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/common
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/macros/fakeram_256x64.v

@@ -3,6 +3,7 @@
 module tb_sync;
 
   `include "erh_defs.vh"
+  `include "erh_sync_dump.svh"
 
   localparam int MAX_SAMPLES = 400000;
   localparam int MAX_BURSTS = 64;
@@ -474,23 +475,8 @@ module tb_sync;
   // every output event for the model comparison
   always @(posedge clk) begin
     if (rst_n && dump_fd != 0) begin
-      if (sync_drop_valid) $fdisplay(dump_fd, "drop %0d", sync_drop_slot);
-      if (sync_sym_valid)
-        $fdisplay(
-            dump_fd,
-            "sym %0d %0d %0d %0d %0d %017h",
-            sync_sym_kind,
-            $signed(
-                sync_sym_i
-            ),
-            $signed(
-                sync_sym_q
-            ),
-            sync_sym_first,
-            sync_sym_last,
-            sync_desc
-        );
-      if (sync_sym_abort) $fdisplay(dump_fd, "abort %017h", sync_desc);
+      erh_sync_dump_write(dump_fd, sync_drop_valid, sync_drop_slot, sync_sym_valid, sync_sym_kind,
+                          sync_sym_i, sync_sym_q, sync_sym_first, sync_sym_last, sync_sym_abort, sync_desc);
     end
   end
 

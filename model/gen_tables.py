@@ -10,6 +10,8 @@ import tempfile
 
 import numpy as np
 
+from erh_model import air
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 INCLUDE_DIR = os.path.join(ROOT, "rtl", "include")
 DOC_PATH = os.path.join(ROOT, "doc", "air_interface.rst")
@@ -41,9 +43,9 @@ PILOT_SYMBOLS = 8
 PILOT_PERIOD = 256
 TAIL_BITS = 12
 
-RRC_TAPS = 25
-RRC_ROLLOFF = 0.2
-RRC_SAMPLES_PER_SYMBOL = 2
+RRC_TAPS = air.RRC_TAPS
+RRC_ROLLOFF = air.RRC_ROLLOFF
+RRC_SAMPLES_PER_SYMBOL = air.SAMPLES_PER_SYMBOL
 RRC_COEFF_WIDTH = 10
 
 CRC_POLY = 0x864CFB
@@ -181,21 +183,8 @@ def burst_length(modcod, k):
 # matched filter
 
 def rrc_taps(taps=RRC_TAPS, rolloff=RRC_ROLLOFF, sps=RRC_SAMPLES_PER_SYMBOL):
-    """RRC response at t = (n - centre) / sps symbols, peak 1 - rolloff + 4 rolloff / pi."""
-    t = (np.arange(taps) - (taps - 1) / 2) / sps
-    h = np.empty(taps)
-    for n, tn in enumerate(t):
-        if tn == 0:
-            h[n] = 1 - rolloff + 4 * rolloff / np.pi
-        elif abs(abs(4 * rolloff * tn) - 1) < 1e-12:
-            h[n] = rolloff / np.sqrt(2) * (
-                (1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
-                + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
-        else:
-            h[n] = (np.sin(np.pi * tn * (1 - rolloff))
-                    + 4 * rolloff * tn * np.cos(np.pi * tn * (1 + rolloff))) / (
-                        np.pi * tn * (1 - (4 * rolloff * tn) ** 2))
-    return h
+    """RRC response at t = (n - centre) / sps symbols."""
+    return air.rrc_pulse((np.arange(taps) - (taps - 1) / 2) / sps, rolloff)
 
 
 def rrc_quantized():

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import argparse
 import concurrent.futures
 import os
 import pathlib
@@ -9,7 +8,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import ROOT, read_known, read_list
+from run_tests import ROOT, parse_options, select
 
 OUT = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
@@ -259,23 +258,14 @@ def percent(hit, total):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--tiers", default="unit top")
-    parser.add_argument("--only", default="")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1200)
-    options = parser.parse_args()
+    options = parse_options()
 
     for tool in ("verilator", "verilator_coverage"):
         if not shutil.which(tool):
             print(f"missing tool: {tool}")
             return 1
 
-    tests, preps = read_list(ROOT / "dv" / "tests.list")
-    known = read_known(ROOT / "dv" / "known_issues.list")
-    tiers = options.tiers.split()
-    chosen = [t for t in tests if t["tier"] in tiers and (not options.only or t["name"] in options.only.split())]
+    chosen, preps, known = select(options)
     if not chosen:
         print("no test selected")
         return 1

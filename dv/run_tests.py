@@ -91,19 +91,28 @@ def run_one(test, preps, seed, timeout):
     return test["name"], passed, why, time.time() - start
 
 
-def main():
+def parse_options():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tiers", default="unit top")
     parser.add_argument("--only", default="")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200)
-    options = parser.parse_args()
+    return parser.parse_args()
 
+
+def select(options):
+    """Tests of the chosen tiers and names, the prep commands of all tests and the known issues."""
     tests, preps = read_list(ROOT / "dv" / "tests.list")
     known = read_known(ROOT / "dv" / "known_issues.list")
     tiers = options.tiers.split()
     chosen = [t for t in tests if t["tier"] in tiers and (not options.only or t["name"] in options.only.split())]
+    return chosen, preps, known
+
+
+def main():
+    options = parse_options()
+    chosen, preps, known = select(options)
     if not chosen:
         sys.exit("no test selected")
 

@@ -44,14 +44,7 @@ module erh_iter_checker #(
 
   localparam int L_MAX = MAX_K / ENGINES;
 
-  function automatic logic banks_distinct(input logic [ENGINES*BANK_WIDTH-1:0] banks);
-    logic [ENGINES-1:0] seen;
-    seen = '0;
-    for (int lane = 0; lane < ENGINES; lane++) begin
-      seen[banks[lane*BANK_WIDTH+:BANK_WIDTH]] = 1'b1;
-    end
-    return &seen;
-  endfunction
+  `include "erh_lane_banks.svh"
 
   // reads and write-backs of the running half-iteration
   logic [L_MAX-1:0] read_seen;

@@ -18,14 +18,7 @@ module erh_qpp_checker #(
 
   localparam int L_MAX = MAX_K / ENGINES;
 
-  function automatic logic banks_distinct(input logic [ENGINES*BANK_WIDTH-1:0] banks);
-    logic [ENGINES-1:0] seen;
-    seen = '0;
-    for (int lane = 0; lane < ENGINES; lane++) begin
-      seen[banks[lane*BANK_WIDTH+:BANK_WIDTH]] = 1'b1;
-    end
-    return &seen;
-  endfunction
+  `include "erh_lane_banks.svh"
 
   // address coverage over one lane length after each start
   logic [L_MAX-1:0] seen_addr;

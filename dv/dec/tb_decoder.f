@@ -1,8 +1,10 @@
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/macros/fakeram_256x64.v
 rtl/macros/fakeregfile_128x64.v
+rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1rw.v
 rtl/common/erh_ram_1r1w.v
 rtl/common/erh_clkgate.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/units/erh_qpp.v
 rtl/units/erh_qpp_net.v
 dv/checkers/erh_qpp_checker.sv

@@ -1,4 +1,6 @@
 +incdir+rtl/include
++incdir+dv/checkers
+rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1r1w.v
 rtl/common/erh_clkgate.v
 rtl/macros/fakeregfile_128x64.v

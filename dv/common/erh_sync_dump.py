@@ -14,3 +14,21 @@ def sync_event(words):
     if words[0] == "drop" and len(words) == 2:
         return ("drop", int(words[1]), None)
     return None
+
+
+def burst_events(events, cursor):
+    """Symbol events of one burst from cursor on, up to its last symbol or its abort.
+
+    Returns the symbol events, the abort event or None, and the cursor past them.
+    """
+    seen = []
+    while cursor < len(events) and events[cursor][0] == "sym":
+        seen.append(events[cursor])
+        cursor += 1
+        if seen[-1][1][4]:
+            break
+    abort = None
+    if cursor < len(events) and events[cursor][0] == "abort" and not (seen and seen[-1][1][4]):
+        abort = events[cursor]
+        cursor += 1
+    return seen, abort, cursor

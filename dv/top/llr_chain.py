@@ -100,15 +100,8 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
         if outcome.dropped:
             cursor += 1
             continue
-        seen = []
-        while cursor < len(events) and events[cursor][0] == "sym":
-            seen.append(events[cursor])
-            cursor += 1
-            if seen[-1][1][4]:
-                break
-        aborted = cursor < len(events) and events[cursor][0] == "abort" and not (seen and seen[-1][1][4])
-        if aborted:
-            cursor += 1
+        seen, abort, cursor = erh_sync_dump.burst_events(events, cursor)
+        aborted = abort is not None
         symbols = outcome.result.symbols if outcome.result else []
         model_part = list(symbols[:len(seen)])
         if aborted and seen and seen[-1][1][:3] == [sync.SYM_PAYLOAD, 0, 0]:

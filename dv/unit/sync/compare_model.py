@@ -83,16 +83,9 @@ def compare_burst(index, outcome, events, cursor, report):
         return cursor + 1
 
     expected = outcome.result.symbols if outcome.result else []
-    seen = []
-    while cursor < len(events) and events[cursor][0] == "sym":
-        seen.append(events[cursor])
-        cursor += 1
-        if seen[-1][1][4]:
-            break
-    aborted = cursor < len(events) and events[cursor][0] == "abort" and not (seen and seen[-1][1][4])
-    abort_desc = events[cursor][2] if aborted else None
-    if aborted:
-        cursor += 1
+    seen, abort, cursor = erh_sync_dump.burst_events(events, cursor)
+    aborted = abort is not None
+    abort_desc = abort[2] if aborted else None
 
     if outcome.truncated != aborted:
         report.case(f"burst {index} (slot {det.slot}): {'abort' if outcome.truncated else 'completion'} expected, "

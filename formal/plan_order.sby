@@ -13,7 +13,7 @@ order: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-read_slang -I include fakeregfile_128x64.v erh_ram_1r1w.v erh_plan_entries.v erh_plan_ring.v erh_plan_formal.sv --top erh_plan_formal
+read_slang -I include fakeregfile_128x64.v erh_ram_flops.v erh_ram_1r1w.v erh_plan_entries.v erh_plan_ring.v erh_plan_formal.sv --top erh_plan_formal
 prep -top erh_plan_formal
 flatten
 order: cutpoint w:u_dut.u_entries.ram_rd_data w:u_dut.val_reason_s3 w:u_dut.arm_late
@@ -27,6 +27,7 @@ setundef -anyseq
 [files]
 include ../rtl/include
 ../rtl/macros/fakeregfile_128x64.v
+../rtl/common/erh_ram_flops.v
 ../rtl/common/erh_ram_1r1w.v
 ../rtl/units/erh_plan_entries.v
 ../rtl/units/erh_plan_ring.v

@@ -2,6 +2,7 @@
 rtl/common/erh_reset_sync.v
 rtl/common/erh_clkgate.v
 rtl/common/erh_fifo.v
+rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1rw.v
 rtl/common/erh_ram_1r1w.v
 rtl/units/erh_demap_ring.v

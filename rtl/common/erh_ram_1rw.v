@@ -23,35 +23,22 @@ module erh_ram_1rw #(
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_SLOTS = 1 << ROW_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
-  localparam SLOTS = 1 << ADDR_WIDTH;
 
   generate
     if (DEPTH * WIDTH <= MACRO_THRESHOLD) begin : g_flops
-      reg  [WIDTH-1:0] ram_mem      [0:DEPTH-1];
-      wire [WIDTH-1:0] ram_read_view[0:SLOTS-1];
-      reg  [WIDTH-1:0] ram_rdata_q;
-
-      // read view padded with zero words up to the full address range
-      genvar slot;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
-        if (slot < DEPTH) begin : g_word
-          assign ram_read_view[slot] = ram_mem[slot];
-        end else begin : g_pad
-          assign ram_read_view[slot] = {WIDTH{1'b0}};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (ram_en) begin
-          if (ram_we) begin
-            ram_mem[ram_addr] <= ram_wdata;
-          end else begin
-            ram_rdata_q <= ram_read_view[ram_addr];
-          end
-        end
-      end
-
-      assign ram_rdata = ram_rdata_q;
+      erh_ram_flops #(
+          .DEPTH     (DEPTH),
+          .WIDTH     (WIDTH),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_flops (
+          .clk        (clk),
+          .ram_rd_en  (ram_en & ~ram_we),
+          .ram_rd_addr(ram_addr),
+          .ram_rd_data(ram_rdata),
+          .ram_wr_en  (ram_en & ram_we),
+          .ram_wr_addr(ram_addr),
+          .ram_wr_data(ram_wdata)
+      );
     end else begin : g_macros
       wire [PADDED_WIDTH-1:0] ram_wdata_padded;
       wire [PADDED_WIDTH-1:0] ram_row_rdata[0:ROW_SLOTS-1];

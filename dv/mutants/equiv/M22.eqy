@@ -1,7 +1,7 @@
 # compared at erh_plan_ring, the only reader of val_aplen_long_s2, with the entry memory as a black box
 # Both designs start from their reset state (sim -w), because the register differs only there.
 [gold]
-read_slang --best-effort-hierarchy -I rtl/include -G MAX_K=256 rtl/units/erh_plan_ring.v rtl/units/erh_plan_entries.v rtl/common/erh_ram_1r1w.v rtl/macros/fakeregfile_128x64.v --top erh_plan_ring
+read_slang --best-effort-hierarchy -I rtl/include -G MAX_K=256 rtl/units/erh_plan_ring.v rtl/units/erh_plan_entries.v rtl/common/erh_ram_flops.v rtl/common/erh_ram_1r1w.v rtl/macros/fakeregfile_128x64.v --top erh_plan_ring
 hierarchy -top erh_plan_ring
 setattr -mod -set keep_hierarchy 1 erh_ram_1r1w*
 flatten
@@ -12,7 +12,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w erh_plan_ring
 blackbox erh_ram_1r1w*
 
 [gate]
-read_slang --best-effort-hierarchy -I rtl/include -G MAX_K=256 build/equiv/M22/rtl/units/erh_plan_ring.v rtl/units/erh_plan_entries.v rtl/common/erh_ram_1r1w.v rtl/macros/fakeregfile_128x64.v --top erh_plan_ring
+read_slang --best-effort-hierarchy -I rtl/include -G MAX_K=256 build/equiv/M22/rtl/units/erh_plan_ring.v rtl/units/erh_plan_entries.v rtl/common/erh_ram_flops.v rtl/common/erh_ram_1r1w.v rtl/macros/fakeregfile_128x64.v --top erh_plan_ring
 hierarchy -top erh_plan_ring
 setattr -mod -set keep_hierarchy 1 erh_ram_1r1w*
 flatten

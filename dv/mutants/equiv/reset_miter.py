@@ -81,7 +81,7 @@ def make_mutant(row, config, work):
 def ram_sources(config):
     if config["rams"] == "cut":
         return [HERE / "ram_cut.v"]
-    return [ROOT / "rtl" / "common" / "erh_ram_1rw.v", ROOT / "rtl" / "common" / "erh_ram_1r1w.v"]
+    return [ROOT / "rtl" / "common" / name for name in ("erh_ram_flops.v", "erh_ram_1rw.v", "erh_ram_1r1w.v")]
 
 
 def slang_command(files, config):

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1r1w.v
 rtl/units/erh_siso_maxstar.v
 rtl/units/erh_siso_acs.v

@@ -45,7 +45,8 @@ unit           function                                                         
 ============== ======================================================================= =======================
 
 Shared modules sit in ``rtl/common``: ``erh_ram_1rw`` and ``erh_ram_1r1w``
-(flip-flops up to 4,096 bits, ASAP7 macro tiles above), ``erh_clkgate``,
+(flip-flops up to 4,096 bits, ASAP7 macro tiles above), the flip-flop array
+``erh_ram_flops`` that both wrappers use below that size, ``erh_clkgate``,
 ``erh_reset_sync`` and ``erh_fifo``. Shared constants sit in
 ``rtl/include``. Four of those files, the block-size table, the burst-length
 table, the RRC taps and the CRC constants of the stopping rule, are generated

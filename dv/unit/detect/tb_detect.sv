@@ -204,10 +204,30 @@ module tb_detect;
     end
   endtask
 
+  // the eleven numbers of an entry or a result line
+  function automatic int scan_fields(input int fd, output longint fields[RESULT_FIELDS]);
+    return $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d\n",
+        fields[0],
+        fields[1],
+        fields[2],
+        fields[3],
+        fields[4],
+        fields[5],
+        fields[6],
+        fields[7],
+        fields[8],
+        fields[9],
+        fields[10]
+    );
+  endfunction
+
   task automatic read_stimulus(input string folder);
     int fd;
     int code;
-    int values[11];
+    int values[7];
+    longint fields[RESULT_FIELDS];
     string key;
     begin
       fd = $fopen({folder, "/samples.txt"}, "r");
@@ -259,37 +279,23 @@ module tb_detect;
           allowed_missed = values[5];
           allowed_false = values[6];
         end else if (key == "entry") begin
-          code = $fscanf(
-              fd,
-              "%d %d %d %d %d %d %d %d %d %d %d\n",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              values[5],
-              values[6],
-              values[7],
-              values[8],
-              values[9],
-              values[10]
-          );
-          if (code != 11) stop_now("bad entry line");
+          code = scan_fields(fd, fields);
+          if (code != RESULT_FIELDS) stop_now("bad entry line");
           if (entry_count >= MAX_ENTRIES) stop_now("too many entries");
-          entry_slot[entry_count] = values[0];
-          entry_start[entry_count] = values[1];
-          entry_length[entry_count] = values[2];
-          entry_modcod[entry_count] = values[3];
-          entry_size[entry_count] = values[4];
-          entry_burst_len[entry_count] = values[5];
-          entry_kind[entry_count] = values[6];
-          entry_uw[entry_count] = values[7];
-          entry_tolerance[entry_count] = values[8];
-          entry_phase[entry_count] = values[9];
-          entry_phase_tolerance[entry_count] = values[10];
-          if (mode == MODE_NOISE && values[6] != KIND_MISS && values[6] != KIND_HIT &&
-              values[6] != KIND_UNCHECKED)
-            stop_now($sformatf("entry %0d has unknown kind %0d", entry_count, values[6]));
+          entry_slot[entry_count] = fields[0];
+          entry_start[entry_count] = fields[1];
+          entry_length[entry_count] = fields[2];
+          entry_modcod[entry_count] = fields[3];
+          entry_size[entry_count] = fields[4];
+          entry_burst_len[entry_count] = fields[5];
+          entry_kind[entry_count] = fields[6];
+          entry_uw[entry_count] = fields[7];
+          entry_tolerance[entry_count] = fields[8];
+          entry_phase[entry_count] = fields[9];
+          entry_phase_tolerance[entry_count] = fields[10];
+          if (mode == MODE_NOISE && fields[6] != KIND_MISS && fields[6] != KIND_HIT &&
+              fields[6] != KIND_UNCHECKED)
+            stop_now($sformatf("entry %0d has unknown kind %0d", entry_count, fields[6]));
           entry_count++;
         end else if (key == "occupy") begin
           code = $fscanf(fd, "%d %d %d\n", values[0], values[1], values[2]);
@@ -341,7 +347,7 @@ module tb_detect;
   task automatic read_expected(input string path);
     int fd;
     int code;
-    longint unsigned values[RESULT_FIELDS];
+    longint values[RESULT_FIELDS];
     int floor_time;
     int floor_values[FLOOR_WINDOW];
     string key;
@@ -356,21 +362,7 @@ module tb_detect;
         code = $fscanf(fd, "%s", key);
         if (code != 1) break;
         if (key == "result") begin
-          code = $fscanf(
-              fd,
-              "%d %d %d %d %d %d %d %d %d %d %d\n",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              values[5],
-              values[6],
-              values[7],
-              values[8],
-              values[9],
-              values[10]
-          );
+          code = scan_fields(fd, values);
           if (code != RESULT_FIELDS) stop_now("bad result line in the expected file");
           if (expect_count >= MAX_ENTRIES) stop_now("too many expected results");
           for (int field = 0; field < RESULT_FIELDS; field++)

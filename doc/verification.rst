@@ -208,8 +208,8 @@ have these limits:
   when both allow its count.
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
-The top tier runs six seeds of 16 bursts, which took 71 s in all for the first
-five, one core each, under ``make test``: two on the default build, one with a
+The top tier runs six seeds of 16 bursts, which took 65 s in all, one core
+each, under ``make test``: two on the default build, one with a
 reset, one on the ``MAX_K = 2,048`` build, one with dense items and drawn
 spacing and one with ENABLE toggles. The long tier runs 22 seeds of 40 to 80
 bursts over every build, eleven of them dense, four with ``+ERH_TIGHT`` and one

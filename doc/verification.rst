@@ -209,13 +209,17 @@ have these limits:
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
 The top tier runs six seeds of 16 bursts, which took 65 s in all, one core
-each, under ``make test``: two on the default build, one with a
-reset, one on the ``MAX_K = 2,048`` build, one with dense items and drawn
-spacing and one with ENABLE toggles. The long tier runs 22 seeds of 40 to 80
-bursts over every build, eleven of them dense, four with ``+ERH_TIGHT`` and one
-with ``+ERH_TOGGLE``. Five of them (seeds 306, 317, 318, 411 and 420)
-were added because they failed in exploratory runs. A seed that fails stays in
-the list and is named in ``dv/known_issues.list`` with its reason.
+each, under ``make test``: two on the default build, one with a reset, one on
+the ``MAX_K = 2,048`` build, one with dense items and drawn spacing and one
+with ENABLE toggles. The long tier runs 22 seeds of 40 to 80 bursts over every
+build, eleven of them dense, four with ``+ERH_TIGHT`` and one with
+``+ERH_TOGGLE``. Five of them (seeds 306, 317, 318, 411 and 420) were added
+because they failed in exploratory runs. A seed that fails stays in the list
+and is named in ``dv/known_issues.list`` with its reason.
+
+``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
+parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in
+its capture and repeated, and counts the bursts that fail a check.
 
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^

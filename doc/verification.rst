@@ -87,7 +87,7 @@ Test plan
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
      - top
    * - ``top_random_traffic_*``
-     - random streams of planned bursts with invalid, late and empty entries, ``tlast`` cuts, backpressure and stalls that drop bursts, register rewrites and a reset, every report, payload, counter and bank against the plan model and the transmitted payload (see Random traffic)
+     - random streams of planned bursts with invalid, late and empty entries, ``tlast`` cuts, backpressure and stalls that drop bursts, register rewrites, ENABLE toggles and a reset, every report, payload, counter and bank against the plan model and the transmitted payload, on some seeds with the formal properties or the LLR probe (see Random traffic)
      - top, long
 
 The cover points of the test plan are ``cover property`` statements in
@@ -208,14 +208,17 @@ have these limits:
   when both allow its count.
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
-The top tier runs six seeds of 16 bursts, which took 65 s in all, one core
-each, under ``make test``: two on the default build, one with a reset, one on
-the ``MAX_K = 2,048`` build, one with dense items and drawn spacing and one
-with ENABLE toggles. The long tier runs 22 seeds of 40 to 80 bursts over every
-build, eleven of them dense, four with ``+ERH_TIGHT`` and one with
-``+ERH_TOGGLE``. Five of them (seeds 306, 317, 318, 411 and 420) were added
-because they failed in exploratory runs. A seed that fails stays in the list
-and is named in ``dv/known_issues.list`` with its reason.
+The top tier runs eight seeds of 10 to 16 bursts, which took 99 s in all, one
+core each, under ``make test``: two on the default build, one with a reset, one
+on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
+with ENABLE toggles, one with the simulation copies of the formal properties
+bound (``formal/top_props.f``) and one with the LLR probe, which compares every
+synchronizer symbol and LLR with the model chain. The long tier runs 24 seeds
+of 40 to 80 bursts over every build, thirteen of them dense, five with
+``+ERH_TIGHT``, two with ``+ERH_TOGGLE``, one with the formal properties and
+one with the LLR probe. Five of them (seeds 306, 317, 318, 411 and 420) were
+added because they failed in exploratory runs. A seed that fails stays in the
+list and is named in ``dv/known_issues.list`` with its reason.
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in

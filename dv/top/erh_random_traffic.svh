@@ -914,7 +914,8 @@
         traffic_host_locked = 0;
         traffic_abort = 0;
         u_sink.ready_percent = 100;
-        $display("stream of %0d entries resumes in the first clock after reset", second.entries.size());
+        $display("stream of %0d entries resumes in the first clock after reset, %0d ENABLE toggles",
+                 second.entries.size(), second.disable_at.size());
         rst_n <= 1;
         traffic_setting_reset();
         run_traffic(second, 1);

@@ -213,12 +213,12 @@ core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
 with ENABLE toggles, one with the simulation copies of the formal properties
 bound (``formal/top_props.f``) and one with the LLR probe, which compares every
-synchronizer symbol and LLR with the model chain. The long tier runs 24 seeds
-of 40 to 80 bursts over every build, thirteen of them dense, five with
-``+ERH_TIGHT``, two with ``+ERH_TOGGLE``, one with the formal properties and
-one with the LLR probe. Five of them (seeds 306, 317, 318, 411 and 420) were
-added because they failed in exploratory runs. A seed that fails stays in the
-list and is named in ``dv/known_issues.list`` with its reason.
+synchronizer symbol and LLR with the model chain. The long tier runs 26 seeds
+of 40 to 80 bursts over every build, fifteen of them dense, six with
+``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
+one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
+613) were added because they failed in exploratory runs. A seed that fails
+stays in the list and is named in ``dv/known_issues.list`` with its reason.
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in

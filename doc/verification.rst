@@ -189,6 +189,10 @@ at commit, in ring order, with these additions:
   field of STATUS is read while traffic runs. It must lie between the reports
   collected before the read and one more than those collected after it,
   because the testbench takes a packet up to a clock after its last beat.
+* After the stream the sink is stalled and the ring is filled to 64 entries
+  with entries that validation rejects. STATUS must then show 64 pending, and
+  a PLAN_PROD write one further and a write to an owned entry must be refused
+  with SLVERR and change nothing. The sink is then released.
 * At the end STATUS must show every bank free, no entry pending and the ring
   empty. CNT_DETECTED, the outcome counters and PLAN_CONS must match the
   reports since the last reset, CNT_OVERRUN must be zero and IRQ_STATUS must

@@ -843,6 +843,35 @@
       join
     endtask
 
+    // Behind a stalled sink the ring is filled to 64 entries with rejects, an overfilling
+    // PLAN_PROD write and a write to an owned entry must be refused, and the ring then drains.
+    task traffic_fill_ring(erh_traffic_stream stream);
+      int free;
+      bit [11:0] last_entry;
+      u_sink.ready_percent = 0;
+      repeat (20) @(posedge clk);
+      while (u_sink.packets.size() != 0) traffic_take(u_sink.packets.pop_front());
+      free = ERH_RING_DEPTH - (next_slot - traffic_reported);
+      for (int n = 0; n < free; n++) begin
+        erh_traffic_entry item;
+        string note;
+        item = new(TRAFFIC_INVALID, traffic_invalid_entry(0, 0, note), stream.segments.size() - 1);
+        item.note = {note, " filling the ring"};
+        traffic_commit(stream, item);
+      end
+      host.expect_read(ERH_REG_STATUS, 32'(ERH_RING_DEPTH) << 16, 32'h007f_0000, "PENDING with a full ring");
+      expect_write(ERH_REG_PLAN_PROD, 32'((next_slot + 1) % (2 * ERH_RING_DEPTH)), RESPONSE_SLVERR,
+                   "PLAN_PROD past a full ring");
+      host.expect_read(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)), '1, "PLAN_PROD after an overfill");
+      last_entry = ERH_REG_PLAN_BASE + 12'(16 * ((next_slot - 1) % ERH_RING_DEPTH));
+      expect_write(last_entry + 12'(ERH_PLAN_WORD_APLEN), 32'h55, RESPONSE_SLVERR, "write to an owned entry");
+      host.expect_read(last_entry + 12'(ERH_PLAN_WORD_APLEN), 32'(traffic_items[traffic_items.size()-1].entry.aplen),
+                       '1, "owned entry after a refused write");
+      u_sink.ready_percent = 100;
+      traffic_collect_done = 0;
+      traffic_collect();
+    endtask
+
     // every bank returned, the ring drained and the counters and interrupts as reported
     task traffic_check_end();
       bit [31:0] want_irq;
@@ -920,7 +949,11 @@
         traffic_setting_reset();
         run_traffic(second, 1);
         traffic_check_drops(second);
-      end else traffic_check_drops(first);
+        traffic_fill_ring(second);
+      end else begin
+        traffic_check_drops(first);
+        traffic_fill_ring(first);
+      end
 
       traffic_check_end();
       $display("outcomes: %0d decoded, %0d CRC failed, %0d not detected, %0d truncated, %0d dropped, %0d rejected",

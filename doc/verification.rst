@@ -212,7 +212,7 @@ have these limits:
   when both allow its count.
 * EXT_SCALE has no check of its own and is seen only through decoding.
 
-The top tier runs eight seeds of 10 to 16 bursts, which took 99 s in all, one
+The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
 with ENABLE toggles, one with the simulation copies of the formal properties

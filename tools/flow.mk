@@ -34,3 +34,6 @@ ASAP7_SLOW_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads 8 \
 	--sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
 	$(foreach p,$(4),-G $(p)) -o $(3)/$(1).v --stat $(3)/$(1).stat -f rtl/erh_top.f
+
+# result and relaxed-clock notes of a synthesis log
+SYNTH_SUMMARY = grep -E "FLOW-040|FLOW-042" $(1)

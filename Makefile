@@ -82,7 +82,7 @@ synth: tools-check
 	@mkdir -p build/synth/default
 	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
 	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
-	@grep -E "FLOW-040|FLOW-042" build/synth/default/synth.log
+	@$(call SYNTH_SUMMARY,build/synth/default/synth.log)
 
 # every per-landing check; the proofs run beside the simulations because they use one core each
 ci:

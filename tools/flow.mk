@@ -30,10 +30,13 @@ ASAP7_SLOW_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_256x32.lib $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
 	$(ASAP7_LIB_DIR)/fakeram_256x64.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
-# $(1) top, $(2) sdc, $(3) output folder, $(4) parameters as NAME=VALUE
-SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads 8 \
-	--sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
-	$(foreach p,$(4),-G $(p)) -o $(3)/$(1).v --stat $(3)/$(1).stat -f rtl/erh_top.f
+# $(1) top, $(2) sdc, $(3) output folder, $(4) parameters as NAME=VALUE, $(5) margin in ps (0 for none)
+# the script writes the netlist, cell usage, results, the worst endpoints and the full paths
+# of those under 280 ps into $(3)
+SYNTH_THREADS ?= 4
+SYNTH_CMD = gatesyn tools/synth.tcl -top $(1) -sdc $(2) -out $(3) -f rtl/erh_top.f \
+	-D ERH_ASAP7_CELLS -threads $(SYNTH_THREADS) $(foreach l,$(ASAP7_SLOW_LIBS),-lib $(l)) \
+	$(foreach p,$(4),-G $(p)) -margin $(if $(5),$(5),0)
 
 # result and relaxed-clock notes of a synthesis log
 SYNTH_SUMMARY = grep -E "FLOW-040|FLOW-042" $(1)

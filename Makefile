@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth clean tools-check
+.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth synth-margin clean tools-check
 
 all: lint test elab
 
@@ -83,6 +83,14 @@ synth: tools-check
 	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
 	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
 	@$(call SYNTH_SUMMARY,build/synth/default/synth.log)
+
+# the same synthesis with every clock shortened by SYNTH_MARGIN, to list the paths that lack it
+SYNTH_MARGIN ?= 280
+synth-margin: tools-check
+	@mkdir -p build/synth/margin
+	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/margin,$(PARAMS_default),$(SYNTH_MARGIN)) \
+	  > build/synth/margin/synth.log 2>&1 || { tail -n 20 build/synth/margin/synth.log; exit 1; }
+	@$(call SYNTH_SUMMARY,build/synth/margin/synth.log)
 
 # every per-landing check; the proofs run beside the simulations because they use one core each
 ci:

@@ -154,15 +154,27 @@ last entry of a window is written in the same clock in which it is read, and a
 bypass register supplies it. On the last lane the backward unit runs the three
 tail steps from the known end state in clocks 2 to 4, long before it is needed.
 
-Each recursion is one add, compare, table and add per clock. State metrics are
+Each recursion takes one trellis step per clock. State metrics are
 ``LLR_WIDTH + 8`` bits wide and wrap. Only differences are compared, and they
 stay far below half the range. Branch terms ``A = 4 ys + la`` and ``B = 4 yp``
 and their sums and differences are registered one clock ahead of the step. The
 two branches that meet in a state always differ in both input and parity
 bit, so the difference of their branch metrics is always one of these
-precomputed terms. The extrinsic pipeline after the backward step takes 7
-clocks: the transition sums, three levels of max-star, the LLR with the
-extrinsic difference, the EXT_SCALE product, and rounding with saturation.
+precomputed terms.
+
+A metric register holds the chosen candidate and, beside it, the 3-bit
+max-star correction of that step. The next step adds the correction inside its
+candidate sums and its compare, so the loop is one adder tree with one carry
+network, the sign of the difference, and the table in parallel with the
+select. The sum of candidate and correction is formed only where a metric
+leaves the recursion: the alpha stack, the edge metrics and the extrinsic sums.
+It equals the metric of a max-star with the correction added after the select,
+bit for bit.
+
+The extrinsic pipeline after the backward step takes 10 clocks: the transition
+sums, three levels of max-star in two clocks each (difference and table, then
+select and correction), the LLR with the extrinsic difference, the EXT_SCALE
+product, and rounding with saturation.
 
 Memories
 --------
@@ -185,13 +197,14 @@ the warm-up unit.
 Cycle counts
 ------------
 
-The last extrinsic output of an engine leaves ``L + 106`` clocks after its
+The last extrinsic output of an engine leaves ``L + 109`` clocks after its
 first input. A half-iteration, counted from its start to its last write-back,
-takes ``L + 112`` clocks in natural order and ``L + 123`` in interleaved order,
+takes ``L + 115`` clocks in natural order and ``L + 126`` in interleaved order,
 where the interleaver adds its latency of 12 clocks. The bound checker fails a
 half-iteration longer than ``L + 150`` clocks.
 
-The following counts were measured in the simulator from ``iter_take`` to
+The following counts were measured in the simulator (``make test``, tests
+``iter_budget``, ``iter_budget_stop`` and ``iter_short``) from ``iter_take`` to
 ``iter_release`` with ``out_hd_ready`` high, on blocks that are never stopped.
 With STOP_ENABLE set every natural half-iteration from the third on waits for
 its stop result.
@@ -199,9 +212,9 @@ its stop result.
 ========= ======= ========== =========== ============= ================
 K         ENGINES iterations STOP_ENABLE cycles        budget
 ========= ======= ========== =========== ============= ================
-6,144     8       8          0           14,955        17,496
-6,144     8       8          1           14,990        17,496
-320       8       3          0           994
+6,144     8       8          0           15,003        17,496
+6,144     8       8          1           15,038        17,496
+320       8       3          0           1,012
 ========= ======= ========== =========== ============= ================
 
 Engine ports

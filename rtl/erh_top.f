@@ -17,7 +17,7 @@ rtl/units/erh_plan_ring.v
 rtl/units/erh_qpp_net.v
 rtl/units/erh_siso_acs.v
 rtl/units/erh_siso_ext.v
-rtl/units/erh_siso_maxstar.v
+rtl/units/erh_siso_maxstar_corr.v
 rtl/units/erh_siso_terms.v
 rtl/units/erh_snr_math.v
 rtl/units/erh_snr_tap.v

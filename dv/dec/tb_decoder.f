@@ -10,7 +10,7 @@ rtl/units/erh_llrbuf_depunct.v
 rtl/units/erh_llrbuf.v
 rtl/units/erh_qpp.v
 rtl/units/erh_qpp_net.v
-rtl/units/erh_siso_maxstar.v
+rtl/units/erh_siso_maxstar_corr.v
 rtl/units/erh_siso_acs.v
 rtl/units/erh_siso_terms.v
 rtl/units/erh_siso_ext.v

@@ -26,7 +26,7 @@ module erh_siso #(
     output reg                       siso_alpha_edge_valid,
     output wire [8*METRIC_WIDTH-1:0] siso_alpha_edge,
     output reg                       siso_beta_edge_valid,
-    output reg  [8*METRIC_WIDTH-1:0] siso_beta_edge
+    output wire [8*METRIC_WIDTH-1:0] siso_beta_edge
 );
 
   localparam W = LLR_WIDTH;
@@ -44,6 +44,19 @@ module erh_siso #(
   localparam [PERIOD_WIDTH-1:0] PERIOD_ONE = 1;
   localparam [PERIOD_WIDTH-1:0] PERIOD_TWO = 2;
   localparam [PERIOD_WIDTH-1:0] PERIOD_THREE = 3;
+
+  // metrics held as candidate and correction, summed where a full value leaves the loop
+  function [8*METRIC_WIDTH-1:0] metric_sum;
+    input [8*METRIC_WIDTH-1:0] metric;
+    input [8*3-1:0] corr;
+    integer state;
+    begin
+      for (state = 0; state < 8; state = state + 1) begin
+        metric_sum[state*METRIC_WIDTH+:METRIC_WIDTH] = metric[state*METRIC_WIDTH+:METRIC_WIDTH]
+            + {{(METRIC_WIDTH - 3) {1'b0}}, corr[state*3+:3]};
+      end
+    end
+  endfunction
 
   // known start or end state: 0 for state 0 and -512 elsewhere
   localparam [MW-1:0] METRIC_UNLIKELY = -512;
@@ -253,7 +266,10 @@ module erh_siso #(
   reg  [        MW-1:0] fwd_g_nab;
   reg  [        MW-1:0] fwd_g_namb;
   reg  [      8*MW-1:0] fwd_alpha;
+  reg  [       8*3-1:0] fwd_alpha_corr;
   wire [      8*MW-1:0] fwd_alpha_next;
+  wire [       8*3-1:0] fwd_alpha_next_corr;
+  wire [      8*MW-1:0] fwd_alpha_full;
   wire [   A_WIDTH-1:0] fwd_d_a;
   wire [   B_WIDTH-1:0] fwd_d_b;
 
@@ -304,25 +320,30 @@ module erh_siso #(
       .BACKWARD    (0)
   ) u_fwd_acs (
       .acs_metric(fwd_alpha),
+      .acs_metric_corr(fwd_alpha_corr),
       .acs_g_a   (fwd_g_a),
       .acs_g_b   (fwd_g_b),
       .acs_g_ab  (fwd_g_ab),
       .acs_g_amb (fwd_g_amb),
       .acs_g_nab (fwd_g_nab),
       .acs_g_namb(fwd_g_namb),
-      .acs_next  (fwd_alpha_next)
+      .acs_next  (fwd_alpha_next),
+      .acs_next_corr(fwd_alpha_next_corr)
   );
 
   // the forward metric register holds the start metrics until its first step
   always @(posedge clk) begin
     if (iter_start) begin
       fwd_alpha <= iter_alpha_init;
+      fwd_alpha_corr <= {8 * 3{1'b0}};
     end else if (fwd_e_valid) begin
       fwd_alpha <= fwd_alpha_next;
+      fwd_alpha_corr <= fwd_alpha_next_corr;
     end
   end
 
-  assign siso_alpha_edge = fwd_alpha;
+  assign fwd_alpha_full  = metric_sum(fwd_alpha, fwd_alpha_corr);
+  assign siso_alpha_edge = fwd_alpha_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,9 +367,13 @@ module erh_siso #(
   reg  [     MW-1:0] warm_g_nab;
   reg  [     MW-1:0] warm_g_namb;
   reg  [   8*MW-1:0] warm_beta;
+  reg  [    8*3-1:0] warm_beta_corr;
   reg  [   8*MW-1:0] warm_handoff;
+  reg  [    8*3-1:0] warm_handoff_corr;
   reg  [   8*MW-1:0] end_beta;
+  reg  [    8*3-1:0] end_beta_corr;
   wire [   8*MW-1:0] warm_beta_next;
+  wire [    8*3-1:0] warm_beta_next_corr;
   wire [A_WIDTH-1:0] warm_d_a;
   wire [B_WIDTH-1:0] warm_d_b;
 
@@ -398,24 +423,29 @@ module erh_siso #(
       .BACKWARD    (1)
   ) u_warm_acs (
       .acs_metric(warm_beta),
+      .acs_metric_corr(warm_beta_corr),
       .acs_g_a   (warm_g_a),
       .acs_g_b   (warm_g_b),
       .acs_g_ab  (warm_g_ab),
       .acs_g_amb (warm_g_amb),
       .acs_g_nab (warm_g_nab),
       .acs_g_namb(warm_g_namb),
-      .acs_next  (warm_beta_next)
+      .acs_next  (warm_beta_next),
+      .acs_next_corr(warm_beta_next_corr)
   );
 
   // a window's result moves to the handoff register in the cycle the next window loads
   always @(posedge clk) begin
     if (warm_d_valid & warm_d_first) begin
       warm_beta <= warm_d_from_end ? end_beta : {8 * MW{1'b0}};
+      warm_beta_corr <= warm_d_from_end ? end_beta_corr : {8 * 3{1'b0}};
     end else if (warm_e_valid) begin
       warm_beta <= warm_beta_next;
+      warm_beta_corr <= warm_beta_next_corr;
     end
     if (warm_e_valid & warm_e_last) begin
       warm_handoff <= warm_beta_next;
+      warm_handoff_corr <= warm_beta_next_corr;
     end
   end
 
@@ -452,7 +482,7 @@ module erh_siso #(
       .ram_rd_data(stack_rd_alpha),
       .ram_wr_en  (fwd_e_valid),
       .ram_wr_addr(stack_wr_addr),
-      .ram_wr_data(fwd_alpha)
+      .ram_wr_data(fwd_alpha_full)
   );
 
   erh_ram_1r1w #(
@@ -477,7 +507,7 @@ module erh_siso #(
   end
 
   always @(posedge clk) begin
-    stack_bypass_alpha <= fwd_alpha;
+    stack_bypass_alpha <= fwd_alpha_full;
     stack_bypass_ab    <= {fwd_e_a, fwd_e_b};
   end
 
@@ -494,6 +524,9 @@ module erh_siso #(
   reg  [ADDR_WIDTH-1:0] back_f_pos;
   reg  [      8*MW-1:0] back_alpha;
   reg  [      8*MW-1:0] back_beta;
+  reg  [       8*3-1:0] back_beta_corr;
+  reg  [      8*MW-1:0] beta_edge;
+  reg  [       8*3-1:0] beta_edge_corr;
   reg  [        MW-1:0] back_g_a;
   reg  [        MW-1:0] back_g_b;
   reg  [        MW-1:0] back_g_ab;
@@ -502,6 +535,7 @@ module erh_siso #(
   reg  [        MW-1:0] back_g_namb;
   reg  [           3:0] tail_step;
   wire [      8*MW-1:0] back_beta_next;
+  wire [       8*3-1:0] back_beta_next_corr;
   wire [      8*MW-1:0] back_e_alpha;
   wire [  AB_WIDTH-1:0] back_e_ab;
   wire [   A_WIDTH-1:0] back_e_a;
@@ -607,22 +641,27 @@ module erh_siso #(
       .BACKWARD    (1)
   ) u_back_acs (
       .acs_metric(back_beta),
+      .acs_metric_corr(back_beta_corr),
       .acs_g_a   (back_g_a),
       .acs_g_b   (back_g_b),
       .acs_g_ab  (back_g_ab),
       .acs_g_amb (back_g_amb),
       .acs_g_nab (back_g_nab),
       .acs_g_namb(back_g_namb),
-      .acs_next  (back_beta_next)
+      .acs_next  (back_beta_next),
+      .acs_next_corr(back_beta_next_corr)
   );
 
   always @(posedge clk) begin
     if (tail_step[0]) begin
       back_beta <= METRIC_KNOWN;
+      back_beta_corr <= {8 * 3{1'b0}};
     end else if (back_e_valid & back_e_first) begin
       back_beta <= back_e_from_end ? end_beta : warm_handoff;
+      back_beta_corr <= back_e_from_end ? end_beta_corr : warm_handoff_corr;
     end else if (back_step) begin
       back_beta <= back_beta_next;
+      back_beta_corr <= back_beta_next_corr;
     end
   end
 
@@ -630,16 +669,21 @@ module erh_siso #(
   always @(posedge clk) begin
     if (iter_start) begin
       end_beta <= iter_beta_init;
+      end_beta_corr <= {8 * 3{1'b0}};
     end else if (tail_step[3]) begin
       end_beta <= back_beta_next;
+      end_beta_corr <= back_beta_next_corr;
     end
   end
 
   always @(posedge clk) begin
     if (back_f_valid & back_f_edge) begin
-      siso_beta_edge <= back_beta_next;
+      beta_edge <= back_beta_next;
+      beta_edge_corr <= back_beta_next_corr;
     end
   end
+
+  assign siso_beta_edge = metric_sum(beta_edge, beta_edge_corr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,6 +706,7 @@ module erh_siso #(
       .ext_last      (back_f_final),
       .ext_alpha     (back_alpha),
       .ext_beta      (back_beta),
+      .ext_beta_corr (back_beta_corr),
       .ext_g_a       (back_g_a),
       .ext_g_b       (back_g_b),
       .ext_g_ab      (back_g_ab),

@@ -3,6 +3,7 @@ module erh_siso_acs #(
     parameter BACKWARD = 0
 ) (
     input  wire [8*METRIC_WIDTH-1:0] acs_metric,
+    input  wire [             8*3-1:0] acs_metric_corr,
     input  wire [  METRIC_WIDTH-1:0] acs_g_a,
     input  wire [  METRIC_WIDTH-1:0] acs_g_b,
     input  wire [  METRIC_WIDTH-1:0] acs_g_ab,
@@ -12,10 +13,15 @@ module erh_siso_acs #(
     input  wire [  METRIC_WIDTH-1:0] acs_g_nab,
     input  wire [  METRIC_WIDTH-1:0] acs_g_namb,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [8*METRIC_WIDTH-1:0] acs_next
+    output wire [8*METRIC_WIDTH-1:0] acs_next,
+    output wire [             8*3-1:0] acs_next_corr
 );
 
   localparam MW = METRIC_WIDTH;
+
+  // A state metric is held as the chosen candidate plus its max-star correction. The
+  // correction is added inside the sums of the next step, so the loop holds one carry
+  // network, the compare, and no add after the table.
 
   // The two branches that meet in a state always differ in both u and c,
   // so their metric difference is one of +-(A + B) or +-(A - B), all precomputed.
@@ -36,46 +42,57 @@ module erh_siso_acs #(
 
       wire [MW-1:0] acs_m0;
       wire [MW-1:0] acs_m1;
+      wire [MW-1:0] acs_corr0;
+      wire [MW-1:0] acs_corr1;
+      wire [MW-1:0] acs_branch0;
+      wire [MW-1:0] acs_branch1;
       wire [MW-1:0] acs_g0;
       wire [MW-1:0] acs_g1;
       wire [MW-1:0] acs_gdiff;
       wire [MW-1:0] acs_cand0;
       wire [MW-1:0] acs_cand1;
       wire [MW-1:0] acs_diff;
+      wire          acs_b_larger;
 
       assign acs_m0 = acs_metric[SOURCE0*MW+:MW];
       assign acs_m1 = acs_metric[SOURCE1*MW+:MW];
+      assign acs_corr0 = {{(MW - 3) {1'b0}}, acs_metric_corr[SOURCE0*3+:3]};
+      assign acs_corr1 = {{(MW - 3) {1'b0}}, acs_metric_corr[SOURCE1*3+:3]};
 
       if (U0 == 0 && PARITY0 == 0) begin : g_00
-        assign acs_g0 = acs_g_ab;
-        assign acs_g1 = {MW{1'b0}};
+        assign acs_branch0 = acs_g_ab;
+        assign acs_branch1 = {MW{1'b0}};
         assign acs_gdiff = acs_g_ab;
       end else if (U0 == 0) begin : g_01
-        assign acs_g0 = acs_g_a;
-        assign acs_g1 = acs_g_b;
+        assign acs_branch0 = acs_g_a;
+        assign acs_branch1 = acs_g_b;
         assign acs_gdiff = acs_g_amb;
       end else if (PARITY0 == 0) begin : g_10
-        assign acs_g0 = acs_g_b;
-        assign acs_g1 = acs_g_a;
+        assign acs_branch0 = acs_g_b;
+        assign acs_branch1 = acs_g_a;
         assign acs_gdiff = acs_g_namb;
       end else begin : g_11
-        assign acs_g0 = {MW{1'b0}};
-        assign acs_g1 = acs_g_ab;
+        assign acs_branch0 = {MW{1'b0}};
+        assign acs_branch1 = acs_g_ab;
         assign acs_gdiff = acs_g_nab;
       end
 
+      // each sum is one expression, so that it is built as one adder tree
+      assign acs_g0 = acs_branch0 + acs_corr0;
+      assign acs_g1 = acs_branch1 + acs_corr1;
       assign acs_cand0 = acs_m0 + acs_g0;
       assign acs_cand1 = acs_m1 + acs_g1;
-      assign acs_diff  = acs_m0 - acs_m1 + acs_gdiff;
+      assign acs_diff = acs_m0 - acs_m1 + acs_gdiff + acs_corr0 - acs_corr1;
 
-      erh_siso_maxstar #(
+      erh_siso_maxstar_corr #(
           .METRIC_WIDTH(MW)
-      ) u_maxstar (
-          .maxstar_a   (acs_cand0),
-          .maxstar_b   (acs_cand1),
-          .maxstar_diff(acs_diff),
-          .maxstar_out (acs_next[state*MW+:MW])
+      ) u_corr (
+          .corr_diff    (acs_diff),
+          .corr_b_larger(acs_b_larger),
+          .corr_value   (acs_next_corr[state*3+:3])
       );
+
+      assign acs_next[state*MW+:MW] = acs_b_larger ? acs_cand1 : acs_cand0;
     end
   endgenerate
 

@@ -10,6 +10,7 @@ module erh_siso_ext #(
     input  wire                      ext_last,
     input  wire [8*METRIC_WIDTH-1:0] ext_alpha,
     input  wire [8*METRIC_WIDTH-1:0] ext_beta,
+    input  wire [             8*3-1:0] ext_beta_corr,
     input  wire [  METRIC_WIDTH-1:0] ext_g_a,
     input  wire [  METRIC_WIDTH-1:0] ext_g_b,
     input  wire [  METRIC_WIDTH-1:0] ext_g_ab,
@@ -25,7 +26,7 @@ module erh_siso_ext #(
   localparam EXT_WIDTH = LLR_WIDTH + 2;
   localparam E_WIDTH = MW + 1;
   localparam PRODUCT_WIDTH = E_WIDTH + 6;
-  localparam STAGES = 6;
+  localparam STAGES = 9;
   localparam signed [PRODUCT_WIDTH-5:0] EXT_MAX = (1 <<< (EXT_WIDTH - 1)) - 1;
   localparam signed [PRODUCT_WIDTH-5:0] EXT_MIN = -EXT_MAX;
 
@@ -50,10 +51,7 @@ module erh_siso_ext #(
 
   // transition sums, index 2 * state + u
   reg [MW-1:0] ext_t_s1 [0:15];
-  reg [MW-1:0] ext_a_s1;
-  reg [MW-1:0] ext_a_s2;
-  reg [MW-1:0] ext_a_s3;
-  reg [MW-1:0] ext_a_s4;
+  reg [MW-1:0] ext_a_pipe[1:7];
 
   genvar state;
   genvar input_bit;
@@ -76,106 +74,93 @@ module erh_siso_ext #(
         end
 
         always @(posedge clk) begin
-          ext_t_s1[2*state+input_bit] <= ext_alpha[state*MW+:MW] + ext_g + ext_beta[NEXT*MW+:MW];
+          ext_t_s1[2*state+input_bit] <= ext_alpha[state*MW+:MW] + ext_g + ext_beta[NEXT*MW+:MW]
+              + {{(MW - 3) {1'b0}}, ext_beta_corr[NEXT*3+:3]};
         end
       end
     end
   endgenerate
 
+  integer index;
   always @(posedge clk) begin
-    ext_a_s1 <= ext_g_a;
-    ext_a_s2 <= ext_a_s1;
-    ext_a_s3 <= ext_a_s2;
-    ext_a_s4 <= ext_a_s3;
+    ext_a_pipe[1] <= ext_g_a;
+    for (index = 2; index <= 7; index = index + 1) begin
+      ext_a_pipe[index] <= ext_a_pipe[index-1];
+    end
   end
 
-  // maxstar tree, one level per stage
-  reg  [MW-1:0] ext_level1_s2[0:7];
-  reg  [MW-1:0] ext_level2_s3[0:3];
-  reg  [MW-1:0] ext_m_s4     [0:1];
+  // maxstar tree, each level in two stages: compare and table, then select and correct
+  // Nodes 0 to 7 are level 1, 8 to 11 level 2, 12 and 13 level 3, and within a level the
+  // nodes of u = 0 come first.
+  reg  [MW-1:0] ext_node_q     [0:13];
+  reg  [MW-1:0] ext_left_q     [0:13];
+  reg  [MW-1:0] ext_right_q    [0:13];
+  reg           ext_b_larger_q [0:13];
+  reg  [   2:0] ext_corr_q     [0:13];
 
-  wire [MW-1:0] ext_level1   [0:7];
-  wire [MW-1:0] ext_level2   [0:3];
-  wire [MW-1:0] ext_level3   [0:1];
+  wire [MW-1:0] ext_left       [0:13];
+  wire [MW-1:0] ext_right      [0:13];
+  wire          ext_b_larger   [0:13];
+  wire [   2:0] ext_corr       [0:13];
 
   genvar node;
   generate
-    for (input_bit = 0; input_bit < 2; input_bit = input_bit + 1) begin : g_tree
-      for (node = 0; node < 4; node = node + 1) begin : g_level1
-        wire [MW-1:0] ext_left;
-        wire [MW-1:0] ext_right;
-        assign ext_left  = ext_t_s1[2*(2*node)+input_bit];
-        assign ext_right = ext_t_s1[2*(2*node+1)+input_bit];
-        erh_siso_maxstar #(
-            .METRIC_WIDTH(MW)
-        ) u_maxstar (
-            .maxstar_a   (ext_left),
-            .maxstar_b   (ext_right),
-            .maxstar_diff(ext_left - ext_right),
-            .maxstar_out (ext_level1[4*input_bit+node])
-        );
+    for (node = 0; node < 14; node = node + 1) begin : g_node
+      localparam LEVEL = (node < 8) ? 1 : ((node < 12) ? 2 : 3);
+      localparam FIRST = (LEVEL == 1) ? 0 : ((LEVEL == 2) ? 8 : 12);
+      localparam COUNT = (LEVEL == 1) ? 4 : ((LEVEL == 2) ? 2 : 1);
+      localparam INPUT_BIT = (node - FIRST) / COUNT;
+      localparam PLACE = (node - FIRST) % COUNT;
+
+      if (LEVEL == 1) begin : g_leaf
+        assign ext_left[node]  = ext_t_s1[2*(2*PLACE)+INPUT_BIT];
+        assign ext_right[node] = ext_t_s1[2*(2*PLACE+1)+INPUT_BIT];
+      end else begin : g_inner
+        localparam BELOW = (LEVEL == 2) ? 0 : 8;
+        localparam BELOW_COUNT = 2 * COUNT;
+        assign ext_left[node]  = ext_node_q[BELOW+INPUT_BIT*BELOW_COUNT+2*PLACE];
+        assign ext_right[node] = ext_node_q[BELOW+INPUT_BIT*BELOW_COUNT+2*PLACE+1];
       end
-      for (node = 0; node < 2; node = node + 1) begin : g_level2
-        wire [MW-1:0] ext_left;
-        wire [MW-1:0] ext_right;
-        assign ext_left  = ext_level1_s2[4*input_bit+2*node];
-        assign ext_right = ext_level1_s2[4*input_bit+2*node+1];
-        erh_siso_maxstar #(
-            .METRIC_WIDTH(MW)
-        ) u_maxstar (
-            .maxstar_a   (ext_left),
-            .maxstar_b   (ext_right),
-            .maxstar_diff(ext_left - ext_right),
-            .maxstar_out (ext_level2[2*input_bit+node])
-        );
-      end
-      wire [MW-1:0] ext_top_left;
-      wire [MW-1:0] ext_top_right;
-      assign ext_top_left  = ext_level2_s3[2*input_bit];
-      assign ext_top_right = ext_level2_s3[2*input_bit+1];
-      erh_siso_maxstar #(
+
+      erh_siso_maxstar_corr #(
           .METRIC_WIDTH(MW)
-      ) u_maxstar_top (
-          .maxstar_a   (ext_top_left),
-          .maxstar_b   (ext_top_right),
-          .maxstar_diff(ext_top_left - ext_top_right),
-          .maxstar_out (ext_level3[input_bit])
+      ) u_corr (
+          .corr_diff    (ext_left[node] - ext_right[node]),
+          .corr_b_larger(ext_b_larger[node]),
+          .corr_value   (ext_corr[node])
       );
+
+      always @(posedge clk) begin
+        ext_left_q[node]     <= ext_left[node];
+        ext_right_q[node]    <= ext_right[node];
+        ext_b_larger_q[node] <= ext_b_larger[node];
+        ext_corr_q[node]     <= ext_corr[node];
+        ext_node_q[node]     <= (ext_b_larger_q[node] ? ext_right_q[node] : ext_left_q[node])
+                              + {{(MW - 3) {1'b0}}, ext_corr_q[node]};
+      end
     end
   endgenerate
-
-  integer index;
-  always @(posedge clk) begin
-    for (index = 0; index < 8; index = index + 1) begin
-      ext_level1_s2[index] <= ext_level1[index];
-    end
-    for (index = 0; index < 4; index = index + 1) begin
-      ext_level2_s3[index] <= ext_level2[index];
-    end
-    ext_m_s4[0] <= ext_level3[0];
-    ext_m_s4[1] <= ext_level3[1];
-  end
 
   // llr, extrinsic and hard decision
   wire [           MW-1:0] ext_llr;
   wire [      E_WIDTH-1:0] ext_e;
-  reg  [      E_WIDTH-1:0] ext_e_s5;
-  reg                      ext_hd_s5;
-  reg  [PRODUCT_WIDTH-1:0] ext_product_s6;
-  reg                      ext_hd_s6;
+  reg  [      E_WIDTH-1:0] ext_e_s8;
+  reg                      ext_hd_s8;
+  reg  [PRODUCT_WIDTH-1:0] ext_product_s9;
+  reg                      ext_hd_s9;
 
-  assign ext_llr = ext_m_s4[0] - ext_m_s4[1];
-  assign ext_e   = {ext_llr[MW-1], ext_llr} - {ext_a_s4[MW-1], ext_a_s4};
+  assign ext_llr = ext_node_q[12] - ext_node_q[13];
+  assign ext_e   = {ext_llr[MW-1], ext_llr} - {ext_a_pipe[7][MW-1], ext_a_pipe[7]};
 
   always @(posedge clk) begin
-    ext_e_s5  <= ext_e;
-    ext_hd_s5 <= ext_llr[MW-1];
+    ext_e_s8  <= ext_e;
+    ext_hd_s8 <= ext_llr[MW-1];
   end
 
   // scaling by sixteenths
   always @(posedge clk) begin
-    ext_product_s6 <= $signed(ext_e_s5) * $signed({1'b0, ext_scale});
-    ext_hd_s6 <= ext_hd_s5;
+    ext_product_s9 <= $signed(ext_e_s8) * $signed({1'b0, ext_scale});
+    ext_hd_s9 <= ext_hd_s8;
   end
 
   // round half up, then saturate
@@ -185,7 +170,7 @@ module erh_siso_ext #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [PRODUCT_WIDTH-5:0] ext_rounded;
 
-  assign ext_rounded_full = $signed(ext_product_s6) + $signed({{(PRODUCT_WIDTH - 4) {1'b0}}, 4'd8});
+  assign ext_rounded_full = $signed(ext_product_s9) + $signed({{(PRODUCT_WIDTH - 4) {1'b0}}, 4'd8});
   assign ext_rounded = ext_rounded_full[PRODUCT_WIDTH-1:4];
 
   always @(posedge clk or negedge rst_n) begin
@@ -200,7 +185,7 @@ module erh_siso_ext #(
 
   always @(posedge clk) begin
     siso_out_addr <= ext_addr_pipe[ADDR_WIDTH*(STAGES-1)+:ADDR_WIDTH];
-    siso_out_hd   <= ext_hd_s6;
+    siso_out_hd   <= ext_hd_s9;
     if (ext_rounded > EXT_MAX) begin
       siso_out_ext <= EXT_MAX[EXT_WIDTH-1:0];
     end else if (ext_rounded < EXT_MIN) begin

@@ -4,7 +4,7 @@ rtl/common/erh_clkgate.v
 rtl/macros/fakeregfile_128x64.v
 rtl/units/erh_qpp.v
 rtl/units/erh_qpp_net.v
-rtl/units/erh_siso_maxstar.v
+rtl/units/erh_siso_maxstar_corr.v
 rtl/units/erh_siso_acs.v
 rtl/units/erh_siso_terms.v
 rtl/units/erh_siso_ext.v

@@ -1,6 +1,6 @@
 +incdir+rtl/include
 rtl/common/erh_ram_1r1w.v
-rtl/units/erh_siso_maxstar.v
+rtl/units/erh_siso_maxstar_corr.v
 rtl/units/erh_siso_acs.v
 rtl/units/erh_siso_terms.v
 rtl/units/erh_siso_ext.v

@@ -1,0 +1,38 @@
+module erh_siso_maxstar_corr #(
+    parameter METRIC_WIDTH = 14
+) (
+    input  wire [METRIC_WIDTH-1:0] corr_diff,
+    output wire                    corr_b_larger,
+    output reg  [             2:0] corr_value
+);
+
+  // corr_diff is a - b. Metrics wrap, so only the sign of the difference is used.
+  wire [METRIC_WIDTH-2:0] corr_folded;
+  wire                    corr_far;
+  wire [             5:0] corr_magnitude;
+
+  assign corr_b_larger = corr_diff[METRIC_WIDTH-1];
+
+  // |d| = d or ~d + 1, the increment is folded into the small table input
+  assign corr_folded = corr_b_larger ? ~corr_diff[METRIC_WIDTH-2:0] : corr_diff[METRIC_WIDTH-2:0];
+  assign corr_far = |corr_folded[METRIC_WIDTH-2:5];
+  assign corr_magnitude = {1'b0, corr_folded[4:0]} + {5'd0, corr_b_larger};
+
+  // correction table indexed by floor(|d| / 4)
+  always @(*) begin
+    if (corr_far) begin
+      corr_value = 3'd0;
+    end else if (corr_magnitude < 6'd4) begin
+      corr_value = 3'd5;
+    end else if (corr_magnitude < 6'd8) begin
+      corr_value = 3'd3;
+    end else if (corr_magnitude < 6'd12) begin
+      corr_value = 3'd2;
+    end else if (corr_magnitude < 6'd20) begin
+      corr_value = 3'd1;
+    end else begin
+      corr_value = 3'd0;
+    end
+  end
+
+endmodule

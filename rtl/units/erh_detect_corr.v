@@ -127,39 +127,37 @@ module erh_detect_corr (
         assign term_i[sym] = (bit_i ? -y_i : y_i) + (bit_q ? -y_q : y_q);
         assign term_q[sym] = (bit_i ? -y_q : y_q) - (bit_q ? -y_i : y_i);
       end
+      // after the load the segments move down one group per clock, so the slots read fixed places;
+      // the zeros shifted in stand for the missing pair of the last segment
+      wire [SEG_WIDTH-1:0] shift_i;
+      wire [SEG_WIDTH-1:0] shift_q;
+      if (seg + 4 < SEGMENTS) begin : g_shift
+        assign shift_i = det_corr_y_i_s1[(seg+4)*SEG_WIDTH+:SEG_WIDTH];
+        assign shift_q = det_corr_y_q_s1[(seg+4)*SEG_WIDTH+:SEG_WIDTH];
+      end else begin : g_fill
+        assign shift_i = {SEG_WIDTH{1'b0}};
+        assign shift_q = {SEG_WIDTH{1'b0}};
+      end
+
       always @(posedge clk) begin
         if (det_corr_stage[1]) begin
           det_corr_y_i_s1[seg*SEG_WIDTH+:SEG_WIDTH] <= term_i[0] + term_i[1] + term_i[2] + term_i[3];
           det_corr_y_q_s1[seg*SEG_WIDTH+:SEG_WIDTH] <= term_q[0] + term_q[1] + term_q[2] + term_q[3];
+        end else if (det_corr_stage[2] | det_corr_stage[3] | det_corr_stage[4]) begin
+          det_corr_y_i_s1[seg*SEG_WIDTH+:SEG_WIDTH] <= shift_i;
+          det_corr_y_q_s1[seg*SEG_WIDTH+:SEG_WIDTH] <= shift_q;
         end
       end
     end
   endgenerate
 
   // differential products, four segment pairs per clock
-  reg [1:0] det_corr_group;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) det_corr_group <= 2'd0;
-    else if (det_corr_stage[1]) det_corr_group <= 2'd0;
-    else if (det_corr_stage[2] | det_corr_stage[3] | det_corr_stage[4])
-      det_corr_group <= det_corr_group + 2'd1;
-  end
-
   reg signed [PAIR_WIDTH-1:0] det_corr_pair_re_s3[0:3];
   reg signed [PAIR_WIDTH-1:0] det_corr_pair_im_s3[0:3];
-
-  // segments moved down by one, so a slot reads both members of its pair at one index
-  // the top word is zero because the last slot of the last group has no pair
-  wire [SEGMENTS*SEG_WIDTH-1:0] det_corr_next_i_s1;
-  wire [SEGMENTS*SEG_WIDTH-1:0] det_corr_next_q_s1;
-
-  assign det_corr_next_i_s1 = {{SEG_WIDTH{1'b0}}, det_corr_y_i_s1[SEGMENTS*SEG_WIDTH-1:SEG_WIDTH]};
-  assign det_corr_next_q_s1 = {{SEG_WIDTH{1'b0}}, det_corr_y_q_s1[SEGMENTS*SEG_WIDTH-1:SEG_WIDTH]};
 
   genvar slot;
   generate
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_slot
-      wire [3:0] index;
       wire signed [SEG_WIDTH-1:0] a_i;
       wire signed [SEG_WIDTH-1:0] a_q;
       wire signed [SEG_WIDTH-1:0] b_i;
@@ -169,12 +167,11 @@ module erh_detect_corr (
       reg signed [PROD_WIDTH-1:0] prod_qi_s2;
       reg signed [PROD_WIDTH-1:0] prod_iq_s2;
 
-      assign index = {det_corr_group, slot[1:0]};
-
-      assign a_i   = det_corr_next_i_s1[index*SEG_WIDTH+:SEG_WIDTH];
-      assign a_q   = det_corr_next_q_s1[index*SEG_WIDTH+:SEG_WIDTH];
-      assign b_i   = det_corr_y_i_s1[index*SEG_WIDTH+:SEG_WIDTH];
-      assign b_q   = det_corr_y_q_s1[index*SEG_WIDTH+:SEG_WIDTH];
+      // a slot pairs a segment with the one after it
+      assign a_i = det_corr_y_i_s1[(slot+1)*SEG_WIDTH+:SEG_WIDTH];
+      assign a_q = det_corr_y_q_s1[(slot+1)*SEG_WIDTH+:SEG_WIDTH];
+      assign b_i = det_corr_y_i_s1[slot*SEG_WIDTH+:SEG_WIDTH];
+      assign b_q = det_corr_y_q_s1[slot*SEG_WIDTH+:SEG_WIDTH];
 
       always @(posedge clk) begin
         prod_ii_s2 <= a_i * b_i;

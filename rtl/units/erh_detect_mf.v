@@ -29,15 +29,17 @@ module erh_detect_mf (
   localparam SHIFT = 9;
   localparam OUT_MAX = (1 << (ERH_MF_WIDTH - 1)) - 1;
   localparam LANES = 4;
+  localparam VIEW = 4 * LANES;
 
-  reg [TAPS*SW-1:0] det_mf_line_i;
-  reg [TAPS*SW-1:0] det_mf_line_q;
+  // the newest sample is folded as it comes in, so the line holds one tap fewer
+  reg [(TAPS-1)*SW-1:0] det_mf_line_i;
+  reg [(TAPS-1)*SW-1:0] det_mf_line_q;
   reg [CENTRE:0] det_mf_line_last;
   reg [31:0] det_mf_newest_time;
   reg [3:0] det_mf_fill;
   reg det_mf_primed_s1;
   reg [6:1] det_mf_stage;
-  reg [1:0] det_mf_group;
+  reg [VIEW*CW-1:0] det_mf_view_coeff;
 
   reg signed [PROD_WIDTH-1:0] det_mf_prod_i_s2[0:LANES-1];
   reg signed [PROD_WIDTH-1:0] det_mf_prod_q_s2[0:LANES-1];
@@ -47,18 +49,49 @@ module erh_detect_mf (
   reg [31:0] det_mf_time_s6;
   reg det_mf_last_s6;
 
+  // folded taps of the four groups, loaded with each sample and moved down one group per clock,
+  // so that every lane multiplies from a fixed place
+  wire [TAPS*SW-1:0] det_mf_next_i = {det_mf_line_i, ing_i};
+  wire [TAPS*SW-1:0] det_mf_next_q = {det_mf_line_q, ing_q};
+  wire [VIEW*PRE_WIDTH-1:0] det_mf_fold_i;
+  wire [VIEW*PRE_WIDTH-1:0] det_mf_fold_q;
+  reg [VIEW*PRE_WIDTH-1:0] det_mf_view_i;
+  reg [VIEW*PRE_WIDTH-1:0] det_mf_view_q;
+
+  genvar fold;
+  generate
+    for (fold = 0; fold < VIEW; fold = fold + 1) begin : g_fold
+      if (fold < CENTRE) begin : g_pair
+        wire signed [SW-1:0] near_i = det_mf_next_i[fold*SW+:SW];
+        wire signed [SW-1:0] near_q = det_mf_next_q[fold*SW+:SW];
+        wire signed [SW-1:0] far_i = det_mf_next_i[(TAPS-1-fold)*SW+:SW];
+        wire signed [SW-1:0] far_q = det_mf_next_q[(TAPS-1-fold)*SW+:SW];
+        assign det_mf_fold_i[fold*PRE_WIDTH+:PRE_WIDTH] = {near_i[SW-1], near_i} + {far_i[SW-1], far_i};
+        assign det_mf_fold_q[fold*PRE_WIDTH+:PRE_WIDTH] = {near_q[SW-1], near_q} + {far_q[SW-1], far_q};
+      end else if (fold == CENTRE) begin : g_centre
+        wire signed [SW-1:0] near_i = det_mf_next_i[fold*SW+:SW];
+        wire signed [SW-1:0] near_q = det_mf_next_q[fold*SW+:SW];
+        assign det_mf_fold_i[fold*PRE_WIDTH+:PRE_WIDTH] = {near_i[SW-1], near_i};
+        assign det_mf_fold_q[fold*PRE_WIDTH+:PRE_WIDTH] = {near_q[SW-1], near_q};
+      end else begin : g_none
+        assign det_mf_fold_i[fold*PRE_WIDTH+:PRE_WIDTH] = {PRE_WIDTH{1'b0}};
+        assign det_mf_fold_q[fold*PRE_WIDTH+:PRE_WIDTH] = {PRE_WIDTH{1'b0}};
+      end
+    end
+  endgenerate
+
   // delay line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_mf_line_i <= {TAPS * SW{1'b0}};
-      det_mf_line_q <= {TAPS * SW{1'b0}};
+      det_mf_line_i <= {(TAPS - 1) * SW{1'b0}};
+      det_mf_line_q <= {(TAPS - 1) * SW{1'b0}};
       det_mf_line_last <= {(CENTRE + 1) {1'b0}};
       det_mf_newest_time <= 32'd0;
       det_mf_fill <= 4'd0;
       det_mf_primed_s1 <= 1'b0;
     end else if (ing_valid) begin
-      det_mf_line_i <= {det_mf_line_i[(TAPS-1)*SW-1:0], ing_i};
-      det_mf_line_q <= {det_mf_line_q[(TAPS-1)*SW-1:0], ing_q};
+      det_mf_line_i <= det_mf_next_i[(TAPS-1)*SW-1:0];
+      det_mf_line_q <= det_mf_next_q[(TAPS-1)*SW-1:0];
       det_mf_line_last <= {det_mf_line_last[CENTRE-1:0], ing_last};
       det_mf_newest_time <= ing_time;
       det_mf_primed_s1 <= ({28'd0, det_mf_fill} == CENTRE);
@@ -66,16 +99,32 @@ module erh_detect_mf (
     end
   end
 
-  // phase sequence
+  // folded view
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_view_i <= {VIEW * PRE_WIDTH{1'b0}};
+      det_mf_view_q <= {VIEW * PRE_WIDTH{1'b0}};
+    end else if (ing_valid) begin
+      det_mf_view_i <= det_mf_fold_i;
+      det_mf_view_q <= det_mf_fold_q;
+    end else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3]) begin
+      det_mf_view_i <= {{LANES * PRE_WIDTH{1'b0}}, det_mf_view_i[VIEW*PRE_WIDTH-1:LANES*PRE_WIDTH]};
+      det_mf_view_q <= {{LANES * PRE_WIDTH{1'b0}}, det_mf_view_q[VIEW*PRE_WIDTH-1:LANES*PRE_WIDTH]};
+    end
+  end
+
+  // phase sequence, with the coefficients of each group moving down beside the folded taps
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_mf_stage <= 6'd0;
-      det_mf_group <= 2'd0;
+      det_mf_view_coeff <= {VIEW * CW{1'b0}};
     end else begin
       det_mf_stage <= {det_mf_stage[5:1], ing_valid};
-      if (ing_valid) det_mf_group <= 2'd0;
-      else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3])
-        det_mf_group <= det_mf_group + 2'd1;
+      if (ing_valid) begin
+        det_mf_view_coeff <= ERH_RRC_COEFF[VIEW*CW-1:0];
+      end else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3]) begin
+        det_mf_view_coeff <= {{LANES * CW{1'b0}}, det_mf_view_coeff[VIEW*CW-1:LANES*CW]};
+      end
     end
   end
 
@@ -83,33 +132,9 @@ module erh_detect_mf (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg [4:0] tap;
-      reg signed [SW-1:0] near_i;
-      reg signed [SW-1:0] near_q;
-      reg signed [SW-1:0] far_i;
-      reg signed [SW-1:0] far_q;
-      reg signed [PRE_WIDTH-1:0] pre_i;
-      reg signed [PRE_WIDTH-1:0] pre_q;
-      reg signed [CW-1:0] coeff;
-
-      always @* begin
-        tap = {1'b0, det_mf_group, 2'b00} + lane[4:0];
-        near_i = det_mf_line_i[tap*SW+:SW];
-        near_q = det_mf_line_q[tap*SW+:SW];
-        far_i = det_mf_line_i[(TAPS-1-tap)*SW+:SW];
-        far_q = det_mf_line_q[(TAPS-1-tap)*SW+:SW];
-        coeff = ERH_RRC_COEFF[tap*CW+:CW];
-        if (tap == CENTRE) begin
-          pre_i = {near_i[SW-1], near_i};
-          pre_q = {near_q[SW-1], near_q};
-        end else if (tap < CENTRE) begin
-          pre_i = {near_i[SW-1], near_i} + {far_i[SW-1], far_i};
-          pre_q = {near_q[SW-1], near_q} + {far_q[SW-1], far_q};
-        end else begin
-          pre_i = {PRE_WIDTH{1'b0}};
-          pre_q = {PRE_WIDTH{1'b0}};
-        end
-      end
+      wire signed [PRE_WIDTH-1:0] pre_i = det_mf_view_i[lane*PRE_WIDTH+:PRE_WIDTH];
+      wire signed [PRE_WIDTH-1:0] pre_q = det_mf_view_q[lane*PRE_WIDTH+:PRE_WIDTH];
+      wire signed [CW-1:0] coeff = det_mf_view_coeff[lane*CW+:CW];
 
       always @(posedge clk) begin
         det_mf_prod_i_s2[lane] <= pre_i * coeff;

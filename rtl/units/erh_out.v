@@ -211,9 +211,10 @@ module erh_out #(
   reg [5:0] funnel_count;
   reg [15:0] beat_count;
   reg [15:0] beat_total;
+  reg [WORD_BITS-1:0] word_mask;
   wire [6:0] word_size = data_last_word ? lane_tail_bits : 7'd64;
-  wire [WORD_BITS-1:0] word_mask = (word_size == 7'd64) ? {WORD_BITS{1'b1}} :
-      ~({WORD_BITS{1'b1}} << word_size[5:0]);
+  wire [WORD_BITS-1:0] tail_mask = (lane_tail_bits == 7'd64) ? {WORD_BITS{1'b1}} :
+      ~({WORD_BITS{1'b1}} << lane_tail_bits[5:0]);
   wire [2*WORD_BITS-1:0] funnel_joined = {{WORD_BITS{1'b0}}, funnel_bits} |
       ({{WORD_BITS{1'b0}}, word_raw & word_mask} << funnel_count);
   wire [6:0] funnel_fill = {1'b0, funnel_count} + word_size;
@@ -231,6 +232,8 @@ module erh_out #(
 
   reg                          crc_valid_s1;
   reg  [        WORD_BITS-1:0] crc_data_s1;
+  reg                          crc_valid_s2;
+  reg  [                 23:0] crc_fold_s2;
   reg  [                 23:0] crc;
   reg  [                  2:0] out_state;
   reg  [    ERH_REC_WIDTH-1:0] record;
@@ -376,7 +379,7 @@ module erh_out #(
           end
         end
         OUT_CHECK: begin
-          // the last beat takes two more clocks to reach the crc register
+          // the last beat takes three more clocks to reach the crc register
           if (~read_active & ~data_valid) begin
             if (check_drain != 2'd0) begin
               check_drain <= check_drain - 2'd1;
@@ -415,21 +418,28 @@ module erh_out #(
   end
 
   // crc over the whole block
-
+  // The fold is linear, so the part of each word is formed a clock ahead and the loop
+  // only folds the register itself.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_valid_s1 <= 1'b0;
       crc_data_s1 <= {WORD_BITS{1'b0}};
+      crc_valid_s2 <= 1'b0;
+      crc_fold_s2 <= 24'd0;
       crc <= ERH_CRC_INIT;
     end else begin
       crc_valid_s1 <= beat_out & read_for_crc;
       if (beat_out & read_for_crc) begin
         crc_data_s1 <= beat_data;
       end
+      crc_valid_s2 <= crc_valid_s1;
+      if (crc_valid_s1) begin
+        crc_fold_s2 <= crc_update(24'd0, crc_data_s1);
+      end
       if (start_pass & (out_state == OUT_WAIT_BLOCK)) begin
         crc <= ERH_CRC_INIT;
-      end else if (crc_valid_s1) begin
-        crc <= crc_update(crc, crc_data_s1);
+      end else if (crc_valid_s2) begin
+        crc <= crc_update(crc, {WORD_BITS{1'b0}}) ^ crc_fold_s2;
       end
     end
   end
@@ -447,6 +457,7 @@ module erh_out #(
       read_word <= {WORD_ADDR_WIDTH{1'b0}};
       data_valid <= 1'b0;
       data_last_word <= 1'b0;
+      word_mask <= {WORD_BITS{1'b1}};
       funnel_bits <= {WORD_BITS{1'b0}};
       funnel_count <= 6'd0;
       beat_count <= 16'd0;
@@ -454,6 +465,7 @@ module erh_out #(
       data_valid <= read_issue;
       if (read_issue) begin
         data_last_word <= read_lane_end;
+        word_mask <= read_lane_end ? tail_mask : {WORD_BITS{1'b1}};
         if (read_lane_end) begin
           read_word <= {WORD_ADDR_WIDTH{1'b0}};
           read_lane <= read_lane + 1'b1;

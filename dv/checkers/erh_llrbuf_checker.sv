@@ -16,6 +16,7 @@ module erh_llrbuf_checker (
     input logic [ 5:0] llr_bank_state,
     input logic        dep_wr_valid,
     input logic [ 1:0] dep_wr_bank,
+    input logic [ 2:0] dep_wr_bank_hit,
     input logic        dep_tail_valid,
     input logic [ 1:0] dep_tail_bank,
     input logic        dep_done_valid,
@@ -127,6 +128,12 @@ module erh_llrbuf_checker (
       llr_bank_state, dep_wr_bank
   ) == FILLING)
   else $error("llrbuf: position written to a bank that is not FILLING");
+
+  // the decoded write bank that steers the memory addresses
+  llrbuf_write_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dep_wr_bank_hit == ({3{dep_wr_valid}} & (3'd1 << dep_wr_bank)))
+  else $error("llrbuf: the decoded write bank differs from the write bank");
 
   llrbuf_tail_owner :
   assert property (@(posedge clk) disable iff (!rst_n) dep_tail_valid |-> state_of(
@@ -282,6 +289,7 @@ bind erh_llrbuf erh_llrbuf_checker u_llrbuf_checker (
     .llr_bank_state   (llr_bank_state),
     .dep_wr_valid     (dep_wr_valid),
     .dep_wr_bank      (dep_wr_bank),
+    .dep_wr_bank_hit  (dep_wr_bank_hit),
     .dep_tail_valid   (dep_tail_valid),
     .dep_tail_bank    (dep_tail_bank),
     .dep_done_valid   (dep_done_valid),

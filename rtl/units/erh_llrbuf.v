@@ -46,8 +46,12 @@ module erh_llrbuf #(
   localparam LANE_WIDTH = $clog2(ENGINES);
 
   // depuncturer
+  /* verilator lint_off UNUSEDSIGNAL */
+  // observed by the bound checker only, the memories take the decoded bank
   wire                  dep_wr_valid;
   wire [           1:0] dep_wr_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           2:0] dep_wr_bank_hit;
   wire [LANE_WIDTH-1:0] dep_wr_lane;
   wire [ADDR_WIDTH-1:0] dep_wr_addr;
   wire [         W-1:0] dep_wr_sys;
@@ -84,6 +88,7 @@ module erh_llrbuf #(
       .demap_desc       (demap_desc),
       .dep_wr_valid     (dep_wr_valid),
       .dep_wr_bank      (dep_wr_bank),
+      .dep_wr_bank_hit  (dep_wr_bank_hit),
       .dep_wr_lane      (dep_wr_lane),
       .dep_wr_addr      (dep_wr_addr),
       .dep_wr_sys       (dep_wr_sys),
@@ -311,7 +316,7 @@ module erh_llrbuf #(
       wire [ADDR_WIDTH-1:0] llr_par_addr;
 
       assign llr_bank_read  = (iter_rd_bank == bank) & (llr_state[bank] == ERH_BANK_DECODING);
-      assign llr_bank_write = dep_wr_valid & (dep_wr_bank == bank);
+      assign llr_bank_write = dep_wr_bank_hit[bank];
       assign llr_sys_addr   = llr_bank_write ? dep_wr_addr : iter_rd_sys_addr;
       assign llr_par_addr   = llr_bank_write ? dep_wr_addr : iter_rd_par_addr;
 

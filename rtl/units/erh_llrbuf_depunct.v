@@ -16,6 +16,7 @@ module erh_llrbuf_depunct #(
     input  wire [           65:0] demap_desc,
     output reg                    dep_wr_valid,
     output reg  [            1:0] dep_wr_bank,
+    output reg  [            2:0] dep_wr_bank_hit,
     output reg  [ LANE_WIDTH-1:0] dep_wr_lane,
     output reg  [ ADDR_WIDTH-1:0] dep_wr_addr,
     output reg  [  LLR_WIDTH-1:0] dep_wr_sys,
@@ -229,10 +230,23 @@ module erh_llrbuf_depunct #(
   end
 
   // position and tail writes
+  // the bank of a write is also given decoded, because it steers the addresses of a whole bank
+  wire [2:0] dep_wr_bank_next;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 3; bank = bank + 1) begin : g_bank_hit
+      localparam [1:0] HIT_BANK = bank;
+      assign dep_wr_bank_next[bank] = dep_take & (dep_region == REGION_POSITIONS) & dep_position_done
+                                    & (dep_bank == HIT_BANK);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dep_wr_valid <= 1'b0;
       dep_wr_bank <= 2'd0;
+      dep_wr_bank_hit <= 3'd0;
       dep_wr_lane <= {LANE_WIDTH{1'b0}};
       dep_wr_addr <= {ADDR_WIDTH{1'b0}};
       dep_wr_sys <= {W{1'b0}};
@@ -243,6 +257,7 @@ module erh_llrbuf_depunct #(
       dep_tail_llr <= {W{1'b0}};
     end else begin
       dep_wr_valid   <= dep_take & (dep_region == REGION_POSITIONS) & dep_position_done;
+      dep_wr_bank_hit <= dep_wr_bank_next;
       dep_tail_valid <= dep_take & (dep_region == REGION_TAIL);
       if (dep_take) begin
         dep_wr_bank <= dep_bank;

@@ -423,27 +423,32 @@ module erh_plan_axil #(
   end
 
   // counters, in register order from CNT_OVERRUN
+  // Events are registered before they count, so that the outcome decode does not sit in
+  // front of the 32-bit increments. A count shows one clock after its event.
+  reg [COUNTERS-1:0] counter_event;
   reg [COUNTERS-1:0] counter_inc;
 
   always @(*) begin
-    counter_inc = {COUNTERS{1'b0}};
-    counter_inc[0] = ing_overrun_inc;
-    counter_inc[1] = ing_saturation_inc;
-    counter_inc[2] = det_detected_inc;
-    counter_inc[3] = out_done_valid & (out_done_outcome == ERH_OUTCOME_NOT_DETECTED);
-    counter_inc[4] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DECODED);
-    counter_inc[5] = out_done_valid & (out_done_outcome == ERH_OUTCOME_CRC_FAILED);
-    counter_inc[6] = out_done_valid & (out_done_outcome == ERH_OUTCOME_TRUNCATED);
-    counter_inc[7] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DROPPED);
-    counter_inc[8] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
+    counter_event = {COUNTERS{1'b0}};
+    counter_event[0] = ing_overrun_inc;
+    counter_event[1] = ing_saturation_inc;
+    counter_event[2] = det_detected_inc;
+    counter_event[3] = out_done_valid & (out_done_outcome == ERH_OUTCOME_NOT_DETECTED);
+    counter_event[4] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DECODED);
+    counter_event[5] = out_done_valid & (out_done_outcome == ERH_OUTCOME_CRC_FAILED);
+    counter_event[6] = out_done_valid & (out_done_outcome == ERH_OUTCOME_TRUNCATED);
+    counter_event[7] = out_done_valid & (out_done_outcome == ERH_OUTCOME_DROPPED);
+    counter_event[8] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counter_inc <= {COUNTERS{1'b0}};
       for (i = 0; i < COUNTERS; i = i + 1) begin
         counter[i] <= 32'd0;
       end
     end else begin
+      counter_inc <= counter_event;
       for (i = 0; i < COUNTERS; i = i + 1) begin
         if (write_reg & write_counter & (write_counter_word == i[3:0])) begin
           counter[i] <= {31'd0, counter_inc[i]};

@@ -5,32 +5,61 @@ module erh_siso #(
     parameter LEN_WIDTH = $clog2(LANE_MAX + 1),
     parameter METRIC_WIDTH = LLR_WIDTH + 8
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      iter_start,
-    input  wire [     LEN_WIDTH-1:0] iter_length,
-    input  wire [8*METRIC_WIDTH-1:0] iter_alpha_init,
-    input  wire [8*METRIC_WIDTH-1:0] iter_beta_init,
-    input  wire                      iter_tail_enable,
-    input  wire [   6*LLR_WIDTH-1:0] iter_tail,
-    input  wire [               4:0] iter_ext_scale,
-    input  wire                      iter_in_valid,
-    input  wire [     LLR_WIDTH-1:0] iter_in_sys,
-    input  wire [     LLR_WIDTH-1:0] iter_in_par,
-    input  wire [     LLR_WIDTH+1:0] iter_in_apriori,
-    output wire                      siso_out_valid,
-    output wire [    ADDR_WIDTH-1:0] siso_out_addr,
-    output wire [     LLR_WIDTH+1:0] siso_out_ext,
-    output wire                      siso_out_hd,
-    output wire                      siso_out_last,
-    output reg                       siso_alpha_edge_valid,
-    output wire [8*METRIC_WIDTH-1:0] siso_alpha_edge,
-    output reg                       siso_beta_edge_valid,
-    output wire [8*METRIC_WIDTH-1:0] siso_beta_edge
+    clk,
+    rst_n,
+    iter_start,
+    iter_length,
+    iter_alpha_init,
+    iter_beta_init,
+    iter_tail_enable,
+    iter_tail,
+    iter_ext_scale,
+    iter_in_valid,
+    iter_in_sys,
+    iter_in_par,
+    iter_in_apriori,
+    siso_out_valid,
+    siso_out_addr,
+    siso_out_ext,
+    siso_out_hd,
+    siso_out_last,
+    siso_alpha_edge_valid,
+    siso_alpha_edge,
+    siso_beta_edge_valid,
+    siso_beta_edge
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire iter_start;
+  input wire [LEN_WIDTH-1:0] iter_length;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] iter_alpha_init;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] iter_beta_init;
+  input wire iter_tail_enable;
+  input wire [(ERH_TAIL_BITS / 2) * LLR_WIDTH-1:0] iter_tail;
+  input wire [ERH_EXT_SCALE_WIDTH-1:0] iter_ext_scale;
+  input wire iter_in_valid;
+  input wire [LLR_WIDTH-1:0] iter_in_sys;
+  input wire [LLR_WIDTH-1:0] iter_in_par;
+  input wire [LLR_WIDTH+1:0] iter_in_apriori;
+  output wire siso_out_valid;
+  output wire [ADDR_WIDTH-1:0] siso_out_addr;
+  output wire [LLR_WIDTH+1:0] siso_out_ext;
+  output wire siso_out_hd;
+  output wire siso_out_last;
+  output reg siso_alpha_edge_valid;
+  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_alpha_edge;
+  output reg siso_beta_edge_valid;
+  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_beta_edge;
 
   localparam W = LLR_WIDTH;
   localparam MW = METRIC_WIDTH;
+  localparam CW = ERH_MAXSTAR_CORR_WIDTH;
   localparam A_WIDTH = W + 3;
   localparam B_WIDTH = W + 2;
   localparam IN_WIDTH = 3 * W + 2;
@@ -48,12 +77,12 @@ module erh_siso #(
   // metrics held as candidate and correction, summed where a full value leaves the loop
   function [8*METRIC_WIDTH-1:0] metric_sum;
     input [8*METRIC_WIDTH-1:0] metric;
-    input [8*3-1:0] corr;
+    input [8*CW-1:0] corr;
     integer state;
     begin
       for (state = 0; state < 8; state = state + 1) begin
         metric_sum[state*METRIC_WIDTH+:METRIC_WIDTH] = metric[state*METRIC_WIDTH+:METRIC_WIDTH]
-            + {{(METRIC_WIDTH - 3) {1'b0}}, corr[state*3+:3]};
+            + {{(METRIC_WIDTH - CW) {1'b0}}, corr[state*CW+:CW]};
       end
     end
   endfunction
@@ -266,9 +295,9 @@ module erh_siso #(
   reg  [        MW-1:0] fwd_g_nab;
   reg  [        MW-1:0] fwd_g_namb;
   reg  [      8*MW-1:0] fwd_alpha;
-  reg  [       8*3-1:0] fwd_alpha_corr;
+  reg  [         8*CW-1:0] fwd_alpha_corr;
   wire [      8*MW-1:0] fwd_alpha_next;
-  wire [       8*3-1:0] fwd_alpha_next_corr;
+  wire [         8*CW-1:0] fwd_alpha_next_corr;
   wire [      8*MW-1:0] fwd_alpha_full;
   wire [   A_WIDTH-1:0] fwd_d_a;
   wire [   B_WIDTH-1:0] fwd_d_b;
@@ -335,7 +364,7 @@ module erh_siso #(
   always @(posedge clk) begin
     if (iter_start) begin
       fwd_alpha <= iter_alpha_init;
-      fwd_alpha_corr <= {8 * 3{1'b0}};
+      fwd_alpha_corr <= {8 * CW{1'b0}};
     end else if (fwd_e_valid) begin
       fwd_alpha <= fwd_alpha_next;
       fwd_alpha_corr <= fwd_alpha_next_corr;
@@ -367,13 +396,13 @@ module erh_siso #(
   reg  [     MW-1:0] warm_g_nab;
   reg  [     MW-1:0] warm_g_namb;
   reg  [   8*MW-1:0] warm_beta;
-  reg  [    8*3-1:0] warm_beta_corr;
+  reg  [    8*CW-1:0] warm_beta_corr;
   reg  [   8*MW-1:0] warm_handoff;
-  reg  [    8*3-1:0] warm_handoff_corr;
+  reg  [    8*CW-1:0] warm_handoff_corr;
   reg  [   8*MW-1:0] end_beta;
-  reg  [    8*3-1:0] end_beta_corr;
+  reg  [    8*CW-1:0] end_beta_corr;
   wire [   8*MW-1:0] warm_beta_next;
-  wire [    8*3-1:0] warm_beta_next_corr;
+  wire [    8*CW-1:0] warm_beta_next_corr;
   wire [A_WIDTH-1:0] warm_d_a;
   wire [B_WIDTH-1:0] warm_d_b;
 
@@ -438,7 +467,7 @@ module erh_siso #(
   always @(posedge clk) begin
     if (warm_d_valid & warm_d_first) begin
       warm_beta <= warm_d_from_end ? end_beta : {8 * MW{1'b0}};
-      warm_beta_corr <= warm_d_from_end ? end_beta_corr : {8 * 3{1'b0}};
+      warm_beta_corr <= warm_d_from_end ? end_beta_corr : {8 * CW{1'b0}};
     end else if (warm_e_valid) begin
       warm_beta <= warm_beta_next;
       warm_beta_corr <= warm_beta_next_corr;
@@ -524,9 +553,9 @@ module erh_siso #(
   reg  [ADDR_WIDTH-1:0] back_f_pos;
   reg  [      8*MW-1:0] back_alpha;
   reg  [      8*MW-1:0] back_beta;
-  reg  [       8*3-1:0] back_beta_corr;
+  reg  [         8*CW-1:0] back_beta_corr;
   reg  [      8*MW-1:0] beta_edge;
-  reg  [       8*3-1:0] beta_edge_corr;
+  reg  [         8*CW-1:0] beta_edge_corr;
   reg  [        MW-1:0] back_g_a;
   reg  [        MW-1:0] back_g_b;
   reg  [        MW-1:0] back_g_ab;
@@ -535,7 +564,7 @@ module erh_siso #(
   reg  [        MW-1:0] back_g_namb;
   reg  [           3:0] tail_step;
   wire [      8*MW-1:0] back_beta_next;
-  wire [       8*3-1:0] back_beta_next_corr;
+  wire [         8*CW-1:0] back_beta_next_corr;
   wire [      8*MW-1:0] back_e_alpha;
   wire [  AB_WIDTH-1:0] back_e_ab;
   wire [   A_WIDTH-1:0] back_e_a;
@@ -655,7 +684,7 @@ module erh_siso #(
   always @(posedge clk) begin
     if (tail_step[0]) begin
       back_beta <= METRIC_KNOWN;
-      back_beta_corr <= {8 * 3{1'b0}};
+      back_beta_corr <= {8 * CW{1'b0}};
     end else if (back_e_valid & back_e_first) begin
       back_beta <= back_e_from_end ? end_beta : warm_handoff;
       back_beta_corr <= back_e_from_end ? end_beta_corr : warm_handoff_corr;
@@ -669,7 +698,7 @@ module erh_siso #(
   always @(posedge clk) begin
     if (iter_start) begin
       end_beta <= iter_beta_init;
-      end_beta_corr <= {8 * 3{1'b0}};
+      end_beta_corr <= {8 * CW{1'b0}};
     end else if (tail_step[3]) begin
       end_beta <= back_beta_next;
       end_beta_corr <= back_beta_next_corr;

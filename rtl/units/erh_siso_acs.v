@@ -2,22 +2,39 @@ module erh_siso_acs #(
     parameter METRIC_WIDTH = 14,
     parameter BACKWARD = 0
 ) (
-    input  wire [8*METRIC_WIDTH-1:0] acs_metric,
-    input  wire [             8*3-1:0] acs_metric_corr,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_a,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_b,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_ab,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_amb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the backward trellis always lists u = 0 first, so it never needs the negated terms
-    input  wire [  METRIC_WIDTH-1:0] acs_g_nab,
-    input  wire [  METRIC_WIDTH-1:0] acs_g_namb,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [8*METRIC_WIDTH-1:0] acs_next,
-    output wire [             8*3-1:0] acs_next_corr
+    acs_metric,
+    acs_metric_corr,
+    acs_g_a,
+    acs_g_b,
+    acs_g_ab,
+    acs_g_amb,
+    acs_g_nab,
+    acs_g_namb,
+    acs_next,
+    acs_next_corr
 );
 
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] acs_metric;
+  input wire [ERH_TRELLIS_STATES * ERH_MAXSTAR_CORR_WIDTH-1:0] acs_metric_corr;
+  input wire [METRIC_WIDTH-1:0] acs_g_a;
+  input wire [METRIC_WIDTH-1:0] acs_g_b;
+  input wire [METRIC_WIDTH-1:0] acs_g_ab;
+  input wire [METRIC_WIDTH-1:0] acs_g_amb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the backward trellis always lists u = 0 first, so it never needs the negated terms
+  input wire [METRIC_WIDTH-1:0] acs_g_nab;
+  input wire [METRIC_WIDTH-1:0] acs_g_namb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] acs_next;
+  output wire [ERH_TRELLIS_STATES * ERH_MAXSTAR_CORR_WIDTH-1:0] acs_next_corr;
+
   localparam MW = METRIC_WIDTH;
+  localparam CW = ERH_MAXSTAR_CORR_WIDTH;
 
   // A state metric is held as the chosen candidate plus its max-star correction. The
   // correction is added inside the sums of the next step, so the loop holds one carry
@@ -56,8 +73,8 @@ module erh_siso_acs #(
 
       assign acs_m0 = acs_metric[SOURCE0*MW+:MW];
       assign acs_m1 = acs_metric[SOURCE1*MW+:MW];
-      assign acs_corr0 = {{(MW - 3) {1'b0}}, acs_metric_corr[SOURCE0*3+:3]};
-      assign acs_corr1 = {{(MW - 3) {1'b0}}, acs_metric_corr[SOURCE1*3+:3]};
+      assign acs_corr0 = {{(MW - CW) {1'b0}}, acs_metric_corr[SOURCE0*CW+:CW]};
+      assign acs_corr1 = {{(MW - CW) {1'b0}}, acs_metric_corr[SOURCE1*CW+:CW]};
 
       if (U0 == 0 && PARITY0 == 0) begin : g_00
         assign acs_branch0 = acs_g_ab;
@@ -89,7 +106,7 @@ module erh_siso_acs #(
       ) u_corr (
           .corr_diff    (acs_diff),
           .corr_b_larger(acs_b_larger),
-          .corr_value   (acs_next_corr[state*3+:3])
+          .corr_value   (acs_next_corr[state*CW+:CW])
       );
 
       assign acs_next[state*MW+:MW] = acs_b_larger ? acs_cand1 : acs_cand0;

@@ -3,26 +3,50 @@ module erh_siso_ext #(
     parameter ADDR_WIDTH = 10,
     parameter METRIC_WIDTH = LLR_WIDTH + 8
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      ext_valid,
-    input  wire [    ADDR_WIDTH-1:0] ext_addr,
-    input  wire                      ext_last,
-    input  wire [8*METRIC_WIDTH-1:0] ext_alpha,
-    input  wire [8*METRIC_WIDTH-1:0] ext_beta,
-    input  wire [             8*3-1:0] ext_beta_corr,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_a,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_b,
-    input  wire [  METRIC_WIDTH-1:0] ext_g_ab,
-    input  wire [               4:0] ext_scale,
-    output reg                       siso_out_valid,
-    output reg  [    ADDR_WIDTH-1:0] siso_out_addr,
-    output reg  [     LLR_WIDTH+1:0] siso_out_ext,
-    output reg                       siso_out_hd,
-    output reg                       siso_out_last
+    clk,
+    rst_n,
+    ext_valid,
+    ext_addr,
+    ext_last,
+    ext_alpha,
+    ext_beta,
+    ext_beta_corr,
+    ext_g_a,
+    ext_g_b,
+    ext_g_ab,
+    ext_scale,
+    siso_out_valid,
+    siso_out_addr,
+    siso_out_ext,
+    siso_out_hd,
+    siso_out_last
 );
 
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ext_valid;
+  input wire [ADDR_WIDTH-1:0] ext_addr;
+  input wire ext_last;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] ext_alpha;
+  input wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] ext_beta;
+  input wire [ERH_TRELLIS_STATES * ERH_MAXSTAR_CORR_WIDTH-1:0] ext_beta_corr;
+  input wire [METRIC_WIDTH-1:0] ext_g_a;
+  input wire [METRIC_WIDTH-1:0] ext_g_b;
+  input wire [METRIC_WIDTH-1:0] ext_g_ab;
+  input wire [ERH_EXT_SCALE_WIDTH-1:0] ext_scale;
+  output reg siso_out_valid;
+  output reg [ADDR_WIDTH-1:0] siso_out_addr;
+  output reg [LLR_WIDTH+1:0] siso_out_ext;
+  output reg siso_out_hd;
+  output reg siso_out_last;
+
   localparam MW = METRIC_WIDTH;
+  localparam CW = ERH_MAXSTAR_CORR_WIDTH;
   localparam EXT_WIDTH = LLR_WIDTH + 2;
   localparam E_WIDTH = MW + 1;
   localparam PRODUCT_WIDTH = E_WIDTH + 6;
@@ -75,7 +99,7 @@ module erh_siso_ext #(
 
         always @(posedge clk) begin
           ext_t_s1[2*state+input_bit] <= ext_alpha[state*MW+:MW] + ext_g + ext_beta[NEXT*MW+:MW]
-              + {{(MW - 3) {1'b0}}, ext_beta_corr[NEXT*3+:3]};
+              + {{(MW - CW) {1'b0}}, ext_beta_corr[NEXT*CW+:CW]};
         end
       end
     end
@@ -96,12 +120,12 @@ module erh_siso_ext #(
   reg  [MW-1:0] ext_left_q     [0:13];
   reg  [MW-1:0] ext_right_q    [0:13];
   reg           ext_b_larger_q [0:13];
-  reg  [   2:0] ext_corr_q     [0:13];
+  reg  [CW-1:0] ext_corr_q     [0:13];
 
   wire [MW-1:0] ext_left       [0:13];
   wire [MW-1:0] ext_right      [0:13];
   wire          ext_b_larger   [0:13];
-  wire [   2:0] ext_corr       [0:13];
+  wire [CW-1:0] ext_corr       [0:13];
 
   genvar node;
   generate
@@ -136,7 +160,7 @@ module erh_siso_ext #(
         ext_b_larger_q[node] <= ext_b_larger[node];
         ext_corr_q[node]     <= ext_corr[node];
         ext_node_q[node]     <= (ext_b_larger_q[node] ? ext_right_q[node] : ext_left_q[node])
-                              + {{(MW - 3) {1'b0}}, ext_corr_q[node]};
+                              + {{(MW - CW) {1'b0}}, ext_corr_q[node]};
       end
     end
   endgenerate

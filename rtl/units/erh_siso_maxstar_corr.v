@@ -1,10 +1,19 @@
 module erh_siso_maxstar_corr #(
     parameter METRIC_WIDTH = 14
 ) (
-    input  wire [METRIC_WIDTH-1:0] corr_diff,
-    output wire                    corr_b_larger,
-    output reg  [             2:0] corr_value
+    corr_diff,
+    corr_b_larger,
+    corr_value
 );
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [METRIC_WIDTH-1:0] corr_diff;
+  output wire corr_b_larger;
+  output reg [ERH_MAXSTAR_CORR_WIDTH-1:0] corr_value;
 
   // corr_diff is a - b. Metrics wrap, so only the sign of the difference is used.
   wire [METRIC_WIDTH-2:0] corr_folded;

@@ -224,7 +224,7 @@ module erh_detect_floor (
   // crossing, freeze and gate
   reg [FREEZE_WIDTH-1:0] det_floor_freeze;
   reg det_floor_gate_ok_s6;
-  reg signed [ACC_WIDTH:0] det_floor_diff_s6;
+  reg signed [ACC_WIDTH:0] det_floor_step_s6;
   reg [POWER_WIDTH-1:0] det_floor_power_s6;
   reg det_floor_escape_pending;
   reg [ACC_WIDTH-1:0] det_floor_reloaded;
@@ -232,17 +232,21 @@ module erh_detect_floor (
   wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s3) & det_corr_cand_energy_ok;
   wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
   wire det_floor_update = ~det_floor_escape_pending & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
-  wire signed [ACC_WIDTH:0] det_floor_step = det_floor_diff_s6 >>> cfg_floor_shift;
+  wire signed [ACC_WIDTH:0] det_floor_diff = $signed(
+      {1'b0, det_corr_cand_power, {FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, det_floor_acc}
+  );
   // the sum never goes negative, its sign bit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ACC_WIDTH:0] det_floor_updated = $signed({1'b0, det_floor_acc}) + det_floor_step;
+  wire signed [ACC_WIDTH:0] det_floor_updated = $signed({1'b0, det_floor_acc}) + det_floor_step_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_floor_freeze <= {FREEZE_WIDTH{1'b0}};
       det_floor_gate_ok_s6 <= 1'b0;
-      det_floor_diff_s6 <= {(ACC_WIDTH + 1) {1'b0}};
+      det_floor_step_s6 <= {(ACC_WIDTH + 1) {1'b0}};
       det_floor_power_s6 <= {POWER_WIDTH{1'b0}};
       det_floor_pass_valid <= 1'b0;
       det_floor_pass <= 1'b0;
@@ -261,11 +265,8 @@ module erh_detect_floor (
         else if (det_floor_frozen) det_floor_freeze <= det_floor_freeze - 1'b1;
         det_floor_gate_ok_s6 <= {4'd0, det_corr_cand_window} < det_floor_gate_level;
         det_floor_power_s6 <= det_corr_cand_power[POWER_WIDTH-1:0];
-        det_floor_diff_s6 <= $signed(
-            {1'b0, det_corr_cand_power, {FRAC{1'b0}}}
-        ) - $signed(
-            {1'b0, det_floor_acc}
-        );
+        // the step is shifted here, so the update holds only the add
+        det_floor_step_s6 <= det_floor_diff >>> cfg_floor_shift;
       end
 
       if (!det_floor_loaded) begin

@@ -143,16 +143,16 @@ module erh_ingest (
   reg last_s2;
   reg signed [11:0] clean_i_s2;
   reg signed [11:0] clean_q_s2;
-  reg signed [DC_WIDTH:0] dc_error_i_s2;
-  reg signed [DC_WIDTH:0] dc_error_q_s2;
+  reg signed [DC_WIDTH:0] dc_step_i_s2;
+  reg signed [DC_WIDTH:0] dc_step_q_s2;
 
   wire dc_bypass = cfg_dc_shift == 4'd0;
   wire signed [       16:0] clean_i_wide = {{5{sample_i_s1[11]}}, sample_i_s1} -
       {{5{dc_i[DC_WIDTH-1]}}, dc_i[DC_WIDTH-1:16]};
   wire signed [       16:0] clean_q_wide = {{5{sample_q_s1[11]}}, sample_q_s1} -
       {{5{dc_q[DC_WIDTH-1]}}, dc_q[DC_WIDTH-1:16]};
-  wire signed [DC_WIDTH:0] dc_step_i = dc_error_i_s2 >>> cfg_dc_shift;
-  wire signed [DC_WIDTH:0] dc_step_q = dc_error_q_s2 >>> cfg_dc_shift;
+  wire signed [DC_WIDTH:0] dc_error_i = {sample_i_s1[11], sample_i_s1, 16'd0} - {dc_i[DC_WIDTH-1], dc_i};
+  wire signed [DC_WIDTH:0] dc_error_q = {sample_q_s1[11], sample_q_s1, 16'd0} - {dc_q[DC_WIDTH-1], dc_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,8 +164,8 @@ module erh_ingest (
       last_s2 <= 1'b0;
       clean_i_s2 <= 12'sd0;
       clean_q_s2 <= 12'sd0;
-      dc_error_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
-      dc_error_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_step_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_step_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
       dc_i <= {DC_WIDTH{1'b0}};
       dc_q <= {DC_WIDTH{1'b0}};
     end else begin
@@ -181,16 +181,17 @@ module erh_ingest (
         last_s2 <= last_s1;
         clean_i_s2 <= dc_bypass ? sample_i_s1 : saturate(clean_i_wide);
         clean_q_s2 <= dc_bypass ? sample_q_s1 : saturate(clean_q_wide);
-        dc_error_i_s2 <= {sample_i_s1[11], sample_i_s1, 16'd0} - {dc_i[DC_WIDTH-1], dc_i};
-        dc_error_q_s2 <= {sample_q_s1[11], sample_q_s1, 16'd0} - {dc_q[DC_WIDTH-1], dc_q};
+        // the step is shifted here, so the update holds only the add
+        dc_step_i_s2 <= dc_error_i >>> cfg_dc_shift;
+        dc_step_q_s2 <= dc_error_q >>> cfg_dc_shift;
       end
 
       if (dc_bypass) begin
         dc_i <= {DC_WIDTH{1'b0}};
         dc_q <= {DC_WIDTH{1'b0}};
       end else if (valid_s2) begin
-        dc_i <= dc_i + dc_step_i[DC_WIDTH-1:0];
-        dc_q <= dc_q + dc_step_q[DC_WIDTH-1:0];
+        dc_i <= dc_i + dc_step_i_s2[DC_WIDTH-1:0];
+        dc_q <= dc_q + dc_step_q_s2[DC_WIDTH-1:0];
       end
     end
   end
@@ -286,7 +287,7 @@ module erh_ingest (
   assign ing_gain = gain;
 
   // the estimate stays within the input range, so the top step bit is a copy of the sign
-  wire unused_bits = ^{fifo_count, dc_step_i[DC_WIDTH], dc_step_q[DC_WIDTH], rounded_i[7:0],
+  wire unused_bits = ^{fifo_count, dc_step_i_s2[DC_WIDTH], dc_step_q_s2[DC_WIDTH], rounded_i[7:0],
       rounded_q[7:0]};
 
 endmodule

@@ -246,7 +246,8 @@ address   register          access reset          content
 
 Counters are 32 bits wide and wrap at 2^32. CNT_DETECTED counts when the
 detector resolves an aperture as detected. The outcome counters count when the
-last beat of the report leaves.
+last beat of the report leaves. Every counter increments one clock after its
+event.
 
 Identification and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~

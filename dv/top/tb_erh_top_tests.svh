@@ -1622,6 +1622,8 @@
         "fade_pilot": test_fade_pilot();
         "phase_noise": test_phase_noise();
         "builds": test_builds();
+        "random_traffic": test_random_traffic();
+        "traffic_case": test_traffic_case();
         default: fail({"unknown test ", name});
       endcase
     endtask

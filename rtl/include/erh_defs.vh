@@ -91,6 +91,7 @@ localparam ERH_LLR_COUNT_WIDTH = 3;
 localparam ERH_PARITY_STREAMS = 2;
 localparam ERH_TAIL_INDEX_WIDTH = 4;
 localparam ERH_TRELLIS_STATES = 8;
+localparam ERH_MAXSTAR_CORR_WIDTH = 3;
 localparam ERH_HALF_ITER_WIDTH = 6;
 
 // configuration fields

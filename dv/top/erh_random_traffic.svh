@@ -774,13 +774,15 @@
             if ((int'(value) - low % (2 * ERH_RING_DEPTH) + 2 * ERH_RING_DEPTH) % (2 * ERH_RING_DEPTH) > high - low)
               fail($sformatf("PLAN_CONS %0d with %0d to %0d reports seen", value, low, high));
           end
+          // explicit bounds, because Verilator 5.052 fails an inside range whose lower
+          // bound is negative
           7: begin
-            if (!(int'(value[22:16]) inside {[committed - high : committed - low]}))
+            if (int'(value[22:16]) < committed - high || int'(value[22:16]) > committed - low)
               fail($sformatf("STATUS PENDING %0d with %0d committed and %0d to %0d reports seen", value[22:16],
                              committed, low, high));
           end
           default: begin
-            if (!(int'(value) inside {[low : high]}))
+            if (longint'(value) < longint'(low) || longint'(value) > longint'(high))
               fail($sformatf("counter %h reads %0d with %0d to %0d such reports seen", address, value, low, high));
           end
         endcase

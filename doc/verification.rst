@@ -124,6 +124,15 @@ and set it again up to 1,000 samples later. Such a gap holds no late or empty
 entry, and the next aperture opens at least 600 samples after ENABLE returns,
 so every outcome stays as planned.
 
+``+ERH_FRONT`` draws the front end of the run from a generator of its own.
+The AGC and DC removal are each enabled in half of the runs, DC removal with
+a constant offset on both components of every sample. A share of the bursts
+arrive loud enough to reach the ADC rails, and after the stream a run of
+samples in consecutive clocks overruns the input FIFO. The registers are
+written before the noise floor settles and again in the first clocks after a
+reset. With DC removal a 6,000-sample capture with the offset follows the
+settling, so that the estimate converges before the first aperture.
+
 Every burst draws its MODCOD from all 12, its block size from the listed sizes
 up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of
 its MODCOD (see below) to 16 dB, its frequency offset uniformly within 3% of
@@ -157,6 +166,14 @@ output readiness                 from each burst on, a stall over the next 6 to 
                                  rest)
 reset                            with ``+ERH_RESET``, at a random clock in the first half of the
                                  stream
+AGC (``+ERH_FRONT``)             enabled in 50% of the runs, AGC_TARGET 160 to 210, SHIFT 6 to 10,
+                                 GAIN_INIT 256; the step rounds down, so with these targets the
+                                 gain falls well below 256 (to about 113 in seed 34)
+DC offset (``+ERH_FRONT``)       in 50% of the runs, -150 to 150 on I and Q, with DC_CTRL.SHIFT
+                                 8 to 10
+loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
+                                 26 dB, clipped at the rails by the sample quantizer
+overrun run (``+ERH_FRONT``)     12 to 48 samples in consecutive clocks after the stream
 ================================ ================================================================
 
 The margin table is written once after every reset with non-decreasing caps
@@ -170,21 +187,43 @@ the next capture, because an aperture open at ``tlast`` ends as not detected.
 The scoreboard holds every report to the outcome that the plan model predicts
 at commit, in ring order, with these additions:
 
-* A burst drawn less than 1 dB above its threshold may end CRC failed instead
-  of decoded, and its payload is then not compared. Every other decoded burst
-  must match its payload bit for bit.
+* Where the LLR probe runs, every burst's outcome comes from the model
+  decoder. ``dv/top/model_decode.py`` decodes the LLRs that the probe recorded,
+  which the model chain has already matched, with the iteration cap, stopping
+  rule and EXT_SCALE in force when the block was taken. The report must then
+  carry the model's outcome, payload and half-iteration count. CRC failed is
+  accepted only where the model's decode fails too, and decoded is required
+  where the model decodes.
+* Where the probe does not run, a burst drawn less than 1 dB above its
+  threshold, or a loud burst, may end CRC failed instead of decoded, and its
+  payload is then not compared. Every other decoded burst must match its
+  payload bit for bit.
+* Every register write opens a new decoder setting. A block is taken after the
+  last sample of its burst has arrived and before the first beat of its
+  report. A setting is a candidate when it may have been in force inside that
+  window, which runs from the start of its own write to the end of the next
+  one. With one candidate the setting is decided, and the iteration count
+  must be one that the stopping rule allows under it, or in the model decode
+  exactly the model's count. With several, one of them must give that result.
 * A drop is accepted in place of a decoded, CRC-failed or truncated outcome
-  only when at least three earlier detected bursts had not finished their
-  report when the first UW sample of the dropped burst entered the block. A
-  bank is freed when its hard decisions are copied into the payload buffer,
-  before the report ends, so with fewer than three such bursts a bank was
-  free.
+  only when at least three earlier detected bursts began their report no
+  earlier than 64 clocks before the first UW sample of the dropped burst
+  entered the block. A bank is returned once its hard decisions are in the
+  payload buffer, which is before the first beat of its report, and the bank
+  request follows the last UW sample, which arrives over 500 clocks after the
+  first. With fewer than three such bursts a bank was free, so the drop
+  fails.
 * A stall over the detection of 6 bursts to decode must drop at least one of
   them, because the two payload-buffer halves and the three banks hold five.
-* Every register write opens a new decoder setting. The iteration count of a
-  decoded or CRC-failed report must be one that the stopping rule allows under
-  a setting in force between the arrival of the last sample of its burst and
-  the end of its report.
+* CNT_SATURATION must equal the number of samples sent since the last reset
+  with I or Q at -2,048 or +2,047, counted from the words of the captures.
+  The overrun run carries no such sample, so the discarded samples do not
+  change the count.
+* The overrun run starts with the input FIFO empty, so its first 8 samples
+  enter the FIFO, and the conditioning takes at most one sample every four
+  clocks. A run of N samples must therefore raise CNT_OVERRUN by
+  N - 8 - ceil(N / 4) to N - 8, SAMPLE_TIME plus CNT_OVERRUN must equal the
+  samples sent, and IRQ_STATUS must then hold OVERRUN.
 * Every 500 to 3,500 clocks one outcome counter, PLAN_CONS or the PENDING
   field of STATUS is read while traffic runs. It must lie between the reports
   collected before the read and one more than those collected after it,
@@ -195,8 +234,9 @@ at commit, in ring order, with these additions:
   with SLVERR and change nothing. The sink is then released.
 * At the end STATUS must show every bank free, no entry pending and the ring
   empty. CNT_DETECTED, the outcome counters and PLAN_CONS must match the
-  reports since the last reset, CNT_OVERRUN must be zero and IRQ_STATUS must
-  hold exactly the causes of those reports. ``irq`` must then follow a random
+  reports since the last reset, CNT_OVERRUN must hold the value read after the
+  overrun run (zero without one) and IRQ_STATUS must hold exactly the causes
+  of those reports and of the overrun. ``irq`` must then follow a random
   IRQ_ENABLE.
 * Every committed entry must be reported before the input has been idle for
   200,000 clocks, and the cycle watchdog (``+ERH_WATCHDOG``) bounds the run.
@@ -205,24 +245,40 @@ The fields FREQ, TIMING, ESN0 and FADE are held to the tolerances of the
 directed tests, and FADE to the transmitted truth at every Es/N0. The checks
 have these limits:
 
-* The drop rule is a necessary condition only. Behind a stall three reports
-  usually wait, so a drop while a bank is still free can pass there.
-* The iteration count passes when any setting that may have been in force
-  allows it. A block taken with the wrong one of two such settings is missed
-  when both allow its count.
-* EXT_SCALE has no check of its own and is seen only through decoding.
+* The drop rule counts a bank as busy until the first beat of its report,
+  which is later than its return. Behind a stall three reports usually wait,
+  so a drop while a bank is already free can still pass there.
+* With several candidate settings, a block taken with the wrong one passes
+  when both give its result. Dense seeds write often, and about half of their
+  blocks have several candidates.
+* EXT_SCALE is checked only through the model decode on the probe seeds. At
+  the Es/N0 drawn, most blocks stop after three half-iterations under any
+  EXT_SCALE from 11 to 16, so a wrong scale is seen mainly on bursts near
+  their threshold.
+* An overrun is played only after the last burst of a stream. The spec does
+  not fix the clock in which the conditioning takes a sample from the FIFO,
+  so the loss of a run is known only within the bounds above, and the sample
+  times of later bursts would be known only within the same bounds. No burst
+  follows an overrun.
+* The AGC gain and the DC estimate are not compared with a model. They are
+  seen through detection, decoding and the measured fields, and through the
+  model chain of the probe seeds, which starts at the conditioned samples.
 
 The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
 with ENABLE toggles, one with the simulation copies of the formal properties
 bound (``formal/top_props.f``) and one with the LLR probe, which compares every
-synchronizer symbol and LLR with the model chain. The long tier runs 26 seeds
+synchronizer symbol and LLR with the model chain. Five more seeds of 12 to 16
+bursts run with ``+ERH_FRONT`` (seeds 31 to 35), one of them with a reset and
+one with the LLR probe. The long tier runs 26 seeds
 of 40 to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
 one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
-613) were added because they failed in exploratory runs. A seed that fails
-stays in the list and is named in ``dv/known_issues.list`` with its reason.
+613) were added because they failed in exploratory runs. Eight more long seeds
+(36 to 43) run with ``+ERH_FRONT`` on every build except ``ENGINES = 4``, or
+with the LLR probe. A seed that fails stays in the list and is named in
+``dv/known_issues.list`` with its reason.
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in
@@ -261,8 +317,9 @@ The table is measured in the weakest setting on the shortest block. Larger
 blocks, more iterations and an EXT_SCALE nearer 16 are expected to decode at
 least as well, which was not measured separately. The synchronizer, the
 Es/N0 estimate and the demapper are not in this figure, and a CRC failure of a
-burst 1 dB or more above its threshold is a test failure. The 5 and 7-bit
-builds use the same table, which was measured with 6-bit LLRs.
+burst 1 dB or more above its threshold is a test failure where the probe does
+not run. The 5 and 7-bit builds use the same table, which was measured with
+6-bit LLRs and was not measured again at 5 or 7 bits.
 
 Formal proofs
 -------------

@@ -10,6 +10,12 @@ package erh_traffic_pkg;
   localparam int TRAFFIC_CAP_LOW = 4;
   localparam int TRAFFIC_SCALE_LOW = 12;
   localparam int TRAFFIC_SCALE_RESET = 16;
+  localparam real TRAFFIC_LOUD_LOW_DB = 20.0;
+  localparam real TRAFFIC_LOUD_SPAN_DB = 6.0;
+  localparam int TRAFFIC_DC_MAX = 150;
+  localparam int TRAFFIC_DC_LEAD = 6000;
+  localparam int TRAFFIC_OVERRUN_LOW = 12;
+  localparam int TRAFFIC_OVERRUN_HIGH = 48;
 
   // payload-buffer halves, banks and the burst that finds them all busy
   localparam int TRAFFIC_DROP_DEPTH = 2 + ERH_BANKS + 1;
@@ -30,6 +36,7 @@ package erh_traffic_pkg;
     int thresholds[ERH_MODCOD_COUNT];
     int margins[MARGIN_ENTRIES];
     longint write_cycle;
+    longint done_cycle;
     longint write_sample;
 
     function new();
@@ -39,6 +46,7 @@ package erh_traffic_pkg;
       foreach (thresholds[m]) thresholds[m] = 0;
       foreach (margins[i]) margins[i] = MARGIN_RESET;
       write_cycle = 0;
+      done_cycle = 0;
       write_sample = 0;
     endfunction
 
@@ -66,6 +74,14 @@ package erh_traffic_pkg;
       return $sformatf("CAP %0d STOP %0d EXT_SCALE %0d written at sample %0d", cap, stop, ext_scale,
                        write_sample);
     endfunction
+
+    // the line that the model decode reads for the block's MODCOD
+    function string line(int modcod);
+      string result;
+      result = $sformatf("setting %0d %0d %0d %0d", cap, stop, ext_scale, thresholds[modcod]);
+      foreach (margins[i]) result = {result, $sformatf(" %0d", margins[i])};
+      return result;
+    endfunction
   endclass
 
   // one planned ring entry and the burst on air in its aperture
@@ -80,6 +96,8 @@ package erh_traffic_pkg;
     bit [2:0] predicted;
     bit [2:0] seen;
     bit reported;
+    bit loud;
+    longint first_cycle;
     longint end_cycle;
     string note;
 
@@ -90,6 +108,7 @@ package erh_traffic_pkg;
       burst = null;
       earliest_commit = -1;
       may_fail = 0;
+      loud = 0;
       note = "";
     endfunction
   endclass
@@ -120,6 +139,41 @@ package erh_traffic_pkg;
     erh_burst bursts[$];
     longint uw_times[$];
     erh_capture capture;
+  endclass
+
+  // front-end settings of a run, drawn with +ERH_FRONT
+
+  class erh_front_end;
+    bit agc;
+    int agc_target;
+    int agc_shift;
+    bit dc;
+    int dc_shift;
+    int dc_i;
+    int dc_q;
+    int loud_percent;
+    int overrun_samples;
+
+    function new();
+      agc = 0;
+      agc_target = 0;
+      agc_shift = 0;
+      dc = 0;
+      dc_shift = 0;
+      dc_i = 0;
+      dc_q = 0;
+      loud_percent = 0;
+      overrun_samples = 0;
+    endfunction
+
+    function bit [31:0] ctrl(bit enable);
+      return {30'd0, agc, enable};
+    endfunction
+
+    function string text();
+      return $sformatf("AGC %0d (target %0d, shift %0d), DC removal %0d (shift %0d, offset %0d, %0d), %0d%% loud bursts, overrun run of %0d samples",
+                       agc, agc_target, agc_shift, dc, dc_shift, dc_i, dc_q, loud_percent, overrun_samples);
+    endfunction
   endclass
 
   // a planned stream from one reset to the next

@@ -33,6 +33,16 @@
     int traffic_phase_outcomes[8];
     bit traffic_collect_done = 0;
     int traffic_polls = 0;
+    erh_rng traffic_front_rng = null;
+    erh_front_end traffic_front = null;
+    int traffic_model_file = 0;
+    longint traffic_first_beats[$];
+    bit traffic_in_packet = 0;
+    int traffic_exact_settings = 0;
+    int traffic_several_settings = 0;
+    longint traffic_rail_samples = 0;
+    bit traffic_overrun_played = 0;
+    longint traffic_overrun_count = 0;
 
     // rates of the mixed-in items, raised by +ERH_DENSE
     function bit traffic_chance(int percent, int dense_percent);
@@ -66,6 +76,7 @@
       traffic_settings.delete();
       setting = new();
       setting.write_cycle = cycle;
+      setting.done_cycle = cycle;
       setting.write_sample = driver.accepted;
       traffic_settings.push_back(setting);
     endfunction
@@ -76,12 +87,59 @@
 
     function void traffic_setting_note(erh_decoder_setting setting, longint started);
       setting.write_cycle = started;
+      setting.done_cycle = cycle;
       setting.write_sample = driver.accepted;
       traffic_settings.push_back(setting);
       model.iter_cap = setting.cap;
       model.iter_stop = setting.stop;
       foreach (setting.thresholds[m]) model.modcod_thresh[m] = setting.thresholds[m];
       model.margin_table = setting.margins;
+    endfunction
+
+    function bit [31:0] traffic_ctrl(bit enable);
+      return (traffic_front != null) ? traffic_front.ctrl(enable) : 32'(enable);
+    endfunction
+
+    task traffic_front_registers();
+      if (traffic_front == null) return;
+      traffic_write(ERH_REG_AGC_TARGET, 32'(traffic_front.agc_target));
+      traffic_write(ERH_REG_AGC_CTRL, 32'h0100_0000 | 32'(traffic_front.agc_shift));
+      traffic_write(ERH_REG_DC_CTRL, traffic_front.dc ? 32'(traffic_front.dc_shift) : 32'h0);
+      traffic_write(ERH_REG_CTRL, traffic_ctrl(1));
+    endtask
+
+    function erh_front_end traffic_draw_front();
+      erh_front_end front;
+      front = new();
+      front.agc = traffic_front_rng.coin();
+      front.agc_target = 160 + int'(traffic_front_rng.below(51));
+      front.agc_shift = 6 + int'(traffic_front_rng.below(5));
+      front.dc = traffic_front_rng.coin();
+      front.dc_shift = 8 + int'(traffic_front_rng.below(3));
+      if (front.dc) begin
+        front.dc_i = int'(traffic_front_rng.below(2 * TRAFFIC_DC_MAX + 1)) - TRAFFIC_DC_MAX;
+        front.dc_q = int'(traffic_front_rng.below(2 * TRAFFIC_DC_MAX + 1)) - TRAFFIC_DC_MAX;
+      end
+      front.loud_percent = 5 + int'(traffic_front_rng.below(16));
+      front.overrun_samples = TRAFFIC_OVERRUN_LOW + int'(traffic_front_rng.below(TRAFFIC_OVERRUN_HIGH - TRAFFIC_OVERRUN_LOW + 1));
+      return front;
+    endfunction
+
+    function int traffic_rails(erh_capture capture);
+      int count;
+      count = 0;
+      foreach (capture.words[n])
+        if (capture.words[n][11:0] inside {12'h800, 12'h7ff} || capture.words[n][23:12] inside {12'h800, 12'h7ff})
+          count++;
+      return count;
+    endfunction
+
+    function void traffic_add_dc(erh_capture capture);
+      if (traffic_front == null || !traffic_front.dc) return;
+      foreach (capture.si[n]) begin
+        capture.si[n] += real'(traffic_front.dc_i);
+        capture.sq[n] += real'(traffic_front.dc_q);
+      end
     endfunction
 
     // a non-decreasing margin table from the weakest cap upwards
@@ -333,6 +391,7 @@
           real threshold;
           real esn0_db;
           bit wrong_crc;
+          bit loud;
 
           modcod = int'(rng.below(ERH_MODCOD_COUNT));
           threshold = traffic_threshold_db(modcod);
@@ -341,8 +400,17 @@
             esn0_db = threshold + TRAFFIC_MAY_FAIL_MARGIN_DB +
                 (TRAFFIC_TOP_ESN0_DB - threshold - TRAFFIC_MAY_FAIL_MARGIN_DB) * rng.uniform();
           else esn0_db = threshold + (TRAFFIC_TOP_ESN0_DB - threshold) * rng.uniform();
+          // With +ERH_FRONT some QPSK bursts arrive loud enough to reach the ADC rails.
+          loud = traffic_front != null && traffic_front_rng.below(100) < traffic_front.loud_percent;
+          if (loud) begin
+            modcod = int'(traffic_front_rng.below(5));
+            threshold = traffic_threshold_db(modcod);
+            wrong_crc = 0;
+            esn0_db = TRAFFIC_LOUD_LOW_DB + TRAFFIC_LOUD_SPAN_DB * traffic_front_rng.uniform();
+          end
           burst = make_burst(modcod, block_bits(int'(rng.below(sizes))), esn0_db,
                              TRAFFIC_FREQ_SPAN * (2.0 * rng.uniform() - 1.0), rng.uniform(), wrong_crc);
+          if (loud) burst.esn0_known = 0;
 
           // UW inside the aperture, the aperture ending before the next UW
           width = traffic_aperture_width();
@@ -364,10 +432,11 @@
           item = new(TRAFFIC_BURST, entry_of(uw - burst_lead, width, modcod, burst.k, int'(rng.below(65536))),
                      stream.segments.size() - 1);
           item.burst = burst;
-          item.may_fail = !wrong_crc && esn0_db < threshold + TRAFFIC_MAY_FAIL_MARGIN_DB;
-          item.note = $sformatf("MODCOD %0d K %0d at %.2f dB (threshold %.1f), freq %.4f, delay %.3f%s",
+          item.loud = loud;
+          item.may_fail = loud || (!wrong_crc && esn0_db < threshold + TRAFFIC_MAY_FAIL_MARGIN_DB);
+          item.note = $sformatf("MODCOD %0d K %0d at %.2f dB (threshold %.1f), freq %.4f, delay %.3f%s%s",
                                 modcod, burst.k, esn0_db, threshold, burst.freq, burst.delay,
-                                wrong_crc ? ", wrong CRC" : "");
+                                wrong_crc ? ", wrong CRC" : "", loud ? ", clipped" : "");
           stream.entries.push_back(item);
           reference_start = item.entry.start;
           reference_valid = 1;
@@ -437,6 +506,7 @@
           log_burst(part.bursts[b]);
         end
         if (part.cut) part.capture.last[part.last-part.first] = 1;
+        traffic_add_dc(part.capture);
         part.capture.finish();
       end
       return stream;
@@ -470,6 +540,7 @@
           samples.tlast <= 0;
           driver.play(part.capture, 1);
         end else driver.play(part.capture);
+        if (!traffic_abort) traffic_rail_samples += traffic_rails(part.capture);
       end
       driver.spacing = SPACING_REGULAR;
       traffic_player_done = 1;
@@ -512,7 +583,7 @@
       if ((item.kind == TRAFFIC_BURST) != (prediction.burst != null))
         fail($sformatf("test setup: slot %0d (%s) finds %s burst", item.entry.slot, item.note,
                        (prediction.burst == null) ? "no" : "a"));
-      prediction.decode_or_fail = item.may_fail;
+      prediction.decode_or_fail = item.may_fail || traffic_model_file != 0;
       item.predicted = prediction.outcome;
       if ($test$plusargs("ERH_TRAFFIC_LIST"))
         $display("slot %0d committed at %0d: start %0d aperture %0d, %s, UW %0d, outcome %0d reason %0d",
@@ -527,7 +598,8 @@
     task traffic_feed(erh_traffic_stream stream, bit at_release);
       if (at_release) begin
         traffic_lock();
-        traffic_write(ERH_REG_CTRL, 32'h1, 1);
+        traffic_write(ERH_REG_CTRL, traffic_ctrl(1), 1);
+        traffic_front_registers();
         traffic_program_margins();
         traffic_unlock();
       end
@@ -567,12 +639,12 @@
         wait (driver.accepted >= stream.disable_at[t] || traffic_abort || traffic_player_done);
         if (traffic_abort || traffic_player_done) break;
         traffic_lock();
-        traffic_write(ERH_REG_CTRL, 32'h0);
+        traffic_write(ERH_REG_CTRL, traffic_ctrl(0));
         traffic_unlock();
         wait (driver.accepted >= stream.enable_at[t] || traffic_abort);
         if (traffic_abort) break;
         traffic_lock();
-        traffic_write(ERH_REG_CTRL, 32'h1);
+        traffic_write(ERH_REG_CTRL, traffic_ctrl(1));
         traffic_unlock();
       end
     endtask
@@ -598,8 +670,10 @@
 
     // scoreboard additions
 
-    // Earlier bursts whose report had not left when this UW arrived bound the busy banks
-    // from above, because a bank is freed before the last beat of its report leaves.
+    // A bank is returned once its hard decisions are in the payload buffer, which is before the
+    // first beat of its report, and the bank request follows the last UW sample by over 500 clocks.
+    // Earlier bursts whose report began no earlier than 64 clocks before this UW arrived therefore
+    // bound the busy banks from above.
     function int traffic_holding(erh_traffic_entry item);
       longint arrival;
       int count;
@@ -610,45 +684,76 @@
       foreach (traffic_done[n]) begin
         if (!(traffic_done[n].seen inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED, ERH_OUTCOME_TRUNCATED}))
           continue;
-        if (traffic_done[n].end_cycle >= arrival) count++;
+        if (traffic_done[n].first_cycle + 64 >= arrival) count++;
       end
       return count;
     endfunction
 
-    // the setting a block may have been taken with: in force after its last sample
-    // arrived and before its report ended
-    function void traffic_pick_setting(erh_report report, erh_expect want, longint end_cycle);
+    // The block is taken after the last sample of its burst arrived and before the first beat of
+    // its report. A setting is a candidate when it may have been in force inside that window, which
+    // runs from the start of its own write to the end of the next one.
+    function void traffic_pick_setting(erh_report report, erh_expect want, erh_traffic_entry item,
+                                       ref erh_decoder_setting candidates[$]);
       erh_decoder_setting chosen;
-      erh_decoder_setting fallback;
-      longint burst_end;
-      bit candidate;
+      longint low;
+      longint high;
+      longint last_sample;
       string tried;
-      burst_end = want.burst.uw_time + want.burst.length;
-      chosen = null;
-      fallback = null;
-      tried = "";
+      last_sample = want.burst.uw_time + want.burst.length - 1;
+      low = 0;
+      if (symbol_cycle.exists(last_sample) && symbol_cycle[last_sample] >= 0) low = symbol_cycle[last_sample];
+      high = item.first_cycle + 2;
+      candidates.delete();
       foreach (traffic_settings[i]) begin
-        candidate = traffic_settings[i].write_cycle < end_cycle &&
-            (i == traffic_settings.size() - 1 || traffic_settings[i+1].write_sample >= burst_end);
-        if (!candidate) continue;
-        fallback = traffic_settings[i];
-        tried = {tried, " [", traffic_settings[i].text(), "]"};
-        if (traffic_settings[i].allows(int'(report.modcod), int'($signed(report.esn0)), int'(report.iterations),
-                                       report.outcome == ERH_OUTCOME_CRC_FAILED)) begin
-          chosen = traffic_settings[i];
-          break;
-        end
+        if (traffic_settings[i].write_cycle > high) continue;
+        if (i < traffic_settings.size() - 1 && traffic_settings[i+1].done_cycle + 2 < low) continue;
+        candidates.push_back(traffic_settings[i]);
+      end
+      if (candidates.size() == 0) candidates.push_back(traffic_settings[traffic_settings.size()-1]);
+      if (candidates.size() == 1) traffic_exact_settings++;
+      else traffic_several_settings++;
+
+      chosen = null;
+      tried = "";
+      foreach (candidates[i]) begin
+        tried = {tried, " [", candidates[i].text(), "]"};
+        if (chosen == null && candidates[i].allows(int'(report.modcod), int'($signed(report.esn0)),
+                                                    int'(report.iterations), report.outcome == ERH_OUTCOME_CRC_FAILED))
+          chosen = candidates[i];
       end
       if (chosen == null) begin
         $display("slot %0d: no setting in force allows %0d half-iterations:%s", want.entry.slot,
                  report.iterations, tried);
-        chosen = (fallback != null) ? fallback : traffic_settings[traffic_settings.size()-1];
+        chosen = candidates[candidates.size()-1];
       end
       want.iter_cap = chosen.cap;
       want.iter_stop = chosen.stop;
       want.threshold = chosen.thresholds[report.modcod];
       want.margins = chosen.margins;
     endfunction
+
+    // report and candidate settings of a decoded block for the model decode
+    function void traffic_log_block(erh_report report, erh_decoder_setting candidates[$]);
+      string bits;
+      if (traffic_model_file == 0) return;
+      bits = "";
+      foreach (report.payload[n]) bits = {bits, report.payload[n] ? "1" : "0"};
+      $fdisplay(traffic_model_file, "report %0d %0d %0d %0d %0d %0d %s", report.slot, report.outcome,
+                report.iterations, report.esn0, report.modcod, report.kbits, bits);
+      foreach (candidates[i]) $fdisplay(traffic_model_file, "%s", candidates[i].line(int'(report.modcod)));
+      $fflush(traffic_model_file);
+    endfunction
+
+    task traffic_watch_beats();
+      forever begin
+        @(posedge clk);
+        if (!rst_n) traffic_in_packet = 0;
+        else if (out_tvalid && out_tready) begin
+          if (!traffic_in_packet) traffic_first_beats.push_back(cycle);
+          traffic_in_packet = !out_tlast;
+        end
+      end
+    endtask
 
     function void traffic_take(erh_packet packet);
       erh_report report;
@@ -667,6 +772,10 @@
       want = traffic_expect.pop_front();
       item = traffic_items.pop_front();
       traffic_reported++;
+      if (traffic_first_beats.size() == 0) begin
+        fail($sformatf("slot %0d: no first beat seen for its packet", want.entry.slot));
+        item.first_cycle = packet.end_cycle;
+      end else item.first_cycle = traffic_first_beats.pop_front();
 
       if (report.outcome == ERH_OUTCOME_DROPPED && want.burst != null
           && want.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED, ERH_OUTCOME_TRUNCATED}) begin
@@ -677,8 +786,12 @@
           $display("slot %0d: dropped while at most %0d earlier bursts could hold a bank", want.entry.slot,
                    holding);
       end
-      if (report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED} && want.burst != null)
-        traffic_pick_setting(report, want, packet.end_cycle);
+      if (report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
+        erh_decoder_setting candidates[$];
+        if (want.burst != null) traffic_pick_setting(report, want, item, candidates);
+        else candidates.push_back(traffic_settings[traffic_settings.size()-1]);
+        traffic_log_block(report, candidates);
+      end
 
       failed_before = failures;
       check_report(report, want);
@@ -695,7 +808,7 @@
       traffic_phase_outcomes[report.outcome]++;
       if (report.outcome == ERH_OUTCOME_DROPPED) traffic_drops_seen++;
       if (report.outcome == ERH_OUTCOME_DROPPED && item.predicted == ERH_OUTCOME_TRUNCATED) traffic_cut_dropped++;
-      if (item.may_fail && want.burst != null) begin
+      if (item.may_fail && !item.loud && want.burst != null && traffic_model_file == 0) begin
         traffic_near_total++;
         if (report.outcome == ERH_OUTCOME_CRC_FAILED) begin
           traffic_near_failed++;
@@ -831,6 +944,7 @@
         foreach (part.bursts[b]) begin
           traffic_bursts.push_back(part.bursts[b]);
           symbol_cycle[part.bursts[b].uw_time] = -1;
+          symbol_cycle[part.bursts[b].uw_time + part.bursts[b].length - 1] = -1;
         end
       end
       fork
@@ -874,14 +988,50 @@
       traffic_collect();
     endtask
 
+    // The input FIFO is empty after the idle stretch, so the first 8 samples of a run in
+    // consecutive clocks enter it, and the conditioning takes at most one every four clocks.
+    // A run of N samples therefore loses between N - 8 - ceil(N / 4) and N - 8 of them.
+    task traffic_overrun();
+      erh_capture run;
+      bit [31:0] overruns;
+      bit [31:0] sample_time;
+      int count;
+      int low;
+      int high;
+      if (traffic_front == null) return;
+      count = traffic_front.overrun_samples;
+      repeat (ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE * 4) @(posedge clk);
+      run = make_capture(count, driver.accepted);
+      run.finish();
+      if (traffic_rails(run) != 0) fail("test setup: a sample of the overrun run lies at a rail");
+      driver.regular_interval = 1;
+      driver.play(run);
+      driver.regular_interval = ERH_CLOCKS_PER_SAMPLE;
+      repeat (100) @(posedge clk);
+      low = count - ERH_INPUT_FIFO_DEPTH - (count + ERH_CLOCKS_PER_SAMPLE - 1) / ERH_CLOCKS_PER_SAMPLE;
+      high = count - ERH_INPUT_FIFO_DEPTH;
+      host.read_ok(ERH_REG_CNT_OVERRUN, overruns);
+      host.read_ok(ERH_REG_SAMPLE_TIME, sample_time);
+      $display("overrun run of %0d samples in consecutive clocks: CNT_OVERRUN %0d, %0d to %0d expected", count,
+               overruns, low, high);
+      if (longint'(overruns) < longint'(low) || longint'(overruns) > longint'(high))
+        fail($sformatf("CNT_OVERRUN %0d after a run of %0d samples, %0d to %0d expected", overruns, count, low, high));
+      if (longint'(sample_time) + longint'(overruns) != driver.accepted)
+        fail($sformatf("SAMPLE_TIME %0d plus %0d overruns, %0d samples sent", sample_time, overruns, driver.accepted));
+      traffic_overrun_played = 1;
+      traffic_overrun_count = longint'(overruns);
+    endtask
+
     // every bank returned, the ring drained and the counters and interrupts as reported
     task traffic_check_end();
       bit [31:0] want_irq;
       repeat (50) @(posedge clk);
       host.expect_read(ERH_REG_STATUS, 32'h0000_0400, 32'h007f_073f, "STATUS after the stream");
       check_counters();
-      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "CNT_OVERRUN after the stream");
+      host.expect_read(ERH_REG_CNT_OVERRUN, 32'(traffic_overrun_count), '1, "CNT_OVERRUN after the stream");
+      host.expect_read(ERH_REG_CNT_SATURATION, 32'(traffic_rail_samples), '1, "CNT_SATURATION after the stream");
       want_irq = 32'(1 << ERH_IRQ_REPORT) | 32'(1 << ERH_IRQ_RING_EMPTY);
+      if (traffic_overrun_played) want_irq |= 32'(1 << ERH_IRQ_OVERRUN);
       if (count_outcome(history, ERH_OUTCOME_DROPPED) != 0) want_irq |= 32'(1 << ERH_IRQ_DROPPED);
       if (count_outcome(history, ERH_OUTCOME_REJECTED) != 0) want_irq |= 32'(1 << ERH_IRQ_REJECTED);
       if (count_outcome(history, ERH_OUTCOME_CRC_FAILED) != 0) want_irq |= 32'(1 << ERH_IRQ_CRC_FAILED);
@@ -910,10 +1060,39 @@
       if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
       traffic_poll_rng = new(64'(seed) + 64'd16381);
       if ($test$plusargs("ERH_TOGGLE")) traffic_toggle_rng = new(64'(seed) + 64'd32749);
+      if ($test$plusargs("ERH_FRONT")) begin
+        traffic_front_rng = new(64'(seed) + 64'd65521);
+        traffic_front = traffic_draw_front();
+        $display("front end: %s", traffic_front.text());
+      end
+      begin
+        string folder;
+        if ($value$plusargs("llr_probe=%s", folder)) begin
+          traffic_model_file = $fopen({folder, "/reports.txt"}, "w");
+          if (traffic_model_file == 0) fail($sformatf("cannot open %s/reports.txt", folder));
+          else $fdisplay(traffic_model_file, "build %0d %0d %0d", ENGINES, MAX_K, LLR_WIDTH);
+        end
+      end
       foreach (traffic_outcomes[n]) traffic_outcomes[n] = 0;
+      fork
+        traffic_watch_beats();
+      join_none
 
       enable_block();
+      traffic_lock();
+      traffic_front_registers();
+      traffic_unlock();
       settle_floor(LEAD_IN);
+
+      // DC removal settles on a capture of its own, so that the floor learns after the transient
+      if (traffic_front != null && traffic_front.dc) begin
+        erh_capture lead;
+        lead = make_capture(TRAFFIC_DC_LEAD, driver.accepted);
+        traffic_add_dc(lead);
+        lead.finish();
+        driver.play(lead);
+        traffic_rail_samples += traffic_rails(lead);
+      end
       traffic_setting_reset();
       traffic_program_margins();
 
@@ -942,6 +1121,8 @@
         traffic_reported = 0;
         symbol_cycle.delete();
         u_sink.packets.delete();
+        traffic_first_beats.delete();
+        traffic_rail_samples = 0;
         traffic_host_locked = 0;
         traffic_abort = 0;
         u_sink.ready_percent = 100;
@@ -951,9 +1132,11 @@
         traffic_setting_reset();
         run_traffic(second, 1);
         traffic_check_drops(second);
+        traffic_overrun();
         traffic_fill_ring(second);
       end else begin
         traffic_check_drops(first);
+        traffic_overrun();
         traffic_fill_ring(first);
       end
 
@@ -966,6 +1149,9 @@
                traffic_near_failed, traffic_near_total, TRAFFIC_MAY_FAIL_MARGIN_DB, traffic_drops_required);
       $display("%0d bursts cut by tlast were dropped, %0d register reads during traffic", traffic_cut_dropped,
                traffic_polls);
+      $display("%0d decoded blocks with one decoder setting in force, %0d with several, %0d samples at a rail",
+               traffic_exact_settings, traffic_several_settings, traffic_rail_samples);
+      if (traffic_model_file != 0) $fflush(traffic_model_file);
     endtask
 
     // one drawn burst again, alone and repeated, to narrow a stream failure

@@ -10,6 +10,7 @@ unit, everything else from the model.
 import argparse
 import importlib.util
 import pathlib
+import subprocess
 import sys
 
 import numpy as np
@@ -184,7 +185,14 @@ def main():
     if total == 0 or report.symbols == 0:
         print("model chain: nothing compared")
         return 1
-    return 1 if cases else 0
+
+    # the random traffic test lists its decoded blocks beside the probe for the model decode
+    reports = pathlib.Path(args.probe).with_name("reports.txt")
+    decoded = 0
+    if reports.exists():
+        decoded = subprocess.call([sys.executable, str(ROOT / "dv" / "top" / "model_decode.py"), "--probe",
+                                   args.probe, "--reports", str(reports)])
+    return 1 if cases or decoded else 0
 
 
 if __name__ == "__main__":

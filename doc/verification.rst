@@ -219,6 +219,11 @@ at commit, in ring order, with these additions:
   with I or Q at -2,048 or +2,047, counted from the words of the captures.
   The overrun run carries no such sample, so the discarded samples do not
   change the count.
+* AGC_GAIN is read 40 samples after the UW start and 200 samples before the
+  end of every burst of 600 samples or more. For a decoded or CRC-failed burst
+  whose entry was committed before its UW, the two reads must agree, because
+  the entry then covered the burst from its commit to its report and the gain
+  never changes inside a planned burst.
 * The overrun run starts with the input FIFO empty, so its first 8 samples
   enter the FIFO, and the conditioning takes at most one sample every four
   clocks. A run of N samples must therefore raise CNT_OVERRUN by
@@ -271,7 +276,7 @@ with ENABLE toggles, one with the simulation copies of the formal properties
 bound (``formal/top_props.f``) and one with the LLR probe, which compares every
 synchronizer symbol and LLR with the model chain. Five more seeds of 12 to 16
 bursts run with ``+ERH_FRONT`` (seeds 31 to 35), one of them with a reset and
-one with the LLR probe. The long tier runs 26 seeds
+one with the LLR probe, which took 81 s in all. The long tier runs 26 seeds
 of 40 to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
 one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
@@ -282,7 +287,10 @@ with the LLR probe. A seed that fails stays in the list and is named in
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in
-its capture and repeated, and counts the bursts that fail a check.
+its capture and repeated, and counts the bursts that fail a check. In a
+``+ERH_FRONT`` run, ``+ERH_NO_AGC``, ``+ERH_NO_DC``, ``+ERH_NO_DC_REMOVAL``,
+``+ERH_AGC_SHIFT`` and ``+ERH_AGC_TARGET`` change one part of the drawn front
+end, and ``+ERH_VERBOSE`` prints every burst whose gain moved.
 
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^

@@ -97,6 +97,9 @@ package erh_traffic_pkg;
     bit [2:0] seen;
     bit reported;
     bit loud;
+    int gain_reads;
+    bit [31:0] gain_first;
+    bit [31:0] gain_last;
     longint first_cycle;
     longint end_cycle;
     string note;
@@ -109,6 +112,7 @@ package erh_traffic_pkg;
       earliest_commit = -1;
       may_fail = 0;
       loud = 0;
+      gain_reads = 0;
       note = "";
     endfunction
   endclass

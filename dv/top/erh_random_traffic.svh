@@ -122,6 +122,17 @@
       end
       front.loud_percent = 5 + int'(traffic_front_rng.below(16));
       front.overrun_samples = TRAFFIC_OVERRUN_LOW + int'(traffic_front_rng.below(TRAFFIC_OVERRUN_HIGH - TRAFFIC_OVERRUN_LOW + 1));
+
+      // one part switched off to narrow a failure
+      if ($test$plusargs("ERH_NO_AGC")) front.agc = 0;
+      void'($value$plusargs("ERH_AGC_SHIFT=%d", front.agc_shift));
+      void'($value$plusargs("ERH_AGC_TARGET=%d", front.agc_target));
+      if ($test$plusargs("ERH_NO_DC")) begin
+        front.dc = 0;
+        front.dc_i = 0;
+        front.dc_q = 0;
+      end
+      if ($test$plusargs("ERH_NO_DC_REMOVAL")) front.dc = 0;
       return front;
     endfunction
 
@@ -800,6 +811,13 @@
                  want.entry.slot, item.note, want.entry.start, want.entry.aplen,
                  (want.burst != null) ? want.burst.uw_time : -1, want.entry.commit_time);
 
+      if (item.gain_reads == 2 && item.gain_first != item.gain_last && verbose_iterations)
+        $display("slot %0d: outcome %0d, AGC_GAIN %0d and %0d inside its burst (%s)", want.entry.slot, report.outcome,
+                 item.gain_first, item.gain_last, item.note);
+      if (item.gain_reads == 2 && report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}
+          && item.entry.commit_time < item.burst.uw_time && item.gain_first != item.gain_last)
+        fail($sformatf("slot %0d: AGC_GAIN %0d near the start of its burst and %0d near the end", want.entry.slot,
+                       item.gain_first, item.gain_last));
       item.seen = report.outcome;
       item.reported = 1;
       item.end_cycle = packet.end_cycle;
@@ -955,6 +973,7 @@
         traffic_collect();
         traffic_poll();
         traffic_toggle(stream);
+        traffic_watch_gain(stream);
         if (stream.reset_sample >= 0) traffic_reset_at(stream);
       join
     endtask
@@ -986,6 +1005,35 @@
       u_sink.ready_percent = 100;
       traffic_collect_done = 0;
       traffic_collect();
+    endtask
+
+    // AGC_GAIN is read near the start and near the end of every burst of 600 samples or more.
+    // The two must agree when the burst was decoded, because its entry then covered the whole
+    // burst from its commit to its report.
+    task traffic_watch_gain(erh_traffic_stream stream);
+      foreach (stream.entries[e]) begin
+        erh_traffic_entry item;
+        longint first_read;
+        longint last_read;
+        bit [31:0] value;
+        int status;
+        item = stream.entries[e];
+        if (item.kind != TRAFFIC_BURST || item.burst.length < 600) continue;
+        first_read = item.burst.uw_time + 40;
+        last_read = item.burst.uw_time + item.burst.length - 200;
+        for (int n = 0; n < 2; n++) begin
+          wait (driver.accepted >= ((n == 0) ? first_read : last_read) || traffic_abort || traffic_player_done);
+          if (traffic_abort || traffic_player_done) return;
+          traffic_lock();
+          host.read(ERH_REG_AGC_GAIN, value, status);
+          traffic_unlock();
+          if (status == HOST_ABORTED && traffic_abort) return;
+          if (status != 0 || driver.accepted >= item.burst.uw_time + item.burst.length) break;
+          if (n == 0) item.gain_first = value;
+          else item.gain_last = value;
+          item.gain_reads++;
+        end
+      end
     endtask
 
     // The input FIFO is empty after the idle stretch, so the first 8 samples of a run in
@@ -1056,6 +1104,7 @@
       if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 10;
       with_reset = $test$plusargs("ERH_RESET");
       traffic_dense = $test$plusargs("ERH_DENSE");
+      verbose_iterations = $test$plusargs("ERH_VERBOSE");
       if ($test$plusargs("ERH_SPACING")) traffic_spacing_rng = new(64'(seed) + 64'd4099);
       if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
       traffic_poll_rng = new(64'(seed) + 64'd16381);

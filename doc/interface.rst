@@ -112,7 +112,9 @@ ring order. A packet starts with four report beats. Packets with outcome
 decoded or CRC failed continue with the payload. Every beat follows the
 AXI4-Stream rules: once ``m_axis_out_tvalid`` is high, the beat (``tdata``,
 ``tkeep``, ``tlast`` and ``tuser``) holds until it is taken. The block never
-withdraws a beat. Backpressure from the sink can stop the decoder, but it never
+withdraws a beat. While ``m_axis_out_tvalid`` is low, ``tlast`` and ``tuser``
+are low, from reset on, and ``tdata`` and ``tkeep`` are undefined.
+Backpressure from the sink can stop the decoder, but it never
 stops the sample input. Detections, drops and rejects that complete while
 earlier packets wait are held in the ring and leave in order.
 

@@ -45,6 +45,10 @@ module erh_top_checker (
   assert property (@(posedge clk) !rst_n |-> !m_axis_out_tvalid && !s_axil_bvalid && !s_axil_rvalid)
   else $error("valid output high in reset");
 
+  a_out_flags_low_when_idle :
+  assert property (@(posedge clk) !m_axis_out_tvalid |-> !m_axis_out_tlast && !m_axis_out_tuser[0])
+  else $error("tlast or tuser not low without a beat");
+
   property p_ready_low_after_release;
     @(posedge clk) $rose(
         rst_n

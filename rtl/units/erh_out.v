@@ -352,8 +352,9 @@ module erh_out #(
   assign m_axis_out_tvalid = ~fifo_empty;
   assign m_axis_out_tdata  = fifo_rdata[WORD_BITS-1:0];
   assign m_axis_out_tkeep  = fifo_rdata[WORD_BITS+:8];
-  assign m_axis_out_tlast  = fifo_rdata[BEAT_WIDTH-2];
-  assign m_axis_out_tuser  = fifo_rdata[BEAT_WIDTH-1];
+  // the beat storage has no reset, so the flags are gated to stay known while no beat is offered
+  assign m_axis_out_tlast  = m_axis_out_tvalid & fifo_rdata[BEAT_WIDTH-2];
+  assign m_axis_out_tuser  = m_axis_out_tvalid & fifo_rdata[BEAT_WIDTH-1];
 
   wire start_pass = ((out_state == OUT_WAIT_BLOCK) & half_full[read_half]) |
       ((out_state == OUT_REPORT) & report_push & (report_beat == 2'd3) & with_payload);

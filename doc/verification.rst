@@ -133,6 +133,15 @@ written before the noise floor settles and again in the first clocks after a
 reset. With DC removal a 6,000-sample capture with the offset follows the
 settling, so that the estimate converges before the first aperture.
 
+``+ERH_OVERRUN`` plays, in half of the gaps of 3,000 samples or more behind a
+whole burst, a run of samples in consecutive clocks 200 samples after the
+burst, drawn from a generator of its own. The source then reads CNT_OVERRUN
+and skips as many planned samples of the gap as the input FIFO kept, so that
+every later sample keeps its planned time. Such a gap holds no late or empty
+entry, and the next aperture opens at least 800 samples after the run. A
+wrong count therefore moves every later burst off its planned time, which the
+UW_TIME and TIMING checks catch.
+
 Every burst draws its MODCOD from all 12, its block size from the listed sizes
 up to the build's ``MAX_K``, its Es/N0 uniformly from the decoding threshold of
 its MODCOD (see below) to 16 dB, its frequency offset uniformly within 3% of
@@ -173,7 +182,8 @@ DC offset (``+ERH_FRONT``)       in 50% of the runs, -150 to 150 on I and Q, wit
                                  8 to 10
 loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
                                  26 dB, clipped at the rails by the sample quantizer
-overrun run (``+ERH_FRONT``)     12 to 48 samples in consecutive clocks after the stream
+overrun run                      12 to 48 samples in consecutive clocks, after the stream
+                                 (``+ERH_FRONT``) and in gaps (``+ERH_OVERRUN``)
 ================================ ================================================================
 
 The margin table is written once after every reset with non-decreasing caps
@@ -224,11 +234,12 @@ at commit, in ring order, with these additions:
   whose entry was committed before its UW, the two reads must agree, because
   the entry then covered the burst from its commit to its report and the gain
   never changes inside a planned burst.
-* The overrun run starts with the input FIFO empty, so its first 8 samples
-  enter the FIFO, and the conditioning takes at most one sample every four
-  clocks. A run of N samples must therefore raise CNT_OVERRUN by
-  N - 8 - ceil(N / 4) to N - 8, SAMPLE_TIME plus CNT_OVERRUN must equal the
-  samples sent, and IRQ_STATUS must then hold OVERRUN.
+* An overrun run starts after 128 clocks without input, when the input FIFO
+  is empty, so its first 8 samples enter the FIFO, and the conditioning takes
+  at most one sample every four clocks. A run of N samples must therefore
+  raise CNT_OVERRUN by N - 8 - ceil(N / 4) to N - 8, SAMPLE_TIME must then
+  equal the samples sent less those lost, and IRQ_STATUS must hold OVERRUN at
+  the end.
 * Every 500 to 3,500 clocks one outcome counter, PLAN_CONS or the PENDING
   field of STATUS is read while traffic runs. It must lie between the reports
   collected before the read and one more than those collected after it,
@@ -260,11 +271,10 @@ have these limits:
   the Es/N0 drawn, most blocks stop after three half-iterations under any
   EXT_SCALE from 11 to 16, so a wrong scale is seen mainly on bursts near
   their threshold.
-* An overrun is played only after the last burst of a stream. The spec does
-  not fix the clock in which the conditioning takes a sample from the FIFO,
-  so the loss of a run is known only within the bounds above, and the sample
-  times of later bursts would be known only within the same bounds. No burst
-  follows an overrun.
+* The specification does not fix the clock in which the conditioning takes a
+  sample from the FIFO, so the loss of a run is known only within the bounds
+  above. Within them the source follows the block's own count, and the later
+  bursts check that count only through their times.
 * The AGC gain and the DC estimate are not compared with a model. They are
   seen through detection, decoding and the measured fields, and through the
   model chain of the probe seeds, which starts at the conditioned samples.
@@ -276,13 +286,14 @@ with ENABLE toggles, one with the simulation copies of the formal properties
 bound (``formal/top_props.f``) and one with the LLR probe, which compares every
 synchronizer symbol and LLR with the model chain. Five more seeds of 12 to 16
 bursts run with ``+ERH_FRONT`` (seeds 31 to 35), one of them with a reset and
-one with the LLR probe, which took 81 s in all. The long tier runs 26 seeds
+one with the LLR probe, which took 81 s in all, and two with ``+ERH_OVERRUN``
+(seeds 44 and 45, one with a reset). The long tier runs 26 seeds
 of 40 to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
 one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
-613) were added because they failed in exploratory runs. Eight more long seeds
-(36 to 43) run with ``+ERH_FRONT`` on every build except ``ENGINES = 4``, or
-with the LLR probe. A seed that fails stays in the list and is named in
+613) were added because they failed in exploratory runs. Ten more long seeds
+(36 to 43, 46 and 47) run with ``+ERH_FRONT`` on every build except
+``ENGINES = 4``, with ``+ERH_OVERRUN`` or with the LLR probe. A seed that fails stays in the list and is named in
 ``dv/known_issues.list`` with its reason.
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
@@ -327,7 +338,11 @@ least as well, which was not measured separately. The synchronizer, the
 Es/N0 estimate and the demapper are not in this figure, and a CRC failure of a
 burst 1 dB or more above its threshold is a test failure where the probe does
 not run. The 5 and 7-bit builds use the same table, which was measured with
-6-bit LLRs and was not measured again at 5 or 7 bits.
+6-bit LLRs. ``model/traffic_thresholds.py --llr-width`` measures it at 5 or 7
+bits without writing the table. At 5 bits MODCOD 0 and 1 gave 0.4 and 2.7 dB
+and at 7 bits MODCOD 0 gave 0.4 dB, the 6-bit values. The other MODCODs were
+not measured at those widths, because each takes about 8 minutes per width on
+a shared machine.
 
 Formal proofs
 -------------

@@ -191,6 +191,8 @@ package erh_traffic_pkg;
     longint stall_last[$];
     longint disable_at[$];
     longint enable_at[$];
+    longint overrun_at[$];
+    int overrun_samples[$];
     longint reset_sample;
 
     function new();

@@ -34,6 +34,7 @@
     bit traffic_collect_done = 0;
     int traffic_polls = 0;
     erh_rng traffic_front_rng = null;
+    erh_rng traffic_overrun_rng = null;
     erh_front_end traffic_front = null;
     int traffic_model_file = 0;
     longint traffic_first_beats[$];
@@ -43,6 +44,8 @@
     longint traffic_rail_samples = 0;
     bit traffic_overrun_played = 0;
     longint traffic_overrun_count = 0;
+    longint traffic_run_time[$];
+    longint traffic_run_lost[$];
 
     // rates of the mixed-in items, raised by +ERH_DENSE
     function bit traffic_chance(int percent, int dense_percent);
@@ -347,6 +350,18 @@
           toggled = 1;
         end
 
+        // With +ERH_OVERRUN a run of samples in consecutive clocks overruns the input FIFO in
+        // a long gap behind a whole burst. The source then skips as many planned samples as
+        // the FIFO kept, so that later bursts arrive at their planned times.
+        if (traffic_overrun_rng != null && n > 0 && !toggled && previous_whole && gap >= 3000
+            && traffic_overrun_rng.below(100) < 50) begin
+          stream.overrun_at.push_back(previous_end + 200);
+          stream.overrun_samples.push_back(TRAFFIC_OVERRUN_LOW +
+                                           int'(traffic_overrun_rng.below(TRAFFIC_OVERRUN_HIGH - TRAFFIC_OVERRUN_LOW + 1)));
+          if (floor_start < previous_end + 1000) floor_start = previous_end + 1000;
+          toggled = 1;
+        end
+
         // late entry in a long gap, committed once its start and the bound have passed
         if (n > 0 && !toggled && gap >= 3400 && traffic_chance(40, 80)) begin
           item = new(TRAFFIC_LATE, entry_of(reference_start + 1 + rng.below(64), 1 + int'(rng.below(ERH_APERTURE_MAX)),
@@ -540,17 +555,35 @@
             default: driver.spacing = SPACING_REGULAR;
           endcase
         end
-        if (s == 0 && at_release) begin
-          // the first sample is offered in the first clock after reset
-          samples.tvalid <= 1;
-          samples.tdata <= part.capture.words[0];
-          samples.tlast <= part.capture.last[0];
-          do @(posedge clk); while (!samples.tready);
-          driver.accepted++;
-          samples.tvalid <= 0;
-          samples.tlast <= 0;
-          driver.play(part.capture, 1);
-        end else driver.play(part.capture);
+        begin
+          int next;
+          next = 0;
+          if (s == 0 && at_release) begin
+            // the first sample is offered in the first clock after reset
+            samples.tvalid <= 1;
+            samples.tdata <= part.capture.words[0];
+            samples.tlast <= part.capture.last[0];
+            do @(posedge clk); while (!samples.tready);
+            driver.accepted++;
+            samples.tvalid <= 0;
+            samples.tlast <= 0;
+            next = 1;
+          end
+          foreach (stream.overrun_at[r]) begin
+            int kept;
+            int index;
+            if (stream.overrun_at[r] <= part.first || stream.overrun_at[r] >= part.last) continue;
+            index = int'(stream.overrun_at[r] - part.first);
+            driver.play(part.capture, next, index - next);
+            if (traffic_abort) break;
+            traffic_overrun_run(stream.overrun_samples[r], kept);
+            next = index + kept;
+            for (int n = index; n < next; n++)
+              if (part.capture.words[n][11:0] inside {12'h800, 12'h7ff} || part.capture.words[n][23:12] inside {12'h800, 12'h7ff})
+                fail("test setup: a skipped sample lies at a rail");
+          end
+          if (!traffic_abort) driver.play(part.capture, next);
+        end
         if (!traffic_abort) traffic_rail_samples += traffic_rails(part.capture);
       end
       driver.spacing = SPACING_REGULAR;
@@ -689,8 +722,9 @@
       longint arrival;
       int count;
       arrival = 0;
-      if (symbol_cycle.exists(item.burst.uw_time) && symbol_cycle[item.burst.uw_time] >= 0)
-        arrival = symbol_cycle[item.burst.uw_time];
+      if (symbol_cycle.exists(traffic_port_index(item.burst.uw_time))
+          && symbol_cycle[traffic_port_index(item.burst.uw_time)] >= 0)
+        arrival = symbol_cycle[traffic_port_index(item.burst.uw_time)];
       count = 0;
       foreach (traffic_done[n]) begin
         if (!(traffic_done[n].seen inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED, ERH_OUTCOME_TRUNCATED}))
@@ -710,7 +744,7 @@
       longint high;
       longint last_sample;
       string tried;
-      last_sample = want.burst.uw_time + want.burst.length - 1;
+      last_sample = traffic_port_index(want.burst.uw_time + want.burst.length - 1);
       low = 0;
       if (symbol_cycle.exists(last_sample) && symbol_cycle[last_sample] >= 0) low = symbol_cycle[last_sample];
       high = item.first_cycle + 2;
@@ -1036,38 +1070,82 @@
       end
     endtask
 
+    // port index of a sample time, counting the samples that the input FIFO discarded before it
+    function longint traffic_port_index(longint sample_time);
+      longint index;
+      index = sample_time;
+      foreach (traffic_run_time[r]) if (traffic_run_time[r] <= sample_time) index += traffic_run_lost[r];
+      return index;
+    endfunction
+
     // The input FIFO is empty after the idle stretch, so the first 8 samples of a run in
     // consecutive clocks enter it, and the conditioning takes at most one every four clocks.
     // A run of N samples therefore loses between N - 8 - ceil(N / 4) and N - 8 of them.
-    task traffic_overrun();
+    task traffic_overrun_run(int count, output int kept);
       erh_capture run;
       bit [31:0] overruns;
       bit [31:0] sample_time;
-      int count;
+      int status;
       int low;
       int high;
-      if (traffic_front == null) return;
-      count = traffic_front.overrun_samples;
+      longint lost;
+      longint moved[$];
+      kept = 0;
       repeat (ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE * 4) @(posedge clk);
       run = make_capture(count, driver.accepted);
       run.finish();
       if (traffic_rails(run) != 0) fail("test setup: a sample of the overrun run lies at a rail");
-      driver.regular_interval = 1;
-      driver.play(run);
-      driver.regular_interval = ERH_CLOCKS_PER_SAMPLE;
+      begin
+        erh_spacing_e spacing;
+        spacing = driver.spacing;
+        driver.spacing = SPACING_REGULAR;
+        driver.regular_interval = 1;
+        driver.play(run);
+        driver.regular_interval = ERH_CLOCKS_PER_SAMPLE;
+        driver.spacing = spacing;
+      end
+      if (traffic_abort) return;
       repeat (100) @(posedge clk);
       low = count - ERH_INPUT_FIFO_DEPTH - (count + ERH_CLOCKS_PER_SAMPLE - 1) / ERH_CLOCKS_PER_SAMPLE;
       high = count - ERH_INPUT_FIFO_DEPTH;
-      host.read_ok(ERH_REG_CNT_OVERRUN, overruns);
-      host.read_ok(ERH_REG_SAMPLE_TIME, sample_time);
-      $display("overrun run of %0d samples in consecutive clocks: CNT_OVERRUN %0d, %0d to %0d expected", count,
-               overruns, low, high);
-      if (longint'(overruns) < longint'(low) || longint'(overruns) > longint'(high))
-        fail($sformatf("CNT_OVERRUN %0d after a run of %0d samples, %0d to %0d expected", overruns, count, low, high));
-      if (longint'(sample_time) + longint'(overruns) != driver.accepted)
-        fail($sformatf("SAMPLE_TIME %0d plus %0d overruns, %0d samples sent", sample_time, overruns, driver.accepted));
+      traffic_lock();
+      host.read(ERH_REG_CNT_OVERRUN, overruns, status);
+      if (status == 0) host.read(ERH_REG_SAMPLE_TIME, sample_time, status);
+      traffic_unlock();
+      if (status == HOST_ABORTED && traffic_abort) return;
+      if (status != 0) begin
+        fail($sformatf("CNT_OVERRUN or SAMPLE_TIME read gave status %0d", status));
+        return;
+      end
+      lost = longint'(overruns) - traffic_overrun_count;
+      $display("overrun run of %0d samples in consecutive clocks at sample %0d: %0d lost, %0d to %0d expected", count,
+               driver.accepted - count, lost, low, high);
+      if (lost < longint'(low) || lost > longint'(high)) begin
+        fail($sformatf("CNT_OVERRUN rose by %0d after a run of %0d samples, %0d to %0d expected", lost, count, low,
+                       high));
+        if (lost < 0 || lost > count) lost = low;
+      end
       traffic_overrun_played = 1;
       traffic_overrun_count = longint'(overruns);
+
+      // later samples keep their planned times, their port indices move by the loss
+      driver.accepted -= lost;
+      foreach (symbol_cycle[key]) if (key >= port_samples) moved.push_back(key);
+      foreach (moved[m]) begin
+        symbol_cycle.delete(moved[m]);
+        symbol_cycle[moved[m] + lost] = -1;
+      end
+      traffic_run_time.push_back(driver.accepted);
+      traffic_run_lost.push_back(lost);
+      if (longint'(sample_time) != driver.accepted)
+        fail($sformatf("SAMPLE_TIME %0d after the overrun run, %0d samples kept", sample_time, driver.accepted));
+      kept = count - int'(lost);
+    endtask
+
+    task traffic_overrun();
+      int kept;
+      if (traffic_front == null) return;
+      traffic_overrun_run(traffic_front.overrun_samples, kept);
     endtask
 
     // every bank returned, the ring drained and the counters and interrupts as reported
@@ -1109,6 +1187,7 @@
       if ($test$plusargs("ERH_TIGHT")) traffic_tight_rng = new(64'(seed) + 64'd8191);
       traffic_poll_rng = new(64'(seed) + 64'd16381);
       if ($test$plusargs("ERH_TOGGLE")) traffic_toggle_rng = new(64'(seed) + 64'd32749);
+      if ($test$plusargs("ERH_OVERRUN")) traffic_overrun_rng = new(64'(seed) + 64'd131071);
       if ($test$plusargs("ERH_FRONT")) begin
         traffic_front_rng = new(64'(seed) + 64'd65521);
         traffic_front = traffic_draw_front();
@@ -1172,6 +1251,10 @@
         u_sink.packets.delete();
         traffic_first_beats.delete();
         traffic_rail_samples = 0;
+        traffic_run_time.delete();
+        traffic_run_lost.delete();
+        traffic_overrun_count = 0;
+        traffic_overrun_played = 0;
         traffic_host_locked = 0;
         traffic_abort = 0;
         u_sink.ready_percent = 100;

@@ -33,7 +33,7 @@ STEP_DB = 0.25
 
 
 def run_burst(job):
-    modcod, esn0_db, seed = job
+    modcod, esn0_db, seed, width = job
     _, f1, f2 = air.block_sizes()[air.size_index(K)]
     bits, period = air.MODCODS[modcod]
     rng = np.random.default_rng(seed)
@@ -42,13 +42,13 @@ def run_burst(job):
     esn0 = 10 ** (esn0_db / 10)
     noise = rng.normal(scale=np.sqrt(0.5 / esn0), size=(len(symbols), 2)) @ np.array([1, 1j])
     llr = air.demap_maxlog(symbols + noise, bits, esn0)
-    result = decoder.decode_fixed(*air.depuncture(air.quantize_llr(llr, LLR_WIDTH), K, period),
-                                  f1, f2, ENGINES, LLR_WIDTH, EXT_SCALE, ITER_CAP)
+    result = decoder.decode_fixed(*air.depuncture(air.quantize_llr(llr, width), K, period),
+                                  f1, f2, ENGINES, width, EXT_SCALE, ITER_CAP)
     return bool(np.any(result.hard != u))
 
 
-def fer(pool, modcod, esn0_db, bursts, salt):
-    jobs = [(modcod, esn0_db, 7919 * salt + 104729 * modcod + n) for n in range(bursts)]
+def fer(pool, modcod, esn0_db, bursts, salt, width=LLR_WIDTH):
+    jobs = [(modcod, esn0_db, 7919 * salt + 104729 * modcod + n, width) for n in range(bursts)]
     return sum(pool.map(run_burst, jobs, chunksize=8)) / bursts
 
 
@@ -92,6 +92,8 @@ def main():
                         help="bursts at the threshold plus the margin")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="dv/top/erh_traffic_thresholds.svh")
+    parser.add_argument("--llr-width", type=int, choices=(5, 6, 7), default=LLR_WIDTH,
+                        help="LLR width of the measurement; only 6 writes the include")
     args = parser.parse_args()
 
     thresholds = []
@@ -102,7 +104,7 @@ def main():
             esn0 = MIX_ESN0_DB[modcod] - 0.5
             quiet = 0
             while quiet < 2 and esn0 < MIX_ESN0_DB[modcod] + 6.0:
-                rate = fer(pool, modcod, esn0, args.bursts, len(points) + 1)
+                rate = fer(pool, modcod, esn0, args.bursts, len(points) + 1, args.llr_width)
                 points.append(esn0)
                 rates.append(rate)
                 quiet = quiet + 1 if rate == 0 else 0
@@ -115,7 +117,7 @@ def main():
                 thresholds.append(16.0)
                 continue
             threshold = math.ceil(point * 10 - 1e-9) / 10
-            check = fer(pool, modcod, threshold + MAY_FAIL_MARGIN_DB, args.check_bursts, 1000)
+            check = fer(pool, modcod, threshold + MAY_FAIL_MARGIN_DB, args.check_bursts, 1000, args.llr_width)
             thresholds.append(threshold)
             print(f"MODCOD {modcod:2d}: FER 1e-2 at {point:6.2f} dB, threshold {threshold:5.1f} dB, "
                   f"FER {check:.4f} at {threshold + MAY_FAIL_MARGIN_DB:.1f} dB over "
@@ -123,6 +125,9 @@ def main():
             print(f"           {curve}", flush=True)
     if failed:
         return 1
+    if args.llr_width != LLR_WIDTH:
+        print(f"{args.llr_width}-bit thresholds: " + " ".join(f"{t:.1f}" for t in thresholds))
+        return 0
     write_include(args.out, thresholds)
     print(f"wrote {args.out}")
     return 0

@@ -284,17 +284,18 @@ core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
 with ENABLE toggles, one with the simulation copies of the formal properties
 bound (``formal/top_props.f``) and one with the LLR probe, which compares every
-synchronizer symbol and LLR with the model chain. Five more seeds of 12 to 16
-bursts run with ``+ERH_FRONT`` (seeds 31 to 35), one of them with a reset and
-one with the LLR probe, which took 81 s in all, and two with ``+ERH_OVERRUN``
-(seeds 44 and 45, one with a reset). The long tier runs 26 seeds
-of 40 to 80 bursts over every build, fifteen of them dense, six with
+synchronizer symbol and LLR with the model chain. Seven more seeds of 12 to
+16 bursts took 107 s in all: five with ``+ERH_FRONT`` (seeds 31 to 35), one of
+them with a reset and one with the LLR probe, and two with ``+ERH_OVERRUN``
+(seeds 44 and 45), one of them with a reset. The long tier runs 26 seeds of 40
+to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
 one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
 613) were added because they failed in exploratory runs. Ten more long seeds
 (36 to 43, 46 and 47) run with ``+ERH_FRONT`` on every build except
-``ENGINES = 4``, with ``+ERH_OVERRUN`` or with the LLR probe. A seed that fails stays in the list and is named in
-``dv/known_issues.list`` with its reason.
+``ENGINES = 4``, with ``+ERH_OVERRUN`` or with the LLR probe. A seed that
+fails stays in the list and is named in ``dv/known_issues.list`` with its
+reason.
 
 ``+ERH_TEST=traffic_case`` narrows a failure. It plays one burst of given
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in

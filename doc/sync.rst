@@ -8,10 +8,13 @@ bank, estimates the fractional timing from the buffered UW, and then runs the
 main pass: an NCO removes the coarse frequency, a cubic Farrow interpolator
 picks the symbol and midpoint instants, and a Gardner detector with a
 proportional-integral loop tracks the timing. The UW gives the phase and a
-fine frequency, and the first pilot block corrects that frequency before the
-decision-directed phase loop is allowed to steer. The symbols are held until
-the next pilot block has been measured and leave with the phase interpolated
-between pilots.
+fine frequency. The symbols after the UW are then held, rotated by the UW
+line, over up to four pilot periods (the hold, set per MODCOD by FREQ_PILOTS).
+At the end of the hold the frequency is chosen from a grid of candidates by
+scoring the UW, the pilot blocks and, for QPSK, the fourth powers of the
+held payload together. The decision-directed phase loop starts from that
+choice. Later symbols are held until the next pilot block has been measured
+and leave with the phase interpolated between pilots.
 
 The unit is split into these modules:
 
@@ -26,8 +29,9 @@ module                      content
 ``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
-``erh_sync_release``        symbol buffer, pilot registers, final rotation,
-                            stream
+``erh_sync_freq``           hold terms, candidate scoring, choice
+``erh_sync_freq_terms``     fourth-power partial sums of the held payload
+``erh_sync_release``        symbol buffer, final rotation, stream
 ``erh_sync_cordic``         pipelined CORDIC used in both modes
 =========================== ==================================================
 
@@ -70,6 +74,8 @@ port                        width dir  use
 ``cfg_sync_timing``         16    in   timing loop gains, see Registers
 ``cfg_sync_phase``          16    in   phase loop gains, see Registers
 ``cfg_fade_level``          8     in   pilot fade threshold, U0.8
+``cfg_freq_pilots``         48    in   FREQ_PILOTS fields, MODCOD ``m`` in bits
+                                       ``4m+3:4m``
 ``ing_valid``               1     in   an input sample, from the ingest unit
 ``ing_last``                1     in   that sample ends the capture
 ``ing_time``                32    in   its sample time
@@ -87,7 +93,8 @@ port                        width dir  use
 
 The widths and meanings of the detector, stream and descriptor signals are
 those of the architecture's unit interfaces. ``cfg_fade_level`` is the
-FADE_LEVEL register, which the SNR unit also reads.
+FADE_LEVEL register, which the SNR unit also reads. ``cfg_freq_pilots`` is
+FREQ_PILOTS1 bits 15:0 above FREQ_PILOTS0.
 
 The three detector statistics ``det_burst_stat_*`` are accepted and not used,
 because the pre-pass measures the timing from the buffered UW itself.
@@ -115,6 +122,23 @@ FADE_LEVEL      7:0     pilot power threshold, U0.8 of UW power   64
 The recommended values (``0x0E08`` and ``0x0C06``) were chosen on the unit
 test bursts at 10 dB and -1 dB. A faster timing loop adds jitter at -1 dB,
 and a proportional shift of 3 or less makes it unstable.
+
+FREQ_PILOTS0 holds the hold lengths of MODCODs 0 to 7 and FREQ_PILOTS1 those
+of MODCODs 8 to 11, four bits each, MODCOD ``m`` in bits ``4(m mod 8)+3`` to
+``4(m mod 8)``. The unused bits 31:16 of FREQ_PILOTS1 are reserved. A field
+is the number of pilot blocks held before the frequency is chosen. Values
+above 4 are taken as 4, the most the symbol buffer holds. A burst takes the
+field of its MODCOD when it starts.
+
+=========== ======= ==========================================================
+MODCOD      reset   reason
+=========== ======= ==========================================================
+0 to 4      FP_Q    QPSK near its operating point needs the choice over
+                    several blocks
+5 to 8      FP_8    8PSK operates at 6 dB and above
+9 to 11     FP_16   keeps the latency of the 16APSK 3/4 burst of the
+                    throughput target
+=========== ======= ==========================================================
 
 Sample buffer and queue
 -----------------------
@@ -409,9 +433,12 @@ An error waits in a queue of two until it is due. It always arrives in time,
 because it takes 12 clocks and three symbols take at least 12.
 
 In a burst with at least one pilot block (328 symbols or more) every error is
-discarded until the first pilot block has been processed, pilot errors
-included, so the loop phase follows the UW line exactly up to the first
-pilot. At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
+discarded until the hold has ended, pilot errors included, so the loop phase
+follows the UW line exactly over the hold. With FREQ_PILOTS at 0 the hold
+ends at the first pilot block, as described in Pilots. Otherwise it ends as
+described in Frequency choice.
+
+At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
 pilot, and a loop that steers on its own decisions over that distance slips a
 quarter turn in a fifth of the bursts. In a burst without pilots the loop runs
 from payload symbol 0, and for its first 64 errors ``Kp`` is reduced by two
@@ -422,8 +449,9 @@ Pilots
 ------
 
 The eight pilot symbols of a block count 256 to 263 of the tracked symbols in
-their pilot period. Their ``z`` are summed against the pilot sequence and the
-sum goes through the shared CORDIC:
+their pilot period. Their ``z`` are written to the symbol buffer like the
+payload, summed against the pilot sequence, and the sum goes through the
+shared CORDIC:
 
 .. code-block:: text
 
@@ -466,29 +494,203 @@ frame of the next one. The errors of the block's last two pilots are applied
 after this correction, as the next two symbols enter. The UW counts as a
 residual of zero.
 
+Inside a hold a pilot block is measured and tested for fade in the same way,
+but ``r`` and ``s`` are not formed and the loop is not corrected. The block
+only adds its ``Gp``, ``angle(Gp)`` and fade result to the hold, and the
+symbol after it is let go as soon as the fade test is done.
+
+Frequency choice
+----------------
+
+A hold is kept in every burst of 328 symbols or more whose MODCOD has a
+FREQ_PILOTS field ``F`` above zero (``F`` taken as 4 when larger). Over the
+hold the loop follows the UW line, so every stored ``z``, payload and pilot
+alike, is the symbol rotated by the UW line alone. The hold collects three
+kinds of terms, each with its distance ``d`` in symbols from the UW centre:
+
+================= ===================================== ======================
+term              value                                 distance ``d``
+================= ===================================== ======================
+UW segment ``j``  ``S_j`` as formed in Phase, 18 bits   ``8j - 28``
+pilot block ``p`` ``Gp`` of the ``p``-th block of the   ``28 + 264 p``
+                  burst, 18 bits
+fourth power      ``Q`` below, 16 bits, QPSK only       ``36 + 264 (p - 1)
+``(p, q)``                                              + 8 q``
+================= ===================================== ======================
+
+A faded pilot block adds no term. The fourth-power terms of block ``p`` are
+formed from the 256 payload symbols before it, ``q = 0..31`` taking the
+payload symbols ``8q`` to ``8q + 7`` of that period:
+
+.. code-block:: text
+
+   a  = Re(z) + Im(z),  b = Re(z) - Im(z)                  13 bits
+   u  = clamp16((a b) >> FQ_SHIFT2)                        Re(z^2)
+   v  = clamp16((2 Re(z) Im(z)) >> FQ_SHIFT2)              Im(z^2)
+   x4 = (u + v)(u - v),  y4 = 2 u v                        Re, Im of z^4, 34 bits
+   Q  = clamp16((sum of x4) >> FQ_SHIFT4) + j clamp16((sum of y4) >> FQ_SHIFT4)
+
+with the sums over the eight symbols in 37 bits.
+
+Hold end
+~~~~~~~~
+
+The hold ends when the first of these happens:
+
+#. The ``F``-th pilot block has been measured.
+#. The burst ends, complete or truncated, after at least one pilot block has
+   been measured. A complete burst whose last symbol is a pilot waits for its
+   end in the same way.
+#. A pilot block has been measured while the symbol buffer has more than
+   1,784 of its 2,048 entries in use, so that another pilot period might not
+   fit.
+
+A burst that ends before its first pilot block has been measured ends as a
+burst without a hold. The third rule is reached only when the input overruns
+the release rate, and it depends on the clock, see Clock-level dependence.
+It keeps the main pass from stopping on a full buffer while the phase stage
+waits for a pilot block that cannot arrive.
+
+Scoring
+~~~~~~~
+
+The candidates are ``delta_k = k FQ_STEP`` in 2^-24 turn per symbol, relative
+to ``D``, with ``k = 0, -1, 1, -2, 2, .., -FQ_HALF, FQ_HALF`` scored in this
+order. ``FQ_STEP`` is 1/16 of the alias distance ``2^24 / 264``, so
+``k = +-16`` are the candidates one turn per pilot period away from the UW
+estimate. For each candidate every term is turned back by its angle with the
+rotating CORDIC (``W = 18``, gain kept, 20-bit outputs) and the results are
+summed:
+
+.. code-block:: text
+
+   angle, UW segment j   = (mid + (D + delta_k) d) mod 2^24
+   angle, pilot block    = (delta_k d) mod 2^24
+   angle, fourth power   = (4 delta_k d) mod 2^24
+   term' = rotate(term, (-angle[23:8]) mod 2^16)
+
+   C_P   = sum of term' over the UW segments and pilot blocks    24 bits
+   C_4,p = sum of term' over the fourth-power terms of block p   24 bits
+
+The sums are vectored by the 18-bit vectoring CORDIC and combined:
+
+.. code-block:: text
+
+   m_P   = |clamp18(C_P >> FQ_PSHIFT)|                      20 bits, gain kept
+   m_4,p = |clamp18(C_4,p >> FQ_QSHIFT)|                    20 bits, gain kept
+   score = m_P + ((FQ_WEIGHT x sum over p of m_4,p) >> 16)  23 bits
+
+A candidate replaces the best one only when its score is strictly higher, so
+a tie goes to the candidate nearer the UW estimate. The chosen candidate
+gives ``delta`` and ``theta = angle(clamp18(C_P >> FQ_PSHIFT))``, 16 bits.
+The fourth-power sums are coherent within a pilot period only. The alias
+candidate turns the fourth power about four times across a period, so the
+sum of that period falls, while the pilots alone line up with it almost as
+well as with the right one.
+
+=============== ========= ===================================================
+constant        value     use
+=============== ========= ===================================================
+``FQ_STEP``     3,972     grid step, ``round(2^24 / (264 x 16))``
+``FQ_HALF``     17        candidates each side, 35 in all
+``FQ_SHIFT2``   FQ_S2     square scaling
+``FQ_SHIFT4``   FQ_S4     fourth-power scaling
+``FQ_PSHIFT``   6         UW and pilot sum before vectoring
+``FQ_QSHIFT``   5         fourth-power sum before vectoring
+``FQ_WEIGHT``   FQ_W      weight of the fourth-power score, U0.16
+=============== ========= ===================================================
+
+Phase after the choice
+~~~~~~~~~~~~~~~~~~~~~~
+
+The chosen line in the frame of the stored symbols is
+``L(d) = (theta x 2^8 + delta d) mod 2^24``. Its anchors are the UW centre,
+with ``A_0 = theta x 2^8``, and the pilot blocks ``p = 1..n`` of the hold,
+taken in order:
+
+.. code-block:: text
+
+   r_0   = 0
+   r_p   = sext24(((angle(Gp) - L(d_p)[23:8]) mod 2^16) x 2^8)   not faded
+   r_p   = r_(p-1)                                              faded
+   s_p   = ((r_p - r_(p-1)) x INV) >> 24                        25-bit difference
+   s_p   = 0                                                    faded
+   sig_p = delta + s_p
+   A_p   = L(d_p) + r_p
+
+with ``INV`` 57456 for ``p = 1`` and 63550 otherwise, the constants of
+Pilots. ``sext24`` takes the 16-bit value as signed. Each block then queues
+its pilot job and the payload job of the period before it:
+
+================= =========================================== ============
+job               start                                       slope
+================= =========================================== ============
+pilot block ``p`` ``A_p - 3 sig_p - (sig_p >> 1)``            ``sig_p``
+payload, ``p = 1`` ``A_0 + 32 sig_p + (sig_p >> 1)``          ``sig_p``
+payload, ``p > 1`` ``A_(p-1) + 4 sig_p + (sig_p >> 1)``       ``sig_p``
+================= =========================================== ============
+
+and after the last block ``n`` the loop is set before the next symbol
+reaches it:
+
+.. code-block:: text
+
+   nu  = nu + sig_n
+   phi = phi + A_n + 4 sig_n + (sig_n >> 1)
+
+From there the loop uses its errors, and every later pilot block is handled
+as in Pilots with the constant 63550. When the hold was ended by the end of
+the burst, the payload after block ``n`` is released with start
+``A_n + 4 sig_n + (sig_n >> 1)`` and slope ``sig_n``. The descriptor's
+frequency field takes ``D + delta`` in place of ``D``.
+
+All sums in this section are modulo 2^24 unless a width is given, and every
+product is registered before it is added.
+
+Scoring time
+~~~~~~~~~~~~
+
+The terms are held in registers (UW segments and pilot blocks) and in two
+64-word memories of fourth-power terms, even ``q`` in one and odd ``q`` in
+the other. Two rotating CORDICs take one term each per clock, the first
+taking the UW and pilot terms before its fourth-power terms, so a candidate
+takes ``8 + P + 16 n`` clocks for ``P`` unfaded blocks in a QPSK hold of
+``n`` blocks and ``8 + P`` clocks otherwise. Candidates follow each other
+without gaps, and about 40 clocks of pipeline finish the last one. The
+longest scoring, four blocks of QPSK, takes 35 x 76 + 40 = 2,700 clocks, and
+the forming of the jobs about 10 clocks per block. The main pass waits for
+it on the symbol after the last held block.
+
+The hold assumes that the carrier frequency is constant across it, within
+the rate limit of Limits.
+
 Symbol buffer and release
 -------------------------
 
-The symbol buffer is an ``erh_ram_1rw`` of 264 words of 24 bits. It holds
-the UW and the payload of one pilot period, which is the most held at once,
-plus room for the symbols that arrive while a pilot is being measured. The
+The symbol buffer is an ``erh_ram_1rw`` of 2,048 words of 24 bits, one
+macro, used as a ring. A burst with the longest hold keeps its UW and four
+pilot periods, 1,120 symbols, until the frequency has been chosen, and the
+release of the previous burst may still be behind by a few hundred symbols
+when it starts. Every symbol of a burst is written in order, the UW as
+``clamp12(y)`` and every tracked symbol as its ``z``, pilots included. The
 main pass counts the entries in use, including symbols still in its
-pipeline, and stops issuing symbol instants at 264, so the buffer never
+pipeline, and stops issuing symbol instants at 2,048, so the buffer never
 overflows. The phase stage writes with priority, and the release engine reads
 in the clocks between.
 
-Each finished part of a burst is queued as a job of 73 bits (kind, address,
+Each finished part of a burst is queued as a job of 77 bits (kind, address,
 count, start phase, slope, first, last, burst tag, fade) in an ``erh_fifo``
-of eight. The fade bit of a job is set when a pilot of the burst measured
-before the job was queued has faded. The release engine takes the jobs in
-order. Symbol ``k`` of a job, counted from 0, leaves as
+of 16. Address and count have 11 bits. The fade bit of a job is set when a
+pilot of the burst measured before the job was queued has faded. The release
+engine takes the jobs in order. Symbol ``k`` of a job, counted from 0, leaves
+as
 
 .. code-block:: text
 
    out_k = g(rotate(z_k, -(start + k slope)[23:8]))       12 bits per rail
 
 with ``start + k slope`` in 24 bits, where ``z_k`` is the stored symbol. The
-jobs of a burst are:
+jobs of a burst without a hold, or with FREQ_PILOTS at 0, are:
 
 ================================= ======= =========================== =========
 job                               count   start                       slope
@@ -499,6 +701,10 @@ payload before the first pilot    256     ``32 s + (s >> 1)``         ``s``
 payload before a later pilot      256     ``4 s + (s >> 1)``          ``s``
 payload after the last pilot      rest    0                           0
 ================================= ======= =========================== =========
+
+The jobs of the held blocks are those of Frequency choice, queued together
+when the choice is made. They stand in the order of the blocks, each pilot
+job before the payload job of its period.
 
 The stream is therefore the UW, then for every pilot block its pilots
 followed by the payload before them, then the payload after the last pilot.
@@ -594,8 +800,8 @@ are set by the samples, the capture ends, the detections, the bank answers and
 the registers alone. The clock at which samples arrive only moves them in
 time. This holds as long as none of the overflow cases of Known limitations
 occurs (a fifth queued detection, a fifth capture end inside the buffered
-span, a main pass more than 3,800 samples behind the input), which the bound
-checker reports.
+span, a main pass more than 3,800 samples behind the input, a hold ended by
+the symbol-buffer rule), which the bound checker reports.
 
 Timing and rates
 ----------------
@@ -609,6 +815,44 @@ detection, so the lag of a back-to-back stream with 8-symbol guards does not
 carry from one burst to the next. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
+
+The scoring of a hold stops the main pass for up to 2,740 clocks, 685
+samples, after the last held block. The sample buffer keeps its 4,096 words,
+because the worst lag of back-to-back bursts with the longest hold stays
+well inside it:
+
+===================================================== ==========
+part of the lag                                       samples
+===================================================== ==========
+detection latency, before the main pass starts        300
+pre-pass, bank and the UW hold                        60
+pilot measurements inside the hold, 4 x 25 clocks     25
+scoring and jobs of four QPSK blocks, 2,780 clocks    695
+carried over from the previous burst                  0
+total                                                 1,080
+===================================================== ==========
+
+Nothing is carried over, because the main pass catches up by one sample
+every four clocks and so recovers the 695 samples within 695 input samples,
+while the shortest burst with four held blocks lasts 2,256 samples and starts
+its own scoring only after its fourth block, 2,176 samples past its start.
+Bursts with fewer blocks score in proportion. A QPSK 1/3 burst of 256 bits
+(462 symbols, one block) needs about 1,850 clocks of main pass, 190 of
+pre-pass and 880 of scoring, against 3,760 clocks of input with an 8-symbol
+guard, so a stream of them keeps up. The bound of 3,800 samples is left
+unchanged.
+
+Limits
+------
+
+The hold fits one straight frequency line over up to 1,120 symbols. A
+carrier whose frequency changes by ``a`` cycles per symbol in every symbol
+bends that line by ``pi a (560)^2`` rad at the ends of the longest hold,
+which stays below 0.1 rad for ``a`` up to ``1e-7``. That is the rate the
+unit supports. A low-orbit relay at 500 km passing overhead with a carrier
+of up to 3 GHz changes its Doppler shift by at most about 1.2 kHz/s
+(``f v^2 / (c h)``), which is within the limit for every symbol rate above
+110 ksym/s. The highly elliptical relays change theirs far more slowly.
 
 Verification
 ------------

@@ -4,6 +4,7 @@ module erh_sync (
     input  wire [15:0] cfg_sync_timing,
     input  wire [15:0] cfg_sync_phase,
     input  wire [ 7:0] cfg_fade_level,
+    input  wire [47:0] cfg_freq_pilots,
     input  wire        ing_valid,
     input  wire        ing_last,
     input  wire [31:0] ing_time,
@@ -229,8 +230,8 @@ module erh_sync (
   reg  [ 5:0] sync_log;
   wire        sync_loop_release;
   wire        sync_credit_valid;
-  wire [ 8:0] sync_credit_count;
-  wire        sync_pilot_valid;
+  wire [10:0] sync_credit_count;
+  wire [11:0] sync_buffer_used;
   wire        sync_tsym_valid;
   wire [13:0] sync_tsym_i;
   wire [13:0] sync_tsym_q;
@@ -270,7 +271,7 @@ module erh_sync (
       .tim_loop_release(sync_loop_release),
       .tim_credit_valid(sync_credit_valid),
       .tim_credit_count(sync_credit_count),
-      .tim_credit_pilot(sync_pilot_valid),
+      .tim_buffer_used (sync_buffer_used),
       .tim_sym_valid   (sync_tsym_valid),
       .tim_sym_i       (sync_tsym_i),
       .tim_sym_q       (sync_tsym_q),
@@ -287,12 +288,10 @@ module erh_sync (
   reg  [ 1:0] sync_phase_tag;
   wire        sync_ph_idle;
   wire        sync_wr_valid;
-  wire [ 8:0] sync_wr_addr;
+  wire [10:0] sync_wr_addr;
   wire [23:0] sync_wr_data;
-  wire [ 2:0] sync_pilot_index;
-  wire [23:0] sync_pilot_data;
   wire        sync_job_valid;
-  wire [71:0] sync_job_data;
+  wire [75:0] sync_job_data;
   wire        sync_job_fade;
   wire        sync_delta_valid;
   // the report keeps 16 fraction bits of the frequency
@@ -300,6 +299,14 @@ module erh_sync (
   wire [23:0] sync_delta;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        sync_fade_set;
+  wire [63:0] sync_hold_fields;
+  wire [ 3:0] sync_hold_field;
+  wire [ 2:0] sync_hold_blocks;
+
+  // more than four blocks do not fit the symbol buffer
+  assign sync_hold_fields = {16'd0, cfg_freq_pilots};
+  assign sync_hold_field  = sync_hold_fields[{sync_head_modcod, 2'b00}+:4];
+  assign sync_hold_blocks = (sync_hold_field > 4'd4) ? 3'd4 : sync_hold_field[2:0];
 
   erh_sync_phase u_phase (
       .clk            (clk),
@@ -308,6 +315,8 @@ module erh_sync (
       .cfg_fade_level (cfg_fade_level),
       .ph_start       (sync_main_start),
       .ph_symbols     ({1'b0, sync_head_len[15:1]}),
+      .ph_hold_blocks (sync_hold_blocks),
+      .ph_buffer_used (sync_buffer_used),
       .ph_const       (erh_modcod_const(sync_head_modcod)),
       .ph_tag         (sync_tag),
       .ph_sym_valid   (sync_tsym_valid),
@@ -321,9 +330,6 @@ module erh_sync (
       .ph_wr_valid    (sync_wr_valid),
       .ph_wr_addr     (sync_wr_addr),
       .ph_wr_data     (sync_wr_data),
-      .ph_pilot_valid (sync_pilot_valid),
-      .ph_pilot_index (sync_pilot_index),
-      .ph_pilot_data  (sync_pilot_data),
       .ph_job_valid   (sync_job_valid),
       .ph_job_data    (sync_job_data),
       .ph_job_fade    (sync_job_fade),
@@ -347,9 +353,6 @@ module erh_sync (
       .rel_wr_valid    (sync_wr_valid),
       .rel_wr_addr     (sync_wr_addr),
       .rel_wr_data     (sync_wr_data),
-      .rel_pilot_valid (sync_pilot_valid),
-      .rel_pilot_index (sync_pilot_index),
-      .rel_pilot_data  (sync_pilot_data),
       .rel_job_valid   (sync_job_valid),
       .rel_job_data    (sync_job_data),
       .rel_job_fade    (sync_job_fade),

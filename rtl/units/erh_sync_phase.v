@@ -8,6 +8,8 @@ module erh_sync_phase (
     input  wire [ 7:0] cfg_fade_level,
     input  wire        ph_start,
     input  wire [15:0] ph_symbols,
+    input  wire [ 2:0] ph_hold_blocks,
+    input  wire [11:0] ph_buffer_used,
     input  wire [ 1:0] ph_const,
     input  wire [ 1:0] ph_tag,
     input  wire        ph_sym_valid,
@@ -19,13 +21,10 @@ module erh_sync_phase (
     output reg         ph_loop_release,
     output wire        ph_idle,
     output reg         ph_wr_valid,
-    output reg  [ 8:0] ph_wr_addr,
+    output reg  [10:0] ph_wr_addr,
     output reg  [23:0] ph_wr_data,
-    output reg         ph_pilot_valid,
-    output reg  [ 2:0] ph_pilot_index,
-    output reg  [23:0] ph_pilot_data,
     output reg         ph_job_valid,
-    output reg  [71:0] ph_job_data,
+    output reg  [75:0] ph_job_data,
     output reg         ph_job_fade,
     output reg         ph_delta_valid,
     output reg  [23:0] ph_delta,
@@ -41,8 +40,11 @@ module erh_sync_phase (
   localparam YW = 14;
   localparam SW = ERH_SYM_WIDTH;
   localparam GW = 18;
-  localparam BUFFER_DEPTH = 264;
-  localparam [8:0] BUFFER_LAST = 9'd263;
+  localparam AW = 11;
+  localparam [8:0] PERIOD_LAST = 9'd263;
+  localparam [AW-1:0] PERIOD_SYMBOLS = 11'd264;
+  // a hold ends early when another pilot period might not fit into the 2,048 entries
+  localparam [11:0] HOLD_ROOM_LIMIT = 12'd1784;
   // round(2^24 / 264), the pilot spacing in symbols, and round(2^24 / 292) from the uw centre to the first pilot
   localparam [15:0] INV_PERIOD = 16'd63550;
   localparam [15:0] INV_FIRST = 16'd57456;
@@ -60,6 +62,10 @@ module erh_sync_phase (
   localparam [STATE_WIDTH-1:0] PH_PILOT_JOB = 4'd9;
   localparam [STATE_WIDTH-1:0] PH_PAYLOAD_JOB = 4'd10;
   localparam [STATE_WIDTH-1:0] PH_END = 4'd11;
+  localparam [STATE_WIDTH-1:0] PH_HOLD_BLOCK = 4'd12;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE = 4'd13;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE_WAIT = 4'd14;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE_PAYLOAD = 4'd15;
 
   function [SW-1:0] ph_sat_sym;
     input [YW+1:0] value;
@@ -79,9 +85,9 @@ module erh_sync_phase (
   reg         [           15:0] ph_last_index;
   reg         [            1:0] ph_const_r;
   reg         [            1:0] ph_tag_r;
-  reg         [            8:0] ph_wp;
-  reg         [            8:0] ph_segment_start;
-  reg         [            8:0] ph_uncovered;
+  reg         [         AW-1:0] ph_wp;
+  reg         [         AW-1:0] ph_segment_start;
+  reg         [         AW-1:0] ph_uncovered;
   reg         [            8:0] ph_period;
   reg                           ph_end_pending;
   reg                           ph_end_abort_r;
@@ -92,6 +98,14 @@ module erh_sync_phase (
   reg         [            5:0] ph_gear_count;
   reg                           ph_hold;
   reg                           ph_first_pilot;
+  reg                           ph_holding;
+  reg         [            2:0] ph_hold_limit;
+  reg         [            2:0] ph_held;
+  reg         [           23:0] ph_rest_start;
+  reg         [           23:0] ph_rest_slope;
+  reg         [           23:0] ph_choice_start;
+  reg         [           23:0] ph_choice_slope;
+  reg                           ph_choice_last;
 
   // loop state
   reg         [           23:0] ph_phase;
@@ -318,22 +332,81 @@ module erh_sync_phase (
       .uwf_level(ph_mag_uw)
   );
 
-  // symbol buffer pointers
-  function [8:0] ph_wrap_add;
-    input [8:0] base;
-    input [8:0] step;
-    reg [9:0] sum;
-    begin
-      sum = {1'b0, base} + {1'b0, step};
-      ph_wrap_add = (sum >= BUFFER_DEPTH) ? sum[8:0] - BUFFER_DEPTH[8:0] : sum[8:0];
-    end
-  endfunction
+  // frequency choice over the hold
+  wire        ph_term_valid;
+  wire [ 5:0] ph_term_addr;
+  wire        ph_term_odd;
+  wire [15:0] ph_term_i;
+  wire [15:0] ph_term_q;
+  reg         ph_choice_start_pulse;
+  reg         ph_hold_block_valid;
+  wire        fq_job_valid;
+  wire        fq_job_last;
+  wire [23:0] fq_job_pilot_start;
+  wire [23:0] fq_job_payload_start;
+  wire [23:0] fq_job_slope;
+  wire        fq_done;
+  wire [23:0] fq_loop_phase;
+  wire [23:0] fq_loop_freq;
+  wire [23:0] fq_delta;
+  wire        fq_busy_unused;
+
+  erh_sync_freq_terms u_terms (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qt_clear     (ph_start),
+      .qt_enable    (ph_holding && (ph_const_r == ERH_CONST_QPSK)),
+      .qt_valid     (ph_rot_valid_r1),
+      .qt_pilot     (ph_z_pilot),
+      .qt_index     (ph_z_index),
+      .qt_i         (ph_z_i),
+      .qt_q         (ph_z_q),
+      .qt_term_valid(ph_term_valid),
+      .qt_term_addr (ph_term_addr),
+      .qt_term_odd  (ph_term_odd),
+      .qt_term_i    (ph_term_i),
+      .qt_term_q    (ph_term_q)
+  );
+
+  erh_sync_freq u_freq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fq_clear            (ph_start),
+      .fq_qpsk             (ph_const == ERH_CONST_QPSK),
+      .fq_uw_valid         (ph_segment_end),
+      .fq_uw_index         (ph_sym_index[5:3]),
+      .fq_uw_i             (ph_segment_i_next),
+      .fq_uw_q             (ph_segment_q_next),
+      .fq_pilot_valid      (ph_hold_block_valid),
+      .fq_pilot_i          (ph_gain_pilot),
+      .fq_pilot_q          (ph_gain_pilot_q),
+      .fq_pilot_angle      (ph_angle_pilot),
+      .fq_pilot_faded      (ph_pilot_faded),
+      .fq_term_valid       (ph_term_valid),
+      .fq_term_addr        (ph_term_addr),
+      .fq_term_odd         (ph_term_odd),
+      .fq_term_i           (ph_term_i),
+      .fq_term_q           (ph_term_q),
+      .fq_start            (ph_choice_start_pulse),
+      .fq_mid              (ph_uw_mid),
+      .fq_step             (ph_uw_delta),
+      .fq_job_valid        (fq_job_valid),
+      .fq_job_last         (fq_job_last),
+      .fq_job_pilot_start  (fq_job_pilot_start),
+      .fq_job_payload_start(fq_job_payload_start),
+      .fq_job_slope        (fq_job_slope),
+      .fq_done             (fq_done),
+      .fq_loop_phase       (fq_loop_phase),
+      .fq_loop_freq        (fq_loop_freq),
+      .fq_delta            (fq_delta),
+      .fq_busy             (fq_busy_unused)
+  );
 
   // job words: kind, address, count, start phase, slope, first, last, tag
-  function [71:0] ph_job;
+  function [75:0] ph_job;
     input [1:0] kind;
-    input [8:0] addr;
-    input [8:0] count;
+    input [AW-1:0] addr;
+    input [AW-1:0] count;
     input [23:0] start;
     input [23:0] slope;
     input first;
@@ -346,13 +419,18 @@ module erh_sync_phase (
 
   assign ph_idle = !ph_busy;
 
-  wire       ph_buffer_write;
-  wire [8:0] ph_uncovered_take;
+  wire          ph_buffer_write;
+  wire [AW-1:0] ph_uncovered_take;
+  wire          ph_choice_done;
+  wire          ph_hold_end;
 
-  assign ph_buffer_write = (ph_sym_valid && ph_in_uw) || (ph_rot_valid_r1 && !ph_z_pilot);
-  assign ph_uncovered_take = (ph_state == PH_UW_INIT) ? ERH_UW_SYMBOLS[8:0] :
-                             (ph_state == PH_PAYLOAD_JOB) ? ERH_PILOT_PERIOD[8:0] :
-                             ((ph_state == PH_END) && !ph_final_pending) ? ph_uncovered : 9'd0;
+  assign ph_buffer_write = (ph_sym_valid && ph_in_uw) || ph_rot_valid_r1;
+  assign ph_uncovered_take = (ph_state == PH_UW_INIT) ? ERH_UW_SYMBOLS[AW-1:0] :
+                             ((ph_state == PH_PAYLOAD_JOB) || (ph_state == PH_CHOICE_PAYLOAD)) ? PERIOD_SYMBOLS :
+                             ((ph_state == PH_END) && !ph_final_pending) ? ph_uncovered : {AW{1'b0}};
+  assign ph_choice_done = (ph_state == PH_CHOICE_WAIT) && fq_done;
+  // the hold also ends with the burst once a block is in
+  assign ph_hold_end = ph_holding && (ph_held != 3'd0) && ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,9 +439,9 @@ module erh_sync_phase (
       ph_last_index <= 16'd0;
       ph_const_r <= 2'd0;
       ph_tag_r <= 2'd0;
-      ph_wp <= 9'd0;
-      ph_segment_start <= 9'd0;
-      ph_uncovered <= 9'd0;
+      ph_wp <= {AW{1'b0}};
+      ph_segment_start <= {AW{1'b0}};
+      ph_uncovered <= {AW{1'b0}};
       ph_period <= 9'd0;
       ph_end_pending <= 1'b0;
       ph_end_abort_r <= 1'b0;
@@ -373,6 +451,16 @@ module erh_sync_phase (
       ph_gear_count <= 6'd0;
       ph_hold <= 1'b0;
       ph_first_pilot <= 1'b0;
+      ph_holding <= 1'b0;
+      ph_hold_limit <= 3'd0;
+      ph_held <= 3'd0;
+      ph_rest_start <= 24'd0;
+      ph_rest_slope <= 24'd0;
+      ph_choice_start <= 24'd0;
+      ph_choice_slope <= 24'd0;
+      ph_choice_last <= 1'b0;
+      ph_choice_start_pulse <= 1'b0;
+      ph_hold_block_valid <= 1'b0;
       ph_phase <= 24'd0;
       ph_freq <= 24'd0;
       ph_ring_threshold <= 20'd0;
@@ -384,13 +472,10 @@ module erh_sync_phase (
       ph_loop_ready <= 1'b0;
       ph_loop_release <= 1'b0;
       ph_wr_valid <= 1'b0;
-      ph_wr_addr <= 9'd0;
+      ph_wr_addr <= {AW{1'b0}};
       ph_wr_data <= 24'd0;
-      ph_pilot_valid <= 1'b0;
-      ph_pilot_index <= 3'd0;
-      ph_pilot_data <= 24'd0;
       ph_job_valid <= 1'b0;
-      ph_job_data <= 72'd0;
+      ph_job_data <= 76'd0;
       ph_delta_valid <= 1'b0;
       ph_delta <= 24'd0;
       ph_fade_set <= 1'b0;
@@ -412,8 +497,9 @@ module erh_sync_phase (
     end else begin
       ph_loop_release <= 1'b0;
       ph_wr_valid <= 1'b0;
-      ph_pilot_valid <= 1'b0;
       ph_job_valid <= 1'b0;
+      ph_choice_start_pulse <= 1'b0;
+      ph_hold_block_valid <= 1'b0;
       ph_delta_valid <= 1'b0;
       ph_fade_set <= 1'b0;
       ph_gain_valid_in <= 1'b0;
@@ -426,8 +512,12 @@ module erh_sync_phase (
         ph_const_r <= ph_const;
         ph_tag_r <= ph_tag;
         ph_segment_start <= ph_wp;
-        ph_uncovered <= 9'd0;
+        ph_uncovered <= {AW{1'b0}};
         ph_period <= 9'd0;
+        ph_hold_limit <= ph_hold_blocks;
+        ph_held <= 3'd0;
+        ph_rest_start <= 24'd0;
+        ph_rest_slope <= 24'd0;
         ph_segment_i <= {GW{1'b0}};
         ph_segment_q <= {GW{1'b0}};
         ph_loop_ready <= 1'b0;
@@ -450,20 +540,24 @@ module erh_sync_phase (
 
       // loop phase and frequency, recentred and corrected by every pilot
       ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) +
-                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead : 24'd0);
-      ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0);
+                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead : 24'd0) +
+                  (ph_choice_done ? fq_loop_phase : 24'd0);
+      ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0) +
+                 (ph_choice_done ? fq_loop_freq : 24'd0);
       if (ph_track) begin
-        ph_period <= (ph_period == BUFFER_LAST) ? 9'd0 : ph_period + 9'd1;
+        ph_period <= (ph_period == PERIOD_LAST) ? 9'd0 : ph_period + 9'd1;
       end
       // a burst with a pilot block ignores the error until the first pilot has fixed the frequency
       if (ph_start) begin
         ph_gear <= 1'b1;
         ph_gear_count <= 6'd0;
         ph_hold <= (ph_symbols >= FIRST_PILOT_BURST);
+        ph_holding <= (ph_symbols >= FIRST_PILOT_BURST) && (ph_hold_blocks != 3'd0);
         ph_first_pilot <= 1'b1;
-      end else if (ph_state == PH_PILOT_JOB) begin
+      end else if ((ph_state == PH_PILOT_JOB) || ph_choice_done) begin
         ph_gear <= 1'b0;
         ph_hold <= 1'b0;
+        ph_holding <= 1'b0;
         ph_first_pilot <= 1'b0;
       end else if (ph_err_apply_used && ph_gear) begin
         ph_gear_count <= ph_gear_count + 6'd1;
@@ -477,23 +571,20 @@ module erh_sync_phase (
         ph_wr_valid <= 1'b1;
         ph_wr_addr <= ph_wp;
         ph_wr_data <= {ph_sat_sym(ph_y_q_wide), ph_sat_sym(ph_y_i_wide)};
-        ph_wp <= ph_wrap_add(ph_wp, 9'd1);
-      end else if (ph_rot_valid_r1 && !ph_z_pilot) begin
+        ph_wp <= ph_wp + 1'b1;
+      end else if (ph_rot_valid_r1) begin
         ph_wr_valid <= 1'b1;
         ph_wr_addr <= ph_wp;
         ph_wr_data <= {ph_z_q, ph_z_i};
-        ph_wp <= ph_wrap_add(ph_wp, 9'd1);
+        ph_wp <= ph_wp + 1'b1;
       end
 
       // symbols written and not yet handed to a job
       if (!ph_start) begin
-        ph_uncovered <= ph_uncovered + {8'd0, ph_buffer_write} - ph_uncovered_take;
+        ph_uncovered <= ph_uncovered + {{(AW - 1) {1'b0}}, ph_buffer_write} - ph_uncovered_take;
       end
 
       if (ph_rot_valid_r1 && ph_z_pilot) begin
-        ph_pilot_valid <= 1'b1;
-        ph_pilot_index <= ph_z_index;
-        ph_pilot_data  <= {ph_z_q, ph_z_i};
         if (ph_z_index == 3'd0) begin
           ph_gain_pilot   <= {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
           ph_gain_pilot_q <= {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
@@ -521,6 +612,9 @@ module erh_sync_phase (
             ph_gain_x_in <= ph_gain_pilot;
             ph_gain_y_in <= ph_gain_pilot_q;
             ph_state <= PH_PILOT_WAIT;
+          end else if (ph_hold_end) begin
+            ph_choice_start_pulse <= 1'b1;
+            ph_state <= PH_CHOICE;
           end else if (ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid) begin
             ph_state <= PH_END;
           end
@@ -538,14 +632,14 @@ module erh_sync_phase (
           ph_job_data <= ph_job(
               ERH_SYM_UW,
               ph_segment_start,
-              ERH_UW_SYMBOLS[8:0],
+              ERH_UW_SYMBOLS[AW-1:0],
               ph_uw_mid - {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]},
               ph_uw_delta,
               1'b1,
               1'b0,
               ph_tag_r
           );
-          ph_segment_start <= ph_wrap_add(ph_segment_start, ERH_UW_SYMBOLS[8:0]);
+          ph_segment_start <= ph_segment_start + ERH_UW_SYMBOLS[AW-1:0];
           ph_state <= PH_UW_REF;
         end
 
@@ -589,7 +683,74 @@ module erh_sync_phase (
           if (ph_pilot_faded) begin
             ph_burst_fade <= 1'b1;
           end
-          ph_state <= PH_PILOT_JOB;
+          ph_state <= ph_holding ? PH_HOLD_BLOCK : PH_PILOT_JOB;
+        end
+
+        // a held block only adds its terms, the burst's last block waits for the end
+        PH_HOLD_BLOCK: begin
+          ph_hold_block_valid <= 1'b1;
+          ph_held <= ph_held + 3'd1;
+          if (ph_final_pending) begin
+            ph_state <= PH_IDLE;
+          end else if ((ph_held + 3'd1 == ph_hold_limit) || (ph_buffer_used > HOLD_ROOM_LIMIT)) begin
+            ph_choice_start_pulse <= 1'b1;
+            ph_state <= PH_CHOICE;
+          end else begin
+            ph_loop_release <= 1'b1;
+            ph_state <= PH_IDLE;
+          end
+        end
+
+        PH_CHOICE: begin
+          ph_state <= PH_CHOICE_WAIT;
+        end
+
+        PH_CHOICE_WAIT: begin
+          if (fq_job_valid) begin
+            ph_job_valid <= 1'b1;
+            ph_job_data <= ph_job(
+                ERH_SYM_PILOT,
+                ph_segment_start + ERH_PILOT_PERIOD[AW-1:0],
+                ERH_PILOT_SYMBOLS[AW-1:0],
+                fq_job_pilot_start,
+                fq_job_slope,
+                1'b0,
+                1'b0,
+                ph_tag_r
+            );
+            ph_choice_start <= fq_job_payload_start;
+            ph_choice_slope <= fq_job_slope;
+            ph_choice_last <= fq_job_last && ph_final_pending;
+            ph_state <= PH_CHOICE_PAYLOAD;
+          end else if (fq_done) begin
+            ph_delta_valid <= 1'b1;
+            ph_delta <= ph_uw_delta + fq_delta;
+            ph_final_pending <= 1'b0;
+            if (ph_end_pending) begin
+              ph_rest_start <= fq_loop_phase;
+              ph_rest_slope <= fq_loop_freq;
+              ph_state <= PH_END;
+            end else begin
+              ph_loop_release <= 1'b1;
+              ph_state <= PH_IDLE;
+            end
+          end
+        end
+
+        PH_CHOICE_PAYLOAD: begin
+          ph_job_valid <= 1'b1;
+          ph_job_data <= ph_job(
+              ERH_SYM_PAYLOAD,
+              ph_segment_start,
+              ERH_PILOT_PERIOD[AW-1:0],
+              ph_choice_start,
+              ph_choice_slope,
+              1'b0,
+              ph_choice_last,
+              ph_tag_r
+          );
+          ph_segment_start <= ph_segment_start + PERIOD_SYMBOLS;
+          ph_state <= PH_CHOICE_WAIT;
         end
 
         PH_PILOT_JOB: begin
@@ -602,8 +763,8 @@ module erh_sync_phase (
             ph_job_valid <= 1'b1;
             ph_job_data <= ph_job(
                 ERH_SYM_PILOT,
-                9'd0,
-                ERH_PILOT_SYMBOLS[8:0],
+                ph_segment_start + ERH_PILOT_PERIOD[AW-1:0],
+                ERH_PILOT_SYMBOLS[AW-1:0],
                 ph_residual_new,
                 24'd0,
                 1'b0,
@@ -619,14 +780,14 @@ module erh_sync_phase (
           ph_job_data <= ph_job(
               ERH_SYM_PAYLOAD,
               ph_segment_start,
-              ERH_PILOT_PERIOD[8:0],
+              ERH_PILOT_PERIOD[AW-1:0],
               ph_segment_phase,
               ph_slope,
               1'b0,
               ph_final_pending,
               ph_tag_r
           );
-          ph_segment_start <= ph_wrap_add(ph_segment_start, ERH_PILOT_PERIOD[8:0]);
+          ph_segment_start <= ph_segment_start + PERIOD_SYMBOLS;
           ph_final_pending <= 1'b0;
           ph_state <= ph_final_pending ? PH_END : PH_IDLE;
         end
@@ -641,14 +802,15 @@ module erh_sync_phase (
             ph_wp <= ph_segment_start;
             ph_busy <= 1'b0;
             ph_loop_ready <= 1'b0;
+            ph_holding <= 1'b0;
             ph_final_pending <= 1'b0;
             ph_state <= PH_IDLE;
           end else if (ph_final_pending) begin
             ph_job_valid <= 1'b1;
             ph_job_data <= ph_job(
                 ERH_SYM_PILOT,
-                9'd0,
-                ERH_PILOT_SYMBOLS[8:0],
+                ph_segment_start + ERH_PILOT_PERIOD[AW-1:0],
+                ERH_PILOT_SYMBOLS[AW-1:0],
                 ph_residual_new,
                 24'd0,
                 1'b0,
@@ -657,22 +819,23 @@ module erh_sync_phase (
             );
             ph_state <= PH_PAYLOAD_JOB;
           end else begin
-            if (ph_uncovered != 9'd0) begin
+            if (ph_uncovered != {AW{1'b0}}) begin
               ph_job_valid <= 1'b1;
               ph_job_data <= ph_job(
                   ERH_SYM_PAYLOAD,
                   ph_segment_start,
                   ph_uncovered,
-                  24'd0,
-                  24'd0,
+                  ph_rest_start,
+                  ph_rest_slope,
                   1'b0,
                   1'b1,
                   ph_tag_r
               );
             end
-            ph_segment_start <= ph_wrap_add(ph_segment_start, ph_uncovered);
+            ph_segment_start <= ph_segment_start + ph_uncovered;
             ph_busy <= 1'b0;
             ph_loop_ready <= 1'b0;
+            ph_holding <= 1'b0;
             ph_state <= PH_IDLE;
           end
         end

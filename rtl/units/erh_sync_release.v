@@ -2,17 +2,14 @@ module erh_sync_release (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         rel_wr_valid,
-    input  wire [  8:0] rel_wr_addr,
+    input  wire [ 10:0] rel_wr_addr,
     input  wire [ 23:0] rel_wr_data,
-    input  wire         rel_pilot_valid,
-    input  wire [  2:0] rel_pilot_index,
-    input  wire [ 23:0] rel_pilot_data,
     input  wire         rel_job_valid,
-    input  wire [ 71:0] rel_job_data,
+    input  wire [ 75:0] rel_job_data,
     input  wire         rel_job_fade,
     input  wire [263:0] rel_desc_store,
     output reg          rel_credit_valid,
-    output reg  [  8:0] rel_credit_count,
+    output reg  [ 10:0] rel_credit_count,
     output wire         rel_job_full,
     output reg          sync_sym_valid,
     output reg  [ 11:0] sync_sym_i,
@@ -30,9 +27,10 @@ module erh_sync_release (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SW = ERH_SYM_WIDTH;
-  localparam BUFFER_DEPTH = 264;
-  localparam [8:0] BUFFER_LAST = 9'd263;
-  localparam JOB_DEPTH = 8;
+  localparam AW = 11;
+  localparam BUFFER_DEPTH = 2048;
+  localparam JOB_DEPTH = 16;
+  localparam JOB_WIDTH = 77;
   localparam [1:0] JOB_ABORT = 2'd3;
   localparam [15:0] INV_K = 16'd19898;
   localparam SYMBOL_GAP = 3;
@@ -40,13 +38,13 @@ module erh_sync_release (
 
   // job queue
   wire        rel_job_empty;
-  wire [72:0] rel_job_head;
-  wire [ 3:0] rel_job_count_unused;
+  wire [JOB_WIDTH-1:0] rel_job_head;
+  wire [ 4:0] rel_job_count_unused;
   reg         rel_job_pop;
 
   erh_fifo #(
       .DEPTH(JOB_DEPTH),
-      .WIDTH(73)
+      .WIDTH(JOB_WIDTH)
   ) u_jobs (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -60,8 +58,8 @@ module erh_sync_release (
   );
 
   wire [ 1:0] rel_head_kind;
-  wire [ 8:0] rel_head_addr;
-  wire [ 8:0] rel_head_count;
+  wire [AW-1:0] rel_head_addr;
+  wire [AW-1:0] rel_head_count;
   wire [23:0] rel_head_start;
   wire [23:0] rel_head_slope;
   wire        rel_head_first;
@@ -72,14 +70,13 @@ module erh_sync_release (
   assign {rel_head_fade, rel_head_kind, rel_head_addr, rel_head_count, rel_head_start, rel_head_slope, rel_head_first,
           rel_head_last, rel_head_tag} = rel_job_head;
 
-  // symbol buffer and pilot registers
-  reg         rel_ram_read;
-  reg  [ 8:0] rel_addr;
-  wire        rel_ram_en;
-  wire        rel_ram_we;
-  wire [ 8:0] rel_ram_addr;
-  wire [23:0] rel_ram_rdata;
-  reg  [23:0] rel_pilot_mem [0:ERH_PILOT_SYMBOLS-1];
+  // symbol buffer
+  reg           rel_ram_read;
+  reg  [AW-1:0] rel_addr;
+  wire          rel_ram_en;
+  wire          rel_ram_we;
+  wire [AW-1:0] rel_ram_addr;
+  wire [  23:0] rel_ram_rdata;
 
   assign rel_ram_en   = rel_wr_valid | rel_ram_read;
   assign rel_ram_we   = rel_wr_valid;
@@ -97,12 +94,6 @@ module erh_sync_release (
       .ram_rdata(rel_ram_rdata)
   );
 
-  always @(posedge clk) begin
-    if (rel_pilot_valid) begin
-      rel_pilot_mem[rel_pilot_index] <= rel_pilot_data;
-    end
-  end
-
   // job walk
   localparam STATE_WIDTH = 2;
   localparam [STATE_WIDTH-1:0] REL_IDLE = 2'd0;
@@ -112,7 +103,7 @@ module erh_sync_release (
 
   reg  [STATE_WIDTH-1:0] rel_state;
   reg  [            1:0] rel_kind;
-  reg  [            8:0] rel_left;
+  reg  [         AW-1:0] rel_left;
   reg  [           23:0] rel_phase;
   reg  [           23:0] rel_slope;
   reg                    rel_first;
@@ -120,7 +111,7 @@ module erh_sync_release (
   reg  [            1:0] rel_tag;
   reg                    rel_fade;
   reg  [            1:0] rel_gap;
-  reg  [            8:0] rel_abort_count;
+  reg  [         AW-1:0] rel_abort_count;
   reg  [ PIPE_DEPTH-1:0] rel_pipe;
   reg                    rel_open;
   reg                    rel_payload_sent;
@@ -132,49 +123,43 @@ module erh_sync_release (
   wire                   rel_issue;
   wire                   rel_issue_last;
 
-  assign rel_issue = (rel_state == REL_RUN) && (rel_gap == 2'd0) && ((rel_kind == ERH_SYM_PILOT) || !rel_wr_valid);
-  assign rel_issue_last = (rel_left == 9'd1);
+  assign rel_issue = (rel_state == REL_RUN) && (rel_gap == 2'd0) && !rel_wr_valid;
+  assign rel_issue_last = (rel_left == {{(AW - 1) {1'b0}}, 1'b1});
 
   // read stage
   reg         rel_valid_r1;
-  reg         rel_from_ram_r1;
   reg  [ 1:0] rel_kind_r1;
   reg         rel_first_r1;
   reg         rel_last_r1;
   reg  [ 1:0] rel_tag_r1;
   reg         rel_fade_r1;
   reg  [15:0] rel_angle_r1;
-  reg  [23:0] rel_pilot_r1;
   wire [23:0] rel_data_r1;
 
-  assign rel_data_r1 = rel_from_ram_r1 ? rel_ram_rdata : rel_pilot_r1;
+  assign rel_data_r1 = rel_ram_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid_r1 <= 1'b0;
-      rel_from_ram_r1 <= 1'b0;
       rel_kind_r1 <= 2'd0;
       rel_first_r1 <= 1'b0;
       rel_last_r1 <= 1'b0;
       rel_tag_r1 <= 2'd0;
       rel_fade_r1 <= 1'b0;
       rel_angle_r1 <= 16'd0;
-      rel_pilot_r1 <= 24'd0;
       rel_credit_valid <= 1'b0;
-      rel_credit_count <= 9'd0;
+      rel_credit_count <= {AW{1'b0}};
     end else begin
       rel_valid_r1 <= rel_issue;
-      rel_from_ram_r1 <= rel_kind != ERH_SYM_PILOT;
       rel_kind_r1 <= rel_kind;
       rel_first_r1 <= rel_first;
       rel_last_r1 <= rel_last & rel_issue_last;
       rel_tag_r1 <= rel_tag;
       rel_fade_r1 <= rel_fade;
       rel_angle_r1 <= -rel_phase[23:8];
-      rel_pilot_r1 <= rel_pilot_mem[3'd0-rel_left[2:0]];
       // an entry is free once its read data has been taken
-      rel_credit_valid <= (rel_valid_r1 && rel_from_ram_r1) || (rel_abort_now && rel_abort_count != 9'd0);
-      rel_credit_count <= (rel_valid_r1 && rel_from_ram_r1) ? 9'd1 : rel_abort_count;
+      rel_credit_valid <= rel_valid_r1 || (rel_abort_now && (rel_abort_count != {AW{1'b0}}));
+      rel_credit_count <= rel_valid_r1 ? {{(AW - 1) {1'b0}}, 1'b1} : rel_abort_count;
     end
   end
 
@@ -309,8 +294,8 @@ module erh_sync_release (
     if (!rst_n) begin
       rel_state <= REL_IDLE;
       rel_kind <= 2'd0;
-      rel_left <= 9'd0;
-      rel_addr <= 9'd0;
+      rel_left <= {AW{1'b0}};
+      rel_addr <= {AW{1'b0}};
       rel_phase <= 24'd0;
       rel_slope <= 24'd0;
       rel_first <= 1'b0;
@@ -318,7 +303,7 @@ module erh_sync_release (
       rel_tag <= 2'd0;
       rel_fade <= 1'b0;
       rel_gap <= 2'd0;
-      rel_abort_count <= 9'd0;
+      rel_abort_count <= {AW{1'b0}};
       rel_job_pop <= 1'b0;
       rel_pipe <= {PIPE_DEPTH{1'b0}};
       rel_open <= 1'b0;
@@ -347,7 +332,7 @@ module erh_sync_release (
               rel_open <= 1'b1;
               rel_payload_sent <= 1'b0;
             end
-            if ((rel_head_kind == ERH_SYM_PAYLOAD) && (rel_head_count != 9'd0)) begin
+            if ((rel_head_kind == ERH_SYM_PAYLOAD) && (rel_head_count != {AW{1'b0}})) begin
               rel_payload_sent <= 1'b1;
             end
             if (rel_head_last) begin
@@ -356,7 +341,7 @@ module erh_sync_release (
             end
             if (rel_head_kind == JOB_ABORT) begin
               rel_state <= rel_payload_sent ? REL_ABORT : REL_MARK;
-            end else if (rel_head_count != 9'd0) begin
+            end else if (rel_head_count != {AW{1'b0}}) begin
               rel_state <= REL_RUN;
             end
           end
@@ -364,8 +349,8 @@ module erh_sync_release (
         REL_RUN: begin
           if (rel_issue) begin
             rel_gap   <= SYMBOL_GAP;
-            rel_left  <= rel_left - 9'd1;
-            rel_addr  <= (rel_addr == BUFFER_LAST) ? 9'd0 : rel_addr + 9'd1;
+            rel_left  <= rel_left - 1'b1;
+            rel_addr  <= rel_addr + 1'b1;
             rel_phase <= rel_phase + rel_slope;
             rel_first <= 1'b0;
             if (rel_issue_last) begin
@@ -393,7 +378,7 @@ module erh_sync_release (
   end
 
   always @(*) begin
-    rel_ram_read = rel_issue && (rel_kind != ERH_SYM_PILOT);
+    rel_ram_read = rel_issue;
   end
 
 endmodule

@@ -21,8 +21,8 @@ module erh_sync_timing (
     input  wire [23:0] tim_read_data,
     input  wire        tim_loop_release,
     input  wire        tim_credit_valid,
-    input  wire [ 8:0] tim_credit_count,
-    input  wire        tim_credit_pilot,
+    input  wire [10:0] tim_credit_count,
+    output wire [11:0] tim_buffer_used,
     output wire        tim_sym_valid,
     output wire [13:0] tim_sym_i,
     output wire [13:0] tim_sym_q,
@@ -49,7 +49,7 @@ module erh_sync_timing (
   localparam FIFO_DEPTH = 16;
   localparam FETCH_LATENCY = 11;
   localparam GARDNER_LATENCY = 4;
-  localparam SYMBOL_BUFFER_DEPTH = 264;
+  localparam SYMBOL_BUFFER_DEPTH = 2048;
   localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
   localparam [8:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
   localparam signed [35:0] STEP_LIMIT = 36'sd262144;
@@ -256,7 +256,7 @@ module erh_sync_timing (
   wire signed [          35:0] tim_w_head;
   wire        [           1:0] tim_w_slot;
   wire        [FRAC_WIDTH+1:0] tim_w_now;
-  reg         [           9:0] tim_credit_used;
+  reg         [          11:0] tim_credit_used;
 
   reg                          tim_hold;
   reg         [           8:0] tim_period;
@@ -501,12 +501,14 @@ module erh_sync_timing (
   // symbol buffer credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_credit_used <= 10'd0;
+      tim_credit_used <= 12'd0;
     end else begin
-      tim_credit_used <= tim_credit_used + {9'd0, tim_interp_issue & tim_interp_strobe} -
-                         (tim_credit_valid ? {1'b0, tim_credit_count} : 10'd0) - {9'd0, tim_credit_pilot};
+      tim_credit_used <= tim_credit_used + {11'd0, tim_interp_issue & tim_interp_strobe} -
+                         (tim_credit_valid ? {1'b0, tim_credit_count} : 12'd0);
     end
   end
+
+  assign tim_buffer_used = tim_credit_used;
 
   // control
   wire [ 1:0] tim_offset_whole;

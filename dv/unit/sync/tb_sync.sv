@@ -54,6 +54,7 @@ module tb_sync;
   logic [15:0] cfg_sync_timing;
   logic [15:0] cfg_sync_phase;
   logic [7:0] cfg_fade_level;
+  logic [47:0] cfg_freq_pilots;
 
   always #1 clk = ~clk;
 
@@ -63,6 +64,7 @@ module tb_sync;
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_freq_pilots     (cfg_freq_pilots),
       .ing_valid           (ing_valid),
       .ing_last            (ing_last),
       .ing_time            (ing_time),
@@ -688,6 +690,8 @@ module tb_sync;
     cfg_sync_timing = 16'h0e08;
     cfg_sync_phase  = 16'h0c06;
     cfg_fade_level  = 8'd64;
+    cfg_freq_pilots = 48'd0;
+    void'($value$plusargs("freq_pilots=%h", cfg_freq_pilots));
     void'($value$plusargs("sync_timing=%h", cfg_sync_timing));
     void'($value$plusargs("sync_phase=%h", cfg_sync_phase));
     own_gaps = $value$plusargs("gap_seed=%d", gap_state);

@@ -227,6 +227,8 @@ address   register          access reset          content
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
 ``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
+``0x060`` FREQ_PILOTS0      RW     ``0x00000000`` held pilot blocks of MODCODs 0 to 7, 4 bits each
+``0x064`` FREQ_PILOTS1      RW     ``0x00000000`` held pilot blocks of MODCODs 8 to 11, bits 15:0
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
 ``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, iteration cap in bits 4:0 each
 ``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
@@ -291,6 +293,14 @@ two decoders, and at 8 iterations 11 cost about 0.6 dB at 16APSK 3/4 with
 K = 6,144. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 and
 the integral shift in bits 12:8 of the timing and phase loops. A larger shift
 gives a smaller gain. The other bits are reserved and read as zero.
+
+FREQ_PILOTS0 and FREQ_PILOTS1 hold, for each MODCOD ``m``, the number of pilot
+blocks the synchronizer holds before it chooses the burst's frequency, in bits
+``4(m mod 8)+3:4(m mod 8)`` of FREQ_PILOTS0 for ``m`` below 8 and of
+FREQ_PILOTS1 otherwise. Zero starts the phase loop from the UW estimate, and
+values above 4 act as 4. The field is stored and read back as written. The
+choice is described in the synchronizer specification (section Frequency
+choice).
 
 ITER_CAP, MODCOD_THRESH and MARGIN_TABLE set the number of iterations the
 turbo decoder runs on a block. The rule is defined in the turbo decoder
@@ -507,7 +517,7 @@ CTRL, IRQ_ENABLE                                                  in the next cl
 AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
-SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO                   from the next burst start at the synchronizer
+SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO, FREQ_PILOTS      from the next burst start at the synchronizer
 EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next block taken by the decoder
 ================================================================= =================================================
 

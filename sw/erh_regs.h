@@ -31,6 +31,14 @@
 #define ERH_REG_SYNC_TIMING 0x054u
 #define ERH_REG_SYNC_PHASE 0x058u
 
+/* pilot blocks held before the frequency choice, four bits per modcod */
+#define ERH_REG_FREQ_PILOTS0 0x060u
+#define ERH_REG_FREQ_PILOTS1 0x064u
+#define ERH_REG_FREQ_PILOTS(modcod) (0x060u + 4u * ((modcod) / 8u))
+#define ERH_FREQ_PILOTS_SHIFT(modcod) (4u * ((modcod) % 8u))
+#define ERH_FREQ_PILOTS_MASK 0xfu
+#define ERH_FREQ_PILOTS_MAX 4u
+
 /* tables */
 #define ERH_REG_MODCOD_THRESH(modcod) (0x080u + 4u * (modcod))
 #define ERH_REG_MARGIN_TABLE(index) (0x0c0u + 4u * (index))

@@ -21,7 +21,10 @@ module erh_sync_checker (
     input logic        sync_tsym_valid,
     input logic        sync_queue_full,
     input logic        sync_job_valid,
-    input logic        sync_job_full
+    input logic        sync_job_full,
+    input logic        sync_main_start,
+    input logic [ 2:0] sync_hold_blocks,
+    input logic [ 2:0] sync_held
 );
 
   // the sample buffer holds 4,096 samples, the main pass must stay well inside it
@@ -146,6 +149,14 @@ module erh_sync_checker (
   assert property (p_job_room)
   else $error("release job queue overflow");
 
+  // the symbol buffer holds the uw and four pilot periods of a burst
+  property p_hold_clamped;
+    @(posedge clk) disable iff (!rst_n) (!sync_main_start || sync_hold_blocks <= 3'd4) && sync_held <= 3'd4;
+  endproperty
+  a_hold_clamped :
+  assert property (p_hold_clamped)
+  else $error("held pilot blocks beyond the symbol buffer");
+
   property p_drop_alone;
     @(posedge clk) disable iff (!rst_n) sync_drop_valid |-> !sync_bank_req;
   endproperty
@@ -178,7 +189,10 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_tsym_valid(sync_tsym_valid),
     .sync_queue_full(sync_queue_full),
     .sync_job_valid (sync_job_valid),
-    .sync_job_full  (sync_job_full)
+    .sync_job_full  (sync_job_full),
+    .sync_main_start(sync_main_start),
+    .sync_hold_blocks(sync_hold_blocks),
+    .sync_held      (u_phase.ph_held)
 );
 
 module erh_sync_timing_lag_checker (

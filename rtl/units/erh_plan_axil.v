@@ -39,6 +39,7 @@ module erh_plan_axil #(
     cfg_sync_timing,
     cfg_sync_phase,
     cfg_fade_level,
+    cfg_freq_pilots,
     cfg_ring_ratio,
     cfg_ext_scale,
     cfg_iter_cap,
@@ -120,6 +121,7 @@ module erh_plan_axil #(
   output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output reg [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output reg [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   output reg [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   output reg [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   output reg [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -348,6 +350,8 @@ module erh_plan_axil #(
         write_old = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: write_old = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: write_old = {16'd0, cfg_sync_phase};
+        ERH_REG_FREQ_PILOTS0[11:2]: write_old = cfg_freq_pilots[31:0];
+        ERH_REG_FREQ_PILOTS1[11:2]: write_old = {16'd0, cfg_freq_pilots[47:32]};
         default: write_mapped = 1'b0;
       endcase
     end
@@ -411,6 +415,7 @@ module erh_plan_axil #(
       cfg_floor_gate <= FLOOR_GATE_RESET;
       cfg_det_energy <= DET_ENERGY_RESET;
       cfg_fade_level <= FADE_LEVEL_RESET;
+      cfg_freq_pilots <= {ERH_FREQ_PILOTS1_RESET, ERH_FREQ_PILOTS0_RESET};
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
@@ -465,6 +470,8 @@ module erh_plan_axil #(
             phase_kp_shift <= write_value[4:0];
             phase_ki_shift <= write_value[12:8];
           end
+          ERH_REG_FREQ_PILOTS0[11:2]: cfg_freq_pilots[31:0] <= write_value;
+          ERH_REG_FREQ_PILOTS1[11:2]: cfg_freq_pilots[47:32] <= write_value[15:0];
           default: ;
         endcase
       end
@@ -583,6 +590,8 @@ module erh_plan_axil #(
         read_value = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: read_value = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: read_value = {16'd0, cfg_sync_phase};
+        ERH_REG_FREQ_PILOTS0[11:2]: read_value = cfg_freq_pilots[31:0];
+        ERH_REG_FREQ_PILOTS1[11:2]: read_value = {16'd0, cfg_freq_pilots[47:32]};
         ERH_REG_SAMPLE_TIME[11:2]: read_value = ing_time;
         ERH_REG_FLOOR[11:2]: read_value = {8'd0, det_floor};
         ERH_REG_AGC_GAIN[11:2]: read_value = {20'd0, ing_gain};

@@ -111,11 +111,11 @@ module erh_sync_freq (
   assign fq_busy = (fq_state != FQ_IDLE);
 
   // hold terms
-  reg [GW-1:0] fq_uw_i_mem     [0:7];
-  reg [GW-1:0] fq_uw_q_mem     [0:7];
-  reg [GW-1:0] fq_pilot_i_mem  [0:3];
-  reg [GW-1:0] fq_pilot_q_mem  [0:3];
-  reg [  15:0] fq_pilot_angle_mem[0:3];
+  reg [GW-1:0] fq_uw_i_mem        [0:7];
+  reg [GW-1:0] fq_uw_q_mem        [0:7];
+  reg [GW-1:0] fq_pilot_i_mem     [0:3];
+  reg [GW-1:0] fq_pilot_q_mem     [0:3];
+  reg [  15:0] fq_pilot_angle_mem [0:3];
   reg [   3:0] fq_pilot_faded_mem;
 
   always @(posedge clk) begin
@@ -146,20 +146,20 @@ module erh_sync_freq (
   end
 
   // candidate and term counters
-  reg         [       6:0] fq_term;
-  reg         [       6:0] fq_term_last;
-  reg         [       6:0] fq_pilot_end;
-  reg signed  [    KW-1:0] fq_k;
-  reg         [      23:0] fq_grid;
-  reg         [    KW-1:0] fq_issued;
-  reg         [      23:0] fq_mid_r;
-  reg         [      23:0] fq_step_r;
-  wire                     fq_issue;
-  wire                     fq_issue_uw;
-  wire                     fq_issue_pilot;
-  wire        [       5:0] fq_fourth_index;
-  wire        [       1:0] fq_fourth_block;
-  wire        [      23:0] fq_grid_fourth;
+  reg        [   6:0] fq_term;
+  reg        [   6:0] fq_term_last;
+  reg        [   6:0] fq_pilot_end;
+  reg signed [KW-1:0] fq_k;
+  reg        [  23:0] fq_grid;
+  reg        [KW-1:0] fq_issued;
+  reg        [  23:0] fq_mid_r;
+  reg        [  23:0] fq_step_r;
+  wire                fq_issue;
+  wire                fq_issue_uw;
+  wire                fq_issue_pilot;
+  wire       [   5:0] fq_fourth_index;
+  wire       [   1:0] fq_fourth_block;
+  wire       [  23:0] fq_grid_fourth;
 
   assign fq_issue = (fq_state == FQ_SCORE);
   assign fq_issue_uw = (fq_term < 7'd8);
@@ -202,21 +202,21 @@ module erh_sync_freq (
   );
 
   // issue stage: factor, distance and base angle of both lanes
-  reg                   fq_valid_s1;
-  reg                   fq_fourth_s1;
-  reg                   fq_group_end_s1;
-  reg                   fq_candidate_end_s1;
-  reg signed [  KW-1:0] fq_k_s1;
-  reg        [    23:0] fq_factor_s1;
-  reg        [    11:0] fq_distance_a_s1;
-  reg        [    11:0] fq_distance_b_s1;
-  reg        [    23:0] fq_base_s1;
-  reg        [  GW-1:0] fq_term_i_s1;
-  reg        [  GW-1:0] fq_term_q_s1;
-  wire       [     2:0] fq_uw_slot;
-  wire       [     1:0] fq_pilot_slot;
-  wire       [    11:0] fq_uw_distance;
-  wire                  fq_pilot_faded_now;
+  reg                 fq_valid_s1;
+  reg                 fq_fourth_s1;
+  reg                 fq_group_end_s1;
+  reg                 fq_candidate_end_s1;
+  reg signed [KW-1:0] fq_k_s1;
+  reg        [  23:0] fq_factor_s1;
+  reg        [  11:0] fq_distance_a_s1;
+  reg        [  11:0] fq_distance_b_s1;
+  reg        [  23:0] fq_base_s1;
+  reg        [GW-1:0] fq_term_i_s1;
+  reg        [GW-1:0] fq_term_q_s1;
+  wire       [   2:0] fq_uw_slot;
+  wire       [   1:0] fq_pilot_slot;
+  wire       [  11:0] fq_uw_distance;
+  wire                fq_pilot_faded_now;
 
   assign fq_uw_slot = fq_term[2:0];
   assign fq_pilot_slot = fq_term[1:0];
@@ -259,22 +259,22 @@ module erh_sync_freq (
   end
 
   // angle products
-  reg                   fq_valid_s2;
-  reg                   fq_fourth_s2;
-  reg                   fq_group_end_s2;
-  reg                   fq_candidate_end_s2;
-  reg signed [  KW-1:0] fq_k_s2;
-  reg        [    23:0] fq_base_s2;
-  reg        [    23:0] fq_product_a_s2;
-  reg        [    15:0] fq_product_b_s2;
-  reg        [  GW-1:0] fq_term_a_i_s2;
-  reg        [  GW-1:0] fq_term_a_q_s2;
-  reg        [  GW-1:0] fq_term_b_i_s2;
-  reg        [  GW-1:0] fq_term_b_q_s2;
+  reg                  fq_valid_s2;
+  reg                  fq_fourth_s2;
+  reg                  fq_group_end_s2;
+  reg                  fq_candidate_end_s2;
+  reg signed  [KW-1:0] fq_k_s2;
+  reg         [  23:0] fq_base_s2;
+  reg         [  23:0] fq_product_a_s2;
+  reg         [  15:0] fq_product_b_s2;
+  reg         [GW-1:0] fq_term_a_i_s2;
+  reg         [GW-1:0] fq_term_a_q_s2;
+  reg         [GW-1:0] fq_term_b_i_s2;
+  reg         [GW-1:0] fq_term_b_q_s2;
   // only the angle modulo a turn is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [35:0] fq_product_a;
-  wire signed [35:0] fq_product_b;
+  wire signed [  35:0] fq_product_a;
+  wire signed [  35:0] fq_product_b;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fq_product_a = $signed(fq_factor_s1) * $signed(fq_distance_a_s1);
@@ -308,18 +308,18 @@ module erh_sync_freq (
   end
 
   // rotation angles
-  reg                   fq_valid_s3;
-  reg                   fq_fourth_s3;
-  reg        [     8:0] fq_tag_s3;
-  reg        [    15:0] fq_angle_a_s3;
-  reg        [    15:0] fq_angle_b_s3;
-  reg        [  GW-1:0] fq_term_a_i_s3;
-  reg        [  GW-1:0] fq_term_a_q_s3;
-  reg        [  GW-1:0] fq_term_b_i_s3;
-  reg        [  GW-1:0] fq_term_b_q_s3;
+  reg           fq_valid_s3;
+  reg           fq_fourth_s3;
+  reg  [   8:0] fq_tag_s3;
+  reg  [  15:0] fq_angle_a_s3;
+  reg  [  15:0] fq_angle_b_s3;
+  reg  [GW-1:0] fq_term_a_i_s3;
+  reg  [GW-1:0] fq_term_a_q_s3;
+  reg  [GW-1:0] fq_term_b_i_s3;
+  reg  [GW-1:0] fq_term_b_q_s3;
   // the cordic takes the upper 16 bits of the angle
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [    23:0] fq_angle_a;
+  wire [  23:0] fq_angle_a;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fq_angle_a = fq_base_s2 + fq_product_a_s2;
@@ -396,24 +396,24 @@ module erh_sync_freq (
   );
 
   // coherent sums
-  reg signed  [  AW-1:0] fq_sum_p_i;
-  reg signed  [  AW-1:0] fq_sum_p_q;
-  reg signed  [  AW-1:0] fq_sum_f_i;
-  reg signed  [  AW-1:0] fq_sum_f_q;
-  reg                    fq_vec_valid_in;
-  reg         [     7:0] fq_vec_tag_in;
-  reg         [  GW-1:0] fq_vec_x_in;
-  reg         [  GW-1:0] fq_vec_y_in;
-  wire                   fq_rot_fourth;
-  wire                   fq_rot_group_end;
-  wire signed [  AW-1:0] fq_rot_a_i_wide;
-  wire signed [  AW-1:0] fq_rot_a_q_wide;
-  wire signed [  AW-1:0] fq_rot_b_i_wide;
-  wire signed [  AW-1:0] fq_rot_b_q_wide;
-  wire signed [  AW-1:0] fq_sum_p_i_next;
-  wire signed [  AW-1:0] fq_sum_p_q_next;
-  wire signed [  AW-1:0] fq_sum_f_i_next;
-  wire signed [  AW-1:0] fq_sum_f_q_next;
+  reg signed  [AW-1:0] fq_sum_p_i;
+  reg signed  [AW-1:0] fq_sum_p_q;
+  reg signed  [AW-1:0] fq_sum_f_i;
+  reg signed  [AW-1:0] fq_sum_f_q;
+  reg                  fq_vec_valid_in;
+  reg         [   7:0] fq_vec_tag_in;
+  reg         [GW-1:0] fq_vec_x_in;
+  reg         [GW-1:0] fq_vec_y_in;
+  wire                 fq_rot_fourth;
+  wire                 fq_rot_group_end;
+  wire signed [AW-1:0] fq_rot_a_i_wide;
+  wire signed [AW-1:0] fq_rot_a_q_wide;
+  wire signed [AW-1:0] fq_rot_b_i_wide;
+  wire signed [AW-1:0] fq_rot_b_q_wide;
+  wire signed [AW-1:0] fq_sum_p_i_next;
+  wire signed [AW-1:0] fq_sum_p_q_next;
+  wire signed [AW-1:0] fq_sum_f_i_next;
+  wire signed [AW-1:0] fq_sum_f_q_next;
 
   assign fq_rot_fourth = fq_rot_a_tag[8];
   assign fq_rot_group_end = fq_rot_a_tag[7];
@@ -495,34 +495,34 @@ module erh_sync_freq (
   );
 
   // candidate scores
-  reg         [  RW-1:0] fq_mag_p;
-  reg         [    15:0] fq_angle_p;
-  reg         [  MW-1:0] fq_mag_f;
-  reg                    fq_final_valid;
-  reg         [  RW-1:0] fq_final_mag_p;
-  reg         [    15:0] fq_final_angle;
-  reg         [  MW-1:0] fq_final_mag_f;
-  reg signed  [  KW-1:0] fq_final_k;
-  reg                    fq_weight_valid;
-  reg         [  RW-1:0] fq_weight_mag_p;
-  reg         [    15:0] fq_weight_angle;
+  reg         [         RW-1:0] fq_mag_p;
+  reg         [           15:0] fq_angle_p;
+  reg         [         MW-1:0] fq_mag_f;
+  reg                           fq_final_valid;
+  reg         [         RW-1:0] fq_final_mag_p;
+  reg         [           15:0] fq_final_angle;
+  reg         [         MW-1:0] fq_final_mag_f;
+  reg signed  [         KW-1:0] fq_final_k;
+  reg                           fq_weight_valid;
+  reg         [         RW-1:0] fq_weight_mag_p;
+  reg         [           15:0] fq_weight_angle;
   // the weight has 12 fraction bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg         [MW+15:0] fq_weight_product;
+  reg         [        MW+15:0] fq_weight_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [  KW-1:0] fq_weight_k;
-  reg                    fq_score_valid;
+  reg signed  [         KW-1:0] fq_weight_k;
+  reg                           fq_score_valid;
   reg         [SCORE_WIDTH-1:0] fq_score;
-  reg         [    15:0] fq_score_angle;
-  reg signed  [  KW-1:0] fq_score_k;
+  reg         [           15:0] fq_score_angle;
+  reg signed  [         KW-1:0] fq_score_k;
   reg         [SCORE_WIDTH-1:0] fq_best_score;
-  reg         [    15:0] fq_best_angle;
-  reg signed  [  KW-1:0] fq_best_k;
-  reg         [  KW-1:0] fq_scored;
-  wire                   fq_vec_fourth;
-  wire                   fq_vec_last;
-  wire signed [  KW-1:0] fq_vec_k;
-  wire        [  MW-1:0] fq_mag_f_next;
+  reg         [           15:0] fq_best_angle;
+  reg signed  [         KW-1:0] fq_best_k;
+  reg         [         KW-1:0] fq_scored;
+  wire                          fq_vec_fourth;
+  wire                          fq_vec_last;
+  wire signed [         KW-1:0] fq_vec_k;
+  wire        [         MW-1:0] fq_mag_f_next;
 
   assign fq_vec_fourth = fq_vec_tag[7];
   assign fq_vec_last = fq_vec_tag[6];
@@ -600,26 +600,26 @@ module erh_sync_freq (
   end
 
   // anchors of the chosen line
-  reg        [    23:0] fq_delta_r;
-  reg        [    23:0] fq_theta;
-  reg        [     1:0] fq_block;
-  reg        [    23:0] fq_line_product;
-  reg        [    23:0] fq_line;
-  reg        [    23:0] fq_residual;
-  reg        [    23:0] fq_residual_prev;
-  reg        [    23:0] fq_anchor_prev;
-  reg signed [    24:0] fq_residual_step;
+  reg         [23:0] fq_delta_r;
+  reg         [23:0] fq_theta;
+  reg         [ 1:0] fq_block;
+  reg         [23:0] fq_line_product;
+  reg         [23:0] fq_line;
+  reg         [23:0] fq_residual;
+  reg         [23:0] fq_residual_prev;
+  reg         [23:0] fq_anchor_prev;
+  reg signed  [24:0] fq_residual_step;
   // the slope keeps bits 40:24 of the product
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [    40:0] fq_slope_product;
+  reg signed  [40:0] fq_slope_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        [    23:0] fq_sigma;
-  reg        [    23:0] fq_anchor;
-  wire       [    23:0] fq_chosen_grid;
-  wire       [    15:0] fq_residual_angle;
-  wire                  fq_block_faded;
-  wire       [    15:0] fq_inverse;
-  wire       [    23:0] fq_sigma_half;
+  reg         [23:0] fq_sigma;
+  reg         [23:0] fq_anchor;
+  wire        [23:0] fq_chosen_grid;
+  wire        [15:0] fq_residual_angle;
+  wire               fq_block_faded;
+  wire        [15:0] fq_inverse;
+  wire        [23:0] fq_sigma_half;
   // only the angle modulo a turn is kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [35:0] fq_line_full;
@@ -687,7 +687,7 @@ module erh_sync_freq (
         // candidates k = 0, -1, 1, -2, 2 and so on
         FQ_SCORE: begin
           if (fq_term == fq_term_last) begin
-            fq_term <= 7'd0;
+            fq_term   <= 7'd0;
             fq_issued <= fq_issued + 1'b1;
             if (fq_k[KW-1]) begin
               fq_k <= -fq_k;
@@ -732,9 +732,11 @@ module erh_sync_freq (
         FQ_RESIDUAL: begin
           // a faded block keeps the previous residual and adds no slope
           fq_residual <= fq_block_faded ? fq_residual_prev : {fq_residual_angle, 8'd0};
-          fq_residual_step <= fq_block_faded ? 25'sd0 :
-                              $signed({fq_residual_angle[15], fq_residual_angle, 8'd0}) -
-                              $signed({fq_residual_prev[23], fq_residual_prev});
+          fq_residual_step <= fq_block_faded ? 25'sd0 : $signed(
+              {fq_residual_angle[15], fq_residual_angle, 8'd0}
+          ) - $signed(
+              {fq_residual_prev[23], fq_residual_prev}
+          );
           fq_state <= FQ_PRODUCT;
         end
 

@@ -73,26 +73,26 @@ module erh_sync_freq_terms (
   end
 
   // square
-  reg                     qt_valid_s1;
-  reg                     qt_close_s1;
-  reg        [       5:0] qt_addr_s1;
-  reg                     qt_odd_s1;
-  reg signed [      ZW:0] qt_sum_s1;
-  reg signed [      ZW:0] qt_diff_s1;
-  reg signed [    ZW-1:0] qt_i_s1;
-  reg signed [    ZW-1:0] qt_q_s1;
-  reg                     qt_valid_s2;
-  reg                     qt_close_s2;
-  reg        [       5:0] qt_addr_s2;
-  reg                     qt_odd_s2;
-  reg signed [2*ZW+1:0] qt_square_re_s2;
-  reg signed [2*ZW+1:0] qt_square_im_s2;
-  reg                     qt_valid_s3;
-  reg                     qt_close_s3;
-  reg        [       5:0] qt_addr_s3;
-  reg                     qt_odd_s3;
-  reg signed [    TW-1:0] qt_u_s3;
-  reg signed [    TW-1:0] qt_v_s3;
+  reg                    qt_valid_s1;
+  reg                    qt_close_s1;
+  reg         [     5:0] qt_addr_s1;
+  reg                    qt_odd_s1;
+  reg signed  [    ZW:0] qt_sum_s1;
+  reg signed  [    ZW:0] qt_diff_s1;
+  reg signed  [  ZW-1:0] qt_i_s1;
+  reg signed  [  ZW-1:0] qt_q_s1;
+  reg                    qt_valid_s2;
+  reg                    qt_close_s2;
+  reg         [     5:0] qt_addr_s2;
+  reg                    qt_odd_s2;
+  reg signed  [2*ZW+1:0] qt_square_re_s2;
+  reg signed  [2*ZW+1:0] qt_square_im_s2;
+  reg                    qt_valid_s3;
+  reg                    qt_close_s3;
+  reg         [     5:0] qt_addr_s3;
+  reg                    qt_odd_s3;
+  reg signed  [  TW-1:0] qt_u_s3;
+  reg signed  [  TW-1:0] qt_v_s3;
 
   wire signed [2*ZW-1:0] qt_cross_s1;
 
@@ -133,20 +133,20 @@ module erh_sync_freq_terms (
   end
 
   // fourth power
-  reg                  qt_valid_s4;
-  reg                  qt_close_s4;
-  reg        [    5:0] qt_addr_s4;
-  reg                  qt_odd_s4;
-  reg signed [     TW:0] qt_sum_s4;
-  reg signed [     TW:0] qt_diff_s4;
-  reg signed [   TW-1:0] qt_u_s4;
-  reg signed [   TW-1:0] qt_v_s4;
-  reg                  qt_valid_s5;
-  reg                  qt_close_s5;
-  reg        [    5:0] qt_addr_s5;
-  reg                  qt_odd_s5;
-  reg signed [2*TW+1:0] qt_fourth_re_s5;
-  reg signed [2*TW+1:0] qt_fourth_im_s5;
+  reg                    qt_valid_s4;
+  reg                    qt_close_s4;
+  reg         [     5:0] qt_addr_s4;
+  reg                    qt_odd_s4;
+  reg signed  [    TW:0] qt_sum_s4;
+  reg signed  [    TW:0] qt_diff_s4;
+  reg signed  [  TW-1:0] qt_u_s4;
+  reg signed  [  TW-1:0] qt_v_s4;
+  reg                    qt_valid_s5;
+  reg                    qt_close_s5;
+  reg         [     5:0] qt_addr_s5;
+  reg                    qt_odd_s5;
+  reg signed  [2*TW+1:0] qt_fourth_re_s5;
+  reg signed  [2*TW+1:0] qt_fourth_im_s5;
 
   wire signed [2*TW-1:0] qt_cross_s4;
 

@@ -101,6 +101,7 @@ module erh_top #(
   wire [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   wire [      ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   wire [      ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  wire [     ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   wire [      ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   wire [       ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   wire [        ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -302,6 +303,7 @@ module erh_top #(
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_freq_pilots     (cfg_freq_pilots),
       .cfg_ring_ratio      (cfg_ring_ratio),
       .cfg_ext_scale       (cfg_ext_scale),
       .cfg_iter_cap        (cfg_iter_cap),
@@ -404,6 +406,7 @@ module erh_top #(
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_freq_pilots     (cfg_freq_pilots),
       .ing_valid           (ing_valid),
       .ing_last            (ing_last),
       .ing_time            (ing_time),

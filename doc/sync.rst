@@ -525,12 +525,13 @@ payload symbols ``8q`` to ``8q + 7`` of that period:
 .. code-block:: text
 
    a  = Re(z) + Im(z),  b = Re(z) - Im(z)                  13 bits
-   u  = clamp16((a b) >> FQ_SHIFT2)                        Re(z^2)
-   v  = clamp16((2 Re(z) Im(z)) >> FQ_SHIFT2)              Im(z^2)
+   u  = clamp16((a b) >> 7)                                Re(z^2)
+   v  = clamp16((2 Re(z) Im(z)) >> 7)                      Im(z^2)
    x4 = (u + v)(u - v),  y4 = 2 u v                        Re, Im of z^4, 34 bits
-   Q  = clamp16((sum of x4) >> FQ_SHIFT4) + j clamp16((sum of y4) >> FQ_SHIFT4)
+   Q  = clamp16((sum of x4) >> 16) + j clamp16((sum of y4) >> 16)
 
-with the sums over the eight symbols in 37 bits.
+with the sums over the eight symbols in 37 bits. Only the periods before the
+held blocks contribute, so payload after the last held block adds nothing.
 
 Hold end
 ~~~~~~~~
@@ -554,51 +555,57 @@ waits for a pilot block that cannot arrive.
 Scoring
 ~~~~~~~
 
-The candidates are ``delta_k = k FQ_STEP`` in 2^-24 turn per symbol, relative
-to ``D``, with ``k = 0, -1, 1, -2, 2, .., -FQ_HALF, FQ_HALF`` scored in this
-order. ``FQ_STEP`` is 1/16 of the alias distance ``2^24 / 264``, so
-``k = +-16`` are the candidates one turn per pilot period away from the UW
-estimate. For each candidate every term is turned back by its angle with the
-rotating CORDIC (``W = 18``, gain kept, 20-bit outputs) and the results are
-summed:
+Every candidate is a frequency ``delta`` in 2^-24 turn per symbol, relative
+to ``D``. For a candidate each term is turned back by its angle with the
+rotating CORDIC (``W = 18``, gain kept, 20-bit outputs), the fourth-power
+terms sign-extended to 18 bits, and the results are summed:
 
 .. code-block:: text
 
-   angle, UW segment j   = (mid + (D + delta_k) d) mod 2^24
-   angle, pilot block    = (delta_k d) mod 2^24
-   angle, fourth power   = (4 delta_k d) mod 2^24
+   angle, UW segment j   = (mid + (D + delta) d) mod 2^24
+   angle, pilot block    = (delta d) mod 2^24
+   angle, fourth power   = (4 delta d) mod 2^24
    term' = rotate(term, (-angle[23:8]) mod 2^16)
 
-   C_P   = sum of term' over the UW segments and pilot blocks    24 bits
-   C_4,p = sum of term' over the fourth-power terms of block p   24 bits
+   C_P = sum of term' over the UW segments and pilot blocks       24 bits
+   C_4 = sum of term' over every fourth-power term of the hold    24 bits
+   m_P = |clamp18(C_P >> 6)|,   theta = angle(clamp18(C_P >> 6))
+   m_4 = |clamp18(C_4 >> 5)|
 
-The sums are vectored by the 18-bit vectoring CORDIC and combined:
+with the magnitudes and ``theta`` from the 18-bit vectoring CORDIC (20-bit
+magnitudes, gain kept). A faded block's term is taken as zero. The choice
+runs in three stages, each of which keeps the first candidate with the
+highest score in its order, a later one replacing it only with a strictly
+higher score:
+
+#. Coarse: ``delta = k 1986`` for ``k = 0, -1, 1, -2, 2, .., -34, 34``,
+   scored by ``m_P``. The winner is ``delta_1`` with ``theta_1``.
+#. Alias: ``delta_1 - 63552`` and then ``delta_1 + 63552``, scored by
+   ``m_P``. The winner minus ``delta_1`` is the alias step ``a``.
+#. Fine: ``delta_1 + j 993`` for ``j = -4..4`` and then
+   ``delta_1 + a + j 993`` for ``j = -4..4``, scored by
+
+   .. code-block:: text
+
+      score = m_P nQ + ((51 m_4) >> 8) nP                          45 bits
+
+The chosen frequency is the fine winner with its ``theta``. The alias and
+fine stages run only in a QPSK hold, and otherwise ``delta_1`` and
+``theta_1`` are chosen. The grid step 1986 is ``round(2^24 / (264 x 32))``,
+so ``k = +-32`` and the alias step 63552 are one turn per pilot period. The
+normalizers count every term of the hold once:
 
 .. code-block:: text
 
-   m_P   = |clamp18(C_P >> FQ_PSHIFT)|                      20 bits, gain kept
-   m_4,p = |clamp18(C_4,p >> FQ_QSHIFT)|                    20 bits, gain kept
-   score = m_P + ((FQ_WEIGHT x sum over p of m_4,p) >> 16)  23 bits
+   amag(x) = max(|Re x|, |Im x|) + (min(|Re x|, |Im x|) >> 1)
+   nP = sum of amag over the UW segments and the unfaded pilot blocks   24 bits
+   nQ = sum of amag over the fourth-power terms                        24 bits
 
-A candidate replaces the best one only when its score is strictly higher, so
-a tie goes to the candidate nearer the UW estimate. The chosen candidate
-gives ``delta`` and ``theta = angle(clamp18(C_P >> FQ_PSHIFT))``, 16 bits.
-The fourth-power sums are coherent within a pilot period only. The alias
-candidate turns the fourth power about four times across a period, so the
-sum of that period falls, while the pilots alone line up with it almost as
-well as with the right one.
-
-=============== ========= ===================================================
-constant        value     use
-=============== ========= ===================================================
-``FQ_STEP``     3,972     grid step, ``round(2^24 / (264 x 16))``
-``FQ_HALF``     17        candidates each side, 35 in all
-``FQ_SHIFT2``   FQ_S2     square scaling
-``FQ_SHIFT4``   FQ_S4     fourth-power scaling
-``FQ_PSHIFT``   6         UW and pilot sum before vectoring
-``FQ_QSHIFT``   5         fourth-power sum before vectoring
-``FQ_WEIGHT``   FQ_W      weight of the fourth-power score, U0.16
-=============== ========= ===================================================
+so the score weighs the two coherences ``m_P / nP`` and ``m_4 / nQ`` at 51 to
+256. The pilots alone line up almost as well with the alias as with the right
+frequency, while the alias turns the fourth power about four times across
+every pilot period. The fine step is a quarter of what the coarse grid needs,
+because the fourth power turns four times faster.
 
 Phase after the choice
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -650,16 +657,15 @@ product is registered before it is added.
 Scoring time
 ~~~~~~~~~~~~
 
-The terms are held in registers (UW segments and pilot blocks) and in two
-64-word memories of fourth-power terms, even ``q`` in one and odd ``q`` in
-the other. Two rotating CORDICs take one term each per clock, the first
-taking the UW and pilot terms before its fourth-power terms, so a candidate
-takes ``8 + P + 16 n`` clocks for ``P`` unfaded blocks in a QPSK hold of
-``n`` blocks and ``8 + P`` clocks otherwise. Candidates follow each other
-without gaps, and about 40 clocks of pipeline finish the last one. The
-longest scoring, four blocks of QPSK, takes 35 x 76 + 40 = 2,700 clocks, and
-the forming of the jobs about 10 clocks per block. The main pass waits for
-it on the symbol after the last held block.
+The UW and pilot terms are held in registers and the fourth-power terms in
+two 64-word memories, even ``q`` in one and odd ``q`` in the other. Two
+rotating CORDICs take one term each per clock, the first taking the UW and
+pilot terms before its fourth-power terms. A candidate takes ``8 + n``
+clocks in the coarse and alias stages and ``8 + 17 n`` in the fine stage,
+with ``n`` the blocks of the hold, and each stage ends with about 30 clocks
+of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 90 = 2,310
+clocks, and the jobs about 7 clocks per block more. The main pass waits for
+them on the symbol after the last held block.
 
 The hold assumes that the carrier frequency is constant across it, within
 the rate limit of Limits.

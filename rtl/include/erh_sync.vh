@@ -23,3 +23,15 @@ localparam ERH_SYNC_JOB_WIDTH = 2 * ERH_SYNC_BUFFER_ADDR_WIDTH + 2 * ERH_SYNC_AC
 // pilot blocks held before the frequency choice, 0 to 4
 localparam ERH_SYNC_HOLD_WIDTH = 3;
 localparam ERH_SYNC_HOLD_FIELD_WIDTH = 4;
+
+// control, timing and descriptor fields
+localparam ERH_SYNC_KIND_WIDTH = 2;
+localparam ERH_SYNC_CONST_WIDTH = 2;
+localparam ERH_SYNC_TAG_WIDTH = 2;
+localparam ERH_SYNC_LOG_WIDTH = 6;
+localparam ERH_SYNC_OFFSET_WIDTH = 16;
+localparam ERH_SYNC_SAMPLE_ADDR_WIDTH = 12;
+localparam ERH_SYNC_MU_WIDTH = 12;
+localparam ERH_SYNC_WIN_WIDTH = 13;
+localparam ERH_SYNC_ERR_WIDTH = 16;
+localparam ERH_SYNC_DESC_STORE_WIDTH = 4 * 66;

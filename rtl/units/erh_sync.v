@@ -1,45 +1,42 @@
 module erh_sync (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] cfg_sync_timing,
-    input  wire [15:0] cfg_sync_phase,
-    input  wire [ 7:0] cfg_fade_level,
-    input  wire [47:0] cfg_freq_pilots,
-    input  wire        ing_valid,
-    input  wire        ing_last,
-    input  wire [31:0] ing_time,
-    input  wire        det_mf_valid,
-    input  wire [11:0] det_mf_i,
-    input  wire [11:0] det_mf_q,
-    input  wire [31:0] det_mf_time,
-    // capture ends come from the ingest side, the filtered flag lags the last sample by the filter half-span
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        det_mf_last,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        det_burst_valid,
-    input  wire [ 5:0] det_burst_slot,
-    input  wire [31:0] det_burst_uw_time,
-    input  wire [31:0] det_burst_stat_early,
-    input  wire [31:0] det_burst_stat_peak,
-    input  wire [31:0] det_burst_stat_late,
-    input  wire [11:0] det_burst_phase,
-    input  wire [ 3:0] det_burst_modcod,
-    input  wire [ 4:0] det_burst_size,
-    input  wire [15:0] det_burst_len,
-    output reg         sync_bank_req,
-    input  wire        llr_bank_ack,
-    input  wire        llr_bank_ok,
-    input  wire [ 1:0] llr_bank_id,
-    output reg         sync_drop_valid,
-    output reg  [ 5:0] sync_drop_slot,
-    output wire        sync_sym_valid,
-    output wire [11:0] sync_sym_i,
-    output wire [11:0] sync_sym_q,
-    output wire [ 1:0] sync_sym_kind,
-    output wire        sync_sym_first,
-    output wire        sync_sym_last,
-    output wire        sync_sym_abort,
-    output wire [65:0] sync_desc
+    clk,
+    rst_n,
+    cfg_sync_timing,
+    cfg_sync_phase,
+    cfg_fade_level,
+    cfg_freq_pilots,
+    ing_valid,
+    ing_last,
+    ing_time,
+    det_mf_valid,
+    det_mf_i,
+    det_mf_q,
+    det_mf_time,
+    det_mf_last,
+    det_burst_valid,
+    det_burst_slot,
+    det_burst_uw_time,
+    det_burst_stat_early,
+    det_burst_stat_peak,
+    det_burst_stat_late,
+    det_burst_phase,
+    det_burst_modcod,
+    det_burst_size,
+    det_burst_len,
+    sync_bank_req,
+    llr_bank_ack,
+    llr_bank_ok,
+    llr_bank_id,
+    sync_drop_valid,
+    sync_drop_slot,
+    sync_sym_valid,
+    sync_sym_i,
+    sync_sym_q,
+    sync_sym_kind,
+    sync_sym_first,
+    sync_sym_last,
+    sync_sym_abort,
+    sync_desc
 );
 
   // shared constants, most of them unused here
@@ -47,7 +44,50 @@ module erh_sync (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  input wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
+  input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
+  input wire ing_valid;
+  input wire ing_last;
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire det_mf_valid;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_i;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_q;
+  input wire [ERH_TIME_WIDTH-1:0] det_mf_time;
+  // capture ends come from the ingest side, the filtered flag lags the last sample by the filter half-span
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire det_mf_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire det_burst_valid;
+  input wire [ERH_SLOT_WIDTH-1:0] det_burst_slot;
+  input wire [ERH_TIME_WIDTH-1:0] det_burst_uw_time;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_early;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_peak;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_late;
+  input wire [ERH_PHASE_WIDTH-1:0] det_burst_phase;
+  input wire [ERH_MODCOD_WIDTH-1:0] det_burst_modcod;
+  input wire [ERH_SIZE_WIDTH-1:0] det_burst_size;
+  input wire [ERH_BLEN_WIDTH-1:0] det_burst_len;
+  output reg sync_bank_req;
+  input wire llr_bank_ack;
+  input wire llr_bank_ok;
+  input wire [ERH_BANK_WIDTH-1:0] llr_bank_id;
+  output reg sync_drop_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] sync_drop_slot;
+  output wire sync_sym_valid;
+  output wire [ERH_SYM_WIDTH-1:0] sync_sym_i;
+  output wire [ERH_SYM_WIDTH-1:0] sync_sym_q;
+  output wire [ERH_SYNC_KIND_WIDTH-1:0] sync_sym_kind;
+  output wire sync_sym_first;
+  output wire sync_sym_last;
+  output wire sync_sym_abort;
+  output wire [ERH_DESC_WIDTH-1:0] sync_desc;
 
   localparam SAMPLE_DEPTH = 4096;
   localparam QUEUE_DEPTH = 4;

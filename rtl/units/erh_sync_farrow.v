@@ -1,19 +1,40 @@
 module erh_sync_farrow (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire            far_issue,
-    input  wire            far_strobe_in,
-    input  wire [    15:0] far_symbol_in,
-    input  wire [    11:0] far_mu_in,
-    input  wire [4*13-1:0] far_win_i_in,
-    input  wire [4*13-1:0] far_win_q_in,
-    output wire            far_valid_out,
-    output wire            far_strobe_out,
-    output wire [    15:0] far_symbol_out,
-    output wire [    13:0] far_y_i,
-    output wire [    13:0] far_y_q,
-    output wire            far_busy
+    clk,
+    rst_n,
+    far_issue,
+    far_strobe_in,
+    far_symbol_in,
+    far_mu_in,
+    far_win_i_in,
+    far_win_q_in,
+    far_valid_out,
+    far_strobe_out,
+    far_symbol_out,
+    far_y_i,
+    far_y_q,
+    far_busy
 );
+
+  // the shared include file defines more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_sync.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire far_issue;
+  input wire far_strobe_in;
+  input wire [ERH_SYNC_INDEX_WIDTH-1:0] far_symbol_in;
+  input wire [ERH_SYNC_MU_WIDTH-1:0] far_mu_in;
+  input wire [4*ERH_SYNC_WIN_WIDTH-1:0] far_win_i_in;
+  input wire [4*ERH_SYNC_WIN_WIDTH-1:0] far_win_q_in;
+  output wire far_valid_out;
+  output wire far_strobe_out;
+  output wire [ERH_SYNC_INDEX_WIDTH-1:0] far_symbol_out;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] far_y_i;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] far_y_q;
+  output wire far_busy;
 
   localparam XW = 13;
   localparam YW = 14;
@@ -181,11 +202,11 @@ module erh_sync_farrow (
     far_p1_q_s6 <= far_a1_q_s5 * far_mu_s6;
 
     // divide by six, the product keeps four fraction bits of the horner result
-    far_q_i_s7 <= far_q_i_s6 * $signed({1'b0, SIXTH});
-    far_q_q_s7 <= far_q_q_s6 * $signed({1'b0, SIXTH});
+    far_q_i_s7  <= far_q_i_s6 * $signed({1'b0, SIXTH});
+    far_q_q_s7  <= far_q_q_s6 * $signed({1'b0, SIXTH});
 
-    far_y_i_s8 <= erh_sat_y(far_y_i_sum);
-    far_y_q_s8 <= erh_sat_y(far_y_q_sum);
+    far_y_i_s8  <= erh_sat_y(far_y_i_sum);
+    far_y_q_s8  <= erh_sat_y(far_y_q_sum);
   end
 
   assign far_valid_out = far_valid[FARROW_LATENCY];

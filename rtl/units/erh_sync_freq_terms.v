@@ -1,22 +1,43 @@
 module erh_sync_freq_terms (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        qt_clear,
-    input  wire        qt_enable,
-    input  wire        qt_valid,
-    input  wire        qt_pilot,
-    input  wire [ 2:0] qt_index,
-    input  wire [11:0] qt_i,
-    input  wire [11:0] qt_q,
-    output reg         qt_term_valid,
-    output reg  [ 5:0] qt_term_addr,
-    output reg         qt_term_odd,
-    output reg  [15:0] qt_term_i,
-    output reg  [15:0] qt_term_q
+    clk,
+    rst_n,
+    qt_clear,
+    qt_enable,
+    qt_valid,
+    qt_pilot,
+    qt_index,
+    qt_i,
+    qt_q,
+    qt_term_valid,
+    qt_term_addr,
+    qt_term_odd,
+    qt_term_i,
+    qt_term_q
 );
 
-  localparam ZW = 12;
-  localparam TW = 16;
+  // the shared include file defines more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_sync.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire qt_clear;
+  input wire qt_enable;
+  input wire qt_valid;
+  input wire qt_pilot;
+  input wire [ERH_SYNC_PILOT_INDEX_WIDTH-1:0] qt_index;
+  input wire [ERH_SYM_WIDTH-1:0] qt_i;
+  input wire [ERH_SYM_WIDTH-1:0] qt_q;
+  output reg qt_term_valid;
+  output reg [ERH_SYNC_TERM_ADDR_WIDTH-1:0] qt_term_addr;
+  output reg qt_term_odd;
+  output reg [ERH_SYNC_TERM_WIDTH-1:0] qt_term_i;
+  output reg [ERH_SYNC_TERM_WIDTH-1:0] qt_term_q;
+
+  localparam ZW = ERH_SYM_WIDTH;
+  localparam TW = ERH_SYNC_TERM_WIDTH;
   localparam SQUARE_SHIFT = 7;
   localparam FOURTH_SHIFT = 16;
   localparam SUM_WIDTH = 2 * TW + 5;

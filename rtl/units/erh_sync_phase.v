@@ -1,46 +1,75 @@
 module erh_sync_phase (
-    input  wire        clk,
-    input  wire        rst_n,
-    // bits 7:5 and 15:13 of the phase gain register are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [15:0] cfg_sync_phase,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 7:0] cfg_fade_level,
-    input  wire        ph_start,
-    input  wire [15:0] ph_symbols,
-    input  wire [ 2:0] ph_hold_blocks,
-    input  wire [11:0] ph_buffer_used,
-    input  wire [ 1:0] ph_const,
-    input  wire [ 1:0] ph_tag,
-    input  wire        ph_sym_valid,
-    input  wire [13:0] ph_sym_i,
-    input  wire [13:0] ph_sym_q,
-    input  wire [15:0] ph_sym_index,
-    input  wire        ph_end_valid,
-    input  wire        ph_end_abort,
-    output reg         ph_loop_release,
-    output wire        ph_idle,
-    output reg         ph_wr_valid,
-    output reg  [10:0] ph_wr_addr,
-    output reg  [23:0] ph_wr_data,
-    output reg         ph_job_valid,
-    output reg  [75:0] ph_job_data,
-    output reg         ph_job_fade,
-    output reg         ph_delta_valid,
-    output reg  [23:0] ph_delta,
-    output reg         ph_fade_set
+    clk,
+    rst_n,
+    cfg_sync_phase,
+    cfg_fade_level,
+    ph_start,
+    ph_symbols,
+    ph_hold_blocks,
+    ph_buffer_used,
+    ph_const,
+    ph_tag,
+    ph_sym_valid,
+    ph_sym_i,
+    ph_sym_q,
+    ph_sym_index,
+    ph_end_valid,
+    ph_end_abort,
+    ph_loop_release,
+    ph_idle,
+    ph_wr_valid,
+    ph_wr_addr,
+    ph_wr_data,
+    ph_job_valid,
+    ph_job_data,
+    ph_job_fade,
+    ph_delta_valid,
+    ph_delta,
+    ph_fade_set
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   `include "erh_air.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam YW = 14;
+  input wire clk;
+  input wire rst_n;
+  // bits 7:5 and 15:13 of the phase gain register are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire ph_start;
+  input wire [ERH_SYNC_INDEX_WIDTH-1:0] ph_symbols;
+  input wire [ERH_SYNC_HOLD_WIDTH-1:0] ph_hold_blocks;
+  input wire [ERH_SYNC_BUFFER_USED_WIDTH-1:0] ph_buffer_used;
+  input wire [ERH_SYNC_CONST_WIDTH-1:0] ph_const;
+  input wire [ERH_SYNC_TAG_WIDTH-1:0] ph_tag;
+  input wire ph_sym_valid;
+  input wire [ERH_SYNC_INTERP_WIDTH-1:0] ph_sym_i;
+  input wire [ERH_SYNC_INTERP_WIDTH-1:0] ph_sym_q;
+  input wire [ERH_SYNC_INDEX_WIDTH-1:0] ph_sym_index;
+  input wire ph_end_valid;
+  input wire ph_end_abort;
+  output reg ph_loop_release;
+  output wire ph_idle;
+  output reg ph_wr_valid;
+  output reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] ph_wr_addr;
+  output reg [2*ERH_SYM_WIDTH-1:0] ph_wr_data;
+  output reg ph_job_valid;
+  output reg [ERH_SYNC_JOB_WIDTH-1:0] ph_job_data;
+  output reg ph_job_fade;
+  output reg ph_delta_valid;
+  output reg [ERH_SYNC_ACC_WIDTH-1:0] ph_delta;
+  output reg ph_fade_set;
+
+  localparam YW = ERH_SYNC_INTERP_WIDTH;
   localparam SW = ERH_SYM_WIDTH;
-  localparam GW = 18;
-  localparam AW = 11;
+  localparam GW = ERH_SYNC_GAIN_WIDTH;
+  localparam AW = ERH_SYNC_BUFFER_ADDR_WIDTH;
   localparam [8:0] PERIOD_LAST = 9'd263;
   localparam [AW-1:0] PERIOD_SYMBOLS = 11'd264;
   // a hold ends early when another pilot period might not fit into the 2,048 entries
@@ -756,7 +785,7 @@ module erh_sync_phase (
         PH_PILOT_JOB: begin
           // held payload starts 4.5 symbols after the previous pilot centre, or 32.5 after the uw centre
           ph_segment_phase <= ph_first_pilot ? {ph_slope[18:0], 5'd0} + {ph_slope[23], ph_slope[23:1]} : ph_ahead;
-          ph_loop_release <= 1'b1;
+          ph_loop_release  <= 1'b1;
           if (ph_final_pending) begin
             ph_state <= PH_IDLE;
           end else begin
@@ -796,9 +825,7 @@ module erh_sync_phase (
           ph_end_pending <= 1'b0;
           if (ph_end_abort_r) begin
             ph_job_valid <= 1'b1;
-            ph_job_data <= ph_job(
-                JOB_ABORT, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b0, ph_tag_r
-            );
+            ph_job_data <= ph_job(JOB_ABORT, ph_segment_start, ph_uncovered, 24'd0, 24'd0, 1'b0, 1'b0, ph_tag_r);
             ph_wp <= ph_segment_start;
             ph_busy <= 1'b0;
             ph_loop_ready <= 1'b0;
@@ -822,14 +849,7 @@ module erh_sync_phase (
             if (ph_uncovered != {AW{1'b0}}) begin
               ph_job_valid <= 1'b1;
               ph_job_data <= ph_job(
-                  ERH_SYM_PAYLOAD,
-                  ph_segment_start,
-                  ph_uncovered,
-                  ph_rest_start,
-                  ph_rest_slope,
-                  1'b0,
-                  1'b1,
-                  ph_tag_r
+                  ERH_SYM_PAYLOAD, ph_segment_start, ph_uncovered, ph_rest_start, ph_rest_slope, 1'b0, 1'b1, ph_tag_r
               );
             end
             ph_segment_start <= ph_segment_start + ph_uncovered;

@@ -1,33 +1,55 @@
 module erh_sync_phase_track (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        trk_valid,
-    input  wire [13:0] trk_i,
-    input  wire [13:0] trk_q,
-    input  wire [15:0] trk_phase,
-    input  wire        trk_pilot,
-    input  wire        trk_final,
-    input  wire [ 2:0] trk_index,
-    input  wire [ 1:0] trk_const,
-    input  wire [19:0] trk_ring_threshold,
-    output reg         trk_err_valid,
-    output reg  [15:0] trk_err,
-    output reg         trk_z_valid,
-    output wire        trk_z_pilot,
-    output wire        trk_z_final,
-    output wire [ 2:0] trk_z_index,
-    output wire [11:0] trk_z_i,
-    output wire [11:0] trk_z_q,
-    output wire        trk_busy
+    clk,
+    rst_n,
+    trk_valid,
+    trk_i,
+    trk_q,
+    trk_phase,
+    trk_pilot,
+    trk_final,
+    trk_index,
+    trk_const,
+    trk_ring_threshold,
+    trk_err_valid,
+    trk_err,
+    trk_z_valid,
+    trk_z_pilot,
+    trk_z_final,
+    trk_z_index,
+    trk_z_i,
+    trk_z_q,
+    trk_busy
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   `include "erh_air.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam YW = 14;
+  input wire clk;
+  input wire rst_n;
+  input wire trk_valid;
+  input wire [ERH_SYNC_INTERP_WIDTH-1:0] trk_i;
+  input wire [ERH_SYNC_INTERP_WIDTH-1:0] trk_q;
+  input wire [ERH_SYNC_ANGLE_WIDTH-1:0] trk_phase;
+  input wire trk_pilot;
+  input wire trk_final;
+  input wire [ERH_SYNC_PILOT_INDEX_WIDTH-1:0] trk_index;
+  input wire [ERH_SYNC_CONST_WIDTH-1:0] trk_const;
+  input wire [ERH_SYNC_MAG_WIDTH-1:0] trk_ring_threshold;
+  output reg trk_err_valid;
+  output reg [ERH_SYNC_ERR_WIDTH-1:0] trk_err;
+  output reg trk_z_valid;
+  output wire trk_z_pilot;
+  output wire trk_z_final;
+  output wire [ERH_SYNC_PILOT_INDEX_WIDTH-1:0] trk_z_index;
+  output wire [ERH_SYM_WIDTH-1:0] trk_z_i;
+  output wire [ERH_SYM_WIDTH-1:0] trk_z_q;
+  output wire trk_busy;
+
+  localparam YW = ERH_SYNC_INTERP_WIDTH;
   localparam SW = ERH_SYM_WIDTH;
   localparam [15:0] INV_K = 16'd19898;
 

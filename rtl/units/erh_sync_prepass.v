@@ -1,24 +1,39 @@
 module erh_sync_prepass (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        pre_start,
-    input  wire        pre_cancel,
-    input  wire [31:0] pre_uw_time,
-    input  wire [31:0] pre_write_end,
-    input  wire        pre_grant,
-    output wire        pre_read,
-    output wire [11:0] pre_read_addr,
-    input  wire [23:0] pre_read_data,
-    output reg         pre_done,
-    output reg  [15:0] pre_offset,
-    output reg  [ 5:0] pre_energy_log
+    clk,
+    rst_n,
+    pre_start,
+    pre_cancel,
+    pre_uw_time,
+    pre_write_end,
+    pre_grant,
+    pre_read,
+    pre_read_addr,
+    pre_read_data,
+    pre_done,
+    pre_offset,
+    pre_energy_log
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   `include "erh_air.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire pre_start;
+  input wire pre_cancel;
+  input wire [ERH_TIME_WIDTH-1:0] pre_uw_time;
+  input wire [ERH_TIME_WIDTH-1:0] pre_write_end;
+  input wire pre_grant;
+  output wire pre_read;
+  output wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] pre_read_addr;
+  input wire [2*ERH_MF_WIDTH-1:0] pre_read_data;
+  output reg pre_done;
+  output reg [ERH_SYNC_OFFSET_WIDTH-1:0] pre_offset;
+  output reg [ERH_SYNC_LOG_WIDTH-1:0] pre_energy_log;
 
   // samples t0 - 1 to t0 + 128 cover the UW at whole-sample offsets -1 to +2
   localparam PRE_SAMPLES = 130;

@@ -1,33 +1,55 @@
 module erh_sync_release (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         rel_wr_valid,
-    input  wire [ 10:0] rel_wr_addr,
-    input  wire [ 23:0] rel_wr_data,
-    input  wire         rel_job_valid,
-    input  wire [ 75:0] rel_job_data,
-    input  wire         rel_job_fade,
-    input  wire [263:0] rel_desc_store,
-    output reg          rel_credit_valid,
-    output reg  [ 10:0] rel_credit_count,
-    output wire         rel_job_full,
-    output reg          sync_sym_valid,
-    output reg  [ 11:0] sync_sym_i,
-    output reg  [ 11:0] sync_sym_q,
-    output reg  [  1:0] sync_sym_kind,
-    output reg          sync_sym_first,
-    output reg          sync_sym_last,
-    output reg          sync_sym_abort,
-    output reg  [ 65:0] sync_desc
+    clk,
+    rst_n,
+    rel_wr_valid,
+    rel_wr_addr,
+    rel_wr_data,
+    rel_job_valid,
+    rel_job_data,
+    rel_job_fade,
+    rel_desc_store,
+    rel_credit_valid,
+    rel_credit_count,
+    rel_job_full,
+    sync_sym_valid,
+    sync_sym_i,
+    sync_sym_q,
+    sync_sym_kind,
+    sync_sym_first,
+    sync_sym_last,
+    sync_sym_abort,
+    sync_desc
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire rel_wr_valid;
+  input wire [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] rel_wr_addr;
+  input wire [2*ERH_SYM_WIDTH-1:0] rel_wr_data;
+  input wire rel_job_valid;
+  input wire [ERH_SYNC_JOB_WIDTH-1:0] rel_job_data;
+  input wire rel_job_fade;
+  input wire [ERH_SYNC_DESC_STORE_WIDTH-1:0] rel_desc_store;
+  output reg rel_credit_valid;
+  output reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] rel_credit_count;
+  output wire rel_job_full;
+  output reg sync_sym_valid;
+  output reg [ERH_SYM_WIDTH-1:0] sync_sym_i;
+  output reg [ERH_SYM_WIDTH-1:0] sync_sym_q;
+  output reg [ERH_SYNC_KIND_WIDTH-1:0] sync_sym_kind;
+  output reg sync_sym_first;
+  output reg sync_sym_last;
+  output reg sync_sym_abort;
+  output reg [ERH_DESC_WIDTH-1:0] sync_desc;
+
   localparam SW = ERH_SYM_WIDTH;
-  localparam AW = 11;
+  localparam AW = ERH_SYNC_BUFFER_ADDR_WIDTH;
   localparam BUFFER_DEPTH = 2048;
   localparam JOB_DEPTH = 16;
   localparam JOB_WIDTH = 77;
@@ -37,10 +59,10 @@ module erh_sync_release (
   localparam PIPE_DEPTH = 11;
 
   // job queue
-  wire        rel_job_empty;
+  wire                 rel_job_empty;
   wire [JOB_WIDTH-1:0] rel_job_head;
-  wire [ 4:0] rel_job_count_unused;
-  reg         rel_job_pop;
+  wire [          4:0] rel_job_count_unused;
+  reg                  rel_job_pop;
 
   erh_fifo #(
       .DEPTH(JOB_DEPTH),
@@ -57,15 +79,15 @@ module erh_sync_release (
       .fifo_count(rel_job_count_unused)
   );
 
-  wire [ 1:0] rel_head_kind;
+  wire [   1:0] rel_head_kind;
   wire [AW-1:0] rel_head_addr;
   wire [AW-1:0] rel_head_count;
-  wire [23:0] rel_head_start;
-  wire [23:0] rel_head_slope;
-  wire        rel_head_first;
-  wire        rel_head_last;
-  wire [ 1:0] rel_head_tag;
-  wire        rel_head_fade;
+  wire [  23:0] rel_head_start;
+  wire [  23:0] rel_head_slope;
+  wire          rel_head_first;
+  wire          rel_head_last;
+  wire [   1:0] rel_head_tag;
+  wire          rel_head_fade;
 
   assign {rel_head_fade, rel_head_kind, rel_head_addr, rel_head_count, rel_head_start, rel_head_slope, rel_head_first,
           rel_head_last, rel_head_tag} = rel_job_head;

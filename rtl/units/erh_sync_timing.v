@@ -1,43 +1,75 @@
 module erh_sync_timing (
-    input  wire        clk,
-    input  wire        rst_n,
-    // bits 7:5 and 15:13 of the timing gain register are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [15:0] cfg_sync_timing,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        tim_start,
-    input  wire [31:0] tim_uw_time,
-    input  wire [15:0] tim_burst_len,
-    input  wire [15:0] tim_offset,
-    input  wire [23:0] tim_nco_step,
-    input  wire [ 5:0] tim_energy_log,
-    input  wire [31:0] tim_write_end,
-    input  wire [31:0] tim_ing_end,
-    input  wire        tim_cap_valid,
-    input  wire [31:0] tim_cap_time,
-    input  wire        tim_grant,
-    output wire        tim_read,
-    output wire [11:0] tim_read_addr,
-    input  wire [23:0] tim_read_data,
-    input  wire        tim_loop_release,
-    input  wire        tim_credit_valid,
-    input  wire [10:0] tim_credit_count,
-    output wire [11:0] tim_buffer_used,
-    output wire        tim_sym_valid,
-    output wire [13:0] tim_sym_i,
-    output wire [13:0] tim_sym_q,
-    output wire [15:0] tim_sym_index,
-    output reg         tim_end_valid,
-    output reg         tim_end_abort,
-    output wire        tim_busy,
-    output wire        tim_truncated,
-    output wire [31:0] tim_fetch_time
+    clk,
+    rst_n,
+    cfg_sync_timing,
+    tim_start,
+    tim_uw_time,
+    tim_burst_len,
+    tim_offset,
+    tim_nco_step,
+    tim_energy_log,
+    tim_write_end,
+    tim_ing_end,
+    tim_cap_valid,
+    tim_cap_time,
+    tim_grant,
+    tim_read,
+    tim_read_addr,
+    tim_read_data,
+    tim_loop_release,
+    tim_credit_valid,
+    tim_credit_count,
+    tim_buffer_used,
+    tim_sym_valid,
+    tim_sym_i,
+    tim_sym_q,
+    tim_sym_index,
+    tim_end_valid,
+    tim_end_abort,
+    tim_busy,
+    tim_truncated,
+    tim_fetch_time
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  // bits 7:5 and 15:13 of the timing gain register are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tim_start;
+  input wire [ERH_TIME_WIDTH-1:0] tim_uw_time;
+  input wire [ERH_BLEN_WIDTH-1:0] tim_burst_len;
+  input wire [ERH_SYNC_OFFSET_WIDTH-1:0] tim_offset;
+  input wire [ERH_SYNC_ACC_WIDTH-1:0] tim_nco_step;
+  input wire [ERH_SYNC_LOG_WIDTH-1:0] tim_energy_log;
+  input wire [ERH_TIME_WIDTH-1:0] tim_write_end;
+  input wire [ERH_TIME_WIDTH-1:0] tim_ing_end;
+  input wire tim_cap_valid;
+  input wire [ERH_TIME_WIDTH-1:0] tim_cap_time;
+  input wire tim_grant;
+  output wire tim_read;
+  output wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] tim_read_addr;
+  input wire [2*ERH_MF_WIDTH-1:0] tim_read_data;
+  input wire tim_loop_release;
+  input wire tim_credit_valid;
+  input wire [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] tim_credit_count;
+  output wire [ERH_SYNC_BUFFER_USED_WIDTH-1:0] tim_buffer_used;
+  output wire tim_sym_valid;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] tim_sym_i;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] tim_sym_q;
+  output wire [ERH_SYNC_INDEX_WIDTH-1:0] tim_sym_index;
+  output reg tim_end_valid;
+  output reg tim_end_abort;
+  output wire tim_busy;
+  output wire tim_truncated;
+  output wire [ERH_TIME_WIDTH-1:0] tim_fetch_time;
 
   localparam XW = 13;
   localparam YW = 14;

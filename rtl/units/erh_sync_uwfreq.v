@@ -1,15 +1,32 @@
 module erh_sync_uwfreq (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        uwf_clear,
-    input  wire        uwf_valid,
-    input  wire [15:0] uwf_angle,
-    input  wire [19:0] uwf_mag,
-    output reg         uwf_done,
-    output reg  [23:0] uwf_step,
-    output reg  [23:0] uwf_mid,
-    output reg  [19:0] uwf_level
+    clk,
+    rst_n,
+    uwf_clear,
+    uwf_valid,
+    uwf_angle,
+    uwf_mag,
+    uwf_done,
+    uwf_step,
+    uwf_mid,
+    uwf_level
 );
+
+  // the shared include file defines more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_defs.vh"
+  `include "erh_sync.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire uwf_clear;
+  input wire uwf_valid;
+  input wire [ERH_SYNC_ANGLE_WIDTH-1:0] uwf_angle;
+  input wire [ERH_SYNC_MAG_WIDTH-1:0] uwf_mag;
+  output reg uwf_done;
+  output reg [ERH_SYNC_ACC_WIDTH-1:0] uwf_step;
+  output reg [ERH_SYNC_ACC_WIDTH-1:0] uwf_mid;
+  output reg [ERH_SYNC_MAG_WIDTH-1:0] uwf_level;
 
   localparam [2:0] LAST_SEGMENT = 3'd7;
   localparam UW = 20;

@@ -209,17 +209,30 @@ module erh_sync_freq (
     end
   end
 
-  integer block_index;
+  reg            fq_amag_valid;
+  reg     [GW:0] fq_amag_value;
+  reg            fq_term_amag_valid;
+  reg     [ 1:0] fq_term_amag_block;
+  reg     [TW:0] fq_term_amag_value;
+
+  integer        block_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_qpsk_r <= 1'b0;
       fq_blocks <= 3'd0;
       fq_pilot_faded_mem <= 4'd0;
       fq_norm_pilot <= {NW{1'b0}};
+      fq_amag_valid <= 1'b0;
+      fq_amag_value <= {(GW + 1) {1'b0}};
+      fq_term_amag_valid <= 1'b0;
+      fq_term_amag_block <= 2'd0;
+      fq_term_amag_value <= {(TW + 1) {1'b0}};
       for (block_index = 0; block_index < 4; block_index = block_index + 1) begin
         fq_norm_block[block_index] <= {NW{1'b0}};
       end
     end else if (fq_clear) begin
+      fq_amag_valid <= 1'b0;
+      fq_term_amag_valid <= 1'b0;
       fq_qpsk_r <= fq_qpsk;
       fq_blocks <= 3'd0;
       fq_pilot_faded_mem <= 4'd0;
@@ -228,17 +241,21 @@ module erh_sync_freq (
         fq_norm_block[block_index] <= {NW{1'b0}};
       end
     end else begin
-      if (fq_uw_valid) begin
-        fq_norm_pilot <= fq_norm_pilot + {{(NW - GW - 1) {1'b0}}, fq_amag(fq_uw_i, fq_uw_q)};
-      end else if (fq_block_write && !fq_pilot_faded) begin
-        fq_norm_pilot <= fq_norm_pilot + {{(NW - GW - 1) {1'b0}}, fq_amag(fq_pilot_i, fq_pilot_q)};
+      fq_amag_valid <= fq_uw_valid || (fq_block_write && !fq_pilot_faded);
+      fq_amag_value <= fq_uw_valid ? fq_amag(fq_uw_i, fq_uw_q) : fq_amag(fq_pilot_i, fq_pilot_q);
+      if (fq_amag_valid) begin
+        fq_norm_pilot <= fq_norm_pilot + {{(NW - GW - 1) {1'b0}}, fq_amag_value};
       end
+      fq_term_amag_valid <= fq_term_valid;
+      fq_term_amag_block <= fq_term_addr[5:4];
+      fq_term_amag_value <= fq_term_amag;
       if (fq_block_write) begin
         fq_pilot_faded_mem[fq_blocks[1:0]] <= fq_pilot_faded;
         fq_blocks <= fq_blocks + 3'd1;
       end
-      if (fq_term_valid) begin
-        fq_norm_block[fq_term_addr[5:4]] <= fq_norm_block[fq_term_addr[5:4]] + {{(NW - TW - 1) {1'b0}}, fq_term_amag};
+      if (fq_term_amag_valid) begin
+        fq_norm_block[fq_term_amag_block] <= fq_norm_block[fq_term_amag_block] +
+                                             {{(NW - TW - 1) {1'b0}}, fq_term_amag_value};
       end
     end
   end
@@ -256,6 +273,8 @@ module erh_sync_freq (
   reg        [PW-1:0] fq_mid_r;
   reg        [PW-1:0] fq_step_r;
   reg        [NW-1:0] fq_norm_fourth;
+  reg        [NW-1:0] fq_norm_first;
+  reg        [NW-1:0] fq_norm_second;
   wire                fq_issue;
   wire                fq_issue_uw;
   wire                fq_issue_pilot;
@@ -269,6 +288,13 @@ module erh_sync_freq (
   assign fq_fourth_index = fq_term[5:0] - fq_pilot_end[5:0];
   assign fq_fourth_block = fq_fourth_index[5:4];
   assign fq_grid_fourth = {fq_grid[PW-3:0], 2'd0};
+
+  // the fourth-power normalizer of the blocks in, ready one clock after any term
+  always @(posedge clk) begin
+    fq_norm_first <= fq_norm_block[0] + ((fq_blocks > 3'd1) ? fq_norm_block[1] : {NW{1'b0}});
+    fq_norm_second <= ((fq_blocks > 3'd2) ? fq_norm_block[2] : {NW{1'b0}}) +
+                      ((fq_blocks > 3'd3) ? fq_norm_block[3] : {NW{1'b0}});
+  end
 
   // candidate frequencies in flight, in issue order
   wire          fq_delta_full_unused;
@@ -807,9 +833,7 @@ module erh_sync_freq (
           if (fq_start) begin
             fq_mid_r <= fq_mid;
             fq_step_r <= fq_step;
-            fq_norm_fourth <= fq_norm_block[0] + ((fq_blocks > 3'd1) ? fq_norm_block[1] : {NW{1'b0}}) +
-                              ((fq_blocks > 3'd2) ? fq_norm_block[2] : {NW{1'b0}}) +
-                              ((fq_blocks > 3'd3) ? fq_norm_block[3] : {NW{1'b0}});
+            fq_norm_fourth <= fq_norm_first + fq_norm_second;
             fq_pilot_end <= 7'd8 + {4'd0, fq_blocks};
             fq_fourth_end <= 7'd7 + {4'd0, fq_blocks} + {fq_blocks, 4'd0};
             fq_term_last <= 7'd7 + {4'd0, fq_blocks};

@@ -451,6 +451,8 @@ module erh_sync_phase (
   wire          ph_buffer_write;
   wire [AW-1:0] ph_uncovered_take;
   wire          ph_choice_done;
+  wire [  23:0] ph_phase_jump;
+  wire [  23:0] ph_freq_jump;
   wire          ph_hold_end;
 
   assign ph_buffer_write = (ph_sym_valid && ph_in_uw) || ph_rot_valid_r1;
@@ -458,6 +460,10 @@ module erh_sync_phase (
                              ((ph_state == PH_PAYLOAD_JOB) || (ph_state == PH_CHOICE_PAYLOAD)) ? PERIOD_SYMBOLS :
                              ((ph_state == PH_END) && !ph_final_pending) ? ph_uncovered : {AW{1'b0}};
   assign ph_choice_done = (ph_state == PH_CHOICE_WAIT) && fq_done;
+  // the pilot correction and the loop start after a hold never come together
+  assign ph_phase_jump = (ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead :
+                         ph_choice_done ? fq_loop_phase : 24'd0;
+  assign ph_freq_jump = (ph_state == PH_PILOT_JOB) ? ph_slope : ph_choice_done ? fq_loop_freq : 24'd0;
   // the hold also ends with the burst once a block is in
   assign ph_hold_end = ph_holding && (ph_held != 3'd0) && ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid;
 
@@ -568,11 +574,8 @@ module erh_sync_phase (
       end
 
       // loop phase and frequency, recentred and corrected by every pilot
-      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) +
-                  ((ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead : 24'd0) +
-                  (ph_choice_done ? fq_loop_phase : 24'd0);
-      ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ((ph_state == PH_PILOT_JOB) ? ph_slope : 24'd0) +
-                 (ph_choice_done ? fq_loop_freq : 24'd0);
+      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) + ph_phase_jump;
+      ph_freq  <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ph_freq_jump;
       if (ph_track) begin
         ph_period <= (ph_period == PERIOD_LAST) ? 9'd0 : ph_period + 9'd1;
       end

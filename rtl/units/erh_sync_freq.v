@@ -93,7 +93,7 @@ module erh_sync_freq (
   localparam [3:0] FINE_LAST = 4'd8;
   localparam PILOT_SHIFT = 6;
   localparam FOURTH_SHIFT = 5;
-  localparam [7:0] FOURTH_WEIGHT = 8'd51;
+  localparam [7:0] FOURTH_WEIGHT = 8'd23;
   // round(2^24 / 292) from the uw centre to the first pilot, round(2^24 / 264) between pilots
   localparam [15:0] INV_FIRST = 16'd57456;
   localparam [15:0] INV_PERIOD = 16'd63550;
@@ -548,7 +548,10 @@ module erh_sync_freq (
   reg signed  [SW-1:0] fq_sum_f_i;
   reg signed  [SW-1:0] fq_sum_f_q;
   reg                  fq_vec_valid_in;
-  reg         [   1:0] fq_vec_tag_in;
+  reg                  fq_vec_last_in;
+  reg                  fq_proj_valid_in;
+  reg         [GW-1:0] fq_proj_x_in;
+  reg         [GW-1:0] fq_proj_y_in;
   reg         [GW-1:0] fq_vec_x_in;
   reg         [GW-1:0] fq_vec_y_in;
   wire                 fq_rot_fourth;
@@ -580,17 +583,21 @@ module erh_sync_freq (
       fq_sum_f_i <= {SW{1'b0}};
       fq_sum_f_q <= {SW{1'b0}};
       fq_vec_valid_in <= 1'b0;
-      fq_vec_tag_in <= 2'd0;
+      fq_vec_last_in <= 1'b0;
       fq_vec_x_in <= {GW{1'b0}};
       fq_vec_y_in <= {GW{1'b0}};
+      fq_proj_valid_in <= 1'b0;
+      fq_proj_x_in <= {GW{1'b0}};
+      fq_proj_y_in <= {GW{1'b0}};
     end else begin
-      fq_vec_valid_in <= 1'b0;
+      fq_vec_valid_in  <= 1'b0;
+      fq_proj_valid_in <= 1'b0;
       if (fq_rot_a_valid && !fq_rot_fourth) begin
         if (fq_rot_pilot_end) begin
           fq_sum_p_i <= {SW{1'b0}};
           fq_sum_p_q <= {SW{1'b0}};
           fq_vec_valid_in <= 1'b1;
-          fq_vec_tag_in <= {1'b0, fq_rot_last};
+          fq_vec_last_in <= fq_rot_last;
           fq_vec_x_in <= fq_clamp_sum(fq_sum_p_i_next, 1'b0);
           fq_vec_y_in <= fq_clamp_sum(fq_sum_p_q_next, 1'b0);
         end else begin
@@ -602,10 +609,9 @@ module erh_sync_freq (
         if (fq_rot_last) begin
           fq_sum_f_i <= {SW{1'b0}};
           fq_sum_f_q <= {SW{1'b0}};
-          fq_vec_valid_in <= 1'b1;
-          fq_vec_tag_in <= 2'b11;
-          fq_vec_x_in <= fq_clamp_sum(fq_sum_f_i_next, 1'b1);
-          fq_vec_y_in <= fq_clamp_sum(fq_sum_f_q_next, 1'b1);
+          fq_proj_valid_in <= 1'b1;
+          fq_proj_x_in <= fq_clamp_sum(fq_sum_f_i_next, 1'b1);
+          fq_proj_y_in <= fq_clamp_sum(fq_sum_f_q_next, 1'b1);
         end else begin
           fq_sum_f_i <= fq_sum_f_i_next;
           fq_sum_f_q <= fq_sum_f_q_next;
@@ -614,9 +620,9 @@ module erh_sync_freq (
     end
   end
 
-  // magnitudes
+  // magnitude and angle of the uw and pilot sum
   wire          fq_vec_valid;
-  wire [   1:0] fq_vec_tag;
+  wire          fq_vec_last;
   wire [RW-1:0] fq_vec_mag;
   wire [RW-1:0] fq_vec_y_unused;
   wire [  15:0] fq_vec_angle;
@@ -625,54 +631,82 @@ module erh_sync_freq (
       .VECTORING (1),
       .WIDTH     (GW),
       .ITERATIONS(14),
-      .TAG_WIDTH (2)
+      .TAG_WIDTH (1)
   ) u_magnitude (
       .clk             (clk),
       .rst_n           (rst_n),
       .cordic_valid_in (fq_vec_valid_in),
-      .cordic_tag_in   (fq_vec_tag_in),
+      .cordic_tag_in   (fq_vec_last_in),
       .cordic_x_in     (fq_vec_x_in),
       .cordic_y_in     (fq_vec_y_in),
       .cordic_angle_in (16'd0),
       .cordic_valid_out(fq_vec_valid),
-      .cordic_tag_out  (fq_vec_tag),
+      .cordic_tag_out  (fq_vec_last),
       .cordic_x_out    (fq_vec_mag),
       .cordic_y_out    (fq_vec_y_unused),
       .cordic_angle_out(fq_vec_angle)
   );
 
+  // the fourth-power sum turned back by four times the candidate's phase, its real part taken
+  wire          fq_proj_valid;
+  wire          fq_proj_tag_unused;
+  wire [RW-1:0] fq_proj_x;
+  wire [RW-1:0] fq_proj_y_unused;
+  wire [  15:0] fq_proj_angle_unused;
+  wire [  15:0] fq_proj_angle;
+  wire [RW-1:0] fq_proj_gain;
+
+  assign fq_proj_angle = -{fq_angle_p[13:0], 2'b00};
+  // qpsk points at odd multiples of 45 degrees have a negative fourth power
+  assign fq_proj_gain  = fq_proj_x[RW-1] ? -fq_proj_x : {RW{1'b0}};
+
+  erh_sync_cordic #(
+      .VECTORING (0),
+      .WIDTH     (GW),
+      .ITERATIONS(14),
+      .TAG_WIDTH (1)
+  ) u_project (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid_in (fq_proj_valid_in),
+      .cordic_tag_in   (1'b0),
+      .cordic_x_in     (fq_proj_x_in),
+      .cordic_y_in     (fq_proj_y_in),
+      .cordic_angle_in (fq_proj_angle),
+      .cordic_valid_out(fq_proj_valid),
+      .cordic_tag_out  (fq_proj_tag_unused),
+      .cordic_x_out    (fq_proj_x),
+      .cordic_y_out    (fq_proj_y_unused),
+      .cordic_angle_out(fq_proj_angle_unused)
+  );
+
   // candidate scores: the uw and pilot magnitude alone, or with the fourth power weighed in the fine stage
-  reg  [         RW-1:0] fq_mag_p;
-  reg  [           15:0] fq_angle_p;
-  reg                    fq_final_valid;
-  reg  [         RW-1:0] fq_final_mag_p;
-  reg  [           15:0] fq_final_angle;
-  reg  [         RW-1:0] fq_final_mag_f;
-  reg                    fq_weight_valid;
-  reg  [         RW-1:0] fq_weight_mag_p;
-  reg  [           15:0] fq_weight_angle;
-  reg  [      RW+NW-1:0] fq_weight_product_p;
+  reg [         RW-1:0] fq_mag_p;
+  reg [           15:0] fq_angle_p;
+  reg                   fq_final_valid;
+  reg [         RW-1:0] fq_final_mag_p;
+  reg [           15:0] fq_final_angle;
+  reg [         RW-1:0] fq_final_mag_f;
+  reg                   fq_weight_valid;
+  reg [         RW-1:0] fq_weight_mag_p;
+  reg [           15:0] fq_weight_angle;
+  reg [      RW+NW-1:0] fq_weight_product_p;
   // the weight has 8 fraction bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         RW+7:0] fq_weight_product_f;
+  reg [         RW+7:0] fq_weight_product_f;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                    fq_norm_valid;
-  reg  [           15:0] fq_norm_angle;
-  reg  [      RW+NW-1:0] fq_norm_product_p;
-  reg  [      RW+NW-1:0] fq_norm_product_f;
-  reg  [         RW-1:0] fq_norm_mag_p;
-  reg                    fq_score_valid;
-  reg  [SCORE_WIDTH-1:0] fq_score;
-  reg  [           15:0] fq_score_angle;
-  reg  [SCORE_WIDTH-1:0] fq_best_score;
-  reg  [           15:0] fq_best_angle;
-  reg  [         PW-1:0] fq_best_delta;
-  reg  [         CW-1:0] fq_scored;
-  wire                   fq_vec_fourth;
-  wire                   fq_vec_last;
-
-  assign fq_vec_fourth = fq_vec_tag[1];
-  assign fq_vec_last   = fq_vec_tag[0];
+  reg                   fq_norm_valid;
+  reg [           15:0] fq_norm_angle;
+  reg [      RW+NW-1:0] fq_norm_product_p;
+  reg [      RW+NW-1:0] fq_norm_product_f;
+  reg [         RW-1:0] fq_norm_mag_p;
+  reg                   fq_score_valid;
+  reg [SCORE_WIDTH-1:0] fq_score;
+  reg [           15:0] fq_score_angle;
+  reg [SCORE_WIDTH-1:0] fq_best_score;
+  reg [           15:0] fq_best_angle;
+  reg [         PW-1:0] fq_best_delta;
+  reg [         CW-1:0] fq_scored;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,16 +734,19 @@ module erh_sync_freq (
       fq_final_valid <= 1'b0;
       fq_delta_pop   <= 1'b0;
       if (fq_vec_valid) begin
-        if (!fq_vec_fourth) begin
-          fq_mag_p   <= fq_vec_mag;
-          fq_angle_p <= fq_vec_angle;
-        end
-        if (fq_vec_last) begin
-          fq_final_valid <= 1'b1;
-          fq_final_mag_p <= fq_vec_fourth ? fq_mag_p : fq_vec_mag;
-          fq_final_angle <= fq_vec_fourth ? fq_angle_p : fq_vec_angle;
-          fq_final_mag_f <= fq_vec_fourth ? fq_vec_mag : {RW{1'b0}};
-        end
+        fq_mag_p   <= fq_vec_mag;
+        fq_angle_p <= fq_vec_angle;
+      end
+      if (fq_vec_valid && fq_vec_last) begin
+        fq_final_valid <= 1'b1;
+        fq_final_mag_p <= fq_vec_mag;
+        fq_final_angle <= fq_vec_angle;
+        fq_final_mag_f <= {RW{1'b0}};
+      end else if (fq_proj_valid) begin
+        fq_final_valid <= 1'b1;
+        fq_final_mag_p <= fq_mag_p;
+        fq_final_angle <= fq_angle_p;
+        fq_final_mag_f <= fq_proj_gain;
       end
 
       fq_weight_valid <= fq_final_valid;

@@ -570,10 +570,14 @@ terms sign-extended to 18 bits, and the results are summed:
    C_P = sum of term' over the UW segments and pilot blocks       24 bits
    C_4 = sum of term' over every fourth-power term of the hold    24 bits
    m_P = |clamp18(C_P >> 6)|,   theta = angle(clamp18(C_P >> 6))
-   m_4 = |clamp18(C_4 >> 5)|
+   x   = Re(rotate(clamp18(C_4 >> 5), (-4 theta) mod 2^16))
+   m_4 = -x when x < 0, otherwise 0
 
-with the magnitudes and ``theta`` from the 18-bit vectoring CORDIC (20-bit
-magnitudes, gain kept). A faded block's term is taken as zero. The choice
+with ``m_P`` and ``theta`` from the 18-bit vectoring CORDIC (20-bit
+magnitude, gain kept) and ``x`` from a rotating one (20 bits, gain kept). A
+faded block's term is taken as zero. ``m_4`` is the fourth-power sum along
+the phase that the candidate's own UW and pilots give, and it is negated
+because every QPSK point has a fourth power of ``-1`` times its amplitude. The choice
 runs in three stages, each of which keeps the first candidate with the
 highest score in its order, a later one replacing it only with a strictly
 higher score:
@@ -587,7 +591,7 @@ higher score:
 
    .. code-block:: text
 
-      score = m_P nQ + ((51 m_4) >> 8) nP                          45 bits
+      score = m_P nQ + ((23 m_4) >> 8) nP                          45 bits
 
 The chosen frequency is the fine winner with its ``theta``. The alias and
 fine stages run only in a QPSK hold, and otherwise ``delta_1`` and
@@ -601,7 +605,7 @@ normalizers count every term of the hold once:
    nP = sum of amag over the UW segments and the unfaded pilot blocks   24 bits
    nQ = sum of amag over the fourth-power terms                        24 bits
 
-so the score weighs the two coherences ``m_P / nP`` and ``m_4 / nQ`` at 51 to
+so the score weighs the two coherences ``m_P / nP`` and ``m_4 / nQ`` at 23 to
 256. The pilots alone line up almost as well with the alias as with the right
 frequency, while the alias turns the fourth power about four times across
 every pilot period. The fine step is a quarter of what the coarse grid needs,

@@ -2,24 +2,43 @@ module erh_sync_cordic #(
     parameter VECTORING = 1,
     parameter WIDTH = 14,
     parameter ITERATIONS = 14,
+    parameter STEPS = 2,
     parameter TAG_WIDTH = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 cordic_valid_in,
-    input  wire [TAG_WIDTH-1:0] cordic_tag_in,
-    input  wire [    WIDTH-1:0] cordic_x_in,
-    input  wire [    WIDTH-1:0] cordic_y_in,
-    input  wire [         15:0] cordic_angle_in,
-    output wire                 cordic_valid_out,
-    output wire [TAG_WIDTH-1:0] cordic_tag_out,
-    output wire [    WIDTH+1:0] cordic_x_out,
-    output wire [    WIDTH+1:0] cordic_y_out,
-    output wire [         15:0] cordic_angle_out
+    clk,
+    rst_n,
+    cordic_valid_in,
+    cordic_tag_in,
+    cordic_x_in,
+    cordic_y_in,
+    cordic_angle_in,
+    cordic_valid_out,
+    cordic_tag_out,
+    cordic_x_out,
+    cordic_y_out,
+    cordic_angle_out
 );
 
+  // the shared include file defines more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "erh_sync.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire cordic_valid_in;
+  input wire [TAG_WIDTH-1:0] cordic_tag_in;
+  input wire [WIDTH-1:0] cordic_x_in;
+  input wire [WIDTH-1:0] cordic_y_in;
+  input wire [ERH_SYNC_ANGLE_WIDTH-1:0] cordic_angle_in;
+  output wire cordic_valid_out;
+  output wire [TAG_WIDTH-1:0] cordic_tag_out;
+  output wire [WIDTH+1:0] cordic_x_out;
+  output wire [WIDTH+1:0] cordic_y_out;
+  output wire [ERH_SYNC_ANGLE_WIDTH-1:0] cordic_angle_out;
+
   localparam DATA_WIDTH = WIDTH + 2;
-  localparam STAGES = ITERATIONS / 2;
+  localparam STAGES = ITERATIONS / STEPS;
 
   // atan(2^-i) with a full turn at 2^16
   function [15:0] cordic_atan;
@@ -96,38 +115,46 @@ module erh_sync_cordic #(
       wire signed [DATA_WIDTH-1:0] y_next;
       wire        [          15:0] z_next;
       wire                         turn_first;
-      wire                         turn_second;
 
       // turn_* set means rotate counter-clockwise
       assign turn_first = (VECTORING != 0) ? cordic_y_s[stage][DATA_WIDTH-1] : ~cordic_z_s[stage][15];
       assign x_mid = turn_first ? cordic_x_s[stage] - ($signed(
           cordic_y_s[stage]
-      ) >>> (2 * stage)) : cordic_x_s[stage] + ($signed(
+      ) >>> (STEPS * stage)) : cordic_x_s[stage] + ($signed(
           cordic_y_s[stage]
-      ) >>> (2 * stage));
+      ) >>> (STEPS * stage));
       assign y_mid = turn_first ? cordic_y_s[stage] + ($signed(
           cordic_x_s[stage]
-      ) >>> (2 * stage)) : cordic_y_s[stage] - ($signed(
+      ) >>> (STEPS * stage)) : cordic_y_s[stage] - ($signed(
           cordic_x_s[stage]
-      ) >>> (2 * stage));
+      ) >>> (STEPS * stage));
       assign z_mid = turn_first ? cordic_z_s[stage] - cordic_atan(
-          2 * stage
+          STEPS * stage
       ) : cordic_z_s[stage] + cordic_atan(
-          2 * stage
+          STEPS * stage
       );
 
-      assign turn_second = (VECTORING != 0) ? y_mid[DATA_WIDTH-1] : ~z_mid[15];
-      assign x_next = turn_second ? x_mid - ($signed(
-          y_mid
-      ) >>> (2 * stage + 1)) : x_mid + ($signed(
-          y_mid
-      ) >>> (2 * stage + 1));
-      assign y_next = turn_second ? y_mid + ($signed(
-          x_mid
-      ) >>> (2 * stage + 1)) : y_mid - ($signed(
-          x_mid
-      ) >>> (2 * stage + 1));
-      assign z_next = turn_second ? z_mid - cordic_atan(2 * stage + 1) : z_mid + cordic_atan(2 * stage + 1);
+      // a stage of one iteration registers after the first step
+      if (STEPS == 1) begin : g_one_step
+        assign x_next = x_mid;
+        assign y_next = y_mid;
+        assign z_next = z_mid;
+      end else begin : g_two_steps
+        wire turn_second;
+
+        assign turn_second = (VECTORING != 0) ? y_mid[DATA_WIDTH-1] : ~z_mid[15];
+        assign x_next = turn_second ? x_mid - ($signed(
+            y_mid
+        ) >>> (2 * stage + 1)) : x_mid + ($signed(
+            y_mid
+        ) >>> (2 * stage + 1));
+        assign y_next = turn_second ? y_mid + ($signed(
+            x_mid
+        ) >>> (2 * stage + 1)) : y_mid - ($signed(
+            x_mid
+        ) >>> (2 * stage + 1));
+        assign z_next = turn_second ? z_mid - cordic_atan(2 * stage + 1) : z_mid + cordic_atan(2 * stage + 1);
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -506,6 +506,7 @@ module erh_sync_freq (
       .VECTORING (0),
       .WIDTH     (GW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (3)
   ) u_rotate_a (
       .clk             (clk),
@@ -526,6 +527,7 @@ module erh_sync_freq (
       .VECTORING (0),
       .WIDTH     (GW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (1)
   ) u_rotate_b (
       .clk             (clk),
@@ -631,6 +633,7 @@ module erh_sync_freq (
       .VECTORING (1),
       .WIDTH     (GW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (1)
   ) u_magnitude (
       .clk             (clk),
@@ -664,6 +667,7 @@ module erh_sync_freq (
       .VECTORING (0),
       .WIDTH     (GW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (1)
   ) u_project (
       .clk             (clk),

@@ -326,6 +326,7 @@ module erh_sync_phase (
       .VECTORING (1),
       .WIDTH     (GW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (2)
   ) u_gain_angle (
       .clk             (clk),

@@ -56,7 +56,7 @@ module erh_sync_release (
   localparam [1:0] JOB_ABORT = 2'd3;
   localparam [15:0] INV_K = 16'd19898;
   localparam SYMBOL_GAP = 3;
-  localparam PIPE_DEPTH = 11;
+  localparam PIPE_DEPTH = 18;
 
   // job queue
   wire                 rel_job_empty;
@@ -195,6 +195,7 @@ module erh_sync_release (
       .VECTORING (0),
       .WIDTH     (SW),
       .ITERATIONS(14),
+      .STEPS     (1),
       .TAG_WIDTH (7)
   ) u_release_rotate (
       .clk             (clk),

@@ -80,21 +80,24 @@ module erh_sync_phase (
   localparam [15:0] FIRST_PILOT_BURST = ERH_UW_SYMBOLS + ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS;
   localparam [1:0] JOB_ABORT = 2'd3;
 
-  localparam STATE_WIDTH = 4;
-  localparam [STATE_WIDTH-1:0] PH_IDLE = 4'd0;
-  localparam [STATE_WIDTH-1:0] PH_UW_INIT = 4'd3;
-  localparam [STATE_WIDTH-1:0] PH_UW_REF = 4'd4;
-  localparam [STATE_WIDTH-1:0] PH_PILOT_WAIT = 4'd5;
-  localparam [STATE_WIDTH-1:0] PH_PILOT_FADE = 4'd6;
-  localparam [STATE_WIDTH-1:0] PH_PILOT_SLOPE = 4'd7;
-  localparam [STATE_WIDTH-1:0] PH_PILOT_START = 4'd8;
-  localparam [STATE_WIDTH-1:0] PH_PILOT_JOB = 4'd9;
-  localparam [STATE_WIDTH-1:0] PH_PAYLOAD_JOB = 4'd10;
-  localparam [STATE_WIDTH-1:0] PH_END = 4'd11;
-  localparam [STATE_WIDTH-1:0] PH_HOLD_BLOCK = 4'd12;
-  localparam [STATE_WIDTH-1:0] PH_CHOICE = 4'd13;
-  localparam [STATE_WIDTH-1:0] PH_CHOICE_WAIT = 4'd14;
-  localparam [STATE_WIDTH-1:0] PH_CHOICE_PAYLOAD = 4'd15;
+  localparam STATE_WIDTH = 5;
+  localparam [STATE_WIDTH-1:0] PH_IDLE = 5'd0;
+  localparam [STATE_WIDTH-1:0] PH_UW_INIT = 5'd3;
+  localparam [STATE_WIDTH-1:0] PH_UW_REF = 5'd4;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_WAIT = 5'd5;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_FADE = 5'd6;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_SLOPE = 5'd7;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_START = 5'd8;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_JOB = 5'd9;
+  localparam [STATE_WIDTH-1:0] PH_PAYLOAD_JOB = 5'd10;
+  localparam [STATE_WIDTH-1:0] PH_END = 5'd11;
+  localparam [STATE_WIDTH-1:0] PH_HOLD_BLOCK = 5'd12;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE = 5'd13;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE_WAIT = 5'd14;
+  localparam [STATE_WIDTH-1:0] PH_CHOICE_PAYLOAD = 5'd15;
+  localparam [STATE_WIDTH-1:0] PH_UW_POWER = 5'd16;
+  localparam [STATE_WIDTH-1:0] PH_UW_LEVEL = 5'd17;
+  localparam [STATE_WIDTH-1:0] PH_PILOT_POWER = 5'd18;
 
   function [SW-1:0] ph_sat_sym;
     input [YW+1:0] value;
@@ -297,6 +300,10 @@ module erh_sync_phase (
   reg signed  [GW-1:0] ph_gain_pilot_q;
   reg         [  15:0] ph_angle_pilot;
   reg         [GW+1:0] ph_mag_pilot;
+  reg         [  29:0] ph_square_low;
+  reg         [  29:0] ph_square_high;
+  reg         [  43:0] ph_level_low;
+  reg         [  43:0] ph_level_high;
   reg         [  39:0] ph_power_uw;
   reg         [  39:0] ph_power_pilot;
   reg                  ph_pilot_faded;
@@ -523,6 +530,10 @@ module erh_sync_phase (
       ph_mag_pilot <= {(GW + 2) {1'b0}};
       ph_power_uw <= 40'd0;
       ph_power_pilot <= 40'd0;
+      ph_square_low <= 30'd0;
+      ph_square_high <= 30'd0;
+      ph_level_low <= 44'd0;
+      ph_level_high <= 44'd0;
       ph_pilot_faded <= 1'b0;
       ph_burst_fade <= 1'b0;
       ph_job_fade <= 1'b0;
@@ -658,7 +669,8 @@ module erh_sync_phase (
           ph_phase <= ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]};
           ph_freq <= ph_uw_delta;
           ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
-          ph_power_uw <= ph_mag_uw * ph_mag_uw;
+          ph_square_low <= ph_mag_uw * ph_mag_uw[9:0];
+          ph_square_high <= ph_mag_uw * ph_mag_uw[GW+1:10];
           ph_delta_valid <= 1'b1;
           ph_delta <= ph_uw_delta;
           ph_job_valid <= 1'b1;
@@ -673,11 +685,23 @@ module erh_sync_phase (
               ph_tag_r
           );
           ph_segment_start <= ph_segment_start + ERH_UW_SYMBOLS[AW-1:0];
+          ph_state <= PH_UW_POWER;
+        end
+
+        // the squares and the fade reference take their partial products one clock apart
+        PH_UW_POWER: begin
+          ph_power_uw <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
+          ph_state <= PH_UW_LEVEL;
+        end
+
+        PH_UW_LEVEL: begin
+          ph_level_low <= ph_power_uw * cfg_fade_level[3:0];
+          ph_level_high <= ph_power_uw * cfg_fade_level[7:4];
           ph_state <= PH_UW_REF;
         end
 
         PH_UW_REF: begin
-          ph_fade_ref <= ph_power_uw * cfg_fade_level;
+          ph_fade_ref <= {4'd0, ph_level_low} + {ph_level_high, 4'd0};
           ph_loop_ready <= 1'b1;
           ph_loop_release <= 1'b1;
           ph_state <= PH_IDLE;
@@ -692,8 +716,14 @@ module erh_sync_phase (
         end
 
         PH_PILOT_FADE: begin
-          ph_power_pilot <= ph_mag_pilot * ph_mag_pilot;
+          ph_square_low <= ph_mag_pilot * ph_mag_pilot[9:0];
+          ph_square_high <= ph_mag_pilot * ph_mag_pilot[GW+1:10];
           ph_residual_new <= {ph_angle_pilot, 8'd0};
+          ph_state <= PH_PILOT_POWER;
+        end
+
+        PH_PILOT_POWER: begin
+          ph_power_pilot <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
           ph_state <= PH_PILOT_SLOPE;
         end
 

@@ -384,6 +384,9 @@ module erh_sync_timing (
 
   wire signed [               YW:0] tim_diff_i;
   wire signed [               YW:0] tim_diff_q;
+  reg                               tim_norm_right;
+  reg         [                5:0] tim_norm_down_r;
+  reg         [                5:0] tim_norm_up_r;
   wire        [                5:0] tim_norm_down;
   wire        [                5:0] tim_norm_up;
   wire signed [               47:0] tim_ted_wide;
@@ -405,7 +408,14 @@ module erh_sync_timing (
   assign tim_norm_down = tim_log - 6'd19;
   assign tim_norm_up = 6'd19 - tim_log;
   assign tim_ted_wide = {{(48 - 2 * YW - 2) {tim_ted_g2[2*YW+1]}}, tim_ted_g2};
-  assign tim_ted_scaled = (tim_log > 6'd19) ? (tim_ted_wide >>> tim_norm_down) : (tim_ted_wide <<< tim_norm_up);
+  assign tim_ted_scaled = tim_norm_right ? (tim_ted_wide >>> tim_norm_down_r) : (tim_ted_wide <<< tim_norm_up_r);
+
+  // the shift is fixed for a burst, so it is decoded a clock after the energy log is taken
+  always @(posedge clk) begin
+    tim_norm_right  <= (tim_log > 6'd19);
+    tim_norm_down_r <= tim_norm_down;
+    tim_norm_up_r   <= tim_norm_up;
+  end
   assign tim_ted_sat = (tim_ted_scaled > 48'sd8388607) ? 24'sd8388607 :
                        (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[23:0];
   assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};

@@ -31,13 +31,16 @@ module erh_sync_uwfreq (
   localparam [2:0] LAST_SEGMENT = 3'd7;
   localparam UW = 20;
   localparam AW = 26;
-  // round(2^16 x 2^8 / 672), where 672 = 8 x sum of (2j - 7)^2 / 2 turns the weighted sum into a step per symbol
-  localparam [15:0] FIT_SCALE = 16'd24966;
 
   reg         [    2:0] uwf_count;
   reg         [   15:0] uwf_prev;
   reg signed  [ UW-1:0] uwf_unwrapped_s1;
-  reg signed  [    4:0] uwf_weight_s1;
+  reg         [    1:0] uwf_weight_s1;
+  reg                   uwf_negative_s1;
+  reg                   uwf_negative_s2;
+  reg signed  [ AW+1:0] uwf_fit_triple_s4;
+  reg                   uwf_last_s5;
+  wire signed [ UW+4:0] uwf_unwrapped_wide;
   reg                   uwf_valid_s1;
   reg                   uwf_last_s1;
   reg signed  [ UW+4:0] uwf_product_s2;
@@ -63,6 +66,7 @@ module erh_sync_uwfreq (
   assign uwf_diff = uwf_angle - uwf_prev;
   assign uwf_unwrapped_next = (uwf_count == 3'd0) ? {{(UW - 16) {uwf_angle[15]}}, uwf_angle} :
                                                     uwf_unwrapped_s1 + {{(UW - 16) {uwf_diff[15]}}, uwf_diff};
+  assign uwf_unwrapped_wide = {{5{uwf_unwrapped_s1[UW-1]}}, uwf_unwrapped_s1};
   assign uwf_sum_next = uwf_sum + {{3{uwf_unwrapped_s1[UW-1]}}, uwf_unwrapped_s1};
 
   // unwrap each segment angle against the previous one
@@ -71,7 +75,8 @@ module erh_sync_uwfreq (
       uwf_count <= 3'd0;
       uwf_prev <= 16'd0;
       uwf_unwrapped_s1 <= {UW{1'b0}};
-      uwf_weight_s1 <= 5'sd0;
+      uwf_weight_s1 <= 2'd0;
+      uwf_negative_s1 <= 1'b0;
       uwf_valid_s1 <= 1'b0;
       uwf_last_s1 <= 1'b0;
     end else begin
@@ -83,7 +88,8 @@ module erh_sync_uwfreq (
         uwf_count <= uwf_count + 3'd1;
         uwf_prev <= uwf_angle;
         uwf_unwrapped_s1 <= uwf_unwrapped_next;
-        uwf_weight_s1 <= $signed({1'b0, uwf_count, 1'b0}) - 5'sd7;
+        uwf_weight_s1 <= uwf_count[2] ? uwf_count[1:0] : ~uwf_count[1:0];
+        uwf_negative_s1 <= !uwf_count[2];
         uwf_valid_s1 <= 1'b1;
         uwf_last_s1 <= (uwf_count == LAST_SEGMENT);
       end
@@ -102,12 +108,20 @@ module erh_sync_uwfreq (
       uwf_last_s3 <= 1'b0;
       uwf_step_product_s4 <= {(AW + 17) {1'b0}};
       uwf_last_s4 <= 1'b0;
+      uwf_last_s5 <= 1'b0;
+      uwf_fit_triple_s4 <= {(AW + 2) {1'b0}};
+      uwf_negative_s2 <= 1'b0;
       uwf_done <= 1'b0;
       uwf_step <= 24'd0;
       uwf_mid <= 24'd0;
       uwf_level <= 20'd0;
     end else begin
-      uwf_product_s2 <= uwf_unwrapped_s1 * uwf_weight_s1;
+      // |2j - 7| is 1, 3, 5 or 7, made with one adder
+      uwf_product_s2 <= (uwf_weight_s1 == 2'd3) ? (uwf_unwrapped_wide <<< 3) - uwf_unwrapped_wide :
+                        (uwf_weight_s1 == 2'd2) ? (uwf_unwrapped_wide <<< 2) + uwf_unwrapped_wide :
+                        (uwf_weight_s1 == 2'd1) ? (uwf_unwrapped_wide <<< 1) + uwf_unwrapped_wide :
+                        uwf_unwrapped_wide;
+      uwf_negative_s2 <= uwf_negative_s1;
       uwf_valid_s2 <= uwf_valid_s1;
       uwf_last_s2 <= uwf_last_s1;
       uwf_last_s3 <= uwf_valid_s2 && uwf_last_s2;
@@ -123,15 +137,21 @@ module erh_sync_uwfreq (
           uwf_sum <= uwf_sum_next;
         end
         if (uwf_valid_s2) begin
-          uwf_fit <= uwf_fit + {{(AW - UW - 5) {uwf_product_s2[UW+4]}}, uwf_product_s2};
+          uwf_fit <= uwf_negative_s2 ? uwf_fit - {{(AW - UW - 5) {uwf_product_s2[UW+4]}}, uwf_product_s2} :
+                                       uwf_fit + {{(AW - UW - 5) {uwf_product_s2[UW+4]}}, uwf_product_s2};
         end
         if (uwf_valid) begin
           uwf_mag_sum <= uwf_mag_sum + {3'd0, uwf_mag};
         end
       end
 
-      uwf_step_product_s4 <= uwf_fit * $signed({1'b0, FIT_SCALE});
-      if (uwf_last_s4) begin
+      // step scale round(2^24 / 672) = 24966 = 3 (2^13 + 2^7 + 2), in two registered steps
+      uwf_fit_triple_s4 <= {uwf_fit[AW-1], uwf_fit[AW-1], uwf_fit} + {uwf_fit[AW-1], uwf_fit, 1'b0};
+      uwf_step_product_s4 <= {{2{uwf_fit_triple_s4[AW+1]}}, uwf_fit_triple_s4, 13'd0} +
+                             {{8{uwf_fit_triple_s4[AW+1]}}, uwf_fit_triple_s4, 7'd0} +
+                             {{14{uwf_fit_triple_s4[AW+1]}}, uwf_fit_triple_s4, 1'b0};
+      uwf_last_s5 <= uwf_last_s4;
+      if (uwf_last_s5) begin
         uwf_step  <= uwf_step_product_s4[39:16];
         // mean of the segment angles, the phase at the uw centre
         uwf_mid   <= {uwf_sum[18:0], 5'd0};

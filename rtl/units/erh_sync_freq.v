@@ -651,6 +651,8 @@ module erh_sync_freq (
   );
 
   // the fourth-power sum turned back by four times the candidate's phase, its real part taken
+  reg  [RW-1:0] fq_mag_p;
+  reg  [  15:0] fq_angle_p;
   wire          fq_proj_valid;
   wire          fq_proj_tag_unused;
   wire [RW-1:0] fq_proj_x;
@@ -685,8 +687,6 @@ module erh_sync_freq (
   );
 
   // candidate scores: the uw and pilot magnitude alone, or with the fourth power weighed in the fine stage
-  reg [         RW-1:0] fq_mag_p;
-  reg [           15:0] fq_angle_p;
   reg                   fq_final_valid;
   reg [         RW-1:0] fq_final_mag_p;
   reg [           15:0] fq_final_angle;

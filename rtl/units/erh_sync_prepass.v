@@ -52,6 +52,8 @@ module erh_sync_prepass (
   localparam [STATE_WIDTH-1:0] PRE_RECIP = 4'd7;
   localparam [STATE_WIDTH-1:0] PRE_MULT = 4'd8;
   localparam [STATE_WIDTH-1:0] PRE_FINISH = 4'd9;
+  localparam [STATE_WIDTH-1:0] PRE_DECODE = 4'd10;
+  localparam [STATE_WIDTH-1:0] PRE_COARSE = 4'd11;
 
   // entry i is round(2^31 / ((32 + i + 0.5) * 2^10)), the reciprocal of a normalized divisor
   function [16:0] pre_recip;
@@ -279,6 +281,10 @@ module erh_sync_prepass (
   reg         [             15:0] pre_den_norm;
   reg signed  [             34:0] pre_product;
   wire signed [ ENERGY_WIDTH+1:0] pre_den_shifted;
+  reg                             pre_shift_right;
+  reg         [              5:0] pre_shift_amount;
+  reg signed  [ ENERGY_WIDTH+1:0] pre_den_coarse;
+  reg signed  [ENERGY_WIDTH+16:0] pre_num_coarse;
   /* verilator lint_on UNUSEDSIGNAL */
   reg         [             16:0] pre_recip_value;
 
@@ -307,10 +313,13 @@ module erh_sync_prepass (
   assign pre_delta_clipped = (pre_delta > 15'sd4096) ? 15'sd4096 : (pre_delta < -15'sd4096) ? -15'sd4096 : pre_delta;
   assign pre_shift_down = pre_den_log - 6'd15;
   assign pre_shift_up = 6'd15 - pre_den_log;
-  assign pre_den_shifted = (pre_den_log > 6'd15) ? (pre_den >>> pre_shift_down) : (pre_den <<< pre_shift_up);
+  // the normalizing shift is split into multiples of eight and a remainder, a clock apart
+  assign pre_den_shifted = pre_shift_right ? (pre_den_coarse >>> pre_shift_amount[2:0]) :
+                                             (pre_den_coarse <<< pre_shift_amount[2:0]);
   // widened by the largest up shift, so a numerator far above a small divisor saturates instead of wrapping
   assign pre_num_wide = {{15{pre_num[ENERGY_WIDTH+1]}}, pre_num};
-  assign pre_num_shifted = (pre_den_log > 6'd15) ? (pre_num_wide >>> pre_shift_down) : (pre_num_wide <<< pre_shift_up);
+  assign pre_num_shifted = pre_shift_right ? (pre_num_coarse >>> pre_shift_amount[2:0]) :
+                                             (pre_num_coarse <<< pre_shift_amount[2:0]);
 
   // the numerator can exceed the divisor when the centre is not the peak, the offset is clipped later anyway
   assign pre_num_saturated = (pre_num_shifted > 53'sd131071) ? 18'sd131071 :
@@ -329,6 +338,8 @@ module erh_sync_prepass (
       pre_num <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den_log <= 6'd0;
+      pre_shift_right <= 1'b0;
+      pre_shift_amount <= 6'd0;
       pre_num_norm <= 18'sd0;
       pre_den_norm <= 16'd0;
       pre_recip_value <= 17'd0;
@@ -384,7 +395,19 @@ module erh_sync_prepass (
           end
           PRE_NORM: begin
             pre_den_log <= pre_leading_one(pre_den);
-            pre_state   <= PRE_SHIFT;
+            pre_state   <= PRE_DECODE;
+          end
+          PRE_DECODE: begin
+            pre_shift_right  <= (pre_den_log > 6'd15);
+            pre_shift_amount <= (pre_den_log > 6'd15) ? pre_shift_down : pre_shift_up;
+            pre_state        <= PRE_COARSE;
+          end
+          PRE_COARSE: begin
+            pre_den_coarse <= pre_shift_right ? (pre_den >>> {pre_shift_amount[5:3], 3'd0}) :
+                                                (pre_den <<< {pre_shift_amount[5:3], 3'd0});
+            pre_num_coarse <= pre_shift_right ? (pre_num_wide >>> {pre_shift_amount[5:3], 3'd0}) :
+                                                (pre_num_wide <<< {pre_shift_amount[5:3], 3'd0});
+            pre_state <= PRE_SHIFT;
           end
           PRE_SHIFT: begin
             pre_den_norm <= pre_den_shifted[15:0];

@@ -227,9 +227,12 @@ samples around the symbol instant.
 CORDIC
 ------
 
-Every angle and rotation is made by ``erh_sync_cordic`` with 14 iterations,
-two per register stage, on ``W``-bit inputs widened to ``W + 2`` bits. Its
-angle table is
+Every angle and rotation is made by ``erh_sync_cordic`` with 14 iterations
+on ``W``-bit inputs widened to ``W + 2`` bits. The NCO and the tracking
+CORDICs take two iterations per register stage. The shared UW and pilot
+CORDIC, the release CORDIC and those of the frequency choice take one, which
+makes them 15 clocks long instead of 8. The stage split never changes a
+result. Its angle table is
 
 .. code-block:: text
 
@@ -343,8 +346,9 @@ clocks and consumes at most two, so it gains one sample of lag in every four
 clocks until it is waiting on the input. The symbol after the UW and the
 symbol after each pilot block are held until the phase stage has finished
 that block, so that the loop state is updated before the next symbol reaches
-it. The midpoint before a held symbol is issued. A hold lasts about 25
-clocks. The holds, the lag and the symbol-buffer limit decide when an
+it. The midpoint before a held symbol is issued. A hold lasts about 40
+clocks, and the one after the last block of a frequency hold also waits for
+the choice. The holds, the lag and the symbol-buffer limit decide when an
 interpolant is issued, never its value.
 
 Phase
@@ -723,7 +727,7 @@ last symbol of the last job. When the last symbol of the burst is a pilot,
 that block's two jobs wait for the end of the burst and its payload job
 carries the last flag. In a burst without pilots the payload is released at
 phase zero after the UW. The release engine reads one symbol at most every
-four clocks, and from the read to ``sync_sym_valid`` takes 11 clocks.
+four clocks, and from the read to ``sync_sym_valid`` takes 18 clocks.
 
 Descriptor
 ----------
@@ -817,7 +821,7 @@ Timing and rates
 ----------------
 
 Every multiplier result is registered before it is added, and a CORDIC stage
-is two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
+is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
 In the unit test every main pass started at most 195 clocks after its
@@ -826,8 +830,9 @@ carry from one burst to the next. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
 
-The scoring of a hold stops the main pass for up to 2,740 clocks, 685
-samples, after the last held block. The sample buffer keeps its 4,096 words,
+The choice of a hold stops the main pass for up to 2,370 clocks, 593
+samples, after the last held block. This and the figures below are computed
+from the clock counts of Frequency choice, not measured. The sample buffer keeps its 4,096 words,
 because the worst lag of back-to-back bursts with the longest hold stays
 well inside it:
 
@@ -836,20 +841,21 @@ part of the lag                                       samples
 ===================================================== ==========
 detection latency, before the main pass starts        300
 pre-pass, bank and the UW hold                        60
-pilot measurements inside the hold, 4 x 25 clocks     25
-scoring and jobs of four QPSK blocks, 2,780 clocks    695
+pilot measurements inside the hold, 4 x 40 clocks     40
+choice and jobs of four QPSK blocks, 2,370 clocks     593
 carried over from the previous burst                  0
-total                                                 1,080
+total                                                 993
 ===================================================== ==========
 
 Nothing is carried over, because the main pass catches up by one sample
-every four clocks and so recovers the 695 samples within 695 input samples,
+every four clocks and so recovers the 593 samples within 593 input samples,
 while the shortest burst with four held blocks lasts 2,256 samples and starts
 its own scoring only after its fourth block, 2,176 samples past its start.
 Bursts with fewer blocks score in proportion. A QPSK 1/3 burst of 256 bits
 (462 symbols, one block) needs about 1,850 clocks of main pass, 190 of
-pre-pass and 880 of scoring, against 3,760 clocks of input with an 8-symbol
-guard, so a stream of them keeps up. The bound of 3,800 samples is left
+pre-pass, 80 of UW and pilot holds and 1,220 of choice, 3,340 in all,
+against 3,760 clocks of input with an 8-symbol guard, so a stream of them
+keeps up. The bound of 3,800 samples is left
 unchanged.
 
 Limits
@@ -990,26 +996,65 @@ payload (exact QPSK log-likelihood over the three candidate turns, with a
 prior from the UW) and is not built. The last row shows that, with every turn
 right, an 8-symbol pilot at -1 dB still puts about 2% of bursts over 1.1 rad.
 
+The frequency choice was studied on 3,000 QPSK 1/3 bursts of 1,024 bits at
+-1 dB with the fixed-point front end of the model, the timing held at the
+pre-pass estimate (``python3 -m model.erh_model.sync_study``). A slip is a
+held or later pilot block whose unwrapped phase is a whole turn off the
+truth.
+
+========================================================== ======= ======= ======= ======= =======
+fine-stage score                                           hold 0  1       2       3       4
+========================================================== ======= ======= ======= ======= =======
+UW and pilots only                                         190                             76
+magnitude of the fourth-power sum, weight 13               190     174     95      58      44
+fourth power projected on the candidate's phase, 38        190     183     79      49      36
+========================================================== ======= ======= ======= ======= =======
+
+The unit is built with the projection (weight 23 with the CORDIC gain kept,
+the same scale as 38 without it). With a hold of 4 it slips in 1.1% of the
+bursts, against 6.3% without a hold. Comparing the two alias candidates by
+the exact QPSK likelihood of all 1,024 held payload symbols slips in 0.87%,
+so a hold of four blocks cannot reach 0.2% at -1 dB whatever the score. For
+QPSK 1/2 at 1 dB the same study gives 40 slips of 2,000 without a hold and
+none with a hold of 4.
+
+A faded first pilot block with FREQ_PILOTS at 0 was traced in
+``top_fade_pilot_seed11`` (QPSK 1/2, K = 2,048, 8 dB, pilot block 1 and two
+symbols either side 30 dB down) from a waveform of the phase stage. The UW
+frequency there is 0.0060 rad per symbol off, about three standard
+deviations. Pilot 1 is faded (``Mp`` 233 against about 11,000 for the
+others), so ``r`` and ``s`` are zero and the loop keeps the UW frequency,
+1.75 rad off at pilot 1. The payload before pilot 1 leaves along the UW line
+with that error growing across it, and the decision-directed loop then pulls
+its frequency in by itself and slips a quarter turn. Pilot 2 measures a
+residual of 85 degrees and pilot 3 one of -133 degrees, which the linear
+interpolation cannot undo, and 41 of 2,024 bits fail the CRC. With a hold
+of 4 the faded block takes no part, the UW and pilots 2 to 4 choose the
+frequency, and the burst decodes.
+
 Known limitations
 -----------------
 
 The figures below were measured with the unit testbench.
 
-* ``sync_lowsnr`` fails. Four of its 40 bursts have a phase error above
-  1.1 rad over 32 symbols, four have a modulation error ratio below -3 dB,
-  and the mean is -1.5 dB. Five bursts carry a fade flag, because an
-  8-symbol pilot at -1 dB falls below a FADE_LEVEL of 64 in about 4% of
-  pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample rms)
-  against the test's 0.2 sample.
-* The target of 0.2% whole-turn slips at -1 dB cannot be met with a
-  one-pilot-period symbol buffer. The UW predicts the first pilot's phase to
-  about 1.6 rad, and even the exact likelihood over the held payload leaves
-  6% wrong turns in the float study. A hand estimate from the same
-  statistics, not simulated, puts 0.2% within reach when the turn is chosen
-  from the UW, three pilots and their payload, which needs a symbol buffer of
-  three pilot periods (792 symbols). By that estimate a burst with fewer than
-  three pilots cannot reach 0.2% with any buffer.
-* A faded first pilot leaves the loop on the UW frequency.
+* ``sync_lowsnr`` fails. With FREQ_PILOTS at 0, four of its 40 bursts have a
+  phase error above 1.1 rad over 32 symbols, four have a modulation error
+  ratio below -3 dB, and the mean is -1.5 dB. Five bursts carry a fade flag,
+  because an 8-symbol pilot at -1 dB falls below a FADE_LEVEL of 64 in about
+  4% of pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample
+  rms) against the test's 0.2 sample.
+* The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
+  hold the choice slips in 1.1% of QPSK 1/3 bursts in the study above, and no
+  score over four blocks can do better than 0.87%. A hold of six or seven
+  blocks, which the 2,048-word buffer cannot take, or pilots at irregular
+  spacing would be needed. A burst with one pilot block gains nothing from
+  the hold, because the alias lines up with its only block.
+* The timing loop at -1 dB drifts and can slip whole samples, because its
+  integrator rounds toward minus infinity and a noise-dominated error feeds
+  it half an LSB a symbol. The slip figures above were taken with the timing
+  held, so in the unit the timing loop adds to them.
+* A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
+  frequency, as traced above.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
   and 0.28 rad at -1 dB, and the interpolation carries it into the
   neighbouring payload.

@@ -133,12 +133,16 @@ field of its MODCOD when it starts.
 =========== ======= ==========================================================
 MODCOD      reset   reason
 =========== ======= ==========================================================
-0 to 4      FP_Q    QPSK near its operating point needs the choice over
+0 to 4      4       QPSK near its operating point needs the choice over
                     several blocks
-5 to 8      FP_8    8PSK operates at 6 dB and above
-9 to 11     FP_16   keeps the latency of the 16APSK 3/4 burst of the
+5 to 8      0       8PSK operates at 4.6 dB and above, where the UW
+                    frequency error rarely reaches a turn at the first pilot
+9 to 11     0       keeps the latency of the 16APSK 3/4 burst of the
                     throughput target
 =========== ======= ==========================================================
+
+The resets are ``0x00044444`` for FREQ_PILOTS0 and ``0x00000000`` for
+FREQ_PILOTS1.
 
 Sample buffer and queue
 -----------------------
@@ -905,7 +909,8 @@ abort with the reference model bit for bit, on the stimuli above and on
 bursts cut inside and after the UW.
 
 The plusargs ``+sync_timing=`` and ``+sync_phase=`` override the loop
-registers, and ``+survey`` reports every failed check instead of stopping at
+registers, ``+freq_pilots=`` sets ``cfg_freq_pilots`` in hexadecimal (zero
+by default), and ``+survey`` reports every failed check instead of stopping at
 the first, for tuning. Stimulus comes from ``dv/unit/sync/sync_stim.py``
 with ``--scenario`` and ``--seed``.
 

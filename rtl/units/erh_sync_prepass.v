@@ -54,6 +54,7 @@ module erh_sync_prepass (
   localparam [STATE_WIDTH-1:0] PRE_FINISH = 4'd9;
   localparam [STATE_WIDTH-1:0] PRE_DECODE = 4'd10;
   localparam [STATE_WIDTH-1:0] PRE_COARSE = 4'd11;
+  localparam [STATE_WIDTH-1:0] PRE_PAIR = 4'd12;
 
   // entry i is round(2^31 / ((32 + i + 0.5) * 2^10)), the reciprocal of a normalized divisor
   function [16:0] pre_recip;
@@ -270,6 +271,10 @@ module erh_sync_prepass (
   end
 
   // peak and a triangle through the centre and its neighbours
+  reg         [              1:0] pre_pair_low;
+  reg         [              1:0] pre_pair_high;
+  reg         [ ENERGY_WIDTH-1:0] pre_pair_low_energy;
+  reg         [ ENERGY_WIDTH-1:0] pre_pair_high_energy;
   reg         [              1:0] pre_best;
   reg         [              1:0] pre_centre;
   reg signed  [ ENERGY_WIDTH+1:0] pre_num;
@@ -335,6 +340,10 @@ module erh_sync_prepass (
       pre_drain_count <= 4'd0;
       pre_best <= 2'd0;
       pre_centre <= 2'd1;
+      pre_pair_low <= 2'd0;
+      pre_pair_high <= 2'd0;
+      pre_pair_low_energy <= {ENERGY_WIDTH{1'b0}};
+      pre_pair_high_energy <= {ENERGY_WIDTH{1'b0}};
       pre_num <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den_log <= 6'd0;
@@ -374,12 +383,20 @@ module erh_sync_prepass (
           PRE_DRAIN: begin
             pre_drain_count <= pre_drain_count + 4'd1;
             if (pre_drain_count == 4'd5) begin
-              pre_state <= PRE_PICK;
+              pre_state <= PRE_PAIR;
             end
           end
+          // the better of each pair first, then the better pair
+          PRE_PAIR: begin
+            pre_pair_low <= pre_best_low;
+            pre_pair_high <= pre_best_high;
+            pre_pair_low_energy <= pre_energy[pre_best_low];
+            pre_pair_high_energy <= pre_energy[pre_best_high];
+            pre_state <= PRE_PICK;
+          end
           PRE_PICK: begin
-            pre_best <= (pre_energy[pre_best_high] > pre_energy[pre_best_low]) ? pre_best_high : pre_best_low;
-            if (pre_energy[pre_best_high] > pre_energy[pre_best_low]) begin
+            pre_best <= (pre_pair_high_energy > pre_pair_low_energy) ? pre_pair_high : pre_pair_low;
+            if (pre_pair_high_energy > pre_pair_low_energy) begin
               pre_centre <= 2'd2;
             end else begin
               pre_centre <= 2'd1;

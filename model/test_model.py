@@ -550,6 +550,86 @@ class TestSync(unittest.TestCase):
         self.assertEqual(desc >> sync.DESC_FADE_BIT, 1)
 
 
+def held_burst(payload_count, slope, seed, faded=()):
+    """Noise-free QPSK interpolants whose carrier leaves the UW line by slope rad a symbol after the UW."""
+    bits = np.random.default_rng(seed).integers(0, 2, 2 * payload_count)
+    burst = [(sync.SYM_UW, complex(a, b)) for a, b in sync.UW]
+    payload = [complex(1 - 2 * bits[2 * k], 1 - 2 * bits[2 * k + 1]) for k in range(payload_count)]
+    pilot = [complex(a, b) for a, b in sync.PILOT]
+    for start in range(0, payload_count, 256):
+        segment = payload[start:start + 256]
+        burst += [(sync.SYM_PAYLOAD, v) for v in segment]
+        if len(segment) == 256:
+            burst += [(sync.SYM_PILOT, v) for v in pilot]
+    angles = [0.0] * 64 + [slope * (k - 31.5) for k in range(64, len(burst))]
+    gains = [1.0] * len(burst)
+    for block in faded:
+        first = 64 + 264 * block + 256
+        gains[first:first + 8] = [0.02] * 8
+    interpolants = [(int(round(v.real)), int(round(v.imag))) for v in
+                    (420 * g * value * np.exp(1j * angle) for (_, value), angle, g in zip(burst, angles, gains))]
+    # stream order: UW, then each pilot block before the payload of its period
+    sent = [value for kind, value in burst if kind == sync.SYM_UW]
+    start = 64
+    while start + 264 <= len(burst):
+        sent += [value for _, value in burst[start + 256:start + 264]] + [value for _, value in burst[start:start + 256]]
+        start += 264
+    sent += [value for _, value in burst[start:]]
+    return interpolants, sent
+
+
+class TestFrequencyChoice(unittest.TestCase):
+
+    def run_hold(self, payload_count, slope, hold, seed, faded=()):
+        interpolants, sent = held_burst(payload_count, slope, seed, faded)
+        result = sync.BurstResult()
+        estimate = sync.uw_estimate(interpolants[:64], 64)
+        stream = sync.release(sync.track(interpolants, estimate, 0, sync.Config(), result, hold))
+        self.assertEqual(len(stream), len(interpolants))
+        # the faded pilots themselves are too weak to carry a phase
+        errors = [abs(np.angle(complex(s[1], s[2]) / value)) for s, value in zip(stream, sent)
+                  if abs(complex(s[1], s[2])) > 100]
+        return result, errors
+
+    def test_field_is_clamped_to_the_buffer(self):
+        config = sync.Config(freq_pilots=0xF41 | 0x7 << 44)
+        self.assertEqual([config.hold(m) for m in (0, 1, 2, 3, 11)], [1, 4, 4, 0, 4])
+
+    def test_fourth_power_of_a_qpsk_point(self):
+        for angle in (0.0, 0.3, -1.2):
+            z = 600 * np.exp(1j * (np.pi / 4 + angle))
+            terms = sync.fourth_power_terms([(int(round(z.real)), int(round(z.imag)))] * 256)
+            self.assertEqual(len(terms), 32)
+            q = complex(*terms[0])
+            expected = -8 * 600 ** 4 * np.exp(4j * angle) / 2 ** (sync.SQUARE_SHIFT * 2 + sync.FOURTH_SHIFT)
+            self.assertLess(abs(q - expected), 0.02 * abs(expected))
+
+    def test_alias_is_rejected_by_the_payload(self):
+        # one turn per pilot period and a little more after the UW: the pilots alone nearly fit the alias
+        alias = 2 * np.pi / 264
+        for slope, seed in ((alias + 0.0015, 3), (-alias + 0.0004, 4), (0.0012, 5)):
+            result, errors = self.run_hold(1100, slope, 4, seed)
+            self.assertLessEqual(abs(result.chosen - slope / (2 * np.pi) * 2 ** 24), sync.FINE_STEP, slope)
+            self.assertEqual(len(result.residuals), 4)
+            self.assertLess(max(errors), 0.1)
+
+    def test_hold_ends_with_a_short_burst(self):
+        result, errors = self.run_hold(600, 0.01, 4, 6)
+        self.assertEqual(len(result.residuals), 2)
+        self.assertLess(max(errors), 0.1)
+
+    def test_faded_block_takes_no_part(self):
+        result, errors = self.run_hold(1100, 0.006, 4, 7, faded=(0,))
+        self.assertEqual([faded for _, _, faded in result.residuals], [True, False, False, False])
+        self.assertTrue(result.fade)
+        self.assertLessEqual(abs(result.chosen - 0.006 / (2 * np.pi) * 2 ** 24), sync.FINE_STEP)
+        self.assertLess(max(errors), 0.1)
+
+    def test_no_hold_below_one_pilot_block(self):
+        result, errors = self.run_hold(200, 0.0, 4, 8)
+        self.assertIsNone(result.chosen)
+        self.assertEqual(result.residuals, [])
+
 class TestSnrErasure(unittest.TestCase):
     # noise-free QPSK at x = y = 400: the level 64 erases a window whose mean power is below 80,000
     SIDE = 400

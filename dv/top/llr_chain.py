@@ -29,7 +29,7 @@ _spec.loader.exec_module(sync_compare)
 
 
 def read_probe(path):
-    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, events=[], llr=[])
+    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[])
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -44,7 +44,9 @@ def read_probe(path):
             elif kind == "mf":
                 probe["mf"].append(tuple(int(v) for v in values))
             elif kind == "cfg":
+                # one line before each detection, with the registers that burst takes
                 probe["config"] = tuple(int(v) for v in values)
+                probe["configs"].append(probe["config"])
             elif kind == "det":
                 slot, uw_time, phase, modcod, size, length = (int(v) for v in values)
                 probe["detections"].append(sync.Detection(release=0, slot=slot, t0=uw_time, arg_d=phase,
@@ -156,8 +158,10 @@ def main():
     probe = read_probe(pathlib.Path(args.probe))
     if probe["width"] is None or probe["config"] is None:
         sys.exit("the probe file has no width or no configuration line")
-    sync_timing, sync_phase, fade_level, ring_ratio = probe["config"]
-    config = sync.Config.from_registers(sync_timing, sync_phase, fade_level)
+    if len(probe["config"]) != 5:
+        sys.exit("the probe's configuration line needs five fields")
+    sync_timing, sync_phase, fade_level, ring_ratio, _ = probe["config"]
+    config = [sync.Config.from_registers(*values[:3], values[4]) for values in probe["configs"]]
     xi, xq, last = capture(probe)
     mi = detect.matched_filter(xi)
     mq = detect.matched_filter(xq)

@@ -49,6 +49,19 @@ BOOST_SHIFT = 2
 # the error of a tracked symbol steers the loop this many symbols later
 ERROR_DELAY = 3
 
+HOLD_MAX = 4
+COARSE_STEP = 1986
+COARSE_HALF = 34
+ALIAS_STEP = 63552
+FINE_STEP = 993
+FINE_HALF = 4
+FOURTH_WEIGHT = 23
+SQUARE_SHIFT = 7
+FOURTH_SHIFT = 16
+KNOWN_SHIFT = 6
+POWER_SHIFT = 5
+GROUP = 8
+
 QPSK_SCALE = 16384
 PSK8_SCALE = 8192
 OUTER_SCALE = 5461
@@ -192,10 +205,16 @@ class Config:
     phase_p: int = 6
     phase_i: int = 12
     fade_level: int = 64
+    freq_pilots: int = 0
 
     @classmethod
-    def from_registers(cls, sync_timing=0x0E08, sync_phase=0x0C06, fade_level=64):
-        return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31, fade_level)
+    def from_registers(cls, sync_timing=0x0E08, sync_phase=0x0C06, fade_level=64, freq_pilots=0):
+        return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31, fade_level,
+                   freq_pilots)
+
+    def hold(self, modcod):
+        """Pilot blocks held before the frequency choice, the FREQ_PILOTS field clamped to the buffer."""
+        return min((self.freq_pilots >> (4 * modcod)) & 15, HOLD_MAX)
 
 
 def derotated(xi, xq, t0, arg_d, limit):
@@ -214,8 +233,12 @@ def derotated(xi, xq, t0, arg_d, limit):
     return sample
 
 
-def main_pass(sample, t0, offset, lead, symbols, config):
-    """Strobes and midpoints; the error of strobe n sets the w of the two steps after strobe n + 3."""
+def main_pass(sample, t0, offset, lead, symbols, config, limit=None, reached=None):
+    """Strobes and midpoints; the error of strobe n sets the w of the two steps after strobe n + 3.
+
+    With a limit, reached gets the number of strobes issued before the first interpolant that needs a
+    sample past it, where a truncated main pass aborts.
+    """
     m = t0 + (offset >> 12)
     mu = (offset & (TIMING_SCALE - 1)) << 8
     integral = 0
@@ -224,6 +247,8 @@ def main_pass(sample, t0, offset, lead, symbols, config):
     mids = []
     pending = []
     for n in range(2 * symbols - 1):
+        if limit is not None and reached is not None and not reached and m + 2 > limit:
+            reached.append(len(out))
         window = [sample(m + d) for d in (-1, 0, 1, 2)]
         u = mu >> 8
         y = (farrow([v[0] for v in window], u), farrow([v[1] for v in window], u))
@@ -254,6 +279,7 @@ def main_pass(sample, t0, offset, lead, symbols, config):
 
 @dataclass
 class UwEstimate:
+    segments: list
     angles: list
     unwrapped: list
     magnitudes: list
@@ -265,7 +291,7 @@ class UwEstimate:
 
 
 def uw_estimate(uw_symbols, fade_level):
-    angles, magnitudes = [], []
+    segments, angles, magnitudes = [], [], []
     for j in range(UW_SEGMENTS):
         re = im = 0
         for n in range(8 * j, 8 * j + 8):
@@ -273,6 +299,7 @@ def uw_estimate(uw_symbols, fade_level):
             yr, yi = uw_symbols[n]
             re += ur * yr + ui * yi
             im += ur * yi - ui * yr
+        segments.append((re, im))
         angle, magnitude = cordic_vector(re, im)
         angles.append(angle)
         magnitudes.append(magnitude)
@@ -283,7 +310,7 @@ def uw_estimate(uw_symbols, fade_level):
     mid = wrap(sum(unwrapped) << 5, 24)
     level = sum(magnitudes) >> 3
     ring = (level >> 4) + (level >> 7)
-    return UwEstimate(angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level)
+    return UwEstimate(segments, angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level)
 
 
 def symbol_error(theta, kind, constellation, magnitude, ring, pilot_index):
@@ -319,13 +346,133 @@ class BurstResult:
     uw: UwEstimate = None
     interpolants: list = field(default_factory=list)
     residuals: list = field(default_factory=list)
+    chosen: int = None
 
 
-def track(symbols, uw, constellation, config, result):
-    """Loop phase, rotated symbols and pilot residuals; returns the release jobs."""
-    payload_count = len(symbols) - UW_SYMBOLS
+# frequency choice over the hold
+
+@dataclass
+class HeldBlock:
+    gain: tuple
+    angle: int
+    faded: bool
+    pilots: list
+    payload: list
+    fourth: list
+
+
+def fourth_power_terms(payload):
+    """Q terms of the payload of one pilot period, eight symbols to a term."""
+    terms = []
+    for q in range(PILOT_PERIOD // GROUP):
+        x4 = y4 = 0
+        for zr, zi in payload[GROUP * q:GROUP * q + GROUP]:
+            u = clamp(((zr + zi) * (zr - zi)) >> SQUARE_SHIFT, 16)
+            v = clamp((2 * zr * zi) >> SQUARE_SHIFT, 16)
+            x4 += (u + v) * (u - v)
+            y4 += 2 * u * v
+        terms.append((clamp(x4 >> FOURTH_SHIFT, 16), clamp(y4 >> FOURTH_SHIFT, 16)))
+    return terms
+
+
+def turned_sum(terms):
+    """Sum of (x, y, angle) terms, each turned back by the upper 16 bits of its 24-bit angle, gain kept."""
+    re = im = 0
+    for x, y, angle in terms:
+        rx, ry = cordic_rotate(x, y, -(angle >> 8))
+        re += rx
+        im += ry
+    return wrap(re, 24), wrap(im, 24)
+
+
+def vectored(total, shift):
+    return cordic_vector(clamp(total[0] >> shift, 18), clamp(total[1] >> shift, 18))
+
+
+def amag(x, y):
+    return max(abs(x), abs(y)) + (min(abs(x), abs(y)) >> 1)
+
+
+def first_best(candidates, score):
+    """The first candidate with the highest score, with its phase."""
+    best = None
+    for delta in candidates:
+        value, theta = score(delta)
+        if best is None or value > best[0]:
+            best = (value, delta, theta)
+    return best[1], best[2]
+
+
+def choose_frequency(uw, blocks, qpsk):
+    """Frequency relative to D and phase at the UW centre, from the UW, the held blocks and their fourth powers."""
+    segments = [(x, y, 8 * j - 28) for j, (x, y) in enumerate(uw.segments)]
+    pilots = [(b.gain[0], b.gain[1], 28 + (PILOT_PERIOD + PILOT_SYMBOLS) * (p + 1))
+              for p, b in enumerate(blocks) if not b.faded]
+    fourth = [(x, y, 36 + (PILOT_PERIOD + PILOT_SYMBOLS) * p + GROUP * q)
+              for p, b in enumerate(blocks) for q, (x, y) in enumerate(b.fourth)] if qpsk else []
+
+    def known(delta):
+        total = turned_sum([(x, y, uw.mid + (uw.slope + delta) * d) for x, y, d in segments]
+                           + [(x, y, delta * d) for x, y, d in pilots])
+        angle, magnitude = vectored(total, KNOWN_SHIFT)
+        return magnitude, angle
+
+    order = sorted(range(-COARSE_HALF, COARSE_HALF + 1), key=lambda k: (abs(k), k > 0))
+    coarse, theta = first_best([k * COARSE_STEP for k in order], known)
+    if not fourth:
+        return coarse, theta
+    alias = first_best([coarse - ALIAS_STEP, coarse + ALIAS_STEP], known)[0] - coarse
+
+    n_known = sum(amag(x, y) for x, y, _ in segments + pilots)
+    n_fourth = sum(amag(x, y) for x, y, _ in fourth)
+
+    def fine(delta):
+        m_known, angle = known(delta)
+        total = turned_sum([(x, y, 4 * delta * d) for x, y, d in fourth])
+        # every QPSK point has a fourth power of minus its amplitude, so the sum is taken negated
+        along, _ = cordic_rotate(clamp(total[0] >> POWER_SHIFT, 18), clamp(total[1] >> POWER_SHIFT, 18), -4 * angle)
+        m_fourth = -along if along < 0 else 0
+        return m_known * n_fourth + ((FOURTH_WEIGHT * m_fourth) >> 8) * n_known, angle
+
+    candidates = [coarse + h + j * FINE_STEP for h in (0, alias) for j in range(-FINE_HALF, FINE_HALF + 1)]
+    return first_best(candidates, fine)
+
+
+def hold_jobs(delta, theta, blocks, result):
+    """Pilot and payload jobs of the held blocks on the chosen line; the anchor and slope of the last block."""
+    jobs = []
+    anchor = wrap(theta << 8, 24)
+    previous = 0
+    slope = delta
+    for p, block in enumerate(blocks):
+        line = wrap((theta << 8) + delta * (28 + (PILOT_PERIOD + PILOT_SYMBOLS) * (p + 1)), 24)
+        if block.faded:
+            r, s = previous, 0
+        else:
+            r = wrap(block.angle - (line >> 8), 16) << 8
+            s = ((r - previous) * (FIRST_PILOT_SLOPE if p == 0 else PILOT_SLOPE)) >> 24
+        result.residuals.append((r, s, block.faded))
+        slope = wrap(delta + s, 24)
+        centre = wrap(line + r, 24)
+        jobs.append(Job(SYM_PILOT, block.pilots, wrap(centre - 3 * slope - (slope >> 1), 24), slope))
+        start = anchor + (32 * slope if p == 0 else 4 * slope) + (slope >> 1)
+        jobs.append(Job(SYM_PAYLOAD, block.payload, wrap(start, 24), slope))
+        anchor, previous = centre, r
+    return jobs, anchor, slope
+
+
+def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None, available=None):
+    """Loop phase, rotated symbols and pilot residuals; returns the release jobs.
+
+    burst_symbols is the burst's length in symbols when symbols holds fewer, and available, for a truncated
+    burst, the number of symbols interpolated before its main pass aborted.
+    """
+    if burst_symbols is None:
+        burst_symbols = len(symbols)
+    payload_count = burst_symbols - UW_SYMBOLS
     payload_count -= PILOT_SYMBOLS * (payload_count // (PILOT_PERIOD + PILOT_SYMBOLS))
     has_pilots = payload_count >= PILOT_PERIOD
+    holding = hold > 0 and has_pilots
     phi = wrap(uw.mid + 32 * uw.slope + (uw.slope >> 1), 24)
     nu = uw.slope
     steering = not has_pilots
@@ -335,7 +482,9 @@ def track(symbols, uw, constellation, config, result):
                 wrap(uw.mid - 32 * uw.slope + (uw.slope >> 1), 24), uw.slope)]
     held = []
     pilots = []
+    blocks = []
     first_pilot = True
+    chosen = None
 
     def apply(error):
         nonlocal phi, nu, errors_used
@@ -346,7 +495,20 @@ def track(symbols, uw, constellation, config, result):
         nu = wrap(nu + ((wrap(error << 8, 24)) >> config.phase_i), 24)
         errors_used += 1
 
+    def end_hold():
+        nonlocal phi, nu, steering, first_pilot, holding, chosen
+        delta, theta = choose_frequency(uw, blocks, constellation == 0)
+        chosen = delta
+        hold_list, anchor, slope = hold_jobs(delta, theta, blocks, result)
+        jobs.extend(hold_list)
+        holding = False
+        steering = True
+        first_pilot = False
+        return anchor, slope
+
     for n in range(UW_SYMBOLS, len(symbols)):
+        if holding and available is not None and n >= available:
+            break
         position = n - UW_SYMBOLS
         in_period = position % (PILOT_PERIOD + PILOT_SYMBOLS)
         kind = SYM_PILOT if in_period >= PILOT_PERIOD else SYM_PAYLOAD
@@ -373,12 +535,22 @@ def track(symbols, uw, constellation, config, result):
             re += pr * zr + pi * zi
             im += pr * zi - pi * zr
         angle_p, level_p = cordic_vector(re, im)
-        r = wrap(angle_p << 8, 24)
-        s = (r * (FIRST_PILOT_SLOPE if first_pilot else PILOT_SLOPE)) >> 24
         faded = (level_p * level_p) << 8 < uw.ref
         if faded:
-            r = s = 0
             result.fade = True
+        if holding:
+            fourth = fourth_power_terms(held) if constellation == 0 else []
+            blocks.append(HeldBlock((re, im), angle_p, faded, pilots, held, fourth))
+            held, pilots = [], []
+            if len(blocks) == hold:
+                anchor, slope = end_hold()
+                nu = wrap(nu + slope, 24)
+                phi = wrap(phi + anchor + 4 * slope + (slope >> 1), 24)
+            continue
+        r = wrap(angle_p << 8, 24)
+        s = (r * (FIRST_PILOT_SLOPE if first_pilot else PILOT_SLOPE)) >> 24
+        if faded:
+            r = s = 0
         result.residuals.append((r, s, faded))
         start = wrap((32 * s if first_pilot else 4 * s) + (s >> 1), 24)
         jobs.append(Job(SYM_PILOT, pilots, r, 0))
@@ -388,8 +560,17 @@ def track(symbols, uw, constellation, config, result):
         steering = True
         first_pilot = False
         held, pilots = [], []
+    if holding and blocks:
+        # the hold ends with the burst; a truncated burst aborts in place of the rest
+        anchor, slope = end_hold()
+        if available is not None:
+            held = []
+        elif held:
+            jobs.append(Job(SYM_PAYLOAD, held, wrap(anchor + 4 * slope + (slope >> 1), 24), slope))
+            held = []
     if held:
         jobs.append(Job(SYM_PAYLOAD, held, 0, 0))
+    result.chosen = chosen
     return jobs
 
 
@@ -412,16 +593,21 @@ def run_burst(xi, xq, t0, arg_d, modcod, burst_len, config, capture_end=None):
     result.offset = pre.offset
     start = t0 + ((pre.offset + TIMING_SCALE // 2) >> 12)
     limit_end = start + burst_len + TRUNCATION_MARGIN - 1
+    truncated = capture_end is not None and capture_end < start + burst_len + TRUNCATION_MARGIN
     if capture_end is not None:
         limit_end = min(limit_end, capture_end - FILTER_SPAN)
-    sample = derotated(xi, xq, t0, arg_d, min(limit_end, len(xi) - 1))
+    limit = min(limit_end, len(xi) - 1)
+    sample = derotated(xi, xq, t0, arg_d, limit)
     count = burst_len // 2
-    symbols = main_pass(sample, t0, pre.offset, pre.lead, count, config)
+    reached = []
+    symbols = main_pass(sample, t0, pre.offset, pre.lead, count, config, limit if truncated else None, reached)
+    available = (reached[0] if reached else count) if truncated else None
     result.interpolants = symbols
     uw = uw_estimate(symbols[:UW_SYMBOLS], config.fade_level)
     result.uw = uw
-    result.freq = wrap(4 * wrap(arg_d, 12) + (uw.slope >> 8), 16)
-    jobs = track(symbols, uw, constellation_of(modcod), config, result)
+    jobs = track(symbols, uw, constellation_of(modcod), config, result, config.hold(modcod), count, available)
+    slope = uw.slope if result.chosen is None else wrap(uw.slope + result.chosen, 24)
+    result.freq = wrap(4 * wrap(arg_d, 12) + (slope >> 8), 16)
     result.symbols = release(jobs)
     return result
 
@@ -458,12 +644,18 @@ class Outcome:
 
 
 def run_stimulus(xi, xq, last, detections, config, banks=None):
-    """Every detection in order; banks holds the bank of each grant, by default the request count mod 3."""
+    """Every detection in order; banks holds the bank of each grant, by default the request count mod 3.
+
+    config is one Config for every detection or a list with one per detection.
+    """
     xi = [int(v) for v in xi]
     xq = [int(v) for v in xq]
     capture_ends = [int(t) for t in np.flatnonzero(last)]
     outcomes = []
-    for request, det in enumerate(detections):
+    configs = config if isinstance(config, list) else [config] * len(detections)
+    if len(configs) != len(detections):
+        raise ValueError(f"{len(configs)} configurations for {len(detections)} detections")
+    for request, (det, config) in enumerate(zip(detections, configs)):
         outcome = Outcome(det)
         outcomes.append(outcome)
         if not det.bank_ok:

@@ -661,7 +661,8 @@ From there the loop uses its errors, and every later pilot block is handled
 as in Pilots with the constant 63550. When the hold was ended by the end of
 the burst, the payload after block ``n`` is released with start
 ``A_n + 4 sig_n + (sig_n >> 1)`` and slope ``sig_n``. The descriptor's
-frequency field takes ``D + delta`` in place of ``D``.
+frequency field keeps the UW estimate, because the descriptor leaves with the
+UW, before the choice is made.
 
 All sums in this section are modulo 2^24 unless a width is given, and every
 product is registered before it is added.

@@ -28,7 +28,6 @@ module erh_sync_freq (
     fq_done,
     fq_loop_phase,
     fq_loop_freq,
-    fq_delta,
     fq_busy
 );
 
@@ -72,7 +71,6 @@ module erh_sync_freq (
   output reg fq_done;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_loop_phase;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_loop_freq;
-  output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_delta;
   output wire fq_busy;
 
   localparam GW = ERH_SYNC_GAIN_WIDTH;
@@ -865,7 +863,6 @@ module erh_sync_freq (
       fq_done <= 1'b0;
       fq_loop_phase <= {PW{1'b0}};
       fq_loop_freq <= {PW{1'b0}};
-      fq_delta <= {PW{1'b0}};
     end else begin
       fq_job_valid <= 1'b0;
       fq_done <= 1'b0;
@@ -874,7 +871,6 @@ module erh_sync_freq (
           if (fq_start) begin
             fq_mid_r <= fq_mid;
             fq_step_r <= fq_step;
-            fq_norm_fourth <= fq_norm_first + fq_norm_second;
             fq_pilot_end <= 7'd8 + {4'd0, fq_blocks};
             fq_fourth_end <= 7'd7 + {4'd0, fq_blocks} + {fq_blocks, 4'd0};
             fq_term_last <= 7'd7 + {4'd0, fq_blocks};
@@ -937,6 +933,7 @@ module erh_sync_freq (
             STAGE_COARSE: begin
               fq_coarse_delta <= fq_best_delta;
               fq_coarse_angle <= fq_best_angle;
+              fq_norm_fourth  <= fq_norm_first + fq_norm_second;
               if (fq_fine_wanted) begin
                 fq_stage <= STAGE_ALIAS;
                 fq_stage_count <= ALIAS_COUNT;
@@ -1032,7 +1029,6 @@ module erh_sync_freq (
           fq_done <= 1'b1;
           fq_loop_phase <= fq_anchor + {fq_sigma[PW-3:0], 2'd0} + fq_sigma_half;
           fq_loop_freq <= fq_sigma;
-          fq_delta <= fq_delta_r;
           fq_state <= FQ_IDLE;
         end
       endcase

@@ -385,7 +385,6 @@ module erh_sync_phase (
   wire        fq_done;
   wire [23:0] fq_loop_phase;
   wire [23:0] fq_loop_freq;
-  wire [23:0] fq_delta;
   wire        fq_busy_unused;
 
   erh_sync_freq_terms u_terms (
@@ -435,7 +434,6 @@ module erh_sync_phase (
       .fq_done             (fq_done),
       .fq_loop_phase       (fq_loop_phase),
       .fq_loop_freq        (fq_loop_freq),
-      .fq_delta            (fq_delta),
       .fq_busy             (fq_busy_unused)
   );
 
@@ -657,7 +655,6 @@ module erh_sync_phase (
             ph_gain_y_in <= ph_gain_pilot_q;
             ph_state <= PH_PILOT_WAIT;
           end else if (ph_hold_end) begin
-            ph_choice_start_pulse <= 1'b1;
             ph_state <= PH_CHOICE;
           end else if (ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid) begin
             ph_state <= PH_END;
@@ -756,7 +753,6 @@ module erh_sync_phase (
           if (ph_final_pending) begin
             ph_state <= PH_IDLE;
           end else if ((ph_held + 3'd1 == ph_hold_limit) || (ph_buffer_used > HOLD_ROOM_LIMIT)) begin
-            ph_choice_start_pulse <= 1'b1;
             ph_state <= PH_CHOICE;
           end else begin
             ph_loop_release <= 1'b1;
@@ -764,7 +760,9 @@ module erh_sync_phase (
           end
         end
 
+        // the choice starts a clock after the last block's terms are in
         PH_CHOICE: begin
+          ph_choice_start_pulse <= 1'b1;
           ph_state <= PH_CHOICE_WAIT;
         end
 
@@ -786,8 +784,6 @@ module erh_sync_phase (
             ph_choice_last <= fq_job_last && ph_final_pending;
             ph_state <= PH_CHOICE_PAYLOAD;
           end else if (fq_done) begin
-            ph_delta_valid <= 1'b1;
-            ph_delta <= ph_uw_delta + fq_delta;
             ph_final_pending <= 1'b0;
             if (ph_end_pending) begin
               ph_rest_start <= fq_loop_phase;

@@ -31,6 +31,7 @@ rtl/units/erh_sync_phase.v
 rtl/units/erh_sync_prepass.v
 rtl/units/erh_sync_release.v
 rtl/units/erh_sync_freq_terms.v
+rtl/units/erh_sync_freq_anchor.v
 rtl/units/erh_sync_freq.v
 rtl/units/erh_sync_timing.v
 rtl/units/erh_demap.v

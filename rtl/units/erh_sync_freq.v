@@ -63,11 +63,11 @@ module erh_sync_freq (
   input wire [ERH_SYNC_ACC_WIDTH-1:0] fq_mid;
   input wire [ERH_SYNC_ACC_WIDTH-1:0] fq_step;
 
-  output reg fq_job_valid;
-  output reg fq_job_last;
-  output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_job_pilot_start;
-  output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_job_payload_start;
-  output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_job_slope;
+  output wire fq_job_valid;
+  output wire fq_job_last;
+  output wire [ERH_SYNC_ACC_WIDTH-1:0] fq_job_pilot_start;
+  output wire [ERH_SYNC_ACC_WIDTH-1:0] fq_job_payload_start;
+  output wire [ERH_SYNC_ACC_WIDTH-1:0] fq_job_slope;
   output reg fq_done;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_loop_phase;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] fq_loop_freq;
@@ -92,9 +92,6 @@ module erh_sync_freq (
   localparam PILOT_SHIFT = 6;
   localparam FOURTH_SHIFT = 5;
   localparam [7:0] FOURTH_WEIGHT = 8'd23;
-  // round(2^24 / 292) from the uw centre to the first pilot, round(2^24 / 264) between pilots
-  localparam [15:0] INV_FIRST = 16'd57456;
-  localparam [15:0] INV_PERIOD = 16'd63550;
 
   localparam STATE_WIDTH = 4;
   localparam [STATE_WIDTH-1:0] FQ_IDLE = 4'd0;
@@ -102,14 +99,7 @@ module erh_sync_freq (
   localparam [STATE_WIDTH-1:0] FQ_DRAIN = 4'd2;
   localparam [STATE_WIDTH-1:0] FQ_NEXT = 4'd3;
   localparam [STATE_WIDTH-1:0] FQ_CHOSEN = 4'd4;
-  localparam [STATE_WIDTH-1:0] FQ_LINE = 4'd5;
-  localparam [STATE_WIDTH-1:0] FQ_ANCHOR = 4'd6;
-  localparam [STATE_WIDTH-1:0] FQ_RESIDUAL = 4'd7;
-  localparam [STATE_WIDTH-1:0] FQ_PRODUCT = 4'd8;
-  localparam [STATE_WIDTH-1:0] FQ_SLOPE = 4'd9;
-  localparam [STATE_WIDTH-1:0] FQ_JOB = 4'd10;
-  localparam [STATE_WIDTH-1:0] FQ_SETTLE = 4'd11;
-  localparam [STATE_WIDTH-1:0] FQ_FINISH = 4'd12;
+  localparam [STATE_WIDTH-1:0] FQ_ANCHORS = 4'd5;
 
   localparam STAGE_WIDTH = 2;
   localparam [STAGE_WIDTH-1:0] STAGE_COARSE = 2'd0;
@@ -789,39 +779,37 @@ module erh_sync_freq (
     fq_norm_product_f   <= fq_weight_product_f[RW+7:8] * fq_norm_pilot;
   end
 
-  // anchors of the chosen line
-  reg         [PW-1:0] fq_coarse_delta;
-  reg         [  15:0] fq_coarse_angle;
-  reg         [PW-1:0] fq_alias;
-  reg         [PW-1:0] fq_delta_r;
-  reg         [PW-1:0] fq_theta;
-  reg         [   1:0] fq_block;
-  reg         [PW-1:0] fq_line_product;
-  reg         [PW-1:0] fq_line;
-  reg         [PW-1:0] fq_residual;
-  reg         [PW-1:0] fq_residual_prev;
-  reg         [PW-1:0] fq_anchor_prev;
-  reg signed  [  PW:0] fq_residual_step;
-  // the slope keeps bits 40:24 of the product
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  40:0] fq_slope_product;
-  wire signed [  35:0] fq_line_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg         [PW-1:0] fq_sigma;
-  reg         [PW-1:0] fq_anchor;
-  wire        [  15:0] fq_residual_angle;
-  wire                 fq_block_faded;
-  wire        [  15:0] fq_inverse;
-  wire        [PW-1:0] fq_sigma_half;
-  wire                 fq_stage_done;
-  wire                 fq_fine_wanted;
+  // the chosen line and its anchors
+  reg  [PW-1:0] fq_coarse_delta;
+  reg  [  15:0] fq_coarse_angle;
+  reg  [PW-1:0] fq_alias;
+  reg           fq_anchor_start;
+  wire          an_done;
+  wire [PW-1:0] an_loop_phase;
+  wire [PW-1:0] an_loop_freq;
+  wire          fq_stage_done;
+  wire          fq_fine_wanted;
 
-  assign fq_line_full = $signed(fq_delta_r) * $signed(fq_pilot_distance(fq_block));
-  assign fq_residual_angle = fq_pilot_angle_mem[fq_block] - fq_line[PW-1:8];
-  assign fq_block_faded = fq_pilot_faded_mem[fq_block];
-  assign fq_inverse = (fq_block == 2'd0) ? INV_FIRST : INV_PERIOD;
-  assign fq_sigma_half = {fq_sigma[PW-1], fq_sigma[PW-1:1]};
-  assign fq_stage_done = (fq_scored == fq_stage_count);
+  erh_sync_freq_anchor u_anchor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .an_start(fq_anchor_start),
+      .an_delta(fq_coarse_delta),
+      .an_theta(fq_coarse_angle),
+      .an_blocks(fq_blocks),
+      .an_pilot_angles({fq_pilot_angle_mem[3], fq_pilot_angle_mem[2], fq_pilot_angle_mem[1], fq_pilot_angle_mem[0]}),
+      .an_pilot_faded(fq_pilot_faded_mem),
+      .an_job_valid(fq_job_valid),
+      .an_job_last(fq_job_last),
+      .an_job_pilot_start(fq_job_pilot_start),
+      .an_job_payload_start(fq_job_payload_start),
+      .an_job_slope(fq_job_slope),
+      .an_done(an_done),
+      .an_loop_phase(an_loop_phase),
+      .an_loop_freq(an_loop_freq)
+  );
+
+  assign fq_stage_done  = (fq_scored == fq_stage_count);
   assign fq_fine_wanted = fq_qpsk_r && (fq_blocks != 3'd0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -843,29 +831,15 @@ module erh_sync_freq (
       fq_coarse_delta <= {PW{1'b0}};
       fq_coarse_angle <= 16'd0;
       fq_alias <= {PW{1'b0}};
-      fq_delta_r <= {PW{1'b0}};
-      fq_theta <= {PW{1'b0}};
-      fq_block <= 2'd0;
-      fq_line_product <= {PW{1'b0}};
-      fq_line <= {PW{1'b0}};
-      fq_residual <= {PW{1'b0}};
-      fq_residual_prev <= {PW{1'b0}};
-      fq_anchor_prev <= {PW{1'b0}};
-      fq_residual_step <= {(PW + 1) {1'b0}};
-      fq_slope_product <= 41'sd0;
-      fq_sigma <= {PW{1'b0}};
-      fq_anchor <= {PW{1'b0}};
-      fq_job_valid <= 1'b0;
-      fq_job_last <= 1'b0;
-      fq_job_pilot_start <= {PW{1'b0}};
-      fq_job_payload_start <= {PW{1'b0}};
-      fq_job_slope <= {PW{1'b0}};
+      fq_anchor_start <= 1'b0;
       fq_done <= 1'b0;
       fq_loop_phase <= {PW{1'b0}};
       fq_loop_freq <= {PW{1'b0}};
     end else begin
-      fq_job_valid <= 1'b0;
-      fq_done <= 1'b0;
+      fq_anchor_start <= 1'b0;
+      fq_done <= an_done;
+      fq_loop_phase <= an_loop_phase;
+      fq_loop_freq <= an_loop_freq;
       case (fq_state)
         FQ_IDLE: begin
           if (fq_start) begin
@@ -962,74 +936,14 @@ module erh_sync_freq (
         end
 
         FQ_CHOSEN: begin
-          fq_delta_r <= fq_coarse_delta;
-          fq_theta <= {fq_coarse_angle, 8'd0};
-          fq_anchor_prev <= {fq_coarse_angle, 8'd0};
-          fq_residual_prev <= {PW{1'b0}};
-          fq_block <= 2'd0;
-          fq_state <= FQ_LINE;
-        end
-
-        FQ_LINE: begin
-          fq_line_product <= fq_line_full[PW-1:0];
-          fq_state <= FQ_ANCHOR;
-        end
-
-        FQ_ANCHOR: begin
-          fq_line  <= fq_theta + fq_line_product;
-          fq_state <= FQ_RESIDUAL;
-        end
-
-        FQ_RESIDUAL: begin
-          // a faded block keeps the previous residual and adds no slope
-          fq_residual <= fq_block_faded ? fq_residual_prev : {fq_residual_angle, 8'd0};
-          fq_residual_step <= fq_block_faded ? {(PW + 1) {1'b0}} : $signed(
-              {fq_residual_angle[15], fq_residual_angle, 8'd0}
-          ) - $signed(
-              {fq_residual_prev[PW-1], fq_residual_prev}
-          );
-          fq_state <= FQ_PRODUCT;
-        end
-
-        FQ_PRODUCT: begin
-          fq_slope_product <= fq_residual_step * $signed({1'b0, fq_inverse});
-          fq_anchor <= fq_line + fq_residual;
-          fq_state <= FQ_SLOPE;
-        end
-
-        FQ_SLOPE: begin
-          fq_sigma <= fq_delta_r + {{7{fq_slope_product[40]}}, fq_slope_product[40:24]};
-          fq_state <= FQ_JOB;
-        end
-
-        FQ_JOB: begin
-          fq_job_valid <= 1'b1;
-          fq_job_last <= ({1'b0, fq_block} == fq_blocks - 3'd1);
-          fq_job_slope <= fq_sigma;
-          fq_job_pilot_start <= fq_anchor - {fq_sigma[PW-2:0], 1'b0} - fq_sigma - fq_sigma_half;
-          fq_job_payload_start <= (fq_block == 2'd0) ?
-                                  fq_anchor_prev + {fq_sigma[PW-6:0], 5'd0} + fq_sigma_half :
-                                  fq_anchor_prev + {fq_sigma[PW-3:0], 2'd0} + fq_sigma_half;
-          fq_anchor_prev <= fq_anchor;
-          fq_residual_prev <= fq_residual;
-          if ({1'b0, fq_block} == fq_blocks - 3'd1) begin
-            fq_state <= FQ_SETTLE;
-          end else begin
-            fq_block <= fq_block + 2'd1;
-            fq_state <= FQ_LINE;
-          end
-        end
-
-        // the phase stage queues the last payload job before it takes the loop state
-        FQ_SETTLE: begin
-          fq_state <= FQ_FINISH;
+          fq_anchor_start <= 1'b1;
+          fq_state <= FQ_ANCHORS;
         end
 
         default: begin
-          fq_done <= 1'b1;
-          fq_loop_phase <= fq_anchor + {fq_sigma[PW-3:0], 2'd0} + fq_sigma_half;
-          fq_loop_freq <= fq_sigma;
-          fq_state <= FQ_IDLE;
+          if (an_done) begin
+            fq_state <= FQ_IDLE;
+          end
         end
       endcase
     end

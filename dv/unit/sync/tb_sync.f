@@ -13,6 +13,7 @@ rtl/units/erh_sync_timing.v
 rtl/units/erh_sync_phase.v
 rtl/units/erh_sync_release.v
 rtl/units/erh_sync_freq_terms.v
+rtl/units/erh_sync_freq_anchor.v
 rtl/units/erh_sync_freq.v
 rtl/units/erh_sync.v
 dv/checkers/erh_sync_checker.sv

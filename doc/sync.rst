@@ -31,6 +31,7 @@ module                      content
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
 ``erh_sync_freq``           hold terms, candidate scoring, choice
 ``erh_sync_freq_terms``     fourth-power partial sums of the held payload
+``erh_sync_freq_anchor``    anchors, jobs and loop start on the chosen line
 ``erh_sync_release``        symbol buffer, final rotation, stream
 ``erh_sync_cordic``         pipelined CORDIC used in both modes
 =========================== ==================================================

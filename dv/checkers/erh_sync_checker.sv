@@ -24,7 +24,9 @@ module erh_sync_checker (
     input logic        sync_job_full,
     input logic        sync_main_start,
     input logic [ 2:0] sync_hold_blocks,
-    input logic [ 2:0] sync_held
+    input logic [ 2:0] sync_held,
+    input logic        sync_choice_busy,
+    input logic        sync_track
 );
 
   // the sample buffer holds 4,096 samples, the main pass must stay well inside it
@@ -157,6 +159,14 @@ module erh_sync_checker (
   assert property (p_hold_clamped)
   else $error("held pilot blocks beyond the symbol buffer");
 
+  // the held symbols are scored as they stand, so no symbol may reach the phase loop meanwhile
+  property p_choice_quiet;
+    @(posedge clk) disable iff (!rst_n) sync_choice_busy |-> !sync_track;
+  endproperty
+  a_choice_quiet :
+  assert property (p_choice_quiet)
+  else $error("symbol tracked during the frequency choice");
+
   property p_drop_alone;
     @(posedge clk) disable iff (!rst_n) sync_drop_valid |-> !sync_bank_req;
   endproperty
@@ -192,7 +202,9 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_job_full  (sync_job_full),
     .sync_main_start(sync_main_start),
     .sync_hold_blocks(sync_hold_blocks),
-    .sync_held      (u_phase.ph_held)
+    .sync_held      (u_phase.ph_held),
+    .sync_choice_busy(u_phase.u_freq.fq_busy),
+    .sync_track     (u_phase.ph_track)
 );
 
 module erh_sync_timing_lag_checker (

@@ -103,23 +103,27 @@ module erh_sync (
   assign sync_stats_unused = {det_burst_stat_early, det_burst_stat_peak, det_burst_stat_late};
 
   // input register and sample buffer writes
-  reg                      sync_mf_valid_s1;
-  reg [              23:0] sync_mf_data_s1;
-  reg [ERH_TIME_WIDTH-1:0] sync_mf_time_s1;
-  reg [ERH_TIME_WIDTH-1:0] sync_write_end;
+  reg                                  sync_mf_valid_s1;
+  reg [                          23:0] sync_mf_data_s1;
+  reg [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_mf_time_s1;
+  reg [            ERH_TIME_WIDTH-1:0] sync_mf_next_s1;
+  reg [            ERH_TIME_WIDTH-1:0] sync_write_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_mf_valid_s1 <= 1'b0;
-      sync_mf_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_mf_time_s1  <= {ERH_SYNC_SAMPLE_ADDR_WIDTH{1'b0}};
+      sync_mf_next_s1  <= {ERH_TIME_WIDTH{1'b0}};
       sync_write_end   <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_mf_valid_s1 <= det_mf_valid;
+      // the end one past the sample is formed with the input register
       if (det_mf_valid) begin
-        sync_mf_time_s1 <= det_mf_time;
+        sync_mf_time_s1 <= det_mf_time[ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0];
+        sync_mf_next_s1 <= det_mf_time + 1'b1;
       end
       if (sync_mf_valid_s1) begin
-        sync_write_end <= sync_mf_time_s1 + 1'b1;
+        sync_write_end <= sync_mf_next_s1;
       end
     end
   end
@@ -134,6 +138,7 @@ module erh_sync (
   reg                      sync_ing_valid_s1;
   reg                      sync_ing_last_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_ing_time_s1;
+  reg [ERH_TIME_WIDTH-1:0] sync_ing_next_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_ing_end;
 
   // the input end and the capture-end queue change on the same clock
@@ -142,15 +147,17 @@ module erh_sync (
       sync_ing_valid_s1 <= 1'b0;
       sync_ing_last_s1  <= 1'b0;
       sync_ing_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_ing_next_s1  <= {ERH_TIME_WIDTH{1'b0}};
       sync_ing_end      <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_ing_valid_s1 <= ing_valid;
       sync_ing_last_s1  <= ing_valid & ing_last;
       if (ing_valid) begin
         sync_ing_time_s1 <= ing_time;
+        sync_ing_next_s1 <= ing_time + 1'b1;
       end
       if (sync_ing_valid_s1) begin
-        sync_ing_end <= sync_ing_time_s1 + 1'b1;
+        sync_ing_end <= sync_ing_next_s1;
       end
     end
   end
@@ -169,7 +176,7 @@ module erh_sync (
   assign sync_pre_grant = !sync_mf_valid_s1;
   assign sync_tim_grant = !sync_mf_valid_s1 && !sync_pre_read;
   assign sync_ram_en = sync_mf_valid_s1 | sync_pre_read | sync_tim_read;
-  assign sync_ram_addr = sync_mf_valid_s1 ? sync_mf_time_s1[11:0] : sync_pre_read ? sync_pre_addr : sync_tim_addr;
+  assign sync_ram_addr = sync_mf_valid_s1 ? sync_mf_time_s1 : sync_pre_read ? sync_pre_addr : sync_tim_addr;
 
   erh_ram_1rw #(
       .DEPTH(SAMPLE_DEPTH),

@@ -1003,27 +1003,34 @@ payload (exact QPSK log-likelihood over the three candidate turns, with a
 prior from the UW) and is not built. The last row shows that, with every turn
 right, an 8-symbol pilot at -1 dB still puts about 2% of bursts over 1.1 rad.
 
-The frequency choice was studied on 3,000 QPSK 1/3 bursts of 1,024 bits at
--1 dB with the fixed-point front end of the model, the timing held at the
-pre-pass estimate (``python3 -m model.erh_model.sync_study``). A slip is a
-held or later pilot block whose unwrapped phase is a whole turn off the
-truth.
+The frequency choice was studied with the fixed-point front end of the
+model and the timing held at the pre-pass estimate, 1,024-bit bursts at or
+below each MODCOD's FER 1e-2 point
+(``python3 -m model.erh_model.sync_study --choice --coherent --weight 38
+--modcods M --seed S --bursts N``, the weight without the CORDIC gain). A
+slip is a held or later pilot block whose unwrapped phase is a whole turn
+off the truth.
 
-========================================================== ======= ======= ======= ======= =======
-fine-stage score                                           hold 0  1       2       3       4
-========================================================== ======= ======= ======= ======= =======
-UW and pilots only                                         190                             76
-magnitude of the fourth-power sum, weight 13               190     174     95      58      44
-fourth power projected on the candidate's phase, 38        190     183     79      49      36
-========================================================== ======= ======= ======= ======= =======
+======= ======= ======= ====== ======= ======= ======= ======= =======
+MODCOD  Es/N0   bursts  seed   hold 0  1       2       3       4
+        (dB)
+======= ======= ======= ====== ======= ======= ======= ======= =======
+0       -1.0    3,000   11     190     186     82      49      32
+1       1.0     2,000   12     40      23      1       1       0
+2       3.0     2,000   15     4       0       0       0       0
+3       4.0     2,000   17     1       1       0       0       0
+4       4.6     2,000   20     3       0       0       0       0
+5       4.3     2,000   13     1       1       0       0       0
+6 to 11 6.6 up  2,000   18-24  0       0       0       0       0
+======= ======= ======= ====== ======= ======= ======= ======= =======
 
-The unit is built with the projection (weight 23 with the CORDIC gain kept,
-the same scale as 38 without it). With a hold of 4 it slips in 1.1% of the
-bursts, against 6.3% without a hold. Comparing the two alias candidates by
-the exact QPSK likelihood of all 1,024 held payload symbols slips in 0.87%,
-so a hold of four blocks cannot reach 0.2% at -1 dB whatever the score. For
-QPSK 1/2 at 1 dB the same study gives 40 slips of 2,000 without a hold and
-none with a hold of 4.
+Every QPSK MODCOD therefore holds four blocks by default. QPSK 1/3 at -1 dB
+stays at 1.07% with four blocks, and choosing between the two alias
+candidates by the exact QPSK likelihood of all held symbols gives 33 slips of
+the same 3,000 bursts, so four blocks cannot reach 0.2% whatever the score.
+At K = 2,048 (seed 14, 2,000 bursts) holds of 0, 2, 4 and 8 blocks slip 150,
+68, 35 and 9 times, and at K = 256, a burst of one block, the hold brings
+124 slips of 2,000 down to 107 only.
 
 A faded first pilot block with FREQ_PILOTS at 0 was traced in
 ``top_fade_pilot_seed11`` (QPSK 1/2, K = 2,048, 8 dB, pilot block 1 and two
@@ -1051,8 +1058,8 @@ The figures below were measured with the unit testbench.
   4% of pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample
   rms) against the test's 0.2 sample.
 * The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
-  hold the choice slips in 1.1% of QPSK 1/3 bursts in the study above, and no
-  score over four blocks can do better than 0.87%. A hold of six or seven
+  hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
+  study above, and no score over four blocks does better than 1.1%. A hold of six or seven
   blocks, which the 2,048-word buffer cannot take, or pilots at irregular
   spacing would be needed. A burst with one pilot block gains nothing from
   the hold, because the alias lines up with its only block.

@@ -517,15 +517,14 @@ hold the loop follows the UW line, so every stored ``z``, payload and pilot
 alike, is the symbol rotated by the UW line alone. The hold collects three
 kinds of terms, each with its distance ``d`` in symbols from the UW centre:
 
-================= ===================================== ======================
-term              value                                 distance ``d``
-================= ===================================== ======================
-UW segment ``j``  ``S_j`` as formed in Phase, 18 bits   ``8j - 28``
-pilot block ``p`` ``Gp`` of the ``p``-th block of the   ``28 + 264 p``
-                  burst, 18 bits
-fourth power      ``Q`` below, 16 bits, QPSK only       ``36 + 264 (p - 1)
-``(p, q)``                                              + 8 q``
-================= ===================================== ======================
+======================== ===================================== =========================
+term                     value                                 distance ``d``
+======================== ===================================== =========================
+UW segment ``j``         ``S_j`` as formed in Phase, 18 bits   ``8j - 28``
+pilot block ``p``        ``Gp`` of the ``p``-th block of the   ``28 + 264 p``
+                         burst, 18 bits
+fourth power ``(p, q)``  ``Q`` below, 16 bits, QPSK only       ``36 + 264 (p - 1) + 8 q``
+======================== ===================================== =========================
 
 A faded pilot block adds no term. The fourth-power terms of block ``p`` are
 formed from the 256 payload symbols before it, ``q = 0..31`` taking the
@@ -617,8 +616,8 @@ normalizers count every term of the hold once:
 so the score weighs the two coherences ``m_P / nP`` and ``m_4 / nQ`` at 23 to
 256. The pilots alone line up almost as well with the alias as with the right
 frequency, while the alias turns the fourth power about four times across
-every pilot period. The fine step is a quarter of what the coarse grid needs,
-because the fourth power turns four times faster.
+every pilot period. The fine stage steps at half the coarse grid, because
+the fourth power turns four times faster than the pilots.
 
 Phase after the choice
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -642,13 +641,13 @@ with ``INV`` 57456 for ``p = 1`` and 63550 otherwise, the constants of
 Pilots. ``sext24`` takes the 16-bit value as signed. Each block then queues
 its pilot job and the payload job of the period before it:
 
-================= =========================================== ============
-job               start                                       slope
-================= =========================================== ============
-pilot block ``p`` ``A_p - 3 sig_p - (sig_p >> 1)``            ``sig_p``
-payload, ``p = 1`` ``A_0 + 32 sig_p + (sig_p >> 1)``          ``sig_p``
-payload, ``p > 1`` ``A_(p-1) + 4 sig_p + (sig_p >> 1)``       ``sig_p``
-================= =========================================== ============
+==================== =========================================== ============
+job                  start                                       slope
+==================== =========================================== ============
+pilot block ``p``    ``A_p - 3 sig_p - (sig_p >> 1)``            ``sig_p``
+payload, ``p = 1``   ``A_0 + 32 sig_p + (sig_p >> 1)``           ``sig_p``
+payload, ``p > 1``   ``A_(p-1) + 4 sig_p + (sig_p >> 1)``        ``sig_p``
+==================== =========================================== ============
 
 and after the last block ``n`` the loop is set before the next symbol
 reaches it:
@@ -676,8 +675,8 @@ two 64-word memories, even ``q`` in one and odd ``q`` in the other. Two
 rotating CORDICs take one term each per clock, the first taking the UW and
 pilot terms before its fourth-power terms. A candidate takes ``8 + n``
 clocks in the coarse and alias stages and ``8 + 17 n`` in the fine stage,
-with ``n`` the blocks of the hold, and each stage ends with about 30 clocks
-of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 90 = 2,310
+with ``n`` the blocks of the hold, and each stage ends with about 40 clocks
+of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 120 = 2,340
 clocks, and the jobs about 7 clocks per block more. The main pass waits for
 them on the symbol after the last held block.
 

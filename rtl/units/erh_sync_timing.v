@@ -396,11 +396,19 @@ module erh_sync_timing (
   wire signed [               35:0] tim_integral_next;
   wire signed [               35:0] tim_adjust_next;
 
-  wire        [                4:0] tim_kp_shift;
-  wire        [                4:0] tim_ki_shift;
+  reg         [                4:0] tim_kp_shift;
+  reg         [                4:0] tim_ki_shift;
 
-  assign tim_kp_shift = cfg_sync_timing[4:0];
-  assign tim_ki_shift = cfg_sync_timing[12:8];
+  // the loop gains are taken at the burst start, as the register map promises
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_kp_shift <= 5'd0;
+      tim_ki_shift <= 5'd0;
+    end else if (tim_start) begin
+      tim_kp_shift <= cfg_sync_timing[4:0];
+      tim_ki_shift <= cfg_sync_timing[12:8];
+    end
+  end
   assign tim_diff_i = {tim_prev_i[YW-1], tim_prev_i} - {tim_y_i_s8[YW-1], tim_y_i_s8};
   assign tim_diff_q = {tim_prev_q[YW-1], tim_prev_q} - {tim_y_q_s8[YW-1], tim_y_q_s8};
 

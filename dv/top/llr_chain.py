@@ -97,9 +97,9 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
     """The SNR unit's input per banked burst: model values, the unit's abort point and fade bits."""
     bursts = []
     cursor = 0
+    events = [e for e in events if e[0] != "drop"]
     for outcome in outcomes:
         if outcome.dropped:
-            cursor += 1
             continue
         seen = []
         while cursor < len(events) and events[cursor][0] == "sym":
@@ -176,12 +176,13 @@ def main():
     for detection, (ok, _) in zip(detections, probe["banks"]):
         detection.bank_ok = bool(ok)
     outcomes = sync.run_stimulus(mi, mq, last, detections, config, [bank for _, bank in probe["banks"]])
-    report = sync_compare.Comparison()
+    events, drops = sync_compare.split_drops(probe["events"])
+    report = sync_compare.Comparison(drops)
     cursor = 0
     for index, outcome in enumerate(outcomes):
-        cursor = sync_compare.compare_burst(index, outcome, probe["events"], cursor, report)
-    if cursor != len(probe["events"]):
-        report.case(f"{len(probe['events']) - cursor} synchronizer events after the last burst")
+        cursor = sync_compare.compare_burst(index, outcome, events, cursor, report)
+    if cursor != len(events) or report.drops:
+        report.case(f"{len(events) - cursor} synchronizer events and {len(report.drops)} drops after the last burst")
     cases += report.cases
 
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio)

@@ -57,6 +57,11 @@ def read_dump(path):
     return events
 
 
+def split_drops(events):
+    """Events without the drops, and the dropped slots in order."""
+    return [e for e in events if e[0] != "drop"], [e[1] for e in events if e[0] == "drop"]
+
+
 def fields(desc):
     return {name: (desc >> lsb) & ((1 << width) - 1) for name, (lsb, width) in FIELDS.items()}
 
@@ -67,10 +72,12 @@ def desc_differences(seen, expected, skip=()):
 
 
 class Comparison:
-    def __init__(self):
+    def __init__(self, drops=()):
         self.cases = []
         self.symbols = 0
         self.equal = 0
+        # drops are matched in their own order, because one may overtake the symbols of the burst before it
+        self.drops = list(drops)
 
     def case(self, text):
         self.cases.append(text)
@@ -79,10 +86,10 @@ class Comparison:
 def compare_burst(index, outcome, events, cursor, report):
     det = outcome.detection
     if outcome.dropped:
-        if cursor >= len(events) or events[cursor][0] != "drop" or events[cursor][1] != det.slot:
-            report.case(f"burst {index}: drop of slot {det.slot} expected, seen {events[cursor:cursor + 1]}")
-            return cursor + (cursor < len(events) and events[cursor][0] == "drop")
-        return cursor + 1
+        seen = report.drops.pop(0) if report.drops else None
+        if seen != det.slot:
+            report.case(f"burst {index}: drop of slot {det.slot} expected, seen {seen}")
+        return cursor
 
     expected = outcome.result.symbols if outcome.result else []
     seen = []
@@ -171,13 +178,13 @@ def main():
         if not args.expect:
             parser.error("give --expect, --dump or both")
         return 0
-    events = read_dump(pathlib.Path(args.dump))
-    report = Comparison()
+    events, drops = split_drops(read_dump(pathlib.Path(args.dump)))
+    report = Comparison(drops)
     cursor = 0
     for index, outcome in enumerate(outcomes):
         cursor = compare_burst(index, outcome, events, cursor, report)
-    if cursor != len(events):
-        report.case(f"{len(events) - cursor} dump events after the last burst")
+    if cursor != len(events) or report.drops:
+        report.case(f"{len(events) - cursor} dump events and {len(report.drops)} drops after the last burst")
     print(f"{report.equal} of {report.symbols} symbols equal, {len(report.cases)} mismatches")
     for text in report.cases[:args.limit]:
         print("  " + text)

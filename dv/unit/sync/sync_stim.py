@@ -13,7 +13,7 @@ Files written into --out:
                    bank_ok truncated offset freq symbols points ser_limit mer_limit
                    phase_limit fade (ser_limit in tenths of a percent, mer_limit in
                    hundredths of a dB, phase_limit in milliradians over 32 symbols,
-                   fade 1 when the first pilot block is faded, offset at 4096 per sample)
+                   fade 1 when a pilot block is faded, offset at 4096 per sample)
   stim_syms.txt    every burst's symbols in stream order: kind re im, scaled by 2^14
   stim_points.txt  every burst's constellation: count, then re im pairs scaled by 2^14
 """
@@ -185,7 +185,8 @@ def plan(scenario, rng):
     B + 15 + offset and the input stays silent for pause clocks after it, or (offset, pause, "uw")
     for a capture end at the rounded UW start plus offset. freq, when given and not None, replaces
     the random offset in cycles per symbol. timing, when not None, replaces the random UW fraction, and
-    shift moves the detection by whole samples from the sample at or just before the UW start.
+    shift moves the detection by whole samples from the sample at or just before the UW start. fade is
+    False, True for the first pilot block, or the index of the block to fade.
     """
     if scenario == "cut":
         # captures that end inside the pre-pass span, inside the UW and after it
@@ -215,6 +216,30 @@ def plan(scenario, rng):
                   (11, 1024, 20.0, True, False, 0, False), (7, 256, 10.0, True, True, 0, False),
                   (3, 1024, 10.0, True, False, 200, False), (1, 1024, 10.0, True, False, 0, True)]
         return [burst + (None,) for burst in bursts]
+    if scenario == "fade_hold":
+        # a pilot block among the first ones and a symbol either side 20 dB down, at -1 and 8 dB
+        return [(0, 1024, -1.0, True, False, 0, 0, None), (0, 1024, -1.0, True, False, 0, 1, None),
+                (0, 1024, -1.0, True, False, 0, 3, None), (1, 2048, 8.0, True, False, 0, 0, None),
+                (1, 2048, 8.0, True, False, 0, 1, None), (1, 2048, 8.0, True, False, 0, False, None)]
+    if scenario == "hold_max":
+        # the longest QPSK bursts back to back, every one with the longest hold
+        return [(0, 6144, 10.0, True, False, 0, False, None) for _ in range(3)] + [
+            (0, 6144, 3.0, True, False, 0, False, None), (1, 256, 10.0, True, False, 0, False, None)]
+    if scenario == "hold_events":
+        # a drop decided while the burst before it chooses, captures ending inside holds
+        return [(0, 256, 10.0, True, False, 0, False, None),
+                (1, 512, 10.0, False, False, 0, False, None),
+                (1, 512, 10.0, True, False, 0, False, None),
+                (1, 1024, 10.0, True, False, 16, False, (856, TAIL_PAUSE, "uw")),
+                (0, 1024, 10.0, True, False, 16, False, (1284, 0, "uw")),
+                (5, 1024, 10.0, True, False, 16, False, (856, TAIL_PAUSE, "uw")),
+                (0, 1024, 10.0, True, False, 16, False, None)]
+    if scenario == "hold_short":
+        # no, one and two pilot blocks, where the hold ends with the burst
+        return [(2, 256, 10.0, True, False, 0, False, None), (1, 256, 10.0, True, False, 0, False, None),
+                (0, 256, 10.0, True, False, 0, False, None), (1, 512, 10.0, True, False, 0, False, None),
+                (0, 384, 10.0, True, False, 0, False, None), (5, 256, 10.0, True, False, 0, False, None),
+                (5, 512, 10.0, True, False, 0, False, None), (9, 1024, 10.0, True, False, 0, False, None)]
     if scenario == "lowsnr":
         return [(0, int(rng.choice([256, 512, 1024])), -1.0, True, False, 0, False, None) for _ in range(40)]
     bursts = []
@@ -256,7 +281,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scenario", default="unit",
-                        choices=["unit", "long", "lowsnr", "tail", "cut", "prepass_clamp"] + list(MODEL_SCENARIOS))
+                        choices=["unit", "long", "lowsnr", "tail", "cut", "prepass_clamp", "fade_hold", "hold_max",
+                                 "hold_events", "hold_short"] + list(MODEL_SCENARIOS))
     parser.add_argument("--tx-module", default="model.erh_model.tx")
     options = parser.parse_args()
 
@@ -294,9 +320,10 @@ def main():
             ratio = float(truth["ring_ratio"])
             base = int(np.floor(uw_start))
             cut = samples[base - GUARD_SAMPLES // 2:base + burst_len + GUARD_SAMPLES // 2].copy()
-            if fade:
-                # the first pilot block and a symbol either side drop by 20 dB
-                first = GUARD_SAMPLES // 2 + 2 * (UW_SYMBOLS + PILOT_PERIOD - 1)
+            if fade is not False:
+                # the pilot block (the first for True) and a symbol either side drop by 20 dB
+                block = 0 if fade is True else fade
+                first = GUARD_SAMPLES // 2 + 2 * (UW_SYMBOLS + PILOT_PERIOD + block * (PILOT_PERIOD + PILOT_SYMBOLS) - 1)
                 cut[first:first + 2 * (PILOT_SYMBOLS + 2)] *= FADE_GAIN
             if gap:
                 stream.append(np.zeros(gap, complex))
@@ -323,7 +350,7 @@ def main():
                              bank_ok=int(bank_ok), truncated=int(truncate),
                              offset=int(round((true_start - t0) * TIMING_SCALE)), freq=int(round(freq * 65536)),
                              symbols=len(order), ser=ser_limit(modcod, esn0), mer=int(round((esn0 - 2.0) * 100)),
-                             phase_limit=phase_limit(modcod, esn0), fade=int(fade)))
+                             phase_limit=phase_limit(modcod, esn0), fade=int(fade is not False)))
             syms.append(order)
             points = list(constellation(modcod, ratio).values())
             points_rows.append(points)

@@ -386,6 +386,16 @@ module tb_sync;
 
   always @(posedge clk) cycle++;
 
+  int completed_bursts = 0;
+  int slipped_bursts = 0;
+  real slip_limit = -1.0;
+
+  function automatic real wrap_pi(input real angle);
+    while (angle > PI) angle -= 2.0 * PI;
+    while (angle < -PI) angle += 2.0 * PI;
+    return angle;
+  endfunction
+
   task automatic check_burst(input int b);
     int base;
     real amp_num, amp_den, amp;
@@ -393,6 +403,8 @@ module tb_sync;
     int errors_sym, payload;
     real window_re, window_im, window_phase;
     int  window_count;
+    real previous_phase, turned;
+    bit  slipped;
     real rms_sum;
     int freq_est, timing_est;
     base = b_first_sym[b];
@@ -417,6 +429,9 @@ module tb_sync;
     window_im = 0.0;
     window_count = 0;
     rms_sum = 0.0;
+    previous_phase = 0.0;
+    turned = 0.0;
+    slipped = 0;
     for (int n = 0; n < b_symbols[b]; n++) begin
       real yr, yi, dr, di, phase_err, best, distance;
       int choice;
@@ -434,6 +449,10 @@ module tb_sync;
       window_count++;
       if (window_count == PHASE_WINDOW) begin
         window_phase = $atan2(window_im, window_re);
+        // a whole-turn slip ramps the window phases through half a turn and beyond
+        turned += wrap_pi(window_phase - previous_phase);
+        previous_phase = window_phase;
+        if (turned > PI || turned < -PI) slipped = 1;
         if (window_phase > worst_window) worst_window = window_phase;
         if (-window_phase > worst_window) worst_window = -window_phase;
         if (window_phase * 1000.0 > b_phase_limit[b] || -window_phase * 1000.0 > b_phase_limit[b])
@@ -458,6 +477,11 @@ module tb_sync;
       end
     end
     mer = 10.0 * $log10(sig_power / err_power);
+    completed_bursts++;
+    if (slipped) begin
+      slipped_bursts++;
+      $display("burst %0d: whole-turn slip, window phase unwrapped to %0.2f rad", b, turned);
+    end
     freq_est = int'($signed(sync_desc[ERH_DESC_FREQ_LSB+:16]));
     timing_est = int'($signed(sync_desc[ERH_DESC_TIMING_LSB+:16]));
     $display(
@@ -498,14 +522,20 @@ module tb_sync;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // a drop may overtake the symbols of the burst before it, which leave after a hold
       if (sync_drop_valid) begin
-        if (current >= burst_count || b_bank_ok[current] != 0 || sync_drop_slot != 6'(b_slot[current]))
+        int target;
+        target = current;
+        while (target < burst_count && (resolved[target] || b_bank_ok[target] != 0)) target++;
+        if (target >= burst_count || sync_drop_slot != 6'(b_slot[target]))
           fail($sformatf("unexpected drop of slot %0d", sync_drop_slot));
         else begin
-          $display("burst %0d: dropped as expected", current);
-          resolved[current] = 1;
-          current++;
-          position = 0;
+          $display("burst %0d: dropped as expected", target);
+          resolved[target] = 1;
+          if (target == current) begin
+            while (current < burst_count && resolved[current]) current++;
+            position = 0;
+          end
         end
       end
       if (sync_sym_valid) begin
@@ -549,7 +579,7 @@ module tb_sync;
                   "burst %0d: fade flag %0d, expected %0d", current, sync_desc[ERH_DESC_FADE_BIT], b_fade[current]));
             check_burst(current);
             resolved[current] = 1;
-            current++;
+            while (current < burst_count && resolved[current]) current++;
             position = 0;
           end
         end
@@ -568,7 +598,7 @@ module tb_sync;
                    marker_seen ? " and the zero payload lead" : "");
           marker_seen = 0;
           resolved[current] = 1;
-          current++;
+          while (current < burst_count && resolved[current]) current++;
           position = 0;
         end
       end
@@ -694,6 +724,7 @@ module tb_sync;
     void'($value$plusargs("freq_pilots=%h", cfg_freq_pilots));
     void'($value$plusargs("sync_timing=%h", cfg_sync_timing));
     void'($value$plusargs("sync_phase=%h", cfg_sync_phase));
+    void'($value$plusargs("slip_limit=%f", slip_limit));
     own_gaps = $value$plusargs("gap_seed=%d", gap_state);
     void'($value$plusargs("gap_max=%d", gap_max));
     if (gap_max < 1) gap_max = 1;
@@ -718,6 +749,14 @@ module tb_sync;
     if (worst_end >= 0) $display("worst end after a silent capture end %0d clocks", worst_end);
     if (dump_fd != 0) $fclose(dump_fd);
     if (truth_report) $display("%0d checks against the transmitted truth missed, reported only", truth_misses);
+    $display("whole-turn slips: %0d of %0d completed bursts", slipped_bursts, completed_bursts);
+    // +slip_limit= is the largest fraction of completed bursts allowed to slip, exclusive
+    if (slip_limit >= 0.0) begin
+      if (completed_bursts == 0) fail("no completed burst to count slips on");
+      else if (real'(slipped_bursts) >= slip_limit * real'(completed_bursts) && slipped_bursts > 0)
+        fail($sformatf("%0d whole-turn slips in %0d bursts, limit under %0.2f%%", slipped_bursts, completed_bursts,
+                       100.0 * slip_limit));
+    end
     if (expect_loaded) begin
       $display("model comparison: %0d of %0d symbols equal, %0d mismatches", model_equal, model_compared, model_cases);
       for (int b = 0; b < burst_count; b++) begin

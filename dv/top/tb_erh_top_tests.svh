@@ -311,6 +311,7 @@
         ERH_REG_ITER_CAP: return 32'h108;
         ERH_REG_SYNC_TIMING: return 32'he08;
         ERH_REG_SYNC_PHASE: return 32'hc06;
+        ERH_REG_FREQ_PILOTS0: return 32'h0004_4444;
         ERH_REG_AGC_GAIN: return 32'h100;
         default: begin
           if (addr >= ERH_REG_MARGIN_TABLE && addr < ERH_REG_MARGIN_TABLE + 12'd64) return 32'h8;
@@ -327,7 +328,7 @@
                     ERH_REG_DC_CTRL, ERH_REG_FLOOR_INIT, ERH_REG_DET_K, ERH_REG_FLOOR_CTRL,
                     ERH_REG_FLOOR_GATE, ERH_REG_DET_ENERGY, ERH_REG_FADE_LEVEL, ERH_REG_RING_RATIO,
                     ERH_REG_EXT_SCALE, ERH_REG_ITER_CAP, ERH_REG_SYNC_TIMING, ERH_REG_SYNC_PHASE,
-                    ERH_REG_SAMPLE_TIME, ERH_REG_AGC_GAIN};
+                    ERH_REG_FREQ_PILOTS0, ERH_REG_FREQ_PILOTS1, ERH_REG_SAMPLE_TIME, ERH_REG_AGC_GAIN};
       for (int n = 0; n < ERH_MODCOD_COUNT; n++) addresses.push_back(ERH_REG_MODCOD_THRESH + 12'(4 * n));
       for (int n = 0; n < 16; n++) addresses.push_back(ERH_REG_MARGIN_TABLE + 12'(4 * n));
       for (int a = ERH_REG_CNT_OVERRUN; a <= ERH_REG_CNT_REJECTED; a += 4) addresses.push_back(12'(a));
@@ -367,6 +368,8 @@
       check_rw(ERH_REG_RING_RATIO, 32'hff, reset_value(ERH_REG_RING_RATIO), "RING_RATIO");
       check_rw(ERH_REG_SYNC_TIMING, 32'h1f1f, reset_value(ERH_REG_SYNC_TIMING), "SYNC_TIMING");
       check_rw(ERH_REG_SYNC_PHASE, 32'h1f1f, reset_value(ERH_REG_SYNC_PHASE), "SYNC_PHASE");
+      check_rw(ERH_REG_FREQ_PILOTS0, '1, reset_value(ERH_REG_FREQ_PILOTS0), "FREQ_PILOTS0");
+      check_rw(ERH_REG_FREQ_PILOTS1, 32'hffff, reset_value(ERH_REG_FREQ_PILOTS1), "FREQ_PILOTS1");
       for (int n = 0; n < ERH_MODCOD_COUNT; n++)
         check_rw(ERH_REG_MODCOD_THRESH + 12'(4 * n), 32'hffff, 0, "MODCOD_THRESH");
       for (int n = 0; n < 16; n++) begin
@@ -1579,6 +1582,122 @@
       check_counters();
     endtask
 
+    // frequency holds at the top level
+
+    // every FREQ_PILOTS field at 15, which acts as 4, under the longest QPSK bursts back to back
+    task test_hold_max();
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, '1);
+      host.write_ok(ERH_REG_FREQ_PILOTS1, '1);
+      host.expect_read(ERH_REG_FREQ_PILOTS0, 32'hffff_ffff, '1, "FREQ_PILOTS0 at 15");
+      host.expect_read(ERH_REG_FREQ_PILOTS1, 32'h0000_ffff, '1, "FREQ_PILOTS1 at 15");
+      settle_floor(LEAD_IN);
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < 5; n++) begin
+        bursts.push_back(make_burst(n == 3 ? 6 : n == 4 ? 10 : 0, 6144, n == 2 ? 2.0 : n == 4 ? 16.0 : 10.0,
+                                    0.06 * (rng.uniform() - 0.5), rng.uniform()));
+        entries.push_back(entry_of(uw_time - guard / 2, 128, bursts[n].modcod, 6144, n));
+        uw_time += bursts[n].length + guard;
+      end
+      last_time = uw_time - guard + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + guard;
+      end
+      run_capture(capture, entries, last_time);
+      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "no overrun under the longest holds");
+      check_counters();
+      single_burst(1, 1024, 8.0, 0.01, 40, rng.uniform());
+      host.write_ok(ERH_REG_FREQ_PILOTS0, reset_value(ERH_REG_FREQ_PILOTS0));
+      host.write_ok(ERH_REG_FREQ_PILOTS1, reset_value(ERH_REG_FREQ_PILOTS1));
+      check_counters();
+    endtask
+
+    // a pilot block among the first ones faded inside the reset hold
+    task test_fade_hold();
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, 32'h0004_4444);
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      fade_case(1, 2048, 8.0, 0, 2);
+      fade_case(1, 2048, 8.0, 1, 2);
+      fade_case(0, 1024, 8.0, 2, 2);
+      fade_case(0, 1024, -1.0, 0, 2, 1);
+      fade_case(0, 1024, -1.0, 1, 2, 1);
+      single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+      check_counters();
+    endtask
+
+    // captures ending inside holds, and a drop decided while the burst before it chooses
+    task test_hold_events();
+      erh_capture capture;
+      erh_burst first;
+      erh_burst second;
+      erh_entry entries[$];
+      erh_expect dropped;
+      bit [31:0] status_word;
+      longint base;
+      longint last_time;
+      int sent;
+
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, 32'h0004_4444);
+      settle_floor(LEAD_IN);
+      burst_with_end(1024, 0, 856);
+      burst_with_end(1024, 0, 1284);
+      burst_with_end(2048, 0, 2300);
+      single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+
+      // two banks held behind a stalled sink
+      u_sink.ready_percent = 0;
+      sent = 0;
+      status_word = 0;
+      while (busy_banks(status_word) < ERH_BANKS - 1 && sent < 8) begin
+        play_alone(make_burst(0, 256, 10.0, 0.0, rng.uniform()), 20 + sent);
+        sent++;
+        repeat (4000) @(posedge clk);
+        host.read_ok(ERH_REG_STATUS, status_word);
+      end
+      if (busy_banks(status_word) != ERH_BANKS - 1) fail("the banks never reached one free");
+
+      // the last bank goes to a one-block burst whose choice is running when the next is detected
+      base = driver.accepted;
+      first = make_burst(0, 256, 10.0, 0.01, rng.uniform());
+      second = make_burst(1, 512, 10.0, -0.01, rng.uniform());
+      last_time = base + 300 + first.length + 16 + second.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, first, base + 300);
+      place(capture, second, base + 300 + first.length + 16);
+      entries.push_back(entry_of(base + 260, 128, 0, 256, 30));
+      entries.push_back(entry_of(base + 300 + first.length + 16 - 40, 128, 1, 512, 31));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      driver.play(capture);
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+      dropped = expected[expected.size()-1];
+      set_outcome(dropped, ERH_OUTCOME_DROPPED);
+      repeat (4000) @(posedge clk);
+      u_sink.ready_percent = 100;
+      collect();
+      single_burst(1, 512, 10.0, 0.0, 40, rng.uniform());
+      check_counters();
+    endtask
+
     // short decode on each build
 
     task test_builds();
@@ -1621,6 +1740,9 @@
         "aperture_edges": test_aperture_edges();
         "fade_pilot": test_fade_pilot();
         "phase_noise": test_phase_noise();
+        "hold_max": test_hold_max();
+        "fade_hold": test_fade_hold();
+        "hold_events": test_hold_events();
         "builds": test_builds();
         default: fail({"unknown test ", name});
       endcase

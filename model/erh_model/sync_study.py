@@ -593,6 +593,56 @@ def slips(b, choice, chosen=None):
     return wrong_held, wrong_later
 
 
+def model_burst(job):
+    """Whole-turn slip of one burst through the bit-exact synchronizer model, judged as the unit testbench does."""
+    from . import detect, sync
+
+    modcod, k, esn0_db, seed, freq_pilots = job
+    rng = np.random.default_rng(seed)
+    freq = float(rng.uniform(-0.03, 0.03))
+    timing = float(rng.uniform(0.0, 1.0))
+    phase = float(rng.uniform(-math.pi, math.pi))
+    i, q, info = tx.make_burst(modcod, k, esn0_db, seed, freq, timing, phase)
+    taps = detect.rrc_taps()
+    centre = (len(taps) - 1) // 2
+    mf_i = np.clip((np.convolve(i, taps)[centre:centre + len(i)] + 256) >> 9, -2047, 2047)
+    mf_q = np.clip((np.convolve(q, taps)[centre:centre + len(q)] + 256) >> 9, -2047, 2047)
+    t0 = int(math.floor(info["uw_start_sample"]))
+    code = arg_d(mf_i + 1j * mf_q, t0)
+    result = sync.run_burst(mf_i, mf_q, t0, code, modcod, info["burst_length"], sync.Config(freq_pilots=freq_pilots))
+
+    # transmitted symbols in stream order: UW, then each pilot block before the payload of its period
+    coded = np.array([int(c) for c in info["coded_bits"]], dtype=np.int8)
+    payload = air.map_bits(coded, air.MODCODS[modcod][0])
+    sent = list(air.known_symbols(air.UW_BITS, air.UW_SYMBOLS))
+    pilot = list(air.known_symbols(air.PILOT_BITS, air.PILOT_SYMBOLS))
+    for start in range(0, len(payload), air.PILOT_PERIOD):
+        segment = list(payload[start:start + air.PILOT_PERIOD])
+        sent += (pilot if len(segment) == air.PILOT_PERIOD else []) + segment
+    received = np.array([complex(v[1], v[2]) for v in result.symbols])
+    sent = np.array(sent)
+    turned = previous = 0.0
+    slipped = False
+    for start in range(0, len(sent) - BLOCK + 1, BLOCK):
+        window = np.angle(np.sum(received[start:start + BLOCK] * np.conj(sent[start:start + BLOCK])))
+        turned += wrap(window - previous)
+        previous = window
+        slipped |= abs(turned) > math.pi
+    return slipped
+
+
+def model_main(args):
+    import multiprocessing
+
+    freq_pilots = int(args.freq_pilots, 16)
+    esn0_db = OPERATING[0] if args.esn0 is None else args.esn0
+    jobs = [(args.modcod, args.k, esn0_db, args.seed * 1000003 + n, freq_pilots) for n in range(args.bursts)]
+    with multiprocessing.Pool(args.processes) as pool:
+        slipped = pool.map(model_burst, jobs, chunksize=4)
+    print(f"bit-exact model, MODCOD {args.modcod}, K {args.k}, {esn0_db} dB, offsets up to 3 %, FREQ_PILOTS "
+          f"{freq_pilots:012x}, SYNC_TIMING 0x0E08: {sum(slipped)} of {len(slipped)} bursts with a whole-turn slip")
+
+
 def load_or_build(modcod, k, esn0_db, count, seed, drift, timing_register, cache, processes=3):
     """Front-end output of a burst set, kept in the cache folder because it is the slow part."""
     import os
@@ -661,9 +711,15 @@ def main():
     parser.add_argument("--timing-register", help="SYNC_TIMING in hex; without it the timing is held")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--cache", default="build/study")
+    parser.add_argument("--model", action="store_true", help="whole-turn slips of the bit-exact model")
+    parser.add_argument("--modcod", type=int, default=0)
+    parser.add_argument("--freq-pilots", default="44444", help="FREQ_PILOTS fields in hexadecimal, for --model")
     args = parser.parse_args()
     if args.choice:
         choice_main(args)
+        return
+    if args.model:
+        model_main(args)
         return
     if args.esn0 is None:
         args.esn0 = -1.0

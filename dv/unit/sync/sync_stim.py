@@ -105,9 +105,10 @@ def stream_order(coded_bits, modcod, ratio):
 
 def transmit(module, args, work):
     out = work / f"burst_{args['seed']}.txt"
-    command = [sys.executable, "-m", module, "--modcod", str(args["modcod"]), "--k", str(args["k"]),
-               "--esn0", str(args["esn0"]), "--freq", str(args["freq"]), "--timing", str(args["timing"]),
-               "--phase", str(args["phase"]), "--seed", str(args["seed"]), "--out", str(out)]
+    # option=value, so that a small negative value such as -4e-05 is not taken for an option
+    command = [sys.executable, "-m", module, f"--modcod={args['modcod']}", f"--k={args['k']}",
+               f"--esn0={args['esn0']}", f"--freq={args['freq']}", f"--timing={args['timing']}",
+               f"--phase={args['phase']}", f"--seed={args['seed']}", f"--out={out}"]
     subprocess.run(command, check=True, cwd=ROOT)
     samples = np.loadtxt(out, dtype=np.int64).reshape(-1, 2)
     truth = json.loads(out.with_name(out.name + ".json").read_text())

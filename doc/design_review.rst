@@ -219,3 +219,62 @@ Second review
        joint choice of frequency and turn over several pilots would need a
        three-period symbol buffer and is not built.
      - ``sync_lowsnr`` fails, as for finding 3.
+
+Third review
+------------
+
+The frequency choice over several pilot blocks, the low-end Es/N0 and the
+fade erasure were reviewed in the same way when they changed the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 14
+     - QPSK 1/3 at -1 dB with four pilot blocks: the candidate one turn per
+       pilot period away from the right frequency misses every pilot block
+       by a few tenths of a radian, so the UW and the pilots alone choose it
+       in about one burst in 40 however many blocks are held.
+     - critical
+     - The hold also sums the fourth powers of the held QPSK payload, which
+       the alias turns about four times across each pilot period. The alias
+       pair either side of the coarse winner is always scored, and the fine
+       stage weighs the fourth-power sum taken along the candidate's own
+       phase against the UW and pilot sum. The weight, the grid and the
+       FREQ_PILOTS resets were set on the fixed-point study of the
+       synchronizer specification (section Low Es/N0).
+     - The study (``python3 -m model.erh_model.sync_study --choice``) gives
+       32 whole-turn slips in 3,000 QPSK 1/3 bursts at -1 dB with a hold of
+       four blocks and the timing held, against 190 without a hold and 76
+       with the pilots alone. The target of under 0.2 % is missed, and no
+       score over four blocks does better than 0.87 %. The other eleven
+       MODCODs at or below their FER 1e-2 points stay at 0 or 1 slip in
+       2,000 bursts with their resets. In the unit, ``sync_lowsnr`` and
+       ``sync_lowsnr_seed2`` to ``sync_lowsnr_seed5`` count 16 slips in 200
+       bursts of 256 to 1,024 bits with the timing loop running, and fail.
+       ``sync_model_hold_*`` compare the choice with the model bit for bit
+       and fail on the phase of the first held period in some bursts and on
+       the descriptor's frequency field.
+   * - 15
+     - FREQ_PILOTS at 8 with an 8-block burst: the hold needs 2,176 stored
+       symbols, the 2,048-word symbol buffer fills first, the main pass
+       stops, the last held block never arrives and the reports stop.
+     - critical
+     - The field acts as 4 above 4, and the hold also ends at the burst's end
+       and when the buffer could not take another pilot period. The bound
+       checker asserts the clamp.
+     - ``top_hold_max`` writes 15 to every field, reads it back as written
+       and decodes the longest QPSK 1/3 bursts back to back with 8PSK and
+       16APSK ones, with no overrun and every report right; it passes.
+       ``top_hold_events`` ends captures inside holds of one, two and four
+       blocks and drops a burst whose detection comes during the choice of
+       the burst before; it passes. ``sync_hold_max``, ``sync_hold_events``,
+       ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
+       model does and fail only on the descriptor's frequency field. The
+       buffer rule itself is reached only when the input outruns the release
+       and no test reaches it.

@@ -227,7 +227,7 @@ address   register          access reset          content
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
 ``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
-``0x060`` FREQ_PILOTS0      RW     ``0x00000000`` held pilot blocks of MODCODs 0 to 7, 4 bits each
+``0x060`` FREQ_PILOTS0      RW     ``0x00044444`` held pilot blocks of MODCODs 0 to 7, 4 bits each
 ``0x064`` FREQ_PILOTS1      RW     ``0x00000000`` held pilot blocks of MODCODs 8 to 11, bits 15:0
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
 ``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, iteration cap in bits 4:0 each

@@ -39,7 +39,7 @@ localparam [11:0] ERH_REG_SYNC_PHASE = 12'h058;
 // pilot blocks held before the frequency choice, four bits per modcod, 0 to 7 then 8 to 11
 localparam [11:0] ERH_REG_FREQ_PILOTS0 = 12'h060;
 localparam [11:0] ERH_REG_FREQ_PILOTS1 = 12'h064;
-localparam [31:0] ERH_FREQ_PILOTS0_RESET = 32'h0000_0000;
+localparam [31:0] ERH_FREQ_PILOTS0_RESET = 32'h0004_4444;
 localparam [15:0] ERH_FREQ_PILOTS1_RESET = 16'h0000;
 
 // modcod thresholds, 12 words, and the snr-margin table, 16 words

@@ -333,10 +333,14 @@ symbol ``y_(n-1)``, and the loop is updated in this order:
    e  = Re(y_(n-1/2)) Re(y_(n-1) - y_n) + Im(y_(n-1/2)) Im(y_(n-1) - y_n)    (30 bits)
    en = clamp24(e >> (L - 19))   when L > 19
    en = clamp24(e x 2^(19 - L))  otherwise, formed in 48 bits
-   w  = clamp((en x 2^10 >> Kp) + I, -2^18, 2^18)       with I before this update
-   I  = clamp(I + (en x 2^10 >> Ki), -2^18, 2^18)
+   w  = clamp(rnd(en x 2^10, Kp) + I, -2^18, 2^18)      with I before this update
+   I  = clamp(I + rnd(en x 2^10, Ki), -2^18, 2^18)
+   rnd(x, K) = (x >> K) + bit K - 1 of x   for K > 0,   x for K = 0
 
-where ``Kp`` and ``Ki`` are the SYNC_TIMING shifts. ``w`` and ``I`` are in
+where ``Kp`` and ``Ki`` are the SYNC_TIMING shifts, taken at the burst start,
+and ``rnd`` rounds to nearest with halves up in 36 bits. A plain shift would
+feed half an LSB of bias into the integrator at every symbol, which at -1 dB
+drifts the timing by about a sample over 1,600 symbols. ``w`` and ``I`` are in
 2^-20 sample and start from zero with every burst, so the first interpolants
 move by exactly one sample. The error of symbol ``n`` sets the ``w`` of the
 steps after symbol ``n + 3`` and after the midpoint that follows it, so the

@@ -392,6 +392,8 @@ module erh_sync_timing (
   wire signed [               47:0] tim_ted_wide;
   wire signed [               47:0] tim_ted_scaled;
   wire signed [               23:0] tim_ted_sat;
+  wire                              tim_ki_round;
+  wire                              tim_kp_round;
   wire signed [               35:0] tim_ted_fine;
   wire signed [               35:0] tim_integral_next;
   wire signed [               35:0] tim_adjust_next;
@@ -427,8 +429,11 @@ module erh_sync_timing (
   assign tim_ted_sat = (tim_ted_scaled > 48'sd8388607) ? 24'sd8388607 :
                        (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[23:0];
   assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};
-  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift);
-  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + tim_integral;
+  // both gains round to nearest, because a floor would feed half an LSB of bias into the integrator every symbol
+  assign tim_ki_round = (tim_ki_shift != 5'd0) && tim_ted_fine[{1'b0, tim_ki_shift-5'd1}];
+  assign tim_kp_round = (tim_kp_shift != 5'd0) && tim_ted_fine[{1'b0, tim_kp_shift-5'd1}];
+  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift) + $signed({35'd0, tim_ki_round});
+  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + $signed({35'd0, tim_kp_round}) + tim_integral;
 
   assign tim_w_new = (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT[19:0] :
                      (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT[19:0] : tim_adjust_next[19:0];

@@ -233,6 +233,13 @@ def derotated(xi, xq, t0, arg_d, limit):
     return sample
 
 
+def rounded(value, shift):
+    """Shift right rounding to nearest, halves up."""
+    if shift == 0:
+        return value
+    return (value >> shift) + ((value >> (shift - 1)) & 1)
+
+
 def main_pass(sample, t0, offset, lead, symbols, config, limit=None, reached=None):
     """Strobes and midpoints; the error of strobe n sets the w of the two steps after strobe n + 3.
 
@@ -262,8 +269,8 @@ def main_pass(sample, t0, offset, lead, symbols, config, limit=None, reached=Non
                 else:
                     en = clamp(e << (19 - lead), 24)
                 en <<= 10
-                pending.append((strobe, max(-W_LIMIT, min(W_LIMIT, (en >> config.timing_p) + integral))))
-                integral = max(-W_LIMIT, min(W_LIMIT, integral + (en >> config.timing_i)))
+                pending.append((strobe, max(-W_LIMIT, min(W_LIMIT, rounded(en, config.timing_p) + integral))))
+                integral = max(-W_LIMIT, min(W_LIMIT, integral + rounded(en, config.timing_i)))
             out.append(y)
         else:
             mids.append(y)
@@ -606,8 +613,8 @@ def run_burst(xi, xq, t0, arg_d, modcod, burst_len, config, capture_end=None):
     uw = uw_estimate(symbols[:UW_SYMBOLS], config.fade_level)
     result.uw = uw
     jobs = track(symbols, uw, constellation_of(modcod), config, result, config.hold(modcod), count, available)
-    slope = uw.slope if result.chosen is None else wrap(uw.slope + result.chosen, 24)
-    result.freq = wrap(4 * wrap(arg_d, 12) + (slope >> 8), 16)
+    # the descriptor leaves with the UW, so it keeps the UW frequency after a hold
+    result.freq = wrap(4 * wrap(arg_d, 12) + (uw.slope >> 8), 16)
     result.symbols = release(jobs)
     return result
 

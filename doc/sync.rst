@@ -833,9 +833,13 @@ Every multiplier result is registered before it is added, and a CORDIC stage
 is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-In the unit test every main pass started at most 195 clocks after its
-detection, so the lag of a back-to-back stream with 8-symbol guards does not
-carry from one burst to the next. A burst shorter than the detection latency
+Without holds every main pass of the unit test started at most 195 clocks
+after its detection, so the lag of a back-to-back stream with 8-symbol guards
+does not carry from one burst to the next. A burst whose hold ends with its
+own end makes its choice after its main pass, and the next main pass waits
+for it, up to the choice time of Frequency choice. In the unit tests with
+holds (``sync_model_hold_qpsk12``, input gaps of up to 8 clocks) a main pass
+started up to 917 clocks after its detection. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
 

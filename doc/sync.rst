@@ -1058,22 +1058,25 @@ Known limitations
 
 The figures below were measured with the unit testbench.
 
-* ``sync_lowsnr`` fails. With FREQ_PILOTS at 0, four of its 40 bursts have a
-  phase error above 1.1 rad over 32 symbols, four have a modulation error
-  ratio below -3 dB, and the mean is -1.5 dB. Five bursts carry a fade flag,
-  because an 8-symbol pilot at -1 dB falls below a FADE_LEVEL of 64 in about
-  4% of pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample
-  rms) against the test's 0.2 sample.
+* ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail. With the QPSK
+  hold of 4, the rounded timing loop and SYNC_TIMING at ``0x0E08``, 16 of
+  their 200 bursts slip a whole turn, where the target allows none of 200.
+  The same runs made by hand with SYNC_TIMING at ``0x120A`` slip in 6 of 240
+  bursts over seeds 1 to 6, four of them bursts of one block, against 16 of
+  240 with ``0x0E08``, so at -1 dB the timing loop is too fast. Without a
+  hold the 40 bursts of seed 1 have four above 1.1 rad. An 8-symbol pilot at
+  -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
+  false fade flags, and the pre-pass timing error reaches 0.31 sample
+  (0.14 sample rms) against the test's 0.2 sample.
 * The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
   hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
   study above, and no score over four blocks does better than 1.1%. A hold of six or seven
   blocks, which the 2,048-word buffer cannot take, or pilots at irregular
   spacing would be needed. A burst with one pilot block gains nothing from
   the hold, because the alias lines up with its only block.
-* The timing loop at -1 dB drifts and can slip whole samples, because its
-  integrator rounds toward minus infinity and a noise-dominated error feeds
-  it half an LSB a symbol. The slip figures above were taken with the timing
-  held, so in the unit the timing loop adds to them.
+* The study's slip figures were taken with the timing held. With the timing
+  loop at ``0x0E08`` the study slips in 5.1% of QPSK 1/3 bursts with a hold
+  of 4, so in the unit the timing loop adds to the figures above.
 * A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
   frequency, as traced above.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB

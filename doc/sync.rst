@@ -1064,7 +1064,7 @@ The figures below were measured with the unit testbench.
   The same runs made by hand with SYNC_TIMING at ``0x120A`` slip in 6 of 240
   bursts over seeds 1 to 6, four of them bursts of one block, against 16 of
   240 with ``0x0E08``, so at -1 dB the timing loop is too fast. Without a
-  hold the 40 bursts of seed 1 have four above 1.1 rad. An 8-symbol pilot at
+  hold the 40 bursts of seed 1 have five above 1.1 rad. An 8-symbol pilot at
   -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
   false fade flags, and the pre-pass timing error reaches 0.31 sample
   (0.14 sample rms) against the test's 0.2 sample.

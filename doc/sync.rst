@@ -409,8 +409,8 @@ gives the symbol for the buffer:
    z     = g(rotate(y, -phi[23:8]))          12 bits per rail
    theta = (angle(y) - phi[23:8]) mod 2^16
 
-A pilot's ``z`` goes to the pilot registers and every other ``z`` to the
-symbol buffer. The phase error ``e`` is formed from ``theta`` as a 16-bit
+Every ``z`` goes to the symbol buffer, and a pilot's ``z`` also to the pilot
+sum. The phase error ``e`` is formed from ``theta`` as a 16-bit
 value that wraps, which folds it onto the nearest point, and a scale:
 
 ============================ ===================================== ==========

@@ -200,15 +200,15 @@ def farrow(window, mu12):
 
 @dataclass
 class Config:
-    timing_p: int = 8
-    timing_i: int = 14
+    timing_p: int = 10
+    timing_i: int = 18
     phase_p: int = 6
     phase_i: int = 12
     fade_level: int = 64
     freq_pilots: int = 0
 
     @classmethod
-    def from_registers(cls, sync_timing=0x0E08, sync_phase=0x0C06, fade_level=64, freq_pilots=0):
+    def from_registers(cls, sync_timing=0x120A, sync_phase=0x0C06, fade_level=64, freq_pilots=0):
         return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31, fade_level,
                    freq_pilots)
 

@@ -597,7 +597,7 @@ def model_burst(job):
     """Whole-turn slip of one burst through the bit-exact synchronizer model, judged as the unit testbench does."""
     from . import detect, sync
 
-    modcod, k, esn0_db, seed, freq_pilots = job
+    modcod, k, esn0_db, seed, freq_pilots, sync_timing = job
     rng = np.random.default_rng(seed)
     freq = float(rng.uniform(-0.03, 0.03))
     timing = float(rng.uniform(0.0, 1.0))
@@ -609,7 +609,8 @@ def model_burst(job):
     mf_q = np.clip((np.convolve(q, taps)[centre:centre + len(q)] + 256) >> 9, -2047, 2047)
     t0 = int(math.floor(info["uw_start_sample"]))
     code = arg_d(mf_i + 1j * mf_q, t0)
-    result = sync.run_burst(mf_i, mf_q, t0, code, modcod, info["burst_length"], sync.Config(freq_pilots=freq_pilots))
+    config = sync.Config.from_registers(sync_timing=sync_timing, freq_pilots=freq_pilots)
+    result = sync.run_burst(mf_i, mf_q, t0, code, modcod, info["burst_length"], config)
 
     # transmitted symbols in stream order: UW, then each pilot block before the payload of its period
     coded = np.array([int(c) for c in info["coded_bits"]], dtype=np.int8)
@@ -636,11 +637,14 @@ def model_main(args):
 
     freq_pilots = int(args.freq_pilots, 16)
     esn0_db = OPERATING[0] if args.esn0 is None else args.esn0
-    jobs = [(args.modcod, args.k, esn0_db, args.seed * 1000003 + n, freq_pilots) for n in range(args.bursts)]
+    sync_timing = int(args.timing_register or "120a", 16)
+    jobs = [(args.modcod, args.k, esn0_db, args.seed * 1000003 + n, freq_pilots, sync_timing)
+            for n in range(args.bursts)]
     with multiprocessing.Pool(args.processes) as pool:
         slipped = pool.map(model_burst, jobs, chunksize=4)
     print(f"bit-exact model, MODCOD {args.modcod}, K {args.k}, {esn0_db} dB, offsets up to 3 %, FREQ_PILOTS "
-          f"{freq_pilots:012x}, SYNC_TIMING 0x0E08: {sum(slipped)} of {len(slipped)} bursts with a whole-turn slip")
+          f"{freq_pilots:012x}, SYNC_TIMING 0x{sync_timing:04X}: {sum(slipped)} of {len(slipped)} bursts with a "
+          f"whole-turn slip")
 
 
 def load_or_build(modcod, k, esn0_db, count, seed, drift, timing_register, cache, processes=3):

@@ -38,7 +38,7 @@ def read_stimulus(folder):
 
 def read_config(text):
     words = dict(w.split("=", 1) for w in text.split(",")) if text else {}
-    return model.Config.from_registers(int(words.get("timing", "0e08"), 16), int(words.get("phase", "0c06"), 16),
+    return model.Config.from_registers(int(words.get("timing", "120a"), 16), int(words.get("phase", "0c06"), 16),
                                        int(words.get("fade", "64")), int(words.get("pilots", "0"), 16))
 
 
@@ -149,7 +149,7 @@ def main():
     parser.add_argument("--stim", required=True, help="folder written by sync_stim.py")
     parser.add_argument("--dump", help="dump file written by tb_sync +dump=")
     parser.add_argument("--expect", help="expected-output file for tb_sync +expect=")
-    parser.add_argument("--config", default="", help="timing=0e08,phase=0c06,fade=64,pilots=0 (FREQ_PILOTS, 48 bits)")
+    parser.add_argument("--config", default="", help="timing=120a,phase=0c06,fade=64,pilots=0 (FREQ_PILOTS, 48 bits)")
     parser.add_argument("--limit", type=int, default=20)
     args = parser.parse_args()
 

@@ -703,7 +703,7 @@ module tb_sync;
 
   initial begin
     if (!$value$plusargs("stim_dir=%s", stim_dir)) stim_dir = "build/tests/sync_unit";
-    cfg_sync_timing = 16'h0e08;
+    cfg_sync_timing = 16'h120a;
     cfg_sync_phase  = 16'h0c06;
     cfg_fade_level  = 8'd64;
     cfg_freq_pilots = 48'd0;

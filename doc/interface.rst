@@ -225,7 +225,7 @@ address   register          access reset          content
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x00000010`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
-``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
+``0x054`` SYNC_TIMING       RW     ``0x0000120A`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
 ``0x060`` FREQ_PILOTS0      RW     ``0x00044444`` held pilot blocks of MODCODs 0 to 7, 4 bits each
 ``0x064`` FREQ_PILOTS1      RW     ``0x00000000`` held pilot blocks of MODCODs 8 to 11, bits 15:0

@@ -113,16 +113,21 @@ arithmetic shift by ``s``, so a larger value gives a slower loop. Bits 7:5 and
 =============== ======= ========================================= ===========
 register        bits    meaning                                   recommended
 =============== ======= ========================================= ===========
-SYNC_TIMING     4:0     proportional shift of the timing loop     8
-SYNC_TIMING     12:8    integral shift of the timing loop         14
+SYNC_TIMING     4:0     proportional shift of the timing loop     10
+SYNC_TIMING     12:8    integral shift of the timing loop         18
 SYNC_PHASE      4:0     proportional shift of the phase loop      6
 SYNC_PHASE      12:8    integral shift of the phase loop          12
 FADE_LEVEL      7:0     pilot power threshold, U0.8 of UW power   64
 =============== ======= ========================================= ===========
 
-The recommended values (``0x0E08`` and ``0x0C06``) were chosen on the unit
-test bursts at 10 dB and -1 dB. A faster timing loop adds jitter at -1 dB,
-and a proportional shift of 3 or less makes it unstable.
+The recommended values, which are also the resets, are ``0x120A`` and
+``0x0C06``. The phase gains were chosen on the unit test bursts at 10 dB and
+-1 dB. The timing gains were slowed from ``0x0E08`` once the loop rounded to
+nearest, because at -1 dB the faster loop slips whole samples and with them
+the phase: in the bit-exact model with a QPSK hold of 4, ``0x0E08`` slips a
+whole turn in 196 of 2,000 QPSK 1/3 bursts and ``0x120A`` in 14 of 600
+(``python3 -m model.erh_model.sync_study --model --seed 41``). A
+proportional shift of 3 or less makes the loop unstable.
 
 FREQ_PILOTS0 holds the hold lengths of MODCODs 0 to 7 and FREQ_PILOTS1 those
 of MODCODs 8 to 11, four bits each, MODCOD ``m`` in bits ``4(m mod 8)+3`` to
@@ -1058,13 +1063,11 @@ Known limitations
 
 The figures below were measured with the unit testbench.
 
-* ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail. With the QPSK
-  hold of 4, the rounded timing loop and SYNC_TIMING at ``0x0E08``, 16 of
-  their 200 bursts slip a whole turn, where the target allows none of 200.
-  The same runs made by hand with SYNC_TIMING at ``0x120A`` slip in 6 of 240
-  bursts over seeds 1 to 6, four of them bursts of one block, against 16 of
-  240 with ``0x0E08``, so at -1 dB the timing loop is too fast. Without a
-  hold the 40 bursts of seed 1 have five above 1.1 rad. An 8-symbol pilot at
+* ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
+  slips, where the target allows none of their 200 bursts. Runs made by hand
+  on the stimulus of seeds 1 to 6 (240 bursts) with the QPSK hold of 4 and
+  the rounded loop slip in 6 bursts with SYNC_TIMING at ``0x120A``, four of
+  them bursts of one block, and in 16 with ``0x0E08``. An 8-symbol pilot at
   -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
   false fade flags, and the pre-pass timing error reaches 0.31 sample
   (0.14 sample rms) against the test's 0.2 sample.
@@ -1074,9 +1077,9 @@ The figures below were measured with the unit testbench.
   blocks, which the 2,048-word buffer cannot take, or pilots at irregular
   spacing would be needed. A burst with one pilot block gains nothing from
   the hold, because the alias lines up with its only block.
-* The study's slip figures were taken with the timing held. With the timing
-  loop at ``0x0E08`` the study slips in 5.1% of QPSK 1/3 bursts with a hold
-  of 4, so in the unit the timing loop adds to the figures above.
+* The study's slip figures in Low Es/N0 were taken with the timing held. With
+  the timing loop at ``0x120A`` the bit-exact model slips in 2.3% of QPSK 1/3
+  bursts with a hold of 4, so in the unit the timing loop adds to them.
 * A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
   frequency, as traced above.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB

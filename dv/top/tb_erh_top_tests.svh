@@ -309,7 +309,7 @@
         ERH_REG_RING_RATIO: return 32'h5b;
         ERH_REG_EXT_SCALE: return 32'h10;
         ERH_REG_ITER_CAP: return 32'h108;
-        ERH_REG_SYNC_TIMING: return 32'he08;
+        ERH_REG_SYNC_TIMING: return 32'h120a;
         ERH_REG_SYNC_PHASE: return 32'hc06;
         ERH_REG_FREQ_PILOTS0: return 32'h0004_4444;
         ERH_REG_AGC_GAIN: return 32'h100;

@@ -190,8 +190,8 @@ module erh_plan_axil #(
   localparam [4:0] EXT_SCALE_RESET = 5'd16;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
   localparam ITER_STOP_RESET = 1'b1;
-  localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd8;
-  localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd14;
+  localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd10;
+  localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd18;
   localparam [4:0] PHASE_KP_SHIFT_RESET = 5'd6;
   localparam [4:0] PHASE_KI_SHIFT_RESET = 5'd12;
   localparam [4:0] MARGIN_RESET = 5'd8;

@@ -1064,10 +1064,11 @@ Known limitations
 The figures below were measured with the unit testbench.
 
 * ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
-  slips, where the target allows none of their 200 bursts. Runs made by hand
-  on the stimulus of seeds 1 to 6 (240 bursts) with the QPSK hold of 4 and
-  the rounded loop slip in 6 bursts with SYNC_TIMING at ``0x120A``, four of
-  them bursts of one block, and in 16 with ``0x0E08``. An 8-symbol pilot at
+  slips: 5 of their 200 bursts slip with the resets, where the target allows
+  none. Runs made by hand on the stimulus of seeds 1 to 6 (240 bursts) with
+  the QPSK hold of 4 and the rounded loop slip in 6 bursts with SYNC_TIMING
+  at ``0x120A``, four of them bursts of one block, and in 16 with
+  ``0x0E08``. An 8-symbol pilot at
   -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
   false fade flags, and the pre-pass timing error reaches 0.31 sample
   (0.14 sample rms) against the test's 0.2 sample.

@@ -249,17 +249,20 @@ fade erasure were reviewed in the same way when they changed the architecture.
        FREQ_PILOTS resets were set on the fixed-point study of the
        synchronizer specification (section Low Es/N0).
      - The study (``python3 -m model.erh_model.sync_study --choice``) gives
-       32 whole-turn slips in 3,000 QPSK 1/3 bursts at -1 dB with a hold of
-       four blocks and the timing held, against 190 without a hold and 76
-       with the pilots alone. The target of under 0.2 % is missed, and no
-       score over four blocks does better than 0.87 %. The other eleven
-       MODCODs at or below their FER 1e-2 points stay at 0 or 1 slip in
-       2,000 bursts with their resets. In the unit, ``sync_lowsnr`` and
-       ``sync_lowsnr_seed2`` to ``sync_lowsnr_seed5`` count 16 slips in 200
-       bursts of 256 to 1,024 bits with the timing loop running, and fail.
-       ``sync_model_hold_*`` compare the choice with the model bit for bit
-       and fail on the phase of the first held period in some bursts and on
-       the descriptor's frequency field.
+       32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
+       with a hold of four blocks and the timing held, against 190 without a
+       hold and 76 with the pilots alone. No score over four blocks does
+       better than 0.87 %, so the target of under 0.2 % is missed. The
+       bit-exact model (``--model``) slips in 30 of 2,000 such bursts with
+       the timing loop at 0x120A. The other eleven MODCODs at or below their
+       FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets.
+       In the unit, ``sync_lowsnr`` and ``sync_lowsnr_seed2`` to
+       ``sync_lowsnr_seed5`` count 5 slips in 200 bursts of 256 to 1,024
+       bits, 4 of them in bursts with one pilot block, and fail, also on main
+       passes that start late behind the choice of the burst before. The
+       ``sync_model_hold_*`` tests compare held bursts with the model bit for
+       bit and pass, except ``sync_model_hold_qpsk12``, which stops on a late
+       start.
    * - 15
      - FREQ_PILOTS at 8 with an 8-block burst: the hold needs 2,176 stored
        symbols, the 2,048-word symbol buffer fills first, the main pass
@@ -275,6 +278,5 @@ fade erasure were reviewed in the same way when they changed the architecture.
        blocks and drops a burst whose detection comes during the choice of
        the burst before; it passes. ``sync_hold_max``, ``sync_hold_events``,
        ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
-       model does and fail only on the descriptor's frequency field. The
-       buffer rule itself is reached only when the input outruns the release
-       and no test reaches it.
+       model does and pass. The buffer rule itself is reached only when the
+       input outruns the release, and no test reaches it.

@@ -246,7 +246,7 @@ fade erasure were reviewed in the same way when they changed the architecture.
        pair either side of the coarse winner is always scored, and the fine
        stage weighs the fourth-power sum taken along the candidate's own
        phase against the UW and pilot sum. The weight, the grid and the
-       FREQ_PILOTS resets were set on the fixed-point study of the
+       FREQ_PILOTS resets come from the fixed-point study described in the
        synchronizer specification (section Low Es/N0).
      - The study (``python3 -m model.erh_model.sync_study --choice``) gives
        32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
@@ -275,8 +275,10 @@ fade erasure were reviewed in the same way when they changed the architecture.
        and decodes the longest QPSK 1/3 bursts back to back with 8PSK and
        16APSK ones, with no overrun and every report right; it passes.
        ``top_hold_events`` ends captures inside holds of one, two and four
-       blocks and drops a burst whose detection comes during the choice of
-       the burst before; it passes. ``sync_hold_max``, ``sync_hold_events``,
+       blocks, and drops a burst that follows a one-block burst 16 samples
+       later while the other banks are held behind a stalled sink; it
+       passes. In ``sync_hold_events`` such a drop leaves before the held
+       symbols of the burst before it. ``sync_hold_max``, ``sync_hold_events``,
        ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
        model does and pass. The buffer rule itself is reached only when the
        input outruns the release, and no test reaches it.

@@ -183,7 +183,10 @@ and the phase stage is idle. ``sync_bank_req`` is pulsed and the answer is
 sampled one clock later. Without ``llr_bank_ok`` the slot is reported on
 ``sync_drop_*``, the entry is popped and nothing else is done with the burst.
 With a bank, its number goes into the descriptor and the pre-pass starts.
-Bursts are processed one at a time in the order of their detections.
+Bursts are processed one at a time in the order of their detections. A drop
+is reported at once, so it can come while the held symbols of the burst
+before it are still being released. The report order does not depend on it,
+because reports follow the plan ring.
 
 Pre-pass
 --------

@@ -1744,6 +1744,8 @@
         "fade_hold": test_fade_hold();
         "hold_events": test_hold_events();
         "builds": test_builds();
+        "random_traffic": test_random_traffic();
+        "traffic_case": test_traffic_case();
         default: fail({"unknown test ", name});
       endcase
     endtask

@@ -251,8 +251,10 @@ fade erasure were reviewed in the same way when they changed the architecture.
      - The study (``python3 -m model.erh_model.sync_study --choice``) gives
        32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
        with a hold of four blocks and the timing held, against 190 without a
-       hold and 76 with the pilots alone. No score over four blocks does
-       better than 0.87 %, so the target of under 0.2 % is missed. The
+       hold and 76 with the pilots alone. Choosing between the two alias
+       candidates by the exact likelihood of every held symbol (``--bound``)
+       gives 33, so no score over four blocks comes near the target of under
+       0.2 %, which is missed. The
        bit-exact model (``--model``) slips in 30 of 2,000 such bursts with
        the timing loop at 0x120A. The other eleven MODCODs at or below their
        FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets.

@@ -8,10 +8,13 @@ bank, estimates the fractional timing from the buffered UW, and then runs the
 main pass: an NCO removes the coarse frequency, a cubic Farrow interpolator
 picks the symbol and midpoint instants, and a Gardner detector with a
 proportional-integral loop tracks the timing. The UW gives the phase and a
-fine frequency, and the first pilot block corrects that frequency before the
-decision-directed phase loop is allowed to steer. The symbols are held until
-the next pilot block has been measured and leave with the phase interpolated
-between pilots.
+fine frequency. The symbols after the UW are then held, rotated by the UW
+line, over up to four pilot periods (the hold, set per MODCOD by FREQ_PILOTS).
+At the end of the hold the frequency is chosen from a grid of candidates by
+scoring the UW, the pilot blocks and, for QPSK, the fourth powers of the
+held payload together. The decision-directed phase loop starts from that
+choice. Later symbols are held until the next pilot block has been measured
+and leave with the phase interpolated between pilots.
 
 The unit is split into these modules:
 
@@ -26,8 +29,10 @@ module                      content
 ``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
-``erh_sync_release``        symbol buffer, pilot registers, final rotation,
-                            stream
+``erh_sync_freq``           hold terms, candidate scoring, choice
+``erh_sync_freq_terms``     fourth-power partial sums of the held payload
+``erh_sync_freq_anchor``    anchors, jobs and loop start on the chosen line
+``erh_sync_release``        symbol buffer, final rotation, stream
 ``erh_sync_cordic``         pipelined CORDIC used in both modes
 =========================== ==================================================
 
@@ -70,6 +75,8 @@ port                        width dir  use
 ``cfg_sync_timing``         16    in   timing loop gains, see Registers
 ``cfg_sync_phase``          16    in   phase loop gains, see Registers
 ``cfg_fade_level``          8     in   pilot fade threshold, U0.8
+``cfg_freq_pilots``         48    in   FREQ_PILOTS fields, MODCOD ``m`` in bits
+                                       ``4m+3:4m``
 ``ing_valid``               1     in   an input sample, from the ingest unit
 ``ing_last``                1     in   that sample ends the capture
 ``ing_time``                32    in   its sample time
@@ -87,7 +94,8 @@ port                        width dir  use
 
 The widths and meanings of the detector, stream and descriptor signals are
 those of the architecture's unit interfaces. ``cfg_fade_level`` is the
-FADE_LEVEL register, which the SNR unit also reads.
+FADE_LEVEL register, which the SNR unit also reads. ``cfg_freq_pilots`` is
+FREQ_PILOTS1 bits 15:0 above FREQ_PILOTS0.
 
 The three detector statistics ``det_burst_stat_*`` are accepted and not used,
 because the pre-pass measures the timing from the buffered UW itself.
@@ -105,16 +113,42 @@ arithmetic shift by ``s``, so a larger value gives a slower loop. Bits 7:5 and
 =============== ======= ========================================= ===========
 register        bits    meaning                                   recommended
 =============== ======= ========================================= ===========
-SYNC_TIMING     4:0     proportional shift of the timing loop     8
-SYNC_TIMING     12:8    integral shift of the timing loop         14
+SYNC_TIMING     4:0     proportional shift of the timing loop     10
+SYNC_TIMING     12:8    integral shift of the timing loop         18
 SYNC_PHASE      4:0     proportional shift of the phase loop      6
 SYNC_PHASE      12:8    integral shift of the phase loop          12
 FADE_LEVEL      7:0     pilot power threshold, U0.8 of UW power   64
 =============== ======= ========================================= ===========
 
-The recommended values (``0x0E08`` and ``0x0C06``) were chosen on the unit
-test bursts at 10 dB and -1 dB. A faster timing loop adds jitter at -1 dB,
-and a proportional shift of 3 or less makes it unstable.
+The recommended values, which are also the resets, are ``0x120A`` and
+``0x0C06``. The phase gains were chosen on the unit test bursts at 10 dB and
+-1 dB. The timing gains were slowed from ``0x0E08`` once the loop rounded to
+nearest, because at -1 dB the faster loop slips whole samples and with them
+the phase: in the bit-exact model with a QPSK hold of 4, ``0x0E08`` slips a
+whole turn in 196 of 2,000 QPSK 1/3 bursts and ``0x120A`` in 14 of 600
+(``python3 -m model.erh_model.sync_study --model --seed 41``). A
+proportional shift of 3 or less makes the loop unstable.
+
+FREQ_PILOTS0 holds the hold lengths of MODCODs 0 to 7 and FREQ_PILOTS1 those
+of MODCODs 8 to 11, four bits each, MODCOD ``m`` in bits ``4(m mod 8)+3`` to
+``4(m mod 8)``. The unused bits 31:16 of FREQ_PILOTS1 are reserved. A field
+is the number of pilot blocks held before the frequency is chosen. Values
+above 4 are taken as 4, the most the symbol buffer holds. A burst takes the
+field of its MODCOD when it starts.
+
+=========== ======= ==========================================================
+MODCOD      reset   reason
+=========== ======= ==========================================================
+0 to 4      4       QPSK near its operating point needs the choice over
+                    several blocks
+5 to 8      0       8PSK operates at 4.6 dB and above, where the UW
+                    frequency error rarely reaches a turn at the first pilot
+9 to 11     0       keeps the latency of the 16APSK 3/4 burst of the
+                    throughput target
+=========== ======= ==========================================================
+
+The resets are ``0x00044444`` for FREQ_PILOTS0 and ``0x00000000`` for
+FREQ_PILOTS1.
 
 Sample buffer and queue
 -----------------------
@@ -149,7 +183,10 @@ and the phase stage is idle. ``sync_bank_req`` is pulsed and the answer is
 sampled one clock later. Without ``llr_bank_ok`` the slot is reported on
 ``sync_drop_*``, the entry is popped and nothing else is done with the burst.
 With a bank, its number goes into the descriptor and the pre-pass starts.
-Bursts are processed one at a time in the order of their detections.
+Bursts are processed one at a time in the order of their detections. A drop
+is reported at once, so it can come while the held symbols of the burst
+before it are still being released. The report order does not depend on it,
+because reports follow the plan ring.
 
 Pre-pass
 --------
@@ -203,9 +240,12 @@ samples around the symbol instant.
 CORDIC
 ------
 
-Every angle and rotation is made by ``erh_sync_cordic`` with 14 iterations,
-two per register stage, on ``W``-bit inputs widened to ``W + 2`` bits. Its
-angle table is
+Every angle and rotation is made by ``erh_sync_cordic`` with 14 iterations
+on ``W``-bit inputs widened to ``W + 2`` bits. The NCO and the tracking
+CORDICs take two iterations per register stage. The shared UW and pilot
+CORDIC, the release CORDIC and those of the frequency choice take one, which
+makes them 15 clocks long instead of 8. The stage split never changes a
+result. Its angle table is
 
 .. code-block:: text
 
@@ -301,10 +341,14 @@ symbol ``y_(n-1)``, and the loop is updated in this order:
    e  = Re(y_(n-1/2)) Re(y_(n-1) - y_n) + Im(y_(n-1/2)) Im(y_(n-1) - y_n)    (30 bits)
    en = clamp24(e >> (L - 19))   when L > 19
    en = clamp24(e x 2^(19 - L))  otherwise, formed in 48 bits
-   w  = clamp((en x 2^10 >> Kp) + I, -2^18, 2^18)       with I before this update
-   I  = clamp(I + (en x 2^10 >> Ki), -2^18, 2^18)
+   w  = clamp(rnd(en x 2^10, Kp) + I, -2^18, 2^18)      with I before this update
+   I  = clamp(I + rnd(en x 2^10, Ki), -2^18, 2^18)
+   rnd(x, K) = (x >> K) + bit K - 1 of x   for K > 0,   x for K = 0
 
-where ``Kp`` and ``Ki`` are the SYNC_TIMING shifts. ``w`` and ``I`` are in
+where ``Kp`` and ``Ki`` are the SYNC_TIMING shifts, taken at the burst start,
+and ``rnd`` rounds to nearest with halves up in 36 bits. A plain shift would
+feed half an LSB of bias into the integrator at every symbol, which at -1 dB
+drifts the timing by about a sample over 1,600 symbols. ``w`` and ``I`` are in
 2^-20 sample and start from zero with every burst, so the first interpolants
 move by exactly one sample. The error of symbol ``n`` sets the ``w`` of the
 steps after symbol ``n + 3`` and after the midpoint that follows it, so the
@@ -319,8 +363,9 @@ clocks and consumes at most two, so it gains one sample of lag in every four
 clocks until it is waiting on the input. The symbol after the UW and the
 symbol after each pilot block are held until the phase stage has finished
 that block, so that the loop state is updated before the next symbol reaches
-it. The midpoint before a held symbol is issued. A hold lasts about 25
-clocks. The holds, the lag and the symbol-buffer limit decide when an
+it. The midpoint before a held symbol is issued. A hold lasts about 40
+clocks, and the one after the last block of a frequency hold also waits for
+the choice. The holds, the lag and the symbol-buffer limit decide when an
 interpolant is issued, never its value.
 
 Phase
@@ -372,8 +417,8 @@ gives the symbol for the buffer:
    z     = g(rotate(y, -phi[23:8]))          12 bits per rail
    theta = (angle(y) - phi[23:8]) mod 2^16
 
-A pilot's ``z`` goes to the pilot registers and every other ``z`` to the
-symbol buffer. The phase error ``e`` is formed from ``theta`` as a 16-bit
+Every ``z`` goes to the symbol buffer, and a pilot's ``z`` also to the pilot
+sum. The phase error ``e`` is formed from ``theta`` as a 16-bit
 value that wraps, which folds it onto the nearest point, and a scale:
 
 ============================ ===================================== ==========
@@ -409,9 +454,12 @@ An error waits in a queue of two until it is due. It always arrives in time,
 because it takes 12 clocks and three symbols take at least 12.
 
 In a burst with at least one pilot block (328 symbols or more) every error is
-discarded until the first pilot block has been processed, pilot errors
-included, so the loop phase follows the UW line exactly up to the first
-pilot. At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
+discarded until the hold has ended, pilot errors included, so the loop phase
+follows the UW line exactly over the hold. With FREQ_PILOTS at 0 the hold
+ends at the first pilot block, as described in Pilots. Otherwise it ends as
+described in Frequency choice.
+
+At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
 pilot, and a loop that steers on its own decisions over that distance slips a
 quarter turn in a fifth of the bursts. In a burst without pilots the loop runs
 from payload symbol 0, and for its first 64 errors ``Kp`` is reduced by two
@@ -422,8 +470,9 @@ Pilots
 ------
 
 The eight pilot symbols of a block count 256 to 263 of the tracked symbols in
-their pilot period. Their ``z`` are summed against the pilot sequence and the
-sum goes through the shared CORDIC:
+their pilot period. Their ``z`` are written to the symbol buffer like the
+payload, summed against the pilot sequence, and the sum goes through the
+shared CORDIC:
 
 .. code-block:: text
 
@@ -466,29 +515,213 @@ frame of the next one. The errors of the block's last two pilots are applied
 after this correction, as the next two symbols enter. The UW counts as a
 residual of zero.
 
+Inside a hold a pilot block is measured and tested for fade in the same way,
+but ``r`` and ``s`` are not formed and the loop is not corrected. The block
+only adds its ``Gp``, ``angle(Gp)`` and fade result to the hold, and the
+symbol after it is let go as soon as the fade test is done.
+
+Frequency choice
+----------------
+
+A hold is kept in every burst of 328 symbols or more whose MODCOD has a
+FREQ_PILOTS field ``F`` above zero (``F`` taken as 4 when larger). Over the
+hold the loop follows the UW line, so every stored ``z``, payload and pilot
+alike, is the symbol rotated by the UW line alone. The hold collects three
+kinds of terms, each with its distance ``d`` in symbols from the UW centre:
+
+======================== ===================================== =========================
+term                     value                                 distance ``d``
+======================== ===================================== =========================
+UW segment ``j``         ``S_j`` as formed in Phase, 18 bits   ``8j - 28``
+pilot block ``p``        ``Gp`` of the ``p``-th block of the   ``28 + 264 p``
+                         burst, 18 bits
+fourth power ``(p, q)``  ``Q`` below, 16 bits, QPSK only       ``36 + 264 (p - 1) + 8 q``
+======================== ===================================== =========================
+
+A faded pilot block adds no term. The fourth-power terms of block ``p`` are
+formed from the 256 payload symbols before it, ``q = 0..31`` taking the
+payload symbols ``8q`` to ``8q + 7`` of that period:
+
+.. code-block:: text
+
+   a  = Re(z) + Im(z),  b = Re(z) - Im(z)                  13 bits
+   u  = clamp16((a b) >> 7)                                Re(z^2)
+   v  = clamp16((2 Re(z) Im(z)) >> 7)                      Im(z^2)
+   x4 = (u + v)(u - v),  y4 = 2 u v                        Re, Im of z^4, 34 bits
+   Q  = clamp16((sum of x4) >> 16) + j clamp16((sum of y4) >> 16)
+
+with the sums over the eight symbols in 37 bits. Only the periods before the
+held blocks contribute, so payload after the last held block adds nothing.
+
+Hold end
+~~~~~~~~
+
+The hold ends when the first of these happens:
+
+#. The ``F``-th pilot block has been measured.
+#. The burst ends, complete or truncated, after at least one pilot block has
+   been measured. A complete burst whose last symbol is a pilot waits for its
+   end in the same way.
+#. A pilot block has been measured while the symbol buffer has more than
+   1,784 of its 2,048 entries in use, so that another pilot period might not
+   fit.
+
+A burst that ends before its first pilot block has been measured ends as a
+burst without a hold. The third rule is reached only when the input overruns
+the release rate, and it depends on the clock, see Clock-level dependence.
+It keeps the main pass from stopping on a full buffer while the phase stage
+waits for a pilot block that cannot arrive.
+
+Scoring
+~~~~~~~
+
+Every candidate is a frequency ``delta`` in 2^-24 turn per symbol, relative
+to ``D``. For a candidate each term is turned back by its angle with the
+rotating CORDIC (``W = 18``, gain kept, 20-bit outputs), the fourth-power
+terms sign-extended to 18 bits, and the results are summed:
+
+.. code-block:: text
+
+   angle, UW segment j   = (mid + (D + delta) d) mod 2^24
+   angle, pilot block    = (delta d) mod 2^24
+   angle, fourth power   = (4 delta d) mod 2^24
+   term' = rotate(term, (-angle[23:8]) mod 2^16)
+
+   C_P = sum of term' over the UW segments and pilot blocks       24 bits
+   C_4 = sum of term' over every fourth-power term of the hold    24 bits
+   m_P = |clamp18(C_P >> 6)|,   theta = angle(clamp18(C_P >> 6))
+   x   = Re(rotate(clamp18(C_4 >> 5), (-4 theta) mod 2^16))
+   m_4 = -x when x < 0, otherwise 0
+
+with ``m_P`` and ``theta`` from the 18-bit vectoring CORDIC (20-bit
+magnitude, gain kept) and ``x`` from a rotating one (20 bits, gain kept). A
+faded block's term is taken as zero. ``m_4`` is the fourth-power sum along
+the phase that the candidate's own UW and pilots give, and it is negated
+because every QPSK point has a fourth power of ``-1`` times its amplitude. The choice
+runs in three stages, each of which keeps the first candidate with the
+highest score in its order, a later one replacing it only with a strictly
+higher score:
+
+#. Coarse: ``delta = k 1986`` for ``k = 0, -1, 1, -2, 2, .., -34, 34``,
+   scored by ``m_P``. The winner is ``delta_1`` with ``theta_1``.
+#. Alias: ``delta_1 - 63552`` and then ``delta_1 + 63552``, scored by
+   ``m_P``. The winner minus ``delta_1`` is the alias step ``a``.
+#. Fine: ``delta_1 + j 993`` for ``j = -4..4`` and then
+   ``delta_1 + a + j 993`` for ``j = -4..4``, scored by
+
+   .. code-block:: text
+
+      score = m_P nQ + ((23 m_4) >> 8) nP                          45 bits
+
+The chosen frequency is the fine winner with its ``theta``. The alias and
+fine stages run only in a QPSK hold, and otherwise ``delta_1`` and
+``theta_1`` are chosen. The grid step 1986 is ``round(2^24 / (264 x 32))``,
+so ``k = +-32`` and the alias step 63552 are one turn per pilot period. The
+normalizers count every term of the hold once:
+
+.. code-block:: text
+
+   amag(x) = max(|Re x|, |Im x|) + (min(|Re x|, |Im x|) >> 1)
+   nP = sum of amag over the UW segments and the unfaded pilot blocks   24 bits
+   nQ = sum of amag over the fourth-power terms                        24 bits
+
+so the score weighs the two coherences ``m_P / nP`` and ``m_4 / nQ`` at 23 to
+256. The pilots alone line up almost as well with the alias as with the right
+frequency, while the alias turns the fourth power about four times across
+every pilot period. The fine stage steps at half the coarse grid, because
+the fourth power turns four times faster than the pilots.
+
+Phase after the choice
+~~~~~~~~~~~~~~~~~~~~~~
+
+The chosen line in the frame of the stored symbols is
+``L(d) = (theta x 2^8 + delta d) mod 2^24``. Its anchors are the UW centre,
+with ``A_0 = theta x 2^8``, and the pilot blocks ``p = 1..n`` of the hold,
+taken in order:
+
+.. code-block:: text
+
+   r_0   = 0
+   r_p   = sext24(((angle(Gp) - L(d_p)[23:8]) mod 2^16) x 2^8)   not faded
+   r_p   = r_(p-1)                                              faded
+   s_p   = ((r_p - r_(p-1)) x INV) >> 24                        25-bit difference
+   s_p   = 0                                                    faded
+   sig_p = delta + s_p
+   A_p   = L(d_p) + r_p
+
+with ``INV`` 57456 for ``p = 1`` and 63550 otherwise, the constants of
+Pilots. ``sext24`` takes the 16-bit value as signed. Each block then queues
+its pilot job and the payload job of the period before it:
+
+==================== =========================================== ============
+job                  start                                       slope
+==================== =========================================== ============
+pilot block ``p``    ``A_p - 3 sig_p - (sig_p >> 1)``            ``sig_p``
+payload, ``p = 1``   ``A_0 + 32 sig_p + (sig_p >> 1)``           ``sig_p``
+payload, ``p > 1``   ``A_(p-1) + 4 sig_p + (sig_p >> 1)``        ``sig_p``
+==================== =========================================== ============
+
+and after the last block ``n`` the loop is set before the next symbol
+reaches it:
+
+.. code-block:: text
+
+   nu  = nu + sig_n
+   phi = phi + A_n + 4 sig_n + (sig_n >> 1)
+
+From there the loop uses its errors, and every later pilot block is handled
+as in Pilots with the constant 63550. When the hold was ended by the end of
+the burst, the payload after block ``n`` is released with start
+``A_n + 4 sig_n + (sig_n >> 1)`` and slope ``sig_n``. The descriptor's
+frequency field keeps the UW estimate, because the descriptor leaves with the
+UW, before the choice is made.
+
+All sums in this section are modulo 2^24 unless a width is given, and every
+product is registered before it is added.
+
+Scoring time
+~~~~~~~~~~~~
+
+The UW and pilot terms are held in registers and the fourth-power terms in
+two 64-word memories, even ``q`` in one and odd ``q`` in the other. Two
+rotating CORDICs take one term each per clock, the first taking the UW and
+pilot terms before its fourth-power terms. A candidate takes ``8 + n``
+clocks in the coarse and alias stages and ``8 + 17 n`` in the fine stage,
+with ``n`` the blocks of the hold, and each stage ends with about 40 clocks
+of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 120 = 2,340
+clocks, and the jobs about 7 clocks per block more. The main pass waits for
+them on the symbol after the last held block.
+
+The hold assumes that the carrier frequency is constant across it, within
+the rate limit of Limits.
+
 Symbol buffer and release
 -------------------------
 
-The symbol buffer is an ``erh_ram_1rw`` of 264 words of 24 bits. It holds
-the UW and the payload of one pilot period, which is the most held at once,
-plus room for the symbols that arrive while a pilot is being measured. The
+The symbol buffer is an ``erh_ram_1rw`` of 2,048 words of 24 bits, one
+macro, used as a ring. A burst with the longest hold keeps its UW and four
+pilot periods, 1,120 symbols, until the frequency has been chosen, and the
+release of the previous burst may still be behind by a few hundred symbols
+when it starts. Every symbol of a burst is written in order, the UW as
+``clamp12(y)`` and every tracked symbol as its ``z``, pilots included. The
 main pass counts the entries in use, including symbols still in its
-pipeline, and stops issuing symbol instants at 264, so the buffer never
+pipeline, and stops issuing symbol instants at 2,048, so the buffer never
 overflows. The phase stage writes with priority, and the release engine reads
 in the clocks between.
 
-Each finished part of a burst is queued as a job of 73 bits (kind, address,
+Each finished part of a burst is queued as a job of 77 bits (kind, address,
 count, start phase, slope, first, last, burst tag, fade) in an ``erh_fifo``
-of eight. The fade bit of a job is set when a pilot of the burst measured
-before the job was queued has faded. The release engine takes the jobs in
-order. Symbol ``k`` of a job, counted from 0, leaves as
+of 16. Address and count have 11 bits. The fade bit of a job is set when a
+pilot of the burst measured before the job was queued has faded. The release
+engine takes the jobs in order. Symbol ``k`` of a job, counted from 0, leaves
+as
 
 .. code-block:: text
 
    out_k = g(rotate(z_k, -(start + k slope)[23:8]))       12 bits per rail
 
 with ``start + k slope`` in 24 bits, where ``z_k`` is the stored symbol. The
-jobs of a burst are:
+jobs of a burst without a hold, or with FREQ_PILOTS at 0, are:
 
 ================================= ======= =========================== =========
 job                               count   start                       slope
@@ -500,6 +733,10 @@ payload before a later pilot      256     ``4 s + (s >> 1)``          ``s``
 payload after the last pilot      rest    0                           0
 ================================= ======= =========================== =========
 
+The jobs of the held blocks are those of Frequency choice, queued together
+when the choice is made. They stand in the order of the blocks, each pilot
+job before the payload job of its period.
+
 The stream is therefore the UW, then for every pilot block its pilots
 followed by the payload before them, then the payload after the last pilot.
 ``sync_sym_first`` is set on the first UW symbol and ``sync_sym_last`` on the
@@ -507,7 +744,7 @@ last symbol of the last job. When the last symbol of the burst is a pilot,
 that block's two jobs wait for the end of the burst and its payload job
 carries the last flag. In a burst without pilots the payload is released at
 phase zero after the UW. The release engine reads one symbol at most every
-four clocks, and from the read to ``sync_sym_valid`` takes 11 clocks.
+four clocks, and from the read to ``sync_sym_valid`` takes 18 clocks.
 
 Descriptor
 ----------
@@ -594,21 +831,65 @@ are set by the samples, the capture ends, the detections, the bank answers and
 the registers alone. The clock at which samples arrive only moves them in
 time. This holds as long as none of the overflow cases of Known limitations
 occurs (a fifth queued detection, a fifth capture end inside the buffered
-span, a main pass more than 3,800 samples behind the input), which the bound
-checker reports.
+span, a main pass more than 3,800 samples behind the input, a hold ended by
+the symbol-buffer rule), which the bound checker reports.
 
 Timing and rates
 ----------------
 
 Every multiplier result is registered before it is added, and a CORDIC stage
-is two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
+is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-In the unit test every main pass started at most 195 clocks after its
-detection, so the lag of a back-to-back stream with 8-symbol guards does not
-carry from one burst to the next. A burst shorter than the detection latency
+Without holds every main pass of the unit test started at most 195 clocks
+after its detection, so the lag of a back-to-back stream with 8-symbol guards
+does not carry from one burst to the next. A burst whose hold ends with its
+own end makes its choice after its main pass, and the next main pass waits
+for it, up to the choice time of Frequency choice. In the unit tests with
+holds (``sync_model_hold_qpsk12``, input gaps of up to 8 clocks) a main pass
+started up to 917 clocks after its detection. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
+
+The choice of a hold stops the main pass for up to 2,370 clocks, 593
+samples, after the last held block. This and the figures below are computed
+from the clock counts of Frequency choice, not measured. The sample buffer keeps its 4,096 words,
+because the worst lag of back-to-back bursts with the longest hold stays
+well inside it:
+
+===================================================== ==========
+part of the lag                                       samples
+===================================================== ==========
+detection latency, before the main pass starts        300
+pre-pass, bank and the UW hold                        60
+pilot measurements inside the hold, 4 x 40 clocks     40
+choice and jobs of four QPSK blocks, 2,370 clocks     593
+carried over from the previous burst                  0
+total                                                 993
+===================================================== ==========
+
+Nothing is carried over, because the main pass catches up by one sample
+every four clocks and so recovers the 593 samples within 593 input samples,
+while the shortest burst with four held blocks lasts 2,256 samples and starts
+its own scoring only after its fourth block, 2,176 samples past its start.
+Bursts with fewer blocks score in proportion. A QPSK 1/3 burst of 256 bits
+(462 symbols, one block) needs about 1,850 clocks of main pass, 190 of
+pre-pass, 80 of UW and pilot holds and 1,220 of choice, 3,340 in all,
+against 3,760 clocks of input with an 8-symbol guard, so a stream of them
+keeps up. The bound of 3,800 samples is left
+unchanged.
+
+Limits
+------
+
+The hold fits one straight frequency line over up to 1,120 symbols. A
+carrier whose frequency changes by ``a`` cycles per symbol in every symbol
+bends that line by ``pi a (560)^2`` rad at the ends of the longest hold,
+which stays below 0.1 rad for ``a`` up to ``1e-7``. That is the rate the
+unit supports. A low-orbit relay at 500 km passing overhead with a carrier
+of up to 3 GHz changes its Doppler shift by at most about 1.2 kHz/s
+(``f v^2 / (c h)``), which is within the limit for every symbol rate above
+110 ksym/s. The highly elliptical relays change theirs far more slowly.
 
 Verification
 ------------
@@ -645,7 +926,8 @@ abort with the reference model bit for bit, on the stimuli above and on
 bursts cut inside and after the UW.
 
 The plusargs ``+sync_timing=`` and ``+sync_phase=`` override the loop
-registers, and ``+survey`` reports every failed check instead of stopping at
+registers, ``+freq_pilots=`` sets ``cfg_freq_pilots`` in hexadecimal (zero
+by default), and ``+survey`` reports every failed check instead of stopping at
 the first, for tuning. Stimulus comes from ``dv/unit/sync/sync_stim.py``
 with ``--scenario`` and ``--seed``.
 
@@ -736,26 +1018,74 @@ payload (exact QPSK log-likelihood over the three candidate turns, with a
 prior from the UW) and is not built. The last row shows that, with every turn
 right, an 8-symbol pilot at -1 dB still puts about 2% of bursts over 1.1 rad.
 
+The frequency choice was studied with the fixed-point front end of the
+model and the timing held at the pre-pass estimate, 1,024-bit bursts at or
+below each MODCOD's FER 1e-2 point
+(``python3 -m model.erh_model.sync_study --choice --coherent --weight 38
+--modcods M --seed S --bursts N``, the weight without the CORDIC gain). A
+slip is a held or later pilot block whose unwrapped phase is a whole turn
+off the truth.
+
+======= ======= ======= ====== ======= ======= ======= ======= =======
+MODCOD  Es/N0   bursts  seed   hold 0  1       2       3       4
+        (dB)
+======= ======= ======= ====== ======= ======= ======= ======= =======
+0       -1.0    3,000   11     190     186     82      49      32
+1       1.0     2,000   12     40      23      1       1       0
+2       3.0     2,000   15     4       0       0       0       0
+3       4.0     2,000   17     1       1       0       0       0
+4       4.6     2,000   20     3       0       0       0       0
+5       4.3     2,000   13     1       1       0       0       0
+6 to 11 6.6 up  2,000   18-24  0       0       0       0       0
+======= ======= ======= ====== ======= ======= ======= ======= =======
+
+Every QPSK MODCOD therefore holds four blocks by default. QPSK 1/3 at -1 dB
+stays at 1.07% with four blocks, and choosing between the two alias
+candidates by the exact QPSK likelihood of all held symbols gives 33 slips of
+the same 3,000 bursts, so four blocks cannot reach 0.2% whatever the score.
+At K = 2,048 (seed 14, 2,000 bursts) holds of 0, 2, 4 and 8 blocks slip 150,
+68, 35 and 9 times, and at K = 256, a burst of one block, the hold brings
+124 slips of 2,000 down to 107 only.
+
+A faded first pilot block with FREQ_PILOTS at 0 was traced in
+``top_fade_pilot_seed11`` (QPSK 1/2, K = 2,048, 8 dB, pilot block 1 and two
+symbols either side 30 dB down) from a waveform of the phase stage. The UW
+frequency there is 0.0060 rad per symbol off, about three standard
+deviations. Pilot 1 is faded (``Mp`` 233 against about 11,000 for the
+others), so ``r`` and ``s`` are zero and the loop keeps the UW frequency,
+1.75 rad off at pilot 1. The payload before pilot 1 leaves along the UW line
+with that error growing across it, and the decision-directed loop then pulls
+its frequency in by itself and slips a quarter turn. Pilot 2 measures a
+residual of 85 degrees and pilot 3 one of -133 degrees, which the linear
+interpolation cannot undo, and 41 of 2,024 bits fail the CRC. With a hold
+of 4 the faded block takes no part, the UW and pilots 2 to 4 choose the
+frequency, and the burst decodes.
+
 Known limitations
 -----------------
 
 The figures below were measured with the unit testbench.
 
-* ``sync_lowsnr`` fails. Four of its 40 bursts have a phase error above
-  1.1 rad over 32 symbols, four have a modulation error ratio below -3 dB,
-  and the mean is -1.5 dB. Five bursts carry a fade flag, because an
-  8-symbol pilot at -1 dB falls below a FADE_LEVEL of 64 in about 4% of
-  pilots. The pre-pass timing error reaches 0.31 sample (0.14 sample rms)
-  against the test's 0.2 sample.
-* The target of 0.2% whole-turn slips at -1 dB cannot be met with a
-  one-pilot-period symbol buffer. The UW predicts the first pilot's phase to
-  about 1.6 rad, and even the exact likelihood over the held payload leaves
-  6% wrong turns in the float study. A hand estimate from the same
-  statistics, not simulated, puts 0.2% within reach when the turn is chosen
-  from the UW, three pilots and their payload, which needs a symbol buffer of
-  three pilot periods (792 symbols). By that estimate a burst with fewer than
-  three pilots cannot reach 0.2% with any buffer.
-* A faded first pilot leaves the loop on the UW frequency.
+* ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
+  slips: 5 of their 200 bursts slip with the resets, where the target allows
+  none. Runs made by hand on the stimulus of seeds 1 to 6 (240 bursts) with
+  the QPSK hold of 4 and the rounded loop slip in 6 bursts with SYNC_TIMING
+  at ``0x120A``, four of them bursts of one block, and in 16 with
+  ``0x0E08``. An 8-symbol pilot at
+  -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
+  false fade flags, and the pre-pass timing error reaches 0.31 sample
+  (0.14 sample rms) against the test's 0.2 sample.
+* The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
+  hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
+  study above, and no score over four blocks does better than 1.1%. A hold of six or seven
+  blocks, which the 2,048-word buffer cannot take, or pilots at irregular
+  spacing would be needed. A burst with one pilot block gains nothing from
+  the hold, because the alias lines up with its only block.
+* The study's slip figures in Low Es/N0 were taken with the timing held. With
+  the timing loop at ``0x120A`` the bit-exact model slips in 2.3% of QPSK 1/3
+  bursts with a hold of 4, so in the unit the timing loop adds to them.
+* A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
+  frequency, as traced above.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
   and 0.28 rad at -1 dB, and the interpolation carries it into the
   neighbouring payload.

@@ -32,7 +32,7 @@ _spec.loader.exec_module(sync_compare)
 
 
 def read_probe(path):
-    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, events=[], llr=[])
+    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[])
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -47,7 +47,9 @@ def read_probe(path):
             elif kind == "mf":
                 probe["mf"].append(tuple(int(v) for v in values))
             elif kind == "cfg":
+                # one line before each detection, with the registers that burst takes
                 probe["config"] = tuple(int(v) for v in values)
+                probe["configs"].append(probe["config"])
             elif kind == "det":
                 slot, uw_time, phase, modcod, size, length = (int(v) for v in values)
                 probe["detections"].append(sync.Detection(release=0, slot=slot, t0=uw_time, arg_d=phase,
@@ -97,9 +99,9 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
     """The SNR unit's input per banked burst: model values, the unit's abort point and fade bits."""
     bursts = []
     cursor = 0
+    events = [e for e in events if e[0] != "drop"]
     for outcome in outcomes:
         if outcome.dropped:
-            cursor += 1
             continue
         seen, abort, cursor = erh_sync_dump.burst_events(events, cursor)
         aborted = abort is not None
@@ -151,8 +153,10 @@ def main():
     probe = read_probe(pathlib.Path(args.probe))
     if probe["width"] is None or probe["config"] is None:
         sys.exit("the probe file has no width or no configuration line")
-    sync_timing, sync_phase, fade_level, ring_ratio = probe["config"]
-    config = sync.Config.from_registers(sync_timing, sync_phase, fade_level)
+    if len(probe["config"]) != 5:
+        sys.exit("the probe's configuration line needs five fields")
+    sync_timing, sync_phase, fade_level, ring_ratio, _ = probe["config"]
+    config = [sync.Config.from_registers(*values[:3], values[4]) for values in probe["configs"]]
     xi, xq, last = capture(probe)
     mi = detect.matched_filter(xi)
     mq = detect.matched_filter(xq)
@@ -167,12 +171,13 @@ def main():
     for detection, (ok, _) in zip(detections, probe["banks"]):
         detection.bank_ok = bool(ok)
     outcomes = sync.run_stimulus(mi, mq, last, detections, config, [bank for _, bank in probe["banks"]])
-    report = sync_compare.Comparison()
+    events, drops = sync_compare.split_drops(probe["events"])
+    report = sync_compare.Comparison(drops)
     cursor = 0
     for index, outcome in enumerate(outcomes):
-        cursor = sync_compare.compare_burst(index, outcome, probe["events"], cursor, report)
-    if cursor != len(probe["events"]):
-        report.case(f"{len(probe['events']) - cursor} synchronizer events after the last burst")
+        cursor = sync_compare.compare_burst(index, outcome, events, cursor, report)
+    if cursor != len(events) or report.drops:
+        report.case(f"{len(events) - cursor} synchronizer events and {len(report.drops)} drops after the last burst")
     cases += report.cases
 
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio)

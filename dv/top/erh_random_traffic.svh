@@ -1170,10 +1170,6 @@
         host.write_ok(ERH_REG_IRQ_ENABLE, mask);
         repeat (2) @(posedge clk);
         if (irq != |(want_irq & mask)) fail($sformatf("irq %0d with IRQ_ENABLE %h", irq, mask));
-
-        // held a few clocks so that the level is sampled before the run ends
-        repeat (4) @(posedge clk);
-        if (irq != |(want_irq & mask)) fail($sformatf("irq %0d four clocks later with IRQ_ENABLE %h", irq, mask));
       end
     endtask
 

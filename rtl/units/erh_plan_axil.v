@@ -257,7 +257,8 @@ module erh_plan_axil #(
   reg [ERH_IRQ_WIDTH-1:0] irq_enable;
   reg [15:0] modcod_thresh[0:THRESH_WORDS-1];
   reg [4:0] margin_table[0:MARGIN_WORDS-1];
-  reg [31:0] counter[0:COUNTERS-1];
+  reg [15:0] counter_low[0:COUNTERS-1];
+  reg [15:0] counter_high[0:COUNTERS-1];
 
   // Word reads go through views with all 16 words of a 4-bit index, so that no read passes the end
   // of a table. The padding words are never selected.
@@ -274,7 +275,7 @@ module erh_plan_axil #(
         assign modcod_thresh_view[word] = 16'd0;
       end
       if (word < COUNTERS) begin : g_counter
-        assign counter_view[word] = counter[word];
+        assign counter_view[word] = {counter_high[word], counter_low[word]};
       end else begin : g_counter_pad
         assign counter_view[word] = 32'd0;
       end
@@ -496,7 +497,7 @@ module erh_plan_axil #(
 
   // counters, in register order from CNT_OVERRUN
   // Events are registered before they count, so that the outcome decode does not sit in
-  // front of the 32-bit increments. A count shows one clock after its event.
+  // front of the increments. A count shows one clock after its event.
   reg [COUNTERS-1:0] counter_event;
   reg [COUNTERS-1:0] counter_inc;
 
@@ -513,19 +514,37 @@ module erh_plan_axil #(
     counter_event[8] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
   end
 
+  // The count is kept in two 16-bit halves. The upper half steps when the lower half wraps,
+  // known from a flag registered a clock ahead, so that no carry runs across all 32 bits.
+  reg [COUNTERS-1:0] counter_low_full;
+  wire [COUNTERS-1:0] counter_clear;
+
+  generate
+    for (word = 0; word < COUNTERS; word = word + 1) begin : g_counter_clear
+      localparam [3:0] CLEAR_WORD = word;
+      assign counter_clear[word] = write_reg & write_counter & (write_counter_word == CLEAR_WORD);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_inc <= {COUNTERS{1'b0}};
+      counter_low_full <= {COUNTERS{1'b0}};
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        counter[i] <= 32'd0;
+        counter_low[i]  <= 16'd0;
+        counter_high[i] <= 16'd0;
       end
     end else begin
       counter_inc <= counter_event;
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        if (write_reg & write_counter & (write_counter_word == i[3:0])) begin
-          counter[i] <= {31'd0, counter_inc[i]};
+        if (counter_clear[i]) begin
+          counter_low[i] <= {15'd0, counter_inc[i]};
+          counter_high[i] <= 16'd0;
+          counter_low_full[i] <= 1'b0;
         end else begin
-          counter[i] <= counter[i] + {31'd0, counter_inc[i]};
+          counter_low[i] <= counter_low[i] + {15'd0, counter_inc[i]};
+          counter_high[i] <= counter_high[i] + {15'd0, counter_inc[i] & counter_low_full[i]};
+          counter_low_full[i] <= counter_inc[i] ? (counter_low[i] == 16'hfffe) : (counter_low[i] == 16'hffff);
         end
       end
     end

@@ -1,4 +1,6 @@
-module erh_llrbuf_checker (
+module erh_llrbuf_checker #(
+    parameter int ENGINES = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        llr_bank_ack,
@@ -17,6 +19,8 @@ module erh_llrbuf_checker (
     input logic        dep_wr_valid,
     input logic [ 1:0] dep_wr_bank,
     input logic [ 2:0] dep_wr_bank_hit,
+    input logic [$clog2(ENGINES)-1:0] dep_wr_lane,
+    input logic [3*ENGINES-1:0] dep_wr_lane_hit,
     input logic        dep_tail_valid,
     input logic [ 1:0] dep_tail_bank,
     input logic        dep_done_valid,
@@ -134,6 +138,11 @@ module erh_llrbuf_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       dep_wr_bank_hit == ({3{dep_wr_valid}} & (3'd1 << dep_wr_bank)))
   else $error("llrbuf: the decoded write bank differs from the write bank");
+
+  llrbuf_write_lane_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dep_wr_lane_hit == ({3 * ENGINES{dep_wr_valid}} & ((3 * ENGINES)'(1) << (dep_wr_bank * ENGINES + dep_wr_lane))))
+  else $error("llrbuf: the decoded write lane differs from the write bank and lane");
 
   llrbuf_tail_owner :
   assert property (@(posedge clk) disable iff (!rst_n) dep_tail_valid |-> state_of(
@@ -271,7 +280,9 @@ module erh_llrbuf_checker (
 
 endmodule
 
-bind erh_llrbuf erh_llrbuf_checker u_llrbuf_checker (
+bind erh_llrbuf erh_llrbuf_checker #(
+    .ENGINES(ENGINES)
+) u_llrbuf_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .llr_bank_ack     (llr_bank_ack),
@@ -290,6 +301,8 @@ bind erh_llrbuf erh_llrbuf_checker u_llrbuf_checker (
     .dep_wr_valid     (dep_wr_valid),
     .dep_wr_bank      (dep_wr_bank),
     .dep_wr_bank_hit  (dep_wr_bank_hit),
+    .dep_wr_lane      (dep_wr_lane),
+    .dep_wr_lane_hit  (dep_wr_lane_hit),
     .dep_tail_valid   (dep_tail_valid),
     .dep_tail_bank    (dep_tail_bank),
     .dep_done_valid   (dep_done_valid),

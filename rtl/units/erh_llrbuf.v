@@ -78,12 +78,13 @@ module erh_llrbuf #(
 
   // depuncturer
   /* verilator lint_off UNUSEDSIGNAL */
-  // observed by the bound checker only, the memories take the decoded bank
+  // observed by the bound checker only, the memories take the decoded bank and lane
   wire                            dep_wr_valid;
   wire [      ERH_BANK_WIDTH-1:0] dep_wr_bank;
+  wire [          LANE_WIDTH-1:0] dep_wr_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           ERH_BANKS-1:0] dep_wr_bank_hit;
-  wire [          LANE_WIDTH-1:0] dep_wr_lane;
+  wire [   ERH_BANKS*ENGINES-1:0] dep_wr_lane_hit;
   wire [          ADDR_WIDTH-1:0] dep_wr_addr;
   wire [                   W-1:0] dep_wr_sys;
   wire [                 2*W-1:0] dep_wr_par;
@@ -121,6 +122,7 @@ module erh_llrbuf #(
       .dep_wr_bank      (dep_wr_bank),
       .dep_wr_bank_hit  (dep_wr_bank_hit),
       .dep_wr_lane      (dep_wr_lane),
+      .dep_wr_lane_hit  (dep_wr_lane_hit),
       .dep_wr_addr      (dep_wr_addr),
       .dep_wr_sys       (dep_wr_sys),
       .dep_wr_par       (dep_wr_par),
@@ -343,17 +345,19 @@ module erh_llrbuf #(
     for (bank = 0; bank < ERH_BANKS; bank = bank + 1) begin : g_bank
       wire                  llr_bank_read;
       wire                  llr_bank_write;
-      wire [ADDR_WIDTH-1:0] llr_sys_addr;
-      wire [ADDR_WIDTH-1:0] llr_par_addr;
 
       assign llr_bank_read  = (iter_rd_bank == bank) & (llr_state[bank] == ERH_BANK_DECODING);
       assign llr_bank_write = dep_wr_bank_hit[bank];
-      assign llr_sys_addr   = llr_bank_write ? dep_wr_addr : iter_rd_sys_addr;
-      assign llr_par_addr   = llr_bank_write ? dep_wr_addr : iter_rd_par_addr;
 
+      // A memory that is not written while its bank is takes no enable, so its address may follow
+      // the write of another lane.
       for (lane = 0; lane < ENGINES; lane = lane + 1) begin : g_lane
         wire llr_lane_write;
-        assign llr_lane_write = llr_bank_write & (dep_wr_lane == lane);
+        wire [ADDR_WIDTH-1:0] llr_sys_addr;
+        wire [ADDR_WIDTH-1:0] llr_par_addr;
+        assign llr_lane_write = dep_wr_lane_hit[bank*ENGINES+lane];
+        assign llr_sys_addr   = llr_lane_write ? dep_wr_addr : iter_rd_sys_addr;
+        assign llr_par_addr   = llr_lane_write ? dep_wr_addr : iter_rd_par_addr;
 
         erh_ram_1rw #(
             .DEPTH(L_MAX),

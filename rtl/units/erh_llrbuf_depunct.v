@@ -18,6 +18,7 @@ module erh_llrbuf_depunct #(
     dep_wr_bank,
     dep_wr_bank_hit,
     dep_wr_lane,
+    dep_wr_lane_hit,
     dep_wr_addr,
     dep_wr_sys,
     dep_wr_par,
@@ -56,6 +57,7 @@ module erh_llrbuf_depunct #(
   output reg [ERH_BANK_WIDTH-1:0] dep_wr_bank;
   output reg [ERH_BANKS-1:0] dep_wr_bank_hit;
   output reg [LANE_WIDTH-1:0] dep_wr_lane;
+  output reg [ERH_BANKS*ENGINES-1:0] dep_wr_lane_hit;
   output reg [ADDR_WIDTH-1:0] dep_wr_addr;
   output reg [LLR_WIDTH-1:0] dep_wr_sys;
   output reg [ERH_PARITY_STREAMS * LLR_WIDTH-1:0] dep_wr_par;
@@ -259,15 +261,22 @@ module erh_llrbuf_depunct #(
   end
 
   // position and tail writes
-  // the bank of a write is also given decoded, because it steers the addresses of a whole bank
+  // The write bank is also given decoded, and so is each memory of it. Every memory then takes
+  // its address from a select of its own, which keeps the address nets short.
   wire [ERH_BANKS-1:0] dep_wr_bank_next;
+  wire [ERH_BANKS*ENGINES-1:0] dep_wr_lane_next;
 
   genvar bank;
+  genvar lane;
   generate
     for (bank = 0; bank < ERH_BANKS; bank = bank + 1) begin : g_bank_hit
       localparam [ERH_BANK_WIDTH-1:0] HIT_BANK = bank;
       assign dep_wr_bank_next[bank] = dep_take & (dep_region == REGION_POSITIONS) & dep_position_done
                                     & (dep_bank == HIT_BANK);
+      for (lane = 0; lane < ENGINES; lane = lane + 1) begin : g_lane_hit
+        localparam [LANE_WIDTH-1:0] HIT_LANE = lane;
+        assign dep_wr_lane_next[bank*ENGINES+lane] = dep_wr_bank_next[bank] & (dep_lane == HIT_LANE);
+      end
     end
   endgenerate
 
@@ -276,6 +285,7 @@ module erh_llrbuf_depunct #(
       dep_wr_valid <= 1'b0;
       dep_wr_bank <= 2'd0;
       dep_wr_bank_hit <= {ERH_BANKS{1'b0}};
+      dep_wr_lane_hit <= {ERH_BANKS * ENGINES{1'b0}};
       dep_wr_lane <= {LANE_WIDTH{1'b0}};
       dep_wr_addr <= {ADDR_WIDTH{1'b0}};
       dep_wr_sys <= {W{1'b0}};
@@ -287,6 +297,7 @@ module erh_llrbuf_depunct #(
     end else begin
       dep_wr_valid   <= dep_take & (dep_region == REGION_POSITIONS) & dep_position_done;
       dep_wr_bank_hit <= dep_wr_bank_next;
+      dep_wr_lane_hit <= dep_wr_lane_next;
       dep_tail_valid <= dep_take & (dep_region == REGION_TAIL);
       if (dep_take) begin
         dep_wr_bank <= dep_bank;

@@ -143,8 +143,11 @@ module erh_ingest (
   reg last_s2;
   reg signed [11:0] clean_i_s2;
   reg signed [11:0] clean_q_s2;
-  reg signed [DC_WIDTH:0] dc_step_i_s2;
-  reg signed [DC_WIDTH:0] dc_step_q_s2;
+  reg signed [DC_WIDTH:0] dc_error_i_s2;
+  reg signed [DC_WIDTH:0] dc_error_q_s2;
+  reg signed [DC_WIDTH:0] dc_step_i_s3;
+  reg signed [DC_WIDTH:0] dc_step_q_s3;
+  reg valid_s3;
 
   wire dc_bypass = cfg_dc_shift == 4'd0;
   wire signed [       16:0] clean_i_wide = {{5{sample_i_s1[11]}}, sample_i_s1} -
@@ -164,8 +167,10 @@ module erh_ingest (
       last_s2 <= 1'b0;
       clean_i_s2 <= 12'sd0;
       clean_q_s2 <= 12'sd0;
-      dc_step_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
-      dc_step_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_error_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_error_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_step_i_s3 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_step_q_s3 <= {(DC_WIDTH + 1) {1'b0}};
       dc_i <= {DC_WIDTH{1'b0}};
       dc_q <= {DC_WIDTH{1'b0}};
     end else begin
@@ -181,24 +186,29 @@ module erh_ingest (
         last_s2 <= last_s1;
         clean_i_s2 <= dc_bypass ? sample_i_s1 : saturate(clean_i_wide);
         clean_q_s2 <= dc_bypass ? sample_q_s1 : saturate(clean_q_wide);
-        // the step is shifted here, so the update holds only the add
-        dc_step_i_s2 <= dc_error_i >>> cfg_dc_shift;
-        dc_step_q_s2 <= dc_error_q >>> cfg_dc_shift;
+        dc_error_i_s2 <= dc_error_i;
+        dc_error_q_s2 <= dc_error_q;
+      end
+
+      // Difference, shift and add take a clock each. The estimate is updated three clocks after
+      // its sample, before the next sample reads it, because samples are four clocks apart.
+      if (valid_s2) begin
+        dc_step_i_s3 <= dc_error_i_s2 >>> cfg_dc_shift;
+        dc_step_q_s3 <= dc_error_q_s2 >>> cfg_dc_shift;
       end
 
       if (dc_bypass) begin
         dc_i <= {DC_WIDTH{1'b0}};
         dc_q <= {DC_WIDTH{1'b0}};
-      end else if (valid_s2) begin
-        dc_i <= dc_i + dc_step_i_s2[DC_WIDTH-1:0];
-        dc_q <= dc_q + dc_step_q_s2[DC_WIDTH-1:0];
+      end else if (valid_s3) begin
+        dc_i <= dc_i + dc_step_i_s3[DC_WIDTH-1:0];
+        dc_q <= dc_q + dc_step_q_s3[DC_WIDTH-1:0];
       end
     end
   end
 
   // gain
   reg         [11:0] gain;
-  reg                valid_s3;
   reg                last_s3;
   reg signed  [24:0] product_i_s3;
   reg signed  [24:0] product_q_s3;
@@ -287,7 +297,7 @@ module erh_ingest (
   assign ing_gain = gain;
 
   // the estimate stays within the input range, so the top step bit is a copy of the sign
-  wire unused_bits = ^{fifo_count, dc_step_i_s2[DC_WIDTH], dc_step_q_s2[DC_WIDTH], rounded_i[7:0],
+  wire unused_bits = ^{fifo_count, dc_step_i_s3[DC_WIDTH], dc_step_q_s3[DC_WIDTH], rounded_i[7:0],
       rounded_q[7:0]};
 
 endmodule

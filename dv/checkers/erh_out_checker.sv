@@ -23,7 +23,9 @@ module erh_out_checker #(
     input logic                       fifo_push,
     input logic                       fifo_full,
     input logic                       fifo_pop,
-    input logic                       fifo_empty
+    input logic                       fifo_empty,
+    input logic                       crc_busy,
+    input logic                       crc_taken
 );
 
   `include "erh_defs.vh"
@@ -150,6 +152,10 @@ module erh_out_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && fifo_empty))
   else $error("beat fifo underflow");
 
+  // the outcome is taken from the crc register only once every beat of the pass has reached it
+  assert property (@(posedge clk) disable iff (!rst_n) crc_taken |-> !crc_busy)
+  else $error("crc outcome taken with beats still in the crc pipeline");
+
   // hard-decision copy
   assert property (@(posedge clk) disable iff (!rst_n)
       iter_hd_valid && !copying |-> out_hd_ready && iter_hd_addr == '0)
@@ -189,5 +195,7 @@ bind erh_out erh_out_checker #(
     .fifo_push        (fifo_push),
     .fifo_full        (fifo_full),
     .fifo_pop         (fifo_pop),
-    .fifo_empty       (fifo_empty)
+    .fifo_empty       (fifo_empty),
+    .crc_busy         (crc_valid_s1 | crc_valid_s2 | crc_valid_s3),
+    .crc_taken        ((out_state == OUT_CHECK) & ~read_active & ~data_valid & (check_drain == 2'd0))
 );

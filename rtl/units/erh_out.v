@@ -86,6 +86,9 @@ module erh_out #(
     end
   endfunction
 
+  localparam CRC_PARTS = WORD_BITS / 8;
+  localparam [WORD_BITS-1:0] CRC_BYTE = 'hff;
+
   integer i;
   reg [WORD_BITS-1:0] fill_lane_word;
 
@@ -255,7 +258,9 @@ module erh_out #(
   reg                          crc_valid_s1;
   reg  [        WORD_BITS-1:0] crc_data_s1;
   reg                          crc_valid_s2;
-  reg  [                 23:0] crc_fold_s2;
+  reg  [     24*CRC_PARTS-1:0] crc_part_s2;
+  reg                          crc_valid_s3;
+  reg  [                 23:0] crc_fold_s3;
   reg  [                 23:0] crc;
   reg  [                  2:0] out_state;
   reg  [    ERH_REC_WIDTH-1:0] record;
@@ -401,7 +406,8 @@ module erh_out #(
           end
         end
         OUT_CHECK: begin
-          // the last beat takes three more clocks to reach the crc register
+          // The last beat reaches the crc register in the fourth clock after the pass, which is
+          // the clock the count below ends in.
           if (~read_active & ~data_valid) begin
             if (check_drain != 2'd0) begin
               check_drain <= check_drain - 2'd1;
@@ -440,14 +446,25 @@ module erh_out #(
   end
 
   // crc over the whole block
-  // The fold is linear, so the part of each word is formed a clock ahead and the loop
-  // only folds the register itself.
+  // The fold is linear, so each byte of a word is folded on its own, the parts are joined a
+  // clock later, and the loop only folds the register itself.
+  reg [23:0] crc_fold_join;
+
+  always @(*) begin
+    crc_fold_join = 24'd0;
+    for (i = 0; i < CRC_PARTS; i = i + 1) begin
+      crc_fold_join = crc_fold_join ^ crc_part_s2[i*24+:24];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_valid_s1 <= 1'b0;
       crc_data_s1 <= {WORD_BITS{1'b0}};
       crc_valid_s2 <= 1'b0;
-      crc_fold_s2 <= 24'd0;
+      crc_part_s2 <= {(24 * CRC_PARTS) {1'b0}};
+      crc_valid_s3 <= 1'b0;
+      crc_fold_s3 <= 24'd0;
       crc <= ERH_CRC_INIT;
     end else begin
       crc_valid_s1 <= beat_out & read_for_crc;
@@ -456,12 +473,18 @@ module erh_out #(
       end
       crc_valid_s2 <= crc_valid_s1;
       if (crc_valid_s1) begin
-        crc_fold_s2 <= crc_update(24'd0, crc_data_s1);
+        for (i = 0; i < CRC_PARTS; i = i + 1) begin
+          crc_part_s2[i*24+:24] <= crc_update(24'd0, crc_data_s1 & (CRC_BYTE << (8 * i)));
+        end
+      end
+      crc_valid_s3 <= crc_valid_s2;
+      if (crc_valid_s2) begin
+        crc_fold_s3 <= crc_fold_join;
       end
       if (start_pass & (out_state == OUT_WAIT_BLOCK)) begin
         crc <= ERH_CRC_INIT;
-      end else if (crc_valid_s2) begin
-        crc <= crc_update(crc, {WORD_BITS{1'b0}}) ^ crc_fold_s2;
+      end else if (crc_valid_s3) begin
+        crc <= crc_update(crc, {WORD_BITS{1'b0}}) ^ crc_fold_s3;
       end
     end
   end

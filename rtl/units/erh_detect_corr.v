@@ -334,13 +334,33 @@ module erh_detect_corr (
   reg signed [SW-1:0] det_corr_sq_b_in_i;
   reg signed [SW-1:0] det_corr_sq_b_in_q;
 
+  // The taps are chosen by a register of their own and not by the stage bits, whose enables
+  // reach every segment register and leave too little time for the squares.
+  localparam [1:0] TAP_ENERGY = 2'd0;
+  localparam [1:0] TAP_WINDOW = 2'd1;
+  localparam [1:0] TAP_CAND = 2'd2;
+
+  reg [1:0] det_corr_tap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_corr_tap <= TAP_CAND;
+    end else if (det_mf_valid) begin
+      det_corr_tap <= TAP_ENERGY;
+    end else if (det_corr_stage[1]) begin
+      det_corr_tap <= TAP_WINDOW;
+    end else begin
+      det_corr_tap <= TAP_CAND;
+    end
+  end
+
   always @* begin
-    if (det_corr_stage[1]) begin
+    if (det_corr_tap == TAP_ENERGY) begin
       det_corr_sq_a_in_i = det_corr_line[POS_NEWEST*ENTRY+SW+:SW];
       det_corr_sq_a_in_q = det_corr_line[POS_NEWEST*ENTRY+:SW];
       det_corr_sq_b_in_i = det_corr_line[POS_ENERGY_OLD*ENTRY+SW+:SW];
       det_corr_sq_b_in_q = det_corr_line[POS_ENERGY_OLD*ENTRY+:SW];
-    end else if (det_corr_stage[2]) begin
+    end else if (det_corr_tap == TAP_WINDOW) begin
       det_corr_sq_a_in_i = det_corr_line[POS_WINDOW_NEW*ENTRY+SW+:SW];
       det_corr_sq_a_in_q = det_corr_line[POS_WINDOW_NEW*ENTRY+:SW];
       det_corr_sq_b_in_i = det_corr_line[POS_WINDOW_OLD*ENTRY+SW+:SW];
@@ -399,9 +419,12 @@ module erh_detect_corr (
   end
 
   // energy bound for the correlation
+  // the square and the scaling are formed in byte parts, which meet in the add of stage 8
   reg [EQ_WIDTH-1:0] det_corr_eq_s5;
-  reg [2*EQ_WIDTH-1:0] det_corr_eq2_s6;
-  reg [2*EQ_WIDTH+7:0] det_corr_epow_s7;
+  reg [EQ_WIDTH+7:0] det_corr_eq2_low_s6;
+  reg [EQ_WIDTH+7:0] det_corr_eq2_high_s6;
+  reg [EQ_WIDTH+15:0] det_corr_epow_low_s7;
+  reg [EQ_WIDTH+15:0] det_corr_epow_high_s7;
   reg [2*EQ_WIDTH+7:0] det_corr_epow_s8;
   reg [WINDOW_WIDTH-1:0] det_corr_window_s8;
   reg [POWER_WIDTH-1:0] det_corr_power_s8;
@@ -412,10 +435,16 @@ module erh_detect_corr (
     if (det_corr_stage[5])
       det_corr_eq_s5 <= (|det_corr_energy_scaled[ENERGY_WIDTH-ENERGY_SHIFT-1:EQ_WIDTH]) ?
           {EQ_WIDTH{1'b1}} : det_corr_energy_scaled[EQ_WIDTH-1:0];
-    if (det_corr_stage[6]) det_corr_eq2_s6 <= det_corr_eq_s5 * det_corr_eq_s5;
-    if (det_corr_stage[7]) det_corr_epow_s7 <= cfg_det_energy * det_corr_eq2_s6;
+    if (det_corr_stage[6]) begin
+      det_corr_eq2_low_s6  <= det_corr_eq_s5 * det_corr_eq_s5[7:0];
+      det_corr_eq2_high_s6 <= det_corr_eq_s5 * det_corr_eq_s5[15:8];
+    end
+    if (det_corr_stage[7]) begin
+      det_corr_epow_low_s7  <= cfg_det_energy * det_corr_eq2_low_s6;
+      det_corr_epow_high_s7 <= cfg_det_energy * det_corr_eq2_high_s6;
+    end
     if (det_corr_stage[8]) begin
-      det_corr_epow_s8   <= det_corr_epow_s7;
+      det_corr_epow_s8 <= {8'd0, det_corr_epow_low_s7} + {det_corr_epow_high_s7, 8'd0};
       det_corr_window_s8 <= det_corr_window;
       det_corr_power_s8  <= det_corr_power_cand_s4;
     end

@@ -122,24 +122,38 @@ module erh_detect_floor (
 
   // threshold from the floor two steps back
   // the older floor is used so that the threshold does not depend on how far apart the samples come
+  // K times the square is formed from the bytes of K and joined a stage later, and the threshold
+  // is still in place two clocks before the candidate that it is compared with
+  localparam PART_WIDTH = HALF + 8;
+
   reg [SQ_WIDTH-1:0] det_floor_sq_s1;
-  reg [KP_WIDTH-1:0] det_floor_kp_hi_s2;
+  reg [PART_WIDTH-1:0] det_floor_hi_k0_s2;
+  reg [PART_WIDTH-1:0] det_floor_hi_k1_s2;
+  reg [PART_WIDTH-1:0] det_floor_lo_k0_s2;
+  reg [PART_WIDTH-1:0] det_floor_lo_k1_s2;
+  reg [KP_WIDTH-1:0] det_floor_kp_hi_s3;
   // the low product only feeds bits below the threshold lsb
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [KP_WIDTH-1:0] det_floor_kp_lo_s2;
+  reg [KP_WIDTH-1:0] det_floor_kp_lo_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [T_WIDTH-1:0] det_floor_threshold_s3;
+  reg [T_WIDTH-1:0] det_floor_threshold_s4;
   wire [FQ_WIDTH-1:0] det_floor_fq = det_floor_history[det_floor_tag_now][FLOOR_WIDTH-1:SQ_SHIFT];
-  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s2} +
-      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s2[KP_WIDTH-1:HALF]};
+  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s3} +
+      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s3[KP_WIDTH-1:HALF]};
 
   always @(posedge clk) begin
     if (det_corr_pre_valid) det_floor_sq_s1 <= det_floor_fq * det_floor_fq;
     if (det_floor_stage[1]) begin
-      det_floor_kp_hi_s2 <= cfg_det_k * det_floor_sq_s1[SQ_WIDTH-1:HALF];
-      det_floor_kp_lo_s2 <= cfg_det_k * det_floor_sq_s1[HALF-1:0];
+      det_floor_hi_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
+      det_floor_hi_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
+      det_floor_lo_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[HALF-1:0];
+      det_floor_lo_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[HALF-1:0];
     end
-    if (det_floor_stage[2]) det_floor_threshold_s3 <= det_floor_threshold;
+    if (det_floor_stage[2]) begin
+      det_floor_kp_hi_s3 <= {8'd0, det_floor_hi_k0_s2} + {det_floor_hi_k1_s2, 8'd0};
+      det_floor_kp_lo_s3 <= {8'd0, det_floor_lo_k0_s2} + {det_floor_lo_k1_s2, 8'd0};
+    end
+    if (det_floor_stage[3]) det_floor_threshold_s4 <= det_floor_threshold;
   end
 
   // signal test, against the same floor as the threshold
@@ -217,9 +231,16 @@ module erh_detect_floor (
     end
   end
 
-  // gate level follows the floor
+  // gate level follows the floor two clocks later, well before the next candidate
+  reg [GATE_WIDTH-5:0] det_floor_gate_low;
+  reg [GATE_WIDTH-5:0] det_floor_gate_high;
   reg [GATE_WIDTH-1:0] det_floor_gate_level;
-  always @(posedge clk) det_floor_gate_level <= cfg_floor_gate * det_floor;
+
+  always @(posedge clk) begin
+    det_floor_gate_low   <= cfg_floor_gate[3:0] * det_floor;
+    det_floor_gate_high  <= cfg_floor_gate[7:4] * det_floor;
+    det_floor_gate_level <= {4'd0, det_floor_gate_low} + {det_floor_gate_high, 4'd0};
+  end
 
   // crossing, freeze and gate
   reg [FREEZE_WIDTH-1:0] det_floor_freeze;
@@ -229,7 +250,7 @@ module erh_detect_floor (
   reg det_floor_escape_pending;
   reg [ACC_WIDTH-1:0] det_floor_reloaded;
 
-  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s3) & det_corr_cand_energy_ok;
+  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s4) & det_corr_cand_energy_ok;
   wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
   wire det_floor_update = ~det_floor_escape_pending & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
   wire signed [ACC_WIDTH:0] det_floor_diff = $signed(

@@ -52,7 +52,6 @@ module erh_detect_mf (
   reg [3:0] det_mf_fill;
   reg det_mf_primed_s1;
   reg [6:1] det_mf_stage;
-  reg [VIEW*CW-1:0] det_mf_view_coeff;
 
   reg signed [PROD_WIDTH-1:0] det_mf_prod_i_s2[0:LANES-1];
   reg signed [PROD_WIDTH-1:0] det_mf_prod_q_s2[0:LANES-1];
@@ -126,32 +125,58 @@ module erh_detect_mf (
     end
   end
 
-  // phase sequence, with the coefficients of each group moving down beside the folded taps
+  // phase sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_mf_stage <= 6'd0;
-      det_mf_view_coeff <= {VIEW * CW{1'b0}};
     end else begin
       det_mf_stage <= {det_mf_stage[5:1], ing_valid};
-      if (ing_valid) begin
-        det_mf_view_coeff <= ERH_RRC_COEFF[VIEW*CW-1:0];
-      end else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3]) begin
-        det_mf_view_coeff <= {{LANES * CW{1'b0}}, det_mf_view_coeff[VIEW*CW-1:LANES*CW]};
-      end
     end
   end
 
   // symmetric taps, four per clock
+  // Each lane multiplies by the constant coefficient of the group in hand. Every multiplier has
+  // its own group register, kept apart by the keep attribute, because one shared select drove
+  // too many gates.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam signed [CW-1:0] COEFF0 = ERH_RRC_COEFF[lane*CW+:CW];
+      localparam signed [CW-1:0] COEFF1 = ERH_RRC_COEFF[(LANES+lane)*CW+:CW];
+      localparam signed [CW-1:0] COEFF2 = ERH_RRC_COEFF[(2*LANES+lane)*CW+:CW];
+      localparam signed [CW-1:0] COEFF3 = ERH_RRC_COEFF[(3*LANES+lane)*CW+:CW];
+
       wire signed [PRE_WIDTH-1:0] pre_i = det_mf_view_i[lane*PRE_WIDTH+:PRE_WIDTH];
       wire signed [PRE_WIDTH-1:0] pre_q = det_mf_view_q[lane*PRE_WIDTH+:PRE_WIDTH];
-      wire signed [CW-1:0] coeff = det_mf_view_coeff[lane*CW+:CW];
+      (* keep *) reg [1:0] det_mf_group_i;
+      (* keep *) reg [1:0] det_mf_group_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          det_mf_group_i <= 2'd3;
+          det_mf_group_q <= 2'd3;
+        end else if (ing_valid) begin
+          det_mf_group_i <= 2'd0;
+          det_mf_group_q <= 2'd0;
+        end else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3]) begin
+          det_mf_group_i <= det_mf_group_i + 2'd1;
+          det_mf_group_q <= det_mf_group_q + 2'd1;
+        end
+      end
 
       always @(posedge clk) begin
-        det_mf_prod_i_s2[lane] <= pre_i * coeff;
-        det_mf_prod_q_s2[lane] <= pre_q * coeff;
+        case (det_mf_group_i)
+          2'd0: det_mf_prod_i_s2[lane] <= pre_i * COEFF0;
+          2'd1: det_mf_prod_i_s2[lane] <= pre_i * COEFF1;
+          2'd2: det_mf_prod_i_s2[lane] <= pre_i * COEFF2;
+          default: det_mf_prod_i_s2[lane] <= pre_i * COEFF3;
+        endcase
+        case (det_mf_group_q)
+          2'd0: det_mf_prod_q_s2[lane] <= pre_q * COEFF0;
+          2'd1: det_mf_prod_q_s2[lane] <= pre_q * COEFF1;
+          2'd2: det_mf_prod_q_s2[lane] <= pre_q * COEFF2;
+          default: det_mf_prod_q_s2[lane] <= pre_q * COEFF3;
+        endcase
       end
     end
   endgenerate

@@ -71,6 +71,9 @@ Test plan
    * - ``plan_*``
      - entry store, start order and reserved register bits
      - unit
+   * - ``plan_counters``
+     - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half
+     - unit
    * - ``top_*``
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long

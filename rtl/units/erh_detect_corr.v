@@ -72,7 +72,6 @@ module erh_detect_corr (
   localparam STAGES = 12;
 
   // line positions of the tapped samples
-  localparam POS_NEWEST = 0;
   localparam POS_ENERGY_OLD = SPAN + 1;
   localparam POS_HALF_OLD = ERH_UW_SYMBOLS;
   localparam POS_WINDOW_NEW = CAND_OFFSET - WINDOW_HALF + 1;
@@ -85,6 +84,8 @@ module erh_detect_corr (
   reg det_corr_cand_s1;
   reg det_corr_cand_s5;
   reg det_corr_cand_s9;
+  reg [16:0] det_corr_time_low;
+  reg [15:0] det_corr_time_high;
   reg [31:0] det_corr_time_s1;
   reg [31:0] det_corr_time_s5;
   reg [31:0] det_corr_time_s9;
@@ -95,12 +96,24 @@ module erh_detect_corr (
       det_corr_line <= {DEPTH * ENTRY{1'b0}};
       det_corr_fill <= 8'd0;
       det_corr_cand_s1 <= 1'b0;
-      det_corr_time_s1 <= 32'd0;
+      det_corr_time_low <= 17'd0;
+      det_corr_time_high <= 16'd0;
     end else if (det_mf_valid) begin
       det_corr_line <= {det_corr_line[(DEPTH-1)*ENTRY-1:0], det_mf_i, det_mf_q};
       det_corr_cand_s1 <= (det_corr_fill == CAND_OFFSET);
-      det_corr_time_s1 <= det_mf_time - CAND_OFFSET;
+      det_corr_time_low <= {1'b0, det_mf_time[15:0]} - CAND_OFFSET;
+      det_corr_time_high <= det_mf_time[31:16];
       if (det_corr_fill != CAND_OFFSET) det_corr_fill <= det_corr_fill + 8'd1;
+    end
+  end
+
+  // the candidate time is moved back in two halves, the upper one a clock later, and is first
+  // read at stage 4
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_corr_time_s1 <= 32'd0;
+    end else if (det_corr_stage[1]) begin
+      det_corr_time_s1 <= {det_corr_time_high - {15'd0, det_corr_time_low[16]}, det_corr_time_low[15:0]};
     end
   end
 
@@ -334,42 +347,26 @@ module erh_detect_corr (
   reg signed [SW-1:0] det_corr_sq_b_in_i;
   reg signed [SW-1:0] det_corr_sq_b_in_q;
 
-  // The taps are chosen by a register of their own and not by the stage bits, whose enables
-  // reach every segment register and leave too little time for the squares.
-  localparam [1:0] TAP_ENERGY = 2'd0;
-  localparam [1:0] TAP_WINDOW = 2'd1;
-  localparam [1:0] TAP_CAND = 2'd2;
+  // The taps of each square are taken a clock ahead, the first pair from the sample coming in
+  // and from the line before it shifts, so that no select sits in front of the squares.
+  localparam POS_ENERGY_OLD_BEFORE = POS_ENERGY_OLD - 1;
 
-  reg [1:0] det_corr_tap;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_corr_tap <= TAP_CAND;
-    end else if (det_mf_valid) begin
-      det_corr_tap <= TAP_ENERGY;
+  always @(posedge clk) begin
+    if (det_mf_valid) begin
+      det_corr_sq_a_in_i <= det_mf_i;
+      det_corr_sq_a_in_q <= det_mf_q;
+      det_corr_sq_b_in_i <= det_corr_line[POS_ENERGY_OLD_BEFORE*ENTRY+SW+:SW];
+      det_corr_sq_b_in_q <= det_corr_line[POS_ENERGY_OLD_BEFORE*ENTRY+:SW];
     end else if (det_corr_stage[1]) begin
-      det_corr_tap <= TAP_WINDOW;
-    end else begin
-      det_corr_tap <= TAP_CAND;
-    end
-  end
-
-  always @* begin
-    if (det_corr_tap == TAP_ENERGY) begin
-      det_corr_sq_a_in_i = det_corr_line[POS_NEWEST*ENTRY+SW+:SW];
-      det_corr_sq_a_in_q = det_corr_line[POS_NEWEST*ENTRY+:SW];
-      det_corr_sq_b_in_i = det_corr_line[POS_ENERGY_OLD*ENTRY+SW+:SW];
-      det_corr_sq_b_in_q = det_corr_line[POS_ENERGY_OLD*ENTRY+:SW];
-    end else if (det_corr_tap == TAP_WINDOW) begin
-      det_corr_sq_a_in_i = det_corr_line[POS_WINDOW_NEW*ENTRY+SW+:SW];
-      det_corr_sq_a_in_q = det_corr_line[POS_WINDOW_NEW*ENTRY+:SW];
-      det_corr_sq_b_in_i = det_corr_line[POS_WINDOW_OLD*ENTRY+SW+:SW];
-      det_corr_sq_b_in_q = det_corr_line[POS_WINDOW_OLD*ENTRY+:SW];
-    end else begin
-      det_corr_sq_a_in_i = det_corr_line[POS_CAND*ENTRY+SW+:SW];
-      det_corr_sq_a_in_q = det_corr_line[POS_CAND*ENTRY+:SW];
-      det_corr_sq_b_in_i = det_corr_line[POS_HALF_OLD*ENTRY+SW+:SW];
-      det_corr_sq_b_in_q = det_corr_line[POS_HALF_OLD*ENTRY+:SW];
+      det_corr_sq_a_in_i <= det_corr_line[POS_WINDOW_NEW*ENTRY+SW+:SW];
+      det_corr_sq_a_in_q <= det_corr_line[POS_WINDOW_NEW*ENTRY+:SW];
+      det_corr_sq_b_in_i <= det_corr_line[POS_WINDOW_OLD*ENTRY+SW+:SW];
+      det_corr_sq_b_in_q <= det_corr_line[POS_WINDOW_OLD*ENTRY+:SW];
+    end else if (det_corr_stage[2]) begin
+      det_corr_sq_a_in_i <= det_corr_line[POS_CAND*ENTRY+SW+:SW];
+      det_corr_sq_a_in_q <= det_corr_line[POS_CAND*ENTRY+:SW];
+      det_corr_sq_b_in_i <= det_corr_line[POS_HALF_OLD*ENTRY+SW+:SW];
+      det_corr_sq_b_in_q <= det_corr_line[POS_HALF_OLD*ENTRY+:SW];
     end
   end
 

@@ -49,6 +49,7 @@ module erh_detect_mf (
   reg [(TAPS-1)*SW-1:0] det_mf_line_q;
   reg [CENTRE:0] det_mf_line_last;
   reg [31:0] det_mf_newest_time;
+  reg [16:0] det_mf_time_low;
   reg [3:0] det_mf_fill;
   reg det_mf_primed_s1;
   reg [6:1] det_mf_stage;
@@ -208,6 +209,15 @@ module erh_detect_mf (
       det_mf_prod_q_s2[3]
   );
 
+  // the centre tap's time is formed in two halves, the lower one a clock ahead
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_mf_time_low <= 17'd0;
+    end else if (det_mf_stage[1]) begin
+      det_mf_time_low <= {1'b0, det_mf_newest_time[15:0]} - CENTRE;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_mf_acc_i <= {ACC_WIDTH{1'b0}};
@@ -220,7 +230,9 @@ module erh_detect_mf (
         det_mf_acc_i <= det_mf_sum_i;
         det_mf_acc_q <= det_mf_sum_q;
         det_mf_primed_s6 <= det_mf_primed_s1;
-        det_mf_time_s6 <= det_mf_newest_time - CENTRE;
+        det_mf_time_s6 <= {
+          det_mf_newest_time[31:16] - {15'd0, det_mf_time_low[16]}, det_mf_time_low[15:0]
+        };
         det_mf_last_s6 <= det_mf_line_last[CENTRE];
       end else if (det_mf_stage[3] | det_mf_stage[4] | det_mf_stage[5]) begin
         det_mf_acc_i <= det_mf_acc_i + det_mf_sum_i;

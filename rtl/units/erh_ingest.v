@@ -145,6 +145,7 @@ module erh_ingest (
   reg signed [11:0] clean_q_s2;
   reg signed [DC_WIDTH:0] dc_error_i_s2;
   reg signed [DC_WIDTH:0] dc_error_q_s2;
+  reg [ERH_DC_SHIFT_WIDTH-1:0] dc_shift_s2;
   reg signed [DC_WIDTH:0] dc_step_i_s3;
   reg signed [DC_WIDTH:0] dc_step_q_s3;
   reg valid_s3;
@@ -169,6 +170,7 @@ module erh_ingest (
       clean_q_s2 <= 12'sd0;
       dc_error_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
       dc_error_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
+      dc_shift_s2 <= {ERH_DC_SHIFT_WIDTH{1'b0}};
       dc_step_i_s3 <= {(DC_WIDTH + 1) {1'b0}};
       dc_step_q_s3 <= {(DC_WIDTH + 1) {1'b0}};
       dc_i <= {DC_WIDTH{1'b0}};
@@ -188,13 +190,14 @@ module erh_ingest (
         clean_q_s2 <= dc_bypass ? sample_q_s1 : saturate(clean_q_wide);
         dc_error_i_s2 <= dc_error_i;
         dc_error_q_s2 <= dc_error_q;
+        dc_shift_s2 <= cfg_dc_shift;
       end
 
       // Difference, shift and add take a clock each. The estimate is updated three clocks after
       // its sample, before the next sample reads it, because samples are four clocks apart.
       if (valid_s2) begin
-        dc_step_i_s3 <= dc_error_i_s2 >>> cfg_dc_shift;
-        dc_step_q_s3 <= dc_error_q_s2 >>> cfg_dc_shift;
+        dc_step_i_s3 <= dc_error_i_s2 >>> dc_shift_s2;
+        dc_step_q_s3 <= dc_error_q_s2 >>> dc_shift_s2;
       end
 
       if (dc_bypass) begin

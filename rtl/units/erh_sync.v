@@ -1,44 +1,42 @@
 module erh_sync (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] cfg_sync_timing,
-    input  wire [15:0] cfg_sync_phase,
-    input  wire [ 7:0] cfg_fade_level,
-    input  wire        ing_valid,
-    input  wire        ing_last,
-    input  wire [31:0] ing_time,
-    input  wire        det_mf_valid,
-    input  wire [11:0] det_mf_i,
-    input  wire [11:0] det_mf_q,
-    input  wire [31:0] det_mf_time,
-    // capture ends come from the ingest side, the filtered flag lags the last sample by the filter half-span
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        det_mf_last,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        det_burst_valid,
-    input  wire [ 5:0] det_burst_slot,
-    input  wire [31:0] det_burst_uw_time,
-    input  wire [31:0] det_burst_stat_early,
-    input  wire [31:0] det_burst_stat_peak,
-    input  wire [31:0] det_burst_stat_late,
-    input  wire [11:0] det_burst_phase,
-    input  wire [ 3:0] det_burst_modcod,
-    input  wire [ 4:0] det_burst_size,
-    input  wire [15:0] det_burst_len,
-    output reg         sync_bank_req,
-    input  wire        llr_bank_ack,
-    input  wire        llr_bank_ok,
-    input  wire [ 1:0] llr_bank_id,
-    output reg         sync_drop_valid,
-    output reg  [ 5:0] sync_drop_slot,
-    output wire        sync_sym_valid,
-    output wire [11:0] sync_sym_i,
-    output wire [11:0] sync_sym_q,
-    output wire [ 1:0] sync_sym_kind,
-    output wire        sync_sym_first,
-    output wire        sync_sym_last,
-    output wire        sync_sym_abort,
-    output wire [65:0] sync_desc
+    clk,
+    rst_n,
+    cfg_sync_timing,
+    cfg_sync_phase,
+    cfg_fade_level,
+    cfg_freq_pilots,
+    ing_valid,
+    ing_last,
+    ing_time,
+    det_mf_valid,
+    det_mf_i,
+    det_mf_q,
+    det_mf_time,
+    det_mf_last,
+    det_burst_valid,
+    det_burst_slot,
+    det_burst_uw_time,
+    det_burst_stat_early,
+    det_burst_stat_peak,
+    det_burst_stat_late,
+    det_burst_phase,
+    det_burst_modcod,
+    det_burst_size,
+    det_burst_len,
+    sync_bank_req,
+    llr_bank_ack,
+    llr_bank_ok,
+    llr_bank_id,
+    sync_drop_valid,
+    sync_drop_slot,
+    sync_sym_valid,
+    sync_sym_i,
+    sync_sym_q,
+    sync_sym_kind,
+    sync_sym_first,
+    sync_sym_last,
+    sync_sym_abort,
+    sync_desc
 );
 
   // shared constants, most of them unused here
@@ -46,7 +44,50 @@ module erh_sync (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  input wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
+  input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
+  input wire ing_valid;
+  input wire ing_last;
+  input wire [ERH_TIME_WIDTH-1:0] ing_time;
+  input wire det_mf_valid;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_i;
+  input wire [ERH_MF_WIDTH-1:0] det_mf_q;
+  input wire [ERH_TIME_WIDTH-1:0] det_mf_time;
+  // capture ends come from the ingest side, the filtered flag lags the last sample by the filter half-span
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire det_mf_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire det_burst_valid;
+  input wire [ERH_SLOT_WIDTH-1:0] det_burst_slot;
+  input wire [ERH_TIME_WIDTH-1:0] det_burst_uw_time;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_early;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_peak;
+  input wire [ERH_METRIC_WIDTH-1:0] det_burst_stat_late;
+  input wire [ERH_PHASE_WIDTH-1:0] det_burst_phase;
+  input wire [ERH_MODCOD_WIDTH-1:0] det_burst_modcod;
+  input wire [ERH_SIZE_WIDTH-1:0] det_burst_size;
+  input wire [ERH_BLEN_WIDTH-1:0] det_burst_len;
+  output reg sync_bank_req;
+  input wire llr_bank_ack;
+  input wire llr_bank_ok;
+  input wire [ERH_BANK_WIDTH-1:0] llr_bank_id;
+  output reg sync_drop_valid;
+  output reg [ERH_SLOT_WIDTH-1:0] sync_drop_slot;
+  output wire sync_sym_valid;
+  output wire [ERH_SYM_WIDTH-1:0] sync_sym_i;
+  output wire [ERH_SYM_WIDTH-1:0] sync_sym_q;
+  output wire [ERH_SYNC_KIND_WIDTH-1:0] sync_sym_kind;
+  output wire sync_sym_first;
+  output wire sync_sym_last;
+  output wire sync_sym_abort;
+  output wire [ERH_DESC_WIDTH-1:0] sync_desc;
 
   localparam SAMPLE_DEPTH = 4096;
   localparam QUEUE_DEPTH = 4;
@@ -62,23 +103,27 @@ module erh_sync (
   assign sync_stats_unused = {det_burst_stat_early, det_burst_stat_peak, det_burst_stat_late};
 
   // input register and sample buffer writes
-  reg                      sync_mf_valid_s1;
-  reg [              23:0] sync_mf_data_s1;
-  reg [ERH_TIME_WIDTH-1:0] sync_mf_time_s1;
-  reg [ERH_TIME_WIDTH-1:0] sync_write_end;
+  reg                                  sync_mf_valid_s1;
+  reg [                          23:0] sync_mf_data_s1;
+  reg [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_mf_time_s1;
+  reg [            ERH_TIME_WIDTH-1:0] sync_mf_next_s1;
+  reg [            ERH_TIME_WIDTH-1:0] sync_write_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_mf_valid_s1 <= 1'b0;
-      sync_mf_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_mf_time_s1  <= {ERH_SYNC_SAMPLE_ADDR_WIDTH{1'b0}};
+      sync_mf_next_s1  <= {ERH_TIME_WIDTH{1'b0}};
       sync_write_end   <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_mf_valid_s1 <= det_mf_valid;
+      // the end one past the sample is formed with the input register
       if (det_mf_valid) begin
-        sync_mf_time_s1 <= det_mf_time;
+        sync_mf_time_s1 <= det_mf_time[ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0];
+        sync_mf_next_s1 <= det_mf_time + 1'b1;
       end
       if (sync_mf_valid_s1) begin
-        sync_write_end <= sync_mf_time_s1 + 1'b1;
+        sync_write_end <= sync_mf_next_s1;
       end
     end
   end
@@ -93,6 +138,7 @@ module erh_sync (
   reg                      sync_ing_valid_s1;
   reg                      sync_ing_last_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_ing_time_s1;
+  reg [ERH_TIME_WIDTH-1:0] sync_ing_next_s1;
   reg [ERH_TIME_WIDTH-1:0] sync_ing_end;
 
   // the input end and the capture-end queue change on the same clock
@@ -101,15 +147,17 @@ module erh_sync (
       sync_ing_valid_s1 <= 1'b0;
       sync_ing_last_s1  <= 1'b0;
       sync_ing_time_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_ing_next_s1  <= {ERH_TIME_WIDTH{1'b0}};
       sync_ing_end      <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_ing_valid_s1 <= ing_valid;
       sync_ing_last_s1  <= ing_valid & ing_last;
       if (ing_valid) begin
         sync_ing_time_s1 <= ing_time;
+        sync_ing_next_s1 <= ing_time + 1'b1;
       end
       if (sync_ing_valid_s1) begin
-        sync_ing_end <= sync_ing_time_s1 + 1'b1;
+        sync_ing_end <= sync_ing_next_s1;
       end
     end
   end
@@ -128,7 +176,7 @@ module erh_sync (
   assign sync_pre_grant = !sync_mf_valid_s1;
   assign sync_tim_grant = !sync_mf_valid_s1 && !sync_pre_read;
   assign sync_ram_en = sync_mf_valid_s1 | sync_pre_read | sync_tim_read;
-  assign sync_ram_addr = sync_mf_valid_s1 ? sync_mf_time_s1[11:0] : sync_pre_read ? sync_pre_addr : sync_tim_addr;
+  assign sync_ram_addr = sync_mf_valid_s1 ? sync_mf_time_s1 : sync_pre_read ? sync_pre_addr : sync_tim_addr;
 
   erh_ram_1rw #(
       .DEPTH(SAMPLE_DEPTH),
@@ -229,8 +277,8 @@ module erh_sync (
   reg  [ 5:0] sync_log;
   wire        sync_loop_release;
   wire        sync_credit_valid;
-  wire [ 8:0] sync_credit_count;
-  wire        sync_pilot_valid;
+  wire [10:0] sync_credit_count;
+  wire [11:0] sync_buffer_used;
   wire        sync_tsym_valid;
   wire [13:0] sync_tsym_i;
   wire [13:0] sync_tsym_q;
@@ -270,7 +318,7 @@ module erh_sync (
       .tim_loop_release(sync_loop_release),
       .tim_credit_valid(sync_credit_valid),
       .tim_credit_count(sync_credit_count),
-      .tim_credit_pilot(sync_pilot_valid),
+      .tim_buffer_used (sync_buffer_used),
       .tim_sym_valid   (sync_tsym_valid),
       .tim_sym_i       (sync_tsym_i),
       .tim_sym_q       (sync_tsym_q),
@@ -287,12 +335,10 @@ module erh_sync (
   reg  [ 1:0] sync_phase_tag;
   wire        sync_ph_idle;
   wire        sync_wr_valid;
-  wire [ 8:0] sync_wr_addr;
+  wire [10:0] sync_wr_addr;
   wire [23:0] sync_wr_data;
-  wire [ 2:0] sync_pilot_index;
-  wire [23:0] sync_pilot_data;
   wire        sync_job_valid;
-  wire [71:0] sync_job_data;
+  wire [75:0] sync_job_data;
   wire        sync_job_fade;
   wire        sync_delta_valid;
   // the report keeps 16 fraction bits of the frequency
@@ -300,6 +346,14 @@ module erh_sync (
   wire [23:0] sync_delta;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        sync_fade_set;
+  wire [63:0] sync_hold_fields;
+  wire [ 3:0] sync_hold_field;
+  wire [ 2:0] sync_hold_blocks;
+
+  // more than four blocks do not fit the symbol buffer
+  assign sync_hold_fields = {16'd0, cfg_freq_pilots};
+  assign sync_hold_field  = sync_hold_fields[{sync_head_modcod, 2'b00}+:4];
+  assign sync_hold_blocks = (sync_hold_field > 4'd4) ? 3'd4 : sync_hold_field[2:0];
 
   erh_sync_phase u_phase (
       .clk            (clk),
@@ -308,6 +362,8 @@ module erh_sync (
       .cfg_fade_level (cfg_fade_level),
       .ph_start       (sync_main_start),
       .ph_symbols     ({1'b0, sync_head_len[15:1]}),
+      .ph_hold_blocks (sync_hold_blocks),
+      .ph_buffer_used (sync_buffer_used),
       .ph_const       (erh_modcod_const(sync_head_modcod)),
       .ph_tag         (sync_tag),
       .ph_sym_valid   (sync_tsym_valid),
@@ -321,9 +377,6 @@ module erh_sync (
       .ph_wr_valid    (sync_wr_valid),
       .ph_wr_addr     (sync_wr_addr),
       .ph_wr_data     (sync_wr_data),
-      .ph_pilot_valid (sync_pilot_valid),
-      .ph_pilot_index (sync_pilot_index),
-      .ph_pilot_data  (sync_pilot_data),
       .ph_job_valid   (sync_job_valid),
       .ph_job_data    (sync_job_data),
       .ph_job_fade    (sync_job_fade),
@@ -347,9 +400,6 @@ module erh_sync (
       .rel_wr_valid    (sync_wr_valid),
       .rel_wr_addr     (sync_wr_addr),
       .rel_wr_data     (sync_wr_data),
-      .rel_pilot_valid (sync_pilot_valid),
-      .rel_pilot_index (sync_pilot_index),
-      .rel_pilot_data  (sync_pilot_data),
       .rel_job_valid   (sync_job_valid),
       .rel_job_data    (sync_job_data),
       .rel_job_fade    (sync_job_fade),

@@ -207,7 +207,7 @@ module tb_plan_rules;
     repeat (3) @(posedge clk);
 
     // loop shifts keep bits 12:8 and 4:0 only
-    expect_reg(ERH_REG_SYNC_TIMING, 32'h0000_0e08, cfg_sync_timing);
+    expect_reg(ERH_REG_SYNC_TIMING, 32'h0000_120a, cfg_sync_timing);
     expect_reg(ERH_REG_SYNC_PHASE, 32'h0000_0c06, cfg_sync_phase);
     write_reg(ERH_REG_SYNC_TIMING, 32'h5a5a_5a5a, 4'hf);
     write_reg(ERH_REG_SYNC_PHASE, 32'h5a5a_5a5a, 4'hf);

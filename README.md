@@ -101,7 +101,7 @@ run.
 | Es/N0 standard deviation, -2 dB | at most 0.5 dB | 0.63 to 0.71 dB over two runs, missed | `make long` (`snr_demap_sweep`) |
 | whole-turn phase slips, QPSK 1/3, -1 dB | under 0.2 % of bursts | 4 of 40 bursts over 1.1 rad, missed | `make long` (`sync_lowsnr`) |
 | line and branch coverage, unit and top tiers | 90 % each | 98.9 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
-| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate, 3 ps spare, 442,281 cells, 146 + 2 + 18 memory macros | `make synth` |
+| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate, 13 ps spare, 484,779 cells, 144 + 3 + 18 memory macros | `make synth` |
 
 Place and route (`make pnr`) is not built.
 

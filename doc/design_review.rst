@@ -257,7 +257,9 @@ fade erasure were reviewed in the same way when they changed the architecture.
        0.2 %, which is missed. The
        bit-exact model (``--model``) slips in 30 of 2,000 such bursts with
        the timing loop at 0x120A. The other eleven MODCODs at or below their
-       FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets.
+       FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets,
+       and the bit-exact model slips in none of 2,000 bursts each of QPSK 1/2
+       at 1 dB, QPSK 2/3 at 3 dB and 8PSK 1/2 at 4.3 dB.
        In the unit, ``sync_lowsnr`` and ``sync_lowsnr_seed2`` to
        ``sync_lowsnr_seed5`` count 5 slips in 200 bursts of 256 to 1,024
        bits, 4 of them in bursts with one pilot block, and fail, also on main

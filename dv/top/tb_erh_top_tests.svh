@@ -1547,10 +1547,84 @@
       fade_case(1, 2048, 8.0, 0, 2);
       fade_case(6, 2048, 14.0, 2, 2);
 
+      // 48 erased payload symbols leave QPSK 1/3 well inside its margin at 10 dB, so it must decode
+      fade_case(0, 1024, 10.0, 3, 24);
       // a fade of 56 symbols may defeat the code, and the report must then say so
-      fade_case(0, 1024, 10.0, 3, 24, 1);
       fade_case(6, 2048, 14.0, 2, 24, 1);
       single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+      check_counters();
+    endtask
+
+    // erased payload symbols of one QPSK 1/3 burst against those inside a 56-symbol fade
+    task fade_erase_case(real esn0_db, int block, bit may_fail);
+      int margin;
+      int reach_before;
+      int reach_after;
+      erh_fade fade;
+      erh_burst burst;
+      int failed_before;
+      int number;
+      int low;
+      int high;
+      int index;
+      int inner;
+      int inner_erased;
+      int faded_erased;
+      int clear_erased;
+      int edge_erased;
+
+      margin = 24;
+      reach_before = 4;
+      reach_after = 3;
+      failed_before = failures + host.errors;
+      burst = make_burst(0, 1024, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
+      fade = new();
+      fade.first_symbol = erh_burst::pilot_symbol(block) - margin;
+      fade.symbols = ERH_PILOT_SYMBOLS + 2 * margin;
+      fade.depth_db = 30.0;
+      burst.faded = 1;
+      burst.power_db = fade.power_db(burst.length);
+      if (may_fail) burst.esn0_known = 0;
+      number = erh_erase_pkg::bursts + 1;
+      allow_failure = may_fail;
+      burst_alone(burst, int'(rng.below(80)), fade);
+      allow_failure = 0;
+
+      // faded payload indices, and those whose whole erasure window is faded
+      low = ERH_PILOT_PERIOD * (block + 1) - margin;
+      high = ERH_PILOT_PERIOD * (block + 1) + margin - 1;
+      inner = (high - reach_after) - (low + reach_before) + 1;
+      inner_erased = 0;
+      faded_erased = 0;
+      clear_erased = 0;
+      edge_erased = 0;
+      foreach (erh_erase_pkg::erased_index[n]) begin
+        if (erh_erase_pkg::erased_burst[n] != number) continue;
+        index = erh_erase_pkg::erased_index[n];
+        if (index >= low + reach_before && index <= high - reach_after) inner_erased++;
+        if (index >= low && index <= high) faded_erased++;
+        else if (index + reach_after < low || index - reach_before > high) clear_erased++;
+        else edge_erased++;
+      end
+      $display("case QPSK 1/3 K 1024 at %.1f dB, pilot block %0d and %0d symbols either side faded by 30 dB: %0d of %0d faded payload symbols erased, %0d of %0d inside the window, %0d near the edges, %0d clear of the fade",
+               esn0_db, block, margin, faded_erased, high - low + 1, inner_erased, inner, edge_erased,
+               clear_erased);
+      if (inner_erased != inner)
+        fail($sformatf("%0d payload symbols inside the fade not erased at %.1f dB", inner - inner_erased, esn0_db));
+      if (clear_erased != 0)
+        fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", clear_erased, esn0_db));
+      $display("case QPSK 1/3 K 1024 at %.1f dB, block %0d: %0d checks failed", esn0_db, block,
+               failures + host.errors - failed_before);
+    endtask
+
+    // at -1 dB the code may fail, as for an unfaded burst near its threshold
+    task test_fade_erase();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      for (int block = 1; block <= 3; block++) fade_erase_case(-1.0, block, 1);
+      for (int block = 1; block <= 3; block++) fade_erase_case(3.0, block, 0);
+      for (int block = 1; block <= 3; block++) fade_erase_case(8.0, block, 0);
       check_counters();
     endtask
 
@@ -1620,6 +1694,7 @@
         "no_stop": test_no_stop();
         "aperture_edges": test_aperture_edges();
         "fade_pilot": test_fade_pilot();
+        "fade_erase": test_fade_erase();
         "phase_noise": test_phase_noise();
         "builds": test_builds();
         default: fail({"unknown test ", name});

@@ -10,7 +10,14 @@ module tb_snr_demap;
   localparam real PI = 3.14159265358979;
   localparam int LLR_MAX = (1 << (LLR_WIDTH - 1)) - 1;
   localparam int RING_RATIO = 91;
-  localparam int WATCHDOG_CYCLES = 200_000_000;
+  localparam int WATCHDOG_CYCLES = 400_000_000;
+  localparam real BIAS_LIMIT_DB = 0.3;
+  localparam real SPREAD_LIMIT_DB = 0.5;
+  // reach of the erasure window in payload symbols, before and after the symbol
+  localparam int ERASE_BEFORE = 4;
+  localparam int ERASE_AFTER = 3;
+  localparam int QPSK_PAYLOAD = 1542;
+  localparam int APSK_PAYLOAD = 2051;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -104,7 +111,7 @@ module tb_snr_demap;
 
   task automatic fail(input string message);
     errors++;
-    if (errors <= 20) $display("check failed: %s", message);
+    if (errors <= 40) $display("check failed: %s", message);
   endtask
 
   initial begin
@@ -180,6 +187,15 @@ module tb_snr_demap;
     return (constellation == ERH_CONST_QPSK) ? 0 : (constellation == ERH_CONST_8PSK) ? 7 : 10;
   endfunction
 
+  // air position after the UW
+  function automatic int payload_air(input int index);
+    return index + (index / ERH_PILOT_PERIOD) * ERH_PILOT_SYMBOLS;
+  endfunction
+
+  function automatic int pilot_air(input int block, input int index);
+    return (block + 1) * ERH_PILOT_PERIOD + block * ERH_PILOT_SYMBOLS + index;
+  endfunction
+
   // gaussian noise by box-muller
   real spare_noise;
   bit  spare_ready = 0;
@@ -208,22 +224,70 @@ module tb_snr_demap;
     return rounded[11:0];
   endfunction
 
+  // one burst to send
+  typedef struct {
+    int constellation;
+    int payload_symbols;
+    real esn0_db;
+    real amplitude;
+    int faded_pilot;
+    bit sync_fade;
+    int abort_after;
+    int fade_first;
+    int fade_symbols;
+    real fade_db;
+  } burst_spec_t;
+
+  function automatic burst_spec_t plain_burst(input int constellation, input int payload_symbols, input real esn0_db,
+                                              input real amplitude);
+    burst_spec_t spec;
+    spec.constellation = constellation;
+    spec.payload_symbols = payload_symbols;
+    spec.esn0_db = esn0_db;
+    spec.amplitude = amplitude;
+    spec.faded_pilot = -1;
+    spec.sync_fade = 1'b0;
+    spec.abort_after = 0;
+    spec.fade_first = 0;
+    spec.fade_symbols = 0;
+    spec.fade_db = 0.0;
+    return spec;
+  endfunction
+
+  // what the demapper gave for one burst
+  typedef struct {
+    real esn0_db;
+    bit fade;
+    int payload;
+    int erased;
+    int faded;
+    int faded_erased;
+    int inner;
+    int inner_erased;
+    int clear;
+    int clear_erased;
+  } burst_result_t;
+
+  burst_result_t results[$];
+  burst_result_t current;
+
   // expected payload, in stream order
   int expect_bits[$];
   int expect_i[$];
   int expect_q[$];
+  int expect_constellation[$];
+  // 0 clear of the fade and its window, 1 near its edge, 2 faded, 3 faded with the whole window faded
+  int expect_zone[$];
   int pass_kind[$];
   int pass_i[$];
   int pass_q[$];
-  int current_constellation;
-  int current_esn0_x10;
   bit check_signs;
   logic [65:0] current_desc;
-  int burst_done;
+  logic [65:0] sent_desc[$];
   int aborts_seen;
   int llr_aborts_seen;
 
-  // one burst at one symbol per four clocks
+  // one symbol every four clocks
   task automatic send_symbol(input int kind, input real value_i, input real value_q, input bit first, input bit last);
     @(posedge clk);
     sync_sym_valid <= 1'b1;
@@ -242,39 +306,59 @@ module tb_snr_demap;
     repeat (2) @(posedge clk);
   endtask
 
-  task automatic send_burst(input int constellation, input int payload_symbols, input real esn0_db,
-                            input real amplitude, input int faded_pilot, input bit sync_fade, input int abort_after);
-    real sigma, gain;
-    int pilots, sent, index, bits, point, total;
+  function automatic int zone_of(input burst_spec_t spec, input int index);
+    int faded_low, faded_high;
+    bit faded;
+    if (spec.fade_symbols == 0) return 0;
+    faded = payload_air(index) >= spec.fade_first && payload_air(index) < spec.fade_first + spec.fade_symbols;
+    // first and last faded payload index
+    faded_low = -1;
+    faded_high = -1;
+    for (int n = 0; n < spec.payload_symbols; n++) begin
+      if (payload_air(n) >= spec.fade_first && payload_air(n) < spec.fade_first + spec.fade_symbols) begin
+        if (faded_low < 0) faded_low = n;
+        faded_high = n;
+      end
+    end
+    if (faded_low < 0) return 0;
+    if (faded) return (index - ERASE_BEFORE >= faded_low && index + ERASE_AFTER <= faded_high) ? 3 : 2;
+    return (index + ERASE_AFTER < faded_low || index - ERASE_BEFORE > faded_high) ? 0 : 1;
+  endfunction
+
+  task automatic send_burst(input burst_spec_t spec);
+    real sigma, gain, fade_gain;
+    int pilots, sent, index, bits, point, total, air;
     bit first;
     int order_kind [$];
     int order_index[$];
-    build_constellation(constellation);
-    current_constellation = constellation;
-    sigma = amplitude * $sqrt(0.5 * $pow(10.0, -esn0_db / 10.0));
-    pilots = payload_symbols / 256;
+    int zones[];
+    build_constellation(spec.constellation);
+    sigma = spec.amplitude * $sqrt(0.5 * $pow(10.0, -spec.esn0_db / 10.0));
+    fade_gain = $pow(10.0, -spec.fade_db / 20.0);
+    pilots = spec.payload_symbols / ERH_PILOT_PERIOD;
     current_desc = {$urandom(), $urandom(), $urandom()};
-    current_desc[ERH_DESC_MODCOD_LSB+:4] = modcod_of(constellation);
+    current_desc[ERH_DESC_MODCOD_LSB+:4] = modcod_of(spec.constellation);
     current_desc[ERH_DESC_ESN0_LSB+:16] = 16'd0;
-    current_desc[ERH_DESC_FADE_BIT] = sync_fade;
-    sync_desc <= current_desc;
+    current_desc[ERH_DESC_FADE_BIT] = spec.sync_fade;
+    zones = new[spec.payload_symbols];
+    foreach (zones[n]) zones[n] = zone_of(spec, n);
 
     // stream order: uw, then each pilot block and the segment before it, then the tail
-    for (int n = 0; n < 64; n++) begin
+    for (int n = 0; n < ERH_UW_SYMBOLS; n++) begin
       order_kind.push_back(ERH_SYM_UW);
       order_index.push_back(n);
     end
     for (int p = 0; p < pilots; p++) begin
-      for (int n = 0; n < 8; n++) begin
+      for (int n = 0; n < ERH_PILOT_SYMBOLS; n++) begin
         order_kind.push_back(ERH_SYM_PILOT);
-        order_index.push_back(p * 8 + n);
+        order_index.push_back(p * ERH_PILOT_SYMBOLS + n);
       end
-      for (int n = 0; n < 256; n++) begin
+      for (int n = 0; n < ERH_PILOT_PERIOD; n++) begin
         order_kind.push_back(ERH_SYM_PAYLOAD);
-        order_index.push_back(p * 256 + n);
+        order_index.push_back(p * ERH_PILOT_PERIOD + n);
       end
     end
-    for (int n = pilots * 256; n < payload_symbols; n++) begin
+    for (int n = pilots * ERH_PILOT_PERIOD; n < spec.payload_symbols; n++) begin
       order_kind.push_back(ERH_SYM_PAYLOAD);
       order_index.push_back(n);
     end
@@ -285,28 +369,32 @@ module tb_snr_demap;
       real value_i, value_q;
       first = (k == 0);
       index = order_index[k];
-      gain  = amplitude;
+      gain  = spec.amplitude;
+      air   = -1;
       if (order_kind[k] == ERH_SYM_PAYLOAD) begin
         point = $urandom_range(point_count - 1);
         bits = point_bits[point];
-        value_i = gain * point_i[point];
-        value_q = gain * point_q[point];
+        air = payload_air(index);
+        value_i = point_i[point];
+        value_q = point_q[point];
       end else begin
         int bit_i, bit_q;
         if (order_kind[k] == ERH_SYM_UW) begin
           bit_i = ERH_UW_BITS[2*index];
           bit_q = ERH_UW_BITS[2*index+1];
         end else begin
-          bit_i = ERH_PILOT_BITS[2*(index%8)];
-          bit_q = ERH_PILOT_BITS[2*(index%8)+1];
-          if (index / 8 == faded_pilot) gain = amplitude * 0.05;
+          bit_i = ERH_PILOT_BITS[2*(index%ERH_PILOT_SYMBOLS)];
+          bit_q = ERH_PILOT_BITS[2*(index%ERH_PILOT_SYMBOLS)+1];
+          air = pilot_air(index / ERH_PILOT_SYMBOLS, index % ERH_PILOT_SYMBOLS);
+          if (index / ERH_PILOT_SYMBOLS == spec.faded_pilot) gain = spec.amplitude * 0.05;
         end
-        value_i = gain * (bit_i ? -1.0 : 1.0) / $sqrt(2.0);
-        value_q = gain * (bit_q ? -1.0 : 1.0) / $sqrt(2.0);
+        value_i = (bit_i ? -1.0 : 1.0) / $sqrt(2.0);
+        value_q = (bit_q ? -1.0 : 1.0) / $sqrt(2.0);
       end
-      value_i += sigma * gaussian();
-      value_q += sigma * gaussian();
-      if (abort_after > 0 && sent == abort_after) begin
+      if (air >= spec.fade_first && air < spec.fade_first + spec.fade_symbols) gain = gain * fade_gain;
+      value_i = gain * value_i + sigma * gaussian();
+      value_q = gain * value_q + sigma * gaussian();
+      if (spec.abort_after > 0 && sent == spec.abort_after) begin
         @(posedge clk);
         sync_sym_abort <= 1'b1;
         @(posedge clk);
@@ -314,10 +402,14 @@ module tb_snr_demap;
         repeat (2) @(posedge clk);
         return;
       end
+      if (first) sync_desc <= current_desc;
+      if (first) sent_desc.push_back(current_desc);
       if (order_kind[k] == ERH_SYM_PAYLOAD) begin
         expect_bits.push_back(bits);
         expect_i.push_back($signed(quantize(value_i)));
         expect_q.push_back($signed(quantize(value_q)));
+        expect_constellation.push_back(spec.constellation);
+        expect_zone.push_back(zones[index]);
       end
       send_symbol(order_kind[k], value_i, value_q, first, k == total - 1);
       sent++;
@@ -361,28 +453,54 @@ module tb_snr_demap;
     end
   end
 
+  function automatic void clear_current();
+    current = '{default: 0};
+  endfunction
+
   // float max-log reference and llr checks
   real llr_worst = 0.0;
   int  llr_checked = 0;
   int  erased_seen = 0;
   int  sign_errors = 0;
-  real esn0_estimate;
-  real amp_estimate;
+
+  initial clear_current();
 
   always @(posedge clk) begin
     if (rst_n && demap_llr_valid) begin
-      int bits, count, rtl_value;
+      int bits, count, rtl_value, constellation, zone;
       real amp, scale, best0, best1, distance, float_llr, clipped;
-      count = bits_per_symbol(current_constellation);
       if (ref_i.size() == 0 || expect_bits.size() == 0) begin
         fail("llr with no payload symbol queued");
       end else begin
+        constellation = expect_constellation[0];
+        zone = expect_zone[0];
+        build_constellation(constellation);
+        count = bits_per_symbol(constellation);
         if (ref_i[0] != expect_i[0] || ref_q[0] != expect_q[0]) fail("demapper input out of order");
         if (demap_llr_count != count) fail("wrong llr count");
         amp   = ref_amp[0] / 2.0;
         scale = (128.0 + (ref_scale[0] & 127)) / 128.0 / $pow(2.0, ref_scale[0] >> 7);
         bits  = expect_bits[0];
-        if (ref_erase[0]) erased_seen++;
+
+        // erasures against the faded symbols
+        current.payload++;
+        if (ref_erase[0]) begin
+          erased_seen++;
+          current.erased++;
+        end
+        if (zone >= 2) begin
+          current.faded++;
+          if (ref_erase[0]) current.faded_erased++;
+        end
+        if (zone == 3) begin
+          current.inner++;
+          if (ref_erase[0]) current.inner_erased++;
+        end
+        if (zone == 0) begin
+          current.clear++;
+          if (ref_erase[0]) current.clear_erased++;
+        end
+
         for (int b = 0; b < count && ref_erase[0]; b++) begin
           if (demap_llr_data[b*LLR_WIDTH+:LLR_WIDTH] != '0) fail($sformatf("llr bit %0d of an erased symbol is not zero", b));
         end
@@ -411,11 +529,14 @@ module tb_snr_demap;
           if (demap_llr_data[b*LLR_WIDTH+:LLR_WIDTH] != '0) fail("unused llr field not zero");
         end
         if (demap_llr_last) begin
-          esn0_estimate = $signed(demap_desc[ERH_DESC_ESN0_LSB+:16]) / 256.0;
-          amp_estimate  = amp;
-          if (demap_desc[ERH_DESC_SLOT_LSB+:49] != current_desc[ERH_DESC_SLOT_LSB+:49])
+          current.esn0_db = $signed(demap_desc[ERH_DESC_ESN0_LSB+:16]) / 256.0;
+          current.fade = demap_desc[ERH_DESC_FADE_BIT];
+          if (sent_desc.size() == 0) fail("last llr of a burst that was not sent");
+          else if (demap_desc[ERH_DESC_SLOT_LSB+:49] != sent_desc[0][ERH_DESC_SLOT_LSB+:49])
             fail("descriptor not forwarded");
-          burst_done++;
+          if (sent_desc.size() != 0) void'(sent_desc.pop_front());
+          results.push_back(current);
+          clear_current();
         end
         void'(ref_i.pop_front());
         void'(ref_q.pop_front());
@@ -425,99 +546,231 @@ module tb_snr_demap;
         void'(expect_bits.pop_front());
         void'(expect_i.pop_front());
         void'(expect_q.pop_front());
+        void'(expect_constellation.pop_front());
+        void'(expect_zone.pop_front());
       end
     end
   end
 
-  task automatic run_burst(input int constellation, input int payload_symbols, input real esn0_db, input real amplitude,
-                           input int faded_pilot, input bit sync_fade);
-    int start_count = burst_done;
-    send_burst(constellation, payload_symbols, esn0_db, amplitude, faded_pilot, sync_fade, 0);
-    while (burst_done == start_count) @(posedge clk);
-    repeat (4) @(posedge clk);
+  task automatic wait_results(input int count);
+    while (results.size() < count) @(posedge clk);
   endtask
 
-  // one point of the sweep
-  task automatic sweep_point(input int constellation, input int payload_symbols, input real esn0_db, input int bursts,
-                             output real bias, output real spread);
-    real sum = 0.0, sum_sq = 0.0, mean, amplitude;
+  // one burst, then its llrs, then a gap of idle clocks
+  task automatic run_burst(input burst_spec_t spec, input int idle, output burst_result_t result);
+    results.delete();
+    send_burst(spec);
+    wait_results(1);
+    result = results.pop_front();
+    repeat (idle) @(posedge clk);
+  endtask
+
+  task automatic run_plain(input int constellation, input int payload_symbols, input real esn0_db,
+                           input real amplitude, input int faded_pilot, input bit sync_fade,
+                           output burst_result_t result);
+    burst_spec_t spec = plain_burst(constellation, payload_symbols, esn0_db, amplitude);
+    spec.faded_pilot = faded_pilot;
+    spec.sync_fade = sync_fade;
+    run_burst(spec, 4, result);
+  endtask
+
+  // Es/N0 error statistics of one point
+  typedef struct {
+    int bursts;
+    real sum;
+    real sum_sq;
+    int fades;
+    int erased;
+    int faded;
+    int faded_erased;
+    int inner;
+    int inner_erased;
+    int clear;
+    int clear_erased;
+  } point_stats_t;
+
+  function automatic void add_result(inout point_stats_t stats, input burst_result_t result, input real truth_db);
+    stats.bursts++;
+    stats.sum += result.esn0_db - truth_db;
+    stats.sum_sq += (result.esn0_db - truth_db) ** 2;
+    stats.fades += result.fade;
+    stats.erased += result.erased;
+    stats.faded += result.faded;
+    stats.faded_erased += result.faded_erased;
+    stats.inner += result.inner;
+    stats.inner_erased += result.inner_erased;
+    stats.clear += result.clear;
+    stats.clear_erased += result.clear_erased;
+  endfunction
+
+  function automatic real bias_of(input point_stats_t stats);
+    return stats.sum / stats.bursts;
+  endfunction
+
+  function automatic real spread_of(input point_stats_t stats);
+    real mean = stats.sum / stats.bursts;
+    if (stats.bursts < 2) return 0.0;
+    return $sqrt((stats.sum_sq - stats.bursts * mean * mean) / (stats.bursts - 1));
+  endfunction
+
+  // Bursts of one point, each alone with idle clocks after it or all in one back-to-back
+  // stream. The amplitude changes from burst to burst in both.
+  task automatic measure_point(input burst_spec_t base, input int bursts, input bit stream, output point_stats_t stats);
+    burst_spec_t spec;
+    burst_result_t result;
+    stats = '{default: 0};
+    results.delete();
     for (int n = 0; n < bursts; n++) begin
-      amplitude = 300.0 + $urandom_range(200);
-      run_burst(constellation, payload_symbols, esn0_db, amplitude, -1, 1'b0);
-      sum += esn0_estimate - esn0_db;
-      sum_sq += (esn0_estimate - esn0_db) ** 2;
-      if (esn0_db >= 6.0 && demap_desc[ERH_DESC_FADE_BIT]) fail("fade flag on an unfaded burst");
+      spec = base;
+      spec.amplitude = 300.0 + $urandom_range(200);
+      if (base.fade_symbols != 0) begin
+        spec.fade_first = pilot_air(n % 5, 0) - (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
+      end
+      if (stream) begin
+        send_burst(spec);
+      end else begin
+        run_burst(spec, 100 + $urandom_range(400), result);
+        add_result(stats, result, base.esn0_db);
+      end
     end
-    mean   = sum / bursts;
-    bias   = mean;
-    spread = $sqrt((sum_sq - bursts * mean * mean) / (bursts - 1));
-  endtask
-
-  int sweep_bursts;
-  int sweep_full;
-  int known_failures;
-
-  task automatic check_point(input string name, input int constellation, input int payload_symbols, input real esn0_db);
-    real bias, spread;
-    sweep_point(constellation, payload_symbols, esn0_db, sweep_bursts, bias, spread);
-    $display("snr %s %6.1f dB: bias %.3f dB, std %.3f dB over %0d bursts", name, esn0_db, bias, spread, sweep_bursts);
-    if (magnitude(bias) > 0.3 || spread > 0.5) begin
-      fail($sformatf("snr target missed for %s at %.1f dB", name, esn0_db));
+    if (stream) begin
+      wait_results(bursts);
+      repeat (8) @(posedge clk);
+      while (results.size() != 0) add_result(stats, results.pop_front(), base.esn0_db);
     end
   endtask
+
+  function automatic string point_text(input string name, input string mode, input real esn0_db,
+                                       input point_stats_t stats);
+    return $sformatf("snr %s %s %6.1f dB: bias %.3f dB, std %.3f dB over %0d bursts, %0d fade flags, %0d erased",
+                     name, mode, esn0_db, bias_of(stats), spread_of(stats), stats.bursts, stats.fades, stats.erased);
+  endfunction
+
+  // target and false fade flags on unfaded bursts
+  task automatic sweep_point(input string name, input int constellation, input int payload_symbols, input real esn0_db,
+                             input int bursts, input bit stream);
+    point_stats_t stats;
+    string mode = stream ? "stream" : "alone";
+    measure_point(plain_burst(constellation, payload_symbols, esn0_db, 400.0), bursts, stream, stats);
+    $display("%s", point_text(name, mode, esn0_db, stats));
+    if (magnitude(bias_of(stats)) > BIAS_LIMIT_DB || spread_of(stats) > SPREAD_LIMIT_DB)
+      fail($sformatf("snr target missed for %s %s at %.1f dB", name, mode, esn0_db));
+    if (esn0_db >= 0.0 && stats.fades != 0)
+      fail($sformatf("%0d fade flags on unfaded bursts, %s %s at %.1f dB", stats.fades, name, mode, esn0_db));
+  endtask
+
+  // signal faded by fade_db over the given air symbols, centred on a pilot block
+  task automatic fade_point(input real esn0_db, input int bursts, input int symbols, input real fade_db);
+    point_stats_t stats;
+    burst_spec_t spec = plain_burst(ERH_CONST_QPSK, QPSK_PAYLOAD, esn0_db, 400.0);
+    spec.fade_symbols = symbols;
+    spec.fade_db = fade_db;
+    measure_point(spec, bursts, 1'b0, stats);
+    $display("%s", point_text("qpsk-1542 faded", "alone", esn0_db, stats));
+    $display("fade %.0f dB over %0d symbols at %.1f dB: %0d of %0d faded payload symbols erased, %0d of %0d inside the window, %0d of %0d clear of it",
+             fade_db, symbols, esn0_db, stats.faded_erased, stats.faded, stats.inner_erased, stats.inner,
+             stats.clear_erased, stats.clear);
+    if (stats.fades != stats.bursts)
+      fail($sformatf("%0d of %0d faded bursts without the fade flag at %.1f dB", stats.bursts - stats.fades,
+                     stats.bursts, esn0_db));
+    if (stats.inner_erased != stats.inner)
+      fail($sformatf("%0d payload symbols inside the fade not erased at %.1f dB", stats.inner - stats.inner_erased,
+                     esn0_db));
+    if (stats.clear_erased != 0)
+      fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased, esn0_db));
+    if (magnitude(bias_of(stats)) > BIAS_LIMIT_DB || spread_of(stats) > SPREAD_LIMIT_DB)
+      fail($sformatf("snr target missed on faded bursts at %.1f dB", esn0_db));
+  endtask
+
+  // unfaded 16apsk high up: inner-ring runs must not read as a fade
+  task automatic clean_point(input real esn0_db, input int bursts);
+    point_stats_t stats;
+    measure_point(plain_burst(ERH_CONST_16APSK, APSK_PAYLOAD, esn0_db, 400.0), bursts, 1'b0, stats);
+    $display("%s, ring ratio %.3f", point_text("16apsk-2051", "alone", esn0_db, stats), RING_RATIO / 32.0);
+    if (stats.erased != 0) fail($sformatf("%0d payload symbols erased without a fade", stats.erased));
+    if (stats.fades != 0) fail($sformatf("%0d fade flags without a fade", stats.fades));
+  endtask
+
+  // llr accuracy, flags and abort on short bursts
+  task automatic basic_checks();
+    burst_result_t result;
+    burst_spec_t spec;
+
+    check_signs = 1'b1;
+    run_plain(ERH_CONST_QPSK, 600, 16.0, 420.0, -1, 1'b0, result);
+    run_plain(ERH_CONST_8PSK, 600, 18.0, 420.0, -1, 1'b0, result);
+    run_plain(ERH_CONST_16APSK, 600, 22.0, 420.0, -1, 1'b0, result);
+    if (sign_errors != 0) fail($sformatf("%0d llr signs differ from the transmitted bits", sign_errors));
+    check_signs = 1'b0;
+
+    run_plain(ERH_CONST_QPSK, 300, 0.0, 500.0, -1, 1'b0, result);
+    run_plain(ERH_CONST_8PSK, 300, 4.0, 500.0, -1, 1'b0, result);
+    run_plain(ERH_CONST_16APSK, 300, 8.0, 500.0, -1, 1'b0, result);
+
+    // fade flag from a faded pilot and from the synchronizer
+    run_plain(ERH_CONST_QPSK, 800, 10.0, 400.0, 1, 1'b0, result);
+    if (!result.fade) fail("faded pilot did not raise the fade flag");
+    run_plain(ERH_CONST_QPSK, 300, 10.0, 400.0, -1, 1'b1, result);
+    if (!result.fade) fail("synchronizer fade bit not forwarded");
+
+    // truncated burst, then a normal one
+    spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);
+    spec.abort_after = 200;
+    send_burst(spec);
+    repeat (200) @(posedge clk);
+    expect_bits.delete();
+    expect_i.delete();
+    expect_q.delete();
+    expect_constellation.delete();
+    expect_zone.delete();
+    ref_i.delete();
+    ref_q.delete();
+    ref_amp.delete();
+    ref_scale.delete();
+    ref_erase.delete();
+    sent_desc.delete();
+    clear_current();
+    if (aborts_seen != 1 || llr_aborts_seen != 1) fail("abort not forwarded exactly once");
+    run_plain(ERH_CONST_16APSK, 300, 14.0, 400.0, -1, 1'b0, result);
+  endtask
+
+  string plan;
+  int bursts;
 
   initial begin
-    if (!$value$plusargs("bursts=%d", sweep_bursts)) sweep_bursts = 24;
-    if (!$value$plusargs("full=%d", sweep_full)) sweep_full = 0;
-    burst_done = 0;
+    if (!$value$plusargs("plan=%s", plan)) plan = "unit";
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 24;
     aborts_seen = 0;
     llr_aborts_seen = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (200) @(posedge clk);
 
-    // llr accuracy and signs at high snr, every constellation
-    check_signs = 1'b1;
-    run_burst(ERH_CONST_QPSK, 600, 16.0, 420.0, -1, 1'b0);
-    run_burst(ERH_CONST_8PSK, 600, 18.0, 420.0, -1, 1'b0);
-    run_burst(ERH_CONST_16APSK, 600, 22.0, 420.0, -1, 1'b0);
-    if (sign_errors != 0) fail($sformatf("%0d llr signs differ from the transmitted bits", sign_errors));
-    check_signs = 1'b0;
-
-    // low snr bursts exercise saturation-free and small values
-    run_burst(ERH_CONST_QPSK, 300, 0.0, 500.0, -1, 1'b0);
-    run_burst(ERH_CONST_8PSK, 300, 4.0, 500.0, -1, 1'b0);
-    run_burst(ERH_CONST_16APSK, 300, 8.0, 500.0, -1, 1'b0);
-
-    // fade flag from a faded pilot and from the synchronizer
-    run_burst(ERH_CONST_QPSK, 800, 10.0, 400.0, 1, 1'b0);
-    if (!demap_desc[ERH_DESC_FADE_BIT]) fail("faded pilot did not raise the fade flag");
-    run_burst(ERH_CONST_QPSK, 300, 10.0, 400.0, -1, 1'b1);
-    if (!demap_desc[ERH_DESC_FADE_BIT]) fail("synchronizer fade bit not forwarded");
-
-    // truncated burst, then a normal one
-    send_burst(ERH_CONST_QPSK, 600, 10.0, 400.0, -1, 1'b0, 200);
-    repeat (200) @(posedge clk);
-    expect_bits.delete();
-    expect_i.delete();
-    expect_q.delete();
-    ref_i.delete();
-    ref_q.delete();
-    ref_amp.delete();
-    ref_scale.delete();
-    ref_erase.delete();
-    if (aborts_seen != 1 || llr_aborts_seen != 1) fail("abort not forwarded exactly once");
-    run_burst(ERH_CONST_16APSK, 300, 14.0, 400.0, -1, 1'b0);
-
-    // es/n0 estimate on the qpsk 1/3 k=1024 and 16apsk 3/4 k=6144 bursts
-    if (sweep_full != 0) begin
-      for (int db = -2; db <= 16; db += 2) check_point("qpsk-1542", ERH_CONST_QPSK, 1542, db);
-      for (int db = -2; db <= 16; db += 2) check_point("16apsk-2051", ERH_CONST_16APSK, 2051, db);
-    end else begin
-      check_point("qpsk-1542", ERH_CONST_QPSK, 1542, 4.0);
-      check_point("qpsk-1542", ERH_CONST_QPSK, 1542, 16.0);
-      check_point("16apsk-2051", ERH_CONST_16APSK, 2051, 6.0);
-    end
+    case (plan)
+      "unit": begin
+        basic_checks();
+        sweep_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, 4.0, bursts, 1'b0);
+        sweep_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, 16.0, bursts, 1'b1);
+        sweep_point("16apsk-2051", ERH_CONST_16APSK, APSK_PAYLOAD, 6.0, bursts, 1'b1);
+      end
+      "sweep": begin
+        for (int db = -2; db <= 16; db += 2) begin
+          sweep_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, db, bursts, 1'b0);
+          sweep_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, db, bursts, 1'b1);
+        end
+        for (int db = -2; db <= 16; db += 2) begin
+          sweep_point("16apsk-2051", ERH_CONST_16APSK, APSK_PAYLOAD, db, bursts, 1'b0);
+          sweep_point("16apsk-2051", ERH_CONST_16APSK, APSK_PAYLOAD, db, bursts, 1'b1);
+        end
+      end
+      "fade": begin
+        fade_point(-1.0, bursts, 56, 30.0);
+        fade_point(3.0, bursts, 56, 30.0);
+        fade_point(8.0, bursts, 56, 30.0);
+      end
+      "clean16": clean_point(16.0, bursts);
+      default: fail({"unknown plan ", plan});
+    endcase
 
     $display("llr checks %0d, worst difference from float max-log %.3f lsb, %0d payload symbols erased", llr_checked,
              llr_worst, erased_seen);

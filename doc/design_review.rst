@@ -219,3 +219,65 @@ Second review
        joint choice of frequency and turn over several pilots would need a
        three-period symbol buffer and is not built.
      - ``sync_lowsnr`` fails, as for finding 3.
+
+Third review
+------------
+
+The third review read the changes to synchronization and SNR estimation with
+the requirements and the plan. Its findings are numbered on from the first
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 16
+     - An Es/N0 that subtracts the detector's noise floor from the burst power
+       needs that floor to about 3 %, which it does not give. At -2 dB the
+       gated floor settles near 0.97 N0 (+0.33 dB), a reload after a floor
+       escape lands anywhere from 0.95 to 1.04 N0 (+0.55 to -0.46 dB), a
+       back-to-back stream leaves it without noise-only samples for a long
+       time, and the cubic interpolator passes about 5 % less noise power at
+       half-sample timing than at whole-sample timing.
+     - major
+     - The model chooses between a better estimator on the payload, which
+       needs no outside reference, and the floor-aided form. The floor-aided
+       form needs a correction of the gate bias, a gain correction per burst
+       from the timing fraction, an ungated reference with its age and a
+       weight that falls with that age.
+     - ``snr_demap_sweep`` measures bias and standard deviation at every
+       even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at
+       K = 1,024 and 16APSK 3/4 at K = 6,144, once on bursts with idle time
+       between them and once on back-to-back streams. It fails at -2 dB
+       (0.54 to 0.68 dB) and on false fade flags from 0 to 4 dB, and meets the
+       bias and spread figures from 0 to 16 dB in both forms. Listed as a
+       known issue. No estimator that uses the floor is built, so the stream
+       form has nothing to catch yet.
+   * - 17
+     - The fade erasure compares the window's power with a fraction of the
+       UW's symbol power and ignores the noise. With QPSK 1/3 at -1 dB and a
+       30 dB fade, a faded window holds about 1.26 A^2 of noise against a
+       level of 0.255 A^2, so nothing is erased. With a ring ratio of 2.85,
+       16APSK above 10.4 dB erases any eight inner-ring symbols in a row,
+       about one burst in 21.
+     - major
+     - The window's power less the data-aided noise estimate is compared
+       with the level, and each 16APSK symbol is judged against the power of
+       its decided ring.
+     - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB
+       with a 30 dB fade over a pilot block and 24 symbols either side, where
+       every faded payload symbol whose erasure window lies inside the fade
+       must be erased, none away from it, and every burst must raise the fade
+       flag. ``snr_demap_16apsk_clean``: 100 unfaded 16APSK 3/4 bursts at
+       16 dB with RING_RATIO 91, no erased symbol and no fade flag.
+       ``top_fade_erase``: the same fade at the top level on three bursts a
+       point, decoded at 3 and 8 dB. All three fail with the rule as built
+       (no symbol erased at -1 dB, 7 erased in the clean 16APSK run) and are
+       listed as known issues. The 56-symbol QPSK fade of ``top_fade_pilot``
+       at 10 dB must decode on seeds 1 to 13 (``top_fade_pilot`` and
+       ``top_fade_pilot_seed2`` to ``_seed13``), and fails on seed 7.

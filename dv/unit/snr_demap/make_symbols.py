@@ -101,6 +101,13 @@ def fade_plan(rng):
         # no fade at the bottom of the Es/N0 range
         dict(esn0_db=-2, modcod=0, k=1024, fades=()),
         dict(esn0_db=-2, modcod=10, k=2048, fades=()),
+        # 56 symbols across a pilot block where noise fills the faded windows
+        dict(esn0_db=-1, modcod=0, k=1024, fades=((period - 8 - 24, 56, DEEP_FADE),)),
+        dict(esn0_db=3, modcod=0, k=1024, fades=((2 * period - 8 - 24, 56, DEEP_FADE),)),
+        dict(esn0_db=8, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),)),
+        # unfaded inner-ring runs high up: mid-segment, at a segment's end and across a pilot block
+        dict(esn0_db=16, modcod=10, k=2048, fades=(),
+             inner_runs=((100, 12), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 6, 12))),
     ]
     for spec in plan:
         spec["amplitude"] = float(rng.uniform(300, 500))
@@ -121,6 +128,16 @@ def make_burst(rng, spec, ring_ratio):
     if spec.get("payload_symbols"):
         payload = payload[:spec["payload_symbols"]]
         coded = coded[:spec["payload_symbols"] * bits]
+    if spec.get("inner_runs"):
+        points = air.constellation(bits, ring_ratio / 32)
+        inner = np.flatnonzero(np.isclose(np.abs(points), np.abs(points).min()))
+        payload = payload.copy()
+        coded = coded.copy()
+        for first, length in spec["inner_runs"]:
+            for index in range(first, first + length):
+                label = int(rng.choice(inner))
+                payload[index] = points[label]
+                coded[index * bits:(index + 1) * bits] = [(label >> (bits - 1 - j)) & 1 for j in range(bits)]
     kinds, clean = stream_order(payload)
     if spec.get("edge") == "end":
         spec["fades"] = ((int(air_positions(kinds)[-1]) - 6, 7, DEEP_FADE),)

@@ -11,5 +11,5 @@ dv/checkers/erh_ingest_checker.sv
 dv/checkers/erh_out_checker.sv
 dv/checkers/erh_cover.sv
 dv/top/erh_llr_probe.sv
-dv/top/erh_erase_probe.sv
+dv/top/erh_snr_probe.sv
 dv/top/tb_erh_top.sv

@@ -1585,7 +1585,7 @@
       burst.faded = 1;
       burst.power_db = fade.power_db(burst.length);
       if (may_fail) burst.esn0_known = 0;
-      number = erh_erase_pkg::bursts + 1;
+      number = erh_snr_probe_pkg::bursts + 1;
       allow_failure = may_fail;
       burst_alone(burst, int'(rng.below(80)), fade);
       allow_failure = 0;
@@ -1598,9 +1598,9 @@
       faded_erased = 0;
       clear_erased = 0;
       edge_erased = 0;
-      foreach (erh_erase_pkg::erased_index[n]) begin
-        if (erh_erase_pkg::erased_burst[n] != number) continue;
-        index = erh_erase_pkg::erased_index[n];
+      foreach (erh_snr_probe_pkg::erased_index[n]) begin
+        if (erh_snr_probe_pkg::erased_burst[n] != number) continue;
+        index = erh_snr_probe_pkg::erased_index[n];
         if (index >= low + reach_before && index <= high - reach_after) inner_erased++;
         if (index >= low && index <= high) faded_erased++;
         else if (index + reach_after < low || index - reach_before > high) clear_erased++;
@@ -1626,6 +1626,167 @@
       for (int block = 1; block <= 3; block++) fade_erase_case(3.0, block, 0);
       for (int block = 1; block <= 3; block++) fade_erase_case(8.0, block, 0);
       check_counters();
+    endtask
+
+    // Es/N0 sweep through the whole chain
+
+    // commits and plays one capture; outcomes are left free, because only Es/N0 is measured
+    task play_measured(erh_capture capture, erh_entry entries[$], longint last_time);
+      int first;
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      first = expected.size();
+      commit_entries(entries, capture.bursts);
+      for (int n = first; n < expected.size(); n++) expected[n].any_outcome = 1;
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // noise alone, long enough for a noise reference averaged over 1,024-sample blocks to follow a new level
+    task settle_noise(int samples);
+      erh_capture capture;
+      capture = make_capture(samples, driver.accepted);
+      capture.finish();
+      driver.play(capture);
+      repeat (64) @(posedge clk);
+    endtask
+
+    // Bursts of one point, each in its own capture or back to back with 8-symbol guards.
+    task snr_point(int modcod, int kbits, real esn0_db, int count, bit stream, ref int missed);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      erh_entry single[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+      int start;
+      int found;
+      int measured;
+      int fades;
+      int erased;
+      real error;
+      real sum;
+      real sum_sq;
+      real bias;
+      real spread;
+
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      start = erh_snr_probe_pkg::done_slot.size();
+      for (int n = 0; n < count; n++)
+        bursts.push_back(make_burst(modcod, kbits, esn0_db, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+      if (stream) begin
+        // the plan ring holds 64 entries, so a long stream is played as several captures
+        for (int first = 0; first < count; first += 25) begin
+          int last;
+          last = (first + 25 < count) ? first + 25 : count;
+          single.delete();
+          base = driver.accepted;
+          uw_time = base + 300;
+          for (int n = first; n < last; n++) begin
+            single.push_back(entry_of(uw_time - guard / 2, 128, modcod, kbits, n));
+            uw_time += bursts[n].length + guard;
+          end
+          last_time = uw_time - guard + TRAILER;
+          capture = make_capture(int'(last_time - base + 1), base);
+          uw_time = base + 300;
+          for (int n = first; n < last; n++) begin
+            place(capture, bursts[n], uw_time);
+            uw_time += bursts[n].length + guard;
+          end
+          play_measured(capture, single, last_time);
+          foreach (single[n]) entries.push_back(single[n]);
+        end
+      end else begin
+        foreach (bursts[n]) begin
+          single.delete();
+          base = driver.accepted;
+          uw_time = base + 300 + int'(rng.below(80));
+          last_time = uw_time + bursts[n].length + TRAILER;
+          capture = make_capture(int'(last_time - base + 1), base);
+          place(capture, bursts[n], uw_time);
+          single.push_back(entry_of(base + 300, 128, modcod, kbits, n));
+          play_measured(capture, single, last_time);
+          entries.push_back(single[0]);
+        end
+      end
+
+      // each burst's descriptor out of erh_snr, found by slot in the order of the entries
+      measured = 0;
+      fades = 0;
+      erased = 0;
+      sum = 0.0;
+      sum_sq = 0.0;
+      found = start;
+      foreach (entries[n]) begin
+        int at;
+        at = -1;
+        for (int m = found; m < erh_snr_probe_pkg::done_slot.size(); m++) begin
+          if (erh_snr_probe_pkg::done_slot[m] == entries[n].slot) begin
+            at = m;
+            break;
+          end
+        end
+        if (at < 0) begin
+          missed++;
+          continue;
+        end
+        found = at + 1;
+        error = erh_snr_probe_pkg::done_esn0[at] / 256.0 - esn0_db;
+        sum += error;
+        sum_sq += error * error;
+        fades += erh_snr_probe_pkg::done_fade[at];
+        erased += erh_snr_probe_pkg::done_erased[at];
+        measured++;
+      end
+      if (measured < 2) begin
+        fail($sformatf("MODCOD %0d at %.1f dB: %0d of %0d bursts measured", modcod, esn0_db, measured, count));
+        return;
+      end
+      bias = sum / measured;
+      spread = $sqrt((sum_sq - measured * bias * bias) / (measured - 1));
+      $display("snr MODCOD %0d K %0d %s %6.1f dB, noise rms %.0f: bias %.3f dB, std %.3f dB over %0d of %0d bursts, %0d fade flags, %0d erased",
+               modcod, kbits, stream ? "stream" : "alone", esn0_db, noise_rms, bias, spread, measured, count, fades,
+               erased);
+      if (bias > 0.3 || bias < -0.3 || spread > 0.5)
+        fail($sformatf("snr target missed for MODCOD %0d %s at %.1f dB", modcod, stream ? "stream" : "alone",
+                       esn0_db));
+      if (esn0_db >= 0.0 && fades != 0)
+        fail($sformatf("%0d fade flags on unfaded bursts, MODCOD %0d at %.1f dB", fades, modcod, esn0_db));
+    endtask
+
+    task test_snr_sweep();
+      int modcod;
+      int kbits;
+      int count;
+      int missed;
+      real steps[3] = '{0.0, -3.0, -1.5};
+
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 1024;
+      if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 10;
+      enable_block();
+      settle_floor(LEAD_IN);
+      u_sink.ready_percent = 100;
+      missed = 0;
+      // The noise level steps between points, so that a noise reference that never follows it
+      // gives a wrong Es/N0. The level stays put within a point.
+      for (int db = -2; db <= 16; db += 2) begin
+        noise_rms = 181.0 * 10.0 ** (steps[((db + 2) / 2) % 3] / 20.0);
+        settle_noise(24 * 1024);
+        snr_point(modcod, kbits, db, count, 1'b0, missed);
+        snr_point(modcod, kbits, db, count, 1'b1, missed);
+      end
+      $display("%0d bursts without an Es/N0 from the SNR unit", missed);
+      noise_rms = 181.0;
     endtask
 
     // Wiener phase noise of a given linewidth at the 90 Msps sample rate
@@ -1695,6 +1856,7 @@
         "aperture_edges": test_aperture_edges();
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();
+        "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
         "builds": test_builds();
         default: fail({"unknown test ", name});

@@ -1,0 +1,63 @@
+// what leaves erh_snr, by burst: erased payload symbols and the final descriptor
+package erh_snr_probe_pkg;
+  int bursts = 0;
+  int erased_burst[$];
+  int erased_index[$];
+  int done_slot[$];
+  int done_esn0[$];
+  bit done_fade[$];
+  int done_erased[$];
+endpackage
+
+module erh_snr_probe (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        snr_sym_valid,
+    input logic [ 1:0] snr_sym_kind,
+    input logic        snr_sym_first,
+    input logic        snr_sym_last,
+    input logic        snr_sym_erase,
+    input logic [65:0] snr_desc
+);
+
+  `include "erh_defs.vh"
+
+  int payload = 0;
+  int erased = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && snr_sym_valid) begin
+      if (snr_sym_first) begin
+        erh_snr_probe_pkg::bursts++;
+        payload = 0;
+        erased = 0;
+      end
+      if (snr_sym_kind == ERH_SYM_PAYLOAD) begin
+        if (snr_sym_erase) begin
+          erh_snr_probe_pkg::erased_burst.push_back(erh_snr_probe_pkg::bursts);
+          erh_snr_probe_pkg::erased_index.push_back(payload);
+          erased++;
+        end
+        payload++;
+      end
+      if (snr_sym_last) begin
+        erh_snr_probe_pkg::done_slot.push_back(int'(snr_desc[ERH_DESC_SLOT_LSB+:6]));
+        erh_snr_probe_pkg::done_esn0.push_back(int'($signed(snr_desc[ERH_DESC_ESN0_LSB+:16])));
+        erh_snr_probe_pkg::done_fade.push_back(snr_desc[ERH_DESC_FADE_BIT]);
+        erh_snr_probe_pkg::done_erased.push_back(erased);
+      end
+    end
+  end
+
+endmodule
+
+bind erh_snr erh_snr_probe u_snr_probe (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .snr_sym_valid(snr_sym_valid),
+    .snr_sym_kind (snr_sym_kind),
+    .snr_sym_first(snr_sym_first),
+    .snr_sym_last (snr_sym_last),
+    .snr_sym_erase(snr_sym_erase),
+    .snr_desc     (snr_desc)
+);

@@ -45,6 +45,7 @@ RRC_TAPS = 25
 RRC_ROLLOFF = 0.2
 RRC_SAMPLES_PER_SYMBOL = 2
 RRC_COEFF_WIDTH = 10
+SNR_GAIN_ENTRIES = 64
 
 CRC_POLY = 0x864CFB
 CRC_INIT = 0xFFFFFF
@@ -377,6 +378,40 @@ def write_rrc(path):
         handle.writelines(lines)
 
 
+def interpolator_noise_gain(mu, taps):
+    """Noise power of the cubic interpolant at mu over the filter output's."""
+    total = sum(v * v for v in taps)
+    rho = [sum(taps[n] * taps[n + k] for n in range(len(taps) - k)) / total for k in range(4)]
+    weights = [-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
+               -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6]
+    return sum(weights[i] * weights[j] * rho[abs(i - j)] for i in range(4) for j in range(4))
+
+
+def snr_gain_table():
+    taps = rrc_quantized()
+    return [int(math.floor(32768 * interpolator_noise_gain((j + 0.5) / SNR_GAIN_ENTRIES, taps) + 0.5))
+            for j in range(SNR_GAIN_ENTRIES)]
+
+
+def write_snr_gain(path):
+    table = snr_gain_table()
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("// noise power gain of the cubic interpolator at mu = (j + 1/2) / 64 on the\n")
+    lines.append("// matched-filter output, unsigned with 15 fraction bits\n")
+    lines.append("function [15:0] erh_snr_gain;\n")
+    lines.append("  input [5:0] index;\n")
+    lines.append("  begin\n")
+    lines.append("    case (index)\n")
+    for j, value in enumerate(table):
+        label = "default" if j == SNR_GAIN_ENTRIES - 1 else f"6'd{j}"
+        lines.append(f"      {label}: erh_snr_gain = 16'd{value};\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
 def write_stopcrc(path, table):
     digits = CRC_WIDTH * CRC_WIDTH // 4
     fold_state, fold_word = crc_fold_rows()
@@ -448,6 +483,7 @@ def generate(out_dir):
     write_burstlen(os.path.join(out_dir, "erh_burstlen.vh"), table)
     write_rrc(os.path.join(out_dir, "erh_rrc.vh"))
     write_stopcrc(os.path.join(out_dir, "erh_stopcrc.vh"), table)
+    write_snr_gain(os.path.join(out_dir, "erh_snr_gain.vh"))
     return table
 
 
@@ -514,7 +550,8 @@ def main():
         with tempfile.TemporaryDirectory() as scratch:
             table = generate(scratch)
             errors = check_table(table)
-            for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh", "erh_stopcrc.vh"):
+            for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh", "erh_stopcrc.vh",
+                         "erh_snr_gain.vh"):
                 committed = os.path.join(INCLUDE_DIR, name)
                 if not os.path.exists(committed):
                     errors.append(f"{name} missing")

@@ -257,6 +257,27 @@ too high is undone by the gated average, or by the escape in the first
 window whose blocks all lie below it. Note that the escape stays idle while the planned occupancy leaves no
 gap of 64 steps, because no segment can be added.
 
+Noise reference
+^^^^^^^^^^^^^^^
+
+The block means ``B`` of the escape also feed a noise reference for the SNR
+estimator. It ignores the gate and the freeze, so it carries neither the gate's
+bias nor the error of a reload. At every step that completes a block::
+
+   Racc = 8 B                          first block after reset
+   Racc = Racc - (Racc >> 3) + B       every later block          (26 bits)
+
+so ``Racc / 8`` is an average of the block means with a weight of 1/8 for the
+newest one. ``det_ref_ready`` is asserted from the eighth block after reset
+on. A block mean of noise has a relative standard deviation of 0.043, and the
+reference 0.011.
+
+The age ``det_ref_age`` counts floor steps since the last completed block in
+units of 1,024. Every floor step that completes a block clears it and its
+10-bit prescaler. Every other floor step adds one to the prescaler, and the
+carry adds one to the age, which stops at 4,095. Occupied steps count, so the
+age grows while back-to-back bursts leave no gap for a block.
+
 Aperture search
 ---------------
 
@@ -390,6 +411,7 @@ escape block sum    33     ``1024 x 2 x 2047^2``
 ``B``, extremes     23     ``2 x 2047^2``
 ``Bmin x 71``       30     reload before the shift, 24 bits as ``F``
 floor ``Facc``      40     24 integer and 16 fraction bits
+reference ``Racc``  26     ``8 x 2 x 2047^2``, 3 fraction bits
 =================== ====== ==========================================================
 
 Registers

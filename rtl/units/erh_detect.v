@@ -27,6 +27,9 @@ module erh_detect (
     det_floor_time_valid,
     plan_occupied,
     det_floor,
+    det_ref,
+    det_ref_age,
+    det_ref_ready,
     det_mf_valid,
     det_mf_i,
     det_mf_q,
@@ -84,6 +87,9 @@ module erh_detect (
   output wire det_floor_time_valid;
   input wire plan_occupied;
   output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+  output wire [ERH_REF_WIDTH-1:0] det_ref;
+  output wire [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  output wire det_ref_ready;
 
   output wire det_mf_valid;
   output wire [ERH_MF_WIDTH-1:0] det_mf_i;
@@ -179,6 +185,9 @@ module erh_detect (
       .det_floor_time(det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .det_floor(det_floor),
+      .det_ref(det_ref),
+      .det_ref_age(det_ref_age),
+      .det_ref_ready(det_ref_ready),
       .det_agc_step(det_agc_step),
       .det_floor_pass_valid(det_floor_pass_valid),
       .det_floor_pass(det_floor_pass)

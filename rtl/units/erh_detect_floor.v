@@ -18,6 +18,9 @@ module erh_detect_floor (
     det_floor_time,
     det_floor_time_valid,
     det_floor,
+    det_ref,
+    det_ref_age,
+    det_ref_ready,
     det_agc_step,
     det_floor_pass_valid,
     det_floor_pass
@@ -48,6 +51,9 @@ module erh_detect_floor (
   output reg [ERH_TIME_WIDTH-1:0] det_floor_time;
   output reg det_floor_time_valid;
   output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+  output reg [ERH_REF_WIDTH-1:0] det_ref;
+  output reg [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  output wire det_ref_ready;
   output reg det_agc_step;
   output reg det_floor_pass_valid;
   output reg det_floor_pass;
@@ -389,6 +395,45 @@ module erh_detect_floor (
         det_floor_reloaded <= {det_floor_min_scaled, {(ACC_WIDTH - RELOAD_WIDTH) {1'b0}}};
       end else if (det_floor_pass_valid) begin
         det_floor_escape_pending <= 1'b0;
+      end
+    end
+  end
+
+  // ungated noise reference from the block means
+  localparam REF_SHIFT = 3;
+  localparam REF_FILL_WIDTH = 4;
+  localparam REF_PRESCALE_WIDTH = 10;
+  localparam [REF_FILL_WIDTH-1:0] REF_FILL_FULL = 4'd8;
+
+  reg [REF_FILL_WIDTH-1:0] det_ref_fill;
+  reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
+
+  wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
+  wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
+
+  assign det_ref_ready = (det_ref_fill == REF_FILL_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ref <= {ERH_REF_WIDTH{1'b0}};
+      det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+      det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
+      det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+    end else begin
+      if (det_floor_block_done_s7) begin
+        if (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) det_ref <= det_ref_mean_wide << REF_SHIFT;
+        else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
+        if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
+      end
+
+      if (det_floor_pass_valid) begin
+        if (det_ref_block_step) begin
+          det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
+          det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+        end else begin
+          det_ref_prescale <= det_ref_prescale + 1'b1;
+          if ((&det_ref_prescale) && !(&det_ref_age)) det_ref_age <= det_ref_age + 1'b1;
+        end
       end
     end
   end

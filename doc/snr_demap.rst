@@ -15,18 +15,23 @@ Ports
 
 Both units follow the symbol stream and demapper contracts of the architecture
 specification. ``erh_snr`` also takes ``cfg_ring_ratio``, because the moment
-estimator and the decision-directed residual of 16APSK depend on the ring
-radii.
+estimator, the decision-directed residual and the erasure test of 16APSK
+depend on the ring radii, and the noise reference of the detector with the
+SNR_REF register fields.
 
-================== ===== ===== =====================================================
-signal             width dir   meaning
-================== ===== ===== =====================================================
-``cfg_fade_level`` 8     in    FADE_LEVEL, unsigned with 8 fraction bits
-``cfg_ring_ratio`` 8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
-``snr_amp_ref``    12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
-``snr_llr_scale``  12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
-``snr_sym_erase``  1     out   the payload symbol is erased, to ``erh_demap``
-================== ===== ===== =====================================================
+====================== ===== ===== =====================================================
+signal                 width dir   meaning
+====================== ===== ===== =====================================================
+``cfg_fade_level``     8     in    FADE_LEVEL, unsigned with 8 fraction bits
+``cfg_ring_ratio``     8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
+``cfg_snr_ref``        17    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16
+``det_ref``            26    in    noise reference ``Racc`` of the detector
+``det_ref_age``        12    in    age of ``Racc`` in units of 1,024 floor steps
+``det_ref_ready``      1     in    ``Racc`` holds at least eight block means
+``snr_amp_ref``        12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
+``snr_llr_scale``      12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
+``snr_sym_erase``      1     out   the payload symbol is erased, to ``erh_demap``
+====================== ===== ===== =====================================================
 
 The LLR scale is ``(128 + f) 2^-(e + 7)`` LLR LSBs per squared symbol LSB.
 
@@ -68,16 +73,49 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 ``Q = Ci^2 + Cq^2`` and:
 
 * the UW sets ``X = Ci``, ``E = 128 P - Q``, ``n = 64``, ``v = 63`` and the
-  fade threshold ``F = Q cfg_fade_level``;
-* a pilot block with ``Q 2^14 < F`` is faded. It sets the fade flag and adds
+  burst thresholds below;
+* a pilot block with ``Q - N0q < 8 H`` (a signed comparison, ``N0q`` and
+  ``H`` from the burst thresholds) is faded. It sets the fade flag and adds
   nothing;
 * any other pilot block adds ``Ci`` to ``X``, ``128 P - 8 Q`` to ``E``, 8 to
   ``n`` and 7 to ``v``.
 
 ``E`` is the residual energy in units of 1/128 LSB squared. Because each
 block's own mean is removed, ``E / (128 v)`` is an unbiased estimate of N0
-that does not depend on the phase of the block. The fade test compares the
-pilot's coherent power with ``cfg_fade_level / 256`` times the UW's.
+that does not depend on the phase of the block.
+
+``Q / 128`` of a pilot block estimates its symbol power plus ``N0 / 8`` of
+noise, so the fade test subtracts the UW's noise estimate from the pilot's
+coherent power and compares the rest with ``cfg_fade_level / 256`` times the
+UW's symbol power. The coherent power is used rather than the mean power
+because its noise is eight times smaller. At -2 dB and a FADE_LEVEL of 0.25
+about 11% of unfaded pilot blocks are still taken as faded, against 19% for
+the mean power.
+
+Burst thresholds
+^^^^^^^^^^^^^^^^
+
+The fade tests of a burst use figures of its UW only, so they are known
+before the first payload symbol arrives. With ``Q`` and ``E`` of the UW, ``R1``,
+``R2`` and ``s1`` from the 16APSK ring geometry and ``so`` equal to ``s2``
+for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
+
+.. code-block:: text
+
+   F   = Q cfg_fade_level                                  (49 bits)
+   H   = floor(F / 2^17)                                   (32 bits)
+   N0q = min(2^30 - 1, floor(E 33288 / 2^24))              (30 bits)
+   Ho  = min(2^30 - 1, floor(H so / 2^14))                 (30 bits)
+   Hi  = min(2^30 - 1, floor(H s1 / 2^14))                 (30 bits)
+   Rq  = floor((R1 + R2)^2 / 2^16)                         (17 bits)
+   Bq  = floor(floor(Q / 2^8) Rq / 2^15)                   (35 bits)
+
+``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
+``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``H`` is
+``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192``. ``Ho`` and
+``Hi`` scale it to the power of the outer and the inner ring, and ``Bq`` is
+the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
+is taken on the outer ring, so ``Ho = H`` is the only threshold used.
 
 Logarithm and power of two
 --------------------------
@@ -126,20 +164,25 @@ is left out of the payload statistics and of ``D``.
 
 The payload symbols of a burst are numbered ``k = 0, 1, ...`` in stream order,
 which is their order on air with the pilots left out, and ``p_k = x^2 + y^2``
-(24 bits) is the power of each. A segment is a run of payload symbols between
-two known blocks in the stream, or between a known block and the end of the
-burst. The window of symbol ``k`` holds the payload symbols ``j`` with
-``k - 4 <= j <= k + 3`` and ``j >= 0`` that are not in a later segment than
-``k``. It holds ``n_k`` symbols (1 to 8), and their powers sum to ``W_k`` (27
-bits). Symbol ``k`` is erased when::
+(24 bits) is the power of each. Every payload symbol has a decided ring and
+an excess power in 1/16 LSB squared (32 bits, signed)::
 
-   W_k 2^21 < n_k F
+   outer_k = (constellation is not 16APSK) or (16 p_k >= Bq)
+   e_k     = 16 p_k - N0q - (outer_k ? Ho : Hi)
 
-where ``F = Q cfg_fade_level`` is the fade threshold of the burst's UW (49
-bits, see Data-aided statistics). The comparison is exact in 53 bits. Because
-``Q`` of the UW is ``8192`` times its coherent symbol power, the rule compares
-the window's mean power with ``cfg_fade_level / 256`` times the UW's symbol
-power, the same level as the pilot fade test.
+A segment is a run of payload symbols between two known blocks in the stream,
+or between a known block and the end of the burst. The window of symbol ``k``
+holds the payload symbols ``j`` with ``k - 4 <= j <= k + 3`` and ``j >= 0``
+that are not in a later segment than ``k``. Symbol ``k`` is erased when the
+sum of ``e_j`` over its window (35 bits, signed) is negative.
+
+The rule compares the window's mean power less the UW's noise estimate with
+``cfg_fade_level / 256`` times the mean power of the rings that its symbols
+were decided on. Subtracting the noise lets a fade be seen at low Es/N0, where
+noise alone keeps a faded window above a plain fraction of the symbol power.
+Judging a 16APSK symbol against its decided ring keeps a run of clean
+inner-ring symbols, whose power is 0.16 of the mean at a RING_RATIO of 91,
+from being erased.
 
 The window looks back across pilot blocks but not forward, because the payload
 after a pilot block reaches the unit one pilot period after the payload before
@@ -150,7 +193,11 @@ The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
 segment arrives, 11 clocks after that symbol enters. It must be made before
 ``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
 within 52 clocks after symbol ``k``. The symbol stream meets this because the
-payload of a pilot period is released as one job.
+payload of a pilot period is released as one job. ``N0q`` and ``Bq`` are
+registered five clocks and ``Ho`` and ``Hi`` six clocks after the last UW
+symbol enters. A payload symbol needs ``N0q`` and ``Bq`` two clocks after it
+enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
+directly.
 
 Payload statistics
 ------------------
@@ -200,8 +247,9 @@ QPSK          12246 (9 dB)   not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
 16APSK        20410 (15 dB)  14967 (11 dB)  not used       ``(LMOM + LDA) / 2``
 ============= ============== ============== ============== =====================
 
-The average is floored. The chosen value is clamped to ``[LMIN, LMAX]``
-(-20 dB to 60 dB) and converted to decibels with 8 fraction bits as
+The average is floored. The result ``Lc`` is then blended with the
+floor-aided estimate below, clamped to ``[LMIN, LMAX]`` (-20 dB to 60 dB) and
+converted to decibels with 8 fraction bits as
 ``floor((L 12330 + 32768) / 65536)``, which is written to the descriptor's
 Es/N0 field.
 
@@ -210,6 +258,53 @@ known symbols are too few. The decision-directed residual serves the high end,
 where the fourth moment of 16APSK no longer separates signal from noise. For
 16APSK between 11 and 15 dB the decisions are still biased and the data-aided
 estimate alone is used.
+
+Floor-aided estimate
+^^^^^^^^^^^^^^^^^^^^
+
+Below about 2 dB the known symbols and the payload moments leave more than
+0.5 dB of spread, so the unit also subtracts the noise that the detector
+measures outside bursts from the payload's mean power. The detector keeps an
+ungated average ``Racc`` of its block means (see the detector chapter), which
+is in matched-filter output power with 3 fraction bits. The interpolator of
+the synchronizer passes less noise power between samples than at a sample,
+so the reference is scaled by the noise gain at the burst's fractional timing
+``mu``, which is ``TIMING mod 4096`` of the descriptor. The table ``GT`` is
+``erh_snr_gain`` in ``erh_snr_gain.vh``::
+
+   rho[i] = sum over n of c[n] c[n + i] / sum over n of c[n]^2,  i = 0 .. 3
+   w(m)   = cubic Lagrange weights of the samples -1, 0, 1, 2 at m
+   GT[j]  = round(32768 sum over i, k of w_i w_k rho[|i - k|]),  m = (j + 1/2) / 64
+
+with ``c`` the 25 taps of ``ERH_RRC_COEFF``. ``GT`` runs from 32,727 at the
+ends to 31,120 at ``mu = 1/2``.
+
+``det_ref``, ``det_ref_age`` and ``det_ref_ready`` are taken with the burst's
+first symbol, together with ``j = TIMING[11:6]``. At the end of the burst,
+with ``T`` and ``S`` of the payload statistics::
+
+   N   = floor(Racc GT[j] / 2^15)                (26 bits, 3 fraction bits)
+   SN  = S N                                     (40 bits)
+   Z   = 8 T - SN                                (41 bits, signed)
+   LFA = log2(Z) - log2(SN)                      LMIN when Z <= 0
+
+``LFA`` is ``log2((T / S - N / 8) / (N / 8))``, the payload's mean power less
+the reference noise over the reference noise. Its weight ``u`` (0 to 16) falls
+with the reference's age ``a``::
+
+   u = 0                                         ENABLE = 0, det_ref_ready = 0 or SN = 0
+   u = 16                                        a <= AGE_FULL
+   u = max(0, 16 - ((a - AGE_FULL) >> AGE_SHIFT)) otherwise
+
+When ``u > 0`` and ``LDA < 10885`` (8 dB) the estimate is
+``L = Lc + floor(u (LFA - Lc) / 16)``, otherwise ``L = Lc``.
+
+The floor-aided figure is not used above 8 dB, where distortion from timing
+and phase jitter would be counted as signal and the other estimates are
+already within the figure. The weight guards against a change of the noise
+while back-to-back bursts keep the detector from measuring it. With the
+default register values it is 16 for about 1,048,576 floor steps after the
+last block mean and falls to zero over as many again.
 
 Demapper
 --------

@@ -30,6 +30,7 @@
 #define ERH_REG_ITER_CAP 0x050u
 #define ERH_REG_SYNC_TIMING 0x054u
 #define ERH_REG_SYNC_PHASE 0x058u
+#define ERH_REG_SNR_REF 0x068u
 
 /* tables */
 #define ERH_REG_MODCOD_THRESH(modcod) (0x080u + 4u * (modcod))
@@ -68,6 +69,10 @@
 
 #define ERH_CTRL_ENABLE (1u << 0)
 #define ERH_CTRL_AGC_ENABLE (1u << 1)
+
+#define ERH_SNR_REF_AGE_FULL(value) ((value) & 0xfffu)
+#define ERH_SNR_REF_AGE_SHIFT(value) (((value) & 0xfu) << 12)
+#define ERH_SNR_REF_ENABLE (1u << 16)
 
 #define ERH_STATUS_BANK_STATE(value, bank) (((value) >> (2u * (bank))) & 0x3u)
 #define ERH_STATUS_ARMED (1u << 8)

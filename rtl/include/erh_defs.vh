@@ -15,6 +15,8 @@ localparam ERH_GAIN_WIDTH = 12;
 
 // detector
 localparam ERH_FLOOR_WIDTH = 24;
+localparam ERH_REF_WIDTH = 26;
+localparam ERH_REF_AGE_WIDTH = 12;
 localparam ERH_CORR_DIFF_WIDTH = 16;
 localparam ERH_CORR_ENERGY_WIDTH = 30;
 localparam ERH_CORR_HALF_WIDTH = 29;
@@ -105,6 +107,9 @@ localparam ERH_SYNC_TIMING_WIDTH = 16;
 localparam ERH_SYNC_PHASE_WIDTH = 16;
 localparam ERH_FADE_LEVEL_WIDTH = 8;
 localparam ERH_RING_RATIO_WIDTH = 8;
+localparam ERH_SNR_REF_WIDTH = 17;
+localparam ERH_REF_AGE_FULL_WIDTH = 12;
+localparam ERH_REF_AGE_SHIFT_WIDTH = 4;
 localparam ERH_EXT_SCALE_WIDTH = 5;
 localparam ERH_ITER_CAP_WIDTH = 5;
 localparam ERH_THRESH_WIDTH = 16;

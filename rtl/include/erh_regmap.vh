@@ -35,6 +35,8 @@ localparam [11:0] ERH_REG_ITER_CAP = 12'h050;
 localparam ERH_ITER_CAP_STOP_BIT = 8;
 localparam [11:0] ERH_REG_SYNC_TIMING = 12'h054;
 localparam [11:0] ERH_REG_SYNC_PHASE = 12'h058;
+localparam [11:0] ERH_REG_SNR_REF = 12'h068;
+localparam ERH_SNR_REF_ENABLE_BIT = 16;
 
 // modcod thresholds, 12 words, and the snr-margin table, 16 words
 localparam [11:0] ERH_REG_MODCOD_THRESH = 12'h080;

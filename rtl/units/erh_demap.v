@@ -1,38 +1,61 @@
-module erh_demap #(
-    parameter LLR_WIDTH = 6
-) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire snr_sym_valid,
-    input wire [11:0] snr_sym_i,
-    input wire [11:0] snr_sym_q,
-    input wire [1:0] snr_sym_kind,
-    input wire snr_sym_first,
-    input wire snr_sym_last,
-    input wire snr_sym_abort,
-    input wire snr_sym_erase,
-    input wire [65:0] snr_desc,
-    input wire [11:0] snr_amp_ref,
-    input wire [11:0] snr_llr_scale,
-
-    input wire [7:0] cfg_ring_ratio,
-
-    output reg demap_llr_valid,
-    output reg [4*LLR_WIDTH-1:0] demap_llr_data,
-    output reg [2:0] demap_llr_count,
-    output reg demap_llr_first,
-    output reg demap_llr_last,
-    output reg demap_llr_abort,
-    output reg [65:0] demap_desc
+module erh_demap (
+    clk,
+    rst_n,
+    snr_sym_valid,
+    snr_sym_i,
+    snr_sym_q,
+    snr_sym_kind,
+    snr_sym_first,
+    snr_sym_last,
+    snr_sym_abort,
+    snr_sym_erase,
+    snr_desc,
+    snr_amp_ref,
+    snr_llr_scale,
+    cfg_ring_ratio,
+    demap_llr_valid,
+    demap_llr_data,
+    demap_llr_count,
+    demap_llr_first,
+    demap_llr_last,
+    demap_llr_abort,
+    demap_desc
 );
+
+  parameter LLR_WIDTH = 6;
 
   /* verilator lint_off UNUSEDPARAM */
   // the shared include files define constants for every unit
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire snr_sym_valid;
+  input wire [ERH_SYM_WIDTH-1:0] snr_sym_i;
+  input wire [ERH_SYM_WIDTH-1:0] snr_sym_q;
+  input wire [ERH_SYM_KIND_WIDTH-1:0] snr_sym_kind;
+  input wire snr_sym_first;
+  input wire snr_sym_last;
+  input wire snr_sym_abort;
+  input wire snr_sym_erase;
+  input wire [ERH_DESC_WIDTH-1:0] snr_desc;
+  input wire [ERH_AMP_REF_WIDTH-1:0] snr_amp_ref;
+  input wire [ERH_LLR_SCALE_WIDTH-1:0] snr_llr_scale;
+
+  input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+
+  output reg demap_llr_valid;
+  output reg [ERH_SYMBOL_BITS_MAX*LLR_WIDTH-1:0] demap_llr_data;
+  output reg [ERH_LLR_COUNT_WIDTH-1:0] demap_llr_count;
+  output reg demap_llr_first;
+  output reg demap_llr_last;
+  output reg demap_llr_abort;
+  output reg [ERH_DESC_WIDTH-1:0] demap_desc;
 
   localparam PIPE_DEPTH = 12;
   localparam PROJ_WIDTH = 17;

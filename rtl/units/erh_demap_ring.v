@@ -1,12 +1,26 @@
 module erh_demap_ring (
-    input wire clk,
-    input wire rst_n,
-    input wire [7:0] cfg_ring_ratio,
-    output wire ring_ready,
-    output reg [15:0] ring_r1,
-    output reg [15:0] ring_r2,
-    output reg [15:0] ring_kurt_root
+    clk,
+    rst_n,
+    cfg_ring_ratio,
+    ring_ready,
+    ring_r1,
+    ring_r2,
+    ring_kurt_root
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // the shared include files define constants for every unit
+  `include "erh_defs.vh"
+  `include "erh_snr.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+  output wire ring_ready;
+  output reg [ERH_RADIUS_WIDTH-1:0] ring_r1;
+  output reg [ERH_RADIUS_WIDTH-1:0] ring_r2;
+  output reg [ERH_RADIUS_WIDTH-1:0] ring_kurt_root;
 
   localparam [40:0] RADIUS_LIMIT = 41'h100_0000_0000;
   localparam [15:0] ONE_U14 = 16'h4000;

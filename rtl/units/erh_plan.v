@@ -38,6 +38,7 @@ module erh_plan #(
     cfg_sync_timing,
     cfg_sync_phase,
     cfg_fade_level,
+    cfg_snr_ref,
     cfg_ring_ratio,
     cfg_ext_scale,
     cfg_iter_cap,
@@ -126,6 +127,7 @@ module erh_plan #(
   output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   output wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   output wire [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   output wire [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -239,6 +241,7 @@ module erh_plan #(
       .cfg_sync_timing   (cfg_sync_timing),
       .cfg_sync_phase    (cfg_sync_phase),
       .cfg_fade_level    (cfg_fade_level),
+      .cfg_snr_ref       (cfg_snr_ref),
       .cfg_ring_ratio    (cfg_ring_ratio),
       .cfg_ext_scale     (cfg_ext_scale),
       .cfg_iter_cap      (cfg_iter_cap),

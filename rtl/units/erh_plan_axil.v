@@ -39,6 +39,7 @@ module erh_plan_axil #(
     cfg_sync_timing,
     cfg_sync_phase,
     cfg_fade_level,
+    cfg_snr_ref,
     cfg_ring_ratio,
     cfg_ext_scale,
     cfg_iter_cap,
@@ -120,6 +121,7 @@ module erh_plan_axil #(
   output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output reg [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output reg [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   output reg [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   output reg [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   output reg [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -184,6 +186,7 @@ module erh_plan_axil #(
   localparam [7:0] FLOOR_GATE_RESET = 8'h20;
   localparam [7:0] DET_ENERGY_RESET = 8'h0c;
   localparam [7:0] FADE_LEVEL_RESET = 8'h40;
+  localparam [ERH_SNR_REF_WIDTH-1:0] SNR_REF_RESET = 17'h16400;
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd16;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
@@ -342,6 +345,7 @@ module erh_plan_axil #(
         ERH_REG_FLOOR_GATE[11:2]: write_old = {24'd0, cfg_floor_gate};
         ERH_REG_DET_ENERGY[11:2]: write_old = {24'd0, cfg_det_energy};
         ERH_REG_FADE_LEVEL[11:2]: write_old = {24'd0, cfg_fade_level};
+        ERH_REG_SNR_REF[11:2]: write_old = {{(32 - ERH_SNR_REF_WIDTH) {1'b0}}, cfg_snr_ref};
         ERH_REG_RING_RATIO[11:2]: write_old = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: write_old = {27'd0, cfg_ext_scale};
         ERH_REG_ITER_CAP[11:2]:
@@ -411,6 +415,7 @@ module erh_plan_axil #(
       cfg_floor_gate <= FLOOR_GATE_RESET;
       cfg_det_energy <= DET_ENERGY_RESET;
       cfg_fade_level <= FADE_LEVEL_RESET;
+      cfg_snr_ref <= SNR_REF_RESET;
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
@@ -451,6 +456,7 @@ module erh_plan_axil #(
           ERH_REG_FLOOR_GATE[11:2]: cfg_floor_gate <= write_value[7:0];
           ERH_REG_DET_ENERGY[11:2]: cfg_det_energy <= write_value[7:0];
           ERH_REG_FADE_LEVEL[11:2]: cfg_fade_level <= write_value[7:0];
+          ERH_REG_SNR_REF[11:2]: cfg_snr_ref <= write_value[ERH_SNR_REF_WIDTH-1:0];
           ERH_REG_RING_RATIO[11:2]: cfg_ring_ratio <= write_value[7:0];
           ERH_REG_EXT_SCALE[11:2]: cfg_ext_scale <= limit_sixteen(write_value[7:0], 1'b0);
           ERH_REG_ITER_CAP[11:2]: begin
@@ -577,6 +583,7 @@ module erh_plan_axil #(
         ERH_REG_FLOOR_GATE[11:2]: read_value = {24'd0, cfg_floor_gate};
         ERH_REG_DET_ENERGY[11:2]: read_value = {24'd0, cfg_det_energy};
         ERH_REG_FADE_LEVEL[11:2]: read_value = {24'd0, cfg_fade_level};
+        ERH_REG_SNR_REF[11:2]: read_value = {{(32 - ERH_SNR_REF_WIDTH) {1'b0}}, cfg_snr_ref};
         ERH_REG_RING_RATIO[11:2]: read_value = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: read_value = {27'd0, cfg_ext_scale};
         ERH_REG_ITER_CAP[11:2]:

@@ -1,30 +1,31 @@
 module erh_snr (
-    input wire clk,
-    input wire rst_n,
-
-    input wire sync_sym_valid,
-    input wire [11:0] sync_sym_i,
-    input wire [11:0] sync_sym_q,
-    input wire [1:0] sync_sym_kind,
-    input wire sync_sym_first,
-    input wire sync_sym_last,
-    input wire sync_sym_abort,
-    input wire [65:0] sync_desc,
-
-    input wire [7:0] cfg_fade_level,
-    input wire [7:0] cfg_ring_ratio,
-
-    output reg snr_sym_valid,
-    output reg [11:0] snr_sym_i,
-    output reg [11:0] snr_sym_q,
-    output reg [1:0] snr_sym_kind,
-    output reg snr_sym_first,
-    output reg snr_sym_last,
-    output reg snr_sym_abort,
-    output reg snr_sym_erase,
-    output reg [65:0] snr_desc,
-    output reg [11:0] snr_amp_ref,
-    output reg [11:0] snr_llr_scale
+    clk,
+    rst_n,
+    sync_sym_valid,
+    sync_sym_i,
+    sync_sym_q,
+    sync_sym_kind,
+    sync_sym_first,
+    sync_sym_last,
+    sync_sym_abort,
+    sync_desc,
+    cfg_fade_level,
+    cfg_ring_ratio,
+    cfg_snr_ref,
+    det_ref,
+    det_ref_age,
+    det_ref_ready,
+    snr_sym_valid,
+    snr_sym_i,
+    snr_sym_q,
+    snr_sym_kind,
+    snr_sym_first,
+    snr_sym_last,
+    snr_sym_abort,
+    snr_sym_erase,
+    snr_desc,
+    snr_amp_ref,
+    snr_llr_scale
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -32,7 +33,39 @@ module erh_snr (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire sync_sym_valid;
+  input wire [ERH_SYM_WIDTH-1:0] sync_sym_i;
+  input wire [ERH_SYM_WIDTH-1:0] sync_sym_q;
+  input wire [ERH_SYM_KIND_WIDTH-1:0] sync_sym_kind;
+  input wire sync_sym_first;
+  input wire sync_sym_last;
+  input wire sync_sym_abort;
+  input wire [ERH_DESC_WIDTH-1:0] sync_desc;
+
+  input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
+  input wire [ERH_REF_WIDTH-1:0] det_ref;
+  input wire [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  input wire det_ref_ready;
+
+  output reg snr_sym_valid;
+  output reg [ERH_SYM_WIDTH-1:0] snr_sym_i;
+  output reg [ERH_SYM_WIDTH-1:0] snr_sym_q;
+  output reg [ERH_SYM_KIND_WIDTH-1:0] snr_sym_kind;
+  output reg snr_sym_first;
+  output reg snr_sym_last;
+  output reg snr_sym_abort;
+  output reg snr_sym_erase;
+  output reg [ERH_DESC_WIDTH-1:0] snr_desc;
+  output reg [ERH_AMP_REF_WIDTH-1:0] snr_amp_ref;
+  output reg [ERH_LLR_SCALE_WIDTH-1:0] snr_llr_scale;
 
   localparam DELAY_DEPTH = 64;
   localparam DELAY_PTR_WIDTH = 6;
@@ -135,10 +168,29 @@ module erh_snr (
   reg [15:0] snr_in_r2;
   reg [15:0] snr_in_kurt_root;
   reg snr_sync_fade;
+  reg [ERH_REF_WIDTH-1:0] snr_in_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
+  reg snr_in_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_in_mu_index;
 
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_first) begin
       snr_desc_slot[snr_tag_next] <= sync_desc;
+    end
+  end
+
+  // noise reference and timing fraction of the burst
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_in_ref <= {ERH_REF_WIDTH{1'b0}};
+      snr_in_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+      snr_in_ref_ready <= 1'b0;
+      snr_in_mu_index <= {ERH_SNR_MU_INDEX_WIDTH{1'b0}};
+    end else if (sync_sym_valid && sync_sym_first) begin
+      snr_in_ref <= det_ref;
+      snr_in_ref_age <= det_ref_age;
+      snr_in_ref_ready <= det_ref_ready;
+      snr_in_mu_index <= sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH];
     end
   end
 
@@ -325,24 +377,111 @@ module erh_snr (
     end
   end
 
-  // fade test and data-aided totals
+  // ring powers and the boundary radius of the burst
+  /* verilator lint_off UNUSEDSIGNAL */
+  // squares of which the scaling keeps a slice
+  reg [33:0] geo_sq_outer;
+  reg [33:0] geo_sq_inner;
+  reg [33:0] geo_sq_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg geo_apsk;
+
+  wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
+  wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
+  wire [16:0] geo_s_outer = geo_sq_outer[30:14];
+  wire [16:0] geo_s_inner = geo_sq_inner[30:14];
+  wire [16:0] geo_rq = geo_sq_sum[32:16];
+
+  always @(posedge clk) begin
+    if (snr_valid_s1 && snr_first_s1) begin
+      geo_sq_outer <= {18'd0, geo_r_outer} * {18'd0, geo_r_outer};
+      geo_sq_inner <= {18'd0, snr_in_r1} * {18'd0, snr_in_r1};
+      geo_sq_sum <= {17'd0, geo_r_sum} * {17'd0, geo_r_sum};
+      geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
+    end
+  end
+
+  // burst thresholds from the uw, products registered before every add
+  reg [46:0] uw_noise_power;
+  reg [53:0] uw_noise_coh;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // products of which the scaling keeps the upper bits
   reg [48:0] snr_fade_threshold;
-  reg signed [26:0] snr_da_corr;
-  reg [47:0] snr_da_energy;
-  reg [9:0] snr_da_count;
-  reg [9:0] snr_da_dof;
+  reg [49:0] uw_bound_full;
+  reg [48:0] uw_limit_outer_full;
+  reg [48:0] uw_limit_inner_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
+  reg [1:0] uw_pipe;
+
+  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
+  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
+
+  wire snr_uw_block = snr_block_valid_s3 && snr_block_uw_s3;
+  wire [31:0] uw_fade_unit = snr_fade_threshold[48:17];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // products of which the scaling keeps the upper bits
+  wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
+  wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise_next = (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uw_pipe <= 2'd0;
+    end else begin
+      uw_pipe <= {uw_pipe[0], snr_uw_block};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_fade_threshold <= 49'd0;
+      uw_noise_power <= 47'd0;
+      uw_noise_coh <= 54'd0;
+      uw_bound_full <= 50'd0;
+      uw_limit_outer_full <= 49'd0;
+      uw_limit_inner_full <= 49'd0;
+      uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+    end else begin
+      if (snr_uw_block) begin
+        snr_fade_threshold <= snr_block_coh_s3 * cfg_fade_level;
+        uw_noise_power <= snr_block_power_s3 * UW_NOISE_RECIPROCAL;
+        uw_noise_coh <= snr_block_coh_s3[37:0] * UW_NOISE_RECIPROCAL;
+        uw_bound_full <= snr_block_coh_s3[40:8] * geo_rq;
+      end
+      if (uw_pipe[0]) begin
+        uw_noise <= uw_noise_next;
+        uw_limit_outer_full <= uw_fade_unit * geo_s_outer;
+        uw_limit_inner_full <= uw_fade_unit * geo_s_inner;
+      end
+      if (uw_pipe[1]) begin
+        uw_limit_outer <= (|uw_limit_outer_full[48:44]) ? LIMIT_MAX : uw_limit_outer_full[43:14];
+        uw_limit_inner <= (|uw_limit_inner_full[48:44]) ? LIMIT_MAX : uw_limit_inner_full[43:14];
+      end
+    end
+  end
+
+  // fade test and data-aided totals
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
   reg snr_fade_flag;
   reg snr_ref_start;
 
-  wire [54:0] snr_pilot_scaled = {snr_block_coh_s3, 14'd0};
-  wire snr_pilot_faded = !snr_block_uw_s3 && ({6'd0, snr_fade_threshold} > snr_pilot_scaled);
+  wire [40:0] snr_pilot_floor = {11'd0, uw_noise} + {6'd0, uw_fade_unit, 3'd0};
+  wire snr_pilot_faded = !snr_block_uw_s3 && (snr_block_coh_s3 < snr_pilot_floor);
   wire [47:0] snr_block_residual = snr_block_uw_s3 ?
       {10'd0, snr_block_power_s3, 7'd0} - {7'd0, snr_block_coh_s3} :
       {10'd0, snr_block_power_s3, 7'd0} - {4'd0, snr_block_coh_s3, 3'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_fade_threshold <= 49'd0;
       snr_da_corr <= 27'sd0;
       snr_da_energy <= 48'd0;
       snr_da_count <= 10'd0;
@@ -353,7 +492,6 @@ module erh_snr (
       snr_ref_start <= 1'b0;
       if (snr_block_valid_s3) begin
         if (snr_block_uw_s3) begin
-          snr_fade_threshold <= snr_block_coh_s3 * cfg_fade_level;
           snr_da_corr <= {{6{snr_block_ci_s3[20]}}, snr_block_ci_s3};
           snr_da_energy <= snr_block_residual;
           snr_da_count <= 10'd64;
@@ -391,6 +529,18 @@ module erh_snr (
     end
   end
 
+  // power less the noise, and the decided ring
+  reg snr_part_outer;
+  reg signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
+  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_power_s2, 4'd0};
+
+  always @(posedge clk) begin
+    if (snr_pay_s2) begin
+      snr_part_outer <= !geo_apsk || (snr_power_sixteen >= uw_bound);
+      snr_part_excess <= $signed({4'd0, snr_power_s2, 4'd0}) - $signed({2'd0, uw_noise});
+    end
+  end
+
   always @(posedge clk) begin
     if (snr_pay_s2) snr_m4_power <= snr_power_s2;
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
@@ -413,10 +563,13 @@ module erh_snr (
       .snr_last_s2(snr_last_s2),
       .snr_pay_s2(snr_pay_s2),
       .snr_ptr_s2(snr_ptr_s2),
+      .snr_part_outer(snr_part_outer),
+      .snr_part_excess(snr_part_excess),
       .snr_m4_done(snr_m4_pipe[2]),
       .snr_m4_power(snr_m4_power),
       .snr_m4_square(snr_m4_square),
-      .snr_fade_threshold(snr_fade_threshold),
+      .snr_limit_outer(uw_limit_outer),
+      .snr_limit_inner(uw_limit_inner),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),
@@ -463,6 +616,14 @@ module erh_snr (
   reg snr_last_fade;
   reg [1:0] snr_last_const;
   reg [15:0] snr_last_kurt_root;
+  reg [ERH_REF_WIDTH-1:0] snr_last_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] snr_last_ref_age;
+  reg snr_last_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_last_mu_index;
+  reg [ERH_REF_WIDTH-1:0] fin_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] fin_ref_age;
+  reg fin_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] fin_mu_index;
 
   // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
@@ -471,6 +632,11 @@ module erh_snr (
       snr_last_fade <= (snr_sync_fade && !sync_sym_first) || sync_desc[ERH_DESC_FADE_BIT];
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
+      snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
+      snr_last_ref_age <= sync_sym_first ? det_ref_age : snr_in_ref_age;
+      snr_last_ref_ready <= sync_sym_first ? det_ref_ready : snr_in_ref_ready;
+      snr_last_mu_index <= sync_sym_first ?
+          sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
     end
     if (ers_dec_valid && ers_dec_last) begin
       fin_da_corr <= snr_da_corr;
@@ -484,6 +650,10 @@ module erh_snr (
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= snr_fade_flag || snr_last_fade;
       fin_tag <= snr_last_tag;
+      fin_ref <= snr_last_ref;
+      fin_ref_age <= snr_last_ref_age;
+      fin_ref_ready <= snr_last_ref_ready;
+      fin_mu_index <= snr_last_mu_index;
     end
   end
 
@@ -553,6 +723,11 @@ module erh_snr (
       .fin_kurt_root(fin_kurt_root),
       .fin_fade(fin_fade),
       .fin_tag(fin_tag),
+      .fin_ref(fin_ref),
+      .fin_ref_age(fin_ref_age),
+      .fin_ref_ready(fin_ref_ready),
+      .fin_mu_index(fin_mu_index),
+      .cfg_snr_ref(cfg_snr_ref),
       .tap_dd_total(tap_dd_total),
       .ref_amp(ref_amp),
       .ref_scale(ref_scale),

@@ -1,69 +1,118 @@
 module erh_snr_calc (
-    input wire clk,
-    input wire rst_n,
-
-    input wire calc_ref_start,
-    input wire calc_final_start,
-
-    input wire signed [26:0] snr_da_corr,
-    input wire [47:0] snr_da_energy,
-    input wire [9:0] snr_da_count,
-    input wire [9:0] snr_da_dof,
-    input wire [1:0] snr_in_const,
-    input wire [15:0] snr_in_r1,
-    input wire [15:0] snr_in_r2,
-
-    input wire signed [26:0] fin_da_corr,
-    input wire [47:0] fin_da_energy,
-    input wire [9:0] fin_da_count,
-    input wire [9:0] fin_da_dof,
-    input wire [36:0] fin_pay_sum2,
-    input wire [59:0] fin_pay_sum4,
-    input wire [13:0] fin_pay_count,
-    input wire [1:0] fin_const,
-    input wire [15:0] fin_kurt_root,
-    input wire fin_fade,
-    input wire fin_tag,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the residual sum is non-negative once the payload power is added
-    input wire signed [47:0] tap_dd_total,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    output reg [11:0] ref_amp,
-    output reg [11:0] ref_scale,
-    output reg [14:0] ref_gain_outer,
-    output reg [14:0] ref_gain_inner,
-    output reg [29:0] ref_energy_outer,
-    output reg [29:0] ref_energy_inner,
-
-    output reg calc_esn0_valid,
-    output reg signed [15:0] calc_esn0,
-    output reg calc_esn0_fade,
-    output reg calc_esn0_tag
+    clk,
+    rst_n,
+    calc_ref_start,
+    calc_final_start,
+    snr_da_corr,
+    snr_da_energy,
+    snr_da_count,
+    snr_da_dof,
+    snr_in_const,
+    snr_in_r1,
+    snr_in_r2,
+    fin_da_corr,
+    fin_da_energy,
+    fin_da_count,
+    fin_da_dof,
+    fin_pay_sum2,
+    fin_pay_sum4,
+    fin_pay_count,
+    fin_const,
+    fin_kurt_root,
+    fin_fade,
+    fin_tag,
+    fin_ref,
+    fin_ref_age,
+    fin_ref_ready,
+    fin_mu_index,
+    cfg_snr_ref,
+    tap_dd_total,
+    ref_amp,
+    ref_scale,
+    ref_gain_outer,
+    ref_gain_inner,
+    ref_energy_outer,
+    ref_energy_inner,
+    calc_esn0_valid,
+    calc_esn0,
+    calc_esn0_fade,
+    calc_esn0_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
   // the shared include files define constants for every unit
   `include "erh_defs.vh"
+  `include "erh_regmap.vh"
+  `include "erh_snr.vh"
+  `include "erh_snr_gain.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire calc_ref_start;
+  input wire calc_final_start;
+
+  input wire signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
+  input wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
+  input wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
+  input wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
+  input wire [1:0] snr_in_const;
+  input wire [ERH_RADIUS_WIDTH-1:0] snr_in_r1;
+  input wire [ERH_RADIUS_WIDTH-1:0] snr_in_r2;
+
+  input wire signed [ERH_SNR_CORR_WIDTH-1:0] fin_da_corr;
+  input wire [ERH_SNR_ENERGY_WIDTH-1:0] fin_da_energy;
+  input wire [ERH_SNR_COUNT_WIDTH-1:0] fin_da_count;
+  input wire [ERH_SNR_COUNT_WIDTH-1:0] fin_da_dof;
+  input wire [ERH_SNR_SUM2_WIDTH-1:0] fin_pay_sum2;
+  input wire [ERH_SNR_SUM4_WIDTH-1:0] fin_pay_sum4;
+  input wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count;
+  input wire [1:0] fin_const;
+  input wire [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
+  input wire fin_fade;
+  input wire fin_tag;
+  input wire [ERH_REF_WIDTH-1:0] fin_ref;
+  input wire [ERH_REF_AGE_WIDTH-1:0] fin_ref_age;
+  input wire fin_ref_ready;
+  input wire [ERH_SNR_MU_INDEX_WIDTH-1:0] fin_mu_index;
+  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the residual sum is non-negative once the payload power is added
+  input wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output reg [ERH_AMP_REF_WIDTH-1:0] ref_amp;
+  output reg [ERH_LLR_SCALE_WIDTH-1:0] ref_scale;
+  output reg [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_outer;
+  output reg [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_inner;
+  output reg [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_outer;
+  output reg [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_inner;
+
+  output reg calc_esn0_valid;
+  output reg signed [ERH_ESN0_WIDTH-1:0] calc_esn0;
+  output reg calc_esn0_fade;
+  output reg calc_esn0_tag;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
 
   localparam signed [19:0] LOG_MIN = -20'sd27213;
   localparam signed [19:0] LOG_MAX = 20'sd81640;
   localparam signed [19:0] LOG_4DB = 20'sd5443;
+  localparam signed [19:0] LOG_8DB = 20'sd10885;
   localparam signed [19:0] LOG_9DB = 20'sd12246;
   localparam signed [19:0] LOG_11DB = 20'sd14967;
   localparam signed [19:0] LOG_13DB = 20'sd17689;
   localparam signed [19:0] LOG_15DB = 20'sd20410;
   localparam [13:0] DB_PER_LOG = 14'd12330;
+  localparam [4:0] WEIGHT_FULL = 5'd16;
 
   // shared log and exp units
-  reg [63:0] math_log_in;
-  wire [17:0] math_log_out;
-  reg signed [19:0] math_exp_in;
-  wire signed [7:0] math_exp_int;
-  wire [16:0] math_exp_mant;
+  reg [ERH_SNR_LOG_IN_WIDTH-1:0] math_log_in;
+  wire [ERH_SNR_LOG_WIDTH-1:0] math_log_out;
+  reg signed [ERH_SNR_EXP_IN_WIDTH-1:0] math_exp_in;
+  wire signed [ERH_SNR_EXP_INT_WIDTH-1:0] math_exp_int;
+  wire [ERH_SNR_MANT_WIDTH-1:0] math_exp_mant;
 
   erh_snr_math u_math (
       .clk(clk),
@@ -92,23 +141,50 @@ module erh_snr_calc (
   reg [17:0] calc_log_total_dof;
   reg [17:0] calc_log_root;
   reg [17:0] calc_log_den;
+  reg [17:0] calc_log_excess;
+  reg [17:0] calc_log_noise;
 
   reg [5:0] calc_shift;
   reg [16:0] calc_t;
   reg [35:0] calc_f;
+  reg [33:0] calc_t_sq;
+  reg [49:0] calc_sf;
   reg [35:0] calc_disc;
   reg calc_disc_bad;
   /* verilator lint_off UNUSEDSIGNAL */
   // wide working registers of which the program reads a slice
   reg [37:0] calc_rem;
   reg [17:0] calc_root;
-  reg [35:0] calc_work;
+  reg [32:0] calc_work;
+  reg [41:0] calc_fa_noise_full;
+  reg signed [33:0] calc_db_full;
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [19:0] calc_den;
   reg signed [19:0] calc_est_da;
   reg signed [19:0] calc_est_dd;
   reg signed [19:0] calc_est_mom;
-  reg signed [19:0] calc_est;
+  reg signed [19:0] calc_est_fa;
+  reg signed [21:0] calc_est;
+
+  // floor-aided terms
+  reg [39:0] calc_fa_sn;
+  reg signed [40:0] calc_fa_excess;
+  reg [4:0] calc_fa_weight;
+  reg signed [20:0] calc_fa_diff;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the blend keeps the product over 16
+  reg signed [25:0] calc_fa_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [ERH_REF_AGE_FULL_WIDTH-1:0] cfg_age_full = cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH-1:0];
+  wire [ERH_REF_AGE_SHIFT_WIDTH-1:0] cfg_age_shift =
+      cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH+:ERH_REF_AGE_SHIFT_WIDTH];
+  wire cfg_ref_enable = cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT];
+  wire [25:0] calc_fa_noise = calc_fa_noise_full[40:15];
+  wire [12:0] calc_fa_over = {1'b0, fin_ref_age} - {1'b0, cfg_age_full};
+  wire [11:0] calc_fa_fall = calc_fa_over[11:0] >> cfg_age_shift;
+  wire calc_fa_usable = cfg_ref_enable && fin_ref_ready && (calc_fa_sn != 40'd0);
+
   wire [47:0] calc_total_energy = fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
   wire [26:0] calc_corr_clamped = (fin_da_corr[26] || fin_da_corr == 27'sd0) ? 27'd1 : fin_da_corr;
   wire [26:0] ref_corr_clamped = (snr_da_corr[26] || snr_da_corr == 27'sd0) ? 27'd1 : snr_da_corr;
@@ -123,28 +199,29 @@ module erh_snr_calc (
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
+  // shifted moments of which the normalization keeps a slice
   wire [59:0] calc_f_full = fin_pay_sum4 >> {calc_shift, 1'b0};
   wire [36:0] calc_t_full = fin_pay_sum2 >> calc_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [37:0] calc_trial = {18'd0, calc_root, 2'b01};
   wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
-  wire [33:0] calc_t_sq = calc_t * calc_t;
-  wire [49:0] calc_sf = calc_f * fin_pay_count;
-  wire [32:0] calc_ct = calc_t * fin_kurt_root;
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
+  // the average is floored
   wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
-  wire signed [33:0] calc_db = calc_est * $signed({1'b0, DB_PER_LOG}) + 34'sd32768;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [21:0] calc_fa_blend = calc_est + $signed(calc_fa_step[25:4]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the conversion keeps bits 31:16
+  wire signed [33:0] calc_db_round = calc_db_full + 34'sd32768;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // amplitude and scale from exp2
   wire [4:0] calc_amp_shift = 5'd15 - math_exp_int[4:0];
   wire [16:0] calc_amp_round = (math_exp_mant + (17'd1 << (calc_amp_shift - 5'd1))) >> calc_amp_shift;
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [27:0] calc_gain_outer = {16'd0, ref_amp} * {12'd0, (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE};
-  wire [27:0] calc_gain_inner = {16'd0, ref_amp} * {12'd0, snr_in_r1};
+  // the rounding keeps bits 15:1 of each sum
+  reg [27:0] calc_gain_outer;
+  reg [27:0] calc_gain_inner;
   wire [16:0] calc_gain_outer_round = calc_gain_outer[27:11] + 17'd1;
   wire [16:0] calc_gain_inner_round = calc_gain_inner[27:11] + 17'd1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,8 +240,7 @@ module erh_snr_calc (
       if (calc_step == 6'd7) begin
         math_exp_in = $signed({2'b00, calc_log_x}) + 20'sd2048 - $signed({2'b00, calc_log_count});
       end else if (calc_step == 6'd8) begin
-        math_exp_in = 20'sd32768 + $signed({2'b00, calc_log_dof}) -
-            $signed({2'b00, calc_log_energy});
+        math_exp_in = 20'sd32768 + $signed({2'b00, calc_log_dof}) - $signed({2'b00, calc_log_energy});
       end
     end else if (calc_mode == CALC_FINAL) begin
       case (calc_step)
@@ -177,6 +253,8 @@ module erh_snr_calc (
         6'd29: math_log_in = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
         6'd30: math_log_in = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
         6'd31: math_log_in = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
+        6'd32: math_log_in = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
+        6'd33: math_log_in = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
         default: math_log_in = 64'd1;
       endcase
     end
@@ -223,23 +301,27 @@ module erh_snr_calc (
             6'd5: calc_log_dof <= math_log_out;
             6'd6: calc_log_energy <= math_log_out;
             // amplitude reference, twice the amplitude, saturated
-            6'd8: begin
+            6'd9: begin
               if (math_exp_int > 8'sd11) ref_amp <= 12'd4095;
               else if (math_exp_int < -8'sd1) ref_amp <= 12'd0;
               else if (calc_amp_round > 17'd4095) ref_amp <= 12'd4095;
               else ref_amp <= calc_amp_round[11:0];
             end
             // llr scale as five exponent bits over seven mantissa bits
-            6'd9: begin
+            6'd10: begin
               if (math_exp_int >= 8'sd0) ref_scale <= {5'd0, 7'd127};
               else if (math_exp_int < -8'sd31) ref_scale <= {5'd31, 7'd0};
               else ref_scale <= {5'd0 - math_exp_int[4:0], math_exp_mant[14:8]};
             end
-            6'd10: begin
+            6'd11: begin
+              calc_gain_outer <= {16'd0, ref_amp} * {12'd0, (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE};
+              calc_gain_inner <= {16'd0, ref_amp} * {12'd0, snr_in_r1};
+            end
+            6'd12: begin
               ref_gain_outer <= calc_gain_outer_round[15:1];
               ref_gain_inner <= calc_gain_inner_round[15:1];
             end
-            6'd11: begin
+            6'd13: begin
               ref_energy_outer <= ref_gain_outer * ref_gain_outer;
               ref_energy_inner <= ref_gain_inner * ref_gain_inner;
               calc_mode <= CALC_IDLE;
@@ -256,16 +338,27 @@ module erh_snr_calc (
             6'd1: begin
               calc_t <= calc_t_full[16:0];
               calc_f <= calc_f_full[35:0];
+              calc_fa_noise_full <= {16'd0, fin_ref} * {26'd0, erh_snr_gain(fin_mu_index)};
             end
             6'd2: begin
+              calc_t_sq <= calc_t * calc_t;
+              calc_sf <= calc_f * fin_pay_count;
+              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_pay_count};
+            end
+            6'd3: begin
               calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[35:0]) || (calc_sf[49:36] != 14'd0);
               calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[35:0];
               calc_rem <= 38'd0;
               calc_root <= 18'd0;
+              calc_fa_excess <= $signed({1'b0, fin_pay_sum2, 3'd0}) - $signed({1'b0, calc_fa_sn});
+              if (!calc_fa_usable) calc_fa_weight <= 5'd0;
+              else if (calc_fa_over[12]) calc_fa_weight <= WEIGHT_FULL;
+              else if (calc_fa_fall >= 12'd16) calc_fa_weight <= 5'd0;
+              else calc_fa_weight <= WEIGHT_FULL - {1'b0, calc_fa_fall[3:0]};
             end
-            // integer square root, two bits per clock
-            6'd3, 6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11,
-            6'd12, 6'd13, 6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20: begin
+            // integer square root, one bit per clock
+            6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11, 6'd12,
+            6'd13, 6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20, 6'd21: begin
               calc_disc <= {calc_disc[33:0], 2'b00};
               if (calc_rem_shifted >= calc_trial) begin
                 calc_rem  <= calc_rem_shifted - calc_trial;
@@ -275,11 +368,11 @@ module erh_snr_calc (
                 calc_root <= {calc_root[16:0], 1'b0};
               end
             end
-            6'd21: begin
+            6'd22: begin
               if (calc_disc_bad) calc_root <= 18'd0;
-              calc_work <= {3'd0, calc_ct};
+              calc_work <= calc_t * fin_kurt_root;
             end
-            6'd22: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
+            6'd23: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
             6'd27: calc_log_x <= math_log_out;
             6'd28: calc_log_count <= math_log_out;
             6'd29: calc_log_dof <= math_log_out;
@@ -288,8 +381,10 @@ module erh_snr_calc (
             6'd32: calc_log_total_dof <= math_log_out;
             6'd33: calc_log_root <= math_log_out;
             6'd34: calc_log_den <= math_log_out;
-            // three estimates in log2 units of 1/4096
-            6'd35: begin
+            6'd35: calc_log_excess <= math_log_out;
+            6'd36: calc_log_noise <= math_log_out;
+            // four estimates in log2 units of 1/4096
+            6'd37: begin
               calc_est_da <= $signed(
                   {1'b0, calc_log_x, 1'b0}
               ) + 20'sd24576 - $signed(
@@ -311,33 +406,42 @@ module erh_snr_calc (
               if (calc_root == 18'd0) calc_est_mom <= LOG_MIN;
               else if (calc_den <= 20'sd0) calc_est_mom <= LOG_MAX;
               else calc_est_mom <= $signed({2'b00, calc_log_root}) - $signed({2'b00, calc_log_den});
+              if (calc_fa_excess <= 41'sd0) calc_est_fa <= LOG_MIN;
+              else calc_est_fa <= $signed({2'b00, calc_log_excess}) - $signed({2'b00, calc_log_noise});
             end
             // estimator choice by the data-aided estimate
-            6'd36: begin
+            6'd38: begin
               case (fin_const)
                 ERH_CONST_QPSK: begin
-                  if (calc_est_da >= LOG_9DB) calc_est <= calc_est_dd;
-                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_est_mom;
-                  else calc_est <= calc_avg[20:1];
+                  if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
+                  else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
+                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
                 end
                 ERH_CONST_8PSK: begin
-                  if (calc_est_da >= LOG_13DB) calc_est <= calc_est_dd;
-                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_est_mom;
-                  else calc_est <= calc_avg[20:1];
+                  if (calc_est_da >= LOG_13DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
+                  else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
+                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
                 end
                 default: begin
-                  if (calc_est_da >= LOG_15DB) calc_est <= calc_est_dd;
-                  else if (calc_est_da >= LOG_11DB) calc_est <= calc_est_da;
-                  else calc_est <= calc_avg[20:1];
+                  if (calc_est_da >= LOG_15DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
+                  else if (calc_est_da >= LOG_11DB) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
+                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
                 end
               endcase
             end
-            6'd37: begin
-              if (calc_est < LOG_MIN) calc_est <= LOG_MIN;
-              else if (calc_est > LOG_MAX) calc_est <= LOG_MAX;
+            // blend with the floor-aided estimate at the low end
+            6'd39: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
+            6'd40: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
+            6'd41: begin
+              if (calc_fa_weight != 5'd0 && calc_est_da < LOG_8DB) calc_est <= calc_fa_blend;
             end
-            6'd38: begin
-              calc_esn0 <= calc_db[31:16];
+            6'd42: begin
+              if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};
+              else if (calc_est > $signed({2'b00, LOG_MAX})) calc_est <= {2'b00, LOG_MAX};
+            end
+            6'd43: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
+            6'd44: begin
+              calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade;
               calc_esn0_tag <= fin_tag;

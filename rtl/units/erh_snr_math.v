@@ -1,13 +1,25 @@
 module erh_snr_math (
-    input wire clk,
-
-    input  wire [63:0] math_log_in,
-    output reg  [17:0] math_log_out,
-
-    input wire signed [19:0] math_exp_in,
-    output reg signed [7:0] math_exp_int,
-    output reg [16:0] math_exp_mant
+    clk,
+    math_log_in,
+    math_log_out,
+    math_exp_in,
+    math_exp_int,
+    math_exp_mant
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // the shared include files define constants for every unit
+  `include "erh_snr.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+
+  input wire [ERH_SNR_LOG_IN_WIDTH-1:0] math_log_in;
+  output reg [ERH_SNR_LOG_WIDTH-1:0] math_log_out;
+
+  input wire signed [ERH_SNR_EXP_IN_WIDTH-1:0] math_exp_in;
+  output reg signed [ERH_SNR_EXP_INT_WIDTH-1:0] math_exp_int;
+  output reg [ERH_SNR_MANT_WIDTH-1:0] math_exp_mant;
 
   // log2 table, entry i is round(4096 log2(1 + i/64))
   function [12:0] log_table;
@@ -255,38 +267,49 @@ module erh_snr_math (
     log_frac_s1 <= log_norm[56:49];
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
   wire [12:0] log_low = log_table({1'b0, log_index_s1});
   wire [12:0] log_high = log_table({1'b0, log_index_s1} + 7'd1);
-  wire [16:0] log_step = ({4'd0, log_high} - {4'd0, log_low}) * {9'd0, log_frac_s1} + 17'd128;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [ 5:0] log_exponent_s2;
-  reg  [12:0] log_low_s2;
-  reg  [ 8:0] log_step_s2;
+  reg [5:0] log_exponent_s2;
+  reg [12:0] log_low_s2;
+  reg [16:0] log_step_s2;
 
   always @(posedge clk) begin
     log_exponent_s2 <= log_exponent_s1;
     log_low_s2 <= log_low;
-    log_step_s2 <= log_step[16:8];
+    log_step_s2 <= ({4'd0, log_high} - {4'd0, log_low}) * {9'd0, log_frac_s1};
   end
 
-  always @(posedge clk) begin
-    math_log_out <= {log_exponent_s2, 12'd0} + {5'd0, log_low_s2} + {9'd0, log_step_s2};
-  end
-
-  // exp2 of a signed log value
-  wire [ 5:0] exp_index = math_exp_in[11:6];
-  wire [16:0] exp_low = exp_table(exp_index);
   /* verilator lint_off UNUSEDSIGNAL */
-  // the low six bits of the step are dropped by the rounding below
-  wire [15:0] exp_step = {6'd0, exp_step_table(exp_index)} * {10'd0, math_exp_in[5:0]} + 16'd32;
+  // the low eight bits of the step are dropped by the rounding
+  wire [16:0] log_step_round = log_step_s2 + 17'd128;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    math_exp_int  <= math_exp_in[19:12];
-    math_exp_mant <= exp_low + {7'd0, exp_step[15:6]};
+    math_log_out <= {log_exponent_s2, 12'd0} + {5'd0, log_low_s2} + {9'd0, log_step_round[16:8]};
+  end
+
+  // exp2 of a signed log value
+  wire [5:0] exp_index = math_exp_in[11:6];
+
+  reg signed [7:0] exp_int_s1;
+  reg [16:0] exp_low_s1;
+  reg [15:0] exp_step_s1;
+
+  always @(posedge clk) begin
+    exp_int_s1  <= math_exp_in[19:12];
+    exp_low_s1  <= exp_table(exp_index);
+    exp_step_s1 <= {6'd0, exp_step_table(exp_index)} * {10'd0, math_exp_in[5:0]};
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low six bits of the step are dropped by the rounding
+  wire [15:0] exp_step_round = exp_step_s1 + 16'd32;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    math_exp_int  <= exp_int_s1;
+    math_exp_mant <= exp_low_s1 + {7'd0, exp_step_round[15:6]};
   end
 
 endmodule

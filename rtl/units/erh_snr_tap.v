@@ -1,24 +1,21 @@
 module erh_snr_tap (
-    input wire clk,
-    input wire rst_n,
-
-    input wire tap_valid,
-    input wire tap_abort,
-    input wire tap_first,
-    input wire tap_last,
-    input wire tap_erase,
-    input wire [1:0] tap_kind,
-    input wire signed [11:0] tap_i,
-    input wire signed [11:0] tap_q,
-    input wire [3:0] tap_modcod,
-
-    input wire [14:0] ref_gain_outer,
-    input wire [14:0] ref_gain_inner,
-    input wire [29:0] ref_energy_outer,
-    input wire [29:0] ref_energy_inner,
-
-    output reg tap_dd_done,
-    output reg signed [47:0] tap_dd_final
+    clk,
+    rst_n,
+    tap_valid,
+    tap_abort,
+    tap_first,
+    tap_last,
+    tap_erase,
+    tap_kind,
+    tap_i,
+    tap_q,
+    tap_modcod,
+    ref_gain_outer,
+    ref_gain_inner,
+    ref_energy_outer,
+    ref_energy_inner,
+    tap_dd_done,
+    tap_dd_final
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -26,7 +23,29 @@ module erh_snr_tap (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire tap_valid;
+  input wire tap_abort;
+  input wire tap_first;
+  input wire tap_last;
+  input wire tap_erase;
+  input wire [ERH_SYM_KIND_WIDTH-1:0] tap_kind;
+  input wire signed [ERH_SYM_WIDTH-1:0] tap_i;
+  input wire signed [ERH_SYM_WIDTH-1:0] tap_q;
+  input wire [ERH_MODCOD_WIDTH-1:0] tap_modcod;
+
+  input wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_outer;
+  input wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_inner;
+  input wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_outer;
+  input wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_inner;
+
+  output reg tap_dd_done;
+  output reg signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_final;
 
   localparam [15:0] COEF_K45 = 16'd23170;
   localparam [15:0] COEF_C15 = 16'd31651;

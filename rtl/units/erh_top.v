@@ -101,6 +101,7 @@ module erh_top #(
   wire [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   wire [      ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   wire [      ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  wire [         ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   wire [      ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   wire [       ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   wire [        ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -139,6 +140,9 @@ module erh_top #(
   wire                                  det_floor_time_valid;
   wire                                  plan_occupied;
   wire [           ERH_FLOOR_WIDTH-1:0] det_floor;
+  wire [             ERH_REF_WIDTH-1:0] det_ref;
+  wire [         ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  wire                                  det_ref_ready;
   wire                                  det_agc_step;
 
   // detector to synchronizer
@@ -302,6 +306,7 @@ module erh_top #(
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_snr_ref         (cfg_snr_ref),
       .cfg_ring_ratio      (cfg_ring_ratio),
       .cfg_ext_scale       (cfg_ext_scale),
       .cfg_iter_cap        (cfg_iter_cap),
@@ -381,6 +386,9 @@ module erh_top #(
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
       .det_floor           (det_floor),
+      .det_ref             (det_ref),
+      .det_ref_age         (det_ref_age),
+      .det_ref_ready       (det_ref_ready),
       .det_mf_valid        (det_mf_valid),
       .det_mf_i            (det_mf_i),
       .det_mf_q            (det_mf_q),
@@ -443,6 +451,10 @@ module erh_top #(
       .rst_n         (top_rst_n),
       .cfg_fade_level(cfg_fade_level),
       .cfg_ring_ratio(cfg_ring_ratio),
+      .cfg_snr_ref   (cfg_snr_ref),
+      .det_ref       (det_ref),
+      .det_ref_age   (det_ref_age),
+      .det_ref_ready (det_ref_ready),
       .sync_sym_valid(sync_sym_valid),
       .sync_sym_i    (sync_sym_i),
       .sync_sym_q    (sync_sym_q),

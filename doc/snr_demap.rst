@@ -105,15 +105,17 @@ for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
    F   = Q cfg_fade_level                                  (49 bits)
    H   = floor(F / 2^17)                                   (32 bits)
    N0q = min(2^30 - 1, floor(E 33288 / 2^24))              (30 bits)
-   Ho  = min(2^30 - 1, floor(H so / 2^14))                 (30 bits)
-   Hi  = min(2^30 - 1, floor(H s1 / 2^14))                 (30 bits)
+   Qt  = floor(Q / 2^8)                                    (33 bits)
+   Ho  = min(2^30 - 1, floor(Qt (so cfg_fade_level) / 2^23))  (30 bits)
+   Hi  = min(2^30 - 1, floor(Qt (s1 cfg_fade_level) / 2^23))  (30 bits)
    Rq  = floor((R1 + R2)^2 / 2^16)                         (17 bits)
-   Bq  = floor(floor(Q / 2^8) Rq / 2^15)                   (35 bits)
+   Bq  = floor(Qt Rq / 2^15)                               (35 bits)
 
 ``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
 ``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``H`` is
 ``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192``. ``Ho`` and
-``Hi`` scale it to the power of the outer and the inner ring, and ``Bq`` is
+``Hi`` are the same level scaled to the power of the outer and the inner
+ring, and ``Bq`` is
 the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
 is taken on the outer ring, so ``Ho = H`` is the only threshold used.
 
@@ -193,17 +195,25 @@ The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
 segment arrives, 11 clocks after that symbol enters. It must be made before
 ``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
 within 52 clocks after symbol ``k``. The symbol stream meets this because the
-payload of a pilot period is released as one job. ``N0q`` and ``Bq`` are
-registered five clocks and ``Ho`` and ``Hi`` six clocks after the last UW
-symbol enters. A payload symbol needs ``N0q`` and ``Bq`` two clocks after it
-enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
+payload of a pilot period is released as one job. ``Bq`` is registered six
+clocks, ``N0q`` seven clocks and ``Ho`` and ``Hi`` eight clocks after the last
+UW symbol enters. A payload symbol needs ``N0q`` and ``Bq`` four clocks after
+it enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
 directly.
 
 Payload statistics
 ------------------
 
-For every payload symbol that is not erased the unit adds ``p`` to ``T`` (37
-bits), ``p^2`` to ``M`` (60 bits) and 1 to ``S``.
+For every payload symbol the unit adds ``p`` to ``T`` (37 bits), ``p^2`` to
+``M`` (60 bits) and 1 to ``S``. For every payload symbol that is not erased it
+also adds ``p`` to ``Tk`` (37 bits) and 1 to ``Sk``, and the tap adds its
+metric to ``D``.
+
+The moments take every payload symbol because at low Es/N0 the erasure test
+also removes clean symbols of low power, about a fifth of them at -2 dB and a
+FADE_LEVEL of 0.25, and leaving those out would raise the estimate by about
+1 dB. The decision-directed residual leaves erased symbols out, so that a
+fade at high Es/N0 does not count as noise.
 
 The decision-directed tap folds the symbol into the first quadrant
 (``x = |r_i|``, ``y = |r_q|``) and forms projections in sixteenths of an LSB,
@@ -219,7 +229,7 @@ and ``max(a, u, b)`` for 16APSK. The gains are
 (``2^14`` for QPSK and 8PSK, ``R2`` for 16APSK) and for ``R1``, in eighths of
 an LSB. The metric of a ring is ``g^2 - g po`` (inner ring: ``g^2 - g u``), the
 squared distance to the nearest point minus ``64 p``, in 1/64 LSB squared. The
-tap adds the smaller ring metric (the outer one for QPSK and 8PSK) to ``D``.
+tap takes the smaller ring metric (the outer one for QPSK and 8PSK).
 
 Es/N0
 -----
@@ -230,10 +240,10 @@ When the last symbol has passed the tap the unit normalizes the moments with
 square root of ``G``, or 0 when ``G <= 0``, and ``d = floor(c t / 2^14) - q``.
 Three estimates follow, in log2 units with 12 fraction bits, where ``X``,
 ``n``, ``v`` and ``E`` are the burst's final data-aided values and
-``Et = E + 128 T + 2 D``::
+``Et = E + 128 Tk + 2 D``::
 
    LDA  = 2 log2(X) + 24576 - 2 log2(n) - log2(E)  + log2(v)
-   LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + S)
+   LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + Sk)
    LMOM = log2(q) - log2(d)
 
 ``LMOM`` is ``LMIN = -27213`` when ``q = 0`` and ``LMAX = 81640`` when
@@ -312,8 +322,8 @@ Demapper
 For each payload symbol the demapper computes the projections ``u``, ``v``
 (with ``x - y``), ``a``, ``b``, ``c = x C15 - y S15`` and ``d = x S15 - y C15``
 on the signed symbol, each rounded to sixteenths as above, and the gains of the
-outer and inner rings from ``snr_amp_ref``. Two shared multipliers form the
-eight products ``g p`` over four clocks and a third forms ``g^2``. The metric of
+outer and inner rings from ``snr_amp_ref``. Four multipliers form the eight
+products ``g p`` over two clocks and a squarer forms ``g^2``. The metric of
 a point at angle ``θ`` on a ring with gain ``g`` is ``g^2 - g P(θ)``, where
 ``P(θ)`` is the projection at that angle, for example ``-v`` at 135 degrees.
 For each coded bit the demapper takes the smallest metric over the points with
@@ -324,9 +334,9 @@ the bit at 1 and over those with the bit at 0, and::
 
 saturated to ``±(2^(LLR_WIDTH-1) - 1)``. Every LLR of a symbol with
 ``snr_sym_erase`` asserted is zero. Coded bit ``j`` is placed at
-``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. One
-multiplier scales the four bits over four clocks. The output follows the input
-by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
+``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. The
+minimum trees take two clocks and the four bits are scaled at once. The output
+follows the input by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
 clocks. ``demap_desc`` is the descriptor of the last payload symbol taken,
 which carries the final Es/N0 with the last symbol.
 

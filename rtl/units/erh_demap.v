@@ -65,6 +65,7 @@ module erh_demap (
   localparam DELTA_WIDTH = 35;
   localparam SCALED_WIDTH = 44;
   localparam POINTS = 16;
+  localparam QUARTER = 4;
   localparam [15:0] COEF_K45 = 16'd23170;
   localparam [15:0] COEF_C15 = 16'd31651;
   localparam [15:0] COEF_S15 = 16'd8481;
@@ -166,19 +167,43 @@ module erh_demap (
     end
   end
 
-  // unit-circle projections, sixteenths of an lsb
+  // projection products, registered before they are rounded
   wire signed [12:0] demap_sum_s0 = {demap_i_s0[11], demap_i_s0} + {demap_q_s0[11], demap_q_s0};
   wire signed [12:0] demap_diff_s0 = {demap_i_s0[11], demap_i_s0} - {demap_q_s0[11], demap_q_s0};
-  wire signed [29:0] demap_u_full = demap_sum_s0 * $signed({1'b0, COEF_K45});
-  wire signed [29:0] demap_v_full = demap_diff_s0 * $signed({1'b0, COEF_K45});
-  wire signed [28:0] demap_ic_full = demap_i_s0 * $signed({1'b0, COEF_C15});
-  wire signed [28:0] demap_is_full = demap_i_s0 * $signed({1'b0, COEF_S15});
-  wire signed [28:0] demap_qc_full = demap_q_s0 * $signed({1'b0, COEF_C15});
-  wire signed [28:0] demap_qs_full = demap_q_s0 * $signed({1'b0, COEF_S15});
-  wire signed [29:0] demap_a_full = demap_ic_full + demap_qs_full;
-  wire signed [29:0] demap_b_full = demap_is_full + demap_qc_full;
-  wire signed [29:0] demap_c_full = demap_ic_full - demap_qs_full;
-  wire signed [29:0] demap_d_full = demap_is_full - demap_qc_full;
+
+  reg signed [29:0] demap_uk_s1;
+  reg signed [29:0] demap_vk_s1;
+  reg signed [28:0] demap_ic_s1;
+  reg signed [28:0] demap_is_s1;
+  reg signed [28:0] demap_qc_s1;
+  reg signed [28:0] demap_qs_s1;
+  reg signed [11:0] demap_i_s1;
+  reg signed [11:0] demap_q_s1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the gain rounding keeps bits 27:11
+  reg [27:0] demap_g_outer_full_s1;
+  reg [27:0] demap_g_inner_full_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [1:0] demap_const_s1;
+  reg [11:0] demap_scale_s1;
+
+  always @(posedge clk) begin
+    if (demap_pipe[0]) begin
+      demap_uk_s1 <= demap_sum_s0 * $signed({1'b0, COEF_K45});
+      demap_vk_s1 <= demap_diff_s0 * $signed({1'b0, COEF_K45});
+      demap_ic_s1 <= demap_i_s0 * $signed({1'b0, COEF_C15});
+      demap_is_s1 <= demap_i_s0 * $signed({1'b0, COEF_S15});
+      demap_qc_s1 <= demap_q_s0 * $signed({1'b0, COEF_C15});
+      demap_qs_s1 <= demap_q_s0 * $signed({1'b0, COEF_S15});
+      demap_i_s1 <= demap_i_s0;
+      demap_q_s1 <= demap_q_s0;
+      demap_g_outer_full_s1 <= {16'd0, demap_amp_s0} *
+          {12'd0, (demap_const_s0 == ERH_CONST_16APSK) ? demap_r2_s0 : RADIUS_ONE};
+      demap_g_inner_full_s1 <= {16'd0, demap_amp_s0} * {12'd0, demap_r1_s0};
+      demap_const_s1 <= demap_const_s0;
+      demap_scale_s1 <= demap_scale_s0;
+    end
+  end
 
   // a 12-bit symbol projects to at most 2896, so the top bits are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,101 +217,105 @@ module erh_demap (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // radius gains, eighths of an lsb
+  wire signed [29:0] demap_a_full = demap_ic_s1 + demap_qs_s1;
+  wire signed [29:0] demap_b_full = demap_is_s1 + demap_qc_s1;
+  wire signed [29:0] demap_c_full = demap_ic_s1 - demap_qs_s1;
+  wire signed [29:0] demap_d_full = demap_is_s1 - demap_qc_s1;
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [27:0] demap_g_outer_full = {16'd0, demap_amp_s0} * {12'd0, (demap_const_s0 == ERH_CONST_16APSK) ? demap_r2_s0 : RADIUS_ONE};
-  wire [27:0] demap_g_inner_full = {16'd0, demap_amp_s0} * {12'd0, demap_r1_s0};
-  wire [16:0] demap_g_outer_round = demap_g_outer_full[27:11] + 17'd1;
-  wire [16:0] demap_g_inner_round = demap_g_inner_full[27:11] + 17'd1;
+  // the rounding keeps bits 15:1 of each sum
+  wire [16:0] demap_g_outer_round = demap_g_outer_full_s1[27:11] + 17'd1;
+  wire [16:0] demap_g_inner_round = demap_g_inner_full_s1[27:11] + 17'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed [PROJ_WIDTH-1:0] demap_pi_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pq_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pu_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pv_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pa_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pb_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pc_s1;
-  reg signed [PROJ_WIDTH-1:0] demap_pd_s1;
-  reg [GAIN_WIDTH-1:0] demap_g_outer_s1;
-  reg [GAIN_WIDTH-1:0] demap_g_inner_s1;
-  reg [1:0] demap_const_s1;
-  reg [11:0] demap_scale_s1;
+  // unit-circle projections in sixteenths of an lsb, radius gains in eighths
+  reg signed [PROJ_WIDTH-1:0] demap_pi_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pq_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pu_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pv_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pa_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pb_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pc_s2;
+  reg signed [PROJ_WIDTH-1:0] demap_pd_s2;
+  reg [GAIN_WIDTH-1:0] demap_g_outer_s2;
+  reg [GAIN_WIDTH-1:0] demap_g_inner_s2;
+  reg [1:0] demap_const_s2;
+  reg [11:0] demap_scale_s2;
 
   always @(posedge clk) begin
-    if (demap_pipe[0]) begin
-      demap_pi_s1 <= {demap_i_s0[11], demap_i_s0, 4'd0};
-      demap_pq_s1 <= {demap_q_s0[11], demap_q_s0, 4'd0};
-      demap_pu_s1 <= round_proj(demap_u_full);
-      demap_pv_s1 <= round_proj(demap_v_full);
-      demap_pa_s1 <= round_proj(demap_a_full);
-      demap_pb_s1 <= round_proj(demap_b_full);
-      demap_pc_s1 <= round_proj(demap_c_full);
-      demap_pd_s1 <= round_proj(demap_d_full);
-      demap_g_outer_s1 <= demap_g_outer_round[15:1];
-      demap_g_inner_s1 <= demap_g_inner_round[15:1];
-      demap_const_s1 <= demap_const_s0;
-      demap_scale_s1 <= demap_scale_s0;
+    if (demap_pipe[1]) begin
+      demap_pi_s2 <= {demap_i_s1[11], demap_i_s1, 4'd0};
+      demap_pq_s2 <= {demap_q_s1[11], demap_q_s1, 4'd0};
+      demap_pu_s2 <= round_proj(demap_uk_s1);
+      demap_pv_s2 <= round_proj(demap_vk_s1);
+      demap_pa_s2 <= round_proj(demap_a_full);
+      demap_pb_s2 <= round_proj(demap_b_full);
+      demap_pc_s2 <= round_proj(demap_c_full);
+      demap_pd_s2 <= round_proj(demap_d_full);
+      demap_g_outer_s2 <= demap_g_outer_round[15:1];
+      demap_g_inner_s2 <= demap_g_inner_round[15:1];
+      demap_const_s2 <= demap_const_s1;
+      demap_scale_s2 <= demap_scale_s1;
     end
   end
 
-  // shared multipliers over four clocks
-  reg signed [PROJ_WIDTH-1:0] demap_mul_a_proj;
-  reg signed [PROJ_WIDTH-1:0] demap_mul_b_proj;
-  reg [GAIN_WIDTH-1:0] demap_mul_gain;
+  // four multipliers and a squarer over two clocks
+  reg signed [PROJ_WIDTH-1:0] demap_mul_proj[0:3];
+  reg [GAIN_WIDTH-1:0] demap_mul_gain_b;
   reg [GAIN_WIDTH-1:0] demap_sq_gain;
 
   always @(*) begin
-    demap_mul_gain = demap_g_outer_s1;
-    demap_sq_gain = demap_g_outer_s1;
-    demap_mul_a_proj = demap_pu_s1;
-    demap_mul_b_proj = demap_pv_s1;
-    if (demap_pipe[1]) begin
-      demap_mul_a_proj = (demap_const_s1 == ERH_CONST_16APSK) ? demap_pa_s1 : demap_pi_s1;
-      demap_mul_b_proj = (demap_const_s1 == ERH_CONST_16APSK) ? demap_pb_s1 : demap_pq_s1;
-    end else if (demap_pipe[2]) begin
-      demap_mul_a_proj = demap_pc_s1;
-      demap_mul_b_proj = demap_pd_s1;
-      demap_sq_gain = demap_g_inner_s1;
-    end else if (demap_pipe[4]) begin
-      demap_mul_gain = demap_g_inner_s1;
+    if (demap_pipe[2]) begin
+      demap_mul_proj[0] = (demap_const_s2 == ERH_CONST_16APSK) ? demap_pa_s2 : demap_pi_s2;
+      demap_mul_proj[1] = (demap_const_s2 == ERH_CONST_16APSK) ? demap_pb_s2 : demap_pq_s2;
+      demap_mul_proj[2] = demap_pc_s2;
+      demap_mul_proj[3] = demap_pd_s2;
+      demap_mul_gain_b = demap_g_outer_s2;
+      demap_sq_gain = demap_g_outer_s2;
+    end else begin
+      demap_mul_proj[0] = demap_pu_s2;
+      demap_mul_proj[1] = demap_pv_s2;
+      demap_mul_proj[2] = demap_pu_s2;
+      demap_mul_proj[3] = demap_pv_s2;
+      demap_mul_gain_b = demap_g_inner_s2;
+      demap_sq_gain = demap_g_inner_s2;
     end
   end
 
-  wire signed [PROD_WIDTH-1:0] demap_mul_a = $signed({1'b0, demap_mul_gain}) * demap_mul_a_proj;
-  wire signed [PROD_WIDTH-1:0] demap_mul_b = $signed({1'b0, demap_mul_gain}) * demap_mul_b_proj;
+  wire signed [PROD_WIDTH-1:0] demap_mul_0 = $signed({1'b0, demap_g_outer_s2}) * demap_mul_proj[0];
+  wire signed [PROD_WIDTH-1:0] demap_mul_1 = $signed({1'b0, demap_g_outer_s2}) * demap_mul_proj[1];
+  wire signed [PROD_WIDTH-1:0] demap_mul_2 = $signed({1'b0, demap_mul_gain_b}) * demap_mul_proj[2];
+  wire signed [PROD_WIDTH-1:0] demap_mul_3 = $signed({1'b0, demap_mul_gain_b}) * demap_mul_proj[3];
   wire [2*GAIN_WIDTH-1:0] demap_mul_sq = demap_sq_gain * demap_sq_gain;
 
-  reg signed [PROD_WIDTH-1:0] demap_prod_a_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_b_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_c_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_d_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_u_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_v_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_iu_s2;
-  reg signed [PROD_WIDTH-1:0] demap_prod_iv_s2;
-  reg [2*GAIN_WIDTH-1:0] demap_energy_outer_s2;
-  reg [2*GAIN_WIDTH-1:0] demap_energy_inner_s2;
+  reg signed [PROD_WIDTH-1:0] demap_prod_a_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_b_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_c_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_d_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_u_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_v_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_iu_s3;
+  reg signed [PROD_WIDTH-1:0] demap_prod_iv_s3;
+  reg [2*GAIN_WIDTH-1:0] demap_energy_outer_s3;
+  reg [2*GAIN_WIDTH-1:0] demap_energy_inner_s3;
+  reg [1:0] demap_const_s3;
+  reg [11:0] demap_scale_s3;
 
   always @(posedge clk) begin
-    if (demap_pipe[1]) begin
-      demap_prod_a_s2 <= demap_mul_a;
-      demap_prod_b_s2 <= demap_mul_b;
-      demap_energy_outer_s2 <= demap_mul_sq;
-    end
     if (demap_pipe[2]) begin
-      demap_prod_c_s2 <= demap_mul_a;
-      demap_prod_d_s2 <= demap_mul_b;
-      demap_energy_inner_s2 <= demap_mul_sq;
+      demap_prod_a_s3 <= demap_mul_0;
+      demap_prod_b_s3 <= demap_mul_1;
+      demap_prod_c_s3 <= demap_mul_2;
+      demap_prod_d_s3 <= demap_mul_3;
+      demap_energy_outer_s3 <= demap_mul_sq;
     end
     if (demap_pipe[3]) begin
-      demap_prod_u_s2 <= demap_mul_a;
-      demap_prod_v_s2 <= demap_mul_b;
-    end
-    if (demap_pipe[4]) begin
-      demap_prod_iu_s2 <= demap_mul_a;
-      demap_prod_iv_s2 <= demap_mul_b;
+      demap_prod_u_s3 <= demap_mul_0;
+      demap_prod_v_s3 <= demap_mul_1;
+      demap_prod_iu_s3 <= demap_mul_2;
+      demap_prod_iv_s3 <= demap_mul_3;
+      demap_energy_inner_s3 <= demap_mul_sq;
+      demap_const_s3 <= demap_const_s2;
+      demap_scale_s3 <= demap_scale_s2;
     end
   end
 
@@ -306,52 +335,49 @@ module erh_demap (
     end
   endfunction
 
-  reg [POINTS*METRIC_WIDTH-1:0] demap_metric_s3;
-  reg [POINTS*4-1:0] demap_label_s3;
-
   reg [POINTS*METRIC_WIDTH-1:0] demap_metric_next;
   reg [POINTS*4-1:0] demap_label_next;
 
   always @(*) begin
     demap_metric_next = {POINTS{METRIC_MAX}};
     demap_label_next  = {POINTS * 4{1'b0}};
-    case (demap_const_s1)
+    case (demap_const_s3)
       ERH_CONST_QPSK: begin
-        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b0);
-        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b1);
-        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b1);
-        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b0);
+        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b0);
+        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b1);
+        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b1);
+        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b0);
         demap_label_next[15:0] = {4'b0010, 4'b0011, 4'b0001, 4'b0000};
       end
       ERH_CONST_8PSK: begin
-        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_a_s2, 1'b0);
-        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b0);
-        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_b_s2, 1'b0);
-        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b1);
-        demap_metric_next[4*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_a_s2, 1'b1);
-        demap_metric_next[5*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b1);
-        demap_metric_next[6*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_b_s2, 1'b1);
-        demap_metric_next[7*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b0);
+        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_a_s3, 1'b0);
+        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b0);
+        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_b_s3, 1'b0);
+        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b1);
+        demap_metric_next[4*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_a_s3, 1'b1);
+        demap_metric_next[5*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b1);
+        demap_metric_next[6*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_b_s3, 1'b1);
+        demap_metric_next[7*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b0);
         // labels are b2 b1 b0 from the gray map 000 001 011 010 110 111 101 100
         demap_label_next[31:0] = {4'b0001, 4'b0101, 4'b0111, 4'b0011, 4'b0010, 4'b0110, 4'b0100, 4'b0000};
       end
       default: begin
-        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s2, demap_prod_iu_s2, 1'b0);
-        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s2, demap_prod_iv_s2, 1'b1);
-        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s2, demap_prod_iu_s2, 1'b1);
-        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s2, demap_prod_iv_s2, 1'b0);
-        demap_metric_next[4*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_a_s2, 1'b0);
-        demap_metric_next[5*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b0);
-        demap_metric_next[6*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_b_s2, 1'b0);
-        demap_metric_next[7*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_d_s2, 1'b1);
-        demap_metric_next[8*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b1);
-        demap_metric_next[9*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_c_s2, 1'b1);
-        demap_metric_next[10*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_a_s2, 1'b1);
-        demap_metric_next[11*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_u_s2, 1'b1);
-        demap_metric_next[12*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_b_s2, 1'b1);
-        demap_metric_next[13*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_d_s2, 1'b0);
-        demap_metric_next[14*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_v_s2, 1'b0);
-        demap_metric_next[15*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s2, demap_prod_c_s2, 1'b0);
+        demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s3, demap_prod_iu_s3, 1'b0);
+        demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s3, demap_prod_iv_s3, 1'b1);
+        demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s3, demap_prod_iu_s3, 1'b1);
+        demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s3, demap_prod_iv_s3, 1'b0);
+        demap_metric_next[4*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_a_s3, 1'b0);
+        demap_metric_next[5*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b0);
+        demap_metric_next[6*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_b_s3, 1'b0);
+        demap_metric_next[7*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_d_s3, 1'b1);
+        demap_metric_next[8*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b1);
+        demap_metric_next[9*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_c_s3, 1'b1);
+        demap_metric_next[10*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_a_s3, 1'b1);
+        demap_metric_next[11*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b1);
+        demap_metric_next[12*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_b_s3, 1'b1);
+        demap_metric_next[13*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_d_s3, 1'b0);
+        demap_metric_next[14*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b0);
+        demap_metric_next[15*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_c_s3, 1'b0);
         // labels are b3 b2 b1 b0: inner ring at 45, 135, 225, 315 degrees, then outer from 15 degrees
         demap_label_next = {
           4'b1001,
@@ -375,19 +401,21 @@ module erh_demap (
     endcase
   end
 
-  reg [11:0] demap_scale_s3;
-  reg [ 2:0] demap_count_s3;
+  reg [POINTS*METRIC_WIDTH-1:0] demap_metric_s4;
+  reg [POINTS*4-1:0] demap_label_s4;
+  reg [11:0] demap_scale_s4;
+  reg [2:0] demap_count_s4;
 
   always @(posedge clk) begin
-    if (demap_pipe[5]) begin
-      demap_metric_s3 <= demap_metric_next;
-      demap_label_s3  <= demap_label_next;
-      demap_scale_s3  <= demap_scale_s1;
-      demap_count_s3  <= (demap_const_s1 == ERH_CONST_QPSK) ? 3'd2 : (demap_const_s1 == ERH_CONST_8PSK) ? 3'd3 : 3'd4;
+    if (demap_pipe[4]) begin
+      demap_metric_s4 <= demap_metric_next;
+      demap_label_s4  <= demap_label_next;
+      demap_scale_s4  <= demap_scale_s3;
+      demap_count_s4  <= (demap_const_s3 == ERH_CONST_QPSK) ? 3'd2 : (demap_const_s3 == ERH_CONST_8PSK) ? 3'd3 : 3'd4;
     end
   end
 
-  // per-bit minimum trees
+  // per-bit minimum trees, two levels a clock
   function [METRIC_WIDTH-1:0] smaller;
     input [METRIC_WIDTH-1:0] left;
     input [METRIC_WIDTH-1:0] right;
@@ -396,7 +424,7 @@ module erh_demap (
     end
   endfunction
 
-  function [METRIC_WIDTH-1:0] min_tree;
+  function [QUARTER*METRIC_WIDTH-1:0] min_quarters;
     input [POINTS*METRIC_WIDTH-1:0] metrics;
     input [POINTS*4-1:0] labels;
     input [1:0] bit_index;
@@ -409,102 +437,120 @@ module erh_demap (
         level[point*METRIC_WIDTH+:METRIC_WIDTH] =
             (labels[point*4+{30'd0, bit_index}] == bit_value) ? metrics[point*METRIC_WIDTH+:METRIC_WIDTH] : METRIC_MAX;
       end
-      for (width = POINTS / 2; width >= 1; width = width / 2) begin
+      for (width = POINTS / 2; width >= QUARTER; width = width / 2) begin
         for (point = 0; point < width; point = point + 1) begin
           level[point*METRIC_WIDTH+:METRIC_WIDTH] =
               smaller(level[(2*point)*METRIC_WIDTH+:METRIC_WIDTH], level[(2*point+1)*METRIC_WIDTH+:METRIC_WIDTH]);
         end
       end
-      min_tree = level[METRIC_WIDTH-1:0];
+      min_quarters = level[QUARTER*METRIC_WIDTH-1:0];
     end
   endfunction
 
-  reg signed [DELTA_WIDTH-1:0] demap_delta_s4[0:3];
-  reg [11:0] demap_scale_s4;
-  reg [2:0] demap_count_s4;
+  function [METRIC_WIDTH-1:0] min_final;
+    input [QUARTER*METRIC_WIDTH-1:0] quarters;
+    begin
+      min_final = smaller(smaller(quarters[0+:METRIC_WIDTH], quarters[METRIC_WIDTH+:METRIC_WIDTH]),
+                          smaller(quarters[2*METRIC_WIDTH+:METRIC_WIDTH], quarters[3*METRIC_WIDTH+:METRIC_WIDTH]));
+    end
+  endfunction
+
+  reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_one_s5[0:3];
+  reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_zero_s5[0:3];
+  reg [METRIC_WIDTH-1:0] demap_min_one_s6[0:3];
+  reg [METRIC_WIDTH-1:0] demap_min_zero_s6[0:3];
+  reg signed [DELTA_WIDTH-1:0] demap_delta_s7[0:3];
+  reg [11:0] demap_scale_s7;
+  reg [2:0] demap_count_s7;
   integer bit_index;
 
   always @(posedge clk) begin
+    if (demap_pipe[5]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_quarter_one_s5[bit_index] <= min_quarters(demap_metric_s4, demap_label_s4, bit_index[1:0], 1'b1);
+        demap_quarter_zero_s5[bit_index] <= min_quarters(demap_metric_s4, demap_label_s4, bit_index[1:0], 1'b0);
+      end
+    end
     if (demap_pipe[6]) begin
       for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_delta_s4[bit_index] <= $signed(
-            {min_tree(
-                demap_metric_s3, demap_label_s3, bit_index[1:0], 1'b1
-            ) [METRIC_WIDTH-1], min_tree(
-                demap_metric_s3, demap_label_s3, bit_index[1:0], 1'b1
-            )}
-        ) - $signed(
-            {min_tree(
-                demap_metric_s3, demap_label_s3, bit_index[1:0], 1'b0
-            ) [METRIC_WIDTH-1], min_tree(
-                demap_metric_s3, demap_label_s3, bit_index[1:0], 1'b0
-            )}
-        );
+        demap_min_one_s6[bit_index] <= min_final(demap_quarter_one_s5[bit_index]);
+        demap_min_zero_s6[bit_index] <= min_final(demap_quarter_zero_s5[bit_index]);
       end
-      demap_scale_s4 <= demap_scale_s3;
-      demap_count_s4 <= demap_count_s3;
+    end
+    if (demap_pipe[7]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_delta_s7[bit_index] <= $signed({demap_min_one_s6[bit_index][METRIC_WIDTH-1], demap_min_one_s6[bit_index]}) -
+            $signed({demap_min_zero_s6[bit_index][METRIC_WIDTH-1], demap_min_zero_s6[bit_index]});
+      end
+      demap_scale_s7 <= demap_scale_s4;
+      demap_count_s7 <= demap_count_s4;
     end
   end
 
-  // scaling over four clocks, then round and saturate
-  reg [1:0] demap_scale_sel;
-  always @(*) begin
-    demap_scale_sel = 2'd0;
-    if (demap_pipe[8]) demap_scale_sel = 2'd1;
-    if (demap_pipe[9]) demap_scale_sel = 2'd2;
-    if (demap_pipe[10]) demap_scale_sel = 2'd3;
-  end
+  // scaling of every bit at once, then round and saturate
+  wire [8:0] demap_mantissa = {2'b01, demap_scale_s7[6:0]};
 
-  wire [8:0] demap_mantissa = {2'b01, demap_scale_s4[6:0]};
-  wire [5:0] demap_shift = {1'b0, demap_scale_s4[11:7]} + 6'd13;
-  wire signed [SCALED_WIDTH-1:0] demap_scaled = demap_delta_s4[demap_scale_sel] * $signed(demap_mantissa);
-
-  reg signed [SCALED_WIDTH-1:0] demap_scaled_s5;
-  reg [5:0] demap_shift_s5;
-  reg demap_scaled_valid_s5;
-  reg [1:0] demap_scaled_bit_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      demap_scaled_valid_s5 <= 1'b0;
-      demap_scaled_bit_s5   <= 2'd0;
-    end else begin
-      demap_scaled_valid_s5 <= |demap_pipe[10:7];
-      demap_scaled_bit_s5   <= demap_scale_sel;
-    end
-  end
+  reg signed [SCALED_WIDTH-1:0] demap_scaled_s8[0:3];
+  reg signed [SCALED_WIDTH-1:0] demap_half_s8;
+  reg [5:0] demap_shift_s8;
+  reg [2:0] demap_count_s8;
+  reg signed [SCALED_WIDTH-1:0] demap_biased_s9[0:3];
+  reg [5:0] demap_shift_s9;
+  reg [2:0] demap_count_s9;
 
   always @(posedge clk) begin
-    if (|demap_pipe[10:7]) begin
-      demap_scaled_s5 <= demap_scaled;
-      demap_shift_s5  <= demap_shift;
+    if (demap_pipe[8]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_scaled_s8[bit_index] <= demap_delta_s7[bit_index] * $signed(demap_mantissa);
+      end
+      demap_half_s8 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_scale_s7[11:7]} + 6'd12);
+      demap_shift_s8 <= {1'b0, demap_scale_s7[11:7]} + 6'd13;
+      demap_count_s8 <= demap_count_s7;
+    end
+    if (demap_pipe[9]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_biased_s9[bit_index] <= demap_scaled_s8[bit_index] + demap_half_s8;
+      end
+      demap_shift_s9 <= demap_shift_s8;
+      demap_count_s9 <= demap_count_s8;
     end
   end
 
-  wire signed [SCALED_WIDTH-1:0] demap_half = $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< (demap_shift_s5 - 6'd1);
-  wire signed [SCALED_WIDTH-1:0] demap_rounded = (demap_scaled_s5 + demap_half) >>> demap_shift_s5;
-  wire signed [LLR_WIDTH-1:0] demap_llr_next = (demap_rounded > $signed(
-      {{(SCALED_WIDTH - LLR_WIDTH) {1'b0}}, LLR_MAX}
-  )) ? LLR_MAX : (demap_rounded < $signed(
-      {{(SCALED_WIDTH - LLR_WIDTH) {1'b1}}, LLR_MIN}
-  )) ? LLR_MIN : demap_rounded[LLR_WIDTH-1:0];
+  function signed [LLR_WIDTH-1:0] saturate;
+    input signed [SCALED_WIDTH-1:0] value;
+    begin
+      if (value > $signed({{(SCALED_WIDTH - LLR_WIDTH) {1'b0}}, LLR_MAX})) saturate = LLR_MAX;
+      else if (value < $signed({{(SCALED_WIDTH - LLR_WIDTH) {1'b1}}, LLR_MIN})) saturate = LLR_MIN;
+      else saturate = value[LLR_WIDTH-1:0];
+    end
+  endfunction
 
-  reg [4*LLR_WIDTH-1:0] demap_llr_work;
+  reg [ERH_SYMBOL_BITS_MAX*LLR_WIDTH-1:0] demap_llr_work;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      demap_llr_work <= {4 * LLR_WIDTH{1'b0}};
-    end else if (demap_scaled_valid_s5) begin
-      demap_llr_work[demap_scaled_bit_s5*LLR_WIDTH+:LLR_WIDTH] <= demap_llr_next;
+      demap_llr_work <= {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
+    end else if (demap_pipe[10]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_llr_work[bit_index*LLR_WIDTH+:LLR_WIDTH] <= saturate(demap_biased_s9[bit_index] >>> demap_shift_s9);
+      end
+      if (demap_count_s9 != 3'd4) demap_llr_work[3*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
+      if (demap_count_s9 == 3'd2) demap_llr_work[2*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
     end
+  end
+
+  reg [2:0] demap_count_s10;
+
+  always @(posedge clk) begin
+    if (demap_pipe[10]) demap_count_s10 <= demap_count_s9;
   end
 
   // output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demap_llr_valid <= 1'b0;
-      demap_llr_data  <= {4 * LLR_WIDTH{1'b0}};
-      demap_llr_count <= 3'd0;
+      demap_llr_data  <= {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
+      demap_llr_count <= {ERH_LLR_COUNT_WIDTH{1'b0}};
       demap_llr_first <= 1'b0;
       demap_llr_last  <= 1'b0;
       demap_llr_abort <= 1'b0;
@@ -512,15 +558,8 @@ module erh_demap (
       demap_llr_valid <= demap_pipe[11];
       demap_llr_abort <= demap_abort_pipe[11];
       if (demap_pipe[11]) begin
-        demap_llr_data <= demap_llr_work;
-        demap_llr_data[3*LLR_WIDTH+:LLR_WIDTH] <= (demap_count_s4 == 3'd4) ? demap_llr_next : {LLR_WIDTH{1'b0}};
-        if (demap_count_s4 == 3'd2) begin
-          demap_llr_data[2*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
-        end
-        if (demap_erase_pipe[11]) begin
-          demap_llr_data <= {4 * LLR_WIDTH{1'b0}};
-        end
-        demap_llr_count <= demap_count_s4;
+        demap_llr_data  <= demap_erase_pipe[11] ? {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}} : demap_llr_work;
+        demap_llr_count <= demap_count_s10;
         demap_llr_first <= demap_first_pipe[11];
         demap_llr_last  <= demap_last_pipe[11];
       end else begin

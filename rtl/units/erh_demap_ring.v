@@ -35,6 +35,8 @@ module erh_demap_ring (
   localparam [3:0] STATE_KURT = 4'd7;
   localparam [3:0] STATE_FINISH = 4'd8;
   localparam [3:0] STATE_DONE = 4'd9;
+  localparam [3:0] STATE_RADIUS2 = 4'd10;
+  localparam [3:0] STATE_QUAD = 4'd11;
 
   reg [3:0] ring_state;
   reg [7:0] ring_ratio_held;
@@ -43,22 +45,33 @@ module erh_demap_ring (
   reg [40:0] ring_limit;
   reg [15:0] ring_root;
   reg [3:0] ring_bit;
-  reg [31:0] ring_square;
-  reg [31:0] ring_r1_sq;
-  reg [31:0] ring_r2_sq;
+  reg [49:0] ring_root_sq_div;
+  reg [33:0] ring_root_div;
+  reg [49:0] ring_cand_scaled;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the outer radius keeps bits 20:5 of the product
+  reg [23:0] ring_outer_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [17:0] ring_r1_sq;
+  reg [17:0] ring_r2_sq;
+  reg [26:0] ring_r1_quad_low;
+  reg [26:0] ring_r1_quad_high;
+  reg [26:0] ring_r2_quad_low;
+  reg [26:0] ring_r2_quad_high;
   reg [33:0] ring_r1_quad;
   reg [33:0] ring_r2_quad;
 
+  // (root + 2^b)^2 d = root^2 d + 2^(b+1) root d + 2^(2b) d, so the search needs no multiplier
   wire [15:0] ring_candidate = ring_root | (16'd1 << ring_bit);
-  wire [49:0] ring_scaled = ring_square * ring_divisor;
-  wire ring_fits = ring_scaled <= {9'd0, ring_limit};
+  wire [49:0] ring_cand_next = ring_root_sq_div + ({16'd0, ring_root_div} << (ring_bit + 4'd1)) +
+      ({32'd0, ring_divisor} << {ring_bit, 1'b0});
+  wire ring_fits = ring_cand_scaled <= {9'd0, ring_limit};
   /* verilator lint_off UNUSEDSIGNAL */
   // full-width products whose low or high bits are dropped by the rounding below
-  wire [23:0] ring_outer_full = {8'd0, ring_root} * {16'd0, ring_ratio_held};
   wire [31:0] ring_r1_sq_full = {16'd0, ring_r1} * {16'd0, ring_r1};
   wire [31:0] ring_r2_sq_full = {16'd0, ring_r2} * {16'd0, ring_r2};
-  wire [47:0] ring_r1_quad_full = {16'd0, ring_r1_sq} * {16'd0, ring_r1_sq};
-  wire [47:0] ring_r2_quad_full = {16'd0, ring_r2_sq} * {16'd0, ring_r2_sq};
+  wire [35:0] ring_r1_quad_full = {ring_r1_quad_high, 9'd0} + {9'd0, ring_r1_quad_low};
+  wire [35:0] ring_r2_quad_full = {ring_r2_quad_high, 9'd0} + {9'd0, ring_r2_quad_low};
   wire [35:0] ring_kurt_sum = {2'b00, ring_r1_quad} + {1'b0, ring_r2_quad, 1'b0} + {2'b00, ring_r2_quad};
   wire [33:0] ring_kurt = ring_kurt_sum[35:2];
   wire [33:0] ring_kurt_gap = {17'd0, ONE_U14, 1'b0} - ring_kurt;
@@ -75,9 +88,16 @@ module erh_demap_ring (
       ring_limit <= 41'd0;
       ring_root <= 16'd0;
       ring_bit <= 4'd0;
-      ring_square <= 32'd0;
-      ring_r1_sq <= 32'd0;
-      ring_r2_sq <= 32'd0;
+      ring_root_sq_div <= 50'd0;
+      ring_root_div <= 34'd0;
+      ring_cand_scaled <= 50'd0;
+      ring_outer_prod <= 24'd0;
+      ring_r1_sq <= 18'd0;
+      ring_r2_sq <= 18'd0;
+      ring_r1_quad_low <= 27'd0;
+      ring_r1_quad_high <= 27'd0;
+      ring_r2_quad_low <= 27'd0;
+      ring_r2_quad_high <= 27'd0;
       ring_r1_quad <= 34'd0;
       ring_r2_quad <= 34'd0;
       ring_r1 <= 16'd0;
@@ -98,18 +118,22 @@ module erh_demap_ring (
           ring_limit <= RADIUS_LIMIT;
           ring_phase_root <= 1'b0;
           ring_root <= 16'd0;
+          ring_root_sq_div <= 50'd0;
+          ring_root_div <= 34'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;
         end
 
         STATE_SQUARE: begin
-          ring_square <= ring_candidate * ring_candidate;
-          ring_state  <= STATE_TEST;
+          ring_cand_scaled <= ring_cand_next;
+          ring_state <= STATE_TEST;
         end
 
         STATE_TEST: begin
           if (ring_fits) begin
             ring_root <= ring_candidate;
+            ring_root_sq_div <= ring_cand_scaled;
+            ring_root_div <= ring_root_div + ({16'd0, ring_divisor} << ring_bit);
           end
           if (ring_bit == 4'd0) begin
             ring_state <= ring_phase_root ? STATE_FINISH : STATE_OUTER;
@@ -126,19 +150,32 @@ module erh_demap_ring (
 
         STATE_OUTER: begin
           ring_r1 <= ring_root;
-          ring_r2 <= ring_outer_full[20:5];
+          ring_outer_prod <= {8'd0, ring_root} * {16'd0, ring_ratio_held};
+          ring_state <= STATE_RADIUS2;
+        end
+
+        STATE_RADIUS2: begin
+          ring_r2 <= ring_outer_prod[20:5];
           ring_state <= STATE_POWER2;
         end
 
         STATE_POWER2: begin
-          ring_r1_sq <= {14'd0, ring_r1_sq_full[31:14]};
-          ring_r2_sq <= {14'd0, ring_r2_sq_full[31:14]};
+          ring_r1_sq <= ring_r1_sq_full[31:14];
+          ring_r2_sq <= ring_r2_sq_full[31:14];
+          ring_state <= STATE_QUAD;
+        end
+
+        STATE_QUAD: begin
+          ring_r1_quad_low <= {9'd0, ring_r1_sq} * {18'd0, ring_r1_sq[8:0]};
+          ring_r1_quad_high <= {9'd0, ring_r1_sq} * {18'd0, ring_r1_sq[17:9]};
+          ring_r2_quad_low <= {9'd0, ring_r2_sq} * {18'd0, ring_r2_sq[8:0]};
+          ring_r2_quad_high <= {9'd0, ring_r2_sq} * {18'd0, ring_r2_sq[17:9]};
           ring_state <= STATE_POWER4;
         end
 
         STATE_POWER4: begin
-          ring_r1_quad <= ring_r1_quad_full[47:14];
-          ring_r2_quad <= ring_r2_quad_full[47:14];
+          ring_r1_quad <= {12'd0, ring_r1_quad_full[35:14]};
+          ring_r2_quad <= {12'd0, ring_r2_quad_full[35:14]};
           ring_state   <= STATE_KURT;
         end
 
@@ -148,6 +185,8 @@ module erh_demap_ring (
           ring_limit <= (ring_kurt >= {17'd0, ONE_U14, 1'b0}) ? 41'd0 : {ring_kurt_gap[26:0], 14'd0};
           ring_phase_root <= 1'b1;
           ring_root <= 16'd0;
+          ring_root_sq_div <= 50'd0;
+          ring_root_div <= 34'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;
         end

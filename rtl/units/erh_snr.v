@@ -254,6 +254,8 @@ module erh_snr (
   reg snr_bit_q_s1;
   reg snr_block_end_s1;
   reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
+  reg [23:0] snr_i_sq_s1;
+  reg [23:0] snr_q_sq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,6 +272,8 @@ module erh_snr (
       snr_kind_s1 <= sync_sym_kind;
       snr_i_s1 <= sync_sym_i;
       snr_q_s1 <= sync_sym_q;
+      snr_i_sq_s1 <= $signed(sync_sym_i) * $signed(sync_sym_i);
+      snr_q_sq_s1 <= $signed(sync_sym_q) * $signed(sync_sym_q);
       snr_bit_i_s1 <= snr_known_bit_i;
       snr_bit_q_s1 <= snr_known_bit_q;
       snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
@@ -278,8 +282,6 @@ module erh_snr (
   end
 
   // power and known-symbol correlation
-  wire signed [23:0] snr_i_sq = snr_i_s1 * snr_i_s1;
-  wire signed [23:0] snr_q_sq = snr_q_s1 * snr_q_s1;
   wire signed [12:0] snr_i_ext = {snr_i_s1[11], snr_i_s1};
   wire signed [12:0] snr_q_ext = {snr_q_s1[11], snr_q_s1};
   wire signed [12:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
@@ -311,7 +313,7 @@ module erh_snr (
       snr_last_s2 <= snr_last_s1;
       snr_kind_s2 <= snr_kind_s1;
       snr_block_end_s2 <= snr_block_end_s1;
-      snr_power_s2 <= snr_i_sq + snr_q_sq;
+      snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
       snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
       snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
       snr_ptr_s2 <= snr_ptr_s1;
@@ -348,36 +350,64 @@ module erh_snr (
     end
   end
 
-  // block energy at the block end
+  // block energy at the block end, squares registered before their sum
   reg snr_block_valid_s3;
   reg snr_block_uw_s3;
   reg signed [20:0] snr_block_ci_s3;
+  reg signed [20:0] snr_block_cq_s3;
   reg [30:0] snr_block_power_s3;
-  reg [40:0] snr_block_coh_s3;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [41:0] snr_block_ci_sq = snr_block_ci_next * snr_block_ci_next;
-  wire [41:0] snr_block_cq_sq = snr_block_cq_next * snr_block_cq_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg snr_block_valid_s4;
+  reg snr_block_uw_s4;
+  reg signed [20:0] snr_block_ci_s4;
+  reg [30:0] snr_block_power_s4;
+  reg [41:0] snr_block_ci_sq_s4;
+  reg [41:0] snr_block_cq_sq_s4;
+  reg snr_block_valid_b;
+  reg snr_block_uw_b;
+  reg signed [20:0] snr_block_ci_b;
+  reg [30:0] snr_block_power_b;
+  reg [40:0] snr_block_coh_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_block_valid_s3 <= 1'b0;
+      snr_block_valid_s4 <= 1'b0;
+      snr_block_valid_b <= 1'b0;
     end else begin
       snr_block_valid_s3 <= snr_valid_s2 && snr_block_end_s2;
+      snr_block_valid_s4 <= snr_block_valid_s3;
+      snr_block_valid_b <= snr_block_valid_s4;
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the two squares never carry into bit 41 of their sum
+  wire [41:0] snr_block_coh_sum = snr_block_ci_sq_s4 + snr_block_cq_sq_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (snr_valid_s2 && snr_block_end_s2) begin
       snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
       snr_block_ci_s3 <= snr_block_ci_next;
+      snr_block_cq_s3 <= snr_block_cq_next;
       snr_block_power_s3 <= snr_block_power_next;
-      snr_block_coh_s3 <= snr_block_ci_sq[40:0] + snr_block_cq_sq[40:0];
+    end
+    if (snr_block_valid_s3) begin
+      snr_block_uw_s4 <= snr_block_uw_s3;
+      snr_block_ci_s4 <= snr_block_ci_s3;
+      snr_block_power_s4 <= snr_block_power_s3;
+      snr_block_ci_sq_s4 <= snr_block_ci_s3 * snr_block_ci_s3;
+      snr_block_cq_sq_s4 <= snr_block_cq_s3 * snr_block_cq_s3;
+    end
+    if (snr_block_valid_s4) begin
+      snr_block_uw_b <= snr_block_uw_s4;
+      snr_block_ci_b <= snr_block_ci_s4;
+      snr_block_power_b <= snr_block_power_s4;
+      snr_block_coh_b <= snr_block_coh_sum[40:0];
     end
   end
 
-  // ring powers and the boundary radius of the burst
+  // ring powers, fade level products and the boundary radius of the burst
   /* verilator lint_off UNUSEDSIGNAL */
   // squares of which the scaling keeps a slice
   reg [33:0] geo_sq_outer;
@@ -385,12 +415,27 @@ module erh_snr (
   reg [33:0] geo_sq_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   reg geo_apsk;
+  reg geo_level_valid;
+  reg [24:0] geo_level_outer;
+  reg [24:0] geo_level_inner;
+  reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
 
   wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
   wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
   wire [16:0] geo_s_outer = geo_sq_outer[30:14];
   wire [16:0] geo_s_inner = geo_sq_inner[30:14];
   wire [16:0] geo_rq = geo_sq_sum[32:16];
+
+  // the register value is static, so the extra stage only shortens the path from the register file
+  always @(posedge clk) snr_fade_level <= cfg_fade_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_level_valid <= 1'b0;
+    end else begin
+      geo_level_valid <= snr_valid_s1 && snr_first_s1;
+    end
+  end
 
   always @(posedge clk) begin
     if (snr_valid_s1 && snr_first_s1) begin
@@ -399,34 +444,43 @@ module erh_snr (
       geo_sq_sum <= {17'd0, geo_r_sum} * {17'd0, geo_r_sum};
       geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
     end
+    if (geo_level_valid) begin
+      geo_level_outer <= geo_s_outer * snr_fade_level;
+      geo_level_inner <= geo_s_inner * snr_fade_level;
+    end
   end
 
   // burst thresholds from the uw, products registered before every add
+  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
+  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
+
   reg [46:0] uw_noise_power;
   reg [53:0] uw_noise_coh;
   /* verilator lint_off UNUSEDSIGNAL */
   // products of which the scaling keeps the upper bits
   reg [48:0] snr_fade_threshold;
   reg [49:0] uw_bound_full;
-  reg [48:0] uw_limit_outer_full;
-  reg [48:0] uw_limit_inner_full;
+  reg [45:0] uw_outer_low;
+  reg [44:0] uw_outer_high;
+  reg [45:0] uw_inner_low;
+  reg [44:0] uw_inner_high;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
+  reg [40:0] uw_pilot_floor;
   reg [1:0] uw_pipe;
 
-  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
-  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
-
-  wire snr_uw_block = snr_block_valid_s3 && snr_block_uw_s3;
+  wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
+  wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
   wire [31:0] uw_fade_unit = snr_fade_threshold[48:17];
   /* verilator lint_off UNUSEDSIGNAL */
-  // products of which the scaling keeps the upper bits
+  // sums of which the scaling keeps the upper bits
   wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
+  wire [57:0] uw_outer_full = {uw_outer_high, 13'd0} + {12'd0, uw_outer_low};
+  wire [57:0] uw_inner_full = {uw_inner_high, 13'd0} + {12'd0, uw_inner_low};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
-  wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise_next = (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,43 +496,70 @@ module erh_snr (
       uw_noise_power <= 47'd0;
       uw_noise_coh <= 54'd0;
       uw_bound_full <= 50'd0;
-      uw_limit_outer_full <= 49'd0;
-      uw_limit_inner_full <= 49'd0;
+      uw_outer_low <= 46'd0;
+      uw_outer_high <= 45'd0;
+      uw_inner_low <= 46'd0;
+      uw_inner_high <= 45'd0;
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_pilot_floor <= 41'd0;
     end else begin
       if (snr_uw_block) begin
-        snr_fade_threshold <= snr_block_coh_s3 * cfg_fade_level;
-        uw_noise_power <= snr_block_power_s3 * UW_NOISE_RECIPROCAL;
-        uw_noise_coh <= snr_block_coh_s3[37:0] * UW_NOISE_RECIPROCAL;
-        uw_bound_full <= snr_block_coh_s3[40:8] * geo_rq;
+        snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
+        uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
+        uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
+        uw_bound_full <= uw_coh_top * geo_rq;
+        uw_outer_low <= uw_coh_top * geo_level_outer[12:0];
+        uw_outer_high <= uw_coh_top * geo_level_outer[24:13];
+        uw_inner_low <= uw_coh_top * geo_level_inner[12:0];
+        uw_inner_high <= uw_coh_top * geo_level_inner[24:13];
       end
       if (uw_pipe[0]) begin
-        uw_noise <= uw_noise_next;
-        uw_limit_outer_full <= uw_fade_unit * geo_s_outer;
-        uw_limit_inner_full <= uw_fade_unit * geo_s_inner;
+        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
+        uw_limit_outer <= (|uw_outer_full[57:53]) ? LIMIT_MAX : uw_outer_full[52:23];
+        uw_limit_inner <= (|uw_inner_full[57:53]) ? LIMIT_MAX : uw_inner_full[52:23];
       end
       if (uw_pipe[1]) begin
-        uw_limit_outer <= (|uw_limit_outer_full[48:44]) ? LIMIT_MAX : uw_limit_outer_full[43:14];
-        uw_limit_inner <= (|uw_limit_inner_full[48:44]) ? LIMIT_MAX : uw_limit_inner_full[43:14];
+        uw_pilot_floor <= {11'd0, uw_noise} + {6'd0, uw_fade_unit, 3'd0};
       end
     end
   end
 
-  // fade test and data-aided totals
+  // fade test and data-aided totals, the residual registered before it is summed
+  reg snr_block_valid_r;
+  reg snr_block_uw_r;
+  reg snr_block_faded_r;
+  reg signed [20:0] snr_block_ci_r;
+  reg [47:0] snr_block_residual_r;
+
+  wire [47:0] snr_block_residual = snr_block_uw_b ?
+      {10'd0, snr_block_power_b, 7'd0} - {7'd0, snr_block_coh_b} :
+      {10'd0, snr_block_power_b, 7'd0} - {4'd0, snr_block_coh_b, 3'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_block_valid_r <= 1'b0;
+    end else begin
+      snr_block_valid_r <= snr_block_valid_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snr_block_valid_b) begin
+      snr_block_uw_r <= snr_block_uw_b;
+      snr_block_faded_r <= !snr_block_uw_b && (snr_block_coh_b < uw_pilot_floor);
+      snr_block_ci_r <= snr_block_ci_b;
+      snr_block_residual_r <= snr_block_residual;
+    end
+  end
+
   reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
   reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
   reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
   reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
   reg snr_fade_flag;
   reg snr_ref_start;
-
-  wire [40:0] snr_pilot_floor = {11'd0, uw_noise} + {6'd0, uw_fade_unit, 3'd0};
-  wire snr_pilot_faded = !snr_block_uw_s3 && (snr_block_coh_s3 < snr_pilot_floor);
-  wire [47:0] snr_block_residual = snr_block_uw_s3 ?
-      {10'd0, snr_block_power_s3, 7'd0} - {7'd0, snr_block_coh_s3} :
-      {10'd0, snr_block_power_s3, 7'd0} - {4'd0, snr_block_coh_s3, 3'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,19 +571,19 @@ module erh_snr (
       snr_ref_start <= 1'b0;
     end else begin
       snr_ref_start <= 1'b0;
-      if (snr_block_valid_s3) begin
-        if (snr_block_uw_s3) begin
-          snr_da_corr <= {{6{snr_block_ci_s3[20]}}, snr_block_ci_s3};
-          snr_da_energy <= snr_block_residual;
+      if (snr_block_valid_r) begin
+        if (snr_block_uw_r) begin
+          snr_da_corr <= {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_energy <= snr_block_residual_r;
           snr_da_count <= 10'd64;
           snr_da_dof <= 10'd63;
           snr_fade_flag <= 1'b0;
           snr_ref_start <= 1'b1;
-        end else if (snr_pilot_faded) begin
+        end else if (snr_block_faded_r) begin
           snr_fade_flag <= 1'b1;
         end else begin
-          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_s3[20]}}, snr_block_ci_s3};
-          snr_da_energy <= snr_da_energy + snr_block_residual;
+          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_energy <= snr_da_energy + snr_block_residual_r;
           snr_da_count <= snr_da_count + 10'd8;
           snr_da_dof <= snr_da_dof + 10'd7;
           snr_ref_start <= 1'b1;
@@ -513,12 +594,14 @@ module erh_snr (
 
   // payload power squared over two clocks
   reg [23:0] snr_m4_power;
+  reg [11:0] snr_m4_operand;
+  reg snr_m4_apsk;
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
-  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_pipe[0] ? snr_m4_power[11:0] : snr_m4_power[23:12]};
+  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
   wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
@@ -532,17 +615,22 @@ module erh_snr (
   // power less the noise, and the decided ring
   reg snr_part_outer;
   reg signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
-  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_power_s2, 4'd0};
+  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_m4_power, 4'd0};
 
   always @(posedge clk) begin
-    if (snr_pay_s2) begin
-      snr_part_outer <= !geo_apsk || (snr_power_sixteen >= uw_bound);
-      snr_part_excess <= $signed({4'd0, snr_power_s2, 4'd0}) - $signed({2'd0, uw_noise});
+    if (snr_m4_pipe[1]) begin
+      snr_part_outer <= !snr_m4_apsk || (snr_power_sixteen >= uw_bound);
+      snr_part_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
     end
   end
 
   always @(posedge clk) begin
-    if (snr_pay_s2) snr_m4_power <= snr_power_s2;
+    if (snr_pay_s2) begin
+      snr_m4_power <= snr_power_s2;
+      snr_m4_operand <= snr_power_s2[11:0];
+      snr_m4_apsk <= geo_apsk;
+    end
+    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
@@ -579,24 +667,59 @@ module erh_snr (
       .ers_dec_last(ers_dec_last)
   );
 
-  // payload moments of the symbols kept
-  reg [36:0] snr_pay_sum2;
-  reg [13:0] snr_pay_count;
-  reg [59:0] snr_pay_sum4;
+  // payload moments, addends registered first
+  reg acc_valid;
+  reg acc_first;
+  reg acc_last;
+  reg acc_kept;
+  reg [ERH_SNR_POWER_WIDTH-1:0] acc_power;
+  reg [ERH_SNR_POWER_WIDTH-1:0] acc_power_all;
+  reg [ERH_SNR_SQUARE_WIDTH-1:0] acc_square;
 
-  wire [36:0] snr_pay_sum2_next = (ers_dec_first ? 37'd0 : snr_pay_sum2) + (ers_dec_erase ? 37'd0 : {13'd0, ers_dec_power});
-  wire [13:0] snr_pay_count_next = (ers_dec_first ? 14'd0 : snr_pay_count) + {13'd0, !ers_dec_erase};
-  wire [59:0] snr_pay_sum4_next = (ers_dec_first ? 60'd0 : snr_pay_sum4) + (ers_dec_erase ? 60'd0 : {12'd0, ers_dec_square});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid <= 1'b0;
+    end else begin
+      acc_valid <= ers_dec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ers_dec_valid) begin
+      acc_first <= ers_dec_first;
+      acc_last <= ers_dec_last;
+      acc_kept <= !ers_dec_erase;
+      acc_power <= ers_dec_erase ? {ERH_SNR_POWER_WIDTH{1'b0}} : ers_dec_power;
+      acc_power_all <= ers_dec_power;
+      acc_square <= ers_dec_square;
+    end
+  end
+
+  reg [ERH_SNR_SUM2_WIDTH-1:0] snr_pay_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_pay_count;
+  reg [ERH_SNR_SUM4_WIDTH-1:0] snr_pay_sum4;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count;
+
+  wire [36:0] snr_pay_sum2_next = (acc_first ? 37'd0 : snr_pay_sum2) + {13'd0, acc_power};
+  wire [13:0] snr_pay_count_next = (acc_first ? 14'd0 : snr_pay_count) + {13'd0, acc_kept};
+  wire [59:0] snr_pay_sum4_next = (acc_first ? 60'd0 : snr_pay_sum4) + {12'd0, acc_square};
+  wire [36:0] snr_all_sum2_next = (acc_first ? 37'd0 : snr_all_sum2) + {13'd0, acc_power_all};
+  wire [13:0] snr_all_count_next = (acc_first ? 14'd0 : snr_all_count) + 14'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_pay_sum2  <= 37'd0;
       snr_pay_count <= 14'd0;
       snr_pay_sum4  <= 60'd0;
-    end else if (ers_dec_valid) begin
+      snr_all_sum2  <= 37'd0;
+      snr_all_count <= 14'd0;
+    end else if (acc_valid) begin
       snr_pay_sum2  <= snr_pay_sum2_next;
       snr_pay_count <= snr_pay_count_next;
       snr_pay_sum4  <= snr_pay_sum4_next;
+      snr_all_sum2  <= snr_all_sum2_next;
+      snr_all_count <= snr_all_count_next;
     end
   end
 
@@ -608,6 +731,8 @@ module erh_snr (
   reg [36:0] fin_pay_sum2;
   reg [59:0] fin_pay_sum4;
   reg [13:0] fin_pay_count;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
   reg [1:0] fin_const;
   reg [15:0] fin_kurt_root;
   reg fin_fade;
@@ -638,7 +763,7 @@ module erh_snr (
       snr_last_mu_index <= sync_sym_first ?
           sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
     end
-    if (ers_dec_valid && ers_dec_last) begin
+    if (acc_valid && acc_last) begin
       fin_da_corr <= snr_da_corr;
       fin_da_energy <= snr_da_energy;
       fin_da_count <= snr_da_count;
@@ -646,6 +771,8 @@ module erh_snr (
       fin_pay_sum2 <= snr_pay_sum2_next;
       fin_pay_sum4 <= snr_pay_sum4_next;
       fin_pay_count <= snr_pay_count_next;
+      fin_all_sum2 <= snr_all_sum2_next;
+      fin_all_count <= snr_all_count_next;
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= snr_fade_flag || snr_last_fade;
@@ -719,6 +846,8 @@ module erh_snr (
       .fin_pay_sum2(fin_pay_sum2),
       .fin_pay_sum4(fin_pay_sum4),
       .fin_pay_count(fin_pay_count),
+      .fin_all_sum2(fin_all_sum2),
+      .fin_all_count(fin_all_count),
       .fin_const(fin_const),
       .fin_kurt_root(fin_kurt_root),
       .fin_fade(fin_fade),

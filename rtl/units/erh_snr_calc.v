@@ -17,6 +17,8 @@ module erh_snr_calc (
     fin_pay_sum2,
     fin_pay_sum4,
     fin_pay_count,
+    fin_all_sum2,
+    fin_all_count,
     fin_const,
     fin_kurt_root,
     fin_fade,
@@ -68,6 +70,8 @@ module erh_snr_calc (
   input wire [ERH_SNR_SUM2_WIDTH-1:0] fin_pay_sum2;
   input wire [ERH_SNR_SUM4_WIDTH-1:0] fin_pay_sum4;
   input wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count;
+  input wire [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
+  input wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
   input wire [1:0] fin_const;
   input wire [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
   input wire fin_fade;
@@ -107,10 +111,12 @@ module erh_snr_calc (
   localparam [13:0] DB_PER_LOG = 14'd12330;
   localparam [4:0] WEIGHT_FULL = 5'd16;
 
-  // shared log and exp units
+  // shared log and exp units, inputs registered here
   reg [ERH_SNR_LOG_IN_WIDTH-1:0] math_log_in;
+  reg [ERH_SNR_LOG_IN_WIDTH-1:0] calc_log_select;
   wire [ERH_SNR_LOG_WIDTH-1:0] math_log_out;
   reg signed [ERH_SNR_EXP_IN_WIDTH-1:0] math_exp_in;
+  reg signed [ERH_SNR_EXP_IN_WIDTH-1:0] calc_exp_select;
   wire signed [ERH_SNR_EXP_INT_WIDTH-1:0] math_exp_int;
   wire [ERH_SNR_MANT_WIDTH-1:0] math_exp_mant;
 
@@ -122,6 +128,11 @@ module erh_snr_calc (
       .math_exp_int(math_exp_int),
       .math_exp_mant(math_exp_mant)
   );
+
+  always @(posedge clk) begin
+    math_log_in <= calc_log_select;
+    math_exp_in <= calc_exp_select;
+  end
 
   // reference and final programs
   localparam [1:0] CALC_IDLE = 2'd0;
@@ -144,13 +155,18 @@ module erh_snr_calc (
   reg [17:0] calc_log_excess;
   reg [17:0] calc_log_noise;
 
+  reg [47:0] calc_total_energy;
   reg [5:0] calc_shift;
   reg [16:0] calc_t;
   reg [35:0] calc_f;
   reg [33:0] calc_t_sq;
+  reg [31:0] calc_sf_low;
+  reg [31:0] calc_sf_high;
   reg [49:0] calc_sf;
   reg [35:0] calc_disc;
   reg calc_disc_bad;
+  reg [24:0] calc_work_low;
+  reg [24:0] calc_work_high;
   /* verilator lint_off UNUSEDSIGNAL */
   // wide working registers of which the program reads a slice
   reg [37:0] calc_rem;
@@ -176,6 +192,19 @@ module erh_snr_calc (
   reg signed [25:0] calc_fa_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // amplitude and gains
+  reg signed [ERH_SNR_EXP_INT_WIDTH-1:0] calc_amp_int;
+  reg [16:0] calc_amp_rounded;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the rounding keeps bits 15:1 of each sum
+  reg [27:0] calc_gain_outer;
+  reg [27:0] calc_gain_inner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [22:0] calc_energy_outer_low;
+  reg [21:0] calc_energy_outer_high;
+  reg [22:0] calc_energy_inner_low;
+  reg [21:0] calc_energy_inner_high;
+
   wire [ERH_REF_AGE_FULL_WIDTH-1:0] cfg_age_full = cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH-1:0];
   wire [ERH_REF_AGE_SHIFT_WIDTH-1:0] cfg_age_shift =
       cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH+:ERH_REF_AGE_SHIFT_WIDTH];
@@ -185,7 +214,6 @@ module erh_snr_calc (
   wire [11:0] calc_fa_fall = calc_fa_over[11:0] >> cfg_age_shift;
   wire calc_fa_usable = cfg_ref_enable && fin_ref_ready && (calc_fa_sn != 40'd0);
 
-  wire [47:0] calc_total_energy = fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
   wire [26:0] calc_corr_clamped = (fin_da_corr[26] || fin_da_corr == 27'sd0) ? 27'd1 : fin_da_corr;
   wire [26:0] ref_corr_clamped = (snr_da_corr[26] || snr_da_corr == 27'sd0) ? 27'd1 : snr_da_corr;
 
@@ -194,68 +222,59 @@ module erh_snr_calc (
   always @(*) begin
     calc_sum2_msb = 6'd0;
     for (msb_index = 0; msb_index < 37; msb_index = msb_index + 1) begin
-      if (fin_pay_sum2[msb_index]) calc_sum2_msb = msb_index[5:0];
+      if (fin_all_sum2[msb_index]) calc_sum2_msb = msb_index[5:0];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // shifted moments of which the normalization keeps a slice
+  // shifted moments and sums of which the program keeps a slice
   wire [59:0] calc_f_full = fin_pay_sum4 >> {calc_shift, 1'b0};
-  wire [36:0] calc_t_full = fin_pay_sum2 >> calc_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [37:0] calc_trial = {18'd0, calc_root, 2'b01};
-  wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the average is floored
+  wire [36:0] calc_t_full = fin_all_sum2 >> calc_shift;
+  wire [38:0] calc_rem_diff = {1'b0, calc_rem[35:0], calc_disc[35:34]} - {1'b0, 18'd0, calc_root, 2'b01};
   wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [21:0] calc_fa_blend = calc_est + $signed(calc_fa_step[25:4]);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the conversion keeps bits 31:16
   wire signed [33:0] calc_db_round = calc_db_full + 34'sd32768;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
+  wire signed [21:0] calc_fa_blend = calc_est + $signed(calc_fa_step[25:4]);
 
-  // amplitude and scale from exp2
   wire [4:0] calc_amp_shift = 5'd15 - math_exp_int[4:0];
   wire [16:0] calc_amp_round = (math_exp_mant + (17'd1 << (calc_amp_shift - 5'd1))) >> calc_amp_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   // the rounding keeps bits 15:1 of each sum
-  reg [27:0] calc_gain_outer;
-  reg [27:0] calc_gain_inner;
   wire [16:0] calc_gain_outer_round = calc_gain_outer[27:11] + 17'd1;
   wire [16:0] calc_gain_inner_round = calc_gain_inner[27:11] + 17'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
-    math_log_in = 64'd1;
-    math_exp_in = 20'sd0;
+    calc_log_select = 64'd1;
+    calc_exp_select = 20'sd0;
     if (calc_mode == CALC_REF) begin
       case (calc_step)
-        6'd0: math_log_in = {37'd0, ref_corr_clamped};
-        6'd1: math_log_in = {54'd0, snr_da_count};
-        6'd2: math_log_in = {54'd0, snr_da_dof};
-        6'd3: math_log_in = (snr_da_energy == 48'd0) ? 64'd1 : {16'd0, snr_da_energy};
-        default: math_log_in = 64'd1;
+        6'd0: calc_log_select = {37'd0, ref_corr_clamped};
+        6'd1: calc_log_select = {54'd0, snr_da_count};
+        6'd2: calc_log_select = {54'd0, snr_da_dof};
+        6'd3: calc_log_select = (snr_da_energy == 48'd0) ? 64'd1 : {16'd0, snr_da_energy};
+        default: calc_log_select = 64'd1;
       endcase
-      if (calc_step == 6'd7) begin
-        math_exp_in = $signed({2'b00, calc_log_x}) + 20'sd2048 - $signed({2'b00, calc_log_count});
-      end else if (calc_step == 6'd8) begin
-        math_exp_in = 20'sd32768 + $signed({2'b00, calc_log_dof}) - $signed({2'b00, calc_log_energy});
+      if (calc_step == 6'd8) begin
+        calc_exp_select = $signed({2'b00, calc_log_x}) + 20'sd2048 - $signed({2'b00, calc_log_count});
+      end else if (calc_step == 6'd9) begin
+        calc_exp_select = 20'sd32768 + $signed({2'b00, calc_log_dof}) - $signed({2'b00, calc_log_energy});
       end
     end else if (calc_mode == CALC_FINAL) begin
       case (calc_step)
-        6'd24: math_log_in = {37'd0, calc_corr_clamped};
-        6'd25: math_log_in = {54'd0, fin_da_count};
-        6'd26: math_log_in = {54'd0, fin_da_dof};
-        6'd27: math_log_in = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
-        6'd28:
-        math_log_in = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
-        6'd29: math_log_in = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
-        6'd30: math_log_in = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
-        6'd31: math_log_in = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
-        6'd32: math_log_in = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
-        6'd33: math_log_in = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
-        default: math_log_in = 64'd1;
+        6'd26: calc_log_select = {37'd0, calc_corr_clamped};
+        6'd27: calc_log_select = {54'd0, fin_da_count};
+        6'd28: calc_log_select = {54'd0, fin_da_dof};
+        6'd29: calc_log_select = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
+        6'd30:
+        calc_log_select = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
+        6'd31: calc_log_select = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
+        6'd32: calc_log_select = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
+        6'd33: calc_log_select = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
+        6'd34: calc_log_select = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
+        6'd35: calc_log_select = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
+        default: calc_log_select = 64'd1;
       endcase
     end
   end
@@ -296,34 +315,42 @@ module erh_snr_calc (
         CALC_REF: begin
           calc_step <= calc_step + 6'd1;
           case (calc_step)
-            6'd3: calc_log_x <= math_log_out;
-            6'd4: calc_log_count <= math_log_out;
-            6'd5: calc_log_dof <= math_log_out;
-            6'd6: calc_log_energy <= math_log_out;
-            // amplitude reference, twice the amplitude, saturated
-            6'd9: begin
-              if (math_exp_int > 8'sd11) ref_amp <= 12'd4095;
-              else if (math_exp_int < -8'sd1) ref_amp <= 12'd0;
-              else if (calc_amp_round > 17'd4095) ref_amp <= 12'd4095;
-              else ref_amp <= calc_amp_round[11:0];
+            6'd4: calc_log_x <= math_log_out;
+            6'd5: calc_log_count <= math_log_out;
+            6'd6: calc_log_dof <= math_log_out;
+            6'd7: calc_log_energy <= math_log_out;
+            6'd11: begin
+              calc_amp_int <= math_exp_int;
+              calc_amp_rounded <= calc_amp_round;
             end
+            // amplitude reference, twice the amplitude, saturated
             // llr scale as five exponent bits over seven mantissa bits
-            6'd10: begin
+            6'd12: begin
+              if (calc_amp_int > 8'sd11) ref_amp <= 12'd4095;
+              else if (calc_amp_int < -8'sd1) ref_amp <= 12'd0;
+              else if (calc_amp_rounded > 17'd4095) ref_amp <= 12'd4095;
+              else ref_amp <= calc_amp_rounded[11:0];
               if (math_exp_int >= 8'sd0) ref_scale <= {5'd0, 7'd127};
               else if (math_exp_int < -8'sd31) ref_scale <= {5'd31, 7'd0};
               else ref_scale <= {5'd0 - math_exp_int[4:0], math_exp_mant[14:8]};
             end
-            6'd11: begin
+            6'd13: begin
               calc_gain_outer <= {16'd0, ref_amp} * {12'd0, (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE};
               calc_gain_inner <= {16'd0, ref_amp} * {12'd0, snr_in_r1};
             end
-            6'd12: begin
+            6'd14: begin
               ref_gain_outer <= calc_gain_outer_round[15:1];
               ref_gain_inner <= calc_gain_inner_round[15:1];
             end
-            6'd13: begin
-              ref_energy_outer <= ref_gain_outer * ref_gain_outer;
-              ref_energy_inner <= ref_gain_inner * ref_gain_inner;
+            6'd15: begin
+              calc_energy_outer_low <= ref_gain_outer * ref_gain_outer[7:0];
+              calc_energy_outer_high <= ref_gain_outer * ref_gain_outer[14:8];
+              calc_energy_inner_low <= ref_gain_inner * ref_gain_inner[7:0];
+              calc_energy_inner_high <= ref_gain_inner * ref_gain_inner[14:8];
+            end
+            6'd16: begin
+              ref_energy_outer <= {calc_energy_outer_high, 8'd0} + {7'd0, calc_energy_outer_low};
+              ref_energy_inner <= {calc_energy_inner_high, 8'd0} + {7'd0, calc_energy_inner_low};
               calc_mode <= CALC_IDLE;
             end
             default: ;
@@ -334,7 +361,10 @@ module erh_snr_calc (
           calc_step <= calc_step + 6'd1;
           case (calc_step)
             // normalize the payload moments
-            6'd0: calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
+            6'd0: begin
+              calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
+              calc_total_energy <= fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
+            end
             6'd1: begin
               calc_t <= calc_t_full[16:0];
               calc_f <= calc_f_full[35:0];
@@ -342,49 +372,55 @@ module erh_snr_calc (
             end
             6'd2: begin
               calc_t_sq <= calc_t * calc_t;
-              calc_sf <= calc_f * fin_pay_count;
-              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_pay_count};
+              calc_sf_low <= calc_f[17:0] * fin_all_count;
+              calc_sf_high <= calc_f[35:18] * fin_all_count;
+              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_all_count};
             end
             6'd3: begin
-              calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[35:0]) || (calc_sf[49:36] != 14'd0);
-              calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[35:0];
-              calc_rem <= 38'd0;
-              calc_root <= 18'd0;
-              calc_fa_excess <= $signed({1'b0, fin_pay_sum2, 3'd0}) - $signed({1'b0, calc_fa_sn});
+              calc_sf <= {calc_sf_high, 18'd0} + {18'd0, calc_sf_low};
+              calc_fa_excess <= $signed({1'b0, fin_all_sum2, 3'd0}) - $signed({1'b0, calc_fa_sn});
               if (!calc_fa_usable) calc_fa_weight <= 5'd0;
               else if (calc_fa_over[12]) calc_fa_weight <= WEIGHT_FULL;
               else if (calc_fa_fall >= 12'd16) calc_fa_weight <= 5'd0;
               else calc_fa_weight <= WEIGHT_FULL - {1'b0, calc_fa_fall[3:0]};
             end
+            6'd4: begin
+              calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[35:0]) || (calc_sf[49:36] != 14'd0);
+              calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[35:0];
+              calc_rem <= 38'd0;
+              calc_root <= 18'd0;
+            end
             // integer square root, one bit per clock
-            6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11, 6'd12,
-            6'd13, 6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20, 6'd21: begin
+            6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11, 6'd12, 6'd13,
+            6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20, 6'd21, 6'd22: begin
               calc_disc <= {calc_disc[33:0], 2'b00};
-              if (calc_rem_shifted >= calc_trial) begin
-                calc_rem  <= calc_rem_shifted - calc_trial;
+              if (!calc_rem_diff[38]) begin
+                calc_rem  <= calc_rem_diff[37:0];
                 calc_root <= {calc_root[16:0], 1'b1};
               end else begin
                 calc_rem  <= calc_rem_shifted;
                 calc_root <= {calc_root[16:0], 1'b0};
               end
             end
-            6'd22: begin
+            6'd23: begin
               if (calc_disc_bad) calc_root <= 18'd0;
-              calc_work <= calc_t * fin_kurt_root;
+              calc_work_low <= calc_t * fin_kurt_root[7:0];
+              calc_work_high <= calc_t * fin_kurt_root[15:8];
             end
-            6'd23: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
-            6'd27: calc_log_x <= math_log_out;
-            6'd28: calc_log_count <= math_log_out;
-            6'd29: calc_log_dof <= math_log_out;
-            6'd30: calc_log_energy <= math_log_out;
-            6'd31: calc_log_total <= math_log_out;
-            6'd32: calc_log_total_dof <= math_log_out;
-            6'd33: calc_log_root <= math_log_out;
-            6'd34: calc_log_den <= math_log_out;
-            6'd35: calc_log_excess <= math_log_out;
-            6'd36: calc_log_noise <= math_log_out;
+            6'd24: calc_work <= {calc_work_high, 8'd0} + {8'd0, calc_work_low};
+            6'd25: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
+            6'd30: calc_log_x <= math_log_out;
+            6'd31: calc_log_count <= math_log_out;
+            6'd32: calc_log_dof <= math_log_out;
+            6'd33: calc_log_energy <= math_log_out;
+            6'd34: calc_log_total <= math_log_out;
+            6'd35: calc_log_total_dof <= math_log_out;
+            6'd36: calc_log_root <= math_log_out;
+            6'd37: calc_log_den <= math_log_out;
+            6'd38: calc_log_excess <= math_log_out;
+            6'd39: calc_log_noise <= math_log_out;
             // four estimates in log2 units of 1/4096
-            6'd37: begin
+            6'd40: begin
               calc_est_da <= $signed(
                   {1'b0, calc_log_x, 1'b0}
               ) + 20'sd24576 - $signed(
@@ -410,7 +446,7 @@ module erh_snr_calc (
               else calc_est_fa <= $signed({2'b00, calc_log_excess}) - $signed({2'b00, calc_log_noise});
             end
             // estimator choice by the data-aided estimate
-            6'd38: begin
+            6'd41: begin
               case (fin_const)
                 ERH_CONST_QPSK: begin
                   if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
@@ -430,17 +466,17 @@ module erh_snr_calc (
               endcase
             end
             // blend with the floor-aided estimate at the low end
-            6'd39: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
-            6'd40: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
-            6'd41: begin
+            6'd42: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
+            6'd43: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
+            6'd44: begin
               if (calc_fa_weight != 5'd0 && calc_est_da < LOG_8DB) calc_est <= calc_fa_blend;
             end
-            6'd42: begin
+            6'd45: begin
               if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};
               else if (calc_est > $signed({2'b00, LOG_MAX})) calc_est <= {2'b00, LOG_MAX};
             end
-            6'd43: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
-            6'd44: begin
+            6'd46: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
+            6'd47: begin
               calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade;

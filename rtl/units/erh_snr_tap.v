@@ -59,48 +59,48 @@ module erh_snr_tap (
   reg [29:0] tap_energy_outer;
   reg [29:0] tap_energy_inner;
   reg [4:0] tap_pipe;
+  reg [4:0] tap_erase_pipe;
   reg [4:0] tap_first_pipe;
   reg [4:0] tap_last_pipe;
   reg [11:0] tap_x_s1;
   reg [11:0] tap_y_s1;
-  reg [16:0] tap_pu_s2;
-  reg [16:0] tap_po_s2;
-  reg signed [31:0] tap_prod_outer;
-  reg signed [31:0] tap_prod_inner;
+  reg [28:0] tap_uk_s2;
+  reg [27:0] tap_xc_s2;
+  reg [27:0] tap_xs_s2;
+  reg [27:0] tap_yc_s2;
+  reg [27:0] tap_ys_s2;
+  reg [11:0] tap_x_s2;
+  reg [11:0] tap_y_s2;
+  reg [16:0] tap_pu_s3;
+  reg [16:0] tap_po_s3;
+  reg [31:0] tap_prod_outer;
+  reg [31:0] tap_prod_inner;
+  reg signed [32:0] tap_metric_s5;
   reg signed [47:0] tap_dd_sum;
 
   wire tap_payload = tap_valid && (tap_kind == ERH_SYM_PAYLOAD);
   wire [11:0] tap_abs_i = tap_i[11] ? 12'd0 - tap_i : tap_i;
   wire [11:0] tap_abs_q = tap_q[11] ? 12'd0 - tap_q : tap_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [28:0] tap_u_full = ({17'd0, tap_x_s1} + {17'd0, tap_y_s1}) * {13'd0, COEF_K45} + 29'd1024;
-  wire [28:0] tap_a_full = tap_x_s1 * COEF_C15 + tap_y_s1 * COEF_S15 + 29'd1024;
-  wire [28:0] tap_b_full = tap_x_s1 * COEF_S15 + tap_y_s1 * COEF_C15 + 29'd1024;
+  // sums whose low or high bits are dropped by the rounding below
+  wire [28:0] tap_u_full = tap_uk_s2 + 29'd1024;
+  wire [28:0] tap_a_full = {1'b0, tap_xc_s2} + {1'b0, tap_ys_s2} + 29'd1024;
+  wire [28:0] tap_b_full = {1'b0, tap_xs_s2} + {1'b0, tap_yc_s2} + 29'd1024;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [16:0] tap_pu = tap_u_full[27:11];
   wire [16:0] tap_pa = tap_a_full[27:11];
   wire [16:0] tap_pb = tap_b_full[27:11];
-  wire [16:0] tap_px = {1'b0, tap_x_s1, 4'd0};
-  wire [16:0] tap_py = {1'b0, tap_y_s1, 4'd0};
+  wire [16:0] tap_px = {1'b0, tap_x_s2, 4'd0};
+  wire [16:0] tap_py = {1'b0, tap_y_s2, 4'd0};
   wire [16:0] tap_max_psk = (tap_px > tap_py) ? ((tap_px > tap_pu) ? tap_px : tap_pu) : ((tap_py > tap_pu) ? tap_py : tap_pu);
   wire [16:0] tap_max_apsk = (tap_pa > tap_pb) ? ((tap_pa > tap_pu) ? tap_pa : tap_pu) : ((tap_pb > tap_pu) ? tap_pb : tap_pu);
-  wire [31:0] tap_product = {17'd0, tap_pipe[2] ? tap_gain_inner : tap_gain_outer} * {15'd0, tap_pipe[2] ? tap_pu_s2 : tap_po_s2};
-  wire signed [32:0] tap_metric_outer = $signed(
-      {3'd0, tap_energy_outer}
-  ) - $signed(
-      {1'b0, tap_prod_outer}
-  );
-  wire signed [32:0] tap_metric_inner = $signed(
-      {3'd0, tap_energy_inner}
-  ) - $signed(
-      {1'b0, tap_prod_inner}
-  );
+  wire signed [32:0] tap_metric_outer = $signed({3'd0, tap_energy_outer}) - $signed({1'b0, tap_prod_outer});
+  wire signed [32:0] tap_metric_inner = $signed({3'd0, tap_energy_inner}) - $signed({1'b0, tap_prod_inner});
   wire signed [32:0] tap_metric = (tap_const == ERH_CONST_16APSK && tap_metric_inner < tap_metric_outer) ?
       tap_metric_inner : tap_metric_outer;
-  reg [4:0] tap_erase_pipe;
   wire signed [47:0] tap_dd_next = (tap_first_pipe[4] ? 48'sd0 : tap_dd_sum) +
-      (tap_erase_pipe[4] ? 48'sd0 : {{15{tap_metric[32]}}, tap_metric});
+      (tap_erase_pipe[4] ? 48'sd0 : {{15{tap_metric_s5[32]}}, tap_metric_s5});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_prev_known <= 1'b0;
@@ -150,17 +150,30 @@ module erh_snr_tap (
     end
   end
 
+  // projections, each product registered before its sum
   always @(posedge clk) begin
     if (tap_payload) begin
       tap_x_s1 <= tap_abs_i;
       tap_y_s1 <= tap_abs_q;
     end
     if (tap_pipe[0]) begin
-      tap_pu_s2 <= tap_pu;
-      tap_po_s2 <= (tap_const == ERH_CONST_QPSK) ? tap_pu : (tap_const == ERH_CONST_8PSK) ? tap_max_psk : tap_max_apsk;
+      tap_uk_s2 <= ({17'd0, tap_x_s1} + {17'd0, tap_y_s1}) * {13'd0, COEF_K45};
+      tap_xc_s2 <= tap_x_s1 * COEF_C15;
+      tap_xs_s2 <= tap_x_s1 * COEF_S15;
+      tap_yc_s2 <= tap_y_s1 * COEF_C15;
+      tap_ys_s2 <= tap_y_s1 * COEF_S15;
+      tap_x_s2 <= tap_x_s1;
+      tap_y_s2 <= tap_y_s1;
     end
-    if (tap_pipe[1]) tap_prod_outer <= tap_product;
-    if (tap_pipe[2]) tap_prod_inner <= tap_product;
+    if (tap_pipe[1]) begin
+      tap_pu_s3 <= tap_pu;
+      tap_po_s3 <= (tap_const == ERH_CONST_QPSK) ? tap_pu : (tap_const == ERH_CONST_8PSK) ? tap_max_psk : tap_max_apsk;
+    end
+    if (tap_pipe[2]) begin
+      tap_prod_outer <= {17'd0, tap_gain_outer} * {15'd0, tap_po_s3};
+      tap_prod_inner <= {17'd0, tap_gain_inner} * {15'd0, tap_pu_s3};
+    end
+    if (tap_pipe[3]) tap_metric_s5 <= tap_metric;
   end
 
 endmodule

@@ -655,6 +655,160 @@ class TestSnrErasure(unittest.TestCase):
         self.assertTrue(set(erased) <= set(range(597, 651)), erased)
 
 
+    def test_pilot_fade_boundary(self):
+        # a noise-free UW at 400 gives H = 1,280,000 and no noise, so a pilot at +-a is faded below a = 200
+        for side, faded in ((199, True), (200, False)):
+            kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
+            first = kinds.index(snr_demap.SYM_PILOT)
+            for n in range(first, first + air.PILOT_SYMBOLS):
+                xi[n] = side if xi[n] > 0 else -side
+                xq[n] = side if xq[n] > 0 else -side
+            out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+            self.assertEqual(out.fade, faded, side)
+
+    def test_thresholds_of_the_uw(self):
+        geometry = snr_demap.ring_geometry(91)
+        # E of a UW with N0 = 1,000 LSB squared is 128 x 63 x 1,000, and N0q is 16 N0
+        limits = snr_demap.burst_thresholds(8192 * 320000, 8064 * 1000, 64, geometry)
+        self.assertEqual(limits.h, 8192 * 320000 * 64 >> 17)
+        self.assertEqual(limits.n0q, 8064 * 1000 * 33288 >> 24)
+        self.assertAlmostEqual(limits.n0q, 16000, delta=1)
+        self.assertEqual(limits.ho, limits.h * geometry.s2 >> 14)
+        self.assertEqual(limits.hi, limits.h * geometry.s1 >> 14)
+        self.assertEqual(limits.bq, (8192 * 320000 >> 8) * ((geometry.r1 + geometry.r2) ** 2 >> 16) >> 15)
+        qpsk = snr_demap.ring_geometry(91, snr_demap.CONST_QPSK)
+        plain = snr_demap.burst_thresholds(8192 * 320000, 0, 64, qpsk)
+        self.assertEqual((plain.ho, plain.hi), (plain.h, plain.h))
+
+    def test_noise_is_subtracted(self):
+        # the same faded window is kept without noise in the UW and erased when the UW carries its noise
+        limits = snr_demap.Thresholds(h=1000, n0q=0, ho=1000, hi=1000, bq=0)
+        noisy = snr_demap.Thresholds(h=1000, n0q=4000, ho=1000, hi=1000, bq=0)
+        power = 300
+        self.assertGreater(snr_demap.excess_power(power, snr_demap.CONST_QPSK, limits), 0)
+        self.assertLess(snr_demap.excess_power(power, snr_demap.CONST_QPSK, noisy), 0)
+
+
+class TestSnrRings(unittest.TestCase):
+    # noise-free 16APSK at an amplitude of 400 LSBs
+    DESC = 10 << snr_demap.DESC_MODCOD_LSB
+    AMPLITUDE = 400
+
+    def stream(self, labels):
+        points = air.constellation(4, 91 / 32)
+        kinds, xi, xq = [], [], []
+
+        def known(kind, bits, count):
+            for n in range(count):
+                kinds.append(kind)
+                xi.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n)) & 1))))
+                xq.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n + 1)) & 1))))
+
+        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS)
+        for k, label in enumerate(labels):
+            if k % air.PILOT_PERIOD == 0 and len(labels) - k >= air.PILOT_PERIOD:
+                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS)
+            kinds.append(snr_demap.SYM_PAYLOAD)
+            value = 0 if label is None else self.AMPLITUDE * points[label]
+            xi.append(int(round(value.real)))
+            xq.append(int(round(value.imag)))
+        return kinds, xi, xq
+
+    def erased(self, labels):
+        kinds, xi, xq = self.stream(labels)
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+        return [k for k, flag in enumerate(out.erased) if flag]
+
+    def test_inner_runs_are_kept(self):
+        points = air.constellation(4, 91 / 32)
+        inner = [n for n in range(16) if abs(points[n]) < 1]
+        outer = [n for n in range(16) if abs(points[n]) > 1]
+        labels = [outer[k % len(outer)] for k in range(600)]
+        for first, length in ((100, 12), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 6, 12)):
+            labels[first:first + length] = [inner[k % 4] for k in range(length)]
+        self.assertEqual(self.erased(labels), [])
+
+    def test_faded_run_is_erased(self):
+        points = air.constellation(4, 91 / 32)
+        inner = [n for n in range(16) if abs(points[n]) < 1]
+        labels = [inner[k % 4] for k in range(300)]
+        labels[100:120] = [None] * 20
+        self.assertEqual(self.erased(labels), list(range(103, 118)))
+
+
+class TestSnrFloorAided(unittest.TestCase):
+    DESC = snr_demap.CONST_QPSK << snr_demap.DESC_MODCOD_LSB
+
+    def test_gain_table(self):
+        self.assertEqual(snr_demap.GAIN_TABLE[0], 32727)
+        self.assertEqual(snr_demap.GAIN_TABLE[31], 31120)
+        self.assertEqual(snr_demap.GAIN_TABLE, snr_demap.GAIN_TABLE[::-1])
+
+    def test_weight_falls_with_age(self):
+        ref = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc=1000, age=1024, ready=True)
+        self.assertEqual((ref.age_full, ref.age_shift, ref.enable), (1024, 6, True))
+        self.assertEqual(snr_demap.reference_weight(ref, 1), 16)
+        for age, weight in ((1025, 16), (1024 + 63, 16), (1024 + 64, 15), (1024 + 15 * 64, 1), (1024 + 16 * 64, 0),
+                            (4095, 0)):
+            self.assertEqual(snr_demap.reference_weight(snr_demap.Reference(1000, age, True), 1), weight, age)
+        self.assertEqual(snr_demap.reference_weight(snr_demap.Reference(1000, 0, False), 1), 0)
+        self.assertEqual(snr_demap.reference_weight(snr_demap.Reference(1000, 0, True, enable=False), 1), 0)
+        self.assertEqual(snr_demap.reference_weight(snr_demap.Reference(1000, 0, True), 0), 0)
+
+    def burst(self, esn0_db, seed, timing=0):
+        rng = np.random.default_rng(seed)
+        amplitude = 400.0
+        sigma = amplitude * np.sqrt(0.5 * 10 ** (-esn0_db / 10))
+        kinds, values = [], []
+        uw = air.known_symbols(air.UW_BITS, air.UW_SYMBOLS)
+        pilot = air.known_symbols(air.PILOT_BITS, air.PILOT_SYMBOLS)
+        payload = air.constellation(2)[rng.integers(0, 4, 1542)]
+        kinds += [snr_demap.SYM_UW] * air.UW_SYMBOLS
+        values += list(uw)
+        for block in range(6):
+            kinds += [snr_demap.SYM_PILOT] * air.PILOT_SYMBOLS + [snr_demap.SYM_PAYLOAD] * air.PILOT_PERIOD
+            values += list(pilot) + list(payload[256 * block:256 * (block + 1)])
+        kinds += [snr_demap.SYM_PAYLOAD] * 6
+        values += list(payload[1536:])
+        received = amplitude * np.array(values) + sigma * (rng.normal(size=len(values))
+                                                           + 1j * rng.normal(size=len(values)))
+        xi = np.clip(np.floor(received.real + 0.5), -2047, 2047).astype(int)
+        xq = np.clip(np.floor(received.imag + 0.5), -2047, 2047).astype(int)
+        desc = self.DESC | ((timing & 0xFFFF) << snr_demap.DESC_TIMING_LSB)
+        return kinds, list(xi), list(xq), desc, 2 * sigma ** 2
+
+    def test_full_weight_takes_the_floor_figure(self):
+        for timing, index in ((0, 0), (2048 + 64, 33), (-4096 + 1000, 15)):
+            kinds, xi, xq, desc, n0 = self.burst(-2.0, 7, timing)
+            racc = int(round(8 * n0 * 32768 / snr_demap.GAIN_TABLE[index]))
+            ref = snr_demap.Reference(racc, 10, True)
+            out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=ref)
+            est = out.estimates
+            self.assertEqual(est["weight"], 16)
+            self.assertEqual(est["chosen"], est["lfa"])
+            self.assertEqual(est["noise"], racc * snr_demap.GAIN_TABLE[index] >> 15)
+            exact = np.log2((est["t"] / est["s"] - est["noise"] / 8) / (est["noise"] / 8)) * 4096
+            self.assertLessEqual(abs(est["lfa"] - exact), 4)
+            plain = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6)
+            self.assertEqual(plain.estimates["weight"], 0)
+            self.assertEqual(plain.estimates["chosen"], plain.estimates["lc"])
+
+    def test_not_used_above_8_db(self):
+        kinds, xi, xq, desc, n0 = self.burst(12.0, 8)
+        ref = snr_demap.Reference(int(8 * n0 * 2), 10, True)
+        out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=ref)
+        self.assertGreaterEqual(out.estimates["lda"], snr_demap.LFA_BELOW)
+        self.assertEqual(out.estimates["chosen"], out.estimates["lc"])
+
+    def test_partial_weight_blends(self):
+        kinds, xi, xq, desc, n0 = self.burst(0.0, 9)
+        racc = int(round(8 * n0 * 32768 / snr_demap.GAIN_TABLE[0]))
+        ref = snr_demap.Reference(racc, 1024 + 5 * 64, True)
+        est = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=ref).estimates
+        self.assertEqual(est["weight"], 11)
+        self.assertEqual(est["chosen"], est["lc"] + (11 * (est["lfa"] - est["lc"]) >> 4))
+
+
 class TestDetector(unittest.TestCase):
 
     def test_payload_stream_layout(self):

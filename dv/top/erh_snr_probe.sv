@@ -12,6 +12,12 @@ endpackage
 module erh_snr_probe (
     input logic        clk,
     input logic        rst_n,
+    input logic        sync_sym_valid,
+    input logic        sync_sym_first,
+    input logic [16:0] cfg_snr_ref,
+    input logic [25:0] det_ref,
+    input logic [11:0] det_ref_age,
+    input logic        det_ref_ready,
     input logic        snr_sym_valid,
     input logic [ 1:0] snr_sym_kind,
     input logic        snr_sym_first,
@@ -24,6 +30,24 @@ module erh_snr_probe (
 
   int payload = 0;
   int erased = 0;
+
+  // with +llr_probe=FOLDER the noise reference taken by each burst goes to FOLDER/snr_ref.txt for the model chain
+  string folder;
+  int reference_file = 0;
+
+  initial begin
+    if ($value$plusargs("llr_probe=%s", folder)) begin
+      reference_file = $fopen({folder, "/snr_ref.txt"}, "w");
+      if (reference_file == 0) $display("TEST FAILED: cannot open %s/snr_ref.txt", folder);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sync_sym_valid && sync_sym_first && reference_file != 0) begin
+      $fdisplay(reference_file, "ref %0d %0d %0d %0d", det_ref, det_ref_age, det_ref_ready, cfg_snr_ref);
+      $fflush(reference_file);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && snr_sym_valid) begin
@@ -54,6 +78,12 @@ endmodule
 bind erh_snr erh_snr_probe u_snr_probe (
     .clk          (clk),
     .rst_n        (rst_n),
+    .sync_sym_valid(sync_sym_valid),
+    .sync_sym_first(sync_sym_first),
+    .cfg_snr_ref  (cfg_snr_ref),
+    .det_ref      (det_ref),
+    .det_ref_age  (det_ref_age),
+    .det_ref_ready(det_ref_ready),
     .snr_sym_valid(snr_sym_valid),
     .snr_sym_kind (snr_sym_kind),
     .snr_sym_first(snr_sym_first),

@@ -20,6 +20,7 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
 
 from model.erh_model import detect, sync  # noqa: E402
+from model.erh_model import snr_demap as snr_model  # noqa: E402
 import make_symbols  # noqa: E402
 
 # both unit folders hold a compare_model.py, so the synchronizer's is loaded by path
@@ -91,10 +92,25 @@ def check_filter(probe, mi, mq, cases):
     return compared
 
 
-def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
-    """The SNR unit's input per banked burst: model values, the unit's abort point and fade bits."""
+def read_references(path):
+    """The detector's noise reference and SNR_REF that each burst took with its first symbol, in order."""
+    if not path.exists():
+        sys.exit(f"{path} is missing")
+    references = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 5 or words[0] != "ref":
+            sys.exit(f"{path}:{number}: unparsed reference line: {line}")
+        racc, age, ready, register = (int(v) for v in words[1:])
+        references.append(snr_model.Reference.from_register(register, racc, age, ready))
+    return references
+
+
+def bursts_for_snr(outcomes, events, fade_level, ring_ratio, references):
+    """The SNR unit's input per banked burst: model values, the unit's abort point, fade bits and reference."""
     bursts = []
     cursor = 0
+    taken = 0
     for outcome in outcomes:
         if outcome.dropped:
             cursor += 1
@@ -115,9 +131,18 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio):
             model_part = list(symbols[:len(seen) - 1]) + [(sync.SYM_PAYLOAD, 0, 0)]
         fade = [(desc >> sync.DESC_FADE_BIT) & 1 for _, _, desc in seen]
         desc = outcome.desc & ~(1 << sync.DESC_FADE_BIT)
+        reference = None
+        if seen:
+            if taken >= len(references):
+                sys.exit("more bursts reached the SNR unit than noise references were recorded")
+            reference = references[taken]
+            taken += 1
         bursts.append(dict(kinds=[s[0] for s in model_part], xi=[s[1] for s in model_part],
                            xq=[s[2] for s in model_part], desc=desc | (fade[0] << sync.DESC_FADE_BIT if fade else 0),
-                           sync_fade=fade, ring_ratio=ring_ratio, fade_level=fade_level, aborted=aborted))
+                           sync_fade=fade, ring_ratio=ring_ratio, fade_level=fade_level, aborted=aborted,
+                           reference=reference))
+    if taken != len(references):
+        sys.exit(f"{len(references)} noise references recorded for {taken} bursts")
     return bursts
 
 
@@ -180,7 +205,8 @@ def main():
         report.case(f"{len(probe['events']) - cursor} synchronizer events after the last burst")
     cases += report.cases
 
-    bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio)
+    references = read_references(pathlib.Path(args.probe).parent / "snr_ref.txt")
+    bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
 
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "

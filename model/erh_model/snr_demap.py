@@ -10,7 +10,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import air
+from . import air, detect
 
 SYM_UW = 0
 SYM_PILOT = 1
@@ -22,6 +22,7 @@ CONST_16APSK = 2
 CONST_BITS = {CONST_QPSK: 2, CONST_8PSK: 3, CONST_16APSK: 4}
 
 DESC_MODCOD_LSB = 6
+DESC_TIMING_LSB = 33
 DESC_ESN0_LSB = 49
 DESC_FADE_BIT = 65
 DESC_WIDTH = 66
@@ -32,6 +33,11 @@ C15 = 31651
 S15 = 8481
 LMIN = -27213
 LMAX = 81640
+# floor-aided estimate: used below LDA of 8 dB, weight in sixteenths
+LFA_BELOW = 10885
+WEIGHT_FULL = 16
+GAIN_ENTRIES = 64
+LIMIT30 = (1 << 30) - 1
 
 # thresholds on LDA: (LDD from, LDA from, LMOM from); None is not used
 CHOICE = {
@@ -113,6 +119,8 @@ class Geometry:
     r1: int
     r2: int
     c: int
+    s1: int = UNIT
+    s2: int = UNIT
 
 
 def ring_geometry(ring_ratio, constellation=CONST_16APSK):
@@ -131,7 +139,80 @@ def ring_geometry(ring_ratio, constellation=CONST_16APSK):
     # below RING_RATIO 32 the kurtosis passes 2 and the root has no real value
     radicand = ((1 << 15) - kurtosis) << 14
     c = math.isqrt(radicand) if radicand > 0 else 0
-    return Geometry(r1, r2, c)
+    return Geometry(r1, r2, c, s1, s2)
+
+
+# noise reference of the detector
+
+@dataclass(frozen=True)
+class Reference:
+    """det_ref, det_ref_age and det_ref_ready at the burst's first symbol, and the SNR_REF fields."""
+
+    racc: int = 0
+    age: int = 0
+    ready: bool = False
+    enable: bool = True
+    age_full: int = 1024
+    age_shift: int = 6
+
+    @staticmethod
+    def from_register(value, racc=0, age=0, ready=False):
+        return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF)
+
+
+SNR_REF_RESET = 0x16400
+
+
+def _gain_table():
+    taps = [float(v) for v in detect.rrc_taps()]
+    total = sum(v * v for v in taps)
+    rho = [sum(taps[n] * taps[n + i] for n in range(len(taps) - i)) / total for i in range(4)]
+    table = []
+    for j in range(GAIN_ENTRIES):
+        m = (j + 0.5) / GAIN_ENTRIES
+        w = [-m * (m - 1) * (m - 2) / 6, (m + 1) * (m - 1) * (m - 2) / 2,
+             -(m + 1) * m * (m - 2) / 2, (m + 1) * m * (m - 1) / 6]
+        gain = sum(w[i] * w[k] * rho[abs(i - k)] for i in range(4) for k in range(4))
+        table.append(math.floor(32768 * gain + 0.5))
+    return table
+
+
+GAIN_TABLE = _gain_table()
+
+
+def reference_weight(reference, sn):
+    if reference is None or not reference.enable or not reference.ready or sn == 0:
+        return 0
+    if reference.age <= reference.age_full:
+        return WEIGHT_FULL
+    return max(0, WEIGHT_FULL - ((reference.age - reference.age_full) >> reference.age_shift))
+
+
+def desc_gain_index(desc):
+    return ((desc >> DESC_TIMING_LSB) >> 6) & 63
+
+
+# burst thresholds from the UW
+
+@dataclass(frozen=True)
+class Thresholds:
+    f: int = 0
+    h: int = 0
+    n0q: int = 0
+    ho: int = 0
+    hi: int = 0
+    bq: int = 0
+
+
+def burst_thresholds(q, e, fade_level, geometry):
+    f = q * fade_level
+    h = f >> 17
+    n0q = min(LIMIT30, max(e, 0) * 33288 >> 24)
+    ho = min(LIMIT30, h * geometry.s2 >> 14)
+    hi = min(LIMIT30, h * geometry.s1 >> 14)
+    rq = (geometry.r1 + geometry.r2) ** 2 >> 16
+    bq = (q >> 8) * rq >> 15
+    return Thresholds(f, h, n0q, ho, hi, bq)
 
 
 def ring_gain(amp, radius):
@@ -189,7 +270,7 @@ class DataAided:
     e: int = 0
     n: int = 0
     v: int = 0
-    f: int = 0
+    limits: Thresholds = field(default_factory=Thresholds)
 
 
 @dataclass
@@ -219,7 +300,17 @@ def _choose(constellation, lda, ldd, lmom):
     return (lmom + lda) >> 1
 
 
-def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum):
+def floor_aided(reference, gain_index, t_sum, count):
+    """LFA and its weight from the detector's noise reference."""
+    racc = reference.racc if reference is not None else 0
+    n = racc * GAIN_TABLE[gain_index] >> 15
+    sn = count * n
+    z = 8 * t_sum - sn
+    lfa = LMIN if z <= 0 else log2_fixed(z) - log2_fixed(sn)
+    return lfa, reference_weight(reference, sn), n
+
+
+def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference=None, gain_index=0):
     h = max(0, t_sum.bit_length() - 1 - 16) if t_sum > 0 else 0
     t = t_sum >> h
     w = m_sum >> (2 * h)
@@ -237,9 +328,12 @@ def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum):
         lmom = LMAX
     else:
         lmom = log2_fixed(q) - log2_fixed(d)
-    chosen = min(max(_choose(constellation, lda, ldd, lmom), LMIN), LMAX)
+    lc = _choose(constellation, lda, ldd, lmom)
+    lfa, weight, n = floor_aided(reference, gain_index, t_sum, count)
+    blended = lc + (weight * (lfa - lc) >> 4) if weight > 0 and lda < LFA_BELOW else lc
+    chosen = min(max(blended, LMIN), LMAX)
     db = (chosen * 12330 + 32768) >> 16
-    return db, dict(lda=lda, ldd=ldd, lmom=lmom, chosen=chosen, q=q, d=d, h=h)
+    return db, dict(lda=lda, ldd=ldd, lmom=lmom, lc=lc, lfa=lfa, weight=weight, noise=n, chosen=chosen, q=q, d=d, h=h)
 
 
 def demap_symbol(x, y, amp, scale_word, constellation, geometry, table, llr_width):
@@ -290,18 +384,22 @@ def tap_metric(x, y, amp, constellation, geometry):
 
 ERASE_BEFORE = 4
 ERASE_AFTER = 3
-ERASE_SHIFT = 21
 
 
-def erased_payload(powers, segments, threshold, aborted=False):
-    """Erasure flag of every payload symbol from its power, its segment and the UW's fade threshold F."""
-    count = len(powers)
+def excess_power(power, constellation, thresholds):
+    """e_k of one payload symbol in 1/16 LSB squared: power less the noise and the level of its decided ring."""
+    outer = constellation != CONST_16APSK or 16 * power >= thresholds.bq
+    return 16 * power - thresholds.n0q - (thresholds.ho if outer else thresholds.hi)
+
+
+def erased_payload(excess, segments, aborted=False):
+    """Erasure flag of every payload symbol from the excess powers over its window, held inside its segment."""
+    count = len(excess)
     flags = []
     for k in range(count):
         window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
                   if segments[j] <= segments[k]]
-        total = sum(powers[j] for j in window)
-        flags.append(total * (1 << ERASE_SHIFT) < len(window) * threshold)
+        flags.append(sum(excess[j] for j in window) < 0)
     # the decision of the last three waits for symbols that an abort never brings
     if aborted:
         for k in range(max(0, count - ERASE_AFTER), count):
@@ -309,12 +407,15 @@ def erased_payload(powers, segments, threshold, aborted=False):
     return flags
 
 
-def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False):
+def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False,
+              reference=None):
     """Integer model of one burst.
 
     ``desc`` is the descriptor on ``sync_desc`` at the first symbol, and
     ``sync_fade`` the synchronizer's fade bit at every symbol (default: the
-    bit of ``desc``). An aborted burst ends after the symbols given.
+    bit of ``desc``). ``reference`` is the detector's noise reference with the
+    SNR_REF fields (default: not ready). An aborted burst ends after the
+    symbols given.
     """
     constellation = constellation_of(desc_modcod(desc))
     geometry = ring_geometry(ring_ratio, constellation)
@@ -359,8 +460,9 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
             if block_count == size:
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
-                    da = DataAided(x=ci, e=128 * power - q, n=64, v=63, f=q * fade_level)
-                elif q << 14 < da.f:
+                    e = 128 * power - q
+                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, geometry))
+                elif q - da.limits.n0q < 8 * da.limits.h:
                     fade = True
                 else:
                     da.x += ci
@@ -378,7 +480,8 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         result.scale.append(scale)
         payload.append((x, y, p, segment))
 
-    result.erased = erased_payload([p for _, _, p, _ in payload], [s for _, _, _, s in payload], da.f, aborted)
+    excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
+    result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted)
     for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
         if erased:
             result.llr.append([0] * CONST_BITS[constellation])
@@ -393,7 +496,8 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     result.desc_first = desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)
     if aborted:
         return result
-    db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum)
+    db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference,
+                                      desc_gain_index(desc))
     result.esn0 = db & 0xFFFF
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
@@ -405,11 +509,34 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
 
 # float path of the same estimator
 
-def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborted=False):
-    """Same estimator in floating point: exact logs, roots and projections.
+def interpolator_gain(m):
+    """Noise power gain of the cubic interpolator at fraction m, unrounded."""
+    taps = [float(v) for v in detect.rrc_taps()]
+    total = sum(v * v for v in taps)
+    rho = [sum(taps[n] * taps[n + i] for n in range(len(taps) - i)) / total for i in range(4)]
+    w = [-m * (m - 1) * (m - 2) / 6, (m + 1) * (m - 1) * (m - 2) / 2, -(m + 1) * m * (m - 2) / 2,
+         (m + 1) * m * (m - 1) / 6]
+    return sum(w[i] * w[k] * rho[abs(i - k)] for i in range(4) for k in range(4))
+
+
+def window_sums(excess, segments):
+    count = len(excess)
+    sums = []
+    for k in range(count):
+        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
+                  if segments[j] <= segments[k]]
+        sums.append(sum(excess[j] for j in window))
+    return sums
+
+
+def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborted=False, reference=None,
+                    gain_index=0, margins=None, details=None):
+    """Same estimator in floating point: exact logs, roots, projections and thresholds.
 
     Returns the amplitude reference (2 A), LLR scale (2 / N0) and erasure flag
-    per payload symbol and the Es/N0 in dB.
+    per payload symbol and the Es/N0 in dB. ``margins``, a list, receives each
+    payload symbol's window sum of excess power and the sum of the magnitudes
+    of its terms, and ``details``, a dict, the log2 figures.
     """
     gamma = ring_ratio / 32
     if constellation == CONST_16APSK:
@@ -423,7 +550,8 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
 
     x_sum = e_sum = 0.0
     n = v = 0
-    f = 0.0
+    h = n0q = 0.0
+    bq = 0.0
     ci = cq = power = 0.0
     block_kind = None
     block_count = uw_index = pilot_index = 0
@@ -457,8 +585,11 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
             if block_count == size:
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
-                    x_sum, e_sum, n, v, f = ci, power - q / 128, 64, 63, q * fade_level
-                elif q * 16384 < f:
+                    x_sum, e_sum, n, v = ci, power - q / 128, 64, 63
+                    h = q * fade_level / 2 ** 17
+                    n0q = 16 * e_sum / 63
+                    bq = q * (r1 + r2) ** 2 / 2048
+                elif q - n0q < 8 * h:
                     pass
                 else:
                     x_sum += ci
@@ -475,7 +606,17 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         scales.append(scale)
         payload.append((x, y, p, segment, amp))
 
-    erased = erased_payload([entry[2] for entry in payload], [entry[3] for entry in payload], f, aborted)
+    excess = []
+    sizes = []
+    for entry in payload:
+        outer = constellation != CONST_16APSK or 16 * entry[2] >= bq
+        level = h * (r2 * r2 if outer else r1 * r1)
+        excess.append(16 * entry[2] - n0q - level)
+        sizes.append(16 * entry[2] + n0q + level)
+    segments = [entry[3] for entry in payload]
+    erased = erased_payload(excess, segments, aborted)
+    if margins is not None:
+        margins.extend(zip(window_sums(excess, segments), window_sums(sizes, segments)))
     for (x, y, p, _, amp), gone in zip(payload, erased):
         if gone:
             continue
@@ -509,6 +650,14 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         chosen = lmom
     else:
         chosen = (lmom + lda) / 2
+    noise = (reference.racc if reference is not None else 0) / 8 * interpolator_gain((gain_index + 0.5) / 64)
+    weight = reference_weight(reference, count * noise)
+    if details is not None:
+        details.update(lda=lda, ldd=ldd, lmom=lmom, lc=chosen, weight=weight)
+    if weight > 0 and lda < LFA_BELOW / 4096:
+        mean = t_sum / count
+        lfa = math.log2((mean - noise) / noise) if mean > noise else lmin
+        chosen += weight * (lfa - chosen) / 16
     chosen = min(max(chosen, lmin), lmax)
     return np.array(amps), np.array(scales), 10 * math.log10(2) * chosen, erased
 

@@ -23,6 +23,10 @@ ESN0_TOLERANCE_DB = 0.1
 # above this the tap's rounding is comparable with the residual itself
 ESN0_CHECKED_DB = 20.0
 LLR_TOLERANCE = 1.0
+ERASE_UNITS = 32
+# in log2 units with 12 fraction bits, 0.03 dB
+SWITCH_MARGIN = 41
+ERASE_RELATIVE = 1e-5
 SNR_DELAY = 128
 
 
@@ -57,13 +61,19 @@ def check_float(stim, llr_width, limit):
     for index, burst in enumerate(bursts):
         result = make_symbols.run_model(burst, llr_width)
         constellation = model.constellation_of(model.desc_modcod(burst["desc"]))
+        margins = []
+        details = {}
         amps, scales, esn0_db, erased = model.run_burst_float(burst["kinds"], burst["xi"], burst["xq"], constellation,
                                                               burst["fade_level"], burst["ring_ratio"],
-                                                              burst["aborted"])
-        if list(erased) != list(result.erased):
-            failures.append(f"burst {index}: erasures {sum(result.erased)}, float {sum(erased)}, "
-                            f"first difference at payload "
-                            f"{next(n for n, pair in enumerate(zip(erased, result.erased)) if pair[0] != pair[1])}")
+                                                              burst["aborted"], burst.get("reference"),
+                                                              model.desc_gain_index(burst["desc"]), margins, details)
+        # A window whose float sum lies within the integer thresholds' rounding of zero may go either way.
+        # The rounding is under one unit a term, and 33288 / 2^24 differs from 1/504 by 4.2e-6.
+        for position, (exact, fixed) in enumerate(zip(erased, result.erased)):
+            window_sum, size = margins[position]
+            if exact != fixed and abs(window_sum) > ERASE_UNITS + ERASE_RELATIVE * size:
+                failures.append(f"burst {index} payload {position}: erased {fixed}, float {exact}, "
+                                f"window sum {window_sum:.1f} of {size:.0f}")
         erasures += sum(result.erased)
         payload = [n for n, kind in enumerate(burst["kinds"]) if kind == model.SYM_PAYLOAD]
         limit_llr = 2 ** (llr_width - 1) - 1
@@ -93,6 +103,11 @@ def check_float(stim, llr_width, limit):
             error = abs(esn0_of(result.desc) - esn0_db)
             if esn0_db > ESN0_CHECKED_DB:
                 print(f"  burst {index}: Es/N0 {esn0_of(result.desc):.3f} dB, float {esn0_db:.3f} dB, not checked")
+                continue
+            # the two paths may fall on either side of the 8 dB switch to the floor-aided figure
+            if details.get("weight") and abs(details["lda"] * 4096 - model.LFA_BELOW) < SWITCH_MARGIN:
+                print(f"  burst {index}: Es/N0 {esn0_of(result.desc):.3f} dB, float {esn0_db:.3f} dB, "
+                      f"LDA at the floor-aided switch, not checked")
                 continue
             worst["esn0"] = max(worst["esn0"], error)
             if error > ESN0_TOLERANCE_DB:

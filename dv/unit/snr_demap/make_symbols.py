@@ -4,8 +4,9 @@
 stimulus.txt, one operation a line:
   0 kind i q first last desc   one symbol (desc in hex)
   1                            abort pulse
-  2 ring_ratio fade_level      new configuration, written with idle clocks around it
+  2 ring_ratio fade_level ref  new configuration (ref is SNR_REF), written with idle clocks around it
   3 clocks                     idle clocks between bursts
+  4 racc age ready             noise reference of the detector from the next burst on
 expect_sym.txt, one line per event leaving erh_snr:
   0 kind i q first last amp scale erase check desc   check 0 leaves desc out, 1 compares it less its fade bit,
                                                      2 all of it
@@ -43,6 +44,9 @@ SYNC_PLAN = ((0, 1024, -1.0), (1, 1024, 3.0), (4, 512, 6.0), (6, 512, 6.0), (8, 
              (11, 512, 14.0), (0, 2048, 2.0), (9, 320, 8.0), (5, 1024, 4.0))
 DEFAULT_RING_RATIO = 91
 DEFAULT_FADE_LEVEL = 64
+DEFAULT_SNR_REF = model.SNR_REF_RESET
+# relative error of the detector's averaged block means
+REFERENCE_SPREAD = 0.011
 
 
 def stream_order(payload):
@@ -153,6 +157,23 @@ def make_burst(rng, spec, ring_ratio):
     return kinds, quantize(received.real), quantize(received.imag), coded
 
 
+def reference_for(rng, mode, n0, desc):
+    """(racc, age, ready) for a burst whose symbols carry noise of power n0 (LSB squared).
+
+    fresh: the reference a detector gives for that noise at the burst's timing fraction, young;
+    aged: the same past AGE_FULL, so that its weight is partial; none: not ready; high: 25 % too high.
+    """
+    index = model.desc_gain_index(desc)
+    racc = 8 * n0 * 32768 / model.GAIN_TABLE[index] * (1 + REFERENCE_SPREAD * rng.normal())
+    if mode == "high":
+        racc *= 1.25
+    racc = int(min(max(round(racc), 1), (1 << 26) - 1))
+    age = int(rng.integers(0, 200))
+    if mode == "aged":
+        age = 1024 + int(rng.integers(0, 16 * 64))
+    return racc, age, int(mode != "none")
+
+
 def descriptor(rng, modcod, sync_fade):
     desc = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 16)) << 62)
     desc &= ~(0xF << model.DESC_MODCOD_LSB) & ~(0xFFFF << model.DESC_ESN0_LSB) & ~(1 << model.DESC_FADE_BIT)
@@ -184,6 +205,14 @@ def burst_plan(scenario, rng):
     if scenario == "16apsk":
         plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0, ring_ratio=80))
         plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0))
+    # the floor-aided figure at the low end: aged and wrong references, not ready, and switched off
+    plan += [
+        dict(esn0_db=-1, modcod=modcods[0], k=1024, amplitude=380.0, ref="aged"),
+        dict(esn0_db=1, modcod=modcods[-1], k=768, amplitude=420.0, ref="high", idle=0),
+        dict(esn0_db=0, modcod=modcods[0], k=512, amplitude=350.0, ref="none"),
+        dict(esn0_db=2, modcod=modcods[-1], k=512, amplitude=450.0, snr_ref=DEFAULT_SNR_REF & ~(1 << 16)),
+        dict(esn0_db=-2, modcod=modcods[0], k=1024, amplitude=400.0, snr_ref=0x17200, ref="aged"),
+    ]
     for spec in plan:
         spec["phase"] = float(rng.uniform(-0.05, 0.05))
     return plan
@@ -236,11 +265,17 @@ def build_sync(seed):
     bursts = []
     for index, (modcod, k, esn0_db) in enumerate(SYNC_PLAN):
         spec, kinds, xi, xq, fade, desc, coded = sync_burst(rng, modcod, k, esn0_db, seed * 100 + index)
+        payload = kinds == model.SYM_PAYLOAD
+        power = float(np.mean(xi[payload].astype(float) ** 2 + xq[payload].astype(float) ** 2))
+        n0 = power / (1 + 10 ** (esn0_db / 10))
+        racc, age, ready = reference_for(rng, "fresh", n0, desc)
+        operations.append((4, racc, age, ready))
         for n in range(len(kinds)):
             operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
                                desc | (int(fade[n]) << model.DESC_FADE_BIT)))
         bursts.append(dict(spec=spec, kinds=kinds, xi=xi, xq=xq, desc=desc, sync_fade=fade,
-                           ring_ratio=DEFAULT_RING_RATIO, fade_level=DEFAULT_FADE_LEVEL, aborted=False, coded=coded))
+                           ring_ratio=DEFAULT_RING_RATIO, fade_level=DEFAULT_FADE_LEVEL, aborted=False, coded=coded,
+                           reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
     return operations, bursts
 
 
@@ -253,15 +288,20 @@ def build(scenario, seed):
     bursts = []
     ring_ratio = DEFAULT_RING_RATIO
     fade_level = DEFAULT_FADE_LEVEL
+    snr_ref = DEFAULT_SNR_REF
     for spec in burst_plan(scenario, rng):
-        wanted = (spec.get("ring_ratio", DEFAULT_RING_RATIO), spec.get("fade_level", DEFAULT_FADE_LEVEL))
-        if wanted != (ring_ratio, fade_level):
-            ring_ratio, fade_level = wanted
-            operations.append((2, ring_ratio, fade_level))
+        wanted = (spec.get("ring_ratio", DEFAULT_RING_RATIO), spec.get("fade_level", DEFAULT_FADE_LEVEL),
+                  spec.get("snr_ref", DEFAULT_SNR_REF))
+        if wanted != (ring_ratio, fade_level, snr_ref):
+            ring_ratio, fade_level, snr_ref = wanted
+            operations.append((2, ring_ratio, fade_level, snr_ref))
         elif spec.get("idle"):
             operations.append((3, spec["idle"]))
         kinds, xi, xq, coded = make_burst(rng, spec, ring_ratio)
         desc = descriptor(rng, spec["modcod"], False)
+        n0 = spec["amplitude"] ** 2 * 10 ** (-spec["esn0_db"] / 10)
+        racc, age, ready = reference_for(rng, spec.get("ref", "fresh"), n0, desc)
+        operations.append((4, racc, age, ready))
         sync_fade = np.zeros(len(kinds), dtype=np.int64)
         if spec.get("sync_fade"):
             sync_fade[len(kinds) // 2:] = 1
@@ -279,7 +319,8 @@ def build(scenario, seed):
             operations.append((1,))
         bursts.append(dict(spec=spec, kinds=kinds[:count], xi=xi[:count], xq=xq[:count], desc=desc,
                            sync_fade=sync_fade[:count], ring_ratio=ring_ratio, fade_level=fade_level,
-                           aborted=count < len(kinds), coded=coded))
+                           aborted=count < len(kinds), coded=coded,
+                           reference=model.Reference.from_register(snr_ref, racc, age, ready)))
     return operations, bursts
 
 
@@ -288,6 +329,8 @@ def read_stimulus(path):
     bursts = []
     ring_ratio = DEFAULT_RING_RATIO
     fade_level = DEFAULT_FADE_LEVEL
+    snr_ref = DEFAULT_SNR_REF
+    racc, age, ready = 0, 0, 0
     current = None
     for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         words = line.split()
@@ -297,7 +340,8 @@ def read_stimulus(path):
             desc = int(words[6], 16)
             if first:
                 current = dict(kinds=[], xi=[], xq=[], desc=desc, sync_fade=[], ring_ratio=ring_ratio,
-                               fade_level=fade_level, aborted=False)
+                               fade_level=fade_level, aborted=False,
+                               reference=model.Reference.from_register(snr_ref, racc, age, ready))
                 bursts.append(current)
             if current is None:
                 raise ValueError(f"{path}:{number}: symbol outside a burst")
@@ -314,6 +358,9 @@ def read_stimulus(path):
             current = None
         elif code == 2:
             ring_ratio, fade_level = int(words[1]), int(words[2])
+            snr_ref = int(words[3]) if len(words) > 3 else DEFAULT_SNR_REF
+        elif code == 4:
+            racc, age, ready = int(words[1]), int(words[2]), int(words[3])
         elif code != 3:
             raise ValueError(f"{path}:{number}: unknown operation {code}")
     return bursts
@@ -321,7 +368,8 @@ def read_stimulus(path):
 
 def run_model(burst, llr_width):
     return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"],
-                           burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"])
+                           burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"],
+                           reference=burst.get("reference"))
 
 
 def expected_lines(bursts, llr_width):

@@ -6,6 +6,7 @@ module tb_snr_demap;
 
   `include "erh_defs.vh"
   `include "erh_air.vh"
+  `include "erh_rrc.vh"
 
   localparam real PI = 3.14159265358979;
   localparam int LLR_MAX = (1 << (LLR_WIDTH - 1)) - 1;
@@ -18,6 +19,9 @@ module tb_snr_demap;
   localparam int ERASE_AFTER = 3;
   localparam int QPSK_PAYLOAD = 1542;
   localparam int APSK_PAYLOAD = 2051;
+  // relative standard deviation of the detector's noise reference
+  localparam real REFERENCE_SPREAD = 0.011;
+  localparam int SNR_REF_RESET = 'h16400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,6 +37,10 @@ module tb_snr_demap;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
+  logic [16:0] cfg_snr_ref = SNR_REF_RESET[16:0];
+  logic [25:0] det_ref = '0;
+  logic [11:0] det_ref_age = '0;
+  logic det_ref_ready = 1'b0;
 
   logic snr_sym_valid;
   logic [11:0] snr_sym_i;
@@ -67,6 +75,10 @@ module tb_snr_demap;
       .sync_desc(sync_desc),
       .cfg_fade_level(cfg_fade_level),
       .cfg_ring_ratio(cfg_ring_ratio),
+      .cfg_snr_ref(cfg_snr_ref),
+      .det_ref(det_ref),
+      .det_ref_age(det_ref_age),
+      .det_ref_ready(det_ref_ready),
       .snr_sym_valid(snr_sym_valid),
       .snr_sym_i(snr_sym_i),
       .snr_sym_q(snr_sym_q),
@@ -196,6 +208,30 @@ module tb_snr_demap;
     return (block + 1) * ERH_PILOT_PERIOD + block * ERH_PILOT_SYMBOLS + index;
   endfunction
 
+  // Noise power of the cubic interpolant at fraction mu over the matched filter's, from the filter taps.
+  // The taps are symmetric, so their order in the packed constant does not matter here.
+  function automatic real interpolator_gain(input real mu);
+    real taps[25];
+    real rho[4];
+    real weight[4];
+    real total, gain;
+    foreach (taps[n]) taps[n] = real'($signed(ERH_RRC_COEFF[n*ERH_RRC_COEFF_WIDTH+:ERH_RRC_COEFF_WIDTH]));
+    total = 0.0;
+    foreach (taps[n]) total += taps[n] * taps[n];
+    for (int lag = 0; lag < 4; lag++) begin
+      rho[lag] = 0.0;
+      for (int n = 0; n + lag < 25; n++) rho[lag] += taps[n] * taps[n+lag];
+      rho[lag] /= total;
+    end
+    weight[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+    weight[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+    weight[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+    weight[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+    gain = 0.0;
+    for (int i = 0; i < 4; i++) for (int k = 0; k < 4; k++) gain += weight[i] * weight[k] * rho[(i > k) ? i - k : k - i];
+    return gain;
+  endfunction
+
   // gaussian noise by box-muller
   real spare_noise;
   bit  spare_ready = 0;
@@ -236,6 +272,8 @@ module tb_snr_demap;
     int fade_first;
     int fade_symbols;
     real fade_db;
+    // 0 a fresh reference drawn for this burst, 1 the reference held from the burst before, aged
+    bit held_reference;
   } burst_spec_t;
 
   function automatic burst_spec_t plain_burst(input int constellation, input int payload_symbols, input real esn0_db,
@@ -251,6 +289,7 @@ module tb_snr_demap;
     spec.fade_first = 0;
     spec.fade_symbols = 0;
     spec.fade_db = 0.0;
+    spec.held_reference = 1'b0;
     return spec;
   endfunction
 
@@ -325,8 +364,28 @@ module tb_snr_demap;
     return (index + ERASE_AFTER < faded_low || index - ERASE_BEFORE > faded_high) ? 0 : 1;
   endfunction
 
+  // The detector's reference for a burst: 8 times the filter-output noise power that gives this
+  // burst's symbol noise at its timing fraction, with the spread of a real average. Within a
+  // back-to-back stream the detector cannot refresh it, so it is held and only ages.
+  real reference_error = 0.0;
+
+  task automatic set_reference(input real sigma, input real mu, input int payload_symbols, input bit held);
+    real value;
+    if (!held) begin
+      reference_error = REFERENCE_SPREAD * gaussian();
+      det_ref_age <= 12'($urandom_range(200));
+    end else begin
+      // about two samples a symbol, in units of 1,024 floor steps
+      det_ref_age <= (det_ref_age + 12'(2 * payload_symbols / 1024 + 1) > 12'd4095) ? 12'd4095 :
+          det_ref_age + 12'(2 * payload_symbols / 1024 + 1);
+    end
+    value = 8.0 * 2.0 * sigma * sigma / interpolator_gain(mu) * (1.0 + reference_error);
+    det_ref <= 26'($rtoi(value + 0.5));
+    det_ref_ready <= 1'b1;
+  endtask
+
   task automatic send_burst(input burst_spec_t spec);
-    real sigma, gain, fade_gain;
+    real sigma, gain, fade_gain, mu;
     int pilots, sent, index, bits, point, total, air;
     bit first;
     int order_kind [$];
@@ -340,6 +399,8 @@ module tb_snr_demap;
     current_desc[ERH_DESC_MODCOD_LSB+:4] = modcod_of(spec.constellation);
     current_desc[ERH_DESC_ESN0_LSB+:16] = 16'd0;
     current_desc[ERH_DESC_FADE_BIT] = spec.sync_fade;
+    current_desc[ERH_DESC_TIMING_LSB+:12] = 12'($urandom_range(4095));
+    mu = current_desc[ERH_DESC_TIMING_LSB+:12] / 4096.0;
     zones = new[spec.payload_symbols];
     foreach (zones[n]) zones[n] = zone_of(spec, n);
 
@@ -402,8 +463,11 @@ module tb_snr_demap;
         repeat (2) @(posedge clk);
         return;
       end
-      if (first) sync_desc <= current_desc;
-      if (first) sent_desc.push_back(current_desc);
+      if (first) begin
+        sync_desc <= current_desc;
+        sent_desc.push_back(current_desc);
+        set_reference(sigma, mu, spec.payload_symbols, spec.held_reference);
+      end
       if (order_kind[k] == ERH_SYM_PAYLOAD) begin
         expect_bits.push_back(bits);
         expect_i.push_back($signed(quantize(value_i)));
@@ -627,6 +691,7 @@ module tb_snr_demap;
         spec.fade_first = pilot_air(n % 5, 0) - (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
       end
       if (stream) begin
+        spec.held_reference = (n != 0);
         send_burst(spec);
       end else begin
         run_burst(spec, 100 + $urandom_range(400), result);

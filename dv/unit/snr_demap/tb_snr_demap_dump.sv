@@ -23,6 +23,10 @@ module tb_snr_demap_dump;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = 8'd91;
+  logic [16:0] cfg_snr_ref = 17'h16400;
+  logic [25:0] det_ref = '0;
+  logic [11:0] det_ref_age = '0;
+  logic det_ref_ready = 1'b0;
 
   logic snr_sym_valid;
   logic [11:0] snr_sym_i;
@@ -75,6 +79,10 @@ module tb_snr_demap_dump;
       .rst_n(rst_n),
       .cfg_fade_level(cfg_fade_level),
       .cfg_ring_ratio(cfg_ring_ratio),
+      .cfg_snr_ref(cfg_snr_ref),
+      .det_ref(det_ref),
+      .det_ref_age(det_ref_age),
+      .det_ref_ready(det_ref_ready),
       .sync_sym_valid(sync_sym_valid),
       .sync_sym_i(sync_sym_i),
       .sync_sym_q(sync_sym_q),
@@ -471,6 +479,7 @@ module tb_snr_demap_dump;
 
   task automatic run_stimulus();
     int code, operation, kind, value_i, value_q, first, last, ring_ratio, fade_level, clocks;
+    int snr_ref, racc, age, ready;
     logic [65:0] desc;
     forever begin
       code = $fscanf(stim_file, "%d", operation);
@@ -487,17 +496,25 @@ module tb_snr_demap_dump;
           else drive_abort();
         end
         2: begin
-          code = $fscanf(stim_file, "%d %d", ring_ratio, fade_level);
-          if (code != 2) fatal("cannot read a configuration from stimulus.txt");
+          code = $fscanf(stim_file, "%d %d %d", ring_ratio, fade_level, snr_ref);
+          if (code != 3) fatal("cannot read a configuration from stimulus.txt");
           repeat (CONFIG_SETTLE) @(posedge clk);
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
+          cfg_snr_ref <= snr_ref[16:0];
           repeat (CONFIG_HOLD) @(posedge clk);
         end
         3: begin
           code = $fscanf(stim_file, "%d", clocks);
           if (code != 1) fatal("cannot read idle clocks from stimulus.txt");
           repeat (clocks) @(posedge clk);
+        end
+        4: begin
+          code = $fscanf(stim_file, "%d %d %d", racc, age, ready);
+          if (code != 3) fatal("cannot read a noise reference from stimulus.txt");
+          det_ref <= racc[25:0];
+          det_ref_age <= age[11:0];
+          det_ref_ready <= ready[0];
         end
         default: fatal($sformatf("unknown operation %0d in stimulus.txt", operation));
       endcase

@@ -94,8 +94,16 @@ module erh_snr_tap (
   wire [16:0] tap_py = {1'b0, tap_y_s2, 4'd0};
   wire [16:0] tap_max_psk = (tap_px > tap_py) ? ((tap_px > tap_pu) ? tap_px : tap_pu) : ((tap_py > tap_pu) ? tap_py : tap_pu);
   wire [16:0] tap_max_apsk = (tap_pa > tap_pb) ? ((tap_pa > tap_pu) ? tap_pa : tap_pu) : ((tap_pb > tap_pu) ? tap_pb : tap_pu);
-  wire signed [32:0] tap_metric_outer = $signed({3'd0, tap_energy_outer}) - $signed({1'b0, tap_prod_outer});
-  wire signed [32:0] tap_metric_inner = $signed({3'd0, tap_energy_inner}) - $signed({1'b0, tap_prod_inner});
+  wire signed [32:0] tap_metric_outer = $signed(
+      {3'd0, tap_energy_outer}
+  ) - $signed(
+      {1'b0, tap_prod_outer}
+  );
+  wire signed [32:0] tap_metric_inner = $signed(
+      {3'd0, tap_energy_inner}
+  ) - $signed(
+      {1'b0, tap_prod_inner}
+  );
   wire signed [32:0] tap_metric = (tap_const == ERH_CONST_16APSK && tap_metric_inner < tap_metric_outer) ?
       tap_metric_inner : tap_metric_outer;
   wire signed [47:0] tap_dd_next = (tap_first_pipe[4] ? 48'sd0 : tap_dd_sum) +

@@ -582,7 +582,8 @@ class TestSnrErasure(unittest.TestCase):
             if flag:
                 self.assertFalse(any(llrs))
         if not aborted:
-            self.assertEqual(out.estimates["s"], len(sides) - sum(out.erased))
+            self.assertEqual(out.estimates["s"], len(sides))
+            self.assertEqual(out.estimates["sk"], len(sides) - sum(out.erased))
         return [k for k, flag in enumerate(out.erased) if flag]
 
     def test_threshold_of_the_uw(self):
@@ -673,8 +674,9 @@ class TestSnrErasure(unittest.TestCase):
         self.assertEqual(limits.h, 8192 * 320000 * 64 >> 17)
         self.assertEqual(limits.n0q, 8064 * 1000 * 33288 >> 24)
         self.assertAlmostEqual(limits.n0q, 16000, delta=1)
-        self.assertEqual(limits.ho, limits.h * geometry.s2 >> 14)
-        self.assertEqual(limits.hi, limits.h * geometry.s1 >> 14)
+        self.assertEqual(limits.ho, (8192 * 320000 >> 8) * (geometry.s2 * 64) >> 23)
+        self.assertEqual(limits.hi, (8192 * 320000 >> 8) * (geometry.s1 * 64) >> 23)
+        self.assertLessEqual(abs(limits.ho - limits.h * geometry.s2 / 2 ** 14), 1)
         self.assertEqual(limits.bq, (8192 * 320000 >> 8) * ((geometry.r1 + geometry.r2) ** 2 >> 16) >> 15)
         qpsk = snr_demap.ring_geometry(91, snr_demap.CONST_QPSK)
         plain = snr_demap.burst_thresholds(8192 * 320000, 0, 64, qpsk)

@@ -208,10 +208,11 @@ def burst_thresholds(q, e, fade_level, geometry):
     f = q * fade_level
     h = f >> 17
     n0q = min(LIMIT30, max(e, 0) * 33288 >> 24)
-    ho = min(LIMIT30, h * geometry.s2 >> 14)
-    hi = min(LIMIT30, h * geometry.s1 >> 14)
+    qt = q >> 8
+    ho = min(LIMIT30, qt * (geometry.s2 * fade_level) >> 23)
+    hi = min(LIMIT30, qt * (geometry.s1 * fade_level) >> 23)
     rq = (geometry.r1 + geometry.r2) ** 2 >> 16
-    bq = (q >> 8) * rq >> 15
+    bq = qt * rq >> 15
     return Thresholds(f, h, n0q, ho, hi, bq)
 
 
@@ -310,7 +311,11 @@ def floor_aided(reference, gain_index, t_sum, count):
     return lfa, reference_weight(reference, sn), n
 
 
-def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference=None, gain_index=0):
+def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference=None, gain_index=0,
+               kept_sum=None, kept=None):
+    """Es/N0 in dB with 8 fraction bits. T, M and S run over every payload symbol, Tk, Sk and D over the kept ones."""
+    if kept_sum is None:
+        kept_sum, kept = t_sum, count
     h = max(0, t_sum.bit_length() - 1 - 16) if t_sum > 0 else 0
     t = t_sum >> h
     w = m_sum >> (2 * h)
@@ -319,9 +324,9 @@ def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, referenc
     d = (geometry.c * t >> 14) - q
     x = max(da.x, 1)
     e = max(da.e, 1)
-    et = max(da.e + 128 * t_sum + 2 * d_sum, 1)
+    et = max(da.e + 128 * kept_sum + 2 * d_sum, 1)
     lda = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(e) + log2_fixed(da.v)
-    ldd = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(et) + log2_fixed(da.v + count)
+    ldd = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(et) + log2_fixed(da.v + kept)
     if q == 0:
         lmom = LMIN
     elif d <= 0:
@@ -482,14 +487,17 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
 
     excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
     result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted)
+    kept_sum = kept = 0
     for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
+        t_sum += p
+        m_sum += p * p
+        count += 1
         if erased:
             result.llr.append([0] * CONST_BITS[constellation])
             continue
         result.llr.append(demap_symbol(x, y, amp, scale, constellation, geometry, table, llr_width))
-        t_sum += p
-        m_sum += p * p
-        count += 1
+        kept_sum += p
+        kept += 1
         d_sum += tap_metric(x, y, amp, constellation, geometry)
 
     esn0_mask = 0xFFFF << DESC_ESN0_LSB
@@ -497,12 +505,13 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     if aborted:
         return result
     db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference,
-                                      desc_gain_index(desc))
+                                      desc_gain_index(desc), kept_sum, kept)
     result.esn0 = db & 0xFFFF
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)
-    result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, dd=d_sum,
+    result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, tk=kept_sum, sk=kept,
+                            dd=d_sum,
                             erased=sum(result.erased))
     return result
 
@@ -617,12 +626,16 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     erased = erased_payload(excess, segments, aborted)
     if margins is not None:
         margins.extend(zip(window_sums(excess, segments), window_sums(sizes, segments)))
+    kept_sum = 0.0
+    kept = 0
     for (x, y, p, _, amp), gone in zip(payload, erased):
-        if gone:
-            continue
         t_sum += p
         m_sum += p * p
         count += 1
+        if gone:
+            continue
+        kept_sum += p
+        kept += 1
         nearest = np.min(np.abs(complex(x, y) - amp / 2 * points) ** 2)
         d_sum += nearest - p
 
@@ -630,7 +643,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         return np.array(amps), np.array(scales), float("nan"), erased
     amplitude = max(x_sum, 1e-9) / (math.sqrt(2) * n)
     lda = math.log2(amplitude ** 2 / (max(e_sum, 1e-9) / v))
-    ldd = math.log2(amplitude ** 2 / ((max(e_sum, 1e-9) + t_sum + d_sum) / (v + count)))
+    ldd = math.log2(amplitude ** 2 / ((max(e_sum, 1e-9) + kept_sum + d_sum) / (v + kept)))
     g = 2 * t_sum * t_sum - count * m_sum
     q = math.sqrt(g) if g > 0 else 0.0
     d = c * t_sum - q

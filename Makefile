@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth clean tools-check
+.PHONY: all ci accuracy snr-study lint test elab tables long mutants formal equiv coverage synth clean tools-check
 
 all: lint test elab
 
@@ -76,6 +76,11 @@ elab: tools-check
 ACCURACY_ARGS ?=
 accuracy:
 	$(PYTHON) model/accuracy.py $(ACCURACY_ARGS)
+
+# float study of the low-end Es/N0 estimators and the fade tests, outside continuous integration
+SNR_STUDY_ARGS ?=
+snr-study:
+	$(PYTHON) -m model.erh_model.snr_study $(SNR_STUDY_ARGS)
 
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check

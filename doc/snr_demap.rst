@@ -172,8 +172,9 @@ an excess power in 1/16 LSB squared (32 bits, signed)::
    outer_k = (constellation is not 16APSK) or (16 p_k >= Bq)
    e_k     = 16 p_k - N0q - (outer_k ? Ho : Hi)
 
-A segment is a run of payload symbols between two known blocks in the stream,
-or between a known block and the end of the burst. The window of symbol ``k``
+Segment ``s`` holds the payload symbols ``256 s`` to ``256 s + 255``, which lie
+between the same two known blocks on air, and the tail after the last pilot
+block is a segment of its own. The window of symbol ``k``
 holds the payload symbols ``j`` with ``k - 4 <= j <= k + 3`` and ``j >= 0``
 that are not in a later segment than ``k``. Symbol ``k`` is erased when the
 sum of ``e_j`` over its window (35 bits, signed) is negative.
@@ -187,8 +188,10 @@ inner-ring symbols, whose power is 0.16 of the mean at a RING_RATIO of 91,
 from being erased.
 
 The window looks back across pilot blocks but not forward, because the payload
-after a pilot block reaches the unit one pilot period after the payload before
-it. The window stays inside the burst. The last three payload symbols before
+after a pilot block usually reaches the unit one pilot period after the payload
+before it. The tail is the exception, since it follows the last full segment
+directly in the stream, but it is treated the same way. The window stays
+inside the burst. The last three payload symbols before
 an abort are not erased, because the LLR buffer discards the burst.
 
 The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
@@ -298,6 +301,7 @@ with ``T`` and ``S`` of the payload statistics::
    Z   = 8 T - SN                                (41 bits, signed)
    LFA = log2(Z) - log2(SN)                      LMIN when Z <= 0
 
+SNR_REF is read at this point, after the burst's last symbol.
 ``LFA`` is ``log2((T / S - N / 8) / (N / 8))``, the payload's mean power less
 the reference noise over the reference noise. Its weight ``u`` (0 to 16) falls
 with the reference's age ``a``::

@@ -1658,18 +1658,28 @@
       repeat (64) @(posedge clk);
     endtask
 
+    // Slots are unique within one capture, so each entry is matched among the records its capture added.
+    function void take_records(erh_entry entries[$], int first_record, ref int record_of[$]);
+      foreach (entries[n]) begin
+        int at;
+        at = -1;
+        for (int m = first_record; m < erh_snr_probe_pkg::done_slot.size(); m++)
+          if (erh_snr_probe_pkg::done_slot[m] == entries[n].slot) at = m;
+        record_of.push_back(at);
+      end
+    endfunction
+
     // Bursts of one point, each in its own capture or back to back with 8-symbol guards.
     task snr_point(int modcod, int kbits, real esn0_db, int count, bit stream, ref int missed);
       erh_capture capture;
       erh_burst bursts[$];
-      erh_entry entries[$];
       erh_entry single[$];
+      int record_of[$];
       longint base;
       longint uw_time;
       longint last_time;
       int guard;
       int start;
-      int found;
       int measured;
       int fades;
       int erased;
@@ -1680,7 +1690,6 @@
       real spread;
 
       guard = 8 * ERH_SAMPLES_PER_SYMBOL;
-      start = erh_snr_probe_pkg::done_slot.size();
       for (int n = 0; n < count; n++)
         bursts.push_back(make_burst(modcod, kbits, esn0_db, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
       if (stream) begin
@@ -1702,8 +1711,9 @@
             place(capture, bursts[n], uw_time);
             uw_time += bursts[n].length + guard;
           end
+          start = erh_snr_probe_pkg::done_slot.size();
           play_measured(capture, single, last_time);
-          foreach (single[n]) entries.push_back(single[n]);
+          take_records(single, start, record_of);
         end
       end else begin
         foreach (bursts[n]) begin
@@ -1714,32 +1724,25 @@
           capture = make_capture(int'(last_time - base + 1), base);
           place(capture, bursts[n], uw_time);
           single.push_back(entry_of(base + 300, 128, modcod, kbits, n));
+          start = erh_snr_probe_pkg::done_slot.size();
           play_measured(capture, single, last_time);
-          entries.push_back(single[0]);
+          take_records(single, start, record_of);
         end
       end
 
-      // each burst's descriptor out of erh_snr, found by slot in the order of the entries
+      // each burst's descriptor out of erh_snr
       measured = 0;
       fades = 0;
       erased = 0;
       sum = 0.0;
       sum_sq = 0.0;
-      found = start;
-      foreach (entries[n]) begin
+      foreach (record_of[n]) begin
         int at;
-        at = -1;
-        for (int m = found; m < erh_snr_probe_pkg::done_slot.size(); m++) begin
-          if (erh_snr_probe_pkg::done_slot[m] == entries[n].slot) begin
-            at = m;
-            break;
-          end
-        end
+        at = record_of[n];
         if (at < 0) begin
           missed++;
           continue;
         end
-        found = at + 1;
         error = erh_snr_probe_pkg::done_esn0[at] / 256.0 - esn0_db;
         sum += error;
         sum_sq += error * error;
@@ -1747,9 +1750,10 @@
         erased += erh_snr_probe_pkg::done_erased[at];
         measured++;
       end
-      if (measured < 2) begin
+      // a burst that was not detected has no estimate, and a point with few estimates is no measurement
+      if (measured < 2 || 10 * measured < 9 * count) begin
         fail($sformatf("MODCOD %0d at %.1f dB: %0d of %0d bursts measured", modcod, esn0_db, measured, count));
-        return;
+        if (measured < 2) return;
       end
       bias = sum / measured;
       spread = $sqrt((sum_sq - measured * bias * bias) / (measured - 1));

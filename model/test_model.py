@@ -623,10 +623,14 @@ class TestSnrErasure(unittest.TestCase):
         sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
         sides[period - 4:period + 4] = [(0, 0)] * 8
         self.assertEqual(self.erased(sides), [period - 1, period, period + 1])
-        # the tail follows the last segment in the stream with no known block between them
+        # the tail follows the last segment in the stream with no known block between them, but is a
+        # segment of its own, so the window does not look into it either
         sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
         sides[2 * period - 4:2 * period + 3] = [(0, 0)] * 7
         self.assertEqual(self.erased(sides), [2 * period - 1, 2 * period])
+        sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
+        sides[2 * period - 4:2 * period] = [(0, 0)] * 4
+        self.assertEqual(self.erased(sides), [2 * period - 1])
 
     def test_faded_pilot_leaves_the_payload(self):
         kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 600)

@@ -14,6 +14,8 @@ module erh_snr_probe (
     input logic        rst_n,
     input logic        sync_sym_valid,
     input logic        sync_sym_first,
+    input logic        sync_sym_last,
+    input logic        sync_sym_abort,
     input logic [16:0] cfg_snr_ref,
     input logic [25:0] det_ref,
     input logic [11:0] det_ref_age,
@@ -42,10 +44,25 @@ module erh_snr_probe (
     end
   end
 
+  // the reference is taken with the first symbol and SNR_REF after the last one
+  logic [25:0] taken_ref;
+  logic [11:0] taken_age;
+  logic taken_ready;
+  bit open = 0;
+
   always @(posedge clk) begin
-    if (rst_n && sync_sym_valid && sync_sym_first && reference_file != 0) begin
-      $fdisplay(reference_file, "ref %0d %0d %0d %0d", det_ref, det_ref_age, det_ref_ready, cfg_snr_ref);
-      $fflush(reference_file);
+    if (rst_n && reference_file != 0) begin
+      if (sync_sym_valid && sync_sym_first) begin
+        taken_ref = det_ref;
+        taken_age = det_ref_age;
+        taken_ready = det_ref_ready;
+        open = 1;
+      end
+      if (open && ((sync_sym_valid && sync_sym_last) || sync_sym_abort)) begin
+        $fdisplay(reference_file, "ref %0d %0d %0d %0d", taken_ref, taken_age, taken_ready, cfg_snr_ref);
+        $fflush(reference_file);
+        open = 0;
+      end
     end
   end
 
@@ -80,6 +97,8 @@ bind erh_snr erh_snr_probe u_snr_probe (
     .rst_n        (rst_n),
     .sync_sym_valid(sync_sym_valid),
     .sync_sym_first(sync_sym_first),
+    .sync_sym_last(sync_sym_last),
+    .sync_sym_abort(sync_sym_abort),
     .cfg_snr_ref  (cfg_snr_ref),
     .det_ref      (det_ref),
     .det_ref_age  (det_ref_age),

@@ -132,7 +132,9 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio, references):
         fade = [(desc >> sync.DESC_FADE_BIT) & 1 for _, _, desc in seen]
         desc = outcome.desc & ~(1 << sync.DESC_FADE_BIT)
         reference = None
-        if seen:
+        complete = aborted or (seen and seen[-1][1][4])
+        # a burst still open when the run ends never had its reference line written
+        if seen and (complete or taken < len(references)):
             if taken >= len(references):
                 sys.exit("more bursts reached the SNR unit than noise references were recorded")
             reference = references[taken]

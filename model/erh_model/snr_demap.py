@@ -438,7 +438,6 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     fade = False
     t_sum = m_sum = count = d_sum = 0
     payload = []
-    segment = 0
 
     for kind, x, y, fade_bit in zip(kinds, xi, xq, sync_fade):
         x = int(x)
@@ -446,7 +445,6 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         fade = fade or bool(fade_bit)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
-            segment += 1
             if kind == SYM_UW:
                 bit_i, bit_q = known_bits(kind, uw_index)
                 uw_index += 1
@@ -483,7 +481,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
 
         result.amp.append(amp)
         result.scale.append(scale)
-        payload.append((x, y, p, segment))
+        payload.append((x, y, p, len(payload) // air.PILOT_PERIOD))
 
     excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
     result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted)
@@ -569,13 +567,11 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     t_sum = m_sum = d_sum = 0.0
     count = 0
     payload = []
-    segment = 0
     for kind, x, y in zip(kinds, xi, xq):
         x = float(x)
         y = float(y)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
-            segment += 1
             index = uw_index if kind == SYM_UW else pilot_index
             bit_i, bit_q = known_bits(kind, index)
             if kind == SYM_UW:
@@ -613,7 +609,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
             continue
         amps.append(amp)
         scales.append(scale)
-        payload.append((x, y, p, segment, amp))
+        payload.append((x, y, p, len(payload) // air.PILOT_PERIOD, amp))
 
     excess = []
     sizes = []

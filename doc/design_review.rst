@@ -245,19 +245,26 @@ review.
        time, and the cubic interpolator passes about 5 % less noise power at
        half-sample timing than at whole-sample timing.
      - major
-     - The model chooses between a better estimator on the payload, which
-       needs no outside reference, and the floor-aided form. The floor-aided
-       form needs a correction of the gate bias, a gain correction per burst
-       from the timing fraction, an ungated reference with its age and a
-       weight that falls with that age.
-     - ``snr_demap_sweep`` measures bias and standard deviation at every
+     - The float study chose the floor-aided form over an iterative estimator
+       on the payload, which stayed above 0.5 dB at -2 dB. The detector keeps
+       an ungated average of its escape block means with its age, the SNR
+       unit scales it by the interpolator's noise gain at the burst's timing
+       fraction, and the floor-aided figure is blended in below 8 dB with a
+       weight that falls with the age of the reference.
+     - ``snr_demap_sweep`` (bench reference with 1.1 % spread, held and
+       ageing within a stream) measures bias and standard deviation at every
        even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at
-       K = 1,024 and 16APSK 3/4 at K = 6,144, once on bursts with idle time
-       between them and once on back-to-back streams. It fails at -2 dB
-       (0.54 to 0.68 dB) and on false fade flags from 0 to 4 dB, and meets the
-       bias and spread figures from 0 to 16 dB in both forms. Listed as a
-       known issue. No estimator that uses the floor is built, so the stream
-       form has nothing to catch yet.
+       K = 1,024 and 16APSK 3/4 at K = 6,144, on bursts with idle time
+       between them and on back-to-back streams. It meets the bias and spread
+       figures at every point (worst 0.30 dB spread at -2 dB) and fails on
+       false fade flags from 0 to 6 dB. ``top_snr_sweep_qpsk`` and
+       ``top_snr_sweep_16apsk`` measure the report's Es/N0 through the whole
+       chain against the channel, alone and back to back, with a noise step
+       between points. Both meet the figure from -2 to 8 dB. The QPSK run is
+       0.29 to 0.40 dB low from 12 to 16 dB and the 16APSK run 0.33 dB low at
+       16 dB, and both raise false fade flags from 0 dB up. All three are
+       listed as known issues. A change of the noise level inside a
+       back-to-back stream is not tested.
    * - 17
      - The fade erasure compares the window's power with a fraction of the
        UW's symbol power and ignores the noise. With QPSK 1/3 at -1 dB and a
@@ -266,18 +273,21 @@ review.
        16APSK above 10.4 dB erases any eight inner-ring symbols in a row,
        about one burst in 21.
      - major
-     - The window's power less the data-aided noise estimate is compared
-       with the level, and each 16APSK symbol is judged against the power of
-       its decided ring.
-     - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB
-       with a 30 dB fade over a pilot block and 24 symbols either side, where
-       every faded payload symbol whose erasure window lies inside the fade
-       must be erased, none away from it, and every burst must raise the fade
-       flag. ``snr_demap_16apsk_clean``: 100 unfaded 16APSK 3/4 bursts at
-       16 dB with RING_RATIO 91, no erased symbol and no fade flag.
+     - The window's power less the UW's noise estimate is compared with the
+       level, each 16APSK symbol is judged against the power of its decided
+       ring, and the pilot fade test subtracts the noise from the pilot's
+       coherent power in the same way.
+     - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB with
+       a 30 dB fade over a pilot block and 24 symbols either side, where every
+       faded payload symbol whose erasure window lies inside the fade must be
+       erased, none away from it, and every burst must raise the fade flag.
        ``top_fade_erase``: the same fade at the top level on three bursts a
-       point, decoded at 3 and 8 dB. All three fail with the rule as built
-       (no symbol erased at -1 dB, 7 erased in the clean 16APSK run) and are
-       listed as known issues. The 56-symbol QPSK fade of ``top_fade_pilot``
-       at 10 dB must decode on seeds 1 to 13 (``top_fade_pilot`` and
-       ``top_fade_pilot_seed2`` to ``_seed13``), and fails on seed 7.
+       point, decoded at 3 and 8 dB. Both fail, mainly on clean symbols
+       erased at the low end (17 % of them at -1 dB, 1.7 % at 3 dB), and are
+       listed as known issues. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
+       3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
+       flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
+       must decode on seeds 1 to 13 (``top_fade_pilot`` and
+       ``top_fade_pilot_seed2`` to ``_seed13``) and does. The run of seed 11
+       fails on another case, a faded first pilot, which is listed for the
+       synchronizer.

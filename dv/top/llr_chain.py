@@ -18,9 +18,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
+sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 from model.erh_model import detect, sync  # noqa: E402
 from model.erh_model import snr_demap as snr_model  # noqa: E402
+import erh_sync_dump  # noqa: E402
 import make_symbols  # noqa: E402
 
 # both unit folders hold a compare_model.py, so the synchronizer's is loaded by path
@@ -53,12 +55,11 @@ def read_probe(path):
                                                           bank_ok=True))
             elif kind == "bank":
                 probe["banks"].append((int(values[0]), int(values[1])))
-            elif kind == "drop":
-                probe["events"].append(("drop", int(values[0]), None))
-            elif kind == "sym":
-                probe["events"].append(("sym", [int(v) for v in values[:5]], int(values[5], 16)))
-            elif kind == "abort":
-                probe["events"].append(("abort", None, int(values[0], 16)))
+            elif kind in ("drop", "sym", "abort"):
+                event = erh_sync_dump.sync_event(words)
+                if event is None:
+                    raise ValueError(kind)
+                probe["events"].append(event)
             elif kind == "llr":
                 probe["llr"].append(("0", [int(v) for v in values[:7]], int(values[7], 16)))
             elif kind == "llr_abort":
@@ -93,7 +94,7 @@ def check_filter(probe, mi, mq, cases):
 
 
 def read_references(path):
-    """The detector's noise reference and SNR_REF that each burst took with its first symbol, in order."""
+    """Per burst in order: the noise reference taken with its first symbol and SNR_REF after its last."""
     if not path.exists():
         sys.exit(f"{path} is missing")
     references = []
@@ -115,15 +116,8 @@ def bursts_for_snr(outcomes, events, fade_level, ring_ratio, references):
         if outcome.dropped:
             cursor += 1
             continue
-        seen = []
-        while cursor < len(events) and events[cursor][0] == "sym":
-            seen.append(events[cursor])
-            cursor += 1
-            if seen[-1][1][4]:
-                break
-        aborted = cursor < len(events) and events[cursor][0] == "abort" and not (seen and seen[-1][1][4])
-        if aborted:
-            cursor += 1
+        seen, abort, cursor = erh_sync_dump.burst_events(events, cursor)
+        aborted = abort is not None
         symbols = outcome.result.symbols if outcome.result else []
         model_part = list(symbols[:len(seen)])
         if aborted and seen and seen[-1][1][:3] == [sync.SYM_PAYLOAD, 0, 0]:

@@ -366,19 +366,22 @@ module tb_snr_demap;
 
   // The detector's reference for a burst: 8 times the filter-output noise power that gives this
   // burst's symbol noise at its timing fraction, with the spread of a real average. Within a
-  // back-to-back stream the detector cannot refresh it, so it is held and only ages.
+  // back-to-back stream the detector cannot refresh it, so its error is held and it only ages.
+  // The bench scales noise with each burst's amplitude, so the value itself follows the burst.
   real reference_error = 0.0;
 
   task automatic set_reference(input real sigma, input real mu, input int payload_symbols, input bit held);
     real value;
+    int age;
     if (!held) begin
       reference_error = REFERENCE_SPREAD * gaussian();
-      det_ref_age <= 12'($urandom_range(200));
+      age = $urandom_range(200);
     end else begin
       // about two samples a symbol, in units of 1,024 floor steps
-      det_ref_age <= (det_ref_age + 12'(2 * payload_symbols / 1024 + 1) > 12'd4095) ? 12'd4095 :
-          det_ref_age + 12'(2 * payload_symbols / 1024 + 1);
+      age = int'(det_ref_age) + 2 * payload_symbols / 1024 + 1;
+      if (age > 4095) age = 4095;
     end
+    det_ref_age <= 12'(age);
     value = 8.0 * 2.0 * sigma * sigma / interpolator_gain(mu) * (1.0 + reference_error);
     det_ref <= 26'($rtoi(value + 0.5));
     det_ref_ready <= 1'b1;

@@ -74,9 +74,8 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 
 * the UW sets ``X = Ci``, ``E = 128 P - Q``, ``n = 64``, ``v = 63`` and the
   burst thresholds below;
-* a pilot block with ``Q - N0q < 8 H`` (a signed comparison, ``N0q`` and
-  ``H`` from the burst thresholds) is faded. It sets the fade flag and adds
-  nothing;
+* a pilot block with ``Ci <= 0`` or ``Ci^2 2^14 < F`` (``F`` from the burst
+  thresholds) is faded. It sets the fade flag and adds nothing;
 * any other pilot block adds ``Ci`` to ``X``, ``128 P - 8 Q`` to ``E``, 8 to
   ``n`` and 7 to ``v``.
 
@@ -84,13 +83,14 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 block's own mean is removed, ``E / (128 v)`` is an unbiased estimate of N0
 that does not depend on the phase of the block.
 
-``Q / 128`` of a pilot block estimates its symbol power plus ``N0 / 8`` of
-noise, so the fade test subtracts the UW's noise estimate from the pilot's
-coherent power and compares the rest with ``cfg_fade_level / 256`` times the
-UW's symbol power. The coherent power is used rather than the mean power
-because its noise is eight times smaller. At -2 dB and a FADE_LEVEL of 0.25
-about 11% of unfaded pilot blocks are still taken as faded, against 19% for
-the mean power.
+The fade test compares the pilot's amplitude along its known sequence with
+``sqrt(cfg_fade_level / 256)`` times the UW's amplitude. ``Ci / (8 sqrt(2))``
+has no noise bias, because the noise enters it with zero mean, so nothing is
+subtracted, and its noise is half that of the coherent power ``Q / 128`` and an
+eighth of that of the mean power. At -2 dB and a FADE_LEVEL of 0.25 about 8% of
+unfaded pilot blocks are still taken as faded and 7% of pilot blocks in a
+30 dB fade are missed, against 11% and 11% for the coherent power less the
+noise and 19% and 30% for the mean power less the noise.
 
 Burst thresholds
 ^^^^^^^^^^^^^^^^
@@ -103,7 +103,6 @@ for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
 .. code-block:: text
 
    F   = Q cfg_fade_level                                  (49 bits)
-   H   = floor(F / 2^17)                                   (32 bits)
    N0q = min(2^30 - 1, floor(E 33288 / 2^24))              (30 bits)
    Qt  = floor(Q / 2^8)                                    (33 bits)
    Ho  = min(2^30 - 1, floor(Qt (so cfg_fade_level) / 2^23))  (30 bits)
@@ -112,10 +111,9 @@ for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
    Bq  = floor(Qt Rq / 2^15)                               (35 bits)
 
 ``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
-``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``H`` is
-``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192``. ``Ho`` and
-``Hi`` are the same level scaled to the power of the outer and the inner
-ring, and ``Bq`` is
+``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``Ho`` and ``Hi`` are
+``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192`` scaled to the
+power of the outer and the inner ring, and ``Bq`` is
 the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
 is taken on the outer ring, so ``Ho = H`` is the only threshold used.
 

@@ -190,16 +190,22 @@ def combined_reference(constellation_bits, received, n0, amplitude, noise_da):
 # fade tests
 
 def pilot_fade_rates(rng, esn0_db, fade_level, trials):
-    """False and missed pilot fades for the coherent and the mean-power tests, noise subtracted."""
+    """False and missed pilot fades: in-phase sum, coherent power less N0 / 8, mean power less N0.
+
+    The pilot keeps the phase error of its own 8-symbol estimate, as after the synchronizer.
+    """
     n0 = 10 ** (-esn0_db / 10)
     noise = (rng.standard_normal((trials, 8)) + 1j * rng.standard_normal((trials, 8))) * math.sqrt(n0 / 2)
-    noise_estimate = n0 * (1 + rng.standard_normal(trials) / math.sqrt(2 * 63 + 14 * 4))
+    noise_estimate = n0 * (1 + rng.standard_normal(trials) / math.sqrt(2 * 63))
+    phase = rng.standard_normal(trials) * math.sqrt(n0 / 16)
     rates = {}
     for name, gain in (("clean", 1.0), ("faded", 10 ** (-30 / 20))):
-        block = gain + noise
-        coherent = np.abs(block.mean(axis=1)) ** 2 - noise_estimate / 8
-        mean_power = np.mean(np.abs(block) ** 2, axis=1) - noise_estimate
-        rates[name] = (float(np.mean(coherent < fade_level)), float(np.mean(mean_power < fade_level)))
+        block = gain * np.exp(1j * phase)[:, None] + noise
+        mean = block.mean(axis=1)
+        inphase = (mean.real <= 0) | (mean.real ** 2 < fade_level)
+        coherent = np.abs(mean) ** 2 - noise_estimate / 8 < fade_level
+        mean_power = np.mean(np.abs(block) ** 2, axis=1) - noise_estimate < fade_level
+        rates[name] = tuple(float(np.mean(test)) for test in (inphase, coherent, mean_power))
     return rates
 
 
@@ -272,7 +278,7 @@ def study(bursts, seed, iterations):
                 cells = [errors_db(combined_reference(bits, received, n0, amplitude, noise_da), esn0_db)]
             else:
                 cells = [None]
-            if esn0_db <= ML_UP_TO_DB:
+            if esn0_db <= ML_UP_TO_DB and (bits == 2 or esn0_db == POINTS_DB[0]):
                 cells.append(errors_db(ml_estimate(bits, known, received_known, received, iterations), esn0_db))
             else:
                 cells.append(None)
@@ -284,11 +290,13 @@ def study(bursts, seed, iterations):
             text = " | ".join("-" if c is None else f"{c[0]:+.2f} / {c[1]:.2f}" for c in cells)
             lines.append(f"| {name} | {esn0_db} | {text} |")
     lines.append("")
-    lines.append("pilot fade test, FADE_LEVEL 0.25, noise subtracted: (coherent, mean power)")
-    for esn0_db in (-2, -1, 3, 6, 8):
-        rates = pilot_fade_rates(rng, esn0_db, 0.25, 200000)
-        lines.append(f"  {esn0_db:+d} dB: false {rates['clean'][0]:.4f}, {rates['clean'][1]:.4f}; "
-                     f"missed {1 - rates['faded'][0]:.4f}, {1 - rates['faded'][1]:.4f}")
+    lines.append("pilot fade test, FADE_LEVEL 0.25: false and missed per pilot block for the in-phase sum, "
+                 "the coherent power less N0 / 8 and the mean power less N0")
+    for esn0_db in (-2, -1, 0, 2, 3, 4, 6):
+        rates = pilot_fade_rates(rng, esn0_db, 0.25, 400000)
+        false = ", ".join(f"{v:.5f}" for v in rates["clean"])
+        missed = ", ".join(f"{1 - v:.5f}" for v in rates["faded"])
+        lines.append(f"  {esn0_db:+d} dB: false {false}; missed {missed}")
     lines.append("")
     lines.append("erasure of 8-symbol windows, FADE_LEVEL 0.25: (clean erased, faded kept)")
     for bits, label in ((2, "QPSK"), (4, "16APSK")):

@@ -2,6 +2,7 @@
 // include inside a module body
 
 localparam ERH_SYM_KIND_WIDTH = 2;
+localparam ERH_CONST_WIDTH = 2;
 localparam ERH_AMP_REF_WIDTH = 12;
 localparam ERH_LLR_SCALE_WIDTH = 12;
 localparam ERH_RADIUS_WIDTH = 16;

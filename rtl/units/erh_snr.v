@@ -367,6 +367,7 @@ module erh_snr (
   reg signed [20:0] snr_block_ci_b;
   reg [30:0] snr_block_power_b;
   reg [40:0] snr_block_coh_b;
+  reg [41:0] snr_block_ci_sq_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,6 +405,7 @@ module erh_snr (
       snr_block_ci_b <= snr_block_ci_s4;
       snr_block_power_b <= snr_block_power_s4;
       snr_block_coh_b <= snr_block_coh_sum[40:0];
+      snr_block_ci_sq_b <= snr_block_ci_sq_s4;
     end
   end
 
@@ -468,12 +470,10 @@ module erh_snr (
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
-  reg [40:0] uw_pilot_floor;
-  reg [1:0] uw_pipe;
+  reg uw_pipe;
 
   wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
   wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
-  wire [31:0] uw_fade_unit = snr_fade_threshold[48:17];
   /* verilator lint_off UNUSEDSIGNAL */
   // sums of which the scaling keeps the upper bits
   wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
@@ -484,9 +484,9 @@ module erh_snr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      uw_pipe <= 2'd0;
+      uw_pipe <= 1'b0;
     end else begin
-      uw_pipe <= {uw_pipe[0], snr_uw_block};
+      uw_pipe <= snr_uw_block;
     end
   end
 
@@ -503,7 +503,6 @@ module erh_snr (
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_pilot_floor <= 41'd0;
     end else begin
       if (snr_uw_block) begin
         snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
@@ -515,18 +514,15 @@ module erh_snr (
         uw_inner_low <= uw_coh_top * geo_level_inner[12:0];
         uw_inner_high <= uw_coh_top * geo_level_inner[24:13];
       end
-      if (uw_pipe[0]) begin
+      if (uw_pipe) begin
         uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
         uw_limit_outer <= (|uw_outer_full[57:53]) ? LIMIT_MAX : uw_outer_full[52:23];
         uw_limit_inner <= (|uw_inner_full[57:53]) ? LIMIT_MAX : uw_inner_full[52:23];
       end
-      if (uw_pipe[1]) begin
-        uw_pilot_floor <= {11'd0, uw_noise} + {6'd0, uw_fade_unit, 3'd0};
-      end
     end
   end
 
-  // fade test and data-aided totals, the residual registered before it is summed
+  // fade test on the in-phase pilot sum, which carries no noise bias, and data-aided totals
   reg snr_block_valid_r;
   reg snr_block_uw_r;
   reg snr_block_faded_r;
@@ -548,7 +544,8 @@ module erh_snr (
   always @(posedge clk) begin
     if (snr_block_valid_b) begin
       snr_block_uw_r <= snr_block_uw_b;
-      snr_block_faded_r <= !snr_block_uw_b && (snr_block_coh_b < uw_pilot_floor);
+      snr_block_faded_r <= !snr_block_uw_b &&
+          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
       snr_block_ci_r <= snr_block_ci_b;
       snr_block_residual_r <= snr_block_residual;
     end

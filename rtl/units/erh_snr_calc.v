@@ -59,7 +59,7 @@ module erh_snr_calc (
   input wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
   input wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
   input wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
-  input wire [1:0] snr_in_const;
+  input wire [ERH_CONST_WIDTH-1:0] snr_in_const;
   input wire [ERH_RADIUS_WIDTH-1:0] snr_in_r1;
   input wire [ERH_RADIUS_WIDTH-1:0] snr_in_r2;
 
@@ -72,7 +72,7 @@ module erh_snr_calc (
   input wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count;
   input wire [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
   input wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
-  input wire [1:0] fin_const;
+  input wire [ERH_CONST_WIDTH-1:0] fin_const;
   input wire [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
   input wire fin_fade;
   input wire fin_tag;

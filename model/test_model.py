@@ -661,7 +661,7 @@ class TestSnrErasure(unittest.TestCase):
 
 
     def test_pilot_fade_boundary(self):
-        # a noise-free UW at 400 gives H = 1,280,000 and no noise, so a pilot at +-a is faded below a = 200
+        # a noise-free UW at 400 gives F = 64 Q, so a pilot at +-a, with Ci = 16 a, is faded below a = 200
         for side, faded in ((199, True), (200, False)):
             kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
             first = kinds.index(snr_demap.SYM_PILOT)
@@ -670,6 +670,14 @@ class TestSnrErasure(unittest.TestCase):
                 xq[n] = side if xq[n] > 0 else -side
             out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
             self.assertEqual(out.fade, faded, side)
+
+    def test_inverted_pilot_is_faded(self):
+        # a pilot block against its known sequence has Ci <= 0 however strong it is
+        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
+        first = kinds.index(snr_demap.SYM_PILOT)
+        for n in range(first, first + air.PILOT_SYMBOLS):
+            xi[n], xq[n] = -xi[n], -xq[n]
+        self.assertTrue(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6).fade)
 
     def test_thresholds_of_the_uw(self):
         geometry = snr_demap.ring_geometry(91)

@@ -465,7 +465,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
                 if kind == SYM_UW:
                     e = 128 * power - q
                     da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, geometry))
-                elif q - da.limits.n0q < 8 * da.limits.h:
+                elif ci <= 0 or ci * ci << 14 < da.limits.f:
                     fade = True
                 else:
                     da.x += ci
@@ -558,7 +558,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     x_sum = e_sum = 0.0
     n = v = 0
     h = n0q = 0.0
-    bq = 0.0
+    bq = f = 0.0
     ci = cq = power = 0.0
     block_kind = None
     block_count = uw_index = pilot_index = 0
@@ -594,7 +594,8 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
                     h = q * fade_level / 2 ** 17
                     n0q = 16 * e_sum / 63
                     bq = q * (r1 + r2) ** 2 / 2048
-                elif q - n0q < 8 * h:
+                    f = q * fade_level
+                elif ci <= 0 or ci * ci * 16384 < f:
                     pass
                 else:
                     x_sum += ci

@@ -257,7 +257,7 @@ review.
        K = 1,024 and 16APSK 3/4 at K = 6,144, on bursts with idle time
        between them and on back-to-back streams. It meets the bias and spread
        figures at every point (worst 0.30 dB spread at -2 dB) and fails on
-       false fade flags from 0 to 6 dB. ``top_snr_sweep_qpsk`` and
+       false fade flags from 0 to 4 dB. ``top_snr_sweep_qpsk`` and
        ``top_snr_sweep_16apsk`` measure the report's Es/N0 through the whole
        chain against the channel, alone and back to back, with a noise step
        between points. Both meet the figure from -2 to 8 dB. The QPSK run is
@@ -274,9 +274,9 @@ review.
        about one burst in 21.
      - major
      - The window's power less the UW's noise estimate is compared with the
-       level, each 16APSK symbol is judged against the power of its decided
-       ring, and the pilot fade test subtracts the noise from the pilot's
-       coherent power in the same way.
+       level, and each 16APSK symbol is judged against the power of its
+       decided ring. The pilot fade test compares the pilot's in-phase sum,
+       which carries no noise bias, with the UW's amplitude.
      - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB with
        a 30 dB fade over a pilot block and 24 symbols either side, where every
        faded payload symbol whose erasure window lies inside the fade must be

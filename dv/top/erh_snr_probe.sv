@@ -1,4 +1,4 @@
-// what leaves erh_snr, by burst: erased payload symbols and the final descriptor
+// erh_snr by burst: the noise reference it takes, its erased payload symbols and its final descriptor
 package erh_snr_probe_pkg;
   int bursts = 0;
   int erased_burst[$];

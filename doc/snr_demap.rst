@@ -350,56 +350,91 @@ built in the testbench (known symbols and random payload, amplitude 300 to 500
 LSBs, Gaussian noise at a set Es/N0, 12-bit rounding). It checks the stream
 through the SNR unit, every LLR against a floating-point max-log computation
 on the demapper's inputs (within 1 LSB), LLR signs against the transmitted bits
-at high SNR, the fade flag, the abort and the Es/N0 estimate.
+at high SNR, the fade flag, the erasure, the abort and the Es/N0 estimate. It
+drives the detector's reference as the noise power that gives each burst's
+symbol noise at its timing fraction, with a random error of the size the
+reference average has. Within a back-to-back stream the reference is held and
+ages.
 
 The Es/N0 target is bias within 0.3 dB and standard deviation at most 0.5 dB
 from -2 to 16 dB. It is measured on QPSK 1/3 with ``K = 1024`` (1,542 payload
 symbols, 6 pilot blocks) and 16APSK 3/4 with ``K = 6144`` (2,051 payload
-symbols, 8 pilot blocks), 100 bursts a point in the long test.
+symbols, 8 pilot blocks), 100 bursts a point in the long test
+``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
+stream.
+
+The spread that an estimate can reach depends on the burst. With the
+floor-aided estimate the float study (``make snr-study``, 200 bursts a point,
+a reference with 1.1% spread) gives a standard deviation at -2 dB of 0.29 dB
+for the QPSK burst and 0.27 dB for the 16APSK burst. For QPSK 1/3 with
+``K = 256`` (390 payload symbols, one pilot block) it gives 0.54 dB at -2 dB,
+0.47 dB at -1 dB and 0.37 dB at 0 dB. The variance of the mean power of 390
+symbols alone accounts for 0.52 dB at -2 dB, so that burst cannot meet the
+figure there and is listed below with its bound. The best non-data-aided
+estimator of the study, maximum likelihood over the known and payload
+symbols, gave 0.55 dB for the QPSK burst and 0.67 dB for the 16APSK burst at
+-2 dB, and the data-aided and moment estimates left 0.63 to 0.71 dB there in
+the long test before the floor-aided estimate was added.
 
 Results
 -------
 
-The long test with 100 bursts a point (simulator seed 0 of the Verilator build)
-gave the following Es/N0 errors in decibels.
+``snr_demap_sweep`` (simulator seed 1) gave the following Es/N0 errors in
+decibels, for bursts alone and, in the last column of each constellation, for
+the back-to-back stream.
 
-======== ============ =========== ============== =============
-Es/N0    QPSK bias    QPSK std    16APSK bias    16APSK std
-======== ============ =========== ============== =============
--2       -0.01        0.63        0.08           0.70
-0        -0.05        0.47        -0.03          0.45
-2        0.02         0.37        -0.02          0.41
-4        -0.11        0.27        0.01           0.32
-6        0.00         0.26        0.00           0.33
-8        0.02         0.20        0.00           0.30
-10       0.01         0.22        -0.02          0.30
-12       -0.06        0.17        0.04           0.39
-14       -0.02        0.15        0.04           0.41
-16       -0.07        0.14        0.00           0.23
-======== ============ =========== ============== =============
+======== ======= ====== ======== ======= ====== ========
+Es/N0    QPSK    QPSK   QPSK     16APSK  16APSK 16APSK
+         bias    std    stream   bias    std    stream
+======== ======= ====== ======== ======= ====== ========
+-2       -0.03   0.30   0.29     0.00    0.30   0.23
+0        -0.01   0.22   0.18     0.01    0.21   0.17
+2        -0.01   0.16   0.14     0.00    0.15   0.13
+4        -0.02   0.14   0.10     -0.01   0.11   0.10
+6        0.01    0.10   0.09     0.00    0.10   0.09
+8        0.02    0.16   0.16     0.09    0.22   0.19
+10       -0.04   0.23   0.21     0.09    0.39   0.34
+12       0.00    0.15   0.18     0.04    0.42   0.41
+14       -0.02   0.17   0.17     0.02    0.40   0.38
+16       -0.02   0.15   0.13     0.02    0.18   0.17
+======== ======= ====== ======== ======= ====== ========
 
-Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
+The largest bias of the stream runs was -0.10 dB (QPSK at -2 and 6 dB). Every
+LLR of that run was within 0.54 LSB of the floating-point max-log value.
+
+The same run raised the fade flag on unfaded bursts at the low end, as the
+figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
+12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
+None was raised from 6 dB up. The erasure test took out 22% of the payload
+symbols of unfaded QPSK bursts at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at
+4 dB and 0.05% at 6 dB.
 
 Known issues
 ------------
 
-* At -2 dB neither named burst meets the 0.5 dB figure, so the long test
-  fails there. A floating-point study of an iterated soft-decision estimator
-  on the QPSK burst also stayed above 0.5 dB at -2 dB. The figure is kept.
-  A run in the simulator with seed 1 gave 0.64 and 0.71 dB there.
-* In that run one 16APSK burst of 100 at 6 dB raised the fade flag without a
-  fade, which the test counts as a failure from 6 dB up. Its cause has not
-  been traced.
-* Short bursts (``K = 256`` at rate 1/3) are expected to miss the figure below
-  about 6 dB, because the bound itself is above 0.5 dB. They are not in the
-  test yet.
-* With 8-symbol pilots the fade test raises false fades at low Es/N0 for
-  FADE_LEVEL values near 0.25, and a falsely faded pilot is left out of the
-  data-aided estimate. The testbench checks for false fades only from 6 dB up.
-* The erasure window is short at the ends of a segment, so a 16APSK window of
-  four or five symbols that all lie on the inner ring (0.16 of the mean power)
-  can fall below a FADE_LEVEL of 0.25 without a fade. Two such symbols were
-  erased in a run of ``snr_demap_sweep``'s bench. Their LLRs are lost, which
-  the code absorbs, but the rule does not tell the inner ring from a fade.
-* With the erasure, the 56-symbol fade of ``top_fade_pilot`` still fails the
-  CRC of the QPSK 1/3 burst on one of 13 seeds (1 of 200 in the model).
+* The fade flag is raised on unfaded bursts below about 4 dB, because an
+  8-symbol pilot block cannot separate a pilot at 0.25 of the UW's power from
+  a clean one at that noise. A falsely faded pilot is left out of the
+  data-aided estimate, which the floor-aided estimate makes up for at the low
+  end.
+* The erasure test erases clean symbols at the low end (22% at -2 dB and a
+  FADE_LEVEL of 0.25), for the same reason with 8-symbol windows. Their LLRs
+  are lost. The cost to the decoder at its QPSK 1/3 operating point has not
+  been measured. A longer window that looks further back would reduce it
+  without adding decision latency.
+* In a 30 dB fade at 8 dB, a 16APSK window reads as a window of inner-ring
+  symbols, so about 18% of such windows are kept (float study).
+* Until the detector has averaged eight block means after reset, and once the
+  reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
+  estimate falls back to the data-aided and moment estimates, which miss
+  0.5 dB at -2 dB.
+* The target has been measured with the reference driven by the testbench.
+  The chain from the detector's block means through the synchronizer's
+  interpolator to ``erh_snr`` has not been measured against it, and the
+  table ``GT`` leaves out the interpolator's distortion of the signal.
+* QPSK 1/3 with ``K = 256`` misses the figure at -2 dB, with 0.54 dB in the
+  float study against a bound of about 0.52 dB from its 390 payload symbols.
+  It is not in the long test.
+* The 16APSK figures between 10 and 14 dB (0.38 to 0.42 dB) come from the
+  data-aided and decision-directed estimates, which the floor-aided one does
+  not replace above 8 dB.

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy snr-study lint test elab tables long mutants formal equiv coverage synth clean tools-check
+.PHONY: all ci accuracy snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin clean tools-check
 
 all: lint test elab
 
@@ -82,12 +82,24 @@ SNR_STUDY_ARGS ?=
 snr-study:
 	$(PYTHON) -m model.erh_model.snr_study $(SNR_STUDY_ARGS)
 
+# decoding thresholds of the random traffic test, written into its testbench include
+traffic-thresholds:
+	$(PYTHON) model/traffic_thresholds.py
+
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check
 	@mkdir -p build/synth/default
 	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
 	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
-	@grep -E "FLOW-040|FLOW-042" build/synth/default/synth.log
+	@$(call SYNTH_SUMMARY,build/synth/default/synth.log)
+
+# the same synthesis with every clock shortened by SYNTH_MARGIN, to list the paths that lack it
+SYNTH_MARGIN ?= 280
+synth-margin: tools-check
+	@mkdir -p build/synth/margin
+	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/margin,$(PARAMS_default),$(SYNTH_MARGIN)) \
+	  > build/synth/margin/synth.log 2>&1 || { tail -n 20 build/synth/margin/synth.log; exit 1; }
+	@$(call SYNTH_SUMMARY,build/synth/margin/synth.log)
 
 # every per-landing check; the proofs run beside the simulations because they use one core each
 ci:

@@ -1863,6 +1863,8 @@
         "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
         "builds": test_builds();
+        "random_traffic": test_random_traffic();
+        "traffic_case": test_traffic_case();
         default: fail({"unknown test ", name});
       endcase
     endtask

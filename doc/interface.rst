@@ -227,7 +227,7 @@ address   register          access reset          content
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
 ``0x054`` SYNC_TIMING       RW     ``0x00000E08`` timing loop shifts, bits 12:8 and 4:0
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
-``0x068`` SNR_REF           RW     ``0x00016400`` floor-aided Es/N0, fields below
+``0x068`` SNR_REF           RW     ``0x00036400`` floor-aided Es/N0 and erasure gate, fields below
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
 ``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, iteration cap in bits 4:0 each
 ``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
@@ -294,9 +294,10 @@ K = 6,144. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 an
 the integral shift in bits 12:8 of the timing and phase loops. A larger shift
 gives a smaller gain. The other bits are reserved and read as zero.
 
-SNR_REF controls the floor-aided part of the Es/N0 estimate (SNR estimator
-and demapper specification, section Floor-aided estimate). It takes bits
-16:0 of the written data.
+SNR_REF controls the floor-aided part of the Es/N0 estimate and the gate of
+the fade erasure (SNR estimator and demapper specification, sections
+Floor-aided estimate and Fade erasure). It takes bits 17:0 of the written
+data.
 
 ======== ========== ==================================================================
 bits     field      content
@@ -306,6 +307,8 @@ bits     field      content
 15:12    AGE_SHIFT  the weight falls by 1/16 every ``2^AGE_SHIFT`` units beyond
                     AGE_FULL (reset 6)
 16       ENABLE     1 uses the floor-aided figure (reset 1)
+17       GATE       1 erases only in bursts whose outer-ring fade level is at least
+                    the UW's noise estimate (reset 1)
 ======== ========== ==================================================================
 
 ITER_CAP, MODCOD_THRESH and MARGIN_TABLE set the number of iterations the

@@ -24,7 +24,8 @@ signal                 width dir   meaning
 ====================== ===== ===== =====================================================
 ``cfg_fade_level``     8     in    FADE_LEVEL, unsigned with 8 fraction bits
 ``cfg_ring_ratio``     8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
-``cfg_snr_ref``        17    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16
+``cfg_snr_ref``        18    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16,
+                                   GATE in 17
 ``det_ref``            26    in    noise reference ``Racc`` of the detector
 ``det_ref_age``        12    in    age of ``Racc`` in units of 1,024 floor steps
 ``det_ref_ready``      1     in    ``Racc`` holds at least eight block means
@@ -175,7 +176,9 @@ between the same two known blocks on air, and the tail after the last pilot
 block is a segment of its own. The window of symbol ``k``
 holds the payload symbols ``j`` with ``k - 4 <= j <= k + 3`` and ``j >= 0``
 that are not in a later segment than ``k``. Symbol ``k`` is erased when the
-sum of ``e_j`` over its window (35 bits, signed) is negative.
+sum of ``e_j`` over its window (35 bits, signed) is negative and the erasure is
+enabled for the burst. It is enabled when SNR_REF.GATE is 0 or ``Ho >= N0q``,
+both taken when the UW's thresholds are formed.
 
 The rule compares the window's mean power less the UW's noise estimate with
 ``cfg_fade_level / 256`` times the mean power of the rings that its symbols
@@ -184,6 +187,15 @@ noise alone keeps a faded window above a plain fraction of the symbol power.
 Judging a 16APSK symbol against its decided ring keeps a run of clean
 inner-ring symbols, whose power is 0.16 of the mean at a RING_RATIO of 91,
 from being erased.
+
+The gate exists because at low Es/N0 the noise of an 8-symbol window swamps
+the fade level. At -1 dB and a FADE_LEVEL of 0.25 the ungated test erases
+about one QPSK symbol in six of an unfaded burst, and the decoder model then
+fails 207 of 300 blocks of QPSK 1/3 with ``K = 1024`` against 1 of 300 without
+erasure (``erase_decode.py`` of the unit bench). With GATE set, the erasure
+works from about 6 dB for QPSK at that level (about 5 dB for 16APSK), where
+clean erasures are rare, and a fade at lower Es/N0 reaches the decoder with
+its LLRs. FADE_LEVEL moves the gate with the level.
 
 The window looks back across pilot blocks but not forward, because the payload
 after a pilot block usually reaches the unit one pilot period after the payload

@@ -37,6 +37,7 @@ localparam [11:0] ERH_REG_SYNC_TIMING = 12'h054;
 localparam [11:0] ERH_REG_SYNC_PHASE = 12'h058;
 localparam [11:0] ERH_REG_SNR_REF = 12'h068;
 localparam ERH_SNR_REF_ENABLE_BIT = 16;
+localparam ERH_SNR_REF_GATE_BIT = 17;
 
 // modcod thresholds, 12 words, and the snr-margin table, 16 words
 localparam [11:0] ERH_REG_MODCOD_THRESH = 12'h080;

@@ -33,6 +33,7 @@ module erh_snr (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_regmap.vh"
   `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -471,6 +472,8 @@ module erh_snr (
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
   reg uw_pipe;
+  reg uw_gate_pipe;
+  reg uw_erase_enable;
 
   wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
   wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
@@ -485,8 +488,10 @@ module erh_snr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uw_pipe <= 1'b0;
+      uw_gate_pipe <= 1'b0;
     end else begin
       uw_pipe <= snr_uw_block;
+      uw_gate_pipe <= uw_pipe;
     end
   end
 
@@ -503,6 +508,7 @@ module erh_snr (
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_erase_enable <= 1'b1;
     end else begin
       if (snr_uw_block) begin
         snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
@@ -514,6 +520,8 @@ module erh_snr (
         uw_inner_low <= uw_coh_top * geo_level_inner[12:0];
         uw_inner_high <= uw_coh_top * geo_level_inner[24:13];
       end
+      // the gate keeps clean symbols where a window's noise swamps the fade level
+      if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
       if (uw_pipe) begin
         uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
         uw_limit_outer <= (|uw_outer_full[57:53]) ? LIMIT_MAX : uw_outer_full[52:23];
@@ -655,6 +663,7 @@ module erh_snr (
       .snr_m4_square(snr_m4_square),
       .snr_limit_outer(uw_limit_outer),
       .snr_limit_inner(uw_limit_inner),
+      .snr_erase_enable(uw_erase_enable),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),

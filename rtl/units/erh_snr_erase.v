@@ -13,6 +13,7 @@ module erh_snr_erase (
     snr_m4_square,
     snr_limit_outer,
     snr_limit_inner,
+    snr_erase_enable,
     ers_dec_valid,
     ers_dec_erase,
     ers_dec_ptr,
@@ -44,6 +45,7 @@ module erh_snr_erase (
   input wire [ERH_SNR_SQUARE_WIDTH-1:0] snr_m4_square;
   input wire [ERH_SNR_LIMIT_WIDTH-1:0] snr_limit_outer;
   input wire [ERH_SNR_LIMIT_WIDTH-1:0] snr_limit_inner;
+  input wire snr_erase_enable;
 
   output reg ers_dec_valid;
   output reg ers_dec_erase;
@@ -282,7 +284,7 @@ module erh_snr_erase (
 
   always @(posedge clk) begin
     if (ers_sel_valid) begin
-      ers_dec_erase <= ers_sel_negative;
+      ers_dec_erase <= ers_sel_negative && snr_erase_enable;
       ers_dec_ptr <= ers_sel_ptr;
       ers_dec_power <= ers_sel_power;
       ers_dec_square <= ers_sel_square;

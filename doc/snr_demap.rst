@@ -417,9 +417,11 @@ LLR of that run was within 0.54 LSB of the floating-point max-log value.
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
 12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
-None was raised from 6 dB up. The erasure test took out 22% of the payload
-symbols of unfaded QPSK bursts at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at
-4 dB and 0.05% at 6 dB.
+None was raised from 6 dB up. The run had SNR_REF.GATE at 0, and the erasure
+test took out 22% of the payload symbols of unfaded QPSK bursts at -2 dB, 11%
+at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB. The Es/N0 figures do
+not depend on the gate, because the moments and the floor-aided estimate take
+every payload symbol.
 
 Known issues
 ------------
@@ -429,11 +431,11 @@ Known issues
   a clean one at that noise. A falsely faded pilot is left out of the
   data-aided estimate, which the floor-aided estimate makes up for at the low
   end.
-* The erasure test erases clean symbols at the low end (22% at -2 dB and a
-  FADE_LEVEL of 0.25), for the same reason with 8-symbol windows. Their LLRs
-  are lost. The cost to the decoder at its QPSK 1/3 operating point has not
-  been measured. A longer window that looks further back would reduce it
-  without adding decision latency.
+* With SNR_REF.GATE at 1, the reset value, a deep fade below about 6 dB
+  (QPSK, FADE_LEVEL 0.25) is not erased. With GATE at 0 the test erases clean
+  symbols at the low end (22% at -2 dB), for the same reason with 8-symbol
+  windows. A longer window that looks further back would reduce the clean
+  erasures without adding decision latency. It has not been built.
 * In a 30 dB fade at 8 dB, a 16APSK window reads as a window of inner-ring
   symbols, so about 18% of such windows are kept (float study).
 * Until the detector has averaged eight block means after reset, and once the

@@ -525,24 +525,28 @@ module erh_demap (
     end
   endfunction
 
-  reg [ERH_SYMBOL_BITS_MAX*LLR_WIDTH-1:0] demap_llr_work;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      demap_llr_work <= {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
-    end else if (demap_pipe[10]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_llr_work[bit_index*LLR_WIDTH+:LLR_WIDTH] <= saturate(demap_biased_s9[bit_index] >>> demap_shift_s9);
-      end
-      if (demap_count_s9 != 3'd4) demap_llr_work[3*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
-      if (demap_count_s9 == 3'd2) demap_llr_work[2*LLR_WIDTH+:LLR_WIDTH] <= {LLR_WIDTH{1'b0}};
-    end
-  end
-
+  // the shift and the saturation take a clock each
+  reg signed [SCALED_WIDTH-1:0] demap_shifted_s10[0:3];
   reg [2:0] demap_count_s10;
 
   always @(posedge clk) begin
-    if (demap_pipe[10]) demap_count_s10 <= demap_count_s9;
+    if (demap_pipe[10]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_shifted_s10[bit_index] <= demap_biased_s9[bit_index] >>> demap_shift_s9;
+      end
+      demap_count_s10 <= demap_count_s9;
+    end
+  end
+
+  reg [ERH_SYMBOL_BITS_MAX*LLR_WIDTH-1:0] demap_llr_next;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+      demap_llr_next[bit_index*LLR_WIDTH+:LLR_WIDTH] = saturate(demap_shifted_s10[bit_index]);
+    end
+    if (demap_count_s10 != 3'd4) demap_llr_next[3*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_count_s10 == 3'd2) demap_llr_next[2*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_erase_pipe[11]) demap_llr_next = {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
   end
 
   // output
@@ -558,7 +562,7 @@ module erh_demap (
       demap_llr_valid <= demap_pipe[11];
       demap_llr_abort <= demap_abort_pipe[11];
       if (demap_pipe[11]) begin
-        demap_llr_data  <= demap_erase_pipe[11] ? {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}} : demap_llr_work;
+        demap_llr_data  <= demap_llr_next;
         demap_llr_count <= demap_count_s10;
         demap_llr_first <= demap_first_pipe[11];
         demap_llr_last  <= demap_last_pipe[11];

@@ -295,6 +295,7 @@ module erh_snr (
   reg snr_last_s2;
   reg [1:0] snr_kind_s2;
   reg snr_block_end_s2;
+  reg snr_block_restart_s2;
   reg [23:0] snr_power_s2;
   reg signed [13:0] snr_corr_i_s2;
   reg signed [13:0] snr_corr_q_s2;
@@ -314,6 +315,7 @@ module erh_snr (
       snr_last_s2 <= snr_last_s1;
       snr_kind_s2 <= snr_kind_s1;
       snr_block_end_s2 <= snr_block_end_s1;
+      snr_block_restart_s2 <= (snr_kind_s1 == ERH_SYM_UW) && snr_first_s1;
       snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
       snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
       snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
@@ -326,11 +328,11 @@ module erh_snr (
   reg signed [20:0] snr_block_cq;
   reg [30:0] snr_block_power;
   reg snr_block_new;
-  wire signed [20:0] snr_block_ci_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire signed [20:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
       21'sd0 : snr_block_ci) + {{7{snr_corr_i_s2[13]}}, snr_corr_i_s2};
-  wire signed [20:0] snr_block_cq_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire signed [20:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
       21'sd0 : snr_block_cq) + {{7{snr_corr_q_s2[13]}}, snr_corr_q_s2};
-  wire [30:0] snr_block_power_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire [30:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
       31'd0 : snr_block_power) + {7'd0, snr_power_s2};
 
   always @(posedge clk or negedge rst_n) begin

@@ -52,6 +52,7 @@ module erh_snr_tap (
   localparam [15:0] COEF_S15 = 16'd8481;
 
   reg tap_prev_known;
+  reg tap_load_s1;
   reg tap_pay_first;
   reg [1:0] tap_const;
   reg [14:0] tap_gain_outer;
@@ -112,6 +113,7 @@ module erh_snr_tap (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_prev_known <= 1'b0;
+      tap_load_s1 <= 1'b0;
       tap_pay_first <= 1'b1;
       tap_const <= ERH_CONST_QPSK;
       tap_gain_outer <= 15'd0;
@@ -131,6 +133,14 @@ module erh_snr_tap (
       tap_first_pipe <= {tap_first_pipe[3:0], tap_payload && tap_pay_first};
       tap_last_pipe <= {tap_last_pipe[3:0], tap_payload && tap_last};
       tap_dd_done <= 1'b0;
+      // the gains are taken a clock after the tap, which keeps the tap compare off the load enables
+      tap_load_s1 <= tap_payload && tap_prev_known && !tap_abort;
+      if (tap_load_s1) begin
+        tap_gain_outer   <= ref_gain_outer;
+        tap_gain_inner   <= ref_gain_inner;
+        tap_energy_outer <= ref_energy_outer;
+        tap_energy_inner <= ref_energy_inner;
+      end
       if (tap_abort) begin
         tap_prev_known <= 1'b0;
         tap_pay_first  <= 1'b1;
@@ -141,12 +151,6 @@ module erh_snr_tap (
           tap_pay_first <= 1'b1;
         end
         if (tap_payload) tap_pay_first <= 1'b0;
-        if (tap_payload && tap_prev_known) begin
-          tap_gain_outer   <= ref_gain_outer;
-          tap_gain_inner   <= ref_gain_inner;
-          tap_energy_outer <= ref_energy_outer;
-          tap_energy_inner <= ref_energy_inner;
-        end
       end
       if (tap_pipe[4]) begin
         tap_dd_sum <= tap_dd_next;

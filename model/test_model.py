@@ -760,7 +760,7 @@ class TestSnrFloorAided(unittest.TestCase):
 
     def test_weight_falls_with_age(self):
         ref = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc=1000, age=1024, ready=True)
-        self.assertEqual((ref.age_full, ref.age_shift, ref.enable), (1024, 6, True))
+        self.assertEqual((ref.age_full, ref.age_shift, ref.enable, ref.gate), (1024, 6, True, True))
         self.assertEqual(snr_demap.reference_weight(ref, 1), 16)
         for age, weight in ((1025, 16), (1024 + 63, 16), (1024 + 64, 15), (1024 + 15 * 64, 1), (1024 + 16 * 64, 0),
                             (4095, 0)):
@@ -806,6 +806,21 @@ class TestSnrFloorAided(unittest.TestCase):
             plain = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6)
             self.assertEqual(plain.estimates["weight"], 0)
             self.assertEqual(plain.estimates["chosen"], plain.estimates["lc"])
+
+    def test_gate_stops_erasure_at_the_low_end(self):
+        kinds, xi, xq, desc, n0 = self.burst(-1.0, 10)
+        gated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
+        ungated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference(gate=False))
+        self.assertEqual(sum(gated.erased), 0)
+        self.assertGreater(sum(ungated.erased), 0)
+        kinds, xi, xq, desc, n0 = self.burst(10.0, 11)
+        for k in range(600, 648):
+            xi[k + 64 + 16] //= 30
+            xq[k + 64 + 16] //= 30
+        gated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
+        ungated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference(gate=False))
+        self.assertGreater(sum(gated.erased), 30)
+        self.assertEqual(gated.erased, ungated.erased)
 
     def test_not_used_above_8_db(self):
         kinds, xi, xq, desc, n0 = self.burst(12.0, 8)

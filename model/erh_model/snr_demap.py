@@ -146,7 +146,10 @@ def ring_geometry(ring_ratio, constellation=CONST_16APSK):
 
 @dataclass(frozen=True)
 class Reference:
-    """det_ref, det_ref_age and det_ref_ready at the burst's first symbol, and the SNR_REF fields."""
+    """det_ref, det_ref_age and det_ref_ready at the burst's first symbol, and the SNR_REF fields.
+
+    GATE is taken with the UW's thresholds and the other fields after the last symbol.
+    """
 
     racc: int = 0
     age: int = 0
@@ -154,13 +157,15 @@ class Reference:
     enable: bool = True
     age_full: int = 1024
     age_shift: int = 6
+    gate: bool = True
 
     @staticmethod
     def from_register(value, racc=0, age=0, ready=False):
-        return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF)
+        return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF,
+                         bool((value >> 17) & 1))
 
 
-SNR_REF_RESET = 0x16400
+SNR_REF_RESET = 0x36400
 
 
 def _gain_table():
@@ -397,10 +402,18 @@ def excess_power(power, constellation, thresholds):
     return 16 * power - thresholds.n0q - (thresholds.ho if outer else thresholds.hi)
 
 
-def erased_payload(excess, segments, aborted=False):
+def erasure_enabled(reference, thresholds):
+    """The burst may erase when the gate is off or its outer-ring fade level reaches the UW's noise estimate."""
+    gate = reference.gate if reference is not None else True
+    return not gate or thresholds.ho >= thresholds.n0q
+
+
+def erased_payload(excess, segments, aborted=False, enabled=True):
     """Erasure flag of every payload symbol from the excess powers over its window, held inside its segment."""
     count = len(excess)
     flags = []
+    if not enabled:
+        return [False] * count
     for k in range(count):
         window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
                   if segments[j] <= segments[k]]
@@ -484,7 +497,8 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         payload.append((x, y, p, len(payload) // air.PILOT_PERIOD))
 
     excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
-    result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted)
+    result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted,
+                                   erasure_enabled(reference, da.limits))
     kept_sum = kept = 0
     for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
         t_sum += p
@@ -620,7 +634,8 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         excess.append(16 * entry[2] - n0q - level)
         sizes.append(16 * entry[2] + n0q + level)
     segments = [entry[3] for entry in payload]
-    erased = erased_payload(excess, segments, aborted)
+    gate = reference.gate if reference is not None else True
+    erased = erased_payload(excess, segments, aborted, not gate or h * r2 * r2 >= n0q)
     if margins is not None:
         margins.extend(zip(window_sums(excess, segments), window_sums(sizes, segments)))
     kept_sum = 0.0

@@ -28,14 +28,14 @@ EXT_SCALE = 16
 ITER_CAP = 8
 
 
-def decode_pair(esn0_db, seed, modcod, k):
+def decode_pair(esn0_db, seed, modcod, k, snr_ref):
     rng = np.random.default_rng(seed)
     spec = dict(esn0_db=esn0_db, modcod=modcod, k=k, amplitude=AMPLITUDE, phase=0.0, fades=())
     kinds, xi, xq, coded = make_symbols.make_burst(rng, spec, make_symbols.DEFAULT_RING_RATIO)
     desc = make_symbols.descriptor(rng, modcod, False)
     n0 = AMPLITUDE ** 2 * 10 ** (-esn0_db / 10)
     racc, age, ready = make_symbols.reference_for(rng, "fresh", n0, desc)
-    reference = model.Reference.from_register(model.SNR_REF_RESET, racc, age, ready)
+    reference = model.Reference.from_register(snr_ref, racc, age, ready)
     out = model.run_burst(kinds, xi, xq, desc, make_symbols.DEFAULT_FADE_LEVEL, make_symbols.DEFAULT_RING_RATIO,
                           LLR_WIDTH, reference=reference)
 
@@ -65,17 +65,20 @@ def main():
     parser.add_argument("--modcod", type=int, default=0)
     parser.add_argument("--k", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=1000)
+    parser.add_argument("--snr-ref", type=lambda text: int(text, 0), default=model.SNR_REF_RESET,
+                        help="SNR_REF register value; 0x16400 turns the erasure gate off")
     args = parser.parse_args()
 
     for esn0_db in args.esn0:
         failed = [0, 0]
         erased = symbols = 0
         for n in range(args.bursts):
-            errors, count, total = decode_pair(esn0_db, args.seed + n, args.modcod, args.k)
+            errors, count, total = decode_pair(esn0_db, args.seed + n, args.modcod, args.k, args.snr_ref)
             failed = [a + int(b) for a, b in zip(failed, errors)]
             erased += count
             symbols += total
-        print(f"MODCOD {args.modcod} K {args.k} at {esn0_db} dB: {args.bursts} bursts, {erased} of {symbols} payload "
+        print(f"MODCOD {args.modcod} K {args.k} at {esn0_db} dB, SNR_REF {args.snr_ref:#x}: {args.bursts} bursts, "
+              f"{erased} of {symbols} payload "
               f"symbols erased, block errors {failed[0]} with erasure and {failed[1]} without")
 
 

@@ -109,6 +109,11 @@ def fade_plan(rng):
         dict(esn0_db=-1, modcod=0, k=1024, fades=((period - 8 - 24, 56, DEEP_FADE),)),
         dict(esn0_db=3, modcod=0, k=1024, fades=((2 * period - 8 - 24, 56, DEEP_FADE),)),
         dict(esn0_db=8, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),)),
+        # the same low-end fades with the erasure gate off
+        dict(esn0_db=-1, modcod=0, k=1024, fades=((period - 8 - 24, 56, DEEP_FADE),),
+             snr_ref=DEFAULT_SNR_REF & ~(1 << 17)),
+        dict(esn0_db=3, modcod=10, k=2048, fades=((2 * period - 8 - 24, 56, DEEP_FADE),),
+             snr_ref=DEFAULT_SNR_REF & ~(1 << 17)),
         # unfaded inner-ring runs high up: mid-segment, at a segment's end and across a pilot block
         dict(esn0_db=16, modcod=10, k=2048, fades=(),
              inner_runs=((100, 12), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 6, 12))),

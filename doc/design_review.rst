@@ -275,16 +275,21 @@ review.
      - major
      - The window's power less the UW's noise estimate is compared with the
        level, and each 16APSK symbol is judged against the power of its
-       decided ring. The pilot fade test compares the pilot's in-phase sum,
+       decided ring. Because an 8-symbol window cannot tell a fade from noise
+       at the low end, a gate in SNR_REF, set at reset, allows erasure only in
+       bursts whose fade level reaches the UW's noise estimate (from about
+       6 dB for QPSK). The pilot fade test compares the pilot's in-phase sum,
        which carries no noise bias, with the UW's amplitude.
      - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB with
        a 30 dB fade over a pilot block and 24 symbols either side, where every
        faded payload symbol whose erasure window lies inside the fade must be
        erased, none away from it, and every burst must raise the fade flag.
        ``top_fade_erase``: the same fade at the top level on three bursts a
-       point, decoded at 3 and 8 dB. Both fail, mainly on clean symbols
-       erased at the low end (17 % of them at -1 dB, 1.7 % at 3 dB), and are
-       listed as known issues. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
+       point, decoded at 3 and 8 dB. Both fail and are listed as known
+       issues. With the gate set nothing is erased at -1 and 3 dB, and one
+       3 dB burst then fails the CRC. With the gate cleared 17 % of the clean
+       symbols at -1 dB are erased, and the decoder model loses 207 of 300
+       blocks of QPSK 1/3 at K = 1,024 against 1 of 300 without erasure. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
        3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
        flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
        must decode on seeds 1 to 13 (``top_fade_pilot`` and

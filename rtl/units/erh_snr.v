@@ -357,14 +357,17 @@ module erh_snr (
   reg snr_block_valid_s3;
   reg snr_block_uw_s3;
   reg signed [20:0] snr_block_ci_s3;
-  reg signed [20:0] snr_block_cq_s3;
+  reg [20:0] snr_block_ci_abs_s3;
+  reg [20:0] snr_block_cq_abs_s3;
   reg [30:0] snr_block_power_s3;
   reg snr_block_valid_s4;
   reg snr_block_uw_s4;
   reg signed [20:0] snr_block_ci_s4;
   reg [30:0] snr_block_power_s4;
-  reg [41:0] snr_block_ci_sq_s4;
-  reg [41:0] snr_block_cq_sq_s4;
+  reg [31:0] snr_block_ci_low_s4;
+  reg [30:0] snr_block_ci_high_s4;
+  reg [31:0] snr_block_cq_low_s4;
+  reg [30:0] snr_block_cq_high_s4;
   reg snr_block_valid_b;
   reg snr_block_uw_b;
   reg signed [20:0] snr_block_ci_b;
@@ -384,31 +387,39 @@ module erh_snr (
     end
   end
 
+  // squares from two partial products each
+  wire [20:0] snr_block_ci_abs = snr_block_ci_next[20] ? 21'd0 - snr_block_ci_next : snr_block_ci_next;
+  wire [20:0] snr_block_cq_abs = snr_block_cq_next[20] ? 21'd0 - snr_block_cq_next : snr_block_cq_next;
+  wire [41:0] snr_block_ci_sq = {snr_block_ci_high_s4, 11'd0} + {10'd0, snr_block_ci_low_s4};
+  wire [41:0] snr_block_cq_sq = {snr_block_cq_high_s4, 11'd0} + {10'd0, snr_block_cq_low_s4};
   /* verilator lint_off UNUSEDSIGNAL */
   // the two squares never carry into bit 41 of their sum
-  wire [41:0] snr_block_coh_sum = snr_block_ci_sq_s4 + snr_block_cq_sq_s4;
+  wire [41:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (snr_valid_s2 && snr_block_end_s2) begin
       snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
       snr_block_ci_s3 <= snr_block_ci_next;
-      snr_block_cq_s3 <= snr_block_cq_next;
+      snr_block_ci_abs_s3 <= snr_block_ci_abs;
+      snr_block_cq_abs_s3 <= snr_block_cq_abs;
       snr_block_power_s3 <= snr_block_power_next;
     end
     if (snr_block_valid_s3) begin
       snr_block_uw_s4 <= snr_block_uw_s3;
       snr_block_ci_s4 <= snr_block_ci_s3;
       snr_block_power_s4 <= snr_block_power_s3;
-      snr_block_ci_sq_s4 <= snr_block_ci_s3 * snr_block_ci_s3;
-      snr_block_cq_sq_s4 <= snr_block_cq_s3 * snr_block_cq_s3;
+      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[10:0];
+      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[20:11];
+      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[10:0];
+      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[20:11];
     end
     if (snr_block_valid_s4) begin
       snr_block_uw_b <= snr_block_uw_s4;
       snr_block_ci_b <= snr_block_ci_s4;
       snr_block_power_b <= snr_block_power_s4;
       snr_block_coh_b <= snr_block_coh_sum[40:0];
-      snr_block_ci_sq_b <= snr_block_ci_sq_s4;
+      snr_block_ci_sq_b <= snr_block_ci_sq;
     end
   end
 
@@ -419,7 +430,14 @@ module erh_snr (
   reg [33:0] geo_sq_inner;
   reg [33:0] geo_sq_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [24:0] geo_outer_low;
+  reg [24:0] geo_outer_high;
+  reg [24:0] geo_inner_low;
+  reg [24:0] geo_inner_high;
+  reg [25:0] geo_sum_low;
+  reg [25:0] geo_sum_high;
   reg geo_apsk;
+  reg geo_square_valid;
   reg geo_level_valid;
   reg [24:0] geo_level_outer;
   reg [24:0] geo_level_inner;
@@ -436,18 +454,28 @@ module erh_snr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      geo_square_valid <= 1'b0;
       geo_level_valid <= 1'b0;
     end else begin
-      geo_level_valid <= snr_valid_s1 && snr_first_s1;
+      geo_square_valid <= snr_valid_s1 && snr_first_s1;
+      geo_level_valid <= geo_square_valid;
     end
   end
 
   always @(posedge clk) begin
     if (snr_valid_s1 && snr_first_s1) begin
-      geo_sq_outer <= {18'd0, geo_r_outer} * {18'd0, geo_r_outer};
-      geo_sq_inner <= {18'd0, snr_in_r1} * {18'd0, snr_in_r1};
-      geo_sq_sum <= {17'd0, geo_r_sum} * {17'd0, geo_r_sum};
+      geo_outer_low <= {1'b0, geo_r_outer} * geo_r_outer[7:0];
+      geo_outer_high <= {1'b0, geo_r_outer} * geo_r_outer[15:8];
+      geo_inner_low <= {1'b0, snr_in_r1} * snr_in_r1[7:0];
+      geo_inner_high <= {1'b0, snr_in_r1} * snr_in_r1[15:8];
+      geo_sum_low <= {1'b0, geo_r_sum} * geo_r_sum[7:0];
+      geo_sum_high <= {1'b0, geo_r_sum} * {7'd0, geo_r_sum[16:8]};
       geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
+    end
+    if (geo_square_valid) begin
+      geo_sq_outer <= {1'b0, geo_outer_high, 8'd0} + {9'd0, geo_outer_low};
+      geo_sq_inner <= {1'b0, geo_inner_high, 8'd0} + {9'd0, geo_inner_low};
+      geo_sq_sum <= {geo_sum_high, 8'd0} + {8'd0, geo_sum_low};
     end
     if (geo_level_valid) begin
       geo_level_outer <= geo_s_outer * snr_fade_level;
@@ -464,36 +492,44 @@ module erh_snr (
   /* verilator lint_off UNUSEDSIGNAL */
   // products of which the scaling keeps the upper bits
   reg [48:0] snr_fade_threshold;
+  reg [41:0] uw_bound_low;
+  reg [40:0] uw_bound_high;
   reg [49:0] uw_bound_full;
-  reg [45:0] uw_outer_low;
-  reg [44:0] uw_outer_high;
-  reg [45:0] uw_inner_low;
-  reg [44:0] uw_inner_high;
+  reg [39:0] uw_outer_part[0:3];
+  reg [39:0] uw_inner_part[0:3];
+  reg [57:0] uw_outer_sum;
+  reg [57:0] uw_inner_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
   reg uw_pipe;
+  reg uw_sum_pipe;
   reg uw_gate_pipe;
   reg uw_erase_enable;
+  integer part_index;
 
   wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
   wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
   /* verilator lint_off UNUSEDSIGNAL */
   // sums of which the scaling keeps the upper bits
   wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
-  wire [57:0] uw_outer_full = {uw_outer_high, 13'd0} + {12'd0, uw_outer_low};
-  wire [57:0] uw_inner_full = {uw_inner_high, 13'd0} + {12'd0, uw_inner_low};
+  wire [57:0] uw_outer_full = {uw_outer_part[3][38:0], 19'd0} + {5'd0, uw_outer_part[2], 13'd0} +
+      {11'd0, uw_outer_part[1], 7'd0} + {18'd0, uw_outer_part[0]};
+  wire [57:0] uw_inner_full = {uw_inner_part[3][38:0], 19'd0} + {5'd0, uw_inner_part[2], 13'd0} +
+      {11'd0, uw_inner_part[1], 7'd0} + {18'd0, uw_inner_part[0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uw_pipe <= 1'b0;
+      uw_sum_pipe <= 1'b0;
       uw_gate_pipe <= 1'b0;
     end else begin
       uw_pipe <= snr_uw_block;
-      uw_gate_pipe <= uw_pipe;
+      uw_sum_pipe <= uw_pipe;
+      uw_gate_pipe <= uw_sum_pipe;
     end
   end
 
@@ -502,11 +538,15 @@ module erh_snr (
       snr_fade_threshold <= 49'd0;
       uw_noise_power <= 47'd0;
       uw_noise_coh <= 54'd0;
+      uw_bound_low <= 42'd0;
+      uw_bound_high <= 41'd0;
       uw_bound_full <= 50'd0;
-      uw_outer_low <= 46'd0;
-      uw_outer_high <= 45'd0;
-      uw_inner_low <= 46'd0;
-      uw_inner_high <= 45'd0;
+      for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
+        uw_outer_part[part_index] <= 40'd0;
+        uw_inner_part[part_index] <= 40'd0;
+      end
+      uw_outer_sum <= 58'd0;
+      uw_inner_sum <= 58'd0;
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
@@ -516,19 +556,29 @@ module erh_snr (
         snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
         uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
-        uw_bound_full <= uw_coh_top * geo_rq;
-        uw_outer_low <= uw_coh_top * geo_level_outer[12:0];
-        uw_outer_high <= uw_coh_top * geo_level_outer[24:13];
-        uw_inner_low <= uw_coh_top * geo_level_inner[12:0];
-        uw_inner_high <= uw_coh_top * geo_level_inner[24:13];
+        uw_bound_low <= uw_coh_top * geo_rq[8:0];
+        uw_bound_high <= uw_coh_top * geo_rq[16:9];
+        uw_outer_part[0] <= uw_coh_top * geo_level_outer[6:0];
+        uw_outer_part[1] <= uw_coh_top * geo_level_outer[12:7];
+        uw_outer_part[2] <= uw_coh_top * geo_level_outer[18:13];
+        uw_outer_part[3] <= uw_coh_top * geo_level_outer[24:19];
+        uw_inner_part[0] <= uw_coh_top * geo_level_inner[6:0];
+        uw_inner_part[1] <= uw_coh_top * geo_level_inner[12:7];
+        uw_inner_part[2] <= uw_coh_top * geo_level_inner[18:13];
+        uw_inner_part[3] <= uw_coh_top * geo_level_inner[24:19];
+      end
+      if (uw_pipe) begin
+        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
+        uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
+        uw_outer_sum <= uw_outer_full;
+        uw_inner_sum <= uw_inner_full;
+      end
+      if (uw_sum_pipe) begin
+        uw_limit_outer <= (|uw_outer_sum[57:53]) ? LIMIT_MAX : uw_outer_sum[52:23];
+        uw_limit_inner <= (|uw_inner_sum[57:53]) ? LIMIT_MAX : uw_inner_sum[52:23];
       end
       // the gate keeps clean symbols where a window's noise swamps the fade level
       if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
-      if (uw_pipe) begin
-        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
-        uw_limit_outer <= (|uw_outer_full[57:53]) ? LIMIT_MAX : uw_outer_full[52:23];
-        uw_limit_inner <= (|uw_inner_full[57:53]) ? LIMIT_MAX : uw_inner_full[52:23];
-      end
     end
   end
 

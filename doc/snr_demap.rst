@@ -208,9 +208,9 @@ The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
 segment arrives, 11 clocks after that symbol enters. It must be made before
 ``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
 within 52 clocks after symbol ``k``. The symbol stream meets this because the
-payload of a pilot period is released as one job. ``Bq`` is registered six
-clocks, ``N0q`` seven clocks and ``Ho`` and ``Hi`` eight clocks after the last
-UW symbol enters. A payload symbol needs ``N0q`` and ``Bq`` four clocks after
+payload of a pilot period is released as one job. ``Bq`` and ``N0q`` are
+registered seven clocks and ``Ho`` and ``Hi`` eight clocks after the last UW
+symbol enters. A payload symbol needs ``N0q`` and ``Bq`` four clocks after
 it enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
 directly.
 

@@ -417,11 +417,12 @@ LLR of that run was within 0.54 LSB of the floating-point max-log value.
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
 12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
-None was raised from 6 dB up. The run had SNR_REF.GATE at 0, and the erasure
-test took out 22% of the payload symbols of unfaded QPSK bursts at -2 dB, 11%
-at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB. The Es/N0 figures do
-not depend on the gate, because the moments and the floor-aided estimate take
-every payload symbol.
+None was raised from 6 dB up. The run used the reset value of SNR_REF, so
+the erasure gate was on, and 295 payload symbols were erased in all, none
+below 4 dB. An earlier run of the same test with the gate off gave the same
+Es/N0 figures, because the moments and the floor-aided estimate take every
+payload symbol, and erased 22% of the payload symbols of unfaded QPSK bursts
+at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB.
 
 Known issues
 ------------

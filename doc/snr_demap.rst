@@ -286,8 +286,9 @@ Floor-aided estimate
 ^^^^^^^^^^^^^^^^^^^^
 
 Below about 2 dB the known symbols and the payload moments leave more than
-0.5 dB of spread, so the unit also subtracts the noise that the detector
-measures outside bursts from the payload's mean power. The detector keeps an
+0.5 dB of spread, and at the high end they are biased by the front end's
+self-noise, so the unit also subtracts the noise that the detector measures
+outside bursts from the payload's mean power. The detector keeps an
 ungated average ``Racc`` of its block means (see the detector chapter), which
 is in matched-filter output power with 3 fraction bits. The interpolator of
 the synchronizer passes less noise power between samples than at a sample,
@@ -320,12 +321,14 @@ with the reference's age ``a``::
    u = 16                                        a <= AGE_FULL
    u = max(0, 16 - ((a - AGE_FULL) >> AGE_SHIFT)) otherwise
 
-When ``u > 0`` and ``LDA < 10885`` (8 dB) the estimate is
-``L = Lc + floor(u (LFA - Lc) / 16)``, otherwise ``L = Lc``.
+When ``u > 0`` the estimate is ``L = Lc + floor(u (LFA - Lc) / 16)``,
+otherwise ``L = Lc``.
 
-The floor-aided figure is not used above 8 dB, where distortion from timing
-and phase jitter would be counted as signal and the other estimates are
-already within the figure. The weight guards against a change of the noise
+The floor-aided figure is used at every Es/N0. At the high end the data-aided
+and decision-directed estimates count the self-noise of the front end
+(interpolation error, phase jitter) as noise and come out low against the
+channel Es/N0, while the floor-aided figure measures the channel's noise
+directly. The weight guards against a change of the noise
 while back-to-back bursts keep the detector from measuring it. With the
 default register values it is 16 for about 1,048,576 floor steps after the
 last block mean and falls to zero over as many again.

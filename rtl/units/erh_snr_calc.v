@@ -103,7 +103,6 @@ module erh_snr_calc (
   localparam signed [19:0] LOG_MIN = -20'sd27213;
   localparam signed [19:0] LOG_MAX = 20'sd81640;
   localparam signed [19:0] LOG_4DB = 20'sd5443;
-  localparam signed [19:0] LOG_8DB = 20'sd10885;
   localparam signed [19:0] LOG_9DB = 20'sd12246;
   localparam signed [19:0] LOG_11DB = 20'sd14967;
   localparam signed [19:0] LOG_13DB = 20'sd17689;
@@ -465,11 +464,11 @@ module erh_snr_calc (
                 end
               endcase
             end
-            // blend with the floor-aided estimate at the low end
+            // blend with the floor-aided estimate
             6'd42: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
             6'd43: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
             6'd44: begin
-              if (calc_fa_weight != 5'd0 && calc_est_da < LOG_8DB) calc_est <= calc_fa_blend;
+              if (calc_fa_weight != 5'd0) calc_est <= calc_fa_blend;
             end
             6'd45: begin
               if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};

@@ -804,10 +804,12 @@ module tb_snr_demap;
 
   string plan;
   int bursts;
+  int snr_ref;
 
   initial begin
     if (!$value$plusargs("plan=%s", plan)) plan = "unit";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 24;
+    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[17:0];
     aborts_seen = 0;
     llr_aborts_seen = 0;
     repeat (5) @(posedge clk);

@@ -287,9 +287,10 @@ review.
        ``top_fade_erase``: the same fade at the top level on three bursts a
        point, decoded at 3 and 8 dB. Both fail and are listed as known
        issues. With the gate set nothing is erased at -1 and 3 dB, and one
-       3 dB burst then fails the CRC. With the gate cleared 17 % of the clean
-       symbols at -1 dB are erased, and the decoder model loses 207 of 300
-       blocks of QPSK 1/3 at K = 1,024 against 1 of 300 without erasure. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
+       3 dB burst then fails the CRC. With the gate cleared
+       (``snr_demap_fade_ungated``) 17 % of the clean symbols at -1 dB are
+       erased, and the decoder model loses 207 of 300 blocks of QPSK 1/3 at
+       K = 1,024 against 1 of 300 without erasure. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
        3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
        flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
        must decode on seeds 1 to 13 (``top_fade_pilot`` and

@@ -407,15 +407,22 @@ Es/N0    QPSK    QPSK   QPSK     16APSK  16APSK 16APSK
 2        -0.01   0.16   0.14     0.00    0.15   0.13
 4        -0.02   0.14   0.10     -0.01   0.11   0.10
 6        0.01    0.10   0.09     0.00    0.10   0.09
-8        0.02    0.16   0.16     0.09    0.22   0.19
-10       -0.04   0.23   0.21     0.09    0.39   0.34
-12       0.00    0.15   0.18     0.04    0.42   0.41
-14       -0.02   0.17   0.17     0.02    0.40   0.38
-16       -0.02   0.15   0.13     0.02    0.18   0.17
+8        -0.01   0.09   0.06     -0.01   0.10   0.07
+10       -0.01   0.08   0.05     0.01    0.08   0.06
+12       -0.01   0.06   0.04     0.01    0.08   0.05
+14       0.00    0.06   0.03     -0.01   0.07   0.06
+16       0.00    0.05   0.03     -0.01   0.06   0.05
 ======== ======= ====== ======== ======= ====== ========
 
-The largest bias of the stream runs was -0.10 dB (QPSK at -2 and 6 dB). Every
-LLR of that run was within 0.54 LSB of the floating-point max-log value.
+The largest bias of the stream runs was 0.10 dB (QPSK at -2, 6 and 14 dB).
+Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
+
+``top_snr_sweep_qpsk`` measures the report's Es/N0 of QPSK 1/3 with
+``K = 1024`` through the whole chain, with the detector's own reference,
+against the channel Es/N0, 100 bursts a point alone and back to back. It gave
+a largest bias of 0.16 dB and a largest spread of 0.35 dB (both at -2 dB),
+and a spread of 0.03 to 0.09 dB from 8 to 16 dB, where the data-aided and
+decision-directed estimates alone had read 0.26 to 0.40 dB low.
 
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
@@ -446,13 +453,10 @@ Known issues
   reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
   estimate falls back to the data-aided and moment estimates, which miss
   0.5 dB at -2 dB.
-* The target has been measured with the reference driven by the testbench.
-  The chain from the detector's block means through the synchronizer's
-  interpolator to ``erh_snr`` has not been measured against it, and the
-  table ``GT`` leaves out the interpolator's distortion of the signal.
+* The reference scales with the noise at the filter output. A change of the
+  noise level inside a back-to-back stream, or another signal outside the
+  planned occupancy, reaches the estimate until the reference follows it, and
+  neither case is tested.
 * QPSK 1/3 with ``K = 256`` misses the figure at -2 dB, with 0.54 dB in the
   float study against a bound of about 0.52 dB from its 390 payload symbols.
   It is not in the long test.
-* The 16APSK figures between 10 and 14 dB (0.38 to 0.42 dB) come from the
-  data-aided and decision-directed estimates, which the floor-aided one does
-  not replace above 8 dB.

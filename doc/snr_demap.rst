@@ -417,12 +417,16 @@ Es/N0    QPSK    QPSK   QPSK     16APSK  16APSK 16APSK
 The largest bias of the stream runs was 0.10 dB (QPSK at -2, 6 and 14 dB).
 Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
 
-``top_snr_sweep_qpsk`` measures the report's Es/N0 of QPSK 1/3 with
-``K = 1024`` through the whole chain, with the detector's own reference,
-against the channel Es/N0, 100 bursts a point alone and back to back. It gave
-a largest bias of 0.16 dB and a largest spread of 0.35 dB (both at -2 dB),
-and a spread of 0.03 to 0.09 dB from 8 to 16 dB, where the data-aided and
-decision-directed estimates alone had read 0.26 to 0.40 dB low.
+``top_snr_sweep_qpsk`` and ``top_snr_sweep_16apsk`` measure the report's
+Es/N0 of the two target bursts through the whole chain, with the detector's
+own reference, against the channel Es/N0, 100 bursts a point alone and back
+to back. The QPSK run gave a largest bias of 0.16 dB and a largest spread of
+0.35 dB (both at -2 dB), and a spread of 0.03 to 0.09 dB from 8 to 16 dB,
+where the data-aided and decision-directed estimates alone had read 0.26 to
+0.40 dB low. The 16APSK run gave a largest bias of 0.19 dB (0 dB, stream) and
+a largest spread of 0.33 dB (-2 dB). Both runs fail on fade flags of unfaded
+bursts from 0 dB up, 1 to 28 of 100 a point, which come from this unit's
+pilot test and from the synchronizer's.
 
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,

@@ -425,8 +425,9 @@ to back. The QPSK run gave a largest bias of 0.16 dB and a largest spread of
 where the data-aided and decision-directed estimates alone had read 0.26 to
 0.40 dB low. The 16APSK run gave a largest bias of 0.19 dB (0 dB, stream) and
 a largest spread of 0.33 dB (-2 dB). Both runs fail on fade flags of unfaded
-bursts from 0 dB up, 1 to 28 of 100 a point, which come from this unit's
-pilot test and from the synchronizer's.
+bursts from 0 dB up, 1 to 28 of 100 a point. The descriptor's flag is the
+OR of this unit's pilot test and the synchronizer's fade bit, and which of
+the two raised them was not traced.
 
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,

@@ -161,7 +161,7 @@ Fade erasure
 ------------
 
 A payload symbol inside a deep fade is erased. Its LLRs are all zero and it
-is left out of the payload statistics and of ``D``.
+is left out of ``Tk``, ``Sk`` and ``D`` (see Payload statistics).
 
 The payload symbols of a burst are numbered ``k = 0, 1, ...`` in stream order,
 which is their order on air with the pilots left out, and ``p_k = x^2 + y^2``

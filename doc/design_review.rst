@@ -236,6 +236,55 @@ review.
      - severity
      - fix
      - test or run
+   * - 14
+     - QPSK 1/3 at -1 dB with four pilot blocks: the candidate one turn per
+       pilot period away from the right frequency misses every pilot block
+       by a few tenths of a radian, so the UW and the pilots alone choose it
+       in about one burst in 40 however many blocks are held.
+     - critical
+     - The hold also sums the fourth powers of the held QPSK payload, which
+       the alias turns about four times across each pilot period. The alias
+       pair either side of the coarse winner is always scored, and the fine
+       stage weighs the fourth-power sum taken along the candidate's own
+       phase against the UW and pilot sum. The weight, the grid and the
+       FREQ_PILOTS resets come from the fixed-point study described in the
+       synchronizer specification (section Low Es/N0).
+     - The study (``python3 -m model.erh_model.sync_study --choice``) gives
+       32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
+       with a hold of four blocks and the timing held, against 190 without a
+       hold and 76 with the pilots alone. Choosing between the two alias
+       candidates by the exact likelihood of every held symbol (``--bound``)
+       gives 33, so no score over four blocks comes near the target of under
+       0.2 %, which is missed. The
+       bit-exact model (``--model``) slips in 30 of 2,000 such bursts with
+       the timing loop at 0x120A. The other eleven MODCODs at or below their
+       FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets.
+       In the unit, ``sync_lowsnr`` and ``sync_lowsnr_seed2`` to
+       ``sync_lowsnr_seed5`` count 5 slips in 200 bursts of 256 to 1,024
+       bits, 4 of them in bursts with one pilot block, and fail, also on main
+       passes that start late behind the choice of the burst before. The
+       ``sync_model_hold_*`` tests compare held bursts with the model bit for
+       bit and pass, except ``sync_model_hold_qpsk12``, which stops on a late
+       start.
+   * - 15
+     - FREQ_PILOTS at 8 with an 8-block burst: the hold needs 2,176 stored
+       symbols, the 2,048-word symbol buffer fills first, the main pass
+       stops, the last held block never arrives and the reports stop.
+     - critical
+     - The field acts as 4 above 4, and the hold also ends at the burst's end
+       and when the buffer could not take another pilot period. The bound
+       checker asserts the clamp.
+     - ``top_hold_max`` writes 15 to every field, reads it back as written
+       and decodes the longest QPSK 1/3 bursts back to back with 8PSK and
+       16APSK ones, with no overrun and every report right; it passes.
+       ``top_hold_events`` ends captures inside holds of one, two and four
+       blocks, and drops a burst that follows a one-block burst 16 samples
+       later while the other banks are held behind a stalled sink; it
+       passes. In ``sync_hold_events`` such a drop leaves before the held
+       symbols of the burst before it. ``sync_hold_max``, ``sync_hold_events``,
+       ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
+       model does and pass. The buffer rule itself is reached only when the
+       input outruns the release, and no test reaches it.
    * - 16
      - An Es/N0 that subtracts the detector's noise floor from the burst power
        needs that floor to about 3 %, which it does not give. At -2 dB the
@@ -249,8 +298,8 @@ review.
        on the payload, which stayed above 0.5 dB at -2 dB. The detector keeps
        an ungated average of its escape block means with its age, the SNR
        unit scales it by the interpolator's noise gain at the burst's timing
-       fraction, and the floor-aided figure is blended in below 8 dB with a
-       weight that falls with the age of the reference.
+       fraction, and the floor-aided figure is blended in at every Es/N0
+       with a weight that falls with the age of the reference.
      - ``snr_demap_sweep`` (bench reference with 1.1 % spread, held and
        ageing within a stream) measures bias and standard deviation at every
        even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at
@@ -260,10 +309,10 @@ review.
        false fade flags from 0 to 4 dB. ``top_snr_sweep_qpsk`` and
        ``top_snr_sweep_16apsk`` measure the report's Es/N0 through the whole
        chain against the channel, alone and back to back, with a noise step
-       between points. Both meet the figure from -2 to 8 dB. The QPSK run is
-       0.29 to 0.40 dB low from 12 to 16 dB and the 16APSK run 0.33 dB low at
-       16 dB, and both raise false fade flags from 0 dB up. All three are
-       listed as known issues. A change of the noise level inside a
+       between points. With the blend at every Es/N0 both meet the bias and
+       spread figures at every point (largest bias 0.19 dB, largest spread
+       0.35 dB, both at the low end), and both raise false fade flags from
+       0 dB up. All three are listed as known issues for the fade flags. A change of the noise level inside a
        back-to-back stream is not tested.
    * - 17
      - The fade erasure compares the window's power with a fraction of the

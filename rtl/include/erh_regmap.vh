@@ -39,6 +39,12 @@ localparam [11:0] ERH_REG_SNR_REF = 12'h068;
 localparam ERH_SNR_REF_ENABLE_BIT = 16;
 localparam ERH_SNR_REF_GATE_BIT = 17;
 
+// pilot blocks held before the frequency choice, four bits per modcod, 0 to 7 then 8 to 11
+localparam [11:0] ERH_REG_FREQ_PILOTS0 = 12'h060;
+localparam [11:0] ERH_REG_FREQ_PILOTS1 = 12'h064;
+localparam [31:0] ERH_FREQ_PILOTS0_RESET = 32'h0004_4444;
+localparam [15:0] ERH_FREQ_PILOTS1_RESET = 16'h0000;
+
 // modcod thresholds, 12 words, and the snr-margin table, 16 words
 localparam [11:0] ERH_REG_MODCOD_THRESH = 12'h080;
 localparam [11:0] ERH_REG_MARGIN_TABLE = 12'h0c0;

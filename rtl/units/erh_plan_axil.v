@@ -40,6 +40,7 @@ module erh_plan_axil #(
     cfg_sync_phase,
     cfg_fade_level,
     cfg_snr_ref,
+    cfg_freq_pilots,
     cfg_ring_ratio,
     cfg_ext_scale,
     cfg_iter_cap,
@@ -122,6 +123,7 @@ module erh_plan_axil #(
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output reg [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
   output reg [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
+  output reg [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   output reg [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   output reg [ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
   output reg [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap;
@@ -191,8 +193,8 @@ module erh_plan_axil #(
   localparam [4:0] EXT_SCALE_RESET = 5'd16;
   localparam [4:0] ITER_CAP_RESET = 5'd8;
   localparam ITER_STOP_RESET = 1'b1;
-  localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd8;
-  localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd14;
+  localparam [4:0] TIMING_KP_SHIFT_RESET = 5'd10;
+  localparam [4:0] TIMING_KI_SHIFT_RESET = 5'd18;
   localparam [4:0] PHASE_KP_SHIFT_RESET = 5'd6;
   localparam [4:0] PHASE_KI_SHIFT_RESET = 5'd12;
   localparam [4:0] MARGIN_RESET = 5'd8;
@@ -260,7 +262,8 @@ module erh_plan_axil #(
   reg [ERH_IRQ_WIDTH-1:0] irq_enable;
   reg [15:0] modcod_thresh[0:THRESH_WORDS-1];
   reg [4:0] margin_table[0:MARGIN_WORDS-1];
-  reg [31:0] counter[0:COUNTERS-1];
+  reg [15:0] counter_low[0:COUNTERS-1];
+  reg [15:0] counter_high[0:COUNTERS-1];
 
   // Word reads go through views with all 16 words of a 4-bit index, so that no read passes the end
   // of a table. The padding words are never selected.
@@ -277,7 +280,7 @@ module erh_plan_axil #(
         assign modcod_thresh_view[word] = 16'd0;
       end
       if (word < COUNTERS) begin : g_counter
-        assign counter_view[word] = counter[word];
+        assign counter_view[word] = {counter_high[word], counter_low[word]};
       end else begin : g_counter_pad
         assign counter_view[word] = 32'd0;
       end
@@ -352,6 +355,8 @@ module erh_plan_axil #(
         write_old = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: write_old = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: write_old = {16'd0, cfg_sync_phase};
+        ERH_REG_FREQ_PILOTS0[11:2]: write_old = cfg_freq_pilots[31:0];
+        ERH_REG_FREQ_PILOTS1[11:2]: write_old = {16'd0, cfg_freq_pilots[47:32]};
         default: write_mapped = 1'b0;
       endcase
     end
@@ -416,6 +421,7 @@ module erh_plan_axil #(
       cfg_det_energy <= DET_ENERGY_RESET;
       cfg_fade_level <= FADE_LEVEL_RESET;
       cfg_snr_ref <= SNR_REF_RESET;
+      cfg_freq_pilots <= {ERH_FREQ_PILOTS1_RESET, ERH_FREQ_PILOTS0_RESET};
       cfg_ring_ratio <= RING_RATIO_RESET;
       cfg_ext_scale <= EXT_SCALE_RESET;
       cfg_iter_cap <= ITER_CAP_RESET;
@@ -471,6 +477,8 @@ module erh_plan_axil #(
             phase_kp_shift <= write_value[4:0];
             phase_ki_shift <= write_value[12:8];
           end
+          ERH_REG_FREQ_PILOTS0[11:2]: cfg_freq_pilots[31:0] <= write_value;
+          ERH_REG_FREQ_PILOTS1[11:2]: cfg_freq_pilots[47:32] <= write_value[15:0];
           default: ;
         endcase
       end
@@ -502,7 +510,7 @@ module erh_plan_axil #(
 
   // counters, in register order from CNT_OVERRUN
   // Events are registered before they count, so that the outcome decode does not sit in
-  // front of the 32-bit increments. A count shows one clock after its event.
+  // front of the increments. A count shows one clock after its event.
   reg [COUNTERS-1:0] counter_event;
   reg [COUNTERS-1:0] counter_inc;
 
@@ -519,19 +527,37 @@ module erh_plan_axil #(
     counter_event[8] = out_done_valid & (out_done_outcome == ERH_OUTCOME_REJECTED);
   end
 
+  // The count is kept in two 16-bit halves. The upper half steps when the lower half wraps,
+  // known from a flag registered a clock ahead, so that no carry runs across all 32 bits.
+  reg [COUNTERS-1:0] counter_low_full;
+  wire [COUNTERS-1:0] counter_clear;
+
+  generate
+    for (word = 0; word < COUNTERS; word = word + 1) begin : g_counter_clear
+      localparam [3:0] CLEAR_WORD = word;
+      assign counter_clear[word] = write_reg & write_counter & (write_counter_word == CLEAR_WORD);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_inc <= {COUNTERS{1'b0}};
+      counter_low_full <= {COUNTERS{1'b0}};
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        counter[i] <= 32'd0;
+        counter_low[i]  <= 16'd0;
+        counter_high[i] <= 16'd0;
       end
     end else begin
       counter_inc <= counter_event;
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        if (write_reg & write_counter & (write_counter_word == i[3:0])) begin
-          counter[i] <= {31'd0, counter_inc[i]};
+        if (counter_clear[i]) begin
+          counter_low[i] <= {15'd0, counter_inc[i]};
+          counter_high[i] <= 16'd0;
+          counter_low_full[i] <= 1'b0;
         end else begin
-          counter[i] <= counter[i] + {31'd0, counter_inc[i]};
+          counter_low[i] <= counter_low[i] + {15'd0, counter_inc[i]};
+          counter_high[i] <= counter_high[i] + {15'd0, counter_inc[i] & counter_low_full[i]};
+          counter_low_full[i] <= counter_inc[i] ? (counter_low[i] == 16'hfffe) : (counter_low[i] == 16'hffff);
         end
       end
     end
@@ -595,6 +621,8 @@ module erh_plan_axil #(
         read_value = {{(31 - ERH_ITER_CAP_STOP_BIT) {1'b0}}, cfg_iter_stop, 3'd0, cfg_iter_cap};
         ERH_REG_SYNC_TIMING[11:2]: read_value = {16'd0, cfg_sync_timing};
         ERH_REG_SYNC_PHASE[11:2]: read_value = {16'd0, cfg_sync_phase};
+        ERH_REG_FREQ_PILOTS0[11:2]: read_value = cfg_freq_pilots[31:0];
+        ERH_REG_FREQ_PILOTS1[11:2]: read_value = {16'd0, cfg_freq_pilots[47:32]};
         ERH_REG_SAMPLE_TIME[11:2]: read_value = ing_time;
         ERH_REG_FLOOR[11:2]: read_value = {8'd0, det_floor};
         ERH_REG_AGC_GAIN[11:2]: read_value = {20'd0, ing_gain};

@@ -1,43 +1,75 @@
 module erh_sync_timing (
-    input  wire        clk,
-    input  wire        rst_n,
-    // bits 7:5 and 15:13 of the timing gain register are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [15:0] cfg_sync_timing,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        tim_start,
-    input  wire [31:0] tim_uw_time,
-    input  wire [15:0] tim_burst_len,
-    input  wire [15:0] tim_offset,
-    input  wire [23:0] tim_nco_step,
-    input  wire [ 5:0] tim_energy_log,
-    input  wire [31:0] tim_write_end,
-    input  wire [31:0] tim_ing_end,
-    input  wire        tim_cap_valid,
-    input  wire [31:0] tim_cap_time,
-    input  wire        tim_grant,
-    output wire        tim_read,
-    output wire [11:0] tim_read_addr,
-    input  wire [23:0] tim_read_data,
-    input  wire        tim_loop_release,
-    input  wire        tim_credit_valid,
-    input  wire [ 8:0] tim_credit_count,
-    input  wire        tim_credit_pilot,
-    output wire        tim_sym_valid,
-    output wire [13:0] tim_sym_i,
-    output wire [13:0] tim_sym_q,
-    output wire [15:0] tim_sym_index,
-    output reg         tim_end_valid,
-    output reg         tim_end_abort,
-    output wire        tim_busy,
-    output wire        tim_truncated,
-    output wire [31:0] tim_fetch_time
+    clk,
+    rst_n,
+    cfg_sync_timing,
+    tim_start,
+    tim_uw_time,
+    tim_burst_len,
+    tim_offset,
+    tim_nco_step,
+    tim_energy_log,
+    tim_write_end,
+    tim_ing_end,
+    tim_cap_valid,
+    tim_cap_time,
+    tim_grant,
+    tim_read,
+    tim_read_addr,
+    tim_read_data,
+    tim_loop_release,
+    tim_credit_valid,
+    tim_credit_count,
+    tim_buffer_used,
+    tim_sym_valid,
+    tim_sym_i,
+    tim_sym_q,
+    tim_sym_index,
+    tim_end_valid,
+    tim_end_abort,
+    tim_busy,
+    tim_truncated,
+    tim_fetch_time
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  // bits 7:5 and 15:13 of the timing gain register are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tim_start;
+  input wire [ERH_TIME_WIDTH-1:0] tim_uw_time;
+  input wire [ERH_BLEN_WIDTH-1:0] tim_burst_len;
+  input wire [ERH_SYNC_OFFSET_WIDTH-1:0] tim_offset;
+  input wire [ERH_SYNC_ACC_WIDTH-1:0] tim_nco_step;
+  input wire [ERH_SYNC_LOG_WIDTH-1:0] tim_energy_log;
+  input wire [ERH_TIME_WIDTH-1:0] tim_write_end;
+  input wire [ERH_TIME_WIDTH-1:0] tim_ing_end;
+  input wire tim_cap_valid;
+  input wire [ERH_TIME_WIDTH-1:0] tim_cap_time;
+  input wire tim_grant;
+  output wire tim_read;
+  output wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] tim_read_addr;
+  input wire [2*ERH_MF_WIDTH-1:0] tim_read_data;
+  input wire tim_loop_release;
+  input wire tim_credit_valid;
+  input wire [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] tim_credit_count;
+  output wire [ERH_SYNC_BUFFER_USED_WIDTH-1:0] tim_buffer_used;
+  output wire tim_sym_valid;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] tim_sym_i;
+  output wire [ERH_SYNC_INTERP_WIDTH-1:0] tim_sym_q;
+  output wire [ERH_SYNC_INDEX_WIDTH-1:0] tim_sym_index;
+  output reg tim_end_valid;
+  output reg tim_end_abort;
+  output wire tim_busy;
+  output wire tim_truncated;
+  output wire [ERH_TIME_WIDTH-1:0] tim_fetch_time;
 
   localparam XW = 13;
   localparam YW = 14;
@@ -49,7 +81,7 @@ module erh_sync_timing (
   localparam FIFO_DEPTH = 16;
   localparam FETCH_LATENCY = 11;
   localparam GARDNER_LATENCY = 4;
-  localparam SYMBOL_BUFFER_DEPTH = 264;
+  localparam SYMBOL_BUFFER_DEPTH = 2048;
   localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
   localparam [8:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
   localparam signed [35:0] STEP_LIMIT = 36'sd262144;
@@ -256,7 +288,7 @@ module erh_sync_timing (
   wire signed [          35:0] tim_w_head;
   wire        [           1:0] tim_w_slot;
   wire        [FRAC_WIDTH+1:0] tim_w_now;
-  reg         [           9:0] tim_credit_used;
+  reg         [          11:0] tim_credit_used;
 
   reg                          tim_hold;
   reg         [           8:0] tim_period;
@@ -352,20 +384,33 @@ module erh_sync_timing (
 
   wire signed [               YW:0] tim_diff_i;
   wire signed [               YW:0] tim_diff_q;
+  reg                               tim_norm_right;
+  reg         [                5:0] tim_norm_down_r;
+  reg         [                5:0] tim_norm_up_r;
   wire        [                5:0] tim_norm_down;
   wire        [                5:0] tim_norm_up;
   wire signed [               47:0] tim_ted_wide;
   wire signed [               47:0] tim_ted_scaled;
   wire signed [               23:0] tim_ted_sat;
+  wire                              tim_ki_round;
+  wire                              tim_kp_round;
   wire signed [               35:0] tim_ted_fine;
   wire signed [               35:0] tim_integral_next;
   wire signed [               35:0] tim_adjust_next;
 
-  wire        [                4:0] tim_kp_shift;
-  wire        [                4:0] tim_ki_shift;
+  reg         [                4:0] tim_kp_shift;
+  reg         [                4:0] tim_ki_shift;
 
-  assign tim_kp_shift = cfg_sync_timing[4:0];
-  assign tim_ki_shift = cfg_sync_timing[12:8];
+  // the loop gains are taken at the burst start, as the register map promises
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_kp_shift <= 5'd0;
+      tim_ki_shift <= 5'd0;
+    end else if (tim_start) begin
+      tim_kp_shift <= cfg_sync_timing[4:0];
+      tim_ki_shift <= cfg_sync_timing[12:8];
+    end
+  end
   assign tim_diff_i = {tim_prev_i[YW-1], tim_prev_i} - {tim_y_i_s8[YW-1], tim_y_i_s8};
   assign tim_diff_q = {tim_prev_q[YW-1], tim_prev_q} - {tim_y_q_s8[YW-1], tim_y_q_s8};
 
@@ -373,12 +418,22 @@ module erh_sync_timing (
   assign tim_norm_down = tim_log - 6'd19;
   assign tim_norm_up = 6'd19 - tim_log;
   assign tim_ted_wide = {{(48 - 2 * YW - 2) {tim_ted_g2[2*YW+1]}}, tim_ted_g2};
-  assign tim_ted_scaled = (tim_log > 6'd19) ? (tim_ted_wide >>> tim_norm_down) : (tim_ted_wide <<< tim_norm_up);
+  assign tim_ted_scaled = tim_norm_right ? (tim_ted_wide >>> tim_norm_down_r) : (tim_ted_wide <<< tim_norm_up_r);
+
+  // the shift is fixed for a burst, so it is decoded a clock after the energy log is taken
+  always @(posedge clk) begin
+    tim_norm_right  <= (tim_log > 6'd19);
+    tim_norm_down_r <= tim_norm_down;
+    tim_norm_up_r   <= tim_norm_up;
+  end
   assign tim_ted_sat = (tim_ted_scaled > 48'sd8388607) ? 24'sd8388607 :
                        (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[23:0];
   assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};
-  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift);
-  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + tim_integral;
+  // both gains round to nearest, because a floor would feed half an LSB of bias into the integrator every symbol
+  assign tim_ki_round = (tim_ki_shift != 5'd0) && tim_ted_fine[{1'b0, tim_ki_shift-5'd1}];
+  assign tim_kp_round = (tim_kp_shift != 5'd0) && tim_ted_fine[{1'b0, tim_kp_shift-5'd1}];
+  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift) + $signed({35'd0, tim_ki_round});
+  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + $signed({35'd0, tim_kp_round}) + tim_integral;
 
   assign tim_w_new = (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT[19:0] :
                      (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT[19:0] : tim_adjust_next[19:0];
@@ -501,12 +556,14 @@ module erh_sync_timing (
   // symbol buffer credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_credit_used <= 10'd0;
+      tim_credit_used <= 12'd0;
     end else begin
-      tim_credit_used <= tim_credit_used + {9'd0, tim_interp_issue & tim_interp_strobe} -
-                         (tim_credit_valid ? {1'b0, tim_credit_count} : 10'd0) - {9'd0, tim_credit_pilot};
+      tim_credit_used <= tim_credit_used + {11'd0, tim_interp_issue & tim_interp_strobe} -
+                         (tim_credit_valid ? {1'b0, tim_credit_count} : 12'd0);
     end
   end
+
+  assign tim_buffer_used = tim_credit_used;
 
   // control
   wire [ 1:0] tim_offset_whole;

@@ -902,12 +902,13 @@ class TestSnrFloorAided(unittest.TestCase):
         self.assertGreater(sum(gated.erased), 30)
         self.assertEqual(gated.erased, ungated.erased)
 
-    def test_not_used_above_8_db(self):
+    def test_used_above_8_db(self):
         kinds, xi, xq, desc, n0 = self.burst(12.0, 8)
         ref = snr_demap.Reference(int(8 * n0 * 2), 10, True)
         out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=ref)
-        self.assertGreaterEqual(out.estimates["lda"], snr_demap.LFA_BELOW)
-        self.assertEqual(out.estimates["chosen"], out.estimates["lc"])
+        self.assertGreaterEqual(out.estimates["lda"], 10885)
+        self.assertEqual(out.estimates["weight"], 16)
+        self.assertEqual(out.estimates["chosen"], min(max(out.estimates["lfa"], snr_demap.LMIN), snr_demap.LMAX))
 
     def test_partial_weight_blends(self):
         kinds, xi, xq, desc, n0 = self.burst(0.0, 9)

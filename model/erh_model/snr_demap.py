@@ -33,8 +33,7 @@ C15 = 31651
 S15 = 8481
 LMIN = -27213
 LMAX = 81640
-# floor-aided estimate: used below LDA of 8 dB, weight in sixteenths
-LFA_BELOW = 10885
+# floor-aided estimate: weight in sixteenths
 WEIGHT_FULL = 16
 GAIN_ENTRIES = 64
 LIMIT30 = (1 << 30) - 1
@@ -340,7 +339,7 @@ def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, referenc
         lmom = log2_fixed(q) - log2_fixed(d)
     lc = _choose(constellation, lda, ldd, lmom)
     lfa, weight, n = floor_aided(reference, gain_index, t_sum, count)
-    blended = lc + (weight * (lfa - lc) >> 4) if weight > 0 and lda < LFA_BELOW else lc
+    blended = lc + (weight * (lfa - lc) >> 4) if weight > 0 else lc
     chosen = min(max(blended, LMIN), LMAX)
     db = (chosen * 12330 + 32768) >> 16
     return db, dict(lda=lda, ldd=ldd, lmom=lmom, lc=lc, lfa=lfa, weight=weight, noise=n, chosen=chosen, q=q, d=d, h=h)
@@ -679,7 +678,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     weight = reference_weight(reference, count * noise)
     if details is not None:
         details.update(lda=lda, ldd=ldd, lmom=lmom, lc=chosen, weight=weight)
-    if weight > 0 and lda < LFA_BELOW / 4096:
+    if weight > 0:
         mean = t_sum / count
         lfa = math.log2((mean - noise) / noise) if mean > noise else lmin
         chosen += weight * (lfa - chosen) / 16

@@ -24,8 +24,6 @@ ESN0_TOLERANCE_DB = 0.1
 ESN0_CHECKED_DB = 20.0
 LLR_TOLERANCE = 1.0
 ERASE_UNITS = 32
-# in log2 units with 12 fraction bits, 0.03 dB
-SWITCH_MARGIN = 41
 ERASE_RELATIVE = 1e-5
 SNR_DELAY = 128
 
@@ -103,11 +101,6 @@ def check_float(stim, llr_width, limit):
             error = abs(esn0_of(result.desc) - esn0_db)
             if esn0_db > ESN0_CHECKED_DB:
                 print(f"  burst {index}: Es/N0 {esn0_of(result.desc):.3f} dB, float {esn0_db:.3f} dB, not checked")
-                continue
-            # the two paths may fall on either side of the 8 dB switch to the floor-aided figure
-            if details.get("weight") and abs(details["lda"] * 4096 - model.LFA_BELOW) < SWITCH_MARGIN:
-                print(f"  burst {index}: Es/N0 {esn0_of(result.desc):.3f} dB, float {esn0_db:.3f} dB, "
-                      f"LDA at the floor-aided switch, not checked")
                 continue
             worst["esn0"] = max(worst["esn0"], error)
             if error > ESN0_TOLERANCE_DB:

@@ -223,8 +223,9 @@ Second review
 Third review
 ------------
 
-The frequency choice over several pilot blocks, the low-end Es/N0 and the
-fade erasure were reviewed in the same way when they changed the architecture.
+The third review read the changes to synchronization and SNR estimation with
+the requirements and the plan. Its findings are numbered on from the first
+review.
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +287,64 @@ fade erasure were reviewed in the same way when they changed the architecture.
        ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
        model does and pass. The buffer rule itself is reached only when the
        input outruns the release, and no test reaches it.
+   * - 16
+     - An Es/N0 that subtracts the detector's noise floor from the burst power
+       needs that floor to about 3 %, which it does not give. At -2 dB the
+       gated floor settles near 0.97 N0 (+0.33 dB), a reload after a floor
+       escape lands anywhere from 0.95 to 1.04 N0 (+0.55 to -0.46 dB), a
+       back-to-back stream leaves it without noise-only samples for a long
+       time, and the cubic interpolator passes about 5 % less noise power at
+       half-sample timing than at whole-sample timing.
+     - major
+     - The float study chose the floor-aided form over an iterative estimator
+       on the payload, which stayed above 0.5 dB at -2 dB. The detector keeps
+       an ungated average of its escape block means with its age, the SNR
+       unit scales it by the interpolator's noise gain at the burst's timing
+       fraction, and the floor-aided figure is blended in at every Es/N0
+       with a weight that falls with the age of the reference.
+     - ``snr_demap_sweep`` (bench reference with 1.1 % spread, held and
+       ageing within a stream) measures bias and standard deviation at every
+       even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at
+       K = 1,024 and 16APSK 3/4 at K = 6,144, on bursts with idle time
+       between them and on back-to-back streams. It meets the bias and spread
+       figures at every point (worst 0.30 dB spread at -2 dB) and fails on
+       false fade flags from 0 to 4 dB. ``top_snr_sweep_qpsk`` and
+       ``top_snr_sweep_16apsk`` measure the report's Es/N0 through the whole
+       chain against the channel, alone and back to back, with a noise step
+       between points. With the blend at every Es/N0 both meet the bias and
+       spread figures at every point (largest bias 0.19 dB, largest spread
+       0.35 dB, both at the low end), and both raise false fade flags from
+       0 dB up. All three are listed as known issues for the fade flags. A change of the noise level inside a
+       back-to-back stream is not tested.
+   * - 17
+     - The fade erasure compares the window's power with a fraction of the
+       UW's symbol power and ignores the noise. With QPSK 1/3 at -1 dB and a
+       30 dB fade, a faded window holds about 1.26 A^2 of noise against a
+       level of 0.255 A^2, so nothing is erased. With a ring ratio of 2.85,
+       16APSK above 10.4 dB erases any eight inner-ring symbols in a row,
+       about one burst in 21.
+     - major
+     - The window's power less the UW's noise estimate is compared with the
+       level, and each 16APSK symbol is judged against the power of its
+       decided ring. Because an 8-symbol window cannot tell a fade from noise
+       at the low end, a gate in SNR_REF, set at reset, allows erasure only in
+       bursts whose fade level reaches the UW's noise estimate (from about
+       6 dB for QPSK). The pilot fade test compares the pilot's in-phase sum,
+       which carries no noise bias, with the UW's amplitude.
+     - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB with
+       a 30 dB fade over a pilot block and 24 symbols either side, where every
+       faded payload symbol whose erasure window lies inside the fade must be
+       erased, none away from it, and every burst must raise the fade flag.
+       ``top_fade_erase``: the same fade at the top level on three bursts a
+       point, decoded at 3 and 8 dB. Both fail and are listed as known
+       issues. With the gate set nothing is erased at -1 and 3 dB, and one
+       3 dB burst then fails the CRC. With the gate cleared
+       (``snr_demap_fade_ungated``) 17 % of the clean symbols at -1 dB are
+       erased, and the decoder model loses 207 of 300 blocks of QPSK 1/3 at
+       K = 1,024 against 1 of 300 without erasure. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
+       3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
+       flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
+       must decode on seeds 1 to 13 (``top_fade_pilot`` and
+       ``top_fade_pilot_seed2`` to ``_seed13``) and does. The run of seed 11
+       fails on another case, a faded first pilot, which is listed for the
+       synchronizer.

@@ -101,6 +101,7 @@ module erh_top #(
   wire [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   wire [      ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   wire [      ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  wire [         ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   wire [     ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   wire [      ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   wire [       ERH_EXT_SCALE_WIDTH-1:0] cfg_ext_scale;
@@ -140,6 +141,9 @@ module erh_top #(
   wire                                  det_floor_time_valid;
   wire                                  plan_occupied;
   wire [           ERH_FLOOR_WIDTH-1:0] det_floor;
+  wire [             ERH_REF_WIDTH-1:0] det_ref;
+  wire [         ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  wire                                  det_ref_ready;
   wire                                  det_agc_step;
 
   // detector to synchronizer
@@ -303,6 +307,7 @@ module erh_top #(
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_snr_ref         (cfg_snr_ref),
       .cfg_freq_pilots     (cfg_freq_pilots),
       .cfg_ring_ratio      (cfg_ring_ratio),
       .cfg_ext_scale       (cfg_ext_scale),
@@ -383,6 +388,9 @@ module erh_top #(
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
       .det_floor           (det_floor),
+      .det_ref             (det_ref),
+      .det_ref_age         (det_ref_age),
+      .det_ref_ready       (det_ref_ready),
       .det_mf_valid        (det_mf_valid),
       .det_mf_i            (det_mf_i),
       .det_mf_q            (det_mf_q),
@@ -446,6 +454,10 @@ module erh_top #(
       .rst_n         (top_rst_n),
       .cfg_fade_level(cfg_fade_level),
       .cfg_ring_ratio(cfg_ring_ratio),
+      .cfg_snr_ref   (cfg_snr_ref),
+      .det_ref       (det_ref),
+      .det_ref_age   (det_ref_age),
+      .det_ref_ready (det_ref_ready),
       .sync_sym_valid(sync_sym_valid),
       .sync_sym_i    (sync_sym_i),
       .sync_sym_q    (sync_sym_q),

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin clean tools-check
+.PHONY: all ci accuracy sync-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin clean tools-check
 
 all: lint test elab
 
@@ -81,6 +81,11 @@ accuracy:
 SNR_STUDY_ARGS ?=
 snr-study:
 	$(PYTHON) -m model.erh_model.snr_study $(SNR_STUDY_ARGS)
+
+# float and bit-exact studies of the frequency choice and its whole-turn slips, outside continuous integration
+SYNC_STUDY_ARGS ?=
+sync-study:
+	$(PYTHON) -m model.erh_model.sync_study $(SYNC_STUDY_ARGS)
 
 # decoding thresholds of the random traffic test, written into its testbench include
 traffic-thresholds:

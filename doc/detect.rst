@@ -261,16 +261,31 @@ Noise reference
 ^^^^^^^^^^^^^^^
 
 The block means ``B`` of the escape also feed a noise reference for the SNR
-estimator. It ignores the gate and the freeze, so it carries neither the gate's
-bias nor the error of a reload. At every step that completes a block::
+estimator. It ignores the floor's sample gate and freeze, so it carries
+neither the gate's bias nor the error of a reload. At every step that
+completes a block that the block gate below takes::
 
-   Racc = 8 B                          first block after reset
-   Racc = Racc - (Racc >> 3) + B       every later block          (26 bits)
+   Racc = 8 B                          first taken block after reset
+   Racc = Racc - (Racc >> 3) + B       every later taken block    (26 bits)
 
 so ``Racc / 8`` is an average of the block means with a weight of 1/8 for the
-newest one. ``det_ref_ready`` is asserted from the eighth block after reset
-on. A block mean of noise has a relative standard deviation of 0.043, and the
+newest one. ``det_ref_ready`` is asserted from the eighth taken block after
+reset on. A block mean of noise has a relative standard deviation of 0.043, and the
 reference 0.011.
+
+A block is taken only when its mean is at most 1.25 times the reference,
+``8 B <= Racc + (Racc >> 2)``, or, while the reference is not ready, at most
+1.25 times the floor, ``8 B <= 10 F``. A burst outside the planned occupancy
+(unplanned, missed or from a rejected entry) would otherwise raise the
+reference by a large factor for many blocks, and every Es/N0 estimate after
+it would read far too low. A noise block passes the gate with a margin of
+about five standard deviations, so the gate adds no measurable bias. A
+refused block changes neither ``Racc`` nor the count of blocks. After 64
+refused blocks in a row, which only a lasting rise of the noise (or a floor
+far from the noise after reset) can cause, the next block is taken whatever
+its mean and restarts the average as ``Racc = 8 B``, as the first taken
+block after reset does. Both limits are formed a clock after ``Racc`` or
+``F`` changes, and blocks are at least 1,024 floor steps apart.
 
 The age ``det_ref_age`` counts floor steps since the last completed block in
 units of 1,024. Every floor step that completes a block clears it and its

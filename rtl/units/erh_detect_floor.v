@@ -427,13 +427,25 @@ module erh_detect_floor (
   localparam REF_PRESCALE_WIDTH = 10;
   localparam [REF_FILL_WIDTH-1:0] REF_FILL_FULL = 4'd8;
 
+  localparam REF_LIMIT_WIDTH = ERH_REF_WIDTH + 2;
+  localparam REF_REJECT_WIDTH = 6;
+
   reg [REF_FILL_WIDTH-1:0] det_ref_fill;
   reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
+  reg [REF_LIMIT_WIDTH-1:0] det_ref_limit;
+  reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
 
   wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
   wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
 
   assign det_ref_ready = (det_ref_fill == REF_FILL_FULL);
+
+  // block gate at 1.25 times the reference, or the floor while the reference fills
+  // a block mean of noise lies within 6 % of either, so the gate only stops blocks that hold a
+  // burst outside the planned occupancy; 64 refused blocks in a row restart the average on the next one
+  wire [REF_LIMIT_WIDTH-1:0] det_ref_mean_scaled = {2'b00, det_ref_mean_wide[ERH_REF_WIDTH-1-REF_SHIFT:0], {REF_SHIFT{1'b0}}};
+  wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | (&det_ref_rejects);
+  wire det_ref_accept = (&det_ref_rejects) | (det_ref_mean_scaled <= det_ref_limit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,11 +453,21 @@ module erh_detect_floor (
       det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
       det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
       det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+      det_ref_limit <= {REF_LIMIT_WIDTH{1'b0}};
+      det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
     end else begin
+      if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
+      else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
+
       if (det_floor_block_done_s7) begin
-        if (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) det_ref <= det_ref_mean_wide << REF_SHIFT;
-        else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
-        if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
+        if (det_ref_accept) begin
+          if (det_ref_restart) det_ref <= det_ref_mean_wide << REF_SHIFT;
+          else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
+          if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
+          det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
+        end else begin
+          det_ref_rejects <= det_ref_rejects + 1'b1;
+        end
       end
 
       if (det_floor_pass_valid) begin

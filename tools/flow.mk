@@ -34,3 +34,45 @@ ASAP7_SLOW_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads 8 \
 	--sdc $(2) --same-polarity -D ERH_ASAP7_CELLS \
 	$(foreach p,$(4),-G $(p)) -o $(3)/$(1).v --stat $(3)/$(1).stat -f rtl/erh_top.f
+
+# layout runs: synthesis for the router, the stock flow on laypnr, and the equivalence job
+PNR_EXE := $(shell command -v laypnr)
+PNR_CORES ?= 3
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# $(1) top, $(2) run folder, $(3) parameters as NAME=VALUE
+PNR_SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads $(PNR_CORES) \
+	$(foreach d,$(PNR_DONT_USE),--dont-use '$(d)') --sdc syn/erh_top.sdc --same-polarity -D ERH_ASAP7_CELLS \
+	$(foreach p,$(3),-G $(p)) --stages $(2)/eq/in/stages -o $(2)/$(1).v --stat $(2)/$(1).stat -f rtl/erh_top.f
+
+PNR_REF_CMD = gatesyn ref --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) -D ERH_ASAP7_CELLS \
+	$(foreach p,$(3),-G $(p)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.found -f rtl/erh_top.f
+
+# $(1) run name, $(2) top, $(3) flow settings as NAME=VALUE
+PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	DESIGN_NAME=$(2) FLOW_VARIANT=$(1) WORK_HOME=$(CURDIR)/build/pnr/flow \
+	SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/$(1)/$(2).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(3)
+
+# The routed netlist is compared with registers free (mode replace), because the
+# reference keeps registers that synthesis merges or drops; a pass still needs
+# every output equal for each power-up state of the netlist.
+# $(1) top, $(2) run folder
+define PNR_EQUIV_CMD
+printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/routed.v', 'in/ref.v.boxes']" \
+	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(PNR_EQUIV_LIBS)]" \
+	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+	"budget_wall_s: 1200" "report_json: 'report.json'" > $(2)/eq/job.yaml
+(cd $(2)/eq && eqcheck --config job.yaml > equiv.log 2>&1)
+endef
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+PNR_EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(foreach l,$(ASAP7_SLOW_LIBS),'$(l)'))
+
+# gate-level simulation of a synthesized netlist with the ASAP7 cell models, timing checks off
+# $(1) file lists, $(2) top, $(3) plusargs
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM_CMD = poppy sim --timescale 1ns/1ps -nospecify $(foreach f,$(1),-f $(f)) --top $(2) --seed 1 $(3)

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth clean tools-check
+.PHONY: all ci accuracy lint test elab tables long mutants formal equiv coverage synth pnr pnr-runs gate clean tools-check
 
 all: lint test elab
 
@@ -83,6 +83,64 @@ synth: tools-check
 	$(call SYNTH_CMD,erh_top,syn/erh_top.sdc,build/synth/default,$(PARAMS_default)) \
 	  > build/synth/default/synth.log 2>&1 || { tail -n 20 build/synth/default/synth.log; exit 1; }
 	@grep -E "FLOW-040|FLOW-042" build/synth/default/synth.log
+
+# layout runs of syn/runs.list, then the netlist checks; outside continuous integration
+PNR_RUNS := $(shell awk '!/^\#/ && NF {print $$1}' syn/runs.list)
+PNR_JOBS ?= 2
+pnr_field = $(subst -,,$(subst $(comma), ,$(word $(2),$(shell awk '$$1 == "$(1)"' syn/runs.list))))
+
+pnr: tools-check
+	@mkdir -p build/pnr
+	@status=0; \
+	$(MAKE) -k -j$(PNR_JOBS) pnr-runs || status=1; \
+	$(PYTHON) syn/pnr_report.py build/pnr $(PNR_RUNS) || status=1; \
+	$(MAKE) gate || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr failed"; exit 1; fi; echo "pnr passed"
+
+pnr-runs: $(foreach r,$(PNR_RUNS),build/pnr/$(r)/run.done)
+
+build/pnr/%/run.done:
+	@rm -rf build/pnr/$* build/pnr/flow/*/asap7/erh/$*
+	@mkdir -p build/pnr/$*/eq/in
+	@echo "pnr $*: synthesis"
+	@$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3)) \
+	  > build/pnr/$*/synth.log 2>&1 || { tail -n 20 build/pnr/$*/synth.log; exit 1; }
+	@echo "pnr $*: layout"
+	@$(call PNR_FLOW_CMD,$*,$(call pnr_field,$*,2),$(call pnr_field,$*,4)) \
+	  > build/pnr/$*/flow.log 2>&1 || { tail -n 20 build/pnr/$*/flow.log; exit 1; }
+	@echo "pnr $*: equivalence of the routed netlist"
+	@$(call PNR_REF_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3)) \
+	  > build/pnr/$*/ref.log 2>&1 || { tail -n 20 build/pnr/$*/ref.log; exit 1; }
+	@cp build/pnr/flow/results/asap7/erh/$*/6_final.v build/pnr/$*/eq/in/routed.v
+	@$(call PNR_EQUIV_CMD,$(call pnr_field,$*,2),build/pnr/$*) \
+	  && touch build/pnr/$*/equiv.pass || { tail -n 5 build/pnr/$*/eq/equiv.log; exit 1; }
+	@touch $@
+
+# the default build's synthesized netlist from an unknown state, then one decoded burst
+GATE_TEST ?= decode_k1024
+GATE_PARAMS := $(PARAMS_default)
+
+gate: tools-check
+	@rm -rf build/gate
+	@mkdir -p build/gate/eq/in
+	@echo "gate: synthesis, $(GATE_PARAMS)"
+	@$(call PNR_SYNTH_CMD,erh_top,build/gate,$(GATE_PARAMS)) \
+	  > build/gate/synth.log 2>&1 || { tail -n 20 build/gate/synth.log; exit 1; }
+	@sed 's/^module erh_top(/module erh_top_netlist(/' build/gate/erh_top.v > build/gate/erh_top_netlist.v
+	@grep -q '^module erh_top_netlist(' build/gate/erh_top_netlist.v
+	@printf '%s\n' build/gate/erh_top_netlist.v $(ASAP7_CELL_MODELS) > build/gate/netlist.f
+	@status=0; \
+	echo "gate: reset from an unknown state"; \
+	$(call GATE_SIM_CMD,build/gate/netlist.f dv/gate/tb_reset_x.f,tb_reset_x,) \
+	  > build/gate/reset_x.log 2>&1 && grep -q "TEST PASSED" build/gate/reset_x.log || status=1; \
+	tail -n 3 build/gate/reset_x.log; \
+	echo "gate: $(GATE_TEST)"; start=$$(date +%s); \
+	$(call GATE_SIM_CMD,build/gate/netlist.f dv/gate/tb_erh_top_gate.f,tb_erh_top,+ERH_TEST=$(GATE_TEST)) \
+	  > build/gate/$(GATE_TEST).log 2>&1 && grep -q "TEST PASSED" build/gate/$(GATE_TEST).log \
+	  && ! grep -q "TEST FAILED" build/gate/$(GATE_TEST).log || status=1; \
+	tail -n 3 build/gate/$(GATE_TEST).log; \
+	echo "gate: $(GATE_TEST) took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then echo "gate: failed"; exit 1; fi; echo "gate: passed"
 
 # every per-landing check; the proofs run beside the simulations because they use one core each
 ci:

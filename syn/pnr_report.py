@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Print one line per layout run from the flow's reports and fail on a miss."""
+
+import json
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_metrics(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"cannot parse {path}: {error}") from error
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"{path} has no {key}")
+    return metrics[key]
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        try:
+            if len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS:
+                figures[(words[0], words[1])] = float(words[2])
+            elif len(words) == 2 and words[0] in ("nets", "unrouted"):
+                figures[words[0]] = int(words[1])
+            else:
+                raise ValueError(line)
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'") from error
+    needed = [(check, corner) for check in ("setup", "hold") for corner in CORNERS]
+    needed += ["nets", "unrouted"]
+    for key in needed:
+        if key not in figures:
+            raise ReportError(f"{path} has no line for {key}")
+    return figures
+
+
+def summarize(build, run):
+    flow = build / "flow"
+    logs = flow / "logs" / "asap7" / "erh" / run
+    reports = flow / "reports" / "asap7" / "erh" / run
+    finish_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    finish = read_metrics(finish_path)
+    route = read_metrics(route_path)
+    signoff = read_signoff(reports / "6_signoff.rpt")
+
+    cells = int(metric(finish, "finish__design__instance__count__stdcell", finish_path))
+    macros = int(metric(finish, "finish__design__instance__count__macros", finish_path))
+    area = float(metric(finish, "finish__design__instance__area", finish_path))
+    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    equivalent = (build / run / "equiv.pass").is_file()
+
+    misses = []
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if signoff[(check, corner)] < 0:
+                misses.append(f"{check} {corner}")
+    if drc:
+        misses.append("drc")
+    if signoff["unrouted"]:
+        misses.append("unrouted")
+    if not equivalent:
+        misses.append("equivalence")
+
+    line = (
+        f"{run:14s} cells {cells:6d} macros {macros:3d} area {area:9.1f} um2"
+        f" setup WC {signoff[('setup', 'WC')]:8.1f} BC {signoff[('setup', 'BC')]:8.1f}"
+        f" hold WC {signoff[('hold', 'WC')]:7.1f} BC {signoff[('hold', 'BC')]:7.1f} ps"
+        f" drc {drc} unrouted {signoff['unrouted']}/{signoff['nets']}"
+        f" equivalence {'pass' if equivalent else 'not proven'}"
+    )
+    return line, misses
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: pnr_report.py BUILD_DIR RUN...", file=sys.stderr)
+        return 2
+    build = Path(sys.argv[1])
+    failed = 0
+    for run in sys.argv[2:]:
+        try:
+            line, misses = summarize(build, run)
+        except ReportError as error:
+            print(f"{run:14s} no result: {error}")
+            failed += 1
+            continue
+        if misses:
+            failed += 1
+            line += "  MISSED " + ", ".join(misses)
+        print(line)
+    print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} runs met every check")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

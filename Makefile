@@ -88,6 +88,11 @@ synth: tools-check
 PNR_RUNS := $(shell awk '!/^\#/ && NF {print $$1}' syn/runs.list)
 PNR_JOBS ?= 2
 pnr_field = $(subst -,,$(subst $(comma), ,$(word $(2),$(shell awk '$$1 == "$(1)"' syn/runs.list))))
+pnr_setting = $(patsubst $(2)=%,%,$(filter $(2)=%,$(call pnr_field,$(1),4)))
+pnr_block_runs = $(call pnr_setting,$(1),HARD_BLOCK_RUNS)
+pnr_block_tops = $(foreach b,$(call pnr_block_runs,$(1)),$(call pnr_field,$(b),2))
+pnr_block_libs = $(foreach b,$(call pnr_block_runs,$(1)),build/pnr/flow/results/asap7/erh/$(b)/$(call pnr_field,$(b),2)_WC.lib)
+pnr_goals = all $(if $(filter HARD_BLOCK=1,$(call pnr_field,$(1),4)),generate_abstract)
 
 pnr: tools-check
 	@mkdir -p build/pnr
@@ -99,20 +104,22 @@ pnr: tools-check
 
 pnr-runs: $(foreach r,$(PNR_RUNS),build/pnr/$(r)/run.done)
 
+$(foreach r,$(PNR_RUNS),$(eval build/pnr/$(r)/run.done: $(foreach b,$(call pnr_block_runs,$(r)),build/pnr/$(b)/run.done)))
+
 build/pnr/%/run.done:
 	@rm -rf build/pnr/$* build/pnr/flow/*/asap7/erh/$*
 	@mkdir -p build/pnr/$*/eq/in
 	@echo "pnr $*: synthesis"
-	@$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3)) \
+	@$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3),$(call pnr_block_tops,$*),$(call pnr_block_libs,$*)) \
 	  > build/pnr/$*/synth.log 2>&1 || { tail -n 20 build/pnr/$*/synth.log; exit 1; }
 	@echo "pnr $*: layout"
-	@$(call PNR_FLOW_CMD,$*,$(call pnr_field,$*,2),$(call pnr_field,$*,4)) \
+	@$(call PNR_FLOW_CMD,$*,$(call pnr_field,$*,2),$(call pnr_field,$*,4),$(call pnr_goals,$*)) \
 	  > build/pnr/$*/flow.log 2>&1 || { tail -n 20 build/pnr/$*/flow.log; exit 1; }
 	@echo "pnr $*: equivalence of the routed netlist"
-	@$(call PNR_REF_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3)) \
+	@$(call PNR_REF_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3),$(call pnr_block_tops,$*),$(call pnr_block_libs,$*)) \
 	  > build/pnr/$*/ref.log 2>&1 || { tail -n 20 build/pnr/$*/ref.log; exit 1; }
 	@cp build/pnr/flow/results/asap7/erh/$*/6_final.v build/pnr/$*/eq/in/routed.v
-	@$(call PNR_EQUIV_CMD,$(call pnr_field,$*,2),build/pnr/$*) \
+	@$(call PNR_EQUIV_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_block_libs,$*)) \
 	  && touch build/pnr/$*/equiv.pass || { tail -n 5 build/pnr/$*/eq/equiv.log; exit 1; }
 	@touch $@
 

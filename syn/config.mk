@@ -16,11 +16,30 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# A run that serves as a hard block of a larger one keeps its wires and power
+# grid at M5 and below, so that the parent's M6 stripes can cross it.
+HARD_BLOCK ?= 0
+ifeq ($(HARD_BLOCK),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# abstracts of the hard blocks that a run instantiates, from their own runs
+HARD_BLOCK_RUNS ?=
+HARD_BLOCK_DIRS = $(foreach r,$(HARD_BLOCK_RUNS),$(WORK_HOME)/results/asap7/erh/$(r))
+ifneq ($(HARD_BLOCK_RUNS),)
+export ADDITIONAL_LEFS += $(foreach d,$(HARD_BLOCK_DIRS),$(wildcard $(d)/erh_*.lef))
+export ADDITIONAL_GDS = $(foreach d,$(HARD_BLOCK_DIRS),$(d)/6_final.gds)
+export PDN_TCL = $(SYN_DIR)pdn_hard_blocks.tcl
+endif
+
 # slow corner for optimization, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+	$(foreach d,$(HARD_BLOCK_DIRS),$(wildcard $(d)/erh_*_WC.lib))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+	$(foreach d,$(HARD_BLOCK_DIRS),$(wildcard $(d)/erh_*_BC.lib))
 
 # floorplan and placement
 export CORE_UTILIZATION ?= 40

@@ -40,27 +40,29 @@ PNR_EXE := $(shell command -v laypnr)
 PNR_CORES ?= 3
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# $(1) top, $(2) run folder, $(3) parameters as NAME=VALUE
-PNR_SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads $(PNR_CORES) \
+# $(1) top, $(2) run folder, $(3) parameters as NAME=VALUE, $(4) hard block modules, $(5) their libraries
+PNR_SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS) $(5),--lib $(l)) --threads $(PNR_CORES) \
 	$(foreach d,$(PNR_DONT_USE),--dont-use '$(d)') --sdc syn/erh_top.sdc --same-polarity -D ERH_ASAP7_CELLS \
-	$(foreach p,$(3),-G $(p)) --stages $(2)/eq/in/stages -o $(2)/$(1).v --stat $(2)/$(1).stat -f rtl/erh_top.f
+	$(foreach p,$(3),-G $(p)) $(foreach m,$(4),--blackbox $(m)) \
+	--stages $(2)/eq/in/stages -o $(2)/$(1).v --stat $(2)/$(1).stat -f rtl/erh_top.f
 
-PNR_REF_CMD = gatesyn ref --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) -D ERH_ASAP7_CELLS \
-	$(foreach p,$(3),-G $(p)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.found -f rtl/erh_top.f
+PNR_REF_CMD = gatesyn ref --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS) $(5),--lib $(l)) -D ERH_ASAP7_CELLS \
+	$(foreach p,$(3),-G $(p)) $(foreach m,$(4),--blackbox $(m)) \
+	-o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.found -f rtl/erh_top.f
 
-# $(1) run name, $(2) top, $(3) flow settings as NAME=VALUE
+# $(1) run name, $(2) top, $(3) flow settings as NAME=VALUE, $(4) goals of the flow
 PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	DESIGN_NAME=$(2) FLOW_VARIANT=$(1) WORK_HOME=$(CURDIR)/build/pnr/flow \
-	SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/$(1)/$(2).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(3)
+	SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/$(1)/$(2).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(3) $(4)
 
 # The routed netlist is compared with registers free (mode replace), because the
 # reference keeps registers that synthesis merges or drops; a pass still needs
 # every output equal for each power-up state of the netlist.
-# $(1) top, $(2) run folder
+# $(1) top, $(2) run folder, $(3) libraries of hard blocks
 define PNR_EQUIV_CMD
 printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/routed.v', 'in/ref.v.boxes']" \
 	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
-	"liberty_files: [$(PNR_EQUIV_LIBS)]" \
+	"liberty_files: [$(call PNR_EQUIV_LIBS,$(3))]" \
 	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
 	"budget_wall_s: 1200" "report_json: 'report.json'" > $(2)/eq/job.yaml
 (cd $(2)/eq && eqcheck --config job.yaml > equiv.log 2>&1)
@@ -69,7 +71,7 @@ endef
 empty :=
 space := $(empty) $(empty)
 comma := ,
-PNR_EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(foreach l,$(ASAP7_SLOW_LIBS),'$(l)'))
+PNR_EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(foreach l,$(ASAP7_SLOW_LIBS) $(1),'$(abspath $(l))'))
 
 # gate-level simulation of a synthesized netlist with the ASAP7 cell models, timing checks off
 # $(1) file lists, $(2) top, $(3) plusargs

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/top
++incdir+dv/common
 -f rtl/macros.f
 dv/gate/erh_top_netlist_shell.sv
 dv/common/erh_tb_if.sv

@@ -54,12 +54,15 @@ def summarize(build, run):
     flow = build / "flow"
     logs = flow / "logs" / "asap7" / "erh" / run
     reports = flow / "reports" / "asap7" / "erh" / run
+    floorplan_path = logs / "2_1_floorplan.json"
     finish_path = logs / "6_report.json"
     route_path = logs / "5_2_route.json"
+    floorplan = read_metrics(floorplan_path)
     finish = read_metrics(finish_path)
     route = read_metrics(route_path)
     signoff = read_signoff(reports / "6_signoff.rpt")
 
+    netlist_cells = int(metric(floorplan, "floorplan__design__instance__count__stdcell", floorplan_path))
     cells = int(metric(finish, "finish__design__instance__count__stdcell", finish_path))
     macros = int(metric(finish, "finish__design__instance__count__macros", finish_path))
     area = float(metric(finish, "finish__design__instance__area", finish_path))
@@ -79,7 +82,7 @@ def summarize(build, run):
         misses.append("equivalence")
 
     line = (
-        f"{run:14s} cells {cells:6d} macros {macros:3d} area {area:9.1f} um2"
+        f"{run:14s} cells {netlist_cells:6d} placed {cells:6d} macros {macros:3d} area {area:9.1f} um2"
         f" setup WC {signoff[('setup', 'WC')]:8.1f} BC {signoff[('setup', 'BC')]:8.1f}"
         f" hold WC {signoff[('hold', 'WC')]:7.1f} BC {signoff[('hold', 'BC')]:7.1f} ps"
         f" drc {drc} unrouted {signoff['unrouted']}/{signoff['nets']}"
@@ -98,7 +101,14 @@ def main():
         try:
             line, misses = summarize(build, run)
         except ReportError as error:
-            print(f"{run:14s} no result: {error}")
+            route_path = build / "flow" / "logs" / "asap7" / "erh" / run / "5_2_route.json"
+            routed = ""
+            try:
+                drc = metric(read_metrics(route_path), "detailedroute__route__drc_errors", route_path)
+                routed = f"drc {int(drc)} after routing, "
+            except ReportError:
+                pass
+            print(f"{run:14s} no result: {routed}{error}")
             failed += 1
             continue
         if misses:

@@ -50,6 +50,7 @@ export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
 
+# hooks
 export POST_FLOORPLAN_TCL = $(SYN_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
 export POST_CTS_TCL = $(SYN_DIR)hold_repair.tcl

@@ -649,25 +649,25 @@ run               top                   parameters                         cells
 ``qpp_net_ext``   ``erh_qpp_net``       ENGINES=8, WIDTH=8, INVERSE=0      473
 ``qpp_net_word``  ``erh_qpp_net``       ENGINES=8, WIDTH=9, INVERSE=1      589
 ``iter_cap``      ``erh_iter_cap``                                         584
-``ingest``        ``erh_ingest``                                           2,877
-``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,324
+``ingest``        ``erh_ingest``                                           2,939
+``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,371
 ``detect_search`` ``erh_detect_search``                                    4,157
-``detect_mf``     ``erh_detect_mf``                                        4,677
+``detect_mf``     ``erh_detect_mf``                                        6,438
 ``sync_prepass``  ``erh_sync_prepass``                                     5,066
-``detect_floor``  ``erh_detect_floor``                                     5,171
+``detect_floor``  ``erh_detect_floor``                                     5,059
 ``sync_release``  ``erh_sync_release``                                     5,841
-``out``           ``erh_out``           ENGINES=8, MAX_K=6144              6,397
+``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,216
 ``sync_phase``    ``erh_sync_phase``                                       13,120
 ``sync_timing``   ``erh_sync_timing``                                      13,495 also a hard block
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          14,699
 ``demap``         ``erh_demap``         LLR_WIDTH=6                        23,917
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 25,809
-``detect_corr``   ``erh_detect_corr``                                      27,609 also a hard block
-``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          34,190 also a hard block
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 25,761
+``detect_corr``   ``erh_detect_corr``                                      27,229 also a hard block
+``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          35,906 also a hard block
 ``snr``           ``erh_snr``                                              35,800
-``detect``        ``erh_detect``                                           14,642 holds ``detect_corr`` as hard block
+``detect``        ``erh_detect``                                           16,279 holds ``detect_corr`` as hard block
 ``sync``          ``erh_sync``                                             27,318 holds ``sync_timing`` as hard block
-``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,156 holds ``siso`` as hard blocks
+``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds ``siso`` as hard blocks
 ================= ===================== ================================== ====== ===================================
 
 The three lane networks of the decoder are separate runs because ``erh_qpp``
@@ -711,7 +711,7 @@ setting                value
 corners                optimization at WC (0.63 V, 100 C), sign-off at WC and BC (0.77 V, 25 C)
 memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x64``,
                        ``fakeregfile_128x64``, with a 2 um placement halo
-core utilization       40 %, 30 % for ``erh_out`` and ``erh_iter``
+core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 20 % for ``erh_iter``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -721,9 +721,9 @@ parent of a hard block M5 and M6 mesh of ``syn/pdn_hard_blocks.tcl``, M6 over th
 
 The flow's own hold repair stops at added buffers of 20 % of the instances,
 which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
-fast corner. ``erh_out`` and ``erh_iter`` missed routing at 40 % utilization
-with violations at the pin edges of closely placed ``fakeregfile_128x64``
-macros, so their second attempt is at 30 %.
+fast corner. ``erh_out`` and ``erh_plan`` missed routing at 40 % utilization, with
+violations at the pin edges of closely placed ``fakeregfile_128x64`` macros,
+and passed at 30 %. ``erh_iter`` is at its third setting, 20 %.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -766,52 +766,50 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make pnr`` on a shared 8-core machine
-with two layout runs at a time, which took about 35 minutes. Placed cells
-include buffers, tie, tap and fill cells, and the area is that of the cells
-and macros. Slacks are in picoseconds after extraction of the routed layout.
+The figures below come from ``make pnr`` on a shared 8-core machine with two
+layout runs at a time, which took about 25 minutes for the layout runs. Placed
+cells include buffers, tie, tap and fill cells, and the area is that of the
+cells and macros. Slacks are in picoseconds after extraction of the routed
+layout.
 
-================= ====== ====== ========== ======== ======== ======= ======= ===== ======== ===========
-run               placed macros area (um2) setup WC setup BC hold WC hold BC DRC   unrouted equivalence
-================= ====== ====== ========== ======== ======== ======= ======= ===== ======== ===========
-``qpp``           1,169  0      149        1485.6   1715.7   32.2    9.0     0     0        pass
-``qpp_net_llr``   650    0      67         1693.3   1818.3   49.4    17.9    0     0        pass
-``qpp_net_ext``   810    0      89         1708.9   1824.5   34.1    12.5    0     0        pass
-``qpp_net_word``  982    0      104        1602.0   1775.0   36.1    12.7    0     0        pass
-``iter_cap``      1,412  0      158        1609.7   1772.2   33.3    10.4    0     0        pass
-``ingest``        4,284  0      529        306.4    1132.4   58.4    8.8     0     0        pass
-``llrbuf``        32,489 144    52,800     347.7    1212.4   79.8    10.3    0     0        pass
-``detect_search`` 6,955  0      834        267.8    1141.1   54.8    10.4    0     0        pass
-``detect_mf``     6,582  0      882        774.1    1552.7   75.6    8.9     0     0        pass
-``sync_prepass``  6,316  0      805        200.0    735.4    63.0    9.5     0     0        pass
-``detect_floor``  7,405  0      926        184.3    1085.9   56.5    8.8     0     0        pass
-``sync_release``  11,027 2      2,010      949.0    1468.9   76.6    9.0     0     0        pass
-``out``           12,589 2      2,029      284.1    930.9    68.9    9.2     0     0        pass
-``sync_phase``    16,861 0      2,324      158.1    1091.6   70.5    8.3     0     0        pass
-``sync_timing``   19,107 0      2,443      99.7     639.4    76.5    8.5     0     0        pass
-``iter_stop``     16,976 0      1,985      602.5    1294.2   69.3    8.2     0     0        pass
-``demap``         28,700 0      3,307      163.7    1145.8   66.6    8.8     0     0        pass
-``plan``          44,239 2      5,915      364.1    1183.2   70.3    6.4     0     0        pass
-``detect_corr``   38,571 0      5,279      97.4     1065.7   72.7    8.3     0     0        pass
-``siso``          54,361 0      6,806      466.8    1392.8   59.6    8.1     0     0        pass
-``snr``           49,685 0      6,300      166.8    1086.4   70.5    8.2     0     0        pass
-``detect``        30,329 1      15,227     54.3     1058.3   73.5    8.3     0     0        pass
-``sync``          42,170 5      18,222     98.7     1065.6   72.0    6.6     0     0        pass
-``iter``                                                                     1,069          not run
-================= ====== ====== ========== ======== ======== ======= ======= ===== ======== ===========
+================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+run               placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
+================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+``qpp``           1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
+``qpp_net_llr``   650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+``qpp_net_ext``   810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
+``qpp_net_word``  982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
+``iter_cap``      1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
+``ingest``        4,353  0      532        718.3    1352.6   47.6    8.5     0   0        pass
+``llrbuf``        38,349 144    52,965     251.0    1161.6   77.1    8.1     0   0        pass
+``detect_search`` 6,955  0      834        267.8    1141.1   54.8    10.4    0   0        pass
+``detect_mf``     9,344  0      1,289      823.9    1512.3   74.0    8.7     0   0        pass
+``sync_prepass``  6,316  0      805        200.0    735.4    63.0    9.5     0   0        pass
+``detect_floor``  7,208  0      906        164.6    1088.6   49.5    8.5     0   0        pass
+``sync_release``  11,027 2      2,010      949.0    1468.9   76.6    9.0     0   0        pass
+``out``           13,701 2      2,167      299.1    952.6    76.4    9.6     0   0        pass
+``sync_phase``    16,861 0      2,324      158.1    1091.6   70.5    8.3     0   0        pass
+``sync_timing``   19,107 0      2,443      99.7     639.4    76.5    8.5     0   0        pass
+``iter_stop``     16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
+``demap``         28,700 0      3,307      163.7    1145.8   66.6    8.8     0   0        pass
+``plan``          43,408 2      5,768      424.8    1224.9   67.4    6.2     0   0        pass
+``detect_corr``   38,546 0      5,282      98.3     1069.5   71.2    7.3     0   0        pass
+``siso``          56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
+``snr``           49,685 0      6,300      166.8    1086.4   70.5    8.2     0   0        pass
+``detect``        31,448 1      15,473     90.5     1068.2   69.2    9.0     0   0        pass
+``sync``          42,170 5      18,222     98.7     1065.6   72.0    6.6     0   0        pass
+``iter``                                                                     759          not run
+================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
-``erh_iter`` missed routing at both attempts: 1,572 violations left at 40 %
-utilization and 1,069 at 30 %, nearly all on M4 at the pin edges of the
-fourteen ``fakeregfile_128x64`` macros, which the macro placer packs within
-their 2 um halos. Its slack after global routing was 334.8 ps for setup and
-10.0 ps for hold at the slow corner. The miss is listed in
+``erh_iter`` missed routing at all three settings: 1,572 violations left at
+40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin
+edges of the fourteen ``fakeregfile_128x64`` macros, which the macro placer
+packs within their 2 um halos. At 20 % its slack after global routing was
+405.8 ps for setup and 10.0 ps for hold at the slow corner. Extraction refuses
+the shorts, so it has no sign-off figures. The miss is listed in
 ``dv/known_issues.list``.
 
-The default build synthesizes to 485,803 cells with the cells that the flow
-does not use left out, 166 memory macros included. In the gate-level runs of
-the same ``make pnr``, ``decode_k1024`` passed in 27 s. ``tb_reset_x`` failed,
-because ``m_axis_out_tlast`` and ``m_axis_out_tuser`` stayed unknown in every
-clock. Both come from the data word of the output FIFO of ``erh_out``, which
-has no reset, and the RTL shows the same in the simulator. The other eight
-control outputs were known from the third clock of reset on. The failure is
-listed in ``dv/known_issues.list``.
+The default build synthesizes to 498,294 cells for the gate-level runs, with
+the cells that the flow does not use left out and 166 memory macros included.
+Both gate-level runs passed: every control output was known from the third
+clock of reset on, and ``decode_k1024`` decoded its burst in 19 s of wall time.

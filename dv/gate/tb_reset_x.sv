@@ -1,8 +1,5 @@
 `timescale 1ns / 1ps
 
-// The netlist starts with every register and memory unknown. The control
-// outputs must be known from the second clock of reset on and stay known
-// after the release while the inputs are idle.
 module tb_reset_x;
 
   localparam real CLOCK_PERIOD = 2.778;
@@ -85,6 +82,7 @@ module tb_reset_x;
     end
   endtask
 
+  // no register starts known, so the first two clocks of reset are not judged
   initial begin
     repeat (2) @(posedge clk);
     for (int clock = 2; clock < RESET_CLOCKS; clock++) begin

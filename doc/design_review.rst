@@ -219,3 +219,132 @@ Second review
        joint choice of frequency and turn over several pilots would need a
        three-period symbol buffer and is not built.
      - ``sync_lowsnr`` fails, as for finding 3.
+
+Third review
+------------
+
+The third review read the changes to synchronization and SNR estimation with
+the requirements and the plan. Its findings are numbered on from the first
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 14
+     - QPSK 1/3 at -1 dB with four pilot blocks: the candidate one turn per
+       pilot period away from the right frequency misses every pilot block
+       by a few tenths of a radian, so the UW and the pilots alone choose it
+       in about one burst in 40 however many blocks are held.
+     - critical
+     - The hold also sums the fourth powers of the held QPSK payload, which
+       the alias turns about four times across each pilot period. The alias
+       pair either side of the coarse winner is always scored, and the fine
+       stage weighs the fourth-power sum taken along the candidate's own
+       phase against the UW and pilot sum. The weight, the grid and the
+       FREQ_PILOTS resets come from the fixed-point study described in the
+       synchronizer specification (section Low Es/N0).
+     - The study (``python3 -m model.erh_model.sync_study --choice``) gives
+       32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
+       with a hold of four blocks and the timing held, against 190 without a
+       hold and 76 with the pilots alone. Choosing between the two alias
+       candidates by the exact likelihood of every held symbol (``--bound``)
+       gives 33, so no score over four blocks comes near the target of under
+       0.2 %, which is missed. The
+       bit-exact model (``--model``) slips in 30 of 2,000 such bursts with
+       the timing loop at 0x120A. The other eleven MODCODs at or below their
+       FER 1e-2 points stay at 0 or 1 slip in 2,000 bursts with their resets,
+       and the bit-exact model slips in none of 2,000 bursts each of QPSK 1/2
+       at 1 dB, QPSK 2/3 at 3 dB and 8PSK 1/2 at 4.3 dB.
+       In the unit, ``sync_lowsnr`` and ``sync_lowsnr_seed2`` to
+       ``sync_lowsnr_seed5`` count 5 slips in 200 bursts of 256 to 1,024
+       bits, 4 of them in bursts with one pilot block, and fail, also on main
+       passes that start late behind the choice of the burst before. The
+       ``sync_model_hold_*`` tests compare held bursts with the model bit for
+       bit and pass, except ``sync_model_hold_qpsk12``, which stops on a late
+       start.
+   * - 15
+     - FREQ_PILOTS at 8 with an 8-block burst: the hold needs 2,176 stored
+       symbols, the 2,048-word symbol buffer fills first, the main pass
+       stops, the last held block never arrives and the reports stop.
+     - critical
+     - The field acts as 4 above 4, and the hold also ends at the burst's end
+       and when the buffer could not take another pilot period. The bound
+       checker asserts the clamp.
+     - ``top_hold_max`` writes 15 to every field, reads it back as written
+       and decodes the longest QPSK 1/3 bursts back to back with 8PSK and
+       16APSK ones, with no overrun and every report right; it passes.
+       ``top_hold_events`` ends captures inside holds of one, two and four
+       blocks, and drops a burst that follows a one-block burst 16 samples
+       later while the other banks are held behind a stalled sink; it
+       passes. In ``sync_hold_events`` such a drop leaves before the held
+       symbols of the burst before it. ``sync_hold_max``, ``sync_hold_events``,
+       ``sync_hold_short`` and ``sync_fade_hold`` release every symbol as the
+       model does and pass. The buffer rule itself is reached only when the
+       input outruns the release, and no test reaches it.
+   * - 16
+     - An Es/N0 that subtracts the detector's noise floor from the burst power
+       needs that floor to about 3 %, which it does not give. At -2 dB the
+       gated floor settles near 0.97 N0 (+0.33 dB), a reload after a floor
+       escape lands anywhere from 0.95 to 1.04 N0 (+0.55 to -0.46 dB), a
+       back-to-back stream leaves it without noise-only samples for a long
+       time, and the cubic interpolator passes about 5 % less noise power at
+       half-sample timing than at whole-sample timing.
+     - major
+     - The float study chose the floor-aided form over an iterative estimator
+       on the payload, which stayed above 0.5 dB at -2 dB. The detector keeps
+       an ungated average of its escape block means with its age, the SNR
+       unit scales it by the interpolator's noise gain at the burst's timing
+       fraction, and the floor-aided figure is blended in at every Es/N0
+       with a weight that falls with the age of the reference.
+     - ``snr_demap_sweep`` (bench reference with 1.1 % spread, held and
+       ageing within a stream) measures bias and standard deviation at every
+       even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at
+       K = 1,024 and 16APSK 3/4 at K = 6,144, on bursts with idle time
+       between them and on back-to-back streams. It meets the bias and spread
+       figures at every point (worst 0.30 dB spread at -2 dB) and fails on
+       false fade flags from 0 to 4 dB. ``top_snr_sweep_qpsk`` and
+       ``top_snr_sweep_16apsk`` measure the report's Es/N0 through the whole
+       chain against the channel, alone and back to back, with a noise step
+       between points. With the blend at every Es/N0 both meet the bias and
+       spread figures at every point (largest bias 0.19 dB, largest spread
+       0.35 dB, both at the low end), and both raise false fade flags from
+       0 dB up. All three are listed as known issues for the fade flags. A change of the noise level inside a
+       back-to-back stream is not tested.
+   * - 17
+     - The fade erasure compares the window's power with a fraction of the
+       UW's symbol power and ignores the noise. With QPSK 1/3 at -1 dB and a
+       30 dB fade, a faded window holds about 1.26 A^2 of noise against a
+       level of 0.255 A^2, so nothing is erased. With a ring ratio of 2.85,
+       16APSK above 10.4 dB erases any eight inner-ring symbols in a row,
+       about one burst in 21.
+     - major
+     - The window's power less the UW's noise estimate is compared with the
+       level, and each 16APSK symbol is judged against the power of its
+       decided ring. Because an 8-symbol window cannot tell a fade from noise
+       at the low end, a gate in SNR_REF, set at reset, allows erasure only in
+       bursts whose fade level reaches the UW's noise estimate (from about
+       6 dB for QPSK). The pilot fade test compares the pilot's in-phase sum,
+       which carries no noise bias, with the UW's amplitude.
+     - ``snr_demap_fade``: 100 QPSK 1/3 bursts at each of -1, 3 and 8 dB with
+       a 30 dB fade over a pilot block and 24 symbols either side, where every
+       faded payload symbol whose erasure window lies inside the fade must be
+       erased, none away from it, and every burst must raise the fade flag.
+       ``top_fade_erase``: the same fade at the top level on three bursts a
+       point, decoded at 3 and 8 dB. Both fail and are listed as known
+       issues. With the gate set nothing is erased at -1 and 3 dB, and one
+       3 dB burst then fails the CRC. With the gate cleared
+       (``snr_demap_fade_ungated``) 17 % of the clean symbols at -1 dB are
+       erased, and the decoder model loses 207 of 300 blocks of QPSK 1/3 at
+       K = 1,024 against 1 of 300 without erasure. ``snr_demap_16apsk_clean`` (100 unfaded 16APSK
+       3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
+       flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
+       must decode on seeds 1 to 13 (``top_fade_pilot`` and
+       ``top_fade_pilot_seed2`` to ``_seed13``) and does. The run of seed 11
+       fails on another case, a faded first pilot, which is listed for the
+       synchronizer.

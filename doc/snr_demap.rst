@@ -15,18 +15,24 @@ Ports
 
 Both units follow the symbol stream and demapper contracts of the architecture
 specification. ``erh_snr`` also takes ``cfg_ring_ratio``, because the moment
-estimator and the decision-directed residual of 16APSK depend on the ring
-radii.
+estimator, the decision-directed residual and the erasure test of 16APSK
+depend on the ring radii, and the noise reference of the detector with the
+SNR_REF register fields.
 
-================== ===== ===== =====================================================
-signal             width dir   meaning
-================== ===== ===== =====================================================
-``cfg_fade_level`` 8     in    FADE_LEVEL, unsigned with 8 fraction bits
-``cfg_ring_ratio`` 8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
-``snr_amp_ref``    12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
-``snr_llr_scale``  12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
-``snr_sym_erase``  1     out   the payload symbol is erased, to ``erh_demap``
-================== ===== ===== =====================================================
+====================== ===== ===== =====================================================
+signal                 width dir   meaning
+====================== ===== ===== =====================================================
+``cfg_fade_level``     8     in    FADE_LEVEL, unsigned with 8 fraction bits
+``cfg_ring_ratio``     8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
+``cfg_snr_ref``        18    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16,
+                                   GATE in 17
+``det_ref``            26    in    noise reference ``Racc`` of the detector
+``det_ref_age``        12    in    age of ``Racc`` in units of 1,024 floor steps
+``det_ref_ready``      1     in    ``Racc`` holds at least eight block means
+``snr_amp_ref``        12    out   ``2 A``, where ``A`` is the symbol amplitude in LSBs
+``snr_llr_scale``      12    out   ``[11:7]`` exponent ``e``, ``[6:0]`` mantissa ``f``
+``snr_sym_erase``      1     out   the payload symbol is erased, to ``erh_demap``
+====================== ===== ===== =====================================================
 
 The LLR scale is ``(128 + f) 2^-(e + 7)`` LLR LSBs per squared symbol LSB.
 
@@ -68,16 +74,49 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 ``Q = Ci^2 + Cq^2`` and:
 
 * the UW sets ``X = Ci``, ``E = 128 P - Q``, ``n = 64``, ``v = 63`` and the
-  fade threshold ``F = Q cfg_fade_level``;
-* a pilot block with ``Q 2^14 < F`` is faded. It sets the fade flag and adds
-  nothing;
+  burst thresholds below;
+* a pilot block with ``Ci <= 0`` or ``Ci^2 2^14 < F`` (``F`` from the burst
+  thresholds) is faded. It sets the fade flag and adds nothing;
 * any other pilot block adds ``Ci`` to ``X``, ``128 P - 8 Q`` to ``E``, 8 to
   ``n`` and 7 to ``v``.
 
 ``E`` is the residual energy in units of 1/128 LSB squared. Because each
 block's own mean is removed, ``E / (128 v)`` is an unbiased estimate of N0
-that does not depend on the phase of the block. The fade test compares the
-pilot's coherent power with ``cfg_fade_level / 256`` times the UW's.
+that does not depend on the phase of the block.
+
+The fade test compares the pilot's amplitude along its known sequence with
+``sqrt(cfg_fade_level / 256)`` times the UW's amplitude. ``Ci / (8 sqrt(2))``
+has no noise bias, because the noise enters it with zero mean, so nothing is
+subtracted, and its noise is half that of the coherent power ``Q / 128`` and an
+eighth of that of the mean power. At -2 dB and a FADE_LEVEL of 0.25 about 8% of
+unfaded pilot blocks are still taken as faded and 7% of pilot blocks in a
+30 dB fade are missed, against 11% and 11% for the coherent power less the
+noise and 19% and 30% for the mean power less the noise.
+
+Burst thresholds
+^^^^^^^^^^^^^^^^
+
+The fade tests of a burst use figures of its UW only, so they are known
+before the first payload symbol arrives. With ``Q`` and ``E`` of the UW, ``R1``,
+``R2`` and ``s1`` from the 16APSK ring geometry and ``so`` equal to ``s2``
+for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
+
+.. code-block:: text
+
+   F   = Q cfg_fade_level                                  (49 bits)
+   N0q = min(2^30 - 1, floor(E 33288 / 2^24))              (30 bits)
+   Qt  = floor(Q / 2^8)                                    (33 bits)
+   Ho  = min(2^30 - 1, floor(Qt (so cfg_fade_level) / 2^23))  (30 bits)
+   Hi  = min(2^30 - 1, floor(Qt (s1 cfg_fade_level) / 2^23))  (30 bits)
+   Rq  = floor((R1 + R2)^2 / 2^16)                         (17 bits)
+   Bq  = floor(Qt Rq / 2^15)                               (35 bits)
+
+``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
+``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``Ho`` and ``Hi`` are
+``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192`` scaled to the
+power of the outer and the inner ring, and ``Bq`` is
+the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
+is taken on the outer ring, so ``Ho = H`` is the only threshold used.
 
 Logarithm and power of two
 --------------------------
@@ -122,41 +161,72 @@ Fade erasure
 ------------
 
 A payload symbol inside a deep fade is erased. Its LLRs are all zero and it
-is left out of the payload statistics and of ``D``.
+is left out of ``Tk``, ``Sk`` and ``D`` (see Payload statistics).
 
 The payload symbols of a burst are numbered ``k = 0, 1, ...`` in stream order,
 which is their order on air with the pilots left out, and ``p_k = x^2 + y^2``
-(24 bits) is the power of each. A segment is a run of payload symbols between
-two known blocks in the stream, or between a known block and the end of the
-burst. The window of symbol ``k`` holds the payload symbols ``j`` with
-``k - 4 <= j <= k + 3`` and ``j >= 0`` that are not in a later segment than
-``k``. It holds ``n_k`` symbols (1 to 8), and their powers sum to ``W_k`` (27
-bits). Symbol ``k`` is erased when::
+(24 bits) is the power of each. Every payload symbol has a decided ring and
+an excess power in 1/16 LSB squared (32 bits, signed)::
 
-   W_k 2^21 < n_k F
+   outer_k = (constellation is not 16APSK) or (16 p_k >= Bq)
+   e_k     = 16 p_k - N0q - (outer_k ? Ho : Hi)
 
-where ``F = Q cfg_fade_level`` is the fade threshold of the burst's UW (49
-bits, see Data-aided statistics). The comparison is exact in 53 bits. Because
-``Q`` of the UW is ``8192`` times its coherent symbol power, the rule compares
-the window's mean power with ``cfg_fade_level / 256`` times the UW's symbol
-power, the same level as the pilot fade test.
+Segment ``s`` holds the payload symbols ``256 s`` to ``256 s + 255``, which lie
+between the same two known blocks on air, and the tail after the last pilot
+block is a segment of its own. The window of symbol ``k``
+holds the payload symbols ``j`` with ``k - 4 <= j <= k + 3`` and ``j >= 0``
+that are not in a later segment than ``k``. Symbol ``k`` is erased when the
+sum of ``e_j`` over its window (35 bits, signed) is negative and the erasure is
+enabled for the burst. It is enabled when SNR_REF.GATE is 0 or ``Ho >= N0q``,
+both taken when the UW's thresholds are formed.
+
+The rule compares the window's mean power less the UW's noise estimate with
+``cfg_fade_level / 256`` times the mean power of the rings that its symbols
+were decided on. Subtracting the noise lets a fade be seen at low Es/N0, where
+noise alone keeps a faded window above a plain fraction of the symbol power.
+Judging a 16APSK symbol against its decided ring keeps a run of clean
+inner-ring symbols, whose power is 0.16 of the mean at a RING_RATIO of 91,
+from being erased.
+
+The gate exists because at low Es/N0 the noise of an 8-symbol window swamps
+the fade level. At -1 dB and a FADE_LEVEL of 0.25 the ungated test erases
+about one QPSK symbol in six of an unfaded burst, and the decoder model then
+fails 207 of 300 blocks of QPSK 1/3 with ``K = 1024`` against 1 of 300 without
+erasure (``erase_decode.py`` of the unit bench). With GATE set, the erasure
+works from about 6 dB for QPSK at that level (about 5 dB for 16APSK), where
+clean erasures are rare, and a fade at lower Es/N0 reaches the decoder with
+its LLRs. FADE_LEVEL moves the gate with the level.
 
 The window looks back across pilot blocks but not forward, because the payload
-after a pilot block reaches the unit one pilot period after the payload before
-it. The window stays inside the burst. The last three payload symbols before
+after a pilot block usually reaches the unit one pilot period after the payload
+before it. The tail is the exception, since it follows the last full segment
+directly in the stream, but it is treated the same way. The window stays
+inside the burst. The last three payload symbols before
 an abort are not erased, because the LLR buffer discards the burst.
 
 The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
 segment arrives, 11 clocks after that symbol enters. It must be made before
 ``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
 within 52 clocks after symbol ``k``. The symbol stream meets this because the
-payload of a pilot period is released as one job.
+payload of a pilot period is released as one job. ``Bq`` and ``N0q`` are
+registered seven clocks and ``Ho`` and ``Hi`` eight clocks after the last UW
+symbol enters. A payload symbol needs ``N0q`` and ``Bq`` four clocks after
+it enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
+directly.
 
 Payload statistics
 ------------------
 
-For every payload symbol that is not erased the unit adds ``p`` to ``T`` (37
-bits), ``p^2`` to ``M`` (60 bits) and 1 to ``S``.
+For every payload symbol the unit adds ``p`` to ``T`` (37 bits), ``p^2`` to
+``M`` (60 bits) and 1 to ``S``. For every payload symbol that is not erased it
+also adds ``p`` to ``Tk`` (37 bits) and 1 to ``Sk``, and the tap adds its
+metric to ``D``.
+
+The moments take every payload symbol because at low Es/N0 the erasure test
+also removes clean symbols of low power, about a fifth of them at -2 dB and a
+FADE_LEVEL of 0.25, and leaving those out would raise the estimate by about
+1 dB. The decision-directed residual leaves erased symbols out, so that a
+fade at high Es/N0 does not count as noise.
 
 The decision-directed tap folds the symbol into the first quadrant
 (``x = |r_i|``, ``y = |r_q|``) and forms projections in sixteenths of an LSB,
@@ -172,7 +242,7 @@ and ``max(a, u, b)`` for 16APSK. The gains are
 (``2^14`` for QPSK and 8PSK, ``R2`` for 16APSK) and for ``R1``, in eighths of
 an LSB. The metric of a ring is ``g^2 - g po`` (inner ring: ``g^2 - g u``), the
 squared distance to the nearest point minus ``64 p``, in 1/64 LSB squared. The
-tap adds the smaller ring metric (the outer one for QPSK and 8PSK) to ``D``.
+tap takes the smaller ring metric (the outer one for QPSK and 8PSK).
 
 Es/N0
 -----
@@ -183,10 +253,10 @@ When the last symbol has passed the tap the unit normalizes the moments with
 square root of ``G``, or 0 when ``G <= 0``, and ``d = floor(c t / 2^14) - q``.
 Three estimates follow, in log2 units with 12 fraction bits, where ``X``,
 ``n``, ``v`` and ``E`` are the burst's final data-aided values and
-``Et = E + 128 T + 2 D``::
+``Et = E + 128 Tk + 2 D``::
 
    LDA  = 2 log2(X) + 24576 - 2 log2(n) - log2(E)  + log2(v)
-   LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + S)
+   LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + Sk)
    LMOM = log2(q) - log2(d)
 
 ``LMOM`` is ``LMIN = -27213`` when ``q = 0`` and ``LMAX = 81640`` when
@@ -200,8 +270,9 @@ QPSK          12246 (9 dB)   not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
 16APSK        20410 (15 dB)  14967 (11 dB)  not used       ``(LMOM + LDA) / 2``
 ============= ============== ============== ============== =====================
 
-The average is floored. The chosen value is clamped to ``[LMIN, LMAX]``
-(-20 dB to 60 dB) and converted to decibels with 8 fraction bits as
+The average is floored. The result ``Lc`` is then blended with the
+floor-aided estimate below, clamped to ``[LMIN, LMAX]`` (-20 dB to 60 dB) and
+converted to decibels with 8 fraction bits as
 ``floor((L 12330 + 32768) / 65536)``, which is written to the descriptor's
 Es/N0 field.
 
@@ -211,14 +282,65 @@ where the fourth moment of 16APSK no longer separates signal from noise. For
 16APSK between 11 and 15 dB the decisions are still biased and the data-aided
 estimate alone is used.
 
+Floor-aided estimate
+^^^^^^^^^^^^^^^^^^^^
+
+Below about 2 dB the known symbols and the payload moments leave more than
+0.5 dB of spread, and at the high end they are biased by the front end's
+self-noise, so the unit also subtracts the noise that the detector measures
+outside bursts from the payload's mean power. The detector keeps an
+ungated average ``Racc`` of its block means (see the detector chapter), which
+is in matched-filter output power with 3 fraction bits. The interpolator of
+the synchronizer passes less noise power between samples than at a sample,
+so the reference is scaled by the noise gain at the burst's fractional timing
+``mu``, which is ``TIMING mod 4096`` of the descriptor. The table ``GT`` is
+``erh_snr_gain`` in ``erh_snr_gain.vh``::
+
+   rho[i] = sum over n of c[n] c[n + i] / sum over n of c[n]^2,  i = 0 .. 3
+   w(m)   = cubic Lagrange weights of the samples -1, 0, 1, 2 at m
+   GT[j]  = round(32768 sum over i, k of w_i w_k rho[|i - k|]),  m = (j + 1/2) / 64
+
+with ``c`` the 25 taps of ``ERH_RRC_COEFF``. ``GT`` runs from 32,727 at the
+ends to 31,120 at ``mu = 1/2``.
+
+``det_ref``, ``det_ref_age`` and ``det_ref_ready`` are taken with the burst's
+first symbol, together with ``j = TIMING[11:6]``. At the end of the burst,
+with ``T`` and ``S`` of the payload statistics::
+
+   N   = floor(Racc GT[j] / 2^15)                (26 bits, 3 fraction bits)
+   SN  = S N                                     (40 bits)
+   Z   = 8 T - SN                                (41 bits, signed)
+   LFA = log2(Z) - log2(SN)                      LMIN when Z <= 0
+
+SNR_REF is read at this point, after the burst's last symbol.
+``LFA`` is ``log2((T / S - N / 8) / (N / 8))``, the payload's mean power less
+the reference noise over the reference noise. Its weight ``u`` (0 to 16) falls
+with the reference's age ``a``::
+
+   u = 0                                         ENABLE = 0, det_ref_ready = 0 or SN = 0
+   u = 16                                        a <= AGE_FULL
+   u = max(0, 16 - ((a - AGE_FULL) >> AGE_SHIFT)) otherwise
+
+When ``u > 0`` the estimate is ``L = Lc + floor(u (LFA - Lc) / 16)``,
+otherwise ``L = Lc``.
+
+The floor-aided figure is used at every Es/N0. At the high end the data-aided
+and decision-directed estimates count the self-noise of the front end
+(interpolation error, phase jitter) as noise and come out low against the
+channel Es/N0, while the floor-aided figure measures the channel's noise
+directly. The weight guards against a change of the noise
+while back-to-back bursts keep the detector from measuring it. With the
+default register values it is 16 for about 1,048,576 floor steps after the
+last block mean and falls to zero over as many again.
+
 Demapper
 --------
 
 For each payload symbol the demapper computes the projections ``u``, ``v``
 (with ``x - y``), ``a``, ``b``, ``c = x C15 - y S15`` and ``d = x S15 - y C15``
 on the signed symbol, each rounded to sixteenths as above, and the gains of the
-outer and inner rings from ``snr_amp_ref``. Two shared multipliers form the
-eight products ``g p`` over four clocks and a third forms ``g^2``. The metric of
+outer and inner rings from ``snr_amp_ref``. Four multipliers form the eight
+products ``g p`` over two clocks and a squarer forms ``g^2``. The metric of
 a point at angle ``θ`` on a ring with gain ``g`` is ``g^2 - g P(θ)``, where
 ``P(θ)`` is the projection at that angle, for example ``-v`` at 135 degrees.
 For each coded bit the demapper takes the smallest metric over the points with
@@ -229,9 +351,9 @@ the bit at 1 and over those with the bit at 0, and::
 
 saturated to ``±(2^(LLR_WIDTH-1) - 1)``. Every LLR of a symbol with
 ``snr_sym_erase`` asserted is zero. Coded bit ``j`` is placed at
-``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. One
-multiplier scales the four bits over four clocks. The output follows the input
-by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
+``demap_llr_data[j*LLR_WIDTH +: LLR_WIDTH]`` and unused fields are zero. The
+minimum trees take two clocks and the four bits are scaled at once. The output
+follows the input by 12 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by the same 12
 clocks. ``demap_desc`` is the descriptor of the last payload symbol taken,
 which carries the final Es/N0 with the last symbol.
 
@@ -243,56 +365,103 @@ built in the testbench (known symbols and random payload, amplitude 300 to 500
 LSBs, Gaussian noise at a set Es/N0, 12-bit rounding). It checks the stream
 through the SNR unit, every LLR against a floating-point max-log computation
 on the demapper's inputs (within 1 LSB), LLR signs against the transmitted bits
-at high SNR, the fade flag, the abort and the Es/N0 estimate.
+at high SNR, the fade flag, the erasure, the abort and the Es/N0 estimate. It
+drives the detector's reference as the noise power that gives each burst's
+symbol noise at its timing fraction, with a random error of the size the
+reference average has. Within a back-to-back stream the reference is held and
+ages.
 
 The Es/N0 target is bias within 0.3 dB and standard deviation at most 0.5 dB
 from -2 to 16 dB. It is measured on QPSK 1/3 with ``K = 1024`` (1,542 payload
 symbols, 6 pilot blocks) and 16APSK 3/4 with ``K = 6144`` (2,051 payload
-symbols, 8 pilot blocks), 100 bursts a point in the long test.
+symbols, 8 pilot blocks), 100 bursts a point in the long test
+``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
+stream.
+
+The spread that an estimate can reach depends on the burst. With the
+floor-aided estimate the float study (``make snr-study``, 200 bursts a point,
+a reference with 1.1% spread) gives a standard deviation at -2 dB of 0.29 dB
+for the QPSK burst and 0.27 dB for the 16APSK burst. For QPSK 1/3 with
+``K = 256`` (390 payload symbols, one pilot block) it gives 0.54 dB at -2 dB,
+0.47 dB at -1 dB and 0.37 dB at 0 dB. The variance of the mean power of 390
+symbols alone accounts for 0.52 dB at -2 dB, so that burst cannot meet the
+figure there and is listed below with its bound. The best non-data-aided
+estimator of the study, maximum likelihood over the known and payload
+symbols, gave 0.55 dB for the QPSK burst and 0.67 dB for the 16APSK burst at
+-2 dB, and the data-aided and moment estimates left 0.63 to 0.71 dB there in
+the long test before the floor-aided estimate was added.
 
 Results
 -------
 
-The long test with 100 bursts a point (simulator seed 0 of the Verilator build)
-gave the following Es/N0 errors in decibels.
+``snr_demap_sweep`` (simulator seed 1) gave the following Es/N0 errors in
+decibels, for bursts alone and, in the last column of each constellation, for
+the back-to-back stream.
 
-======== ============ =========== ============== =============
-Es/N0    QPSK bias    QPSK std    16APSK bias    16APSK std
-======== ============ =========== ============== =============
--2       -0.01        0.63        0.08           0.70
-0        -0.05        0.47        -0.03          0.45
-2        0.02         0.37        -0.02          0.41
-4        -0.11        0.27        0.01           0.32
-6        0.00         0.26        0.00           0.33
-8        0.02         0.20        0.00           0.30
-10       0.01         0.22        -0.02          0.30
-12       -0.06        0.17        0.04           0.39
-14       -0.02        0.15        0.04           0.41
-16       -0.07        0.14        0.00           0.23
-======== ============ =========== ============== =============
+======== ======= ====== ======== ======= ====== ========
+Es/N0    QPSK    QPSK   QPSK     16APSK  16APSK 16APSK
+         bias    std    stream   bias    std    stream
+======== ======= ====== ======== ======= ====== ========
+-2       -0.03   0.30   0.29     0.00    0.30   0.23
+0        -0.01   0.22   0.18     0.01    0.21   0.17
+2        -0.01   0.16   0.14     0.00    0.15   0.13
+4        -0.02   0.14   0.10     -0.01   0.11   0.10
+6        0.01    0.10   0.09     0.00    0.10   0.09
+8        -0.01   0.09   0.06     -0.01   0.10   0.07
+10       -0.01   0.08   0.05     0.01    0.08   0.06
+12       -0.01   0.06   0.04     0.01    0.08   0.05
+14       0.00    0.06   0.03     -0.01   0.07   0.06
+16       0.00    0.05   0.03     -0.01   0.06   0.05
+======== ======= ====== ======== ======= ====== ========
 
+The largest bias of the stream runs was 0.10 dB (QPSK at -2, 6 and 14 dB).
 Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
+
+``top_snr_sweep_qpsk`` and ``top_snr_sweep_16apsk`` measure the report's
+Es/N0 of the two target bursts through the whole chain, with the detector's
+own reference, against the channel Es/N0, 100 bursts a point alone and back
+to back. The QPSK run gave a largest bias of 0.16 dB and a largest spread of
+0.35 dB (both at -2 dB), and a spread of 0.03 to 0.09 dB from 8 to 16 dB,
+where the data-aided and decision-directed estimates alone had read 0.26 to
+0.40 dB low. The 16APSK run gave a largest bias of 0.19 dB (0 dB, stream) and
+a largest spread of 0.33 dB (-2 dB). Both runs fail on fade flags of unfaded
+bursts from 0 dB up, 1 to 28 of 100 a point. The descriptor's flag is the
+OR of this unit's pilot test and the synchronizer's fade bit, and which of
+the two raised them was not traced.
+
+The same run raised the fade flag on unfaded bursts at the low end, as the
+figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
+12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
+None was raised from 6 dB up. The run used the reset value of SNR_REF, so
+the erasure gate was on, and 295 payload symbols were erased in all, none
+below 4 dB. An earlier run of the same test with the gate off gave the same
+Es/N0 figures, because the moments and the floor-aided estimate take every
+payload symbol, and erased 22% of the payload symbols of unfaded QPSK bursts
+at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB.
 
 Known issues
 ------------
 
-* At -2 dB neither named burst meets the 0.5 dB figure, so the long test
-  fails there. A floating-point study of an iterated soft-decision estimator
-  on the QPSK burst also stayed above 0.5 dB at -2 dB. The figure is kept.
-  A run in the simulator with seed 1 gave 0.64 and 0.71 dB there.
-* In that run one 16APSK burst of 100 at 6 dB raised the fade flag without a
-  fade, which the test counts as a failure from 6 dB up. Its cause has not
-  been traced.
-* Short bursts (``K = 256`` at rate 1/3) are expected to miss the figure below
-  about 6 dB, because the bound itself is above 0.5 dB. They are not in the
-  test yet.
-* With 8-symbol pilots the fade test raises false fades at low Es/N0 for
-  FADE_LEVEL values near 0.25, and a falsely faded pilot is left out of the
-  data-aided estimate. The testbench checks for false fades only from 6 dB up.
-* The erasure window is short at the ends of a segment, so a 16APSK window of
-  four or five symbols that all lie on the inner ring (0.16 of the mean power)
-  can fall below a FADE_LEVEL of 0.25 without a fade. Two such symbols were
-  erased in a run of ``snr_demap_sweep``'s bench. Their LLRs are lost, which
-  the code absorbs, but the rule does not tell the inner ring from a fade.
-* With the erasure, the 56-symbol fade of ``top_fade_pilot`` still fails the
-  CRC of the QPSK 1/3 burst on one of 13 seeds (1 of 200 in the model).
+* The fade flag is raised on unfaded bursts below about 4 dB, because an
+  8-symbol pilot block cannot separate a pilot at 0.25 of the UW's power from
+  a clean one at that noise. A falsely faded pilot is left out of the
+  data-aided estimate, which the floor-aided estimate makes up for at the low
+  end.
+* With SNR_REF.GATE at 1, the reset value, a deep fade below about 6 dB
+  (QPSK, FADE_LEVEL 0.25) is not erased. With GATE at 0 the test erases clean
+  symbols at the low end (22% at -2 dB), for the same reason with 8-symbol
+  windows. A longer window that looks further back would reduce the clean
+  erasures without adding decision latency. It has not been built.
+* In a 30 dB fade at 8 dB, a 16APSK window reads as a window of inner-ring
+  symbols, so about 18% of such windows are kept (float study).
+* Until the detector has averaged eight block means after reset, and once the
+  reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
+  estimate falls back to the data-aided and moment estimates, which miss
+  0.5 dB at -2 dB.
+* The reference scales with the noise at the filter output. A change of the
+  noise level inside a back-to-back stream, or another signal outside the
+  planned occupancy, reaches the estimate until the reference follows it, and
+  neither case is tested.
+* QPSK 1/3 with ``K = 256`` misses the figure at -2 dB, with 0.54 dB in the
+  float study against a bound of about 0.52 dB from its 390 payload symbols.
+  It is not in the long test.

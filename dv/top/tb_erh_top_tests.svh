@@ -309,8 +309,9 @@
         ERH_REG_RING_RATIO: return 32'h5b;
         ERH_REG_EXT_SCALE: return 32'h10;
         ERH_REG_ITER_CAP: return 32'h108;
-        ERH_REG_SYNC_TIMING: return 32'he08;
+        ERH_REG_SYNC_TIMING: return 32'h120a;
         ERH_REG_SYNC_PHASE: return 32'hc06;
+        ERH_REG_FREQ_PILOTS0: return 32'h0004_4444;
         ERH_REG_AGC_GAIN: return 32'h100;
         default: begin
           if (addr >= ERH_REG_MARGIN_TABLE && addr < ERH_REG_MARGIN_TABLE + 12'd64) return 32'h8;
@@ -327,7 +328,7 @@
                     ERH_REG_DC_CTRL, ERH_REG_FLOOR_INIT, ERH_REG_DET_K, ERH_REG_FLOOR_CTRL,
                     ERH_REG_FLOOR_GATE, ERH_REG_DET_ENERGY, ERH_REG_FADE_LEVEL, ERH_REG_RING_RATIO,
                     ERH_REG_EXT_SCALE, ERH_REG_ITER_CAP, ERH_REG_SYNC_TIMING, ERH_REG_SYNC_PHASE,
-                    ERH_REG_SAMPLE_TIME, ERH_REG_AGC_GAIN};
+                    ERH_REG_FREQ_PILOTS0, ERH_REG_FREQ_PILOTS1, ERH_REG_SAMPLE_TIME, ERH_REG_AGC_GAIN};
       for (int n = 0; n < ERH_MODCOD_COUNT; n++) addresses.push_back(ERH_REG_MODCOD_THRESH + 12'(4 * n));
       for (int n = 0; n < 16; n++) addresses.push_back(ERH_REG_MARGIN_TABLE + 12'(4 * n));
       for (int a = ERH_REG_CNT_OVERRUN; a <= ERH_REG_CNT_REJECTED; a += 4) addresses.push_back(12'(a));
@@ -367,6 +368,8 @@
       check_rw(ERH_REG_RING_RATIO, 32'hff, reset_value(ERH_REG_RING_RATIO), "RING_RATIO");
       check_rw(ERH_REG_SYNC_TIMING, 32'h1f1f, reset_value(ERH_REG_SYNC_TIMING), "SYNC_TIMING");
       check_rw(ERH_REG_SYNC_PHASE, 32'h1f1f, reset_value(ERH_REG_SYNC_PHASE), "SYNC_PHASE");
+      check_rw(ERH_REG_FREQ_PILOTS0, '1, reset_value(ERH_REG_FREQ_PILOTS0), "FREQ_PILOTS0");
+      check_rw(ERH_REG_FREQ_PILOTS1, 32'hffff, reset_value(ERH_REG_FREQ_PILOTS1), "FREQ_PILOTS1");
       for (int n = 0; n < ERH_MODCOD_COUNT; n++)
         check_rw(ERH_REG_MODCOD_THRESH + 12'(4 * n), 32'hffff, 0, "MODCOD_THRESH");
       for (int n = 0; n < 16; n++) begin
@@ -1547,11 +1550,250 @@
       fade_case(1, 2048, 8.0, 0, 2);
       fade_case(6, 2048, 14.0, 2, 2);
 
+      // 48 erased payload symbols leave QPSK 1/3 well inside its margin at 10 dB, so it must decode
+      fade_case(0, 1024, 10.0, 3, 24);
       // a fade of 56 symbols may defeat the code, and the report must then say so
-      fade_case(0, 1024, 10.0, 3, 24, 1);
       fade_case(6, 2048, 14.0, 2, 24, 1);
       single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
       check_counters();
+    endtask
+
+    // erased payload symbols of one QPSK 1/3 burst against those inside a 56-symbol fade
+    task fade_erase_case(real esn0_db, int block, bit may_fail);
+      int margin;
+      int reach_before;
+      int reach_after;
+      erh_fade fade;
+      erh_burst burst;
+      int failed_before;
+      int number;
+      int low;
+      int high;
+      int index;
+      int inner;
+      int inner_erased;
+      int faded_erased;
+      int clear_erased;
+      int edge_erased;
+
+      margin = 24;
+      reach_before = 4;
+      reach_after = 3;
+      failed_before = failures + host.errors;
+      burst = make_burst(0, 1024, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
+      fade = new();
+      fade.first_symbol = erh_burst::pilot_symbol(block) - margin;
+      fade.symbols = ERH_PILOT_SYMBOLS + 2 * margin;
+      fade.depth_db = 30.0;
+      burst.faded = 1;
+      burst.power_db = fade.power_db(burst.length);
+      if (may_fail) burst.esn0_known = 0;
+      number = erh_snr_probe_pkg::bursts + 1;
+      allow_failure = may_fail;
+      burst_alone(burst, int'(rng.below(80)), fade);
+      allow_failure = 0;
+
+      // faded payload indices, and those whose whole erasure window is faded
+      low = ERH_PILOT_PERIOD * (block + 1) - margin;
+      high = ERH_PILOT_PERIOD * (block + 1) + margin - 1;
+      inner = (high - reach_after) - (low + reach_before) + 1;
+      inner_erased = 0;
+      faded_erased = 0;
+      clear_erased = 0;
+      edge_erased = 0;
+      foreach (erh_snr_probe_pkg::erased_index[n]) begin
+        if (erh_snr_probe_pkg::erased_burst[n] != number) continue;
+        index = erh_snr_probe_pkg::erased_index[n];
+        if (index >= low + reach_before && index <= high - reach_after) inner_erased++;
+        if (index >= low && index <= high) faded_erased++;
+        else if (index + reach_after < low || index - reach_before > high) clear_erased++;
+        else edge_erased++;
+      end
+      $display("case QPSK 1/3 K 1024 at %.1f dB, pilot block %0d and %0d symbols either side faded by 30 dB: %0d of %0d faded payload symbols erased, %0d of %0d inside the window, %0d near the edges, %0d clear of the fade",
+               esn0_db, block, margin, faded_erased, high - low + 1, inner_erased, inner, edge_erased,
+               clear_erased);
+      if (inner_erased != inner)
+        fail($sformatf("%0d payload symbols inside the fade not erased at %.1f dB", inner - inner_erased, esn0_db));
+      if (clear_erased != 0)
+        fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", clear_erased, esn0_db));
+      $display("case QPSK 1/3 K 1024 at %.1f dB, block %0d: %0d checks failed", esn0_db, block,
+               failures + host.errors - failed_before);
+    endtask
+
+    // at -1 dB the code may fail, as for an unfaded burst near its threshold
+    task test_fade_erase();
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      for (int block = 1; block <= 3; block++) fade_erase_case(-1.0, block, 1);
+      for (int block = 1; block <= 3; block++) fade_erase_case(3.0, block, 0);
+      for (int block = 1; block <= 3; block++) fade_erase_case(8.0, block, 0);
+      check_counters();
+    endtask
+
+    // Es/N0 sweep through the whole chain
+
+    // commits and plays one capture; outcomes are left free, because only Es/N0 is measured
+    task play_measured(erh_capture capture, erh_entry entries[$], longint last_time);
+      int first;
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      first = expected.size();
+      commit_entries(entries, capture.bursts);
+      for (int n = first; n < expected.size(); n++) expected[n].any_outcome = 1;
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // noise alone, long enough for a noise reference averaged over 1,024-sample blocks to follow a new level
+    task settle_noise(int samples);
+      erh_capture capture;
+      capture = make_capture(samples, driver.accepted);
+      capture.finish();
+      driver.play(capture);
+      repeat (64) @(posedge clk);
+    endtask
+
+    // Slots are unique within one capture, so each entry is matched among the records its capture added.
+    function void take_records(erh_entry entries[$], int first_record, ref int record_of[$]);
+      foreach (entries[n]) begin
+        int at;
+        at = -1;
+        for (int m = first_record; m < erh_snr_probe_pkg::done_slot.size(); m++)
+          if (erh_snr_probe_pkg::done_slot[m] == entries[n].slot) at = m;
+        record_of.push_back(at);
+      end
+    endfunction
+
+    // Bursts of one point, each in its own capture or back to back with 8-symbol guards.
+    task snr_point(int modcod, int kbits, real esn0_db, int count, bit stream, ref int missed);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry single[$];
+      int record_of[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+      int start;
+      int measured;
+      int fades;
+      int erased;
+      real error;
+      real sum;
+      real sum_sq;
+      real bias;
+      real spread;
+
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      for (int n = 0; n < count; n++)
+        bursts.push_back(make_burst(modcod, kbits, esn0_db, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+      if (stream) begin
+        // the plan ring holds 64 entries, so a long stream is played as several captures
+        for (int first = 0; first < count; first += 25) begin
+          int last;
+          last = (first + 25 < count) ? first + 25 : count;
+          single.delete();
+          base = driver.accepted;
+          uw_time = base + 300;
+          for (int n = first; n < last; n++) begin
+            single.push_back(entry_of(uw_time - guard / 2, 128, modcod, kbits, n));
+            uw_time += bursts[n].length + guard;
+          end
+          last_time = uw_time - guard + TRAILER;
+          capture = make_capture(int'(last_time - base + 1), base);
+          uw_time = base + 300;
+          for (int n = first; n < last; n++) begin
+            place(capture, bursts[n], uw_time);
+            uw_time += bursts[n].length + guard;
+          end
+          start = erh_snr_probe_pkg::done_slot.size();
+          play_measured(capture, single, last_time);
+          take_records(single, start, record_of);
+        end
+      end else begin
+        foreach (bursts[n]) begin
+          single.delete();
+          base = driver.accepted;
+          uw_time = base + 300 + int'(rng.below(80));
+          last_time = uw_time + bursts[n].length + TRAILER;
+          capture = make_capture(int'(last_time - base + 1), base);
+          place(capture, bursts[n], uw_time);
+          single.push_back(entry_of(base + 300, 128, modcod, kbits, n));
+          start = erh_snr_probe_pkg::done_slot.size();
+          play_measured(capture, single, last_time);
+          take_records(single, start, record_of);
+        end
+      end
+
+      // each burst's descriptor out of erh_snr
+      measured = 0;
+      fades = 0;
+      erased = 0;
+      sum = 0.0;
+      sum_sq = 0.0;
+      foreach (record_of[n]) begin
+        int at;
+        at = record_of[n];
+        if (at < 0) begin
+          missed++;
+          continue;
+        end
+        error = erh_snr_probe_pkg::done_esn0[at] / 256.0 - esn0_db;
+        sum += error;
+        sum_sq += error * error;
+        fades += erh_snr_probe_pkg::done_fade[at];
+        erased += erh_snr_probe_pkg::done_erased[at];
+        measured++;
+      end
+      // a burst that was not detected has no estimate, and a point with few estimates is no measurement
+      if (measured < 2 || 10 * measured < 9 * count) begin
+        fail($sformatf("MODCOD %0d at %.1f dB: %0d of %0d bursts measured", modcod, esn0_db, measured, count));
+        if (measured < 2) return;
+      end
+      bias = sum / measured;
+      spread = $sqrt((sum_sq - measured * bias * bias) / (measured - 1));
+      $display("snr MODCOD %0d K %0d %s %6.1f dB, noise rms %.0f: bias %.3f dB, std %.3f dB over %0d of %0d bursts, %0d fade flags, %0d erased",
+               modcod, kbits, stream ? "stream" : "alone", esn0_db, noise_rms, bias, spread, measured, count, fades,
+               erased);
+      if (bias > 0.3 || bias < -0.3 || spread > 0.5)
+        fail($sformatf("snr target missed for MODCOD %0d %s at %.1f dB", modcod, stream ? "stream" : "alone",
+                       esn0_db));
+      if (esn0_db >= 0.0 && fades != 0)
+        fail($sformatf("%0d fade flags on unfaded bursts, MODCOD %0d at %.1f dB", fades, modcod, esn0_db));
+    endtask
+
+    task test_snr_sweep();
+      int modcod;
+      int kbits;
+      int count;
+      int missed;
+      real steps[3] = '{0.0, -3.0, -1.5};
+
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 1024;
+      if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 10;
+      enable_block();
+      settle_floor(LEAD_IN);
+      u_sink.ready_percent = 100;
+      missed = 0;
+      // The noise level steps between points, so that a noise reference that never follows it
+      // gives a wrong Es/N0. The level stays put within a point.
+      for (int db = -2; db <= 16; db += 2) begin
+        noise_rms = 181.0 * 10.0 ** (steps[((db + 2) / 2) % 3] / 20.0);
+        settle_noise(24 * 1024);
+        snr_point(modcod, kbits, db, count, 1'b0, missed);
+        snr_point(modcod, kbits, db, count, 1'b1, missed);
+      end
+      $display("%0d bursts without an Es/N0 from the SNR unit", missed);
+      noise_rms = 181.0;
     endtask
 
     // Wiener phase noise of a given linewidth at the 90 Msps sample rate
@@ -1576,6 +1818,122 @@
       phase_case(0, 1024, 8.0, 1000.0);
       phase_case(6, 1024, 14.0, 500.0);
       phase_case(10, 1024, 18.0, 200.0);
+      check_counters();
+    endtask
+
+    // frequency holds at the top level
+
+    // every FREQ_PILOTS field at 15, which acts as 4, under the longest QPSK bursts back to back
+    task test_hold_max();
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, '1);
+      host.write_ok(ERH_REG_FREQ_PILOTS1, '1);
+      host.expect_read(ERH_REG_FREQ_PILOTS0, 32'hffff_ffff, '1, "FREQ_PILOTS0 at 15");
+      host.expect_read(ERH_REG_FREQ_PILOTS1, 32'h0000_ffff, '1, "FREQ_PILOTS1 at 15");
+      settle_floor(LEAD_IN);
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < 5; n++) begin
+        bursts.push_back(make_burst(n == 3 ? 6 : n == 4 ? 10 : 0, 6144, n == 2 ? 2.0 : n == 4 ? 16.0 : 10.0,
+                                    0.06 * (rng.uniform() - 0.5), rng.uniform()));
+        entries.push_back(entry_of(uw_time - guard / 2, 128, bursts[n].modcod, 6144, n));
+        uw_time += bursts[n].length + guard;
+      end
+      last_time = uw_time - guard + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + guard;
+      end
+      run_capture(capture, entries, last_time);
+      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "no overrun under the longest holds");
+      check_counters();
+      single_burst(1, 1024, 8.0, 0.01, 40, rng.uniform());
+      host.write_ok(ERH_REG_FREQ_PILOTS0, reset_value(ERH_REG_FREQ_PILOTS0));
+      host.write_ok(ERH_REG_FREQ_PILOTS1, reset_value(ERH_REG_FREQ_PILOTS1));
+      check_counters();
+    endtask
+
+    // a pilot block among the first ones faded inside the reset hold
+    task test_fade_hold();
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, 32'h0004_4444);
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      fade_case(1, 2048, 8.0, 0, 2);
+      fade_case(1, 2048, 8.0, 1, 2);
+      fade_case(0, 1024, 8.0, 2, 2);
+      fade_case(0, 1024, -1.0, 0, 2, 1);
+      fade_case(0, 1024, -1.0, 1, 2, 1);
+      single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+      check_counters();
+    endtask
+
+    // captures ending inside holds, and a drop decided while the burst before it chooses
+    task test_hold_events();
+      erh_capture capture;
+      erh_burst first;
+      erh_burst second;
+      erh_entry entries[$];
+      erh_expect dropped;
+      bit [31:0] status_word;
+      longint base;
+      longint last_time;
+      int sent;
+
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, 32'h0004_4444);
+      settle_floor(LEAD_IN);
+      burst_with_end(1024, 0, 856);
+      burst_with_end(1024, 0, 1284);
+      burst_with_end(2048, 0, 2300);
+      single_burst(0, 1024, 10.0, 0.0, 40, rng.uniform());
+
+      // two banks held behind a stalled sink
+      u_sink.ready_percent = 0;
+      sent = 0;
+      status_word = 0;
+      while (busy_banks(status_word) < ERH_BANKS - 1 && sent < 8) begin
+        play_alone(make_burst(0, 256, 10.0, 0.0, rng.uniform()), 20 + sent);
+        sent++;
+        repeat (4000) @(posedge clk);
+        host.read_ok(ERH_REG_STATUS, status_word);
+      end
+      if (busy_banks(status_word) != ERH_BANKS - 1) fail("the banks never reached one free");
+
+      // the last bank goes to a one-block burst whose choice is running when the next is detected
+      base = driver.accepted;
+      first = make_burst(0, 256, 10.0, 0.01, rng.uniform());
+      second = make_burst(1, 512, 10.0, -0.01, rng.uniform());
+      last_time = base + 300 + first.length + 16 + second.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, first, base + 300);
+      place(capture, second, base + 300 + first.length + 16);
+      entries.push_back(entry_of(base + 260, 128, 0, 256, 30));
+      entries.push_back(entry_of(base + 300 + first.length + 16 - 40, 128, 1, 512, 31));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      driver.play(capture);
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+      dropped = expected[expected.size()-1];
+      set_outcome(dropped, ERH_OUTCOME_DROPPED);
+      repeat (4000) @(posedge clk);
+      u_sink.ready_percent = 100;
+      collect();
+      single_burst(1, 512, 10.0, 0.0, 40, rng.uniform());
       check_counters();
     endtask
 
@@ -1620,7 +1978,12 @@
         "no_stop": test_no_stop();
         "aperture_edges": test_aperture_edges();
         "fade_pilot": test_fade_pilot();
+        "fade_erase": test_fade_erase();
+        "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
+        "hold_max": test_hold_max();
+        "fade_hold": test_fade_hold();
+        "hold_events": test_hold_events();
         "builds": test_builds();
         "random_traffic": test_random_traffic();
         "traffic_case": test_traffic_case();

@@ -18,6 +18,9 @@ module erh_detect_floor (
     det_floor_time,
     det_floor_time_valid,
     det_floor,
+    det_ref,
+    det_ref_age,
+    det_ref_ready,
     det_agc_step,
     det_floor_pass_valid,
     det_floor_pass
@@ -48,6 +51,9 @@ module erh_detect_floor (
   output reg [ERH_TIME_WIDTH-1:0] det_floor_time;
   output reg det_floor_time_valid;
   output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
+  output reg [ERH_REF_WIDTH-1:0] det_ref;
+  output reg [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  output wire det_ref_ready;
   output reg det_agc_step;
   output reg det_floor_pass_valid;
   output reg det_floor_pass;
@@ -122,24 +128,38 @@ module erh_detect_floor (
 
   // threshold from the floor two steps back
   // the older floor is used so that the threshold does not depend on how far apart the samples come
+  // K times the square is formed from the bytes of K and joined a stage later, and the threshold
+  // is still in place two clocks before the candidate that it is compared with
+  localparam PART_WIDTH = HALF + 8;
+
   reg [SQ_WIDTH-1:0] det_floor_sq_s1;
-  reg [KP_WIDTH-1:0] det_floor_kp_hi_s2;
+  reg [PART_WIDTH-1:0] det_floor_hi_k0_s2;
+  reg [PART_WIDTH-1:0] det_floor_hi_k1_s2;
+  reg [PART_WIDTH-1:0] det_floor_lo_k0_s2;
+  reg [PART_WIDTH-1:0] det_floor_lo_k1_s2;
+  reg [KP_WIDTH-1:0] det_floor_kp_hi_s3;
   // the low product only feeds bits below the threshold lsb
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [KP_WIDTH-1:0] det_floor_kp_lo_s2;
+  reg [KP_WIDTH-1:0] det_floor_kp_lo_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [T_WIDTH-1:0] det_floor_threshold_s3;
+  reg [T_WIDTH-1:0] det_floor_threshold_s4;
   wire [FQ_WIDTH-1:0] det_floor_fq = det_floor_history[det_floor_tag_now][FLOOR_WIDTH-1:SQ_SHIFT];
-  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s2} +
-      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s2[KP_WIDTH-1:HALF]};
+  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s3} +
+      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s3[KP_WIDTH-1:HALF]};
 
   always @(posedge clk) begin
     if (det_corr_pre_valid) det_floor_sq_s1 <= det_floor_fq * det_floor_fq;
     if (det_floor_stage[1]) begin
-      det_floor_kp_hi_s2 <= cfg_det_k * det_floor_sq_s1[SQ_WIDTH-1:HALF];
-      det_floor_kp_lo_s2 <= cfg_det_k * det_floor_sq_s1[HALF-1:0];
+      det_floor_hi_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
+      det_floor_hi_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
+      det_floor_lo_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[HALF-1:0];
+      det_floor_lo_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[HALF-1:0];
     end
-    if (det_floor_stage[2]) det_floor_threshold_s3 <= det_floor_threshold;
+    if (det_floor_stage[2]) begin
+      det_floor_kp_hi_s3 <= {8'd0, det_floor_hi_k0_s2} + {det_floor_hi_k1_s2, 8'd0};
+      det_floor_kp_lo_s3 <= {8'd0, det_floor_lo_k0_s2} + {det_floor_lo_k1_s2, 8'd0};
+    end
+    if (det_floor_stage[3]) det_floor_threshold_s4 <= det_floor_threshold;
   end
 
   // signal test, against the same floor as the threshold
@@ -217,9 +237,16 @@ module erh_detect_floor (
     end
   end
 
-  // gate level follows the floor
+  // gate level follows the floor two clocks later, well before the next candidate
+  reg [GATE_WIDTH-5:0] det_floor_gate_low;
+  reg [GATE_WIDTH-5:0] det_floor_gate_high;
   reg [GATE_WIDTH-1:0] det_floor_gate_level;
-  always @(posedge clk) det_floor_gate_level <= cfg_floor_gate * det_floor;
+
+  always @(posedge clk) begin
+    det_floor_gate_low   <= cfg_floor_gate[3:0] * det_floor;
+    det_floor_gate_high  <= cfg_floor_gate[7:4] * det_floor;
+    det_floor_gate_level <= {4'd0, det_floor_gate_low} + {det_floor_gate_high, 4'd0};
+  end
 
   // crossing, freeze and gate
   reg [FREEZE_WIDTH-1:0] det_floor_freeze;
@@ -229,7 +256,7 @@ module erh_detect_floor (
   reg det_floor_escape_pending;
   reg [ACC_WIDTH-1:0] det_floor_reloaded;
 
-  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s3) & det_corr_cand_energy_ok;
+  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s4) & det_corr_cand_energy_ok;
   wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
   wire det_floor_update = ~det_floor_escape_pending & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
   wire signed [ACC_WIDTH:0] det_floor_diff = $signed(
@@ -390,6 +417,45 @@ module erh_detect_floor (
         det_floor_reloaded <= {det_floor_min_scaled, {(ACC_WIDTH - RELOAD_WIDTH) {1'b0}}};
       end else if (det_floor_pass_valid) begin
         det_floor_escape_pending <= 1'b0;
+      end
+    end
+  end
+
+  // ungated noise reference from the block means
+  localparam REF_SHIFT = 3;
+  localparam REF_FILL_WIDTH = 4;
+  localparam REF_PRESCALE_WIDTH = 10;
+  localparam [REF_FILL_WIDTH-1:0] REF_FILL_FULL = 4'd8;
+
+  reg [REF_FILL_WIDTH-1:0] det_ref_fill;
+  reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
+
+  wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
+  wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
+
+  assign det_ref_ready = (det_ref_fill == REF_FILL_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ref <= {ERH_REF_WIDTH{1'b0}};
+      det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+      det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
+      det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+    end else begin
+      if (det_floor_block_done_s7) begin
+        if (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) det_ref <= det_ref_mean_wide << REF_SHIFT;
+        else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
+        if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
+      end
+
+      if (det_floor_pass_valid) begin
+        if (det_ref_block_step) begin
+          det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
+          det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+        end else begin
+          det_ref_prescale <= det_ref_prescale + 1'b1;
+          if ((&det_ref_prescale) && !(&det_ref_age)) det_ref_age <= det_ref_age + 1'b1;
+        end
       end
     end
   end

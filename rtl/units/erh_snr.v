@@ -1,30 +1,31 @@
 module erh_snr (
-    input wire clk,
-    input wire rst_n,
-
-    input wire sync_sym_valid,
-    input wire [11:0] sync_sym_i,
-    input wire [11:0] sync_sym_q,
-    input wire [1:0] sync_sym_kind,
-    input wire sync_sym_first,
-    input wire sync_sym_last,
-    input wire sync_sym_abort,
-    input wire [65:0] sync_desc,
-
-    input wire [7:0] cfg_fade_level,
-    input wire [7:0] cfg_ring_ratio,
-
-    output reg snr_sym_valid,
-    output reg [11:0] snr_sym_i,
-    output reg [11:0] snr_sym_q,
-    output reg [1:0] snr_sym_kind,
-    output reg snr_sym_first,
-    output reg snr_sym_last,
-    output reg snr_sym_abort,
-    output reg snr_sym_erase,
-    output reg [65:0] snr_desc,
-    output reg [11:0] snr_amp_ref,
-    output reg [11:0] snr_llr_scale
+    clk,
+    rst_n,
+    sync_sym_valid,
+    sync_sym_i,
+    sync_sym_q,
+    sync_sym_kind,
+    sync_sym_first,
+    sync_sym_last,
+    sync_sym_abort,
+    sync_desc,
+    cfg_fade_level,
+    cfg_ring_ratio,
+    cfg_snr_ref,
+    det_ref,
+    det_ref_age,
+    det_ref_ready,
+    snr_sym_valid,
+    snr_sym_i,
+    snr_sym_q,
+    snr_sym_kind,
+    snr_sym_first,
+    snr_sym_last,
+    snr_sym_abort,
+    snr_sym_erase,
+    snr_desc,
+    snr_amp_ref,
+    snr_llr_scale
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -32,7 +33,40 @@ module erh_snr (
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_modcod.vh"
+  `include "erh_regmap.vh"
+  `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire sync_sym_valid;
+  input wire [ERH_SYM_WIDTH-1:0] sync_sym_i;
+  input wire [ERH_SYM_WIDTH-1:0] sync_sym_q;
+  input wire [ERH_SYM_KIND_WIDTH-1:0] sync_sym_kind;
+  input wire sync_sym_first;
+  input wire sync_sym_last;
+  input wire sync_sym_abort;
+  input wire [ERH_DESC_WIDTH-1:0] sync_desc;
+
+  input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
+  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
+  input wire [ERH_REF_WIDTH-1:0] det_ref;
+  input wire [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
+  input wire det_ref_ready;
+
+  output reg snr_sym_valid;
+  output reg [ERH_SYM_WIDTH-1:0] snr_sym_i;
+  output reg [ERH_SYM_WIDTH-1:0] snr_sym_q;
+  output reg [ERH_SYM_KIND_WIDTH-1:0] snr_sym_kind;
+  output reg snr_sym_first;
+  output reg snr_sym_last;
+  output reg snr_sym_abort;
+  output reg snr_sym_erase;
+  output reg [ERH_DESC_WIDTH-1:0] snr_desc;
+  output reg [ERH_AMP_REF_WIDTH-1:0] snr_amp_ref;
+  output reg [ERH_LLR_SCALE_WIDTH-1:0] snr_llr_scale;
 
   localparam DELAY_DEPTH = 64;
   localparam DELAY_PTR_WIDTH = 6;
@@ -135,10 +169,29 @@ module erh_snr (
   reg [15:0] snr_in_r2;
   reg [15:0] snr_in_kurt_root;
   reg snr_sync_fade;
+  reg [ERH_REF_WIDTH-1:0] snr_in_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
+  reg snr_in_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_in_mu_index;
 
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_first) begin
       snr_desc_slot[snr_tag_next] <= sync_desc;
+    end
+  end
+
+  // noise reference and timing fraction of the burst
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_in_ref <= {ERH_REF_WIDTH{1'b0}};
+      snr_in_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
+      snr_in_ref_ready <= 1'b0;
+      snr_in_mu_index <= {ERH_SNR_MU_INDEX_WIDTH{1'b0}};
+    end else if (sync_sym_valid && sync_sym_first) begin
+      snr_in_ref <= det_ref;
+      snr_in_ref_age <= det_ref_age;
+      snr_in_ref_ready <= det_ref_ready;
+      snr_in_mu_index <= sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH];
     end
   end
 
@@ -202,6 +255,8 @@ module erh_snr (
   reg snr_bit_q_s1;
   reg snr_block_end_s1;
   reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
+  reg [23:0] snr_i_sq_s1;
+  reg [23:0] snr_q_sq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,6 +273,8 @@ module erh_snr (
       snr_kind_s1 <= sync_sym_kind;
       snr_i_s1 <= sync_sym_i;
       snr_q_s1 <= sync_sym_q;
+      snr_i_sq_s1 <= $signed(sync_sym_i) * $signed(sync_sym_i);
+      snr_q_sq_s1 <= $signed(sync_sym_q) * $signed(sync_sym_q);
       snr_bit_i_s1 <= snr_known_bit_i;
       snr_bit_q_s1 <= snr_known_bit_q;
       snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
@@ -226,8 +283,6 @@ module erh_snr (
   end
 
   // power and known-symbol correlation
-  wire signed [23:0] snr_i_sq = snr_i_s1 * snr_i_s1;
-  wire signed [23:0] snr_q_sq = snr_q_s1 * snr_q_s1;
   wire signed [12:0] snr_i_ext = {snr_i_s1[11], snr_i_s1};
   wire signed [12:0] snr_q_ext = {snr_q_s1[11], snr_q_s1};
   wire signed [12:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
@@ -240,6 +295,7 @@ module erh_snr (
   reg snr_last_s2;
   reg [1:0] snr_kind_s2;
   reg snr_block_end_s2;
+  reg snr_block_restart_s2;
   reg [23:0] snr_power_s2;
   reg signed [13:0] snr_corr_i_s2;
   reg signed [13:0] snr_corr_q_s2;
@@ -259,7 +315,8 @@ module erh_snr (
       snr_last_s2 <= snr_last_s1;
       snr_kind_s2 <= snr_kind_s1;
       snr_block_end_s2 <= snr_block_end_s1;
-      snr_power_s2 <= snr_i_sq + snr_q_sq;
+      snr_block_restart_s2 <= (snr_kind_s1 == ERH_SYM_UW) && snr_first_s1;
+      snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
       snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
       snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
       snr_ptr_s2 <= snr_ptr_s1;
@@ -271,11 +328,11 @@ module erh_snr (
   reg signed [20:0] snr_block_cq;
   reg [30:0] snr_block_power;
   reg snr_block_new;
-  wire signed [20:0] snr_block_ci_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire signed [20:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
       21'sd0 : snr_block_ci) + {{7{snr_corr_i_s2[13]}}, snr_corr_i_s2};
-  wire signed [20:0] snr_block_cq_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire signed [20:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
       21'sd0 : snr_block_cq) + {{7{snr_corr_q_s2[13]}}, snr_corr_q_s2};
-  wire [30:0] snr_block_power_next = ((snr_kind_s2 == ERH_SYM_UW && snr_first_s2) || snr_block_new ?
+  wire [30:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
       31'd0 : snr_block_power) + {7'd0, snr_power_s2};
 
   always @(posedge clk or negedge rst_n) begin
@@ -296,53 +353,273 @@ module erh_snr (
     end
   end
 
-  // block energy at the block end
+  // block energy at the block end, squares registered before their sum
   reg snr_block_valid_s3;
   reg snr_block_uw_s3;
   reg signed [20:0] snr_block_ci_s3;
+  reg [20:0] snr_block_ci_abs_s3;
+  reg [20:0] snr_block_cq_abs_s3;
   reg [30:0] snr_block_power_s3;
-  reg [40:0] snr_block_coh_s3;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [41:0] snr_block_ci_sq = snr_block_ci_next * snr_block_ci_next;
-  wire [41:0] snr_block_cq_sq = snr_block_cq_next * snr_block_cq_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg snr_block_valid_s4;
+  reg snr_block_uw_s4;
+  reg signed [20:0] snr_block_ci_s4;
+  reg [30:0] snr_block_power_s4;
+  reg [31:0] snr_block_ci_low_s4;
+  reg [30:0] snr_block_ci_high_s4;
+  reg [31:0] snr_block_cq_low_s4;
+  reg [30:0] snr_block_cq_high_s4;
+  reg snr_block_valid_b;
+  reg snr_block_uw_b;
+  reg signed [20:0] snr_block_ci_b;
+  reg [30:0] snr_block_power_b;
+  reg [40:0] snr_block_coh_b;
+  reg [41:0] snr_block_ci_sq_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_block_valid_s3 <= 1'b0;
+      snr_block_valid_s4 <= 1'b0;
+      snr_block_valid_b <= 1'b0;
     end else begin
       snr_block_valid_s3 <= snr_valid_s2 && snr_block_end_s2;
+      snr_block_valid_s4 <= snr_block_valid_s3;
+      snr_block_valid_b <= snr_block_valid_s4;
     end
   end
+
+  // squares from two partial products each
+  wire [20:0] snr_block_ci_abs = snr_block_ci_next[20] ? 21'd0 - snr_block_ci_next : snr_block_ci_next;
+  wire [20:0] snr_block_cq_abs = snr_block_cq_next[20] ? 21'd0 - snr_block_cq_next : snr_block_cq_next;
+  wire [41:0] snr_block_ci_sq = {snr_block_ci_high_s4, 11'd0} + {10'd0, snr_block_ci_low_s4};
+  wire [41:0] snr_block_cq_sq = {snr_block_cq_high_s4, 11'd0} + {10'd0, snr_block_cq_low_s4};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the two squares never carry into bit 41 of their sum
+  wire [41:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (snr_valid_s2 && snr_block_end_s2) begin
       snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
       snr_block_ci_s3 <= snr_block_ci_next;
+      snr_block_ci_abs_s3 <= snr_block_ci_abs;
+      snr_block_cq_abs_s3 <= snr_block_cq_abs;
       snr_block_power_s3 <= snr_block_power_next;
-      snr_block_coh_s3 <= snr_block_ci_sq[40:0] + snr_block_cq_sq[40:0];
+    end
+    if (snr_block_valid_s3) begin
+      snr_block_uw_s4 <= snr_block_uw_s3;
+      snr_block_ci_s4 <= snr_block_ci_s3;
+      snr_block_power_s4 <= snr_block_power_s3;
+      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[10:0];
+      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[20:11];
+      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[10:0];
+      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[20:11];
+    end
+    if (snr_block_valid_s4) begin
+      snr_block_uw_b <= snr_block_uw_s4;
+      snr_block_ci_b <= snr_block_ci_s4;
+      snr_block_power_b <= snr_block_power_s4;
+      snr_block_coh_b <= snr_block_coh_sum[40:0];
+      snr_block_ci_sq_b <= snr_block_ci_sq;
     end
   end
 
-  // fade test and data-aided totals
-  reg [48:0] snr_fade_threshold;
-  reg signed [26:0] snr_da_corr;
-  reg [47:0] snr_da_energy;
-  reg [9:0] snr_da_count;
-  reg [9:0] snr_da_dof;
-  reg snr_fade_flag;
-  reg snr_ref_start;
+  // ring powers, fade level products and the boundary radius of the burst
+  /* verilator lint_off UNUSEDSIGNAL */
+  // squares of which the scaling keeps a slice
+  reg [33:0] geo_sq_outer;
+  reg [33:0] geo_sq_inner;
+  reg [33:0] geo_sq_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [24:0] geo_outer_low;
+  reg [24:0] geo_outer_high;
+  reg [24:0] geo_inner_low;
+  reg [24:0] geo_inner_high;
+  reg [25:0] geo_sum_low;
+  reg [25:0] geo_sum_high;
+  reg geo_apsk;
+  reg geo_square_valid;
+  reg geo_level_valid;
+  reg [24:0] geo_level_outer;
+  reg [24:0] geo_level_inner;
+  reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
 
-  wire [54:0] snr_pilot_scaled = {snr_block_coh_s3, 14'd0};
-  wire snr_pilot_faded = !snr_block_uw_s3 && ({6'd0, snr_fade_threshold} > snr_pilot_scaled);
-  wire [47:0] snr_block_residual = snr_block_uw_s3 ?
-      {10'd0, snr_block_power_s3, 7'd0} - {7'd0, snr_block_coh_s3} :
-      {10'd0, snr_block_power_s3, 7'd0} - {4'd0, snr_block_coh_s3, 3'd0};
+  wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
+  wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
+  wire [16:0] geo_s_outer = geo_sq_outer[30:14];
+  wire [16:0] geo_s_inner = geo_sq_inner[30:14];
+  wire [16:0] geo_rq = geo_sq_sum[32:16];
+
+  // the register value is static, so the extra stage only shortens the path from the register file
+  always @(posedge clk) snr_fade_level <= cfg_fade_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_square_valid <= 1'b0;
+      geo_level_valid <= 1'b0;
+    end else begin
+      geo_square_valid <= snr_valid_s1 && snr_first_s1;
+      geo_level_valid <= geo_square_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snr_valid_s1 && snr_first_s1) begin
+      geo_outer_low <= {1'b0, geo_r_outer} * geo_r_outer[7:0];
+      geo_outer_high <= {1'b0, geo_r_outer} * geo_r_outer[15:8];
+      geo_inner_low <= {1'b0, snr_in_r1} * snr_in_r1[7:0];
+      geo_inner_high <= {1'b0, snr_in_r1} * snr_in_r1[15:8];
+      geo_sum_low <= {1'b0, geo_r_sum} * geo_r_sum[7:0];
+      geo_sum_high <= {1'b0, geo_r_sum} * {7'd0, geo_r_sum[16:8]};
+      geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
+    end
+    if (geo_square_valid) begin
+      geo_sq_outer <= {1'b0, geo_outer_high, 8'd0} + {9'd0, geo_outer_low};
+      geo_sq_inner <= {1'b0, geo_inner_high, 8'd0} + {9'd0, geo_inner_low};
+      geo_sq_sum <= {geo_sum_high, 8'd0} + {8'd0, geo_sum_low};
+    end
+    if (geo_level_valid) begin
+      geo_level_outer <= geo_s_outer * snr_fade_level;
+      geo_level_inner <= geo_s_inner * snr_fade_level;
+    end
+  end
+
+  // burst thresholds from the uw, products registered before every add
+  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
+  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
+
+  reg [46:0] uw_noise_power;
+  reg [53:0] uw_noise_coh;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // products of which the scaling keeps the upper bits
+  reg [48:0] snr_fade_threshold;
+  reg [41:0] uw_bound_low;
+  reg [40:0] uw_bound_high;
+  reg [49:0] uw_bound_full;
+  reg [39:0] uw_outer_part[0:3];
+  reg [39:0] uw_inner_part[0:3];
+  reg [57:0] uw_outer_sum;
+  reg [57:0] uw_inner_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
+  reg uw_pipe;
+  reg uw_sum_pipe;
+  reg uw_gate_pipe;
+  reg uw_erase_enable;
+  integer part_index;
+
+  wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
+  wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // sums of which the scaling keeps the upper bits
+  wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
+  wire [57:0] uw_outer_full = {uw_outer_part[3][38:0], 19'd0} + {5'd0, uw_outer_part[2], 13'd0} +
+      {11'd0, uw_outer_part[1], 7'd0} + {18'd0, uw_outer_part[0]};
+  wire [57:0] uw_inner_full = {uw_inner_part[3][38:0], 19'd0} + {5'd0, uw_inner_part[2], 13'd0} +
+      {11'd0, uw_inner_part[1], 7'd0} + {18'd0, uw_inner_part[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uw_pipe <= 1'b0;
+      uw_sum_pipe <= 1'b0;
+      uw_gate_pipe <= 1'b0;
+    end else begin
+      uw_pipe <= snr_uw_block;
+      uw_sum_pipe <= uw_pipe;
+      uw_gate_pipe <= uw_sum_pipe;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_fade_threshold <= 49'd0;
+      uw_noise_power <= 47'd0;
+      uw_noise_coh <= 54'd0;
+      uw_bound_low <= 42'd0;
+      uw_bound_high <= 41'd0;
+      uw_bound_full <= 50'd0;
+      for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
+        uw_outer_part[part_index] <= 40'd0;
+        uw_inner_part[part_index] <= 40'd0;
+      end
+      uw_outer_sum <= 58'd0;
+      uw_inner_sum <= 58'd0;
+      uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      uw_erase_enable <= 1'b1;
+    end else begin
+      if (snr_uw_block) begin
+        snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
+        uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
+        uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
+        uw_bound_low <= uw_coh_top * geo_rq[8:0];
+        uw_bound_high <= uw_coh_top * geo_rq[16:9];
+        uw_outer_part[0] <= uw_coh_top * geo_level_outer[6:0];
+        uw_outer_part[1] <= uw_coh_top * geo_level_outer[12:7];
+        uw_outer_part[2] <= uw_coh_top * geo_level_outer[18:13];
+        uw_outer_part[3] <= uw_coh_top * geo_level_outer[24:19];
+        uw_inner_part[0] <= uw_coh_top * geo_level_inner[6:0];
+        uw_inner_part[1] <= uw_coh_top * geo_level_inner[12:7];
+        uw_inner_part[2] <= uw_coh_top * geo_level_inner[18:13];
+        uw_inner_part[3] <= uw_coh_top * geo_level_inner[24:19];
+      end
+      if (uw_pipe) begin
+        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
+        uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
+        uw_outer_sum <= uw_outer_full;
+        uw_inner_sum <= uw_inner_full;
+      end
+      if (uw_sum_pipe) begin
+        uw_limit_outer <= (|uw_outer_sum[57:53]) ? LIMIT_MAX : uw_outer_sum[52:23];
+        uw_limit_inner <= (|uw_inner_sum[57:53]) ? LIMIT_MAX : uw_inner_sum[52:23];
+      end
+      // the gate keeps clean symbols where a window's noise swamps the fade level
+      if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
+    end
+  end
+
+  // fade test on the in-phase pilot sum, which carries no noise bias, and data-aided totals
+  reg snr_block_valid_r;
+  reg snr_block_uw_r;
+  reg snr_block_faded_r;
+  reg signed [20:0] snr_block_ci_r;
+  reg [47:0] snr_block_residual_r;
+
+  wire [47:0] snr_block_residual = snr_block_uw_b ?
+      {10'd0, snr_block_power_b, 7'd0} - {7'd0, snr_block_coh_b} :
+      {10'd0, snr_block_power_b, 7'd0} - {4'd0, snr_block_coh_b, 3'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_block_valid_r <= 1'b0;
+    end else begin
+      snr_block_valid_r <= snr_block_valid_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snr_block_valid_b) begin
+      snr_block_uw_r <= snr_block_uw_b;
+      snr_block_faded_r <= !snr_block_uw_b &&
+          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
+      snr_block_ci_r <= snr_block_ci_b;
+      snr_block_residual_r <= snr_block_residual;
+    end
+  end
+
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
+  reg snr_fade_flag;
+  reg snr_ref_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       snr_da_corr <= 27'sd0;
       snr_da_energy <= 48'd0;
       snr_da_count <= 10'd0;
@@ -351,20 +628,19 @@ module erh_snr (
       snr_ref_start <= 1'b0;
     end else begin
       snr_ref_start <= 1'b0;
-      if (snr_block_valid_s3) begin
-        if (snr_block_uw_s3) begin
-          snr_fade_threshold <= snr_block_coh_s3 * cfg_fade_level;
-          snr_da_corr <= {{6{snr_block_ci_s3[20]}}, snr_block_ci_s3};
-          snr_da_energy <= snr_block_residual;
+      if (snr_block_valid_r) begin
+        if (snr_block_uw_r) begin
+          snr_da_corr <= {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_energy <= snr_block_residual_r;
           snr_da_count <= 10'd64;
           snr_da_dof <= 10'd63;
           snr_fade_flag <= 1'b0;
           snr_ref_start <= 1'b1;
-        end else if (snr_pilot_faded) begin
+        end else if (snr_block_faded_r) begin
           snr_fade_flag <= 1'b1;
         end else begin
-          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_s3[20]}}, snr_block_ci_s3};
-          snr_da_energy <= snr_da_energy + snr_block_residual;
+          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_energy <= snr_da_energy + snr_block_residual_r;
           snr_da_count <= snr_da_count + 10'd8;
           snr_da_dof <= snr_da_dof + 10'd7;
           snr_ref_start <= 1'b1;
@@ -375,12 +651,14 @@ module erh_snr (
 
   // payload power squared over two clocks
   reg [23:0] snr_m4_power;
+  reg [11:0] snr_m4_operand;
+  reg snr_m4_apsk;
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
-  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_pipe[0] ? snr_m4_power[11:0] : snr_m4_power[23:12]};
+  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
   wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
@@ -391,8 +669,25 @@ module erh_snr (
     end
   end
 
+  // power less the noise, and the decided ring
+  reg snr_part_outer;
+  reg signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
+  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_m4_power, 4'd0};
+
   always @(posedge clk) begin
-    if (snr_pay_s2) snr_m4_power <= snr_power_s2;
+    if (snr_m4_pipe[1]) begin
+      snr_part_outer <= !snr_m4_apsk || (snr_power_sixteen >= uw_bound);
+      snr_part_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snr_pay_s2) begin
+      snr_m4_power <= snr_power_s2;
+      snr_m4_operand <= snr_power_s2[11:0];
+      snr_m4_apsk <= geo_apsk;
+    end
+    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
@@ -413,10 +708,14 @@ module erh_snr (
       .snr_last_s2(snr_last_s2),
       .snr_pay_s2(snr_pay_s2),
       .snr_ptr_s2(snr_ptr_s2),
+      .snr_part_outer(snr_part_outer),
+      .snr_part_excess(snr_part_excess),
       .snr_m4_done(snr_m4_pipe[2]),
       .snr_m4_power(snr_m4_power),
       .snr_m4_square(snr_m4_square),
-      .snr_fade_threshold(snr_fade_threshold),
+      .snr_limit_outer(uw_limit_outer),
+      .snr_limit_inner(uw_limit_inner),
+      .snr_erase_enable(uw_erase_enable),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),
@@ -426,24 +725,59 @@ module erh_snr (
       .ers_dec_last(ers_dec_last)
   );
 
-  // payload moments of the symbols kept
-  reg [36:0] snr_pay_sum2;
-  reg [13:0] snr_pay_count;
-  reg [59:0] snr_pay_sum4;
+  // payload moments, addends registered first
+  reg acc_valid;
+  reg acc_first;
+  reg acc_last;
+  reg acc_kept;
+  reg [ERH_SNR_POWER_WIDTH-1:0] acc_power;
+  reg [ERH_SNR_POWER_WIDTH-1:0] acc_power_all;
+  reg [ERH_SNR_SQUARE_WIDTH-1:0] acc_square;
 
-  wire [36:0] snr_pay_sum2_next = (ers_dec_first ? 37'd0 : snr_pay_sum2) + (ers_dec_erase ? 37'd0 : {13'd0, ers_dec_power});
-  wire [13:0] snr_pay_count_next = (ers_dec_first ? 14'd0 : snr_pay_count) + {13'd0, !ers_dec_erase};
-  wire [59:0] snr_pay_sum4_next = (ers_dec_first ? 60'd0 : snr_pay_sum4) + (ers_dec_erase ? 60'd0 : {12'd0, ers_dec_square});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid <= 1'b0;
+    end else begin
+      acc_valid <= ers_dec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ers_dec_valid) begin
+      acc_first <= ers_dec_first;
+      acc_last <= ers_dec_last;
+      acc_kept <= !ers_dec_erase;
+      acc_power <= ers_dec_erase ? {ERH_SNR_POWER_WIDTH{1'b0}} : ers_dec_power;
+      acc_power_all <= ers_dec_power;
+      acc_square <= ers_dec_square;
+    end
+  end
+
+  reg [ERH_SNR_SUM2_WIDTH-1:0] snr_pay_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_pay_count;
+  reg [ERH_SNR_SUM4_WIDTH-1:0] snr_pay_sum4;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count;
+
+  wire [36:0] snr_pay_sum2_next = (acc_first ? 37'd0 : snr_pay_sum2) + {13'd0, acc_power};
+  wire [13:0] snr_pay_count_next = (acc_first ? 14'd0 : snr_pay_count) + {13'd0, acc_kept};
+  wire [59:0] snr_pay_sum4_next = (acc_first ? 60'd0 : snr_pay_sum4) + {12'd0, acc_square};
+  wire [36:0] snr_all_sum2_next = (acc_first ? 37'd0 : snr_all_sum2) + {13'd0, acc_power_all};
+  wire [13:0] snr_all_count_next = (acc_first ? 14'd0 : snr_all_count) + 14'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_pay_sum2  <= 37'd0;
       snr_pay_count <= 14'd0;
       snr_pay_sum4  <= 60'd0;
-    end else if (ers_dec_valid) begin
+      snr_all_sum2  <= 37'd0;
+      snr_all_count <= 14'd0;
+    end else if (acc_valid) begin
       snr_pay_sum2  <= snr_pay_sum2_next;
       snr_pay_count <= snr_pay_count_next;
       snr_pay_sum4  <= snr_pay_sum4_next;
+      snr_all_sum2  <= snr_all_sum2_next;
+      snr_all_count <= snr_all_count_next;
     end
   end
 
@@ -455,6 +789,8 @@ module erh_snr (
   reg [36:0] fin_pay_sum2;
   reg [59:0] fin_pay_sum4;
   reg [13:0] fin_pay_count;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
   reg [1:0] fin_const;
   reg [15:0] fin_kurt_root;
   reg fin_fade;
@@ -463,6 +799,14 @@ module erh_snr (
   reg snr_last_fade;
   reg [1:0] snr_last_const;
   reg [15:0] snr_last_kurt_root;
+  reg [ERH_REF_WIDTH-1:0] snr_last_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] snr_last_ref_age;
+  reg snr_last_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_last_mu_index;
+  reg [ERH_REF_WIDTH-1:0] fin_ref;
+  reg [ERH_REF_AGE_WIDTH-1:0] fin_ref_age;
+  reg fin_ref_ready;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] fin_mu_index;
 
   // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
@@ -471,8 +815,13 @@ module erh_snr (
       snr_last_fade <= (snr_sync_fade && !sync_sym_first) || sync_desc[ERH_DESC_FADE_BIT];
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
+      snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
+      snr_last_ref_age <= sync_sym_first ? det_ref_age : snr_in_ref_age;
+      snr_last_ref_ready <= sync_sym_first ? det_ref_ready : snr_in_ref_ready;
+      snr_last_mu_index <= sync_sym_first ?
+          sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
     end
-    if (ers_dec_valid && ers_dec_last) begin
+    if (acc_valid && acc_last) begin
       fin_da_corr <= snr_da_corr;
       fin_da_energy <= snr_da_energy;
       fin_da_count <= snr_da_count;
@@ -480,10 +829,16 @@ module erh_snr (
       fin_pay_sum2 <= snr_pay_sum2_next;
       fin_pay_sum4 <= snr_pay_sum4_next;
       fin_pay_count <= snr_pay_count_next;
+      fin_all_sum2 <= snr_all_sum2_next;
+      fin_all_count <= snr_all_count_next;
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= snr_fade_flag || snr_last_fade;
       fin_tag <= snr_last_tag;
+      fin_ref <= snr_last_ref;
+      fin_ref_age <= snr_last_ref_age;
+      fin_ref_ready <= snr_last_ref_ready;
+      fin_mu_index <= snr_last_mu_index;
     end
   end
 
@@ -549,10 +904,17 @@ module erh_snr (
       .fin_pay_sum2(fin_pay_sum2),
       .fin_pay_sum4(fin_pay_sum4),
       .fin_pay_count(fin_pay_count),
+      .fin_all_sum2(fin_all_sum2),
+      .fin_all_count(fin_all_count),
       .fin_const(fin_const),
       .fin_kurt_root(fin_kurt_root),
       .fin_fade(fin_fade),
       .fin_tag(fin_tag),
+      .fin_ref(fin_ref),
+      .fin_ref_age(fin_ref_age),
+      .fin_ref_ready(fin_ref_ready),
+      .fin_mu_index(fin_mu_index),
+      .cfg_snr_ref(cfg_snr_ref),
       .tap_dd_total(tap_dd_total),
       .ref_amp(ref_amp),
       .ref_scale(ref_scale),

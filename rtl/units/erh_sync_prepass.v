@@ -1,24 +1,39 @@
 module erh_sync_prepass (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        pre_start,
-    input  wire        pre_cancel,
-    input  wire [31:0] pre_uw_time,
-    input  wire [31:0] pre_write_end,
-    input  wire        pre_grant,
-    output wire        pre_read,
-    output wire [11:0] pre_read_addr,
-    input  wire [23:0] pre_read_data,
-    output reg         pre_done,
-    output reg  [15:0] pre_offset,
-    output reg  [ 5:0] pre_energy_log
+    clk,
+    rst_n,
+    pre_start,
+    pre_cancel,
+    pre_uw_time,
+    pre_write_end,
+    pre_grant,
+    pre_read,
+    pre_read_addr,
+    pre_read_data,
+    pre_done,
+    pre_offset,
+    pre_energy_log
 );
 
   // shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   `include "erh_air.vh"
+  `include "erh_sync.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire pre_start;
+  input wire pre_cancel;
+  input wire [ERH_TIME_WIDTH-1:0] pre_uw_time;
+  input wire [ERH_TIME_WIDTH-1:0] pre_write_end;
+  input wire pre_grant;
+  output wire pre_read;
+  output wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] pre_read_addr;
+  input wire [2*ERH_MF_WIDTH-1:0] pre_read_data;
+  output reg pre_done;
+  output reg [ERH_SYNC_OFFSET_WIDTH-1:0] pre_offset;
+  output reg [ERH_SYNC_LOG_WIDTH-1:0] pre_energy_log;
 
   // samples t0 - 1 to t0 + 128 cover the UW at whole-sample offsets -1 to +2
   localparam PRE_SAMPLES = 130;
@@ -37,6 +52,9 @@ module erh_sync_prepass (
   localparam [STATE_WIDTH-1:0] PRE_RECIP = 4'd7;
   localparam [STATE_WIDTH-1:0] PRE_MULT = 4'd8;
   localparam [STATE_WIDTH-1:0] PRE_FINISH = 4'd9;
+  localparam [STATE_WIDTH-1:0] PRE_DECODE = 4'd10;
+  localparam [STATE_WIDTH-1:0] PRE_COARSE = 4'd11;
+  localparam [STATE_WIDTH-1:0] PRE_PAIR = 4'd12;
 
   // entry i is round(2^31 / ((32 + i + 0.5) * 2^10)), the reciprocal of a normalized divisor
   function [16:0] pre_recip;
@@ -253,6 +271,10 @@ module erh_sync_prepass (
   end
 
   // peak and a triangle through the centre and its neighbours
+  reg         [              1:0] pre_pair_low;
+  reg         [              1:0] pre_pair_high;
+  reg         [ ENERGY_WIDTH-1:0] pre_pair_low_energy;
+  reg         [ ENERGY_WIDTH-1:0] pre_pair_high_energy;
   reg         [              1:0] pre_best;
   reg         [              1:0] pre_centre;
   reg signed  [ ENERGY_WIDTH+1:0] pre_num;
@@ -264,6 +286,10 @@ module erh_sync_prepass (
   reg         [             15:0] pre_den_norm;
   reg signed  [             34:0] pre_product;
   wire signed [ ENERGY_WIDTH+1:0] pre_den_shifted;
+  reg                             pre_shift_right;
+  reg         [              5:0] pre_shift_amount;
+  reg signed  [ ENERGY_WIDTH+1:0] pre_den_coarse;
+  reg signed  [ENERGY_WIDTH+16:0] pre_num_coarse;
   /* verilator lint_on UNUSEDSIGNAL */
   reg         [             16:0] pre_recip_value;
 
@@ -292,10 +318,13 @@ module erh_sync_prepass (
   assign pre_delta_clipped = (pre_delta > 15'sd4096) ? 15'sd4096 : (pre_delta < -15'sd4096) ? -15'sd4096 : pre_delta;
   assign pre_shift_down = pre_den_log - 6'd15;
   assign pre_shift_up = 6'd15 - pre_den_log;
-  assign pre_den_shifted = (pre_den_log > 6'd15) ? (pre_den >>> pre_shift_down) : (pre_den <<< pre_shift_up);
+  // the normalizing shift is split into multiples of eight and a remainder, a clock apart
+  assign pre_den_shifted = pre_shift_right ? (pre_den_coarse >>> pre_shift_amount[2:0]) :
+                                             (pre_den_coarse <<< pre_shift_amount[2:0]);
   // widened by the largest up shift, so a numerator far above a small divisor saturates instead of wrapping
   assign pre_num_wide = {{15{pre_num[ENERGY_WIDTH+1]}}, pre_num};
-  assign pre_num_shifted = (pre_den_log > 6'd15) ? (pre_num_wide >>> pre_shift_down) : (pre_num_wide <<< pre_shift_up);
+  assign pre_num_shifted = pre_shift_right ? (pre_num_coarse >>> pre_shift_amount[2:0]) :
+                                             (pre_num_coarse <<< pre_shift_amount[2:0]);
 
   // the numerator can exceed the divisor when the centre is not the peak, the offset is clipped later anyway
   assign pre_num_saturated = (pre_num_shifted > 53'sd131071) ? 18'sd131071 :
@@ -311,9 +340,15 @@ module erh_sync_prepass (
       pre_drain_count <= 4'd0;
       pre_best <= 2'd0;
       pre_centre <= 2'd1;
+      pre_pair_low <= 2'd0;
+      pre_pair_high <= 2'd0;
+      pre_pair_low_energy <= {ENERGY_WIDTH{1'b0}};
+      pre_pair_high_energy <= {ENERGY_WIDTH{1'b0}};
       pre_num <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den <= {(ENERGY_WIDTH + 2) {1'b0}};
       pre_den_log <= 6'd0;
+      pre_shift_right <= 1'b0;
+      pre_shift_amount <= 6'd0;
       pre_num_norm <= 18'sd0;
       pre_den_norm <= 16'd0;
       pre_recip_value <= 17'd0;
@@ -348,12 +383,20 @@ module erh_sync_prepass (
           PRE_DRAIN: begin
             pre_drain_count <= pre_drain_count + 4'd1;
             if (pre_drain_count == 4'd5) begin
-              pre_state <= PRE_PICK;
+              pre_state <= PRE_PAIR;
             end
           end
+          // the better of each pair first, then the better pair
+          PRE_PAIR: begin
+            pre_pair_low <= pre_best_low;
+            pre_pair_high <= pre_best_high;
+            pre_pair_low_energy <= pre_energy[pre_best_low];
+            pre_pair_high_energy <= pre_energy[pre_best_high];
+            pre_state <= PRE_PICK;
+          end
           PRE_PICK: begin
-            pre_best <= (pre_energy[pre_best_high] > pre_energy[pre_best_low]) ? pre_best_high : pre_best_low;
-            if (pre_energy[pre_best_high] > pre_energy[pre_best_low]) begin
+            pre_best <= (pre_pair_high_energy > pre_pair_low_energy) ? pre_pair_high : pre_pair_low;
+            if (pre_pair_high_energy > pre_pair_low_energy) begin
               pre_centre <= 2'd2;
             end else begin
               pre_centre <= 2'd1;
@@ -369,7 +412,19 @@ module erh_sync_prepass (
           end
           PRE_NORM: begin
             pre_den_log <= pre_leading_one(pre_den);
-            pre_state   <= PRE_SHIFT;
+            pre_state   <= PRE_DECODE;
+          end
+          PRE_DECODE: begin
+            pre_shift_right  <= (pre_den_log > 6'd15);
+            pre_shift_amount <= (pre_den_log > 6'd15) ? pre_shift_down : pre_shift_up;
+            pre_state        <= PRE_COARSE;
+          end
+          PRE_COARSE: begin
+            pre_den_coarse <= pre_shift_right ? (pre_den >>> {pre_shift_amount[5:3], 3'd0}) :
+                                                (pre_den <<< {pre_shift_amount[5:3], 3'd0});
+            pre_num_coarse <= pre_shift_right ? (pre_num_wide >>> {pre_shift_amount[5:3], 3'd0}) :
+                                                (pre_num_wide <<< {pre_shift_amount[5:3], 3'd0});
+            pre_state <= PRE_SHIFT;
           end
           PRE_SHIFT: begin
             pre_den_norm <= pre_den_shifted[15:0];

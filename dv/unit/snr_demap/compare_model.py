@@ -23,6 +23,8 @@ ESN0_TOLERANCE_DB = 0.1
 # above this the tap's rounding is comparable with the residual itself
 ESN0_CHECKED_DB = 20.0
 LLR_TOLERANCE = 1.0
+ERASE_UNITS = 32
+ERASE_RELATIVE = 1e-5
 SNR_DELAY = 128
 
 
@@ -57,13 +59,19 @@ def check_float(stim, llr_width, limit):
     for index, burst in enumerate(bursts):
         result = make_symbols.run_model(burst, llr_width)
         constellation = model.constellation_of(model.desc_modcod(burst["desc"]))
+        margins = []
+        details = {}
         amps, scales, esn0_db, erased = model.run_burst_float(burst["kinds"], burst["xi"], burst["xq"], constellation,
                                                               burst["fade_level"], burst["ring_ratio"],
-                                                              burst["aborted"])
-        if list(erased) != list(result.erased):
-            failures.append(f"burst {index}: erasures {sum(result.erased)}, float {sum(erased)}, "
-                            f"first difference at payload "
-                            f"{next(n for n, pair in enumerate(zip(erased, result.erased)) if pair[0] != pair[1])}")
+                                                              burst["aborted"], burst.get("reference"),
+                                                              model.desc_gain_index(burst["desc"]), margins, details)
+        # A window whose float sum lies within the integer thresholds' rounding of zero may go either way.
+        # The rounding is under one unit a term, and 33288 / 2^24 differs from 1/504 by 4.2e-6.
+        for position, (exact, fixed) in enumerate(zip(erased, result.erased)):
+            window_sum, size = margins[position]
+            if exact != fixed and abs(window_sum) > ERASE_UNITS + ERASE_RELATIVE * size:
+                failures.append(f"burst {index} payload {position}: erased {fixed}, float {exact}, "
+                                f"window sum {window_sum:.1f} of {size:.0f}")
         erasures += sum(result.erased)
         payload = [n for n, kind in enumerate(burst["kinds"]) if kind == model.SYM_PAYLOAD]
         limit_llr = 2 ** (llr_width - 1) - 1

@@ -38,8 +38,8 @@ def read_stimulus(folder):
 
 def read_config(text):
     words = dict(w.split("=", 1) for w in text.split(",")) if text else {}
-    return model.Config.from_registers(int(words.get("timing", "0e08"), 16), int(words.get("phase", "0c06"), 16),
-                                       int(words.get("fade", "64")))
+    return model.Config.from_registers(int(words.get("timing", "120a"), 16), int(words.get("phase", "0c06"), 16),
+                                       int(words.get("fade", "64")), int(words.get("pilots", "0"), 16))
 
 
 def read_dump(path):
@@ -55,6 +55,11 @@ def read_dump(path):
     return events
 
 
+def split_drops(events):
+    """Events without the drops, and the dropped slots in order."""
+    return [e for e in events if e[0] != "drop"], [e[1] for e in events if e[0] == "drop"]
+
+
 def fields(desc):
     return {name: (desc >> lsb) & ((1 << width) - 1) for name, (lsb, width) in FIELDS.items()}
 
@@ -65,10 +70,12 @@ def desc_differences(seen, expected, skip=()):
 
 
 class Comparison:
-    def __init__(self):
+    def __init__(self, drops=()):
         self.cases = []
         self.symbols = 0
         self.equal = 0
+        # drops are matched in their own order, because one may overtake the symbols of the burst before it
+        self.drops = list(drops)
 
     def case(self, text):
         self.cases.append(text)
@@ -77,10 +84,10 @@ class Comparison:
 def compare_burst(index, outcome, events, cursor, report):
     det = outcome.detection
     if outcome.dropped:
-        if cursor >= len(events) or events[cursor][0] != "drop" or events[cursor][1] != det.slot:
-            report.case(f"burst {index}: drop of slot {det.slot} expected, seen {events[cursor:cursor + 1]}")
-            return cursor + (cursor < len(events) and events[cursor][0] == "drop")
-        return cursor + 1
+        seen = report.drops.pop(0) if report.drops else None
+        if seen != det.slot:
+            report.case(f"burst {index}: drop of slot {det.slot} expected, seen {seen}")
+        return cursor
 
     expected = outcome.result.symbols if outcome.result else []
     seen, abort, cursor = erh_sync_dump.burst_events(events, cursor)
@@ -142,7 +149,7 @@ def main():
     parser.add_argument("--stim", required=True, help="folder written by sync_stim.py")
     parser.add_argument("--dump", help="dump file written by tb_sync +dump=")
     parser.add_argument("--expect", help="expected-output file for tb_sync +expect=")
-    parser.add_argument("--config", default="", help="timing=0e08,phase=0c06,fade=64")
+    parser.add_argument("--config", default="", help="timing=120a,phase=0c06,fade=64,pilots=0 (FREQ_PILOTS, 48 bits)")
     parser.add_argument("--limit", type=int, default=20)
     args = parser.parse_args()
 
@@ -162,13 +169,13 @@ def main():
         if not args.expect:
             parser.error("give --expect, --dump or both")
         return 0
-    events = read_dump(pathlib.Path(args.dump))
-    report = Comparison()
+    events, drops = split_drops(read_dump(pathlib.Path(args.dump)))
+    report = Comparison(drops)
     cursor = 0
     for index, outcome in enumerate(outcomes):
         cursor = compare_burst(index, outcome, events, cursor, report)
-    if cursor != len(events):
-        report.case(f"{len(events) - cursor} dump events after the last burst")
+    if cursor != len(events) or report.drops:
+        report.case(f"{len(events) - cursor} dump events and {len(report.drops)} drops after the last burst")
     print(f"{report.equal} of {report.symbols} symbols equal, {len(report.cases)} mismatches")
     for text in report.cases[:args.limit]:
         print("  " + text)

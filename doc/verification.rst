@@ -851,9 +851,12 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make pnr`` on a shared 8-core machine with two
-layout runs at a time, which took about 25 minutes for the layout runs. Placed
-cells include buffers, tie, tap and fill cells, and the area is that of the
-cells and macros. Slacks are in picoseconds after extraction of the routed
+layout runs at a time, on the RTL before the frequency stage of the
+synchronizer and the reworked SNR unit were added. With those, ``erh_snr`` and
+``erh_sync`` are over the cell limit of a run and need more hard blocks, which
+has not been done (see ``dv/known_issues.list``). The layout runs took about
+25 minutes. Placed cells include buffers, tie, tap and fill cells, and the
+area is that of the cells and macros. Slacks are in picoseconds after extraction of the routed
 layout.
 
 ================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========

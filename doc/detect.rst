@@ -418,6 +418,34 @@ register        value                 reason
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
 =============== ===================== ===========================================
 
+Limitations
+-----------
+
+A floor update at ``tau`` is made once the statistic of candidate ``tau`` is
+known, which needs the filter outputs up to ``tau + 128``. Its AGC step
+therefore reaches the gain while the samples about 140 after ``tau`` are
+conditioned, and the level ``m`` of the step is taken from one of those
+samples. The occupancy question is asked for ``tau`` alone. The updates of
+the last 140 or so candidates ahead of START can thus step the gain while the
+first samples of the burst pass the multiplier, with ``m`` taken from the
+burst, and the gain changes inside a planned burst whose UW lies within about
+140 samples of START. This breaks the AGC rule of the interface
+specification (section Front-end conditioning). A crossing normally holds the
+floor through the freeze for 19,148 samples, which hides the fault while
+bursts follow each other closely. It shows on the first burst after a reset
+and after a long quiet gap.
+
+At AGC_CTRL.SHIFT 6 the same steps are large. A clipped QPSK sample with
+``m = 2,449`` against AGC_TARGET 209 gives a step of -35, and several of them
+can fall inside the UW. The correlator window then spans a gain change, and
+the floor, learned at the earlier gain, no longer matches the samples that
+the threshold is compared with. At AGC_CTRL.SHIFT 10 a step is at most 4.
+
+The rule needs a look-ahead to be met. The AGC step of a floor update must be
+held while ``tau`` lies within about 160 samples before the START of a
+committed entry, either from a second occupancy question at ``tau + 160`` or
+from the START of the armed entry. Neither is built.
+
 Verification
 ------------
 

@@ -100,7 +100,10 @@ takes one step each time the detector marks a sample as a noise-floor update.
 The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
 is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
 4095. The gain therefore changes only outside the planned occupancy, and never
-inside a planned burst. Because the step instant depends on the detector
+inside a planned burst. The step rounds toward minus infinity, so a level above
+AGC_TARGET always lowers the gain, while a rise needs a level at least
+``2^AGC_CTRL.SHIFT`` below it. With AGC_TARGET below ``2^AGC_CTRL.SHIFT`` the
+gain can only fall. Because the step instant depends on the detector
 pipeline, a run that must match the reference model bit for bit keeps the AGC
 disabled. AGC_GAIN reads the gain in force.
 

@@ -185,12 +185,25 @@ and the step for ``tau`` applies these rules in order:
    the step ends.
 #. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
    the freeze count is zero, then
-   ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)`` and
-   ``det_agc_step`` is pulsed.
+   ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)``, and
+   ``det_agc_step`` is pulsed unless the AGC hold of ``tau`` is set.
 
 The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
 ``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
 ``det_agc_step`` follows the query by five clocks.
+
+The AGC hold of ``tau`` is set when, in the clock of the query pulse, an entry
+is armed and its START lies from ``tau + 1`` to ``tau + 192``. The update
+itself is made as usual. The hold is needed because the statistic of
+candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
+step reaches the gain while the samples about 140 after ``tau`` are
+conditioned, and its level ``m`` is taken from one of them. Without the hold
+the updates just ahead of START would step the gain on the first samples of
+the burst, with levels taken from the burst itself. A crossing usually keeps
+the floor frozen ahead of a burst that follows another closely, so the fault
+showed on the first burst after a reset and after quiet gaps. At
+AGC_CTRL.SHIFT 6 the gain then fell from 148 to 113 inside a decoded burst,
+and bursts with clipped samples in their UW were missed.
 
 Floor escape
 ^^^^^^^^^^^^
@@ -421,30 +434,11 @@ register        value                 reason
 Limitations
 -----------
 
-A floor update at ``tau`` is made once the statistic of candidate ``tau`` is
-known, which needs the filter outputs up to ``tau + 128``. Its AGC step
-therefore reaches the gain while the samples about 140 after ``tau`` are
-conditioned, and the level ``m`` of the step is taken from one of those
-samples. The occupancy question is asked for ``tau`` alone. The updates of
-the last 140 or so candidates ahead of START can thus step the gain while the
-first samples of the burst pass the multiplier, with ``m`` taken from the
-burst, and the gain changes inside a planned burst whose UW lies within about
-140 samples of START. This breaks the AGC rule of the interface
-specification (section Front-end conditioning). A crossing normally holds the
-floor through the freeze for 19,148 samples, which hides the fault while
-bursts follow each other closely. It shows on the first burst after a reset
-and after a long quiet gap.
-
-At AGC_CTRL.SHIFT 6 the same steps are large. A clipped QPSK sample with
-``m = 2,449`` against AGC_TARGET 209 gives a step of -35, and several of them
-can fall inside the UW. The correlator window then spans a gain change, and
-the floor, learned at the earlier gain, no longer matches the samples that
-the threshold is compared with. At AGC_CTRL.SHIFT 10 a step is at most 4.
-
-The rule needs a look-ahead to be met. The AGC step of a floor update must be
-held while ``tau`` lies within about 160 samples before the START of a
-committed entry, either from a second occupancy question at ``tau + 160`` or
-from the START of the armed entry. Neither is built.
+The AGC hold looks only at the armed entry. A committed entry that is not
+armed yet, because CTRL.ENABLE is 0 or because an earlier entry is still
+searched, can have its first samples conditioned with a gain that changed
+after its START. The interface specification (section Front-end
+conditioning) does not allow this, and the case is not covered by a test.
 
 Verification
 ------------
@@ -456,6 +450,8 @@ transmitted UW start. The same testbench runs in two more modes, chosen with a
 plusarg. With ``+mode=model`` every result field and the floor are compared
 bit-exact with the model, and with ``+mode=noise`` the floor is compared with
 the noise level once it has settled after a change of noise.
+In every mode the testbench fails an AGC step for a sample that lies 1 to 192
+samples before the START of the entry it has armed.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
 handshakes, the input spacing and the order of resolution.
 

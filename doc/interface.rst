@@ -97,6 +97,9 @@ sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
 ``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals
 AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
 takes one step each time the detector marks a sample as a noise-floor update.
+The step reaches the gain about 140 samples after the marked sample, so no step
+is taken for a marked sample ``t`` while the entry armed at the detector has a
+START from ``t + 1`` to ``t + 192``.
 The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
 is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
 4095. The gain therefore changes only outside the planned occupancy, and never

@@ -107,6 +107,8 @@ module erh_detect (
   input wire [ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
   input wire [ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
 
+  wire det_srch_armed;
+  wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
   wire det_corr_pre_valid;
   wire [ERH_TIME_WIDTH-1:0] det_corr_pre_time;
   wire [ERH_CORR_ENERGY_WIDTH-1:0] det_corr_pre_energy;
@@ -172,6 +174,8 @@ module erh_detect (
       .det_corr_cand_window(det_corr_cand_window),
       .det_corr_cand_power(det_corr_cand_power),
       .plan_occupied(plan_occupied),
+      .det_srch_armed(det_srch_armed),
+      .det_srch_armed_start(det_srch_armed_start),
       .cfg_floor_init(cfg_floor_init),
       .cfg_det_k(cfg_det_k),
       .cfg_floor_shift(cfg_floor_shift),
@@ -221,7 +225,9 @@ module erh_detect (
       .det_burst_phase(det_burst_phase),
       .det_burst_modcod(det_burst_modcod),
       .det_burst_size(det_burst_size),
-      .det_burst_len(det_burst_len)
+      .det_burst_len(det_burst_len),
+      .det_srch_armed(det_srch_armed),
+      .det_srch_armed_start(det_srch_armed_start)
   );
 
 endmodule

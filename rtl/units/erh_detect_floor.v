@@ -11,6 +11,8 @@ module erh_detect_floor (
     det_corr_cand_window,
     det_corr_cand_power,
     plan_occupied,
+    det_srch_armed,
+    det_srch_armed_start,
     cfg_floor_init,
     cfg_det_k,
     cfg_floor_shift,
@@ -41,6 +43,8 @@ module erh_detect_floor (
   input wire [ERH_CORR_WINDOW_WIDTH-1:0] det_corr_cand_window;
   input wire [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
   input wire plan_occupied;
+  input wire det_srch_armed;
+  input wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
   input wire [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
   input wire [ERH_DET_K_WIDTH-1:0] cfg_det_k;
   input wire [ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
@@ -75,6 +79,7 @@ module erh_detect_floor (
   localparam SPREAD_WIDTH = ENERGY_WIDTH + 5;
   localparam ES_WIDTH = 16;
   localparam ES_SHIFT = 13;
+  localparam [ERH_TIME_WIDTH-1:0] AGC_LEAD = 32'd192;
 
   // a Verilog-2005 function needs an input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -218,16 +223,31 @@ module erh_detect_floor (
       (det_floor_spread_s3 & ({det_corr_cand_stat, 2'b00} >= {2'b00, det_floor_es2_s3}));
 
   // occupancy query
+  // the agc step of an update lands about 140 samples after its sample, so it is held
+  // while the start of the armed entry lies 1 to AGC_LEAD samples ahead
   reg det_floor_occupied_s5;
+  reg det_floor_agc_hold_s4;
+  reg det_floor_agc_hold_s5;
+
+  wire [ERH_TIME_WIDTH-1:0] det_floor_to_start = det_srch_armed_start - det_floor_time;
+  wire det_floor_start_near = (det_floor_to_start != {ERH_TIME_WIDTH{1'b0}}) &
+      (det_floor_to_start <= AGC_LEAD);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_floor_time <= 32'd0;
       det_floor_time_valid <= 1'b0;
       det_floor_occupied_s5 <= 1'b0;
+      det_floor_agc_hold_s4 <= 1'b0;
+      det_floor_agc_hold_s5 <= 1'b0;
     end else begin
       det_floor_time_valid <= det_floor_stage[2];
       if (det_floor_stage[2]) det_floor_time <= det_corr_pre_time;
-      if (det_floor_stage[5]) det_floor_occupied_s5 <= plan_occupied;
+      if (det_floor_stage[3]) det_floor_agc_hold_s4 <= det_srch_armed & det_floor_start_near;
+      if (det_floor_stage[5]) begin
+        det_floor_occupied_s5 <= plan_occupied;
+        det_floor_agc_hold_s5 <= det_floor_agc_hold_s4;
+      end
     end
   end
 
@@ -305,7 +325,7 @@ module erh_detect_floor (
         end else if (det_floor_update) begin
           det_floor_acc <= det_floor_updated[ACC_WIDTH-1:0];
           det_floor_history[det_floor_tag_pipe[7]] <= det_floor_updated[ACC_WIDTH-1:FRAC];
-          det_agc_step <= 1'b1;
+          det_agc_step <= ~det_floor_agc_hold_s5;
         end else begin
           det_floor_history[det_floor_tag_pipe[7]] <= det_floor;
         end

@@ -48,16 +48,19 @@ def read_results(path):
 def read_trace(path):
     queries = {}
     steps = []
+    holds = set()
     for line in pathlib.Path(path).read_text().splitlines():
         words = line.split()
         if words[0] == "query":
             queries[int(words[1])] = int(words[2])
         elif words[0] == "step":
             steps.append(int(words[1]) if words[1] != "none" else -1)
-    return queries, steps
+        elif words[0] == "hold":
+            holds.add(int(words[1]))
+    return queries, steps, holds
 
 
-def compare(entries, results, seen, trace=None, queries=None, steps=None, limit=5):
+def compare(entries, results, seen, trace=None, queries=None, steps=None, holds=frozenset(), limit=5):
     expected = [(r.slot, r.detected, r.uw_time, r.metric, r.early, r.peak, r.late, r.phase, r.modcod, r.size,
                  r.burst_len) for r in results]
     cases = []
@@ -76,11 +79,12 @@ def compare(entries, results, seen, trace=None, queries=None, steps=None, limit=
     agree = not cases and len(expected) == len(seen)
 
     if trace is not None and steps is not None:
-        model_steps = set(np.nonzero(trace.update)[0].tolist())
+        # an update ahead of the armed START makes no AGC step
+        model_steps = set(np.nonzero(trace.update)[0].tolist()) - set(holds)
         design_steps = set(steps)
         only_model = sorted(model_steps - design_steps)
         only_design = sorted(design_steps - model_steps)
-        print(f"floor updates: model {len(model_steps)}, design {len(design_steps)}, only in model "
+        print(f"floor updates: model {len(model_steps)} with {len(holds)} queries held, design {len(design_steps)}, only in model "
               f"{only_model[:limit]}, only in design {only_design[:limit]}")
         agree = agree and not only_model and not only_design
     if trace is not None and queries:
@@ -141,8 +145,8 @@ def main():
     _, trace, results = detect.run_model(xi, xq, last, config, entries)
     entries = [entry for entry in entries if entry.armed]
     seen = read_results(args.dump)
-    queries, steps = read_trace(args.trace) if args.trace else (None, None)
-    agree = compare(entries, results, seen, trace, queries, steps)
+    queries, steps, holds = read_trace(args.trace) if args.trace else (None, None, set())
+    agree = compare(entries, results, seen, trace, queries, steps, holds)
     print("AGREE" if agree and simulated else "DIFFER")
     sys.exit(0 if agree and simulated else 1)
 

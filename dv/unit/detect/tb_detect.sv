@@ -9,6 +9,7 @@ module tb_detect;
   localparam MAX_FLOOR_CHECKS = 65536;
   localparam RESULT_FIELDS = 11;
   localparam QUERY_TO_STEP = 5;
+  localparam int AGC_LEAD = 192;
   // the floor seen at a query may come from any of the last few steps
   localparam FLOOR_WINDOW = 6;
 
@@ -424,8 +425,12 @@ module tb_detect;
 
   // plan side, entries armed in order
   int next_arm;
+  bit arm_seen;
+  int unsigned arm_start;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      arm_seen <= 1'b0;
+      arm_start <= 0;
       plan_arm_valid <= 1'b0;
       plan_arm_slot <= 6'd0;
       plan_arm_start <= 32'd0;
@@ -435,6 +440,8 @@ module tb_detect;
       plan_arm_burst_len <= 16'd0;
       next_arm <= 0;
     end else if (plan_arm_valid && det_arm_ready) begin
+      arm_seen <= 1'b1;
+      arm_start <= plan_arm_start;
       plan_arm_valid <= 1'b0;
       next_arm <= next_arm + 1;
     end else if (!plan_arm_valid && next_arm < entry_count) begin
@@ -493,15 +500,22 @@ module tb_detect;
   int unsigned query_time_pipe[QUERY_TO_STEP];
   bit query_occupied_pipe[QUERY_TO_STEP];
   bit query_valid_pipe[QUERY_TO_STEP];
+  bit query_hold_pipe[QUERY_TO_STEP];
+  bit hold_now;
   always @(posedge clk) begin
     occupied_now = det_floor_time_valid ? occupied(det_floor_time) : 1'b0;
+    // no AGC step while the START of the armed entry lies 1 to 192 samples ahead
+    hold_now = det_floor_time_valid && arm_seen && !det_arm_ready &&
+        int'(arm_start - det_floor_time) >= 1 && int'(arm_start - det_floor_time) <= AGC_LEAD;
     occupied_s1 <= occupied_now;
     occupied_s2 <= occupied_s1;
     for (int stage = QUERY_TO_STEP - 1; stage > 0; stage--) begin
       query_time_pipe[stage] <= query_time_pipe[stage-1];
       query_occupied_pipe[stage] <= query_occupied_pipe[stage-1];
       query_valid_pipe[stage] <= query_valid_pipe[stage-1];
+      query_hold_pipe[stage] <= query_hold_pipe[stage-1];
     end
+    query_hold_pipe[0] <= hold_now;
     query_time_pipe[0] <= det_floor_time;
     query_occupied_pipe[0] <= occupied_now;
     query_valid_pipe[0] <= det_floor_time_valid;
@@ -515,6 +529,9 @@ module tb_detect;
   always @(posedge clk) begin
     if (rst_n && det_agc_step) begin
       agc_steps++;
+      if (query_valid_pipe[QUERY_TO_STEP-1] && query_hold_pipe[QUERY_TO_STEP-1])
+        fail($sformatf("AGC step at sample %0d, 192 or fewer samples before the armed START",
+                       query_time_pipe[QUERY_TO_STEP-1]));
       if (mode != MODE_MODEL) begin
         if (!query_valid_pipe[QUERY_TO_STEP-1])
           fail("floor update without a query five clocks before");
@@ -536,6 +553,7 @@ module tb_detect;
   always @(posedge clk) begin
     if (rst_n && det_floor_time_valid) begin
       if (trace_fd != 0) $fdisplay(trace_fd, "query %0d %0d", det_floor_time, det_floor);
+      if (trace_fd != 0 && hold_now) $fdisplay(trace_fd, "hold %0d", det_floor_time);
 
       // snapshots for the held-floor checks
       if (mode == MODE_TRUTH) begin

@@ -199,11 +199,11 @@ candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
 step reaches the gain while the samples about 140 after ``tau`` are
 conditioned, and its level ``m`` is taken from one of them. Without the hold
 the updates just ahead of START would step the gain on the first samples of
-the burst, with levels taken from the burst itself. A crossing usually keeps
-the floor frozen ahead of a burst that follows another closely, so the fault
-showed on the first burst after a reset and after quiet gaps. At
-AGC_CTRL.SHIFT 6 the gain then fell from 148 to 113 inside a decoded burst,
-and bursts with clipped samples in their UW were missed.
+the burst, with levels taken from the burst itself. At AGC_CTRL.SHIFT 6 a
+single clipped sample can move the gain by more than 30. A crossing keeps
+the floor frozen ahead of a burst that follows another closely, so the
+updates that the hold removes mostly lie ahead of the first burst after a
+reset or a quiet gap.
 
 Floor escape
 ^^^^^^^^^^^^

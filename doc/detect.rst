@@ -185,12 +185,25 @@ and the step for ``tau`` applies these rules in order:
    the step ends.
 #. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
    the freeze count is zero, then
-   ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)`` and
-   ``det_agc_step`` is pulsed.
+   ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)``, and
+   ``det_agc_step`` is pulsed unless the AGC hold of ``tau`` is set.
 
 The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
 ``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
 ``det_agc_step`` follows the query by five clocks.
+
+The AGC hold of ``tau`` is set when, in the clock of the query pulse, an entry
+is armed and its START lies from ``tau + 1`` to ``tau + 192``. The update
+itself is made as usual. The hold is needed because the statistic of
+candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
+step reaches the gain while the samples about 140 after ``tau`` are
+conditioned, and its level ``m`` is taken from one of them. Without the hold
+the updates just ahead of START would step the gain on the first samples of
+the burst, with levels taken from the burst itself. At AGC_CTRL.SHIFT 6 a
+single clipped sample can move the gain by more than 30. A crossing keeps
+the floor frozen ahead of a burst that follows another closely, so the
+updates that the hold removes mostly lie ahead of the first burst after a
+reset or a quiet gap.
 
 Floor escape
 ^^^^^^^^^^^^
@@ -455,6 +468,15 @@ register        value                 reason
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
 =============== ===================== ===========================================
 
+Limitations
+-----------
+
+The AGC hold looks only at the armed entry. A committed entry that is not
+armed yet, because CTRL.ENABLE is 0 or because an earlier entry is still
+searched, can have its first samples conditioned with a gain that changed
+after its START. The interface specification (section Front-end
+conditioning) does not allow this, and the case is not covered by a test.
+
 Verification
 ------------
 
@@ -465,6 +487,8 @@ transmitted UW start. The same testbench runs in two more modes, chosen with a
 plusarg. With ``+mode=model`` every result field and the floor are compared
 bit-exact with the model, and with ``+mode=noise`` the floor is compared with
 the noise level once it has settled after a change of noise.
+In every mode the testbench fails an AGC step for a sample that lies 1 to 192
+samples before the START of the entry it has armed.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
 handshakes, the input spacing and the order of resolution.
 

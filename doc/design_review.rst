@@ -40,7 +40,10 @@ First review
        aperture misses it leave the floor within 10 % and the following bursts
        detected. ``top_rejected_transmits``: a rejected entry whose burst is
        still sent at 10 dB and an unplanned 16 dB burst leave the floor within
-       10 % and the following bursts decoded.
+       10 % and the following bursts decoded. The same test and
+       ``top_payload_in_next_aperture`` check the Es/N0 of the following
+       bursts, which depends on the noise reference of the SNR estimate and
+       its block gate.
    * - 3
      - At -1 dB the UW frequency estimate leaves 1.6 rad of phase uncertainty at
        the first pilot, and unwrapping against it slips a whole turn in about
@@ -49,10 +52,11 @@ First review
      - Pilots are unwrapped against the phase of a decision-directed loop that
        runs as symbols arrive, with a fourth-power check if slips stay above
        0.2 %.
-     - ``sync_lowsnr`` fails: 4 of 40 QPSK 1/3 bursts at -1 dB with a 3 %
-       offset exceed 1.1 rad of phase error over 32 symbols. The float study
-       (``model/erh_model/sync_study.py``) shows that no scheme within a
-       one-pilot-period symbol buffer reaches 0.2 %. Listed as a known issue.
+     - The fourth-power check over one pilot period was not built, because
+       the float study showed that no test within one pilot period reaches
+       0.2 %. The frequency is now chosen over a hold of several pilot
+       blocks, see finding 14, whose runs also count the slips of this case.
+       The target is still missed and listed as a known issue.
    * - 4
      - An overlap rule at issue rejects back-to-back bursts whose apertures are
        wider than the guard, and after a rejected entry with an unlisted size
@@ -249,7 +253,7 @@ review.
        phase against the UW and pilot sum. The weight, the grid and the
        FREQ_PILOTS resets come from the fixed-point study described in the
        synchronizer specification (section Low Es/N0).
-     - The study (``python3 -m model.erh_model.sync_study --choice``) gives
+     - The study (``make sync-study SYNC_STUDY_ARGS=--choice``) gives
        32 whole-turn slips in 3,000 QPSK 1/3 bursts of 1,024 bits at -1 dB
        with a hold of four blocks and the timing held, against 190 without a
        hold and 76 with the pilots alone. Choosing between the two alias
@@ -345,6 +349,5 @@ review.
        3/4 bursts at 16 dB with RING_RATIO 91, no erased symbol and no fade
        flag) passes. The 56-symbol QPSK fade of ``top_fade_pilot`` at 10 dB
        must decode on seeds 1 to 13 (``top_fade_pilot`` and
-       ``top_fade_pilot_seed2`` to ``_seed13``) and does. The run of seed 11
-       fails on another case, a faded first pilot, which is listed for the
-       synchronizer.
+       ``top_fade_pilot_seed2`` to ``_seed13``) and does. Seed 11 also fades
+       the first pilot block, which the QPSK hold now rides through.

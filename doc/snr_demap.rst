@@ -333,6 +333,14 @@ while back-to-back bursts keep the detector from measuring it. With the
 default register values it is 16 for about 1,048,576 floor steps after the
 last block mean and falls to zero over as many again.
 
+Note that the reference and the burst must see the same AGC gain. The
+reference averages block means over about eight blocks, so while the AGC is
+adapting, its blocks were taken at older gains, and the floor-aided figure is
+off by the gain change since then. A gain that keeps falling (an AGC_TARGET
+below the loop's resting level) reads the Es/N0 several decibels low. A
+system that uses the floor-aided figure should keep the AGC settled or
+disabled (SNR_REF.ENABLE clear otherwise).
+
 Demapper
 --------
 

@@ -492,6 +492,8 @@ module erh_snr (
   /* verilator lint_off UNUSEDSIGNAL */
   // products of which the scaling keeps the upper bits
   reg [48:0] snr_fade_threshold;
+  reg [44:0] snr_fade_part_low;
+  reg [44:0] snr_fade_part_high;
   reg [41:0] uw_bound_low;
   reg [40:0] uw_bound_high;
   reg [49:0] uw_bound_full;
@@ -536,6 +538,8 @@ module erh_snr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_fade_threshold <= 49'd0;
+      snr_fade_part_low <= 45'd0;
+      snr_fade_part_high <= 45'd0;
       uw_noise_power <= 47'd0;
       uw_noise_coh <= 54'd0;
       uw_bound_low <= 42'd0;
@@ -553,7 +557,8 @@ module erh_snr (
       uw_erase_enable <= 1'b1;
     end else begin
       if (snr_uw_block) begin
-        snr_fade_threshold <= snr_block_coh_b * snr_fade_level;
+        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
+        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
         uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
         uw_bound_low <= uw_coh_top * geo_rq[8:0];
@@ -567,7 +572,9 @@ module erh_snr (
         uw_inner_part[2] <= uw_coh_top * geo_level_inner[18:13];
         uw_inner_part[3] <= uw_coh_top * geo_level_inner[24:19];
       end
+      // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
       if (uw_pipe) begin
+        snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
         uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
         uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
         uw_outer_sum <= uw_outer_full;

@@ -22,7 +22,8 @@ clocks per input sample.
 ## Features
 
 - AXI4-Stream sample input with an 8-entry FIFO, overrun and saturation
-  counters, DC removal and an AGC that adapts only on noise-floor samples.
+  counters, DC removal and an AGC that adapts only on noise-floor samples and
+  holds ahead of an armed aperture.
 - A 64-entry burst plan ring written over AXI4-Lite, validated at issue, with
   one report per committed entry in ring order and an interrupt.
 - Matched filter, segmented differential UW correlator, a noise floor that
@@ -33,9 +34,14 @@ clocks per input sample.
   Gardner loop, pilot-aided phase with a decision-directed loop, both loops
   corrected at a fixed symbol lag so that the symbols depend on the samples
   alone and not on their spacing in clocks.
-- Data-aided and payload-moment Es/N0, fade flag, erasure of payload symbols
-  inside a deep fade, max-log demapping of the three constellations with 5, 6
-  or 7-bit LLRs.
+- A frequency chosen before the phase loop starts, over a hold of up to four
+  pilot blocks (FREQ_PILOTS per MODCOD) in a 2,048-word symbol buffer, from a
+  candidate grid scored on the UW, the pilots and, for QPSK, the fourth powers
+  of the held payload.
+- Data-aided, payload-moment and floor-aided Es/N0, the last from a noise
+  reference that the detector keeps outside planned bursts, a pilot fade flag
+  and a noise-aware erasure of payload symbols inside a deep fade, max-log
+  demapping of the three constellations with 5, 6 or 7-bit LLRs.
 - Three LLR banks with depuncturing of five code rates and clean ownership
   between demodulator and decoder, drop when all banks are full.
 - A QPP-interleaved turbo decoder with 2, 4 or 8 sliding-window log-MAP engines
@@ -63,8 +69,9 @@ combining, successive cancellation, diversity, beacon mode).
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing the
-Python packages of `model/requirements.txt`. It runs the targets below except
-`long` and `synth`, with the proofs beside the simulations.
+Python packages of `model/requirements.txt`. It runs the targets below down to
+`coverage`, with the proofs beside the simulations. The tool behind each step
+is named in `tools/README.rst`.
 
 | target | what it does |
 | --- | --- |
@@ -77,6 +84,9 @@ Python packages of `model/requirements.txt`. It runs the targets below except
 | `make coverage` | line, branch and cover-point coverage over the `unit` and `top` tiers |
 | `make long` | the `long` tier |
 | `make synth` | full-size synthesis at the slow corner |
+| `make synth-margin` | the same synthesis with the clock 280 ps shorter |
+| `make pnr` | unit-by-unit layout, routed-netlist equivalence and gate-level checks |
+| `make accuracy`, `make sync-study`, `make snr-study` | model studies behind the accuracy, slip and Es/N0 figures |
 
 Tests listed in `dv/known_issues.list` run and report, but do not fail the
 run.
@@ -87,22 +97,36 @@ run.
 | --- | --- | --- | --- |
 | decoder loss at FER 1e-2, QPSK 1/3, K = 1,024 | at most 0.25 dB | 0.090 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
 | decoder loss at FER 1e-2, 16APSK 3/4, K = 1,024 | at most 0.25 dB | 0.063 dB, 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=1024"` |
-| decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | -0.021 dB from 1,000 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 1000 --only K=6144"` |
-| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.018 dB from 1,000 bursts per point, the 2,000-burst run not made | `make accuracy ACCURACY_ARGS="--bursts 1000 --only K=6144"` |
-| RTL decoder bit-exact to the model | 200 bursts | 200 distinct blocks of every size and MODCOD with the stopping rule, plus one block in each of about 150 decoder tests | `make long` (`dec_mix200`), `make test` (`dec_*`) |
-| LLRs bit-exact to the model at the top level | every burst | every LLR of 10 top-level runs, symbols of 13 synchronizer runs | `make test` (`top_llr_chain_*`, `sync_model_*`) |
-| 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 14,955 cycles (41.5 us), 14,990 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
-| half-iteration length | L plus about 150 | L + 112 natural, L + 123 interleaved, plus 5 clocks for the stop check | `make test` (`iter_*` checker) |
+| decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | 0.037 dB (spread 0.035 dB), 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=6144"` |
+| decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.010 dB (spread 0.005 dB), 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=6144"` |
+| RTL decoder bit-exact to the model | 200 bursts | 200 distinct blocks of every size and MODCOD with the stopping rule, plus one block in each of about 150 decoder tests | `make test` (`dec_mix200`, `dec_*`) |
+| LLRs bit-exact to the model at the top level | every burst | every symbol and LLR of 14 top-level runs and of the random traffic seeds with the probe, symbols of 19 synchronizer runs with and without the frequency hold | `make test` (`top_llr_chain_*`, `sync_model_*`, `top_random_traffic_*llr_chain*`) |
+| 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 15,003 cycles (41.7 us), 15,038 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
+| half-iteration length | L plus about 150 | L + 115 natural, L + 126 interleaved, plus 5 clocks for the stop check (the earlier measurement plus the 3 clocks added to the extrinsic path, not measured again) | `make test` (`iter_*` checker) |
 | missed detection, -1 dB, 3 % offset, 2,000 bursts | at most 1 % | 8 (0.4 %) | `make test` (`detect_target`) |
 | false alarms, 5,000 noise-only apertures | at most 5 | 2 | `make test` (`detect_target`) |
-| throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 45.7 us | `make long` (`top_throughput`) |
-| Es/N0 bias, -2 to 16 dB | within 0.3 dB | within 0.16 dB | `make long` (`snr_demap_sweep`) |
-| Es/N0 standard deviation, 0 to 16 dB | at most 0.5 dB | at most 0.49 dB | `make long` (`snr_demap_sweep`) |
-| Es/N0 standard deviation, -2 dB | at most 0.5 dB | 0.63 to 0.71 dB over two runs, missed | `make long` (`snr_demap_sweep`) |
-| whole-turn phase slips, QPSK 1/3, -1 dB | under 0.2 % of bursts | 4 of 40 bursts over 1.1 rad, missed | `make long` (`sync_lowsnr`) |
-| line and branch coverage, unit and top tiers | 90 % each | 98.9 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
-| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate, 13 ps spare, 484,779 cells, 144 + 3 + 18 memory macros | `make synth` |
+| throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 45.96 us | `make long` (`top_throughput`) |
+| Es/N0 bias, -2 to 16 dB, bursts alone and back to back | within 0.3 dB | within 0.10 dB in the SNR unit, within 0.19 dB through the whole chain | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
+| Es/N0 standard deviation, -2 to 16 dB, alone and back to back | at most 0.5 dB | at most 0.30 dB at -2 dB and 0.42 dB elsewhere in the SNR unit, at most 0.35 dB through the whole chain | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
+| fade flag on unfaded bursts, 0 to 16 dB | none | QPSK 12 to 19 of 100 at 0 dB, 3 to 6 at 2 dB, up to 1 at 4 dB, none from 6 dB, missed | `make long` (`snr_demap_sweep`) |
+| whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 5 of 200 in the RTL, missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
+| whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
+| random top-level traffic | every seed passes | 15 seeds per landing, 2 of them failing as listed, and 36 in the long tier, 7 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
+| line and branch coverage, unit and top tiers | 90 % each | COVERAGE_FIGURES | `make coverage` |
+| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 0 ps to spare, 509,515 cells, 144 + 3 + 18 memory macros | `make synth` |
+| 280 ps of margin at the slow corner | every path | the clock shortened to 2,500 ps is met by the synthesis estimate with 34 ps spare, but 744 endpoints of the ideal-clock report miss 2,500 ps by up to 372 ps (decoder, detector and front-end arithmetic), missed | `make synth-margin` |
+| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | PNR_FIGURES | `make pnr` |
+| routed netlists equal to their RTL | every run | every routed run proven | `make pnr` |
+| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass | `make pnr` (gate step) |
 
-Place and route (`make pnr`) is not built.
+Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
+ASAP7 unit by unit, and the router places and routes each unit under the
+OpenROAD flow scripts at 2,780 ps from one flow configuration and one
+constraint file in `syn/`. Every routed netlist is proven equal to its RTL, and
+the default build's synthesized netlist is run in the simulator. Every run
+stays under 40,000 cells, so the top is not laid out whole, and units above
+that hold their largest child as a hard block (`syn/runs.list`). The section
+on layout and netlist checks of the verification chapter gives each run's
+figures and the commit it used.
 
 The known issues give the reasons for every missed figure.

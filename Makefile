@@ -111,7 +111,7 @@ PNR_RUNS := $(shell awk '!/^\#/ && NF {print $$1}' syn/runs.list)
 PNR_JOBS ?= 2
 pnr_field = $(subst -,,$(subst $(comma), ,$(word $(2),$(shell awk '$$1 == "$(1)"' syn/runs.list))))
 pnr_setting = $(patsubst $(2)=%,%,$(filter $(2)=%,$(call pnr_field,$(1),4)))
-pnr_block_runs = $(call pnr_setting,$(1),HARD_BLOCK_RUNS)
+pnr_block_runs = $(subst +, ,$(call pnr_setting,$(1),HARD_BLOCK_RUNS))
 pnr_block_tops = $(foreach b,$(call pnr_block_runs,$(1)),$(call pnr_field,$(b),2))
 pnr_block_libs = $(foreach b,$(call pnr_block_runs,$(1)),build/pnr/flow/results/asap7/erh/$(b)/$(call pnr_field,$(b),2)_WC.lib)
 pnr_goals = all $(if $(filter HARD_BLOCK=1,$(call pnr_field,$(1),4)),generate_abstract)

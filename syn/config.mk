@@ -24,9 +24,10 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# abstracts of the hard blocks that a run instantiates, from their own runs
+# abstracts of the hard blocks that a run instantiates, from their own runs,
+# several joined by +
 HARD_BLOCK_RUNS ?=
-HARD_BLOCK_DIRS = $(foreach r,$(HARD_BLOCK_RUNS),$(WORK_HOME)/results/asap7/erh/$(r))
+HARD_BLOCK_DIRS = $(foreach r,$(subst +, ,$(HARD_BLOCK_RUNS)),$(WORK_HOME)/results/asap7/erh/$(r))
 ifneq ($(HARD_BLOCK_RUNS),)
 export ADDITIONAL_LEFS += $(foreach d,$(HARD_BLOCK_DIRS),$(wildcard $(d)/erh_*.lef))
 export ADDITIONAL_GDS = $(foreach d,$(HARD_BLOCK_DIRS),$(d)/6_final.gds)

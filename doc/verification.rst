@@ -718,46 +718,54 @@ Runs
 A layout run must stay under 40,000 synthesized cells. Every shipped build is
 far above that, and so is a top with two engines and a 2,048-bit maximum
 block, so the block is laid out unit by unit at the parameters of the default
-build. A unit over the limit has its largest child
-laid out first. The child's abstract (a LEF view and a timing model for each
-corner) then stands in the unit as a hard block, and the child's GDS is merged
-into the unit's. The runs are listed in ``syn/runs.list``, and every unit of
-the block is the top of at least one run. The cells are those of synthesis,
+build. A unit over the limit has one or more of its largest submodules laid
+out first. The abstract of each (a LEF view and a timing model for each
+corner) then stands in the unit as a hard block, and its GDS is merged into
+the unit's. A hard block need not be a direct child of the run's top, and
+several blocks of one run are joined by ``+`` in ``HARD_BLOCK_RUNS``. The runs
+are listed in ``syn/runs.list``, and every unit of the block is the top of at
+least one run. The cells are those of synthesis,
 memory macros and hard blocks included:
 
-================= ===================== ================================== ====== ===================================
+================= ===================== ================================== ====== =======================================
 run               top                   parameters                         cells  note
-================= ===================== ================================== ====== ===================================
+================= ===================== ================================== ====== =======================================
 ``qpp``           ``erh_qpp``           ENGINES=8, MAX_K=6144              804
 ``qpp_net_llr``   ``erh_qpp_net``       ENGINES=8, WIDTH=6, INVERSE=0      435
 ``qpp_net_ext``   ``erh_qpp_net``       ENGINES=8, WIDTH=8, INVERSE=0      473
 ``qpp_net_word``  ``erh_qpp_net``       ENGINES=8, WIDTH=9, INVERSE=1      589
 ``iter_cap``      ``erh_iter_cap``                                         584
-``ingest``        ``erh_ingest``                                           2,939
-``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,371
+``ingest``        ``erh_ingest``                                           3,061
+``snr_erase``     ``erh_snr_erase``                                        5,313  also a hard block
+``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,920
 ``detect_search`` ``erh_detect_search``                                    4,157
-``detect_mf``     ``erh_detect_mf``                                        6,438
-``sync_prepass``  ``erh_sync_prepass``                                     5,066
-``detect_floor``  ``erh_detect_floor``                                     5,059
-``sync_release``  ``erh_sync_release``                                     5,841
-``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,216
-``sync_phase``    ``erh_sync_phase``                                       13,120
-``sync_timing``   ``erh_sync_timing``                                      13,495 also a hard block
+``detect_mf``     ``erh_detect_mf``                                        5,700
+``sync_prepass``  ``erh_sync_prepass``                                     5,591
+``detect_floor``  ``erh_detect_floor``                                     6,063
+``sync_release``  ``erh_sync_release``                                     7,974
+``snr_calc``      ``erh_snr_calc``                                         10,407 also a hard block
+``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,624
+``sync_timing``   ``erh_sync_timing``                                      13,550 also a hard block
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          14,699
-``demap``         ``erh_demap``         LLR_WIDTH=6                        23,917
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 25,761
-``detect_corr``   ``erh_detect_corr``                                      27,229 also a hard block
+``demap``         ``erh_demap``         LLR_WIDTH=6                        29,960
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,047
+``detect_corr``   ``erh_detect_corr``                                      27,971 also a hard block
+``sync_freq``     ``erh_sync_freq``                                        37,722 also a hard block
 ``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          35,906 also a hard block
-``snr``           ``erh_snr``                                              35,800
-``detect``        ``erh_detect``                                           16,279 holds ``detect_corr`` as hard block
-``sync``          ``erh_sync``                                             27,318 holds ``sync_timing`` as hard block
-``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds ``siso`` as hard blocks
-================= ===================== ================================== ====== ===================================
+``snr``           ``erh_snr``                                              36,710 holds ``snr_calc`` and ``snr_erase``
+``sync_phase``    ``erh_sync_phase``                                       17,608 holds ``sync_freq``
+``detect``        ``erh_detect``                                           15,869 holds ``detect_corr``
+``sync``          ``erh_sync``                                             34,394 holds ``sync_timing`` and ``sync_freq``
+``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
+================= ===================== ================================== ====== =======================================
 
 The three lane networks of the decoder are separate runs because ``erh_qpp``
 computes the addresses only, and ``erh_iter`` instantiates the networks.
-``erh_iter`` holds the eight ``erh_siso`` engines as hard blocks, ``erh_sync``
-its timing loop and ``erh_detect`` its correlator. The glue of ``erh_top``
+``erh_iter`` holds the eight ``erh_siso`` engines as hard blocks and
+``erh_detect`` its correlator. ``erh_snr`` holds its calculator and its
+erasure stage. ``erh_sync`` holds its timing loop and the frequency stage of
+its phase loop, and ``erh_sync_phase`` holds the same frequency stage when it
+is laid out alone. The glue of ``erh_top``
 itself (the reset synchronizer and the wiring between the units) is not laid
 out, and neither is a path that crosses a unit boundary. The unit's ports have
 the input and output delays below instead.
@@ -795,7 +803,8 @@ setting                value
 corners                optimization at WC (0.63 V, 100 C), sign-off at WC and BC (0.77 V, 25 C)
 memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x64``,
                        ``fakeregfile_128x64``, with a 2 um placement halo
-core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 20 % for ``erh_iter``
+core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 20 % for ``erh_iter``,
+                       12 % for ``erh_sync_release``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -807,7 +816,11 @@ The flow's own hold repair stops at added buffers of 20 % of the instances,
 which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
 fast corner. ``erh_out`` and ``erh_plan`` missed routing at 40 % utilization, with
 violations at the pin edges of closely placed ``fakeregfile_128x64`` macros,
-and passed at 30 %. ``erh_iter`` is at its third setting, 20 %.
+and passed at 30 % on b233366. On 5cdeffc both miss routing at 30 % and at
+20 % (see Measured figures). ``erh_iter`` is at its third setting,
+20 %. ``erh_sync_release`` now holds a ``fakeram7_2048x39`` macro, which is
+166.6 um tall and does not fit the core of its few cells at 40 %, so the run
+is at 12 %.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -850,43 +863,65 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr`` on a shared 8-core machine with two
-layout runs at a time, on the RTL before the frequency stage of the
-synchronizer and the reworked SNR unit were added. With those, ``erh_snr`` and
-``erh_sync`` are over the cell limit of a run and need more hard blocks, which
-has not been done (see ``dv/known_issues.list``). The layout runs took about
-25 minutes. Placed cells include buffers, tie, tap and fill cells, and the
-area is that of the cells and macros. Slacks are in picoseconds after extraction of the routed
-layout.
+The figures below come from ``make pnr``, and the commit column gives the
+commit that each run was made on. Every unit whose RTL changed after b233366, and every
+new hard block, was laid out again on 5cdeffc, on a shared 8-core machine with
+three layout runs at a time and two cores each. The runs of ``erh_qpp``,
+``erh_qpp_net``, ``erh_iter_cap``, ``erh_iter_stop`` and ``erh_siso``, whose
+RTL is unchanged since, keep their figures from b233366, and so does the
+failed ``erh_iter`` run, which was not repeated. Placed cells include buffers,
+tie, tap and fill cells, and the area is that of the cells and macros. Slacks
+are in picoseconds after extraction of the routed layout.
 
-================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-run               placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
-================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-``qpp``           1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
-``qpp_net_llr``   650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
-``qpp_net_ext``   810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
-``qpp_net_word``  982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
-``iter_cap``      1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
-``ingest``        4,353  0      532        718.3    1352.6   47.6    8.5     0   0        pass
-``llrbuf``        38,349 144    52,965     251.0    1161.6   77.1    8.1     0   0        pass
-``detect_search`` 6,955  0      834        267.8    1141.1   54.8    10.4    0   0        pass
-``detect_mf``     9,344  0      1,289      823.9    1512.3   74.0    8.7     0   0        pass
-``sync_prepass``  6,316  0      805        200.0    735.4    63.0    9.5     0   0        pass
-``detect_floor``  7,208  0      906        164.6    1088.6   49.5    8.5     0   0        pass
-``sync_release``  11,027 2      2,010      949.0    1468.9   76.6    9.0     0   0        pass
-``out``           13,701 2      2,167      299.1    952.6    76.4    9.6     0   0        pass
-``sync_phase``    16,861 0      2,324      158.1    1091.6   70.5    8.3     0   0        pass
-``sync_timing``   19,107 0      2,443      99.7     639.4    76.5    8.5     0   0        pass
-``iter_stop``     16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
-``demap``         28,700 0      3,307      163.7    1145.8   66.6    8.8     0   0        pass
-``plan``          43,408 2      5,768      424.8    1224.9   67.4    6.2     0   0        pass
-``detect_corr``   38,546 0      5,282      98.3     1069.5   71.2    7.3     0   0        pass
-``siso``          56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
-``snr``           49,685 0      6,300      166.8    1086.4   70.5    8.2     0   0        pass
-``detect``        31,448 1      15,473     90.5     1068.2   69.2    9.0     0   0        pass
-``sync``          42,170 5      18,222     98.7     1065.6   72.0    6.6     0   0        pass
-``iter``                                                                     759          not run
-================= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+run               commit  placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
+================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+``qpp``           b233366 1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
+``qpp_net_llr``   b233366 650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+``qpp_net_ext``   b233366 810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
+``qpp_net_word``  b233366 982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
+``iter_cap``      b233366 1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
+``ingest``        5cdeffc 4,594  0      571        735.4    1360.3   50.8    8.3     0   0        pass
+``snr_erase``     5cdeffc 9,026  0      1,138      147.0    1066.7   57.1    9.5     0   0        pass
+``llrbuf``        5cdeffc 29,142 144    52,696     534.9    1295.6   77.5    8.9     0   0        pass
+``detect_search`` 5cdeffc 6,955  0      834        267.8    1141.1   54.8    10.4    0   0        pass
+``detect_mf``     5cdeffc 8,148  0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
+``sync_prepass``  5cdeffc 7,103  0      917        250.0    745.6    73.3    7.9     0   0        pass
+``detect_floor``  5cdeffc 8,660  0      1,099      133.8    1100.6   69.3    8.6     0   0        pass
+``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
+``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
+``out``           5cdeffc                                                            309          not run
+``sync_timing``   5cdeffc 19,009 0      2,443      128.7    645.7    73.3    9.2     0   0        pass
+``iter_stop``     b233366 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
+``demap``         5cdeffc 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
+``plan``          5cdeffc 47,010 2      6,174      416.2    1222.6   72.8    9.4     374 0        pass
+``detect_corr``   5cdeffc 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
+``sync_freq``     5cdeffc 61,753 0      7,918      231.3    1124.3   71.3    5.3     0   0        pass
+``siso``          b233366 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
+``snr``           5cdeffc                                                                         not run
+``sync_phase``    5cdeffc 32,334 1      19,618     -320.7   877.8    72.4    7.5     0   0        pass
+``detect``        5cdeffc 31,849 1      15,751     99.9     1054.2   73.9    8.8     0   0        pass
+``sync``          5cdeffc 61,550 5      38,865     -22.8    1020.6   66.3    -8.3    0   0        pass
+``iter``          b233366                                                            759          not run
+================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+
+Thirteen of the nineteen runs made on 5cdeffc met every check. The misses are
+listed in ``dv/known_issues.list``:
+
+- ``out`` and ``plan`` miss routing with the ``fakeregfile_128x64`` macros
+  that each holds. ``out`` left 253 violations at 30 % utilization and 309 at
+  20 % (shown), nearly all on M4, and extraction refuses its shorts. ``plan``
+  left 344 at 30 % and 374 at 20 % (shown), mostly on M4. Its extraction went
+  through, so its slacks and the proof are given.
+- The routed netlist of ``snr_calc`` was not proven equal to its RTL. The
+  check ended undecided at its 1,200 s budget with 138 compare points open.
+  Because ``make pnr`` then skips ``snr``, that run was made on its own with
+  the abstract of ``snr_calc`` taken as it stood.
+- ``sync_phase`` and ``sync`` miss setup at WC on paths into the input pins of
+  the ``sync_freq`` block. Its timing model asks for up to 1,637 ps of setup at
+  such a pin. Its own run left the logic in front of the block 800 ps of the
+  period, and in these runs that logic takes more. ``sync`` also misses hold
+  at BC by 8.3 ps on a reset removal path.
 
 ``erh_iter`` missed routing at all three settings: 1,572 violations left at
 40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin
@@ -896,7 +931,8 @@ packs within their 2 um halos. At 20 % its slack after global routing was
 the shorts, so it has no sign-off figures. The miss is listed in
 ``dv/known_issues.list``.
 
-The default build synthesizes to 498,294 cells for the gate-level runs, with
-the cells that the flow does not use left out and 166 memory macros included.
+The gate-level runs were made on b233366 and were not repeated on 5cdeffc.
+There the default build synthesized to 498,294 cells, with the cells that the
+flow does not use left out and 166 memory macros included.
 Both gate-level runs passed: every control output was known from the third
 clock of reset on, and ``decode_k1024`` decoded its burst in 19 s of wall time.

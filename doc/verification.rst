@@ -724,8 +724,8 @@ corner) then stands in the unit as a hard block, and its GDS is merged into
 the unit's. A hard block need not be a direct child of the run's top, and
 several blocks of one run are joined by ``+`` in ``HARD_BLOCK_RUNS``. The runs
 are listed in ``syn/runs.list``, and every unit of the block is the top of at
-least one run. The cells are those of synthesis,
-memory macros and hard blocks included:
+least one run. The cells are those of synthesis, memory macros and hard blocks
+included:
 
 ================= ===================== ================================== ====== =======================================
 run               top                   parameters                         cells  note
@@ -765,10 +765,10 @@ computes the addresses only, and ``erh_iter`` instantiates the networks.
 ``erh_detect`` its correlator. ``erh_snr`` holds its calculator and its
 erasure stage. ``erh_sync`` holds its timing loop and the frequency stage of
 its phase loop, and ``erh_sync_phase`` holds the same frequency stage when it
-is laid out alone. The glue of ``erh_top``
-itself (the reset synchronizer and the wiring between the units) is not laid
-out, and neither is a path that crosses a unit boundary. The unit's ports have
-the input and output delays below instead.
+is laid out alone. The glue of ``erh_top`` itself (the reset synchronizer and
+the wiring between the units) is not laid out, and neither is a path that
+crosses a unit boundary. The unit's ports have the input and output delays
+below instead.
 
 Constraints
 ~~~~~~~~~~~
@@ -863,18 +863,19 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr``, and the commit column gives the
-commit that each run was made on. Every unit whose RTL changed after b233366, and every
-new hard block, was laid out again on 5cdeffc, on a shared 8-core machine with
-three layout runs at a time and two cores each. The runs of ``erh_qpp``,
-``erh_qpp_net``, ``erh_iter_cap``, ``erh_iter_stop`` and ``erh_siso``, whose
-RTL is unchanged since, keep their figures from b233366, and so does the
-failed ``erh_iter`` run, which was not repeated. Placed cells include buffers,
-tie, tap and fill cells, and the area is that of the cells and macros. Slacks
-are in picoseconds after extraction of the routed layout.
+The figures below come from ``make pnr``, and the RTL column gives the commit
+of the RTL that each run was made on. Every unit whose RTL changed after
+b233366, and every new hard block, was laid out again on the RTL of 5cdeffc,
+on a shared 8-core machine with three layout runs at a time and two cores
+each. The runs of ``erh_qpp``, ``erh_qpp_net``, ``erh_iter_cap``,
+``erh_iter_stop`` and ``erh_siso``, whose RTL is unchanged since, keep their
+figures from b233366, and so does the failed ``erh_iter`` run, which was not
+repeated. Placed cells include buffers, tie, tap and fill cells, and the area
+is that of the cells and macros. Slacks are in picoseconds after extraction of
+the routed layout.
 
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-run               commit  placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
+run               RTL     placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 ``qpp``           b233366 1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
 ``qpp_net_llr``   b233366 650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass

@@ -899,14 +899,14 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``detect_corr``   5cdeffc 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
 ``sync_freq``     5cdeffc 61,753 0      7,918      231.3    1124.3   71.3    5.3     0   0        pass
 ``siso``          b233366 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
-``snr``           5cdeffc                                                                         not run
+``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
 ``sync_phase``    5cdeffc 32,334 1      19,618     -320.7   877.8    72.4    7.5     0   0        pass
 ``detect``        5cdeffc 31,849 1      15,751     99.9     1054.2   73.9    8.8     0   0        pass
 ``sync``          5cdeffc 61,550 5      38,865     -22.8    1020.6   66.3    -8.3    0   0        pass
 ``iter``          b233366                                                            759          not run
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
-Thirteen of the nineteen runs made on 5cdeffc met every check. The misses are
+Fourteen of the nineteen runs made on 5cdeffc met every check. The misses are
 listed in ``dv/known_issues.list``:
 
 - ``out`` and ``plan`` miss routing with the ``fakeregfile_128x64`` macros
@@ -917,7 +917,7 @@ listed in ``dv/known_issues.list``:
 - The routed netlist of ``snr_calc`` was not proven equal to its RTL. The
   check ended undecided at its 1,200 s budget with 138 compare points open.
   Because ``make pnr`` then skips ``snr``, that run was made on its own with
-  the abstract of ``snr_calc`` taken as it stood.
+  the abstract of ``snr_calc`` taken as it stood, and met every check.
 - ``sync_phase`` and ``sync`` miss setup at WC on paths into the input pins of
   the ``sync_freq`` block. Its timing model asks for up to 1,637 ps of setup at
   such a pin. Its own run left the logic in front of the block 800 ps of the

@@ -115,9 +115,9 @@ run.
 | line and branch coverage, unit and top tiers | 90 % each | COVERAGE_FIGURES | `make coverage` |
 | slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 0 ps to spare, 509,515 cells, 144 + 3 + 18 memory macros | `make synth` |
 | 280 ps of margin at the slow corner | every path | the clock shortened to 2,500 ps is met by the synthesis estimate with 34 ps spare, but 744 endpoints of the ideal-clock report miss 2,500 ps by up to 372 ps (decoder, detector and front-end arithmetic), missed | `make synth-margin` |
-| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | PNR_FIGURES | `make pnr` |
-| routed netlists equal to their RTL | every run | every routed run proven | `make pnr` |
-| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass | `make pnr` (gate step) |
+| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: of the 19 runs re-run on 5cdeffc, 14 meet every check; erh_out and erh_plan fail routing (253 and 344 violations left), erh_sync_phase and erh_sync miss setup by 320.7 and 22.8 ps at the erh_sync_freq block boundary and erh_sync hold by 8.3 ps on a reset removal path; the interleaver, stop, iteration-cap and engine runs, whose RTL has not changed since b233366, pass there, and erh_iter fails routing (759 violations) | `make pnr` |
+| routed netlists equal to their RTL | every run | every routed run proven except erh_snr_calc, undecided within its 1,200 s budget | `make pnr` |
+| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of b233366, not repeated on the current RTL | `make pnr` (gate step) |
 
 Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
 ASAP7 unit by unit, and the router places and routes each unit under the

@@ -58,11 +58,11 @@ combining, successive cancellation, diversity, beacon mode).
 | folder | content |
 | --- | --- |
 | `rtl/` | RTL, `erh_top.f` file list, `include/` shared constants, `common/` wrappers, `macros/` simulation models of the PDK memories |
-| `dv/` | testbenches, bound checkers, test list, known issues, mutant table |
+| `dv/` | testbenches, bound checkers, random top-level traffic, gate-level harness, test list, known issues, mutant table |
 | `model/` | NumPy reference model and table generator |
 | `formal/` | SymbiYosys proofs of bank ownership and report order |
 | `doc/` | specification (reStructuredText) |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, the layout configuration and run list, the layout report reader |
 | `sw/` | C register header |
 | `tools/` | everything specific to the commercial tools, see `tools/README.rst` |
 

@@ -300,6 +300,13 @@ its mean and restarts the average as ``Racc = 8 B``, as the first taken
 block after reset does. Both limits are formed a clock after ``Racc`` or
 ``F`` changes, and blocks are at least 1,024 floor steps apart.
 
+The reference must be in the scale of the AGC gain that the burst sees. The
+gain ``G0`` in force when the average last restarted is kept, and a clock
+after the gain differs from it by more than ``G0 >> 5`` (about 3 %), the
+count of taken blocks is cleared. ``det_ref_ready`` then falls, and the next
+taken block restarts the average at the new gain. A steady AGC, or a
+disabled one, never restarts it.
+
 The age ``det_ref_age`` counts floor steps since the last completed block in
 units of 1,024. Every floor step that completes a block clears it and its
 10-bit prescaler. Every other floor step adds one to the prescaler, and the

@@ -334,12 +334,10 @@ default register values it is 16 for about 1,048,576 floor steps after the
 last block mean and falls to zero over as many again.
 
 Note that the reference and the burst must see the same AGC gain. The
-reference averages block means over about eight blocks, so while the AGC is
-adapting, its blocks were taken at older gains, and the floor-aided figure is
-off by the gain change since then. A gain that keeps falling (an AGC_TARGET
-below the loop's resting level) reads the Es/N0 several decibels low. A
-system that uses the floor-aided figure should keep the AGC settled or
-disabled (SNR_REF.ENABLE clear otherwise).
+detector empties the reference when the gain drifts by more than about 3 %
+from the gain of its restart (see the detector chapter), so while the AGC is
+adapting the estimate falls back to the data-aided and moment figures
+until eight new block means are in.
 
 Demapper
 --------

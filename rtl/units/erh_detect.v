@@ -26,6 +26,7 @@ module erh_detect (
     det_floor_time,
     det_floor_time_valid,
     plan_occupied,
+    ing_gain,
     det_floor,
     det_ref,
     det_ref_age,
@@ -86,6 +87,7 @@ module erh_detect (
   output wire [ERH_TIME_WIDTH-1:0] det_floor_time;
   output wire det_floor_time_valid;
   input wire plan_occupied;
+  input wire [ERH_GAIN_WIDTH-1:0] ing_gain;
   output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
   output wire [ERH_REF_WIDTH-1:0] det_ref;
   output wire [ERH_REF_AGE_WIDTH-1:0] det_ref_age;
@@ -180,6 +182,7 @@ module erh_detect (
       .det_corr_cand_window(det_corr_cand_window),
       .det_corr_cand_power(det_corr_cand_power),
       .plan_occupied(plan_occupied),
+      .ing_gain(ing_gain),
       .det_srch_armed(det_srch_armed),
       .det_srch_armed_start(det_srch_armed_start),
       .cfg_floor_init(cfg_floor_init),

@@ -11,6 +11,7 @@ module erh_detect_floor (
     det_corr_cand_window,
     det_corr_cand_power,
     plan_occupied,
+    ing_gain,
     det_srch_armed,
     det_srch_armed_start,
     cfg_floor_init,
@@ -46,6 +47,7 @@ module erh_detect_floor (
   input wire [ERH_CORR_WINDOW_WIDTH-1:0] det_corr_cand_window;
   input wire [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
   input wire plan_occupied;
+  input wire [ERH_GAIN_WIDTH-1:0] ing_gain;
   input wire det_srch_armed;
   input wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
   input wire [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
@@ -454,6 +456,8 @@ module erh_detect_floor (
   reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
   reg [REF_LIMIT_WIDTH-1:0] det_ref_limit;
   reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
+  reg [ERH_GAIN_WIDTH-1:0] det_ref_gain;
+  reg det_ref_gain_moved;
 
   wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
   wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
@@ -467,6 +471,12 @@ module erh_detect_floor (
   wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | (&det_ref_rejects);
   wire det_ref_accept = (&det_ref_rejects) | (det_ref_mean_scaled <= det_ref_limit);
 
+  // gain drift since the average restarted
+  // block means taken at another agc gain would scale the noise estimate, so a drift of more than
+  // 1/32 empties the average and it fills again at the new gain
+  wire [ERH_GAIN_WIDTH-1:0] det_ref_gain_drift = (ing_gain > det_ref_gain) ? ing_gain - det_ref_gain :
+      det_ref_gain - ing_gain;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_ref <= {ERH_REF_WIDTH{1'b0}};
@@ -475,19 +485,30 @@ module erh_detect_floor (
       det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
       det_ref_limit <= {REF_LIMIT_WIDTH{1'b0}};
       det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
+      det_ref_gain <= {ERH_GAIN_WIDTH{1'b0}};
+      det_ref_gain_moved <= 1'b0;
     end else begin
+      det_ref_gain_moved <= (det_ref_fill != {REF_FILL_WIDTH{1'b0}}) &&
+          (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
       if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
       else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
 
       if (det_floor_block_done_s7) begin
         if (det_ref_accept) begin
-          if (det_ref_restart) det_ref <= det_ref_mean_wide << REF_SHIFT;
+          if (det_ref_restart) begin
+            det_ref <= det_ref_mean_wide << REF_SHIFT;
+            det_ref_gain <= ing_gain;
+          end
           else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
           det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
         end else begin
           det_ref_rejects <= det_ref_rejects + 1'b1;
         end
+      end
+      if (det_ref_gain_moved) begin
+        det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+        det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
       end
 
       if (det_floor_pass_valid) begin

@@ -387,6 +387,7 @@ module erh_top #(
       .det_floor_time      (det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
+      .ing_gain            (ing_gain),
       .det_floor           (det_floor),
       .det_ref             (det_ref),
       .det_ref_age         (det_ref_age),

@@ -104,6 +104,7 @@ module tb_detect;
       .det_floor_time(det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied(plan_occupied),
+      .ing_gain(12'd256),
       .det_floor(det_floor),
       .det_mf_valid(det_mf_valid),
       .det_mf_i(det_mf_i),

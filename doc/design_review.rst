@@ -305,7 +305,10 @@ review.
        an ungated average of its escape block means with its age, the SNR
        unit scales it by the interpolator's noise gain at the burst's timing
        fraction, and the floor-aided figure is blended in at every Es/N0
-       with a weight that falls with the age of the reference.
+       with a weight that falls with the age of the reference. The reference
+       refuses block means above 1.25 times itself, so a burst outside the
+       planned occupancy cannot raise it, and it restarts when the AGC gain
+       drifts from the gain it was taken at.
      - ``snr_demap_sweep`` (bench reference with 1.1 % spread, held and
        ageing within a stream) measures bias and standard deviation at every
        even Es/N0 from -2 to 16 dB, 100 bursts a point, for QPSK 1/3 at

@@ -112,7 +112,7 @@ run.
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 5 of 200 in the RTL, missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
 | random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 6 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
-| line and branch coverage, unit and top tiers | 90 % each | COVERAGE_FIGURES | `make coverage` |
+| line and branch coverage, unit and top tiers | 90 % each | 99.0 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
 | slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 0 ps to spare, 509,515 cells, 144 + 3 + 18 memory macros | `make synth` |
 | 280 ps of margin at the slow corner | every path | the clock shortened to 2,500 ps is met by the synthesis estimate with 34 ps spare, but 744 endpoints of the ideal-clock report miss 2,500 ps by up to 372 ps (decoder, detector and front-end arithmetic), missed | `make synth-margin` |
 | layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: of the 19 runs re-run on 5cdeffc, 14 meet every check; erh_out and erh_plan fail routing (253 and 344 violations left), erh_sync_phase and erh_sync miss setup by 320.7 and 22.8 ps at the erh_sync_freq block boundary and erh_sync hold by 8.3 ps on a reset removal path; the interleaver, stop, iteration-cap and engine runs, whose RTL has not changed since b233366, pass there, and erh_iter fails routing (759 violations) | `make pnr` |

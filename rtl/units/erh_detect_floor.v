@@ -498,8 +498,9 @@ module erh_detect_floor (
           if (det_ref_restart) begin
             det_ref <= det_ref_mean_wide << REF_SHIFT;
             det_ref_gain <= ing_gain;
+          end else begin
+            det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           end
-          else det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
           det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
         end else begin

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/plan
 rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1r1w.v
 rtl/macros/fakeregfile_128x64.v

@@ -16,6 +16,19 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Runs with MACRO_COLUMNS=1 place their memories by syn/macro_place.tcl, in two
+# columns at the left and right core edges with the pins facing the core. The
+# rows then end 4 um short of each macro, which leaves that much room for the
+# wires in front of the pins. The macro placer had set the two register files
+# of erh_out and erh_plan pin edge to pin edge under 5 um apart, and the router
+# left hundreds of M4 violations there.
+MACRO_COLUMNS ?= 0
+ifeq ($(MACRO_COLUMNS),1)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
+export MACRO_COLUMN_GAP ?= 2
+export MACRO_ROWS_HALO_X ?= 4
+endif
+
 # A run that serves as a hard block of a larger one keeps its wires and power
 # grid at M5 and below, so that the parent's M6 stripes can cross it.
 HARD_BLOCK ?= 0

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs gate clean tools-check
+.PHONY: all ci accuracy sync-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -126,11 +126,22 @@ pnr: tools-check
 
 pnr-runs: $(foreach r,$(PNR_RUNS),build/pnr/$(r)/run.done)
 
+# one run made again, the hard blocks it holds only where they are missing, and its summary line
+pnr-run: tools-check
+	@test -n "$(RUN)" && grep -q "^$(RUN) " syn/runs.list || { echo "usage: make pnr-run RUN=<run of syn/runs.list>"; exit 1; }
+	@rm -f build/pnr/$(RUN)/run.done
+	@status=0; \
+	$(MAKE) build/pnr/$(RUN)/run.done || status=1; \
+	$(PYTHON) syn/pnr_report.py build/pnr $(RUN) || status=1; \
+	exit $$status
+
 $(foreach r,$(PNR_RUNS),$(eval build/pnr/$(r)/run.done: $(foreach b,$(call pnr_block_runs,$(r)),build/pnr/$(b)/run.done)))
 
 build/pnr/%/run.done:
 	@rm -rf build/pnr/$* build/pnr/flow/*/asap7/erh/$*
 	@mkdir -p build/pnr/$*/eq/in
+	@echo "$$(git rev-parse --short=7 HEAD)$$(git status --porcelain -- rtl syn tools Makefile | grep -q . && echo -uncommitted)" \
+	  > build/pnr/$*/commit
 	@echo "pnr $*: synthesis"
 	@$(call PNR_SYNTH_CMD,$(call pnr_field,$*,2),build/pnr/$*,$(call pnr_field,$*,3),$(call pnr_block_tops,$*),$(call pnr_block_libs,$*)) \
 	  > build/pnr/$*/synth.log 2>&1 || { tail -n 20 build/pnr/$*/synth.log; exit 1; }

@@ -50,6 +50,34 @@ def read_signoff(path):
     return figures
 
 
+def read_synthesis_cells(folder):
+    stats = sorted(folder.glob("*.stat"))
+    if len(stats) != 1:
+        raise ReportError(f"{folder} holds {len(stats)} cell statistics, not one")
+    path = stats[0]
+    top = f"=== {path.stem} ==="
+    in_top = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if line.strip().startswith("==="):
+            in_top = line.strip() == top
+        elif in_top and len(words) == 3 and words[2] == "cells":
+            try:
+                return int(words[0])
+            except ValueError as error:
+                raise ReportError(f"{path}: cannot parse '{line}'") from error
+    raise ReportError(f"{path} has no cell count of {path.stem}")
+
+
+def read_commit(path):
+    if not path.is_file():
+        raise ReportError(f"missing record {path}")
+    words = path.read_text().split()
+    if len(words) != 1:
+        raise ReportError(f"{path}: cannot parse '{path.read_text().strip()}'")
+    return words[0]
+
+
 def summarize(build, run):
     flow = build / "flow"
     logs = flow / "logs" / "asap7" / "erh" / run
@@ -68,6 +96,8 @@ def summarize(build, run):
     area = float(metric(finish, "finish__design__instance__area", finish_path))
     drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
     equivalent = (build / run / "equiv.pass").is_file()
+    commit = read_commit(build / run / "commit")
+    synthesis_cells = read_synthesis_cells(build / run)
 
     misses = []
     for check in ("setup", "hold"):
@@ -80,9 +110,11 @@ def summarize(build, run):
         misses.append("unrouted")
     if not equivalent:
         misses.append("equivalence")
+    if commit.endswith("-uncommitted"):
+        misses.append("uncommitted sources")
 
     line = (
-        f"{run:14s} cells {netlist_cells:6d} placed {cells:6d} macros {macros:3d} area {area:9.1f} um2"
+        f"{run:14s} {commit} synthesis {synthesis_cells:6d} cells {netlist_cells:6d} placed {cells:6d} macros {macros:3d} area {area:9.1f} um2"
         f" setup WC {signoff[('setup', 'WC')]:8.1f} BC {signoff[('setup', 'BC')]:8.1f}"
         f" hold WC {signoff[('hold', 'WC')]:7.1f} BC {signoff[('hold', 'BC')]:7.1f} ps"
         f" drc {drc} unrouted {signoff['unrouted']}/{signoff['nets']}"

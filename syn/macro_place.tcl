@@ -7,6 +7,12 @@ set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set gap [expr {round($::env(MACRO_COLUMN_GAP) * $dbu)}]
 
+# M5 tracks, from which the router drops onto the M4 pins
+set m5_tracks [[$block findTrackGrid [[$block getTech] findLayer M5]] getGridX]
+set track_origin [lindex $m5_tracks 0]
+set track_pitch [expr {[lindex $m5_tracks 1] - $track_origin}]
+set track_shift [expr {$track_pitch / 3}]
+
 set memories {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -53,11 +59,19 @@ foreach column $columns side {left right} {
   set y [expr {[$core yMin] + ([$core dy] - $height) / 2}]
   foreach inst $column {
     set master [$inst getMaster]
+    # The pin edge is placed a third of a pitch inside an M5 track. With a
+    # track at the pin edge itself, the router's M4 under the via reached to
+    # within spacing of the macro's power stripes on every pin.
+    set width [$master getWidth]
     if {$side eq "left"} {
-      set x [$core xMin]
+      set edge [expr {[$core xMin] + $width}]
+      set steps [expr {($edge - $track_origin + $track_shift + $track_pitch - 1) / $track_pitch}]
+      set x [expr {$track_origin - $track_shift + $steps * $track_pitch - $width}]
       set orientation MY
     } else {
-      set x [expr {[$core xMax] - [$master getWidth]}]
+      set edge [expr {[$core xMax] - $width}]
+      set steps [expr {($edge - $track_origin - $track_shift) / $track_pitch}]
+      set x [expr {$track_origin + $track_shift + $steps * $track_pitch}]
       set orientation R0
     }
     place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] \

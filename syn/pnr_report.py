@@ -2,6 +2,7 @@
 """Print one line per layout run from the flow's reports and fail on a miss."""
 
 import json
+import math
 import sys
 from pathlib import Path
 
@@ -21,10 +22,15 @@ def read_metrics(path):
         raise ReportError(f"cannot parse {path}: {error}") from error
 
 
-def metric(metrics, key, path):
+def metric(metrics, key, path, kind=float):
     if key not in metrics:
         raise ReportError(f"{path} has no {key}")
-    return metrics[key]
+    value = metrics[key]
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or value != value:
+        raise ReportError(f"{path}: {key} is '{value}', not a number")
+    if kind is int and value != int(value):
+        raise ReportError(f"{path}: {key} is {value}, not a count")
+    return kind(value)
 
 
 def read_signoff(path):
@@ -35,7 +41,10 @@ def read_signoff(path):
         words = line.split()
         try:
             if len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS:
-                figures[(words[0], words[1])] = float(words[2])
+                slack = float(words[2])
+                if not math.isfinite(slack):
+                    raise ValueError(line)
+                figures[(words[0], words[1])] = slack
             elif len(words) == 2 and words[0] in ("nets", "unrouted"):
                 figures[words[0]] = int(words[1])
             else:
@@ -90,11 +99,11 @@ def summarize(build, run):
     route = read_metrics(route_path)
     signoff = read_signoff(reports / "6_signoff.rpt")
 
-    netlist_cells = int(metric(floorplan, "floorplan__design__instance__count__stdcell", floorplan_path))
-    cells = int(metric(finish, "finish__design__instance__count__stdcell", finish_path))
-    macros = int(metric(finish, "finish__design__instance__count__macros", finish_path))
-    area = float(metric(finish, "finish__design__instance__area", finish_path))
-    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    netlist_cells = metric(floorplan, "floorplan__design__instance__count__stdcell", floorplan_path, int)
+    cells = metric(finish, "finish__design__instance__count__stdcell", finish_path, int)
+    macros = metric(finish, "finish__design__instance__count__macros", finish_path, int)
+    area = metric(finish, "finish__design__instance__area", finish_path)
+    drc = metric(route, "detailedroute__route__drc_errors", route_path, int)
     equivalent = (build / run / "equiv.pass").is_file()
     commit = read_commit(build / run / "commit")
     synthesis_cells = read_synthesis_cells(build / run)
@@ -136,8 +145,8 @@ def main():
             route_path = build / "flow" / "logs" / "asap7" / "erh" / run / "5_2_route.json"
             routed = ""
             try:
-                drc = metric(read_metrics(route_path), "detailedroute__route__drc_errors", route_path)
-                routed = f"drc {int(drc)} after routing, "
+                drc = metric(read_metrics(route_path), "detailedroute__route__drc_errors", route_path, int)
+                routed = f"drc {drc} after routing, "
             except ReportError:
                 pass
             print(f"{run:14s} no result: {routed}{error}")

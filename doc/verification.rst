@@ -738,10 +738,10 @@ run               top                   parameters                         cells
 ``ingest``        ``erh_ingest``                                           3,061
 ``snr_erase``     ``erh_snr_erase``                                        5,313  also a hard block
 ``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,920
-``detect_search`` ``erh_detect_search``                                    4,157
+``detect_search`` ``erh_detect_search``                                    4,203
 ``detect_mf``     ``erh_detect_mf``                                        5,700
 ``sync_prepass``  ``erh_sync_prepass``                                     5,591
-``detect_floor``  ``erh_detect_floor``                                     6,063
+``detect_floor``  ``erh_detect_floor``                                     6,304
 ``sync_release``  ``erh_sync_release``                                     7,974
 ``snr_calc``      ``erh_snr_calc``                                         10,407 also a hard block
 ``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,624
@@ -754,7 +754,7 @@ run               top                   parameters                         cells
 ``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          35,906 also a hard block
 ``snr``           ``erh_snr``                                              36,710 holds ``snr_calc`` and ``snr_erase``
 ``sync_phase``    ``erh_sync_phase``                                       17,608 holds ``sync_freq``
-``detect``        ``erh_detect``                                           15,869 holds ``detect_corr``
+``detect``        ``erh_detect``                                           16,544 holds ``detect_corr``
 ``sync``          ``erh_sync``                                             34,394 holds ``sync_timing`` and ``sync_freq``
 ``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
 ================= ===================== ================================== ====== =======================================
@@ -803,8 +803,11 @@ setting                value
 corners                optimization at WC (0.63 V, 100 C), sign-off at WC and BC (0.77 V, 25 C)
 memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x64``,
                        ``fakeregfile_128x64``, with a 2 um placement halo
-core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 20 % for ``erh_iter``,
-                       12 % for ``erh_sync_release``
+memory placement       two columns at the left and right core edges, pins facing the core,
+                       rows 4 um short of the pin edge (``syn/macro_place.tcl``), for
+                       ``erh_out``, ``erh_plan`` and ``erh_iter``; the macro placer elsewhere
+core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 12 % for
+                       ``erh_sync_release``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -814,13 +817,30 @@ parent of a hard block M5 and M6 mesh of ``syn/pdn_hard_blocks.tcl``, M6 over th
 
 The flow's own hold repair stops at added buffers of 20 % of the instances,
 which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
-fast corner. ``erh_out`` and ``erh_plan`` missed routing at 40 % utilization, with
-violations at the pin edges of closely placed ``fakeregfile_128x64`` macros,
-and passed at 30 % on b233366. On 5cdeffc both miss routing at 30 % and at
-20 % (see Measured figures). ``erh_iter`` is at its third setting,
-20 %. ``erh_sync_release`` now holds a ``fakeram7_2048x39`` macro, which is
+fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 166.6 um tall and does not fit the core of its few cells at 40 %, so the run
 is at 12 %.
+
+Every signal pin of the memory macros is on one long edge, on M4. The macro
+placer chooses among a few arrangements by wire length and timing. On 5cdeffc
+it turned the two ``fakeregfile_128x64`` macros of ``erh_out`` pin edge to pin
+edge, under 5 um apart, and the router left 253 violations on M4 between them.
+The small change of the unit's logic since b233366 was enough to move the
+placer to that arrangement. ``erh_plan`` (344 violations, mostly on M4) and
+``erh_iter`` (759, nearly all on M4 at the pin edges of its register files)
+missed routing as well.
+
+``syn/macro_place.tcl`` therefore places the memories of these three runs
+itself. The first half of them, in name order, is stacked at the left core
+edge and mirrored so that the pins face right, and the rest at the right core
+edge with the pins facing left. The rows stop 4 um short of each macro
+(``MACRO_ROWS_HALO_X``), which keeps that strip in front of the pins for
+wires. The pin edge is put a third of a track pitch inside an M5 track. With
+an M5 track on the pin edge itself, the router's M4 under each via came within
+spacing of the macro's power stripes, which left 1,898 violations on the right
+column of ``erh_iter``. The macro placer then places only the hard blocks. The
+script stops the run if a column is taller than the core or a memory has a
+signal pin off its left edge.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -863,57 +883,63 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr``, and the RTL column gives the commit
-of the RTL that each run was made on. Every unit whose RTL changed after
-b233366, and every new hard block, was laid out again on the RTL of 5cdeffc,
-on a shared 8-core machine with three layout runs at a time and two cores
-each. The runs of ``erh_qpp``, ``erh_qpp_net``, ``erh_iter_cap``,
-``erh_iter_stop`` and ``erh_siso``, whose RTL is unchanged since, keep their
-figures from b233366, and so does the failed ``erh_iter`` run, which was not
-repeated. Placed cells include buffers, tie, tap and fill cells, and the area
-is that of the cells and macros. Slacks are in picoseconds after extraction of
-the routed layout.
+The figures below come from ``make pnr`` and ``make pnr-run``, on a shared
+8-core machine with at most two layout runs at a time and three threads each.
+The commit column gives the commit that each run recorded when it started.
+Commits b9a948c to 8a25676 change only the layout settings, the scripts and the
+run summary, and their RTL is that of dbc49fe. The runs of the synchronizer and
+SNR units keep their figures from 5cdeffc. Placed cells include buffers, tie,
+tap and fill cells, and the area is that of the cells and macros. Slacks are in
+picoseconds after extraction of the routed layout.
 
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-run               RTL     placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
+run               commit  placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-``qpp``           b233366 1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
-``qpp_net_llr``   b233366 650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
-``qpp_net_ext``   b233366 810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
-``qpp_net_word``  b233366 982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
-``iter_cap``      b233366 1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
-``ingest``        5cdeffc 4,594  0      571        735.4    1360.3   50.8    8.3     0   0        pass
+``qpp``           b9a948c 1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
+``qpp_net_llr``   8a25676 650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+``qpp_net_ext``   b9a948c 810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
+``qpp_net_word``  b9a948c 982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
+``iter_cap``      b9a948c 1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
+``ingest``        b9a948c 4,594  0      571        735.4    1360.3   50.8    8.3     0   0        pass
 ``snr_erase``     5cdeffc 9,026  0      1,138      147.0    1066.7   57.1    9.5     0   0        pass
-``llrbuf``        5cdeffc 29,142 144    52,696     534.9    1295.6   77.5    8.9     0   0        pass
-``detect_search`` 5cdeffc 6,955  0      834        267.8    1141.1   54.8    10.4    0   0        pass
-``detect_mf``     5cdeffc 8,148  0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
+``llrbuf``        b9a948c 29,142 144    52,696     534.9    1295.6   77.5    8.9     0   0        pass
+``detect_search`` a1cb45e 7,027  0      839        229.4    1112.9   57.0    8.6     0   0        pass
+``detect_mf``     a1cb45e 8,148  0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
 ``sync_prepass``  5cdeffc 7,103  0      917        250.0    745.6    73.3    7.9     0   0        pass
-``detect_floor``  5cdeffc 8,660  0      1,099      133.8    1100.6   69.3    8.6     0   0        pass
+``detect_floor``  a1cb45e 9,090  0      1,138      177.1    1077.1   57.1    9.0     0   0        pass
 ``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
 ``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
-``out``           5cdeffc                                                            309          not run
+``out``           8a25676 14,315 2      2,272      608.7    910.9    74.5    9.9     0   0        pass
 ``sync_timing``   5cdeffc 19,009 0      2,443      128.7    645.7    73.3    9.2     0   0        pass
-``iter_stop``     b233366 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
-``demap``         5cdeffc 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
-``plan``          5cdeffc 47,010 2      6,174      416.2    1222.6   72.8    9.4     374 0        pass
-``detect_corr``   5cdeffc 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
+``iter_stop``     a1cb45e 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
+``demap``         a1cb45e 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
+``plan``          8a25676 44,982 2      5,995      457.4    1239.0   72.2    7.3     0   0        pass
+``detect_corr``   8a25676 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
 ``sync_freq``     5cdeffc 61,753 0      7,918      231.3    1124.3   71.3    5.3     0   0        pass
-``siso``          b233366 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
+``siso``          bfbe3a9 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
 ``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
 ``sync_phase``    5cdeffc 32,334 1      19,618     -320.7   877.8    72.4    7.5     0   0        pass
-``detect``        5cdeffc 31,849 1      15,751     99.9     1054.2   73.9    8.8     0   0        pass
+``detect``        8a25676 32,440 1      15,796     132.6    1097.8   65.3    7.6     0   0        pass
 ``sync``          5cdeffc 61,550 5      38,865     -22.8    1020.6   66.3    -8.3    0   0        pass
-``iter``          b233366                                                            759          not run
+``iter``          8a25676 84,553 22     126,414    126.5    996.5    51.8    3.8     0   0        pass
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
-Fourteen of the nineteen runs made on 5cdeffc met every check. The misses are
-listed in ``dv/known_issues.list``:
+Every one of the eighteen runs made on the RTL of dbc49fe met every check.
+``out``, ``plan`` and ``iter`` route clean with the memories in edge columns.
+``iter`` took three attempts there. In the first, the right column stood on an
+M5 track and left 1,898 violations. In the second, at 20 % utilization, it
+routed clean and its netlist was proven, but setup at WC missed by 23.3 ps
+(total -160.6 ps). The clock tree of that 787 um die had 656 ps of latency at
+the registers, because it is balanced against the insertion delay of the
+``siso`` blocks behind their clock gate. The inputs, whose minimum delay of
+50 ps counts from the ideal clock, then took so many hold buffers at BC that a
+path from ``llr_full_valid`` missed setup at WC. At 40 % the die is 558 um wide
+and the latency 579 ps. The worst setup path is the same kind of input path,
+now with 126.5 ps to spare.
 
-- ``out`` and ``plan`` miss routing with the ``fakeregfile_128x64`` macros
-  that each holds. ``out`` left 253 violations at 30 % utilization and 309 at
-  20 % (shown), nearly all on M4, and extraction refuses its shorts. ``plan``
-  left 344 at 30 % and 374 at 20 % (shown), mostly on M4. Its extraction went
-  through, so its slacks and the proof are given.
+Of the runs kept from 5cdeffc, three miss a check. They are listed in
+``dv/known_issues.list``:
+
 - The routed netlist of ``snr_calc`` was not proven equal to its RTL. The
   check ended undecided at its 1,200 s budget with 138 compare points open.
   Because ``make pnr`` then skips ``snr``, that run was made on its own with
@@ -923,14 +949,6 @@ listed in ``dv/known_issues.list``:
   such a pin. Its own run left the logic in front of the block 800 ps of the
   period, and in these runs that logic takes more. ``sync`` also misses hold
   at BC by 8.3 ps on a reset removal path.
-
-``erh_iter`` missed routing at all three settings: 1,572 violations left at
-40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin
-edges of the fourteen ``fakeregfile_128x64`` macros, which the macro placer
-packs within their 2 um halos. At 20 % its slack after global routing was
-405.8 ps for setup and 10.0 ps for hold at the slow corner. Extraction refuses
-the shorts, so it has no sign-off figures. The miss is listed in
-``dv/known_issues.list``.
 
 The gate-level runs were made on b233366 and were not repeated on 5cdeffc.
 There the default build synthesized to 498,294 cells, with the cells that the

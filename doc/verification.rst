@@ -822,13 +822,14 @@ fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 is at 12 %.
 
 Every signal pin of the memory macros is on one long edge, on M4. The macro
-placer chooses among a few arrangements by wire length and timing. On 5cdeffc
-it turned the two ``fakeregfile_128x64`` macros of ``erh_out`` pin edge to pin
-edge, under 5 um apart, and the router left 253 violations on M4 between them.
-The small change of the unit's logic since b233366 was enough to move the
-placer to that arrangement. ``erh_plan`` (344 violations, mostly on M4) and
-``erh_iter`` (759, nearly all on M4 at the pin edges of its register files)
-missed routing as well.
+placer chooses among a few arrangements by wire length and timing. On the RTL
+of dbc49fe it turns the two ``fakeregfile_128x64`` macros of ``erh_out``, and
+those of ``erh_plan``, pin edge to pin edge under 5 um apart. The router left
+253 violations on M4 between the macros of ``erh_out``, exactly as on 5cdeffc,
+and ``erh_plan`` had left 344 there, mostly on M4. The small change of each
+unit's logic since b233366 was enough to move the placer to that arrangement.
+``erh_iter`` (759 violations, nearly all on M4 at the pin edges of its
+register files) missed routing as well.
 
 ``syn/macro_place.tcl`` therefore places the memories of these three runs
 itself. The first half of them, in name order, is stacked at the left core

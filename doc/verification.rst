@@ -826,8 +826,10 @@ placer chooses among a few arrangements by wire length and timing. On the RTL
 of dbc49fe it turns the two ``fakeregfile_128x64`` macros of ``erh_out``, and
 those of ``erh_plan``, pin edge to pin edge under 5 um apart. The router left
 253 violations on M4 between the macros of ``erh_out``, exactly as on 5cdeffc,
-and ``erh_plan`` had left 344 there, mostly on M4. The small change of each
-unit's logic since b233366 was enough to move the placer to that arrangement.
+and ``erh_plan`` had left 344 there, mostly on M4. On the RTL of b233366,
+where ``erh_out`` passed, the placer turned both of its macros the same way,
+so the small change of the unit's logic since then was enough to move the
+placer to the other arrangement.
 ``erh_iter`` (759 violations, nearly all on M4 at the pin edges of its
 register files) missed routing as well.
 

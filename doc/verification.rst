@@ -759,6 +759,12 @@ run               top                   parameters                         cells
 ``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
 ================= ===================== ================================== ====== =======================================
 
+``make pnr-run RUN=name`` makes one run again and prints its summary line. It
+remakes the hard blocks that the run holds only where their runs are missing.
+Every run records the commit that it was made on, marked as uncommitted where
+``rtl/``, ``syn/``, ``tools/`` or the Makefile differed from it, and the
+summary counts such a run as a miss.
+
 The three lane networks of the decoder are separate runs because ``erh_qpp``
 computes the addresses only, and ``erh_iter`` instantiates the networks.
 ``erh_iter`` holds the eight ``erh_siso`` engines as hard blocks and

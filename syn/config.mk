@@ -21,7 +21,8 @@ export MACRO_PLACE_HALO = 2 2
 # rows then end 4 um short of each macro, which leaves that much room for the
 # wires in front of the pins. The macro placer had set the two register files
 # of erh_out and erh_plan pin edge to pin edge under 5 um apart, and the router
-# left hundreds of M4 violations there.
+# left hundreds of M4 violations there, as it did at the packed register files
+# of erh_iter.
 MACRO_COLUMNS ?= 0
 ifeq ($(MACRO_COLUMNS),1)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl

@@ -812,8 +812,7 @@ memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x
 memory placement       two columns at the left and right core edges, pins facing the core,
                        rows 4 um short of the pin edge (``syn/macro_place.tcl``), for
                        ``erh_out``, ``erh_plan`` and ``erh_iter``; the macro placer elsewhere
-core utilization       40 %, 30 % for ``erh_out`` and ``erh_plan``, 12 % for
-                       ``erh_sync_release``
+core utilization       40 %, 12 % for ``erh_sync_release``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -895,7 +894,7 @@ Measured figures
 The figures below come from ``make pnr`` and ``make pnr-run``, on a shared
 8-core machine with at most two layout runs at a time and three threads each.
 The commit column gives the commit that each run recorded when it started.
-Commits b9a948c to 8a25676 change only the layout settings, the scripts and the
+Commits b9a948c to befdae7 change only the layout settings, the scripts and the
 run summary, and their RTL is that of dbc49fe. The runs of the synchronizer and
 SNR units keep their figures from 5cdeffc. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are in
@@ -918,11 +917,11 @@ run               commit  placed macros area (um2) setup WC setup BC hold WC hol
 ``detect_floor``  a1cb45e 9,090  0      1,138      177.1    1077.1   57.1    9.0     0   0        pass
 ``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
 ``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
-``out``           8a25676 14,315 2      2,272      608.7    910.9    74.5    9.9     0   0        pass
+``out``           befdae7 13,833 2      2,244      518.9    837.4    65.2    9.5     0   0        pass
 ``sync_timing``   5cdeffc 19,009 0      2,443      128.7    645.7    73.3    9.2     0   0        pass
 ``iter_stop``     a1cb45e 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
 ``demap``         a1cb45e 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
-``plan``          8a25676 44,982 2      5,995      457.4    1239.0   72.2    7.3     0   0        pass
+``plan``          befdae7 42,171 2      5,706      449.1    1227.7   76.9    8.1     0   0        pass
 ``detect_corr``   8a25676 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
 ``sync_freq``     5cdeffc 61,753 0      7,918      231.3    1124.3   71.3    5.3     0   0        pass
 ``siso``          bfbe3a9 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
@@ -934,7 +933,9 @@ run               commit  placed macros area (um2) setup WC setup BC hold WC hol
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every one of the eighteen runs made on the RTL of dbc49fe met every check.
-``out``, ``plan`` and ``iter`` route clean with the memories in edge columns.
+``out``, ``plan`` and ``iter`` route clean with the memories in edge columns,
+all three at the default 40 % utilization. ``out`` and ``plan`` also passed at
+30 %, their earlier setting.
 ``iter`` took three attempts there. In the first, the right column stood on an
 M5 track and left 1,898 violations. In the second, at 20 % utilization, it
 routed clean and its netlist was proven, but setup at WC missed by 23.3 ps

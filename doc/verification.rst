@@ -935,9 +935,9 @@ run               commit  placed macros area (um2) setup WC setup BC hold WC hol
 Every one of the eighteen runs made on the RTL of dbc49fe met every check.
 ``out``, ``plan`` and ``iter`` route clean with the memories in edge columns,
 all three at the default 40 % utilization. ``out`` and ``plan`` also passed at
-30 %, their earlier setting.
-``iter`` took three attempts there. In the first, the right column stood on an
-M5 track and left 1,898 violations. In the second, at 20 % utilization, it
+30 %, their earlier setting. ``iter`` took three attempts with the columns. In
+the first, the right column stood on an M5 track and left 1,898 violations. In
+the second, at 20 % utilization, it
 routed clean and its netlist was proven, but setup at WC missed by 23.3 ps
 (total -160.6 ps). The clock tree of that 787 um die had 656 ps of latency at
 the registers, because it is balanced against the insertion delay of the

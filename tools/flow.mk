@@ -61,23 +61,44 @@ PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makef
 	DESIGN_NAME=$(2) FLOW_VARIANT=$(1) WORK_HOME=$(CURDIR)/build/pnr/flow \
 	SYNTH_NETLIST_FILES=$(CURDIR)/build/pnr/$(1)/$(2).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(3) $(4)
 
-# The routed netlist is compared with registers free (mode replace), because the
-# reference keeps registers that synthesis merges or drops; a pass still needs
-# every output equal for each power-up state of the netlist.
+# The routed netlist is proven in two steps. The synthesized netlist is compared with
+# the reference with registers free (mode replace), because the reference keeps
+# registers that synthesis merges or drops; a pass still needs every output equal for
+# each power-up state of the netlist. The routed netlist is then compared with the
+# synthesized one register by register (mode strict), since layout only buffers,
+# resizes and rewires. A single job from the reference to the routed netlist left
+# erh_snr_calc undecided, where each of the two steps decides in about a minute.
 # $(1) top, $(2) run folder, $(3) libraries of hard blocks
-define PNR_EQUIV_CMD
-printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/routed.v', 'in/ref.v.boxes']" \
+PNR_EQUIV_WALL_S ?= 7200
+PNR_EQUIV_JOB = printf '%s\n' "input_paths:" "  - $(2)" "  - $(3)" \
 	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
-	"liberty_files: [$(call PNR_EQUIV_LIBS,$(3))]" \
-	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
-	"budget_wall_s: 1200" "report_json: 'report.json'" > $(2)/eq/job.yaml
-(cd $(2)/eq && eqcheck --config job.yaml > equiv.log 2>&1)
+	"liberty_files: [$(call PNR_EQUIV_LIBS,$(4))]" $(5) \
+	"clock: ['clk']" "threads: $(PNR_CORES)" "budget_wall_s: $(PNR_EQUIV_WALL_S)"
+
+define PNR_EQUIV_CMD
+cp $(2)/$(1).v $(2)/eq/in/synth.v && \
+$(call PNR_EQUIV_JOB,$(1),['in/ref.v'$(comma) 'in/ref.v.boxes'],['in/synth.v'$(comma) 'in/ref.v.boxes'],$(3),\
+	"mode: replace" "golden_x: free" "coarse_cells: true" "hints: ['in/stages']" "report_json: 'synth.json'") \
+	> $(2)/eq/synth.yaml && \
+$(call PNR_EQUIV_JOB,$(1),['in/synth.v'],['in/routed.v'],$(3),"mode: strict" "report_json: 'routed.json'") \
+	> $(2)/eq/routed.yaml && \
+(cd $(2)/eq && echo "synthesized netlist against the RTL" > equiv.log && \
+	eqcheck --config synth.yaml >> equiv.log 2>&1 && \
+	echo "routed netlist against the synthesized one" >> equiv.log && \
+	eqcheck --config routed.yaml >> equiv.log 2>&1)
 endef
 
 empty :=
 space := $(empty) $(empty)
 comma := ,
 PNR_EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(foreach l,$(ASAP7_SLOW_LIBS) $(1),'$(abspath $(l))'))
+
+# synthesis for the gate-level runs, as for layout but without the stages of the equivalence check
+# $(1) top, $(2) output folder, $(3) parameters as NAME=VALUE
+GATE_THREADS ?= 4
+GATE_SYNTH_CMD = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) --threads $(GATE_THREADS) \
+	$(foreach d,$(PNR_DONT_USE),--dont-use '$(d)') --sdc syn/erh_top.sdc --same-polarity -D ERH_ASAP7_CELLS \
+	$(foreach p,$(3),-G $(p)) -o $(2)/$(1).v --stat $(2)/$(1).stat -f rtl/erh_top.f
 
 # gate-level simulation of a synthesized netlist with the ASAP7 cell models, timing checks off
 # $(1) file lists, $(2) top, $(3) plusargs

@@ -145,30 +145,40 @@ build/pnr/%/run.done:
 	  && touch build/pnr/$*/equiv.pass || { tail -n 5 build/pnr/$*/eq/equiv.log; exit 1; }
 	@touch $@
 
-# the default build's synthesized netlist from an unknown state, then one decoded burst
+# the default build's synthesized netlist from an unknown state, then one decoded burst;
+# synthesis is redone only when the RTL, the constraints or the tool commands change
 GATE_TEST ?= decode_k1024
 GATE_PARAMS := $(PARAMS_default)
+GATE_RTL := rtl/erh_top.f $(shell grep -v '^+' rtl/erh_top.f) $(wildcard rtl/include/*.vh) \
+	syn/erh_top.sdc tools/flow.mk
 
-gate: tools-check
+build/gate/erh_top_netlist.v: $(GATE_RTL)
 	@rm -rf build/gate
-	@mkdir -p build/gate/eq/in
+	@mkdir -p build/gate
 	@echo "gate: synthesis, $(GATE_PARAMS)"
-	@$(call PNR_SYNTH_CMD,erh_top,build/gate,$(GATE_PARAMS)) \
-	  > build/gate/synth.log 2>&1 || { tail -n 20 build/gate/synth.log; exit 1; }
-	@sed 's/^module erh_top(/module erh_top_netlist(/' build/gate/erh_top.v > build/gate/erh_top_netlist.v
-	@grep -q '^module erh_top_netlist(' build/gate/erh_top_netlist.v
+	@start=$$(date +%s); \
+	$(call GATE_SYNTH_CMD,erh_top,build/gate,$(GATE_PARAMS)) \
+	  > build/gate/synth.log 2>&1 || { tail -n 20 build/gate/synth.log; exit 1; }; \
+	echo "gate: synthesis took $$(( $$(date +%s) - start )) s"
+	@sed 's/^module erh_top(/module erh_top_netlist(/' build/gate/erh_top.v > $@.tmp
+	@grep -q '^module erh_top_netlist(' $@.tmp
+	@mv $@.tmp $@
+
+gate: tools-check build/gate/erh_top_netlist.v
 	@printf '%s\n' build/gate/erh_top_netlist.v $(ASAP7_CELL_MODELS) > build/gate/netlist.f
-	@status=0; \
-	echo "gate: reset from an unknown state"; \
+	@rm -f build/gate/reset_x.log build/gate/$(GATE_TEST).log
+	@echo "gate: reset from an unknown state and $(GATE_TEST), side by side"
+	@start=$$(date +%s); status=0; \
 	$(call GATE_SIM_CMD,build/gate/netlist.f dv/gate/tb_reset_x.f,tb_reset_x,) \
-	  > build/gate/reset_x.log 2>&1 && grep -q "TEST PASSED" build/gate/reset_x.log || status=1; \
-	tail -n 3 build/gate/reset_x.log; \
-	echo "gate: $(GATE_TEST)"; start=$$(date +%s); \
+	  > build/gate/reset_x.log 2>&1 & reset=$$!; \
 	$(call GATE_SIM_CMD,build/gate/netlist.f dv/gate/tb_erh_top_gate.f,tb_erh_top,+ERH_TEST=$(GATE_TEST)) \
-	  > build/gate/$(GATE_TEST).log 2>&1 && grep -q "TEST PASSED" build/gate/$(GATE_TEST).log \
+	  > build/gate/$(GATE_TEST).log 2>&1 & decode=$$!; \
+	wait $$reset && grep -q "TEST PASSED" build/gate/reset_x.log || status=1; \
+	echo "gate: reset from an unknown state"; tail -n 3 build/gate/reset_x.log; \
+	wait $$decode && grep -q "TEST PASSED" build/gate/$(GATE_TEST).log \
 	  && ! grep -q "TEST FAILED" build/gate/$(GATE_TEST).log || status=1; \
-	tail -n 3 build/gate/$(GATE_TEST).log; \
-	echo "gate: $(GATE_TEST) took $$(( $$(date +%s) - start )) s"; \
+	echo "gate: $(GATE_TEST)"; tail -n 3 build/gate/$(GATE_TEST).log; \
+	echo "gate: simulations took $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "gate: failed"; exit 1; fi; echo "gate: passed"
 
 # every per-landing check; the proofs run beside the simulations because they use one core each

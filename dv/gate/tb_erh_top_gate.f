@@ -9,4 +9,5 @@ dv/common/erh_bfm_pkg.sv
 dv/common/erh_traffic_pkg.sv
 dv/common/erh_axis_sink.sv
 dv/checkers/erh_top_checker.sv
+dv/top/erh_snr_probe.sv
 dv/top/tb_erh_top.sv

@@ -833,12 +833,22 @@ unrouted nets at the end of the flow. ``syn/pnr_report.py`` reads these and
 the flow's metrics and prints one line per run. A missing report, a missing
 figure or a line it cannot read fails the target, as does any miss.
 
-The routed netlist, without fill and tap cells, is compared with the RTL of
-the run's top at the same parameters. Memory macros and hard blocks are
-compared at their pins. Registers are not paired one to one, because
-synthesis merges equal registers. The check instead requires every output of
-the netlist to match the RTL for every power-up state of the netlist.
-Synthesis keeps each register in its RTL polarity.
+The routed netlist, without fill and tap cells, is proven equal to the RTL of
+the run's top at the same parameters in two steps, and both must pass. Memory
+macros and hard blocks are compared at their pins in each.
+
+================================ ================================================================
+step                             claim
+================================ ================================================================
+RTL against synthesized netlist  every output of the netlist matches the RTL for every power-up
+                                 state of the netlist, with registers not paired one to one,
+                                 because synthesis merges equal registers
+synthesized against routed       register by register, every register and output equal
+================================ ================================================================
+
+Synthesis keeps each register in its RTL polarity, and the layout keeps every
+register of the synthesized netlist. Each step has a wall budget of 7,200 s,
+and a step that ends undecided fails the run.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -847,7 +857,12 @@ The default build is synthesized once more for two runs in the simulator with
 the ASAP7 cell models, with timing checks and delays off.
 ``dv/gate/erh_top_netlist_shell.sv`` gives the netlist the parameters of
 ``erh_top``, so the top-level testbench instantiates it unchanged. Its bound
-checkers of internal units are left out, and the port checker is kept.
+checkers of internal units are left out, and the port checker is kept. The
+SNR probe is compiled for its package, which the test code names. Its bind
+finds no ``erh_snr`` in the flat netlist and is left out with a warning of the
+simulator. ``make gate`` synthesizes again only when the RTL, its include
+files, the constraints or the tool commands have changed, and runs the two
+simulations side by side.
 
 ===================== ===========================================================================
 run                   what is checked
@@ -890,7 +905,7 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``sync_prepass``  5cdeffc 7,103  0      917        250.0    745.6    73.3    7.9     0   0        pass
 ``detect_floor``  5cdeffc 8,660  0      1,099      133.8    1100.6   69.3    8.6     0   0        pass
 ``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
-``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
+``snr_calc``      dbc49fe 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        pass
 ``out``           5cdeffc                                                            309          not run
 ``sync_timing``   5cdeffc 19,009 0      2,443      128.7    645.7    73.3    9.2     0   0        pass
 ``iter_stop``     b233366 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
@@ -906,7 +921,8 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``iter``          b233366                                                            759          not run
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
-Fourteen of the nineteen runs made on 5cdeffc met every check. The misses are
+Fourteen of the nineteen runs made on 5cdeffc met every check, and
+``snr_calc`` met every check when it was repeated on dbc49fe. The misses are
 listed in ``dv/known_issues.list``:
 
 - ``out`` and ``plan`` miss routing with the ``fakeregfile_128x64`` macros
@@ -914,15 +930,23 @@ listed in ``dv/known_issues.list``:
   20 % (shown), nearly all on M4, and extraction refuses its shorts. ``plan``
   left 344 at 30 % and 374 at 20 % (shown), mostly on M4. Its extraction went
   through, so its slacks and the proof are given.
-- The routed netlist of ``snr_calc`` was not proven equal to its RTL. The
-  check ended undecided at its 1,200 s budget with 138 compare points open.
-  Because ``make pnr`` then skips ``snr``, that run was made on its own with
-  the abstract of ``snr_calc`` taken as it stood, and met every check.
 - ``sync_phase`` and ``sync`` miss setup at WC on paths into the input pins of
   the ``sync_freq`` block. Its timing model asks for up to 1,637 ps of setup at
   such a pin. Its own run left the logic in front of the block 800 ps of the
   period, and in these runs that logic takes more. ``sync`` also misses hold
   at BC by 8.3 ps on a reset removal path.
+
+On 5cdeffc the routed netlist of ``snr_calc`` was not proven. The single
+check from the RTL to the routed netlist ended undecided at its 1,200 s budget
+with 138 compare points open. Because ``make pnr`` then skips ``snr``, that run
+was made on its own with the abstract of ``snr_calc`` as it stood, and met
+every check. The same check against the synthesized netlist passed in 50 s,
+so the check was split there into the two steps of Pass criteria.
+``snr_calc`` was laid out again on dbc49fe, whose RTL of ``erh_snr_calc`` is
+that of 5cdeffc. The layout gave the same figures, and the two steps passed in
+106 s and 3 s of wall time on the shared machine. A gate of this routed
+netlist that was changed by hand in a copy failed the second step. The other
+runs of the table were proven by the single check.
 
 ``erh_iter`` missed routing at all three settings: 1,572 violations left at
 40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin
@@ -932,8 +956,12 @@ packs within their 2 um halos. At 20 % its slack after global routing was
 the shorts, so it has no sign-off figures. The miss is listed in
 ``dv/known_issues.list``.
 
-The gate-level runs were made on b233366 and were not repeated on 5cdeffc.
-There the default build synthesized to 498,294 cells, with the cells that the
-flow does not use left out and 166 memory macros included.
-Both gate-level runs passed: every control output was known from the third
-clock of reset on, and ``decode_k1024`` decoded its burst in 19 s of wall time.
+The gate-level runs were repeated on dbc49fe with ``make gate``. The default
+build synthesized to 572,938 cells, 128,131 of them registers, with the cells
+that the flow does not use left out and 165 memory macros included. Both runs
+passed. Every control output was known in all 414 judged clocks, from the
+third clock of reset on, and ``decode_k1024`` decoded its burst to the
+transmitted payload. On the shared machine under heavy load, ``make gate``
+took 484 s, of which synthesis took 226 s and the two simulations 256 s. On
+b233366 the netlist had 498,294 cells and 166 macros, and both runs passed as
+well.

@@ -945,8 +945,13 @@ so the check was split there into the two steps of Pass criteria.
 ``snr_calc`` was laid out again on dbc49fe, whose RTL of ``erh_snr_calc`` is
 that of 5cdeffc. The layout gave the same figures, and the two steps passed in
 106 s and 3 s of wall time on the shared machine. A gate of this routed
-netlist that was changed by hand in a copy failed the second step. The other
-runs of the table were proven by the single check.
+netlist that was changed by hand in a copy failed the second step.
+``make build/pnr/snr/run.done`` then laid out ``snr_erase`` and ``snr`` on
+dbc49fe with the two-step check, and both met every check. ``snr_erase`` gave
+the figures of its row. ``snr``, whose RTL changed after 5cdeffc, had 56,511
+placed cells and 13,457 um2, setup slacks of 23.4 ps at WC and 1030.6 ps at
+BC, and hold slacks of 70.5 ps at WC and 7.1 ps at BC. The other runs of the
+table were proven by the single check.
 
 ``erh_iter`` missed routing at all three settings: 1,572 violations left at
 40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin

@@ -967,6 +967,7 @@ that the flow does not use left out and 165 memory macros included. Both runs
 passed. Every control output was known in all 414 judged clocks, from the
 third clock of reset on, and ``decode_k1024`` decoded its burst to the
 transmitted payload. On the shared machine under heavy load, ``make gate``
-took 484 s, of which synthesis took 226 s and the two simulations 256 s. On
+took 484 s, of which synthesis took 226 s and the two simulations 256 s, and
+a second ``make gate`` on the same RTL, which skips synthesis, took 88 s. On
 b233366 the netlist had 498,294 cells and 166 macros, and both runs passed as
 well.

@@ -26,7 +26,9 @@ module                      content
 ``erh_sync_prepass``        UW segment energies and fractional timing
 ``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
 ``erh_sync_farrow``         cubic Farrow interpolator
-``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
+``erh_sync_phase``          UW segments, phase loop, pilots, pilot fade test,
+                            release jobs
+``erh_sync_phase_noise``    UW noise floor for the pilot fade test
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
 ``erh_sync_freq``           hold terms, candidate scoring, choice
@@ -74,7 +76,7 @@ port                        width dir  use
 ``clk``, ``rst_n``          1     in   clock and synchronized reset
 ``cfg_sync_timing``         16    in   timing loop gains, see Registers
 ``cfg_sync_phase``          16    in   phase loop gains, see Registers
-``cfg_fade_level``          8     in   pilot fade threshold, U0.8
+``cfg_fade_level``          8     in   pilot fade level, U0.8
 ``cfg_freq_pilots``         48    in   FREQ_PILOTS fields, MODCOD ``m`` in bits
                                        ``4m+3:4m``
 ``ing_valid``               1     in   an input sample, from the ingest unit
@@ -482,19 +484,44 @@ shared CORDIC:
 
 ``r`` is the residual of the loop at that pilot, which lies within half a turn
 of the loop phase by construction. A term reaches 4,096 when both rails of a
-clipped pilot are -2,048, which is why the terms have 14 bits. The pilot is
-faded when
+clipped pilot are -2,048, which is why the terms have 14 bits.
+
+A pilot whose power does not clearly exceed that of noise alone must not
+anchor the phase, so the fade test compares the pilot power with the UW
+power and the UW noise. While the UW arrives, ``erh_sync_phase_noise`` sums
+the power of its symbols and of its eight segment sums:
 
 .. code-block:: text
 
-   Mp^2 x 2^8 < ref
+   P     = sum over n = 0..63 of Re(y_n)^2 + Im(y_n)^2          35 bits
+   C     = sum over j = 0..7 of Re(S_j)^2 + Im(S_j)^2           40 bits
+   floor = (max(16 P - C, 0) x 3174) >> 8                      43 bits
 
-and then ``r`` and ``s`` are taken as zero, which carries the previous
-residual across, and the descriptor's fade bit is set. Otherwise the phase of
-the held payload is interpolated between the previous anchor and the pilot
-centre with a constant reciprocal. The previous anchor is the UW centre (292
-symbols before the first pilot centre) or the previous pilot centre (264
-symbols):
+For UW symbols of energy ``Es`` and noise of power ``N`` per symbol, ``16 P -
+C`` averages ``896 N``, and a pilot sum of noise alone averages ``Mp^2 = 16
+K^2 N``. 3174 is ``round(2^16 K^2 / 56)``, so ``floor`` is that power times
+2^8. Every square is registered before it is summed, and the floor is ready
+a few clocks after the last UW symbol, long before the first pilot. The pilot
+is faded when
+
+.. code-block:: text
+
+   Mp^2 x 2^8 < ref + floor                                    49 bits
+
+The power of a pilot sum of noise alone is exponentially distributed about
+its mean. With ``M_uw^2`` taken as ``K^2 (128 Es + 16 N)`` and FADE_LEVEL at
+64, a pilot inside a deep fade passes the test in ``exp(-1/4 - 2 Es/N)`` of
+the blocks without the floor (6% at 1 dB, 1.4% at 3 dB) and in ``exp(-5/4 -
+2 Es/N)`` with it (0.9% at 2.4 dB). The price is paid at low Es/N0, where an
+unfaded pilot is taken as faded in about 9% of the blocks at -1 dB, against
+3% without the floor.
+
+A faded pilot anchors neither the phase nor the frequency. Its ``r`` and
+``s`` are taken as zero, which carries the previous residual across.
+Otherwise the phase of the held payload is interpolated between the previous
+anchor and the pilot centre with a constant reciprocal. The previous anchor
+is the UW centre (292 symbols before the first pilot centre) or the previous
+pilot centre (264 symbols):
 
 .. code-block:: text
 
@@ -506,19 +533,32 @@ reaches it:
 
 .. code-block:: text
 
-   nu  = nu + s
+   nu  = nu + s               pilot not faded
+   nu  = nu_good              pilot faded
    phi = phi + r + 4 s + (s >> 1)
 
 so the loop starts every pilot period centred on the pilot at the frequency
 the pilots measured, and the residual of the previous pilot is zero in the
-frame of the next one. The errors of the block's last two pilots are applied
-after this correction, as the next two symbols enter. The UW counts as a
-residual of zero.
+frame of the next one. ``nu_good`` is the loop frequency just after the last
+pilot that was not faded, or after the loop start of the UW or of the hold.
+After a faded pilot the loop is frozen. It keeps stepping ``phi`` by ``nu``,
+but the errors of the symbols tracked from then on are discarded, until a
+pilot is found unfaded and its correction restarts the loop. The frequency
+the loop learned from noise inside the fade is therefore dropped, and the
+payload up to the next unfaded pilot is released on a straight line between
+the two pilots. The errors of the block's last two pilots are applied after
+the correction, as the next two symbols enter. The UW counts as a residual of
+zero.
+
+The descriptor's fade bit is always zero. The burst's fade flag is raised by
+the SNR unit, and the pilot fade test of this unit only decides the anchors,
+the hold terms and the freeze.
 
 Inside a hold a pilot block is measured and tested for fade in the same way,
 but ``r`` and ``s`` are not formed and the loop is not corrected. The block
 only adds its ``Gp``, ``angle(Gp)`` and fade result to the hold, and the
-symbol after it is let go as soon as the fade test is done.
+symbol after it is let go as soon as the fade test is done. When the last
+block of a hold is faded, the loop starts frozen after the choice.
 
 Frequency choice
 ----------------
@@ -709,10 +749,9 @@ pipeline, and stops issuing symbol instants at 2,048, so the buffer never
 overflows. The phase stage writes with priority, and the release engine reads
 in the clocks between.
 
-Each finished part of a burst is queued as a job of 77 bits (kind, address,
-count, start phase, slope, first, last, burst tag, fade) in an ``erh_fifo``
-of 16. Address and count have 11 bits. The fade bit of a job is set when a
-pilot of the burst measured before the job was queued has faded. The release
+Each finished part of a burst is queued as a job of 76 bits (kind, address,
+count, start phase, slope, first, last, burst tag) in an ``erh_fifo``
+of 16. Address and count have 11 bits. The release
 engine takes the jobs in order. Symbol ``k`` of a job, counted from 0, leaves
 as
 
@@ -751,10 +790,8 @@ Descriptor
 
 The descriptor store holds four entries, indexed by a burst tag that counts
 started bursts. The entry is written when the pre-pass ends and updated when
-the UW estimates and each pilot are done. ``sync_desc`` is loaded from the
-store with the first symbol of a burst and again with the abort. Its fade bit
-is taken from the job of every symbol, so it rises with the first job queued
-after a faded pilot, which is that pilot's own block.
+the UW estimates are done. ``sync_desc`` is loaded from the
+store with the first symbol of a burst and again with the abort.
 
 =============== ====================================================================
 field           value
@@ -767,11 +804,8 @@ frequency       ``(4 arg D + (D >> 8)) mod 2^16``, cycles per symbol times 2^16,
 timing          pre-pass offset, 4,096 per sample, relative to ``det_burst_uw_time``,
                 zero when the pre-pass was abandoned
 Es/N0           zero, filled in by the SNR unit
-fade            set by the first pilot below the fade threshold
+fade            zero, raised by the SNR unit
 =============== ====================================================================
-
-The fade bit is final on the last symbol, because the last job is queued only
-after every pilot has been measured.
 
 Truncation
 ----------
@@ -901,10 +935,10 @@ samples after each UW start. Each filtered sample is driven after the input
 sample 12 later, as the detector delivers it. The testbench models the LLR
 bank answers and checks every symbol's kind and flags, the descriptor fields,
 the frequency (within 131, that is 0.002 cycles per symbol) and timing (within
-819, 0.2 sample) against the transmitted truth, the fade flag, the modulation
-error ratio, the payload symbol errors and the phase error over every 32
-symbols. An aborted burst must have had a first symbol, and a zero payload
-symbol is accepted only directly before the abort.
+819, 0.2 sample) against the transmitted truth, the modulation error ratio,
+the payload symbol errors and the phase error over every 32 symbols. The fade
+bit of the descriptor must stay clear. An aborted burst must have had a first
+symbol, and a zero payload symbol is accepted only directly before the abort.
 
 When a capture end is followed by silence, the testbench stops both the input
 and the filtered samples for that many clocks and requires every burst with a
@@ -956,21 +990,22 @@ Measured on ``sync_unit`` (stimulus seed 1):
 burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
                  (dB)    (dB)     errors       (1/65536 cycle)  (1/4096 sample)
 ======= ======== ======= ======== ============ ================ ==============
-0       1        10      9.70     0 of 262     25               300
-1       6        10      9.69     25 of 260    -25              113
-2       10       10      9.68     93 of 345    -22              75
-4       0        10      9.37     3 of 390     3                -161
-5       8        20      19.85    0 of 218     -11              96
-6       11       20      19.72    0 of 323     -7               -16
-8       3        10      9.93     0 of 689     21               166
-9       1        10      9.47     5 of 1030    4                70
+0       1        10      9.47     0 of 262     26               300
+1       6        10      9.73     27 of 260    -24              113
+2       10       10      9.69     92 of 345    -22              75
+4       0        10      9.39     3 of 390     3                -161
+5       8        20      19.81    0 of 218     -11              96
+6       11       20      19.90    0 of 323     -7               -16
+8       3        10      9.96     0 of 689     21               166
+9       1        10      9.55     4 of 1030    4                70
 ======= ======== ======= ======== ============ ================ ==============
 
 Burst 3 was dropped as planned. Burst 7 was truncated in its middle, before
 its first pilot, so its UW was released and followed by the zero payload
-symbol and the abort. Burst 9 carried the fade flag. Every main pass started at most
-195 clocks after its detection, and the worst phase error over 32 symbols was
-0.19 rad (0.23 rad with seed 2). The two target bursts of ``sync_long``
+symbol and the abort. The faded first pilot of burst 9 was taken as faded, and
+its loop stayed frozen until the second pilot. Every main pass started at most
+198 clocks after its detection, and the worst phase error over 32 symbols was
+0.21 rad (0.21 rad with seed 2). The two target bursts of ``sync_long``
 reached 9.29 and 10.17 dB with 27% and 23% symbol errors, against 23% for an
 ideal receiver. Its 332-symbol 8PSK burst had 11% symbol errors (limit 15%)
 and its 153-symbol 16APSK burst 25% (limit 35%).
@@ -1071,10 +1106,17 @@ The figures below were measured with the unit testbench.
   none. Runs made by hand on the stimulus of seeds 1 to 6 (240 bursts) with
   the QPSK hold of 4 and the rounded loop slip in 6 bursts with SYNC_TIMING
   at ``0x120A``, four of them bursts of one block, and in 16 with
-  ``0x0E08``. An 8-symbol pilot at
-  -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
-  false fade flags, and the pre-pass timing error reaches 0.31 sample
-  (0.14 sample rms) against the test's 0.2 sample.
+  ``0x0E08``. The pre-pass timing error reaches 0.31 sample (0.14 sample
+  rms) against the test's 0.2 sample.
+* The pilot fade test is a statistical decision on eight symbols. An unfaded
+  pilot at -1 dB is taken as faded in about 9% of the blocks, and then adds
+  no term to the hold or leaves the loop frozen for a period. A pilot of
+  noise alone inside a deep fade still passes in about 0.9% of the blocks at
+  2.4 dB and 6% at -1 dB, and then anchors the phase on noise. Twice the
+  floor would bring the second figure to 0.3% at 2.4 dB, but it doubles the
+  whole-turn slips at -1 dB in the bit-exact model, 13 of 300 bursts against
+  6 (``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``,
+  the floor doubled in a copy of the model).
 * The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
   hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
   study above, and no score over four blocks does better than 1.1%. A hold of six or seven
@@ -1084,8 +1126,9 @@ The figures below were measured with the unit testbench.
 * The study's slip figures in Low Es/N0 were taken with the timing held. With
   the timing loop at ``0x120A`` the bit-exact model slips in 2.3% of QPSK 1/3
   bursts with a hold of 4, so in the unit the timing loop adds to them.
-* A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
-  frequency, as traced above.
+* A faded first pilot with FREQ_PILOTS at 0 leaves the payload before it on
+  the UW line and the loop frozen on the UW frequency until the second
+  pilot.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
   and 0.28 rad at -1 dB, and the interpolation carries it into the
   neighbouring payload.

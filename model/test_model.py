@@ -463,7 +463,7 @@ class TestSync(unittest.TestCase):
         self.assertLessEqual(error.max(), 0.12 * abs(gain), f"worst {error.max():.1f} LSB on amplitude {abs(gain):.0f}")
         self.assertLessEqual(abs(result.offset - (truth["uw_start_sample"] - t0) * 4096), 410)
         self.assertLessEqual(abs(sync.wrap(result.freq, 16) - freq * 65536), 30)
-        self.assertFalse(result.fade)
+        self.assertFalse(any(faded for _, _, faded in result.residuals))
         return abs(gain)
 
     def test_clean_qpsk_burst_lands_on_the_points(self):
@@ -477,10 +477,23 @@ class TestSync(unittest.TestCase):
     def test_short_burst_without_pilots(self):
         self.check_clean_burst(8, 256, 0.015, 0.45, 9)
 
-    def test_faded_first_pilot_sets_the_fade_bit(self):
+    def test_uw_noise_floor_is_the_power_of_a_noise_only_pilot(self):
+        rng = np.random.default_rng(17)
+        uw = np.array(sync.UW[:64]) @ np.array([1, 1j])
+        gain = 1.646760258
+        for amplitude, noise in ((1000.0, 400.0), (700.0, 900.0)):
+            floors = []
+            for _ in range(60):
+                y = amplitude / np.sqrt(2) * uw * np.exp(0.7j) + noise / np.sqrt(2) * (
+                    rng.normal(size=64) + 1j * rng.normal(size=64))
+                symbols = [(int(round(v.real)), int(round(v.imag))) for v in y]
+                floors.append(sync.uw_estimate(symbols, 64).floor)
+            expected = gain ** 2 * 16 * noise ** 2 * 2 ** 8
+            self.assertLess(abs(np.mean(floors) / expected - 1), 0.05)
+
+    def test_faded_first_pilot_is_judged_faded(self):
         xi, xq, t0, arg_d, truth, _ = sync_burst(1, 1024, 20.0, 10, 0.01, 0.3, 0.0, fade_first_pilot=True)
         result = sync.run_burst(xi, xq, t0, arg_d, 1, truth["burst_length"], sync.Config())
-        self.assertTrue(result.fade)
         self.assertEqual(result.residuals[0][2], True)
         self.assertFalse(any(faded for _, _, faded in result.residuals[1:]))
 
@@ -489,7 +502,7 @@ class TestSync(unittest.TestCase):
         for modcod, k, freq, timing in ((1, 1024, -0.02, 0.7), (7, 512, 0.025, 0.2), (11, 1024, 0.01, 0.5)):
             xi, xq, t0, arg_d, truth, _ = sync_burst(modcod, k, 30.0, 11 + modcod, freq, timing, -2.0)
             result = sync.run_burst(xi, xq, t0, arg_d, modcod, truth["burst_length"], sync.Config())
-            desc = sync.descriptor(3, modcod, truth["size_index"], 1, result.freq, result.offset, result.fade)
+            desc = sync.descriptor(3, modcod, truth["size_index"], 1, result.freq, result.offset, False)
             kinds = [s[0] for s in result.symbols]
             out = snr_demap.run_burst(kinds, [s[1] for s in result.symbols], [s[2] for s in result.symbols], desc,
                                       64, 91, 6)
@@ -621,7 +634,6 @@ class TestFrequencyChoice(unittest.TestCase):
     def test_faded_block_takes_no_part(self):
         result, errors = self.run_hold(1100, 0.006, 4, 7, faded=(0,))
         self.assertEqual([faded for _, _, faded in result.residuals], [True, False, False, False])
-        self.assertTrue(result.fade)
         self.assertLessEqual(abs(result.chosen - 0.006 / (2 * np.pi) * 2 ** 24), sync.FINE_STEP)
         self.assertLess(max(errors), 0.1)
 

@@ -28,6 +28,7 @@ rtl/units/erh_sync_cordic.v
 rtl/units/erh_sync_farrow.v
 rtl/units/erh_sync_uwfreq.v
 rtl/units/erh_sync_phase_track.v
+rtl/units/erh_sync_phase_noise.v
 rtl/units/erh_sync_phase.v
 rtl/units/erh_sync_prepass.v
 rtl/units/erh_sync_release.v

@@ -61,6 +61,9 @@ FOURTH_SHIFT = 16
 KNOWN_SHIFT = 6
 POWER_SHIFT = 5
 GROUP = 8
+# round(2^16 K^2 / 56): 16 P - C is 896 times the symbol noise, and a noise-only pilot sum has K^2 16 times it
+NOISE_SCALE = 3174
+NOISE_WEIGHT = 1
 
 QPSK_SCALE = 16384
 PSK8_SCALE = 8192
@@ -295,10 +298,14 @@ class UwEstimate:
     level: int
     ring: int
     ref: int
+    power: int = 0
+    coherent: int = 0
+    floor: int = 0
 
 
 def uw_estimate(uw_symbols, fade_level):
     segments, angles, magnitudes = [], [], []
+    power = sum(yr * yr + yi * yi for yr, yi in uw_symbols)
     for j in range(UW_SEGMENTS):
         re = im = 0
         for n in range(8 * j, 8 * j + 8):
@@ -317,7 +324,11 @@ def uw_estimate(uw_symbols, fade_level):
     mid = wrap(sum(unwrapped) << 5, 24)
     level = sum(magnitudes) >> 3
     ring = (level >> 4) + (level >> 7)
-    return UwEstimate(segments, angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level)
+    coherent = sum(re * re + im * im for re, im in segments)
+    noise = max(16 * power - coherent, 0)
+    floor = (noise * NOISE_SCALE * NOISE_WEIGHT) >> 8
+    return UwEstimate(segments, angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level,
+                      power, coherent, floor)
 
 
 def symbol_error(theta, kind, constellation, magnitude, ring, pilot_index):
@@ -348,7 +359,6 @@ class BurstResult:
     symbols: list = field(default_factory=list)
     offset: int = 0
     freq: int = 0
-    fade: bool = False
     prepass: Prepass = None
     uw: UwEstimate = None
     interpolants: list = field(default_factory=list)
@@ -483,6 +493,9 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
     phi = wrap(uw.mid + 32 * uw.slope + (uw.slope >> 1), 24)
     nu = uw.slope
     steering = not has_pilots
+    # after a faded pilot the loop runs on the frequency of the last good one and takes no errors
+    frozen = False
+    nu_good = nu
     errors_used = 0
     pending = []
     jobs = [Job(SYM_UW, [(clamp(yr, 12), clamp(yi, 12)) for yr, yi in symbols[:UW_SYMBOLS]],
@@ -529,7 +542,7 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
         # symbol k sees the errors up to symbol k - 3
         while pending and pending[0][0] + ERROR_DELAY - 1 <= n:
             apply(pending.pop(0)[1])
-        if steering:
+        if steering and not frozen:
             pending.append((n, error))
         if kind == SYM_PAYLOAD:
             held.append(z)
@@ -542,9 +555,7 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
             re += pr * zr + pi * zi
             im += pr * zi - pi * zr
         angle_p, level_p = cordic_vector(re, im)
-        faded = (level_p * level_p) << 8 < uw.ref
-        if faded:
-            result.fade = True
+        faded = (level_p * level_p) << 8 < uw.ref + uw.floor
         if holding:
             fourth = fourth_power_terms(held) if constellation == 0 else []
             blocks.append(HeldBlock((re, im), angle_p, faded, pilots, held, fourth))
@@ -553,6 +564,8 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
                 anchor, slope = end_hold()
                 nu = wrap(nu + slope, 24)
                 phi = wrap(phi + anchor + 4 * slope + (slope >> 1), 24)
+                nu_good = nu
+                frozen = faded
             continue
         r = wrap(angle_p << 8, 24)
         s = (r * (FIRST_PILOT_SLOPE if first_pilot else PILOT_SLOPE)) >> 24
@@ -562,8 +575,13 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
         start = wrap((32 * s if first_pilot else 4 * s) + (s >> 1), 24)
         jobs.append(Job(SYM_PILOT, pilots, r, 0))
         jobs.append(Job(SYM_PAYLOAD, held, start, s))
-        nu = wrap(nu + s, 24)
+        if faded:
+            nu = nu_good
+        else:
+            nu = wrap(nu + s, 24)
+            nu_good = nu
         phi = wrap(phi + r + 4 * s + (s >> 1), 24)
+        frozen = faded
         steering = True
         first_pilot = False
         held, pilots = [], []
@@ -683,6 +701,5 @@ def run_stimulus(xi, xq, last, detections, config, banks=None):
         start = det.t0 + ((result.offset + TIMING_SCALE // 2) >> 12)
         if end is not None and end < start + det.burst_len + TRUNCATION_MARGIN:
             outcome.truncated = True
-        outcome.desc = descriptor(det.slot, det.modcod, det.size, outcome.bank, result.freq, result.offset,
-                                  result.fade)
+        outcome.desc = descriptor(det.slot, det.modcod, det.size, outcome.bank, result.freq, result.offset, False)
     return outcomes

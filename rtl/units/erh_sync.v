@@ -339,13 +339,11 @@ module erh_sync (
   wire [23:0] sync_wr_data;
   wire        sync_job_valid;
   wire [75:0] sync_job_data;
-  wire        sync_job_fade;
   wire        sync_delta_valid;
   // the report keeps 16 fraction bits of the frequency
   /* verilator lint_off UNUSEDSIGNAL */
   wire [23:0] sync_delta;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        sync_fade_set;
   wire [63:0] sync_hold_fields;
   wire [ 3:0] sync_hold_field;
   wire [ 2:0] sync_hold_blocks;
@@ -379,10 +377,8 @@ module erh_sync (
       .ph_wr_data     (sync_wr_data),
       .ph_job_valid   (sync_job_valid),
       .ph_job_data    (sync_job_data),
-      .ph_job_fade    (sync_job_fade),
       .ph_delta_valid (sync_delta_valid),
-      .ph_delta       (sync_delta),
-      .ph_fade_set    (sync_fade_set)
+      .ph_delta       (sync_delta)
   );
 
   // descriptors of the bursts on their way out
@@ -402,7 +398,6 @@ module erh_sync (
       .rel_wr_data     (sync_wr_data),
       .rel_job_valid   (sync_job_valid),
       .rel_job_data    (sync_job_data),
-      .rel_job_fade    (sync_job_fade),
       .rel_desc_store  (sync_desc_store),
       .rel_credit_valid(sync_credit_valid),
       .rel_credit_count(sync_credit_count),
@@ -550,9 +545,6 @@ module erh_sync (
       // the phase stage can finish the uw and a pilot after the main pass has ended and the tag has moved on
       if (sync_delta_valid) begin
         sync_desc_store[sync_phase_tag*ERH_DESC_WIDTH+ERH_DESC_FREQ_LSB+:ERH_FREQ_WIDTH] <= sync_fine_freq;
-      end
-      if (sync_fade_set) begin
-        sync_desc_store[sync_phase_tag*ERH_DESC_WIDTH+ERH_DESC_FADE_BIT] <= 1'b1;
       end
     end
   end

@@ -22,10 +22,8 @@ module erh_sync_phase (
     ph_wr_data,
     ph_job_valid,
     ph_job_data,
-    ph_job_fade,
     ph_delta_valid,
-    ph_delta,
-    ph_fade_set
+    ph_delta
 );
 
   // shared constants, most of them unused here
@@ -61,10 +59,8 @@ module erh_sync_phase (
   output reg [2*ERH_SYM_WIDTH-1:0] ph_wr_data;
   output reg ph_job_valid;
   output reg [ERH_SYNC_JOB_WIDTH-1:0] ph_job_data;
-  output reg ph_job_fade;
   output reg ph_delta_valid;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] ph_delta;
-  output reg ph_fade_set;
 
   localparam YW = ERH_SYNC_INTERP_WIDTH;
   localparam SW = ERH_SYM_WIDTH;
@@ -142,8 +138,11 @@ module erh_sync_phase (
   // loop state
   reg         [           23:0] ph_phase;
   reg         [           23:0] ph_freq;
+  reg         [           23:0] ph_freq_good;
+  reg                           ph_frozen;
   reg         [           19:0] ph_ring_threshold;
   reg         [           47:0] ph_fade_ref;
+  reg         [           48:0] ph_fade_limit;
 
   // uw segment and pilot gains
   reg signed  [         GW-1:0] ph_segment_i;
@@ -226,7 +225,7 @@ module erh_sync_phase (
   wire        ph_err_from_queue;
   wire        ph_err_push;
 
-  assign ph_err_arrival = {!ph_hold, ph_err_e3};
+  assign ph_err_arrival = {!ph_hold && !ph_frozen, ph_err_e3};
   assign ph_err_head = (ph_err_count != 2'd0) ? ph_err_queue[0] : ph_err_arrival;
   assign ph_err_head_valid = (ph_err_count != 2'd0) || ph_err_valid_e3;
   assign ph_err_due = (ph_err_gap >= 3'd3) || ((ph_err_gap == 3'd2) && ph_track);
@@ -307,7 +306,6 @@ module erh_sync_phase (
   reg         [  39:0] ph_power_uw;
   reg         [  39:0] ph_power_pilot;
   reg                  ph_pilot_faded;
-  reg                  ph_burst_fade;
   reg         [  23:0] ph_residual_new;
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [  40:0] ph_slope_product;
@@ -367,6 +365,22 @@ module erh_sync_phase (
       .uwf_step (ph_uw_delta),
       .uwf_mid  (ph_uw_mid),
       .uwf_level(ph_mag_uw)
+  );
+
+  // noise of the uw symbols, as the power a noise-only pilot sum would reach
+  wire [42:0] ph_noise_floor;
+
+  erh_sync_phase_noise u_noise (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nz_clear        (ph_start),
+      .nz_sym_valid    (ph_sym_valid && ph_in_uw),
+      .nz_sym_i        (ph_y_i),
+      .nz_sym_q        (ph_y_q),
+      .nz_segment_valid(ph_segment_end),
+      .nz_segment_i    (ph_segment_i_next),
+      .nz_segment_q    (ph_segment_q_next),
+      .nz_floor        (ph_noise_floor)
   );
 
   // frequency choice over the hold
@@ -504,8 +518,11 @@ module erh_sync_phase (
       ph_hold_block_valid <= 1'b0;
       ph_phase <= 24'd0;
       ph_freq <= 24'd0;
+      ph_freq_good <= 24'd0;
+      ph_frozen <= 1'b0;
       ph_ring_threshold <= 20'd0;
       ph_fade_ref <= 48'd0;
+      ph_fade_limit <= 49'd0;
       ph_segment_i <= {GW{1'b0}};
       ph_segment_q <= {GW{1'b0}};
       ph_gain_pilot <= {GW{1'b0}};
@@ -519,7 +536,6 @@ module erh_sync_phase (
       ph_job_data <= 76'd0;
       ph_delta_valid <= 1'b0;
       ph_delta <= 24'd0;
-      ph_fade_set <= 1'b0;
       ph_gain_valid_in <= 1'b0;
       ph_gain_tag_in <= 2'd0;
       ph_gain_x_in <= {GW{1'b0}};
@@ -533,8 +549,6 @@ module erh_sync_phase (
       ph_level_low <= 44'd0;
       ph_level_high <= 44'd0;
       ph_pilot_faded <= 1'b0;
-      ph_burst_fade <= 1'b0;
-      ph_job_fade <= 1'b0;
       ph_residual_new <= 24'd0;
       ph_slope_product <= 41'sd0;
       ph_slope <= 24'd0;
@@ -546,13 +560,10 @@ module erh_sync_phase (
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
       ph_delta_valid <= 1'b0;
-      ph_fade_set <= 1'b0;
       ph_gain_valid_in <= 1'b0;
-      ph_job_fade <= ph_burst_fade;
 
       if (ph_start) begin
         ph_busy <= 1'b1;
-        ph_burst_fade <= 1'b0;
         ph_last_index <= ph_symbols - 16'd1;
         ph_const_r <= ph_const;
         ph_tag_r <= ph_tag;
@@ -585,7 +596,21 @@ module erh_sync_phase (
 
       // loop phase and frequency, recentred and corrected by every pilot
       ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) + ph_phase_jump;
-      ph_freq  <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ph_freq_jump;
+      // a faded pilot puts the loop back on the frequency of the last good one and freezes it until the next
+      if ((ph_state == PH_PILOT_JOB) && ph_pilot_faded) begin
+        ph_freq <= ph_freq_good;
+      end else begin
+        ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ph_freq_jump;
+      end
+      if (ph_state == PH_PILOT_JOB) begin
+        ph_frozen <= ph_pilot_faded;
+        if (!ph_pilot_faded) begin
+          ph_freq_good <= ph_freq + ph_slope;
+        end
+      end else if (ph_choice_done) begin
+        ph_frozen <= ph_pilot_faded;
+        ph_freq_good <= ph_freq + fq_loop_freq;
+      end
       if (ph_track) begin
         ph_period <= (ph_period == PERIOD_LAST) ? 9'd0 : ph_period + 9'd1;
       end
@@ -596,6 +621,7 @@ module erh_sync_phase (
         ph_hold <= (ph_symbols >= FIRST_PILOT_BURST);
         ph_holding <= (ph_symbols >= FIRST_PILOT_BURST) && (ph_hold_blocks != 3'd0);
         ph_first_pilot <= 1'b1;
+        ph_frozen <= 1'b0;
       end else if ((ph_state == PH_PILOT_JOB) || ph_choice_done) begin
         ph_gear <= 1'b0;
         ph_hold <= 1'b0;
@@ -665,6 +691,7 @@ module erh_sync_phase (
           // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
           ph_phase <= ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]};
           ph_freq <= ph_uw_delta;
+          ph_freq_good <= ph_uw_delta;
           ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
           ph_square_low <= ph_mag_uw * ph_mag_uw[9:0];
           ph_square_high <= ph_mag_uw * ph_mag_uw[GW+1:10];
@@ -721,12 +748,13 @@ module erh_sync_phase (
 
         PH_PILOT_POWER: begin
           ph_power_pilot <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
+          ph_fade_limit <= {1'b0, ph_fade_ref} + {6'd0, ph_noise_floor};
           ph_state <= PH_PILOT_SLOPE;
         end
 
         PH_PILOT_SLOPE: begin
           // a faded pilot carries the previous residual across
-          if ({ph_power_pilot, 8'd0} < ph_fade_ref) begin
+          if ({1'b0, ph_power_pilot, 8'd0} < ph_fade_limit) begin
             ph_pilot_faded   <= 1'b1;
             ph_residual_new  <= 24'd0;
             ph_slope_product <= 41'sd0;
@@ -739,10 +767,6 @@ module erh_sync_phase (
 
         PH_PILOT_START: begin
           ph_slope <= {{7{ph_slope_product[40]}}, ph_slope_product[40:24]};
-          ph_fade_set <= ph_pilot_faded;
-          if (ph_pilot_faded) begin
-            ph_burst_fade <= 1'b1;
-          end
           ph_state <= ph_holding ? PH_HOLD_BLOCK : PH_PILOT_JOB;
         end
 

@@ -6,7 +6,6 @@ module erh_sync_release (
     rel_wr_data,
     rel_job_valid,
     rel_job_data,
-    rel_job_fade,
     rel_desc_store,
     rel_credit_valid,
     rel_credit_count,
@@ -34,7 +33,6 @@ module erh_sync_release (
   input wire [2*ERH_SYM_WIDTH-1:0] rel_wr_data;
   input wire rel_job_valid;
   input wire [ERH_SYNC_JOB_WIDTH-1:0] rel_job_data;
-  input wire rel_job_fade;
   input wire [ERH_SYNC_DESC_STORE_WIDTH-1:0] rel_desc_store;
   output reg rel_credit_valid;
   output reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] rel_credit_count;
@@ -52,7 +50,7 @@ module erh_sync_release (
   localparam AW = ERH_SYNC_BUFFER_ADDR_WIDTH;
   localparam BUFFER_DEPTH = 2048;
   localparam JOB_DEPTH = 16;
-  localparam JOB_WIDTH = 77;
+  localparam JOB_WIDTH = 76;
   localparam [1:0] JOB_ABORT = 2'd3;
   localparam [15:0] INV_K = 16'd19898;
   localparam SYMBOL_GAP = 3;
@@ -71,7 +69,7 @@ module erh_sync_release (
       .clk       (clk),
       .rst_n     (rst_n),
       .fifo_push (rel_job_valid),
-      .fifo_wdata({rel_job_fade, rel_job_data}),
+      .fifo_wdata(rel_job_data),
       .fifo_full (rel_job_full),
       .fifo_pop  (rel_job_pop),
       .fifo_rdata(rel_job_head),
@@ -87,9 +85,8 @@ module erh_sync_release (
   wire          rel_head_first;
   wire          rel_head_last;
   wire [   1:0] rel_head_tag;
-  wire          rel_head_fade;
 
-  assign {rel_head_fade, rel_head_kind, rel_head_addr, rel_head_count, rel_head_start, rel_head_slope, rel_head_first,
+  assign {rel_head_kind, rel_head_addr, rel_head_count, rel_head_start, rel_head_slope, rel_head_first,
           rel_head_last, rel_head_tag} = rel_job_head;
 
   // symbol buffer
@@ -131,7 +128,6 @@ module erh_sync_release (
   reg                    rel_first;
   reg                    rel_last;
   reg  [            1:0] rel_tag;
-  reg                    rel_fade;
   reg  [            1:0] rel_gap;
   reg  [         AW-1:0] rel_abort_count;
   reg  [ PIPE_DEPTH-1:0] rel_pipe;
@@ -154,7 +150,6 @@ module erh_sync_release (
   reg         rel_first_r1;
   reg         rel_last_r1;
   reg  [ 1:0] rel_tag_r1;
-  reg         rel_fade_r1;
   reg  [15:0] rel_angle_r1;
   wire [23:0] rel_data_r1;
 
@@ -167,7 +162,6 @@ module erh_sync_release (
       rel_first_r1 <= 1'b0;
       rel_last_r1 <= 1'b0;
       rel_tag_r1 <= 2'd0;
-      rel_fade_r1 <= 1'b0;
       rel_angle_r1 <= 16'd0;
       rel_credit_valid <= 1'b0;
       rel_credit_count <= {AW{1'b0}};
@@ -177,7 +171,6 @@ module erh_sync_release (
       rel_first_r1 <= rel_first;
       rel_last_r1 <= rel_last & rel_issue_last;
       rel_tag_r1 <= rel_tag;
-      rel_fade_r1 <= rel_fade;
       rel_angle_r1 <= -rel_phase[23:8];
       // an entry is free once its read data has been taken
       rel_credit_valid <= rel_valid_r1 || (rel_abort_now && (rel_abort_count != {AW{1'b0}}));
@@ -186,7 +179,7 @@ module erh_sync_release (
   end
 
   wire        rel_rot_valid;
-  wire [ 6:0] rel_rot_tag;
+  wire [ 5:0] rel_rot_tag;
   wire [13:0] rel_rot_x;
   wire [13:0] rel_rot_y;
   wire [15:0] rel_rot_angle_unused;
@@ -196,12 +189,12 @@ module erh_sync_release (
       .WIDTH     (SW),
       .ITERATIONS(14),
       .STEPS     (1),
-      .TAG_WIDTH (7)
+      .TAG_WIDTH (6)
   ) u_release_rotate (
       .clk             (clk),
       .rst_n           (rst_n),
       .cordic_valid_in (rel_valid_r1),
-      .cordic_tag_in   ({rel_fade_r1, rel_kind_r1, rel_first_r1, rel_last_r1, rel_tag_r1}),
+      .cordic_tag_in   ({rel_kind_r1, rel_first_r1, rel_last_r1, rel_tag_r1}),
       .cordic_x_in     (rel_data_r1[SW-1:0]),
       .cordic_y_in     (rel_data_r1[2*SW-1:SW]),
       .cordic_angle_in (rel_angle_r1),
@@ -213,7 +206,7 @@ module erh_sync_release (
   );
 
   reg               rel_gain_valid;
-  reg        [ 6:0] rel_gain_tag;
+  reg        [ 5:0] rel_gain_tag;
   // the low product bits fall below the output rounding
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [30:0] rel_gain_i;
@@ -223,7 +216,7 @@ module erh_sync_release (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_gain_valid <= 1'b0;
-      rel_gain_tag   <= 7'd0;
+      rel_gain_tag   <= 6'd0;
     end else begin
       rel_gain_valid <= rel_rot_valid;
       rel_gain_tag   <= rel_rot_tag;
@@ -278,11 +271,9 @@ module erh_sync_release (
         sync_sym_kind <= rel_gain_tag[5:4];
         sync_sym_first <= rel_gain_tag[3];
         sync_sym_last <= rel_gain_tag[2];
-        // the fade flag comes with the job, so a pilot measured during an earlier job does not show on it
         if (rel_gain_tag[3]) begin
           sync_desc <= rel_desc_of_gain;
         end
-        sync_desc[ERH_DESC_FADE_BIT] <= rel_gain_tag[6];
       end
       // the demapper and the bank writer take the descriptor from payload symbols only, so an abort before
       // any payload of its burst is led by one zero payload symbol
@@ -324,7 +315,6 @@ module erh_sync_release (
       rel_first <= 1'b0;
       rel_last <= 1'b0;
       rel_tag <= 2'd0;
-      rel_fade <= 1'b0;
       rel_gap <= 2'd0;
       rel_abort_count <= {AW{1'b0}};
       rel_job_pop <= 1'b0;
@@ -349,7 +339,6 @@ module erh_sync_release (
             rel_first <= rel_head_first;
             rel_last <= rel_head_last;
             rel_tag <= rel_head_tag;
-            rel_fade <= rel_head_fade;
             rel_abort_count <= rel_head_count;
             if (rel_head_first) begin
               rel_open <= 1'b1;

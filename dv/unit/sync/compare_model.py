@@ -119,7 +119,7 @@ def compare_burst(index, outcome, events, cursor, report):
             bad += 1
             if first_bad is None:
                 first_bad = (n, values, want)
-        skip = ("esn0",) if n == len(seen) - 1 and not aborted else ("esn0", "fade")
+        skip = ("esn0",)
         differences = desc_differences(desc, outcome.desc, skip)
         if differences and n in (0, len(seen) - 1):
             report.case(f"burst {index} symbol {n}: descriptor {', '.join(differences)}")
@@ -128,7 +128,7 @@ def compare_burst(index, outcome, events, cursor, report):
         report.case(f"burst {index} (slot {det.slot}, modcod {det.modcod}, {len(expected)} symbols): {bad} symbols "
                     f"differ, first at {n} ({KIND_NAMES[want[0]]}): RTL kind/i/q/first/last {values}, model {want}")
     if aborted:
-        differences = desc_differences(abort_desc, outcome.desc, ("esn0", "freq", "fade"))
+        differences = desc_differences(abort_desc, outcome.desc, ("esn0", "freq"))
         if differences:
             report.case(f"burst {index}: descriptor with the abort {', '.join(differences)}")
     return cursor
@@ -158,8 +158,9 @@ def main():
     for index, outcome in enumerate(outcomes):
         if outcome.result is not None:
             r = outcome.result
+            faded = sum(faded for _, _, faded in r.residuals)
             print(f"burst {index}: model timing {r.offset}, frequency {model.wrap(r.freq, 16)}, "
-                  f"fade {int(r.fade)}, {len(r.symbols)} symbols{', truncated' if outcome.truncated else ''}")
+                  f"{faded} faded pilots, {len(r.symbols)} symbols{', truncated' if outcome.truncated else ''}")
         else:
             print(f"burst {index}: model {'drop' if outcome.dropped else 'abort before the main pass'}")
     if args.expect:

@@ -124,7 +124,6 @@ module tb_sync;
   int b_ser_limit[MAX_BURSTS];
   int b_mer_limit[MAX_BURSTS];
   int b_phase_limit[MAX_BURSTS];
-  int b_fade[MAX_BURSTS];
   int burst_count;
 
   int s_kind[MAX_SYMS];
@@ -216,7 +215,6 @@ module tb_sync;
       count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", a, b, c, d, e, f, g, h, i, j, k, l, m,
                       n, o, r, v);
       if (count == 17) begin
-        b_fade[burst_count] = v;
         b_phase_limit[burst_count] = r;
         b_ser_limit[burst_count] = n;
         b_mer_limit[burst_count] = o;
@@ -329,7 +327,6 @@ module tb_sync;
     int seen_i;
     int seen_q;
     bit same;
-    logic [65:0] mask;
     if (index >= e_count[burst]) begin
       model_case(burst, $sformatf("symbol %0d: the model has %0d symbols", index, e_count[burst]));
       return;
@@ -351,11 +348,8 @@ module tb_sync;
                  e_i[at],
                  e_q[at]
                  ));
-    // the fade bit may rise a job early, it is final on the last symbol
-    mask = '1;
-    if (!sync_sym_last) mask[ERH_DESC_FADE_BIT] = 1'b0;
     if (index == 0 || sync_sym_last) begin
-      if ((sync_desc & mask) != (e_desc[burst] & mask))
+      if (sync_desc != e_desc[burst])
         model_case(burst, $sformatf("symbol %0d: descriptor %017h, model %017h", index, sync_desc, e_desc[burst]));
     end
   endtask
@@ -559,10 +553,9 @@ module tb_sync;
           position++;
           if (sync_sym_last) begin
             if (b_truncated[current] != 0) fail($sformatf("burst %0d: completed, expected an abort", current));
-            if (sync_desc[ERH_DESC_FADE_BIT] != (b_fade[current] != 0))
-              truth_fail(
-                  $sformatf(
-                  "burst %0d: fade flag %0d, expected %0d", current, sync_desc[ERH_DESC_FADE_BIT], b_fade[current]));
+            // the fade flag belongs to the SNR unit, a faded pilot stays inside the synchronizer
+            if (sync_desc[ERH_DESC_FADE_BIT])
+              fail($sformatf("burst %0d: fade flag set by the synchronizer", current));
             check_burst(current);
             resolved[current] = 1;
             while (current < burst_count && resolved[current]) current++;

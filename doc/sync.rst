@@ -940,6 +940,18 @@ the payload symbol errors and the phase error over every 32 symbols. The fade
 bit of the descriptor must stay clear. An aborted burst must have had a first
 symbol, and a zero payload symbol is accepted only directly before the abort.
 
+Every main pass must start within 1,464 clocks of its detection. The worst
+start follows a burst whose hold of four QPSK blocks ends with its own end, so
+that its choice is made after its main pass. That burst is complete when
+input sample ``s + B + 14`` has arrived, 60 clocks after its last sample at
+four clocks per sample. Its last pilot block is then measured in about 40
+clocks, the choice and its jobs take 2,370 clocks (Frequency choice), and the
+pre-pass and bank request of the next burst about 194 (Timing and rates). The
+next detection is released 300 samples, 1,200 clocks, after a UW start that
+lies after the end of the burst before. The limit is therefore
+``60 + 40 + 2,370 + 194 - 1,200 = 1,464`` clocks. Slower input only moves the
+detection later in clocks.
+
 When a capture end is followed by silence, the testbench stops both the input
 and the filtered samples for that many clocks and requires every burst with a
 UW time before the capture end to have ended (last symbol or abort) within
@@ -977,6 +989,10 @@ test              content                                             result
 ``sync_long``     26 bursts of random MODCOD and size at 10 dB, two   passes
                   of them the 16APSK 3/4 target burst
 ``sync_lowsnr``   40 QPSK 1/3 bursts at -1 dB with up to 3% offset    fails
+``sync_fade_``    six QPSK, 8PSK and 16APSK bursts from 2 to 14 dB    fails
+``track``         whose pilot block after the hold, or in a burst
+                  without one, is 20 dB down with a symbol either
+                  side
 ``sync_tail``     three QPSK 1/2 bursts whose captures end on         passes
                   ``s + B + 14``, ``s + B + 15`` and ``s + B + 16``
                   with 50,000 silent clocks after each, one ending on
@@ -1128,7 +1144,11 @@ The figures below were measured with the unit testbench.
   bursts with a hold of 4, so in the unit the timing loop adds to them.
 * A faded first pilot with FREQ_PILOTS at 0 leaves the payload before it on
   the UW line and the loop frozen on the UW frequency until the second
-  pilot.
+  pilot. In ``sync_fade_track`` the 16APSK 3/4 burst of K = 6,144 at 14 dB
+  with its first pilot block 20 dB down reaches a phase error of 0.51 rad
+  over 32 symbols of that payload, against the test's 0.5 rad, and an MER of
+  11.6 dB against 12 dB. Every one of the test's 11,143 symbols equals the
+  model.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
   and 0.28 rad at -1 dB, and the interpolation carries it into the
   neighbouring payload.

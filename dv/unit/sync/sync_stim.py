@@ -222,6 +222,11 @@ def plan(scenario, rng):
         return [(0, 1024, -1.0, True, False, 0, 0, None), (0, 1024, -1.0, True, False, 0, 1, None),
                 (0, 1024, -1.0, True, False, 0, 3, None), (1, 2048, 8.0, True, False, 0, 0, None),
                 (1, 2048, 8.0, True, False, 0, 1, None), (1, 2048, 8.0, True, False, 0, False, None)]
+    if scenario == "fade_track":
+        # a pilot block after the hold, or in a burst without one, faded while the loop tracks
+        return [(0, 2048, 2.0, True, False, 0, 5, None), (1, 2048, 8.0, True, False, 0, 4, None),
+                (6, 2048, 12.0, True, False, 0, 2, None), (10, 2048, 14.0, True, False, 0, 1, None),
+                (10, 6144, 14.0, True, False, 0, 0, None), (0, 1024, 2.0, True, False, 0, 4, None)]
     if scenario == "hold_max":
         # the longest QPSK bursts back to back, every one with the longest hold
         return [(0, 6144, 10.0, True, False, 0, False, None) for _ in range(3)] + [
@@ -282,8 +287,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scenario", default="unit",
-                        choices=["unit", "long", "lowsnr", "tail", "cut", "prepass_clamp", "fade_hold", "hold_max",
-                                 "hold_events", "hold_short"] + list(MODEL_SCENARIOS))
+                        choices=["unit", "long", "lowsnr", "tail", "cut", "prepass_clamp", "fade_hold", "fade_track",
+                                 "hold_max", "hold_events", "hold_short"] + list(MODEL_SCENARIOS))
     parser.add_argument("--tx-module", default="model.erh_model.tx")
     options = parser.parse_args()
 

@@ -12,7 +12,8 @@ module tb_sync;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int SCALE = 16384;
   localparam real PI = 3.14159265358979;
-  localparam int START_LIMIT = 600;
+  // worst start behind a four-block QPSK choice that ends with the burst before, as the specification computes it
+  localparam int START_LIMIT = 1464;
   localparam int FREQ_TOLERANCE = 131;
   localparam int TIMING_TOLERANCE = 819;
   localparam int PHASE_WINDOW = 32;

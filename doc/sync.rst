@@ -540,15 +540,21 @@ reaches it:
 so the loop starts every pilot period centred on the pilot at the frequency
 the pilots measured, and the residual of the previous pilot is zero in the
 frame of the next one. ``nu_good`` is the loop frequency just after the last
-pilot that was not faded, or after the loop start of the UW or of the hold.
-After a faded pilot the loop is frozen. It keeps stepping ``phi`` by ``nu``,
-but the errors of the symbols tracked from then on are discarded, until a
-pilot is found unfaded and its correction restarts the loop. The frequency
-the loop learned from noise inside the fade is therefore dropped, and the
-payload up to the next unfaded pilot is released on a straight line between
-the two pilots. The errors of the block's last two pilots are applied after
-the correction, as the next two symbols enter. The UW counts as a residual of
-zero.
+pilot that was not faded, or after the loop start of the UW or of the hold,
+so a faded pilot drops whatever frequency the loop learned since then,
+including what it learned from noise inside the fade. The errors of the
+block's last two pilots are applied after the correction, as the next two
+symbols enter. The UW counts as a residual of zero.
+
+After a faded pilot the loop is also frozen for the next 32 tracked symbols.
+It keeps stepping ``phi`` by ``nu``, but their errors are discarded, so that
+a fade of up to 72 symbols centred on a pilot block never steers the loop
+after the block. The count is taken on the errors as they arrive, which are
+those of the symbols after the block, because the symbol after the block is
+held until the block has been measured. The freeze is not extended beyond 32
+symbols because a short fade over the block alone would otherwise leave good
+symbols unused, and the payload after the last pilot of a burst has no later
+pilot to restart the loop.
 
 The descriptor's fade bit is always zero. The burst's fade flag is raised by
 the SNR unit, and the pilot fade test of this unit only decides the anchors,
@@ -558,7 +564,8 @@ Inside a hold a pilot block is measured and tested for fade in the same way,
 but ``r`` and ``s`` are not formed and the loop is not corrected. The block
 only adds its ``Gp``, ``angle(Gp)`` and fade result to the hold, and the
 symbol after it is let go as soon as the fade test is done. When the last
-block of a hold is faded, the loop starts frozen after the choice.
+block of a hold is faded, the loop starts with the freeze of 32 symbols after
+the choice.
 
 Frequency choice
 ----------------
@@ -1019,7 +1026,7 @@ burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
 Burst 3 was dropped as planned. Burst 7 was truncated in its middle, before
 its first pilot, so its UW was released and followed by the zero payload
 symbol and the abort. The faded first pilot of burst 9 was taken as faded, and
-its loop stayed frozen until the second pilot. Every main pass started at most
+its loop stayed frozen for the 32 symbols after it. Every main pass started at most
 198 clocks after its detection, and the worst phase error over 32 symbols was
 0.21 rad (0.21 rad with seed 2). The two target bursts of ``sync_long``
 reached 9.29 and 10.17 dB with 27% and 23% symbol errors, against 23% for an
@@ -1126,7 +1133,8 @@ The figures below were measured with the unit testbench.
   rms) against the test's 0.2 sample.
 * The pilot fade test is a statistical decision on eight symbols. An unfaded
   pilot at -1 dB is taken as faded in about 9% of the blocks, and then adds
-  no term to the hold or leaves the loop frozen for a period. A pilot of
+  no term to the hold, or freezes the loop for 32 symbols and puts it back on
+  the frequency of the last unfaded pilot. A pilot of
   noise alone inside a deep fade still passes in about 0.9% of the blocks at
   2.4 dB and 6% at -1 dB, and then anchors the phase on noise. Twice the
   floor would bring the second figure to 0.3% at 2.4 dB, but it doubles the
@@ -1143,8 +1151,7 @@ The figures below were measured with the unit testbench.
   the timing loop at ``0x120A`` the bit-exact model slips in 2.3% of QPSK 1/3
   bursts with a hold of 4, so in the unit the timing loop adds to them.
 * A faded first pilot with FREQ_PILOTS at 0 leaves the payload before it on
-  the UW line and the loop frozen on the UW frequency until the second
-  pilot. In ``sync_fade_track`` the 16APSK 3/4 burst of K = 6,144 at 14 dB
+  the UW line and the loop on the UW frequency. In ``sync_fade_track`` the 16APSK 3/4 burst of K = 6,144 at 14 dB
   with its first pilot block 20 dB down reaches a phase error of 0.51 rad
   over 32 symbols of that payload, against the test's 0.5 rad, and an MER of
   11.6 dB against 12 dB. Every one of the test's 11,143 symbols equals the

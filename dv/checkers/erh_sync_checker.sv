@@ -275,13 +275,13 @@ bind erh_sync_timing erh_sync_timing_lag_checker u_lag_checker (
     .tim_w_count(tim_w_count)
 );
 
-bind erh_sync_phase erh_sync_phase_lag_checker u_lag_checker (
+bind erh_sync_phase_loop erh_sync_phase_lag_checker u_lag_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .ph_start         (ph_start),
-    .ph_track         (ph_track),
-    .ph_err_push      (ph_err_push),
-    .ph_err_from_queue(ph_err_from_queue),
-    .ph_err_count     (ph_err_count),
-    .ph_err_gap       (ph_err_gap)
+    .ph_start         (lp_start),
+    .ph_track         (lp_track),
+    .ph_err_push      (lp_err_push),
+    .ph_err_from_queue(lp_err_from_queue),
+    .ph_err_count     (lp_err_count),
+    .ph_err_gap       (lp_err_gap)
 );

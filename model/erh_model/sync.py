@@ -63,7 +63,8 @@ POWER_SHIFT = 5
 GROUP = 8
 # round(2^16 K^2 / 56): 16 P - C is 896 times the symbol noise, and a noise-only pilot sum has K^2 16 times it
 NOISE_SCALE = 3174
-NOISE_WEIGHT = 1
+# the loop takes no errors from this many symbols after a faded pilot
+FREEZE_SYMBOLS = 32
 
 QPSK_SCALE = 16384
 PSK8_SCALE = 8192
@@ -326,7 +327,7 @@ def uw_estimate(uw_symbols, fade_level):
     ring = (level >> 4) + (level >> 7)
     coherent = sum(re * re + im * im for re, im in segments)
     noise = max(16 * power - coherent, 0)
-    floor = (noise * NOISE_SCALE * NOISE_WEIGHT) >> 8
+    floor = (noise * NOISE_SCALE) >> 8
     return UwEstimate(segments, angles, unwrapped, magnitudes, slope, mid, level, ring, level * level * fade_level,
                       power, coherent, floor)
 
@@ -493,8 +494,8 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
     phi = wrap(uw.mid + 32 * uw.slope + (uw.slope >> 1), 24)
     nu = uw.slope
     steering = not has_pilots
-    # after a faded pilot the loop runs on the frequency of the last good one and takes no errors
-    frozen = False
+    # after a faded pilot the loop runs on the frequency of the last good one and takes no errors for a while
+    frozen = 0
     nu_good = nu
     errors_used = 0
     pending = []
@@ -542,7 +543,9 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
         # symbol k sees the errors up to symbol k - 3
         while pending and pending[0][0] + ERROR_DELAY - 1 <= n:
             apply(pending.pop(0)[1])
-        if steering and not frozen:
+        if steering and frozen:
+            frozen -= 1
+        elif steering:
             pending.append((n, error))
         if kind == SYM_PAYLOAD:
             held.append(z)
@@ -565,7 +568,7 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
                 nu = wrap(nu + slope, 24)
                 phi = wrap(phi + anchor + 4 * slope + (slope >> 1), 24)
                 nu_good = nu
-                frozen = faded
+                frozen = FREEZE_SYMBOLS if faded else 0
             continue
         r = wrap(angle_p << 8, 24)
         s = (r * (FIRST_PILOT_SLOPE if first_pilot else PILOT_SLOPE)) >> 24
@@ -581,7 +584,7 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
             nu = wrap(nu + s, 24)
             nu_good = nu
         phi = wrap(phi + r + 4 * s + (s >> 1), 24)
-        frozen = faded
+        frozen = FREEZE_SYMBOLS if faded else 0
         steering = True
         first_pilot = False
         held, pilots = [], []

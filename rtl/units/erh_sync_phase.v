@@ -35,10 +35,7 @@ module erh_sync_phase (
 
   input wire clk;
   input wire rst_n;
-  // bits 7:5 and 15:13 of the phase gain register are reserved
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
   input wire ph_start;
   input wire [ERH_SYNC_INDEX_WIDTH-1:0] ph_symbols;
@@ -122,9 +119,6 @@ module erh_sync_phase (
   reg                           ph_pilot_pending;
   reg                           ph_final_pending;
   reg                           ph_loop_ready;
-  reg                           ph_gear;
-  reg         [            5:0] ph_gear_count;
-  reg                           ph_hold;
   reg                           ph_first_pilot;
   reg                           ph_holding;
   reg         [            2:0] ph_hold_limit;
@@ -135,11 +129,6 @@ module erh_sync_phase (
   reg         [           23:0] ph_choice_slope;
   reg                           ph_choice_last;
 
-  // loop state
-  reg         [           23:0] ph_phase;
-  reg         [           23:0] ph_freq;
-  reg         [           23:0] ph_freq_good;
-  reg                           ph_frozen;
   reg         [           19:0] ph_ring_threshold;
   reg         [           47:0] ph_fade_ref;
   reg         [           48:0] ph_fade_limit;
@@ -186,6 +175,7 @@ module erh_sync_phase (
   wire signed [SW-1:0] ph_z_i;
   wire signed [SW-1:0] ph_z_q;
   wire                 ph_symbol_pipe_busy;
+  wire        [  15:0] ph_loop_angle;
 
   assign ph_final_symbol = (ph_sym_index == ph_last_index);
 
@@ -195,7 +185,7 @@ module erh_sync_phase (
       .trk_valid         (ph_track),
       .trk_i             (ph_y_i),
       .trk_q             (ph_y_q),
-      .trk_phase         (ph_phase[23:8]),
+      .trk_phase         (ph_loop_angle),
       .trk_pilot         (ph_in_pilot),
       .trk_final         (ph_final_symbol),
       .trk_index         (ph_period[2:0]),
@@ -211,67 +201,6 @@ module erh_sync_phase (
       .trk_z_q           (ph_z_q),
       .trk_busy          (ph_symbol_pipe_busy)
   );
-
-  // the error of tracked symbol n is applied once symbol n + 2 has taken its phase, so the lag is counted in symbols
-  reg  [ 2:0] ph_err_gap;
-  reg  [16:0] ph_err_queue      [0:1];
-  reg  [ 1:0] ph_err_count;
-  wire [16:0] ph_err_arrival;
-  wire [16:0] ph_err_head;
-  wire        ph_err_head_valid;
-  wire        ph_err_due;
-  wire        ph_err_apply;
-  wire        ph_err_apply_used;
-  wire        ph_err_from_queue;
-  wire        ph_err_push;
-
-  assign ph_err_arrival = {!ph_hold && !ph_frozen, ph_err_e3};
-  assign ph_err_head = (ph_err_count != 2'd0) ? ph_err_queue[0] : ph_err_arrival;
-  assign ph_err_head_valid = (ph_err_count != 2'd0) || ph_err_valid_e3;
-  assign ph_err_due = (ph_err_gap >= 3'd3) || ((ph_err_gap == 3'd2) && ph_track);
-  assign ph_err_apply = ph_err_head_valid && ph_err_due;
-  assign ph_err_apply_used = ph_err_apply && ph_err_head[16];
-  assign ph_err_from_queue = ph_err_apply && (ph_err_count != 2'd0);
-  assign ph_err_push = ph_err_valid_e3 && ((ph_err_count != 2'd0) || !ph_err_apply);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_err_gap <= 3'd0;
-      ph_err_count <= 2'd0;
-      ph_err_queue[0] <= 17'd0;
-      ph_err_queue[1] <= 17'd0;
-    end else if (ph_start) begin
-      ph_err_gap   <= 3'd0;
-      ph_err_count <= 2'd0;
-    end else begin
-      ph_err_gap <= ph_err_gap + {2'd0, ph_track} - {2'd0, ph_err_apply};
-      if (ph_err_from_queue) begin
-        ph_err_queue[0] <= ph_err_queue[1];
-      end
-      if (ph_err_push) begin
-        if (ph_err_count == {1'b0, ph_err_from_queue}) begin
-          ph_err_queue[0] <= ph_err_arrival;
-        end else begin
-          ph_err_queue[1] <= ph_err_arrival;
-        end
-      end
-      ph_err_count <= ph_err_count + {1'b0, ph_err_push} - {1'b0, ph_err_from_queue};
-    end
-  end
-
-  // loop filter, the phase also steps by the frequency at every tracked symbol
-  wire [4:0] ph_kp_shift;
-  wire [4:0] ph_ki_shift;
-  wire signed [23:0] ph_err_wide;
-  wire signed [23:0] ph_err_prop;
-  wire signed [23:0] ph_err_int;
-
-  // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
-  assign ph_kp_shift = (ph_gear && (cfg_sync_phase[4:0] > 5'd2)) ? cfg_sync_phase[4:0] - 5'd2 : cfg_sync_phase[4:0];
-  assign ph_ki_shift = cfg_sync_phase[12:8];
-  assign ph_err_wide = {ph_err_head[15:0], 8'd0};
-  assign ph_err_prop = ph_err_wide >>> ph_kp_shift;
-  assign ph_err_int  = ph_err_wide >>> ph_ki_shift;
 
   // pilot symbol against its known value
   wire                 ph_z_bit_i;
@@ -484,6 +413,27 @@ module erh_sync_phase (
   assign ph_phase_jump = (ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead :
                          ph_choice_done ? fq_loop_phase : 24'd0;
   assign ph_freq_jump = (ph_state == PH_PILOT_JOB) ? ph_slope : ph_choice_done ? fq_loop_freq : 24'd0;
+  // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
+  erh_sync_phase_loop u_loop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_sync_phase(cfg_sync_phase),
+      .lp_start      (ph_start),
+      .lp_pilot_burst(ph_symbols >= FIRST_PILOT_BURST),
+      .lp_track      (ph_track),
+      .lp_err_valid  (ph_err_valid_e3),
+      .lp_err        (ph_err_e3),
+      .lp_load       (ph_state == PH_UW_INIT),
+      .lp_load_phase (ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]}),
+      .lp_load_freq  (ph_uw_delta),
+      .lp_pilot      (ph_state == PH_PILOT_JOB),
+      .lp_choice     (ph_choice_done),
+      .lp_faded      (ph_pilot_faded),
+      .lp_phase_jump (ph_phase_jump),
+      .lp_freq_jump  (ph_freq_jump),
+      .lp_angle      (ph_loop_angle)
+  );
+
   // the hold also ends with the burst once a block is in
   assign ph_hold_end = ph_holding && (ph_held != 3'd0) && ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid;
 
@@ -502,9 +452,6 @@ module erh_sync_phase (
       ph_end_abort_r <= 1'b0;
       ph_pilot_pending <= 1'b0;
       ph_final_pending <= 1'b0;
-      ph_gear <= 1'b0;
-      ph_gear_count <= 6'd0;
-      ph_hold <= 1'b0;
       ph_first_pilot <= 1'b0;
       ph_holding <= 1'b0;
       ph_hold_limit <= 3'd0;
@@ -516,10 +463,6 @@ module erh_sync_phase (
       ph_choice_last <= 1'b0;
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
-      ph_phase <= 24'd0;
-      ph_freq <= 24'd0;
-      ph_freq_good <= 24'd0;
-      ph_frozen <= 1'b0;
       ph_ring_threshold <= 20'd0;
       ph_fade_ref <= 48'd0;
       ph_fade_limit <= 49'd0;
@@ -594,44 +537,15 @@ module erh_sync_phase (
         ph_segment_q <= ph_segment_q_next;
       end
 
-      // loop phase and frequency, recentred and corrected by every pilot
-      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) + ph_phase_jump;
-      // a faded pilot puts the loop back on the frequency of the last good one and freezes it until the next
-      if ((ph_state == PH_PILOT_JOB) && ph_pilot_faded) begin
-        ph_freq <= ph_freq_good;
-      end else begin
-        ph_freq <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ph_freq_jump;
-      end
-      if (ph_state == PH_PILOT_JOB) begin
-        ph_frozen <= ph_pilot_faded;
-        if (!ph_pilot_faded) begin
-          ph_freq_good <= ph_freq + ph_slope;
-        end
-      end else if (ph_choice_done) begin
-        ph_frozen <= ph_pilot_faded;
-        ph_freq_good <= ph_freq + fq_loop_freq;
-      end
       if (ph_track) begin
         ph_period <= (ph_period == PERIOD_LAST) ? 9'd0 : ph_period + 9'd1;
       end
-      // a burst with a pilot block ignores the error until the first pilot has fixed the frequency
       if (ph_start) begin
-        ph_gear <= 1'b1;
-        ph_gear_count <= 6'd0;
-        ph_hold <= (ph_symbols >= FIRST_PILOT_BURST);
         ph_holding <= (ph_symbols >= FIRST_PILOT_BURST) && (ph_hold_blocks != 3'd0);
         ph_first_pilot <= 1'b1;
-        ph_frozen <= 1'b0;
       end else if ((ph_state == PH_PILOT_JOB) || ph_choice_done) begin
-        ph_gear <= 1'b0;
-        ph_hold <= 1'b0;
         ph_holding <= 1'b0;
         ph_first_pilot <= 1'b0;
-      end else if (ph_err_apply_used && ph_gear) begin
-        ph_gear_count <= ph_gear_count + 6'd1;
-        if (ph_gear_count == 6'd63) begin
-          ph_gear <= 1'b0;
-        end
       end
 
       // buffer and pilot writes
@@ -688,10 +602,6 @@ module erh_sync_phase (
         end
 
         PH_UW_INIT: begin
-          // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
-          ph_phase <= ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]};
-          ph_freq <= ph_uw_delta;
-          ph_freq_good <= ph_uw_delta;
           ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
           ph_square_low <= ph_mag_uw * ph_mag_uw[9:0];
           ph_square_high <= ph_mag_uw * ph_mag_uw[GW+1:10];

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs gate clean tools-check
+.PHONY: all ci accuracy sync-study fade-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs gate clean tools-check
 
 all: lint test elab
 
@@ -86,6 +86,12 @@ snr-study:
 SYNC_STUDY_ARGS ?=
 sync-study:
 	$(PYTHON) -m model.erh_model.sync_study $(SYNC_STUDY_ARGS)
+
+# decoding of bursts with a deep fade across a pilot block through the bit-exact model chain, outside continuous
+# integration
+FADE_STUDY_ARGS ?=
+fade-study:
+	$(PYTHON) -m model.erh_model.fade_study $(FADE_STUDY_ARGS)
 
 # decoding thresholds of the random traffic test, written into its testbench include
 traffic-thresholds:

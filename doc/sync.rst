@@ -26,9 +26,12 @@ module                      content
 ``erh_sync_prepass``        UW segment energies and fractional timing
 ``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
 ``erh_sync_farrow``         cubic Farrow interpolator
-``erh_sync_phase``          UW segments, phase loop, pilots, pilot fade test,
-                            release jobs
+``erh_sync_phase``          phase stage control, pilot residuals, release jobs
+``erh_sync_phase_gain``     UW segments, pilot sums, their shared CORDIC, UW
+                            fade reference and pilot fade test
 ``erh_sync_phase_noise``    UW noise floor for the pilot fade test
+``erh_sync_phase_loop``     error queue, loop filter, loop phase and frequency,
+                            freeze after a faded pilot
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
 ``erh_sync_freq``           hold terms, candidate scoring, choice

@@ -130,23 +130,12 @@ module erh_sync_phase (
   reg                           ph_choice_last;
 
   reg         [           19:0] ph_ring_threshold;
-  reg         [           47:0] ph_fade_ref;
-  reg         [           48:0] ph_fade_limit;
-
-  // uw segment and pilot gains
-  reg signed  [         GW-1:0] ph_segment_i;
-  reg signed  [         GW-1:0] ph_segment_q;
-  reg signed  [         GW-1:0] ph_gain_pilot;
 
   // input stage
   wire                          ph_in_uw;
   wire                          ph_in_pilot;
-  wire                          ph_uw_bit_i;
-  wire                          ph_uw_bit_q;
   wire signed [         YW-1:0] ph_y_i;
   wire signed [         YW-1:0] ph_y_q;
-  wire signed [           YW:0] ph_uw_term_i;
-  wire signed [           YW:0] ph_uw_term_q;
   wire signed [         YW+1:0] ph_y_i_wide;
   wire signed [         YW+1:0] ph_y_q_wide;
   wire                          ph_track;
@@ -157,12 +146,6 @@ module erh_sync_phase (
   assign ph_y_q_wide = {{2{ph_y_q[YW-1]}}, ph_y_q};
   assign ph_in_uw = (ph_sym_index < ERH_UW_SYMBOLS);
   assign ph_in_pilot = (ph_period >= ERH_PILOT_PERIOD);
-  assign ph_uw_bit_i = ERH_UW_BITS[{ph_sym_index[5:0], 1'b0}];
-  assign ph_uw_bit_q = ERH_UW_BITS[{ph_sym_index[5:0], 1'b1}];
-  assign ph_uw_term_i = (ph_uw_bit_i ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i}) +
-                        (ph_uw_bit_q ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q});
-  assign ph_uw_term_q = (ph_uw_bit_i ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q}) -
-                        (ph_uw_bit_q ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i});
   assign ph_track = ph_sym_valid && !ph_in_uw;
 
   wire                 ph_final_symbol;
@@ -202,114 +185,77 @@ module erh_sync_phase (
       .trk_busy          (ph_symbol_pipe_busy)
   );
 
-  // pilot symbol against its known value
-  wire                 ph_z_bit_i;
-  wire                 ph_z_bit_q;
-  wire signed [SW+1:0] ph_z_term_i;
-  wire signed [SW+1:0] ph_z_term_q;
-
-  assign ph_z_bit_i = ERH_PILOT_BITS[{ph_z_index, 1'b0}];
-  assign ph_z_bit_q = ERH_PILOT_BITS[{ph_z_index, 1'b1}];
-  assign ph_z_term_i = (ph_z_bit_i ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i}) +
-                       (ph_z_bit_q ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q});
-  assign ph_z_term_q = (ph_z_bit_i ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q}) -
-                       (ph_z_bit_q ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i});
-
-  // shared cordic for the uw and pilot gains
-  reg                  ph_gain_valid_in;
-  reg         [   1:0] ph_gain_tag_in;
-  reg         [GW-1:0] ph_gain_x_in;
-  reg         [GW-1:0] ph_gain_y_in;
-  wire                 ph_gain_valid;
-  wire        [   1:0] ph_gain_tag;
-  wire        [GW+1:0] ph_gain_mag;
-  wire        [GW+1:0] ph_gain_y_unused;
-  wire        [  15:0] ph_gain_angle;
-  reg signed  [GW-1:0] ph_gain_pilot_q;
-  reg         [  15:0] ph_angle_pilot;
-  reg         [GW+1:0] ph_mag_pilot;
-  reg         [  29:0] ph_square_low;
-  reg         [  29:0] ph_square_high;
-  reg         [  43:0] ph_level_low;
-  reg         [  43:0] ph_level_high;
-  reg         [  39:0] ph_power_uw;
-  reg         [  39:0] ph_power_pilot;
-  reg                  ph_pilot_faded;
-  reg         [  23:0] ph_residual_new;
+  reg         [23:0] ph_residual_new;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  40:0] ph_slope_product;
+  reg signed  [40:0] ph_slope_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [  23:0] ph_slope;
-  reg         [  23:0] ph_segment_phase;
-  wire signed [  24:0] ph_residual_step;
-  wire        [  23:0] ph_ahead;
-  wire        [  15:0] ph_inverse;
-  wire                 ph_segment_end;
-  wire signed [GW-1:0] ph_segment_i_next;
-  wire signed [GW-1:0] ph_segment_q_next;
+  reg         [23:0] ph_slope;
+  reg         [23:0] ph_segment_phase;
+  reg                ph_pilot_faded;
+  wire signed [24:0] ph_residual_step;
+  wire        [23:0] ph_ahead;
+  wire        [15:0] ph_inverse;
+  wire               ph_uw_wait;
+  wire               ph_pilot_issue;
 
   assign ph_residual_step = {ph_residual_new[23], ph_residual_new};
   // the loop restarts 4.5 symbols past the pilot centre
   assign ph_ahead = {ph_slope[21:0], 2'd0} + {ph_slope[23], ph_slope[23:1]};
   assign ph_inverse = ph_first_pilot ? INV_FIRST : INV_PERIOD;
-  assign ph_segment_end = ph_sym_valid && ph_in_uw && (ph_sym_index[2:0] == 3'd7);
-  assign ph_segment_i_next = ph_segment_i + {{(GW - YW - 1) {ph_uw_term_i[YW]}}, ph_uw_term_i};
-  assign ph_segment_q_next = ph_segment_q + {{(GW - YW - 1) {ph_uw_term_q[YW]}}, ph_uw_term_q};
 
-  erh_sync_cordic #(
-      .VECTORING (1),
-      .WIDTH     (GW),
-      .ITERATIONS(14),
-      .STEPS     (1),
-      .TAG_WIDTH (2)
-  ) u_gain_angle (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cordic_valid_in (ph_gain_valid_in),
-      .cordic_tag_in   (ph_gain_tag_in),
-      .cordic_x_in     (ph_gain_x_in),
-      .cordic_y_in     (ph_gain_y_in),
-      .cordic_angle_in (16'd0),
-      .cordic_valid_out(ph_gain_valid),
-      .cordic_tag_out  (ph_gain_tag),
-      .cordic_x_out    (ph_gain_mag),
-      .cordic_y_out    (ph_gain_y_unused),
-      .cordic_angle_out(ph_gain_angle)
-  );
+  // uw segments and pilot sums, their angles and the pilot fade test
+  wire                 ph_segment_end;
+  wire signed [GW-1:0] ph_segment_i_next;
+  wire signed [GW-1:0] ph_segment_q_next;
+  wire signed [GW-1:0] ph_gain_pilot;
+  wire signed [GW-1:0] ph_gain_pilot_q;
+  wire                 ph_uw_done;
+  wire        [  23:0] ph_uw_delta;
+  wire        [  23:0] ph_uw_mid;
+  // the ring threshold keeps the upper bits of the uw level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [GW+1:0] ph_mag_uw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 ph_pilot_done;
+  wire        [  15:0] ph_angle_pilot;
+  wire                 ph_pilot_below;
 
-  // uw phase, frequency and level from the eight segment gains
-  wire          ph_uw_done;
-  wire [  23:0] ph_uw_delta;
-  wire [  23:0] ph_uw_mid;
-  wire [GW+1:0] ph_mag_uw;
+  assign ph_uw_wait = ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS);
+  assign ph_pilot_issue = (ph_state == PH_IDLE) && !ph_uw_wait && ph_pilot_pending && !ph_segment_end;
 
-  erh_sync_uwfreq u_uwfreq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .uwf_clear(ph_start),
-      .uwf_valid(ph_gain_valid && (ph_gain_tag == 2'd0)),
-      .uwf_angle(ph_gain_angle),
-      .uwf_mag  (ph_gain_mag),
-      .uwf_done (ph_uw_done),
-      .uwf_step (ph_uw_delta),
-      .uwf_mid  (ph_uw_mid),
-      .uwf_level(ph_mag_uw)
-  );
-
-  // noise of the uw symbols, as the power a noise-only pilot sum would reach
-  wire [42:0] ph_noise_floor;
-
-  erh_sync_phase_noise u_noise (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .nz_clear        (ph_start),
-      .nz_sym_valid    (ph_sym_valid && ph_in_uw),
-      .nz_sym_i        (ph_y_i),
-      .nz_sym_q        (ph_y_q),
-      .nz_segment_valid(ph_segment_end),
-      .nz_segment_i    (ph_segment_i_next),
-      .nz_segment_q    (ph_segment_q_next),
-      .nz_floor        (ph_noise_floor)
+  erh_sync_phase_gain u_gain (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_fade_level   (cfg_fade_level),
+      .gn_start         (ph_start),
+      .gn_sym_valid     (ph_sym_valid && ph_in_uw),
+      .gn_sym_index     (ph_sym_index[5:0]),
+      .gn_sym_i         (ph_y_i),
+      .gn_sym_q         (ph_y_q),
+      .gn_z_valid       (ph_rot_valid_r1),
+      .gn_z_pilot       (ph_z_pilot),
+      .gn_z_index       (ph_z_index),
+      .gn_z_i           (ph_z_i),
+      .gn_z_q           (ph_z_q),
+      .gn_pilot_issue   (ph_pilot_issue),
+      .gn_uw_square     (ph_state == PH_UW_INIT),
+      .gn_uw_power      (ph_state == PH_UW_POWER),
+      .gn_uw_level      (ph_state == PH_UW_LEVEL),
+      .gn_uw_ref        (ph_state == PH_UW_REF),
+      .gn_pilot_square  (ph_state == PH_PILOT_FADE),
+      .gn_pilot_power   (ph_state == PH_PILOT_POWER),
+      .gn_segment_end   (ph_segment_end),
+      .gn_segment_i_next(ph_segment_i_next),
+      .gn_segment_q_next(ph_segment_q_next),
+      .gn_pilot_i       (ph_gain_pilot),
+      .gn_pilot_q       (ph_gain_pilot_q),
+      .gn_uw_done       (ph_uw_done),
+      .gn_uw_delta      (ph_uw_delta),
+      .gn_uw_mid        (ph_uw_mid),
+      .gn_uw_level_out  (ph_mag_uw),
+      .gn_pilot_done    (ph_pilot_done),
+      .gn_pilot_angle   (ph_angle_pilot),
+      .gn_pilot_below   (ph_pilot_below)
   );
 
   // frequency choice over the hold
@@ -464,12 +410,6 @@ module erh_sync_phase (
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
       ph_ring_threshold <= 20'd0;
-      ph_fade_ref <= 48'd0;
-      ph_fade_limit <= 49'd0;
-      ph_segment_i <= {GW{1'b0}};
-      ph_segment_q <= {GW{1'b0}};
-      ph_gain_pilot <= {GW{1'b0}};
-      ph_gain_pilot_q <= {GW{1'b0}};
       ph_loop_ready <= 1'b0;
       ph_loop_release <= 1'b0;
       ph_wr_valid <= 1'b0;
@@ -479,18 +419,6 @@ module erh_sync_phase (
       ph_job_data <= 76'd0;
       ph_delta_valid <= 1'b0;
       ph_delta <= 24'd0;
-      ph_gain_valid_in <= 1'b0;
-      ph_gain_tag_in <= 2'd0;
-      ph_gain_x_in <= {GW{1'b0}};
-      ph_gain_y_in <= {GW{1'b0}};
-      ph_angle_pilot <= 16'd0;
-      ph_mag_pilot <= {(GW + 2) {1'b0}};
-      ph_power_uw <= 40'd0;
-      ph_power_pilot <= 40'd0;
-      ph_square_low <= 30'd0;
-      ph_square_high <= 30'd0;
-      ph_level_low <= 44'd0;
-      ph_level_high <= 44'd0;
       ph_pilot_faded <= 1'b0;
       ph_residual_new <= 24'd0;
       ph_slope_product <= 41'sd0;
@@ -503,7 +431,6 @@ module erh_sync_phase (
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
       ph_delta_valid <= 1'b0;
-      ph_gain_valid_in <= 1'b0;
 
       if (ph_start) begin
         ph_busy <= 1'b1;
@@ -517,8 +444,6 @@ module erh_sync_phase (
         ph_held <= 3'd0;
         ph_rest_start <= 24'd0;
         ph_rest_slope <= 24'd0;
-        ph_segment_i <= {GW{1'b0}};
-        ph_segment_q <= {GW{1'b0}};
         ph_loop_ready <= 1'b0;
         ph_final_pending <= 1'b0;
       end
@@ -526,15 +451,6 @@ module erh_sync_phase (
       if (ph_end_valid) begin
         ph_end_pending <= 1'b1;
         ph_end_abort_r <= ph_end_abort;
-      end
-
-      // uw segments of eight symbols
-      if (ph_segment_end) begin
-        ph_segment_i <= {GW{1'b0}};
-        ph_segment_q <= {GW{1'b0}};
-      end else if (ph_sym_valid && ph_in_uw) begin
-        ph_segment_i <= ph_segment_i_next;
-        ph_segment_q <= ph_segment_q_next;
       end
 
       if (ph_track) begin
@@ -566,33 +482,20 @@ module erh_sync_phase (
         ph_uncovered <= ph_uncovered + {{(AW - 1) {1'b0}}, ph_buffer_write} - ph_uncovered_take;
       end
 
-      if (ph_rot_valid_r1 && ph_z_pilot) begin
-        if (ph_z_index == 3'd0) begin
-          ph_gain_pilot   <= {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
-          ph_gain_pilot_q <= {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
-        end else begin
-          ph_gain_pilot   <= ph_gain_pilot + {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
-          ph_gain_pilot_q <= ph_gain_pilot_q + {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
-        end
-        if (ph_z_index == 3'd7) begin
-          ph_pilot_pending <= 1'b1;
-          ph_final_pending <= ph_z_final;
-        end
+      if (ph_rot_valid_r1 && ph_z_pilot && (ph_z_index == 3'd7)) begin
+        ph_pilot_pending <= 1'b1;
+        ph_final_pending <= ph_z_final;
       end
 
       case (ph_state)
         PH_IDLE: begin
           // a complete uw is always estimated and released, also when the burst has already ended
-          if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS)) begin
+          if (ph_uw_wait) begin
             if (ph_uw_done) begin
               ph_state <= PH_UW_INIT;
             end
-          end else if (ph_pilot_pending && !ph_segment_end) begin
+          end else if (ph_pilot_issue) begin
             ph_pilot_pending <= 1'b0;
-            ph_gain_valid_in <= 1'b1;
-            ph_gain_tag_in <= 2'd3;
-            ph_gain_x_in <= ph_gain_pilot;
-            ph_gain_y_in <= ph_gain_pilot_q;
             ph_state <= PH_PILOT_WAIT;
           end else if (ph_hold_end) begin
             ph_state <= PH_CHOICE;
@@ -603,8 +506,6 @@ module erh_sync_phase (
 
         PH_UW_INIT: begin
           ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
-          ph_square_low <= ph_mag_uw * ph_mag_uw[9:0];
-          ph_square_high <= ph_mag_uw * ph_mag_uw[GW+1:10];
           ph_delta_valid <= 1'b1;
           ph_delta <= ph_uw_delta;
           ph_job_valid <= 1'b1;
@@ -622,49 +523,39 @@ module erh_sync_phase (
           ph_state <= PH_UW_POWER;
         end
 
-        // the squares and the fade reference take their partial products one clock apart
+        // the fade reference takes three steps in the gain stage
         PH_UW_POWER: begin
-          ph_power_uw <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
           ph_state <= PH_UW_LEVEL;
         end
 
         PH_UW_LEVEL: begin
-          ph_level_low <= ph_power_uw * cfg_fade_level[3:0];
-          ph_level_high <= ph_power_uw * cfg_fade_level[7:4];
           ph_state <= PH_UW_REF;
         end
 
         PH_UW_REF: begin
-          ph_fade_ref <= {4'd0, ph_level_low} + {ph_level_high, 4'd0};
           ph_loop_ready <= 1'b1;
           ph_loop_release <= 1'b1;
           ph_state <= PH_IDLE;
         end
 
         PH_PILOT_WAIT: begin
-          if (ph_gain_valid && (ph_gain_tag == 2'd3)) begin
-            ph_angle_pilot <= ph_gain_angle;
-            ph_mag_pilot <= ph_gain_mag;
+          if (ph_pilot_done) begin
             ph_state <= PH_PILOT_FADE;
           end
         end
 
         PH_PILOT_FADE: begin
-          ph_square_low <= ph_mag_pilot * ph_mag_pilot[9:0];
-          ph_square_high <= ph_mag_pilot * ph_mag_pilot[GW+1:10];
           ph_residual_new <= {ph_angle_pilot, 8'd0};
           ph_state <= PH_PILOT_POWER;
         end
 
         PH_PILOT_POWER: begin
-          ph_power_pilot <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
-          ph_fade_limit <= {1'b0, ph_fade_ref} + {6'd0, ph_noise_floor};
           ph_state <= PH_PILOT_SLOPE;
         end
 
         PH_PILOT_SLOPE: begin
           // a faded pilot carries the previous residual across
-          if ({1'b0, ph_power_pilot, 8'd0} < ph_fade_limit) begin
+          if (ph_pilot_below) begin
             ph_pilot_faded   <= 1'b1;
             ph_residual_new  <= 24'd0;
             ph_slope_product <= 41'sd0;
@@ -824,13 +715,6 @@ module erh_sync_phase (
           end
         end
       endcase
-
-      if (ph_segment_end) begin
-        ph_gain_valid_in <= 1'b1;
-        ph_gain_tag_in <= 2'd0;
-        ph_gain_x_in <= ph_segment_i_next;
-        ph_gain_y_in <= ph_segment_q_next;
-      end
     end
   end
 

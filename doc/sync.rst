@@ -552,7 +552,10 @@ symbols enter. The UW counts as a residual of zero.
 After a faded pilot the loop is also frozen for the next 32 tracked symbols.
 It keeps stepping ``phi`` by ``nu``, but their errors are discarded, so that
 a fade of up to 72 symbols centred on a pilot block never steers the loop
-after the block. The count is taken on the errors as they arrive, which are
+after the block. A faded first pilot of a burst without a hold is the
+exception. The loop has then followed only the UW line, whose error at the
+pilot its own errors correct better than an open line would, so it starts to
+steer at once, as after an unfaded pilot. The count is taken on the errors as they arrive, which are
 those of the symbols after the block, because the symbol after the block is
 held until the block has been measured. The freeze is not extended beyond 32
 symbols because a short fade over the block alone would otherwise leave good

@@ -584,7 +584,8 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
             nu = wrap(nu + s, 24)
             nu_good = nu
         phi = wrap(phi + r + 4 * s + (s >> 1), 24)
-        frozen = FREEZE_SYMBOLS if faded else 0
+        # before the first pilot the loop has only the UW line, which its own errors correct better
+        frozen = FREEZE_SYMBOLS if faded and not first_pilot else 0
         steering = True
         first_pilot = False
         held, pilots = [], []

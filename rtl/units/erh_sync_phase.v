@@ -375,6 +375,7 @@ module erh_sync_phase (
       .lp_pilot      (ph_state == PH_PILOT_JOB),
       .lp_choice     (ph_choice_done),
       .lp_faded      (ph_pilot_faded),
+      .lp_first_pilot(ph_first_pilot),
       .lp_phase_jump (ph_phase_jump),
       .lp_freq_jump  (ph_freq_jump),
       .lp_angle      (ph_loop_angle)

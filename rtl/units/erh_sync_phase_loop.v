@@ -13,6 +13,7 @@ module erh_sync_phase_loop (
     lp_pilot,
     lp_choice,
     lp_faded,
+    lp_first_pilot,
     lp_phase_jump,
     lp_freq_jump,
     lp_angle
@@ -46,6 +47,7 @@ module erh_sync_phase_loop (
   input wire lp_pilot;
   input wire lp_choice;
   input wire lp_faded;
+  input wire lp_first_pilot;
   input wire [AW-1:0] lp_phase_jump;
   input wire [AW-1:0] lp_freq_jump;
   output wire [ERH_SYNC_ANGLE_WIDTH-1:0] lp_angle;
@@ -168,7 +170,8 @@ module erh_sync_phase_loop (
       end else if (lp_anchor) begin
         lp_gear   <= 1'b0;
         lp_hold   <= 1'b0;
-        lp_frozen <= lp_faded ? FREEZE_SYMBOLS : 6'd0;
+        // before the first pilot the loop has only the uw line, which its own errors correct better
+        lp_frozen <= (lp_faded && (lp_choice || !lp_first_pilot)) ? FREEZE_SYMBOLS : 6'd0;
       end else if (lp_err_apply_used && lp_gear) begin
         lp_gear_count <= lp_gear_count + 6'd1;
         if (lp_gear_count == 6'd63) begin

@@ -1125,28 +1125,101 @@ interpolation cannot undo, and 41 of 2,024 bits fail the CRC. With a hold
 of 4 the faded block takes no part, the UW and pilots 2 to 4 choose the
 frequency, and the burst decodes.
 
+Deep fades
+~~~~~~~~~~
+
+``top_fade_erase`` was traced through the model chain from the unit
+interfaces its probe recorded. Its QPSK 1/3 bursts of K = 1,024 carry a
+56-symbol fade of 30 dB centred on pilot block 1, 2 or 3, all inside the
+hold of four. Where the phase goes wrong is a faded pilot that passes the
+fade test. The faded block 1 of the -1 dB burst passed the test of
+FADE_LEVEL against the UW power, and its residual of -63 degrees anchored
+the payload of the two periods beside it, so that 136 of 1,000 bits failed.
+That pilot also passes the test with the noise floor, which lets a pilot of
+noise alone through in about 6% of the blocks at -1 dB. A block taken as
+faded inside the hold only drops out of the choice and carries the previous
+residual, and every 3 dB and 8 dB burst of the test then has its faded block
+taken as faded. The 3 dB burst faded over block 3 still fails with 2 bits
+wrong, with LLRs equal to the model chain's, because its faded payload is
+not erased. In the study below such 2-bit failures at 2.4 dB decode once the
+LLRs of the 48 faded payload symbols are set to zero. Without the floor, a
+faded block of 100 bursts at 3 dB passed the test in 2, and one of those
+bursts failed. The decision-directed loop moves by only a few degrees over
+the noise inside such a fade, and the interpolation is anchored on the
+faded block only when it passes the test.
+
+The study runs bursts of the model transmitter with a 30 dB fade of 56
+symbols centred on the first, a middle or the last pilot block through the
+matched filter, synchronizer, SNR and demapper models and the decoder model
+at the reset registers, 100 bursts a case, with offsets up to 0.5% at the
+traffic threshold of the MODCOD (FER 1e-2 at K = 256 in the weakest decoder
+setting) plus 2 dB (``make fade-study``). A burst counts as decoded when its
+payload equals the transmitted one. Each burst is also decoded with the LLRs
+of its faded payload symbols set to zero, which leaves the synchronizer's
+share of the losses. The phase column is the median over the bursts of the
+worst phase error over 32 released symbols away from the fade, and the last
+column counts the bursts with a worst error above 45 degrees. The rows with
+the test of FADE_LEVEL alone and without the freeze were run with the model
+of the previous design.
+
+========== ====== ====== ====== ======== ========== ========== ============ ========
+MODCOD     K      Es/N0  pilot  decoded  decoded,   pilot      phase        over 45
+                  (dB)   block           fade       taken as   (degree)     degree
+                                         erased     faded
+========== ====== ====== ====== ======== ========== ========== ============ ========
+QPSK 1/3   1,024  2.4    0      69 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3)
+QPSK 1/3   1,024  2.4    2      90 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
+QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9)
+8PSK 3/4   2,048  12.3   0      0 (0)    0 (0)      100 (100)  12.1 (12.1)  2 (2)
+8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.7 (7.0)    0 (0)
+8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.3 (6.5)    0 (0)
+16APSK 3/4 6,144  14.5   0      1 (1)    1 (1)      100 (100)  10.8 (10.8)  0 (0)
+16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  7.0 (7.0)    0 (0)
+16APSK 3/4 6,144  14.5   7      53 (53)  84 (84)    100 (100)  6.4 (6.4)    0 (0)
+========== ====== ====== ====== ======== ========== ========== ============ ========
+
+The figures of the previous design are in parentheses. No case reaches 99 of
+100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
+reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
+faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at
+this margin. Erasing the LLRs of 48 payload symbols of 30 of the same bursts
+without any fade makes all 30 8PSK 3/4 bursts fail and 28 of the 30 16APSK
+3/4 bursts, against none without the erasure, so that loss is the code's and
+not the phase's. With the faded payload erased, QPSK 1/3 reaches 99 of 100
+over the first and the middle block. Over the last block 94 decode, as
+before. The payload after the last pilot has no later pilot, and the
+frequency left by the last unfaded pilot, an 8-symbol residual over 264
+symbols, turns it by up to 85 degrees over the 256 symbols after the fade in
+the failing bursts. The figures without a fade in the bit-exact model at
+-1 dB are unchanged, 6 whole-turn slips in 300 QPSK 1/3 bursts
+(``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``).
+
 Known limitations
 -----------------
 
 The figures below were measured with the unit testbench.
 
 * ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
-  slips: 5 of their 200 bursts slip with the resets, where the target allows
-  none. Runs made by hand on the stimulus of seeds 1 to 6 (240 bursts) with
+  slips: 7 of their 200 bursts slip with the resets, where the target allows
+  none. Their main passes start at most 899 clocks after their detections,
+  within the limit of Verification. Runs made by hand before the noise floor on the stimulus of seeds 1 to 6 (240 bursts) with
   the QPSK hold of 4 and the rounded loop slip in 6 bursts with SYNC_TIMING
   at ``0x120A``, four of them bursts of one block, and in 16 with
   ``0x0E08``. The pre-pass timing error reaches 0.31 sample (0.14 sample
   rms) against the test's 0.2 sample.
 * The pilot fade test is a statistical decision on eight symbols. An unfaded
-  pilot at -1 dB is taken as faded in about 9% of the blocks, and then adds
-  no term to the hold, or freezes the loop for 32 symbols and puts it back on
-  the frequency of the last unfaded pilot. A pilot of
-  noise alone inside a deep fade still passes in about 0.9% of the blocks at
-  2.4 dB and 6% at -1 dB, and then anchors the phase on noise. Twice the
-  floor would bring the second figure to 0.3% at 2.4 dB, but it doubles the
-  whole-turn slips at -1 dB in the bit-exact model, 13 of 300 bursts against
-  6 (``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``,
-  the floor doubled in a copy of the model).
+  pilot at -1 dB is taken as faded in about 9% of the blocks, against 3%
+  without the noise floor, and then adds no term to the hold, or freezes the
+  loop for 32 symbols and puts it back on the frequency of the last unfaded
+  pilot. ``sync_lowsnr`` and its seeds 2 to 5 slip in 7 of their 200 bursts
+  against 5 without the floor. Both added slips (seed 2 burst 17, a burst of
+  one block, and seed 4 burst 27) follow unfaded blocks taken as faded, and
+  the model of the same bursts without the floor does not slip. The
+  bit-exact model study of 300 bursts slips 6 times with and without the
+  floor. A pilot of noise alone inside a deep fade still passes in about
+  0.9% of the blocks at 2.4 dB and 6% at -1 dB, and then anchors the phase
+  on noise. With the floor doubled in a copy of the model (and the loop
+  frozen up to the next good pilot) the same 300 bursts slipped 13 times.
 * The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
   hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
   study above, and no score over four blocks does better than 1.1%. A hold of six or seven

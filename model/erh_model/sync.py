@@ -494,7 +494,7 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
     phi = wrap(uw.mid + 32 * uw.slope + (uw.slope >> 1), 24)
     nu = uw.slope
     steering = not has_pilots
-    # after a faded pilot the loop runs on the frequency of the last good one and takes no errors for a while
+    # after a faded pilot the loop runs on the frequency of the last good one and skips FREEZE_SYMBOLS errors
     frozen = 0
     nu_good = nu
     errors_used = 0

@@ -146,7 +146,7 @@ module erh_sync_phase_loop (
       end else begin
         lp_phase <= lp_phase + (lp_track ? lp_freq : {AW{1'b0}}) + (lp_err_apply_used ? lp_err_prop : {AW{1'b0}}) +
             lp_phase_jump;
-        // a faded pilot puts the loop back on the frequency of the last good one and freezes it until the next
+        // a faded pilot puts the loop back on the frequency of the last good one
         if (lp_restore) begin
           lp_freq <= lp_freq_good;
         end else begin

@@ -26,7 +26,12 @@ module                      content
 ``erh_sync_prepass``        UW segment energies and fractional timing
 ``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
 ``erh_sync_farrow``         cubic Farrow interpolator
-``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
+``erh_sync_phase``          phase stage control, pilot residuals, release jobs
+``erh_sync_phase_gain``     UW segments, pilot sums, their shared CORDIC, UW
+                            fade reference and pilot fade test
+``erh_sync_phase_noise``    UW noise floor for the pilot fade test
+``erh_sync_phase_loop``     error queue, loop filter, loop phase and frequency,
+                            freeze after a faded pilot
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
 ``erh_sync_freq``           hold terms, candidate scoring, choice
@@ -74,7 +79,7 @@ port                        width dir  use
 ``clk``, ``rst_n``          1     in   clock and synchronized reset
 ``cfg_sync_timing``         16    in   timing loop gains, see Registers
 ``cfg_sync_phase``          16    in   phase loop gains, see Registers
-``cfg_fade_level``          8     in   pilot fade threshold, U0.8
+``cfg_fade_level``          8     in   pilot fade level, U0.8
 ``cfg_freq_pilots``         48    in   FREQ_PILOTS fields, MODCOD ``m`` in bits
                                        ``4m+3:4m``
 ``ing_valid``               1     in   an input sample, from the ingest unit
@@ -482,19 +487,44 @@ shared CORDIC:
 
 ``r`` is the residual of the loop at that pilot, which lies within half a turn
 of the loop phase by construction. A term reaches 4,096 when both rails of a
-clipped pilot are -2,048, which is why the terms have 14 bits. The pilot is
-faded when
+clipped pilot are -2,048, which is why the terms have 14 bits.
+
+A pilot whose power does not clearly exceed that of noise alone must not
+anchor the phase, so the fade test compares the pilot power with the UW
+power and the UW noise. While the UW arrives, ``erh_sync_phase_noise`` sums
+the power of its symbols and of its eight segment sums:
 
 .. code-block:: text
 
-   Mp^2 x 2^8 < ref
+   P     = sum over n = 0..63 of Re(y_n)^2 + Im(y_n)^2          35 bits
+   C     = sum over j = 0..7 of Re(S_j)^2 + Im(S_j)^2           40 bits
+   floor = (max(16 P - C, 0) x 3174) >> 8                      43 bits
 
-and then ``r`` and ``s`` are taken as zero, which carries the previous
-residual across, and the descriptor's fade bit is set. Otherwise the phase of
-the held payload is interpolated between the previous anchor and the pilot
-centre with a constant reciprocal. The previous anchor is the UW centre (292
-symbols before the first pilot centre) or the previous pilot centre (264
-symbols):
+For UW symbols of energy ``Es`` and noise of power ``N`` per symbol, ``16 P -
+C`` averages ``896 N``, and a pilot sum of noise alone averages ``Mp^2 = 16
+K^2 N``. 3174 is ``round(2^16 K^2 / 56)``, so ``floor`` is that power times
+2^8. Every square is registered before it is summed, and the floor is ready
+a few clocks after the last UW symbol, long before the first pilot. The pilot
+is faded when
+
+.. code-block:: text
+
+   Mp^2 x 2^8 < ref + floor                                    49 bits
+
+The power of a pilot sum of noise alone is exponentially distributed about
+its mean. With ``M_uw^2`` taken as ``K^2 (128 Es + 16 N)`` and FADE_LEVEL at
+64, a pilot inside a deep fade passes the test in ``exp(-1/4 - 2 Es/N)`` of
+the blocks without the floor (6% at 1 dB, 1.4% at 3 dB) and in ``exp(-5/4 -
+2 Es/N)`` with it (0.9% at 2.4 dB). The price is paid at low Es/N0, where an
+unfaded pilot is taken as faded in about 9% of the blocks at -1 dB, against
+3% without the floor.
+
+A faded pilot anchors neither the phase nor the frequency. Its ``r`` and
+``s`` are taken as zero, which carries the previous residual across.
+Otherwise the phase of the held payload is interpolated between the previous
+anchor and the pilot centre with a constant reciprocal. The previous anchor
+is the UW centre (292 symbols before the first pilot centre) or the previous
+pilot centre (264 symbols):
 
 .. code-block:: text
 
@@ -506,19 +536,42 @@ reaches it:
 
 .. code-block:: text
 
-   nu  = nu + s
+   nu  = nu + s               pilot not faded
+   nu  = nu_good              pilot faded
    phi = phi + r + 4 s + (s >> 1)
 
 so the loop starts every pilot period centred on the pilot at the frequency
 the pilots measured, and the residual of the previous pilot is zero in the
-frame of the next one. The errors of the block's last two pilots are applied
-after this correction, as the next two symbols enter. The UW counts as a
-residual of zero.
+frame of the next one. ``nu_good`` is the loop frequency just after the last
+pilot that was not faded, or after the loop start of the UW or of the hold,
+so a faded pilot drops whatever frequency the loop learned since then,
+including what it learned from noise inside the fade. The errors of the
+block's last two pilots are applied after the correction, as the next two
+symbols enter. The UW counts as a residual of zero.
+
+After a faded pilot the loop is also frozen for the next 32 tracked symbols.
+It keeps stepping ``phi`` by ``nu``, but their errors are discarded, so that
+a fade of up to 72 symbols centred on a pilot block never steers the loop
+after the block. A faded first pilot of a burst without a hold is the
+exception. The loop has then followed only the UW line, whose error at the
+pilot its own errors correct better than an open line would, so it starts to
+steer at once, as after an unfaded pilot. The count is taken on the errors as they arrive, which are
+those of the symbols after the block, because the symbol after the block is
+held until the block has been measured. The freeze is not extended beyond 32
+symbols because a short fade over the block alone would otherwise leave good
+symbols unused, and the payload after the last pilot of a burst has no later
+pilot to restart the loop.
+
+The descriptor's fade bit is always zero. The burst's fade flag is raised by
+the SNR unit, and the pilot fade test of this unit only decides the anchors,
+the hold terms and the freeze.
 
 Inside a hold a pilot block is measured and tested for fade in the same way,
 but ``r`` and ``s`` are not formed and the loop is not corrected. The block
 only adds its ``Gp``, ``angle(Gp)`` and fade result to the hold, and the
-symbol after it is let go as soon as the fade test is done.
+symbol after it is let go as soon as the fade test is done. When the last
+block of a hold is faded, the loop starts with the freeze of 32 symbols after
+the choice.
 
 Frequency choice
 ----------------
@@ -709,10 +762,9 @@ pipeline, and stops issuing symbol instants at 2,048, so the buffer never
 overflows. The phase stage writes with priority, and the release engine reads
 in the clocks between.
 
-Each finished part of a burst is queued as a job of 77 bits (kind, address,
-count, start phase, slope, first, last, burst tag, fade) in an ``erh_fifo``
-of 16. Address and count have 11 bits. The fade bit of a job is set when a
-pilot of the burst measured before the job was queued has faded. The release
+Each finished part of a burst is queued as a job of 76 bits (kind, address,
+count, start phase, slope, first, last, burst tag) in an ``erh_fifo``
+of 16. Address and count have 11 bits. The release
 engine takes the jobs in order. Symbol ``k`` of a job, counted from 0, leaves
 as
 
@@ -751,10 +803,8 @@ Descriptor
 
 The descriptor store holds four entries, indexed by a burst tag that counts
 started bursts. The entry is written when the pre-pass ends and updated when
-the UW estimates and each pilot are done. ``sync_desc`` is loaded from the
-store with the first symbol of a burst and again with the abort. Its fade bit
-is taken from the job of every symbol, so it rises with the first job queued
-after a faded pilot, which is that pilot's own block.
+the UW estimates are done. ``sync_desc`` is loaded from the
+store with the first symbol of a burst and again with the abort.
 
 =============== ====================================================================
 field           value
@@ -767,11 +817,8 @@ frequency       ``(4 arg D + (D >> 8)) mod 2^16``, cycles per symbol times 2^16,
 timing          pre-pass offset, 4,096 per sample, relative to ``det_burst_uw_time``,
                 zero when the pre-pass was abandoned
 Es/N0           zero, filled in by the SNR unit
-fade            set by the first pilot below the fade threshold
+fade            zero, raised by the SNR unit
 =============== ====================================================================
-
-The fade bit is final on the last symbol, because the last job is queued only
-after every pilot has been measured.
 
 Truncation
 ----------
@@ -901,10 +948,22 @@ samples after each UW start. Each filtered sample is driven after the input
 sample 12 later, as the detector delivers it. The testbench models the LLR
 bank answers and checks every symbol's kind and flags, the descriptor fields,
 the frequency (within 131, that is 0.002 cycles per symbol) and timing (within
-819, 0.2 sample) against the transmitted truth, the fade flag, the modulation
-error ratio, the payload symbol errors and the phase error over every 32
-symbols. An aborted burst must have had a first symbol, and a zero payload
-symbol is accepted only directly before the abort.
+819, 0.2 sample) against the transmitted truth, the modulation error ratio,
+the payload symbol errors and the phase error over every 32 symbols. The fade
+bit of the descriptor must stay clear. An aborted burst must have had a first
+symbol, and a zero payload symbol is accepted only directly before the abort.
+
+Every main pass must start within 1,464 clocks of its detection. The worst
+start follows a burst whose hold of four QPSK blocks ends with its own end, so
+that its choice is made after its main pass. That burst is complete when
+input sample ``s + B + 14`` has arrived, 60 clocks after its last sample at
+four clocks per sample. Its last pilot block is then measured in about 40
+clocks, the choice and its jobs take 2,370 clocks (Frequency choice), and the
+pre-pass and bank request of the next burst about 194 (Timing and rates). The
+next detection is released 300 samples, 1,200 clocks, after a UW start that
+lies after the end of the burst before. The limit is therefore
+``60 + 40 + 2,370 + 194 - 1,200 = 1,464`` clocks. Slower input only moves the
+detection later in clocks.
 
 When a capture end is followed by silence, the testbench stops both the input
 and the filtered samples for that many clocks and requires every burst with a
@@ -943,6 +1002,10 @@ test              content                                             result
 ``sync_long``     26 bursts of random MODCOD and size at 10 dB, two   passes
                   of them the 16APSK 3/4 target burst
 ``sync_lowsnr``   40 QPSK 1/3 bursts at -1 dB with up to 3% offset    fails
+``sync_fade_``    six QPSK, 8PSK and 16APSK bursts from 2 to 14 dB    fails
+``track``         whose pilot block after the hold, or in a burst
+                  without one, is 20 dB down with a symbol either
+                  side
 ``sync_tail``     three QPSK 1/2 bursts whose captures end on         passes
                   ``s + B + 14``, ``s + B + 15`` and ``s + B + 16``
                   with 50,000 silent clocks after each, one ending on
@@ -956,21 +1019,22 @@ Measured on ``sync_unit`` (stimulus seed 1):
 burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
                  (dB)    (dB)     errors       (1/65536 cycle)  (1/4096 sample)
 ======= ======== ======= ======== ============ ================ ==============
-0       1        10      9.70     0 of 262     25               300
-1       6        10      9.69     25 of 260    -25              113
-2       10       10      9.68     93 of 345    -22              75
-4       0        10      9.37     3 of 390     3                -161
-5       8        20      19.85    0 of 218     -11              96
-6       11       20      19.72    0 of 323     -7               -16
-8       3        10      9.93     0 of 689     21               166
-9       1        10      9.47     5 of 1030    4                70
+0       1        10      9.47     0 of 262     26               300
+1       6        10      9.73     27 of 260    -24              113
+2       10       10      9.69     92 of 345    -22              75
+4       0        10      9.39     3 of 390     3                -161
+5       8        20      19.81    0 of 218     -11              96
+6       11       20      19.90    0 of 323     -7               -16
+8       3        10      9.96     0 of 689     21               166
+9       1        10      9.55     4 of 1030    4                70
 ======= ======== ======= ======== ============ ================ ==============
 
 Burst 3 was dropped as planned. Burst 7 was truncated in its middle, before
 its first pilot, so its UW was released and followed by the zero payload
-symbol and the abort. Burst 9 carried the fade flag. Every main pass started at most
-195 clocks after its detection, and the worst phase error over 32 symbols was
-0.19 rad (0.23 rad with seed 2). The two target bursts of ``sync_long``
+symbol and the abort. The faded first pilot of burst 9 was taken as faded, and
+its loop stayed frozen for the 32 symbols after it. Every main pass started at most
+198 clocks after its detection, and the worst phase error over 32 symbols was
+0.21 rad (0.21 rad with seed 2). The two target bursts of ``sync_long``
 reached 9.29 and 10.17 dB with 27% and 23% symbol errors, against 23% for an
 ideal receiver. Its 332-symbol 8PSK burst had 11% symbol errors (limit 15%)
 and its 153-symbol 16APSK burst 25% (limit 35%).
@@ -1061,20 +1125,101 @@ interpolation cannot undo, and 41 of 2,024 bits fail the CRC. With a hold
 of 4 the faded block takes no part, the UW and pilots 2 to 4 choose the
 frequency, and the burst decodes.
 
+Deep fades
+~~~~~~~~~~
+
+``top_fade_erase`` was traced through the model chain from the unit
+interfaces its probe recorded. Its QPSK 1/3 bursts of K = 1,024 carry a
+56-symbol fade of 30 dB centred on pilot block 1, 2 or 3, all inside the
+hold of four. Where the phase goes wrong is a faded pilot that passes the
+fade test. The faded block 1 of the -1 dB burst passed the test of
+FADE_LEVEL against the UW power, and its residual of -63 degrees anchored
+the payload of the two periods beside it, so that 136 of 1,000 bits failed.
+That pilot also passes the test with the noise floor, which lets a pilot of
+noise alone through in about 6% of the blocks at -1 dB. A block taken as
+faded inside the hold only drops out of the choice and carries the previous
+residual, and every 3 dB and 8 dB burst of the test then has its faded block
+taken as faded. The 3 dB burst faded over block 3 still fails with 2 bits
+wrong, with LLRs equal to the model chain's, because its faded payload is
+not erased. In the study below such 2-bit failures at 2.4 dB decode once the
+LLRs of the 48 faded payload symbols are set to zero. Without the floor, a
+faded block of 100 bursts at 3 dB passed the test in 2, and one of those
+bursts failed. The decision-directed loop moves by only a few degrees over
+the noise inside such a fade, and the interpolation is anchored on the
+faded block only when it passes the test.
+
+The study runs bursts of the model transmitter with a 30 dB fade of 56
+symbols centred on the first, a middle or the last pilot block through the
+matched filter, synchronizer, SNR and demapper models and the decoder model
+at the reset registers, 100 bursts a case, with offsets up to 0.5% at the
+traffic threshold of the MODCOD (FER 1e-2 at K = 256 in the weakest decoder
+setting) plus 2 dB (``make fade-study``). A burst counts as decoded when its
+payload equals the transmitted one. Each burst is also decoded with the LLRs
+of its faded payload symbols set to zero, which leaves the synchronizer's
+share of the losses. The phase column is the median over the bursts of the
+worst phase error over 32 released symbols away from the fade, and the last
+column counts the bursts with a worst error above 45 degrees. The rows with
+the test of FADE_LEVEL alone and without the freeze were run with the model
+of the previous design.
+
+========== ====== ====== ====== ======== ========== ========== ============ ========
+MODCOD     K      Es/N0  pilot  decoded  decoded,   pilot      phase        over 45
+                  (dB)   block           fade       taken as   (degree)     degree
+                                         erased     faded
+========== ====== ====== ====== ======== ========== ========== ============ ========
+QPSK 1/3   1,024  2.4    0      69 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3)
+QPSK 1/3   1,024  2.4    2      90 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
+QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9)
+8PSK 3/4   2,048  12.3   0      0 (0)    0 (0)      100 (100)  12.1 (12.1)  2 (2)
+8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.7 (7.0)    0 (0)
+8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.3 (6.5)    0 (0)
+16APSK 3/4 6,144  14.5   0      1 (1)    1 (1)      100 (100)  10.8 (10.8)  0 (0)
+16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  7.0 (7.0)    0 (0)
+16APSK 3/4 6,144  14.5   7      53 (53)  84 (84)    100 (100)  6.4 (6.4)    0 (0)
+========== ====== ====== ====== ======== ========== ========== ============ ========
+
+The figures of the previous design are in parentheses. No case reaches 99 of
+100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
+reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
+faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at
+this margin. Erasing the LLRs of 48 payload symbols of 30 of the same bursts
+without any fade makes all 30 8PSK 3/4 bursts fail and 28 of the 30 16APSK
+3/4 bursts, against none without the erasure, so that loss is the code's and
+not the phase's. With the faded payload erased, QPSK 1/3 reaches 99 of 100
+over the first and the middle block. Over the last block 94 decode, as
+before. The payload after the last pilot has no later pilot, and the
+frequency left by the last unfaded pilot, an 8-symbol residual over 264
+symbols, turns it by up to 85 degrees over the 256 symbols after the fade in
+the failing bursts. The figures without a fade in the bit-exact model at
+-1 dB are unchanged, 6 whole-turn slips in 300 QPSK 1/3 bursts
+(``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``).
+
 Known limitations
 -----------------
 
 The figures below were measured with the unit testbench.
 
 * ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
-  slips: 5 of their 200 bursts slip with the resets, where the target allows
-  none. Runs made by hand on the stimulus of seeds 1 to 6 (240 bursts) with
+  slips: 7 of their 200 bursts slip with the resets, where the target allows
+  none. Their main passes start at most 899 clocks after their detections,
+  within the limit of Verification. Runs made by hand before the noise floor on the stimulus of seeds 1 to 6 (240 bursts) with
   the QPSK hold of 4 and the rounded loop slip in 6 bursts with SYNC_TIMING
   at ``0x120A``, four of them bursts of one block, and in 16 with
-  ``0x0E08``. An 8-symbol pilot at
-  -1 dB falls below a FADE_LEVEL of 64 in about 4% of pilots, which raises
-  false fade flags, and the pre-pass timing error reaches 0.31 sample
-  (0.14 sample rms) against the test's 0.2 sample.
+  ``0x0E08``. The pre-pass timing error reaches 0.31 sample (0.14 sample
+  rms) against the test's 0.2 sample.
+* The pilot fade test is a statistical decision on eight symbols. An unfaded
+  pilot at -1 dB is taken as faded in about 9% of the blocks, against 3%
+  without the noise floor, and then adds no term to the hold, or freezes the
+  loop for 32 symbols and puts it back on the frequency of the last unfaded
+  pilot. ``sync_lowsnr`` and its seeds 2 to 5 slip in 7 of their 200 bursts
+  against 5 without the floor. Both added slips (seed 2 burst 17, a burst of
+  one block, and seed 4 burst 27) follow unfaded blocks taken as faded, and
+  the model of the same bursts without the floor does not slip. The
+  bit-exact model study of 300 bursts slips 6 times with and without the
+  floor. A pilot of noise alone inside a deep fade still passes in about
+  0.9% of the blocks at 2.4 dB and 6% at -1 dB, and then anchors the phase
+  on noise. With the floor doubled in a copy of the model (and the loop
+  frozen up to the next good pilot) the same 300 bursts slipped 13 times.
 * The target of 0.2% whole-turn slips at -1 dB is missed. With the longest
   hold the choice slips in 1.07% of QPSK 1/3 bursts of 1,024 bits in the
   study above, and no score over four blocks does better than 1.1%. A hold of six or seven
@@ -1084,8 +1229,12 @@ The figures below were measured with the unit testbench.
 * The study's slip figures in Low Es/N0 were taken with the timing held. With
   the timing loop at ``0x120A`` the bit-exact model slips in 2.3% of QPSK 1/3
   bursts with a hold of 4, so in the unit the timing loop adds to them.
-* A faded first pilot with FREQ_PILOTS at 0 leaves the loop on the UW
-  frequency, as traced above.
+* A faded first pilot with FREQ_PILOTS at 0 leaves the payload before it on
+  the UW line and the loop on the UW frequency. In ``sync_fade_track`` the 16APSK 3/4 burst of K = 6,144 at 14 dB
+  with its first pilot block 20 dB down reaches a phase error of 0.51 rad
+  over 32 symbols of that payload, against the test's 0.5 rad, and an MER of
+  11.6 dB against 12 dB. Every one of the test's 11,143 symbols equals the
+  model.
 * Each pilot residual is an 8-symbol estimate, about 0.08 rad rms at 10 dB
   and 0.28 rad at -1 dB, and the interpolation carries it into the
   neighbouring payload.

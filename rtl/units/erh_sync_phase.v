@@ -22,10 +22,8 @@ module erh_sync_phase (
     ph_wr_data,
     ph_job_valid,
     ph_job_data,
-    ph_job_fade,
     ph_delta_valid,
-    ph_delta,
-    ph_fade_set
+    ph_delta
 );
 
   // shared constants, most of them unused here
@@ -37,10 +35,7 @@ module erh_sync_phase (
 
   input wire clk;
   input wire rst_n;
-  // bits 7:5 and 15:13 of the phase gain register are reserved
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
   input wire ph_start;
   input wire [ERH_SYNC_INDEX_WIDTH-1:0] ph_symbols;
@@ -61,10 +56,8 @@ module erh_sync_phase (
   output reg [2*ERH_SYM_WIDTH-1:0] ph_wr_data;
   output reg ph_job_valid;
   output reg [ERH_SYNC_JOB_WIDTH-1:0] ph_job_data;
-  output reg ph_job_fade;
   output reg ph_delta_valid;
   output reg [ERH_SYNC_ACC_WIDTH-1:0] ph_delta;
-  output reg ph_fade_set;
 
   localparam YW = ERH_SYNC_INTERP_WIDTH;
   localparam SW = ERH_SYM_WIDTH;
@@ -126,9 +119,6 @@ module erh_sync_phase (
   reg                           ph_pilot_pending;
   reg                           ph_final_pending;
   reg                           ph_loop_ready;
-  reg                           ph_gear;
-  reg         [            5:0] ph_gear_count;
-  reg                           ph_hold;
   reg                           ph_first_pilot;
   reg                           ph_holding;
   reg         [            2:0] ph_hold_limit;
@@ -139,26 +129,13 @@ module erh_sync_phase (
   reg         [           23:0] ph_choice_slope;
   reg                           ph_choice_last;
 
-  // loop state
-  reg         [           23:0] ph_phase;
-  reg         [           23:0] ph_freq;
   reg         [           19:0] ph_ring_threshold;
-  reg         [           47:0] ph_fade_ref;
-
-  // uw segment and pilot gains
-  reg signed  [         GW-1:0] ph_segment_i;
-  reg signed  [         GW-1:0] ph_segment_q;
-  reg signed  [         GW-1:0] ph_gain_pilot;
 
   // input stage
   wire                          ph_in_uw;
   wire                          ph_in_pilot;
-  wire                          ph_uw_bit_i;
-  wire                          ph_uw_bit_q;
   wire signed [         YW-1:0] ph_y_i;
   wire signed [         YW-1:0] ph_y_q;
-  wire signed [           YW:0] ph_uw_term_i;
-  wire signed [           YW:0] ph_uw_term_q;
   wire signed [         YW+1:0] ph_y_i_wide;
   wire signed [         YW+1:0] ph_y_q_wide;
   wire                          ph_track;
@@ -169,12 +146,6 @@ module erh_sync_phase (
   assign ph_y_q_wide = {{2{ph_y_q[YW-1]}}, ph_y_q};
   assign ph_in_uw = (ph_sym_index < ERH_UW_SYMBOLS);
   assign ph_in_pilot = (ph_period >= ERH_PILOT_PERIOD);
-  assign ph_uw_bit_i = ERH_UW_BITS[{ph_sym_index[5:0], 1'b0}];
-  assign ph_uw_bit_q = ERH_UW_BITS[{ph_sym_index[5:0], 1'b1}];
-  assign ph_uw_term_i = (ph_uw_bit_i ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i}) +
-                        (ph_uw_bit_q ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q});
-  assign ph_uw_term_q = (ph_uw_bit_i ? -{ph_y_q[YW-1], ph_y_q} : {ph_y_q[YW-1], ph_y_q}) -
-                        (ph_uw_bit_q ? -{ph_y_i[YW-1], ph_y_i} : {ph_y_i[YW-1], ph_y_i});
   assign ph_track = ph_sym_valid && !ph_in_uw;
 
   wire                 ph_final_symbol;
@@ -187,6 +158,7 @@ module erh_sync_phase (
   wire signed [SW-1:0] ph_z_i;
   wire signed [SW-1:0] ph_z_q;
   wire                 ph_symbol_pipe_busy;
+  wire        [  15:0] ph_loop_angle;
 
   assign ph_final_symbol = (ph_sym_index == ph_last_index);
 
@@ -196,7 +168,7 @@ module erh_sync_phase (
       .trk_valid         (ph_track),
       .trk_i             (ph_y_i),
       .trk_q             (ph_y_q),
-      .trk_phase         (ph_phase[23:8]),
+      .trk_phase         (ph_loop_angle),
       .trk_pilot         (ph_in_pilot),
       .trk_final         (ph_final_symbol),
       .trk_index         (ph_period[2:0]),
@@ -213,160 +185,77 @@ module erh_sync_phase (
       .trk_busy          (ph_symbol_pipe_busy)
   );
 
-  // the error of tracked symbol n is applied once symbol n + 2 has taken its phase, so the lag is counted in symbols
-  reg  [ 2:0] ph_err_gap;
-  reg  [16:0] ph_err_queue      [0:1];
-  reg  [ 1:0] ph_err_count;
-  wire [16:0] ph_err_arrival;
-  wire [16:0] ph_err_head;
-  wire        ph_err_head_valid;
-  wire        ph_err_due;
-  wire        ph_err_apply;
-  wire        ph_err_apply_used;
-  wire        ph_err_from_queue;
-  wire        ph_err_push;
-
-  assign ph_err_arrival = {!ph_hold, ph_err_e3};
-  assign ph_err_head = (ph_err_count != 2'd0) ? ph_err_queue[0] : ph_err_arrival;
-  assign ph_err_head_valid = (ph_err_count != 2'd0) || ph_err_valid_e3;
-  assign ph_err_due = (ph_err_gap >= 3'd3) || ((ph_err_gap == 3'd2) && ph_track);
-  assign ph_err_apply = ph_err_head_valid && ph_err_due;
-  assign ph_err_apply_used = ph_err_apply && ph_err_head[16];
-  assign ph_err_from_queue = ph_err_apply && (ph_err_count != 2'd0);
-  assign ph_err_push = ph_err_valid_e3 && ((ph_err_count != 2'd0) || !ph_err_apply);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_err_gap <= 3'd0;
-      ph_err_count <= 2'd0;
-      ph_err_queue[0] <= 17'd0;
-      ph_err_queue[1] <= 17'd0;
-    end else if (ph_start) begin
-      ph_err_gap   <= 3'd0;
-      ph_err_count <= 2'd0;
-    end else begin
-      ph_err_gap <= ph_err_gap + {2'd0, ph_track} - {2'd0, ph_err_apply};
-      if (ph_err_from_queue) begin
-        ph_err_queue[0] <= ph_err_queue[1];
-      end
-      if (ph_err_push) begin
-        if (ph_err_count == {1'b0, ph_err_from_queue}) begin
-          ph_err_queue[0] <= ph_err_arrival;
-        end else begin
-          ph_err_queue[1] <= ph_err_arrival;
-        end
-      end
-      ph_err_count <= ph_err_count + {1'b0, ph_err_push} - {1'b0, ph_err_from_queue};
-    end
-  end
-
-  // loop filter, the phase also steps by the frequency at every tracked symbol
-  wire [4:0] ph_kp_shift;
-  wire [4:0] ph_ki_shift;
-  wire signed [23:0] ph_err_wide;
-  wire signed [23:0] ph_err_prop;
-  wire signed [23:0] ph_err_int;
-
-  // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
-  assign ph_kp_shift = (ph_gear && (cfg_sync_phase[4:0] > 5'd2)) ? cfg_sync_phase[4:0] - 5'd2 : cfg_sync_phase[4:0];
-  assign ph_ki_shift = cfg_sync_phase[12:8];
-  assign ph_err_wide = {ph_err_head[15:0], 8'd0};
-  assign ph_err_prop = ph_err_wide >>> ph_kp_shift;
-  assign ph_err_int  = ph_err_wide >>> ph_ki_shift;
-
-  // pilot symbol against its known value
-  wire                 ph_z_bit_i;
-  wire                 ph_z_bit_q;
-  wire signed [SW+1:0] ph_z_term_i;
-  wire signed [SW+1:0] ph_z_term_q;
-
-  assign ph_z_bit_i = ERH_PILOT_BITS[{ph_z_index, 1'b0}];
-  assign ph_z_bit_q = ERH_PILOT_BITS[{ph_z_index, 1'b1}];
-  assign ph_z_term_i = (ph_z_bit_i ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i}) +
-                       (ph_z_bit_q ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q});
-  assign ph_z_term_q = (ph_z_bit_i ? -{{2{ph_z_q[SW-1]}}, ph_z_q} : {{2{ph_z_q[SW-1]}}, ph_z_q}) -
-                       (ph_z_bit_q ? -{{2{ph_z_i[SW-1]}}, ph_z_i} : {{2{ph_z_i[SW-1]}}, ph_z_i});
-
-  // shared cordic for the uw and pilot gains
-  reg                  ph_gain_valid_in;
-  reg         [   1:0] ph_gain_tag_in;
-  reg         [GW-1:0] ph_gain_x_in;
-  reg         [GW-1:0] ph_gain_y_in;
-  wire                 ph_gain_valid;
-  wire        [   1:0] ph_gain_tag;
-  wire        [GW+1:0] ph_gain_mag;
-  wire        [GW+1:0] ph_gain_y_unused;
-  wire        [  15:0] ph_gain_angle;
-  reg signed  [GW-1:0] ph_gain_pilot_q;
-  reg         [  15:0] ph_angle_pilot;
-  reg         [GW+1:0] ph_mag_pilot;
-  reg         [  29:0] ph_square_low;
-  reg         [  29:0] ph_square_high;
-  reg         [  43:0] ph_level_low;
-  reg         [  43:0] ph_level_high;
-  reg         [  39:0] ph_power_uw;
-  reg         [  39:0] ph_power_pilot;
-  reg                  ph_pilot_faded;
-  reg                  ph_burst_fade;
-  reg         [  23:0] ph_residual_new;
+  reg         [23:0] ph_residual_new;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  40:0] ph_slope_product;
+  reg signed  [40:0] ph_slope_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [  23:0] ph_slope;
-  reg         [  23:0] ph_segment_phase;
-  wire signed [  24:0] ph_residual_step;
-  wire        [  23:0] ph_ahead;
-  wire        [  15:0] ph_inverse;
-  wire                 ph_segment_end;
-  wire signed [GW-1:0] ph_segment_i_next;
-  wire signed [GW-1:0] ph_segment_q_next;
+  reg         [23:0] ph_slope;
+  reg         [23:0] ph_segment_phase;
+  reg                ph_pilot_faded;
+  wire signed [24:0] ph_residual_step;
+  wire        [23:0] ph_ahead;
+  wire        [15:0] ph_inverse;
+  wire               ph_uw_wait;
+  wire               ph_pilot_issue;
 
   assign ph_residual_step = {ph_residual_new[23], ph_residual_new};
   // the loop restarts 4.5 symbols past the pilot centre
   assign ph_ahead = {ph_slope[21:0], 2'd0} + {ph_slope[23], ph_slope[23:1]};
   assign ph_inverse = ph_first_pilot ? INV_FIRST : INV_PERIOD;
-  assign ph_segment_end = ph_sym_valid && ph_in_uw && (ph_sym_index[2:0] == 3'd7);
-  assign ph_segment_i_next = ph_segment_i + {{(GW - YW - 1) {ph_uw_term_i[YW]}}, ph_uw_term_i};
-  assign ph_segment_q_next = ph_segment_q + {{(GW - YW - 1) {ph_uw_term_q[YW]}}, ph_uw_term_q};
 
-  erh_sync_cordic #(
-      .VECTORING (1),
-      .WIDTH     (GW),
-      .ITERATIONS(14),
-      .STEPS     (1),
-      .TAG_WIDTH (2)
-  ) u_gain_angle (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cordic_valid_in (ph_gain_valid_in),
-      .cordic_tag_in   (ph_gain_tag_in),
-      .cordic_x_in     (ph_gain_x_in),
-      .cordic_y_in     (ph_gain_y_in),
-      .cordic_angle_in (16'd0),
-      .cordic_valid_out(ph_gain_valid),
-      .cordic_tag_out  (ph_gain_tag),
-      .cordic_x_out    (ph_gain_mag),
-      .cordic_y_out    (ph_gain_y_unused),
-      .cordic_angle_out(ph_gain_angle)
-  );
+  // uw segments and pilot sums, their angles and the pilot fade test
+  wire                 ph_segment_end;
+  wire signed [GW-1:0] ph_segment_i_next;
+  wire signed [GW-1:0] ph_segment_q_next;
+  wire signed [GW-1:0] ph_gain_pilot;
+  wire signed [GW-1:0] ph_gain_pilot_q;
+  wire                 ph_uw_done;
+  wire        [  23:0] ph_uw_delta;
+  wire        [  23:0] ph_uw_mid;
+  // the ring threshold keeps the upper bits of the uw level
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [GW+1:0] ph_mag_uw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 ph_pilot_done;
+  wire        [  15:0] ph_angle_pilot;
+  wire                 ph_pilot_below;
 
-  // uw phase, frequency and level from the eight segment gains
-  wire          ph_uw_done;
-  wire [  23:0] ph_uw_delta;
-  wire [  23:0] ph_uw_mid;
-  wire [GW+1:0] ph_mag_uw;
+  assign ph_uw_wait = ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS);
+  assign ph_pilot_issue = (ph_state == PH_IDLE) && !ph_uw_wait && ph_pilot_pending && !ph_segment_end;
 
-  erh_sync_uwfreq u_uwfreq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .uwf_clear(ph_start),
-      .uwf_valid(ph_gain_valid && (ph_gain_tag == 2'd0)),
-      .uwf_angle(ph_gain_angle),
-      .uwf_mag  (ph_gain_mag),
-      .uwf_done (ph_uw_done),
-      .uwf_step (ph_uw_delta),
-      .uwf_mid  (ph_uw_mid),
-      .uwf_level(ph_mag_uw)
+  erh_sync_phase_gain u_gain (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_fade_level   (cfg_fade_level),
+      .gn_start         (ph_start),
+      .gn_sym_valid     (ph_sym_valid && ph_in_uw),
+      .gn_sym_index     (ph_sym_index[5:0]),
+      .gn_sym_i         (ph_y_i),
+      .gn_sym_q         (ph_y_q),
+      .gn_z_valid       (ph_rot_valid_r1),
+      .gn_z_pilot       (ph_z_pilot),
+      .gn_z_index       (ph_z_index),
+      .gn_z_i           (ph_z_i),
+      .gn_z_q           (ph_z_q),
+      .gn_pilot_issue   (ph_pilot_issue),
+      .gn_uw_square     (ph_state == PH_UW_INIT),
+      .gn_uw_power      (ph_state == PH_UW_POWER),
+      .gn_uw_level      (ph_state == PH_UW_LEVEL),
+      .gn_uw_ref        (ph_state == PH_UW_REF),
+      .gn_pilot_square  (ph_state == PH_PILOT_FADE),
+      .gn_pilot_power   (ph_state == PH_PILOT_POWER),
+      .gn_segment_end   (ph_segment_end),
+      .gn_segment_i_next(ph_segment_i_next),
+      .gn_segment_q_next(ph_segment_q_next),
+      .gn_pilot_i       (ph_gain_pilot),
+      .gn_pilot_q       (ph_gain_pilot_q),
+      .gn_uw_done       (ph_uw_done),
+      .gn_uw_delta      (ph_uw_delta),
+      .gn_uw_mid        (ph_uw_mid),
+      .gn_uw_level_out  (ph_mag_uw),
+      .gn_pilot_done    (ph_pilot_done),
+      .gn_pilot_angle   (ph_angle_pilot),
+      .gn_pilot_below   (ph_pilot_below)
   );
 
   // frequency choice over the hold
@@ -470,6 +359,28 @@ module erh_sync_phase (
   assign ph_phase_jump = (ph_state == PH_PILOT_JOB) ? ph_residual_new + ph_ahead :
                          ph_choice_done ? fq_loop_phase : 24'd0;
   assign ph_freq_jump = (ph_state == PH_PILOT_JOB) ? ph_slope : ph_choice_done ? fq_loop_freq : 24'd0;
+  // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
+  erh_sync_phase_loop u_loop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_sync_phase(cfg_sync_phase),
+      .lp_start      (ph_start),
+      .lp_pilot_burst(ph_symbols >= FIRST_PILOT_BURST),
+      .lp_track      (ph_track),
+      .lp_err_valid  (ph_err_valid_e3),
+      .lp_err        (ph_err_e3),
+      .lp_load       (ph_state == PH_UW_INIT),
+      .lp_load_phase (ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]}),
+      .lp_load_freq  (ph_uw_delta),
+      .lp_pilot      (ph_state == PH_PILOT_JOB),
+      .lp_choice     (ph_choice_done),
+      .lp_faded      (ph_pilot_faded),
+      .lp_first_pilot(ph_first_pilot),
+      .lp_phase_jump (ph_phase_jump),
+      .lp_freq_jump  (ph_freq_jump),
+      .lp_angle      (ph_loop_angle)
+  );
+
   // the hold also ends with the burst once a block is in
   assign ph_hold_end = ph_holding && (ph_held != 3'd0) && ph_end_pending && !ph_symbol_pipe_busy && !ph_sym_valid;
 
@@ -488,9 +399,6 @@ module erh_sync_phase (
       ph_end_abort_r <= 1'b0;
       ph_pilot_pending <= 1'b0;
       ph_final_pending <= 1'b0;
-      ph_gear <= 1'b0;
-      ph_gear_count <= 6'd0;
-      ph_hold <= 1'b0;
       ph_first_pilot <= 1'b0;
       ph_holding <= 1'b0;
       ph_hold_limit <= 3'd0;
@@ -502,14 +410,7 @@ module erh_sync_phase (
       ph_choice_last <= 1'b0;
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
-      ph_phase <= 24'd0;
-      ph_freq <= 24'd0;
       ph_ring_threshold <= 20'd0;
-      ph_fade_ref <= 48'd0;
-      ph_segment_i <= {GW{1'b0}};
-      ph_segment_q <= {GW{1'b0}};
-      ph_gain_pilot <= {GW{1'b0}};
-      ph_gain_pilot_q <= {GW{1'b0}};
       ph_loop_ready <= 1'b0;
       ph_loop_release <= 1'b0;
       ph_wr_valid <= 1'b0;
@@ -519,22 +420,7 @@ module erh_sync_phase (
       ph_job_data <= 76'd0;
       ph_delta_valid <= 1'b0;
       ph_delta <= 24'd0;
-      ph_fade_set <= 1'b0;
-      ph_gain_valid_in <= 1'b0;
-      ph_gain_tag_in <= 2'd0;
-      ph_gain_x_in <= {GW{1'b0}};
-      ph_gain_y_in <= {GW{1'b0}};
-      ph_angle_pilot <= 16'd0;
-      ph_mag_pilot <= {(GW + 2) {1'b0}};
-      ph_power_uw <= 40'd0;
-      ph_power_pilot <= 40'd0;
-      ph_square_low <= 30'd0;
-      ph_square_high <= 30'd0;
-      ph_level_low <= 44'd0;
-      ph_level_high <= 44'd0;
       ph_pilot_faded <= 1'b0;
-      ph_burst_fade <= 1'b0;
-      ph_job_fade <= 1'b0;
       ph_residual_new <= 24'd0;
       ph_slope_product <= 41'sd0;
       ph_slope <= 24'd0;
@@ -546,13 +432,9 @@ module erh_sync_phase (
       ph_choice_start_pulse <= 1'b0;
       ph_hold_block_valid <= 1'b0;
       ph_delta_valid <= 1'b0;
-      ph_fade_set <= 1'b0;
-      ph_gain_valid_in <= 1'b0;
-      ph_job_fade <= ph_burst_fade;
 
       if (ph_start) begin
         ph_busy <= 1'b1;
-        ph_burst_fade <= 1'b0;
         ph_last_index <= ph_symbols - 16'd1;
         ph_const_r <= ph_const;
         ph_tag_r <= ph_tag;
@@ -563,8 +445,6 @@ module erh_sync_phase (
         ph_held <= 3'd0;
         ph_rest_start <= 24'd0;
         ph_rest_slope <= 24'd0;
-        ph_segment_i <= {GW{1'b0}};
-        ph_segment_q <= {GW{1'b0}};
         ph_loop_ready <= 1'b0;
         ph_final_pending <= 1'b0;
       end
@@ -574,38 +454,15 @@ module erh_sync_phase (
         ph_end_abort_r <= ph_end_abort;
       end
 
-      // uw segments of eight symbols
-      if (ph_segment_end) begin
-        ph_segment_i <= {GW{1'b0}};
-        ph_segment_q <= {GW{1'b0}};
-      end else if (ph_sym_valid && ph_in_uw) begin
-        ph_segment_i <= ph_segment_i_next;
-        ph_segment_q <= ph_segment_q_next;
-      end
-
-      // loop phase and frequency, recentred and corrected by every pilot
-      ph_phase <= ph_phase + (ph_track ? ph_freq : 24'd0) + (ph_err_apply_used ? ph_err_prop : 24'd0) + ph_phase_jump;
-      ph_freq  <= ph_freq + (ph_err_apply_used ? ph_err_int : 24'd0) + ph_freq_jump;
       if (ph_track) begin
         ph_period <= (ph_period == PERIOD_LAST) ? 9'd0 : ph_period + 9'd1;
       end
-      // a burst with a pilot block ignores the error until the first pilot has fixed the frequency
       if (ph_start) begin
-        ph_gear <= 1'b1;
-        ph_gear_count <= 6'd0;
-        ph_hold <= (ph_symbols >= FIRST_PILOT_BURST);
         ph_holding <= (ph_symbols >= FIRST_PILOT_BURST) && (ph_hold_blocks != 3'd0);
         ph_first_pilot <= 1'b1;
       end else if ((ph_state == PH_PILOT_JOB) || ph_choice_done) begin
-        ph_gear <= 1'b0;
-        ph_hold <= 1'b0;
         ph_holding <= 1'b0;
         ph_first_pilot <= 1'b0;
-      end else if (ph_err_apply_used && ph_gear) begin
-        ph_gear_count <= ph_gear_count + 6'd1;
-        if (ph_gear_count == 6'd63) begin
-          ph_gear <= 1'b0;
-        end
       end
 
       // buffer and pilot writes
@@ -626,33 +483,20 @@ module erh_sync_phase (
         ph_uncovered <= ph_uncovered + {{(AW - 1) {1'b0}}, ph_buffer_write} - ph_uncovered_take;
       end
 
-      if (ph_rot_valid_r1 && ph_z_pilot) begin
-        if (ph_z_index == 3'd0) begin
-          ph_gain_pilot   <= {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
-          ph_gain_pilot_q <= {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
-        end else begin
-          ph_gain_pilot   <= ph_gain_pilot + {{(GW - SW - 2) {ph_z_term_i[SW+1]}}, ph_z_term_i};
-          ph_gain_pilot_q <= ph_gain_pilot_q + {{(GW - SW - 2) {ph_z_term_q[SW+1]}}, ph_z_term_q};
-        end
-        if (ph_z_index == 3'd7) begin
-          ph_pilot_pending <= 1'b1;
-          ph_final_pending <= ph_z_final;
-        end
+      if (ph_rot_valid_r1 && ph_z_pilot && (ph_z_index == 3'd7)) begin
+        ph_pilot_pending <= 1'b1;
+        ph_final_pending <= ph_z_final;
       end
 
       case (ph_state)
         PH_IDLE: begin
           // a complete uw is always estimated and released, also when the burst has already ended
-          if (ph_busy && !ph_loop_ready && !ph_start && (ph_uncovered == ERH_UW_SYMBOLS)) begin
+          if (ph_uw_wait) begin
             if (ph_uw_done) begin
               ph_state <= PH_UW_INIT;
             end
-          end else if (ph_pilot_pending && !ph_segment_end) begin
+          end else if (ph_pilot_issue) begin
             ph_pilot_pending <= 1'b0;
-            ph_gain_valid_in <= 1'b1;
-            ph_gain_tag_in <= 2'd3;
-            ph_gain_x_in <= ph_gain_pilot;
-            ph_gain_y_in <= ph_gain_pilot_q;
             ph_state <= PH_PILOT_WAIT;
           end else if (ph_hold_end) begin
             ph_state <= PH_CHOICE;
@@ -662,12 +506,7 @@ module erh_sync_phase (
         end
 
         PH_UW_INIT: begin
-          // the loop starts on the first payload symbol, 32.5 symbols after the uw centre
-          ph_phase <= ph_uw_mid + {ph_uw_delta[18:0], 5'd0} + {ph_uw_delta[23], ph_uw_delta[23:1]};
-          ph_freq <= ph_uw_delta;
           ph_ring_threshold <= {4'd0, ph_mag_uw[GW+1:4]} + {7'd0, ph_mag_uw[GW+1:7]};
-          ph_square_low <= ph_mag_uw * ph_mag_uw[9:0];
-          ph_square_high <= ph_mag_uw * ph_mag_uw[GW+1:10];
           ph_delta_valid <= 1'b1;
           ph_delta <= ph_uw_delta;
           ph_job_valid <= 1'b1;
@@ -685,48 +524,39 @@ module erh_sync_phase (
           ph_state <= PH_UW_POWER;
         end
 
-        // the squares and the fade reference take their partial products one clock apart
+        // the fade reference takes three steps in the gain stage
         PH_UW_POWER: begin
-          ph_power_uw <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
           ph_state <= PH_UW_LEVEL;
         end
 
         PH_UW_LEVEL: begin
-          ph_level_low <= ph_power_uw * cfg_fade_level[3:0];
-          ph_level_high <= ph_power_uw * cfg_fade_level[7:4];
           ph_state <= PH_UW_REF;
         end
 
         PH_UW_REF: begin
-          ph_fade_ref <= {4'd0, ph_level_low} + {ph_level_high, 4'd0};
           ph_loop_ready <= 1'b1;
           ph_loop_release <= 1'b1;
           ph_state <= PH_IDLE;
         end
 
         PH_PILOT_WAIT: begin
-          if (ph_gain_valid && (ph_gain_tag == 2'd3)) begin
-            ph_angle_pilot <= ph_gain_angle;
-            ph_mag_pilot <= ph_gain_mag;
+          if (ph_pilot_done) begin
             ph_state <= PH_PILOT_FADE;
           end
         end
 
         PH_PILOT_FADE: begin
-          ph_square_low <= ph_mag_pilot * ph_mag_pilot[9:0];
-          ph_square_high <= ph_mag_pilot * ph_mag_pilot[GW+1:10];
           ph_residual_new <= {ph_angle_pilot, 8'd0};
           ph_state <= PH_PILOT_POWER;
         end
 
         PH_PILOT_POWER: begin
-          ph_power_pilot <= {10'd0, ph_square_low} + {ph_square_high, 10'd0};
           ph_state <= PH_PILOT_SLOPE;
         end
 
         PH_PILOT_SLOPE: begin
           // a faded pilot carries the previous residual across
-          if ({ph_power_pilot, 8'd0} < ph_fade_ref) begin
+          if (ph_pilot_below) begin
             ph_pilot_faded   <= 1'b1;
             ph_residual_new  <= 24'd0;
             ph_slope_product <= 41'sd0;
@@ -739,10 +569,6 @@ module erh_sync_phase (
 
         PH_PILOT_START: begin
           ph_slope <= {{7{ph_slope_product[40]}}, ph_slope_product[40:24]};
-          ph_fade_set <= ph_pilot_faded;
-          if (ph_pilot_faded) begin
-            ph_burst_fade <= 1'b1;
-          end
           ph_state <= ph_holding ? PH_HOLD_BLOCK : PH_PILOT_JOB;
         end
 
@@ -890,13 +716,6 @@ module erh_sync_phase (
           end
         end
       endcase
-
-      if (ph_segment_end) begin
-        ph_gain_valid_in <= 1'b1;
-        ph_gain_tag_in <= 2'd0;
-        ph_gain_x_in <= ph_segment_i_next;
-        ph_gain_y_in <= ph_segment_q_next;
-      end
     end
   end
 

@@ -635,17 +635,24 @@ class TestSnrErasure(unittest.TestCase):
     SIDE = 400
     DESC = snr_demap.CONST_QPSK << snr_demap.DESC_MODCOD_LSB
 
-    def stream(self, powers):
-        """UW, then each pilot block and the segment before it on air, then the tail, at the given payload powers."""
+    def stream(self, powers, uw_noise=0):
+        """UW, then each pilot block and the segment before it on air, then the tail, at the given payload powers.
+
+        ``uw_noise`` adds to every UW symbol a component of that size across its known symbol, alternating in
+        sign, which leaves Q alone and gives E = 16,384 uw_noise^2.
+        """
         kinds, xi, xq = [], [], []
 
-        def known(kind, bits, count):
+        def known(kind, bits, count, across=0):
             for n in range(count):
+                sign_i = 1 - 2 * ((bits >> (2 * n)) & 1)
+                sign_q = 1 - 2 * ((bits >> (2 * n + 1)) & 1)
+                turn = across * (1 - 2 * (n & 1))
                 kinds.append(kind)
-                xi.append(self.SIDE * (1 - 2 * ((bits >> (2 * n)) & 1)))
-                xq.append(self.SIDE * (1 - 2 * ((bits >> (2 * n + 1)) & 1)))
+                xi.append(self.SIDE * sign_i - turn * sign_q)
+                xq.append(self.SIDE * sign_q + turn * sign_i)
 
-        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS)
+        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS, uw_noise)
         for k, side in enumerate(powers):
             if k % air.PILOT_PERIOD == 0 and len(powers) - k >= air.PILOT_PERIOD:
                 known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS)
@@ -712,15 +719,21 @@ class TestSnrErasure(unittest.TestCase):
         sides[2 * period - 4:2 * period] = [(0, 0)] * 4
         self.assertEqual(self.erased(sides), [2 * period - 1])
 
-    def test_faded_pilot_leaves_the_payload(self):
-        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 600)
-        first = kinds.index(snr_demap.SYM_PILOT, air.UW_SYMBOLS + air.PILOT_SYMBOLS)
-        for n in range(first, first + air.PILOT_SYMBOLS):
-            xi[n] //= 40
-            xq[n] //= 40
-        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
-        self.assertTrue(out.fade)
-        self.assertFalse(any(out.erased))
+    # UW noise across the known symbols that puts N0q (1,433,594) above the fade level H (1,280,000)
+    UW_NOISE = 210
+
+    def test_low_pilot_alone_is_no_fade(self):
+        for uw_noise, flagged in ((self.UW_NOISE, False), (0, True)):
+            kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 600, uw_noise)
+            first = kinds.index(snr_demap.SYM_PILOT, air.UW_SYMBOLS + air.PILOT_SYMBOLS)
+            for n in range(first, first + air.PILOT_SYMBOLS):
+                xi[n] //= 40
+                xq[n] //= 40
+            out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+            self.assertEqual(out.fade, flagged, uw_noise)
+            self.assertFalse(any(out.erased))
+            pilot_only = snr_demap.FadeFlag(window=0)
+            self.assertTrue(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, flag=pilot_only).fade)
 
     def test_abort_keeps_the_last_three(self):
         sides = [(self.SIDE, self.SIDE)] * 100 + [(0, 0)] * 20
@@ -740,24 +753,57 @@ class TestSnrErasure(unittest.TestCase):
         self.assertTrue(set(erased) <= set(range(597, 651)), erased)
 
 
-    def test_pilot_fade_boundary(self):
-        # a noise-free UW at 400 gives F = 64 Q, so a pilot at +-a, with Ci = 16 a, is faded below a = 200
-        for side, faded in ((199, True), (200, False)):
+    def test_pilot_tests_boundary(self):
+        # a noise-free UW at 400 has Q = 51,200^2 and a pilot at +-a has Ci = 16 a; LEVEL 64 keeps the block
+        # out of the data-aided sums below a = 200 and PILOT 128 takes it as low below a = 283
+        pilot_only = snr_demap.FadeFlag(window=0)
+        for side, accepted, low in ((199, False, True), (200, True, True), (282, True, True), (283, True, False)):
             kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
             first = kinds.index(snr_demap.SYM_PILOT)
             for n in range(first, first + air.PILOT_SYMBOLS):
                 xi[n] = side if xi[n] > 0 else -side
                 xq[n] = side if xq[n] > 0 else -side
-            out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
-            self.assertEqual(out.fade, faded, side)
+            out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, flag=pilot_only)
+            self.assertEqual(out.estimates["n"], 72 if accepted else 64, side)
+            self.assertEqual(out.fade, low, side)
 
-    def test_inverted_pilot_is_faded(self):
+    def test_inverted_pilot_is_low(self):
         # a pilot block against its known sequence has Ci <= 0 however strong it is
+        for uw_noise, direct in ((self.UW_NOISE, False), (0, True)):
+            kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300, uw_noise)
+            first = kinds.index(snr_demap.SYM_PILOT)
+            for n in range(first, first + air.PILOT_SYMBOLS):
+                xi[n], xq[n] = -xi[n], -xq[n]
+            pilot_only = snr_demap.FadeFlag(window=0)
+            self.assertTrue(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, flag=pilot_only).fade)
+            self.assertEqual(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6).fade, direct)
+
+    def test_flag_window_boundary(self):
+        # with the UW noise, N0q + Hw = 1,433,594 + 2,240,000, so payload at +-s confirms a low pilot block
+        # below s = 339, over the 24 symbols either side of it on air and no further
+        limits = snr_demap.burst_thresholds(51200 ** 2, 16384 * self.UW_NOISE ** 2, 64, snr_demap.ring_geometry(91, 0))
+        self.assertEqual((limits.n0q, limits.hw, limits.h), (1433594, 2240000, 1280000))
+        period = air.PILOT_PERIOD
+        for side, near, flagged in ((338, True, True), (339, True, False), (0, False, False)):
+            sides = [(self.SIDE, self.SIDE)] * (3 * period + 40)
+            if near:
+                sides[2 * period - 24:2 * period + 24] = [(side, side)] * 48
+            else:
+                sides[2 * period - 72:2 * period - 24] = [(side, side)] * 48
+                sides[2 * period + 24:2 * period + 72] = [(side, side)] * 48
+            kinds, xi, xq = self.stream(sides, self.UW_NOISE)
+            first = kinds.index(snr_demap.SYM_PILOT, air.UW_SYMBOLS + air.PILOT_SYMBOLS)
+            for n in range(first, first + air.PILOT_SYMBOLS):
+                xi[n] = xq[n] = 0
+            out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+            self.assertEqual(out.fade, flagged, (side, near))
+
+    def test_flag_ignores_the_synchronizer(self):
         kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
-        first = kinds.index(snr_demap.SYM_PILOT)
-        for n in range(first, first + air.PILOT_SYMBOLS):
-            xi[n], xq[n] = -xi[n], -xq[n]
-        self.assertTrue(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6).fade)
+        desc = self.DESC | 1 << snr_demap.DESC_FADE_BIT
+        out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, sync_fade=[1] * len(kinds))
+        self.assertFalse(out.fade)
+        self.assertEqual(out.desc >> snr_demap.DESC_FADE_BIT, 0)
 
     def test_thresholds_of_the_uw(self):
         geometry = snr_demap.ring_geometry(91)

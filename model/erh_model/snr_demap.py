@@ -196,6 +196,25 @@ def desc_gain_index(desc):
     return ((desc >> DESC_TIMING_LSB) >> 6) & 63
 
 
+# fade flag settings, FADE_LEVEL bits 29:8
+
+@dataclass(frozen=True)
+class FadeFlag:
+    pilot: int = 128
+    level: int = 112
+    window: int = 24
+
+    @staticmethod
+    def from_register(value):
+        return FadeFlag((value >> 8) & 0xFF, (value >> 16) & 0xFF, (value >> 24) & 0x3F)
+
+    def register_bits(self):
+        return (self.pilot << 8) | (self.level << 16) | (self.window << 24)
+
+
+FADE_FLAG_RESET = FadeFlag()
+
+
 # burst thresholds from the UW
 
 @dataclass(frozen=True)
@@ -206,9 +225,11 @@ class Thresholds:
     ho: int = 0
     hi: int = 0
     bq: int = 0
+    fp: int = 0
+    hw: int = 0
 
 
-def burst_thresholds(q, e, fade_level, geometry):
+def burst_thresholds(q, e, fade_level, geometry, flag=FADE_FLAG_RESET):
     f = q * fade_level
     h = f >> 17
     n0q = min(LIMIT30, max(e, 0) * 33288 >> 24)
@@ -217,7 +238,9 @@ def burst_thresholds(q, e, fade_level, geometry):
     hi = min(LIMIT30, qt * (geometry.s1 * fade_level) >> 23)
     rq = (geometry.r1 + geometry.r2) ** 2 >> 16
     bq = qt * rq >> 15
-    return Thresholds(f, h, n0q, ho, hi, bq)
+    fp = q * flag.pilot
+    hw = min(LIMIT30, q * flag.level >> 17)
+    return Thresholds(f, h, n0q, ho, hi, bq, fp, hw)
 
 
 def ring_gain(amp, radius):
@@ -424,21 +447,54 @@ def erased_payload(excess, segments, aborted=False, enabled=True):
     return flags
 
 
+# fade flag
+
+def pilot_low(ci, fp):
+    """First stage of the flag: the pilot's in-phase sum at or below the pilot level of the UW's amplitude."""
+    return ci <= 0 or ci * ci << 14 < fp
+
+
+def flag_window_excess(power, thresholds):
+    """Power of a payload symbol less the UW's noise estimate and the window level, in 1/16 LSB squared."""
+    return 16 * power - thresholds.n0q - thresholds.hw
+
+
+def direct_flag(thresholds):
+    """A faded pilot block raises the flag alone where the UW's noise estimate lies below the fade level."""
+    return thresholds.h >= thresholds.n0q
+
+
+def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False):
+    """A low pilot whose neighbouring payload, ``window`` symbols each side on air, has a negative excess sum,
+    or with ``direct`` a pilot block that the data-aided statistics left out."""
+    if direct and any(faded_pilots):
+        return True
+    count = len(excess)
+    for block, low in enumerate(low_pilots):
+        if not low:
+            continue
+        if window == 0:
+            return True
+        end = air.PILOT_PERIOD * (block + 1)
+        span = range(max(0, end - window), min(count, end + window))
+        if sum(excess[k] for k in span) < 0:
+            return True
+    return False
+
+
 def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False,
-              reference=None):
+              reference=None, flag=FADE_FLAG_RESET):
     """Integer model of one burst.
 
-    ``desc`` is the descriptor on ``sync_desc`` at the first symbol, and
-    ``sync_fade`` the synchronizer's fade bit at every symbol (default: the
-    bit of ``desc``). ``reference`` is the detector's noise reference with the
-    SNR_REF fields (default: not ready). An aborted burst ends after the
-    symbols given.
+    ``desc`` is the descriptor on ``sync_desc`` at the first symbol. Its fade
+    bit and ``sync_fade``, the synchronizer's bit at every symbol, do not
+    reach the result. ``reference`` is the detector's noise reference with the
+    SNR_REF fields (default: not ready) and ``flag`` the fade flag fields of
+    FADE_LEVEL. An aborted burst ends after the symbols given.
     """
     constellation = constellation_of(desc_modcod(desc))
     geometry = ring_geometry(ring_ratio, constellation)
     table = point_table(constellation, ring_ratio)
-    if sync_fade is None:
-        sync_fade = [(desc >> DESC_FADE_BIT) & 1] * len(kinds)
 
     result = Burst(aborted=aborted)
     da = DataAided()
@@ -447,14 +503,14 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     ci = cq = power = 0
     uw_index = pilot_index = 0
     amp = scale = 0
-    fade = False
+    low_pilots = []
+    faded_pilots = []
     t_sum = m_sum = count = d_sum = 0
     payload = []
 
-    for kind, x, y, fade_bit in zip(kinds, xi, xq, sync_fade):
+    for kind, x, y in zip(kinds, xi, xq):
         x = int(x)
         y = int(y)
-        fade = fade or bool(fade_bit)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
             if kind == SYM_UW:
@@ -476,14 +532,16 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
                     e = 128 * power - q
-                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, geometry))
-                elif ci <= 0 or ci * ci << 14 < da.limits.f:
-                    fade = True
+                    da = DataAided(x=ci, e=e, n=64, v=63,
+                                   limits=burst_thresholds(q, e, fade_level, geometry, flag))
                 else:
-                    da.x += ci
-                    da.e += 128 * power - 8 * q
-                    da.n += 8
-                    da.v += 7
+                    low_pilots.append(pilot_low(ci, da.limits.fp))
+                    faded_pilots.append(ci <= 0 or ci * ci << 14 < da.limits.f)
+                    if not faded_pilots[-1]:
+                        da.x += ci
+                        da.e += 128 * power - 8 * q
+                        da.n += 8
+                        da.v += 7
                 block_kind = None
                 la = log2_fixed(max(da.x, 1)) + 2048 - log2_fixed(da.n)
                 ls = 32768 + log2_fixed(da.v) - log2_fixed(max(da.e, 1))
@@ -518,6 +576,8 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference,
                                       desc_gain_index(desc), kept_sum, kept)
     result.esn0 = db & 0xFFFF
+    fade = fade_flag(low_pilots, [flag_window_excess(p, da.limits) for _, _, p, _ in payload], flag.window,
+                     faded_pilots, direct_flag(da.limits))
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)

@@ -5,10 +5,11 @@ Run from the repository root as ``python3 -m model.erh_model.snr_study``.
 
 import argparse
 import math
+import os
 
 import numpy as np
 
-from . import air
+from . import air, snr_demap
 
 QPSK_PAYLOAD = 1542
 QPSK_PILOTS = 6
@@ -25,6 +26,8 @@ BURSTS = (("QPSK 1/3 K=1024", 2, QPSK_PAYLOAD, QPSK_PILOTS),
           ("QPSK 1/3 K=256", 2, SHORT_PAYLOAD, SHORT_PILOTS))
 
 BLOCK_POWERS = 1024
+# relative spread of the detector's averaged noise reference
+REFERENCE_SPREAD = 0.011
 REFERENCE_SHIFT = 3
 FLOOR_SHIFT = 11
 
@@ -251,6 +254,192 @@ def inner_run_erased(bits, fade_level, ring_rule, esn0_db=16.0, trials=20000, se
     return float(np.mean(excess.sum(axis=1) < 0))
 
 
+# fade flag over whole bursts, bit-exact to the unit
+
+FLAG_FADE_DB = 30
+FLAG_FADE_SYMBOLS = 56
+FLAG_STEPS_DB = (0, 1, 2, 4, 8)
+FLAG_PLACES = ("first", "middle", "last")
+THRESHOLDS = os.path.join(air.ROOT, "dv", "top", "erh_traffic_thresholds.svh")
+
+
+def traffic_thresholds(path=THRESHOLDS):
+    """Es/N0 of FER 1e-2 per MODCOD, from the include that model/traffic_thresholds.py writes."""
+    table = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 3 and words[1] == "return" and words[0].rstrip(":").isdigit():
+                table[int(words[0].rstrip(":"))] = float(words[2].rstrip(";"))
+    if len(table) != len(air.MODCODS):
+        raise ValueError(f"{path}: {len(table)} thresholds for {len(air.MODCODS)} MODCODs")
+    return table
+
+
+def _known(value, count):
+    bits_i = np.array([(value >> (2 * n)) & 1 for n in range(count)])
+    bits_q = np.array([(value >> (2 * n + 1)) & 1 for n in range(count)])
+    return bits_i, bits_q
+
+
+def flag_bursts(rng, modcod, k, esn0_db, bursts, faded=None, ring_ratio=91, fade_symbols=FLAG_FADE_SYMBOLS):
+    """Integer symbols of whole bursts as the unit bench draws them, optionally with a 30 dB fade of 56
+    symbols centred on the first, middle or last pilot block. Returns UW, pilot and payload symbols and
+    the noise power of each burst in LSB squared."""
+    bits, _ = air.MODCODS[modcod]
+    count = air.payload_symbols(k, modcod)
+    pilots = count // air.PILOT_PERIOD
+    points = air.constellation(bits, ring_ratio / 32)
+    amplitude = rng.uniform(300, 500, bursts)
+    sigma = amplitude * math.sqrt(0.5 * 10 ** (-esn0_db / 10))
+    uw_i, uw_q = _known(air.UW_BITS, air.UW_SYMBOLS)
+    pilot_i, pilot_q = _known(air.PILOT_BITS, air.PILOT_SYMBOLS)
+    uw = ((1 - 2 * uw_i) + 1j * (1 - 2 * uw_q)) / math.sqrt(2)
+    pilot = ((1 - 2 * pilot_i) + 1j * (1 - 2 * pilot_q)) / math.sqrt(2)
+    payload = points[rng.integers(0, len(points), (bursts, count))]
+
+    index = np.arange(count)
+    payload_air = air.UW_SYMBOLS + index + air.PILOT_SYMBOLS * (index // air.PILOT_PERIOD)
+    block = np.arange(pilots)[:, None]
+    pilot_air = air.UW_SYMBOLS + air.PILOT_PERIOD * (block + 1) + air.PILOT_SYMBOLS * block + \
+        np.arange(air.PILOT_SYMBOLS)[None, :]
+    payload_gain = np.ones(count)
+    pilot_gain = np.ones((pilots, air.PILOT_SYMBOLS))
+    if faded is not None:
+        centre = {"first": 0, "middle": pilots // 2, "last": pilots - 1}[faded]
+        first = air.UW_SYMBOLS + air.PILOT_PERIOD * (centre + 1) + air.PILOT_SYMBOLS * centre - \
+            (fade_symbols - air.PILOT_SYMBOLS) // 2
+        gain = 10 ** (-FLAG_FADE_DB / 20)
+        payload_gain = np.where((payload_air >= first) & (payload_air < first + fade_symbols), gain, 1.0)
+        pilot_gain = np.where((pilot_air >= first) & (pilot_air < first + fade_symbols), gain, 1.0)
+
+    def receive(clean):
+        shape = (bursts,) + (1,) * (clean.ndim - 1)
+        noise = rng.standard_normal(clean.shape) + 1j * rng.standard_normal(clean.shape)
+        value = amplitude.reshape(shape) * clean + sigma.reshape(shape) * noise
+        return (np.clip(np.floor(value.real + 0.5), -2047, 2047).astype(np.int64),
+                np.clip(np.floor(value.imag + 0.5), -2047, 2047).astype(np.int64))
+
+    received_uw = receive(np.broadcast_to(uw, (bursts, air.UW_SYMBOLS)))
+    received_pilots = receive(np.broadcast_to(pilot * pilot_gain, (bursts, pilots, air.PILOT_SYMBOLS)))
+    received_payload = receive(payload * payload_gain[None, :])
+    return received_uw, received_pilots, received_payload, 2 * sigma ** 2
+
+
+def stream_of(received_uw, received_pilots, received_payload, burst):
+    """Kinds, I and Q of one burst in stream order: UW, each pilot block and the segment before it, tail."""
+    kinds, xi, xq = [], [], []
+    kinds += [snr_demap.SYM_UW] * air.UW_SYMBOLS
+    xi += list(received_uw[0][burst])
+    xq += list(received_uw[1][burst])
+    pilots = received_pilots[0].shape[1]
+    count = received_payload[0].shape[1]
+    for block in range(pilots):
+        kinds += [snr_demap.SYM_PILOT] * air.PILOT_SYMBOLS
+        xi += list(received_pilots[0][burst, block])
+        xq += list(received_pilots[1][burst, block])
+        segment = slice(block * air.PILOT_PERIOD, (block + 1) * air.PILOT_PERIOD)
+        kinds += [snr_demap.SYM_PAYLOAD] * air.PILOT_PERIOD
+        xi += list(received_payload[0][burst, segment])
+        xq += list(received_payload[1][burst, segment])
+    kinds += [snr_demap.SYM_PAYLOAD] * (count - pilots * air.PILOT_PERIOD)
+    xi += list(received_payload[0][burst, pilots * air.PILOT_PERIOD:])
+    xq += list(received_payload[1][burst, pilots * air.PILOT_PERIOD:])
+    return kinds, xi, xq
+
+
+def flag_of_bursts(received_uw, received_pilots, received_payload, noise, flag, reference=None, level=64):
+    """The unit's fade flag of every burst, in the integer arithmetic of snr_demap.run_burst.
+
+    With ``reference``, a random generator, the UW's noise estimate is replaced by the burst's true noise
+    with the detector reference's relative spread, to show what a better noise figure would give.
+    """
+    uw_i, uw_q = _known(air.UW_BITS, air.UW_SYMBOLS)
+    pilot_i, pilot_q = _known(air.PILOT_BITS, air.PILOT_SYMBOLS)
+    x, y = received_uw
+    sign_i, sign_q = 1 - 2 * uw_i, 1 - 2 * uw_q
+    ci = (x * sign_i + y * sign_q).sum(axis=1)
+    cq = (y * sign_i - x * sign_q).sum(axis=1)
+    q = ci * ci + cq * cq
+    e = 128 * (x * x + y * y).sum(axis=1) - q
+    n0q = np.minimum(snr_demap.LIMIT30, (np.maximum(e, 0) * 33288) >> 24)
+    if reference is not None:
+        spread = 1 + REFERENCE_SPREAD * reference.standard_normal(len(noise))
+        n0q = np.floor(16 * noise * spread).astype(np.int64)
+    hw = np.minimum(snr_demap.LIMIT30, (q * flag.level) >> 17)
+    x, y = received_pilots
+    sign_i, sign_q = 1 - 2 * pilot_i, 1 - 2 * pilot_q
+    pilot_ci = (x * sign_i + y * sign_q).sum(axis=2)
+    low = (pilot_ci <= 0) | ((pilot_ci * pilot_ci) << 14 < (q * flag.pilot)[:, None])
+    faded = (pilot_ci <= 0) | ((pilot_ci * pilot_ci) << 14 < (q * level)[:, None])
+    direct = (((q * level) >> 17) >= n0q) & faded.any(axis=1)
+    if flag.window == 0:
+        return direct | low.any(axis=1)
+    x, y = received_payload
+    count = x.shape[1]
+    pilots = pilot_ci.shape[1]
+    excess = 16 * (x * x + y * y) - (n0q + hw)[:, None]
+    running = np.concatenate([np.zeros((x.shape[0], 1), np.int64), np.cumsum(excess, axis=1)], axis=1)
+    ends = air.PILOT_PERIOD * (np.arange(pilots) + 1)
+    sums = running[:, np.minimum(count, ends + flag.window)] - running[:, np.maximum(0, ends - flag.window)]
+    return direct | (low & (sums < 0)).any(axis=1)
+
+
+def flag_rates(rng, modcod, k, esn0_db, bursts, flags, reference=False):
+    """Share of unfaded bursts flagged and of bursts faded at each place left unflagged, per setting."""
+    clean = flag_bursts(rng, modcod, k, esn0_db, bursts)
+    faded = {place: flag_bursts(rng, modcod, k, esn0_db, bursts, place) for place in FLAG_PLACES}
+    noise_rng = rng if reference else None
+    rates = []
+    for flag in flags:
+        false = float(np.mean(flag_of_bursts(*clean, flag, noise_rng)))
+        missed = [1 - float(np.mean(flag_of_bursts(*faded[place], flag, noise_rng))) for place in FLAG_PLACES]
+        rates.append((false, missed))
+    return rates
+
+
+def flag_self_check(rng, flag, bursts=4, level=64):
+    """The vectorized flag against snr_demap.run_burst on a few bursts of each kind."""
+    for modcod, k, esn0_db, place, symbols in ((0, 256, 0.0, "first", 56), (0, 1024, 0.4, "last", 56),
+                                               (1, 1024, 2.7, "middle", 56), (10, 2048, 12.5, "middle", 56),
+                                               (0, 1024, 0.4, None, 56), (0, 1024, 8.0, "middle", 12),
+                                               (0, 1024, 4.0, "first", 12)):
+        received = flag_bursts(rng, modcod, k, esn0_db, bursts, place, fade_symbols=symbols)
+        fast = flag_of_bursts(*received, flag)
+        desc = modcod << snr_demap.DESC_MODCOD_LSB
+        for burst in range(bursts):
+            kinds, xi, xq = stream_of(*received[:3], burst)
+            exact = snr_demap.run_burst(kinds, xi, xq, desc, level, 91, 6, flag=flag).fade
+            if exact != bool(fast[burst]):
+                raise AssertionError(f"MODCOD {modcod} K {k} burst {burst}: model flag {exact}, study {fast[burst]}")
+
+
+def flag_study(bursts, seed, sizes, settings, reference=False):
+    rng = np.random.default_rng(seed)
+    chosen = snr_demap.FADE_FLAG_RESET
+    flag_self_check(rng, chosen)
+    alone = snr_demap.FadeFlag(pilot=chosen.pilot, level=chosen.level, window=0)
+    settings = [chosen, alone] + list(settings)
+    thresholds = traffic_thresholds()
+    noise = "the true noise with the reference's spread" if reference else "the UW's noise estimate"
+    lines = [f"fade flag over {bursts:,} bursts a point, 30 dB over 56 symbols centred on the first, middle or "
+             f"last pilot block, FER 1e-2 points of the traffic thresholds, {noise}"]
+    lines.append("| MODCOD | K | Es/N0 | pilot | level | window | unfaded flagged | faded first | middle | last |")
+    lines.append("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
+    for k in sizes:
+        for modcod in range(len(air.MODCODS)):
+            if air.payload_symbols(k, modcod) < air.PILOT_PERIOD:
+                continue
+            for step in FLAG_STEPS_DB:
+                esn0_db = thresholds[modcod] + step
+                rates = flag_rates(rng, modcod, k, esn0_db, bursts, settings, reference)
+                for flag, (false, missed) in zip(settings, rates):
+                    cells = " | ".join(f"{v:.3f}" for v in [false] + missed)
+                    lines.append(f"| {modcod} | {k} | {esn0_db:.1f} | {flag.pilot} | {flag.level} | {flag.window} | "
+                                 f"{cells} |")
+    return "\n".join(lines)
+
+
 # report
 
 def study(bursts, seed, iterations):
@@ -316,8 +505,19 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--iterations", type=int, default=40)
     parser.add_argument("--out")
+    parser.add_argument("--flag", action="store_true", help="the fade flag over whole bursts instead")
+    parser.add_argument("--flag-bursts", type=int, default=1000)
+    parser.add_argument("--flag-k", type=int, nargs="+", default=[1024])
+    parser.add_argument("--flag-reference", action="store_true",
+                        help="the true noise with the reference's spread in place of the UW's estimate")
+    parser.add_argument("--flag-setting", nargs=3, type=int, action="append", default=[],
+                        metavar=("PILOT", "LEVEL", "WINDOW"), help="another FADE_LEVEL flag setting to compare")
     args = parser.parse_args()
-    text = study(args.bursts, args.seed, args.iterations)
+    if args.flag:
+        settings = [snr_demap.FadeFlag(*values) for values in args.flag_setting]
+        text = flag_study(args.flag_bursts, args.seed, args.flag_k, settings, args.flag_reference)
+    else:
+        text = study(args.bursts, args.seed, args.iterations)
     print(text)
     if args.out:
         with open(args.out, "w") as handle:

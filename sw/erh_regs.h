@@ -78,6 +78,12 @@
 #define ERH_CTRL_ENABLE (1u << 0)
 #define ERH_CTRL_AGC_ENABLE (1u << 1)
 
+#define ERH_FADE_LEVEL_LEVEL(value) ((value) & 0xffu)
+#define ERH_FADE_LEVEL_PILOT(value) (((value) & 0xffu) << 8)
+#define ERH_FADE_LEVEL_WINDOW_LEVEL(value) (((value) & 0xffu) << 16)
+#define ERH_FADE_LEVEL_WINDOW(value) (((value) & 0x3fu) << 24)
+#define ERH_FADE_LEVEL_RESET 0x18708040u
+
 #define ERH_SNR_REF_AGE_FULL(value) ((value) & 0xfffu)
 #define ERH_SNR_REF_AGE_SHIFT(value) (((value) & 0xfu) << 12)
 #define ERH_SNR_REF_ENABLE (1u << 16)

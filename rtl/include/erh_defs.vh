@@ -107,6 +107,7 @@ localparam ERH_DET_ENERGY_WIDTH = 8;
 localparam ERH_SYNC_TIMING_WIDTH = 16;
 localparam ERH_SYNC_PHASE_WIDTH = 16;
 localparam ERH_FADE_LEVEL_WIDTH = 8;
+localparam ERH_FADE_FLAG_WIDTH = 22;
 localparam ERH_FREQ_PILOTS_WIDTH = 48;
 localparam ERH_RING_RATIO_WIDTH = 8;
 localparam ERH_SNR_REF_WIDTH = 18;

@@ -29,6 +29,12 @@ localparam [11:0] ERH_REG_DET_ENERGY = 12'h040;
 
 // demodulator and decoder
 localparam [11:0] ERH_REG_FADE_LEVEL = 12'h044;
+// fade flag fields above LEVEL in 7:0: PILOT 15:8, WINDOW_LEVEL 23:16, WINDOW 29:24
+localparam ERH_FADE_FLAG_LSB = 8;
+localparam ERH_FADE_PILOT_LSB = 0;
+localparam ERH_FADE_WINDOW_LEVEL_LSB = 8;
+localparam ERH_FADE_WINDOW_LSB = 16;
+localparam ERH_FADE_WINDOW_WIDTH = 6;
 localparam [11:0] ERH_REG_RING_RATIO = 12'h048;
 localparam [11:0] ERH_REG_EXT_SCALE = 12'h04c;
 localparam [11:0] ERH_REG_ITER_CAP = 12'h050;

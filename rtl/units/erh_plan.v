@@ -38,6 +38,7 @@ module erh_plan #(
     cfg_sync_timing,
     cfg_sync_phase,
     cfg_fade_level,
+    cfg_fade_flag,
     cfg_snr_ref,
     cfg_freq_pilots,
     cfg_ring_ratio,
@@ -128,6 +129,7 @@ module erh_plan #(
   output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   output wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   output wire [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   output wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
@@ -243,6 +245,7 @@ module erh_plan #(
       .cfg_sync_timing   (cfg_sync_timing),
       .cfg_sync_phase    (cfg_sync_phase),
       .cfg_fade_level    (cfg_fade_level),
+      .cfg_fade_flag     (cfg_fade_flag),
       .cfg_snr_ref       (cfg_snr_ref),
       .cfg_freq_pilots   (cfg_freq_pilots),
       .cfg_ring_ratio    (cfg_ring_ratio),

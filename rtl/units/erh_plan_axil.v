@@ -39,6 +39,7 @@ module erh_plan_axil #(
     cfg_sync_timing,
     cfg_sync_phase,
     cfg_fade_level,
+    cfg_fade_flag,
     cfg_snr_ref,
     cfg_freq_pilots,
     cfg_ring_ratio,
@@ -122,6 +123,7 @@ module erh_plan_axil #(
   output wire [ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   output wire [ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   output reg [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  output reg [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   output reg [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   output reg [ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   output reg [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
@@ -188,6 +190,7 @@ module erh_plan_axil #(
   localparam [7:0] FLOOR_GATE_RESET = 8'h20;
   localparam [7:0] DET_ENERGY_RESET = 8'h0c;
   localparam [7:0] FADE_LEVEL_RESET = 8'h40;
+  localparam [ERH_FADE_FLAG_WIDTH-1:0] FADE_FLAG_RESET = 22'h18_7080;
   localparam [ERH_SNR_REF_WIDTH-1:0] SNR_REF_RESET = 18'h36400;
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd16;
@@ -347,7 +350,7 @@ module erh_plan_axil #(
         ERH_REG_FLOOR_CTRL[11:2]: write_old = {28'd0, cfg_floor_shift};
         ERH_REG_FLOOR_GATE[11:2]: write_old = {24'd0, cfg_floor_gate};
         ERH_REG_DET_ENERGY[11:2]: write_old = {24'd0, cfg_det_energy};
-        ERH_REG_FADE_LEVEL[11:2]: write_old = {24'd0, cfg_fade_level};
+        ERH_REG_FADE_LEVEL[11:2]: write_old = {2'd0, cfg_fade_flag, cfg_fade_level};
         ERH_REG_SNR_REF[11:2]: write_old = {{(32 - ERH_SNR_REF_WIDTH) {1'b0}}, cfg_snr_ref};
         ERH_REG_RING_RATIO[11:2]: write_old = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: write_old = {27'd0, cfg_ext_scale};
@@ -420,6 +423,7 @@ module erh_plan_axil #(
       cfg_floor_gate <= FLOOR_GATE_RESET;
       cfg_det_energy <= DET_ENERGY_RESET;
       cfg_fade_level <= FADE_LEVEL_RESET;
+      cfg_fade_flag <= FADE_FLAG_RESET;
       cfg_snr_ref <= SNR_REF_RESET;
       cfg_freq_pilots <= {ERH_FREQ_PILOTS1_RESET, ERH_FREQ_PILOTS0_RESET};
       cfg_ring_ratio <= RING_RATIO_RESET;
@@ -461,7 +465,10 @@ module erh_plan_axil #(
           ERH_REG_FLOOR_CTRL[11:2]: cfg_floor_shift <= write_value[3:0];
           ERH_REG_FLOOR_GATE[11:2]: cfg_floor_gate <= write_value[7:0];
           ERH_REG_DET_ENERGY[11:2]: cfg_det_energy <= write_value[7:0];
-          ERH_REG_FADE_LEVEL[11:2]: cfg_fade_level <= write_value[7:0];
+          ERH_REG_FADE_LEVEL[11:2]: begin
+            cfg_fade_level <= write_value[7:0];
+            cfg_fade_flag <= write_value[ERH_FADE_FLAG_LSB+:ERH_FADE_FLAG_WIDTH];
+          end
           ERH_REG_SNR_REF[11:2]: cfg_snr_ref <= write_value[ERH_SNR_REF_WIDTH-1:0];
           ERH_REG_RING_RATIO[11:2]: cfg_ring_ratio <= write_value[7:0];
           ERH_REG_EXT_SCALE[11:2]: cfg_ext_scale <= limit_sixteen(write_value[7:0], 1'b0);
@@ -613,7 +620,7 @@ module erh_plan_axil #(
         ERH_REG_FLOOR_CTRL[11:2]: read_value = {28'd0, cfg_floor_shift};
         ERH_REG_FLOOR_GATE[11:2]: read_value = {24'd0, cfg_floor_gate};
         ERH_REG_DET_ENERGY[11:2]: read_value = {24'd0, cfg_det_energy};
-        ERH_REG_FADE_LEVEL[11:2]: read_value = {24'd0, cfg_fade_level};
+        ERH_REG_FADE_LEVEL[11:2]: read_value = {2'd0, cfg_fade_flag, cfg_fade_level};
         ERH_REG_SNR_REF[11:2]: read_value = {{(32 - ERH_SNR_REF_WIDTH) {1'b0}}, cfg_snr_ref};
         ERH_REG_RING_RATIO[11:2]: read_value = {24'd0, cfg_ring_ratio};
         ERH_REG_EXT_SCALE[11:2]: read_value = {27'd0, cfg_ext_scale};

@@ -10,6 +10,7 @@ module erh_snr (
     sync_sym_abort,
     sync_desc,
     cfg_fade_level,
+    cfg_fade_flag,
     cfg_ring_ratio,
     cfg_snr_ref,
     det_ref,
@@ -50,6 +51,7 @@ module erh_snr (
   input wire [ERH_DESC_WIDTH-1:0] sync_desc;
 
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   input wire [ERH_REF_WIDTH-1:0] det_ref;
@@ -168,7 +170,6 @@ module erh_snr (
   reg [15:0] snr_in_r1;
   reg [15:0] snr_in_r2;
   reg [15:0] snr_in_kurt_root;
-  reg snr_sync_fade;
   reg [ERH_REF_WIDTH-1:0] snr_in_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
   reg snr_in_ref_ready;
@@ -201,7 +202,6 @@ module erh_snr (
       snr_in_r1 <= RADIUS_ONE;
       snr_in_r2 <= RADIUS_ONE;
       snr_in_kurt_root <= RADIUS_ONE;
-      snr_sync_fade <= 1'b0;
     end else if (sync_sym_valid) begin
       if (sync_sym_first) begin
         snr_in_const <= erh_modcod_const(sync_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]);
@@ -211,7 +211,6 @@ module erh_snr (
           snr_in_kurt_root <= ring_kurt_root;
         end
       end
-      snr_sync_fade <= (sync_sym_first ? 1'b0 : snr_sync_fade) || sync_desc[ERH_DESC_FADE_BIT];
     end
   end
 
@@ -442,6 +441,7 @@ module erh_snr (
   reg [24:0] geo_level_outer;
   reg [24:0] geo_level_inner;
   reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
+  reg [ERH_FADE_FLAG_WIDTH-1:0] flg_setting;
 
   wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
   wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
@@ -451,6 +451,7 @@ module erh_snr (
 
   // the register value is static, so the extra stage only shortens the path from the register file
   always @(posedge clk) snr_fade_level <= cfg_fade_level;
+  always @(posedge clk) flg_setting <= cfg_fade_flag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,6 +495,12 @@ module erh_snr (
   reg [48:0] snr_fade_threshold;
   reg [44:0] snr_fade_part_low;
   reg [44:0] snr_fade_part_high;
+  reg [48:0] flg_pilot_threshold;
+  reg [44:0] flg_pilot_part_low;
+  reg [44:0] flg_pilot_part_high;
+  reg [44:0] flg_level_part_low;
+  reg [44:0] flg_level_part_high;
+  reg [48:0] flg_level_full;
   reg [41:0] uw_bound_low;
   reg [40:0] uw_bound_high;
   reg [49:0] uw_bound_full;
@@ -505,6 +512,8 @@ module erh_snr (
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
+  reg flg_direct;
   reg uw_pipe;
   reg uw_sum_pipe;
   reg uw_gate_pipe;
@@ -540,6 +549,14 @@ module erh_snr (
       snr_fade_threshold <= 49'd0;
       snr_fade_part_low <= 45'd0;
       snr_fade_part_high <= 45'd0;
+      flg_pilot_threshold <= 49'd0;
+      flg_pilot_part_low <= 45'd0;
+      flg_pilot_part_high <= 45'd0;
+      flg_level_part_low <= 45'd0;
+      flg_level_part_high <= 45'd0;
+      flg_level_full <= 49'd0;
+      flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      flg_direct <= 1'b0;
       uw_noise_power <= 47'd0;
       uw_noise_coh <= 54'd0;
       uw_bound_low <= 42'd0;
@@ -559,6 +576,10 @@ module erh_snr (
       if (snr_uw_block) begin
         snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
         snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
+        flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:4];
+        flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+4+:4];
+        flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:4];
+        flg_level_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+4+:4];
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
         uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
         uw_bound_low <= uw_coh_top * geo_rq[8:0];
@@ -575,6 +596,8 @@ module erh_snr (
       // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
       if (uw_pipe) begin
         snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
+        flg_pilot_threshold <= {flg_pilot_part_high, 4'd0} + {4'd0, flg_pilot_part_low};
+        flg_level_full <= {flg_level_part_high, 4'd0} + {4'd0, flg_level_part_low};
         uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
         uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
         uw_outer_sum <= uw_outer_full;
@@ -583,16 +606,20 @@ module erh_snr (
       if (uw_sum_pipe) begin
         uw_limit_outer <= (|uw_outer_sum[57:53]) ? LIMIT_MAX : uw_outer_sum[52:23];
         uw_limit_inner <= (|uw_inner_sum[57:53]) ? LIMIT_MAX : uw_inner_sum[52:23];
+        flg_level <= (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
+        // above the noise the pilot acceptance test is reliable enough to raise the flag alone
+        flg_direct <= snr_fade_threshold[48:17] >= {2'd0, uw_noise};
       end
       // the gate keeps clean symbols where a window's noise swamps the fade level
       if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
     end
   end
 
-  // fade test on the in-phase pilot sum, which carries no noise bias, and data-aided totals
+  // pilot acceptance on the in-phase sum, which carries no noise bias, the flag's pilot test and data-aided totals
   reg snr_block_valid_r;
   reg snr_block_uw_r;
   reg snr_block_faded_r;
+  reg snr_block_low_r;
   reg signed [20:0] snr_block_ci_r;
   reg [47:0] snr_block_residual_r;
 
@@ -613,6 +640,8 @@ module erh_snr (
       snr_block_uw_r <= snr_block_uw_b;
       snr_block_faded_r <= !snr_block_uw_b &&
           (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
+      snr_block_low_r <= !snr_block_uw_b &&
+          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, flg_pilot_threshold});
       snr_block_ci_r <= snr_block_ci_b;
       snr_block_residual_r <= snr_block_residual;
     end
@@ -622,7 +651,6 @@ module erh_snr (
   reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
   reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
   reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
-  reg snr_fade_flag;
   reg snr_ref_start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -631,7 +659,6 @@ module erh_snr (
       snr_da_energy <= 48'd0;
       snr_da_count <= 10'd0;
       snr_da_dof <= 10'd0;
-      snr_fade_flag <= 1'b0;
       snr_ref_start <= 1'b0;
     end else begin
       snr_ref_start <= 1'b0;
@@ -641,11 +668,8 @@ module erh_snr (
           snr_da_energy <= snr_block_residual_r;
           snr_da_count <= 10'd64;
           snr_da_dof <= 10'd63;
-          snr_fade_flag <= 1'b0;
           snr_ref_start <= 1'b1;
-        end else if (snr_block_faded_r) begin
-          snr_fade_flag <= 1'b1;
-        end else begin
+        end else if (!snr_block_faded_r) begin
           snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
           snr_da_energy <= snr_da_energy + snr_block_residual_r;
           snr_da_count <= snr_da_count + 10'd8;
@@ -663,6 +687,7 @@ module erh_snr (
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
+  reg snr_m4_last;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
   wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
@@ -693,10 +718,111 @@ module erh_snr (
       snr_m4_power <= snr_power_s2;
       snr_m4_operand <= snr_power_s2[11:0];
       snr_m4_apsk <= geo_apsk;
+      snr_m4_last <= snr_last_s2;
     end
     if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
+  end
+
+  // fade flag: a low pilot block confirmed by the power of the payload on both sides of it, or a faded one
+  // in a burst whose uw noise lies below the fade level
+  localparam [8:0] SEGMENT_LENGTH = 9'd256;
+  localparam FLAG_SUM_WIDTH = 41;
+
+  wire [ERH_FADE_WINDOW_WIDTH-1:0] flg_window = flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
+  wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
+  wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
+  wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;
+
+  reg [7:0] flg_offset;
+  reg flg_later;
+  reg flg_pilot_low;
+  reg flg_pilot_new;
+  reg flg_valid_a;
+  reg flg_last_a;
+  reg flg_head_a;
+  reg flg_head_end_a;
+  reg flg_tail_a;
+  reg flg_tail_start_a;
+  reg signed [ERH_SNR_EXCESS_WIDTH:0] flg_excess_a;
+  reg signed [FLAG_SUM_WIDTH-1:0] flg_sum;
+  reg flg_open;
+  reg flg_candidate;
+  reg flg_fade;
+
+  // window position of each payload symbol, counted from the burst's first payload symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_offset <= 8'd0;
+      flg_later <= 1'b0;
+      flg_valid_a <= 1'b0;
+    end else begin
+      flg_valid_a <= snr_m4_pipe[2];
+      if (flg_burst_start) begin
+        flg_offset <= 8'd0;
+        flg_later <= 1'b0;
+      end else if (snr_m4_pipe[2]) begin
+        flg_offset <= flg_offset + 8'd1;
+        if (&flg_offset) flg_later <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snr_m4_pipe[2]) begin
+      flg_last_a <= snr_m4_last;
+      flg_head_a <= flg_later && ({1'b0, flg_offset} < {3'd0, flg_window});
+      flg_head_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == {3'd0, flg_window});
+      flg_tail_a <= {1'b0, flg_offset} >= flg_tail_first;
+      flg_tail_start_a <= {1'b0, flg_offset} == flg_tail_first;
+      flg_excess_a <= $signed({snr_part_excess[ERH_SNR_EXCESS_WIDTH-1], snr_part_excess}) -
+          $signed({3'd0, flg_level});
+    end
+  end
+
+  wire signed [FLAG_SUM_WIDTH-1:0] flg_excess_wide = {
+    {(FLAG_SUM_WIDTH - ERH_SNR_EXCESS_WIDTH - 1) {flg_excess_a[ERH_SNR_EXCESS_WIDTH]}}, flg_excess_a
+  };
+  wire signed [FLAG_SUM_WIDTH-1:0] flg_sum_next = (flg_head_a || flg_tail_a) ?
+      (flg_tail_start_a ? flg_excess_wide : flg_sum + flg_excess_wide) : flg_sum;
+  // a segment's last symbols precede a pilot block on air only if that block has come, so the tail after
+  // the last block opens no window
+  wire flg_tail_open = flg_tail_start_a && flg_pilot_new;
+  wire flg_candidate_now = flg_tail_open ? flg_pilot_low : flg_candidate;
+  wire flg_decide = (flg_open || flg_tail_open) && (flg_head_end_a || flg_last_a);
+
+  // the flag holds until the next burst's uw, which is long after the snapshot at the burst's last symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_pilot_low <= 1'b0;
+      flg_pilot_new <= 1'b0;
+      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_open <= 1'b0;
+      flg_candidate <= 1'b0;
+      flg_fade <= 1'b0;
+    end else if (flg_burst_start) begin
+      flg_pilot_low <= 1'b0;
+      flg_pilot_new <= 1'b0;
+      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_open <= 1'b0;
+      flg_candidate <= 1'b0;
+      flg_fade <= 1'b0;
+    end else begin
+      if (flg_pilot_done) begin
+        flg_pilot_low <= snr_block_low_r;
+        flg_pilot_new <= 1'b1;
+        if (flg_window == {ERH_FADE_WINDOW_WIDTH{1'b0}} && snr_block_low_r) flg_fade <= 1'b1;
+        if (flg_direct && snr_block_faded_r) flg_fade <= 1'b1;
+      end
+      if (flg_valid_a) begin
+        flg_sum <= flg_sum_next;
+        flg_candidate <= flg_candidate_now;
+        flg_open <= (flg_open || flg_tail_open) && !flg_decide;
+        if (flg_tail_start_a) flg_pilot_new <= 1'b0;
+        if (flg_decide && flg_candidate_now && flg_sum_next[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
+      end
+    end
   end
 
   // fade erasure decision
@@ -803,7 +929,6 @@ module erh_snr (
   reg fin_fade;
   reg fin_tag;
   reg snr_last_tag;
-  reg snr_last_fade;
   reg [1:0] snr_last_const;
   reg [15:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
@@ -819,7 +944,6 @@ module erh_snr (
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
       snr_last_tag <= snr_tag_next;
-      snr_last_fade <= (snr_sync_fade && !sync_sym_first) || sync_desc[ERH_DESC_FADE_BIT];
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
       snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
@@ -840,7 +964,7 @@ module erh_snr (
       fin_all_count <= snr_all_count_next;
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
-      fin_fade <= snr_fade_flag || snr_last_fade;
+      fin_fade <= flg_fade;
       fin_tag <= snr_last_tag;
       fin_ref <= snr_last_ref;
       fin_ref_age <= snr_last_ref_age;
@@ -976,6 +1100,7 @@ module erh_snr (
           out_tag <= snr_out_entry[30];
           snr_desc <= snr_desc_slot[snr_out_entry[30]];
           snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= {ERH_ESN0_WIDTH{1'b0}};
+          snr_desc[ERH_DESC_FADE_BIT] <= 1'b0;
         end
       end else begin
         snr_sym_first <= 1'b0;
@@ -984,7 +1109,7 @@ module erh_snr (
       if (out_abort) out_prev_known <= 1'b0;
       if (calc_esn0_valid && calc_esn0_tag == out_tag) begin
         snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= calc_esn0;
-        snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade || snr_desc[ERH_DESC_FADE_BIT];
+        snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade;
       end
     end
   end

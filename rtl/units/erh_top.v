@@ -101,6 +101,7 @@ module erh_top #(
   wire [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing;
   wire [      ERH_SYNC_PHASE_WIDTH-1:0] cfg_sync_phase;
   wire [      ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  wire [       ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   wire [         ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   wire [     ERH_FREQ_PILOTS_WIDTH-1:0] cfg_freq_pilots;
   wire [      ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
@@ -307,6 +308,7 @@ module erh_top #(
       .cfg_sync_timing     (cfg_sync_timing),
       .cfg_sync_phase      (cfg_sync_phase),
       .cfg_fade_level      (cfg_fade_level),
+      .cfg_fade_flag       (cfg_fade_flag),
       .cfg_snr_ref         (cfg_snr_ref),
       .cfg_freq_pilots     (cfg_freq_pilots),
       .cfg_ring_ratio      (cfg_ring_ratio),
@@ -454,6 +456,7 @@ module erh_top #(
       .clk           (clk),
       .rst_n         (top_rst_n),
       .cfg_fade_level(cfg_fade_level),
+      .cfg_fade_flag (cfg_fade_flag),
       .cfg_ring_ratio(cfg_ring_ratio),
       .cfg_snr_ref   (cfg_snr_ref),
       .det_ref       (det_ref),

@@ -62,7 +62,7 @@ def check_float(stim, llr_width, limit):
         margins = []
         details = {}
         amps, scales, esn0_db, erased = model.run_burst_float(burst["kinds"], burst["xi"], burst["xq"], constellation,
-                                                              burst["fade_level"], burst["ring_ratio"],
+                                                              burst["fade_level"] & 0xFF, burst["ring_ratio"],
                                                               burst["aborted"], burst.get("reference"),
                                                               model.desc_gain_index(burst["desc"]), margins, details)
         # A window whose float sum lies within the integer thresholds' rounding of zero may go either way.

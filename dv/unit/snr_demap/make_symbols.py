@@ -4,7 +4,8 @@
 stimulus.txt, one operation a line:
   0 kind i q first last desc   one symbol (desc in hex)
   1                            abort pulse
-  2 ring_ratio fade_level ref  new configuration (ref is SNR_REF), written with idle clocks around it
+  2 ring_ratio fade_level ref  new configuration (fade_level is FADE_LEVEL, ref is SNR_REF), written with idle
+                               clocks around it
   3 clocks                     idle clocks between bursts
   4 racc age ready             noise reference of the detector from the next burst on
 expect_sym.txt, one line per event leaving erh_snr:
@@ -44,6 +45,8 @@ SYNC_PLAN = ((0, 1024, -1.0), (1, 1024, 3.0), (4, 512, 6.0), (6, 512, 6.0), (8, 
              (11, 512, 14.0), (0, 2048, 2.0), (9, 320, 8.0), (5, 1024, 4.0))
 DEFAULT_RING_RATIO = 91
 DEFAULT_FADE_LEVEL = 64
+# FADE_LEVEL at reset, with the flag fields above the level
+DEFAULT_FADE_REGISTER = DEFAULT_FADE_LEVEL | model.FADE_FLAG_RESET.register_bits()
 DEFAULT_SNR_REF = model.SNR_REF_RESET
 # relative error of the detector's averaged block means
 REFERENCE_SPREAD = 0.011
@@ -150,6 +153,9 @@ def make_burst(rng, spec, ring_ratio):
     kinds, clean = stream_order(payload)
     if spec.get("edge") == "end":
         spec["fades"] = ((int(air_positions(kinds)[-1]) - 6, 7, DEEP_FADE),)
+    if spec.get("edge") == "last pilot":
+        block = len(payload) // air.PILOT_PERIOD - 1
+        spec["fades"] = (((block + 1) * air.PILOT_PERIOD + block * air.PILOT_SYMBOLS - 24, 56, DEEP_FADE),)
     amplitude = spec["amplitude"]
     sigma = amplitude * math.sqrt(0.5 * 10 ** (-spec["esn0_db"] / 10))
     received = amplitude * clean * np.exp(1j * spec["phase"])
@@ -205,7 +211,14 @@ def burst_plan(scenario, rng):
         dict(esn0_db=9, modcod=modcods[0], k=2048, amplitude=350.0, payload_symbols=512, idle=0),
         dict(esn0_db=7, modcod=modcods[-1], k=1024, amplitude=450.0, abort_kind=SCENARIOS[scenario]["abort_kind"]),
         dict(esn0_db=11, modcod=modcods[0], k=768, amplitude=410.0, idle=0),
-        dict(esn0_db=5, modcod=modcods[-1], k=512, amplitude=330.0, fade_level=128),
+        dict(esn0_db=5, modcod=modcods[-1], k=512, amplitude=330.0, fade_level=DEFAULT_FADE_REGISTER & ~0xFF | 128),
+        # the flag from the pilot test alone, and a fade across the last pilot block
+        dict(esn0_db=6, modcod=modcods[0], k=1024, amplitude=360.0,
+             fade_level=64 | model.FadeFlag(pilot=255, level=112, window=0).register_bits()),
+        dict(esn0_db=4, modcod=modcods[0], k=1024, amplitude=420.0, edge="last pilot"),
+        # a tail longer than 232 symbols after a low last pilot block: its last symbols precede no pilot block
+        dict(esn0_db=12, modcod=modcods[0], k=2048, amplitude=400.0, payload_symbols=2 * air.PILOT_PERIOD + 250,
+             faded_pilot=1, fades=((2 * air.PILOT_PERIOD + 2 * air.PILOT_SYMBOLS + 226, 24, DEEP_FADE),)),
     ]
     if scenario == "16apsk":
         plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0, ring_ratio=80))
@@ -279,7 +292,7 @@ def build_sync(seed):
             operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
                                desc | (int(fade[n]) << model.DESC_FADE_BIT)))
         bursts.append(dict(spec=spec, kinds=kinds, xi=xi, xq=xq, desc=desc, sync_fade=fade,
-                           ring_ratio=DEFAULT_RING_RATIO, fade_level=DEFAULT_FADE_LEVEL, aborted=False, coded=coded,
+                           ring_ratio=DEFAULT_RING_RATIO, fade_level=DEFAULT_FADE_REGISTER, aborted=False, coded=coded,
                            reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
     return operations, bursts
 
@@ -292,10 +305,10 @@ def build(scenario, seed):
     operations = []
     bursts = []
     ring_ratio = DEFAULT_RING_RATIO
-    fade_level = DEFAULT_FADE_LEVEL
+    fade_level = DEFAULT_FADE_REGISTER
     snr_ref = DEFAULT_SNR_REF
     for spec in burst_plan(scenario, rng):
-        wanted = (spec.get("ring_ratio", DEFAULT_RING_RATIO), spec.get("fade_level", DEFAULT_FADE_LEVEL),
+        wanted = (spec.get("ring_ratio", DEFAULT_RING_RATIO), spec.get("fade_level", DEFAULT_FADE_REGISTER),
                   spec.get("snr_ref", DEFAULT_SNR_REF))
         if wanted != (ring_ratio, fade_level, snr_ref):
             ring_ratio, fade_level, snr_ref = wanted
@@ -333,7 +346,7 @@ def read_stimulus(path):
     """Bursts of a stimulus file, with the configuration that held at each."""
     bursts = []
     ring_ratio = DEFAULT_RING_RATIO
-    fade_level = DEFAULT_FADE_LEVEL
+    fade_level = DEFAULT_FADE_REGISTER
     snr_ref = DEFAULT_SNR_REF
     racc, age, ready = 0, 0, 0
     current = None
@@ -372,9 +385,10 @@ def read_stimulus(path):
 
 
 def run_model(burst, llr_width):
-    return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"],
+    return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"] & 0xFF,
                            burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"],
-                           reference=burst.get("reference"))
+                           reference=burst.get("reference"),
+                           flag=model.FadeFlag.from_register(burst["fade_level"]))
 
 
 def expected_lines(bursts, llr_width):

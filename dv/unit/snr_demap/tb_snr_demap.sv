@@ -22,6 +22,14 @@ module tb_snr_demap;
   // relative standard deviation of the detector's noise reference
   localparam real REFERENCE_SPREAD = 0.011;
   localparam int SNR_REF_RESET = 'h36400;
+  // FADE_LEVEL bits 29:8 at reset: PILOT 128, WINDOW_LEVEL 112, WINDOW 24
+  localparam int FADE_FLAG_RESET = 'h187080;
+  // the flag's figures: at most 1 % of unfaded bursts flagged and of faded bursts left unflagged
+  localparam int FLAG_PERCENT = 1;
+  localparam int FLAG_FADE_SYMBOLS = 56;
+  localparam real FLAG_FADE_DB = 30.0;
+  localparam real FLAG_QPSK_DB[4] = '{0.4, 1.4, 2.4, 4.4};
+  localparam real FLAG_APSK_DB[2] = '{12.5, 14.5};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -36,6 +44,7 @@ module tb_snr_demap;
   logic sync_sym_abort = 1'b0;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
+  logic [21:0] cfg_fade_flag = FADE_FLAG_RESET[21:0];
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
   logic [17:0] cfg_snr_ref = SNR_REF_RESET[17:0];
   logic [25:0] det_ref = '0;
@@ -74,6 +83,7 @@ module tb_snr_demap;
       .sync_sym_abort(sync_sym_abort),
       .sync_desc(sync_desc),
       .cfg_fade_level(cfg_fade_level),
+      .cfg_fade_flag(cfg_fade_flag),
       .cfg_ring_ratio(cfg_ring_ratio),
       .cfg_snr_ref(cfg_snr_ref),
       .det_ref(det_ref),
@@ -272,6 +282,8 @@ module tb_snr_demap;
     int fade_first;
     int fade_symbols;
     real fade_db;
+    // pilot block the fade is centred on, -1 for blocks 0 to 4 in turn
+    int fade_block;
     // 0 a fresh reference drawn for this burst, 1 the reference held from the burst before, aged
     bit held_reference;
   } burst_spec_t;
@@ -289,6 +301,7 @@ module tb_snr_demap;
     spec.fade_first = 0;
     spec.fade_symbols = 0;
     spec.fade_db = 0.0;
+    spec.fade_block = -1;
     spec.held_reference = 1'b0;
     return spec;
   endfunction
@@ -691,7 +704,8 @@ module tb_snr_demap;
       spec = base;
       spec.amplitude = 300.0 + $urandom_range(200);
       if (base.fade_symbols != 0) begin
-        spec.fade_first = pilot_air(n % 5, 0) - (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
+        spec.fade_first = pilot_air(base.fade_block >= 0 ? base.fade_block : n % 5, 0) -
+            (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
       end
       if (stream) begin
         spec.held_reference = (n != 0);
@@ -750,6 +764,32 @@ module tb_snr_demap;
       fail($sformatf("snr target missed on faded bursts at %.1f dB", esn0_db));
   endtask
 
+  // fade flag on unfaded bursts and on bursts faded across the first, middle or last pilot block
+  task automatic flag_point(input string name, input int constellation, input int payload_symbols, input real esn0_db,
+                            input int bursts);
+    point_stats_t stats;
+    burst_spec_t spec;
+    int pilots = payload_symbols / ERH_PILOT_PERIOD;
+    int blocks[3] = '{0, pilots / 2, pilots - 1};
+    string places[3] = '{"first", "middle", "last"};
+    spec = plain_burst(constellation, payload_symbols, esn0_db, 400.0);
+    measure_point(spec, bursts, 1'b0, stats);
+    $display("flag %s %6.1f dB: %0d of %0d unfaded bursts flagged", name, esn0_db, stats.fades, stats.bursts);
+    if (stats.fades * 100 > FLAG_PERCENT * stats.bursts)
+      fail($sformatf("%0d of %0d unfaded bursts flagged, %s at %.1f dB", stats.fades, stats.bursts, name, esn0_db));
+    spec.fade_symbols = FLAG_FADE_SYMBOLS;
+    spec.fade_db = FLAG_FADE_DB;
+    foreach (blocks[b]) begin
+      spec.fade_block = blocks[b];
+      measure_point(spec, bursts, 1'b0, stats);
+      $display("flag %s %6.1f dB: %0d of %0d bursts faded across the %s pilot block (%0d) left unflagged", name,
+               esn0_db, stats.bursts - stats.fades, stats.bursts, places[b], blocks[b]);
+      if ((stats.bursts - stats.fades) * 100 > FLAG_PERCENT * stats.bursts)
+        fail($sformatf("%0d of %0d bursts faded across the %s pilot block left unflagged, %s at %.1f dB",
+                       stats.bursts - stats.fades, stats.bursts, places[b], name, esn0_db));
+    end
+  endtask
+
   // unfaded 16apsk high up: inner-ring runs must not read as a fade
   task automatic clean_point(input real esn0_db, input int bursts);
     point_stats_t stats;
@@ -775,11 +815,21 @@ module tb_snr_demap;
     run_plain(ERH_CONST_8PSK, 300, 4.0, 500.0, -1, 1'b0, result);
     run_plain(ERH_CONST_16APSK, 300, 8.0, 500.0, -1, 1'b0, result);
 
-    // fade flag from a faded pilot and from the synchronizer
+    // A faded pilot block raises the flag alone where the uw's noise lies below the fade level (6 dB for
+    // QPSK at 0.25). Below that only a fade that takes its neighbouring payload too does. The
+    // synchronizer's fade bit never reaches the descriptor.
     run_plain(ERH_CONST_QPSK, 800, 10.0, 400.0, 1, 1'b0, result);
-    if (!result.fade) fail("faded pilot did not raise the fade flag");
+    if (!result.fade) fail("a faded pilot block at 10 dB did not raise the fade flag");
+    run_plain(ERH_CONST_QPSK, 800, 4.0, 400.0, 1, 1'b0, result);
+    if (result.fade) fail("a faded pilot block between clean payload at 4 dB raised the fade flag");
+    spec = plain_burst(ERH_CONST_QPSK, 800, 4.0, 400.0);
+    spec.fade_symbols = FLAG_FADE_SYMBOLS;
+    spec.fade_db = FLAG_FADE_DB;
+    spec.fade_first = pilot_air(1, 0) - (FLAG_FADE_SYMBOLS - ERH_PILOT_SYMBOLS) / 2;
+    run_burst(spec, 4, result);
+    if (!result.fade) fail("a fade across pilot block 1 at 4 dB did not raise the fade flag");
     run_plain(ERH_CONST_QPSK, 300, 10.0, 400.0, -1, 1'b1, result);
-    if (!result.fade) fail("synchronizer fade bit not forwarded");
+    if (result.fade) fail("the synchronizer's fade bit reached the descriptor");
 
     // truncated burst, then a normal one
     spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);
@@ -839,6 +889,11 @@ module tb_snr_demap;
         fade_point(8.0, bursts, 56, 30.0);
       end
       "clean16": clean_point(16.0, bursts);
+      // FER 1e-2 points of QPSK 1/3 and 16APSK 3/4 from the traffic thresholds, then higher
+      "flag": begin
+        foreach (FLAG_QPSK_DB[n]) flag_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, FLAG_QPSK_DB[n], bursts);
+        foreach (FLAG_APSK_DB[n]) flag_point("16apsk-2051", ERH_CONST_16APSK, APSK_PAYLOAD, FLAG_APSK_DB[n], bursts);
+      end
       default: fail({"unknown plan ", plan});
     endcase
 

@@ -22,6 +22,7 @@ module tb_snr_demap_dump;
   logic sync_sym_abort = 1'b0;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
+  logic [21:0] cfg_fade_flag = 22'h18_7080;
   logic [7:0] cfg_ring_ratio = 8'd91;
   logic [17:0] cfg_snr_ref = 18'h36400;
   logic [25:0] det_ref = '0;
@@ -78,6 +79,7 @@ module tb_snr_demap_dump;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_fade_level(cfg_fade_level),
+      .cfg_fade_flag(cfg_fade_flag),
       .cfg_ring_ratio(cfg_ring_ratio),
       .cfg_snr_ref(cfg_snr_ref),
       .det_ref(det_ref),
@@ -501,6 +503,7 @@ module tb_snr_demap_dump;
           repeat (CONFIG_SETTLE) @(posedge clk);
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
+          cfg_fade_flag <= fade_level[29:8];
           cfg_snr_ref <= snr_ref[17:0];
           repeat (CONFIG_HOLD) @(posedge clk);
         end

@@ -320,7 +320,8 @@ signal                    width to         register field
 ``cfg_det_energy``        8     detect     DET_ENERGY, unsigned with 8 fraction bits
 ``cfg_sync_timing``       16    sync       SYNC_TIMING, loop gains
 ``cfg_sync_phase``        16    sync       SYNC_PHASE, loop gains
-``cfg_fade_level``        8     sync, snr  FADE_LEVEL, unsigned with 8 fraction bits
+``cfg_fade_level``        8     sync, snr  FADE_LEVEL.LEVEL, unsigned with 8 fraction bits
+``cfg_fade_flag``         22    snr        FADE_LEVEL bits 29:8, the fade flag settings
 ``cfg_ring_ratio``        8     snr, demap RING_RATIO, unsigned with 5 fraction bits
 ``cfg_ext_scale``         5     iter       EXT_SCALE, 0 to 16 sixteenths
 ``cfg_iter_cap``          5     iter       ITER_CAP, full iterations, 1 to 16

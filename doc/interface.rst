@@ -141,7 +141,7 @@ beat bits    field          content
 1    28:26   OUTCOME        outcome code
 1    32:29   REASON         reject reason, 0 unless the outcome is rejected
 1    33      CRC_OK         1 for decoded, 0 otherwise
-1    34      FADE           fade flag of the burst
+1    34      FADE           fade flag of the burst, from the SNR estimator
 1    47:40   ITERATIONS     half-iterations run by the decoder
 1    63:48   ESN0           Es/N0 estimate, signed, in units of 1/256 dB
 2    31:0    UW_TIME        sample time of the detected UW start
@@ -229,7 +229,7 @@ address   register          access reset          content
 ``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
 ``0x03C`` FLOOR_GATE        RW     ``0x00000020`` gate factor, bits 7:0, 4 fraction bits
 ``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits
-``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot and payload fade level, bits 7:0, 8 fraction bits
+``0x044`` FADE_LEVEL        RW     ``0x18708040`` pilot fade level and fade flag settings, fields below
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x00000010`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
@@ -322,6 +322,27 @@ FREQ_PILOTS1 otherwise. Zero starts the phase loop from the UW estimate, and
 values above 4 act as 4. The field is stored and read back as written. The
 choice is described in the synchronizer specification (section Frequency
 choice).
+FADE_LEVEL holds the level below which the synchronizer and the SNR estimator
+leave a pilot block out of their estimates, and the settings of the fade
+flag. The flag is raised by the SNR estimator alone (SNR estimator and
+demapper specification, section Fade flag). FADE sets the report's FADE
+field. It takes bits 29:0 of the written data. The levels are unsigned with
+8 fraction bits.
+
+======== ============= ===========================================================
+bits     field         content
+======== ============= ===========================================================
+7:0      LEVEL         pilot power, as a fraction of the UW's, below which a pilot
+                       block takes no part in the estimates (reset 64)
+15:8     PILOT         pilot power below which a pilot block is low for the flag
+                       (reset 128)
+23:16    WINDOW_LEVEL  payload power less the noise, as a fraction of the UW's
+                       symbol power, below which the payload beside a low pilot
+                       block confirms the fade (reset 112)
+29:24    WINDOW        payload symbols on each side of the pilot block, 0 takes a
+                       low pilot block alone (reset 24)
+======== ============= ===========================================================
+
 SNR_REF controls the floor-aided part of the Es/N0 estimate and the gate of
 the fade erasure (SNR estimator and demapper specification, sections
 Floor-aided estimate and Fade erasure). It takes bits 17:0 of the written

@@ -22,7 +22,9 @@ SNR_REF register fields.
 ====================== ===== ===== =====================================================
 signal                 width dir   meaning
 ====================== ===== ===== =====================================================
-``cfg_fade_level``     8     in    FADE_LEVEL, unsigned with 8 fraction bits
+``cfg_fade_level``     8     in    FADE_LEVEL.LEVEL, unsigned with 8 fraction bits
+``cfg_fade_flag``      22    in    FADE_LEVEL bits 29:8: PILOT in 7:0, WINDOW_LEVEL in 15:8,
+                                   WINDOW in 21:16
 ``cfg_ring_ratio``     8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
 ``cfg_snr_ref``        18    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16,
                                    GATE in 17
@@ -59,9 +61,9 @@ Every input symbol and every abort pulse is written into a 64-entry delay line
 with the clock count. An entry leaves the delay line exactly 128 clocks after
 it entered, and the decision-directed tap reads it 64 clocks after it entered. The
 descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
-out. Its Es/N0 field reads zero until the final estimate is written, which
-happens before the last symbol leaves. Its fade bit is the OR of the
-synchronizer's fade bit over the burst and the unit's own fade test.
+out. Its Es/N0 field and fade bit read zero until the final estimate and the
+unit's fade flag (see Fade flag) are written, which happens before the last
+symbol leaves. The fade bit that arrives on ``sync_desc`` is not used.
 
 Data-aided statistics
 ---------------------
@@ -76,7 +78,7 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 * the UW sets ``X = Ci``, ``E = 128 P - Q``, ``n = 64``, ``v = 63`` and the
   burst thresholds below;
 * a pilot block with ``Ci <= 0`` or ``Ci^2 2^14 < F`` (``F`` from the burst
-  thresholds) is faded. It sets the fade flag and adds nothing;
+  thresholds) is faded and adds nothing;
 * any other pilot block adds ``Ci`` to ``X``, ``128 P - 8 Q`` to ``E``, 8 to
   ``n`` and 7 to ``v``.
 
@@ -84,14 +86,16 @@ received symbol, every known symbol adds ``x s_i + y s_q`` to ``Ci``,
 block's own mean is removed, ``E / (128 v)`` is an unbiased estimate of N0
 that does not depend on the phase of the block.
 
-The fade test compares the pilot's amplitude along its known sequence with
+The test compares the pilot's amplitude along its known sequence with
 ``sqrt(cfg_fade_level / 256)`` times the UW's amplitude. ``Ci / (8 sqrt(2))``
 has no noise bias, because the noise enters it with zero mean, so nothing is
 subtracted, and its noise is half that of the coherent power ``Q / 128`` and an
-eighth of that of the mean power. At -2 dB and a FADE_LEVEL of 0.25 about 8% of
-unfaded pilot blocks are still taken as faded and 7% of pilot blocks in a
-30 dB fade are missed, against 11% and 11% for the coherent power less the
-noise and 19% and 30% for the mean power less the noise.
+eighth of that of the mean power. At -2 dB and a LEVEL of 0.25 about 8% of
+unfaded pilot blocks are still left out and 7% of pilot blocks in a 30 dB
+fade are kept, against 11% and 11% for the coherent power less the noise and
+19% and 30% for the mean power less the noise. A block left out only costs
+the data-aided estimate its terms. It raises the fade flag only as described
+in Fade flag.
 
 Burst thresholds
 ^^^^^^^^^^^^^^^^
@@ -110,6 +114,8 @@ for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
    Hi  = min(2^30 - 1, floor(Qt (s1 cfg_fade_level) / 2^23))  (30 bits)
    Rq  = floor((R1 + R2)^2 / 2^16)                         (17 bits)
    Bq  = floor(Qt Rq / 2^15)                               (35 bits)
+   Fp  = Q PILOT                                           (49 bits)
+   Hw  = min(2^30 - 1, floor(Q WINDOW_LEVEL / 2^17))       (30 bits)
 
 ``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
 ``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``Ho`` and ``Hi`` are
@@ -117,6 +123,8 @@ for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
 power of the outer and the inner ring, and ``Bq`` is
 the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
 is taken on the outer ring, so ``Ho = H`` is the only threshold used.
+``Fp`` and ``Hw`` serve the fade flag. ``Hw`` is ``WINDOW_LEVEL / 256`` times the
+UW's mean symbol power, for every constellation, in the units of ``N0q``.
 
 Logarithm and power of two
 --------------------------
@@ -156,6 +164,55 @@ The result applies to the payload that follows the block in the stream. The
 output and the decision-directed tap both take it at the first payload symbol
 after a known symbol and hold it until the next such symbol, so every payload
 segment uses the estimate of the UW and the pilots before it in the stream.
+
+Fade flag
+---------
+
+The unit alone sets the descriptor's fade bit. It is set when a pilot block
+reads low and the payload beside it on air confirms the loss of signal, or,
+in a burst whose UW shows little noise, when a pilot block is left out of the
+data-aided statistics. Every test uses figures of the UW only.
+
+A pilot block is low when ``Ci <= 0`` or ``Ci^2 2^14 < Fp``, the test of the
+data-aided statistics at the level PILOT instead of LEVEL. Its neighbourhood
+is the ``W = WINDOW`` payload symbols before it and the ``W`` after it on air,
+that is payload symbols ``256 (b + 1) - W`` to ``256 (b + 1) + W - 1`` for
+pilot block ``b``, cut at the end of the burst. Every payload symbol there
+adds its excess power in 1/16 LSB squared (33 bits, signed)::
+
+   w_k = 16 p_k - N0q - Hw
+
+The burst is flagged when, for some pilot block, the block is low and the sum
+of ``w_k`` over its neighbourhood (41 bits, signed) is negative. ``Hw`` does
+not follow the decided ring, because a window of 48 symbols of random data
+holds both rings of 16APSK. With ``WINDOW = 0`` a low pilot block alone sets
+the flag.
+
+The burst is also flagged when ``floor(F / 2^17) >= N0q``, that is when the
+UW's noise estimate lies below LEVEL times its symbol power, and a pilot block
+fails the test of the data-aided statistics. The flag is kept with the
+burst's last symbol and written with its Es/N0.
+
+The direct test keeps a short fade over a pilot block flagged where the
+in-phase test is reliable. For QPSK at a LEVEL of 0.25 it is open from about
+6 dB, where a clean pilot block falls below the level with a probability of
+about 3e-5. Below that only a fade that also takes the payload around the
+block raises the flag.
+
+The confirmation exists because an 8-symbol pilot block alone cannot separate
+a faded pilot from a clean one at low Es/N0. At QPSK 1/3's FER 1e-2 point
+(0.4 dB) the in-phase test at PILOT 0.5 flags about half of the unfaded
+bursts with 6 pilot blocks, while the 48 payload symbols around a block, less
+the UW's noise estimate, bring that to about 2% (see Results). The window is matched to the shortest fade that
+the flag must find, 56 symbols across a pilot block. A longer window dilutes
+such a fade and a shorter one leaves more noise.
+
+The unit counts payload symbols from the burst's first in stream order. The
+last ``W`` symbols of a full segment open the window of the pilot block that
+came before that segment in the stream, which follows it on air, and the
+first ``W`` of the next segment close it, or the burst's last symbol does. The
+tail after the last pilot block opens no window of its own. The flag of a
+burst is cleared when the next burst's UW ends.
 
 Fade erasure
 ------------
@@ -430,10 +487,14 @@ to back. The QPSK run gave a largest bias of 0.16 dB and a largest spread of
 0.35 dB (both at -2 dB), and a spread of 0.03 to 0.09 dB from 8 to 16 dB,
 where the data-aided and decision-directed estimates alone had read 0.26 to
 0.40 dB low. The 16APSK run gave a largest bias of 0.19 dB (0 dB, stream) and
-a largest spread of 0.33 dB (-2 dB). Both runs fail on fade flags of unfaded
-bursts from 0 dB up, 1 to 28 of 100 a point. The descriptor's flag is the
-OR of this unit's pilot test and the synchronizer's fade bit, and which of
-the two raised them was not traced.
+a largest spread of 0.33 dB (-2 dB). Both runs failed on fade flags of
+unfaded bursts from 0 dB up, 1 to 28 of 100 a point, while the descriptor's
+flag was the OR of this unit's in-phase pilot test and the synchronizer's fade
+bit. A monitor bound to ``erh_snr`` for one run of each (seed 1, not kept in
+the project) traced them to both tests: the synchronizer's bit was set on
+every burst that this unit's test flagged, 86 QPSK and 108 16APSK bursts, and
+on 5 QPSK bursts more. Both tests look at the same 8-symbol pilot block, so
+neither alone could have removed the false flags.
 
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
@@ -445,14 +506,57 @@ Es/N0 figures, because the moments and the floor-aided estimate take every
 payload symbol, and erased 22% of the payload symbols of unfaded QPSK bursts
 at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB.
 
+Fade flag results
+^^^^^^^^^^^^^^^^^
+
+The flag's figures are at most 1% of unfaded bursts flagged and at most 1% of
+bursts with a 30 dB fade of 56 symbols, centred on the first, middle or last
+pilot block, left unflagged, at each MODCOD's FER 1e-2 point and above. The
+points are the decoding thresholds of the random traffic test (K = 256, 4
+iterations), from 0.4 dB for QPSK 1/3 to 13.2 dB for 16APSK 4/5.
+
+The whole-burst study of the bit-exact flag (``make snr-study
+SNR_STUDY_ARGS="--flag --flag-k 1024 6144"``, 1,000 bursts a point at the
+threshold and 1, 2, 4 and 8 dB above it, with the reset value of FADE_LEVEL)
+meets both figures at every point of every MODCOD but QPSK 1/3:
+
+========== ====== ======== =============== =========================
+QPSK 1/3   Es/N0  unfaded  faded, missed   pilot test alone, unfaded
+           dB     flagged  first/mid/last  flagged
+========== ====== ======== =============== =========================
+K = 1,024  0.4    1.6%     1.4/1.2/3.7%    51%
+K = 1,024  1.4    0.8%     0.3/0.4/1.1%    40%
+K = 1,024  2.4    0.1%     0.0/0.1/0.1%    33%
+K = 6,144  0.4    6.5%     1.3/1.5/1.9%    95%
+K = 6,144  1.4    3.3%     0.6/0.5/1.0%
+K = 6,144  2.4    0.8%     0.0/0.1/0.0%
+========== ====== ======== =============== =========================
+
+QPSK 1/3 with ``K = 1024`` has 6 payload symbols after its last pilot block,
+so that block is judged on 30 symbols. With the noise known to the 1.1% of the
+detector's reference in place of the UW's estimate (``--flag-reference``) the
+same burst gives 1.2% and 0.6/0.6/1.9% at 0.4 dB and meets both figures from
+1.4 dB, so the 56 symbols of the fade itself, not the noise estimate, set the
+limit at the threshold.
+
+``snr_demap_flag`` measures the same figures on the RTL, 100 bursts a point,
+for QPSK 1/3 with ``K = 1024`` at 0.4, 1.4, 2.4 and 4.4 dB and 16APSK 3/4 with
+``K = 6144`` at 12.5 and 14.5 dB (simulator seed 1). It flagged 2 of 100
+unfaded QPSK bursts at 0.4 dB and at 1.4 dB and none elsewhere, and left 1 of
+100 faded bursts unflagged at 0.4 dB for each place and at 2.4 dB for the last
+block, and none elsewhere. ``snr_demap_fade`` flags 94 of 100 bursts with the
+same fade at -1 dB, below the threshold, and every one at 3 and 8 dB.
+
 Known issues
 ------------
 
-* The fade flag is raised on unfaded bursts below about 4 dB, because an
-  8-symbol pilot block cannot separate a pilot at 0.25 of the UW's power from
-  a clean one at that noise. A falsely faded pilot is left out of the
-  data-aided estimate, which the floor-aided estimate makes up for at the low
-  end.
+* QPSK 1/3 misses the fade flag's figures at its threshold, 0.4 dB, and with
+  ``K = 6144`` also at 1.4 dB (see Fade flag results), because the 56 faded
+  symbols around a pilot block cannot be told from noise more reliably there.
+  Below the direct test's Es/N0 a fade that leaves the payload around the
+  pilot block (a short fade over the block alone) is not flagged.
+* A pilot block that is falsely taken as faded is left out of the data-aided
+  estimate, which the floor-aided estimate makes up for at the low end.
 * With SNR_REF.GATE at 1, the reset value, a deep fade below about 6 dB
   (QPSK, FADE_LEVEL 0.25) is not erased. With GATE at 0 the test erases clean
   symbols at the low end (22% at -2 dB), for the same reason with 8-symbol

@@ -33,7 +33,7 @@ Test plan
      - every symbol and the whole descriptor bit-exact against the synchronizer model, with input gaps, all four modulations, capture ends inside the pre-pass span, the UW and the payload, and detections one to three samples off the UW that clamp the pre-pass numerator at both signs
      - unit, long
    * - ``snr_demap_*``
-     - Es/N0 figures, LLRs against a float max-log, bit-exact chain against the model
+     - Es/N0 and fade flag figures, LLRs against a float max-log, bit-exact chain against the model
      - unit, long
    * - ``snr_demap_chain_sync*``
      - SNR unit and demapper bit-exact on the symbols of the synchronizer model, LLR widths 6 and 5

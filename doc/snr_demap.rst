@@ -496,10 +496,12 @@ every burst that this unit's test flagged, 86 QPSK and 108 16APSK bursts, and
 on 5 QPSK bursts more. Both tests look at the same 8-symbol pilot block, so
 neither alone could have removed the false flags.
 
-The same run raised the fade flag on unfaded bursts at the low end, as the
-figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
-12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
-None was raised from 6 dB up. The run used the reset value of SNR_REF, so
+``snr_demap_sweep`` with the unit's own flag raised it on unfaded bursts only
+at the low end: of 100 QPSK bursts 11 and 10 at -2 dB and 3 and 4 at 0 dB
+(alone and stream), and of 100 16APSK bursts 12 and 15 at -2 dB, 7 and 5 at
+0 dB and 1 at 2 dB in the stream. With the in-phase pilot test alone the same
+test had raised 34, 12, 3 and 1 QPSK flags at -2, 0, 2 and 4 dB and 44, 16, 9
+and 1 16APSK flags. None was raised from 4 dB up. The Es/N0 run used the reset value of SNR_REF, so
 the erasure gate was on, and 295 payload symbols were erased in all, none
 below 4 dB. An earlier run of the same test with the gate off gave the same
 Es/N0 figures, because the moments and the floor-aided estimate take every

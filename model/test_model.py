@@ -631,32 +631,34 @@ class TestFrequencyChoice(unittest.TestCase):
         self.assertEqual(result.residuals, [])
 
 class TestSnrErasure(unittest.TestCase):
-    # noise-free QPSK at x = y = 400: the level 64 erases a window whose mean power is below 80,000
+    # QPSK at x = y = 400 after a UW whose symbols carry a fixed error of +-40 on each rail
     SIDE = 400
+    UW_ERROR = 40
     DESC = snr_demap.CONST_QPSK << snr_demap.DESC_MODCOD_LSB
 
-    def stream(self, powers):
-        """UW, then each pilot block and the segment before it on air, then the tail, at the given payload powers."""
+    def stream(self, sides, uw_error=UW_ERROR):
+        """UW, then each pilot block and the segment before it on air, then the tail, at the given payload sides."""
         kinds, xi, xq = [], [], []
 
-        def known(kind, bits, count):
+        def known(kind, bits, count, error):
             for n in range(count):
                 kinds.append(kind)
-                xi.append(self.SIDE * (1 - 2 * ((bits >> (2 * n)) & 1)))
-                xq.append(self.SIDE * (1 - 2 * ((bits >> (2 * n + 1)) & 1)))
+                sign = 1 if n % 2 else -1
+                xi.append(self.SIDE * (1 - 2 * ((bits >> (2 * n)) & 1)) + sign * error)
+                xq.append(self.SIDE * (1 - 2 * ((bits >> (2 * n + 1)) & 1)) + sign * error)
 
-        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS)
-        for k, side in enumerate(powers):
-            if k % air.PILOT_PERIOD == 0 and len(powers) - k >= air.PILOT_PERIOD:
-                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS)
+        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS, uw_error)
+        for k, side in enumerate(sides):
+            if k % air.PILOT_PERIOD == 0 and len(sides) - k >= air.PILOT_PERIOD:
+                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS, 0)
             kinds.append(snr_demap.SYM_PAYLOAD)
             xi.append(side[0])
             xq.append(-side[1])
         return kinds, xi, xq
 
-    def erased(self, sides, aborted=False):
-        kinds, xi, xq = self.stream(sides)
-        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, aborted=aborted)
+    def outcome(self, sides, aborted=False, reference=None, uw_error=UW_ERROR):
+        kinds, xi, xq = self.stream(sides, uw_error)
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6, aborted=aborted, reference=reference)
         self.assertEqual(len(out.erased), len(sides))
         for flag, llrs in zip(out.erased, out.llr):
             if flag:
@@ -664,53 +666,102 @@ class TestSnrErasure(unittest.TestCase):
         if not aborted:
             self.assertEqual(out.estimates["s"], len(sides))
             self.assertEqual(out.estimates["sk"], len(sides) - sum(out.erased))
-        return [k for k, flag in enumerate(out.erased) if flag]
+        return out
+
+    def erased(self, sides, aborted=False, reference=None, uw_error=UW_ERROR):
+        return [k for k, flag in enumerate(self.outcome(sides, aborted, reference, uw_error).erased) if flag]
+
+    def threshold(self):
+        return self.outcome([(self.SIDE, self.SIDE)] * 30).estimates["threshold"]
 
     def test_threshold_of_the_uw(self):
-        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
-        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
-        uw_power = 2 * self.SIDE ** 2
-        self.assertEqual(out.estimates["s"], 300)
-        self.assertEqual(out.estimates["t"], 300 * uw_power)
+        # the UW error gives E = 128 x 64 x 2 x 40^2 exactly, since its mean is zero on every rail
+        limits = snr_demap.burst_thresholds(8192 * 320000, 128 * 64 * 3200, 64)
+        self.assertEqual(limits.n0q, 128 * 64 * 3200 * 33288 >> 24)
+        self.assertAlmostEqual(limits.n0q, 16 * 3200 * 64 / 63, delta=1)
+        self.assertEqual(limits.es, 8192 * 320000 >> 9)
+        n, e = limits.n0q, limits.es
+        # at 20 dB the noise side is the smaller
+        noise_side = n * (24 * 1024 + 12 * 1254) >> 10
+        self.assertEqual(snr_demap.erase_threshold(limits, None), noise_side)
+        self.assertAlmostEqual(noise_side / n, 24 + 3 * np.sqrt(24), delta=0.01)
+        # near 0 dB the signal side is
+        low = snr_demap.Thresholds(n0q=16000, es=16000)
+        root = int(np.sqrt(16000 * 48000))
+        self.assertEqual(snr_demap.erase_threshold(low, None), 24 * 32000 - (root * 12 * 1254 >> 10))
+        wide = snr_demap.Reference(noise_margin=15, signal_margin=0)
+        self.assertEqual(snr_demap.erase_threshold(low, wide), 16000 * (24 * 1024 + 15 * 1254) >> 10)
+
+    def test_clean_burst_is_kept(self):
+        out = self.outcome([(self.SIDE, self.SIDE)] * 300)
+        self.assertEqual(out.estimates["t"], 300 * 2 * self.SIDE ** 2)
         self.assertFalse(any(out.erased))
 
-    def test_erased_run(self):
-        sides = [(self.SIDE, self.SIDE)] * 300
-        sides[100:120] = [(0, 0)] * 20
-        # 7 of 8 window symbols faded erases, 6 does not
-        self.assertEqual(self.erased(sides), list(range(103, 118)))
+    def faded_windows(self, sides):
+        """Erased symbols by the rule, from the threshold and the window sums."""
+        threshold = self.threshold()
+        powers = [x * x + y * y for x, y in sides]
+        erased = set()
+        for j in range(23, len(sides)):
+            if 16 * sum(powers[j - 23:j + 1]) < threshold:
+                erased |= {k for k in range(j - 23, j + 1) if k // 256 == j // 256}
+        return sorted(erased)
 
-    def test_window_just_above_the_level(self):
-        half = self.SIDE // 2
-        sides = [(half, half)] * 300
+    def test_faded_run(self):
+        sides = [(self.SIDE, self.SIDE)] * 300
+        sides[100:148] = [(30, 30)] * 48
+        erased = self.erased(sides)
+        self.assertEqual(erased, self.faded_windows(sides))
+        self.assertTrue(set(range(100, 148)) <= set(erased))
+        self.assertTrue(set(erased) <= set(range(77, 171)))
+
+    def test_short_fade_is_kept(self):
+        sides = [(self.SIDE, self.SIDE)] * 300
+        sides[100:110] = [(0, 0)] * 10
         self.assertEqual(self.erased(sides), [])
-        sides[150] = (half - 1, half)
-        self.assertEqual(self.erased(sides), list(range(147, 155)))
+
+    def test_window_at_the_threshold(self):
+        # a run whose window sum of 16 p lies one step either side of the threshold
+        threshold = self.threshold()
+        level = threshold // (16 * 24)
+        side = int(np.sqrt(level / 2))
+        while 16 * 24 * 2 * side * side >= threshold:
+            side -= 1
+        sides = [(self.SIDE, self.SIDE)] * 200 + [(side, side)] * 24 + [(self.SIDE, self.SIDE)] * 50
+        self.assertEqual(self.erased(sides), list(range(200, 224)))
+        sides[223] = (side + 1, side + 1)
+        if 16 * (23 * 2 * side * side + 2 * (side + 1) ** 2) >= threshold:
+            self.assertEqual(self.erased(sides), [])
 
     def test_burst_edges(self):
         sides = [(self.SIDE, self.SIDE)] * 300
-        sides[:4] = [(0, 0)] * 4
-        sides[-5:] = [(0, 0)] * 5
-        self.assertEqual(self.erased(sides), [0, 1, 298, 299])
+        sides[:30] = [(0, 0)] * 30
+        sides[-30:] = [(0, 0)] * 30
+        erased = self.erased(sides)
+        self.assertEqual(erased, self.faded_windows(sides))
+        self.assertTrue(set(range(30)) | set(range(270, 300)) <= set(erased))
 
-    def test_window_stops_at_a_pilot_block(self):
+    def test_window_stops_at_a_segment_end(self):
         period = air.PILOT_PERIOD
+        # the window looks back across the pilot block, never forward, so the end of a segment is judged on
+        # windows that end inside it
         sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
-        # the last 4 of a segment erase its last symbol, which an 8-wide air window would keep
-        sides[period - 4:period] = [(0, 0)] * 4
-        self.assertEqual(self.erased(sides), [period - 1])
-        # the window looks back across the pilot block
+        sides[period - 24:period + 24] = [(0, 0)] * 48
+        erased = self.erased(sides)
+        self.assertEqual(erased, self.faded_windows(sides))
+        self.assertTrue(set(range(period - 24, period + 24)) <= set(erased))
+        # 12 faded at a segment end fill no window that ends in the segment
         sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
-        sides[period - 4:period + 4] = [(0, 0)] * 8
-        self.assertEqual(self.erased(sides), [period - 1, period, period + 1])
-        # the tail follows the last segment in the stream with no known block between them, but is a
-        # segment of its own, so the window does not look into it either
+        sides[period - 12:period] = [(0, 0)] * 12
+        self.assertEqual(self.erased(sides), [])
+        # the tail follows the last segment in the stream with no known block between them, but is a segment of
+        # its own
         sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
-        sides[2 * period - 4:2 * period + 3] = [(0, 0)] * 7
-        self.assertEqual(self.erased(sides), [2 * period - 1, 2 * period])
-        sides = [(self.SIDE, self.SIDE)] * (2 * period + 40)
-        sides[2 * period - 4:2 * period] = [(0, 0)] * 4
-        self.assertEqual(self.erased(sides), [2 * period - 1])
+        sides[2 * period - 20:2 * period + 20] = [(0, 0)] * 40
+        erased = self.erased(sides)
+        self.assertEqual(erased, self.faded_windows(sides))
+        self.assertTrue(set(range(2 * period, 2 * period + 20)) <= set(erased))
+        self.assertTrue(set(range(2 * period - 20, 2 * period)).isdisjoint(erased))
 
     def test_faded_pilot_leaves_the_payload(self):
         kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 600)
@@ -722,28 +773,44 @@ class TestSnrErasure(unittest.TestCase):
         self.assertTrue(out.fade)
         self.assertFalse(any(out.erased))
 
-    def test_abort_keeps_the_last_three(self):
-        sides = [(self.SIDE, self.SIDE)] * 100 + [(0, 0)] * 20
-        self.assertEqual(self.erased(sides, aborted=True), list(range(103, 117)))
+    def test_abort_keeps_the_undecided(self):
+        sides = [(self.SIDE, self.SIDE)] * 100 + [(0, 0)] * 40
+        whole = self.erased(sides)
+        self.assertTrue(set(range(100, 140)) <= set(whole))
+        # symbols 117 on wait for windows that the abort never brings
+        self.assertEqual(self.erased(sides, aborted=True), [k for k in whole if k + 23 <= 139])
+
+    def test_erase_bit_turns_erasure_off(self):
+        sides = [(self.SIDE, self.SIDE)] * 300
+        sides[100:148] = [(0, 0)] * 48
+        off = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET & ~(1 << 17))
+        self.assertEqual(self.erased(sides, reference=off), [])
+        self.assertTrue(self.erased(sides, reference=snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET)))
+
+    def test_noise_free_uw_erases_nothing(self):
+        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 100 + [(0, 0)] * 48 + [(self.SIDE, self.SIDE)] * 100,
+                                    uw_error=0)
+        out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
+        self.assertEqual(out.estimates["threshold"], 0)
+        self.assertFalse(any(out.erased))
 
     def test_deep_fade_in_noise(self):
         rng = np.random.default_rng(5)
         count = 1542
         sides = [(int(round(self.SIDE + rng.normal(0, 80))), int(round(self.SIDE + rng.normal(0, 80))))
                  for _ in range(count)]
-        clean = self.erased(sides)
-        self.assertEqual(clean, [])
+        # the UW's error matches the payload noise
+        self.assertEqual(self.erased(sides, uw_error=80), [])
         for k in range(600, 648):
             sides[k] = (int(round(rng.normal(0, 80))), int(round(rng.normal(0, 80))))
-        erased = self.erased(sides)
-        self.assertTrue(set(range(604, 644)) <= set(erased), erased)
-        self.assertTrue(set(erased) <= set(range(597, 651)), erased)
-
+        erased = self.erased(sides, uw_error=80)
+        self.assertTrue(set(range(600, 648)) <= set(erased), erased)
+        self.assertTrue(set(erased) <= set(range(577, 671)), erased)
 
     def test_pilot_fade_boundary(self):
         # a noise-free UW at 400 gives F = 64 Q, so a pilot at +-a, with Ci = 16 a, is faded below a = 200
         for side, faded in ((199, True), (200, False)):
-            kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
+            kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300, uw_error=0)
             first = kinds.index(snr_demap.SYM_PILOT)
             for n in range(first, first + air.PILOT_SYMBOLS):
                 xi[n] = side if xi[n] > 0 else -side
@@ -753,35 +820,11 @@ class TestSnrErasure(unittest.TestCase):
 
     def test_inverted_pilot_is_faded(self):
         # a pilot block against its known sequence has Ci <= 0 however strong it is
-        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)
+        kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300, uw_error=0)
         first = kinds.index(snr_demap.SYM_PILOT)
         for n in range(first, first + air.PILOT_SYMBOLS):
             xi[n], xq[n] = -xi[n], -xq[n]
         self.assertTrue(snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6).fade)
-
-    def test_thresholds_of_the_uw(self):
-        geometry = snr_demap.ring_geometry(91)
-        # E of a UW with N0 = 1,000 LSB squared is 128 x 63 x 1,000, and N0q is 16 N0
-        limits = snr_demap.burst_thresholds(8192 * 320000, 8064 * 1000, 64, geometry)
-        self.assertEqual(limits.h, 8192 * 320000 * 64 >> 17)
-        self.assertEqual(limits.n0q, 8064 * 1000 * 33288 >> 24)
-        self.assertAlmostEqual(limits.n0q, 16000, delta=1)
-        self.assertEqual(limits.ho, (8192 * 320000 >> 8) * (geometry.s2 * 64) >> 23)
-        self.assertEqual(limits.hi, (8192 * 320000 >> 8) * (geometry.s1 * 64) >> 23)
-        self.assertLessEqual(abs(limits.ho - limits.h * geometry.s2 / 2 ** 14), 1)
-        self.assertEqual(limits.bq, (8192 * 320000 >> 8) * ((geometry.r1 + geometry.r2) ** 2 >> 16) >> 15)
-        qpsk = snr_demap.ring_geometry(91, snr_demap.CONST_QPSK)
-        plain = snr_demap.burst_thresholds(8192 * 320000, 0, 64, qpsk)
-        self.assertEqual((plain.ho, plain.hi), (plain.h, plain.h))
-
-    def test_noise_is_subtracted(self):
-        # the same faded window is kept without noise in the UW and erased when the UW carries its noise
-        limits = snr_demap.Thresholds(h=1000, n0q=0, ho=1000, hi=1000, bq=0)
-        noisy = snr_demap.Thresholds(h=1000, n0q=4000, ho=1000, hi=1000, bq=0)
-        power = 300
-        self.assertGreater(snr_demap.excess_power(power, snr_demap.CONST_QPSK, limits), 0)
-        self.assertLess(snr_demap.excess_power(power, snr_demap.CONST_QPSK, noisy), 0)
-
 
 class TestSnrRings(unittest.TestCase):
     # noise-free 16APSK at an amplitude of 400 LSBs
@@ -792,16 +835,18 @@ class TestSnrRings(unittest.TestCase):
         points = air.constellation(4, 91 / 32)
         kinds, xi, xq = [], [], []
 
-        def known(kind, bits, count):
+        def known(kind, bits, count, error):
             for n in range(count):
                 kinds.append(kind)
-                xi.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n)) & 1))))
-                xq.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n + 1)) & 1))))
+                sign = 1 if n % 2 else -1
+                xi.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n)) & 1))) + sign * error)
+                xq.append(round(self.AMPLITUDE / np.sqrt(2) * (1 - 2 * ((bits >> (2 * n + 1)) & 1))) + sign * error)
 
-        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS)
+        # the UW carries a fixed error of +-20 on each rail, about 23 dB
+        known(snr_demap.SYM_UW, air.UW_BITS, air.UW_SYMBOLS, 20)
         for k, label in enumerate(labels):
             if k % air.PILOT_PERIOD == 0 and len(labels) - k >= air.PILOT_PERIOD:
-                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS)
+                known(snr_demap.SYM_PILOT, air.PILOT_BITS, air.PILOT_SYMBOLS, 0)
             kinds.append(snr_demap.SYM_PAYLOAD)
             value = 0 if label is None else self.AMPLITUDE * points[label]
             xi.append(int(round(value.real)))
@@ -818,7 +863,7 @@ class TestSnrRings(unittest.TestCase):
         inner = [n for n in range(16) if abs(points[n]) < 1]
         outer = [n for n in range(16) if abs(points[n]) > 1]
         labels = [outer[k % len(outer)] for k in range(600)]
-        for first, length in ((100, 12), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 6, 12)):
+        for first, length in ((100, 30), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 20, 40)):
             labels[first:first + length] = [inner[k % 4] for k in range(length)]
         self.assertEqual(self.erased(labels), [])
 
@@ -826,8 +871,10 @@ class TestSnrRings(unittest.TestCase):
         points = air.constellation(4, 91 / 32)
         inner = [n for n in range(16) if abs(points[n]) < 1]
         labels = [inner[k % 4] for k in range(300)]
-        labels[100:120] = [None] * 20
-        self.assertEqual(self.erased(labels), list(range(103, 118)))
+        labels[100:130] = [None] * 30
+        erased = self.erased(labels)
+        self.assertTrue(set(range(100, 130)) <= set(erased), erased)
+        self.assertTrue(set(erased) <= set(range(77, 153)), erased)
 
 
 class TestSnrFloorAided(unittest.TestCase):
@@ -840,7 +887,8 @@ class TestSnrFloorAided(unittest.TestCase):
 
     def test_weight_falls_with_age(self):
         ref = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc=1000, age=1024, ready=True)
-        self.assertEqual((ref.age_full, ref.age_shift, ref.enable, ref.gate), (1024, 6, True, True))
+        self.assertEqual((ref.age_full, ref.age_shift, ref.enable, ref.erase, ref.noise_margin, ref.signal_margin),
+                         (1024, 6, True, True, 12, 12))
         self.assertEqual(snr_demap.reference_weight(ref, 1), 16)
         for age, weight in ((1025, 16), (1024 + 63, 16), (1024 + 64, 15), (1024 + 15 * 64, 1), (1024 + 16 * 64, 0),
                             (4095, 0)):
@@ -887,20 +935,19 @@ class TestSnrFloorAided(unittest.TestCase):
             self.assertEqual(plain.estimates["weight"], 0)
             self.assertEqual(plain.estimates["chosen"], plain.estimates["lc"])
 
-    def test_gate_stops_erasure_at_the_low_end(self):
-        kinds, xi, xq, desc, n0 = self.burst(-1.0, 10)
-        gated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
-        ungated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference(gate=False))
-        self.assertEqual(sum(gated.erased), 0)
-        self.assertGreater(sum(ungated.erased), 0)
-        kinds, xi, xq, desc, n0 = self.burst(10.0, 11)
+    def test_clean_low_end_burst_is_kept(self):
+        for esn0_db, seed in ((-1.0, 10), (0.4, 12), (2.4, 13)):
+            kinds, xi, xq, desc, n0 = self.burst(esn0_db, seed)
+            out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
+            self.assertEqual(sum(out.erased), 0, esn0_db)
+
+    def test_deep_fade_is_erased_from_the_low_end(self):
+        kinds, xi, xq, desc, n0 = self.burst(2.4, 11)
         for k in range(600, 648):
             xi[k + 64 + 16] //= 30
             xq[k + 64 + 16] //= 30
-        gated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
-        ungated = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference(gate=False))
-        self.assertGreater(sum(gated.erased), 30)
-        self.assertEqual(gated.erased, ungated.erased)
+        out = snr_demap.run_burst(kinds, xi, xq, desc, 64, 91, 6, reference=snr_demap.Reference())
+        self.assertGreater(sum(out.erased[600:648]), 43)
 
     def test_used_above_8_db(self):
         kinds, xi, xq, desc, n0 = self.burst(12.0, 8)

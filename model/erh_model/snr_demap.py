@@ -147,7 +147,7 @@ def ring_geometry(ring_ratio, constellation=CONST_16APSK):
 class Reference:
     """det_ref, det_ref_age and det_ref_ready at the burst's first symbol, and the SNR_REF fields.
 
-    GATE is taken with the UW's thresholds and the other fields after the last symbol.
+    ERASE and the two erasure margins are taken with the UW's thresholds, the other fields after the last symbol.
     """
 
     racc: int = 0
@@ -156,15 +156,17 @@ class Reference:
     enable: bool = True
     age_full: int = 1024
     age_shift: int = 6
-    gate: bool = True
+    erase: bool = True
+    noise_margin: int = 12
+    signal_margin: int = 12
 
     @staticmethod
     def from_register(value, racc=0, age=0, ready=False):
         return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF,
-                         bool((value >> 17) & 1))
+                         bool((value >> 17) & 1), (value >> 18) & 0xF, (value >> 22) & 0xF)
 
 
-SNR_REF_RESET = 0x36400
+SNR_REF_RESET = 0x3336400
 
 
 def _gain_table():
@@ -203,21 +205,14 @@ class Thresholds:
     f: int = 0
     h: int = 0
     n0q: int = 0
-    ho: int = 0
-    hi: int = 0
-    bq: int = 0
+    es: int = 0
 
 
-def burst_thresholds(q, e, fade_level, geometry):
+def burst_thresholds(q, e, fade_level):
     f = q * fade_level
     h = f >> 17
     n0q = min(LIMIT30, max(e, 0) * 33288 >> 24)
-    qt = q >> 8
-    ho = min(LIMIT30, qt * (geometry.s2 * fade_level) >> 23)
-    hi = min(LIMIT30, qt * (geometry.s1 * fade_level) >> 23)
-    rq = (geometry.r1 + geometry.r2) ** 2 >> 16
-    bq = qt * rq >> 15
-    return Thresholds(f, h, n0q, ho, hi, bq)
+    return Thresholds(f, h, n0q, q >> 9)
 
 
 def ring_gain(amp, radius):
@@ -391,36 +386,53 @@ def tap_metric(x, y, amp, constellation, geometry):
 
 # fade erasure
 
-ERASE_BEFORE = 4
-ERASE_AFTER = 3
+ERASE_WINDOW = 24
+# 256 sqrt(24), rounded
+ERASE_ROOT = 1254
 
 
-def excess_power(power, constellation, thresholds):
-    """e_k of one payload symbol in 1/16 LSB squared: power less the noise and the level of its decided ring."""
-    outer = constellation != CONST_16APSK or 16 * power >= thresholds.bq
-    return 16 * power - thresholds.n0q - (thresholds.ho if outer else thresholds.hi)
+def erase_threshold(thresholds, reference):
+    """Window sum of 16 p below which a window counts as faded, from the UW's N0q and 16 Es."""
+    noise_margin = reference.noise_margin if reference is not None else Reference.noise_margin
+    signal_margin = reference.signal_margin if reference is not None else Reference.signal_margin
+    n = thresholds.n0q
+    e = thresholds.es
+    noise_side = n * (ERASE_WINDOW * 1024 + noise_margin * ERASE_ROOT) >> 10
+    root = math.isqrt(n * (n + 2 * e))
+    signal_side = ERASE_WINDOW * (e + n) - (root * (signal_margin * ERASE_ROOT) >> 10)
+    return min(noise_side, signal_side)
 
 
-def erasure_enabled(reference, thresholds):
-    """The burst may erase when the gate is off or its outer-ring fade level reaches the UW's noise estimate."""
-    gate = reference.gate if reference is not None else True
-    return not gate or thresholds.ho >= thresholds.n0q
+def erasure_enabled(reference):
+    return reference.erase if reference is not None else True
 
 
-def erased_payload(excess, segments, aborted=False, enabled=True):
-    """Erasure flag of every payload symbol from the excess powers over its window, held inside its segment."""
-    count = len(excess)
+def window_fires(powers, threshold, enabled=True):
+    """Whether the window of the last 24 payload symbols ending at each symbol reads as faded."""
+    fires = []
+    total = 0
+    for j, power in enumerate(powers):
+        total += 16 * power
+        if j >= ERASE_WINDOW:
+            total -= 16 * powers[j - ERASE_WINDOW]
+        fires.append(enabled and j >= ERASE_WINDOW - 1 and total < threshold)
+    return fires
+
+
+def erased_payload(fires, segments, aborted=False):
+    """A symbol is erased when a faded window ending at it or at one of the next 23 symbols of its segment
+    covers it. A symbol whose deciding window and segment end never arrive before an abort stays."""
+    count = len(fires)
     flags = []
-    if not enabled:
-        return [False] * count
     for k in range(count):
-        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
-                  if segments[j] <= segments[k]]
-        flags.append(sum(excess[j] for j in window) < 0)
-    # the decision of the last three waits for symbols that an abort never brings
-    if aborted:
-        for k in range(max(0, count - ERASE_AFTER), count):
-            flags[k] = False
+        last = min(k + ERASE_WINDOW - 1, count - 1)
+        flags.append(any(fires[j] for j in range(k, last + 1) if segments[j] == segments[k]))
+    if aborted and count:
+        final = count - 1
+        for k in range(count):
+            segment_end = (segments[k] + 1) * air.PILOT_PERIOD - 1
+            if k + ERASE_WINDOW - 1 > final and segment_end > final:
+                flags[k] = False
     return flags
 
 
@@ -476,7 +488,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
                     e = 128 * power - q
-                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, geometry))
+                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level))
                 elif ci <= 0 or ci * ci << 14 < da.limits.f:
                     fade = True
                 else:
@@ -495,9 +507,9 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         result.scale.append(scale)
         payload.append((x, y, p, len(payload) // air.PILOT_PERIOD))
 
-    excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
-    result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted,
-                                   erasure_enabled(reference, da.limits))
+    threshold = erase_threshold(da.limits, reference)
+    fires = window_fires([p for _, _, p, _ in payload], threshold, erasure_enabled(reference))
+    result.erased = erased_payload(fires, [s for _, _, _, s in payload], aborted)
     kept_sum = kept = 0
     for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
         t_sum += p
@@ -522,8 +534,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)
     result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, tk=kept_sum, sk=kept,
-                            dd=d_sum,
-                            erased=sum(result.erased))
+                            dd=d_sum, erased=sum(result.erased), threshold=threshold)
     return result
 
 
@@ -539,14 +550,32 @@ def interpolator_gain(m):
     return sum(w[i] * w[k] * rho[abs(i - k)] for i in range(4) for k in range(4))
 
 
-def window_sums(excess, segments):
-    count = len(excess)
+def erase_threshold_float(n0q, es, reference):
+    noise_margin = (reference.noise_margin if reference is not None else Reference.noise_margin) / 4
+    signal_margin = (reference.signal_margin if reference is not None else Reference.signal_margin) / 4
+    root = math.sqrt(ERASE_WINDOW)
+    noise_side = n0q * (ERASE_WINDOW + noise_margin * root)
+    signal_side = ERASE_WINDOW * (es + n0q) - signal_margin * root * math.sqrt(n0q * (n0q + 2 * es))
+    return min(noise_side, signal_side)
+
+
+def covering_margins(powers, segments, threshold):
+    """Per payload symbol, the window among those that decide it whose sum lies nearest the threshold,
+    as (sum less threshold, sum plus the threshold's size)."""
     sums = []
-    for k in range(count):
-        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
-                  if segments[j] <= segments[k]]
-        sums.append(sum(excess[j] for j in window))
-    return sums
+    total = 0.0
+    for j, power in enumerate(powers):
+        total += 16 * power
+        if j >= ERASE_WINDOW:
+            total -= 16 * powers[j - ERASE_WINDOW]
+        sums.append(total if j >= ERASE_WINDOW - 1 else None)
+    margins = []
+    for k in range(len(powers)):
+        last = min(k + ERASE_WINDOW - 1, len(powers) - 1)
+        near = [(sums[j] - threshold, sums[j] + abs(threshold)) for j in range(k, last + 1)
+                if segments[j] == segments[k] and sums[j] is not None]
+        margins.append(min(near, key=lambda m: abs(m[0])) if near else (math.inf, 0.0))
+    return margins
 
 
 def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborted=False, reference=None,
@@ -554,9 +583,10 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     """Same estimator in floating point: exact logs, roots, projections and thresholds.
 
     Returns the amplitude reference (2 A), LLR scale (2 / N0) and erasure flag
-    per payload symbol and the Es/N0 in dB. ``margins``, a list, receives each
-    payload symbol's window sum of excess power and the sum of the magnitudes
-    of its terms, and ``details``, a dict, the log2 figures.
+    per payload symbol and the Es/N0 in dB. ``margins``, a list, receives for
+    each payload symbol the window sum nearest the erasure threshold among the
+    windows that decide it, less the threshold, with the size of the two, and
+    ``details``, a dict, the log2 figures.
     """
     gamma = ring_ratio / 32
     if constellation == CONST_16APSK:
@@ -570,8 +600,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
 
     x_sum = e_sum = 0.0
     n = v = 0
-    h = n0q = 0.0
-    bq = f = 0.0
+    n0q = es = f = 0.0
     ci = cq = power = 0.0
     block_kind = None
     block_count = uw_index = pilot_index = 0
@@ -604,9 +633,8 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
                     x_sum, e_sum, n, v = ci, power - q / 128, 64, 63
-                    h = q * fade_level / 2 ** 17
                     n0q = 16 * e_sum / 63
-                    bq = q * (r1 + r2) ** 2 / 2048
+                    es = q / 512
                     f = q * fade_level
                 elif ci <= 0 or ci * ci * 16384 < f:
                     pass
@@ -625,18 +653,12 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         scales.append(scale)
         payload.append((x, y, p, len(payload) // air.PILOT_PERIOD, amp))
 
-    excess = []
-    sizes = []
-    for entry in payload:
-        outer = constellation != CONST_16APSK or 16 * entry[2] >= bq
-        level = h * (r2 * r2 if outer else r1 * r1)
-        excess.append(16 * entry[2] - n0q - level)
-        sizes.append(16 * entry[2] + n0q + level)
+    powers = [entry[2] for entry in payload]
     segments = [entry[3] for entry in payload]
-    gate = reference.gate if reference is not None else True
-    erased = erased_payload(excess, segments, aborted, not gate or h * r2 * r2 >= n0q)
+    threshold = erase_threshold_float(n0q, es, reference)
+    erased = erased_payload(window_fires(powers, threshold, erasure_enabled(reference)), segments, aborted)
     if margins is not None:
-        margins.extend(zip(window_sums(excess, segments), window_sums(sizes, segments)))
+        margins.extend(covering_margins(powers, segments, threshold))
     kept_sum = 0.0
     kept = 0
     for (x, y, p, _, amp), gone in zip(payload, erased):

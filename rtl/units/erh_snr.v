@@ -71,8 +71,8 @@ module erh_snr (
   localparam DELAY_DEPTH = 64;
   localparam DELAY_PTR_WIDTH = 6;
   localparam STAMP_WIDTH = 8;
-  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd64;
-  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd128;
+  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd176;
+  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd240;
   localparam ENTRY_WIDTH = 31;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
@@ -423,65 +423,10 @@ module erh_snr (
     end
   end
 
-  // ring powers, fade level products and the boundary radius of the burst
-  /* verilator lint_off UNUSEDSIGNAL */
-  // squares of which the scaling keeps a slice
-  reg [33:0] geo_sq_outer;
-  reg [33:0] geo_sq_inner;
-  reg [33:0] geo_sq_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [24:0] geo_outer_low;
-  reg [24:0] geo_outer_high;
-  reg [24:0] geo_inner_low;
-  reg [24:0] geo_inner_high;
-  reg [25:0] geo_sum_low;
-  reg [25:0] geo_sum_high;
-  reg geo_apsk;
-  reg geo_square_valid;
-  reg geo_level_valid;
-  reg [24:0] geo_level_outer;
-  reg [24:0] geo_level_inner;
   reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
-
-  wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
-  wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
-  wire [16:0] geo_s_outer = geo_sq_outer[30:14];
-  wire [16:0] geo_s_inner = geo_sq_inner[30:14];
-  wire [16:0] geo_rq = geo_sq_sum[32:16];
 
   // the register value is static, so the extra stage only shortens the path from the register file
   always @(posedge clk) snr_fade_level <= cfg_fade_level;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geo_square_valid <= 1'b0;
-      geo_level_valid <= 1'b0;
-    end else begin
-      geo_square_valid <= snr_valid_s1 && snr_first_s1;
-      geo_level_valid <= geo_square_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_valid_s1 && snr_first_s1) begin
-      geo_outer_low <= {1'b0, geo_r_outer} * geo_r_outer[7:0];
-      geo_outer_high <= {1'b0, geo_r_outer} * geo_r_outer[15:8];
-      geo_inner_low <= {1'b0, snr_in_r1} * snr_in_r1[7:0];
-      geo_inner_high <= {1'b0, snr_in_r1} * snr_in_r1[15:8];
-      geo_sum_low <= {1'b0, geo_r_sum} * geo_r_sum[7:0];
-      geo_sum_high <= {1'b0, geo_r_sum} * {7'd0, geo_r_sum[16:8]};
-      geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
-    end
-    if (geo_square_valid) begin
-      geo_sq_outer <= {1'b0, geo_outer_high, 8'd0} + {9'd0, geo_outer_low};
-      geo_sq_inner <= {1'b0, geo_inner_high, 8'd0} + {9'd0, geo_inner_low};
-      geo_sq_sum <= {geo_sum_high, 8'd0} + {8'd0, geo_sum_low};
-    end
-    if (geo_level_valid) begin
-      geo_level_outer <= geo_s_outer * snr_fade_level;
-      geo_level_inner <= geo_s_inner * snr_fade_level;
-    end
-  end
 
   // burst thresholds from the uw, products registered before every add
   localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
@@ -494,44 +439,24 @@ module erh_snr (
   reg [48:0] snr_fade_threshold;
   reg [44:0] snr_fade_part_low;
   reg [44:0] snr_fade_part_high;
-  reg [41:0] uw_bound_low;
-  reg [40:0] uw_bound_high;
-  reg [49:0] uw_bound_full;
-  reg [39:0] uw_outer_part[0:3];
-  reg [39:0] uw_inner_part[0:3];
-  reg [57:0] uw_outer_sum;
-  reg [57:0] uw_inner_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
   reg uw_pipe;
   reg uw_sum_pipe;
-  reg uw_gate_pipe;
-  reg uw_erase_enable;
-  integer part_index;
 
   wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
-  wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
   /* verilator lint_off UNUSEDSIGNAL */
-  // sums of which the scaling keeps the upper bits
+  // the scaling keeps the upper bits
   wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
-  wire [57:0] uw_outer_full = {uw_outer_part[3][38:0], 19'd0} + {5'd0, uw_outer_part[2], 13'd0} +
-      {11'd0, uw_outer_part[1], 7'd0} + {18'd0, uw_outer_part[0]};
-  wire [57:0] uw_inner_full = {uw_inner_part[3][38:0], 19'd0} + {5'd0, uw_inner_part[2], 13'd0} +
-      {11'd0, uw_inner_part[1], 7'd0} + {18'd0, uw_inner_part[0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uw_pipe <= 1'b0;
       uw_sum_pipe <= 1'b0;
-      uw_gate_pipe <= 1'b0;
     end else begin
       uw_pipe <= snr_uw_block;
       uw_sum_pipe <= uw_pipe;
-      uw_gate_pipe <= uw_sum_pipe;
     end
   end
 
@@ -542,50 +467,19 @@ module erh_snr (
       snr_fade_part_high <= 45'd0;
       uw_noise_power <= 47'd0;
       uw_noise_coh <= 54'd0;
-      uw_bound_low <= 42'd0;
-      uw_bound_high <= 41'd0;
-      uw_bound_full <= 50'd0;
-      for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
-        uw_outer_part[part_index] <= 40'd0;
-        uw_inner_part[part_index] <= 40'd0;
-      end
-      uw_outer_sum <= 58'd0;
-      uw_inner_sum <= 58'd0;
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_erase_enable <= 1'b1;
     end else begin
       if (snr_uw_block) begin
         snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
         snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
         uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
-        uw_bound_low <= uw_coh_top * geo_rq[8:0];
-        uw_bound_high <= uw_coh_top * geo_rq[16:9];
-        uw_outer_part[0] <= uw_coh_top * geo_level_outer[6:0];
-        uw_outer_part[1] <= uw_coh_top * geo_level_outer[12:7];
-        uw_outer_part[2] <= uw_coh_top * geo_level_outer[18:13];
-        uw_outer_part[3] <= uw_coh_top * geo_level_outer[24:19];
-        uw_inner_part[0] <= uw_coh_top * geo_level_inner[6:0];
-        uw_inner_part[1] <= uw_coh_top * geo_level_inner[12:7];
-        uw_inner_part[2] <= uw_coh_top * geo_level_inner[18:13];
-        uw_inner_part[3] <= uw_coh_top * geo_level_inner[24:19];
       end
       // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
       if (uw_pipe) begin
         snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
         uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
-        uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
-        uw_outer_sum <= uw_outer_full;
-        uw_inner_sum <= uw_inner_full;
       end
-      if (uw_sum_pipe) begin
-        uw_limit_outer <= (|uw_outer_sum[57:53]) ? LIMIT_MAX : uw_outer_sum[52:23];
-        uw_limit_inner <= (|uw_inner_sum[57:53]) ? LIMIT_MAX : uw_inner_sum[52:23];
-      end
-      // the gate keeps clean symbols where a window's noise swamps the fade level
-      if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
     end
   end
 
@@ -659,7 +553,6 @@ module erh_snr (
   // payload power squared over two clocks
   reg [23:0] snr_m4_power;
   reg [11:0] snr_m4_operand;
-  reg snr_m4_apsk;
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
@@ -676,23 +569,10 @@ module erh_snr (
     end
   end
 
-  // power less the noise, and the decided ring
-  reg snr_part_outer;
-  reg signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
-  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_m4_power, 4'd0};
-
-  always @(posedge clk) begin
-    if (snr_m4_pipe[1]) begin
-      snr_part_outer <= !snr_m4_apsk || (snr_power_sixteen >= uw_bound);
-      snr_part_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
-    end
-  end
-
   always @(posedge clk) begin
     if (snr_pay_s2) begin
       snr_m4_power <= snr_power_s2;
       snr_m4_operand <= snr_power_s2[11:0];
-      snr_m4_apsk <= geo_apsk;
     end
     if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
@@ -710,19 +590,18 @@ module erh_snr (
   ) u_erase (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_snr_ref(cfg_snr_ref),
+      .snr_uw_done(uw_sum_pipe),
+      .snr_uw_noise(uw_noise),
+      .snr_uw_signal(snr_block_coh_b[40:9]),
       .snr_valid_s2(snr_valid_s2),
       .snr_first_s2(snr_first_s2),
       .snr_last_s2(snr_last_s2),
       .snr_pay_s2(snr_pay_s2),
       .snr_ptr_s2(snr_ptr_s2),
-      .snr_part_outer(snr_part_outer),
-      .snr_part_excess(snr_part_excess),
       .snr_m4_done(snr_m4_pipe[2]),
       .snr_m4_power(snr_m4_power),
       .snr_m4_square(snr_m4_square),
-      .snr_limit_outer(uw_limit_outer),
-      .snr_limit_inner(uw_limit_inner),
-      .snr_erase_enable(uw_erase_enable),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),

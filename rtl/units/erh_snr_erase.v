@@ -1,19 +1,18 @@
 module erh_snr_erase (
     clk,
     rst_n,
+    cfg_snr_ref,
+    snr_uw_done,
+    snr_uw_noise,
+    snr_uw_signal,
     snr_valid_s2,
     snr_first_s2,
     snr_last_s2,
     snr_pay_s2,
     snr_ptr_s2,
-    snr_part_outer,
-    snr_part_excess,
     snr_m4_done,
     snr_m4_power,
     snr_m4_square,
-    snr_limit_outer,
-    snr_limit_inner,
-    snr_erase_enable,
     ers_dec_valid,
     ers_dec_erase,
     ers_dec_ptr,
@@ -27,25 +26,30 @@ module erh_snr_erase (
 
   /* verilator lint_off UNUSEDPARAM */
   // the shared include files define constants for every unit
+  `include "erh_defs.vh"
+  `include "erh_regmap.vh"
   `include "erh_snr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the floor-aided fields are read by the Es/N0 program
+  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire snr_uw_done;
+  input wire [ERH_SNR_LIMIT_WIDTH-1:0] snr_uw_noise;
+  input wire [ERH_SNR_SIGNAL_WIDTH-1:0] snr_uw_signal;
+
   input wire snr_valid_s2;
   input wire snr_first_s2;
   input wire snr_last_s2;
   input wire snr_pay_s2;
   input wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
-  input wire snr_part_outer;
-  input wire signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
   input wire snr_m4_done;
   input wire [ERH_SNR_POWER_WIDTH-1:0] snr_m4_power;
   input wire [ERH_SNR_SQUARE_WIDTH-1:0] snr_m4_square;
-  input wire [ERH_SNR_LIMIT_WIDTH-1:0] snr_limit_outer;
-  input wire [ERH_SNR_LIMIT_WIDTH-1:0] snr_limit_inner;
-  input wire snr_erase_enable;
 
   output reg ers_dec_valid;
   output reg ers_dec_erase;
@@ -55,13 +59,150 @@ module erh_snr_erase (
   output reg ers_dec_first;
   output reg ers_dec_last;
 
-  localparam EXCESS_WIDTH = ERH_SNR_EXCESS_WIDTH;
-  localparam PAIR_WIDTH = EXCESS_WIDTH + 1;
-  localparam WINDOW_WIDTH = EXCESS_WIDTH + 3;
+  localparam RING_DEPTH = 32;
+  localparam RING_WIDTH = 5;
+  localparam POS_WIDTH = RING_WIDTH + 1;
+  localparam SUM_WIDTH = ERH_SNR_WINDOW_SUM_WIDTH;
+  localparam LIMIT_WIDTH = ERH_SNR_ERASE_LIMIT_WIDTH;
+  localparam MARGIN_WIDTH = ERH_SNR_REF_MARGIN_WIDTH;
+  localparam [15:0] ROOT_WINDOW = 16'd1254;
+  localparam [15:0] NOISE_BASE = 16'd24576;
+  localparam [4:0] WINDOW_LAST = 5'd23;
+  localparam [POS_WIDTH-1:0] WINDOW_BACK = 6'd22;
+  localparam [RING_WIDTH-1:0] WINDOW_SPAN = 5'd24;
 
-  // segment position of each payload symbol
+  // burst threshold: a digit-serial multiply, a bit-serial root and a second multiply
+  localparam [2:0] THR_IDLE = 3'd0;
+  localparam [2:0] THR_PRODUCT = 3'd1;
+  localparam [2:0] THR_ROOT = 3'd2;
+  localparam [2:0] THR_SCALE = 3'd3;
+  localparam [2:0] THR_LIMIT = 3'd4;
+
+  reg [2:0] thr_state;
+  reg [5:0] thr_step;
+  reg [29:0] thr_noise;
+  reg [31:0] thr_signal;
+  reg [35:0] thr_mix_digits;
+  reg [35:0] thr_noise_digits;
+  reg [63:0] thr_radicand;
+  reg [45:0] thr_noise_product;
+  reg [32:0] thr_remainder;
+  reg [31:0] thr_root;
+  reg [15:0] thr_scale_digits;
+  reg [46:0] thr_scale_product;
+  reg [MARGIN_WIDTH-1:0] thr_signal_margin;
+  reg thr_enable_next;
+  reg signed [LIMIT_WIDTH-1:0] ers_limit;
+  reg ers_enable;
+
+  wire [MARGIN_WIDTH-1:0] cfg_noise_margin = cfg_snr_ref[ERH_SNR_REF_NOISE_LSB+:MARGIN_WIDTH];
+  wire [MARGIN_WIDTH-1:0] cfg_signal_margin = cfg_snr_ref[ERH_SNR_REF_SIGNAL_LSB+:MARGIN_WIDTH];
+  wire [33:0] thr_mix = {4'd0, snr_uw_noise} + {1'b0, snr_uw_signal, 1'b0};
+  wire [15:0] thr_noise_factor = NOISE_BASE + {2'd0, cfg_noise_margin} * ROOT_WINDOW[13:0];
+  wire [15:0] thr_signal_factor = {2'd0, thr_signal_margin} * ROOT_WINDOW[13:0];
+
+  // one root bit per clock
+  wire [34:0] thr_trial_rem = {thr_remainder, thr_radicand[63:62]};
+  wire [34:0] thr_trial = {1'b0, thr_root, 2'b01};
+  wire thr_fits = thr_trial_rem >= thr_trial;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the remainder never passes twice the root
+  wire [34:0] thr_root_rest = thr_trial_rem - thr_trial;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the products keep their upper bits
+  wire [33:0] thr_mix_part = {4'd0, thr_noise} * {30'd0, thr_mix_digits[35:32]};
+  wire [33:0] thr_noise_part = {4'd0, thr_noise} * {30'd0, thr_noise_digits[35:32]};
+  wire [35:0] thr_scale_part = {4'd0, thr_root} * {32'd0, thr_scale_digits[15:12]};
+  wire [63:0] thr_radicand_next = {thr_radicand[59:0], 4'd0} + {30'd0, thr_mix_part};
+  wire [45:0] thr_noise_next = {thr_noise_product[41:0], 4'd0} + {12'd0, thr_noise_part};
+  wire [46:0] thr_scale_next = {thr_scale_product[42:0], 4'd0} + {11'd0, thr_scale_part};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // 24 (e + n) less the signal margin, against the noise margin
+  wire [37:0] thr_level = {2'd0, thr_signal, 4'd0} + {3'd0, thr_signal, 3'd0} + {4'd0, thr_noise, 4'd0} +
+      {5'd0, thr_noise, 3'd0};
+  wire signed [LIMIT_WIDTH-1:0] thr_signal_side = $signed({2'd0, thr_level}) -
+      $signed({3'd0, thr_scale_product[46:10]});
+  wire signed [LIMIT_WIDTH-1:0] thr_noise_side = $signed({4'd0, thr_noise_product[45:10]});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_state <= THR_IDLE;
+      thr_step <= 6'd0;
+      thr_noise <= 30'd0;
+      thr_signal <= 32'd0;
+      thr_mix_digits <= 36'd0;
+      thr_noise_digits <= 36'd0;
+      thr_radicand <= 64'd0;
+      thr_noise_product <= 46'd0;
+      thr_remainder <= 33'd0;
+      thr_root <= 32'd0;
+      thr_scale_digits <= 16'd0;
+      thr_scale_product <= 47'd0;
+      thr_signal_margin <= {MARGIN_WIDTH{1'b0}};
+      thr_enable_next <= 1'b0;
+      ers_limit <= {LIMIT_WIDTH{1'b0}};
+      ers_enable <= 1'b0;
+    end else if (snr_uw_done) begin
+      thr_state <= THR_PRODUCT;
+      thr_step <= 6'd8;
+      thr_noise <= snr_uw_noise;
+      thr_signal <= snr_uw_signal;
+      thr_mix_digits <= {2'd0, thr_mix};
+      thr_noise_digits <= {20'd0, thr_noise_factor};
+      thr_radicand <= 64'd0;
+      thr_noise_product <= 46'd0;
+      thr_signal_margin <= cfg_signal_margin;
+      thr_enable_next <= cfg_snr_ref[ERH_SNR_REF_ERASE_BIT];
+    end else begin
+      case (thr_state)
+        THR_PRODUCT: begin
+          thr_radicand <= thr_radicand_next;
+          thr_noise_product <= thr_noise_next;
+          thr_mix_digits <= {thr_mix_digits[31:0], 4'd0};
+          thr_noise_digits <= {thr_noise_digits[31:0], 4'd0};
+          thr_step <= thr_step - 6'd1;
+          if (thr_step == 6'd0) begin
+            thr_state <= THR_ROOT;
+            thr_step <= 6'd31;
+            thr_remainder <= 33'd0;
+            thr_root <= 32'd0;
+          end
+        end
+        THR_ROOT: begin
+          thr_remainder <= thr_fits ? thr_root_rest[32:0] : thr_trial_rem[32:0];
+          thr_root <= {thr_root[30:0], thr_fits};
+          thr_radicand <= {thr_radicand[61:0], 2'b00};
+          thr_step <= thr_step - 6'd1;
+          if (thr_step == 6'd0) begin
+            thr_state <= THR_SCALE;
+            thr_step <= 6'd3;
+            thr_scale_digits <= thr_signal_factor;
+            thr_scale_product <= 47'd0;
+          end
+        end
+        THR_SCALE: begin
+          thr_scale_product <= thr_scale_next;
+          thr_scale_digits <= {thr_scale_digits[11:0], 4'd0};
+          thr_step <= thr_step - 6'd1;
+          if (thr_step == 6'd0) thr_state <= THR_LIMIT;
+        end
+        THR_LIMIT: begin
+          ers_limit <= (thr_signal_side < thr_noise_side) ? thr_signal_side : thr_noise_side;
+          ers_enable <= thr_enable_next;
+          thr_state <= THR_IDLE;
+        end
+        default: thr_state <= THR_IDLE;
+      endcase
+    end
+  end
+
+  // segment position and flags of each payload symbol
   reg [7:0] ers_seg_pos;
-  reg [7:0] ers_pos_m;
+  reg ers_fresh;
+  reg ers_first_m;
   reg ers_end_m;
   reg ers_last_m;
   reg [DELAY_PTR_WIDTH:0] ers_ptr_m;
@@ -69,227 +210,171 @@ module erh_snr_erase (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ers_seg_pos <= 8'd0;
+      ers_fresh <= 1'b0;
     end else if (snr_valid_s2) begin
       ers_seg_pos <= (snr_first_s2 || !snr_pay_s2) ? 8'd0 : ers_seg_pos + 8'd1;
+      if (snr_pay_s2) ers_fresh <= 1'b0;
+      else if (snr_first_s2) ers_fresh <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (snr_pay_s2) begin
-      ers_pos_m  <= ers_seg_pos;
-      ers_end_m  <= (ers_seg_pos == 8'd255) || snr_last_s2;
+      ers_first_m <= ers_fresh || snr_first_s2;
+      ers_end_m <= (ers_seg_pos == 8'd255) || snr_last_s2;
       ers_last_m <= snr_last_s2;
-      ers_ptr_m  <= snr_ptr_s2;
+      ers_ptr_m <= snr_ptr_s2;
     end
   end
 
-  // excess over noise and ring threshold
-  wire signed [EXCESS_WIDTH-1:0] ers_limit = $signed(
-      {{(EXCESS_WIDTH - ERH_SNR_LIMIT_WIDTH) {1'b0}}, snr_part_outer ? snr_limit_outer : snr_limit_inner}
-  );
-  wire signed [EXCESS_WIDTH-1:0] ers_excess = snr_part_excess - ers_limit;
+  // symbol ring, written in payload order
+  reg [ERH_SNR_POWER_WIDTH-1:0] ring_power[0:RING_DEPTH-1];
+  reg [ERH_SNR_SQUARE_WIDTH-1:0] ring_square[0:RING_DEPTH-1];
+  reg [DELAY_PTR_WIDTH:0] ring_ptr[0:RING_DEPTH-1];
+  reg [RING_DEPTH-1:0] ring_first;
+  reg [RING_DEPTH-1:0] ring_last;
+  reg [RING_DEPTH-1:0] ring_erase;
 
-  // excess history, newest first
-  reg signed [EXCESS_WIDTH-1:0] ers_hist_excess[0:7];
-  reg [ERH_SNR_POWER_WIDTH-1:0] ers_hist_power[0:3];
-  reg [ERH_SNR_SQUARE_WIDTH-1:0] ers_hist_square[0:3];
-  reg [DELAY_PTR_WIDTH:0] ers_hist_ptr[0:3];
-  reg [3:0] ers_hist_count;
-  reg ers_valid_h;
-  reg [3:0] ers_mask_h;
-  reg ers_last_h;
-  integer hist_index;
+  reg [POS_WIDTH-1:0] ers_wr_pos;
+  reg [POS_WIDTH-1:0] ers_allowed_pos;
+  reg [POS_WIDTH-1:0] ers_dec_pos;
+  reg [4:0] ers_window_count;
+  reg [4:0] ers_seg_count;
+  reg ers_seg_closed;
 
-  wire ers_burst_start = snr_valid_s2 && snr_first_s2;
-  wire [3:0] ers_count_next = (ers_hist_count == 4'd8) ? 4'd8 : ers_hist_count + 4'd1;
+  // an abandoned tail of an aborted burst is overwritten by the next burst
+  wire [POS_WIDTH-1:0] ers_in_pos = ers_first_m ? ers_allowed_pos : ers_wr_pos;
+  wire [RING_WIDTH-1:0] ers_out_index = ers_in_pos[RING_WIDTH-1:0] - WINDOW_SPAN;
+  wire ers_window_full = !ers_first_m && (ers_window_count == WINDOW_LAST + 5'd1);
+  wire ers_seg_start = ers_first_m || ers_seg_closed;
+  wire [4:0] ers_window_next = ers_first_m ? 5'd1 : ers_window_full ? ers_window_count : ers_window_count + 5'd1;
+  wire [4:0] ers_seg_next = ers_seg_start ? 5'd1 :
+      (ers_seg_count == WINDOW_LAST + 5'd1) ? ers_seg_count : ers_seg_count + 5'd1;
+
+  // window sum, then the judgement, then the marks
+  reg ers_valid_e1;
+  reg ers_first_e1;
+  reg ers_end_e1;
+  reg ers_full_e1;
+  reg [4:0] ers_span_e1;
+  reg [POS_WIDTH-1:0] ers_pos_e1;
+  reg [ERH_SNR_POWER_WIDTH-1:0] ers_in_e1;
+  reg [ERH_SNR_POWER_WIDTH-1:0] ers_out_e1;
+  reg [SUM_WIDTH-1:0] ers_window_sum;
+  reg ers_valid_e2;
+  reg ers_end_e2;
+  reg ers_full_e2;
+  reg [4:0] ers_span_e2;
+  reg [POS_WIDTH-1:0] ers_pos_e2;
+  reg ers_valid_e3;
+  reg ers_fire_e3;
+  reg ers_end_e3;
+  reg [4:0] ers_span_e3;
+  reg [POS_WIDTH-1:0] ers_pos_e3;
+
+  wire [SUM_WIDTH-1:0] ers_sum_next = (ers_first_e1 ? {SUM_WIDTH{1'b0}} : ers_window_sum) +
+      {{(SUM_WIDTH - ERH_SNR_POWER_WIDTH - 4) {1'b0}}, ers_in_e1, 4'd0} -
+      {{(SUM_WIDTH - ERH_SNR_POWER_WIDTH - 4) {1'b0}}, ers_out_e1, 4'd0};
+  wire ers_below = $signed({{(LIMIT_WIDTH - SUM_WIDTH) {1'b0}}, ers_window_sum}) < ers_limit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (hist_index = 0; hist_index < 8; hist_index = hist_index + 1) begin
-        ers_hist_excess[hist_index] <= {EXCESS_WIDTH{1'b0}};
-      end
-      ers_hist_count <= 4'd0;
-      ers_valid_h <= 1'b0;
-      ers_mask_h <= 4'd0;
-      ers_last_h <= 1'b0;
+      ers_wr_pos <= {POS_WIDTH{1'b0}};
+      ers_window_count <= 5'd0;
+      ers_seg_count <= 5'd0;
+      ers_seg_closed <= 1'b0;
+      ers_valid_e1 <= 1'b0;
+      ers_valid_e2 <= 1'b0;
+      ers_valid_e3 <= 1'b0;
+      ers_fire_e3 <= 1'b0;
     end else begin
-      ers_valid_h <= snr_m4_done;
-      if (ers_burst_start) begin
-        for (hist_index = 0; hist_index < 8; hist_index = hist_index + 1) begin
-          ers_hist_excess[hist_index] <= {EXCESS_WIDTH{1'b0}};
-        end
-        ers_hist_count <= 4'd0;
-      end else if (snr_m4_done) begin
-        ers_hist_excess[0] <= ers_excess;
-        for (hist_index = 1; hist_index < 8; hist_index = hist_index + 1) begin
-          ers_hist_excess[hist_index] <= ers_hist_excess[hist_index-1];
-        end
-        ers_hist_count <= ers_count_next;
-      end
+      ers_valid_e1 <= snr_m4_done;
+      ers_valid_e2 <= ers_valid_e1;
+      ers_valid_e3 <= ers_valid_e2;
+      ers_fire_e3 <= ers_valid_e2 && ers_full_e2 && ers_enable && ers_below;
       if (snr_m4_done) begin
-        ers_mask_h <= {
-          ers_pos_m >= 8'd3,
-          ers_end_m && ers_pos_m >= 8'd2,
-          ers_end_m && ers_pos_m >= 8'd1,
-          ers_end_m
-        };
-        ers_last_h <= ers_last_m;
+        ers_wr_pos <= ers_in_pos + 1'b1;
+        ers_window_count <= ers_window_next;
+        ers_seg_count <= ers_seg_next;
+        ers_seg_closed <= ers_end_m;
       end
     end
   end
 
   always @(posedge clk) begin
     if (snr_m4_done) begin
-      ers_hist_power[0] <= snr_m4_power;
-      ers_hist_square[0] <= snr_m4_square;
-      ers_hist_ptr[0] <= ers_ptr_m;
-      for (hist_index = 1; hist_index < 4; hist_index = hist_index + 1) begin
-        ers_hist_power[hist_index] <= ers_hist_power[hist_index-1];
-        ers_hist_square[hist_index] <= ers_hist_square[hist_index-1];
-        ers_hist_ptr[hist_index] <= ers_hist_ptr[hist_index-1];
+      ring_power[ers_in_pos[RING_WIDTH-1:0]] <= snr_m4_power;
+      ring_square[ers_in_pos[RING_WIDTH-1:0]] <= snr_m4_square;
+      ring_ptr[ers_in_pos[RING_WIDTH-1:0]] <= ers_ptr_m;
+      ring_first[ers_in_pos[RING_WIDTH-1:0]] <= ers_first_m;
+      ring_last[ers_in_pos[RING_WIDTH-1:0]] <= ers_last_m;
+      ers_first_e1 <= ers_first_m;
+      ers_end_e1 <= ers_end_m;
+      ers_full_e1 <= (ers_window_next == WINDOW_LAST + 5'd1);
+      ers_span_e1 <= ers_seg_next - 5'd1;
+      ers_pos_e1 <= ers_in_pos;
+      ers_in_e1 <= snr_m4_power;
+      ers_out_e1 <= ers_window_full ? ring_power[ers_out_index] : {ERH_SNR_POWER_WIDTH{1'b0}};
+    end
+    if (ers_valid_e1) begin
+      ers_window_sum <= ers_sum_next;
+      ers_end_e2 <= ers_end_e1;
+      ers_full_e2 <= ers_full_e1;
+      ers_span_e2 <= ers_span_e1;
+      ers_pos_e2 <= ers_pos_e1;
+    end
+    if (ers_valid_e2) begin
+      ers_end_e3 <= ers_end_e2;
+      ers_span_e3 <= ers_span_e2;
+      ers_pos_e3 <= ers_pos_e2;
+    end
+  end
+
+  // a faded window marks itself back to the start of its segment, and symbols leave once no later
+  // window of their segment can reach them
+  integer ring_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_erase <= {RING_DEPTH{1'b0}};
+      ers_allowed_pos <= {POS_WIDTH{1'b0}};
+    end else begin
+      for (ring_index = 0; ring_index < RING_DEPTH; ring_index = ring_index + 1) begin
+        if (snr_m4_done && ers_in_pos[RING_WIDTH-1:0] == ring_index[RING_WIDTH-1:0]) begin
+          ring_erase[ring_index] <= 1'b0;
+        end else if (ers_fire_e3 && (ers_pos_e3[RING_WIDTH-1:0] - ring_index[RING_WIDTH-1:0] <= ers_span_e3)) begin
+          ring_erase[ring_index] <= 1'b1;
+        end
+      end
+      if (ers_valid_e3) begin
+        if (ers_end_e3) ers_allowed_pos <= ers_pos_e3 + 1'b1;
+        else if (ers_span_e3 == WINDOW_LAST) ers_allowed_pos <= ers_pos_e3 - WINDOW_BACK;
       end
     end
   end
 
-  // window sums in two steps
-  reg ers_valid_e0;
-  reg [3:0] ers_mask_e0;
-  reg ers_last_e0;
-  reg [3:0] ers_count_e0;
-  reg signed [PAIR_WIDTH-1:0] ers_pair_e0[0:3];
-  reg signed [EXCESS_WIDTH-1:0] ers_excess4_e0;
-  reg signed [EXCESS_WIDTH-1:0] ers_excess6_e0;
-  reg [ERH_SNR_POWER_WIDTH-1:0] ers_power_e0[0:3];
-  reg [ERH_SNR_SQUARE_WIDTH-1:0] ers_square_e0[0:3];
-  reg [DELAY_PTR_WIDTH:0] ers_ptr_e0[0:3];
+  // decisions in payload order, one a clock
+  wire ers_emit = (ers_dec_pos != ers_allowed_pos);
+  wire [RING_WIDTH-1:0] ers_dec_index = ers_dec_pos[RING_WIDTH-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ers_valid_e0 <= 1'b0;
-    end else begin
-      ers_valid_e0 <= ers_valid_h;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ers_valid_h) begin
-      ers_mask_e0  <= ers_mask_h;
-      ers_last_e0  <= ers_last_h;
-      ers_count_e0 <= ers_hist_count;
-      for (hist_index = 0; hist_index < 4; hist_index = hist_index + 1) begin
-        ers_pair_e0[hist_index] <= {ers_hist_excess[2*hist_index][EXCESS_WIDTH-1], ers_hist_excess[2*hist_index]} +
-            {ers_hist_excess[2*hist_index+1][EXCESS_WIDTH-1], ers_hist_excess[2*hist_index+1]};
-        ers_power_e0[hist_index] <= ers_hist_power[hist_index];
-        ers_square_e0[hist_index] <= ers_hist_square[hist_index];
-        ers_ptr_e0[hist_index] <= ers_hist_ptr[hist_index];
-      end
-      ers_excess4_e0 <= ers_hist_excess[4];
-      ers_excess6_e0 <= ers_hist_excess[6];
-    end
-  end
-
-  // the scan takes one lookahead a = 3, 2, 1, 0 per clock
-  reg [3:0] ers_scan_mask;
-  reg [3:0] ers_scan_run;
-  reg ers_scan_last;
-  reg [3:0] ers_scan_count;
-  reg signed [WINDOW_WIDTH-1:0] ers_window[0:3];
-  reg [ERH_SNR_POWER_WIDTH-1:0] ers_scan_power[0:3];
-  reg [ERH_SNR_SQUARE_WIDTH-1:0] ers_scan_square[0:3];
-  reg [DELAY_PTR_WIDTH:0] ers_scan_ptr[0:3];
-  reg [1:0] ers_scan_step;
-
-  wire signed [WINDOW_WIDTH-1:0] ers_pair_wide[0:3];
-  genvar pair_index;
-  generate
-    for (pair_index = 0; pair_index < 4; pair_index = pair_index + 1) begin : g_pair
-      assign ers_pair_wide[pair_index] = {
-        {(WINDOW_WIDTH - PAIR_WIDTH) {ers_pair_e0[pair_index][PAIR_WIDTH-1]}}, ers_pair_e0[pair_index]
-      };
-    end
-  endgenerate
-  wire signed [WINDOW_WIDTH-1:0] ers_excess4_wide = {
-    {(WINDOW_WIDTH - EXCESS_WIDTH) {ers_excess4_e0[EXCESS_WIDTH-1]}}, ers_excess4_e0
-  };
-  wire signed [WINDOW_WIDTH-1:0] ers_excess6_wide = {
-    {(WINDOW_WIDTH - EXCESS_WIDTH) {ers_excess6_e0[EXCESS_WIDTH-1]}}, ers_excess6_e0
-  };
-  wire signed [WINDOW_WIDTH-1:0] ers_front = ers_pair_wide[0] + ers_pair_wide[1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ers_scan_run  <= 4'd0;
-      ers_scan_step <= 2'd0;
-    end else begin
-      ers_scan_run  <= {ers_scan_run[2:0], ers_valid_e0};
-      ers_scan_step <= ers_valid_e0 ? 2'd3 : ers_scan_step - 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ers_valid_e0) begin
-      ers_scan_mask  <= ers_mask_e0;
-      ers_scan_last  <= ers_last_e0;
-      ers_scan_count <= ers_count_e0;
-      ers_window[0]  <= ers_front + ers_excess4_wide;
-      ers_window[1]  <= ers_front + ers_pair_wide[2];
-      ers_window[2]  <= ers_front + ers_pair_wide[2] + ers_excess6_wide;
-      ers_window[3]  <= ers_front + ers_pair_wide[2] + ers_pair_wide[3];
-      for (hist_index = 0; hist_index < 4; hist_index = hist_index + 1) begin
-        ers_scan_power[hist_index] <= ers_power_e0[hist_index];
-        ers_scan_square[hist_index] <= ers_square_e0[hist_index];
-        ers_scan_ptr[hist_index] <= ers_ptr_e0[hist_index];
-      end
-    end
-  end
-
-  // window of the selected symbol
-  wire [1:0] ers_ahead = ers_scan_step;
-
-  reg ers_sel_valid;
-  reg ers_sel_negative;
-  reg [ERH_SNR_POWER_WIDTH-1:0] ers_sel_power;
-  reg [ERH_SNR_SQUARE_WIDTH-1:0] ers_sel_square;
-  reg [DELAY_PTR_WIDTH:0] ers_sel_ptr;
-  reg ers_sel_first;
-  reg ers_sel_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ers_sel_valid <= 1'b0;
-    end else begin
-      ers_sel_valid <= (|ers_scan_run) && ers_scan_mask[ers_ahead];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|ers_scan_run) begin
-      ers_sel_negative <= ers_window[ers_ahead][WINDOW_WIDTH-1];
-      ers_sel_power <= ers_scan_power[ers_ahead];
-      ers_sel_square <= ers_scan_square[ers_ahead];
-      ers_sel_ptr <= ers_scan_ptr[ers_ahead];
-      ers_sel_first <= (ers_scan_count == {2'd0, ers_ahead} + 4'd1);
-      ers_sel_last <= ers_scan_last && (ers_ahead == 2'd0);
-    end
-  end
-
-  // decision
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      ers_dec_pos <= {POS_WIDTH{1'b0}};
       ers_dec_valid <= 1'b0;
     end else begin
-      ers_dec_valid <= ers_sel_valid;
+      ers_dec_valid <= ers_emit;
+      if (ers_emit) ers_dec_pos <= ers_dec_pos + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (ers_sel_valid) begin
-      ers_dec_erase <= ers_sel_negative && snr_erase_enable;
-      ers_dec_ptr <= ers_sel_ptr;
-      ers_dec_power <= ers_sel_power;
-      ers_dec_square <= ers_sel_square;
-      ers_dec_first <= ers_sel_first;
-      ers_dec_last <= ers_sel_last;
+    if (ers_emit) begin
+      ers_dec_erase <= ring_erase[ers_dec_index];
+      ers_dec_ptr <= ring_ptr[ers_dec_index];
+      ers_dec_power <= ring_power[ers_dec_index];
+      ers_dec_square <= ring_square[ers_dec_index];
+      ers_dec_first <= ring_first[ers_dec_index];
+      ers_dec_last <= ring_last[ers_dec_index];
     end
   end
 

@@ -23,9 +23,9 @@ ESN0_TOLERANCE_DB = 0.1
 # above this the tap's rounding is comparable with the residual itself
 ESN0_CHECKED_DB = 20.0
 LLR_TOLERANCE = 1.0
-ERASE_UNITS = 32
-ERASE_RELATIVE = 1e-5
-SNR_DELAY = 128
+ERASE_UNITS = 128
+ERASE_RELATIVE = 3e-4
+SNR_DELAY = 240
 
 
 def signed16(value):
@@ -65,8 +65,9 @@ def check_float(stim, llr_width, limit):
                                                               burst["fade_level"], burst["ring_ratio"],
                                                               burst["aborted"], burst.get("reference"),
                                                               model.desc_gain_index(burst["desc"]), margins, details)
-        # A window whose float sum lies within the integer thresholds' rounding of zero may go either way.
-        # The rounding is under one unit a term, and 33288 / 2^24 differs from 1/504 by 4.2e-6.
+        # A window whose float sum lies within the integer threshold's rounding of it may go either way.
+        # The rounding is under one unit a term, 33288 / 2^24 differs from 1/504 by 4.2e-6 and 1254 / 256 from
+        # the root of 24 by 1.1e-4.
         for position, (exact, fixed) in enumerate(zip(erased, result.erased)):
             window_sum, size = margins[position]
             if exact != fixed and abs(window_sum) > ERASE_UNITS + ERASE_RELATIVE * size:

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Block errors of unfaded bursts decoded from the SNR and demapper model's LLRs, with and without erasure.
+"""Block errors of bursts decoded from the SNR and demapper model's LLRs, with the erasure on and off.
 
 The bursts are those of the unit bench (known symbols, random payload, amplitude 400, Gaussian noise)
-with a fresh detector reference. Each is decoded twice by the fixed-point decoder model: once with the
-model's LLRs, where erased symbols read zero, and once with every payload symbol demapped.
+with a fresh detector reference, unfaded or with a 30 dB fade of 56 symbols centred on a pilot block.
+Each is decoded twice by the fixed-point decoder model: once with the model's LLRs, where erased symbols
+read zero, and once with every payload symbol demapped, which is what SNR_REF.ERASE at 0 gives.
 """
 
 import argparse
+import multiprocessing
 import pathlib
 import sys
 
@@ -26,11 +28,20 @@ ENGINES = 8
 LLR_WIDTH = 6
 EXT_SCALE = 16
 ITER_CAP = 8
+FADE_SYMBOLS = 56
+FADE_GAIN = 10 ** (-30 / 20)
 
 
-def decode_pair(esn0_db, seed, modcod, k, snr_ref):
+def fade_start(pilot):
+    """First air position of a fade centred on pilot block ``pilot``, counted from 1."""
+    return pilot * (air.PILOT_PERIOD + air.PILOT_SYMBOLS) - air.PILOT_SYMBOLS - (FADE_SYMBOLS - air.PILOT_SYMBOLS) // 2
+
+
+def decode_pair(job):
+    esn0_db, seed, modcod, k, snr_ref, pilot = job
     rng = np.random.default_rng(seed)
-    spec = dict(esn0_db=esn0_db, modcod=modcod, k=k, amplitude=AMPLITUDE, phase=0.0, fades=())
+    fades = ((fade_start(pilot), FADE_SYMBOLS, FADE_GAIN),) if pilot else ()
+    spec = dict(esn0_db=esn0_db, modcod=modcod, k=k, amplitude=AMPLITUDE, phase=0.0, fades=fades)
     kinds, xi, xq, coded = make_symbols.make_burst(rng, spec, make_symbols.DEFAULT_RING_RATIO)
     desc = make_symbols.descriptor(rng, modcod, False)
     n0 = AMPLITUDE ** 2 * 10 ** (-esn0_db / 10)
@@ -43,6 +54,8 @@ def decode_pair(esn0_db, seed, modcod, k, snr_ref):
     geometry = model.ring_geometry(make_symbols.DEFAULT_RING_RATIO, constellation)
     table = model.point_table(constellation, make_symbols.DEFAULT_RING_RATIO)
     payload = [(x, y) for kind, x, y in zip(kinds, xi, xq) if kind == model.SYM_PAYLOAD]
+    positions = make_symbols.air_positions(kinds)[np.asarray(kinds) == model.SYM_PAYLOAD]
+    faded = [bool(fades) and fades[0][0] <= p < fades[0][0] + FADE_SYMBOLS for p in positions]
     with_erasure = [v for llrs in out.llr for v in llrs]
     without = [v for (x, y), amp, scale in zip(payload, out.amp, out.scale)
                for v in model.demap_symbol(x, y, amp, scale, constellation, geometry, table, LLR_WIDTH)]
@@ -55,31 +68,41 @@ def decode_pair(esn0_db, seed, modcod, k, snr_ref):
         result = decoder.decode_fixed(*air.depuncture(np.array(stream, dtype=np.int64), k, period), f1, f2,
                                       ENGINES, LLR_WIDTH, EXT_SCALE, ITER_CAP)
         errors.append(bool(np.any(result.hard != sent)))
-    return errors, sum(out.erased), len(payload)
+    faded_erased = sum(e for e, f in zip(out.erased, faded) if f)
+    clear_erased = sum(e for e, f in zip(out.erased, faded) if not f)
+    return errors, faded_erased, sum(faded), clear_erased, len(payload) - sum(faded)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--esn0", type=float, nargs="+", default=[-1.5, -1.0])
-    parser.add_argument("--bursts", type=int, default=300)
+    parser.add_argument("--esn0", type=float, nargs="+", default=[0.4])
+    parser.add_argument("--bursts", type=int, default=1000)
     parser.add_argument("--modcod", type=int, default=0)
     parser.add_argument("--k", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=1000)
+    parser.add_argument("--fade-pilot", type=int, default=0,
+                        help="centre a 30 dB fade of 56 symbols on this pilot block (1 is the first), 0 for none")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--snr-ref", type=lambda text: int(text, 0), default=model.SNR_REF_RESET,
-                        help="SNR_REF register value; 0x16400 turns the erasure gate off")
+                        help="SNR_REF register value")
     args = parser.parse_args()
 
-    for esn0_db in args.esn0:
-        failed = [0, 0]
-        erased = symbols = 0
-        for n in range(args.bursts):
-            errors, count, total = decode_pair(esn0_db, args.seed + n, args.modcod, args.k, args.snr_ref)
-            failed = [a + int(b) for a, b in zip(failed, errors)]
-            erased += count
-            symbols += total
-        print(f"MODCOD {args.modcod} K {args.k} at {esn0_db} dB, SNR_REF {args.snr_ref:#x}: {args.bursts} bursts, "
-              f"{erased} of {symbols} payload "
-              f"symbols erased, block errors {failed[0]} with erasure and {failed[1]} without")
+    with multiprocessing.Pool(args.jobs) as pool:
+        for esn0_db in args.esn0:
+            jobs = [(esn0_db, args.seed + n, args.modcod, args.k, args.snr_ref, args.fade_pilot)
+                    for n in range(args.bursts)]
+            failed = [0, 0]
+            faded_erased = faded = clear_erased = clear = 0
+            for errors, a, b, c, d in pool.imap(decode_pair, jobs, chunksize=4):
+                failed = [f + int(e) for f, e in zip(failed, errors)]
+                faded_erased += a
+                faded += b
+                clear_erased += c
+                clear += d
+            print(f"MODCOD {args.modcod} K {args.k} at {esn0_db} dB, SNR_REF {args.snr_ref:#x}, "
+                  f"fade on pilot block {args.fade_pilot}: {args.bursts} bursts, {faded_erased} of {faded} faded "
+                  f"and {clear_erased} of {clear} other payload symbols erased, block errors {failed[0]} with "
+                  f"erasure and {failed[1]} without", flush=True)
 
 
 if __name__ == "__main__":

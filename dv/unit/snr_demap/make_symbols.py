@@ -85,7 +85,6 @@ def air_positions(kinds):
 def fade_plan(rng):
     """Fades inside the payload, as (first, length, gain) with positions on air after the UW."""
     period = air.PILOT_PERIOD + air.PILOT_SYMBOLS
-    level = math.sqrt(DEFAULT_FADE_LEVEL / 256)
     plan = [
         # 56 symbols across the second pilot block, as in the top-level case
         dict(esn0_db=10, modcod=0, k=1024, fades=((2 * air.PILOT_PERIOD + air.PILOT_SYMBOLS - 24, 56, DEEP_FADE),)),
@@ -96,10 +95,10 @@ def fade_plan(rng):
         dict(esn0_db=12, modcod=0, k=1024, edge="end", fades=()),
         # the last 4 payload symbols of a segment, which the window does not see past the pilot block
         dict(esn0_db=20, modcod=0, k=1024, fades=((air.PILOT_PERIOD - 4, 4, DEEP_FADE),)),
-        # long runs just above and just below the level
-        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, 1.04 * level),)),
-        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, 0.96 * level),)),
-        # short fades that a window of 8 must not erase, and an abort inside a fade
+        # long runs that leave 0.9 and 0.4 N0 of signal, either side of the noise margin of 0.61 N0
+        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, math.sqrt(0.9e-3)),)),
+        dict(esn0_db=30, modcod=0, k=1024, fades=((300, 40, math.sqrt(0.4e-3)),)),
+        # short fades that a window of 24 must not erase, and an abort inside a fade
         dict(esn0_db=8, modcod=6, k=1024, fades=((40, 3, DEEP_FADE), (600, 5, DEEP_FADE))),
         dict(esn0_db=10, modcod=0, k=1024, fades=((700, 64, DEEP_FADE),), abort_kind=model.SYM_PAYLOAD),
         # no fade at the bottom of the Es/N0 range
@@ -109,7 +108,7 @@ def fade_plan(rng):
         dict(esn0_db=-1, modcod=0, k=1024, fades=((period - 8 - 24, 56, DEEP_FADE),)),
         dict(esn0_db=3, modcod=0, k=1024, fades=((2 * period - 8 - 24, 56, DEEP_FADE),)),
         dict(esn0_db=8, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),)),
-        # the same low-end fades with the erasure gate off
+        # the same low-end fades with the erasure off
         dict(esn0_db=-1, modcod=0, k=1024, fades=((period - 8 - 24, 56, DEEP_FADE),),
              snr_ref=DEFAULT_SNR_REF & ~(1 << 17)),
         dict(esn0_db=3, modcod=10, k=2048, fades=((2 * period - 8 - 24, 56, DEEP_FADE),),

@@ -23,7 +23,7 @@ module tb_snr_demap_dump;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = 8'd91;
-  logic [17:0] cfg_snr_ref = 18'h36400;
+  logic [25:0] cfg_snr_ref = 26'h333_6400;
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -501,7 +501,7 @@ module tb_snr_demap_dump;
           repeat (CONFIG_SETTLE) @(posedge clk);
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
-          cfg_snr_ref <= snr_ref[17:0];
+          cfg_snr_ref <= snr_ref[25:0];
           repeat (CONFIG_HOLD) @(posedge clk);
         end
         3: begin
@@ -531,7 +531,7 @@ module tb_snr_demap_dump;
     if (!$value$plusargs("stim=%s", stim_folder)) fatal("no +stim folder given");
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
-    if (!$value$plusargs("snr_delay=%d", snr_delay)) snr_delay = 128;
+    if (!$value$plusargs("snr_delay=%d", snr_delay)) snr_delay = 240;
     if (!$value$plusargs("demap_delay=%d", demap_delay)) demap_delay = 12;
     demap_only = $test$plusargs("demap_only");
     open_file({stim_folder, "/stimulus.txt"}, "r", stim_file);

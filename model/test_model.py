@@ -688,7 +688,7 @@ class TestSnrErasure(unittest.TestCase):
         # near 0 dB the signal side is
         low = snr_demap.Thresholds(n0q=16000, es=16000)
         root = int(np.sqrt(16000 * 48000))
-        self.assertEqual(snr_demap.erase_threshold(low, None), 24 * 32000 - (root * 12 * 1254 >> 10))
+        self.assertEqual(snr_demap.erase_threshold(low, None), 24 * 32000 - (root * 13 * 1254 >> 10))
         wide = snr_demap.Reference(noise_margin=15, signal_margin=0)
         self.assertEqual(snr_demap.erase_threshold(low, wide), 16000 * (24 * 1024 + 15 * 1254) >> 10)
 
@@ -888,7 +888,7 @@ class TestSnrFloorAided(unittest.TestCase):
     def test_weight_falls_with_age(self):
         ref = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc=1000, age=1024, ready=True)
         self.assertEqual((ref.age_full, ref.age_shift, ref.enable, ref.erase, ref.noise_margin, ref.signal_margin),
-                         (1024, 6, True, True, 12, 12))
+                         (1024, 6, True, True, 12, 13))
         self.assertEqual(snr_demap.reference_weight(ref, 1), 16)
         for age, weight in ((1025, 16), (1024 + 63, 16), (1024 + 64, 15), (1024 + 15 * 64, 1), (1024 + 16 * 64, 0),
                             (4095, 0)):

@@ -158,7 +158,7 @@ class Reference:
     age_shift: int = 6
     erase: bool = True
     noise_margin: int = 12
-    signal_margin: int = 12
+    signal_margin: int = 13
 
     @staticmethod
     def from_register(value, racc=0, age=0, ready=False):
@@ -166,7 +166,7 @@ class Reference:
                          bool((value >> 17) & 1), (value >> 18) & 0xF, (value >> 22) & 0xF)
 
 
-SNR_REF_RESET = 0x3336400
+SNR_REF_RESET = 0x3736400
 
 
 def _gain_table():

@@ -209,46 +209,49 @@ def pilot_fade_rates(rng, esn0_db, fade_level, trials):
     return rates
 
 
-def erasure_rates(rng, bits, esn0_db, fade_level, trials, ring_rule):
-    """Share of clean payload windows erased, and of windows inside a 30 dB fade kept."""
+ERASE_WINDOW = 24
+FADE_PAYLOAD = 600
+
+
+def erasure_rates(rng, bits, esn0_db, trials, noise_margin=3.0, signal_margin=3.25):
+    """Share of faded and of clean payload symbols erased, with a 30 dB fade of 48 payload symbols across the
+    first pilot block and the thresholds from a 64-symbol UW."""
     n0 = 10 ** (-esn0_db / 10)
     points = constellation_points(bits)
-    radius = np.abs(points)
-    inner, outer = radius.min(), radius.max()
-    boundary = ((inner + outer) / 2) ** 2
-    noise_estimate = n0 * (1 + rng.standard_normal(trials) / math.sqrt(2 * 63 + 14 * 4))
-    rates = []
-    for gain in (1.0, 10 ** (-30 / 20)):
-        labels = rng.integers(0, len(points), size=(trials, 8))
-        noise = (rng.standard_normal((trials, 8)) + 1j * rng.standard_normal((trials, 8))) * math.sqrt(n0 / 2)
-        received = gain * points[labels] + noise
-        power = np.abs(received) ** 2
-        if ring_rule and bits == 4:
-            ring_power = np.where(power >= boundary, outer ** 2, inner ** 2)
-        else:
-            ring_power = np.ones_like(power)
-        excess = power - noise_estimate[:, None] - fade_level * ring_power
-        rates.append(float(np.mean(excess.sum(axis=1) < 0)))
-    return rates[0], 1 - rates[1]
+    received = points[rng.integers(0, len(points), size=(trials, FADE_PAYLOAD))]
+    start = air.PILOT_PERIOD - 24
+    received[:, start:start + 48] *= 10 ** (-30 / 20)
+    received += (rng.standard_normal(received.shape) + 1j * rng.standard_normal(received.shape)) * math.sqrt(n0 / 2)
+    uw = 1 + (rng.standard_normal((trials, KNOWN_UW)) + 1j * rng.standard_normal((trials, KNOWN_UW))) * math.sqrt(
+        n0 / 2)
+    mean = uw.mean(axis=1)
+    es = np.abs(mean) ** 2
+    noise = np.sum(np.abs(uw - mean[:, None]) ** 2, axis=1) / (KNOWN_UW - 1)
+    root = math.sqrt(ERASE_WINDOW)
+    threshold = np.minimum(noise * (ERASE_WINDOW + noise_margin * root),
+                           ERASE_WINDOW * (es + noise) - signal_margin * root * np.sqrt(noise * (noise + 2 * es)))
+    total = np.cumsum(np.abs(received) ** 2, axis=1)
+    total = np.concatenate([np.zeros((trials, 1)), total], axis=1)
+    fires = np.zeros(received.shape, dtype=bool)
+    fires[:, ERASE_WINDOW - 1:] = (total[:, ERASE_WINDOW:] - total[:, :-ERASE_WINDOW]) < threshold[:, None]
+    segment = np.arange(FADE_PAYLOAD) // air.PILOT_PERIOD
+    erased = np.zeros(received.shape, dtype=bool)
+    for k in range(FADE_PAYLOAD):
+        last = min(k + ERASE_WINDOW - 1, (segment[k] + 1) * air.PILOT_PERIOD - 1, FADE_PAYLOAD - 1)
+        erased[:, k] = fires[:, k:last + 1].any(axis=1)
+    clear = np.ones(FADE_PAYLOAD, dtype=bool)
+    clear[start - ERASE_WINDOW:start + 48 + ERASE_WINDOW] = False
+    return float(np.mean(erased[:, start:start + 48])), float(np.mean(erased[:, clear]))
 
 
-def inner_run_erased(bits, fade_level, ring_rule, esn0_db=16.0, trials=20000, seed=5):
-    """Windows of 8 inner-ring symbols at high Es/N0 that the rule erases."""
+def inner_run_erased(esn0_db=16.0, trials=20000, seed=5):
+    """Windows of 24 inner-ring 16APSK symbols at high Es/N0 that the noise margin erases."""
     rng = np.random.default_rng(seed)
     n0 = 10 ** (-esn0_db / 10)
-    points = constellation_points(bits)
-    inner = np.abs(points).min()
-    outer = np.abs(points).max()
-    noise = (rng.standard_normal((trials, 8)) + 1j * rng.standard_normal((trials, 8))) * math.sqrt(n0 / 2)
-    received = inner * np.exp(1j * np.pi / 4) + noise
-    power = np.abs(received) ** 2
-    boundary = ((inner + outer) / 2) ** 2
-    ring_power = np.where(power >= boundary, outer ** 2, inner ** 2) if ring_rule else np.ones_like(power)
-    if ring_rule:
-        excess = power - n0 - fade_level * ring_power
-    else:
-        excess = power - fade_level
-    return float(np.mean(excess.sum(axis=1) < 0))
+    inner = np.abs(constellation_points(4)).min()
+    noise = (rng.standard_normal((trials, ERASE_WINDOW)) + 1j * rng.standard_normal((trials, ERASE_WINDOW)))
+    power = np.abs(inner * np.exp(1j * np.pi / 4) + noise * math.sqrt(n0 / 2)) ** 2
+    return float(np.mean(power.sum(axis=1) < n0 * (ERASE_WINDOW + 3 * math.sqrt(ERASE_WINDOW))))
 
 
 # report
@@ -298,15 +301,13 @@ def study(bursts, seed, iterations):
         missed = ", ".join(f"{1 - v:.5f}" for v in rates["faded"])
         lines.append(f"  {esn0_db:+d} dB: false {false}; missed {missed}")
     lines.append("")
-    lines.append("erasure of 8-symbol windows, FADE_LEVEL 0.25: (clean erased, faded kept)")
-    for bits, label in ((2, "QPSK"), (4, "16APSK")):
-        for esn0_db in (-1, 3, 8, 16):
-            old = erasure_rates(rng, bits, esn0_db, 0.25, 200000, False)
-            new = erasure_rates(rng, bits, esn0_db, 0.25, 200000, True)
-            lines.append(f"  {label} {esn0_db:+d} dB: noise subtracted {old[0]:.4f} / {old[1]:.4f}, "
-                         f"with decided ring {new[0]:.4f} / {new[1]:.4f}")
-    lines.append(f"  16APSK runs of 8 inner-ring symbols at 16 dB erased: plain power rule "
-                 f"{inner_run_erased(4, 0.25, False):.4f}, ring rule {inner_run_erased(4, 0.25, True):.4f}")
+    lines.append("erasure of 24-symbol windows, margins 3 and 3.25: (faded erased, clean erased), 30 dB fade "
+                 "of 56 symbols across a pilot block")
+    for bits, label, points in ((2, "QPSK", (-1, 0.4, 2.4, 8)), (3, "8PSK", (10.3, 12.3)), (4, "16APSK", (12.5, 14.5))):
+        for esn0_db in points:
+            faded, clean = erasure_rates(rng, bits, esn0_db, 2000)
+            lines.append(f"  {label} {esn0_db:+.1f} dB: {faded:.4f} / {clean:.5f}")
+    lines.append(f"  16APSK runs of 24 inner-ring symbols at 16 dB erased: {inner_run_erased():.4f}")
     return "\n".join(lines)
 
 

@@ -5,6 +5,7 @@ module tb_snr_demap;
   parameter int LLR_WIDTH = 6;
 
   `include "erh_defs.vh"
+  `include "erh_regmap.vh"
   `include "erh_air.vh"
   `include "erh_rrc.vh"
 
@@ -14,14 +15,20 @@ module tb_snr_demap;
   localparam int WATCHDOG_CYCLES = 400_000_000;
   localparam real BIAS_LIMIT_DB = 0.3;
   localparam real SPREAD_LIMIT_DB = 0.5;
-  // reach of the erasure window in payload symbols, before and after the symbol
-  localparam int ERASE_BEFORE = 4;
-  localparam int ERASE_AFTER = 3;
+  // payload symbols of an erasure window, and the reach of a faded one beyond the fade
+  localparam int ERASE_WINDOW = 24;
+  localparam int ERASE_REACH = ERASE_WINDOW - 1;
+  // QPSK 1/3 reaches FER 1e-2 at 0.4 dB, and faded symbols must be erased from 2 dB above it
+  localparam real ERASE_FROM_DB = 2.4;
+  localparam real FADED_ERASED_MIN = 0.9;
+  // clean symbols erased from that point up, as a share of those clear of a fade, and none from 8 dB
+  localparam real CLEAR_ERASED_MAX = 0.01;
+  localparam real CLEAR_KEPT_FROM_DB = 8.0;
   localparam int QPSK_PAYLOAD = 1542;
   localparam int APSK_PAYLOAD = 2051;
   // relative standard deviation of the detector's noise reference
   localparam real REFERENCE_SPREAD = 0.011;
-  localparam int SNR_REF_RESET = 'h333_6400;
+  localparam int SNR_REF_RESET = 'h373_6400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -301,8 +308,6 @@ module tb_snr_demap;
     int erased;
     int faded;
     int faded_erased;
-    int inner;
-    int inner_erased;
     int clear;
     int clear_erased;
   } burst_result_t;
@@ -315,7 +320,7 @@ module tb_snr_demap;
   int expect_i[$];
   int expect_q[$];
   int expect_constellation[$];
-  // 0 clear of the fade and its window, 1 near its edge, 2 faded, 3 faded with the whole window faded
+  // 0 clear of the fade and of every window that reaches into it, 1 near its edge, 2 faded
   int expect_zone[$];
   int pass_kind[$];
   int pass_i[$];
@@ -360,8 +365,8 @@ module tb_snr_demap;
       end
     end
     if (faded_low < 0) return 0;
-    if (faded) return (index - ERASE_BEFORE >= faded_low && index + ERASE_AFTER <= faded_high) ? 3 : 2;
-    return (index + ERASE_AFTER < faded_low || index - ERASE_BEFORE > faded_high) ? 0 : 1;
+    if (faded) return 2;
+    return (index + ERASE_REACH < faded_low || index - ERASE_REACH > faded_high) ? 0 : 1;
   endfunction
 
   // The detector's reference for a burst: 8 times the filter-output noise power that gives this
@@ -559,10 +564,6 @@ module tb_snr_demap;
           current.faded++;
           if (ref_erase[0]) current.faded_erased++;
         end
-        if (zone == 3) begin
-          current.inner++;
-          if (ref_erase[0]) current.inner_erased++;
-        end
         if (zone == 0) begin
           current.clear++;
           if (ref_erase[0]) current.clear_erased++;
@@ -650,8 +651,6 @@ module tb_snr_demap;
     int erased;
     int faded;
     int faded_erased;
-    int inner;
-    int inner_erased;
     int clear;
     int clear_erased;
   } point_stats_t;
@@ -664,8 +663,6 @@ module tb_snr_demap;
     stats.erased += result.erased;
     stats.faded += result.faded;
     stats.faded_erased += result.faded_erased;
-    stats.inner += result.inner;
-    stats.inner_erased += result.inner_erased;
     stats.clear += result.clear;
     stats.clear_erased += result.clear_erased;
   endfunction
@@ -730,22 +727,32 @@ module tb_snr_demap;
   // signal faded by fade_db over the given air symbols, centred on a pilot block
   task automatic fade_point(input real esn0_db, input int bursts, input int symbols, input real fade_db);
     point_stats_t stats;
+    real faded_share, clear_share;
     burst_spec_t spec = plain_burst(ERH_CONST_QPSK, QPSK_PAYLOAD, esn0_db, 400.0);
+    bit erase_on = cfg_snr_ref[ERH_SNR_REF_ERASE_BIT];
     spec.fade_symbols = symbols;
     spec.fade_db = fade_db;
     measure_point(spec, bursts, 1'b0, stats);
+    faded_share = real'(stats.faded_erased) / stats.faded;
+    clear_share = real'(stats.clear_erased) / stats.clear;
     $display("%s", point_text("qpsk-1542 faded", "alone", esn0_db, stats));
-    $display("fade %.0f dB over %0d symbols at %.1f dB: %0d of %0d faded payload symbols erased, %0d of %0d inside the window, %0d of %0d clear of it",
-             fade_db, symbols, esn0_db, stats.faded_erased, stats.faded, stats.inner_erased, stats.inner,
-             stats.clear_erased, stats.clear);
+    $display("fade %.0f dB over %0d symbols at %.1f dB: %0d of %0d faded payload symbols erased (%.1f %%), %0d of %0d clear of it (%.3f %%)",
+             fade_db, symbols, esn0_db, stats.faded_erased, stats.faded, 100.0 * faded_share, stats.clear_erased,
+             stats.clear, 100.0 * clear_share);
     if (stats.fades != stats.bursts)
       fail($sformatf("%0d of %0d faded bursts without the fade flag at %.1f dB", stats.bursts - stats.fades,
                      stats.bursts, esn0_db));
-    if (stats.inner_erased != stats.inner)
-      fail($sformatf("%0d payload symbols inside the fade not erased at %.1f dB", stats.inner - stats.inner_erased,
-                     esn0_db));
-    if (stats.clear_erased != 0)
-      fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased, esn0_db));
+    if (!erase_on) begin
+      if (stats.erased != 0) fail($sformatf("%0d payload symbols erased with the erasure off", stats.erased));
+    end else if (esn0_db >= ERASE_FROM_DB) begin
+      if (faded_share < FADED_ERASED_MIN)
+        fail($sformatf("%0d of %0d faded payload symbols erased at %.1f dB", stats.faded_erased, stats.faded, esn0_db));
+      if (clear_share > CLEAR_ERASED_MAX)
+        fail($sformatf("%0d of %0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased,
+                       stats.clear, esn0_db));
+      if (esn0_db >= CLEAR_KEPT_FROM_DB && stats.clear_erased != 0)
+        fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased, esn0_db));
+    end
     if (magnitude(bias_of(stats)) > BIAS_LIMIT_DB || spread_of(stats) > SPREAD_LIMIT_DB)
       fail($sformatf("snr target missed on faded bursts at %.1f dB", esn0_db));
   endtask
@@ -835,7 +842,7 @@ module tb_snr_demap;
       end
       "fade": begin
         fade_point(-1.0, bursts, 56, 30.0);
-        fade_point(3.0, bursts, 56, 30.0);
+        fade_point(ERASE_FROM_DB, bursts, 56, 30.0);
         fade_point(8.0, bursts, 56, 30.0);
       end
       "clean16": clean_point(16.0, bursts);

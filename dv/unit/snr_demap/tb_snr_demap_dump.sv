@@ -23,7 +23,7 @@ module tb_snr_demap_dump;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = 8'd91;
-  logic [25:0] cfg_snr_ref = 26'h333_6400;
+  logic [25:0] cfg_snr_ref = 26'h373_6400;
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;

@@ -108,3 +108,37 @@ bind erh_snr erh_snr_erase_checker u_snr_erase_checker (
     .snr_sym_kind(snr_sym_kind),
     .snr_sym_erase(snr_sym_erase)
 );
+
+module erh_snr_erase_ring_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic snr_m4_done,
+    input logic [5:0] ers_wr_pos,
+    input logic [5:0] ers_allowed_pos,
+    input logic [5:0] ers_dec_pos
+);
+
+  logic [5:0] ring_waiting;
+  logic [5:0] ring_held;
+  assign ring_waiting = ers_allowed_pos - ers_dec_pos;
+  assign ring_held = ers_wr_pos - ers_dec_pos;
+
+  // the ring holds every symbol not yet decided and the window behind the newest
+  snr_erase_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_m4_done |-> ring_held < 6'd32)
+  else $error("erasure ring overwrites a symbol that is not yet decided");
+
+  snr_erase_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_waiting <= ring_held)
+  else $error("erasure decisions released past the newest symbol");
+
+endmodule
+
+bind erh_snr_erase erh_snr_erase_ring_checker u_ring_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .snr_m4_done(snr_m4_done),
+    .ers_wr_pos(ers_wr_pos),
+    .ers_allowed_pos(ers_allowed_pos),
+    .ers_dec_pos(ers_dec_pos)
+);

@@ -47,5 +47,7 @@ rtl/units/erh_plan.v
 rtl/units/erh_qpp.v
 rtl/units/erh_siso.v
 rtl/units/erh_snr.v
+rtl/units/erh_snr_known.v
+rtl/units/erh_snr_flag.v
 rtl/units/erh_sync.v
 rtl/units/erh_top.v

@@ -214,367 +214,73 @@ module erh_snr (
     end
   end
 
-  // known symbol sequence
-  reg [5:0] snr_uw_index;
-  reg [2:0] snr_pilot_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
-    end else if (sync_sym_valid) begin
-      if (sync_sym_first) begin
-        snr_uw_index <= (sync_sym_kind == ERH_SYM_UW) ? 6'd1 : 6'd0;
-      end else if (sync_sym_kind == ERH_SYM_UW) begin
-        snr_uw_index <= snr_uw_index + 6'd1;
-      end
-      snr_pilot_index <= (sync_sym_kind == ERH_SYM_PILOT && !sync_sym_first) ? snr_pilot_index + 3'd1 : 3'd0;
-    end else if (sync_sym_abort) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
-    end
-  end
-
-  wire [5:0] snr_known_index = (sync_sym_kind == ERH_SYM_UW && !sync_sym_first) ? snr_uw_index :
-      (sync_sym_kind == ERH_SYM_UW) ? 6'd0 : {3'd0, snr_pilot_index};
-  wire snr_known_bit_i = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b0}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b0}];
-  wire snr_known_bit_q = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b1}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b1}];
-  wire snr_block_end = (sync_sym_kind == ERH_SYM_UW) ? (snr_known_index == 6'd63) : (snr_known_index == 6'd7);
-
-  // input stage
-  reg snr_valid_s1;
-  reg snr_first_s1;
-  reg snr_last_s1;
-  reg [1:0] snr_kind_s1;
-  reg signed [11:0] snr_i_s1;
-  reg signed [11:0] snr_q_s1;
-  reg snr_bit_i_s1;
-  reg snr_bit_q_s1;
-  reg snr_block_end_s1;
-  reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
-  reg [23:0] snr_i_sq_s1;
-  reg [23:0] snr_q_sq_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_valid_s1 <= 1'b0;
-    end else begin
-      snr_valid_s1 <= sync_sym_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sync_sym_valid) begin
-      snr_first_s1 <= sync_sym_first;
-      snr_last_s1 <= sync_sym_last;
-      snr_kind_s1 <= sync_sym_kind;
-      snr_i_s1 <= sync_sym_i;
-      snr_q_s1 <= sync_sym_q;
-      snr_i_sq_s1 <= $signed(sync_sym_i) * $signed(sync_sym_i);
-      snr_q_sq_s1 <= $signed(sync_sym_q) * $signed(sync_sym_q);
-      snr_bit_i_s1 <= snr_known_bit_i;
-      snr_bit_q_s1 <= snr_known_bit_q;
-      snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
-      snr_ptr_s1 <= snr_wr_ptr;
-    end
-  end
-
-  // power and known-symbol correlation
-  wire signed [12:0] snr_i_ext = {snr_i_s1[11], snr_i_s1};
-  wire signed [12:0] snr_q_ext = {snr_q_s1[11], snr_q_s1};
-  wire signed [12:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
-  wire signed [12:0] snr_q_signed = snr_bit_q_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_q_cross = snr_bit_i_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_i_cross = snr_bit_q_s1 ? -snr_i_ext : snr_i_ext;
-
-  reg snr_valid_s2;
-  reg snr_first_s2;
-  reg snr_last_s2;
-  reg [1:0] snr_kind_s2;
-  reg snr_block_end_s2;
-  reg snr_block_restart_s2;
-  reg [23:0] snr_power_s2;
-  reg signed [13:0] snr_corr_i_s2;
-  reg signed [13:0] snr_corr_q_s2;
-  reg [DELAY_PTR_WIDTH:0] snr_ptr_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_valid_s2 <= 1'b0;
-    end else begin
-      snr_valid_s2 <= snr_valid_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_valid_s1) begin
-      snr_first_s2 <= snr_first_s1;
-      snr_last_s2 <= snr_last_s1;
-      snr_kind_s2 <= snr_kind_s1;
-      snr_block_end_s2 <= snr_block_end_s1;
-      snr_block_restart_s2 <= (snr_kind_s1 == ERH_SYM_UW) && snr_first_s1;
-      snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
-      snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
-      snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
-      snr_ptr_s2 <= snr_ptr_s1;
-    end
-  end
-
-  // block accumulators
-  reg signed [20:0] snr_block_ci;
-  reg signed [20:0] snr_block_cq;
-  reg [30:0] snr_block_power;
-  reg snr_block_new;
-  wire signed [20:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_ci) + {{7{snr_corr_i_s2[13]}}, snr_corr_i_s2};
-  wire signed [20:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_cq) + {{7{snr_corr_q_s2[13]}}, snr_corr_q_s2};
-  wire [30:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
-      31'd0 : snr_block_power) + {7'd0, snr_power_s2};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_ci <= 21'sd0;
-      snr_block_cq <= 21'sd0;
-      snr_block_power <= 31'd0;
-      snr_block_new <= 1'b1;
-    end else if (snr_valid_s2) begin
-      if (snr_kind_s2 != ERH_SYM_PAYLOAD) begin
-        snr_block_ci <= snr_block_ci_next;
-        snr_block_cq <= snr_block_cq_next;
-        snr_block_power <= snr_block_power_next;
-        snr_block_new <= snr_block_end_s2;
-      end else begin
-        snr_block_new <= 1'b1;
-      end
-    end
-  end
-
-  // block energy at the block end, squares registered before their sum
-  reg snr_block_valid_s3;
-  reg snr_block_uw_s3;
-  reg signed [20:0] snr_block_ci_s3;
-  reg [20:0] snr_block_ci_abs_s3;
-  reg [20:0] snr_block_cq_abs_s3;
-  reg [30:0] snr_block_power_s3;
-  reg snr_block_valid_s4;
-  reg snr_block_uw_s4;
-  reg signed [20:0] snr_block_ci_s4;
-  reg [30:0] snr_block_power_s4;
-  reg [31:0] snr_block_ci_low_s4;
-  reg [30:0] snr_block_ci_high_s4;
-  reg [31:0] snr_block_cq_low_s4;
-  reg [30:0] snr_block_cq_high_s4;
-  reg snr_block_valid_b;
-  reg snr_block_uw_b;
-  reg signed [20:0] snr_block_ci_b;
-  reg [30:0] snr_block_power_b;
-  reg [40:0] snr_block_coh_b;
-  reg [41:0] snr_block_ci_sq_b;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_valid_s3 <= 1'b0;
-      snr_block_valid_s4 <= 1'b0;
-      snr_block_valid_b <= 1'b0;
-    end else begin
-      snr_block_valid_s3 <= snr_valid_s2 && snr_block_end_s2;
-      snr_block_valid_s4 <= snr_block_valid_s3;
-      snr_block_valid_b <= snr_block_valid_s4;
-    end
-  end
-
-  // squares from two partial products each
-  wire [20:0] snr_block_ci_abs = snr_block_ci_next[20] ? 21'd0 - snr_block_ci_next : snr_block_ci_next;
-  wire [20:0] snr_block_cq_abs = snr_block_cq_next[20] ? 21'd0 - snr_block_cq_next : snr_block_cq_next;
-  wire [41:0] snr_block_ci_sq = {snr_block_ci_high_s4, 11'd0} + {10'd0, snr_block_ci_low_s4};
-  wire [41:0] snr_block_cq_sq = {snr_block_cq_high_s4, 11'd0} + {10'd0, snr_block_cq_low_s4};
+  // known-symbol statistics, data-aided totals and the uw's thresholds
+  wire snr_valid_s2;
+  wire snr_first_s2;
+  wire snr_last_s2;
+  wire [ERH_SYM_KIND_WIDTH-1:0] snr_kind_s2;
+  wire [ERH_SNR_POWER_WIDTH-1:0] snr_power_s2;
+  wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
+  wire snr_block_valid_b;
+  wire snr_block_uw_b;
+  wire signed [20:0] snr_block_ci_b;
+  wire [41:0] snr_block_ci_sq_b;
+  wire [40:0] snr_block_coh_b;
+  wire snr_block_valid_r;
+  wire snr_block_uw_r;
+  wire snr_block_faded_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the two squares never carry into bit 41 of their sum
-  wire [41:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
+  // the flag takes the fade threshold over 2^17
+  wire [48:0] snr_fade_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
+  wire uw_pipe;
+  wire uw_sum_pipe;
+  wire signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
+  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
+  wire snr_ref_start;
 
-  always @(posedge clk) begin
-    if (snr_valid_s2 && snr_block_end_s2) begin
-      snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
-      snr_block_ci_s3 <= snr_block_ci_next;
-      snr_block_ci_abs_s3 <= snr_block_ci_abs;
-      snr_block_cq_abs_s3 <= snr_block_cq_abs;
-      snr_block_power_s3 <= snr_block_power_next;
-    end
-    if (snr_block_valid_s3) begin
-      snr_block_uw_s4 <= snr_block_uw_s3;
-      snr_block_ci_s4 <= snr_block_ci_s3;
-      snr_block_power_s4 <= snr_block_power_s3;
-      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[10:0];
-      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[20:11];
-      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[10:0];
-      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[20:11];
-    end
-    if (snr_block_valid_s4) begin
-      snr_block_uw_b <= snr_block_uw_s4;
-      snr_block_ci_b <= snr_block_ci_s4;
-      snr_block_power_b <= snr_block_power_s4;
-      snr_block_coh_b <= snr_block_coh_sum[40:0];
-      snr_block_ci_sq_b <= snr_block_ci_sq;
-    end
-  end
+  erh_snr_known #(
+      .DELAY_PTR_WIDTH(DELAY_PTR_WIDTH)
+  ) u_known (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_sym_valid(sync_sym_valid),
+      .sync_sym_i(sync_sym_i),
+      .sync_sym_q(sync_sym_q),
+      .sync_sym_kind(sync_sym_kind),
+      .sync_sym_first(sync_sym_first),
+      .sync_sym_last(sync_sym_last),
+      .sync_sym_abort(sync_sym_abort),
+      .snr_wr_ptr(snr_wr_ptr),
+      .cfg_fade_level(cfg_fade_level),
+      .snr_valid_s2(snr_valid_s2),
+      .snr_first_s2(snr_first_s2),
+      .snr_last_s2(snr_last_s2),
+      .snr_kind_s2(snr_kind_s2),
+      .snr_power_s2(snr_power_s2),
+      .snr_ptr_s2(snr_ptr_s2),
+      .snr_block_valid_b(snr_block_valid_b),
+      .snr_block_uw_b(snr_block_uw_b),
+      .snr_block_ci_b(snr_block_ci_b),
+      .snr_block_ci_sq_b(snr_block_ci_sq_b),
+      .snr_block_coh_b(snr_block_coh_b),
+      .snr_block_valid_r(snr_block_valid_r),
+      .snr_block_uw_r(snr_block_uw_r),
+      .snr_block_faded_r(snr_block_faded_r),
+      .snr_fade_threshold(snr_fade_threshold),
+      .uw_noise(uw_noise),
+      .uw_pipe(uw_pipe),
+      .uw_sum_pipe(uw_sum_pipe),
+      .snr_da_corr(snr_da_corr),
+      .snr_da_energy(snr_da_energy),
+      .snr_da_count(snr_da_count),
+      .snr_da_dof(snr_da_dof),
+      .snr_ref_start(snr_ref_start)
+  );
 
-  reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
-  reg [ERH_FADE_FLAG_WIDTH-1:0] flg_setting;
-
-  // the register value is static, so the extra stage only shortens the path from the register file
-  always @(posedge clk) snr_fade_level <= cfg_fade_level;
-  always @(posedge clk) flg_setting <= cfg_fade_flag;
-
-  // burst thresholds from the uw, products registered before every add
-  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
-  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
-
-  reg [46:0] uw_noise_power;
-  reg [53:0] uw_noise_coh;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // products of which the scaling keeps the upper bits
-  reg [48:0] snr_fade_threshold;
-  reg [44:0] snr_fade_part_low;
-  reg [44:0] snr_fade_part_high;
-  reg [48:0] flg_pilot_threshold;
-  reg [44:0] flg_pilot_part_low;
-  reg [44:0] flg_pilot_part_high;
-  reg [44:0] flg_level_part_low;
-  reg [44:0] flg_level_part_high;
-  reg [48:0] flg_level_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
-  reg flg_direct;
-  reg uw_pipe;
-  reg uw_sum_pipe;
-
-  wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the scaling keeps the upper bits
-  wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uw_pipe <= 1'b0;
-      uw_sum_pipe <= 1'b0;
-    end else begin
-      uw_pipe <= snr_uw_block;
-      uw_sum_pipe <= uw_pipe;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_fade_threshold <= 49'd0;
-      snr_fade_part_low <= 45'd0;
-      snr_fade_part_high <= 45'd0;
-      flg_pilot_threshold <= 49'd0;
-      flg_pilot_part_low <= 45'd0;
-      flg_pilot_part_high <= 45'd0;
-      flg_level_part_low <= 45'd0;
-      flg_level_part_high <= 45'd0;
-      flg_level_full <= 49'd0;
-      flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      flg_direct <= 1'b0;
-      uw_noise_power <= 47'd0;
-      uw_noise_coh <= 54'd0;
-      uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-    end else begin
-      if (snr_uw_block) begin
-        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
-        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
-        flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:4];
-        flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+4+:4];
-        flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:4];
-        flg_level_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+4+:4];
-        uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
-        uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
-      end
-      // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
-      if (uw_pipe) begin
-        snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
-        flg_pilot_threshold <= {flg_pilot_part_high, 4'd0} + {4'd0, flg_pilot_part_low};
-        flg_level_full <= {flg_level_part_high, 4'd0} + {4'd0, flg_level_part_low};
-        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
-      end
-      if (uw_sum_pipe) begin
-        flg_level <= (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
-        // above the noise the pilot acceptance test is reliable enough to raise the flag alone
-        flg_direct <= snr_fade_threshold[48:17] >= {2'd0, uw_noise};
-      end
-    end
-  end
-
-  // pilot acceptance on the in-phase sum, which carries no noise bias, the flag's pilot test and data-aided totals
-  reg snr_block_valid_r;
-  reg snr_block_uw_r;
-  reg snr_block_faded_r;
-  reg snr_block_low_r;
-  reg signed [20:0] snr_block_ci_r;
-  reg [47:0] snr_block_residual_r;
-
-  wire [47:0] snr_block_residual = snr_block_uw_b ?
-      {10'd0, snr_block_power_b, 7'd0} - {7'd0, snr_block_coh_b} :
-      {10'd0, snr_block_power_b, 7'd0} - {4'd0, snr_block_coh_b, 3'd0};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_valid_r <= 1'b0;
-    end else begin
-      snr_block_valid_r <= snr_block_valid_b;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_block_valid_b) begin
-      snr_block_uw_r <= snr_block_uw_b;
-      snr_block_faded_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
-      snr_block_low_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, flg_pilot_threshold});
-      snr_block_ci_r <= snr_block_ci_b;
-      snr_block_residual_r <= snr_block_residual;
-    end
-  end
-
-  reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
-  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
-  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
-  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
-  reg snr_ref_start;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_da_corr <= 27'sd0;
-      snr_da_energy <= 48'd0;
-      snr_da_count <= 10'd0;
-      snr_da_dof <= 10'd0;
-      snr_ref_start <= 1'b0;
-    end else begin
-      snr_ref_start <= 1'b0;
-      if (snr_block_valid_r) begin
-        if (snr_block_uw_r) begin
-          snr_da_corr <= {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
-          snr_da_energy <= snr_block_residual_r;
-          snr_da_count <= 10'd64;
-          snr_da_dof <= 10'd63;
-          snr_ref_start <= 1'b1;
-        end else if (!snr_block_faded_r) begin
-          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
-          snr_da_energy <= snr_da_energy + snr_block_residual_r;
-          snr_da_count <= snr_da_count + 10'd8;
-          snr_da_dof <= snr_da_dof + 10'd7;
-          snr_ref_start <= 1'b1;
-        end
-      end
-    end
-  end
 
   // payload power squared over two clocks
   reg [23:0] snr_m4_power;
@@ -607,109 +313,33 @@ module erh_snr (
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
 
-  // fade flag: a low pilot block confirmed by the power of the payload on both sides of it, or a faded one
-  // in a burst whose uw noise lies below the fade level
-  localparam [8:0] SEGMENT_LENGTH = 9'd256;
-  localparam FLAG_EXCESS_WIDTH = 33;
-  localparam FLAG_SUM_WIDTH = 41;
 
-  wire [ERH_FADE_WINDOW_WIDTH-1:0] flg_window = flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
-  wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
-  wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
-  wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;
+  // fade flag
+  wire flg_fade;
 
-  reg [7:0] flg_offset;
-  reg flg_later;
-  reg flg_pilot_low;
-  reg flg_pilot_new;
-  reg flg_valid_a;
-  reg flg_last_a;
-  reg flg_head_a;
-  reg flg_head_end_a;
-  reg flg_tail_a;
-  reg flg_tail_start_a;
-  reg signed [FLAG_EXCESS_WIDTH-2:0] flg_power_excess;
-  reg signed [FLAG_EXCESS_WIDTH-1:0] flg_excess_a;
-  reg signed [FLAG_SUM_WIDTH-1:0] flg_sum;
-  reg flg_open;
-  reg flg_candidate;
-  reg flg_fade;
+  erh_snr_flag u_flag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_fade_flag(cfg_fade_flag),
+      .snr_block_valid_b(snr_block_valid_b),
+      .snr_block_uw_b(snr_block_uw_b),
+      .snr_block_ci_b(snr_block_ci_b),
+      .snr_block_ci_sq_b(snr_block_ci_sq_b),
+      .snr_block_coh_b(snr_block_coh_b),
+      .snr_block_valid_r(snr_block_valid_r),
+      .snr_block_uw_r(snr_block_uw_r),
+      .snr_block_faded_r(snr_block_faded_r),
+      .uw_pipe(uw_pipe),
+      .uw_sum_pipe(uw_sum_pipe),
+      .uw_fade_level(snr_fade_threshold[48:17]),
+      .uw_noise(uw_noise),
+      .snr_m4_mid(snr_m4_pipe[1]),
+      .snr_m4_done(snr_m4_pipe[2]),
+      .snr_m4_power(snr_m4_power),
+      .snr_m4_last(snr_m4_last),
+      .flg_fade(flg_fade)
+  );
 
-  // window position of each payload symbol, counted from the burst's first payload symbol
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flg_offset <= 8'd0;
-      flg_later <= 1'b0;
-      flg_valid_a <= 1'b0;
-    end else begin
-      flg_valid_a <= snr_m4_pipe[2];
-      if (flg_burst_start) begin
-        flg_offset <= 8'd0;
-        flg_later <= 1'b0;
-      end else if (snr_m4_pipe[2]) begin
-        flg_offset <= flg_offset + 8'd1;
-        if (&flg_offset) flg_later <= 1'b1;
-      end
-    end
-  end
-
-  // power less the noise, then less the window level
-  always @(posedge clk) begin
-    if (snr_m4_pipe[1]) flg_power_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
-    if (snr_m4_pipe[2]) begin
-      flg_last_a <= snr_m4_last;
-      flg_head_a <= flg_later && ({1'b0, flg_offset} < {3'd0, flg_window});
-      flg_head_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == {3'd0, flg_window});
-      flg_tail_a <= {1'b0, flg_offset} >= flg_tail_first;
-      flg_tail_start_a <= {1'b0, flg_offset} == flg_tail_first;
-      flg_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
-          $signed({3'd0, flg_level});
-    end
-  end
-
-  wire signed [FLAG_SUM_WIDTH-1:0] flg_excess_wide = {
-    {(FLAG_SUM_WIDTH - FLAG_EXCESS_WIDTH) {flg_excess_a[FLAG_EXCESS_WIDTH-1]}}, flg_excess_a
-  };
-  wire signed [FLAG_SUM_WIDTH-1:0] flg_sum_next = (flg_head_a || flg_tail_a) ?
-      (flg_tail_start_a ? flg_excess_wide : flg_sum + flg_excess_wide) : flg_sum;
-  // a segment's last symbols precede a pilot block on air only if that block has come, so the tail after
-  // the last block opens no window
-  wire flg_tail_open = flg_tail_start_a && flg_pilot_new;
-  wire flg_candidate_now = flg_tail_open ? flg_pilot_low : flg_candidate;
-  wire flg_decide = (flg_open || flg_tail_open) && (flg_head_end_a || flg_last_a);
-
-  // the flag holds until the next burst's uw, which is long after the snapshot at the burst's last symbol
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flg_pilot_low <= 1'b0;
-      flg_pilot_new <= 1'b0;
-      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
-      flg_open <= 1'b0;
-      flg_candidate <= 1'b0;
-      flg_fade <= 1'b0;
-    end else if (flg_burst_start) begin
-      flg_pilot_low <= 1'b0;
-      flg_pilot_new <= 1'b0;
-      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
-      flg_open <= 1'b0;
-      flg_candidate <= 1'b0;
-      flg_fade <= 1'b0;
-    end else begin
-      if (flg_pilot_done) begin
-        flg_pilot_low <= snr_block_low_r;
-        flg_pilot_new <= 1'b1;
-        if (flg_window == {ERH_FADE_WINDOW_WIDTH{1'b0}} && snr_block_low_r) flg_fade <= 1'b1;
-        if (flg_direct && snr_block_faded_r) flg_fade <= 1'b1;
-      end
-      if (flg_valid_a) begin
-        flg_sum <= flg_sum_next;
-        flg_candidate <= flg_candidate_now;
-        flg_open <= (flg_open || flg_tail_open) && !flg_decide;
-        if (flg_tail_start_a) flg_pilot_new <= 1'b0;
-        if (flg_decide && flg_candidate_now && flg_sum_next[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
-      end
-    end
-  end
 
   // fade erasure decision
   wire [23:0] ers_dec_power;

@@ -1,0 +1,221 @@
+module erh_snr_flag (
+    clk,
+    rst_n,
+    cfg_fade_flag,
+    snr_block_valid_b,
+    snr_block_uw_b,
+    snr_block_ci_b,
+    snr_block_ci_sq_b,
+    snr_block_coh_b,
+    snr_block_valid_r,
+    snr_block_uw_r,
+    snr_block_faded_r,
+    uw_pipe,
+    uw_sum_pipe,
+    uw_fade_level,
+    uw_noise,
+    snr_m4_mid,
+    snr_m4_done,
+    snr_m4_power,
+    snr_m4_last,
+    flg_fade
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // the shared include files define constants for every unit
+  `include "erh_defs.vh"
+  `include "erh_regmap.vh"
+  `include "erh_snr.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
+  input wire snr_block_valid_b;
+  input wire snr_block_uw_b;
+  input wire signed [20:0] snr_block_ci_b;
+  input wire [41:0] snr_block_ci_sq_b;
+  input wire [40:0] snr_block_coh_b;
+  input wire snr_block_valid_r;
+  input wire snr_block_uw_r;
+  input wire snr_block_faded_r;
+  input wire uw_pipe;
+  input wire uw_sum_pipe;
+  input wire [31:0] uw_fade_level;
+  input wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
+  input wire snr_m4_mid;
+  input wire snr_m4_done;
+  input wire [ERH_SNR_POWER_WIDTH-1:0] snr_m4_power;
+  input wire snr_m4_last;
+
+  output reg flg_fade;
+
+  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
+
+  reg [ERH_FADE_FLAG_WIDTH-1:0] flg_setting;
+
+  // the register value is static, so the extra stage only shortens the path from the register file
+  always @(posedge clk) flg_setting <= cfg_fade_flag;
+
+  // pilot level and window level of the burst from the uw, products registered before every add
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the window level keeps the upper bits
+  reg [48:0] flg_level_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [48:0] flg_pilot_threshold;
+  reg [44:0] flg_pilot_part_low;
+  reg [44:0] flg_pilot_part_high;
+  reg [44:0] flg_level_part_low;
+  reg [44:0] flg_level_part_high;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
+  reg flg_direct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_pilot_threshold <= 49'd0;
+      flg_pilot_part_low <= 45'd0;
+      flg_pilot_part_high <= 45'd0;
+      flg_level_part_low <= 45'd0;
+      flg_level_part_high <= 45'd0;
+      flg_level_full <= 49'd0;
+      flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      flg_direct <= 1'b0;
+    end else begin
+      if (snr_block_valid_b && snr_block_uw_b) begin
+        flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:4];
+        flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+4+:4];
+        flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:4];
+        flg_level_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+4+:4];
+      end
+      if (uw_pipe) begin
+        flg_pilot_threshold <= {flg_pilot_part_high, 4'd0} + {4'd0, flg_pilot_part_low};
+        flg_level_full <= {flg_level_part_high, 4'd0} + {4'd0, flg_level_part_low};
+      end
+      if (uw_sum_pipe) begin
+        flg_level <= (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
+        // above the noise the pilot acceptance test is reliable enough to raise the flag alone
+        flg_direct <= uw_fade_level >= {2'd0, uw_noise};
+      end
+    end
+  end
+
+  // pilot test of the flag, beside the acceptance test
+  reg snr_block_low_r;
+
+  always @(posedge clk) begin
+    if (snr_block_valid_b) begin
+      snr_block_low_r <= !snr_block_uw_b &&
+          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, flg_pilot_threshold});
+    end
+  end
+
+  // a low pilot block confirmed by the power of the payload on both sides of it, or a faded one in a burst
+  // whose uw noise lies below the fade level
+  localparam [8:0] SEGMENT_LENGTH = 9'd256;
+  localparam FLAG_EXCESS_WIDTH = 33;
+  localparam FLAG_SUM_WIDTH = 41;
+
+  wire [ERH_FADE_WINDOW_WIDTH-1:0] flg_window = flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
+  wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
+  wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
+  wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;
+
+  reg [7:0] flg_offset;
+  reg flg_later;
+  reg flg_pilot_low;
+  reg flg_pilot_new;
+  reg flg_valid_a;
+  reg flg_last_a;
+  reg flg_head_a;
+  reg flg_head_end_a;
+  reg flg_tail_a;
+  reg flg_tail_start_a;
+  reg signed [FLAG_EXCESS_WIDTH-2:0] flg_power_excess;
+  reg signed [FLAG_EXCESS_WIDTH-1:0] flg_excess_a;
+  reg signed [FLAG_SUM_WIDTH-1:0] flg_sum;
+  reg flg_open;
+  reg flg_candidate;
+  reg flg_check;
+
+  // window position of each payload symbol, counted from the burst's first payload symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_offset <= 8'd0;
+      flg_later <= 1'b0;
+      flg_valid_a <= 1'b0;
+    end else begin
+      flg_valid_a <= snr_m4_done;
+      if (flg_burst_start) begin
+        flg_offset <= 8'd0;
+        flg_later <= 1'b0;
+      end else if (snr_m4_done) begin
+        flg_offset <= flg_offset + 8'd1;
+        if (&flg_offset) flg_later <= 1'b1;
+      end
+    end
+  end
+
+  // power less the noise, then less the window level
+  always @(posedge clk) begin
+    if (snr_m4_mid) flg_power_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
+    if (snr_m4_done) begin
+      flg_last_a <= snr_m4_last;
+      flg_head_a <= flg_later && ({1'b0, flg_offset} < {3'd0, flg_window});
+      flg_head_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == {3'd0, flg_window});
+      flg_tail_a <= {1'b0, flg_offset} >= flg_tail_first;
+      flg_tail_start_a <= {1'b0, flg_offset} == flg_tail_first;
+      flg_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
+          $signed({3'd0, flg_level});
+    end
+  end
+
+  wire signed [FLAG_SUM_WIDTH-1:0] flg_excess_wide = {
+    {(FLAG_SUM_WIDTH - FLAG_EXCESS_WIDTH) {flg_excess_a[FLAG_EXCESS_WIDTH-1]}}, flg_excess_a
+  };
+  wire signed [FLAG_SUM_WIDTH-1:0] flg_sum_next = (flg_head_a || flg_tail_a) ?
+      (flg_tail_start_a ? flg_excess_wide : flg_sum + flg_excess_wide) : flg_sum;
+  // a segment's last symbols precede a pilot block on air only if that block has come, so the tail after
+  // the last block opens no window
+  wire flg_tail_open = flg_tail_start_a && flg_pilot_new;
+  wire flg_candidate_now = flg_tail_open ? flg_pilot_low : flg_candidate;
+  wire flg_decide = (flg_open || flg_tail_open) && (flg_head_end_a || flg_last_a);
+
+  // the flag holds until the next burst's uw, which is long after the snapshot at the burst's last symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_pilot_low <= 1'b0;
+      flg_pilot_new <= 1'b0;
+      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_open <= 1'b0;
+      flg_candidate <= 1'b0;
+      flg_check <= 1'b0;
+      flg_fade <= 1'b0;
+    end else if (flg_burst_start) begin
+      flg_pilot_low <= 1'b0;
+      flg_pilot_new <= 1'b0;
+      flg_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_open <= 1'b0;
+      flg_candidate <= 1'b0;
+      flg_check <= 1'b0;
+      flg_fade <= 1'b0;
+    end else begin
+      if (flg_pilot_done) begin
+        flg_pilot_low <= snr_block_low_r;
+        flg_pilot_new <= 1'b1;
+        if (flg_window == {ERH_FADE_WINDOW_WIDTH{1'b0}} && snr_block_low_r) flg_fade <= 1'b1;
+        if (flg_direct && snr_block_faded_r) flg_fade <= 1'b1;
+      end
+      // the sign of the window sum is read a clock after the sum, which the next symbol leaves alone
+      flg_check <= flg_valid_a && flg_decide && flg_candidate_now;
+      if (flg_check && flg_sum[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
+      if (flg_valid_a) begin
+        flg_sum <= flg_sum_next;
+        flg_candidate <= flg_candidate_now;
+        flg_open <= (flg_open || flg_tail_open) && !flg_decide;
+        if (flg_tail_start_a) flg_pilot_new <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -112,7 +112,7 @@ module erh_snr_flag (
 
   // a low pilot block confirmed by the power of the payload on both sides of it, or a faded one in a burst
   // whose uw noise lies below the fade level
-  localparam [8:0] SEGMENT_LENGTH = 9'd256;
+  localparam [8:0] SEGMENT_LENGTH = ERH_PILOT_PERIOD;
   localparam FLAG_EXCESS_WIDTH = 33;
   localparam FLAG_SUM_WIDTH = 41;
 

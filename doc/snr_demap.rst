@@ -494,7 +494,10 @@ bit. A monitor bound to ``erh_snr`` for one run of each (seed 1, not kept in
 the project) traced them to both tests: the synchronizer's bit was set on
 every burst that this unit's test flagged, 86 QPSK and 108 16APSK bursts, and
 on 5 QPSK bursts more. Both tests look at the same 8-symbol pilot block, so
-neither alone could have removed the false flags.
+neither alone could have removed the false flags. With the unit's own flag the
+same runs flagged 7 and 7 of 100 unfaded QPSK bursts at -2 dB, 2 and 2 at
+0 dB, 1 and 1 at 2 dB and none from 4 dB (alone and stream), and 12 and 15
+16APSK bursts at -2 dB, 6 and 2 at 0 dB and none from 2 dB.
 
 ``snr_demap_sweep`` with the unit's own flag raised it on unfaded bursts only
 at the low end: of 100 QPSK bursts 11 and 10 at -2 dB and 3 and 4 at 0 dB

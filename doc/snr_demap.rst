@@ -550,7 +550,7 @@ for QPSK 1/3 with ``K = 1024`` at 0.4, 1.4, 2.4 and 4.4 dB and 16APSK 3/4 with
 unfaded QPSK bursts at 0.4 dB and at 1.4 dB and none elsewhere, and left 1 of
 100 faded bursts unflagged at 0.4 dB for each place and at 2.4 dB for the last
 block, and none elsewhere. ``snr_demap_fade`` flags 94 of 100 bursts with the
-same fade at -1 dB, below the threshold, and every one at 3 and 8 dB.
+same fade at -1 dB, below the threshold, and every one at 2.4 and 8 dB.
 
 Known issues
 ------------

@@ -147,7 +147,7 @@ def ring_geometry(ring_ratio, constellation=CONST_16APSK):
 class Reference:
     """det_ref, det_ref_age and det_ref_ready at the burst's first symbol, and the SNR_REF fields.
 
-    GATE is taken with the UW's thresholds and the other fields after the last symbol.
+    ERASE and the two erasure margins are taken with the UW's thresholds, the other fields after the last symbol.
     """
 
     racc: int = 0
@@ -156,15 +156,17 @@ class Reference:
     enable: bool = True
     age_full: int = 1024
     age_shift: int = 6
-    gate: bool = True
+    erase: bool = True
+    noise_margin: int = 12
+    signal_margin: int = 13
 
     @staticmethod
     def from_register(value, racc=0, age=0, ready=False):
         return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF,
-                         bool((value >> 17) & 1))
+                         bool((value >> 17) & 1), (value >> 18) & 0xF, (value >> 22) & 0xF)
 
 
-SNR_REF_RESET = 0x36400
+SNR_REF_RESET = 0x3736400
 
 
 def _gain_table():
@@ -196,6 +198,25 @@ def desc_gain_index(desc):
     return ((desc >> DESC_TIMING_LSB) >> 6) & 63
 
 
+# fade flag settings, FADE_LEVEL bits 29:8
+
+@dataclass(frozen=True)
+class FadeFlag:
+    pilot: int = 128
+    level: int = 112
+    window: int = 24
+
+    @staticmethod
+    def from_register(value):
+        return FadeFlag((value >> 8) & 0xFF, (value >> 16) & 0xFF, (value >> 24) & 0x3F)
+
+    def register_bits(self):
+        return (self.pilot << 8) | (self.level << 16) | (self.window << 24)
+
+
+FADE_FLAG_RESET = FadeFlag()
+
+
 # burst thresholds from the UW
 
 @dataclass(frozen=True)
@@ -203,21 +224,18 @@ class Thresholds:
     f: int = 0
     h: int = 0
     n0q: int = 0
-    ho: int = 0
-    hi: int = 0
-    bq: int = 0
+    es: int = 0
+    fp: int = 0
+    hw: int = 0
 
 
-def burst_thresholds(q, e, fade_level, geometry):
+def burst_thresholds(q, e, fade_level, flag=FADE_FLAG_RESET):
     f = q * fade_level
     h = f >> 17
     n0q = min(LIMIT30, max(e, 0) * 33288 >> 24)
-    qt = q >> 8
-    ho = min(LIMIT30, qt * (geometry.s2 * fade_level) >> 23)
-    hi = min(LIMIT30, qt * (geometry.s1 * fade_level) >> 23)
-    rq = (geometry.r1 + geometry.r2) ** 2 >> 16
-    bq = qt * rq >> 15
-    return Thresholds(f, h, n0q, ho, hi, bq)
+    fp = q * flag.pilot
+    hw = min(LIMIT30, q * flag.level >> 17)
+    return Thresholds(f, h, n0q, q >> 9, fp, hw)
 
 
 def ring_gain(amp, radius):
@@ -391,54 +409,104 @@ def tap_metric(x, y, amp, constellation, geometry):
 
 # fade erasure
 
-ERASE_BEFORE = 4
-ERASE_AFTER = 3
+ERASE_WINDOW = 24
+# 256 sqrt(24), rounded
+ERASE_ROOT = 1254
 
 
-def excess_power(power, constellation, thresholds):
-    """e_k of one payload symbol in 1/16 LSB squared: power less the noise and the level of its decided ring."""
-    outer = constellation != CONST_16APSK or 16 * power >= thresholds.bq
-    return 16 * power - thresholds.n0q - (thresholds.ho if outer else thresholds.hi)
+def erase_threshold(thresholds, reference):
+    """Window sum of 16 p below which a window counts as faded, from the UW's N0q and 16 Es."""
+    noise_margin = reference.noise_margin if reference is not None else Reference.noise_margin
+    signal_margin = reference.signal_margin if reference is not None else Reference.signal_margin
+    n = thresholds.n0q
+    e = thresholds.es
+    noise_side = n * (ERASE_WINDOW * 1024 + noise_margin * ERASE_ROOT) >> 10
+    root = math.isqrt(n * (n + 2 * e))
+    signal_side = ERASE_WINDOW * (e + n) - (root * (signal_margin * ERASE_ROOT) >> 10)
+    return min(noise_side, signal_side)
 
 
-def erasure_enabled(reference, thresholds):
-    """The burst may erase when the gate is off or its outer-ring fade level reaches the UW's noise estimate."""
-    gate = reference.gate if reference is not None else True
-    return not gate or thresholds.ho >= thresholds.n0q
+def erasure_enabled(reference):
+    return reference.erase if reference is not None else True
 
 
-def erased_payload(excess, segments, aborted=False, enabled=True):
-    """Erasure flag of every payload symbol from the excess powers over its window, held inside its segment."""
-    count = len(excess)
+def window_fires(powers, threshold, enabled=True):
+    """Whether the window of the last 24 payload symbols ending at each symbol reads as faded."""
+    fires = []
+    total = 0
+    for j, power in enumerate(powers):
+        total += 16 * power
+        if j >= ERASE_WINDOW:
+            total -= 16 * powers[j - ERASE_WINDOW]
+        fires.append(enabled and j >= ERASE_WINDOW - 1 and total < threshold)
+    return fires
+
+
+def erased_payload(fires, segments, aborted=False):
+    """A symbol is erased when a faded window ending at it or at one of the next 23 symbols of its segment
+    covers it. A symbol whose deciding window and segment end never arrive before an abort stays."""
+    count = len(fires)
     flags = []
-    if not enabled:
-        return [False] * count
     for k in range(count):
-        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
-                  if segments[j] <= segments[k]]
-        flags.append(sum(excess[j] for j in window) < 0)
-    # the decision of the last three waits for symbols that an abort never brings
-    if aborted:
-        for k in range(max(0, count - ERASE_AFTER), count):
-            flags[k] = False
+        last = min(k + ERASE_WINDOW - 1, count - 1)
+        flags.append(any(fires[j] for j in range(k, last + 1) if segments[j] == segments[k]))
+    if aborted and count:
+        final = count - 1
+        for k in range(count):
+            segment_end = (segments[k] + 1) * air.PILOT_PERIOD - 1
+            if k + ERASE_WINDOW - 1 > final and segment_end > final:
+                flags[k] = False
     return flags
 
 
+# fade flag
+
+def pilot_low(ci, fp):
+    """First stage of the flag: the pilot's in-phase sum at or below the pilot level of the UW's amplitude."""
+    return ci <= 0 or ci * ci << 14 < fp
+
+
+def flag_window_excess(power, thresholds):
+    """Power of a payload symbol less the UW's noise estimate and the window level, in 1/16 LSB squared."""
+    return 16 * power - thresholds.n0q - thresholds.hw
+
+
+def direct_flag(thresholds):
+    """A faded pilot block raises the flag alone where the UW's noise estimate lies below the fade level."""
+    return thresholds.h >= thresholds.n0q
+
+
+def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False):
+    """A low pilot whose neighbouring payload, ``window`` symbols each side on air, has a negative excess sum,
+    or with ``direct`` a pilot block that the data-aided statistics left out."""
+    if direct and any(faded_pilots):
+        return True
+    count = len(excess)
+    for block, low in enumerate(low_pilots):
+        if not low:
+            continue
+        if window == 0:
+            return True
+        end = air.PILOT_PERIOD * (block + 1)
+        span = range(max(0, end - window), min(count, end + window))
+        if sum(excess[k] for k in span) < 0:
+            return True
+    return False
+
+
 def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False,
-              reference=None):
+              reference=None, flag=FADE_FLAG_RESET):
     """Integer model of one burst.
 
-    ``desc`` is the descriptor on ``sync_desc`` at the first symbol, and
-    ``sync_fade`` the synchronizer's fade bit at every symbol (default: the
-    bit of ``desc``). ``reference`` is the detector's noise reference with the
-    SNR_REF fields (default: not ready). An aborted burst ends after the
-    symbols given.
+    ``desc`` is the descriptor on ``sync_desc`` at the first symbol. Its fade
+    bit and ``sync_fade``, the synchronizer's bit at every symbol, do not
+    reach the result. ``reference`` is the detector's noise reference with the
+    SNR_REF fields (default: not ready) and ``flag`` the fade flag fields of
+    FADE_LEVEL. An aborted burst ends after the symbols given.
     """
     constellation = constellation_of(desc_modcod(desc))
     geometry = ring_geometry(ring_ratio, constellation)
     table = point_table(constellation, ring_ratio)
-    if sync_fade is None:
-        sync_fade = [(desc >> DESC_FADE_BIT) & 1] * len(kinds)
 
     result = Burst(aborted=aborted)
     da = DataAided()
@@ -447,14 +515,14 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     ci = cq = power = 0
     uw_index = pilot_index = 0
     amp = scale = 0
-    fade = False
+    low_pilots = []
+    faded_pilots = []
     t_sum = m_sum = count = d_sum = 0
     payload = []
 
-    for kind, x, y, fade_bit in zip(kinds, xi, xq, sync_fade):
+    for kind, x, y in zip(kinds, xi, xq):
         x = int(x)
         y = int(y)
-        fade = fade or bool(fade_bit)
         p = x * x + y * y
         if kind in (SYM_UW, SYM_PILOT):
             if kind == SYM_UW:
@@ -476,14 +544,15 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
                     e = 128 * power - q
-                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, geometry))
-                elif ci <= 0 or ci * ci << 14 < da.limits.f:
-                    fade = True
+                    da = DataAided(x=ci, e=e, n=64, v=63, limits=burst_thresholds(q, e, fade_level, flag))
                 else:
-                    da.x += ci
-                    da.e += 128 * power - 8 * q
-                    da.n += 8
-                    da.v += 7
+                    low_pilots.append(pilot_low(ci, da.limits.fp))
+                    faded_pilots.append(ci <= 0 or ci * ci << 14 < da.limits.f)
+                    if not faded_pilots[-1]:
+                        da.x += ci
+                        da.e += 128 * power - 8 * q
+                        da.n += 8
+                        da.v += 7
                 block_kind = None
                 la = log2_fixed(max(da.x, 1)) + 2048 - log2_fixed(da.n)
                 ls = 32768 + log2_fixed(da.v) - log2_fixed(max(da.e, 1))
@@ -495,9 +564,9 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         result.scale.append(scale)
         payload.append((x, y, p, len(payload) // air.PILOT_PERIOD))
 
-    excess = [excess_power(p, constellation, da.limits) for _, _, p, _ in payload]
-    result.erased = erased_payload(excess, [s for _, _, _, s in payload], aborted,
-                                   erasure_enabled(reference, da.limits))
+    threshold = erase_threshold(da.limits, reference)
+    fires = window_fires([p for _, _, p, _ in payload], threshold, erasure_enabled(reference))
+    result.erased = erased_payload(fires, [s for _, _, _, s in payload], aborted)
     kept_sum = kept = 0
     for (x, y, p, _), amp, scale, erased in zip(payload, result.amp, result.scale, result.erased):
         t_sum += p
@@ -518,12 +587,13 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference,
                                       desc_gain_index(desc), kept_sum, kept)
     result.esn0 = db & 0xFFFF
+    fade = fade_flag(low_pilots, [flag_window_excess(p, da.limits) for _, _, p, _ in payload], flag.window,
+                     faded_pilots, direct_flag(da.limits))
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)
     result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, tk=kept_sum, sk=kept,
-                            dd=d_sum,
-                            erased=sum(result.erased))
+                            dd=d_sum, erased=sum(result.erased), threshold=threshold)
     return result
 
 
@@ -539,14 +609,32 @@ def interpolator_gain(m):
     return sum(w[i] * w[k] * rho[abs(i - k)] for i in range(4) for k in range(4))
 
 
-def window_sums(excess, segments):
-    count = len(excess)
+def erase_threshold_float(n0q, es, reference):
+    noise_margin = (reference.noise_margin if reference is not None else Reference.noise_margin) / 4
+    signal_margin = (reference.signal_margin if reference is not None else Reference.signal_margin) / 4
+    root = math.sqrt(ERASE_WINDOW)
+    noise_side = n0q * (ERASE_WINDOW + noise_margin * root)
+    signal_side = ERASE_WINDOW * (es + n0q) - signal_margin * root * math.sqrt(n0q * (n0q + 2 * es))
+    return min(noise_side, signal_side)
+
+
+def covering_margins(powers, segments, threshold):
+    """Per payload symbol, the window among those that decide it whose sum lies nearest the threshold,
+    as (sum less threshold, sum plus the threshold's size)."""
     sums = []
-    for k in range(count):
-        window = [j for j in range(max(0, k - ERASE_BEFORE), min(count, k + ERASE_AFTER + 1))
-                  if segments[j] <= segments[k]]
-        sums.append(sum(excess[j] for j in window))
-    return sums
+    total = 0.0
+    for j, power in enumerate(powers):
+        total += 16 * power
+        if j >= ERASE_WINDOW:
+            total -= 16 * powers[j - ERASE_WINDOW]
+        sums.append(total if j >= ERASE_WINDOW - 1 else None)
+    margins = []
+    for k in range(len(powers)):
+        last = min(k + ERASE_WINDOW - 1, len(powers) - 1)
+        near = [(sums[j] - threshold, sums[j] + abs(threshold)) for j in range(k, last + 1)
+                if segments[j] == segments[k] and sums[j] is not None]
+        margins.append(min(near, key=lambda m: abs(m[0])) if near else (math.inf, 0.0))
+    return margins
 
 
 def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborted=False, reference=None,
@@ -554,9 +642,10 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     """Same estimator in floating point: exact logs, roots, projections and thresholds.
 
     Returns the amplitude reference (2 A), LLR scale (2 / N0) and erasure flag
-    per payload symbol and the Es/N0 in dB. ``margins``, a list, receives each
-    payload symbol's window sum of excess power and the sum of the magnitudes
-    of its terms, and ``details``, a dict, the log2 figures.
+    per payload symbol and the Es/N0 in dB. ``margins``, a list, receives for
+    each payload symbol the window sum nearest the erasure threshold among the
+    windows that decide it, less the threshold, with the size of the two, and
+    ``details``, a dict, the log2 figures.
     """
     gamma = ring_ratio / 32
     if constellation == CONST_16APSK:
@@ -570,8 +659,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
 
     x_sum = e_sum = 0.0
     n = v = 0
-    h = n0q = 0.0
-    bq = f = 0.0
+    n0q = es = f = 0.0
     ci = cq = power = 0.0
     block_kind = None
     block_count = uw_index = pilot_index = 0
@@ -604,9 +692,8 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
                 q = ci * ci + cq * cq
                 if kind == SYM_UW:
                     x_sum, e_sum, n, v = ci, power - q / 128, 64, 63
-                    h = q * fade_level / 2 ** 17
                     n0q = 16 * e_sum / 63
-                    bq = q * (r1 + r2) ** 2 / 2048
+                    es = q / 512
                     f = q * fade_level
                 elif ci <= 0 or ci * ci * 16384 < f:
                     pass
@@ -625,18 +712,12 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         scales.append(scale)
         payload.append((x, y, p, len(payload) // air.PILOT_PERIOD, amp))
 
-    excess = []
-    sizes = []
-    for entry in payload:
-        outer = constellation != CONST_16APSK or 16 * entry[2] >= bq
-        level = h * (r2 * r2 if outer else r1 * r1)
-        excess.append(16 * entry[2] - n0q - level)
-        sizes.append(16 * entry[2] + n0q + level)
+    powers = [entry[2] for entry in payload]
     segments = [entry[3] for entry in payload]
-    gate = reference.gate if reference is not None else True
-    erased = erased_payload(excess, segments, aborted, not gate or h * r2 * r2 >= n0q)
+    threshold = erase_threshold_float(n0q, es, reference)
+    erased = erased_payload(window_fires(powers, threshold, erasure_enabled(reference)), segments, aborted)
     if margins is not None:
-        margins.extend(zip(window_sums(excess, segments), window_sums(sizes, segments)))
+        margins.extend(covering_margins(powers, segments, threshold))
     kept_sum = 0.0
     kept = 0
     for (x, y, p, _, amp), gone in zip(payload, erased):

@@ -29,6 +29,12 @@ localparam [11:0] ERH_REG_DET_ENERGY = 12'h040;
 
 // demodulator and decoder
 localparam [11:0] ERH_REG_FADE_LEVEL = 12'h044;
+// fade flag fields above LEVEL in 7:0: PILOT 15:8, WINDOW_LEVEL 23:16, WINDOW 29:24
+localparam ERH_FADE_FLAG_LSB = 8;
+localparam ERH_FADE_PILOT_LSB = 0;
+localparam ERH_FADE_WINDOW_LEVEL_LSB = 8;
+localparam ERH_FADE_WINDOW_LSB = 16;
+localparam ERH_FADE_WINDOW_WIDTH = 6;
 localparam [11:0] ERH_REG_RING_RATIO = 12'h048;
 localparam [11:0] ERH_REG_EXT_SCALE = 12'h04c;
 localparam [11:0] ERH_REG_ITER_CAP = 12'h050;
@@ -37,7 +43,10 @@ localparam [11:0] ERH_REG_SYNC_TIMING = 12'h054;
 localparam [11:0] ERH_REG_SYNC_PHASE = 12'h058;
 localparam [11:0] ERH_REG_SNR_REF = 12'h068;
 localparam ERH_SNR_REF_ENABLE_BIT = 16;
-localparam ERH_SNR_REF_GATE_BIT = 17;
+localparam ERH_SNR_REF_ERASE_BIT = 17;
+localparam ERH_SNR_REF_NOISE_LSB = 18;
+localparam ERH_SNR_REF_SIGNAL_LSB = 22;
+localparam ERH_SNR_REF_MARGIN_WIDTH = 4;
 
 // pilot blocks held before the frequency choice, four bits per modcod, 0 to 7 then 8 to 11
 localparam [11:0] ERH_REG_FREQ_PILOTS0 = 12'h060;

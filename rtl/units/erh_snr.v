@@ -10,6 +10,7 @@ module erh_snr (
     sync_sym_abort,
     sync_desc,
     cfg_fade_level,
+    cfg_fade_flag,
     cfg_ring_ratio,
     cfg_snr_ref,
     det_ref,
@@ -50,6 +51,7 @@ module erh_snr (
   input wire [ERH_DESC_WIDTH-1:0] sync_desc;
 
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
+  input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   input wire [ERH_RING_RATIO_WIDTH-1:0] cfg_ring_ratio;
   input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   input wire [ERH_REF_WIDTH-1:0] det_ref;
@@ -71,8 +73,8 @@ module erh_snr (
   localparam DELAY_DEPTH = 64;
   localparam DELAY_PTR_WIDTH = 6;
   localparam STAMP_WIDTH = 8;
-  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd64;
-  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd128;
+  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd176;
+  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd240;
   localparam ENTRY_WIDTH = 31;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
@@ -168,7 +170,6 @@ module erh_snr (
   reg [15:0] snr_in_r1;
   reg [15:0] snr_in_r2;
   reg [15:0] snr_in_kurt_root;
-  reg snr_sync_fade;
   reg [ERH_REF_WIDTH-1:0] snr_in_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
   reg snr_in_ref_ready;
@@ -201,7 +202,6 @@ module erh_snr (
       snr_in_r1 <= RADIUS_ONE;
       snr_in_r2 <= RADIUS_ONE;
       snr_in_kurt_root <= RADIUS_ONE;
-      snr_sync_fade <= 1'b0;
     end else if (sync_sym_valid) begin
       if (sync_sym_first) begin
         snr_in_const <= erh_modcod_const(sync_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]);
@@ -211,458 +211,84 @@ module erh_snr (
           snr_in_kurt_root <= ring_kurt_root;
         end
       end
-      snr_sync_fade <= (sync_sym_first ? 1'b0 : snr_sync_fade) || sync_desc[ERH_DESC_FADE_BIT];
     end
   end
 
-  // known symbol sequence
-  reg [5:0] snr_uw_index;
-  reg [2:0] snr_pilot_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
-    end else if (sync_sym_valid) begin
-      if (sync_sym_first) begin
-        snr_uw_index <= (sync_sym_kind == ERH_SYM_UW) ? 6'd1 : 6'd0;
-      end else if (sync_sym_kind == ERH_SYM_UW) begin
-        snr_uw_index <= snr_uw_index + 6'd1;
-      end
-      snr_pilot_index <= (sync_sym_kind == ERH_SYM_PILOT && !sync_sym_first) ? snr_pilot_index + 3'd1 : 3'd0;
-    end else if (sync_sym_abort) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
-    end
-  end
-
-  wire [5:0] snr_known_index = (sync_sym_kind == ERH_SYM_UW && !sync_sym_first) ? snr_uw_index :
-      (sync_sym_kind == ERH_SYM_UW) ? 6'd0 : {3'd0, snr_pilot_index};
-  wire snr_known_bit_i = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b0}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b0}];
-  wire snr_known_bit_q = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b1}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b1}];
-  wire snr_block_end = (sync_sym_kind == ERH_SYM_UW) ? (snr_known_index == 6'd63) : (snr_known_index == 6'd7);
-
-  // input stage
-  reg snr_valid_s1;
-  reg snr_first_s1;
-  reg snr_last_s1;
-  reg [1:0] snr_kind_s1;
-  reg signed [11:0] snr_i_s1;
-  reg signed [11:0] snr_q_s1;
-  reg snr_bit_i_s1;
-  reg snr_bit_q_s1;
-  reg snr_block_end_s1;
-  reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
-  reg [23:0] snr_i_sq_s1;
-  reg [23:0] snr_q_sq_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_valid_s1 <= 1'b0;
-    end else begin
-      snr_valid_s1 <= sync_sym_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sync_sym_valid) begin
-      snr_first_s1 <= sync_sym_first;
-      snr_last_s1 <= sync_sym_last;
-      snr_kind_s1 <= sync_sym_kind;
-      snr_i_s1 <= sync_sym_i;
-      snr_q_s1 <= sync_sym_q;
-      snr_i_sq_s1 <= $signed(sync_sym_i) * $signed(sync_sym_i);
-      snr_q_sq_s1 <= $signed(sync_sym_q) * $signed(sync_sym_q);
-      snr_bit_i_s1 <= snr_known_bit_i;
-      snr_bit_q_s1 <= snr_known_bit_q;
-      snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
-      snr_ptr_s1 <= snr_wr_ptr;
-    end
-  end
-
-  // power and known-symbol correlation
-  wire signed [12:0] snr_i_ext = {snr_i_s1[11], snr_i_s1};
-  wire signed [12:0] snr_q_ext = {snr_q_s1[11], snr_q_s1};
-  wire signed [12:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
-  wire signed [12:0] snr_q_signed = snr_bit_q_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_q_cross = snr_bit_i_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_i_cross = snr_bit_q_s1 ? -snr_i_ext : snr_i_ext;
-
-  reg snr_valid_s2;
-  reg snr_first_s2;
-  reg snr_last_s2;
-  reg [1:0] snr_kind_s2;
-  reg snr_block_end_s2;
-  reg snr_block_restart_s2;
-  reg [23:0] snr_power_s2;
-  reg signed [13:0] snr_corr_i_s2;
-  reg signed [13:0] snr_corr_q_s2;
-  reg [DELAY_PTR_WIDTH:0] snr_ptr_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_valid_s2 <= 1'b0;
-    end else begin
-      snr_valid_s2 <= snr_valid_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_valid_s1) begin
-      snr_first_s2 <= snr_first_s1;
-      snr_last_s2 <= snr_last_s1;
-      snr_kind_s2 <= snr_kind_s1;
-      snr_block_end_s2 <= snr_block_end_s1;
-      snr_block_restart_s2 <= (snr_kind_s1 == ERH_SYM_UW) && snr_first_s1;
-      snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
-      snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
-      snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
-      snr_ptr_s2 <= snr_ptr_s1;
-    end
-  end
-
-  // block accumulators
-  reg signed [20:0] snr_block_ci;
-  reg signed [20:0] snr_block_cq;
-  reg [30:0] snr_block_power;
-  reg snr_block_new;
-  wire signed [20:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_ci) + {{7{snr_corr_i_s2[13]}}, snr_corr_i_s2};
-  wire signed [20:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_cq) + {{7{snr_corr_q_s2[13]}}, snr_corr_q_s2};
-  wire [30:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
-      31'd0 : snr_block_power) + {7'd0, snr_power_s2};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_ci <= 21'sd0;
-      snr_block_cq <= 21'sd0;
-      snr_block_power <= 31'd0;
-      snr_block_new <= 1'b1;
-    end else if (snr_valid_s2) begin
-      if (snr_kind_s2 != ERH_SYM_PAYLOAD) begin
-        snr_block_ci <= snr_block_ci_next;
-        snr_block_cq <= snr_block_cq_next;
-        snr_block_power <= snr_block_power_next;
-        snr_block_new <= snr_block_end_s2;
-      end else begin
-        snr_block_new <= 1'b1;
-      end
-    end
-  end
-
-  // block energy at the block end, squares registered before their sum
-  reg snr_block_valid_s3;
-  reg snr_block_uw_s3;
-  reg signed [20:0] snr_block_ci_s3;
-  reg [20:0] snr_block_ci_abs_s3;
-  reg [20:0] snr_block_cq_abs_s3;
-  reg [30:0] snr_block_power_s3;
-  reg snr_block_valid_s4;
-  reg snr_block_uw_s4;
-  reg signed [20:0] snr_block_ci_s4;
-  reg [30:0] snr_block_power_s4;
-  reg [31:0] snr_block_ci_low_s4;
-  reg [30:0] snr_block_ci_high_s4;
-  reg [31:0] snr_block_cq_low_s4;
-  reg [30:0] snr_block_cq_high_s4;
-  reg snr_block_valid_b;
-  reg snr_block_uw_b;
-  reg signed [20:0] snr_block_ci_b;
-  reg [30:0] snr_block_power_b;
-  reg [40:0] snr_block_coh_b;
-  reg [41:0] snr_block_ci_sq_b;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_valid_s3 <= 1'b0;
-      snr_block_valid_s4 <= 1'b0;
-      snr_block_valid_b <= 1'b0;
-    end else begin
-      snr_block_valid_s3 <= snr_valid_s2 && snr_block_end_s2;
-      snr_block_valid_s4 <= snr_block_valid_s3;
-      snr_block_valid_b <= snr_block_valid_s4;
-    end
-  end
-
-  // squares from two partial products each
-  wire [20:0] snr_block_ci_abs = snr_block_ci_next[20] ? 21'd0 - snr_block_ci_next : snr_block_ci_next;
-  wire [20:0] snr_block_cq_abs = snr_block_cq_next[20] ? 21'd0 - snr_block_cq_next : snr_block_cq_next;
-  wire [41:0] snr_block_ci_sq = {snr_block_ci_high_s4, 11'd0} + {10'd0, snr_block_ci_low_s4};
-  wire [41:0] snr_block_cq_sq = {snr_block_cq_high_s4, 11'd0} + {10'd0, snr_block_cq_low_s4};
+  // known-symbol statistics, data-aided totals and the uw's thresholds
+  wire snr_valid_s2;
+  wire snr_first_s2;
+  wire snr_last_s2;
+  wire [ERH_SYM_KIND_WIDTH-1:0] snr_kind_s2;
+  wire [ERH_SNR_POWER_WIDTH-1:0] snr_power_s2;
+  wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
+  wire snr_block_valid_b;
+  wire snr_block_uw_b;
+  wire signed [20:0] snr_block_ci_b;
+  wire [41:0] snr_block_ci_sq_b;
+  wire [40:0] snr_block_coh_b;
+  wire snr_block_valid_r;
+  wire snr_block_uw_r;
+  wire snr_block_faded_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the two squares never carry into bit 41 of their sum
-  wire [41:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
+  // the flag takes the fade threshold over 2^17
+  wire [48:0] snr_fade_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
+  wire uw_pipe;
+  wire uw_sum_pipe;
+  wire signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
+  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
+  wire snr_ref_start;
 
-  always @(posedge clk) begin
-    if (snr_valid_s2 && snr_block_end_s2) begin
-      snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
-      snr_block_ci_s3 <= snr_block_ci_next;
-      snr_block_ci_abs_s3 <= snr_block_ci_abs;
-      snr_block_cq_abs_s3 <= snr_block_cq_abs;
-      snr_block_power_s3 <= snr_block_power_next;
-    end
-    if (snr_block_valid_s3) begin
-      snr_block_uw_s4 <= snr_block_uw_s3;
-      snr_block_ci_s4 <= snr_block_ci_s3;
-      snr_block_power_s4 <= snr_block_power_s3;
-      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[10:0];
-      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[20:11];
-      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[10:0];
-      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[20:11];
-    end
-    if (snr_block_valid_s4) begin
-      snr_block_uw_b <= snr_block_uw_s4;
-      snr_block_ci_b <= snr_block_ci_s4;
-      snr_block_power_b <= snr_block_power_s4;
-      snr_block_coh_b <= snr_block_coh_sum[40:0];
-      snr_block_ci_sq_b <= snr_block_ci_sq;
-    end
-  end
+  erh_snr_known #(
+      .DELAY_PTR_WIDTH(DELAY_PTR_WIDTH)
+  ) u_known (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_sym_valid(sync_sym_valid),
+      .sync_sym_i(sync_sym_i),
+      .sync_sym_q(sync_sym_q),
+      .sync_sym_kind(sync_sym_kind),
+      .sync_sym_first(sync_sym_first),
+      .sync_sym_last(sync_sym_last),
+      .sync_sym_abort(sync_sym_abort),
+      .snr_wr_ptr(snr_wr_ptr),
+      .cfg_fade_level(cfg_fade_level),
+      .snr_valid_s2(snr_valid_s2),
+      .snr_first_s2(snr_first_s2),
+      .snr_last_s2(snr_last_s2),
+      .snr_kind_s2(snr_kind_s2),
+      .snr_power_s2(snr_power_s2),
+      .snr_ptr_s2(snr_ptr_s2),
+      .snr_block_valid_b(snr_block_valid_b),
+      .snr_block_uw_b(snr_block_uw_b),
+      .snr_block_ci_b(snr_block_ci_b),
+      .snr_block_ci_sq_b(snr_block_ci_sq_b),
+      .snr_block_coh_b(snr_block_coh_b),
+      .snr_block_valid_r(snr_block_valid_r),
+      .snr_block_uw_r(snr_block_uw_r),
+      .snr_block_faded_r(snr_block_faded_r),
+      .snr_fade_threshold(snr_fade_threshold),
+      .uw_noise(uw_noise),
+      .uw_pipe(uw_pipe),
+      .uw_sum_pipe(uw_sum_pipe),
+      .snr_da_corr(snr_da_corr),
+      .snr_da_energy(snr_da_energy),
+      .snr_da_count(snr_da_count),
+      .snr_da_dof(snr_da_dof),
+      .snr_ref_start(snr_ref_start)
+  );
 
-  // ring powers, fade level products and the boundary radius of the burst
-  /* verilator lint_off UNUSEDSIGNAL */
-  // squares of which the scaling keeps a slice
-  reg [33:0] geo_sq_outer;
-  reg [33:0] geo_sq_inner;
-  reg [33:0] geo_sq_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [24:0] geo_outer_low;
-  reg [24:0] geo_outer_high;
-  reg [24:0] geo_inner_low;
-  reg [24:0] geo_inner_high;
-  reg [25:0] geo_sum_low;
-  reg [25:0] geo_sum_high;
-  reg geo_apsk;
-  reg geo_square_valid;
-  reg geo_level_valid;
-  reg [24:0] geo_level_outer;
-  reg [24:0] geo_level_inner;
-  reg [ERH_FADE_LEVEL_WIDTH-1:0] snr_fade_level;
-
-  wire [ERH_RADIUS_WIDTH-1:0] geo_r_outer = (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE;
-  wire [ERH_RADIUS_WIDTH:0] geo_r_sum = {1'b0, snr_in_r1} + {1'b0, snr_in_r2};
-  wire [16:0] geo_s_outer = geo_sq_outer[30:14];
-  wire [16:0] geo_s_inner = geo_sq_inner[30:14];
-  wire [16:0] geo_rq = geo_sq_sum[32:16];
-
-  // the register value is static, so the extra stage only shortens the path from the register file
-  always @(posedge clk) snr_fade_level <= cfg_fade_level;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geo_square_valid <= 1'b0;
-      geo_level_valid <= 1'b0;
-    end else begin
-      geo_square_valid <= snr_valid_s1 && snr_first_s1;
-      geo_level_valid <= geo_square_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_valid_s1 && snr_first_s1) begin
-      geo_outer_low <= {1'b0, geo_r_outer} * geo_r_outer[7:0];
-      geo_outer_high <= {1'b0, geo_r_outer} * geo_r_outer[15:8];
-      geo_inner_low <= {1'b0, snr_in_r1} * snr_in_r1[7:0];
-      geo_inner_high <= {1'b0, snr_in_r1} * snr_in_r1[15:8];
-      geo_sum_low <= {1'b0, geo_r_sum} * geo_r_sum[7:0];
-      geo_sum_high <= {1'b0, geo_r_sum} * {7'd0, geo_r_sum[16:8]};
-      geo_apsk <= (snr_in_const == ERH_CONST_16APSK);
-    end
-    if (geo_square_valid) begin
-      geo_sq_outer <= {1'b0, geo_outer_high, 8'd0} + {9'd0, geo_outer_low};
-      geo_sq_inner <= {1'b0, geo_inner_high, 8'd0} + {9'd0, geo_inner_low};
-      geo_sq_sum <= {geo_sum_high, 8'd0} + {8'd0, geo_sum_low};
-    end
-    if (geo_level_valid) begin
-      geo_level_outer <= geo_s_outer * snr_fade_level;
-      geo_level_inner <= geo_s_inner * snr_fade_level;
-    end
-  end
-
-  // burst thresholds from the uw, products registered before every add
-  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
-  localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
-
-  reg [46:0] uw_noise_power;
-  reg [53:0] uw_noise_coh;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // products of which the scaling keeps the upper bits
-  reg [48:0] snr_fade_threshold;
-  reg [44:0] snr_fade_part_low;
-  reg [44:0] snr_fade_part_high;
-  reg [41:0] uw_bound_low;
-  reg [40:0] uw_bound_high;
-  reg [49:0] uw_bound_full;
-  reg [39:0] uw_outer_part[0:3];
-  reg [39:0] uw_inner_part[0:3];
-  reg [57:0] uw_outer_sum;
-  reg [57:0] uw_inner_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_outer;
-  reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_limit_inner;
-  reg uw_pipe;
-  reg uw_sum_pipe;
-  reg uw_gate_pipe;
-  reg uw_erase_enable;
-  integer part_index;
-
-  wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
-  wire [32:0] uw_coh_top = snr_block_coh_b[40:8];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // sums of which the scaling keeps the upper bits
-  wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
-  wire [57:0] uw_outer_full = {uw_outer_part[3][38:0], 19'd0} + {5'd0, uw_outer_part[2], 13'd0} +
-      {11'd0, uw_outer_part[1], 7'd0} + {18'd0, uw_outer_part[0]};
-  wire [57:0] uw_inner_full = {uw_inner_part[3][38:0], 19'd0} + {5'd0, uw_inner_part[2], 13'd0} +
-      {11'd0, uw_inner_part[1], 7'd0} + {18'd0, uw_inner_part[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ERH_SNR_BOUND_WIDTH-1:0] uw_bound = uw_bound_full[49:15];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uw_pipe <= 1'b0;
-      uw_sum_pipe <= 1'b0;
-      uw_gate_pipe <= 1'b0;
-    end else begin
-      uw_pipe <= snr_uw_block;
-      uw_sum_pipe <= uw_pipe;
-      uw_gate_pipe <= uw_sum_pipe;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_fade_threshold <= 49'd0;
-      snr_fade_part_low <= 45'd0;
-      snr_fade_part_high <= 45'd0;
-      uw_noise_power <= 47'd0;
-      uw_noise_coh <= 54'd0;
-      uw_bound_low <= 42'd0;
-      uw_bound_high <= 41'd0;
-      uw_bound_full <= 50'd0;
-      for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
-        uw_outer_part[part_index] <= 40'd0;
-        uw_inner_part[part_index] <= 40'd0;
-      end
-      uw_outer_sum <= 58'd0;
-      uw_inner_sum <= 58'd0;
-      uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_limit_outer <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_limit_inner <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
-      uw_erase_enable <= 1'b1;
-    end else begin
-      if (snr_uw_block) begin
-        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
-        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
-        uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
-        uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
-        uw_bound_low <= uw_coh_top * geo_rq[8:0];
-        uw_bound_high <= uw_coh_top * geo_rq[16:9];
-        uw_outer_part[0] <= uw_coh_top * geo_level_outer[6:0];
-        uw_outer_part[1] <= uw_coh_top * geo_level_outer[12:7];
-        uw_outer_part[2] <= uw_coh_top * geo_level_outer[18:13];
-        uw_outer_part[3] <= uw_coh_top * geo_level_outer[24:19];
-        uw_inner_part[0] <= uw_coh_top * geo_level_inner[6:0];
-        uw_inner_part[1] <= uw_coh_top * geo_level_inner[12:7];
-        uw_inner_part[2] <= uw_coh_top * geo_level_inner[18:13];
-        uw_inner_part[3] <= uw_coh_top * geo_level_inner[24:19];
-      end
-      // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
-      if (uw_pipe) begin
-        snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
-        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
-        uw_bound_full <= {uw_bound_high, 9'd0} + {8'd0, uw_bound_low};
-        uw_outer_sum <= uw_outer_full;
-        uw_inner_sum <= uw_inner_full;
-      end
-      if (uw_sum_pipe) begin
-        uw_limit_outer <= (|uw_outer_sum[57:53]) ? LIMIT_MAX : uw_outer_sum[52:23];
-        uw_limit_inner <= (|uw_inner_sum[57:53]) ? LIMIT_MAX : uw_inner_sum[52:23];
-      end
-      // the gate keeps clean symbols where a window's noise swamps the fade level
-      if (uw_gate_pipe) uw_erase_enable <= !cfg_snr_ref[ERH_SNR_REF_GATE_BIT] || (uw_limit_outer >= uw_noise);
-    end
-  end
-
-  // fade test on the in-phase pilot sum, which carries no noise bias, and data-aided totals
-  reg snr_block_valid_r;
-  reg snr_block_uw_r;
-  reg snr_block_faded_r;
-  reg signed [20:0] snr_block_ci_r;
-  reg [47:0] snr_block_residual_r;
-
-  wire [47:0] snr_block_residual = snr_block_uw_b ?
-      {10'd0, snr_block_power_b, 7'd0} - {7'd0, snr_block_coh_b} :
-      {10'd0, snr_block_power_b, 7'd0} - {4'd0, snr_block_coh_b, 3'd0};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_block_valid_r <= 1'b0;
-    end else begin
-      snr_block_valid_r <= snr_block_valid_b;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snr_block_valid_b) begin
-      snr_block_uw_r <= snr_block_uw_b;
-      snr_block_faded_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
-      snr_block_ci_r <= snr_block_ci_b;
-      snr_block_residual_r <= snr_block_residual;
-    end
-  end
-
-  reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr;
-  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy;
-  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count;
-  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
-  reg snr_fade_flag;
-  reg snr_ref_start;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_da_corr <= 27'sd0;
-      snr_da_energy <= 48'd0;
-      snr_da_count <= 10'd0;
-      snr_da_dof <= 10'd0;
-      snr_fade_flag <= 1'b0;
-      snr_ref_start <= 1'b0;
-    end else begin
-      snr_ref_start <= 1'b0;
-      if (snr_block_valid_r) begin
-        if (snr_block_uw_r) begin
-          snr_da_corr <= {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
-          snr_da_energy <= snr_block_residual_r;
-          snr_da_count <= 10'd64;
-          snr_da_dof <= 10'd63;
-          snr_fade_flag <= 1'b0;
-          snr_ref_start <= 1'b1;
-        end else if (snr_block_faded_r) begin
-          snr_fade_flag <= 1'b1;
-        end else begin
-          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
-          snr_da_energy <= snr_da_energy + snr_block_residual_r;
-          snr_da_count <= snr_da_count + 10'd8;
-          snr_da_dof <= snr_da_dof + 10'd7;
-          snr_ref_start <= 1'b1;
-        end
-      end
-    end
-  end
 
   // payload power squared over two clocks
   reg [23:0] snr_m4_power;
   reg [11:0] snr_m4_operand;
-  reg snr_m4_apsk;
   reg [35:0] snr_m4_low;
   reg [35:0] snr_m4_high;
   reg [2:0] snr_m4_pipe;
+  reg snr_m4_last;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
   wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
@@ -676,28 +302,44 @@ module erh_snr (
     end
   end
 
-  // power less the noise, and the decided ring
-  reg snr_part_outer;
-  reg signed [ERH_SNR_EXCESS_WIDTH-1:0] snr_part_excess;
-  wire [ERH_SNR_BOUND_WIDTH-1:0] snr_power_sixteen = {{(ERH_SNR_BOUND_WIDTH - 28) {1'b0}}, snr_m4_power, 4'd0};
-
-  always @(posedge clk) begin
-    if (snr_m4_pipe[1]) begin
-      snr_part_outer <= !snr_m4_apsk || (snr_power_sixteen >= uw_bound);
-      snr_part_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
-    end
-  end
-
   always @(posedge clk) begin
     if (snr_pay_s2) begin
       snr_m4_power <= snr_power_s2;
       snr_m4_operand <= snr_power_s2[11:0];
-      snr_m4_apsk <= geo_apsk;
+      snr_m4_last <= snr_last_s2;
     end
     if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
+
+
+  // fade flag
+  wire flg_fade;
+
+  erh_snr_flag u_flag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_fade_flag(cfg_fade_flag),
+      .snr_block_valid_b(snr_block_valid_b),
+      .snr_block_uw_b(snr_block_uw_b),
+      .snr_block_ci_b(snr_block_ci_b),
+      .snr_block_ci_sq_b(snr_block_ci_sq_b),
+      .snr_block_coh_b(snr_block_coh_b),
+      .snr_block_valid_r(snr_block_valid_r),
+      .snr_block_uw_r(snr_block_uw_r),
+      .snr_block_faded_r(snr_block_faded_r),
+      .uw_pipe(uw_pipe),
+      .uw_sum_pipe(uw_sum_pipe),
+      .uw_fade_level(snr_fade_threshold[48:17]),
+      .uw_noise(uw_noise),
+      .snr_m4_mid(snr_m4_pipe[1]),
+      .snr_m4_done(snr_m4_pipe[2]),
+      .snr_m4_power(snr_m4_power),
+      .snr_m4_last(snr_m4_last),
+      .flg_fade(flg_fade)
+  );
+
 
   // fade erasure decision
   wire [23:0] ers_dec_power;
@@ -710,19 +352,18 @@ module erh_snr (
   ) u_erase (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_snr_ref(cfg_snr_ref),
+      .snr_uw_done(uw_sum_pipe),
+      .snr_uw_noise(uw_noise),
+      .snr_uw_signal(snr_block_coh_b[40:9]),
       .snr_valid_s2(snr_valid_s2),
       .snr_first_s2(snr_first_s2),
       .snr_last_s2(snr_last_s2),
       .snr_pay_s2(snr_pay_s2),
       .snr_ptr_s2(snr_ptr_s2),
-      .snr_part_outer(snr_part_outer),
-      .snr_part_excess(snr_part_excess),
       .snr_m4_done(snr_m4_pipe[2]),
       .snr_m4_power(snr_m4_power),
       .snr_m4_square(snr_m4_square),
-      .snr_limit_outer(uw_limit_outer),
-      .snr_limit_inner(uw_limit_inner),
-      .snr_erase_enable(uw_erase_enable),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),
@@ -803,7 +444,6 @@ module erh_snr (
   reg fin_fade;
   reg fin_tag;
   reg snr_last_tag;
-  reg snr_last_fade;
   reg [1:0] snr_last_const;
   reg [15:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
@@ -819,7 +459,6 @@ module erh_snr (
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
       snr_last_tag <= snr_tag_next;
-      snr_last_fade <= (snr_sync_fade && !sync_sym_first) || sync_desc[ERH_DESC_FADE_BIT];
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
       snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
@@ -840,7 +479,7 @@ module erh_snr (
       fin_all_count <= snr_all_count_next;
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
-      fin_fade <= snr_fade_flag || snr_last_fade;
+      fin_fade <= flg_fade;
       fin_tag <= snr_last_tag;
       fin_ref <= snr_last_ref;
       fin_ref_age <= snr_last_ref_age;
@@ -976,6 +615,7 @@ module erh_snr (
           out_tag <= snr_out_entry[30];
           snr_desc <= snr_desc_slot[snr_out_entry[30]];
           snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= {ERH_ESN0_WIDTH{1'b0}};
+          snr_desc[ERH_DESC_FADE_BIT] <= 1'b0;
         end
       end else begin
         snr_sym_first <= 1'b0;
@@ -984,7 +624,7 @@ module erh_snr (
       if (out_abort) out_prev_known <= 1'b0;
       if (calc_esn0_valid && calc_esn0_tag == out_tag) begin
         snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= calc_esn0;
-        snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade || snr_desc[ERH_DESC_FADE_BIT];
+        snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade;
       end
     end
   end

@@ -5,6 +5,7 @@ module tb_snr_demap;
   parameter int LLR_WIDTH = 6;
 
   `include "erh_defs.vh"
+  `include "erh_regmap.vh"
   `include "erh_air.vh"
   `include "erh_rrc.vh"
 
@@ -14,14 +15,28 @@ module tb_snr_demap;
   localparam int WATCHDOG_CYCLES = 400_000_000;
   localparam real BIAS_LIMIT_DB = 0.3;
   localparam real SPREAD_LIMIT_DB = 0.5;
-  // reach of the erasure window in payload symbols, before and after the symbol
-  localparam int ERASE_BEFORE = 4;
-  localparam int ERASE_AFTER = 3;
+  // payload symbols of an erasure window, and the reach of a faded one beyond the fade
+  localparam int ERASE_WINDOW = 24;
+  localparam int ERASE_REACH = ERASE_WINDOW - 1;
+  // QPSK 1/3 reaches FER 1e-2 at 0.4 dB, and faded symbols must be erased from 2 dB above it
+  localparam real ERASE_FROM_DB = 2.4;
+  localparam real FADED_ERASED_MIN = 0.9;
+  // clean symbols erased from that point up, as a share of those clear of a fade, and none from 8 dB
+  localparam real CLEAR_ERASED_MAX = 0.01;
+  localparam real CLEAR_KEPT_FROM_DB = 8.0;
   localparam int QPSK_PAYLOAD = 1542;
   localparam int APSK_PAYLOAD = 2051;
   // relative standard deviation of the detector's noise reference
   localparam real REFERENCE_SPREAD = 0.011;
-  localparam int SNR_REF_RESET = 'h36400;
+  localparam int SNR_REF_RESET = 'h373_6400;
+  // FADE_LEVEL bits 29:8 at reset: PILOT 128, WINDOW_LEVEL 112, WINDOW 24
+  localparam int FADE_FLAG_RESET = 'h187080;
+  // the flag's figures: at most 1 % of unfaded bursts flagged and of faded bursts left unflagged
+  localparam int FLAG_PERCENT = 1;
+  localparam int FLAG_FADE_SYMBOLS = 56;
+  localparam real FLAG_FADE_DB = 30.0;
+  localparam real FLAG_QPSK_DB[4] = '{0.4, 1.4, 2.4, 4.4};
+  localparam real FLAG_APSK_DB[2] = '{12.5, 14.5};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -36,8 +51,9 @@ module tb_snr_demap;
   logic sync_sym_abort = 1'b0;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
+  logic [21:0] cfg_fade_flag = FADE_FLAG_RESET[21:0];
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
-  logic [17:0] cfg_snr_ref = SNR_REF_RESET[17:0];
+  logic [25:0] cfg_snr_ref = SNR_REF_RESET[25:0];
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -74,6 +90,7 @@ module tb_snr_demap;
       .sync_sym_abort(sync_sym_abort),
       .sync_desc(sync_desc),
       .cfg_fade_level(cfg_fade_level),
+      .cfg_fade_flag(cfg_fade_flag),
       .cfg_ring_ratio(cfg_ring_ratio),
       .cfg_snr_ref(cfg_snr_ref),
       .det_ref(det_ref),
@@ -272,6 +289,8 @@ module tb_snr_demap;
     int fade_first;
     int fade_symbols;
     real fade_db;
+    // pilot block the fade is centred on, -1 for blocks 0 to 4 in turn
+    int fade_block;
     // 0 a fresh reference drawn for this burst, 1 the reference held from the burst before, aged
     bit held_reference;
   } burst_spec_t;
@@ -289,6 +308,7 @@ module tb_snr_demap;
     spec.fade_first = 0;
     spec.fade_symbols = 0;
     spec.fade_db = 0.0;
+    spec.fade_block = -1;
     spec.held_reference = 1'b0;
     return spec;
   endfunction
@@ -301,8 +321,6 @@ module tb_snr_demap;
     int erased;
     int faded;
     int faded_erased;
-    int inner;
-    int inner_erased;
     int clear;
     int clear_erased;
   } burst_result_t;
@@ -315,7 +333,7 @@ module tb_snr_demap;
   int expect_i[$];
   int expect_q[$];
   int expect_constellation[$];
-  // 0 clear of the fade and its window, 1 near its edge, 2 faded, 3 faded with the whole window faded
+  // 0 clear of the fade and of every window that reaches into it, 1 near its edge, 2 faded
   int expect_zone[$];
   int pass_kind[$];
   int pass_i[$];
@@ -360,8 +378,8 @@ module tb_snr_demap;
       end
     end
     if (faded_low < 0) return 0;
-    if (faded) return (index - ERASE_BEFORE >= faded_low && index + ERASE_AFTER <= faded_high) ? 3 : 2;
-    return (index + ERASE_AFTER < faded_low || index - ERASE_BEFORE > faded_high) ? 0 : 1;
+    if (faded) return 2;
+    return (index + ERASE_REACH < faded_low || index - ERASE_REACH > faded_high) ? 0 : 1;
   endfunction
 
   // The detector's reference for a burst: 8 times the filter-output noise power that gives this
@@ -559,10 +577,6 @@ module tb_snr_demap;
           current.faded++;
           if (ref_erase[0]) current.faded_erased++;
         end
-        if (zone == 3) begin
-          current.inner++;
-          if (ref_erase[0]) current.inner_erased++;
-        end
         if (zone == 0) begin
           current.clear++;
           if (ref_erase[0]) current.clear_erased++;
@@ -650,8 +664,6 @@ module tb_snr_demap;
     int erased;
     int faded;
     int faded_erased;
-    int inner;
-    int inner_erased;
     int clear;
     int clear_erased;
   } point_stats_t;
@@ -664,8 +676,6 @@ module tb_snr_demap;
     stats.erased += result.erased;
     stats.faded += result.faded;
     stats.faded_erased += result.faded_erased;
-    stats.inner += result.inner;
-    stats.inner_erased += result.inner_erased;
     stats.clear += result.clear;
     stats.clear_erased += result.clear_erased;
   endfunction
@@ -691,7 +701,8 @@ module tb_snr_demap;
       spec = base;
       spec.amplitude = 300.0 + $urandom_range(200);
       if (base.fade_symbols != 0) begin
-        spec.fade_first = pilot_air(n % 5, 0) - (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
+        spec.fade_first = pilot_air(base.fade_block >= 0 ? base.fade_block : n % 5, 0) -
+            (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
       end
       if (stream) begin
         spec.held_reference = (n != 0);
@@ -730,24 +741,60 @@ module tb_snr_demap;
   // signal faded by fade_db over the given air symbols, centred on a pilot block
   task automatic fade_point(input real esn0_db, input int bursts, input int symbols, input real fade_db);
     point_stats_t stats;
+    real faded_share, clear_share;
     burst_spec_t spec = plain_burst(ERH_CONST_QPSK, QPSK_PAYLOAD, esn0_db, 400.0);
+    bit erase_on = cfg_snr_ref[ERH_SNR_REF_ERASE_BIT];
     spec.fade_symbols = symbols;
     spec.fade_db = fade_db;
     measure_point(spec, bursts, 1'b0, stats);
+    faded_share = real'(stats.faded_erased) / stats.faded;
+    clear_share = real'(stats.clear_erased) / stats.clear;
     $display("%s", point_text("qpsk-1542 faded", "alone", esn0_db, stats));
-    $display("fade %.0f dB over %0d symbols at %.1f dB: %0d of %0d faded payload symbols erased, %0d of %0d inside the window, %0d of %0d clear of it",
-             fade_db, symbols, esn0_db, stats.faded_erased, stats.faded, stats.inner_erased, stats.inner,
-             stats.clear_erased, stats.clear);
+    $display("fade %.0f dB over %0d symbols at %.1f dB: %0d of %0d faded payload symbols erased (%.1f %%), %0d of %0d clear of it (%.3f %%)",
+             fade_db, symbols, esn0_db, stats.faded_erased, stats.faded, 100.0 * faded_share, stats.clear_erased,
+             stats.clear, 100.0 * clear_share);
     if (stats.fades != stats.bursts)
       fail($sformatf("%0d of %0d faded bursts without the fade flag at %.1f dB", stats.bursts - stats.fades,
                      stats.bursts, esn0_db));
-    if (stats.inner_erased != stats.inner)
-      fail($sformatf("%0d payload symbols inside the fade not erased at %.1f dB", stats.inner - stats.inner_erased,
-                     esn0_db));
-    if (stats.clear_erased != 0)
-      fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased, esn0_db));
+    if (!erase_on) begin
+      if (stats.erased != 0) fail($sformatf("%0d payload symbols erased with the erasure off", stats.erased));
+    end else if (esn0_db >= ERASE_FROM_DB) begin
+      if (faded_share < FADED_ERASED_MIN)
+        fail($sformatf("%0d of %0d faded payload symbols erased at %.1f dB", stats.faded_erased, stats.faded, esn0_db));
+      if (clear_share > CLEAR_ERASED_MAX)
+        fail($sformatf("%0d of %0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased,
+                       stats.clear, esn0_db));
+      if (esn0_db >= CLEAR_KEPT_FROM_DB && stats.clear_erased != 0)
+        fail($sformatf("%0d payload symbols erased away from the fade at %.1f dB", stats.clear_erased, esn0_db));
+    end
     if (magnitude(bias_of(stats)) > BIAS_LIMIT_DB || spread_of(stats) > SPREAD_LIMIT_DB)
       fail($sformatf("snr target missed on faded bursts at %.1f dB", esn0_db));
+  endtask
+
+  // fade flag on unfaded bursts and on bursts faded across the first, middle or last pilot block
+  task automatic flag_point(input string name, input int constellation, input int payload_symbols, input real esn0_db,
+                            input int bursts);
+    point_stats_t stats;
+    burst_spec_t spec;
+    int pilots = payload_symbols / ERH_PILOT_PERIOD;
+    int blocks[3] = '{0, pilots / 2, pilots - 1};
+    string places[3] = '{"first", "middle", "last"};
+    spec = plain_burst(constellation, payload_symbols, esn0_db, 400.0);
+    measure_point(spec, bursts, 1'b0, stats);
+    $display("flag %s %6.1f dB: %0d of %0d unfaded bursts flagged", name, esn0_db, stats.fades, stats.bursts);
+    if (stats.fades * 100 > FLAG_PERCENT * stats.bursts)
+      fail($sformatf("%0d of %0d unfaded bursts flagged, %s at %.1f dB", stats.fades, stats.bursts, name, esn0_db));
+    spec.fade_symbols = FLAG_FADE_SYMBOLS;
+    spec.fade_db = FLAG_FADE_DB;
+    foreach (blocks[b]) begin
+      spec.fade_block = blocks[b];
+      measure_point(spec, bursts, 1'b0, stats);
+      $display("flag %s %6.1f dB: %0d of %0d bursts faded across the %s pilot block (%0d) left unflagged", name,
+               esn0_db, stats.bursts - stats.fades, stats.bursts, places[b], blocks[b]);
+      if ((stats.bursts - stats.fades) * 100 > FLAG_PERCENT * stats.bursts)
+        fail($sformatf("%0d of %0d bursts faded across the %s pilot block left unflagged, %s at %.1f dB",
+                       stats.bursts - stats.fades, stats.bursts, places[b], name, esn0_db));
+    end
   endtask
 
   // unfaded 16apsk high up: inner-ring runs must not read as a fade
@@ -775,17 +822,28 @@ module tb_snr_demap;
     run_plain(ERH_CONST_8PSK, 300, 4.0, 500.0, -1, 1'b0, result);
     run_plain(ERH_CONST_16APSK, 300, 8.0, 500.0, -1, 1'b0, result);
 
-    // fade flag from a faded pilot and from the synchronizer
+    // A faded pilot block raises the flag alone where the uw's noise lies below the fade level (6 dB for
+    // QPSK at 0.25). Below that only a fade that takes its neighbouring payload too does. The
+    // synchronizer's fade bit never reaches the descriptor.
     run_plain(ERH_CONST_QPSK, 800, 10.0, 400.0, 1, 1'b0, result);
-    if (!result.fade) fail("faded pilot did not raise the fade flag");
+    if (!result.fade) fail("a faded pilot block at 10 dB did not raise the fade flag");
+    run_plain(ERH_CONST_QPSK, 800, 4.0, 400.0, 1, 1'b0, result);
+    if (result.fade) fail("a faded pilot block between clean payload at 4 dB raised the fade flag");
+    spec = plain_burst(ERH_CONST_QPSK, 800, 4.0, 400.0);
+    spec.fade_symbols = FLAG_FADE_SYMBOLS;
+    spec.fade_db = FLAG_FADE_DB;
+    spec.fade_first = pilot_air(1, 0) - (FLAG_FADE_SYMBOLS - ERH_PILOT_SYMBOLS) / 2;
+    run_burst(spec, 4, result);
+    if (!result.fade) fail("a fade across pilot block 1 at 4 dB did not raise the fade flag");
     run_plain(ERH_CONST_QPSK, 300, 10.0, 400.0, -1, 1'b1, result);
-    if (!result.fade) fail("synchronizer fade bit not forwarded");
+    if (result.fade) fail("the synchronizer's fade bit reached the descriptor");
 
     // truncated burst, then a normal one
     spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);
     spec.abort_after = 200;
     send_burst(spec);
-    repeat (200) @(posedge clk);
+    // the abort leaves the delay line 240 clocks after it entered
+    repeat (400) @(posedge clk);
     expect_bits.delete();
     expect_i.delete();
     expect_q.delete();
@@ -809,7 +867,7 @@ module tb_snr_demap;
   initial begin
     if (!$value$plusargs("plan=%s", plan)) plan = "unit";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 24;
-    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[17:0];
+    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[25:0];
     aborts_seen = 0;
     llr_aborts_seen = 0;
     repeat (5) @(posedge clk);
@@ -835,10 +893,15 @@ module tb_snr_demap;
       end
       "fade": begin
         fade_point(-1.0, bursts, 56, 30.0);
-        fade_point(3.0, bursts, 56, 30.0);
+        fade_point(ERASE_FROM_DB, bursts, 56, 30.0);
         fade_point(8.0, bursts, 56, 30.0);
       end
       "clean16": clean_point(16.0, bursts);
+      // FER 1e-2 points of QPSK 1/3 and 16APSK 3/4 from the traffic thresholds, then higher
+      "flag": begin
+        foreach (FLAG_QPSK_DB[n]) flag_point("qpsk-1542", ERH_CONST_QPSK, QPSK_PAYLOAD, FLAG_QPSK_DB[n], bursts);
+        foreach (FLAG_APSK_DB[n]) flag_point("16apsk-2051", ERH_CONST_16APSK, APSK_PAYLOAD, FLAG_APSK_DB[n], bursts);
+      end
       default: fail({"unknown plan ", plan});
     endcase
 

@@ -792,7 +792,8 @@ module tb_snr_demap;
     spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);
     spec.abort_after = 200;
     send_burst(spec);
-    repeat (200) @(posedge clk);
+    // the aborted symbols leave the snr unit 240 clocks after they entered
+    repeat (400) @(posedge clk);
     expect_bits.delete();
     expect_i.delete();
     expect_q.delete();
@@ -851,7 +852,7 @@ module tb_snr_demap;
 
     $display("llr checks %0d, worst difference from float max-log %.3f lsb, %0d payload symbols erased", llr_checked,
              llr_worst, erased_seen);
-    repeat (200) @(posedge clk);
+    repeat (400) @(posedge clk);
     if (pass_kind.size() != 0 || expect_bits.size() != 0) fail("symbols left in flight");
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -71,12 +71,13 @@ module erh_snr_erase (
   localparam [POS_WIDTH-1:0] WINDOW_BACK = 6'd22;
   localparam [RING_WIDTH-1:0] WINDOW_SPAN = 5'd24;
 
-  // burst threshold: a digit-serial multiply, a bit-serial root and a second multiply
+  // burst threshold: two bits of a multiplier a clock, one root bit a clock, then the signal margin
   localparam [2:0] THR_IDLE = 3'd0;
   localparam [2:0] THR_PRODUCT = 3'd1;
   localparam [2:0] THR_ROOT = 3'd2;
   localparam [2:0] THR_SCALE = 3'd3;
-  localparam [2:0] THR_LIMIT = 3'd4;
+  localparam [2:0] THR_SIDES = 3'd4;
+  localparam [2:0] THR_LIMIT = 3'd5;
 
   reg [2:0] thr_state;
   reg [5:0] thr_step;
@@ -92,6 +93,8 @@ module erh_snr_erase (
   reg [46:0] thr_scale_product;
   reg [MARGIN_WIDTH-1:0] thr_signal_margin;
   reg thr_enable_next;
+  reg signed [LIMIT_WIDTH-1:0] thr_signal_limit;
+  reg signed [LIMIT_WIDTH-1:0] thr_noise_limit;
   reg signed [LIMIT_WIDTH-1:0] ers_limit;
   reg ers_enable;
 
@@ -112,12 +115,12 @@ module erh_snr_erase (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the products keep their upper bits
-  wire [33:0] thr_mix_part = {4'd0, thr_noise} * {30'd0, thr_mix_digits[35:32]};
-  wire [33:0] thr_noise_part = {4'd0, thr_noise} * {30'd0, thr_noise_digits[35:32]};
-  wire [35:0] thr_scale_part = {4'd0, thr_root} * {32'd0, thr_scale_digits[15:12]};
-  wire [63:0] thr_radicand_next = {thr_radicand[59:0], 4'd0} + {30'd0, thr_mix_part};
-  wire [45:0] thr_noise_next = {thr_noise_product[41:0], 4'd0} + {12'd0, thr_noise_part};
-  wire [46:0] thr_scale_next = {thr_scale_product[42:0], 4'd0} + {11'd0, thr_scale_part};
+  wire [31:0] thr_mix_part = {2'd0, thr_noise} * {30'd0, thr_mix_digits[35:34]};
+  wire [31:0] thr_noise_part = {2'd0, thr_noise} * {30'd0, thr_noise_digits[35:34]};
+  wire [33:0] thr_scale_part = {2'd0, thr_root} * {32'd0, thr_scale_digits[15:14]};
+  wire [63:0] thr_radicand_next = {thr_radicand[61:0], 2'd0} + {32'd0, thr_mix_part};
+  wire [45:0] thr_noise_next = {thr_noise_product[43:0], 2'd0} + {14'd0, thr_noise_part};
+  wire [46:0] thr_scale_next = {thr_scale_product[44:0], 2'd0} + {13'd0, thr_scale_part};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // 24 (e + n) less the signal margin, against the noise margin
@@ -143,11 +146,13 @@ module erh_snr_erase (
       thr_scale_product <= 47'd0;
       thr_signal_margin <= {MARGIN_WIDTH{1'b0}};
       thr_enable_next <= 1'b0;
+      thr_signal_limit <= {LIMIT_WIDTH{1'b0}};
+      thr_noise_limit <= {LIMIT_WIDTH{1'b0}};
       ers_limit <= {LIMIT_WIDTH{1'b0}};
       ers_enable <= 1'b0;
     end else if (snr_uw_done) begin
       thr_state <= THR_PRODUCT;
-      thr_step <= 6'd8;
+      thr_step <= 6'd17;
       thr_noise <= snr_uw_noise;
       thr_signal <= snr_uw_signal;
       thr_mix_digits <= {2'd0, thr_mix};
@@ -161,8 +166,8 @@ module erh_snr_erase (
         THR_PRODUCT: begin
           thr_radicand <= thr_radicand_next;
           thr_noise_product <= thr_noise_next;
-          thr_mix_digits <= {thr_mix_digits[31:0], 4'd0};
-          thr_noise_digits <= {thr_noise_digits[31:0], 4'd0};
+          thr_mix_digits <= {thr_mix_digits[33:0], 2'd0};
+          thr_noise_digits <= {thr_noise_digits[33:0], 2'd0};
           thr_step <= thr_step - 6'd1;
           if (thr_step == 6'd0) begin
             thr_state <= THR_ROOT;
@@ -178,19 +183,24 @@ module erh_snr_erase (
           thr_step <= thr_step - 6'd1;
           if (thr_step == 6'd0) begin
             thr_state <= THR_SCALE;
-            thr_step <= 6'd3;
+            thr_step <= 6'd7;
             thr_scale_digits <= thr_signal_factor;
             thr_scale_product <= 47'd0;
           end
         end
         THR_SCALE: begin
           thr_scale_product <= thr_scale_next;
-          thr_scale_digits <= {thr_scale_digits[11:0], 4'd0};
+          thr_scale_digits <= {thr_scale_digits[13:0], 2'd0};
           thr_step <= thr_step - 6'd1;
-          if (thr_step == 6'd0) thr_state <= THR_LIMIT;
+          if (thr_step == 6'd0) thr_state <= THR_SIDES;
+        end
+        THR_SIDES: begin
+          thr_signal_limit <= thr_signal_side;
+          thr_noise_limit <= thr_noise_side;
+          thr_state <= THR_LIMIT;
         end
         THR_LIMIT: begin
-          ers_limit <= (thr_signal_side < thr_noise_side) ? thr_signal_side : thr_noise_side;
+          ers_limit <= (thr_signal_limit < thr_noise_limit) ? thr_signal_limit : thr_noise_limit;
           ers_enable <= thr_enable_next;
           thr_state <= THR_IDLE;
         end

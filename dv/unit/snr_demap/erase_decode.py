@@ -65,6 +65,10 @@ def decode_pair(job):
     sent = air.depuncture(np.asarray(coded[:air.coded_length(k, period)]), k, period)[0]
     errors = []
     for stream in (with_erasure, without):
+        if errors and not any(out.erased):
+            # the same LLRs decode the same way
+            errors.append(errors[0])
+            continue
         result = decoder.decode_fixed(*air.depuncture(np.array(stream, dtype=np.int64), k, period), f1, f2,
                                       ENGINES, LLR_WIDTH, EXT_SCALE, ITER_CAP)
         errors.append(bool(np.any(result.hard != sent)))

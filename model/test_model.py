@@ -682,15 +682,15 @@ class TestSnrErasure(unittest.TestCase):
         self.assertEqual(limits.es, 8192 * 320000 >> 9)
         n, e = limits.n0q, limits.es
         # at 20 dB the noise side is the smaller
-        noise_side = n * (24 * 1024 + 12 * 1254) >> 10
+        noise_side = n * (24 * 1024 + 24 * 627) >> 10
         self.assertEqual(snr_demap.erase_threshold(limits, None), noise_side)
         self.assertAlmostEqual(noise_side / n, 24 + 3 * np.sqrt(24), delta=0.01)
         # near 0 dB the signal side is
         low = snr_demap.Thresholds(n0q=16000, es=16000)
         root = int(np.sqrt(16000 * 48000))
-        self.assertEqual(snr_demap.erase_threshold(low, None), 24 * 32000 - (root * 13 * 1254 >> 10))
-        wide = snr_demap.Reference(noise_margin=15, signal_margin=0)
-        self.assertEqual(snr_demap.erase_threshold(low, wide), 16000 * (24 * 1024 + 15 * 1254) >> 10)
+        self.assertEqual(snr_demap.erase_threshold(low, None), 24 * 32000 - (root * 27 * 627 >> 10))
+        wide = snr_demap.Reference(noise_margin=31, signal_margin=0)
+        self.assertEqual(snr_demap.erase_threshold(low, wide), 16000 * (24 * 1024 + 31 * 627) >> 10)
 
     def test_clean_burst_is_kept(self):
         out = self.outcome([(self.SIDE, self.SIDE)] * 300)
@@ -888,7 +888,7 @@ class TestSnrFloorAided(unittest.TestCase):
     def test_weight_falls_with_age(self):
         ref = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc=1000, age=1024, ready=True)
         self.assertEqual((ref.age_full, ref.age_shift, ref.enable, ref.erase, ref.noise_margin, ref.signal_margin),
-                         (1024, 6, True, True, 12, 13))
+                         (1024, 6, True, True, 24, 27))
         self.assertEqual(snr_demap.reference_weight(ref, 1), 16)
         for age, weight in ((1025, 16), (1024 + 63, 16), (1024 + 64, 15), (1024 + 15 * 64, 1), (1024 + 16 * 64, 0),
                             (4095, 0)):

@@ -82,8 +82,8 @@
 #define ERH_SNR_REF_AGE_SHIFT(value) (((value) & 0xfu) << 12)
 #define ERH_SNR_REF_ENABLE (1u << 16)
 #define ERH_SNR_REF_ERASE (1u << 17)
-#define ERH_SNR_REF_NOISE_MARGIN(value) (((value) & 0xfu) << 18)
-#define ERH_SNR_REF_SIGNAL_MARGIN(value) (((value) & 0xfu) << 22)
+#define ERH_SNR_REF_NOISE_MARGIN(value) (((value) & 0x1fu) << 18)
+#define ERH_SNR_REF_SIGNAL_MARGIN(value) (((value) & 0x1fu) << 23)
 
 #define ERH_STATUS_BANK_STATE(value, bank) (((value) >> (2u * (bank))) & 0x3u)
 #define ERH_STATUS_ARMED (1u << 8)

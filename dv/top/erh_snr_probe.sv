@@ -16,7 +16,7 @@ module erh_snr_probe (
     input logic        sync_sym_first,
     input logic        sync_sym_last,
     input logic        sync_sym_abort,
-    input logic [25:0] cfg_snr_ref,
+    input logic [27:0] cfg_snr_ref,
     input logic [25:0] det_ref,
     input logic [11:0] det_ref_age,
     input logic        det_ref_ready,

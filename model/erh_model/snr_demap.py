@@ -157,16 +157,16 @@ class Reference:
     age_full: int = 1024
     age_shift: int = 6
     erase: bool = True
-    noise_margin: int = 12
-    signal_margin: int = 13
+    noise_margin: int = 24
+    signal_margin: int = 27
 
     @staticmethod
     def from_register(value, racc=0, age=0, ready=False):
         return Reference(racc, age, bool(ready), bool((value >> 16) & 1), value & 0xFFF, (value >> 12) & 0xF,
-                         bool((value >> 17) & 1), (value >> 18) & 0xF, (value >> 22) & 0xF)
+                         bool((value >> 17) & 1), (value >> 18) & 0x1F, (value >> 23) & 0x1F)
 
 
-SNR_REF_RESET = 0x3736400
+SNR_REF_RESET = 0xDE36400
 
 
 def _gain_table():
@@ -387,8 +387,8 @@ def tap_metric(x, y, amp, constellation, geometry):
 # fade erasure
 
 ERASE_WINDOW = 24
-# 256 sqrt(24), rounded
-ERASE_ROOT = 1254
+# 128 sqrt(24), rounded, for margins in eighths
+ERASE_ROOT = 627
 
 
 def erase_threshold(thresholds, reference):
@@ -551,8 +551,8 @@ def interpolator_gain(m):
 
 
 def erase_threshold_float(n0q, es, reference):
-    noise_margin = (reference.noise_margin if reference is not None else Reference.noise_margin) / 4
-    signal_margin = (reference.signal_margin if reference is not None else Reference.signal_margin) / 4
+    noise_margin = (reference.noise_margin if reference is not None else Reference.noise_margin) / 8
+    signal_margin = (reference.signal_margin if reference is not None else Reference.signal_margin) / 8
     root = math.sqrt(ERASE_WINDOW)
     noise_side = n0q * (ERASE_WINDOW + noise_margin * root)
     signal_side = ERASE_WINDOW * (es + n0q) - signal_margin * root * math.sqrt(n0q * (n0q + 2 * es))

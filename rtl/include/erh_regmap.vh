@@ -39,8 +39,8 @@ localparam [11:0] ERH_REG_SNR_REF = 12'h068;
 localparam ERH_SNR_REF_ENABLE_BIT = 16;
 localparam ERH_SNR_REF_ERASE_BIT = 17;
 localparam ERH_SNR_REF_NOISE_LSB = 18;
-localparam ERH_SNR_REF_SIGNAL_LSB = 22;
-localparam ERH_SNR_REF_MARGIN_WIDTH = 4;
+localparam ERH_SNR_REF_SIGNAL_LSB = 23;
+localparam ERH_SNR_REF_MARGIN_WIDTH = 5;
 
 // pilot blocks held before the frequency choice, four bits per modcod, 0 to 7 then 8 to 11
 localparam [11:0] ERH_REG_FREQ_PILOTS0 = 12'h060;

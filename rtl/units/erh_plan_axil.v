@@ -188,7 +188,7 @@ module erh_plan_axil #(
   localparam [7:0] FLOOR_GATE_RESET = 8'h20;
   localparam [7:0] DET_ENERGY_RESET = 8'h0c;
   localparam [7:0] FADE_LEVEL_RESET = 8'h40;
-  localparam [ERH_SNR_REF_WIDTH-1:0] SNR_REF_RESET = 26'h373_6400;
+  localparam [ERH_SNR_REF_WIDTH-1:0] SNR_REF_RESET = 28'hDE3_6400;
   localparam [7:0] RING_RATIO_RESET = 8'h5b;
   localparam [4:0] EXT_SCALE_RESET = 5'd16;
   localparam [4:0] ITER_CAP_RESET = 5'd8;

@@ -65,7 +65,7 @@ module erh_snr_erase (
   localparam SUM_WIDTH = ERH_SNR_WINDOW_SUM_WIDTH;
   localparam LIMIT_WIDTH = ERH_SNR_ERASE_LIMIT_WIDTH;
   localparam MARGIN_WIDTH = ERH_SNR_REF_MARGIN_WIDTH;
-  localparam [15:0] ROOT_WINDOW = 16'd1254;
+  localparam [15:0] ROOT_WINDOW = 16'd627;
   localparam [15:0] NOISE_BASE = 16'd24576;
   localparam [4:0] WINDOW_LAST = 5'd23;
   localparam [POS_WIDTH-1:0] WINDOW_BACK = 6'd22;
@@ -101,8 +101,8 @@ module erh_snr_erase (
   wire [MARGIN_WIDTH-1:0] cfg_noise_margin = cfg_snr_ref[ERH_SNR_REF_NOISE_LSB+:MARGIN_WIDTH];
   wire [MARGIN_WIDTH-1:0] cfg_signal_margin = cfg_snr_ref[ERH_SNR_REF_SIGNAL_LSB+:MARGIN_WIDTH];
   wire [33:0] thr_mix = {4'd0, snr_uw_noise} + {1'b0, snr_uw_signal, 1'b0};
-  wire [15:0] thr_noise_factor = NOISE_BASE + {2'd0, cfg_noise_margin} * ROOT_WINDOW[13:0];
-  wire [15:0] thr_signal_factor = {2'd0, thr_signal_margin} * ROOT_WINDOW[13:0];
+  wire [15:0] thr_noise_factor = NOISE_BASE + {1'd0, cfg_noise_margin} * ROOT_WINDOW[9:0];
+  wire [15:0] thr_signal_factor = {1'd0, thr_signal_margin} * ROOT_WINDOW[9:0];
 
   // one root bit per clock
   wire [34:0] thr_trial_rem = {thr_remainder, thr_radicand[63:62]};

@@ -28,7 +28,7 @@ module tb_snr_demap;
   localparam int APSK_PAYLOAD = 2051;
   // relative standard deviation of the detector's noise reference
   localparam real REFERENCE_SPREAD = 0.011;
-  localparam int SNR_REF_RESET = 'h373_6400;
+  localparam int SNR_REF_RESET = 'hDE3_6400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,7 +44,7 @@ module tb_snr_demap;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
-  logic [25:0] cfg_snr_ref = SNR_REF_RESET[25:0];
+  logic [27:0] cfg_snr_ref = SNR_REF_RESET[27:0];
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -817,7 +817,7 @@ module tb_snr_demap;
   initial begin
     if (!$value$plusargs("plan=%s", plan)) plan = "unit";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 24;
-    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[25:0];
+    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[27:0];
     aborts_seen = 0;
     llr_aborts_seen = 0;
     repeat (5) @(posedge clk);

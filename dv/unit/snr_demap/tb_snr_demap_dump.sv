@@ -23,7 +23,7 @@ module tb_snr_demap_dump;
   logic [65:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [7:0] cfg_ring_ratio = 8'd91;
-  logic [25:0] cfg_snr_ref = 26'h373_6400;
+  logic [27:0] cfg_snr_ref = 28'hDE3_6400;
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -501,7 +501,7 @@ module tb_snr_demap_dump;
           repeat (CONFIG_SETTLE) @(posedge clk);
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
-          cfg_snr_ref <= snr_ref[25:0];
+          cfg_snr_ref <= snr_ref[27:0];
           repeat (CONFIG_HOLD) @(posedge clk);
         end
         3: begin

@@ -229,7 +229,7 @@ address   register          access reset          content
 ``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
 ``0x03C`` FLOOR_GATE        RW     ``0x00000020`` gate factor, bits 7:0, 4 fraction bits
 ``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits
-``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot and payload fade level, bits 7:0, 8 fraction bits
+``0x044`` FADE_LEVEL        RW     ``0x00000040`` pilot fade level, bits 7:0, 8 fraction bits
 ``0x048`` RING_RATIO        RW     ``0x0000005B`` 16APSK ``R2 / R1``, bits 7:0, 5 fraction bits
 ``0x04C`` EXT_SCALE         RW     ``0x00000010`` extrinsic scale in sixteenths, bits 4:0
 ``0x050`` ITER_CAP          RW     ``0x00000108`` CAP in bits 4:0, STOP_ENABLE in bit 8
@@ -237,7 +237,7 @@ address   register          access reset          content
 ``0x058`` SYNC_PHASE        RW     ``0x00000C06`` phase loop shifts, bits 12:8 and 4:0
 ``0x060`` FREQ_PILOTS0      RW     ``0x00044444`` held pilot blocks of MODCODs 0 to 7, 4 bits each
 ``0x064`` FREQ_PILOTS1      RW     ``0x00000000`` held pilot blocks of MODCODs 8 to 11, bits 15:0
-``0x068`` SNR_REF           RW     ``0x00036400`` floor-aided Es/N0 and erasure gate, fields below
+``0x068`` SNR_REF           RW     ``0x0DE36400`` floor-aided Es/N0 and fade erasure, fields below
 ``0x080`` MODCOD_THRESH     RW     ``0x00000000`` 12 words, bits 15:0 each
 ``0x0C0`` MARGIN_TABLE      RW     ``0x00000008`` 16 words, iteration cap in bits 4:0 each
 ``0x100`` CNT_OVERRUN       WC     ``0x00000000`` samples discarded at a full input FIFO
@@ -304,17 +304,6 @@ K = 6,144. SYNC_TIMING and SYNC_PHASE hold the proportional shift in bits 4:0 an
 the integral shift in bits 12:8 of the timing and phase loops. A larger shift
 gives a smaller gain. The other bits are reserved and read as zero.
 
-bits     field      content
-======== ========== ==================================================================
-11:0     AGE_FULL   reference age, in units of 1,024 floor steps, up to which the
-                    floor-aided figure has its full weight (reset 1,024)
-15:12    AGE_SHIFT  the weight falls by 1/16 every ``2^AGE_SHIFT`` units beyond
-                    AGE_FULL (reset 6)
-16       ENABLE     1 uses the floor-aided figure (reset 1)
-17       GATE       1 erases only in bursts whose outer-ring fade level is at least
-                    the UW's noise estimate (reset 1)
-======== ========== ==================================================================
-=======
 FREQ_PILOTS0 and FREQ_PILOTS1 hold, for each MODCOD ``m``, the number of pilot
 blocks the synchronizer holds before it chooses the burst's frequency, in bits
 ``4(m mod 8)+3:4(m mod 8)`` of FREQ_PILOTS0 for ``m`` below 8 and of
@@ -322,12 +311,30 @@ FREQ_PILOTS1 otherwise. Zero starts the phase loop from the UW estimate, and
 values above 4 act as 4. The field is stored and read back as written. The
 choice is described in the synchronizer specification (section Frequency
 choice).
-SNR_REF controls the floor-aided part of the Es/N0 estimate and the gate of
-the fade erasure (SNR estimator and demapper specification, sections
-Floor-aided estimate and Fade erasure). It takes bits 17:0 of the written
-data.
 
-======== ========== ===========================================================
+SNR_REF controls the floor-aided part of the Es/N0 estimate and the fade
+erasure (SNR estimator and demapper specification, sections Floor-aided
+estimate and Fade erasure). It takes bits 27:0 of the written data. ERASE and
+the two margins are taken when a burst's UW has been measured, the other
+fields after its last symbol.
+
+======== ============== ==============================================================
+bits     field          content
+======== ============== ==============================================================
+11:0     AGE_FULL       reference age, in units of 1,024 floor steps, up to which the
+                        floor-aided figure has its full weight (reset 1,024)
+15:12    AGE_SHIFT      the weight falls by 1/16 every ``2^AGE_SHIFT`` units beyond
+                        AGE_FULL (reset 6)
+16       ENABLE         1 uses the floor-aided figure (reset 1)
+17       ERASE          1 erases payload symbols in a deep fade, 0 demaps every
+                        symbol (reset 1)
+22:18    NOISE_MARGIN   ``zn`` in eighths, the erasure threshold's distance above the
+                        noise-only window power in its standard deviations (reset 24)
+27:23    SIGNAL_MARGIN  ``zs`` in eighths, the erasure threshold's distance below the
+                        signal-plus-noise window power in its standard deviations
+                        (reset 27)
+======== ============== ==============================================================
+
 ITER_CAP, MODCOD_THRESH and MARGIN_TABLE set the number of iterations the
 turbo decoder runs on a block. The rule is defined in the turbo decoder
 arithmetic specification (sections Iteration cap and Stopping rule).
@@ -544,6 +551,7 @@ AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next 
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
 SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO, FREQ_PILOTS      from the next burst start at the synchronizer
+SNR_REF                                                           from the next UW or burst end at the SNR unit
 EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next block taken by the decoder
 ================================================================= =================================================
 

@@ -213,7 +213,7 @@ ERASE_WINDOW = 24
 FADE_PAYLOAD = 600
 
 
-def erasure_rates(rng, bits, esn0_db, trials, noise_margin=3.0, signal_margin=3.25):
+def erasure_rates(rng, bits, esn0_db, trials, noise_margin=3.0, signal_margin=3.375):
     """Share of faded and of clean payload symbols erased, with a 30 dB fade of 48 payload symbols across the
     first pilot block and the thresholds from a 64-symbol UW."""
     n0 = 10 ** (-esn0_db / 10)
@@ -301,7 +301,7 @@ def study(bursts, seed, iterations):
         missed = ", ".join(f"{1 - v:.5f}" for v in rates["faded"])
         lines.append(f"  {esn0_db:+d} dB: false {false}; missed {missed}")
     lines.append("")
-    lines.append("erasure of 24-symbol windows, margins 3 and 3.25: (faded erased, clean erased), 30 dB fade "
+    lines.append("erasure of 24-symbol windows, margins 3 and 3.375: (faded erased, clean erased), 30 dB fade "
                  "of 56 symbols across a pilot block")
     for bits, label, points in ((2, "QPSK", (-1, 0.4, 2.4, 8)), (3, "8PSK", (10.3, 12.3)), (4, "16APSK", (12.5, 14.5))):
         for esn0_db in points:

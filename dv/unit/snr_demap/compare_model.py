@@ -66,7 +66,7 @@ def check_float(stim, llr_width, limit):
                                                               burst["aborted"], burst.get("reference"),
                                                               model.desc_gain_index(burst["desc"]), margins, details)
         # A window whose float sum lies within the integer threshold's rounding of it may go either way.
-        # The rounding is under one unit a term, 33288 / 2^24 differs from 1/504 by 4.2e-6 and 1254 / 256 from
+        # The rounding is under one unit a term, 33288 / 2^24 differs from 1/504 by 4.2e-6 and 627 / 128 from
         # the root of 24 by 1.1e-4.
         for position, (exact, fixed) in enumerate(zip(erased, result.erased)):
             window_sum, size = margins[position]

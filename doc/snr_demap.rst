@@ -15,17 +15,16 @@ Ports
 
 Both units follow the symbol stream and demapper contracts of the architecture
 specification. ``erh_snr`` also takes ``cfg_ring_ratio``, because the moment
-estimator, the decision-directed residual and the erasure test of 16APSK
-depend on the ring radii, and the noise reference of the detector with the
-SNR_REF register fields.
+estimator and the decision-directed residual depend on the ring radii, and
+the noise reference of the detector with the SNR_REF register fields.
 
 ====================== ===== ===== =====================================================
 signal                 width dir   meaning
 ====================== ===== ===== =====================================================
 ``cfg_fade_level``     8     in    FADE_LEVEL, unsigned with 8 fraction bits
 ``cfg_ring_ratio``     8     in    RING_RATIO, unsigned with 5 fraction bits, to both units
-``cfg_snr_ref``        18    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16,
-                                   GATE in 17
+``cfg_snr_ref``        28    in    SNR_REF: AGE_FULL in 11:0, AGE_SHIFT in 15:12, ENABLE in 16,
+                                   ERASE in 17, NOISE_MARGIN in 22:18, SIGNAL_MARGIN in 27:23
 ``det_ref``            26    in    noise reference ``Racc`` of the detector
 ``det_ref_age``        12    in    age of ``Racc`` in units of 1,024 floor steps
 ``det_ref_ready``      1     in    ``Racc`` holds at least eight block means
@@ -56,8 +55,14 @@ Delay line
 ----------
 
 Every input symbol and every abort pulse is written into a 64-entry delay line
-with the clock count. An entry leaves the delay line exactly 128 clocks after
-it entered, and the decision-directed tap reads it 64 clocks after it entered. The
+with the clock count. An entry leaves the delay line exactly 240 clocks after
+it entered, and the decision-directed tap reads it 176 clocks after it entered.
+The tap waits for the fade erasure, which decides a payload symbol when up to
+23 more payload symbols have entered (see Fade erasure), and the 64 clocks
+between the tap and the output leave the final Es/N0 program its time. At one
+symbol every four clocks, 240 clocks hold 60 symbols and an abort pulse, so
+the line never overflows, and the shortest burst (65 symbols) still fills
+more than the line, so at most two bursts are inside the unit at once. The
 descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
 out. Its Es/N0 field reads zero until the final estimate is written, which
 happens before the last symbol leaves. Its fade bit is the OR of the
@@ -97,26 +102,18 @@ Burst thresholds
 ^^^^^^^^^^^^^^^^
 
 The fade tests of a burst use figures of its UW only, so they are known
-before the first payload symbol arrives. With ``Q`` and ``E`` of the UW, ``R1``,
-``R2`` and ``s1`` from the 16APSK ring geometry and ``so`` equal to ``s2``
-for 16APSK and ``2^14`` otherwise, in units of 1/16 LSB squared:
+before the first payload symbol arrives. With ``Q`` and ``E`` of the UW, in
+units of 1/16 LSB squared for ``N0q`` and ``Es16``:
 
 .. code-block:: text
 
-   F   = Q cfg_fade_level                                  (49 bits)
-   N0q = min(2^30 - 1, floor(E 33288 / 2^24))              (30 bits)
-   Qt  = floor(Q / 2^8)                                    (33 bits)
-   Ho  = min(2^30 - 1, floor(Qt (so cfg_fade_level) / 2^23))  (30 bits)
-   Hi  = min(2^30 - 1, floor(Qt (s1 cfg_fade_level) / 2^23))  (30 bits)
-   Rq  = floor((R1 + R2)^2 / 2^16)                         (17 bits)
-   Bq  = floor(Qt Rq / 2^15)                               (35 bits)
+   F    = Q cfg_fade_level                                 (49 bits)
+   N0q  = min(2^30 - 1, floor(E 33288 / 2^24))             (30 bits)
+   Es16 = floor(Q / 2^9)                                   (32 bits)
 
 ``N0q`` is ``16 E / (128 x 63)``, the UW's noise estimate, because
-``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``Ho`` and ``Hi`` are
-``cfg_fade_level / 256`` times the UW's symbol power ``Q / 8192`` scaled to the
-power of the outer and the inner ring, and ``Bq`` is
-the power at the mean of the two ring radii. For QPSK and 8PSK every symbol
-is taken on the outer ring, so ``Ho = H`` is the only threshold used.
+``33288 / 2^24`` is ``1/504`` to within 0.0004%. ``Es16`` is 16 times the
+UW's symbol power ``Q / 8192``.
 
 Logarithm and power of two
 --------------------------
@@ -165,54 +162,68 @@ is left out of ``Tk``, ``Sk`` and ``D`` (see Payload statistics).
 
 The payload symbols of a burst are numbered ``k = 0, 1, ...`` in stream order,
 which is their order on air with the pilots left out, and ``p_k = x^2 + y^2``
-(24 bits) is the power of each. Every payload symbol has a decided ring and
-an excess power in 1/16 LSB squared (32 bits, signed)::
+(24 bits) is the power of each. Segment ``s`` holds the payload symbols
+``256 s`` to ``256 s + 255``, which lie between the same two known blocks on
+air, and the tail after the last pilot block is a segment of its own. For every
+``j >= 23`` the window ending at ``j`` holds the payload symbols ``j - 23`` to
+``j``, across pilot blocks, and its sum ``W_j`` of ``16 p`` has 33 bits. The
+window is faded when ``W_j < T`` and SNR_REF.ERASE is 1. Symbol ``k`` is erased
+when a faded window ends at some ``j`` with ``k <= j <= k + 23`` and ``j`` in
+the segment of ``k``. A burst of fewer than 24 payload symbols is never erased.
 
-   outer_k = (constellation is not 16APSK) or (16 p_k >= Bq)
-   e_k     = 16 p_k - N0q - (outer_k ? Ho : Hi)
+With ``n = N0q`` and ``e = Es16`` of the UW (see Burst thresholds), ``zn`` equal
+to SNR_REF.NOISE_MARGIN and ``zs`` to SNR_REF.SIGNAL_MARGIN, the threshold of
+the burst is:
 
-Segment ``s`` holds the payload symbols ``256 s`` to ``256 s + 255``, which lie
-between the same two known blocks on air, and the tail after the last pilot
-block is a segment of its own. The window of symbol ``k``
-holds the payload symbols ``j`` with ``k - 4 <= j <= k + 3`` and ``j >= 0``
-that are not in a later segment than ``k``. Symbol ``k`` is erased when the
-sum of ``e_j`` over its window (35 bits, signed) is negative and the erasure is
-enabled for the burst. It is enabled when SNR_REF.GATE is 0 or ``Ho >= N0q``,
-both taken when the UW's thresholds are formed.
+.. code-block:: text
 
-The rule compares the window's mean power less the UW's noise estimate with
-``cfg_fade_level / 256`` times the mean power of the rings that its symbols
-were decided on. Subtracting the noise lets a fade be seen at low Es/N0, where
-noise alone keeps a faded window above a plain fraction of the symbol power.
-Judging a 16APSK symbol against its decided ring keeps a run of clean
-inner-ring symbols, whose power is 0.16 of the mean at a RING_RATIO of 91,
-from being erased.
+   Tn = floor(n (24576 + 627 zn) / 2^10)                   (36 bits)
+   r  = isqrt(n (n + 2 e))                                 (32 bits)
+   Ts = 24 (e + n) - floor(r (627 zs) / 2^10)              (39 bits, signed)
+   T  = min(Tn, Ts)
 
-The gate exists because at low Es/N0 the noise of an 8-symbol window swamps
-the fade level. At -1 dB and a FADE_LEVEL of 0.25 the ungated test erases
-about one QPSK symbol in six of an unfaded burst, and the decoder model then
-fails 207 of 300 blocks of QPSK 1/3 with ``K = 1024`` against 1 of 300 without
-erasure (``erase_decode.py`` of the unit bench). With GATE set, the erasure
-works from about 6 dB for QPSK at that level (about 5 dB for 16APSK), where
-clean erasures are rare, and a fade at lower Es/N0 reaches the decoder with
-its LLRs. FADE_LEVEL moves the gate with the level.
+``627 / 128`` is the square root of 24 to within 0.011%. The power of a symbol
+of noise alone has a mean and a standard deviation of ``N0``, so ``Tn`` lies
+``zn / 8`` standard deviations above the mean power of a window of noise. A
+constant-envelope symbol with noise has a mean power of ``Es + N0`` and a
+variance of ``N0 (N0 + 2 Es)``, so ``Ts`` lies ``zs / 8`` standard deviations
+below the mean power of a clean window. With the reset margins (3 and 3.375
+standard deviations) ``Tn`` is the smaller from about 3.5 dB up, where a
+window is faded when little more than noise is left in it. Below that ``Ts``
+sets the threshold, which falls under the mean power of noise alone as the
+Es/N0 drops (to about 0.7 of it at -1 dB), so that a clean window is rarely
+taken as faded at the cost of missing faded ones. The rings of 16APSK add to the variance of its power, which is left
+out because ``Tn`` is the smaller wherever 16APSK is decoded. ``T`` is zero
+when the UW carries no noise, and then nothing is erased.
 
-The window looks back across pilot blocks but not forward, because the payload
+The window length fits a fade of 56 symbols centred on a pilot block. Each of
+its two halves holds 24 payload symbols, so every faded symbol lies under a
+window that is faded throughout and ends in the symbol's own segment. The
+window looks back across pilot blocks but not forward, because the payload
 after a pilot block usually reaches the unit one pilot period after the payload
 before it. The tail is the exception, since it follows the last full segment
-directly in the stream, but it is treated the same way. The window stays
-inside the burst. The last three payload symbols before
-an abort are not erased, because the LLR buffer discards the burst.
+directly in the stream, but it is treated the same way.
 
-The decision for symbol ``k`` is made when symbol ``k + 3`` or the end of the
-segment arrives, 11 clocks after that symbol enters. It must be made before
-``k`` reaches the tap, so symbol ``k + 3`` of the same segment must enter
-within 52 clocks after symbol ``k``. The symbol stream meets this because the
-payload of a pilot period is released as one job. ``Bq`` and ``N0q`` are
-registered seven clocks and ``Ho`` and ``Hi`` eight clocks after the last UW
-symbol enters. A payload symbol needs ``N0q`` and ``Bq`` four clocks after
-it enters and ``Ho`` and ``Hi`` five clocks after, so it may follow the UW
-directly.
+The decision of symbol ``k`` is made when window ``k + 23`` of its segment is
+judged, or when the last symbol of its segment arrives, 11 clocks after that
+symbol enters, and the decisions leave in payload order at one a clock. At a
+segment end up to 24 decisions are made at once and leave within 24 clocks. A
+decision must land before ``k`` reaches the tap, so symbol ``k + 23`` of the
+same segment must enter within 165 clocks after symbol ``k``, 7.1 clocks a
+symbol on average, and the bound checker of the unit asserts that every
+decision is in time. The symbol stream meets this because the payload of a
+pilot period is released as one job at about one symbol every four clocks.
+The last symbols of a burst that is aborted before their deciding window or
+their segment end arrives are not erased, because the LLR buffer discards the
+burst.
+
+The unit keeps the last 32 payload symbols in a ring with their power, the
+square of the power and their place in the delay line. ``N0q`` is registered
+seven clocks after the last UW symbol enters, and ``T`` about 61 clocks later,
+from multipliers that take two bits a clock and a root that takes one bit a
+clock. The first window of a burst is judged 7 clocks after payload symbol 23
+enters, at least 103 clocks after the last UW symbol, so the payload may
+follow the UW directly. ERASE and the two margins are taken with ``T``.
 
 Payload statistics
 ------------------
@@ -222,11 +233,10 @@ For every payload symbol the unit adds ``p`` to ``T`` (37 bits), ``p^2`` to
 also adds ``p`` to ``Tk`` (37 bits) and 1 to ``Sk``, and the tap adds its
 metric to ``D``.
 
-The moments take every payload symbol because at low Es/N0 the erasure test
-also removes clean symbols of low power, about a fifth of them at -2 dB and a
-FADE_LEVEL of 0.25, and leaving those out would raise the estimate by about
-1 dB. The decision-directed residual leaves erased symbols out, so that a
-fade at high Es/N0 does not count as noise.
+The moments take every payload symbol, because the erasure takes clean
+symbols of low power now and then and leaving those out would raise the
+estimate at the low end. The decision-directed residual leaves erased symbols
+out, so that a fade at high Es/N0 does not count as noise.
 
 The decision-directed tap folds the symbol into the first quadrant
 (``x = |r_i|``, ``y = |r_q|``) and forms projections in sixteenths of an LSB,
@@ -384,6 +394,20 @@ symbols, 8 pilot blocks), 100 bursts a point in the long test
 ``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
 stream.
 
+The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
+decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB
+for 8PSK 3/4 and 12.5 dB for 16APSK 3/4), and above it. There the decoder
+model must fail no more of 1,000 unfaded blocks with the erasure on than with
+it off, and from 2 dB above that point at least 90% of the payload symbols
+inside a 30 dB fade of 56 symbols centred on a pilot block must be erased.
+Unfaded 16APSK at 16 dB must have no symbol erased. The unit testbench
+measures the fade on QPSK 1/3 bursts in ``snr_demap_fade`` and also requires
+that at most 1% of the symbols more than 23 symbols away from the fade are
+erased from 2.4 dB up and none from 8 dB. The decoder figures come from
+``erase_decode.py`` of the unit bench, which decodes every burst of the model
+twice with the fixed-point decoder model, once with the model's LLRs and once
+with every payload symbol demapped.
+
 The spread that an estimate can reach depends on the burst. With the
 floor-aided estimate the float study (``make snr-study``, 200 bursts a point,
 a reference with 1.1% spread) gives a standard deviation at -2 dB of 0.29 dB
@@ -438,12 +462,29 @@ the two raised them was not traced.
 The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
 12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
-None was raised from 6 dB up. The run used the reset value of SNR_REF, so
-the erasure gate was on, and 295 payload symbols were erased in all, none
-below 4 dB. An earlier run of the same test with the gate off gave the same
-Es/N0 figures, because the moments and the floor-aided estimate take every
-payload symbol, and erased 22% of the payload symbols of unfaded QPSK bursts
-at -2 dB, 11% at 0 dB, 3.8% at 2 dB, 0.7% at 4 dB and 0.05% at 6 dB.
+None was raised from 6 dB up. That run was made with the erasure of 8-symbol
+windows that came before the present one, and has not been repeated since.
+
+Fade erasure results
+^^^^^^^^^^^^^^^^^^^^
+
+``snr_demap_fade`` (simulator seed 1) faded 100 QPSK 1/3 bursts of 1,542
+payload symbols a point by 30 dB over 56 symbols centred on one of the first
+five pilot blocks. A symbol is clear when it lies more than 23 symbols from
+the fade.
+
+======== ====================== =======================
+Es/N0    faded symbols erased   clear symbols erased
+======== ====================== =======================
+-1 dB    890 of 4,800 (18.5%)   182 of 144,800 (0.13%)
+2.4 dB   4,442 of 4,800 (92.5%) 170 of 144,800 (0.12%)
+8 dB     4,794 of 4,800 (99.9%) 0 of 144,800
+======== ====================== =======================
+
+``snr_demap_16apsk_clean`` erased none of the payload symbols of 100 unfaded
+16APSK 3/4 bursts at 16 dB. With SNR_REF at its reset value but a signal
+margin of 3.25 (26) the same fade test erased 95.8% of the faded and 0.17%
+of the clear symbols at 2.4 dB, and with 3.5 (28) 87.5% and 0.05%.
 
 Known issues
 ------------
@@ -453,13 +494,18 @@ Known issues
   a clean one at that noise. A falsely faded pilot is left out of the
   data-aided estimate, which the floor-aided estimate makes up for at the low
   end.
-* With SNR_REF.GATE at 1, the reset value, a deep fade below about 6 dB
-  (QPSK, FADE_LEVEL 0.25) is not erased. With GATE at 0 the test erases clean
-  symbols at the low end (22% at -2 dB), for the same reason with 8-symbol
-  windows. A longer window that looks further back would reduce the clean
-  erasures without adding decision latency. It has not been built.
-* In a 30 dB fade at 8 dB, a 16APSK window reads as a window of inner-ring
-  symbols, so about 18% of such windows are kept (float study).
+* Below the FER 1e-2 point of QPSK 1/3 most of a deep fade is kept, because
+  the signal margin pulls the threshold under the noise power there. At
+  -1 dB 18.5% of the faded symbols are erased (``snr_demap_fade``).
+* A window of 24 symbols cannot separate a clean QPSK window from a faded one
+  near the FER 1e-2 point, so a clean window is now and then taken as faded,
+  more often in a burst whose UW reads N0 high or Es low. The unit bench
+  erases 0.13% of the clear symbols at -1 dB and 0.12% at 2.4 dB
+  (``snr_demap_fade``). A larger signal margin trades these for faded symbols
+  kept at 2.4 dB (see Fade erasure results).
+* The symbols next to a faded window are erased with it, up to 23 beyond the
+  edge of a fade, and a fade that leaves fewer than 24 payload symbols of a
+  segment faded is not erased.
 * Until the detector has averaged eight block means after reset, and once the
   reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
   estimate falls back to the data-aided and moment estimates, which miss

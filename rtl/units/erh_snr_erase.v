@@ -113,15 +113,12 @@ module erh_snr_erase (
   wire [34:0] thr_root_rest = thr_trial_rem - thr_trial;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the products keep their upper bits
   wire [31:0] thr_mix_part = {2'd0, thr_noise} * {30'd0, thr_mix_digits[35:34]};
   wire [31:0] thr_noise_part = {2'd0, thr_noise} * {30'd0, thr_noise_digits[35:34]};
   wire [33:0] thr_scale_part = {2'd0, thr_root} * {32'd0, thr_scale_digits[15:14]};
   wire [63:0] thr_radicand_next = {thr_radicand[61:0], 2'd0} + {32'd0, thr_mix_part};
   wire [45:0] thr_noise_next = {thr_noise_product[43:0], 2'd0} + {14'd0, thr_noise_part};
   wire [46:0] thr_scale_next = {thr_scale_product[44:0], 2'd0} + {13'd0, thr_scale_part};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // 24 (e + n) less the signal margin, against the noise margin
   wire [37:0] thr_level = {2'd0, thr_signal, 4'd0} + {3'd0, thr_signal, 3'd0} + {4'd0, thr_noise, 4'd0} +

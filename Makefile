@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study snr-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs gate clean tools-check
+.PHONY: all ci accuracy sync-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs gate clean tools-check
 
 all: lint test elab
 
@@ -81,6 +81,11 @@ accuracy:
 SNR_STUDY_ARGS ?=
 snr-study:
 	$(PYTHON) -m model.erh_model.snr_study $(SNR_STUDY_ARGS)
+
+# blocks of the bit-exact model decoded with the fade erasure on and off, outside continuous integration
+ERASE_DECODE_ARGS ?=
+erase-decode:
+	$(PYTHON) dv/unit/snr_demap/erase_decode.py $(ERASE_DECODE_ARGS)
 
 # float and bit-exact studies of the frequency choice and its whole-turn slips, outside continuous integration
 SYNC_STUDY_ARGS ?=

@@ -404,9 +404,9 @@ Unfaded 16APSK at 16 dB must have no symbol erased. The unit testbench
 measures the fade on QPSK 1/3 bursts in ``snr_demap_fade`` and also requires
 that at most 1% of the symbols more than 23 symbols away from the fade are
 erased from 2.4 dB up and none from 8 dB. The decoder figures come from
-``erase_decode.py`` of the unit bench, which decodes every burst of the model
-twice with the fixed-point decoder model, once with the model's LLRs and once
-with every payload symbol demapped.
+``make erase-decode``, which decodes every burst of the model twice with the
+fixed-point decoder model, once with the model's LLRs and once with every
+payload symbol demapped.
 
 The spread that an estimate can reach depends on the burst. With the
 floor-aided estimate the float study (``make snr-study``, 200 bursts a point,
@@ -486,6 +486,34 @@ Es/N0    faded symbols erased   clear symbols erased
 margin of 3.25 (26) the same fade test erased 95.8% of the faded and 0.17%
 of the clear symbols at 2.4 dB, and with 3.5 (28) 87.5% and 0.05%.
 
+The decoder figures come from ``make erase-decode`` (``erase_decode.py`` of
+the unit bench, with ``--modcod``, ``--k``, ``--esn0``, ``--bursts`` and
+``--fade-pilot`` as in each row) with the reset SNR_REF, 8 engines, 6-bit LLRs
+and 8 iterations. Every burst is decoded
+with the model's LLRs (on) and with every payload symbol demapped (off). Other
+symbols are those outside the fade, including those next to it.
+
+======================= ======== ========= ================== ==================== ============
+burst                   Es/N0    fade on   faded erased       other erased         failed, on
+                                 pilot                                             and off
+======================= ======== ========= ================== ==================== ============
+QPSK 1/3, K = 1,024     -1 dB    none                         1,097 of 1,542,000   19, 17
+QPSK 1/3, K = 1,024     0.4 dB   none                         1,773 of 1,542,000   0, 0
+QPSK 1/3, K = 1,024     2.4 dB   none                         2,161 of 1,542,000   0, 0
+8PSK 3/4, K = 2,048     10.3 dB  none                         0 of 915,000         0, 0
+8PSK 3/4, K = 2,048     12.3 dB  none                         0 of 915,000         0, 0
+16APSK 3/4, K = 6,144   12.5 dB  none                         0 of 2,051,000       0, 0
+QPSK 1/3, K = 1,024     2.4 dB   1         13,233 of 14,400   3,284 of 448,200     6, 82
+8PSK 3/4, K = 2,048     12.3 dB  2         9,485 of 9,600     202 of 173,400       200, 200
+16APSK 3/4, K = 6,144   14.5 dB  2         4,795 of 4,800     51 of 200,300        94, 100
+======================= ======== ========= ================== ==================== ============
+
+The unfaded rows ran 1,000 bursts each and the faded rows 300, 200 and 100.
+At each FER 1e-2 point and 2 dB above it no block is lost to the erasure. At
+-1 dB, below the point of the traffic test but close to the FER 1e-2 point of
+QPSK 1/3 with ``K = 1024`` and 8 iterations, the erasure costs 2 of 1,000
+blocks. In a fade it saves most of the QPSK 1/3 blocks.
+
 Known issues
 ------------
 
@@ -503,6 +531,11 @@ Known issues
   erases 0.13% of the clear symbols at -1 dB and 0.12% at 2.4 dB
   (``snr_demap_fade``). A larger signal margin trades these for faded symbols
   kept at 2.4 dB (see Fade erasure results).
+* A 30 dB fade of 56 symbols leaves 8PSK 3/4 and 16APSK 3/4 blocks
+  undecodable with or without the erasure (200 of 200 at 12.3 dB and 94 of
+  100 at 14.5 dB, see Fade erasure results), because at rate 3/4 the code
+  cannot restore 48 lost symbols in a row. The erasure only keeps their LLRs
+  from carrying noise.
 * The symbols next to a faded window are erased with it, up to 23 beyond the
   edge of a fade, and a fade that leaves fewer than 24 payload symbols of a
   segment faded is not erased.

@@ -68,8 +68,8 @@ module erh_snr (
   output reg [ERH_AMP_REF_WIDTH-1:0] snr_amp_ref;
   output reg [ERH_LLR_SCALE_WIDTH-1:0] snr_llr_scale;
 
-  localparam DELAY_DEPTH = 64;
-  localparam DELAY_PTR_WIDTH = 6;
+  localparam DELAY_DEPTH = 128;
+  localparam DELAY_PTR_WIDTH = 7;
   localparam STAMP_WIDTH = 8;
   localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd176;
   localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd240;

@@ -54,15 +54,16 @@ symbol of a burst that should use it. For QPSK and 8PSK the radius is
 Delay line
 ----------
 
-Every input symbol and every abort pulse is written into a 64-entry delay line
-with the clock count. An entry leaves the delay line exactly 240 clocks after
-it entered, and the decision-directed tap reads it 176 clocks after it entered.
-The tap waits for the fade erasure, which decides a payload symbol when up to
-23 more payload symbols have entered (see Fade erasure), and the 64 clocks
-between the tap and the output leave the final Es/N0 program its time. At one
-symbol every four clocks, 240 clocks hold 60 symbols and an abort pulse, so
-the line never overflows, and the shortest burst (65 symbols) still fills
-more than the line, so at most two bursts are inside the unit at once. The
+Every input symbol and every abort pulse is written into a 128-entry delay
+line with the clock count. An entry leaves the delay line exactly 240 clocks
+after it entered, and the decision-directed tap reads it 176 clocks after it
+entered. The tap waits for the fade erasure, which decides a payload symbol
+when up to 23 more payload symbols have entered (see Fade erasure), and the 64
+clocks between the tap and the output leave the final Es/N0 program its time.
+Symbols come at most one every four clocks and an abort pulse only after a
+symbol of its burst, so 240 clocks hold at most 120 entries and the line never
+overflows. The shortest burst (65 symbols) takes longer than 240 clocks to
+enter, so at most two bursts are inside the unit at once. The
 descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
 out. Its Es/N0 field reads zero until the final estimate is written, which
 happens before the last symbol leaves. Its fade bit is the OR of the

@@ -62,11 +62,11 @@ when up to 23 more payload symbols have entered (see Fade erasure), and the 64
 clocks between the tap and the output leave the final Es/N0 program its time.
 Symbols come at most one every four clocks and an abort pulse only after a
 symbol of its burst, so 240 clocks hold at most 120 entries and the line never
-overflows. The shortest burst (65 symbols) takes longer than 240 clocks to
-enter, so at most two bursts are inside the unit at once. The
-descriptor is kept per burst and driven on ``snr_desc`` from the first symbol
-out. Its Es/N0 field reads zero until the final estimate is written, which
-happens before the last symbol leaves. Its fade bit is the OR of the
+overflows. A burst with its UW has at least 65 symbols and takes longer than
+240 clocks to enter, so at most two such bursts are inside the unit at once.
+The descriptor is kept per burst and driven on ``snr_desc`` from the first
+symbol out. Its Es/N0 field reads zero until the final estimate is written,
+which happens before the last symbol leaves. Its fade bit is the OR of the
 synchronizer's fade bit over the burst and the unit's own fade test.
 
 Data-aided statistics
@@ -532,6 +532,12 @@ Known issues
   erases 0.13% of the clear symbols at -1 dB and 0.12% at 2.4 dB
   (``snr_demap_fade``). A larger signal margin trades these for faded symbols
   kept at 2.4 dB (see Fade erasure results).
+* The unit keeps the descriptors of two bursts. A burst truncated before its
+  UW was released brings only one symbol and an abort, so three bursts could
+  be inside the 240 clocks of the delay line at once if two such bursts left
+  the synchronizer within that time, and the third would overwrite the
+  descriptor of the first. The synchronizer's detections are at least a UW
+  apart, and the case is not tested.
 * A 30 dB fade of 56 symbols leaves 8PSK 3/4 and 16APSK 3/4 blocks
   undecodable with or without the erasure (200 of 200 at 12.3 dB and 94 of
   100 at 14.5 dB, see Fade erasure results), because at rate 3/4 the code

@@ -464,7 +464,12 @@ The same run raised the fade flag on unfaded bursts at the low end, as the
 figures of the in-phase pilot test predict: of 100 QPSK bursts 34 at -2 dB,
 12 at 0 dB, 3 at 2 dB and 1 at 4 dB, and of 100 16APSK bursts 44, 16, 9 and 1.
 None was raised from 6 dB up. That run was made with the erasure of 8-symbol
-windows that came before the present one, and has not been repeated since.
+windows that came before the present one. A run with the present erasure gave
+the figures of the table again to their two decimals, because the moments and
+the floor-aided estimate take every payload symbol. Of the 154,200 payload
+symbols of 100 unfaded QPSK bursts it erased 109 at -2 dB, 96 at 0 dB, 50 at
+2 dB and 25 at 4 dB, and of the 205,100 of 100 16APSK bursts 84, 192, 708 and
+103, with bursts alone, and none from 6 dB up.
 
 Fade erasure results
 ^^^^^^^^^^^^^^^^^^^^
@@ -538,6 +543,9 @@ Known issues
   the synchronizer within that time, and the third would overwrite the
   descriptor of the first. The synchronizer's detections are at least a UW
   apart, and the case is not tested.
+* ``Ts`` leaves out the variance that the rings of 16APSK add, so unfaded
+  16APSK bursts between 0 and 4 dB lose more symbols than QPSK, up to 0.35%
+  at 2 dB (``snr_demap_sweep``). 16APSK is not decoded at that Es/N0.
 * A 30 dB fade of 56 symbols leaves 8PSK 3/4 and 16APSK 3/4 blocks
   undecodable with or without the erasure (200 of 200 at 12.3 dB and 94 of
   100 at 14.5 dB, see Fade erasure results), because at rate 3/4 the code

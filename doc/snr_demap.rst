@@ -488,16 +488,17 @@ Es/N0    faded symbols erased   clear symbols erased
 ======== ====================== =======================
 
 ``snr_demap_16apsk_clean`` erased none of the payload symbols of 100 unfaded
-16APSK 3/4 bursts at 16 dB. With SNR_REF at its reset value but a signal
-margin of 3.25 (26) the same fade test erased 95.8% of the faded and 0.17%
-of the clear symbols at 2.4 dB, and with 3.5 (28) 87.5% and 0.05%.
+16APSK 3/4 bursts at 16 dB. Run with SNR_REF at ``0x0D636400`` and
+``0x0E636400`` (``+snr_ref``), signal margins of 3.25 and 3.5, the same fade
+test erased 95.8% of the faded and 0.17% of the clear symbols at 2.4 dB, and
+87.5% and 0.05%.
 
 The decoder figures come from ``make erase-decode`` (``erase_decode.py`` of
 the unit bench, with ``--modcod``, ``--k``, ``--esn0``, ``--bursts`` and
 ``--fade-pilot`` as in each row) with the reset SNR_REF, 8 engines, 6-bit LLRs
-and 8 iterations. Every burst is decoded
-with the model's LLRs (on) and with every payload symbol demapped (off). Other
-symbols are those outside the fade, including those next to it.
+and 8 iterations. Every burst is decoded with the model's LLRs (on) and with
+every payload symbol demapped (off). Other symbols are those outside the fade,
+including those next to it.
 
 ======================= ======== ========= ================== ==================== ============
 burst                   Es/N0    fade on   faded erased       other erased         failed, on

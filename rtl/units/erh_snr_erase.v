@@ -65,18 +65,19 @@ module erh_snr_erase (
   localparam SUM_WIDTH = ERH_SNR_WINDOW_SUM_WIDTH;
   localparam LIMIT_WIDTH = ERH_SNR_ERASE_LIMIT_WIDTH;
   localparam MARGIN_WIDTH = ERH_SNR_REF_MARGIN_WIDTH;
-  localparam [15:0] ROOT_WINDOW = 16'd1254;
+  localparam [15:0] ROOT_WINDOW = 16'd627;
   localparam [15:0] NOISE_BASE = 16'd24576;
   localparam [4:0] WINDOW_LAST = 5'd23;
   localparam [POS_WIDTH-1:0] WINDOW_BACK = 6'd22;
   localparam [RING_WIDTH-1:0] WINDOW_SPAN = 5'd24;
 
-  // burst threshold: a digit-serial multiply, a bit-serial root and a second multiply
+  // burst threshold: two bits of a multiplier a clock, one root bit a clock, then the signal margin
   localparam [2:0] THR_IDLE = 3'd0;
   localparam [2:0] THR_PRODUCT = 3'd1;
   localparam [2:0] THR_ROOT = 3'd2;
   localparam [2:0] THR_SCALE = 3'd3;
-  localparam [2:0] THR_LIMIT = 3'd4;
+  localparam [2:0] THR_SIDES = 3'd4;
+  localparam [2:0] THR_LIMIT = 3'd5;
 
   reg [2:0] thr_state;
   reg [5:0] thr_step;
@@ -92,14 +93,16 @@ module erh_snr_erase (
   reg [46:0] thr_scale_product;
   reg [MARGIN_WIDTH-1:0] thr_signal_margin;
   reg thr_enable_next;
+  reg signed [LIMIT_WIDTH-1:0] thr_signal_limit;
+  reg signed [LIMIT_WIDTH-1:0] thr_noise_limit;
   reg signed [LIMIT_WIDTH-1:0] ers_limit;
   reg ers_enable;
 
   wire [MARGIN_WIDTH-1:0] cfg_noise_margin = cfg_snr_ref[ERH_SNR_REF_NOISE_LSB+:MARGIN_WIDTH];
   wire [MARGIN_WIDTH-1:0] cfg_signal_margin = cfg_snr_ref[ERH_SNR_REF_SIGNAL_LSB+:MARGIN_WIDTH];
   wire [33:0] thr_mix = {4'd0, snr_uw_noise} + {1'b0, snr_uw_signal, 1'b0};
-  wire [15:0] thr_noise_factor = NOISE_BASE + {2'd0, cfg_noise_margin} * ROOT_WINDOW[13:0];
-  wire [15:0] thr_signal_factor = {2'd0, thr_signal_margin} * ROOT_WINDOW[13:0];
+  wire [15:0] thr_noise_factor = NOISE_BASE + {1'd0, cfg_noise_margin} * ROOT_WINDOW[9:0];
+  wire [15:0] thr_signal_factor = {1'd0, thr_signal_margin} * ROOT_WINDOW[9:0];
 
   // one root bit per clock
   wire [34:0] thr_trial_rem = {thr_remainder, thr_radicand[63:62]};
@@ -110,15 +113,12 @@ module erh_snr_erase (
   wire [34:0] thr_root_rest = thr_trial_rem - thr_trial;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the products keep their upper bits
-  wire [33:0] thr_mix_part = {4'd0, thr_noise} * {30'd0, thr_mix_digits[35:32]};
-  wire [33:0] thr_noise_part = {4'd0, thr_noise} * {30'd0, thr_noise_digits[35:32]};
-  wire [35:0] thr_scale_part = {4'd0, thr_root} * {32'd0, thr_scale_digits[15:12]};
-  wire [63:0] thr_radicand_next = {thr_radicand[59:0], 4'd0} + {30'd0, thr_mix_part};
-  wire [45:0] thr_noise_next = {thr_noise_product[41:0], 4'd0} + {12'd0, thr_noise_part};
-  wire [46:0] thr_scale_next = {thr_scale_product[42:0], 4'd0} + {11'd0, thr_scale_part};
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] thr_mix_part = {2'd0, thr_noise} * {30'd0, thr_mix_digits[35:34]};
+  wire [31:0] thr_noise_part = {2'd0, thr_noise} * {30'd0, thr_noise_digits[35:34]};
+  wire [33:0] thr_scale_part = {2'd0, thr_root} * {32'd0, thr_scale_digits[15:14]};
+  wire [63:0] thr_radicand_next = {thr_radicand[61:0], 2'd0} + {32'd0, thr_mix_part};
+  wire [45:0] thr_noise_next = {thr_noise_product[43:0], 2'd0} + {14'd0, thr_noise_part};
+  wire [46:0] thr_scale_next = {thr_scale_product[44:0], 2'd0} + {13'd0, thr_scale_part};
 
   // 24 (e + n) less the signal margin, against the noise margin
   wire [37:0] thr_level = {2'd0, thr_signal, 4'd0} + {3'd0, thr_signal, 3'd0} + {4'd0, thr_noise, 4'd0} +
@@ -143,11 +143,13 @@ module erh_snr_erase (
       thr_scale_product <= 47'd0;
       thr_signal_margin <= {MARGIN_WIDTH{1'b0}};
       thr_enable_next <= 1'b0;
+      thr_signal_limit <= {LIMIT_WIDTH{1'b0}};
+      thr_noise_limit <= {LIMIT_WIDTH{1'b0}};
       ers_limit <= {LIMIT_WIDTH{1'b0}};
       ers_enable <= 1'b0;
     end else if (snr_uw_done) begin
       thr_state <= THR_PRODUCT;
-      thr_step <= 6'd8;
+      thr_step <= 6'd17;
       thr_noise <= snr_uw_noise;
       thr_signal <= snr_uw_signal;
       thr_mix_digits <= {2'd0, thr_mix};
@@ -161,8 +163,8 @@ module erh_snr_erase (
         THR_PRODUCT: begin
           thr_radicand <= thr_radicand_next;
           thr_noise_product <= thr_noise_next;
-          thr_mix_digits <= {thr_mix_digits[31:0], 4'd0};
-          thr_noise_digits <= {thr_noise_digits[31:0], 4'd0};
+          thr_mix_digits <= {thr_mix_digits[33:0], 2'd0};
+          thr_noise_digits <= {thr_noise_digits[33:0], 2'd0};
           thr_step <= thr_step - 6'd1;
           if (thr_step == 6'd0) begin
             thr_state <= THR_ROOT;
@@ -178,19 +180,24 @@ module erh_snr_erase (
           thr_step <= thr_step - 6'd1;
           if (thr_step == 6'd0) begin
             thr_state <= THR_SCALE;
-            thr_step <= 6'd3;
+            thr_step <= 6'd7;
             thr_scale_digits <= thr_signal_factor;
             thr_scale_product <= 47'd0;
           end
         end
         THR_SCALE: begin
           thr_scale_product <= thr_scale_next;
-          thr_scale_digits <= {thr_scale_digits[11:0], 4'd0};
+          thr_scale_digits <= {thr_scale_digits[13:0], 2'd0};
           thr_step <= thr_step - 6'd1;
-          if (thr_step == 6'd0) thr_state <= THR_LIMIT;
+          if (thr_step == 6'd0) thr_state <= THR_SIDES;
+        end
+        THR_SIDES: begin
+          thr_signal_limit <= thr_signal_side;
+          thr_noise_limit <= thr_noise_side;
+          thr_state <= THR_LIMIT;
         end
         THR_LIMIT: begin
-          ers_limit <= (thr_signal_side < thr_noise_side) ? thr_signal_side : thr_noise_side;
+          ers_limit <= (thr_signal_limit < thr_noise_limit) ? thr_signal_limit : thr_noise_limit;
           ers_enable <= thr_enable_next;
           thr_state <= THR_IDLE;
         end

@@ -28,7 +28,7 @@ module tb_snr_demap;
   localparam int APSK_PAYLOAD = 2051;
   // relative standard deviation of the detector's noise reference
   localparam real REFERENCE_SPREAD = 0.011;
-  localparam int SNR_REF_RESET = 'h373_6400;
+  localparam int SNR_REF_RESET = 'hDE3_6400;
   // FADE_LEVEL bits 29:8 at reset: PILOT 128, WINDOW_LEVEL 112, WINDOW 24
   localparam int FADE_FLAG_RESET = 'h187080;
   // the flag's figures: at most 1 % of unfaded bursts flagged and of faded bursts left unflagged
@@ -53,7 +53,7 @@ module tb_snr_demap;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [21:0] cfg_fade_flag = FADE_FLAG_RESET[21:0];
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
-  logic [25:0] cfg_snr_ref = SNR_REF_RESET[25:0];
+  logic [27:0] cfg_snr_ref = SNR_REF_RESET[27:0];
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -842,7 +842,7 @@ module tb_snr_demap;
     spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);
     spec.abort_after = 200;
     send_burst(spec);
-    // the abort leaves the delay line 240 clocks after it entered
+    // the aborted symbols leave the snr unit 240 clocks after they entered
     repeat (400) @(posedge clk);
     expect_bits.delete();
     expect_i.delete();
@@ -867,7 +867,7 @@ module tb_snr_demap;
   initial begin
     if (!$value$plusargs("plan=%s", plan)) plan = "unit";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 24;
-    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[25:0];
+    if ($value$plusargs("snr_ref=%h", snr_ref)) cfg_snr_ref = snr_ref[27:0];
     aborts_seen = 0;
     llr_aborts_seen = 0;
     repeat (5) @(posedge clk);
@@ -907,7 +907,7 @@ module tb_snr_demap;
 
     $display("llr checks %0d, worst difference from float max-log %.3f lsb, %0d payload symbols erased", llr_checked,
              llr_worst, erased_seen);
-    repeat (200) @(posedge clk);
+    repeat (400) @(posedge clk);
     if (pass_kind.size() != 0 || expect_bits.size() != 0) fail("symbols left in flight");
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -24,7 +24,7 @@ module tb_snr_demap_dump;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [21:0] cfg_fade_flag = 22'h18_7080;
   logic [7:0] cfg_ring_ratio = 8'd91;
-  logic [25:0] cfg_snr_ref = 26'h373_6400;
+  logic [27:0] cfg_snr_ref = 28'hDE3_6400;
   logic [25:0] det_ref = '0;
   logic [11:0] det_ref_age = '0;
   logic det_ref_ready = 1'b0;
@@ -504,7 +504,7 @@ module tb_snr_demap_dump;
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
           cfg_fade_flag <= fade_level[29:8];
-          cfg_snr_ref <= snr_ref[25:0];
+          cfg_snr_ref <= snr_ref[27:0];
           repeat (CONFIG_HOLD) @(posedge clk);
         end
         3: begin

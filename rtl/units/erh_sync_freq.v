@@ -163,7 +163,71 @@ module erh_sync_freq (
   reg                   fq_qpsk_r;
   reg [            2:0] fq_blocks;
 
-  assign fq_busy = (fq_state != FQ_IDLE);
+  // The registers take their reset from a local synchronizer, so the reset pin
+  // drives two registers alone and the block's own layout buffers and times the
+  // tree behind them. Reset is released two clocks after the pin.
+  wire fq_rst_n;
+
+  erh_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(fq_rst_n)
+  );
+
+  // Every input is taken into a register first, so that the block asks for no
+  // more than a register setup at its pins when it is laid out as a hard block.
+  reg                                fq_clear_s0;
+  reg                                fq_qpsk_s0;
+  reg                                fq_uw_valid_s0;
+  reg [  ERH_SYNC_SEGMENT_WIDTH-1:0] fq_uw_index_s0;
+  reg [     ERH_SYNC_GAIN_WIDTH-1:0] fq_uw_i_s0;
+  reg [     ERH_SYNC_GAIN_WIDTH-1:0] fq_uw_q_s0;
+  reg                                fq_pilot_valid_s0;
+  reg [     ERH_SYNC_GAIN_WIDTH-1:0] fq_pilot_i_s0;
+  reg [     ERH_SYNC_GAIN_WIDTH-1:0] fq_pilot_q_s0;
+  reg [    ERH_SYNC_ANGLE_WIDTH-1:0] fq_pilot_angle_s0;
+  reg                                fq_pilot_faded_s0;
+  reg                                fq_term_valid_s0;
+  reg [ERH_SYNC_TERM_ADDR_WIDTH-1:0] fq_term_addr_s0;
+  reg                                fq_term_odd_s0;
+  reg [     ERH_SYNC_TERM_WIDTH-1:0] fq_term_i_s0;
+  reg [     ERH_SYNC_TERM_WIDTH-1:0] fq_term_q_s0;
+  reg                                fq_start_s0;
+  reg [      ERH_SYNC_ACC_WIDTH-1:0] fq_mid_s0;
+  reg [      ERH_SYNC_ACC_WIDTH-1:0] fq_step_s0;
+
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
+      fq_clear_s0 <= 1'b0;
+      fq_uw_valid_s0 <= 1'b0;
+      fq_pilot_valid_s0 <= 1'b0;
+      fq_term_valid_s0 <= 1'b0;
+      fq_start_s0 <= 1'b0;
+    end else begin
+      fq_clear_s0 <= fq_clear;
+      fq_uw_valid_s0 <= fq_uw_valid;
+      fq_pilot_valid_s0 <= fq_pilot_valid;
+      fq_term_valid_s0 <= fq_term_valid;
+      fq_start_s0 <= fq_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    fq_qpsk_s0 <= fq_qpsk;
+    fq_uw_index_s0 <= fq_uw_index;
+    fq_uw_i_s0 <= fq_uw_i;
+    fq_uw_q_s0 <= fq_uw_q;
+    fq_pilot_i_s0 <= fq_pilot_i;
+    fq_pilot_q_s0 <= fq_pilot_q;
+    fq_pilot_angle_s0 <= fq_pilot_angle;
+    fq_pilot_faded_s0 <= fq_pilot_faded;
+    fq_term_addr_s0 <= fq_term_addr;
+    fq_term_odd_s0 <= fq_term_odd;
+    fq_term_i_s0 <= fq_term_i;
+    fq_term_q_s0 <= fq_term_q;
+    fq_mid_s0 <= fq_mid;
+    fq_step_s0 <= fq_step;
+  end
 
   // hold terms and their magnitude sums
   reg  [GW-1:0] fq_uw_i_mem        [0:7];
@@ -179,21 +243,21 @@ module erh_sync_freq (
   wire [TW-1:0] fq_term_q_abs;
   wire [  TW:0] fq_term_amag;
 
-  assign fq_block_write = fq_pilot_valid && (fq_blocks != MAX_BLOCKS);
-  assign fq_term_i_abs = fq_term_i[TW-1] ? -fq_term_i : fq_term_i;
-  assign fq_term_q_abs = fq_term_q[TW-1] ? -fq_term_q : fq_term_q;
+  assign fq_block_write = fq_pilot_valid_s0 && (fq_blocks != MAX_BLOCKS);
+  assign fq_term_i_abs = fq_term_i_s0[TW-1] ? -fq_term_i_s0 : fq_term_i_s0;
+  assign fq_term_q_abs = fq_term_q_s0[TW-1] ? -fq_term_q_s0 : fq_term_q_s0;
   assign fq_term_amag = (fq_term_i_abs > fq_term_q_abs) ? {1'b0, fq_term_i_abs} + {2'b00, fq_term_q_abs[TW-1:1]} :
                                                            {1'b0, fq_term_q_abs} + {2'b00, fq_term_i_abs[TW-1:1]};
 
   always @(posedge clk) begin
-    if (fq_uw_valid) begin
-      fq_uw_i_mem[fq_uw_index] <= fq_uw_i;
-      fq_uw_q_mem[fq_uw_index] <= fq_uw_q;
+    if (fq_uw_valid_s0) begin
+      fq_uw_i_mem[fq_uw_index_s0] <= fq_uw_i_s0;
+      fq_uw_q_mem[fq_uw_index_s0] <= fq_uw_q_s0;
     end
     if (fq_block_write) begin
-      fq_pilot_i_mem[fq_blocks[1:0]] <= fq_pilot_i;
-      fq_pilot_q_mem[fq_blocks[1:0]] <= fq_pilot_q;
-      fq_pilot_angle_mem[fq_blocks[1:0]] <= fq_pilot_angle;
+      fq_pilot_i_mem[fq_blocks[1:0]] <= fq_pilot_i_s0;
+      fq_pilot_q_mem[fq_blocks[1:0]] <= fq_pilot_q_s0;
+      fq_pilot_angle_mem[fq_blocks[1:0]] <= fq_pilot_angle_s0;
     end
   end
 
@@ -204,8 +268,8 @@ module erh_sync_freq (
   reg     [TW:0] fq_term_amag_value;
 
   integer        block_index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_qpsk_r <= 1'b0;
       fq_blocks <= 3'd0;
       fq_pilot_faded_mem <= 4'd0;
@@ -218,10 +282,10 @@ module erh_sync_freq (
       for (block_index = 0; block_index < 4; block_index = block_index + 1) begin
         fq_norm_block[block_index] <= {NW{1'b0}};
       end
-    end else if (fq_clear) begin
+    end else if (fq_clear_s0) begin
       fq_amag_valid <= 1'b0;
       fq_term_amag_valid <= 1'b0;
-      fq_qpsk_r <= fq_qpsk;
+      fq_qpsk_r <= fq_qpsk_s0;
       fq_blocks <= 3'd0;
       fq_pilot_faded_mem <= 4'd0;
       fq_norm_pilot <= {NW{1'b0}};
@@ -229,16 +293,16 @@ module erh_sync_freq (
         fq_norm_block[block_index] <= {NW{1'b0}};
       end
     end else begin
-      fq_amag_valid <= fq_uw_valid || (fq_block_write && !fq_pilot_faded);
-      fq_amag_value <= fq_uw_valid ? fq_amag(fq_uw_i, fq_uw_q) : fq_amag(fq_pilot_i, fq_pilot_q);
+      fq_amag_valid <= fq_uw_valid_s0 || (fq_block_write && !fq_pilot_faded_s0);
+      fq_amag_value <= fq_uw_valid_s0 ? fq_amag(fq_uw_i_s0, fq_uw_q_s0) : fq_amag(fq_pilot_i_s0, fq_pilot_q_s0);
       if (fq_amag_valid) begin
         fq_norm_pilot <= fq_norm_pilot + {{(NW - GW - 1) {1'b0}}, fq_amag_value};
       end
-      fq_term_amag_valid <= fq_term_valid;
-      fq_term_amag_block <= fq_term_addr[5:4];
+      fq_term_amag_valid <= fq_term_valid_s0;
+      fq_term_amag_block <= fq_term_addr_s0[5:4];
       fq_term_amag_value <= fq_term_amag;
       if (fq_block_write) begin
-        fq_pilot_faded_mem[fq_blocks[1:0]] <= fq_pilot_faded;
+        fq_pilot_faded_mem[fq_blocks[1:0]] <= fq_pilot_faded_s0;
         fq_blocks <= fq_blocks + 3'd1;
       end
       if (fq_term_amag_valid) begin
@@ -296,7 +360,7 @@ module erh_sync_freq (
       .WIDTH(PW)
   ) u_candidates (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (fq_rst_n),
       .fifo_push (fq_issue && (fq_term == 7'd0)),
       .fifo_wdata(fq_grid),
       .fifo_full (fq_delta_full_unused),
@@ -313,17 +377,17 @@ module erh_sync_freq (
   wire [2*TW-1:0] fq_odd_rdata;
 
   assign fq_ram_read = fq_issue && !fq_issue_uw && !fq_issue_pilot;
-  assign fq_ram_addr = fq_term_valid ? fq_term_addr : fq_fourth_index;
+  assign fq_ram_addr = fq_term_valid_s0 ? fq_term_addr_s0 : fq_fourth_index;
 
   erh_ram_1rw #(
       .DEPTH(64),
       .WIDTH(2 * TW)
   ) u_even_terms (
       .clk      (clk),
-      .ram_en   ((fq_term_valid && !fq_term_odd) || fq_ram_read),
-      .ram_we   (fq_term_valid && !fq_term_odd),
+      .ram_en   ((fq_term_valid_s0 && !fq_term_odd_s0) || fq_ram_read),
+      .ram_we   (fq_term_valid_s0 && !fq_term_odd_s0),
       .ram_addr (fq_ram_addr),
-      .ram_wdata({fq_term_q, fq_term_i}),
+      .ram_wdata({fq_term_q_s0, fq_term_i_s0}),
       .ram_rdata(fq_even_rdata)
   );
 
@@ -332,10 +396,10 @@ module erh_sync_freq (
       .WIDTH(2 * TW)
   ) u_odd_terms (
       .clk      (clk),
-      .ram_en   ((fq_term_valid && fq_term_odd) || fq_ram_read),
-      .ram_we   (fq_term_valid && fq_term_odd),
+      .ram_en   ((fq_term_valid_s0 && fq_term_odd_s0) || fq_ram_read),
+      .ram_we   (fq_term_valid_s0 && fq_term_odd_s0),
       .ram_addr (fq_ram_addr),
-      .ram_wdata({fq_term_q, fq_term_i}),
+      .ram_wdata({fq_term_q_s0, fq_term_i_s0}),
       .ram_rdata(fq_odd_rdata)
   );
 
@@ -363,8 +427,8 @@ module erh_sync_freq (
   assign fq_fourth_distance = fq_block_distance(fq_fourth_block) + {4'd0, fq_fourth_index[3:0], 4'd0};
   assign fq_pilot_faded_now = fq_pilot_faded_mem[fq_pilot_slot];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_valid_s1 <= 1'b0;
     end else begin
       fq_valid_s1 <= fq_issue;
@@ -416,8 +480,8 @@ module erh_sync_freq (
   assign fq_product_a = $signed(fq_factor_s1) * $signed(fq_distance_a_s1);
   assign fq_product_b = $signed(fq_factor_s1) * $signed(fq_distance_b_s1);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_valid_s2 <= 1'b0;
     end else begin
       fq_valid_s2 <= fq_valid_s1;
@@ -459,8 +523,8 @@ module erh_sync_freq (
 
   assign fq_angle_a = fq_base_s2 + fq_product_a_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_valid_s3 <= 1'b0;
     end else begin
       fq_valid_s3 <= fq_valid_s2;
@@ -498,7 +562,7 @@ module erh_sync_freq (
       .TAG_WIDTH (3)
   ) u_rotate_a (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (fq_rst_n),
       .cordic_valid_in (fq_valid_s3),
       .cordic_tag_in   (fq_tag_s3),
       .cordic_x_in     (fq_term_a_i_s3),
@@ -519,7 +583,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_rotate_b (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (fq_rst_n),
       .cordic_valid_in (fq_valid_s3 && fq_fourth_s3),
       .cordic_tag_in   (1'b0),
       .cordic_x_in     (fq_term_b_i_s3),
@@ -566,8 +630,8 @@ module erh_sync_freq (
   assign fq_sum_f_i_next = fq_sum_f_i + fq_rot_a_i_wide + fq_rot_b_i_wide;
   assign fq_sum_f_q_next = fq_sum_f_q + fq_rot_a_q_wide + fq_rot_b_q_wide;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_sum_p_i <= {SW{1'b0}};
       fq_sum_p_q <= {SW{1'b0}};
       fq_sum_f_i <= {SW{1'b0}};
@@ -625,7 +689,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_magnitude (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (fq_rst_n),
       .cordic_valid_in (fq_vec_valid_in),
       .cordic_tag_in   (fq_vec_last_in),
       .cordic_x_in     (fq_vec_x_in),
@@ -661,7 +725,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_project (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (fq_rst_n),
       .cordic_valid_in (fq_proj_valid_in),
       .cordic_tag_in   (1'b0),
       .cordic_x_in     (fq_proj_x_in),
@@ -700,8 +764,8 @@ module erh_sync_freq (
   reg [         PW-1:0] fq_best_delta;
   reg [         CW-1:0] fq_scored;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_mag_p <= {RW{1'b0}};
       fq_angle_p <= 16'd0;
       fq_final_valid <= 1'b0;
@@ -792,7 +856,7 @@ module erh_sync_freq (
 
   erh_sync_freq_anchor u_anchor (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(fq_rst_n),
       .an_start(fq_anchor_start),
       .an_delta(fq_coarse_delta),
       .an_theta(fq_coarse_angle),
@@ -812,8 +876,8 @@ module erh_sync_freq (
   assign fq_stage_done  = (fq_scored == fq_stage_count);
   assign fq_fine_wanted = fq_qpsk_r && (fq_blocks != 3'd0);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
       fq_state <= FQ_IDLE;
       fq_stage <= STAGE_COARSE;
       fq_term <= 7'd0;
@@ -842,9 +906,9 @@ module erh_sync_freq (
       fq_loop_freq <= an_loop_freq;
       case (fq_state)
         FQ_IDLE: begin
-          if (fq_start) begin
-            fq_mid_r <= fq_mid;
-            fq_step_r <= fq_step;
+          if (fq_start_s0) begin
+            fq_mid_r <= fq_mid_s0;
+            fq_step_r <= fq_step_s0;
             fq_pilot_end <= 7'd8 + {4'd0, fq_blocks};
             fq_fourth_end <= 7'd7 + {4'd0, fq_blocks} + {fq_blocks, 4'd0};
             fq_term_last <= 7'd7 + {4'd0, fq_blocks};
@@ -948,5 +1012,18 @@ module erh_sync_freq (
       endcase
     end
   end
+
+  // busy is registered, one clock ahead of the state it stands for
+  reg fq_busy_r;
+
+  always @(posedge clk or negedge fq_rst_n) begin
+    if (!fq_rst_n) begin
+      fq_busy_r <= 1'b0;
+    end else begin
+      fq_busy_r <= fq_start || ((fq_state == FQ_IDLE) ? fq_start_s0 : !((fq_state == FQ_ANCHORS) && an_done));
+    end
+  end
+
+  assign fq_busy = fq_busy_r;
 
 endmodule

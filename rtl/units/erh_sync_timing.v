@@ -79,7 +79,7 @@ module erh_sync_timing (
   localparam [31:0] MF_HALF_SPAN = 32'd12;
   localparam [16:0] TAIL_SPAN = ERH_FILTER_TAIL - 1;
   localparam FIFO_DEPTH = 16;
-  localparam FETCH_LATENCY = 11;
+  localparam FETCH_LATENCY = 12;
   localparam GARDNER_LATENCY = 4;
   localparam SYMBOL_BUFFER_DEPTH = 2048;
   localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
@@ -92,6 +92,66 @@ module erh_sync_timing (
   localparam [STATE_WIDTH-1:0] TIM_RUN = 2'd1;
   localparam [STATE_WIDTH-1:0] TIM_TAIL = 2'd2;
   localparam [STATE_WIDTH-1:0] TIM_END = 2'd3;
+
+  // The registers take their reset from a local synchronizer, so the reset pin
+  // drives two registers alone and the block's own layout buffers and times the
+  // tree behind them. Reset is released two clocks after the pin.
+  wire tim_rst_n;
+
+  erh_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(tim_rst_n)
+  );
+
+  // Every input but the grant of the shared sample memory is taken into a
+  // register first. The grant stays direct because the read must fall in the
+  // clock that the memory was granted, and only one gate lies behind it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                                  tim_start_s0;
+  reg [            ERH_TIME_WIDTH-1:0] tim_uw_time_s0;
+  reg [            ERH_BLEN_WIDTH-1:0] tim_burst_len_s0;
+  reg [     ERH_SYNC_OFFSET_WIDTH-1:0] tim_offset_s0;
+  reg [        ERH_SYNC_ACC_WIDTH-1:0] tim_nco_step_s0;
+  reg [        ERH_SYNC_LOG_WIDTH-1:0] tim_energy_log_s0;
+  reg [            ERH_TIME_WIDTH-1:0] tim_write_end_s0;
+  reg [            ERH_TIME_WIDTH-1:0] tim_ing_end_s0;
+  reg                                  tim_cap_valid_s0;
+  reg [            ERH_TIME_WIDTH-1:0] tim_cap_time_s0;
+  reg [            2*ERH_MF_WIDTH-1:0] tim_read_data_s0;
+  reg                                  tim_loop_release_s0;
+  reg                                  tim_credit_valid_s0;
+  reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] tim_credit_count_s0;
+
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
+      tim_start_s0 <= 1'b0;
+      tim_cap_valid_s0 <= 1'b0;
+      tim_loop_release_s0 <= 1'b0;
+      tim_credit_valid_s0 <= 1'b0;
+    end else begin
+      tim_start_s0 <= tim_start;
+      tim_cap_valid_s0 <= tim_cap_valid;
+      tim_loop_release_s0 <= tim_loop_release;
+      tim_credit_valid_s0 <= tim_credit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cfg_sync_timing_s0 <= cfg_sync_timing;
+    tim_uw_time_s0 <= tim_uw_time;
+    tim_burst_len_s0 <= tim_burst_len;
+    tim_offset_s0 <= tim_offset;
+    tim_nco_step_s0 <= tim_nco_step;
+    tim_energy_log_s0 <= tim_energy_log;
+    tim_write_end_s0 <= tim_write_end;
+    tim_ing_end_s0 <= tim_ing_end;
+    tim_cap_time_s0 <= tim_cap_time;
+    tim_read_data_s0 <= tim_read_data;
+    tim_credit_count_s0 <= tim_credit_count;
+  end
 
   reg  [STATE_WIDTH-1:0] tim_state;
   reg  [           31:0] tim_t0;
@@ -111,14 +171,14 @@ module erh_sync_timing (
   wire [           31:0] tim_fetch_last;
 
   assign tim_end_span_wide = {15'd0, tim_end_span};
-  assign tim_cap_span = tim_cap_time - tim_t0;
-  assign tim_ing_span = tim_ing_end - tim_t0;
-  assign tim_truncated = tim_cap_valid && (tim_cap_span < tim_end_span_wide);
-  assign tim_complete = !tim_truncated && (tim_cap_valid || (tim_ing_span >= tim_end_span_wide));
+  assign tim_cap_span = tim_cap_time_s0 - tim_t0;
+  assign tim_ing_span = tim_ing_end_s0 - tim_t0;
+  assign tim_truncated = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide);
+  assign tim_complete = !tim_truncated && (tim_cap_valid_s0 || (tim_ing_span >= tim_end_span_wide));
 
   // after a capture end only samples up to the end minus the filter half-span exist without further input
-  assign tim_cap_near = tim_cap_valid && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 32'd1);
-  assign tim_fetch_last = tim_cap_near ? tim_cap_time - MF_HALF_SPAN : tim_t0 + tim_end_span_wide - 32'd1;
+  assign tim_cap_near = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 32'd1);
+  assign tim_fetch_last = tim_cap_near ? tim_cap_time_s0 - MF_HALF_SPAN : tim_t0 + tim_end_span_wide - 32'd1;
 
   // fetch and derotation
   reg  [             31:0] tim_fetch;
@@ -127,6 +187,8 @@ module erh_sync_timing (
   reg  [FETCH_LATENCY-1:0] tim_fetch_pipe;
   reg                      tim_read_s1;
   reg  [             15:0] tim_nco_s1;
+  reg                      tim_read_s2;
+  reg  [             15:0] tim_nco_s2;
 
   // only the sign of the room is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,23 +199,28 @@ module erh_sync_timing (
   wire [              4:0] tim_fifo_count;
 
   assign tim_fetch_room = tim_fetch_last - tim_fetch;
-  assign tim_fetch_ahead = tim_write_end - tim_fetch;
+  assign tim_fetch_ahead = tim_write_end_s0 - tim_fetch;
   assign tim_fetch_want = (tim_state == TIM_RUN) && !tim_fetch_room[31] && (tim_fetch_ahead != 32'd0) &&
                           !tim_fetch_ahead[31] && ({1'b0, tim_fifo_count} + {1'b0, tim_fetch_inflight} < FIFO_DEPTH);
   assign tim_read = tim_fetch_want & tim_grant;
   assign tim_read_addr = tim_fetch[11:0];
   assign tim_fetch_time = tim_fetch;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_read_s1 <= 1'b0;
       tim_nco_s1  <= 16'd0;
+      tim_read_s2 <= 1'b0;
+      tim_nco_s2  <= 16'd0;
     end else begin
       tim_read_s1 <= tim_read;
       tim_nco_s1  <= -tim_nco[23:8];
+      tim_read_s2 <= tim_read_s1;
+      tim_nco_s2  <= tim_nco_s1;
     end
   end
 
+  // the memory data comes through the input register, a clock after the memory read
   wire        tim_rot_valid;
   wire [XW:0] tim_rot_x;
   wire [XW:0] tim_rot_y;
@@ -167,12 +234,12 @@ module erh_sync_timing (
       .TAG_WIDTH (1)
   ) u_nco_rotate (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .cordic_valid_in (tim_read_s1),
+      .rst_n           (tim_rst_n),
+      .cordic_valid_in (tim_read_s2),
       .cordic_tag_in   (1'b0),
-      .cordic_x_in     (tim_read_data[ERH_MF_WIDTH-1:0]),
-      .cordic_y_in     (tim_read_data[2*ERH_MF_WIDTH-1:ERH_MF_WIDTH]),
-      .cordic_angle_in (tim_nco_s1),
+      .cordic_x_in     (tim_read_data_s0[ERH_MF_WIDTH-1:0]),
+      .cordic_y_in     (tim_read_data_s0[2*ERH_MF_WIDTH-1:ERH_MF_WIDTH]),
+      .cordic_angle_in (tim_nco_s2),
       .cordic_valid_out(tim_rot_valid),
       .cordic_tag_out  (tim_rot_tag_unused),
       .cordic_x_out    (tim_rot_x),
@@ -192,8 +259,8 @@ module erh_sync_timing (
   wire signed [ XW-1:0] tim_derot_i;
   wire signed [ XW-1:0] tim_derot_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_gain_valid_s10 <= 1'b0;
     end else begin
       tim_gain_valid_s10 <= tim_rot_valid;
@@ -240,12 +307,12 @@ module erh_sync_timing (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_fifo_rd <= 4'd0;
       tim_fifo_wr <= 4'd0;
       tim_fifo_level <= 5'd0;
-    end else if (tim_start) begin
+    end else if (tim_start_s0) begin
       tim_fifo_rd <= 4'd0;
       tim_fifo_wr <= 4'd0;
       tim_fifo_level <= 5'd0;
@@ -346,7 +413,7 @@ module erh_sync_timing (
 
   erh_sync_farrow u_farrow (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (tim_rst_n),
       .far_issue     (tim_interp_issue),
       .far_strobe_in (tim_interp_strobe),
       .far_symbol_in (tim_interp_symbol),
@@ -402,13 +469,13 @@ module erh_sync_timing (
   reg         [                4:0] tim_ki_shift;
 
   // the loop gains are taken at the burst start, as the register map promises
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_kp_shift <= 5'd0;
       tim_ki_shift <= 5'd0;
-    end else if (tim_start) begin
-      tim_kp_shift <= cfg_sync_timing[4:0];
-      tim_ki_shift <= cfg_sync_timing[12:8];
+    end else if (tim_start_s0) begin
+      tim_kp_shift <= cfg_sync_timing_s0[4:0];
+      tim_ki_shift <= cfg_sync_timing_s0[12:8];
     end
   end
   assign tim_diff_i = {tim_prev_i[YW-1], tim_prev_i} - {tim_y_i_s8[YW-1], tim_y_i_s8};
@@ -446,13 +513,13 @@ module erh_sync_timing (
   assign tim_w_slot = tim_w_count - {1'b0, tim_w_pop};
 
   integer w_index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_w_count <= 2'd0;
       for (w_index = 0; w_index < W_QUEUE_DEPTH; w_index = w_index + 1) begin
         tim_w_queue[w_index] <= 20'sd0;
       end
-    end else if (tim_start) begin
+    end else if (tim_start_s0) begin
       tim_w_count <= 2'd0;
     end else begin
       if (tim_w_pop) begin
@@ -470,8 +537,8 @@ module erh_sync_timing (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_have_prev <= 1'b0;
       tim_ted_valid_g1 <= 1'b0;
       tim_ted_valid_g2 <= 1'b0;
@@ -482,7 +549,7 @@ module erh_sync_timing (
       tim_ted_valid_g1 <= tim_sym_valid && tim_have_prev;
       tim_ted_valid_g2 <= tim_ted_valid_g1;
       tim_ted_valid_g3 <= tim_ted_valid_g2;
-      if (tim_start) begin
+      if (tim_start_s0) begin
         tim_have_prev <= 1'b0;
         tim_integral <= 36'sd0;
         tim_step_adjust <= 36'sd0;
@@ -519,8 +586,8 @@ module erh_sync_timing (
 
   // pipeline occupancy, for the end of a burst
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_fetch_pipe <= {FETCH_LATENCY{1'b0}};
       tim_ted_pipe   <= {GARDNER_LATENCY{1'b0}};
     end else begin
@@ -534,17 +601,17 @@ module erh_sync_timing (
                          ((tim_interp_symbol == UW_LAST_INDEX) ||
                           ((tim_interp_symbol > UW_LAST_INDEX) && (tim_period == PERIOD_LAST)));
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_hold   <= 1'b0;
       tim_period <= 9'd0;
-    end else if (tim_start) begin
+    end else if (tim_start_s0) begin
       tim_hold   <= 1'b0;
       tim_period <= 9'd0;
     end else begin
       if (tim_block_end) begin
         tim_hold <= 1'b1;
-      end else if (tim_loop_release) begin
+      end else if (tim_loop_release_s0) begin
         tim_hold <= 1'b0;
       end
       if (tim_interp_issue && tim_interp_strobe && (tim_interp_symbol > UW_LAST_INDEX)) begin
@@ -554,12 +621,12 @@ module erh_sync_timing (
   end
 
   // symbol buffer credits
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_credit_used <= 12'd0;
     end else begin
       tim_credit_used <= tim_credit_used + {11'd0, tim_interp_issue & tim_interp_strobe} -
-                         (tim_credit_valid ? {1'b0, tim_credit_count} : 12'd0);
+                         (tim_credit_valid_s0 ? {1'b0, tim_credit_count_s0} : 12'd0);
     end
   end
 
@@ -571,17 +638,17 @@ module erh_sync_timing (
   wire [ 3:0] tim_offset_round;
   wire [31:0] tim_offset_base;
 
-  assign tim_offset_whole = tim_offset[OFFSET_FRAC+1:OFFSET_FRAC];
+  assign tim_offset_whole = tim_offset_s0[OFFSET_FRAC+1:OFFSET_FRAC];
   // the first fetch is at t0 + offset - 1, one to two samples either side of t0
-  assign tim_nco_init = (tim_offset_whole == 2'd3) ? -(tim_nco_step <<< 1) :
-                        (tim_offset_whole == 2'd0) ? -tim_nco_step :
-                        (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step;
-  assign tim_offset_base = tim_uw_time + {{(32 - 16 + OFFSET_FRAC) {tim_offset[15]}}, tim_offset[15:OFFSET_FRAC]};
-  assign tim_offset_round = tim_offset[15:OFFSET_FRAC] + {3'd0, tim_offset[OFFSET_FRAC-1]};
-  assign tim_busy = (tim_state != TIM_IDLE);
+  assign tim_nco_init = (tim_offset_whole == 2'd3) ? -(tim_nco_step_s0 <<< 1) :
+                        (tim_offset_whole == 2'd0) ? -tim_nco_step_s0 :
+                        (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step_s0;
+  assign tim_offset_base = tim_uw_time_s0 + {{(32 - 16 + OFFSET_FRAC) {tim_offset_s0[15]}}, tim_offset_s0[15:OFFSET_FRAC]};
+  assign tim_offset_round = tim_offset_s0[15:OFFSET_FRAC] + {3'd0, tim_offset_s0[OFFSET_FRAC-1]};
+  assign tim_busy = (tim_state != TIM_IDLE) || tim_start_s0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tim_rst_n) begin
+    if (!tim_rst_n) begin
       tim_state <= TIM_IDLE;
       tim_t0 <= 32'd0;
       tim_end_span <= 17'd0;
@@ -625,16 +692,16 @@ module erh_sync_timing (
 
       case (tim_state)
         TIM_IDLE: begin
-          if (tim_start) begin
-            tim_t0 <= tim_uw_time;
+          if (tim_start_s0) begin
+            tim_t0 <= tim_uw_time_s0;
             // the tail is counted from the UW start rounded to the nearest sample
-            tim_end_span <= {1'b0, tim_burst_len} + TAIL_SPAN + {{13{tim_offset_round[3]}}, tim_offset_round};
-            tim_interp_total <= {1'b0, tim_burst_len} - 17'd1;
+            tim_end_span <= {1'b0, tim_burst_len_s0} + TAIL_SPAN + {{13{tim_offset_round[3]}}, tim_offset_round};
+            tim_interp_total <= {1'b0, tim_burst_len_s0} - 17'd1;
             tim_interp_count <= 17'd0;
-            tim_step <= tim_nco_step;
-            tim_log <= tim_energy_log;
+            tim_step <= tim_nco_step_s0;
+            tim_log <= tim_energy_log_s0;
             tim_base <= tim_offset_base;
-            tim_frac <= {tim_offset[OFFSET_FRAC-1:0], {(FRAC_WIDTH - OFFSET_FRAC) {1'b0}}};
+            tim_frac <= {tim_offset_s0[OFFSET_FRAC-1:0], {(FRAC_WIDTH - OFFSET_FRAC) {1'b0}}};
             tim_fetch <= tim_offset_base - 32'd1;
             tim_win_last <= tim_offset_base - 32'd2;
             tim_nco <= tim_nco_init;

@@ -689,8 +689,10 @@ pilot terms before its fourth-power terms. A candidate takes ``8 + n``
 clocks in the coarse and alias stages and ``8 + 17 n`` in the fine stage,
 with ``n`` the blocks of the hold, and each stage ends with about 40 clocks
 of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 120 = 2,340
-clocks, and the jobs about 7 clocks per block more. The main pass waits for
-them on the symbol after the last held block.
+clocks, and the jobs about 7 clocks per block more. ``erh_sync_freq`` takes
+every input through a register, which adds one clock before the scoring
+starts. The main pass waits for the jobs on the symbol after the last held
+block.
 
 The hold assumes that the carrier frequency is constant across it, within
 the rate limit of Limits.
@@ -841,18 +843,22 @@ Every multiplier result is registered before it is added, and a CORDIC stage
 is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-Without holds every main pass of the unit test started at most 195 clocks
-after its detection, so the lag of a back-to-back stream with 8-symbol guards
-does not carry from one burst to the next. A burst whose hold ends with its
+``erh_sync_timing`` takes its inputs through registers, so its start, its
+release after a hold and each sample read from the buffer are one clock later
+than the signals that carry them. Without holds every main pass of
+``sync_unit`` (``make test``) started at most 198 clocks after its detection,
+so the lag of a back-to-back stream with 8-symbol guards does not carry from
+one burst to the next. A burst whose hold ends with its
 own end makes its choice after its main pass, and the next main pass waits
 for it, up to the choice time of Frequency choice. In the unit tests with
 holds (``sync_model_hold_qpsk12``, input gaps of up to 8 clocks) a main pass
-started up to 917 clocks after its detection. A burst shorter than the detection latency
+started up to 920 clocks after its detection. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
 
-The choice of a hold stops the main pass for up to 2,370 clocks, 593
-samples, after the last held block. This and the figures below are computed
+The choice of a hold stops the main pass for up to 2,372 clocks, 593
+samples, after the last held block, two of them for the input registers of
+the frequency stage and of the timing loop. This and the figures below are computed
 from the clock counts of Frequency choice, not measured. The sample buffer keeps its 4,096 words,
 because the worst lag of back-to-back bursts with the longest hold stays
 well inside it:
@@ -863,7 +869,7 @@ part of the lag                                       samples
 detection latency, before the main pass starts        300
 pre-pass, bank and the UW hold                        60
 pilot measurements inside the hold, 4 x 40 clocks     40
-choice and jobs of four QPSK blocks, 2,370 clocks     593
+choice and jobs of four QPSK blocks, 2,372 clocks     593
 carried over from the previous burst                  0
 total                                                 993
 ===================================================== ==========
@@ -969,7 +975,7 @@ burst   MODCOD   Es/N0   MER      payload      frequency error  timing error
 Burst 3 was dropped as planned. Burst 7 was truncated in its middle, before
 its first pilot, so its UW was released and followed by the zero payload
 symbol and the abort. Burst 9 carried the fade flag. Every main pass started at most
-195 clocks after its detection, and the worst phase error over 32 symbols was
+198 clocks after its detection, and the worst phase error over 32 symbols was
 0.19 rad (0.23 rad with seed 2). The two target bursts of ``sync_long``
 reached 9.29 and 10.17 dB with 27% and 23% symbol errors, against 23% for an
 ideal receiver. Its 332-symbol 8PSK burst had 11% symbol errors (limit 15%)

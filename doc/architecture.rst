@@ -75,10 +75,7 @@ synchronously, and every unit takes the synchronized reset. Because there is
 one clock domain, a reset clears everything: the plan ring, the counters, the
 banks and every burst in flight. No report is produced for an aperture that
 was in flight. While the reset is asserted and in the first clock after its
-release every ready output of the block is low. ``erh_sync_freq`` and
-``erh_sync_timing`` pass the reset through an ``erh_reset_sync`` of their own,
-so their registers leave reset two clocks after those around them, and their
-reset pin drives two registers alone.
+release every ready output of the block is low.
 
 Ordering and ownership
 ----------------------
@@ -114,9 +111,9 @@ Every unit takes ``clk`` and the synchronized ``rst_n``. Pulses are one clock
 wide. A field named in ``rtl/include/erh_defs.vh`` is used through its
 localparam. Signals are named ``<source unit>_<name>``.
 
-A module that is laid out as a hard block takes every input into a register
-before any logic, or keeps the logic behind that input within the input delay
-budget of the one constraint file. Its outputs likewise come from registers, or
+A module that is laid out as a hard block takes every input but the reset
+into a register before any logic, or keeps the logic behind that input within
+the input delay budget of the one constraint file. Its outputs likewise come from registers, or
 from logic within the output delay budget. The parent of the block can then be
 timed against the same budgets as any other unit, whatever the inside of the
 block needs. Registering an input delays the block's work by a clock, which

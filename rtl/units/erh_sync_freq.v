@@ -163,17 +163,6 @@ module erh_sync_freq (
   reg                   fq_qpsk_r;
   reg [            2:0] fq_blocks;
 
-  // The registers take their reset from a local synchronizer, so the reset pin
-  // drives two registers alone and the block's own layout buffers and times the
-  // tree behind them. Reset is released two clocks after the pin.
-  wire fq_rst_n;
-
-  erh_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(fq_rst_n)
-  );
-
   // Every input is taken into a register first, so that the block asks for no
   // more than a register setup at its pins when it is laid out as a hard block.
   reg                                fq_clear_s0;
@@ -196,8 +185,8 @@ module erh_sync_freq (
   reg [      ERH_SYNC_ACC_WIDTH-1:0] fq_mid_s0;
   reg [      ERH_SYNC_ACC_WIDTH-1:0] fq_step_s0;
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_clear_s0 <= 1'b0;
       fq_uw_valid_s0 <= 1'b0;
       fq_pilot_valid_s0 <= 1'b0;
@@ -268,8 +257,8 @@ module erh_sync_freq (
   reg     [TW:0] fq_term_amag_value;
 
   integer        block_index;
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_qpsk_r <= 1'b0;
       fq_blocks <= 3'd0;
       fq_pilot_faded_mem <= 4'd0;
@@ -360,7 +349,7 @@ module erh_sync_freq (
       .WIDTH(PW)
   ) u_candidates (
       .clk       (clk),
-      .rst_n     (fq_rst_n),
+      .rst_n     (rst_n),
       .fifo_push (fq_issue && (fq_term == 7'd0)),
       .fifo_wdata(fq_grid),
       .fifo_full (fq_delta_full_unused),
@@ -427,8 +416,8 @@ module erh_sync_freq (
   assign fq_fourth_distance = fq_block_distance(fq_fourth_block) + {4'd0, fq_fourth_index[3:0], 4'd0};
   assign fq_pilot_faded_now = fq_pilot_faded_mem[fq_pilot_slot];
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_valid_s1 <= 1'b0;
     end else begin
       fq_valid_s1 <= fq_issue;
@@ -480,8 +469,8 @@ module erh_sync_freq (
   assign fq_product_a = $signed(fq_factor_s1) * $signed(fq_distance_a_s1);
   assign fq_product_b = $signed(fq_factor_s1) * $signed(fq_distance_b_s1);
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_valid_s2 <= 1'b0;
     end else begin
       fq_valid_s2 <= fq_valid_s1;
@@ -523,8 +512,8 @@ module erh_sync_freq (
 
   assign fq_angle_a = fq_base_s2 + fq_product_a_s2;
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_valid_s3 <= 1'b0;
     end else begin
       fq_valid_s3 <= fq_valid_s2;
@@ -562,7 +551,7 @@ module erh_sync_freq (
       .TAG_WIDTH (3)
   ) u_rotate_a (
       .clk             (clk),
-      .rst_n           (fq_rst_n),
+      .rst_n           (rst_n),
       .cordic_valid_in (fq_valid_s3),
       .cordic_tag_in   (fq_tag_s3),
       .cordic_x_in     (fq_term_a_i_s3),
@@ -583,7 +572,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_rotate_b (
       .clk             (clk),
-      .rst_n           (fq_rst_n),
+      .rst_n           (rst_n),
       .cordic_valid_in (fq_valid_s3 && fq_fourth_s3),
       .cordic_tag_in   (1'b0),
       .cordic_x_in     (fq_term_b_i_s3),
@@ -630,8 +619,8 @@ module erh_sync_freq (
   assign fq_sum_f_i_next = fq_sum_f_i + fq_rot_a_i_wide + fq_rot_b_i_wide;
   assign fq_sum_f_q_next = fq_sum_f_q + fq_rot_a_q_wide + fq_rot_b_q_wide;
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_sum_p_i <= {SW{1'b0}};
       fq_sum_p_q <= {SW{1'b0}};
       fq_sum_f_i <= {SW{1'b0}};
@@ -689,7 +678,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_magnitude (
       .clk             (clk),
-      .rst_n           (fq_rst_n),
+      .rst_n           (rst_n),
       .cordic_valid_in (fq_vec_valid_in),
       .cordic_tag_in   (fq_vec_last_in),
       .cordic_x_in     (fq_vec_x_in),
@@ -725,7 +714,7 @@ module erh_sync_freq (
       .TAG_WIDTH (1)
   ) u_project (
       .clk             (clk),
-      .rst_n           (fq_rst_n),
+      .rst_n           (rst_n),
       .cordic_valid_in (fq_proj_valid_in),
       .cordic_tag_in   (1'b0),
       .cordic_x_in     (fq_proj_x_in),
@@ -764,8 +753,8 @@ module erh_sync_freq (
   reg [         PW-1:0] fq_best_delta;
   reg [         CW-1:0] fq_scored;
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_mag_p <= {RW{1'b0}};
       fq_angle_p <= 16'd0;
       fq_final_valid <= 1'b0;
@@ -856,7 +845,7 @@ module erh_sync_freq (
 
   erh_sync_freq_anchor u_anchor (
       .clk(clk),
-      .rst_n(fq_rst_n),
+      .rst_n(rst_n),
       .an_start(fq_anchor_start),
       .an_delta(fq_coarse_delta),
       .an_theta(fq_coarse_angle),
@@ -876,8 +865,8 @@ module erh_sync_freq (
   assign fq_stage_done  = (fq_scored == fq_stage_count);
   assign fq_fine_wanted = fq_qpsk_r && (fq_blocks != 3'd0);
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_state <= FQ_IDLE;
       fq_stage <= STAGE_COARSE;
       fq_term <= 7'd0;
@@ -1016,8 +1005,8 @@ module erh_sync_freq (
   // busy is registered, one clock ahead of the state it stands for
   reg fq_busy_r;
 
-  always @(posedge clk or negedge fq_rst_n) begin
-    if (!fq_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fq_busy_r <= 1'b0;
     end else begin
       fq_busy_r <= fq_start || ((fq_state == FQ_IDLE) ? fq_start_s0 : !((fq_state == FQ_ANCHORS) && an_done));

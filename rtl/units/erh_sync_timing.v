@@ -93,17 +93,6 @@ module erh_sync_timing (
   localparam [STATE_WIDTH-1:0] TIM_TAIL = 2'd2;
   localparam [STATE_WIDTH-1:0] TIM_END = 2'd3;
 
-  // The registers take their reset from a local synchronizer, so the reset pin
-  // drives two registers alone and the block's own layout buffers and times the
-  // tree behind them. Reset is released two clocks after the pin.
-  wire tim_rst_n;
-
-  erh_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(tim_rst_n)
-  );
-
   // Every input but the grant of the shared sample memory is taken into a
   // register first. The grant stays direct because the read must fall in the
   // clock that the memory was granted, and only one gate lies behind it.
@@ -125,8 +114,8 @@ module erh_sync_timing (
   reg                                  tim_credit_valid_s0;
   reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] tim_credit_count_s0;
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_start_s0 <= 1'b0;
       tim_cap_valid_s0 <= 1'b0;
       tim_loop_release_s0 <= 1'b0;
@@ -206,8 +195,8 @@ module erh_sync_timing (
   assign tim_read_addr = tim_fetch[11:0];
   assign tim_fetch_time = tim_fetch;
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_read_s1 <= 1'b0;
       tim_nco_s1  <= 16'd0;
       tim_read_s2 <= 1'b0;
@@ -234,7 +223,7 @@ module erh_sync_timing (
       .TAG_WIDTH (1)
   ) u_nco_rotate (
       .clk             (clk),
-      .rst_n           (tim_rst_n),
+      .rst_n           (rst_n),
       .cordic_valid_in (tim_read_s2),
       .cordic_tag_in   (1'b0),
       .cordic_x_in     (tim_read_data_s0[ERH_MF_WIDTH-1:0]),
@@ -259,8 +248,8 @@ module erh_sync_timing (
   wire signed [ XW-1:0] tim_derot_i;
   wire signed [ XW-1:0] tim_derot_q;
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_gain_valid_s10 <= 1'b0;
     end else begin
       tim_gain_valid_s10 <= tim_rot_valid;
@@ -307,8 +296,8 @@ module erh_sync_timing (
     end
   end
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_fifo_rd <= 4'd0;
       tim_fifo_wr <= 4'd0;
       tim_fifo_level <= 5'd0;
@@ -413,7 +402,7 @@ module erh_sync_timing (
 
   erh_sync_farrow u_farrow (
       .clk           (clk),
-      .rst_n         (tim_rst_n),
+      .rst_n         (rst_n),
       .far_issue     (tim_interp_issue),
       .far_strobe_in (tim_interp_strobe),
       .far_symbol_in (tim_interp_symbol),
@@ -469,8 +458,8 @@ module erh_sync_timing (
   reg         [                4:0] tim_ki_shift;
 
   // the loop gains are taken at the burst start, as the register map promises
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_kp_shift <= 5'd0;
       tim_ki_shift <= 5'd0;
     end else if (tim_start_s0) begin
@@ -513,8 +502,8 @@ module erh_sync_timing (
   assign tim_w_slot = tim_w_count - {1'b0, tim_w_pop};
 
   integer w_index;
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_w_count <= 2'd0;
       for (w_index = 0; w_index < W_QUEUE_DEPTH; w_index = w_index + 1) begin
         tim_w_queue[w_index] <= 20'sd0;
@@ -537,8 +526,8 @@ module erh_sync_timing (
     end
   end
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_have_prev <= 1'b0;
       tim_ted_valid_g1 <= 1'b0;
       tim_ted_valid_g2 <= 1'b0;
@@ -586,8 +575,8 @@ module erh_sync_timing (
 
   // pipeline occupancy, for the end of a burst
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_fetch_pipe <= {FETCH_LATENCY{1'b0}};
       tim_ted_pipe   <= {GARDNER_LATENCY{1'b0}};
     end else begin
@@ -601,8 +590,8 @@ module erh_sync_timing (
                          ((tim_interp_symbol == UW_LAST_INDEX) ||
                           ((tim_interp_symbol > UW_LAST_INDEX) && (tim_period == PERIOD_LAST)));
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_hold   <= 1'b0;
       tim_period <= 9'd0;
     end else if (tim_start_s0) begin
@@ -621,8 +610,8 @@ module erh_sync_timing (
   end
 
   // symbol buffer credits
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_credit_used <= 12'd0;
     end else begin
       tim_credit_used <= tim_credit_used + {11'd0, tim_interp_issue & tim_interp_strobe} -
@@ -637,6 +626,8 @@ module erh_sync_timing (
   wire [23:0] tim_nco_init;
   wire [ 3:0] tim_offset_round;
   wire [31:0] tim_offset_base;
+  wire        tim_drained;
+  reg         tim_busy_r;
 
   assign tim_offset_whole = tim_offset_s0[OFFSET_FRAC+1:OFFSET_FRAC];
   // the first fetch is at t0 + offset - 1, one to two samples either side of t0
@@ -645,10 +636,22 @@ module erh_sync_timing (
                         (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step_s0;
   assign tim_offset_base = tim_uw_time_s0 + {{(32 - 16 + OFFSET_FRAC) {tim_offset_s0[15]}}, tim_offset_s0[15:OFFSET_FRAC]};
   assign tim_offset_round = tim_offset_s0[15:OFFSET_FRAC] + {3'd0, tim_offset_s0[OFFSET_FRAC-1]};
-  assign tim_busy = (tim_state != TIM_IDLE) || tim_start_s0;
+  assign tim_drained = !tim_far_busy && (tim_ted_pipe == {GARDNER_LATENCY{1'b0}}) && (tim_fetch_inflight == 5'd0) &&
+                       (tim_fetch_pipe == {FETCH_LATENCY{1'b0}});
 
-  always @(posedge clk or negedge tim_rst_n) begin
-    if (!tim_rst_n) begin
+  // busy is registered, one clock ahead of the state it stands for
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_busy_r <= 1'b0;
+    end else begin
+      tim_busy_r <= tim_start || ((tim_state == TIM_IDLE) ? tim_start_s0 : !((tim_state == TIM_END) && tim_drained));
+    end
+  end
+
+  assign tim_busy = tim_busy_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tim_state <= TIM_IDLE;
       tim_t0 <= 32'd0;
       tim_end_span <= 17'd0;
@@ -728,8 +731,7 @@ module erh_sync_timing (
           end
         end
         default: begin
-          if (!tim_far_busy && (tim_ted_pipe == {GARDNER_LATENCY{1'b0}}) && (tim_fetch_inflight == 5'd0) &&
-              (tim_fetch_pipe == {FETCH_LATENCY{1'b0}})) begin
+          if (tim_drained) begin
             tim_end_valid <= 1'b1;
             tim_end_abort <= tim_abort_pending;
             tim_state <= TIM_IDLE;

@@ -3,7 +3,6 @@
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/macros/fakeram_256x64.v
-rtl/common/erh_reset_sync.v
 rtl/common/erh_fifo.v
 rtl/common/erh_ram_flops.v
 rtl/common/erh_ram_1rw.v

@@ -29,7 +29,10 @@ module                      content
 ``erh_sync_phase``          UW segments, phase loop, pilots, fade, release jobs
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
-``erh_sync_freq``           hold terms, candidate scoring, choice
+``erh_sync_freq``           input registers, candidate walk, choice
+``erh_sync_freq_hold``      held UW and pilot terms, magnitude sums,
+                            fourth-power memories
+``erh_sync_freq_score``     term rotations, coherent sums, candidate scores
 ``erh_sync_freq_terms``     fourth-power partial sums of the held payload
 ``erh_sync_freq_anchor``    anchors, jobs and loop start on the chosen line
 ``erh_sync_release``        symbol buffer, final rotation, stream

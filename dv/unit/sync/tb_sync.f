@@ -16,6 +16,8 @@ rtl/units/erh_sync_phase.v
 rtl/units/erh_sync_release.v
 rtl/units/erh_sync_freq_terms.v
 rtl/units/erh_sync_freq_anchor.v
+rtl/units/erh_sync_freq_hold.v
+rtl/units/erh_sync_freq_score.v
 rtl/units/erh_sync_freq.v
 rtl/units/erh_sync.v
 dv/checkers/erh_sync_checker.sv

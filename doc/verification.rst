@@ -745,17 +745,17 @@ run               top                   parameters                         cells
 ``sync_release``  ``erh_sync_release``                                     7,974
 ``snr_calc``      ``erh_snr_calc``                                         10,407 also a hard block
 ``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,624
-``sync_timing``   ``erh_sync_timing``                                      13,550 also a hard block
+``sync_timing``   ``erh_sync_timing``                                      14,308 also a hard block
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          14,699
 ``demap``         ``erh_demap``         LLR_WIDTH=6                        29,960
 ``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,047
 ``detect_corr``   ``erh_detect_corr``                                      27,971 also a hard block
-``sync_freq``     ``erh_sync_freq``                                        37,722 also a hard block
+``sync_freq``     ``erh_sync_freq``                                        39,100 also a hard block
 ``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          35,906 also a hard block
 ``snr``           ``erh_snr``                                              36,710 holds ``snr_calc`` and ``snr_erase``
-``sync_phase``    ``erh_sync_phase``                                       17,608 holds ``sync_freq``
+``sync_phase``    ``erh_sync_phase``                                       18,780 holds ``sync_freq``
 ``detect``        ``erh_detect``                                           15,869 holds ``detect_corr``
-``sync``          ``erh_sync``                                             34,394 holds ``sync_timing`` and ``sync_freq``
+``sync``          ``erh_sync``                                             37,480 holds ``sync_timing`` and ``sync_freq``
 ``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
 ================= ===================== ================================== ====== =======================================
 
@@ -789,6 +789,20 @@ The reset exception is removed again by ``syn/reset_timing.tcl`` at the end of
 the floorplan step. The reset net is one unbuffered net until placement
 buffers it, so its timing before then would only mislead synthesis and the
 floorplan repair.
+
+A hard block is timed in its parent through the timing model of its own run,
+and that run assumes the input and output delays above. Each input pin of a
+hard block but ``rst_n`` must therefore be registered on the inside, or the
+logic behind it, with the setup of the register it reaches, must fit in
+800 ps. ``rst_n`` comes straight from the reset synchronizer of the top with
+no logic in the parent, so the recovery time of the whole reset tree of the
+block is timed in the parent against the rest of the period. Each output pin
+must come from a register, or its logic, with the clock to output time, must
+fit in 800 ps. Both are read from the timing model of the block at the slow
+corner, counted from its clock pin. A pin that needs more moves the miss into
+the parent, where it shows as a path into or out of the block. Measured
+figures gives the largest setup and clock to output time of the models of
+``sync_freq`` and ``sync_timing``.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -870,8 +884,14 @@ on a shared 8-core machine with three layout runs at a time and two cores
 each. The runs of ``erh_qpp``, ``erh_qpp_net``, ``erh_iter_cap``,
 ``erh_iter_stop`` and ``erh_siso``, whose RTL is unchanged since, keep their
 figures from b233366, and so does the failed ``erh_iter`` run, which was not
-repeated. Placed cells include buffers, tie, tap and fill cells, and the area
-is that of the cells and macros. Slacks are in picoseconds after extraction of
+repeated. The runs of ``erh_sync_timing``, ``erh_sync_freq``,
+``erh_sync_phase`` and ``erh_sync`` were made again on dc35545, after the
+inputs of the two hard blocks were registered, with one or two layout runs at
+a time and three cores each. ``erh_sync_freq`` was laid out once more on
+d6d63fe, after its split into three modules. ``sync_phase`` and ``sync`` hold
+its block of dc35545, whose largest pin figures differ by less than 25 ps.
+Placed cells include buffers, tie, tap and fill cells, and the area is that of
+the cells and macros. Slacks are in picoseconds after extraction of
 the routed layout.
 
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
@@ -892,22 +912,22 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
 ``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
 ``out``           5cdeffc                                                            309          not run
-``sync_timing``   5cdeffc 19,009 0      2,443      128.7    645.7    73.3    9.2     0   0        pass
+``sync_timing``   dc35545 19,744 0      2,579      171.9    1068.0   73.9    6.8     0   0        pass
 ``iter_stop``     b233366 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
 ``demap``         5cdeffc 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
 ``plan``          5cdeffc 47,010 2      6,174      416.2    1222.6   72.8    9.4     374 0        pass
 ``detect_corr``   5cdeffc 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
-``sync_freq``     5cdeffc 61,753 0      7,918      231.3    1124.3   71.3    5.3     0   0        pass
+``sync_freq``     d6d63fe 56,244 0      7,512      270.4    1546.0   74.7    8.0     0   0        pass
 ``siso``          b233366 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
 ``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
-``sync_phase``    5cdeffc 32,334 1      19,618     -320.7   877.8    72.4    7.5     0   0        pass
+``sync_phase``    dc35545 30,181 1      19,545     62.2     1031.4   67.3    8.7     0   0        pass
 ``detect``        5cdeffc 31,849 1      15,751     99.9     1054.2   73.9    8.8     0   0        pass
-``sync``          5cdeffc 61,550 5      38,865     -22.8    1020.6   66.3    -8.3    0   0        pass
+``sync``          dc35545 61,341 5      39,023     49.8     1037.5   54.6    0.4     0   0        pass
 ``iter``          b233366                                                            759          not run
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
-Fourteen of the nineteen runs made on 5cdeffc met every check. The misses are
-listed in ``dv/known_issues.list``:
+Sixteen of the nineteen runs made on 5cdeffc and later met every check. The
+misses are listed in ``dv/known_issues.list``:
 
 - ``out`` and ``plan`` miss routing with the ``fakeregfile_128x64`` macros
   that each holds. ``out`` left 253 violations at 30 % utilization and 309 at
@@ -918,11 +938,34 @@ listed in ``dv/known_issues.list``:
   check ended undecided at its 1,200 s budget with 138 compare points open.
   Because ``make pnr`` then skips ``snr``, that run was made on its own with
   the abstract of ``snr_calc`` taken as it stood, and met every check.
-- ``sync_phase`` and ``sync`` miss setup at WC on paths into the input pins of
-  the ``sync_freq`` block. Its timing model asks for up to 1,637 ps of setup at
-  such a pin. Its own run left the logic in front of the block 800 ps of the
-  period, and in these runs that logic takes more. ``sync`` also misses hold
-  at BC by 8.3 ps on a reset removal path.
+
+On dc35545 every input of ``sync_freq`` and every input but ``tim_grant`` of
+``sync_timing`` is registered, and the setup misses of ``sync_phase`` and
+``sync`` at the boundary of ``sync_freq`` (320.7 and 22.8 ps on 5cdeffc) are
+gone. The timing models of the two blocks give these largest figures at the
+slow corner, in picoseconds from the clock pin of the block:
+
+=============== ===================== ============== =========================
+block           input setup           rst_n recovery clock to output
+=============== ===================== ============== =========================
+``sync_freq``   410.2 (``fq_uw_q``)   472.8          714.9 (``fq_job_last``)
+``sync_timing`` 682.2 (``tim_grant``) 452.8          2,023.2 (``tim_read``)
+=============== ===================== ============== =========================
+
+Three outputs of ``sync_timing`` exceed the 800 ps output delay: ``tim_read``
+(2,023.2 ps), ``tim_truncated`` (1,973.9 ps) and ``tim_sym_valid``
+(814.5 ps). ``tim_read`` is the fetch request, formed in the clock of the
+grant from the comparisons of the fetch address with the written and the
+captured end. Meeting the rule needs a request that is registered a clock
+ahead. ``sync`` met setup with these outputs, and the miss of the rule is
+listed in ``dv/known_issues.list``. On d6d63fe the model of ``sync_freq``
+gives 386.6 ps (``fq_mid``), 465.6 ps and 712.0 ps (``fq_busy``).
+
+``sync`` met hold at BC by 0.41 ps on the address pin ``addr_in[9]`` of the
+symbol buffer macro of ``erh_sync_release``, and its reset removal paths had
+121 ps, where they missed by 8.3 ps on 5cdeffc. A trial with a 25 ps repair
+margin met hold by 3.07 ps on the same macro pin at the cost of 4,359 more
+placed cells, so the run keeps the 10 ps of the flow configuration.
 
 ``erh_iter`` missed routing at all three settings: 1,572 violations left at
 40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin

@@ -113,12 +113,12 @@ localparam. Signals are named ``<source unit>_<name>``.
 
 A module that is laid out as a hard block takes every input but the reset
 into a register before any logic, or keeps the logic behind that input within
-the input delay budget of the one constraint file. Its outputs likewise come from registers, or
-from logic within the output delay budget. The parent of the block can then be
-timed against the same budgets as any other unit, whatever the inside of the
-block needs. Registering an input delays the block's work by a clock, which
-the synchronizer absorbs because its results depend on symbol counts and not
-on clock spacing.
+the input delay budget of the one constraint file. Its outputs likewise come
+from registers, or from logic within the output delay budget. The parent of
+the block can then be timed against the same budgets as any other unit,
+whatever the inside of the block needs. Registering an input delays the work
+of the block by a clock. In the synchronizer this moves results in time only,
+because they depend on symbol counts and not on clock spacing.
 
 Ingest to detector
 ~~~~~~~~~~~~~~~~~~

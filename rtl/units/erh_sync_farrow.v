@@ -9,6 +9,7 @@ module erh_sync_farrow (
     far_win_q_in,
     far_valid_out,
     far_strobe_out,
+    far_sym_valid,
     far_symbol_out,
     far_y_i,
     far_y_q,
@@ -31,6 +32,7 @@ module erh_sync_farrow (
   input wire [4*ERH_SYNC_WIN_WIDTH-1:0] far_win_q_in;
   output wire far_valid_out;
   output wire far_strobe_out;
+  output reg far_sym_valid;
   output wire [ERH_SYNC_INDEX_WIDTH-1:0] far_symbol_out;
   output wire [ERH_SYNC_INTERP_WIDTH-1:0] far_y_i;
   output wire [ERH_SYNC_INTERP_WIDTH-1:0] far_y_q;
@@ -207,6 +209,15 @@ module erh_sync_farrow (
 
     far_y_i_s8  <= erh_sat_y(far_y_i_sum);
     far_y_q_s8  <= erh_sat_y(far_y_q_sum);
+  end
+
+  // a symbol strobe as a register of its own, for a port of the timing loop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_sym_valid <= 1'b0;
+    end else begin
+      far_sym_valid <= far_valid[FARROW_LATENCY-1] && far_strobe[FARROW_LATENCY-1];
+    end
   end
 
   assign far_valid_out = far_valid[FARROW_LATENCY];

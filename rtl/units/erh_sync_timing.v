@@ -392,6 +392,7 @@ module erh_sync_timing (
   wire [4*XW-1:0] tim_win_q_flat;
   wire            tim_far_valid;
   wire            tim_far_strobe;
+  wire            tim_far_sym_valid;
   wire            tim_far_busy;
   wire [    15:0] tim_far_symbol;
   wire [  YW-1:0] tim_y_i_s8;
@@ -411,13 +412,14 @@ module erh_sync_timing (
       .far_win_q_in  (tim_win_q_flat),
       .far_valid_out (tim_far_valid),
       .far_strobe_out(tim_far_strobe),
+      .far_sym_valid (tim_far_sym_valid),
       .far_symbol_out(tim_far_symbol),
       .far_y_i       (tim_y_i_s8),
       .far_y_q       (tim_y_q_s8),
       .far_busy      (tim_far_busy)
   );
 
-  assign tim_sym_valid = tim_far_valid & tim_far_strobe;
+  assign tim_sym_valid = tim_far_sym_valid;
   assign tim_sym_i = tim_y_i_s8;
   assign tim_sym_q = tim_y_q_s8;
   assign tim_sym_index = tim_far_symbol;

@@ -745,7 +745,7 @@ run               top                   parameters                         cells
 ``sync_release``  ``erh_sync_release``                                     7,974
 ``snr_calc``      ``erh_snr_calc``                                         10,407 also a hard block
 ``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,624
-``sync_timing``   ``erh_sync_timing``                                      14,308 also a hard block
+``sync_timing``   ``erh_sync_timing``                                      14,390 also a hard block
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          14,699
 ``demap``         ``erh_demap``         LLR_WIDTH=6                        29,960
 ``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,047
@@ -755,7 +755,7 @@ run               top                   parameters                         cells
 ``snr``           ``erh_snr``                                              36,710 holds ``snr_calc`` and ``snr_erase``
 ``sync_phase``    ``erh_sync_phase``                                       18,780 holds ``sync_freq``
 ``detect``        ``erh_detect``                                           15,869 holds ``detect_corr``
-``sync``          ``erh_sync``                                             37,480 holds ``sync_timing`` and ``sync_freq``
+``sync``          ``erh_sync``                                             37,244 holds ``sync_timing`` and ``sync_freq``
 ``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
 ================= ===================== ================================== ====== =======================================
 
@@ -887,7 +887,8 @@ figures from b233366, and so does the failed ``erh_iter`` run, which was not
 repeated. The runs of ``erh_sync_timing``, ``erh_sync_freq``,
 ``erh_sync_phase`` and ``erh_sync`` were made again on dc35545, after the
 inputs of the two hard blocks were registered, with one or two layout runs at
-a time and three cores each. ``erh_sync_freq`` was laid out once more on
+a time and three cores each. ``erh_sync_timing`` and ``erh_sync`` were made
+once more on 1af9abe for the registered symbol strobe. ``erh_sync_freq`` was laid out once more on
 d6d63fe, after its split into three modules. ``sync_phase`` and ``sync`` hold
 its block of dc35545, whose largest pin figures differ by less than 25 ps.
 Placed cells include buffers, tie, tap and fill cells, and the area is that of
@@ -912,7 +913,7 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
 ``snr_calc``      5cdeffc 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        not proven
 ``out``           5cdeffc                                                            309          not run
-``sync_timing``   dc35545 19,744 0      2,579      171.9    1068.0   73.9    6.8     0   0        pass
+``sync_timing``   1af9abe 19,878 0      2,585      216.2    1069.3   74.0    7.4     0   0        pass
 ``iter_stop``     b233366 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
 ``demap``         5cdeffc 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
 ``plan``          5cdeffc 47,010 2      6,174      416.2    1222.6   72.8    9.4     374 0        pass
@@ -922,7 +923,7 @@ run               RTL     placed macros area (um2) setup WC setup BC hold WC hol
 ``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
 ``sync_phase``    dc35545 30,181 1      19,545     62.2     1031.4   67.3    8.7     0   0        pass
 ``detect``        5cdeffc 31,849 1      15,751     99.9     1054.2   73.9    8.8     0   0        pass
-``sync``          dc35545 61,341 5      39,023     49.8     1037.5   54.6    0.4     0   0        pass
+``sync``          1af9abe 61,081 5      39,089     33.2     1035.4   73.5    7.4     0   0        pass
 ``iter``          b233366                                                            759          not run
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
@@ -942,30 +943,35 @@ misses are listed in ``dv/known_issues.list``:
 On dc35545 every input of ``sync_freq`` and every input but ``tim_grant`` of
 ``sync_timing`` is registered, and the setup misses of ``sync_phase`` and
 ``sync`` at the boundary of ``sync_freq`` (320.7 and 22.8 ps on 5cdeffc) are
-gone. The timing models of the two blocks give these largest figures at the
-slow corner, in picoseconds from the clock pin of the block:
+gone. The timing models of the two blocks (``sync_freq`` on dc35545,
+``sync_timing`` on 1af9abe) give these largest figures at the slow corner, in
+picoseconds from the clock pin of the block:
 
 =============== ===================== ============== =========================
 block           input setup           rst_n recovery clock to output
 =============== ===================== ============== =========================
 ``sync_freq``   410.2 (``fq_uw_q``)   472.8          714.9 (``fq_job_last``)
-``sync_timing`` 682.2 (``tim_grant``) 452.8          2,023.2 (``tim_read``)
+``sync_timing`` 607.3 (``tim_grant``) 354.3          1,972.3 (``tim_read``)
 =============== ===================== ============== =========================
 
-Three outputs of ``sync_timing`` exceed the 800 ps output delay: ``tim_read``
-(2,023.2 ps), ``tim_truncated`` (1,973.9 ps) and ``tim_sym_valid``
-(814.5 ps). ``tim_read`` is the fetch request, formed in the clock of the
+Two outputs of ``sync_timing`` exceed the 800 ps output delay, ``tim_read``
+(1,972.3 ps) and ``tim_truncated`` (1,971.6 ps). ``tim_sym_valid`` took
+814.5 ps on dc35545 and 722.3 ps on 1af9abe, where it comes from a register of
+the interpolator. ``tim_read`` is the fetch request, formed in the clock of the
 grant from the comparisons of the fetch address with the written and the
 captured end. Meeting the rule needs a request that is registered a clock
 ahead. ``sync`` met setup with these outputs, and the miss of the rule is
 listed in ``dv/known_issues.list``. On d6d63fe the model of ``sync_freq``
 gives 386.6 ps (``fq_mid``), 465.6 ps and 712.0 ps (``fq_busy``).
 
-``sync`` met hold at BC by 0.41 ps on the address pin ``addr_in[9]`` of the
-symbol buffer macro of ``erh_sync_release``, and its reset removal paths had
-121 ps, where they missed by 8.3 ps on 5cdeffc. A trial with a 25 ps repair
-margin met hold by 3.07 ps on the same macro pin at the cost of 4,359 more
-placed cells, so the run keeps the 10 ps of the flow configuration.
+The reset removal paths of ``sync``, which missed hold at BC by 8.3 ps on
+5cdeffc, had 121 ps of slack on dc35545 and 137 ps on 1af9abe, after the hold
+repair of the flow. On dc35545 the run met hold at BC by 0.41 ps only, on the
+address pin ``addr_in[9]`` of the symbol buffer macro of ``erh_sync_release``.
+A trial with a 25 ps repair margin met hold there by 3.07 ps at the cost of
+4,359 more placed cells, so the run keeps the 10 ps of the flow configuration.
+On 1af9abe the worst hold path at BC is a register of ``erh_sync`` itself, with
+7.38 ps.
 
 ``erh_iter`` missed routing at all three settings: 1,572 violations left at
 40 % utilization, 1,069 at 30 % and 759 at 20 %, nearly all on M4 at the pin

@@ -111,6 +111,15 @@ Every unit takes ``clk`` and the synchronized ``rst_n``. Pulses are one clock
 wide. A field named in ``rtl/include/erh_defs.vh`` is used through its
 localparam. Signals are named ``<source unit>_<name>``.
 
+A module that is laid out as a hard block takes every input but the reset
+into a register before any logic, or keeps the logic behind that input within
+the input delay budget of the one constraint file. Its outputs likewise come
+from registers, or from logic within the output delay budget. The parent of
+the block can then be timed against the same budgets as any other unit,
+whatever the inside of the block needs. Registering an input delays the work
+of the block by a clock. In the synchronizer this moves results in time only,
+because they depend on symbol counts and not on clock spacing.
+
 Ingest to detector
 ~~~~~~~~~~~~~~~~~~
 

@@ -34,7 +34,10 @@ module                      content
                             freeze after a faded pilot
 ``erh_sync_phase_track``    tracking CORDICs, phase error, rotated symbols
 ``erh_sync_uwfreq``         UW phase, frequency and level from segment angles
-``erh_sync_freq``           hold terms, candidate scoring, choice
+``erh_sync_freq``           input registers, candidate walk, choice
+``erh_sync_freq_hold``      held UW and pilot terms, magnitude sums,
+                            fourth-power memories
+``erh_sync_freq_score``     term rotations, coherent sums, candidate scores
 ``erh_sync_freq_terms``     fourth-power partial sums of the held payload
 ``erh_sync_freq_anchor``    anchors, jobs and loop start on the chosen line
 ``erh_sync_release``        symbol buffer, final rotation, stream
@@ -742,8 +745,10 @@ pilot terms before its fourth-power terms. A candidate takes ``8 + n``
 clocks in the coarse and alias stages and ``8 + 17 n`` in the fine stage,
 with ``n`` the blocks of the hold, and each stage ends with about 40 clocks
 of pipeline. Four QPSK blocks take 69 x 12 + 2 x 12 + 18 x 76 + 120 = 2,340
-clocks, and the jobs about 7 clocks per block more. The main pass waits for
-them on the symbol after the last held block.
+clocks, and the jobs about 7 clocks per block more. ``erh_sync_freq`` takes
+every input through a register, which adds one clock before the scoring
+starts. The main pass waits for the jobs on the symbol after the last held
+block.
 
 The hold assumes that the carrier frequency is constant across it, within
 the rate limit of Limits.
@@ -888,18 +893,22 @@ Every multiplier result is registered before it is added, and a CORDIC stage
 is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-Without holds every main pass of the unit test started at most 195 clocks
-after its detection, so the lag of a back-to-back stream with 8-symbol guards
-does not carry from one burst to the next. A burst whose hold ends with its
+``erh_sync_timing`` takes its inputs through registers, so its start, its
+release after a hold and each sample read from the buffer are one clock later
+than the signals that carry them. Without holds every main pass of
+``sync_unit`` (``make test``) started at most 198 clocks after its detection,
+so the lag of a back-to-back stream with 8-symbol guards does not carry from
+one burst to the next. A burst whose hold ends with its
 own end makes its choice after its main pass, and the next main pass waits
 for it, up to the choice time of Frequency choice. In the unit tests with
 holds (``sync_model_hold_qpsk12``, input gaps of up to 8 clocks) a main pass
-started up to 917 clocks after its detection. A burst shorter than the detection latency
+started up to 920 clocks after its detection. A burst shorter than the detection latency
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
 
-The choice of a hold stops the main pass for up to 2,370 clocks, 593
-samples, after the last held block. This and the figures below are computed
+The choice of a hold stops the main pass for up to 2,372 clocks, 593
+samples, after the last held block, two of them for the input registers of
+the frequency stage and of the timing loop. This and the figures below are computed
 from the clock counts of Frequency choice, not measured. The sample buffer keeps its 4,096 words,
 because the worst lag of back-to-back bursts with the longest hold stays
 well inside it:
@@ -910,7 +919,7 @@ part of the lag                                       samples
 detection latency, before the main pass starts        300
 pre-pass, bank and the UW hold                        60
 pilot measurements inside the hold, 4 x 40 clocks     40
-choice and jobs of four QPSK blocks, 2,370 clocks     593
+choice and jobs of four QPSK blocks, 2,372 clocks     593
 carried over from the previous burst                  0
 total                                                 993
 ===================================================== ==========

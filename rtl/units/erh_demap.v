@@ -57,7 +57,7 @@ module erh_demap (
   output reg demap_llr_abort;
   output reg [ERH_DESC_WIDTH-1:0] demap_desc;
 
-  localparam PIPE_DEPTH = 12;
+  localparam PIPE_DEPTH = 14;
   localparam PROJ_WIDTH = 17;
   localparam GAIN_WIDTH = 15;
   localparam PROD_WIDTH = 32;
@@ -228,14 +228,8 @@ module erh_demap (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // unit-circle projections in sixteenths of an lsb, radius gains in eighths
-  reg signed [PROJ_WIDTH-1:0] demap_pi_s2;
-  reg signed [PROJ_WIDTH-1:0] demap_pq_s2;
   reg signed [PROJ_WIDTH-1:0] demap_pu_s2;
   reg signed [PROJ_WIDTH-1:0] demap_pv_s2;
-  reg signed [PROJ_WIDTH-1:0] demap_pa_s2;
-  reg signed [PROJ_WIDTH-1:0] demap_pb_s2;
-  reg signed [PROJ_WIDTH-1:0] demap_pc_s2;
-  reg signed [PROJ_WIDTH-1:0] demap_pd_s2;
   reg [GAIN_WIDTH-1:0] demap_g_outer_s2;
   reg [GAIN_WIDTH-1:0] demap_g_inner_s2;
   reg [1:0] demap_const_s2;
@@ -243,14 +237,8 @@ module erh_demap (
 
   always @(posedge clk) begin
     if (demap_pipe[1]) begin
-      demap_pi_s2 <= {demap_i_s1[11], demap_i_s1, 4'd0};
-      demap_pq_s2 <= {demap_q_s1[11], demap_q_s1, 4'd0};
       demap_pu_s2 <= round_proj(demap_uk_s1);
       demap_pv_s2 <= round_proj(demap_vk_s1);
-      demap_pa_s2 <= round_proj(demap_a_full);
-      demap_pb_s2 <= round_proj(demap_b_full);
-      demap_pc_s2 <= round_proj(demap_c_full);
-      demap_pd_s2 <= round_proj(demap_d_full);
       demap_g_outer_s2 <= demap_g_outer_round[15:1];
       demap_g_inner_s2 <= demap_g_inner_round[15:1];
       demap_const_s2 <= demap_const_s1;
@@ -258,34 +246,34 @@ module erh_demap (
     end
   end
 
-  // four multipliers and a squarer over two clocks
+  // four multipliers and a squarer over two clocks, operands registered for each
   reg signed [PROJ_WIDTH-1:0] demap_mul_proj[0:3];
+  reg [GAIN_WIDTH-1:0] demap_mul_gain_a;
   reg [GAIN_WIDTH-1:0] demap_mul_gain_b;
-  reg [GAIN_WIDTH-1:0] demap_sq_gain;
 
-  always @(*) begin
-    if (demap_pipe[2]) begin
-      demap_mul_proj[0] = (demap_const_s2 == ERH_CONST_16APSK) ? demap_pa_s2 : demap_pi_s2;
-      demap_mul_proj[1] = (demap_const_s2 == ERH_CONST_16APSK) ? demap_pb_s2 : demap_pq_s2;
-      demap_mul_proj[2] = demap_pc_s2;
-      demap_mul_proj[3] = demap_pd_s2;
-      demap_mul_gain_b = demap_g_outer_s2;
-      demap_sq_gain = demap_g_outer_s2;
-    end else begin
-      demap_mul_proj[0] = demap_pu_s2;
-      demap_mul_proj[1] = demap_pv_s2;
-      demap_mul_proj[2] = demap_pu_s2;
-      demap_mul_proj[3] = demap_pv_s2;
-      demap_mul_gain_b = demap_g_inner_s2;
-      demap_sq_gain = demap_g_inner_s2;
+  always @(posedge clk) begin
+    if (demap_pipe[1]) begin
+      demap_mul_proj[0] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_a_full) : {demap_i_s1[11], demap_i_s1, 4'd0};
+      demap_mul_proj[1] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_b_full) : {demap_q_s1[11], demap_q_s1, 4'd0};
+      demap_mul_proj[2] <= round_proj(demap_c_full);
+      demap_mul_proj[3] <= round_proj(demap_d_full);
+      demap_mul_gain_a <= demap_g_outer_round[15:1];
+      demap_mul_gain_b <= demap_g_outer_round[15:1];
+    end else if (demap_pipe[2]) begin
+      demap_mul_proj[0] <= demap_pu_s2;
+      demap_mul_proj[1] <= demap_pv_s2;
+      demap_mul_proj[2] <= demap_pu_s2;
+      demap_mul_proj[3] <= demap_pv_s2;
+      demap_mul_gain_a <= demap_g_outer_s2;
+      demap_mul_gain_b <= demap_g_inner_s2;
     end
   end
 
-  wire signed [PROD_WIDTH-1:0] demap_mul_0 = $signed({1'b0, demap_g_outer_s2}) * demap_mul_proj[0];
-  wire signed [PROD_WIDTH-1:0] demap_mul_1 = $signed({1'b0, demap_g_outer_s2}) * demap_mul_proj[1];
+  wire signed [PROD_WIDTH-1:0] demap_mul_0 = $signed({1'b0, demap_mul_gain_a}) * demap_mul_proj[0];
+  wire signed [PROD_WIDTH-1:0] demap_mul_1 = $signed({1'b0, demap_mul_gain_a}) * demap_mul_proj[1];
   wire signed [PROD_WIDTH-1:0] demap_mul_2 = $signed({1'b0, demap_mul_gain_b}) * demap_mul_proj[2];
   wire signed [PROD_WIDTH-1:0] demap_mul_3 = $signed({1'b0, demap_mul_gain_b}) * demap_mul_proj[3];
-  wire [2*GAIN_WIDTH-1:0] demap_mul_sq = demap_sq_gain * demap_sq_gain;
+  wire [2*GAIN_WIDTH-1:0] demap_mul_sq = demap_mul_gain_b * demap_mul_gain_b;
 
   reg signed [PROD_WIDTH-1:0] demap_prod_a_s3;
   reg signed [PROD_WIDTH-1:0] demap_prod_b_s3;
@@ -415,7 +403,7 @@ module erh_demap (
     end
   end
 
-  // per-bit minimum trees, two levels a clock
+  // per-bit minimum trees, one level a clock
   function [METRIC_WIDTH-1:0] smaller;
     input [METRIC_WIDTH-1:0] left;
     input [METRIC_WIDTH-1:0] right;
@@ -424,95 +412,133 @@ module erh_demap (
     end
   endfunction
 
-  function [QUARTER*METRIC_WIDTH-1:0] min_quarters;
-    input [POINTS*METRIC_WIDTH-1:0] metrics;
-    input [POINTS*4-1:0] labels;
-    input [1:0] bit_index;
-    input bit_value;
-    reg [POINTS*METRIC_WIDTH-1:0] level;
-    integer point;
-    integer width;
+  // The first level is shared by every tree: a pair counts as its minimum when both points
+  // carry the tree's bit value, as one point when only that one does, and as METRIC_MAX when
+  // neither does. The label decode is thus off the compare path.
+  function [METRIC_WIDTH-1:0] pair_entry;
+    input [2*METRIC_WIDTH-1:0] pair;
+    input [METRIC_WIDTH-1:0] pair_min;
+    input [1:0] member;
     begin
-      for (point = 0; point < POINTS; point = point + 1) begin
-        level[point*METRIC_WIDTH+:METRIC_WIDTH] =
-            (labels[point*4+{30'd0, bit_index}] == bit_value) ? metrics[point*METRIC_WIDTH+:METRIC_WIDTH] : METRIC_MAX;
-      end
-      for (width = POINTS / 2; width >= QUARTER; width = width / 2) begin
-        for (point = 0; point < width; point = point + 1) begin
-          level[point*METRIC_WIDTH+:METRIC_WIDTH] =
-              smaller(level[(2*point)*METRIC_WIDTH+:METRIC_WIDTH], level[(2*point+1)*METRIC_WIDTH+:METRIC_WIDTH]);
-        end
-      end
-      min_quarters = level[QUARTER*METRIC_WIDTH-1:0];
+      case (member)
+        2'b11: pair_entry = pair_min;
+        2'b01: pair_entry = pair[0+:METRIC_WIDTH];
+        2'b10: pair_entry = pair[METRIC_WIDTH+:METRIC_WIDTH];
+        default: pair_entry = METRIC_MAX;
+      endcase
     end
   endfunction
 
-  function [METRIC_WIDTH-1:0] min_final;
-    input [QUARTER*METRIC_WIDTH-1:0] quarters;
-    begin
-      min_final = smaller(smaller(quarters[0+:METRIC_WIDTH], quarters[METRIC_WIDTH+:METRIC_WIDTH]),
-                          smaller(quarters[2*METRIC_WIDTH+:METRIC_WIDTH], quarters[3*METRIC_WIDTH+:METRIC_WIDTH]));
-    end
-  endfunction
+  localparam TREES = 8;
+  localparam PAIRS = POINTS / 2;
 
-  reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_one_s5[0:3];
-  reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_zero_s5[0:3];
-  reg [METRIC_WIDTH-1:0] demap_min_one_s6[0:3];
-  reg [METRIC_WIDTH-1:0] demap_min_zero_s6[0:3];
-  reg signed [DELTA_WIDTH-1:0] demap_delta_s7[0:3];
+  reg [POINTS*METRIC_WIDTH-1:0] demap_metric_s5;
+  reg [POINTS*4-1:0] demap_label_s5;
+  reg [PAIRS*METRIC_WIDTH-1:0] demap_pair_min_s5;
+  reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_s6[0:TREES-1];
+  reg [2*METRIC_WIDTH-1:0] demap_half_s7[0:TREES-1];
+  reg [METRIC_WIDTH-1:0] demap_min_s8[0:TREES-1];
+  reg signed [DELTA_WIDTH-1:0] demap_delta_s9[0:3];
   reg [11:0] demap_scale_s7;
   reg [2:0] demap_count_s7;
+  reg [11:0] demap_scale_s9;
+  reg [2:0] demap_count_s9;
   integer bit_index;
+  integer tree;
+  integer pair;
+  integer quarter;
+  reg [1:0] member;
+  reg [PAIRS*METRIC_WIDTH-1:0] demap_entries[0:TREES-1];
+
+  // tree 2 j + v holds the points whose bit j is v
+  always @(*) begin
+    for (tree = 0; tree < TREES; tree = tree + 1) begin
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+        member[0] = demap_label_s5[(2*pair)*4+tree/2] == tree[0];
+        member[1] = demap_label_s5[(2*pair+1)*4+tree/2] == tree[0];
+        demap_entries[tree][pair*METRIC_WIDTH+:METRIC_WIDTH] = pair_entry(
+            demap_metric_s5[(2*pair)*METRIC_WIDTH+:2*METRIC_WIDTH],
+            demap_pair_min_s5[pair*METRIC_WIDTH+:METRIC_WIDTH],
+            member);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (demap_pipe[5]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_quarter_one_s5[bit_index] <= min_quarters(demap_metric_s4, demap_label_s4, bit_index[1:0], 1'b1);
-        demap_quarter_zero_s5[bit_index] <= min_quarters(demap_metric_s4, demap_label_s4, bit_index[1:0], 1'b0);
+      demap_metric_s5 <= demap_metric_s4;
+      demap_label_s5  <= demap_label_s4;
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+        demap_pair_min_s5[pair*METRIC_WIDTH+:METRIC_WIDTH] <=
+            smaller(demap_metric_s4[(2*pair)*METRIC_WIDTH+:METRIC_WIDTH],
+                    demap_metric_s4[(2*pair+1)*METRIC_WIDTH+:METRIC_WIDTH]);
       end
     end
     if (demap_pipe[6]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_min_one_s6[bit_index] <= min_final(demap_quarter_one_s5[bit_index]);
-        demap_min_zero_s6[bit_index] <= min_final(demap_quarter_zero_s5[bit_index]);
+      for (tree = 0; tree < TREES; tree = tree + 1) begin
+        for (quarter = 0; quarter < QUARTER; quarter = quarter + 1) begin
+          demap_quarter_s6[tree][quarter*METRIC_WIDTH+:METRIC_WIDTH] <=
+              smaller(demap_entries[tree][(2*quarter)*METRIC_WIDTH+:METRIC_WIDTH],
+                      demap_entries[tree][(2*quarter+1)*METRIC_WIDTH+:METRIC_WIDTH]);
+        end
       end
     end
     if (demap_pipe[7]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_delta_s7[bit_index] <= $signed({demap_min_one_s6[bit_index][METRIC_WIDTH-1], demap_min_one_s6[bit_index]}) -
-            $signed({demap_min_zero_s6[bit_index][METRIC_WIDTH-1], demap_min_zero_s6[bit_index]});
+      for (tree = 0; tree < TREES; tree = tree + 1) begin
+        demap_half_s7[tree] <= {
+          smaller(demap_quarter_s6[tree][2*METRIC_WIDTH+:METRIC_WIDTH], demap_quarter_s6[tree][3*METRIC_WIDTH+:METRIC_WIDTH]),
+          smaller(demap_quarter_s6[tree][0+:METRIC_WIDTH], demap_quarter_s6[tree][METRIC_WIDTH+:METRIC_WIDTH])
+        };
       end
       demap_scale_s7 <= demap_scale_s4;
       demap_count_s7 <= demap_count_s4;
     end
-  end
-
-  // scaling of every bit at once, then round and saturate
-  wire [8:0] demap_mantissa = {2'b01, demap_scale_s7[6:0]};
-
-  reg signed [SCALED_WIDTH-1:0] demap_scaled_s8[0:3];
-  reg signed [SCALED_WIDTH-1:0] demap_half_s8;
-  reg [5:0] demap_shift_s8;
-  reg [2:0] demap_count_s8;
-  reg signed [SCALED_WIDTH-1:0] demap_biased_s9[0:3];
-  reg [5:0] demap_shift_s9;
-  reg [2:0] demap_count_s9;
-
-  always @(posedge clk) begin
     if (demap_pipe[8]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_scaled_s8[bit_index] <= demap_delta_s7[bit_index] * $signed(demap_mantissa);
+      for (tree = 0; tree < TREES; tree = tree + 1) begin
+        demap_min_s8[tree] <= smaller(demap_half_s7[tree][0+:METRIC_WIDTH], demap_half_s7[tree][METRIC_WIDTH+:METRIC_WIDTH]);
       end
-      demap_half_s8 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_scale_s7[11:7]} + 6'd12);
-      demap_shift_s8 <= {1'b0, demap_scale_s7[11:7]} + 6'd13;
-      demap_count_s8 <= demap_count_s7;
     end
     if (demap_pipe[9]) begin
       for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_biased_s9[bit_index] <= demap_scaled_s8[bit_index] + demap_half_s8;
+        demap_delta_s9[bit_index] <= $signed({demap_min_s8[2*bit_index+1][METRIC_WIDTH-1], demap_min_s8[2*bit_index+1]}) -
+            $signed({demap_min_s8[2*bit_index][METRIC_WIDTH-1], demap_min_s8[2*bit_index]});
       end
-      demap_shift_s9 <= demap_shift_s8;
-      demap_count_s9 <= demap_count_s8;
+      demap_scale_s9 <= demap_scale_s7;
+      demap_count_s9 <= demap_count_s7;
+    end
+  end
+
+  // Scaling of every bit at once, then round and saturate. The mantissa 128 + f is split as
+  // 16 (8 + f[6:4]) + f[3:0], and the two products are summed with the rounding half.
+  localparam PART_WIDTH = DELTA_WIDTH + 5;
+
+  reg signed [PART_WIDTH-1:0] demap_part_high_s10[0:3];
+  reg signed [PART_WIDTH-1:0] demap_part_low_s10[0:3];
+  reg signed [SCALED_WIDTH-1:0] demap_half_s10;
+  reg [5:0] demap_shift_s10;
+  reg [2:0] demap_count_s10;
+  reg signed [SCALED_WIDTH-1:0] demap_biased_s11[0:3];
+  reg [5:0] demap_shift_s11;
+  reg [2:0] demap_count_s11;
+
+  always @(posedge clk) begin
+    if (demap_pipe[10]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_part_high_s10[bit_index] <= demap_delta_s9[bit_index] * $signed({2'b01, demap_scale_s9[6:4]});
+        demap_part_low_s10[bit_index] <= demap_delta_s9[bit_index] * $signed({1'b0, demap_scale_s9[3:0]});
+      end
+      demap_half_s10 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_scale_s9[11:7]} + 6'd12);
+      demap_shift_s10 <= {1'b0, demap_scale_s9[11:7]} + 6'd13;
+      demap_count_s10 <= demap_count_s9;
+    end
+    if (demap_pipe[11]) begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        demap_biased_s11[bit_index] <= $signed({demap_part_high_s10[bit_index], 4'd0})
+            + $signed({{(SCALED_WIDTH - PART_WIDTH) {demap_part_low_s10[bit_index][PART_WIDTH-1]}}, demap_part_low_s10[bit_index]})
+            + demap_half_s10;
+      end
+      demap_shift_s11 <= demap_shift_s10;
+      demap_count_s11 <= demap_count_s10;
     end
   end
 
@@ -526,15 +552,15 @@ module erh_demap (
   endfunction
 
   // the shift and the saturation take a clock each
-  reg signed [SCALED_WIDTH-1:0] demap_shifted_s10[0:3];
-  reg [2:0] demap_count_s10;
+  reg signed [SCALED_WIDTH-1:0] demap_shifted_s12[0:3];
+  reg [2:0] demap_count_s12;
 
   always @(posedge clk) begin
-    if (demap_pipe[10]) begin
+    if (demap_pipe[12]) begin
       for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_shifted_s10[bit_index] <= demap_biased_s9[bit_index] >>> demap_shift_s9;
+        demap_shifted_s12[bit_index] <= demap_biased_s11[bit_index] >>> demap_shift_s11;
       end
-      demap_count_s10 <= demap_count_s9;
+      demap_count_s12 <= demap_count_s11;
     end
   end
 
@@ -542,11 +568,11 @@ module erh_demap (
 
   always @(*) begin
     for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-      demap_llr_next[bit_index*LLR_WIDTH+:LLR_WIDTH] = saturate(demap_shifted_s10[bit_index]);
+      demap_llr_next[bit_index*LLR_WIDTH+:LLR_WIDTH] = saturate(demap_shifted_s12[bit_index]);
     end
-    if (demap_count_s10 != 3'd4) demap_llr_next[3*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
-    if (demap_count_s10 == 3'd2) demap_llr_next[2*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
-    if (demap_erase_pipe[11]) demap_llr_next = {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
+    if (demap_count_s12 != 3'd4) demap_llr_next[3*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_count_s12 == 3'd2) demap_llr_next[2*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_erase_pipe[13]) demap_llr_next = {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
   end
 
   // output
@@ -559,13 +585,13 @@ module erh_demap (
       demap_llr_last  <= 1'b0;
       demap_llr_abort <= 1'b0;
     end else begin
-      demap_llr_valid <= demap_pipe[11];
-      demap_llr_abort <= demap_abort_pipe[11];
-      if (demap_pipe[11]) begin
+      demap_llr_valid <= demap_pipe[13];
+      demap_llr_abort <= demap_abort_pipe[13];
+      if (demap_pipe[13]) begin
         demap_llr_data  <= demap_llr_next;
-        demap_llr_count <= demap_count_s10;
-        demap_llr_first <= demap_first_pipe[11];
-        demap_llr_last  <= demap_last_pipe[11];
+        demap_llr_count <= demap_count_s12;
+        demap_llr_first <= demap_first_pipe[13];
+        demap_llr_last  <= demap_last_pipe[13];
       end else begin
         demap_llr_first <= 1'b0;
         demap_llr_last  <= 1'b0;

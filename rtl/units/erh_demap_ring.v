@@ -37,45 +37,54 @@ module erh_demap_ring (
   localparam [3:0] STATE_DONE = 4'd9;
   localparam [3:0] STATE_RADIUS2 = 4'd10;
   localparam [3:0] STATE_QUAD = 4'd11;
+  localparam [3:0] STATE_SQUARE2 = 4'd12;
 
   reg [3:0] ring_state;
   reg [7:0] ring_ratio_held;
   reg ring_phase_root;
-  reg [17:0] ring_divisor;
   reg [40:0] ring_limit;
   reg [15:0] ring_root;
   reg [3:0] ring_bit;
   reg [49:0] ring_root_sq_div;
-  reg [33:0] ring_root_div;
+  reg [49:0] ring_root_term;
+  reg [49:0] ring_root_term_fit;
+  reg [47:0] ring_div_term;
   reg [49:0] ring_cand_scaled;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the outer radius keeps bits 20:5 of the product
-  reg [23:0] ring_outer_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [19:0] ring_outer_low;
+  reg [19:0] ring_outer_high;
+  reg [23:0] ring_r1_sq_low;
+  reg [23:0] ring_r1_sq_high;
+  reg [23:0] ring_r2_sq_low;
+  reg [23:0] ring_r2_sq_high;
   reg [17:0] ring_r1_sq;
   reg [17:0] ring_r2_sq;
-  reg [26:0] ring_r1_quad_low;
-  reg [26:0] ring_r1_quad_high;
-  reg [26:0] ring_r2_quad_low;
-  reg [26:0] ring_r2_quad_high;
+  reg [23:0] ring_r1_quad_part[0:2];
+  reg [23:0] ring_r2_quad_part[0:2];
   reg [33:0] ring_r1_quad;
   reg [33:0] ring_r2_quad;
 
-  // (root + 2^b)^2 d = root^2 d + 2^(b+1) root d + 2^(2b) d, so the search needs no multiplier
+  // (root + 2^b)^2 d = root^2 d + 2^(b+1) root d + 2^(2b) d, so the search needs no multiplier.
+  // The two shifted terms are kept in registers and stepped with the bit, so the candidate
+  // sum has no shifter in front of it.
   wire [15:0] ring_candidate = ring_root | (16'd1 << ring_bit);
-  wire [49:0] ring_cand_next = ring_root_sq_div + ({16'd0, ring_root_div} << (ring_bit + 4'd1)) +
-      ({32'd0, ring_divisor} << {ring_bit, 1'b0});
+  wire [49:0] ring_cand_next = ring_root_sq_div + ring_root_term + {2'b00, ring_div_term};
   wire ring_fits = ring_cand_scaled <= {9'd0, ring_limit};
   /* verilator lint_off UNUSEDSIGNAL */
-  // full-width products whose low or high bits are dropped by the rounding below
-  wire [31:0] ring_r1_sq_full = {16'd0, ring_r1} * {16'd0, ring_r1};
-  wire [31:0] ring_r2_sq_full = {16'd0, ring_r2} * {16'd0, ring_r2};
-  wire [35:0] ring_r1_quad_full = {ring_r1_quad_high, 9'd0} + {9'd0, ring_r1_quad_low};
-  wire [35:0] ring_r2_quad_full = {ring_r2_quad_high, 9'd0} + {9'd0, ring_r2_quad_low};
+  // full-width sums whose low or high bits are dropped by the rounding below
+  wire [23:0] ring_outer_prod = {ring_outer_high, 4'd0} + {4'd0, ring_outer_low};
+  wire [31:0] ring_r1_sq_full = {ring_r1_sq_high, 8'd0} + {8'd0, ring_r1_sq_low};
+  wire [31:0] ring_r2_sq_full = {ring_r2_sq_high, 8'd0} + {8'd0, ring_r2_sq_low};
+  wire [35:0] ring_r1_quad_full = {ring_r1_quad_part[2], 12'd0} + {6'd0, ring_r1_quad_part[1], 6'd0}
+      + {12'd0, ring_r1_quad_part[0]};
+  wire [35:0] ring_r2_quad_full = {ring_r2_quad_part[2], 12'd0} + {6'd0, ring_r2_quad_part[1], 6'd0}
+      + {12'd0, ring_r2_quad_part[0]};
   wire [35:0] ring_kurt_sum = {2'b00, ring_r1_quad} + {1'b0, ring_r2_quad, 1'b0} + {2'b00, ring_r2_quad};
   wire [33:0] ring_kurt = ring_kurt_sum[35:2];
   wire [33:0] ring_kurt_gap = {17'd0, ONE_U14, 1'b0} - ring_kurt;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [17:0] ring_divisor_next = 18'd1024 + 18'd3 * cfg_ring_ratio * cfg_ring_ratio;
+  integer part;
 
   assign ring_ready = (ring_state == STATE_DONE) && (ring_ratio_held == cfg_ring_ratio);
 
@@ -84,20 +93,26 @@ module erh_demap_ring (
       ring_state <= STATE_IDLE;
       ring_ratio_held <= 8'd0;
       ring_phase_root <= 1'b0;
-      ring_divisor <= 18'd0;
       ring_limit <= 41'd0;
       ring_root <= 16'd0;
       ring_bit <= 4'd0;
       ring_root_sq_div <= 50'd0;
-      ring_root_div <= 34'd0;
+      ring_root_term <= 50'd0;
+      ring_root_term_fit <= 50'd0;
+      ring_div_term <= 48'd0;
       ring_cand_scaled <= 50'd0;
-      ring_outer_prod <= 24'd0;
+      ring_outer_low <= 20'd0;
+      ring_outer_high <= 20'd0;
+      ring_r1_sq_low <= 24'd0;
+      ring_r1_sq_high <= 24'd0;
+      ring_r2_sq_low <= 24'd0;
+      ring_r2_sq_high <= 24'd0;
       ring_r1_sq <= 18'd0;
       ring_r2_sq <= 18'd0;
-      ring_r1_quad_low <= 27'd0;
-      ring_r1_quad_high <= 27'd0;
-      ring_r2_quad_low <= 27'd0;
-      ring_r2_quad_high <= 27'd0;
+      for (part = 0; part < 3; part = part + 1) begin
+        ring_r1_quad_part[part] <= 24'd0;
+        ring_r2_quad_part[part] <= 24'd0;
+      end
       ring_r1_quad <= 34'd0;
       ring_r2_quad <= 34'd0;
       ring_r1 <= 16'd0;
@@ -114,26 +129,31 @@ module erh_demap_ring (
         // inner radius: largest r1 with r1^2 (1 + 3 gamma^2) <= 4
         STATE_START: begin
           ring_ratio_held <= cfg_ring_ratio;
-          ring_divisor <= 18'd1024 + 18'd3 * cfg_ring_ratio * cfg_ring_ratio;
+          ring_div_term <= {ring_divisor_next, 30'd0};
           ring_limit <= RADIUS_LIMIT;
           ring_phase_root <= 1'b0;
           ring_root <= 16'd0;
           ring_root_sq_div <= 50'd0;
-          ring_root_div <= 34'd0;
+          ring_root_term <= 50'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;
         end
 
         STATE_SQUARE: begin
           ring_cand_scaled <= ring_cand_next;
+          ring_root_term_fit <= {1'b0, ring_root_term[49:1]} + {2'b00, ring_div_term};
           ring_state <= STATE_TEST;
         end
 
+        // the terms of the next bit: 2^b root d and 2^(2b-2) d
         STATE_TEST: begin
+          ring_div_term <= {2'b00, ring_div_term[47:2]};
           if (ring_fits) begin
             ring_root <= ring_candidate;
             ring_root_sq_div <= ring_cand_scaled;
-            ring_root_div <= ring_root_div + ({16'd0, ring_divisor} << ring_bit);
+            ring_root_term <= ring_root_term_fit;
+          end else begin
+            ring_root_term <= {1'b0, ring_root_term[49:1]};
           end
           if (ring_bit == 4'd0) begin
             ring_state <= ring_phase_root ? STATE_FINISH : STATE_OUTER;
@@ -148,28 +168,38 @@ module erh_demap_ring (
           ring_state <= STATE_DONE;
         end
 
+        // products in registered parts, summed in the next state
         STATE_OUTER: begin
           ring_r1 <= ring_root;
-          ring_outer_prod <= {8'd0, ring_root} * {16'd0, ring_ratio_held};
+          ring_outer_low <= {4'd0, ring_root} * {16'd0, ring_ratio_held[3:0]};
+          ring_outer_high <= {4'd0, ring_root} * {16'd0, ring_ratio_held[7:4]};
+          ring_r1_sq_low <= {8'd0, ring_root} * {16'd0, ring_root[7:0]};
+          ring_r1_sq_high <= {8'd0, ring_root} * {16'd0, ring_root[15:8]};
           ring_state <= STATE_RADIUS2;
         end
 
         STATE_RADIUS2: begin
           ring_r2 <= ring_outer_prod[20:5];
+          ring_r1_sq <= ring_r1_sq_full[31:14];
           ring_state <= STATE_POWER2;
         end
 
         STATE_POWER2: begin
-          ring_r1_sq <= ring_r1_sq_full[31:14];
+          ring_r2_sq_low <= {8'd0, ring_r2} * {16'd0, ring_r2[7:0]};
+          ring_r2_sq_high <= {8'd0, ring_r2} * {16'd0, ring_r2[15:8]};
+          ring_state <= STATE_SQUARE2;
+        end
+
+        STATE_SQUARE2: begin
           ring_r2_sq <= ring_r2_sq_full[31:14];
           ring_state <= STATE_QUAD;
         end
 
         STATE_QUAD: begin
-          ring_r1_quad_low <= {9'd0, ring_r1_sq} * {18'd0, ring_r1_sq[8:0]};
-          ring_r1_quad_high <= {9'd0, ring_r1_sq} * {18'd0, ring_r1_sq[17:9]};
-          ring_r2_quad_low <= {9'd0, ring_r2_sq} * {18'd0, ring_r2_sq[8:0]};
-          ring_r2_quad_high <= {9'd0, ring_r2_sq} * {18'd0, ring_r2_sq[17:9]};
+          for (part = 0; part < 3; part = part + 1) begin
+            ring_r1_quad_part[part] <= {6'd0, ring_r1_sq} * {18'd0, ring_r1_sq[6*part+:6]};
+            ring_r2_quad_part[part] <= {6'd0, ring_r2_sq} * {18'd0, ring_r2_sq[6*part+:6]};
+          end
           ring_state <= STATE_POWER4;
         end
 
@@ -181,12 +211,12 @@ module erh_demap_ring (
 
         // second root: sqrt(2 - kurtosis) for the moment estimator
         STATE_KURT: begin
-          ring_divisor <= 18'd1;
+          ring_div_term <= {18'd1, 30'd0};
           ring_limit <= (ring_kurt >= {17'd0, ONE_U14, 1'b0}) ? 41'd0 : {ring_kurt_gap[26:0], 14'd0};
           ring_phase_root <= 1'b1;
           ring_root <= 16'd0;
           ring_root_sq_div <= 50'd0;
-          ring_root_div <= 34'd0;
+          ring_root_term <= 50'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;
         end

@@ -172,7 +172,7 @@ def compare_dump(stim, dump, llr_width, limit):
         got = [int(v) for v in seen[1:8]]
         if got != want:
             cases["llr"].append(f"burst {burst} event {n}: count first last llrs {got}, expected {want}")
-        if int(seen[8]) != 12:
+        if int(seen[8]) != 14:
             cases["delay"].append(f"burst {burst} event {n}: demapper delay {seen[8]}")
         if payload < len(payload_inputs):
             index, value_i, value_q, amp, scale, erase = payload_inputs[payload]

@@ -532,7 +532,7 @@ module tb_snr_demap_dump;
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
     if (!$value$plusargs("snr_delay=%d", snr_delay)) snr_delay = 128;
-    if (!$value$plusargs("demap_delay=%d", demap_delay)) demap_delay = 12;
+    if (!$value$plusargs("demap_delay=%d", demap_delay)) demap_delay = 14;
     demap_only = $test$plusargs("demap_only");
     open_file({stim_folder, "/stimulus.txt"}, "r", stim_file);
     open_file({stim_folder, "/expect_sym.txt"}, "r", expect_sym_file);

@@ -135,38 +135,60 @@ module erh_detect_floor (
 
   // threshold from the floor two steps back
   // the older floor is used so that the threshold does not depend on how far apart the samples come
-  // K times the square is formed from the bytes of K and joined a stage later, and the threshold
-  // is still in place two clocks before the candidate that it is compared with
-  localparam PART_WIDTH = HALF + 8;
+  // The square and K times the square are each formed from registered parts and joined a stage
+  // later, K from its four nibbles, and the threshold is still in place a clock before the
+  // candidate that it is compared with.
+  localparam ROOT_HALF = FQ_WIDTH / 2;
+  localparam ROOT_PART_WIDTH = FQ_WIDTH + ROOT_HALF;
+  localparam PART_WIDTH = HALF + 4;
 
-  reg [SQ_WIDTH-1:0] det_floor_sq_s1;
-  reg [PART_WIDTH-1:0] det_floor_hi_k0_s2;
-  reg [PART_WIDTH-1:0] det_floor_hi_k1_s2;
-  reg [PART_WIDTH-1:0] det_floor_lo_k0_s2;
-  reg [PART_WIDTH-1:0] det_floor_lo_k1_s2;
-  reg [KP_WIDTH-1:0] det_floor_kp_hi_s3;
+  reg [ROOT_PART_WIDTH-1:0] det_floor_sq_low_s1;
+  reg [ROOT_PART_WIDTH-1:0] det_floor_sq_high_s1;
+  reg [SQ_WIDTH-1:0] det_floor_sq_s2;
+  reg [PART_WIDTH-1:0] det_floor_hi_part_s3[0:3];
+  reg [PART_WIDTH-1:0] det_floor_lo_part_s3[0:3];
+  reg [KP_WIDTH-1:0] det_floor_kp_hi_s4;
   // the low product only feeds bits below the threshold lsb
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [KP_WIDTH-1:0] det_floor_kp_lo_s3;
+  reg [KP_WIDTH-1:0] det_floor_kp_lo_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [T_WIDTH-1:0] det_floor_threshold_s4;
+  reg [T_WIDTH-1:0] det_floor_threshold_s5;
   wire [FQ_WIDTH-1:0] det_floor_fq = det_floor_history[det_floor_tag_now][FLOOR_WIDTH-1:SQ_SHIFT];
-  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s3} +
-      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s3[KP_WIDTH-1:HALF]};
+  wire [T_WIDTH-1:0] det_floor_threshold = {1'b0, det_floor_kp_hi_s4} +
+      {{(T_WIDTH - KP_WIDTH + HALF) {1'b0}}, det_floor_kp_lo_s4[KP_WIDTH-1:HALF]};
+  integer nibble;
+
+  function [KP_WIDTH-1:0] join_nibbles;
+    input [PART_WIDTH-1:0] part0;
+    input [PART_WIDTH-1:0] part1;
+    input [PART_WIDTH-1:0] part2;
+    input [PART_WIDTH-1:0] part3;
+    begin
+      join_nibbles = {12'd0, part0} + {8'd0, part1, 4'd0} + {4'd0, part2, 8'd0} + {part3, 12'd0};
+    end
+  endfunction
 
   always @(posedge clk) begin
-    if (det_corr_pre_valid) det_floor_sq_s1 <= det_floor_fq * det_floor_fq;
+    if (det_corr_pre_valid) begin
+      det_floor_sq_low_s1  <= det_floor_fq * {{(FQ_WIDTH - ROOT_HALF) {1'b0}}, det_floor_fq[ROOT_HALF-1:0]};
+      det_floor_sq_high_s1 <= det_floor_fq * {{ROOT_HALF{1'b0}}, det_floor_fq[FQ_WIDTH-1:ROOT_HALF]};
+    end
     if (det_floor_stage[1]) begin
-      det_floor_hi_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
-      det_floor_hi_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[SQ_WIDTH-1:HALF];
-      det_floor_lo_k0_s2 <= cfg_det_k[7:0] * det_floor_sq_s1[HALF-1:0];
-      det_floor_lo_k1_s2 <= cfg_det_k[15:8] * det_floor_sq_s1[HALF-1:0];
+      det_floor_sq_s2 <= {det_floor_sq_high_s1, {ROOT_HALF{1'b0}}} + {{ROOT_HALF{1'b0}}, det_floor_sq_low_s1};
     end
     if (det_floor_stage[2]) begin
-      det_floor_kp_hi_s3 <= {8'd0, det_floor_hi_k0_s2} + {det_floor_hi_k1_s2, 8'd0};
-      det_floor_kp_lo_s3 <= {8'd0, det_floor_lo_k0_s2} + {det_floor_lo_k1_s2, 8'd0};
+      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+        det_floor_hi_part_s3[nibble] <= cfg_det_k[4*nibble+:4] * det_floor_sq_s2[SQ_WIDTH-1:HALF];
+        det_floor_lo_part_s3[nibble] <= cfg_det_k[4*nibble+:4] * det_floor_sq_s2[HALF-1:0];
+      end
     end
-    if (det_floor_stage[3]) det_floor_threshold_s4 <= det_floor_threshold;
+    if (det_floor_stage[3]) begin
+      det_floor_kp_hi_s4 <= join_nibbles(det_floor_hi_part_s3[0], det_floor_hi_part_s3[1],
+                                         det_floor_hi_part_s3[2], det_floor_hi_part_s3[3]);
+      det_floor_kp_lo_s4 <= join_nibbles(det_floor_lo_part_s3[0], det_floor_lo_part_s3[1],
+                                         det_floor_lo_part_s3[2], det_floor_lo_part_s3[3]);
+    end
+    if (det_floor_stage[4]) det_floor_threshold_s5 <= det_floor_threshold;
   end
 
   // signal test, against the same floor as the threshold
@@ -180,7 +202,9 @@ module erh_detect_floor (
   reg [ES_WIDTH-1:0] det_floor_es_s2;
   reg det_floor_strong_s3;
   reg det_floor_spread_s3;
-  reg [2*ES_WIDTH-1:0] det_floor_es2_s3;
+  reg [3*ES_WIDTH/2-1:0] det_floor_es2_low_s3;
+  reg [3*ES_WIDTH/2-1:0] det_floor_es2_high_s3;
+  reg [2*ES_WIDTH-1:0] det_floor_es2_s4;
 
   wire [FLOOR_WIDTH-1:0] det_floor_level = det_floor_history[det_floor_tag_now];
   wire [SPREAD_WIDTH-1:0] det_floor_energy_wide = {
@@ -223,12 +247,16 @@ module erh_detect_floor (
     if (det_floor_stage[2]) begin
       det_floor_strong_s3 <= det_floor_strong_s2;
       det_floor_spread_s3 <= det_floor_spread_s2;
-      det_floor_es2_s3 <= det_floor_es_s2 * det_floor_es_s2;
+      det_floor_es2_low_s3 <= det_floor_es_s2 * {{(ES_WIDTH / 2) {1'b0}}, det_floor_es_s2[ES_WIDTH/2-1:0]};
+      det_floor_es2_high_s3 <= det_floor_es_s2 * {{(ES_WIDTH / 2) {1'b0}}, det_floor_es_s2[ES_WIDTH-1:ES_WIDTH/2]};
+    end
+    if (det_floor_stage[3]) begin
+      det_floor_es2_s4 <= {det_floor_es2_high_s3, {(ES_WIDTH / 2) {1'b0}}} + {{(ES_WIDTH / 2) {1'b0}}, det_floor_es2_low_s3};
     end
   end
 
   wire det_floor_signal_ok = ~det_floor_strong_s3 |
-      (det_floor_spread_s3 & ({det_corr_cand_stat, 2'b00} >= {2'b00, det_floor_es2_s3}));
+      (det_floor_spread_s3 & ({det_corr_cand_stat, 2'b00} >= {2'b00, det_floor_es2_s4}));
 
   // occupancy query
   // the agc step of an update lands about 140 samples after its sample, so it is held
@@ -278,7 +306,7 @@ module erh_detect_floor (
   reg det_floor_escape_pending;
   reg [ACC_WIDTH-1:0] det_floor_reloaded;
 
-  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s4) & det_corr_cand_energy_ok;
+  wire det_floor_cross = ({{(T_WIDTH - 32) {1'b0}}, det_corr_cand_stat} > det_floor_threshold_s5) & det_corr_cand_energy_ok;
   wire det_floor_frozen = (det_floor_freeze != {FREEZE_WIDTH{1'b0}});
   wire det_floor_update = ~det_floor_escape_pending & ~det_floor_occupied_s5 & det_floor_gate_ok_s6 & ~det_floor_frozen;
   wire signed [ACC_WIDTH:0] det_floor_diff = $signed(

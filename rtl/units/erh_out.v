@@ -89,6 +89,36 @@ module erh_out #(
   localparam CRC_PARTS = WORD_BITS / 8;
   localparam [WORD_BITS-1:0] CRC_BYTE = 'hff;
 
+  // Register bit j after a word of zeros is the parity of the register masked by row j, so each
+  // bit is a balanced xor tree and not the serial chain of the update.
+  function [24*24-1:0] crc_advance_rows;
+    input [WORD_BITS-1:0] word;
+    integer column;
+    integer row;
+    reg [23:0] moved;
+    begin
+      crc_advance_rows = {24 * 24{1'b0}};
+      for (column = 0; column < 24; column = column + 1) begin
+        moved = crc_update(24'd1 << column, word);
+        for (row = 0; row < 24; row = row + 1) begin
+          crc_advance_rows[row*24+column] = moved[row];
+        end
+      end
+    end
+  endfunction
+
+  localparam [24*24-1:0] CRC_ADVANCE = crc_advance_rows({WORD_BITS{1'b0}});
+
+  function [23:0] crc_advance;
+    input [23:0] crc;
+    integer row;
+    begin
+      for (row = 0; row < 24; row = row + 1) begin
+        crc_advance[row] = ^(crc & CRC_ADVANCE[row*24+:24]);
+      end
+    end
+  endfunction
+
   integer i;
   reg [WORD_BITS-1:0] fill_lane_word;
 
@@ -485,7 +515,7 @@ module erh_out #(
       if (start_pass & (out_state == OUT_WAIT_BLOCK)) begin
         crc <= ERH_CRC_INIT;
       end else if (crc_valid_s3) begin
-        crc <= crc_update(crc, {WORD_BITS{1'b0}}) ^ crc_fold_s3;
+        crc <= crc_advance(crc) ^ crc_fold_s3;
       end
     end
   end

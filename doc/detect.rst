@@ -416,18 +416,14 @@ declaration to ``det_res_valid``         17, or one more candidate when the late
                                          is missing
 ======================================== ===================================================
 
-Every multiplier result is registered before it is added, and the wider
-products are formed in parts that are summed in the next stage. The filter
-uses eight 13 by 10 multipliers, each with its coefficient loaded into a
-register of its own a clock ahead. The correlator forms each of the sixteen
-16 by 16 products for ``D`` (four segment pairs per clock) as a 16 by 8 and a
-16 by 9 part, and uses two 16 by 16 multipliers for ``M``, two 16 by 8 parts
-for the square of the energy and four 4 by 24 parts for its scaling, and four
-12 by 12 multipliers for the sample powers. The threshold squares the floor in
-two 18 by 9 parts a clock before it scales the square by ``K`` in eight 4 by
-18 parts, and the signal test squares ``Es`` in two 16 by 8 parts. The
-threshold is then in place one clock before the candidate that it is compared
-with.
+Every multiplier result is registered before it is added. The filter uses
+eight 13 by 10 multipliers, the correlator sixteen 16 by 16 multipliers for
+``D`` (four segment pairs per clock), two 16 by 16 for ``M``, one 16 by 16 and
+one 8 by 32 for the energy test, and four 12 by 12 for the sample powers. The
+threshold squares the floor in two 18 by 9 parts a clock before it scales the
+square by ``K`` in eight 4 by 18 parts, and the signal test squares ``Es`` in
+two 16 by 8 parts. The threshold is then in place one clock before the
+candidate that it is compared with.
 
 Widths
 ------

@@ -184,16 +184,9 @@ module erh_detect_corr (
     end
   endgenerate
 
-  // Differential products, four segment pairs per clock. Each product is registered as two
-  // parts split at bit 8 of its second factor, and the parts are summed with the slots.
-  localparam HIGH_WIDTH = SEG_WIDTH + 8;
-  localparam LOW_WIDTH = SEG_WIDTH + 9;
-  localparam PART_SUM_WIDTH = LOW_WIDTH + 1;
-
-  reg signed [PART_SUM_WIDTH-1:0] det_corr_pair_re_high_s3[0:3];
-  reg signed [PART_SUM_WIDTH-1:0] det_corr_pair_re_low_s3[0:3];
-  reg signed [PART_SUM_WIDTH-1:0] det_corr_pair_im_high_s3[0:3];
-  reg signed [PART_SUM_WIDTH-1:0] det_corr_pair_im_low_s3[0:3];
+  // differential products, four segment pairs per clock
+  reg signed [PAIR_WIDTH-1:0] det_corr_pair_re_s3[0:3];
+  reg signed [PAIR_WIDTH-1:0] det_corr_pair_im_s3[0:3];
 
   genvar slot;
   generate
@@ -202,14 +195,10 @@ module erh_detect_corr (
       wire signed [SEG_WIDTH-1:0] a_q;
       wire signed [SEG_WIDTH-1:0] b_i;
       wire signed [SEG_WIDTH-1:0] b_q;
-      reg signed [HIGH_WIDTH-1:0] prod_ii_high_s2;
-      reg signed [HIGH_WIDTH-1:0] prod_qq_high_s2;
-      reg signed [HIGH_WIDTH-1:0] prod_qi_high_s2;
-      reg signed [HIGH_WIDTH-1:0] prod_iq_high_s2;
-      reg signed [LOW_WIDTH-1:0] prod_ii_low_s2;
-      reg signed [LOW_WIDTH-1:0] prod_qq_low_s2;
-      reg signed [LOW_WIDTH-1:0] prod_qi_low_s2;
-      reg signed [LOW_WIDTH-1:0] prod_iq_low_s2;
+      reg signed [PROD_WIDTH-1:0] prod_ii_s2;
+      reg signed [PROD_WIDTH-1:0] prod_qq_s2;
+      reg signed [PROD_WIDTH-1:0] prod_qi_s2;
+      reg signed [PROD_WIDTH-1:0] prod_iq_s2;
 
       // a slot pairs a segment with the one after it
       assign a_i = det_corr_y_i_s1[(slot+1)*SEG_WIDTH+:SEG_WIDTH];
@@ -218,61 +207,47 @@ module erh_detect_corr (
       assign b_q = det_corr_y_q_s1[slot*SEG_WIDTH+:SEG_WIDTH];
 
       always @(posedge clk) begin
-        prod_ii_high_s2 <= a_i * $signed(b_i[SEG_WIDTH-1:8]);
-        prod_qq_high_s2 <= a_q * $signed(b_q[SEG_WIDTH-1:8]);
-        prod_qi_high_s2 <= a_q * $signed(b_i[SEG_WIDTH-1:8]);
-        prod_iq_high_s2 <= a_i * $signed(b_q[SEG_WIDTH-1:8]);
-        prod_ii_low_s2 <= a_i * $signed({1'b0, b_i[7:0]});
-        prod_qq_low_s2 <= a_q * $signed({1'b0, b_q[7:0]});
-        prod_qi_low_s2 <= a_q * $signed({1'b0, b_i[7:0]});
-        prod_iq_low_s2 <= a_i * $signed({1'b0, b_q[7:0]});
-        det_corr_pair_re_high_s3[slot] <= widen_high(prod_ii_high_s2) + widen_high(prod_qq_high_s2);
-        det_corr_pair_re_low_s3[slot] <= widen_low(prod_ii_low_s2) + widen_low(prod_qq_low_s2);
-        det_corr_pair_im_high_s3[slot] <= widen_high(prod_qi_high_s2) - widen_high(prod_iq_high_s2);
-        det_corr_pair_im_low_s3[slot] <= widen_low(prod_qi_low_s2) - widen_low(prod_iq_low_s2);
+        prod_ii_s2 <= a_i * b_i;
+        prod_qq_s2 <= a_q * b_q;
+        prod_qi_s2 <= a_q * b_i;
+        prod_iq_s2 <= a_i * b_q;
+        det_corr_pair_re_s3[slot] <= prod_ii_s2 + prod_qq_s2;
+        det_corr_pair_im_s3[slot] <= prod_qi_s2 - prod_iq_s2;
       end
     end
   endgenerate
-
-  function signed [PART_SUM_WIDTH-1:0] widen_high;
-    input signed [HIGH_WIDTH-1:0] value;
-    begin
-      widen_high = {{(PART_SUM_WIDTH - HIGH_WIDTH) {value[HIGH_WIDTH-1]}}, value};
-    end
-  endfunction
-
-  function signed [PART_SUM_WIDTH-1:0] widen_low;
-    input signed [LOW_WIDTH-1:0] value;
-    begin
-      widen_low = {{(PART_SUM_WIDTH - LOW_WIDTH) {value[LOW_WIDTH-1]}}, value};
-    end
-  endfunction
 
   reg signed [QUAD_WIDTH-1:0] det_corr_quad_re_s4;
   reg signed [QUAD_WIDTH-1:0] det_corr_quad_im_s4;
   reg signed [D_WIDTH-1:0] det_corr_d_re;
   reg signed [D_WIDTH-1:0] det_corr_d_im;
 
-  // the high part's sign bit lies above the quad width, where the sum needs no bit
-  /* verilator lint_off UNUSEDSIGNAL */
-  function signed [QUAD_WIDTH-1:0] join_parts;
-    input signed [PART_SUM_WIDTH-1:0] high;
-    input signed [PART_SUM_WIDTH-1:0] low;
+  function signed [QUAD_WIDTH-1:0] widen_pair;
+    input signed [PAIR_WIDTH-1:0] value;
     begin
-      join_parts = {high[QUAD_WIDTH-9:0], 8'd0} + {{(QUAD_WIDTH - PART_SUM_WIDTH) {low[PART_SUM_WIDTH-1]}}, low};
+      widen_pair = {{(QUAD_WIDTH - PAIR_WIDTH) {value[PAIR_WIDTH-1]}}, value};
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    det_corr_quad_re_s4 <= join_parts(det_corr_pair_re_high_s3[0], det_corr_pair_re_low_s3[0])
-        + join_parts(det_corr_pair_re_high_s3[1], det_corr_pair_re_low_s3[1])
-        + join_parts(det_corr_pair_re_high_s3[2], det_corr_pair_re_low_s3[2])
-        + join_parts(det_corr_pair_re_high_s3[3], det_corr_pair_re_low_s3[3]);
-    det_corr_quad_im_s4 <= join_parts(det_corr_pair_im_high_s3[0], det_corr_pair_im_low_s3[0])
-        + join_parts(det_corr_pair_im_high_s3[1], det_corr_pair_im_low_s3[1])
-        + join_parts(det_corr_pair_im_high_s3[2], det_corr_pair_im_low_s3[2])
-        + join_parts(det_corr_pair_im_high_s3[3], det_corr_pair_im_low_s3[3]);
+    det_corr_quad_re_s4 <= widen_pair(
+        det_corr_pair_re_s3[0]
+    ) + widen_pair(
+        det_corr_pair_re_s3[1]
+    ) + widen_pair(
+        det_corr_pair_re_s3[2]
+    ) + widen_pair(
+        det_corr_pair_re_s3[3]
+    );
+    det_corr_quad_im_s4 <= widen_pair(
+        det_corr_pair_im_s3[0]
+    ) + widen_pair(
+        det_corr_pair_im_s3[1]
+    ) + widen_pair(
+        det_corr_pair_im_s3[2]
+    ) + widen_pair(
+        det_corr_pair_im_s3[3]
+    );
   end
 
   wire signed [D_WIDTH-1:0] det_corr_quad_re_wide = {
@@ -441,11 +416,12 @@ module erh_detect_corr (
   end
 
   // energy bound for the correlation
-  // the square and the scaling are formed in byte and nibble parts, which meet in the add of stage 8
+  // the square and the scaling are formed in byte parts, which meet in the add of stage 8
   reg [EQ_WIDTH-1:0] det_corr_eq_s5;
   reg [EQ_WIDTH+7:0] det_corr_eq2_low_s6;
   reg [EQ_WIDTH+7:0] det_corr_eq2_high_s6;
-  reg [EQ_WIDTH+11:0] det_corr_epow_part_s7[0:3];
+  reg [EQ_WIDTH+15:0] det_corr_epow_low_s7;
+  reg [EQ_WIDTH+15:0] det_corr_epow_high_s7;
   reg [2*EQ_WIDTH+7:0] det_corr_epow_s8;
   reg [WINDOW_WIDTH-1:0] det_corr_window_s8;
   reg [POWER_WIDTH-1:0] det_corr_power_s8;
@@ -461,14 +437,11 @@ module erh_detect_corr (
       det_corr_eq2_high_s6 <= det_corr_eq_s5 * det_corr_eq_s5[15:8];
     end
     if (det_corr_stage[7]) begin
-      det_corr_epow_part_s7[0] <= cfg_det_energy[3:0] * det_corr_eq2_low_s6;
-      det_corr_epow_part_s7[1] <= cfg_det_energy[7:4] * det_corr_eq2_low_s6;
-      det_corr_epow_part_s7[2] <= cfg_det_energy[3:0] * det_corr_eq2_high_s6;
-      det_corr_epow_part_s7[3] <= cfg_det_energy[7:4] * det_corr_eq2_high_s6;
+      det_corr_epow_low_s7  <= cfg_det_energy * det_corr_eq2_low_s6;
+      det_corr_epow_high_s7 <= cfg_det_energy * det_corr_eq2_high_s6;
     end
     if (det_corr_stage[8]) begin
-      det_corr_epow_s8 <= {12'd0, det_corr_epow_part_s7[0]} + {8'd0, det_corr_epow_part_s7[1], 4'd0}
-          + {4'd0, det_corr_epow_part_s7[2], 8'd0} + {det_corr_epow_part_s7[3], 12'd0};
+      det_corr_epow_s8 <= {8'd0, det_corr_epow_low_s7} + {det_corr_epow_high_s7, 8'd0};
       det_corr_window_s8 <= det_corr_window;
       det_corr_power_s8  <= det_corr_power_cand_s4;
     end

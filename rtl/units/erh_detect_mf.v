@@ -136,9 +136,9 @@ module erh_detect_mf (
   end
 
   // symmetric taps, four per clock
-  // Each lane multiplies by the coefficient of the group in hand, which is loaded into a register
-  // of its own a clock ahead, so no select sits in front of the multiplier. The keep attribute
-  // holds the I and Q copies apart, because one shared register drove too many gates.
+  // Each lane multiplies by the constant coefficient of the group in hand. Every multiplier has
+  // its own group register, kept apart by the keep attribute, because one shared select drove
+  // too many gates.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -149,31 +149,35 @@ module erh_detect_mf (
 
       wire signed [PRE_WIDTH-1:0] pre_i = det_mf_view_i[lane*PRE_WIDTH+:PRE_WIDTH];
       wire signed [PRE_WIDTH-1:0] pre_q = det_mf_view_q[lane*PRE_WIDTH+:PRE_WIDTH];
-      (* keep *) reg signed [CW-1:0] det_mf_coeff_i;
-      (* keep *) reg signed [CW-1:0] det_mf_coeff_q;
+      (* keep *) reg [1:0] det_mf_group_i;
+      (* keep *) reg [1:0] det_mf_group_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          det_mf_coeff_i <= COEFF3;
-          det_mf_coeff_q <= COEFF3;
+          det_mf_group_i <= 2'd3;
+          det_mf_group_q <= 2'd3;
         end else if (ing_valid) begin
-          det_mf_coeff_i <= COEFF0;
-          det_mf_coeff_q <= COEFF0;
-        end else if (det_mf_stage[1]) begin
-          det_mf_coeff_i <= COEFF1;
-          det_mf_coeff_q <= COEFF1;
-        end else if (det_mf_stage[2]) begin
-          det_mf_coeff_i <= COEFF2;
-          det_mf_coeff_q <= COEFF2;
-        end else if (det_mf_stage[3]) begin
-          det_mf_coeff_i <= COEFF3;
-          det_mf_coeff_q <= COEFF3;
+          det_mf_group_i <= 2'd0;
+          det_mf_group_q <= 2'd0;
+        end else if (det_mf_stage[1] | det_mf_stage[2] | det_mf_stage[3]) begin
+          det_mf_group_i <= det_mf_group_i + 2'd1;
+          det_mf_group_q <= det_mf_group_q + 2'd1;
         end
       end
 
       always @(posedge clk) begin
-        det_mf_prod_i_s2[lane] <= pre_i * det_mf_coeff_i;
-        det_mf_prod_q_s2[lane] <= pre_q * det_mf_coeff_q;
+        case (det_mf_group_i)
+          2'd0: det_mf_prod_i_s2[lane] <= pre_i * COEFF0;
+          2'd1: det_mf_prod_i_s2[lane] <= pre_i * COEFF1;
+          2'd2: det_mf_prod_i_s2[lane] <= pre_i * COEFF2;
+          default: det_mf_prod_i_s2[lane] <= pre_i * COEFF3;
+        endcase
+        case (det_mf_group_q)
+          2'd0: det_mf_prod_q_s2[lane] <= pre_q * COEFF0;
+          2'd1: det_mf_prod_q_s2[lane] <= pre_q * COEFF1;
+          2'd2: det_mf_prod_q_s2[lane] <= pre_q * COEFF2;
+          default: det_mf_prod_q_s2[lane] <= pre_q * COEFF3;
+        endcase
       end
     end
   endgenerate

@@ -110,7 +110,6 @@ module erh_detect_search (
   // running maximum
   reg det_srch_peak_valid;
   reg [31:0] det_srch_peak_time;
-  reg [31:0] det_srch_peak_complete;
   reg [31:0] det_srch_peak_stat;
   reg [15:0] det_srch_peak_d_i;
   reg [15:0] det_srch_peak_d_q;
@@ -128,10 +127,6 @@ module erh_detect_search (
 
   wire det_srch_cand = det_floor_pass_valid;
   wire [31:0] det_srch_t = det_corr_cand_time;
-
-  // the last sample of a burst found at this candidate, kept with the peak so that the
-  // declaration only selects
-  wire [31:0] det_srch_t_complete = det_srch_t + {16'd0, det_srch_burst_len} + ERH_FILTER_TAIL - 32'd1;
   wire det_srch_end_event = ing_valid & ing_last;
 
   function time_before;
@@ -257,7 +252,6 @@ module erh_detect_search (
       det_srch_burst_len <= 16'd0;
       det_srch_peak_valid <= 1'b0;
       det_srch_peak_time <= 32'd0;
-      det_srch_peak_complete <= 32'd0;
       det_srch_peak_stat <= 32'd0;
       det_srch_peak_d_i <= 16'd0;
       det_srch_peak_d_q <= 16'd0;
@@ -322,7 +316,6 @@ module erh_detect_search (
         if (det_srch_new_max) begin
           det_srch_peak_valid <= 1'b1;
           det_srch_peak_time <= det_srch_t;
-          det_srch_peak_complete <= det_srch_t_complete;
           det_srch_peak_stat <= det_corr_cand_stat;
           det_srch_peak_d_i <= det_corr_cand_d_i;
           det_srch_peak_d_q <= det_corr_cand_d_q;
@@ -333,7 +326,8 @@ module erh_detect_search (
         if (det_srch_declare) begin
           det_srch_last_valid <= 1'b1;
           det_srch_last_truncated <= 1'b0;
-          det_srch_last_complete <= det_srch_new_max ? det_srch_t_complete : det_srch_peak_complete;
+          det_srch_last_complete <= (det_srch_new_max ? det_srch_t : det_srch_peak_time) +
+              {16'd0, det_srch_burst_len} + ERH_FILTER_TAIL - 32'd1;
         end
       end
       if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut)

@@ -166,7 +166,9 @@ A metric register holds the chosen candidate and, beside it, the 3-bit
 max-star correction of that step. The next step adds the correction inside its
 candidate sums and its compare, so the loop is one adder tree with one carry
 network, the sign of the difference, and the table in parallel with the
-select. The sum of candidate and correction is formed only where a metric
+select. Both candidate sums are kept whole ahead of the select, because
+synthesis otherwise selects the operands and adds after the select, which puts
+a second carry chain behind the compare. The sum of candidate and correction is formed only where a metric
 leaves the recursion: the alpha stack, the edge metrics and the extrinsic sums.
 It equals the metric of a max-star with the correction added after the select,
 bit for bit.

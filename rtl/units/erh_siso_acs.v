@@ -66,8 +66,11 @@ module erh_siso_acs #(
       wire [MW-1:0] acs_g0;
       wire [MW-1:0] acs_g1;
       wire [MW-1:0] acs_gdiff;
-      wire [MW-1:0] acs_cand0;
-      wire [MW-1:0] acs_cand1;
+      // Both candidates are kept as whole sums, so that synthesis selects between finished
+      // sums and does not move the adder behind the select, which would put a second carry
+      // chain after the compare in the loop.
+      (* keep *) wire [MW-1:0] acs_cand0;
+      (* keep *) wire [MW-1:0] acs_cand1;
       wire [MW-1:0] acs_diff;
       wire          acs_b_larger;
 

@@ -45,11 +45,12 @@ module erh_demap_ring (
   reg [40:0] ring_limit;
   reg [15:0] ring_root;
   reg [3:0] ring_bit;
-  reg [49:0] ring_root_sq_div;
+  reg [40:0] ring_root_sq_div;
   reg [49:0] ring_root_term;
   reg [49:0] ring_root_term_fit;
   reg [47:0] ring_div_term;
-  reg [49:0] ring_cand_scaled;
+  reg [42:0] ring_cand_scaled;
+  reg ring_cand_big;
   reg [19:0] ring_outer_low;
   reg [19:0] ring_outer_high;
   reg [23:0] ring_r1_sq_low;
@@ -67,8 +68,12 @@ module erh_demap_ring (
   // The two shifted terms are kept in registers and stepped with the bit, so the candidate
   // sum has no shifter in front of it.
   wire [15:0] ring_candidate = ring_root | (16'd1 << ring_bit);
-  wire [49:0] ring_cand_next = ring_root_sq_div + ring_root_term + {2'b00, ring_div_term};
-  wire ring_fits = ring_cand_scaled <= {9'd0, ring_limit};
+  // A term at 2^41 or above cannot fit under the limit of at most 2^40, so the candidate is
+  // summed on 43 bits and such a term only flags it.
+  wire [42:0] ring_cand_next = {2'b00, ring_root_sq_div} + {2'b00, ring_root_term[40:0]}
+      + {2'b00, ring_div_term[40:0]};
+  wire ring_cand_next_big = (|ring_root_term[49:41]) | (|ring_div_term[47:41]);
+  wire ring_fits = ~ring_cand_big & (ring_cand_scaled <= {2'b00, ring_limit});
   /* verilator lint_off UNUSEDSIGNAL */
   // full-width sums whose low or high bits are dropped by the rounding below
   wire [23:0] ring_outer_prod = {ring_outer_high, 4'd0} + {4'd0, ring_outer_low};
@@ -96,11 +101,12 @@ module erh_demap_ring (
       ring_limit <= 41'd0;
       ring_root <= 16'd0;
       ring_bit <= 4'd0;
-      ring_root_sq_div <= 50'd0;
+      ring_root_sq_div <= 41'd0;
       ring_root_term <= 50'd0;
       ring_root_term_fit <= 50'd0;
       ring_div_term <= 48'd0;
-      ring_cand_scaled <= 50'd0;
+      ring_cand_scaled <= 43'd0;
+      ring_cand_big <= 1'b0;
       ring_outer_low <= 20'd0;
       ring_outer_high <= 20'd0;
       ring_r1_sq_low <= 24'd0;
@@ -133,7 +139,7 @@ module erh_demap_ring (
           ring_limit <= RADIUS_LIMIT;
           ring_phase_root <= 1'b0;
           ring_root <= 16'd0;
-          ring_root_sq_div <= 50'd0;
+          ring_root_sq_div <= 41'd0;
           ring_root_term <= 50'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;
@@ -141,6 +147,7 @@ module erh_demap_ring (
 
         STATE_SQUARE: begin
           ring_cand_scaled <= ring_cand_next;
+          ring_cand_big <= ring_cand_next_big;
           ring_root_term_fit <= {1'b0, ring_root_term[49:1]} + {2'b00, ring_div_term};
           ring_state <= STATE_TEST;
         end
@@ -150,7 +157,7 @@ module erh_demap_ring (
           ring_div_term <= {2'b00, ring_div_term[47:2]};
           if (ring_fits) begin
             ring_root <= ring_candidate;
-            ring_root_sq_div <= ring_cand_scaled;
+            ring_root_sq_div <= ring_cand_scaled[40:0];
             ring_root_term <= ring_root_term_fit;
           end else begin
             ring_root_term <= {1'b0, ring_root_term[49:1]};
@@ -215,7 +222,7 @@ module erh_demap_ring (
           ring_limit <= (ring_kurt >= {17'd0, ONE_U14, 1'b0}) ? 41'd0 : {ring_kurt_gap[26:0], 14'd0};
           ring_phase_root <= 1'b1;
           ring_root <= 16'd0;
-          ring_root_sq_div <= 50'd0;
+          ring_root_sq_div <= 41'd0;
           ring_root_term <= 50'd0;
           ring_bit <= 4'd15;
           ring_state <= STATE_SQUARE;

@@ -399,6 +399,10 @@ The first two only move the bound later. The capture-end rule may move it
 earlier, because neither a truncated burst nor an aperture cut by the capture
 end holds the samples after it. While the capture end ``T`` is kept, a result
 whose bound would lie beyond ``T`` sets it to ``T + 1`` instead.
+The three possible results ``t + B``, ``start + length`` and ``T + 1`` are
+held in registers, and every compare of the bound is made against all three at
+once and then selected, so the rules take one compare in the clock of the
+result.
 ``det_bound_valid`` and the stored capture end are cleared once
 ``det_search_time`` has passed the stored time, which keeps every comparison
 within half the time range.

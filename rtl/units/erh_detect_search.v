@@ -110,6 +110,7 @@ module erh_detect_search (
   // running maximum
   reg det_srch_peak_valid;
   reg [31:0] det_srch_peak_time;
+  reg [31:0] det_srch_peak_bound;
   reg [31:0] det_srch_peak_stat;
   reg [15:0] det_srch_peak_d_i;
   reg [15:0] det_srch_peak_d_q;
@@ -121,6 +122,7 @@ module erh_detect_search (
   // capture end and the burst last declared
   reg det_srch_capture_end_valid;
   reg [31:0] det_srch_capture_end;
+  reg [31:0] det_srch_capture_next;
   reg det_srch_last_valid;
   reg det_srch_last_truncated;
   reg [31:0] det_srch_last_complete;
@@ -219,23 +221,49 @@ module erh_detect_search (
       .det_cordic_phase(det_srch_phase)
   );
 
-  wire [31:0] det_srch_bound_result = det_srch_resolve_detected ?
-      det_srch_peak_time + {16'd0, det_srch_burst_len} : det_srch_end;
-
-  // a result that reaches past a capture end is held at the next capture's first sample
+  // The bound of a result is one of three registers: the end of the peak's burst, the end of
+  // the aperture, or the sample after the capture end. Each compare below is made on all three
+  // at once and the result selected, so that no compare waits for another.
+  wire det_srch_clamp_peak = time_before(det_srch_capture_end, det_srch_peak_bound);
+  wire det_srch_clamp_end = time_before(det_srch_capture_end, det_srch_end);
   wire det_srch_bound_clamp = det_srch_capture_end_valid &
-      time_before(det_srch_capture_end, det_srch_bound_result);
-  wire [31:0] det_srch_bound_candidate = det_srch_bound_clamp ?
-      det_srch_capture_end + 32'd1 : det_srch_bound_result;
+      (det_srch_resolve_detected ? det_srch_clamp_peak : det_srch_clamp_end);
+  wire [31:0] det_srch_bound_candidate = det_srch_bound_clamp ? det_srch_capture_next :
+      (det_srch_resolve_detected ? det_srch_peak_bound : det_srch_end);
+
+  function pick_bound;
+    input clamp;
+    input detected;
+    input on_peak;
+    input on_end;
+    input on_capture;
+    begin
+      pick_bound = clamp ? on_capture : (detected ? on_peak : on_end);
+    end
+  endfunction
+
+  wire det_srch_bound_later = pick_bound(
+      det_srch_bound_clamp,
+      det_srch_resolve_detected,
+      time_before(det_bound, det_srch_peak_bound),
+      time_before(det_bound, det_srch_end),
+      time_before(det_bound, det_srch_capture_next)
+  );
   wire det_srch_bound_take = det_srch_resolve &
       ~(det_srch_resolve_detected & det_srch_last_truncated) &
-      (~det_bound_valid | time_before(
-      det_bound, det_srch_bound_candidate
-  ));
+      (~det_bound_valid | det_srch_bound_later);
   wire det_srch_in_air = det_srch_last_valid & time_before(ing_time, det_srch_last_complete);
 
   // bound as it stands after this clock's result, for a capture end in the same clock
-  wire [31:0] det_srch_bound_next = det_srch_bound_take ? det_srch_bound_candidate : det_bound;
+  wire det_srch_before_candidate = pick_bound(
+      det_srch_bound_clamp,
+      det_srch_resolve_detected,
+      time_before(ing_time, det_srch_peak_bound),
+      time_before(ing_time, det_srch_end),
+      time_before(ing_time, det_srch_capture_next)
+  );
+  wire det_srch_before_bound_next = det_srch_bound_take ? det_srch_before_candidate :
+      time_before(ing_time, det_bound);
   wire det_srch_bound_next_valid = det_srch_bound_take | det_bound_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -252,6 +280,7 @@ module erh_detect_search (
       det_srch_burst_len <= 16'd0;
       det_srch_peak_valid <= 1'b0;
       det_srch_peak_time <= 32'd0;
+      det_srch_peak_bound <= 32'd0;
       det_srch_peak_stat <= 32'd0;
       det_srch_peak_d_i <= 16'd0;
       det_srch_peak_d_q <= 16'd0;
@@ -262,6 +291,7 @@ module erh_detect_search (
       det_search_time <= 32'd0;
       det_srch_capture_end_valid <= 1'b0;
       det_srch_capture_end <= 32'd0;
+      det_srch_capture_next <= 32'd1;
       det_srch_last_valid <= 1'b0;
       det_srch_last_truncated <= 1'b0;
       det_srch_last_complete <= 32'd0;
@@ -316,6 +346,7 @@ module erh_detect_search (
         if (det_srch_new_max) begin
           det_srch_peak_valid <= 1'b1;
           det_srch_peak_time <= det_srch_t;
+          det_srch_peak_bound <= det_srch_t + {16'd0, det_srch_burst_len};
           det_srch_peak_stat <= det_corr_cand_stat;
           det_srch_peak_d_i <= det_corr_cand_d_i;
           det_srch_peak_d_q <= det_corr_cand_d_q;
@@ -367,13 +398,12 @@ module erh_detect_search (
       if (det_srch_end_event) begin
         det_srch_capture_end_valid <= 1'b1;
         det_srch_capture_end <= ing_time;
+        det_srch_capture_next <= ing_time + 32'd1;
         // neither a burst nor an aperture cut by the capture end holds the bound beyond it
         if (det_srch_in_air) begin
           det_srch_last_truncated <= 1'b1;
         end
-        if (det_srch_in_air || (det_srch_bound_next_valid && time_before(
-                ing_time, det_srch_bound_next
-            ))) begin
+        if (det_srch_in_air || (det_srch_bound_next_valid && det_srch_before_bound_next)) begin
           det_bound <= ing_time + 32'd1;
           det_bound_valid <= 1'b1;
         end

@@ -441,7 +441,7 @@ module erh_demap (
   reg signed [DELTA_WIDTH-1:0] demap_delta_s9[0:3];
   reg [11:0] demap_scale_s7;
   reg [2:0] demap_count_s7;
-  reg [11:0] demap_scale_s9;
+  reg [4:0] demap_exponent_s9;
   reg [2:0] demap_count_s9;
   integer bit_index;
   integer tree;
@@ -503,7 +503,7 @@ module erh_demap (
         demap_delta_s9[bit_index] <= $signed({demap_min_s8[2*bit_index+1][METRIC_WIDTH-1], demap_min_s8[2*bit_index+1]}) -
             $signed({demap_min_s8[2*bit_index][METRIC_WIDTH-1], demap_min_s8[2*bit_index]});
       end
-      demap_scale_s9 <= demap_scale_s7;
+      demap_exponent_s9 <= demap_scale_s7[11:7];
       demap_count_s9 <= demap_count_s7;
     end
   end
@@ -521,14 +521,27 @@ module erh_demap (
   reg [5:0] demap_shift_s11;
   reg [2:0] demap_count_s11;
 
+  // Each bit has its own copy of f, held apart by the keep attribute, because one register
+  // drove every partial product of the four bits.
+  genvar scaled_bit;
+  generate
+    for (scaled_bit = 0; scaled_bit < 4; scaled_bit = scaled_bit + 1) begin : g_scale
+      (* keep *) reg [6:0] demap_fraction_s9;
+
+      always @(posedge clk) begin
+        if (demap_pipe[9]) demap_fraction_s9 <= demap_scale_s7[6:0];
+        if (demap_pipe[10]) begin
+          demap_part_high_s10[scaled_bit] <= demap_delta_s9[scaled_bit] * $signed({2'b01, demap_fraction_s9[6:4]});
+          demap_part_low_s10[scaled_bit] <= demap_delta_s9[scaled_bit] * $signed({1'b0, demap_fraction_s9[3:0]});
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (demap_pipe[10]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_part_high_s10[bit_index] <= demap_delta_s9[bit_index] * $signed({2'b01, demap_scale_s9[6:4]});
-        demap_part_low_s10[bit_index] <= demap_delta_s9[bit_index] * $signed({1'b0, demap_scale_s9[3:0]});
-      end
-      demap_half_s10 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_scale_s9[11:7]} + 6'd12);
-      demap_shift_s10 <= {1'b0, demap_scale_s9[11:7]} + 6'd13;
+      demap_half_s10 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_exponent_s9} + 6'd12);
+      demap_shift_s10 <= {1'b0, demap_exponent_s9} + 6'd13;
       demap_count_s10 <= demap_count_s9;
     end
     if (demap_pipe[11]) begin

@@ -162,9 +162,14 @@ module erh_iter_stop #(
       localparam OUT_BASE = 2 * E - 2 * (E >> level);
       localparam SPLIT_INDEX = LEVELS - level;
       localparam [1:0] SPLIT = SPLIT_INDEX[1:0];
-      wire [CRC_WIDTH*CRC_WIDTH-1:0] level_rows;
+      reg [CRC_WIDTH*CRC_WIDTH-1:0] level_rows;
 
-      assign level_rows = erh_crc_shift(SPLIT, stop_size);
+      // The rows are looked up a clock ahead, so the tree folds from a register and not
+      // through the size table. The size changes only at the take of a block, long before
+      // the first check.
+      always @(posedge clk) begin
+        level_rows <= erh_crc_shift(SPLIT, stop_size);
+      end
 
       for (node = 0; node < (E >> level); node = node + 1) begin : g_node
         reg [CRC_WIDTH-1:0] node_crc;

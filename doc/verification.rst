@@ -702,6 +702,62 @@ branches that ``erh_sync_prepass.v`` missed in this run are reached by
 All 27 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
 hit.
 
+Timing margin
+-------------
+
+The block must run at 360 MHz (2,780 ps) at the slow corner with 280 ps of
+margin.
+``make synth`` synthesizes the default build at 2,780 ps, and
+``make synth-margin`` repeats it with the clock shortened to 2,500 ps. The
+margin is judged by the layout estimate of ``make synth-margin``. Both runs
+also time the netlist with ideal clocks, minimum cells and unbuffered fan-out,
+before any repair. Synthesis recovers area on every path until the estimate
+just meets the clock, so the ideal-clock report shows paths that the estimate
+counts as met. Its late endpoints are where the RTL leaves layout repair the
+most to do. Those of the demapper, the detector, the decoder and the output
+unit were pipelined or restructured in the RTL as the unit chapters describe.
+
+The figures below were measured on commit 787a826.
+
+========================================== ============================== ==============================
+figure                                     ``make synth`` (2,780 ps)      ``make synth-margin`` (2,500 ps)
+========================================== ============================== ==============================
+cells                                      508,784                        511,606
+slack of the layout estimate               23 ps                          47 ps
+worst endpoint of the ideal-clock report   -548.1 ps (``erh_sync``)       -418.5 ps (``erh_sync``)
+endpoints late at the run's clock          1,192                          1,339
+endpoints late at 2,500 ps                 4,242                          1,339
+========================================== ============================== ==============================
+
+The late endpoints of the ``make synth`` report are listed by unit below,
+those over 2,780 ps with their worst slack and those between 2,500 and
+2,780 ps with their latest arrival. An arrival counts from the clock edge, and
+an endpoint is over 2,780 ps when its arrival passes the required time of about
+2,690 ps that the clock uncertainty and the setup time leave.
+
+============== ============= =========== ================ ==============
+unit           over 2,780 ps worst slack 2,500 to 2,780   latest arrival
+============== ============= =========== ================ ==============
+``erh_sync``   486           -548.1 ps   896              2,710.1 ps
+``erh_snr``    328           -349.2 ps   541              2,711.8 ps
+``erh_detect`` 197           -394.3 ps   306              2,698.6 ps
+``erh_demap``  91            -294.6 ps   224              2,696.1 ps
+``erh_iter``   79            -206.5 ps   1,029            2,716.2 ps
+``erh_ingest`` 9             -133.7 ps   10               2,646.9 ps
+``erh_plan``   2             -1.3 ps     36               2,640.9 ps
+``erh_out``    0                         8                2,659.8 ps
+============== ============= =========== ================ ==============
+
+The counts are readings of one netlist and not properties of a unit.
+Synthesis is repeatable, and a second run on the same commit gave the same
+report. Area recovery spreads over the whole design, however, so a change in
+one unit moves the late endpoints of the others. Over six ``make synth`` runs
+on nearby commits the count of ``erh_sync``, whose RTL did not change, ranged
+from 373 to 808.
+Most of the late paths that were read end in a carry chain of 24 bits or
+more, which area recovery leaves as a ripple adder, or start at a register
+with a fan-out above 20, which is not buffered before layout.
+
 Layout and netlist checks
 -------------------------
 

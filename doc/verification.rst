@@ -751,9 +751,9 @@ unit           over 2,780 ps worst slack 2,500 to 2,780   latest arrival
 The counts are readings of one netlist and not properties of a unit.
 Synthesis is repeatable, and a second run on the same commit gave the same
 report. Area recovery spreads over the whole design, however, so a change in
-one unit moves the late endpoints of the others. Over six ``make synth`` runs
-on nearby commits the count of ``erh_sync``, whose RTL did not change, ranged
-from 373 to 808.
+one unit moves the late endpoints of the others. Over seven ``make synth``
+runs on nearby commits the count of ``erh_sync``, whose RTL did not change,
+ranged from 373 to 822.
 Most of the late paths that were read end in a carry chain of 24 bits or
 more, which area recovery leaves as a ripple adder, or start at a register
 with a fan-out above 20, which is not buffered before layout.

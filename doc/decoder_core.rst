@@ -168,10 +168,10 @@ candidate sums and its compare, so the loop is one adder tree with one carry
 network, the sign of the difference, and the table in parallel with the
 select. Both candidate sums are kept whole ahead of the select, because
 synthesis otherwise selects the operands and adds after the select, which puts
-a second carry chain behind the compare. The sum of candidate and correction is formed only where a metric
-leaves the recursion: the alpha stack, the edge metrics and the extrinsic sums.
-It equals the metric of a max-star with the correction added after the select,
-bit for bit.
+a second carry chain behind the compare. The sum of candidate and correction
+is formed only where a metric leaves the recursion: the alpha stack, the edge
+metrics and the extrinsic sums. It equals the metric of a max-star with the
+correction added after the select, bit for bit.
 
 The extrinsic pipeline after the backward step takes 10 clocks: the transition
 sums, three levels of max-star in two clocks each (difference and table, then

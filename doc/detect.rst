@@ -353,11 +353,11 @@ output                       value
 ============================ ============================================================
 
 The phase comes from a vectoring CORDIC with one iteration per clock. Its
-iteration count is held one-hot, so the shifts and the angle table are
-and-or selects. The
-vector is folded into the right half plane first (``x < 0`` negates both
-components and starts the angle at 32,768). Then for ``i = 0..13`` with
-``x`` and ``y`` 19 bits wide and the angle ``z`` 16 bits wide modulo 65,536:
+iteration count is held one-hot, so the shifts and the angle table are and-or
+selects. The vector is folded into the right half plane first (``x < 0``
+negates both components and starts the angle at 32,768). Then for
+``i = 0..13`` with ``x`` and ``y`` 19 bits wide and the angle ``z`` 16 bits
+wide modulo 65,536:
 
 .. code-block:: text
 

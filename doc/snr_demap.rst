@@ -44,17 +44,17 @@ bit-serial search that needs no divider. ``R1`` (unsigned, 14 fraction bits)
 is the largest 16-bit value with ``R1^2 (1024 + 3 rr^2) <= 2^40``.
 ``R2 = floor(R1 rr / 32)``. For the moment estimator,
 ``s1 = floor(R1^2 / 2^14)``, ``s2 = floor(R2^2 / 2^14)``,
-``k = floor((floor(s1^2 / 2^14) + 3 floor(s2^2 / 2^14)) / 4)`` is the
-kurtosis with 14 fraction bits, and ``c`` is the largest value with
+``k = floor((floor(s1^2 / 2^14) + 3 floor(s2^2 / 2^14)) / 4)`` is the kurtosis
+with 14 fraction bits, and ``c`` is the largest value with
 ``c^2 <= (2^15 - k) 2^14``, which is ``sqrt(2 - k)``. Each search step keeps
 ``2^(b+1) R d`` and ``2^(2b) d`` in registers and moves them to the next bit
 with a shift by one and two places, so the candidate sum has no variable
 shifter. The products of the radii and the squares are formed in registered
 parts and summed a clock later. The search takes about 80 clocks after a
-register write. Each burst uses the geometry held at its first
-symbol, so RING_RATIO must be written at least 100 clocks before the first
-symbol of a burst that should use it. For QPSK and 8PSK the radius is
-``2^14`` and ``c = 2^14``.
+register write. Each burst uses the geometry held at its first symbol, so
+RING_RATIO must be written at least 100 clocks before the first symbol of a
+burst that should use it. For QPSK and 8PSK the radius is ``2^14`` and
+``c = 2^14``.
 
 Delay line
 ----------
@@ -371,8 +371,8 @@ points, and each tree then uses that minimum, one of the two metrics or
 summed with the rounding half a clock later. The operands of the four
 multipliers are registered for each of their two clocks. The output follows
 the input by 14 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by
-the same 14 clocks. ``demap_desc`` is the descriptor of the last payload symbol taken,
-which carries the final Es/N0 with the last symbol.
+the same 14 clocks. ``demap_desc`` is the descriptor of the last payload
+symbol taken, which carries the final Es/N0 with the last symbol.
 
 Verification
 ------------

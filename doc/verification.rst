@@ -706,8 +706,7 @@ Timing margin
 -------------
 
 The block must run at 360 MHz (2,780 ps) at the slow corner with 280 ps of
-margin.
-``make synth`` synthesizes the default build at 2,780 ps, and
+margin. ``make synth`` synthesizes the default build at 2,780 ps, and
 ``make synth-margin`` repeats it with the clock shortened to 2,500 ps. The
 margin is judged by the layout estimate of ``make synth-margin``. Both runs
 also time the netlist with ideal clocks, minimum cells and unbuffered fan-out,
@@ -748,14 +747,13 @@ unit           over 2,780 ps worst slack 2,500 to 2,780   latest arrival
 ``erh_out``    0                         8                2,659.8 ps
 ============== ============= =========== ================ ==============
 
-The counts are readings of one netlist and not properties of a unit.
-Synthesis is repeatable, and a second run on the same commit gave the same
-report. Area recovery spreads over the whole design, however, so a change in
-one unit moves the late endpoints of the others. Over seven ``make synth``
-runs on nearby commits the count of ``erh_sync``, whose RTL did not change,
-ranged from 373 to 822.
-Most of the late paths that were read end in a carry chain of 24 bits or
-more, which area recovery leaves as a ripple adder, or start at a register
+The counts are readings of one netlist and not properties of a unit. Synthesis
+is repeatable, and a second run on the same commit gave the same report. Area
+recovery spreads over the whole design, however, so a change in one unit moves
+the late endpoints of the others. Over seven ``make synth`` runs on nearby
+commits the count of ``erh_sync``, whose RTL did not change, ranged from 373
+to 822. Most of the late paths that were read end in a carry chain of 24 bits
+or more, which area recovery leaves as a ripple adder, or start at a register
 with a fan-out above 20, which is not buffered before layout.
 
 Layout and netlist checks

@@ -352,10 +352,12 @@ output                       value
 ``det_burst_len``            copied from the armed entry
 ============================ ============================================================
 
-The phase comes from a vectoring CORDIC with one iteration per clock. The
-vector is folded into the right half plane first (``x < 0`` negates both
-components and starts the angle at 32,768). Then for ``i = 0..13`` with
-``x`` and ``y`` 19 bits wide and the angle ``z`` 16 bits wide modulo 65,536:
+The phase comes from a vectoring CORDIC with one iteration per clock. Its
+iteration count is held one-hot, so the shifts and the angle table are and-or
+selects. The vector is folded into the right half plane first (``x < 0``
+negates both components and starts the angle at 32,768). Then for
+``i = 0..13`` with ``x`` and ``y`` 19 bits wide and the angle ``z`` 16 bits
+wide modulo 65,536:
 
 .. code-block:: text
 
@@ -397,6 +399,10 @@ The first two only move the bound later. The capture-end rule may move it
 earlier, because neither a truncated burst nor an aperture cut by the capture
 end holds the samples after it. While the capture end ``T`` is kept, a result
 whose bound would lie beyond ``T`` sets it to ``T + 1`` instead.
+The three possible results ``t + B``, ``start + length`` and ``T + 1`` are
+held in registers, and every compare of the bound is made against all three at
+once and then selected, so the rules take one compare in the clock of the
+result.
 ``det_bound_valid`` and the stored capture end are cleared once
 ``det_search_time`` has passed the stored time, which keeps every comparison
 within half the time range.
@@ -418,8 +424,10 @@ Every multiplier result is registered before it is added. The filter uses
 eight 13 by 10 multipliers, the correlator sixteen 16 by 16 multipliers for
 ``D`` (four segment pairs per clock), two 16 by 16 for ``M``, one 16 by 16 and
 one 8 by 32 for the energy test, and four 12 by 12 for the sample powers. The
-threshold uses one 18 by 18 and two 16 by 18 multipliers, and the signal test
-one 16 by 16.
+threshold squares the floor in two 18 by 9 parts a clock before it scales the
+square by ``K`` in eight 4 by 18 parts, and the signal test squares ``Es`` in
+two 16 by 8 parts. The threshold is then in place one clock before the
+candidate that it is compared with.
 
 Widths
 ------

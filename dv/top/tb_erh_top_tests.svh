@@ -305,7 +305,7 @@
         ERH_REG_FLOOR_CTRL: return 32'hb;
         ERH_REG_FLOOR_GATE: return 32'h20;
         ERH_REG_DET_ENERGY: return 32'h0c;
-        ERH_REG_FADE_LEVEL: return 32'h40;
+        ERH_REG_FADE_LEVEL: return 32'h1870_8040;
         ERH_REG_RING_RATIO: return 32'h5b;
         ERH_REG_EXT_SCALE: return 32'h10;
         ERH_REG_ITER_CAP: return 32'h108;
@@ -364,7 +364,7 @@
       check_rw(ERH_REG_FLOOR_CTRL, 32'hf, reset_value(ERH_REG_FLOOR_CTRL), "FLOOR_CTRL");
       check_rw(ERH_REG_FLOOR_GATE, 32'hff, reset_value(ERH_REG_FLOOR_GATE), "FLOOR_GATE");
       check_rw(ERH_REG_DET_ENERGY, 32'hff, reset_value(ERH_REG_DET_ENERGY), "DET_ENERGY");
-      check_rw(ERH_REG_FADE_LEVEL, 32'hff, reset_value(ERH_REG_FADE_LEVEL), "FADE_LEVEL");
+      check_rw(ERH_REG_FADE_LEVEL, 32'h3fff_ffff, reset_value(ERH_REG_FADE_LEVEL), "FADE_LEVEL");
       check_rw(ERH_REG_RING_RATIO, 32'hff, reset_value(ERH_REG_RING_RATIO), "RING_RATIO");
       check_rw(ERH_REG_SYNC_TIMING, 32'h1f1f, reset_value(ERH_REG_SYNC_TIMING), "SYNC_TIMING");
       check_rw(ERH_REG_SYNC_PHASE, 32'h1f1f, reset_value(ERH_REG_SYNC_PHASE), "SYNC_PHASE");
@@ -536,6 +536,7 @@
       end
       repeat (40) @(posedge clk);
       host.expect_read(ERH_REG_FADE_LEVEL, 32'h33, '1, "FADE_LEVEL written beside a read");
+      host.write_ok(ERH_REG_FADE_LEVEL, reset_value(ERH_REG_FADE_LEVEL));
     endtask
 
     // resets
@@ -1766,7 +1767,8 @@
       if (bias > 0.3 || bias < -0.3 || spread > 0.5)
         fail($sformatf("snr target missed for MODCOD %0d %s at %.1f dB", modcod, stream ? "stream" : "alone",
                        esn0_db));
-      if (esn0_db >= 0.0 && fades != 0)
+      // at most 1 % of unfaded bursts flagged from the MODCOD's FER 1e-2 point up
+      if (esn0_db >= traffic_threshold_db(modcod) && fades * 100 > count)
         fail($sformatf("%0d fade flags on unfaded bursts, MODCOD %0d at %.1f dB", fades, modcod, esn0_db));
     endtask
 

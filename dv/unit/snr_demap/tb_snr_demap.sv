@@ -734,7 +734,9 @@ module tb_snr_demap;
     $display("%s", point_text(name, mode, esn0_db, stats));
     if (magnitude(bias_of(stats)) > BIAS_LIMIT_DB || spread_of(stats) > SPREAD_LIMIT_DB)
       fail($sformatf("snr target missed for %s %s at %.1f dB", name, mode, esn0_db));
-    if (esn0_db >= 0.0 && stats.fades != 0)
+    // the flag's figure holds from the FER 1e-2 point of QPSK 1/3 or 16APSK 3/4, whose bursts these are
+    if (esn0_db >= (constellation == ERH_CONST_QPSK ? FLAG_QPSK_DB[0] : FLAG_APSK_DB[0]) &&
+        stats.fades * 100 > stats.bursts * FLAG_PERCENT)
       fail($sformatf("%0d fade flags on unfaded bursts, %s %s at %.1f dB", stats.fades, name, mode, esn0_db));
   endtask
 

@@ -91,6 +91,10 @@ sync-study:
 traffic-thresholds:
 	$(PYTHON) model/traffic_thresholds.py
 
+# Es/N0 points of the deep-fade tests, written into their testbench include
+fade-points:
+	$(PYTHON) dv/top/fade_points.py
+
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check
 	@mkdir -p build/synth/default

@@ -1631,6 +1631,85 @@
       check_counters();
     endtask
 
+    // deep fade of 56 symbols centred on the first, a middle or the last pilot block
+
+    `include "erh_fade_points.svh"
+
+    function int fade_block(string where, int blocks);
+      case (where)
+        "first": return 0;
+        "middle": return blocks / 2;
+        "last": return blocks - 1;
+        "none": return -1;
+        default: fail({"test setup: +ERH_FADE=", where, " is not first, middle, last or none"});
+      endcase
+      return -1;
+    endfunction
+
+    // One burst 2 dB above the FER 1e-2 point of its case, faded or not, with FADE exactly when a
+    // pilot block lies inside the fade. It must decode with the transmitted payload unless the
+    // decoder model fails such bursts even with every faded payload symbol erased.
+    task test_fade_deep();
+      string where;
+      int modcod;
+      int kbits;
+      int block;
+      int number;
+      int erased;
+      int faded_erased;
+      int low;
+      int high;
+      int index;
+      real esn0_db;
+      erh_fade fade;
+      erh_burst burst;
+
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 1024;
+      if (!$value$plusargs("ERH_FADE=%s", where)) where = "none";
+      esn0_db = fade_point_db(modcod, kbits) + FADE_MARGIN_DB;
+      if (fade_point_db(modcod, kbits) > 90.0)
+        fail($sformatf("test setup: no fade point for MODCOD %0d K %0d", modcod, kbits));
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+
+      burst = make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
+      block = fade_block(where, burst.data_symbols / ERH_PILOT_PERIOD);
+      fade = null;
+      low = 0;
+      high = -1;
+      if (block >= 0) begin
+        fade = new();
+        fade.first_symbol = erh_burst::pilot_symbol(block) - FADE_SIDE_SYMBOLS;
+        fade.symbols = ERH_PILOT_SYMBOLS + 2 * FADE_SIDE_SYMBOLS;
+        fade.depth_db = 30.0;
+        burst.faded = 1;
+        burst.power_db = fade.power_db(burst.length);
+        low = ERH_PILOT_PERIOD * (block + 1) - FADE_SIDE_SYMBOLS;
+        high = ERH_PILOT_PERIOD * (block + 1) + FADE_SIDE_SYMBOLS - 1;
+        if (high >= burst.data_symbols) high = burst.data_symbols - 1;
+      end
+      number = erh_snr_probe_pkg::bursts + 1;
+      allow_failure = fade_ideal_fer(modcod, kbits, where) > FADE_DECODE_FER;
+      burst_alone(burst, int'(rng.below(80)), fade);
+      allow_failure = 0;
+
+      erased = 0;
+      faded_erased = 0;
+      foreach (erh_snr_probe_pkg::erased_index[n]) begin
+        if (erh_snr_probe_pkg::erased_burst[n] != number) continue;
+        index = erh_snr_probe_pkg::erased_index[n];
+        erased++;
+        if (index >= low && index <= high) faded_erased++;
+      end
+      $display("case MODCOD %0d K %0d at %.1f dB, fade %s (pilot block %0d of %0d), FER %.3f with the fade erased: %0d payload symbols erased, %0d of %0d inside the fade",
+               modcod, kbits, esn0_db, where, block, burst.data_symbols / ERH_PILOT_PERIOD,
+               fade_ideal_fer(modcod, kbits, where), erased, faded_erased,
+               (high >= low) ? high - low + 1 : 0);
+      check_counters();
+    endtask
+
     // Es/N0 sweep through the whole chain
 
     // commits and plays one capture; outcomes are left free, because only Es/N0 is measured
@@ -1979,6 +2058,7 @@
         "aperture_edges": test_aperture_edges();
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();
+        "fade_deep": test_fade_deep();
         "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
         "hold_max": test_hold_max();

@@ -78,7 +78,7 @@ Test plan
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
    * - ``top_llr_chain_*``
-     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, on decodes, back-to-back bursts, drops, ``tlast``, impairments, 8PSK, 16APSK and LLR widths 5 and 7
+     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, 8PSK, 16APSK and LLR widths 5 and 7
      - top
    * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
      - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0
@@ -86,6 +86,12 @@ Test plan
    * - ``top_aperture_edges``, ``top_fade_pilot``, ``top_phase_noise``
      - UW on the first and last sample of 1, 2, 128 and 2,048-sample apertures, a 30 dB fade across a pilot block (fade flag set and an outcome that matches the payload), Wiener phase noise of 200 Hz to 1 kHz linewidth
      - top
+   * - ``top_fade_erase``
+     - QPSK 1/3 bursts with K = 1,024 at -1, 3 and 8 dB, each with a 30 dB fade of 56 symbols centred on pilot block 1, 2 or 3: every payload symbol whose erasure window lies inside the fade erased and none whose window lies clear of it, fade flag set, and the transmitted payload decoded at 3 and 8 dB
+     - top
+   * - ``top_fade_deep_*``
+     - QPSK 1/3 with K = 1,024, 8PSK 3/4 with K = 2,048 and 16APSK 3/4 with K = 6,144, 2 dB above the FER 1e-2 point of each, with a 30 dB fade of 56 symbols centred on the first, a middle or the last pilot block, and unfaded: the fade flag set exactly on the faded bursts, every LLR equal to the model chain's, and the transmitted payload decoded wherever the decoder model decodes such bursts with the faded symbols erased (see Deep fades)
+     - top, long
    * - ``top_builds_*``
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
      - top
@@ -347,6 +353,84 @@ bits without writing the table. At 5 bits MODCOD 0 and 1 gave 0.4 and 2.7 dB
 and at 7 bits MODCOD 0 gave 0.4 dB, the 6-bit values. The other MODCODs were
 not measured at those widths, because each takes about 8 minutes per width on
 a shared machine.
+
+Deep fades
+~~~~~~~~~~
+
+The deep-fade test (``+ERH_TEST=fade_deep``) plays one burst alone in its
+capture with every register at its reset value. ``+ERH_MODCOD`` and
+``+ERH_KBITS`` choose the case, and ``+ERH_FADE`` the fade: ``first``,
+``middle`` or ``last`` puts a 30 dB fade of 56 symbols on that pilot block and
+the 24 symbols either side of it, and ``none`` leaves the burst unfaded. The
+middle block of a burst with ``P`` pilot blocks is block ``floor(P / 2)``,
+counted from 0. Fewer than 24 payload symbols follow the last pilot block, so
+a fade there runs past the end of the burst and covers the tail bits of the
+code. The frequency offset is drawn within 0.5% of the symbol rate and the
+timing within one sample, and every deep-fade test runs the LLR probe. The
+same seed gives the same burst and noise with and without the fade.
+
+The burst is sent 2 dB above the FER 1e-2 point of its case. The fade flag
+must be set exactly when the burst is faded, and every synchronizer symbol and
+LLR must equal the model chain. The burst must be decoded with its
+transmitted payload where the decoder model, given such bursts with the LLRs
+of every faded payload symbol set to zero, fails at most 10% of them. Where
+the model fails more, no receiver can be expected to decode the burst, and
+CRC failed is accepted in its place. A decoded payload must match bit for bit
+in either case. The other report fields are held to the tolerances of the
+directed tests, with the mean power of the faded burst in the Es/N0 truth.
+The test prints the erased payload symbols, inside the fade and in all, and
+leaves the check of the erasure to ``top_fade_erase``.
+
+``make fade-points`` measures the points on the decoder model with ideal
+symbols through AWGN, 6-bit LLRs, 8 engines and the decoder at its reset
+setting (8 iterations, EXT_SCALE 16, STOP_ENABLE set). It steps by 0.5 dB
+while most of 40 bursts fail and then by 0.1 dB with 200 bursts a step, until
+two steps pass without an error. It fits log10 FER as a straight line over
+the steps with some but not all bursts in error and rounds the crossing up to
+0.1 dB. A step ends early once 40 of its bursts have failed. At the test
+point it decodes 200 bursts unfaded and 200 with each fade position erased, a
+fade position ending early once 21 have failed, which already puts it above
+10%. The table is written into ``dv/top/erh_fade_points.svh``.
+
+The last four columns give the FER of the decoder model at the test point,
+unfaded and with each fade erased. A figure of 0.967 is a check that stopped
+after 29 of 30 bursts had failed. Only 3 payload symbols follow the last pilot
+block of the 16APSK case, so its last fade takes 27 payload symbols, not 48.
+
+===================== ========= ========== ======= ===== ====== =====
+case                  FER 1e-2  test point unfaded first middle last
+===================== ========= ========== ======= ===== ====== =====
+QPSK 1/3, K = 1,024   -0.8 dB   1.2 dB     0.000   0.000 0.000  0.010
+8PSK 3/4, K = 2,048   8.7 dB    10.7 dB    0.000   1.000 1.000  1.000
+16APSK 3/4, K = 6,144 11.1 dB   13.1 dB    0.000   0.967 0.967  0.035
+===================== ========= ========== ======= ===== ====== =====
+
+The thresholds of the random traffic test hold for K = 256 at the weakest
+decoder setting and lie 1.2 dB (QPSK 1/3), 1.6 dB (8PSK 3/4) and 1.4 dB
+(16APSK 3/4) above these points, so they are not used here.
+
+A 56-symbol fade on the first or a middle pilot block takes the channel
+values of 48 consecutive payload symbols. The code has no channel
+interleaver, so at rate 3/4 these are about 108 (8PSK) and 144 (16APSK)
+consecutive trellis positions with no systematic bit and only the kept parity
+of the other encoder, and the decoder model fails such bursts. A higher Es/N0
+does not help: with 8PSK 3/4 it failed 200 of 200 bursts at 20 dB for each
+fade position (``dv/top/fade_points.py --at 7 2048 20``). QPSK 1/3 loses 32
+positions and decodes. The faded 8PSK and 16APSK bursts
+therefore check the report of a burst that cannot be decoded: CRC failed, with
+the fade flag set and the measured fields within their tolerances.
+
+The allowances of ``top_fade_pilot`` and ``top_fade_erase`` for their
+56-symbol fades agree with this rule. With the fade erased, the decoder model fails 96% of
+8PSK 2/3 bursts with K = 2,048 at 14 dB faded on pilot block 2
+(``--at 6 2048 14``), and 7% to 8% of QPSK 1/3 bursts with K = 1,024 at -1 dB
+faded on pilot block 1, 2 or 3 (``--at 0 1024 -1``), where the unfaded FER is
+1%. Those bursts may end CRC failed. At 3 dB it fails none of 200 on any
+pilot block (``--at 0 1024 3``), so the QPSK bursts at 3 and 8 dB must decode.
+
+The top tier runs seed 1 of each of the twelve tests and the long tier seeds 2
+and 3. Each of the 36 took 3 to 6 s on the shared 8-core machine, run two at a
+time by ``dv/run_tests.py``, and the twelve of the top tier 46 s in all.
 
 Formal proofs
 -------------

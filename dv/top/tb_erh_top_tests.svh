@@ -1631,7 +1631,7 @@
       check_counters();
     endtask
 
-    // deep fade of 56 symbols centred on the first, a middle or the last pilot block
+    // deep fade centred on the first, a middle or the last pilot block
 
     `include "erh_fade_points.svh"
 
@@ -1653,6 +1653,8 @@
       string where;
       int modcod;
       int kbits;
+      int symbols;
+      int side;
       int block;
       int number;
       int erased;
@@ -1667,9 +1669,15 @@
       if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
       if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 1024;
       if (!$value$plusargs("ERH_FADE=%s", where)) where = "none";
+      if (!$value$plusargs("ERH_FADE_SYMBOLS=%d", symbols)) symbols = 56;
+      if (where == "none") symbols = 0;
+      side = (symbols - ERH_PILOT_SYMBOLS) / 2;
       esn0_db = fade_point_db(modcod, kbits) + FADE_MARGIN_DB;
       if (fade_point_db(modcod, kbits) > 90.0)
         fail($sformatf("test setup: no fade point for MODCOD %0d K %0d", modcod, kbits));
+      if (fade_ideal_fer(modcod, kbits, where, symbols) < 0.0)
+        fail($sformatf("test setup: no decoder-model FER for MODCOD %0d K %0d with a fade of %0d symbols on the %s pilot block",
+                       modcod, kbits, symbols, where));
       enable_block();
       settle_floor(LEAD_IN);
       verbose_iterations = 1;
@@ -1681,17 +1689,17 @@
       high = -1;
       if (block >= 0) begin
         fade = new();
-        fade.first_symbol = erh_burst::pilot_symbol(block) - FADE_SIDE_SYMBOLS;
-        fade.symbols = ERH_PILOT_SYMBOLS + 2 * FADE_SIDE_SYMBOLS;
+        fade.first_symbol = erh_burst::pilot_symbol(block) - side;
+        fade.symbols = symbols;
         fade.depth_db = 30.0;
         burst.faded = 1;
         burst.power_db = fade.power_db(burst.length);
-        low = ERH_PILOT_PERIOD * (block + 1) - FADE_SIDE_SYMBOLS;
-        high = ERH_PILOT_PERIOD * (block + 1) + FADE_SIDE_SYMBOLS - 1;
+        low = ERH_PILOT_PERIOD * (block + 1) - side;
+        high = ERH_PILOT_PERIOD * (block + 1) + side - 1;
         if (high >= burst.data_symbols) high = burst.data_symbols - 1;
       end
       number = erh_snr_probe_pkg::bursts + 1;
-      allow_failure = fade_ideal_fer(modcod, kbits, where) > FADE_DECODE_FER;
+      allow_failure = fade_ideal_fer(modcod, kbits, where, symbols) > FADE_DECODE_FER;
       burst_alone(burst, int'(rng.below(80)), fade);
       allow_failure = 0;
 
@@ -1703,9 +1711,9 @@
         erased++;
         if (index >= low && index <= high) faded_erased++;
       end
-      $display("case MODCOD %0d K %0d at %.1f dB, fade %s (pilot block %0d of %0d), FER %.3f with the fade erased: %0d payload symbols erased, %0d of %0d inside the fade",
-               modcod, kbits, esn0_db, where, block, burst.data_symbols / ERH_PILOT_PERIOD,
-               fade_ideal_fer(modcod, kbits, where), erased, faded_erased,
+      $display("case MODCOD %0d K %0d at %.1f dB, %0d-symbol fade %s (pilot block %0d of %0d), FER %.3f with the fade erased: %0d payload symbols erased, %0d of %0d inside the fade",
+               modcod, kbits, esn0_db, symbols, where, block, burst.data_symbols / ERH_PILOT_PERIOD,
+               fade_ideal_fer(modcod, kbits, where, symbols), erased, faded_erased,
                (high >= low) ? high - low + 1 : 0);
       check_counters();
     endtask

@@ -90,7 +90,7 @@ Test plan
      - QPSK 1/3 bursts with K = 1,024 at -1, 3 and 8 dB, each with a 30 dB fade of 56 symbols centred on pilot block 1, 2 or 3: every payload symbol whose erasure window lies inside the fade erased and none whose window lies clear of it, fade flag set, and the transmitted payload decoded at 3 and 8 dB
      - top
    * - ``top_fade_deep_*``
-     - QPSK 1/3 with K = 1,024, 8PSK 3/4 with K = 2,048 and 16APSK 3/4 with K = 6,144, 2 dB above the FER 1e-2 point of each, with a 30 dB fade of 56 symbols centred on the first, a middle or the last pilot block, and unfaded: the fade flag set exactly on the faded bursts, every LLR equal to the model chain's, and the transmitted payload decoded wherever the decoder model decodes such bursts with the faded symbols erased (see Deep fades)
+     - QPSK 1/3 with K = 1,024, 8PSK 3/4 with K = 2,048 and 16APSK 3/4 with K = 6,144, 2 dB above the FER 1e-2 point of each, with a 30 dB fade of 56 or of 12 symbols centred on the first, a middle or the last pilot block, and unfaded: the fade flag set exactly on the faded bursts, every LLR equal to the model chain's, and the transmitted payload decoded wherever the decoder model decodes such bursts with the faded symbols erased (see Deep fades)
      - top, long
    * - ``top_builds_*``
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
@@ -361,13 +361,15 @@ The deep-fade test (``+ERH_TEST=fade_deep``) plays one burst alone in its
 capture with every register at its reset value. ``+ERH_MODCOD`` and
 ``+ERH_KBITS`` choose the case, and ``+ERH_FADE`` the fade: ``first``,
 ``middle`` or ``last`` puts a 30 dB fade of 56 symbols on that pilot block and
-the 24 symbols either side of it, and ``none`` leaves the burst unfaded. The
-middle block of a burst with ``P`` pilot blocks is block ``floor(P / 2)``,
-counted from 0. Fewer than 24 payload symbols follow the last pilot block, so
-a fade there runs past the end of the burst and covers the tail bits of the
-code. The frequency offset is drawn within 0.5% of the symbol rate and the
-timing within one sample, and every deep-fade test runs the LLR probe. The
-same seed gives the same burst and noise with and without the fade.
+the 24 symbols either side of it, and ``none`` leaves the burst unfaded.
+``+ERH_FADE_SYMBOLS=12`` narrows the fade to the pilot block and 2 symbols
+either side. The middle block of a burst with ``P`` pilot blocks is block
+``floor(P / 2)``, counted from 0. Fewer than 24 payload symbols follow the
+last pilot block, so a 56-symbol fade there runs past the end of the burst
+and covers the tail bits of the code. The frequency offset is drawn within
+0.5% of the symbol rate and the timing within one sample, and every deep-fade
+test runs the LLR probe. The same seed gives the same burst and noise with and
+without the fade.
 
 The burst is sent 2 dB above the FER 1e-2 point of its case. The fade flag
 must be set exactly when the burst is faded, and every synchronizer symbol and
@@ -388,22 +390,24 @@ while most of 40 bursts fail and then by 0.1 dB with 200 bursts a step, until
 two steps pass without an error. It fits log10 FER as a straight line over
 the steps with some but not all bursts in error and rounds the crossing up to
 0.1 dB. A step ends early once 40 of its bursts have failed. At the test
-point it decodes 200 bursts unfaded and 200 with each fade position erased, a
-fade position ending early once 21 have failed, which already puts it above
-10%. The table is written into ``dv/top/erh_fade_points.svh``.
+point it decodes 200 bursts unfaded and 200 with each fade erased, a fade
+ending early once 21 have failed, which already puts it above 10%. The table
+is written into ``dv/top/erh_fade_points.svh``.
 
-The last four columns give the FER of the decoder model at the test point,
-unfaded and with each fade erased. A figure of 0.967 is a check that stopped
+The last seven columns give the FER of the decoder model at the test point,
+unfaded and with each fade of 56 or 12 symbols erased. A figure of 0.967 is a check that stopped
 after 29 of 30 bursts had failed. Only 3 payload symbols follow the last pilot
-block of the 16APSK case, so its last fade takes 27 payload symbols, not 48.
+block of the 16APSK case, so its last 56-symbol fade takes 27 payload
+symbols, not 48.
 
-===================== ========= ========== ======= ===== ====== =====
-case                  FER 1e-2  test point unfaded first middle last
-===================== ========= ========== ======= ===== ====== =====
-QPSK 1/3, K = 1,024   -0.8 dB   1.2 dB     0.000   0.000 0.000  0.010
-8PSK 3/4, K = 2,048   8.7 dB    10.7 dB    0.000   1.000 1.000  1.000
-16APSK 3/4, K = 6,144 11.1 dB   13.1 dB    0.000   0.967 0.967  0.035
-===================== ========= ========== ======= ===== ====== =====
+===================== ======== ========== ======= ====== ====== ====== ====== ====== ======
+case                  FER 1e-2 test point unfaded first  middle last   first  middle last
+                                                  56     56     56     12     12     12
+===================== ======== ========== ======= ====== ====== ====== ====== ====== ======
+QPSK 1/3, K = 1,024   -0.8 dB  1.2 dB     0.000   0.000  0.000  0.010  0.000  0.000  0.000
+8PSK 3/4, K = 2,048   8.7 dB   10.7 dB    0.000   1.000  1.000  1.000  0.000  0.000  0.000
+16APSK 3/4, K = 6,144 11.1 dB  13.1 dB    0.000   0.967  0.967  0.035  0.000  0.000  0.000
+===================== ======== ========== ======= ====== ====== ====== ====== ====== ======
 
 The thresholds of the random traffic test hold for K = 256 at the weakest
 decoder setting and lie 1.2 dB (QPSK 1/3), 1.6 dB (8PSK 3/4) and 1.4 dB
@@ -416,21 +420,24 @@ consecutive trellis positions with no systematic bit and only the kept parity
 of the other encoder, and the decoder model fails such bursts. A higher Es/N0
 does not help: with 8PSK 3/4 it failed 200 of 200 bursts at 20 dB for each
 fade position (``dv/top/fade_points.py --at 7 2048 20``). QPSK 1/3 loses 32
-positions and decodes. The faded 8PSK and 16APSK bursts
-therefore check the report of a burst that cannot be decoded: CRC failed, with
-the fade flag set and the measured fields within their tolerances.
+positions and decodes. The 56-symbol fades of 8PSK, and those of 16APSK on
+the first and the middle block, therefore check the report of a burst that
+cannot be decoded: CRC failed, with the fade flag set and the measured fields
+within their tolerances. A 12-symbol fade takes 4
+payload symbols, which the decoder model recovers in every case, so the
+narrow fades judge decoding through a faded pilot block on all three cases.
 
 The allowances of ``top_fade_pilot`` and ``top_fade_erase`` for their
-56-symbol fades agree with this rule. With the fade erased, the decoder model fails 96% of
-8PSK 2/3 bursts with K = 2,048 at 14 dB faded on pilot block 2
+56-symbol fades agree with this rule. With the fade erased, the decoder model
+fails 96% of 8PSK 2/3 bursts with K = 2,048 at 14 dB faded on pilot block 2
 (``--at 6 2048 14``), and 7% to 8% of QPSK 1/3 bursts with K = 1,024 at -1 dB
 faded on pilot block 1, 2 or 3 (``--at 0 1024 -1``), where the unfaded FER is
 1%. Those bursts may end CRC failed. At 3 dB it fails none of 200 on any
 pilot block (``--at 0 1024 3``), so the QPSK bursts at 3 and 8 dB must decode.
 
-The top tier runs seed 1 of each of the twelve tests and the long tier seeds 2
-and 3. Each of the 36 took 3 to 6 s on the shared 8-core machine, run two at a
-time by ``dv/run_tests.py``, and the twelve of the top tier 46 s in all.
+The top tier runs seed 1 of each of the 21 tests and the long tier seeds 2
+and 3. Each of the 63 took 2 to 8 s on the shared 8-core machine, run two at a
+time by ``dv/run_tests.py``, and the 21 of the top tier 75 s in all.
 
 Formal proofs
 -------------

@@ -42,6 +42,7 @@ module erh_llr_probe #(
     input logic [             15:0] cfg_sync_timing,
     input logic [             15:0] cfg_sync_phase,
     input logic [              7:0] cfg_fade_level,
+    input logic [             21:0] cfg_fade_flag,
     input logic [              7:0] cfg_ring_ratio,
     input logic [             47:0] cfg_freq_pilots
 );
@@ -72,8 +73,9 @@ module erh_llr_probe #(
       if (ing_valid) $fdisplay(dump, "ing %0d %0d %0d %0d", ing_time, $signed(ing_i), $signed(ing_q), ing_last);
       if (det_mf_valid) $fdisplay(dump, "mf %0d %0d %0d", det_mf_time, $signed(det_mf_i), $signed(det_mf_q));
       if (det_burst_valid) begin
-        $fdisplay(dump, "cfg %0d %0d %0d %0d %0d", cfg_sync_timing, cfg_sync_phase, cfg_fade_level, cfg_ring_ratio,
-                  cfg_freq_pilots);
+        // the whole FADE_LEVEL register: the level and the settings of the fade flag
+        $fdisplay(dump, "cfg %0d %0d %0d %0d %0d", cfg_sync_timing, cfg_sync_phase, {cfg_fade_flag, cfg_fade_level},
+                  cfg_ring_ratio, cfg_freq_pilots);
         $fdisplay(dump, "det %0d %0d %0d %0d %0d %0d", det_burst_slot, det_burst_uw_time, det_burst_phase,
                   det_burst_modcod, det_burst_size, det_burst_len);
       end
@@ -161,6 +163,7 @@ bind erh_top erh_llr_probe #(
     .cfg_sync_timing  (cfg_sync_timing),
     .cfg_sync_phase   (cfg_sync_phase),
     .cfg_fade_level   (cfg_fade_level),
+    .cfg_fade_flag    (cfg_fade_flag),
     .cfg_ring_ratio   (cfg_ring_ratio),
     .cfg_freq_pilots  (cfg_freq_pilots)
 );

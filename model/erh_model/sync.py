@@ -213,8 +213,8 @@ class Config:
 
     @classmethod
     def from_registers(cls, sync_timing=0x120A, sync_phase=0x0C06, fade_level=64, freq_pilots=0):
-        return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31, fade_level,
-                   freq_pilots)
+        return cls(sync_timing & 31, (sync_timing >> 8) & 31, sync_phase & 31, (sync_phase >> 8) & 31,
+                   fade_level & 0xFF, freq_pilots)
 
     def hold(self, modcod):
         """Pilot blocks held before the frequency choice, the FREQ_PILOTS field clamped to the buffer."""

@@ -293,12 +293,19 @@ A block is taken only when its mean is at most 1.25 times the reference,
 reference by a large factor for many blocks, and every Es/N0 estimate after
 it would read far too low. A noise block passes the gate with a margin of
 about five standard deviations, so the gate adds no measurable bias. A
-refused block changes neither ``Racc`` nor the count of blocks. After 64
-refused blocks in a row, which only a lasting rise of the noise (or a floor
-far from the noise after reset) can cause, the next block is taken whatever
-its mean and restarts the average as ``Racc = 8 B``, as the first taken
-block after reset does. Both limits are formed a clock after ``Racc`` or
-``F`` changes, and blocks are at least 1,024 floor steps apart.
+refused block changes neither ``Racc`` nor the count of blocks. The longest
+burst (19,148 samples) and its filter response touch at most 20 blocks, so a
+longer run of refused blocks means that the noise itself has risen, or that
+the floor is far from the noise after reset. After 20 refused blocks in a
+row the next block is taken whatever its mean and restarts the average as
+``Racc = 8 B``, as the first taken block after reset does. A rise of the
+noise by more than the gate's factor is thus followed 21 blocks after it. A
+taken block ends the run, and a smaller rise, whose blocks pass the gate now
+and then, is followed by the restart or by the blocks that pass. Two
+unplanned bursts back to back can also refuse 20 blocks in a row, and the
+restart then takes a block of burst power, which later noise blocks pull
+down by 1/8 of the difference each. Both limits are formed a clock after
+``Racc`` or ``F`` changes, and blocks are at least 1,024 floor steps apart.
 
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock

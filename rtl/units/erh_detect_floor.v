@@ -450,7 +450,8 @@ module erh_detect_floor (
   localparam [REF_FILL_WIDTH-1:0] REF_FILL_FULL = 4'd8;
 
   localparam REF_LIMIT_WIDTH = ERH_REF_WIDTH + 2;
-  localparam REF_REJECT_WIDTH = 6;
+  localparam REF_REJECT_WIDTH = 5;
+  localparam [REF_REJECT_WIDTH-1:0] REF_REJECT_LIMIT = 5'd20;
 
   reg [REF_FILL_WIDTH-1:0] det_ref_fill;
   reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
@@ -466,10 +467,12 @@ module erh_detect_floor (
 
   // block gate at 1.25 times the reference, or the floor while the reference fills
   // a block mean of noise lies within 6 % of either, so the gate only stops blocks that hold a
-  // burst outside the planned occupancy; 64 refused blocks in a row restart the average on the next one
+  // burst outside the planned occupancy; the longest burst touches at most 20 blocks, so after 20
+  // refused blocks in a row the noise itself has risen and the next block restarts the average
   wire [REF_LIMIT_WIDTH-1:0] det_ref_mean_scaled = {2'b00, det_ref_mean_wide[ERH_REF_WIDTH-1-REF_SHIFT:0], {REF_SHIFT{1'b0}}};
-  wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | (&det_ref_rejects);
-  wire det_ref_accept = (&det_ref_rejects) | (det_ref_mean_scaled <= det_ref_limit);
+  wire det_ref_refused_run = (det_ref_rejects == REF_REJECT_LIMIT);
+  wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | det_ref_refused_run;
+  wire det_ref_accept = det_ref_refused_run | (det_ref_mean_scaled <= det_ref_limit);
 
   // gain drift since the average restarted
   // block means taken at another agc gain would scale the noise estimate, so a drift of more than

@@ -498,9 +498,10 @@ Verification
 ``dv/unit/detect/make_stimulus.py`` from bursts of the reference transmitter,
 acts as the plan (arming, occupancy) and checks every result against the
 transmitted UW start. The same testbench runs in two more modes, chosen with a
-plusarg. With ``+mode=model`` every result field and the floor are compared
-bit-exact with the model, and with ``+mode=noise`` the floor is compared with
-the noise level once it has settled after a change of noise.
+plusarg. With ``+mode=model`` every result field, the floor and the noise
+reference after every block are compared bit-exact with the model, and with ``+mode=noise`` the floor is compared with
+the noise level once it has settled after a change of noise. The bench holds
+the AGC gain at unity, so the restart on a gain drift is not exercised there.
 In every mode the testbench fails an AGC step for a sample that lies 1 to 192
 samples before the START of the entry it has armed.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
@@ -519,8 +520,9 @@ test                   content
 ``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
                        against the transmitted truth (``detect_payload_long`` and
                        ``detect_payload_edge`` in the long tier)
-``detect_model_*``     descriptors and floor against the model, including the payload scenario and
-                       the windows just below the strong level (``detect_model_payload_edge``)
+``detect_model_*``     descriptors, floor and noise reference against the model, including the
+                       payload scenario and the windows just below the strong level
+                       (``detect_model_payload_edge``)
 ====================== ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed

@@ -30,6 +30,8 @@ WINDOW_BLOCKS = 64
 BLOCK_POWERS = SEGMENT_STEPS * BLOCK_SEGMENTS
 WINDOW_POWERS = BLOCK_POWERS * WINDOW_BLOCKS
 RELOAD_FACTOR = 71
+REF_FILL_FULL = 8
+REF_REJECT_LIMIT = 20
 # a noise change is followed by a reload within two windows of block powers
 ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
@@ -309,6 +311,8 @@ class FloorTrace:
     level: np.ndarray = None
     # threshold crossings, which load the freeze whether or not they pass
     crossed: np.ndarray = None
+    # noise reference after each completed block: tau, block mean, Racc, ready
+    references: list = None
 
 
 @dataclasses.dataclass
@@ -327,6 +331,9 @@ class FloorState:
     block_low: float = 0
     block_high: float = 0
     reload: float = None
+    racc: int = 0
+    ref_fill: int = 0
+    ref_rejects: int = 0
 
     @classmethod
     def reset(cls, floor_init, exact=True):
@@ -371,6 +378,9 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     block_low = state.block_low
     block_high = state.block_high
     reload = state.reload
+    racc = state.racc
+    ref_fill = state.ref_fill
+    ref_rejects = state.ref_rejects
 
     passed = [False] * count
     crossings = [False] * count
@@ -378,6 +388,7 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     level = [0] * count
     update = [False] * count
     escapes = []
+    references = []
 
     for tau in range(count):
         # crossing and freeze, threshold from two steps back
@@ -433,6 +444,19 @@ def run_floor(stats, config, occupied, state=None, exact=True):
         mean = block >> 10 if exact else block / BLOCK_POWERS
         block = 0
         block_segments = 0
+
+        # noise reference, gated at 1.25 times itself or the floor before this step
+        if exact:
+            ready = ref_fill == REF_FILL_FULL
+            limit = racc + (racc >> 2) if ready else 10 * history[0]
+            refused_run = ref_rejects == REF_REJECT_LIMIT
+            if refused_run or 8 * mean <= limit:
+                racc = 8 * mean if ref_fill == 0 or refused_run else racc - (racc >> 3) + mean
+                ref_fill += not ready
+                ref_rejects = 0
+            else:
+                ref_rejects += 1
+            references.append((tau, mean, racc, ref_fill == REF_FILL_FULL))
         if window_blocks == 0:
             block_low = mean
             block_high = mean
@@ -459,9 +483,12 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     state.block_low = block_low
     state.block_high = block_high
     state.reload = reload
+    state.racc = racc
+    state.ref_fill = ref_fill
+    state.ref_rejects = ref_rejects
     dtype = np.int64 if exact else np.float64
     return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
-                      np.array(level, dtype=dtype), np.array(crossings))
+                      np.array(level, dtype=dtype), np.array(crossings), references)
 
 
 # phase of Dq at the peak

@@ -33,6 +33,8 @@ def write_expected(stim, path, floor_every):
                 window = [int(trace.floor[tau - lag]) if tau - lag >= 0 else config.floor_init
                           for lag in range(FLOOR_WINDOW)]
                 handle.write("floorwin " + " ".join(str(v) for v in [tau] + window) + "\n")
+        for _, _, racc, ready in trace.references:
+            handle.write(f"refblock {racc} {int(ready)}\n")
     return entries, trace, results
 
 

@@ -75,6 +75,8 @@ module tb_detect;
   logic [3:0] cfg_floor_shift;
   logic [7:0] cfg_floor_gate;
   logic [7:0] cfg_det_energy;
+  logic [ERH_REF_WIDTH-1:0] det_ref;
+  logic det_ref_ready;
 
   erh_detect u_dut (
       .clk(clk),
@@ -106,6 +108,8 @@ module tb_detect;
       .plan_occupied(plan_occupied),
       .ing_gain(12'd256),
       .det_floor(det_floor),
+      .det_ref(det_ref),
+      .det_ref_ready(det_ref_ready),
       .det_mf_valid(det_mf_valid),
       .det_mf_i(det_mf_i),
       .det_mf_q(det_mf_q),
@@ -180,6 +184,9 @@ module tb_detect;
   int unsigned floor_check_time[MAX_FLOOR_CHECKS];
   int floor_check_value[MAX_FLOOR_CHECKS][FLOOR_WINDOW];
   int next_floor_check;
+  int ref_check_count;
+  longint ref_check_value[MAX_FLOOR_CHECKS];
+  bit ref_check_ready[MAX_FLOOR_CHECKS];
 
   int mode;
   int allowed_missed;
@@ -358,6 +365,7 @@ module tb_detect;
       if (fd == 0) stop_now({"cannot open ", path});
       expect_count = 0;
       floor_check_count = 0;
+      ref_check_count = 0;
       while (!$feof(
           fd
       )) begin
@@ -388,6 +396,13 @@ module tb_detect;
           for (int lag = 0; lag < FLOOR_WINDOW; lag++)
           floor_check_value[floor_check_count][lag] = floor_values[lag];
           floor_check_count++;
+        end else if (key == "refblock") begin
+          code = $fscanf(fd, "%d %d\n", values[0], values[1]);
+          if (code != 2) stop_now("bad refblock line in the expected file");
+          if (ref_check_count >= MAX_FLOOR_CHECKS) stop_now("too many reference checks");
+          ref_check_value[ref_check_count] = values[0];
+          ref_check_ready[ref_check_count] = values[1] != 0;
+          ref_check_count++;
         end else begin
           stop_now({"unknown line in the expected file: ", key});
         end
@@ -618,6 +633,36 @@ module tb_detect;
     end
   end
 
+  // noise reference after every completed block against the model
+  // the block strobe is internal, and the reference is read a clock after it
+  int ref_checked;
+  int ref_extra;
+  int ref_mismatch_count;
+  logic ref_block_done;
+  always @(posedge clk) begin
+    ref_block_done <= rst_n && u_dut.u_floor.det_floor_block_done_s7;
+    if (rst_n && ref_block_done && mode == MODE_MODEL) begin
+      if (ref_checked >= ref_check_count) begin
+        ref_extra++;
+      end else begin
+        if (longint'(det_ref) != ref_check_value[ref_checked] ||
+            det_ref_ready != ref_check_ready[ref_checked]) begin
+          ref_mismatch_count++;
+          if (ref_mismatch_count <= 10)
+            fail($sformatf(
+                 "reference after block %0d: design %0d ready %0d, model %0d ready %0d",
+                 ref_checked,
+                 det_ref,
+                 det_ref_ready,
+                 ref_check_value[ref_checked],
+                 ref_check_ready[ref_checked]
+                 ));
+        end
+        ref_checked++;
+      end
+    end
+  end
+
   // matched-filter stream
   int unsigned mf_expected_time;
   bit mf_started;
@@ -835,6 +880,9 @@ module tb_detect;
     floor_mismatch_count = 0;
     floor_checked = 0;
     next_floor_check = 0;
+    ref_checked = 0;
+    ref_extra = 0;
+    ref_mismatch_count = 0;
     expect_count = 0;
     floor_check_count = 0;
     next_level = 0;
@@ -934,6 +982,9 @@ module tb_detect;
         $display("results %0d, field mismatches %0d, floor checks %0d with %0d mismatches",
                  next_result, mismatch_count, floor_checked, floor_mismatch_count);
         if (floor_check_count > 0 && floor_checked == 0) fail("no floor check was reached");
+        $display("reference after %0d of %0d model blocks, %0d mismatches, %0d more in the design",
+                 ref_checked, ref_check_count, ref_mismatch_count, ref_extra);
+        if (ref_checked < ref_check_count) fail("fewer reference blocks than the model");
       end
       default: begin
         for (int index = 0; index < level_count; index++)

@@ -296,13 +296,15 @@ about five standard deviations, so the gate adds no measurable bias. A
 refused block changes neither ``Racc`` nor the count of blocks. The longest
 burst (19,148 samples) and its filter response touch at most 20 blocks, so a
 longer run of refused blocks means that the noise itself has risen, or that
-the floor is far from the noise after reset. After 20 refused blocks in a
-row the next block is taken whatever its mean and restarts the average as
-``Racc = 8 B``, as the first taken block after reset does. A rise of the
-noise by more than the gate's factor is thus followed 21 blocks after it. A
-taken block ends the run, and a smaller rise, whose blocks pass the gate now
-and then, is followed by the restart or by the blocks that pass. Two
-unplanned bursts back to back can also refuse 20 blocks in a row, and the
+the floor is far from the noise after reset. The run of refused blocks ends
+only at a taken block whose mean is at most the reference itself
+(``8 B <= Racc``, or ``8 B <= 8 F`` while the reference is not ready),
+because after a rise a block can still pass the gate by chance. After 20
+refused blocks in a run the next block is taken whatever its mean and
+restarts the average as ``Racc = 8 B``, as the first taken block after reset
+does. A rise of the noise by more than the gate's factor is thus followed 21
+blocks after it, and a smaller rise is followed by the blocks that pass the
+gate. Two unplanned bursts close together can also make a run of 20, and the
 restart then takes a block of burst power, which later noise blocks pull
 down by 1/8 of the difference each. Both limits are formed a clock after
 ``Racc`` or ``F`` changes, and blocks are at least 1,024 floor steps apart.

@@ -446,14 +446,17 @@ def run_floor(stats, config, occupied, state=None, exact=True):
         block_segments = 0
 
         # noise reference, gated at 1.25 times itself or the floor before this step
+        # a run of refused blocks ends only at a block at or below that level
         if exact:
             ready = ref_fill == REF_FILL_FULL
-            limit = racc + (racc >> 2) if ready else 10 * history[0]
+            ref_level = racc if ready else 8 * history[0]
+            limit = ref_level + (ref_level >> 2) if ready else 10 * history[0]
             refused_run = ref_rejects == REF_REJECT_LIMIT
             if refused_run or 8 * mean <= limit:
                 racc = 8 * mean if ref_fill == 0 or refused_run else racc - (racc >> 3) + mean
                 ref_fill += not ready
-                ref_rejects = 0
+                if refused_run or 8 * mean <= ref_level:
+                    ref_rejects = 0
             else:
                 ref_rejects += 1
             references.append((tau, mean, racc, ref_fill == REF_FILL_FULL))

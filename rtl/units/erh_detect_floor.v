@@ -456,6 +456,7 @@ module erh_detect_floor (
   reg [REF_FILL_WIDTH-1:0] det_ref_fill;
   reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
   reg [REF_LIMIT_WIDTH-1:0] det_ref_limit;
+  reg [REF_LIMIT_WIDTH-1:0] det_ref_level;
   reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
   reg [ERH_GAIN_WIDTH-1:0] det_ref_gain;
   reg det_ref_gain_moved;
@@ -468,9 +469,12 @@ module erh_detect_floor (
   // block gate at 1.25 times the reference, or the floor while the reference fills
   // a block mean of noise lies within 6 % of either, so the gate only stops blocks that hold a
   // burst outside the planned occupancy; the longest burst touches at most 20 blocks, so after 20
-  // refused blocks in a row the noise itself has risen and the next block restarts the average
+  // refused blocks the noise itself has risen and the next block restarts the average
+  // only a block at or below the reference ends the run, because after a rise a block can still
+  // pass the gate by chance
   wire [REF_LIMIT_WIDTH-1:0] det_ref_mean_scaled = {2'b00, det_ref_mean_wide[ERH_REF_WIDTH-1-REF_SHIFT:0], {REF_SHIFT{1'b0}}};
   wire det_ref_refused_run = (det_ref_rejects == REF_REJECT_LIMIT);
+  wire det_ref_run_end = det_ref_refused_run | (det_ref_mean_scaled <= det_ref_level);
   wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | det_ref_refused_run;
   wire det_ref_accept = det_ref_refused_run | (det_ref_mean_scaled <= det_ref_limit);
 
@@ -487,6 +491,7 @@ module erh_detect_floor (
       det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
       det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
       det_ref_limit <= {REF_LIMIT_WIDTH{1'b0}};
+      det_ref_level <= {REF_LIMIT_WIDTH{1'b0}};
       det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
       det_ref_gain <= {ERH_GAIN_WIDTH{1'b0}};
       det_ref_gain_moved <= 1'b0;
@@ -495,6 +500,8 @@ module erh_detect_floor (
           (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
       if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
       else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
+      if (det_ref_ready) det_ref_level <= {2'b00, det_ref};
+      else det_ref_level <= {1'b0, det_floor, 3'b000};
 
       if (det_floor_block_done_s7) begin
         if (det_ref_accept) begin
@@ -505,7 +512,7 @@ module erh_detect_floor (
             det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           end
           if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
-          det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
+          if (det_ref_run_end) det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
         end else begin
           det_ref_rejects <= det_ref_rejects + 1'b1;
         end

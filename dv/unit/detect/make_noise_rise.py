@@ -48,6 +48,8 @@ SCENARIOS = {
     "step": (0.0, 10.0, CHANGE_TIME, True),
     "fall": (0.0, -10.0, CHANGE_TIME, True),
     "small_rise": (0.0, 3.0, CHANGE_TIME, True),
+    # a rise just above the noise reference's gate, whose blocks pass it now and then
+    "gate_rise": (0.0, 1.5, CHANGE_TIME, True),
     # The rise follows the first reload with no occupancy in between, so the
     # second reload shows where the segments after the first one begin.
     "deep_step": (-20.0, 10.0, 100000, False),
@@ -199,7 +201,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--scenario", choices=tuple(SCENARIOS), default="init",
                         help="floor started 10 dB or 20 dB low, a 10 dB noise rise, a 10 dB fall, "
-                             "a 3 dB rise, a start 20 dB low with a later 10 dB rise, or none of these")
+                             "a 3 dB or a 1.5 dB rise, a start 20 dB low with a later 10 dB rise, "
+                             "or none of these")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()

@@ -339,6 +339,11 @@ from the gain of its restart (see the detector chapter), so while the AGC is
 adapting the estimate falls back to the data-aided and moment figures
 until eight new block means are in.
 
+A rise of the noise beyond the reference's block gate is followed 21 blocks
+after it (see the detector chapter). Bursts in between take the old
+reference, and their floor-aided figure reads high by about the rise, and by
+more at a low Es/N0.
+
 Demapper
 --------
 

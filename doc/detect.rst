@@ -306,8 +306,9 @@ does. A rise of the noise by more than the gate's factor is thus followed 21
 blocks after it, and a smaller rise is followed by the blocks that pass the
 gate. Two unplanned bursts close together can also make a run of 20, and the
 restart then takes a block of burst power, which later noise blocks pull
-down by 1/8 of the difference each. Both limits are formed a clock after
-``Racc`` or ``F`` changes, and blocks are at least 1,024 floor steps apart.
+down by 1/8 of the difference each. The gate and the end of the run take
+``F`` as it was before the floor step that completes the block, and
+``Racc`` as the previous block left it.
 
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock

@@ -293,12 +293,22 @@ A block is taken only when its mean is at most 1.25 times the reference,
 reference by a large factor for many blocks, and every Es/N0 estimate after
 it would read far too low. A noise block passes the gate with a margin of
 about five standard deviations, so the gate adds no measurable bias. A
-refused block changes neither ``Racc`` nor the count of blocks. After 64
-refused blocks in a row, which only a lasting rise of the noise (or a floor
-far from the noise after reset) can cause, the next block is taken whatever
-its mean and restarts the average as ``Racc = 8 B``, as the first taken
-block after reset does. Both limits are formed a clock after ``Racc`` or
-``F`` changes, and blocks are at least 1,024 floor steps apart.
+refused block changes neither ``Racc`` nor the count of blocks. The longest
+burst (19,148 samples) and its filter response touch at most 20 blocks, so a
+longer run of refused blocks means that the noise itself has risen, or that
+the floor is far from the noise after reset. The run of refused blocks ends
+only at a taken block whose mean is at most the reference itself
+(``8 B <= Racc``, or ``8 B <= 8 F`` while the reference is not ready),
+because after a rise a block can still pass the gate by chance. After 20
+refused blocks in a run the next block is taken whatever its mean and
+restarts the average as ``Racc = 8 B``, as the first taken block after reset
+does. A rise of the noise by more than the gate's factor is thus followed 21
+blocks after it, and a smaller rise is followed by the blocks that pass the
+gate. Two unplanned bursts close together can also make a run of 20, and the
+restart then takes a block of burst power, which later noise blocks pull
+down by 1/8 of the difference each. The gate and the end of the run take
+``F`` as it was before the floor step that completes the block, and
+``Racc`` as the previous block left it.
 
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock
@@ -499,9 +509,10 @@ Verification
 ``dv/unit/detect/make_stimulus.py`` from bursts of the reference transmitter,
 acts as the plan (arming, occupancy) and checks every result against the
 transmitted UW start. The same testbench runs in two more modes, chosen with a
-plusarg. With ``+mode=model`` every result field and the floor are compared
-bit-exact with the model, and with ``+mode=noise`` the floor is compared with
-the noise level once it has settled after a change of noise.
+plusarg. With ``+mode=model`` every result field, the floor and the noise
+reference after every block are compared bit-exact with the model, and with ``+mode=noise`` the floor is compared with
+the noise level once it has settled after a change of noise. The bench holds
+the AGC gain at unity, so the restart on a gain drift is not exercised there.
 In every mode the testbench fails an AGC step for a sample that lies 1 to 192
 samples before the START of the entry it has armed.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
@@ -520,8 +531,9 @@ test                   content
 ``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
                        against the transmitted truth (``detect_payload_long`` and
                        ``detect_payload_edge`` in the long tier)
-``detect_model_*``     descriptors and floor against the model, including the payload scenario and
-                       the windows just below the strong level (``detect_model_payload_edge``)
+``detect_model_*``     descriptors, floor and noise reference against the model, including the
+                       payload scenario and the windows just below the strong level
+                       (``detect_model_payload_edge``)
 ====================== ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed

@@ -971,7 +971,7 @@ memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x
 memory placement       two columns at the left and right core edges, pins facing the core,
                        rows 4 um short of the pin edge (``syn/macro_place.tcl``), for
                        ``erh_out``, ``erh_plan`` and ``erh_iter``; the macro placer elsewhere
-core utilization       40 %, 12 % for ``erh_sync_release``
+core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out`` and ``erh_iter``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -984,6 +984,10 @@ which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
 fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 166.6 um tall and does not fit the core of its few cells at 40 %, so the run
 is at 12 %.
+On the final RTL ``erh_out`` left three spacing violations on M4 beside a
+macro pin at 40 %, and ``erh_iter`` stopped in global routing with the
+channels between its ``siso`` blocks short of tracks, so both runs are at 30 %
+to give the router more room.
 
 Every signal pin of the memory macros is on one long edge, on M4. The macro
 placer chooses among a few arrangements by wire length and timing. On the RTL

@@ -545,9 +545,12 @@ the pilots measured, and the residual of the previous pilot is zero in the
 frame of the next one. ``nu_good`` is the loop frequency just after the last
 pilot that was not faded, or after the loop start of the UW or of the hold,
 so a faded pilot drops whatever frequency the loop learned since then,
-including what it learned from noise inside the fade. The errors of the
-block's last two pilots are applied after the correction, as the next two
-symbols enter. The UW counts as a residual of zero.
+including what it learned from noise inside the fade. After a pilot that is
+not faded, the errors of the block's last two pilot symbols are applied after
+the correction, as the next two symbols enter. After a faded pilot they are
+discarded from the queue with the restore of ``nu``, because they were formed
+inside the fade and would otherwise steer the restored frequency. The UW
+counts as a residual of zero.
 
 After a faded pilot the loop is also frozen for the next 32 tracked symbols.
 It keeps stepping ``phi`` by ``nu``, but their errors are discarded, so that

@@ -579,7 +579,9 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
         jobs.append(Job(SYM_PILOT, pilots, r, 0))
         jobs.append(Job(SYM_PAYLOAD, held, start, s))
         if faded:
+            # the block's own last errors are still queued and must not steer the restored loop
             nu = nu_good
+            pending.clear()
         else:
             nu = wrap(nu + s, 24)
             nu_good = nu

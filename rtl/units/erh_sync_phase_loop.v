@@ -111,6 +111,12 @@ module erh_sync_phase_loop (
         end
       end
       lp_err_count <= lp_err_count + {1'b0, lp_err_push} - {1'b0, lp_err_from_queue};
+
+      // a faded block's last errors still wait here, so they pass with no effect once the loop is restored
+      if (lp_restore) begin
+        lp_err_queue[0][EW] <= 1'b0;
+        lp_err_queue[1][EW] <= 1'b0;
+      end
     end
   end
 

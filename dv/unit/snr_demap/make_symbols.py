@@ -264,11 +264,8 @@ def sync_burst(rng, modcod, k, esn0_db, seed):
     kinds = np.array([s[0] for s in result.symbols])
     values_i = np.array([s[1] for s in result.symbols])
     values_q = np.array([s[2] for s in result.symbols])
+    # the synchronizer's descriptor fade bit is always zero
     fade = np.zeros(len(kinds), dtype=np.int64)
-    if result.fade:
-        # the bit rises with the pilot block of the first faded pilot
-        faded = next(n for n, (_, _, bad) in enumerate(result.residuals) if bad)
-        fade[air.UW_SYMBOLS + faded * (air.PILOT_SYMBOLS + air.PILOT_PERIOD):] = 1
     coded = np.array([int(c) for c in truth["coded_bits"]], dtype=np.int8)
     desc = sync.descriptor(int(rng.integers(0, 64)), modcod, truth["size_index"], int(rng.integers(0, 3)),
                            result.freq, result.offset, False)

@@ -564,10 +564,20 @@ CTRL, IRQ_ENABLE                                                  in the next cl
 AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
-SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO, FREQ_PILOTS      from the next burst start at the synchronizer
+SYNC_TIMING, SYNC_PHASE, RING_RATIO, FREQ_PILOTS                 from the next burst start at the synchronizer
+FADE_LEVEL                                                        from the next UW, in each unit that reads it
 EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next block taken by the decoder
 ================================================================= =================================================
 
 A change never applies to part of a burst or of a block. The floor follows
 FLOOR_INIT from reset until its first update, so FLOOR_INIT must be written
 before samples arrive. A later write has no effect until the next reset.
+
+FADE_LEVEL is taken once a burst by each of its two readers, when that unit
+has the burst's UW. The synchronizer takes LEVEL when its UW estimate is
+done, before it tracks the first symbol after the UW. The SNR unit takes all
+four fields in one clock, four clocks after the last UW symbol enters it.
+The synchronizer releases the UW only after its estimate, so the SNR unit
+always takes the register later. A write between the two events applies to
+the SNR unit's tests of the burst under way and to the synchronizer's from
+the next burst.

@@ -214,6 +214,12 @@ first ``W`` of the next segment close it, or the burst's last symbol does. The
 tail after the last pilot block opens no window of its own. The flag of a
 burst is cleared when the next burst's UW ends.
 
+PILOT, WINDOW_LEVEL and WINDOW are taken with LEVEL, in one clock four clocks
+after the last UW symbol enters, and held for the whole burst. A write in
+mid-burst therefore applies from the next burst, also where it would move a
+window that has already opened or not yet opened (interface specification,
+section Concurrent events).
+
 Fade erasure
 ------------
 

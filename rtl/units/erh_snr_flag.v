@@ -55,7 +55,7 @@ module erh_snr_flag (
 
   reg [ERH_FADE_FLAG_WIDTH-1:0] flg_setting;
 
-  // the register value is static, so the extra stage only shortens the path from the register file
+  // the extra stage only shortens the path from the register file, the fields are taken at the uw below
   always @(posedge clk) flg_setting <= cfg_fade_flag;
 
   // pilot level and window level of the burst from the uw, products registered before every add
@@ -70,6 +70,7 @@ module erh_snr_flag (
   reg [44:0] flg_level_part_high;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
   reg flg_direct;
+  reg [ERH_FADE_WINDOW_WIDTH-1:0] flg_window;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,8 +82,11 @@ module erh_snr_flag (
       flg_level_full <= 49'd0;
       flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       flg_direct <= 1'b0;
+      flg_window <= {ERH_FADE_WINDOW_WIDTH{1'b0}};
     end else begin
+      // every field is taken in the same clock, so a write in mid-burst waits for the next burst
       if (snr_block_valid_b && snr_block_uw_b) begin
+        flg_window <= flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
         flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:4];
         flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+4+:4];
         flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:4];
@@ -116,7 +120,6 @@ module erh_snr_flag (
   localparam FLAG_EXCESS_WIDTH = 33;
   localparam FLAG_SUM_WIDTH = 41;
 
-  wire [ERH_FADE_WINDOW_WIDTH-1:0] flg_window = flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
   wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
   wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
   wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;

@@ -8,6 +8,8 @@ stimulus.txt, one operation a line:
                                clocks around it
   3 clocks                     idle clocks between bursts
   4 racc age ready             noise reference of the detector from the next burst on
+  5 fade_level                 FADE_LEVEL written in mid-burst, between two symbols and without idle clocks,
+                               which the model takes from the next burst on
 expect_sym.txt, one line per event leaving erh_snr:
   0 kind i q first last amp scale erase check desc   check 0 leaves desc out, 1 compares it less its fade bit,
                                                      2 all of it
@@ -48,6 +50,8 @@ DEFAULT_FADE_LEVEL = 64
 # FADE_LEVEL at reset, with the flag fields above the level
 DEFAULT_FADE_REGISTER = DEFAULT_FADE_LEVEL | model.FADE_FLAG_RESET.register_bits()
 DEFAULT_SNR_REF = model.SNR_REF_RESET
+# every field differs from the value it replaces in mid-burst
+REWRITE_REGISTER = 96 | model.FadeFlag(pilot=160, level=96, window=24).register_bits()
 # relative error of the detector's averaged block means
 REFERENCE_SPREAD = 0.011
 
@@ -119,6 +123,13 @@ def fade_plan(rng):
         # unfaded inner-ring runs high up: mid-segment, at a segment's end and across a pilot block
         dict(esn0_db=16, modcod=10, k=2048, fades=(),
              inner_runs=((100, 12), (air.PILOT_PERIOD - 5, 5), (2 * air.PILOT_PERIOD - 6, 12))),
+        # FADE_LEVEL rewritten at payload 240 of segment 2, after the window of 24 would have opened there and
+        # before that of 8 opens, then a burst that runs on the new value
+        dict(esn0_db=4, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),),
+             fade_level=64 | model.FadeFlag(pilot=128, level=112, window=8).register_bits(),
+             rewrite=(2 * air.PILOT_PERIOD + 240, REWRITE_REGISTER)),
+        dict(esn0_db=4, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),),
+             fade_level=REWRITE_REGISTER),
     ]
     for spec in plan:
         spec["amplitude"] = float(rng.uniform(300, 500))
@@ -325,14 +336,21 @@ def build(scenario, seed):
             if spec.get("fades") and spec["abort_kind"] == model.SYM_PAYLOAD:
                 # the abort lands 30 symbols into the first fade
                 count = int(np.flatnonzero(air_positions(kinds) == spec["fades"][0][0] + 30)[0])
+        burst_fade_level = fade_level
+        rewrite_at = None
+        if spec.get("rewrite"):
+            rewrite_at = int(np.flatnonzero(kinds == model.SYM_PAYLOAD)[spec["rewrite"][0]])
         for n in range(count):
+            if n == rewrite_at:
+                fade_level = spec["rewrite"][1]
+                operations.append((5, fade_level))
             symbol_desc = desc | (int(sync_fade[n]) << model.DESC_FADE_BIT)
             operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1),
                                symbol_desc))
         if count < len(kinds):
             operations.append((1,))
         bursts.append(dict(spec=spec, kinds=kinds[:count], xi=xi[:count], xq=xq[:count], desc=desc,
-                           sync_fade=sync_fade[:count], ring_ratio=ring_ratio, fade_level=fade_level,
+                           sync_fade=sync_fade[:count], ring_ratio=ring_ratio, fade_level=burst_fade_level,
                            aborted=count < len(kinds), coded=coded,
                            reference=model.Reference.from_register(snr_ref, racc, age, ready)))
     return operations, bursts
@@ -375,6 +393,8 @@ def read_stimulus(path):
             snr_ref = int(words[3]) if len(words) > 3 else DEFAULT_SNR_REF
         elif code == 4:
             racc, age, ready = int(words[1]), int(words[2]), int(words[3])
+        elif code == 5:
+            fade_level = int(words[1])
         elif code != 3:
             raise ValueError(f"{path}:{number}: unknown operation {code}")
     return bursts

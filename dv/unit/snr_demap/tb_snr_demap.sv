@@ -31,6 +31,7 @@ module tb_snr_demap;
   localparam int SNR_REF_RESET = 'h373_6400;
   // FADE_LEVEL bits 29:8 at reset: PILOT 128, WINDOW_LEVEL 112, WINDOW 24
   localparam int FADE_FLAG_RESET = 'h187080;
+  localparam int FADE_FLAG_MID_BURST = 'h087080;
   // the flag's figures: at most 1 % of unfaded bursts flagged and of faded bursts left unflagged
   localparam int FLAG_PERCENT = 1;
   localparam int FLAG_FADE_SYMBOLS = 56;
@@ -293,6 +294,9 @@ module tb_snr_demap;
     int fade_block;
     // 0 a fresh reference drawn for this burst, 1 the reference held from the burst before, aged
     bit held_reference;
+    // payload index before which FADE_LEVEL bits 29:8 are rewritten, -1 for none
+    int rewrite_at;
+    logic [21:0] rewrite_flag;
   } burst_spec_t;
 
   function automatic burst_spec_t plain_burst(input int constellation, input int payload_symbols, input real esn0_db,
@@ -310,6 +314,8 @@ module tb_snr_demap;
     spec.fade_db = 0.0;
     spec.fade_block = -1;
     spec.held_reference = 1'b0;
+    spec.rewrite_at = -1;
+    spec.rewrite_flag = '0;
     return spec;
   endfunction
 
@@ -496,6 +502,7 @@ module tb_snr_demap;
         expect_constellation.push_back(spec.constellation);
         expect_zone.push_back(zones[index]);
       end
+      if (order_kind[k] == ERH_SYM_PAYLOAD && index == spec.rewrite_at) cfg_fade_flag <= spec.rewrite_flag;
       send_symbol(order_kind[k], value_i, value_q, first, k == total - 1);
       sent++;
     end
@@ -837,6 +844,20 @@ module tb_snr_demap;
     if (!result.fade) fail("a fade across pilot block 1 at 4 dB did not raise the fade flag");
     run_plain(ERH_CONST_QPSK, 300, 10.0, 400.0, -1, 1'b1, result);
     if (result.fade) fail("the synchronizer's fade bit reached the descriptor");
+
+    // WINDOW 8 rewritten to 24 at payload 240 of segment 2, where the window of 24 would already be open. The
+    // burst keeps its own 8, whose 16 symbols lie inside the fade across pilot block 2.
+    cfg_fade_flag <= FADE_FLAG_MID_BURST[21:0];
+    repeat (4) @(posedge clk);
+    spec = plain_burst(ERH_CONST_QPSK, QPSK_PAYLOAD, 4.0, 400.0);
+    spec.fade_symbols = FLAG_FADE_SYMBOLS;
+    spec.fade_db = FLAG_FADE_DB;
+    spec.fade_first = pilot_air(2, 0) - (FLAG_FADE_SYMBOLS - ERH_PILOT_SYMBOLS) / 2;
+    spec.rewrite_at = 2 * ERH_PILOT_PERIOD + 240;
+    spec.rewrite_flag = FADE_FLAG_RESET[21:0];
+    run_burst(spec, 4, result);
+    if (!result.fade) fail("a fade across pilot block 2 at 4 dB with WINDOW 8 rewritten in mid-burst did not raise the fade flag");
+    cfg_fade_flag <= FADE_FLAG_RESET[21:0];
 
     // truncated burst, then a normal one
     spec = plain_burst(ERH_CONST_QPSK, 600, 10.0, 400.0);

@@ -519,6 +519,13 @@ module tb_snr_demap_dump;
           det_ref_age <= age[11:0];
           det_ref_ready <= ready[0];
         end
+        // FADE_LEVEL in mid-burst, in the gap before the next symbol
+        5: begin
+          code = $fscanf(stim_file, "%d", fade_level);
+          if (code != 1) fatal("cannot read FADE_LEVEL from stimulus.txt");
+          cfg_fade_level <= fade_level[7:0];
+          cfg_fade_flag  <= fade_level[29:8];
+        end
         default: fatal($sformatf("unknown operation %0d in stimulus.txt", operation));
       endcase
     end

@@ -113,7 +113,8 @@ Registers
 
 Both loop registers hold two shifts. A gain of ``2^-s`` is applied as an
 arithmetic shift by ``s``, so a larger value gives a slower loop. Bits 7:5 and
-15:13 are reserved.
+15:13 are reserved. Both loops take their shifts when the main pass of a
+burst starts and keep them to its end.
 
 =============== ======= ========================================= ===========
 register        bits    meaning                                   recommended

@@ -120,6 +120,20 @@ module erh_sync_phase_loop (
     end
   end
 
+  // loop gains of the burst, taken at its start as the timing loop takes its own
+  reg [4:0] lp_kp_burst;
+  reg [4:0] lp_ki_burst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_kp_burst <= 5'd0;
+      lp_ki_burst <= 5'd0;
+    end else if (lp_start) begin
+      lp_kp_burst <= cfg_sync_phase[4:0];
+      lp_ki_burst <= cfg_sync_phase[12:8];
+    end
+  end
+
   // loop filter, the phase also steps by the frequency at every tracked symbol
   wire        [   4:0] lp_kp_shift;
   wire        [   4:0] lp_ki_shift;
@@ -128,8 +142,8 @@ module erh_sync_phase_loop (
   wire signed [AW-1:0] lp_err_int;
 
   // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
-  assign lp_kp_shift = (lp_gear && (cfg_sync_phase[4:0] > 5'd2)) ? cfg_sync_phase[4:0] - 5'd2 : cfg_sync_phase[4:0];
-  assign lp_ki_shift = cfg_sync_phase[12:8];
+  assign lp_kp_shift = (lp_gear && (lp_kp_burst > 5'd2)) ? lp_kp_burst - 5'd2 : lp_kp_burst;
+  assign lp_ki_shift = lp_ki_burst;
   assign lp_err_wide = {lp_err_head[EW-1:0], {(AW - EW) {1'b0}}};
   assign lp_err_prop = lp_err_wide >>> lp_kp_shift;
   assign lp_err_int  = lp_err_wide >>> lp_ki_shift;

@@ -471,14 +471,21 @@ def flag_window_excess(power, thresholds):
     return 16 * power - thresholds.n0q - thresholds.hw
 
 
+def flag_side_excess(power, thresholds):
+    """The same excess against seven eighths of the window level, for the windows on one side of a block."""
+    return 16 * power - thresholds.n0q - (thresholds.hw - (thresholds.hw >> 3))
+
+
 def direct_flag(thresholds):
     """A faded pilot block raises the flag alone where the UW's noise estimate lies below the fade level."""
     return thresholds.h >= thresholds.n0q
 
 
-def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False):
+def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False, side_excess=None):
     """A low pilot whose neighbouring payload, ``window`` symbols each side on air, has a negative excess sum,
-    or with ``direct`` a pilot block that the data-aided statistics left out."""
+    or with ``direct`` a pilot block that the data-aided statistics left out. With ``side_excess`` a low pilot
+    is also confirmed by the ``2 window`` symbols wholly before it or wholly after it, the latter only where
+    the burst holds all of them."""
     if direct and any(faded_pilots):
         return True
     count = len(excess)
@@ -490,6 +497,13 @@ def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False):
         end = air.PILOT_PERIOD * (block + 1)
         span = range(max(0, end - window), min(count, end + window))
         if sum(excess[k] for k in span) < 0:
+            return True
+        if side_excess is None:
+            continue
+        side = 2 * window
+        if sum(side_excess[end - side:end]) < 0:
+            return True
+        if end + side <= count and sum(side_excess[end:end + side]) < 0:
             return True
     return False
 
@@ -588,7 +602,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
                                       desc_gain_index(desc), kept_sum, kept)
     result.esn0 = db & 0xFFFF
     fade = fade_flag(low_pilots, [flag_window_excess(p, da.limits) for _, _, p, _ in payload], flag.window,
-                     faded_pilots, direct_flag(da.limits))
+                     faded_pilots, direct_flag(da.limits), [flag_side_excess(p, da.limits) for _, _, p, _ in payload])
     result.fade = fade
     result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
         | (int(fade) << DESC_FADE_BIT)

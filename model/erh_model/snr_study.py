@@ -263,6 +263,8 @@ FLAG_FADE_DB = 30
 FLAG_FADE_SYMBOLS = 56
 FLAG_STEPS_DB = (0, 1, 2, 4, 8)
 FLAG_PLACES = ("first", "middle", "last")
+# the fade centred on the block, or the block and the payload wholly before or wholly after it
+FLAG_ALIGNS = ("centred", "before", "after")
 THRESHOLDS = os.path.join(air.ROOT, "dv", "top", "erh_traffic_thresholds.svh")
 
 
@@ -285,10 +287,11 @@ def _known(value, count):
     return bits_i, bits_q
 
 
-def flag_bursts(rng, modcod, k, esn0_db, bursts, faded=None, ring_ratio=91, fade_symbols=FLAG_FADE_SYMBOLS):
+def flag_bursts(rng, modcod, k, esn0_db, bursts, faded=None, ring_ratio=91, fade_symbols=FLAG_FADE_SYMBOLS,
+                align="centred"):
     """Integer symbols of whole bursts as the unit bench draws them, optionally with a 30 dB fade of 56
-    symbols centred on the first, middle or last pilot block. Returns UW, pilot and payload symbols and
-    the noise power of each burst in LSB squared."""
+    symbols across the first, middle or last pilot block, centred on it or with one of its edges at the
+    block's. Returns UW, pilot and payload symbols and the noise power of each burst in LSB squared."""
     bits, _ = air.MODCODS[modcod]
     count = air.payload_symbols(k, modcod)
     pilots = count // air.PILOT_PERIOD
@@ -311,7 +314,8 @@ def flag_bursts(rng, modcod, k, esn0_db, bursts, faded=None, ring_ratio=91, fade
     if faded is not None:
         centre = {"first": 0, "middle": pilots // 2, "last": pilots - 1}[faded]
         first = air.UW_SYMBOLS + air.PILOT_PERIOD * (centre + 1) + air.PILOT_SYMBOLS * centre - \
-            (fade_symbols - air.PILOT_SYMBOLS) // 2
+            {"centred": (fade_symbols - air.PILOT_SYMBOLS) // 2, "before": fade_symbols - air.PILOT_SYMBOLS,
+             "after": 0}[align]
         gain = 10 ** (-FLAG_FADE_DB / 20)
         payload_gain = np.where((payload_air >= first) & (payload_air < first + fade_symbols), gain, 1.0)
         pilot_gain = np.where((pilot_air >= first) & (pilot_air < first + fade_symbols), gain, 1.0)
@@ -385,29 +389,46 @@ def flag_of_bursts(received_uw, received_pilots, received_payload, noise, flag, 
     running = np.concatenate([np.zeros((x.shape[0], 1), np.int64), np.cumsum(excess, axis=1)], axis=1)
     ends = air.PILOT_PERIOD * (np.arange(pilots) + 1)
     sums = running[:, np.minimum(count, ends + flag.window)] - running[:, np.maximum(0, ends - flag.window)]
-    return direct | (low & (sums < 0)).any(axis=1)
+    # the windows of twice the length wholly on one side, against seven eighths of the level
+    side = 2 * flag.window
+    side_excess = excess + (hw >> 3)[:, None]
+    side_running = np.concatenate([np.zeros((x.shape[0], 1), np.int64), np.cumsum(side_excess, axis=1)], axis=1)
+    before = side_running[:, ends] - side_running[:, ends - side] < 0
+    after_end = np.minimum(count, ends + side)
+    after = (side_running[:, after_end] - side_running[:, ends] < 0) & (ends + side <= count)
+    return direct | (low & ((sums < 0) | before | after)).any(axis=1)
 
 
 def flag_rates(rng, modcod, k, esn0_db, bursts, flags, reference=False):
-    """Share of unfaded bursts flagged and of bursts faded at each place left unflagged, per setting."""
+    """Share of unfaded bursts flagged and of bursts faded at each place and alignment left unflagged, per
+    setting. A fade after the last block is left out where the burst ends less than its length after it."""
     clean = flag_bursts(rng, modcod, k, esn0_db, bursts)
-    faded = {place: flag_bursts(rng, modcod, k, esn0_db, bursts, place) for place in FLAG_PLACES}
+    tail = air.payload_symbols(k, modcod) % air.PILOT_PERIOD
+    cases = [(place, align) for align in FLAG_ALIGNS for place in FLAG_PLACES
+             if not (place == "last" and align == "after" and tail < FLAG_FADE_SYMBOLS - air.PILOT_SYMBOLS)]
+    faded = {case: flag_bursts(rng, modcod, k, esn0_db, bursts, case[0], align=case[1]) for case in cases}
     noise_rng = rng if reference else None
     rates = []
     for flag in flags:
         false = float(np.mean(flag_of_bursts(*clean, flag, noise_rng)))
-        missed = [1 - float(np.mean(flag_of_bursts(*faded[place], flag, noise_rng))) for place in FLAG_PLACES]
+        missed = {case: 1 - float(np.mean(flag_of_bursts(*faded[case], flag, noise_rng))) for case in cases}
         rates.append((false, missed))
     return rates
 
 
 def flag_self_check(rng, flag, bursts=4, level=64):
     """The vectorized flag against snr_demap.run_burst on a few bursts of each kind."""
-    for modcod, k, esn0_db, place, symbols in ((0, 256, 0.0, "first", 56), (0, 1024, 0.4, "last", 56),
-                                               (1, 1024, 2.7, "middle", 56), (10, 2048, 12.5, "middle", 56),
-                                               (0, 1024, 0.4, None, 56), (0, 1024, 8.0, "middle", 12),
-                                               (0, 1024, 4.0, "first", 12)):
-        received = flag_bursts(rng, modcod, k, esn0_db, bursts, place, fade_symbols=symbols)
+    for modcod, k, esn0_db, place, symbols, align in ((0, 256, 0.0, "first", 56, "centred"),
+                                                      (0, 1024, 0.4, "last", 56, "centred"),
+                                                      (1, 1024, 2.7, "middle", 56, "centred"),
+                                                      (10, 2048, 12.5, "middle", 56, "centred"),
+                                                      (0, 1024, 0.4, None, 56, "centred"),
+                                                      (0, 1024, 8.0, "middle", 12, "centred"),
+                                                      (0, 1024, 4.0, "first", 12, "centred"),
+                                                      (0, 1024, 0.4, "middle", 56, "before"),
+                                                      (0, 2048, 1.4, "first", 56, "after"),
+                                                      (0, 1024, 1.4, "last", 56, "after")):
+        received = flag_bursts(rng, modcod, k, esn0_db, bursts, place, fade_symbols=symbols, align=align)
         fast = flag_of_bursts(*received, flag)
         desc = modcod << snr_demap.DESC_MODCOD_LSB
         for burst in range(bursts):
@@ -425,10 +446,13 @@ def flag_study(bursts, seed, sizes, settings, reference=False):
     settings = [chosen, alone] + list(settings)
     thresholds = traffic_thresholds()
     noise = "the true noise with the reference's spread" if reference else "the UW's noise estimate"
-    lines = [f"fade flag over {bursts:,} bursts a point, 30 dB over 56 symbols centred on the first, middle or "
-             f"last pilot block, FER 1e-2 points of the traffic thresholds, {noise}"]
-    lines.append("| MODCOD | K | Es/N0 | pilot | level | window | unfaded flagged | faded first | middle | last |")
-    lines.append("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
+    lines = [f"fade flag over {bursts:,} bursts a point, 30 dB over 56 symbols across the first, middle or "
+             f"last pilot block, centred on it or wholly before or after it with the block, FER 1e-2 points of "
+             f"the traffic thresholds, {noise}; a fade after the last block is left out (-) where the burst "
+             f"ends sooner"]
+    columns = " | ".join(f"{align} {place}" for align in FLAG_ALIGNS for place in FLAG_PLACES)
+    lines.append(f"| MODCOD | K | Es/N0 | pilot | level | window | unfaded flagged | {columns} |")
+    lines.append("| --- " * (7 + len(FLAG_ALIGNS) * len(FLAG_PLACES)) + "|")
     for k in sizes:
         for modcod in range(len(air.MODCODS)):
             if air.payload_symbols(k, modcod) < air.PILOT_PERIOD:
@@ -437,7 +461,9 @@ def flag_study(bursts, seed, sizes, settings, reference=False):
                 esn0_db = thresholds[modcod] + step
                 rates = flag_rates(rng, modcod, k, esn0_db, bursts, settings, reference)
                 for flag, (false, missed) in zip(settings, rates):
-                    cells = " | ".join(f"{v:.3f}" for v in [false] + missed)
+                    cells = " | ".join([f"{false:.3f}"] + [f"{missed[(place, align)]:.3f}"
+                                                          if (place, align) in missed else "-"
+                                                          for align in FLAG_ALIGNS for place in FLAG_PLACES])
                     lines.append(f"| {modcod} | {k} | {esn0_db:.1f} | {flag.pilot} | {flag.level} | {flag.window} | "
                                  f"{cells} |")
     return "\n".join(lines)

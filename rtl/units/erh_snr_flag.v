@@ -69,7 +69,9 @@ module erh_snr_flag (
   reg [44:0] flg_level_part_low;
   reg [44:0] flg_level_part_high;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_side_level;
   reg flg_direct;
+  wire [ERH_SNR_LIMIT_WIDTH-1:0] flg_level_next = (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
   reg [ERH_FADE_WINDOW_WIDTH-1:0] flg_window;
 
   always @(posedge clk or negedge rst_n) begin
@@ -81,6 +83,7 @@ module erh_snr_flag (
       flg_level_part_high <= 45'd0;
       flg_level_full <= 49'd0;
       flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
+      flg_side_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       flg_direct <= 1'b0;
       flg_window <= {ERH_FADE_WINDOW_WIDTH{1'b0}};
     end else begin
@@ -97,7 +100,8 @@ module erh_snr_flag (
         flg_level_full <= {flg_level_part_high, 4'd0} + {4'd0, flg_level_part_low};
       end
       if (uw_sum_pipe) begin
-        flg_level <= (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
+        flg_level <= flg_level_next;
+        flg_side_level <= flg_level_next - {3'd0, flg_level_next[ERH_SNR_LIMIT_WIDTH-1:3]};
         // above the noise the pilot acceptance test is reliable enough to raise the flag alone
         flg_direct <= uw_fade_level >= {2'd0, uw_noise};
       end
@@ -121,6 +125,8 @@ module erh_snr_flag (
   localparam FLAG_SUM_WIDTH = 41;
 
   wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
+  wire [8:0] flg_side_length = {2'd0, flg_window, 1'b0};
+  wire [8:0] flg_before_first = SEGMENT_LENGTH - flg_side_length;
   wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
   wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;
 
@@ -137,6 +143,20 @@ module erh_snr_flag (
   reg signed [FLAG_EXCESS_WIDTH-2:0] flg_power_excess;
   reg signed [FLAG_EXCESS_WIDTH-1:0] flg_excess_a;
   reg signed [FLAG_SUM_WIDTH-1:0] flg_sum;
+  reg flg_before_a;
+  reg flg_before_start_a;
+  reg flg_segment_end_a;
+  reg flg_after_a;
+  reg flg_after_start_a;
+  reg flg_after_end_a;
+  reg signed [FLAG_EXCESS_WIDTH-1:0] flg_side_excess_a;
+  reg signed [FLAG_SUM_WIDTH-1:0] flg_before_sum;
+  reg signed [FLAG_SUM_WIDTH-1:0] flg_after_sum;
+  reg flg_before_open;
+  reg flg_after_open;
+  reg flg_side_candidate;
+  reg flg_before_check;
+  reg flg_after_check;
   reg flg_open;
   reg flg_candidate;
   reg flg_check;
@@ -170,6 +190,69 @@ module erh_snr_flag (
       flg_tail_start_a <= {1'b0, flg_offset} == flg_tail_first;
       flg_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
           $signed({3'd0, flg_level});
+      flg_before_a <= {1'b0, flg_offset} >= flg_before_first;
+      flg_before_start_a <= {1'b0, flg_offset} == flg_before_first;
+      flg_segment_end_a <= &flg_offset;
+      flg_after_a <= flg_later && ({1'b0, flg_offset} < flg_side_length);
+      flg_after_start_a <= flg_later && (flg_offset == 8'd0);
+      flg_after_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == flg_side_length);
+      flg_side_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
+          $signed({3'd0, flg_side_level});
+    end
+  end
+
+  // windows of twice the length wholly before and wholly after a low pilot block, at seven eighths of the
+  // level, which find a fade that starts or ends at the block
+  wire signed [FLAG_SUM_WIDTH-1:0] flg_side_wide = {
+    {(FLAG_SUM_WIDTH - FLAG_EXCESS_WIDTH) {flg_side_excess_a[FLAG_EXCESS_WIDTH-1]}}, flg_side_excess_a
+  };
+  wire flg_before_open_now = flg_before_start_a && flg_pilot_new && (flg_window != {ERH_FADE_WINDOW_WIDTH{1'b0}});
+  wire flg_before_decide = flg_before_open && flg_segment_end_a;
+  wire flg_after_decide = flg_after_open && flg_after_end_a;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flg_before_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_after_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_before_open <= 1'b0;
+      flg_after_open <= 1'b0;
+      flg_side_candidate <= 1'b0;
+      flg_before_check <= 1'b0;
+      flg_after_check <= 1'b0;
+    end else if (flg_burst_start) begin
+      flg_before_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_after_sum <= {FLAG_SUM_WIDTH{1'b0}};
+      flg_before_open <= 1'b0;
+      flg_after_open <= 1'b0;
+      flg_side_candidate <= 1'b0;
+      flg_before_check <= 1'b0;
+      flg_after_check <= 1'b0;
+    end else begin
+      flg_before_check <= flg_valid_a && flg_before_decide && flg_side_candidate;
+      flg_after_check <= flg_valid_a && flg_after_decide && flg_side_candidate;
+      if (flg_valid_a) begin
+        if (flg_before_start_a) begin
+          flg_before_sum <= flg_side_wide;
+        end else if (flg_before_a) begin
+          flg_before_sum <= flg_before_sum + flg_side_wide;
+        end
+        if (flg_after_start_a) begin
+          flg_after_sum <= flg_side_wide;
+        end else if (flg_after_a) begin
+          flg_after_sum <= flg_after_sum + flg_side_wide;
+        end
+        if (flg_before_open_now) begin
+          flg_before_open <= 1'b1;
+          flg_side_candidate <= flg_pilot_low;
+        end else if (flg_before_decide) begin
+          flg_before_open <= 1'b0;
+        end
+        if (flg_before_decide) begin
+          flg_after_open <= 1'b1;
+        end else if (flg_after_decide) begin
+          flg_after_open <= 1'b0;
+        end
+      end
     end
   end
 
@@ -212,6 +295,8 @@ module erh_snr_flag (
       // the sign of the window sum is read a clock after the sum, which the next symbol leaves alone
       flg_check <= flg_valid_a && flg_decide && flg_candidate_now;
       if (flg_check && flg_sum[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
+      if (flg_before_check && flg_before_sum[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
+      if (flg_after_check && flg_after_sum[FLAG_SUM_WIDTH-1]) flg_fade <= 1'b1;
       if (flg_valid_a) begin
         flg_sum <= flg_sum_next;
         flg_candidate <= flg_candidate_now;

@@ -130,6 +130,11 @@ def fade_plan(rng):
              rewrite=(2 * air.PILOT_PERIOD + 240, REWRITE_REGISTER)),
         dict(esn0_db=4, modcod=0, k=1024, fades=((3 * period - 8 - 24, 56, DEEP_FADE),),
              fade_level=REWRITE_REGISTER),
+        # a fade that starts at pilot block 2 and one that ends at pilot block 1, each with 48 payload symbols
+        dict(esn0_db=2, modcod=0, k=1024, fades=((3 * period - 8, 56, DEEP_FADE),)),
+        dict(esn0_db=2, modcod=0, k=1024, fades=((2 * period - 56, 56, DEEP_FADE),)),
+        dict(esn0_db=1, modcod=0, k=2048, fades=((4 * period - 8, 56, DEEP_FADE),)),
+        dict(esn0_db=1, modcod=0, k=2048, fades=((3 * period - 56, 56, DEEP_FADE),)),
     ]
     for spec in plan:
         spec["amplitude"] = float(rng.uniform(300, 500))

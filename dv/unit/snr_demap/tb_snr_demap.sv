@@ -292,6 +292,8 @@ module tb_snr_demap;
     real fade_db;
     // pilot block the fade is centred on, -1 for blocks 0 to 4 in turn
     int fade_block;
+    // 0 centred on the block, 1 ending with it, 2 starting with it
+    int fade_align;
     // 0 a fresh reference drawn for this burst, 1 the reference held from the burst before, aged
     bit held_reference;
     // payload index before which FADE_LEVEL bits 29:8 are rewritten, -1 for none
@@ -313,6 +315,7 @@ module tb_snr_demap;
     spec.fade_symbols = 0;
     spec.fade_db = 0.0;
     spec.fade_block = -1;
+    spec.fade_align = 0;
     spec.held_reference = 1'b0;
     spec.rewrite_at = -1;
     spec.rewrite_flag = '0;
@@ -709,7 +712,8 @@ module tb_snr_demap;
       spec.amplitude = 300.0 + $urandom_range(200);
       if (base.fade_symbols != 0) begin
         spec.fade_first = pilot_air(base.fade_block >= 0 ? base.fade_block : n % 5, 0) -
-            (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2;
+            ((base.fade_align == 0) ? (base.fade_symbols - ERH_PILOT_SYMBOLS) / 2 :
+             (base.fade_align == 1) ? base.fade_symbols - ERH_PILOT_SYMBOLS : 0);
       end
       if (stream) begin
         spec.held_reference = (n != 0);
@@ -778,14 +782,17 @@ module tb_snr_demap;
       fail($sformatf("snr target missed on faded bursts at %.1f dB", esn0_db));
   endtask
 
-  // fade flag on unfaded bursts and on bursts faded across the first, middle or last pilot block
+  // fade flag on unfaded bursts and on bursts faded across the first, middle or last pilot block, the fade
+  // centred on the block or ending or starting with it
   task automatic flag_point(input string name, input int constellation, input int payload_symbols, input real esn0_db,
                             input int bursts);
     point_stats_t stats;
     burst_spec_t spec;
     int pilots = payload_symbols / ERH_PILOT_PERIOD;
-    int blocks[3] = '{0, pilots / 2, pilots - 1};
-    string places[3] = '{"first", "middle", "last"};
+    int blocks[7] = '{0, pilots / 2, pilots - 1, pilots / 2, pilots - 1, 0, pilots / 2};
+    int aligns[7] = '{0, 0, 0, 1, 1, 2, 2};
+    string places[7] = '{"first", "middle", "last", "middle", "last", "first", "middle"};
+    string shapes[3] = '{"across", "ending with", "starting with"};
     spec = plain_burst(constellation, payload_symbols, esn0_db, 400.0);
     measure_point(spec, bursts, 1'b0, stats);
     $display("flag %s %6.1f dB: %0d of %0d unfaded bursts flagged", name, esn0_db, stats.fades, stats.bursts);
@@ -795,12 +802,13 @@ module tb_snr_demap;
     spec.fade_db = FLAG_FADE_DB;
     foreach (blocks[b]) begin
       spec.fade_block = blocks[b];
+      spec.fade_align = aligns[b];
       measure_point(spec, bursts, 1'b0, stats);
-      $display("flag %s %6.1f dB: %0d of %0d bursts faded across the %s pilot block (%0d) left unflagged", name,
-               esn0_db, stats.bursts - stats.fades, stats.bursts, places[b], blocks[b]);
+      $display("flag %s %6.1f dB: %0d of %0d bursts faded %s the %s pilot block (%0d) left unflagged", name,
+               esn0_db, stats.bursts - stats.fades, stats.bursts, shapes[aligns[b]], places[b], blocks[b]);
       if ((stats.bursts - stats.fades) * 100 > FLAG_PERCENT * stats.bursts)
-        fail($sformatf("%0d of %0d bursts faded across the %s pilot block left unflagged, %s at %.1f dB",
-                       stats.bursts - stats.fades, stats.bursts, places[b], name, esn0_db));
+        fail($sformatf("%0d of %0d bursts faded %s the %s pilot block left unflagged, %s at %.1f dB",
+                       stats.bursts - stats.fades, stats.bursts, shapes[aligns[b]], places[b], name, esn0_db));
     end
   endtask
 

@@ -339,8 +339,9 @@ bits     field         content
 23:16    WINDOW_LEVEL  payload power less the noise, as a fraction of the UW's
                        symbol power, below which the payload beside a low pilot
                        block confirms the fade (reset 112)
-29:24    WINDOW        payload symbols on each side of the pilot block, 0 takes a
-                       low pilot block alone (reset 24)
+29:24    WINDOW        payload symbols on each side of the pilot block, half the
+                       length of the windows on one side only, 0 takes a low
+                       pilot block alone (reset 24)
 ======== ============= ===========================================================
 
 SNR_REF controls the floor-aided part of the Es/N0 estimate and the gate of

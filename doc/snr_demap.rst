@@ -188,6 +188,19 @@ not follow the decided ring, because a window of 48 symbols of random data
 holds both rings of 16APSK. With ``WINDOW = 0`` a low pilot block alone sets
 the flag.
 
+A fade that starts or ends at the pilot block fills only half of that
+neighbourhood. A low block is therefore also tested on each side alone, over
+the ``2 W`` payload symbols wholly before it (``256 (b + 1) - 2 W`` to
+``256 (b + 1) - 1``) and over the ``2 W`` wholly after it, with a level of
+seven eighths of ``Hw``::
+
+   v_k = 16 p_k - N0q - (Hw - floor(Hw / 8))
+
+The burst is flagged when the sum of ``v_k`` over either side (41 bits,
+signed) is negative. The side after the block is tested only when the burst
+holds all of its ``2 W`` symbols. The lower level keeps the false flags of
+the two extra tests near those of the two-sided one.
+
 The burst is also flagged when ``floor(F / 2^17) >= N0q``, that is when the
 UW's noise estimate lies below LEVEL times its symbol power, and a pilot block
 fails the test of the data-aided statistics. The flag is kept with the
@@ -211,7 +224,10 @@ The unit counts payload symbols from the burst's first in stream order. The
 last ``W`` symbols of a full segment open the window of the pilot block that
 came before that segment in the stream, which follows it on air, and the
 first ``W`` of the next segment close it, or the burst's last symbol does. The
-tail after the last pilot block opens no window of its own. The flag of a
+side before the block is likewise the last ``2 W`` symbols of that segment and
+is decided at its last symbol, and the side after it is the first ``2 W`` of
+the next segment. The tail after the last pilot block opens no window of its
+own. The flag of a
 burst is cleared when the next burst's UW ends.
 
 PILOT, WINDOW_LEVEL and WINDOW are taken with LEVEL, in one clock four clocks
@@ -521,49 +537,66 @@ Fade flag results
 ^^^^^^^^^^^^^^^^^
 
 The flag's figures are at most 1% of unfaded bursts flagged and at most 1% of
-bursts with a 30 dB fade of 56 symbols, centred on the first, middle or last
-pilot block, left unflagged, at each MODCOD's FER 1e-2 point and above. The
-points are the decoding thresholds of the random traffic test (K = 256, 4
-iterations), from 0.4 dB for QPSK 1/3 to 13.2 dB for 16APSK 4/5.
+bursts with a 30 dB fade of 56 symbols across the first, middle or last pilot
+block left unflagged, at each MODCOD's FER 1e-2 point and above. The fade is
+centred on the block, or covers the block and the 48 payload symbols before
+it or after it. The points are the decoding thresholds of the random traffic
+test (K = 256, 4 iterations), from 0.4 dB for QPSK 1/3 to 13.2 dB for 16APSK
+4/5.
 
 The whole-burst study of the bit-exact flag (``make snr-study
 SNR_STUDY_ARGS="--flag --flag-k 1024 6144"``, 1,000 bursts a point at the
 threshold and 1, 2, 4 and 8 dB above it, with the reset value of FADE_LEVEL)
-meets both figures at every point of every MODCOD but QPSK 1/3:
+meets both figures at every point of every MODCOD but QPSK 1/3, for the
+centred fades and for those that start or end at the block. A fade after the
+last block is not counted where the burst ends less than 48 symbols after
+it, which is the case for both sizes of QPSK 1/3:
 
-========== ====== ======== =============== =========================
-QPSK 1/3   Es/N0  unfaded  faded, missed   pilot test alone, unfaded
-           dB     flagged  first/mid/last  flagged
-========== ====== ======== =============== =========================
-K = 1,024  0.4    1.6%     1.4/1.2/3.7%    51%
-K = 1,024  1.4    0.8%     0.3/0.4/1.1%    40%
-K = 1,024  2.4    0.1%     0.0/0.1/0.1%    33%
-K = 6,144  0.4    6.5%     1.3/1.5/1.9%    95%
-K = 6,144  1.4    3.3%     0.6/0.5/1.0%
-K = 6,144  2.4    0.8%     0.0/0.1/0.0%
-========== ====== ======== =============== =========================
+========== ====== ======== ================ ================ ========== =========
+QPSK 1/3   Es/N0  unfaded  missed, centred  missed, before   missed,    pilot
+           dB     flagged  first/mid/last   first/mid/last   after      test
+                                                             first/mid  alone,
+                                                                        unfaded
+                                                                        flagged
+========== ====== ======== ================ ================ ========== =========
+K = 1,024  0.4    1.8%     1.4/1.4/2.9%     1.7/2.1/1.3%     1.5/3.2%   50%
+K = 1,024  1.4    0.8%     0.6/0.3/0.9%     0.9/0.5/0.3%     0.6/0.8%   43%
+K = 1,024  2.4    0.0%     0.0/0.0/0.3%     0.0/0.2/0.1%     0.0/0.1%   37%
+K = 6,144  0.4    11.0%    1.2/1.9/2.3%     2.0/2.2/1.8%     2.3/2.1%   96%
+K = 6,144  1.4    3.1%     0.7/0.5/0.8%     0.7/0.5/1.0%     0.5/0.5%   93%
+K = 6,144  2.4    1.3%     0.0/0.1/0.1%     0.2/0.0/0.0%     0.2/0.2%   87%
+========== ====== ======== ================ ================ ========== =========
 
 QPSK 1/3 with ``K = 1024`` has 6 payload symbols after its last pilot block,
-so that block is judged on 30 symbols. With the noise known to the 1.1% of the
-detector's reference in place of the UW's estimate (``--flag-reference``) the
-same burst gives 1.2% and 0.6/0.6/1.9% at 0.4 dB and meets both figures from
-1.4 dB, so the 56 symbols of the fade itself, not the noise estimate, set the
-limit at the threshold.
+so that block is judged on 30 symbols by the two-sided test and on 48 before
+it by the one-sided one. With 36 pilot blocks, ``K = 6144`` gives the pilot
+test 36 chances a burst, and the three window tests of each low block raise
+its false flags above those of ``K = 1024`` up to 2.4 dB.
+With the noise known to the 1.1% of the detector's reference in place of the
+UW's estimate (``--flag-reference``) ``K = 1024`` gives 1.2% unfaded bursts
+flagged and at most 2.2% faded bursts missed at 0.4 dB and meets both figures
+from 1.4 dB, so the 56 symbols of the fade itself, not the noise estimate,
+set the limit at the threshold.
 
 ``snr_demap_flag`` measures the same figures on the RTL, 100 bursts a point,
 for QPSK 1/3 with ``K = 1024`` at 0.4, 1.4, 2.4 and 4.4 dB and 16APSK 3/4 with
-``K = 6144`` at 12.5 and 14.5 dB (simulator seed 1). It flagged 2 of 100
-unfaded QPSK bursts at 0.4 dB and at 1.4 dB and none elsewhere, and left 1 of
-100 faded bursts unflagged at 0.4 dB for each place and at 2.4 dB for the last
-block, and none elsewhere. ``snr_demap_fade`` flags 94 of 100 bursts with the
-same fade at -1 dB, below the threshold, and every one at 2.4 and 8 dB.
+``K = 6144`` at 12.5 and 14.5 dB (simulator seed 1), with the fade centred on
+the first, middle and last block, ending with the middle and the last and
+starting with the first and the middle. At 0.4 dB it flagged 3 of 100
+unfaded QPSK bursts and left 3 of 100 bursts faded up to the middle block
+unflagged, and at most 1 of 100 in every other case. At 1.4 dB it flagged 1
+unfaded burst and left at most 1 faded burst unflagged, and from 2.4 dB and
+for 16APSK it flagged no unfaded burst and missed no fade. ``snr_demap_fade``
+flags 95 of 100 bursts with the centred fade at -1 dB, below the threshold,
+and every one at 2.4 and 8 dB.
 
 Known issues
 ------------
 
 * QPSK 1/3 misses the fade flag's figures at its threshold, 0.4 dB, and with
-  ``K = 6144`` also at 1.4 dB (see Fade flag results), because the 56 faded
-  symbols around a pilot block cannot be told from noise more reliably there.
+  ``K = 6144`` also at 1.4 and 2.4 dB, where 3.1% and 1.3% of unfaded bursts
+  are flagged (see Fade flag results), because the 56 faded symbols around a
+  pilot block cannot be told from noise more reliably there.
   Below the direct test's Es/N0 a fade that leaves the payload around the
   pilot block (a short fade over the block alone) is not flagged.
 * A pilot block that is falsely taken as faded is left out of the data-aided

@@ -198,8 +198,9 @@ seven eighths of ``Hw``::
 
 The burst is flagged when the sum of ``v_k`` over either side (41 bits,
 signed) is negative. The side after the block is tested only when the burst
-holds all of its ``2 W`` symbols. The lower level keeps the false flags of
-the two extra tests near those of the two-sided one.
+holds all of its ``2 W`` symbols. The sides are held to the lower level
+because each low block now has three chances to be confirmed on an unfaded
+burst.
 
 The burst is also flagged when ``floor(F / 2^17) >= N0q``, that is when the
 UW's noise estimate lies below LEVEL times its symbol power, and a pilot block

@@ -859,23 +859,26 @@ class TestSnrErasure(unittest.TestCase):
 
     def test_flag_window_boundary(self):
         # with the UW noise, N0q + Hw = 1,433,594 + 2,240,000, so payload at +-s confirms a low pilot block
-        # below s = 339, over the 24 symbols either side of it on air and no further
+        # below s = 339 over the 24 symbols either side of it on air, and N0q + Hw - Hw / 8 = 3,393,594
+        # below s = 326 over the 48 symbols wholly before or wholly after it, and nothing further away does
         limits = snr_demap.burst_thresholds(51200 ** 2, 16384 * self.UW_NOISE ** 2, 64)
         self.assertEqual((limits.n0q, limits.hw, limits.h), (1433594, 2240000, 1280000))
         period = air.PILOT_PERIOD
-        for side, near, flagged in ((338, True, True), (339, True, False), (0, False, False)):
+        spans = dict(near=((2 * period - 24, 2 * period + 24),), before=((2 * period - 48, 2 * period),),
+                     after=((2 * period, 2 * period + 48),),
+                     far=((2 * period - 96, 2 * period - 48), (2 * period + 48, 2 * period + 96)))
+        for side, place, flagged in ((338, "near", True), (339, "near", False), (325, "before", True),
+                                     (326, "before", False), (325, "after", True), (326, "after", False),
+                                     (0, "far", False)):
             sides = [(self.SIDE, self.SIDE)] * (3 * period + 40)
-            if near:
-                sides[2 * period - 24:2 * period + 24] = [(side, side)] * 48
-            else:
-                sides[2 * period - 72:2 * period - 24] = [(side, side)] * 48
-                sides[2 * period + 24:2 * period + 72] = [(side, side)] * 48
+            for low, high in spans[place]:
+                sides[low:high] = [(side, side)] * (high - low)
             kinds, xi, xq = self.stream(sides, uw_error=0, uw_noise=self.UW_NOISE)
             first = kinds.index(snr_demap.SYM_PILOT, air.UW_SYMBOLS + air.PILOT_SYMBOLS)
             for n in range(first, first + air.PILOT_SYMBOLS):
                 xi[n] = xq[n] = 0
             out = snr_demap.run_burst(kinds, xi, xq, self.DESC, 64, 91, 6)
-            self.assertEqual(out.fade, flagged, (side, near))
+            self.assertEqual(out.fade, flagged, (side, place))
 
     def test_flag_ignores_the_synchronizer(self):
         kinds, xi, xq = self.stream([(self.SIDE, self.SIDE)] * 300)

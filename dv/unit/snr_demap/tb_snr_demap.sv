@@ -864,7 +864,7 @@ module tb_snr_demap;
     spec.rewrite_at = 2 * ERH_PILOT_PERIOD + 240;
     spec.rewrite_flag = FADE_FLAG_RESET[21:0];
     run_burst(spec, 4, result);
-    if (!result.fade) fail("a fade across pilot block 2 at 4 dB with WINDOW 8 rewritten in mid-burst did not raise the fade flag");
+    if (!result.fade) fail("WINDOW 8 rewritten in mid-burst: a fade across pilot block 2 at 4 dB raised no fade flag");
     cfg_fade_flag <= FADE_FLAG_RESET[21:0];
 
     // truncated burst, then a normal one

@@ -1175,14 +1175,18 @@ QPSK 1/3   1,024  2.4    0      69 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3
 QPSK 1/3   1,024  2.4    2      90 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
 QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9)
 8PSK 3/4   2,048  12.3   0      0 (0)    0 (0)      100 (100)  12.1 (12.1)  2 (2)
-8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.7 (7.0)    0 (0)
-8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.3 (6.5)    0 (0)
+8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.1 (7.0)    0 (0)
+8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.0 (6.5)    0 (0)
 16APSK 3/4 6,144  14.5   0      1 (1)    1 (1)      100 (100)  10.8 (10.8)  0 (0)
-16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  7.0 (7.0)    0 (0)
+16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  6.5 (7.0)    0 (0)
 16APSK 3/4 6,144  14.5   7      53 (53)  84 (84)    100 (100)  6.4 (6.4)    0 (0)
 ========== ====== ====== ====== ======== ========== ========== ============ ========
 
-The figures of the previous design are in parentheses. No case reaches 99 of
+The figures of the previous design are in parentheses. Discarding the
+errors of a faded block's last two pilot symbols lowered the phase figures
+of the 8PSK rows over blocks 1 and 2 and of the 16APSK row over block 3 by
+0.3 to 0.6 degrees and left the other columns of those rows and the rows
+over the first block and the QPSK rows as they were. No case reaches 99 of
 100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
 reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
 faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at

@@ -1185,8 +1185,10 @@ QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9
 The figures of the previous design are in parentheses. Discarding the
 errors of a faded block's last two pilot symbols lowered the phase figures
 of the 8PSK rows over blocks 1 and 2 and of the 16APSK row over block 3 by
-0.3 to 0.6 degrees and left the other columns of those rows and the rows
-over the first block and the QPSK rows as they were. No case reaches 99 of
+0.3 to 0.6 degrees, with the same decoded counts, and the QPSK row over
+block 5 and the 16APSK row over block 7 measured the same as without it. It
+does not reach the other rows, whose faded block lies inside the hold or is
+the first pilot, where the queue is empty. No case reaches 99 of
 100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
 reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
 faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at

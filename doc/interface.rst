@@ -328,8 +328,9 @@ bits     field         content
 23:16    WINDOW_LEVEL  payload power less the noise, as a fraction of the UW's
                        symbol power, below which the payload beside a low pilot
                        block confirms the fade (reset 112)
-29:24    WINDOW        payload symbols on each side of the pilot block, 0 takes a
-                       low pilot block alone (reset 24)
+29:24    WINDOW        payload symbols on each side of the pilot block, half the
+                       length of the windows on one side only, 0 takes a low
+                       pilot block alone (reset 24)
 ======== ============= ===========================================================
 
 SNR_REF controls the floor-aided part of the Es/N0 estimate and the fade
@@ -570,7 +571,8 @@ CTRL, IRQ_ENABLE                                                  in the next cl
 AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
-SYNC_TIMING, SYNC_PHASE, FADE_LEVEL, RING_RATIO, FREQ_PILOTS      from the next burst start at the synchronizer
+SYNC_TIMING, SYNC_PHASE, RING_RATIO, FREQ_PILOTS                  from the next burst start at the synchronizer
+FADE_LEVEL                                                        from the next UW, in each unit that reads it
 SNR_REF                                                           from the next UW or burst end at the SNR unit
 EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next block taken by the decoder
 ================================================================= =================================================
@@ -578,3 +580,12 @@ EXT_SCALE, ITER_CAP, MODCOD_THRESH, MARGIN_TABLE                  from the next 
 A change never applies to part of a burst or of a block. The floor follows
 FLOOR_INIT from reset until its first update, so FLOOR_INIT must be written
 before samples arrive. A later write has no effect until the next reset.
+
+FADE_LEVEL is taken once a burst by each of its two readers, when that unit
+has the burst's UW. The synchronizer takes LEVEL when its UW estimate is
+done, before it tracks the first symbol after the UW. The SNR unit takes all
+four fields in one clock, four clocks after the last UW symbol enters it.
+The synchronizer releases the UW only after its estimate, so the SNR unit
+always takes the register later. A write between the two events applies to
+the SNR unit's tests of the burst under way and to the synchronizer's from
+the next burst.

@@ -116,7 +116,8 @@ Registers
 
 Both loop registers hold two shifts. A gain of ``2^-s`` is applied as an
 arithmetic shift by ``s``, so a larger value gives a slower loop. Bits 7:5 and
-15:13 are reserved.
+15:13 are reserved. Both loops take their shifts when the main pass of a
+burst starts and keep them to its end.
 
 =============== ======= ========================================= ===========
 register        bits    meaning                                   recommended
@@ -548,9 +549,12 @@ the pilots measured, and the residual of the previous pilot is zero in the
 frame of the next one. ``nu_good`` is the loop frequency just after the last
 pilot that was not faded, or after the loop start of the UW or of the hold,
 so a faded pilot drops whatever frequency the loop learned since then,
-including what it learned from noise inside the fade. The errors of the
-block's last two pilots are applied after the correction, as the next two
-symbols enter. The UW counts as a residual of zero.
+including what it learned from noise inside the fade. After a pilot that is
+not faded, the errors of the block's last two pilot symbols are applied after
+the correction, as the next two symbols enter. After a faded pilot they are
+discarded from the queue with the restore of ``nu``, because they were formed
+inside the fade and would otherwise steer the restored frequency. The UW
+counts as a residual of zero.
 
 After a faded pilot the loop is also frozen for the next 32 tracked symbols.
 It keeps stepping ``phi`` by ``nu``, but their errors are discarded, so that
@@ -1180,14 +1184,20 @@ QPSK 1/3   1,024  2.4    0      69 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3
 QPSK 1/3   1,024  2.4    2      90 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
 QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9)
 8PSK 3/4   2,048  12.3   0      0 (0)    0 (0)      100 (100)  12.1 (12.1)  2 (2)
-8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.7 (7.0)    0 (0)
-8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.3 (6.5)    0 (0)
+8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.1 (7.0)    0 (0)
+8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.0 (6.5)    0 (0)
 16APSK 3/4 6,144  14.5   0      1 (1)    1 (1)      100 (100)  10.8 (10.8)  0 (0)
-16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  7.0 (7.0)    0 (0)
+16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  6.5 (7.0)    0 (0)
 16APSK 3/4 6,144  14.5   7      53 (53)  84 (84)    100 (100)  6.4 (6.4)    0 (0)
 ========== ====== ====== ====== ======== ========== ========== ============ ========
 
-The figures of the previous design are in parentheses. No case reaches 99 of
+The figures of the previous design are in parentheses. Discarding the
+errors of a faded block's last two pilot symbols lowered the phase figures
+of the 8PSK rows over blocks 1 and 2 and of the 16APSK row over block 3 by
+0.3 to 0.6 degrees, with the same decoded counts, and the QPSK row over
+block 5 and the 16APSK row over block 7 measured the same as without it. It
+does not reach the other rows, whose faded block lies inside the hold or is
+the first pilot, where the queue is empty. No case reaches 99 of
 100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
 reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
 faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at

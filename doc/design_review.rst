@@ -354,3 +354,189 @@ review.
        must decode on seeds 1 to 13 (``top_fade_pilot`` and
        ``top_fade_pilot_seed2`` to ``_seed13``) and does. Seed 11 also fades
        the first pilot block, which the QPSK hold now rides through.
+
+Deep fades, hard-block pins and timing
+--------------------------------------
+
+The changes for deep fades (the synchronizer's pilot test and loop restore,
+the fade flag of the SNR unit and the erasure of 24-symbol windows) were read
+by one reviewer with the specification and the model after their RTL was
+written, and findings 27 to 31 come from that reading. The other rows come
+from failing tests, from layout runs and from synthesis. Findings are
+numbered on from the third review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 18
+     - QPSK 1/3 at -1 dB with a 30 dB fade of 56 symbols over pilot block 1:
+       the noise of the faded block passes the pilot test against FADE_LEVEL
+       times the UW's power (in 16 % of blocks at -1 dB, 6 % at 1 dB), its
+       residual of -63 degrees anchors the phase and 136 of 1,000 bits fail.
+     - major
+     - The synchronizer's pilot test adds a noise floor measured on the UW.
+       After a faded pilot the loop returns to the frequency of the last good
+       pilot and takes no error from the next 32 symbols, except after a
+       faded first pilot without a hold.
+     - ``sync_fade_hold``, ``sync_fade_track`` (bit-exact, fails its phase
+       check on one burst and is listed), ``top_llr_chain_fade_*``,
+       ``make fade-study`` (faded pilot caught in 99 of 100 QPSK bursts at
+       2.4 dB). The noise floor takes about 9 % of good pilots as faded at
+       -1 dB, and ``sync_lowsnr`` slips in 7 of 200 bursts against 5 before.
+   * - 19
+     - The report's FADE bit ORs the synchronizer's pilot test and the SNR
+       unit's in-phase pilot test on the same 8-symbol block: 10 to 15 of 100
+       unfaded QPSK 1/3 and 16APSK 3/4 bursts at 0 dB are flagged through the
+       whole chain, and the synchronizer's bit is set on every burst that the
+       SNR unit flags.
+     - major
+     - One flag, raised by the SNR unit. A low pilot block raises it when the
+       24 payload symbols on either side, or the 48 wholly before or wholly
+       after it, less the UW's noise, sum below WINDOW_LEVEL of the UW's
+       symbol power. Above the direct test's Es/N0 a pilot block left out of
+       the estimates raises it alone. The synchronizer passes the bit as 0.
+     - ``snr_demap_flag`` (long), ``snr_demap_chain_fade``,
+       ``top_fade_deep_*``, ``make snr-study SNR_STUDY_ARGS="--flag --flag-k
+       1024 6144"``: every MODCOD meets 1 % both ways from its threshold
+       except QPSK 1/3, which is listed (``fade_flag_qpsk13``).
+   * - 20
+     - 8-symbol erasure windows cannot tell a fade from noise at the low end.
+       With the gate of SNR_REF set nothing was erased below about 6 dB for
+       QPSK. Without it 16 % of clean QPSK 1/3 symbols were erased at -1 dB
+       and the decoder model lost 207 of 300 blocks against 1.
+     - major
+     - 24-symbol windows faded below the smaller of two UW-based thresholds,
+       NOISE_MARGIN deviations above the noise-only power and SIGNAL_MARGIN
+       deviations below the signal-plus-noise power. Every symbol that a
+       faded window covers in its segment is erased. Bit 17 of SNR_REF is
+       ERASE, which turns the erasure off for comparison.
+     - ``snr_demap_fade`` (92.5 % and 99.9 % of faded symbols erased at 2.4
+       and 8 dB), ``snr_demap_16apsk_clean``, ``make erase-decode`` (no block
+       lost at the traffic thresholds and 2 dB above, 6 against 82 of 300
+       with a fade at 2.4 dB). Missed below 2.4 dB (``fade_erase_low``).
+   * - 21
+     - A two-sided window decides a symbol up to 23 symbols late, after the
+       64-clock tap of the SNR unit had read it, and 64 entries cannot hold
+       240 clocks once abort pulses are counted.
+     - major
+     - Tap at 176 and output at 240 clocks with 128 entries. Decisions leave
+       a 32-entry ring in order, one a clock.
+     - Checkers on decisions in time, ring room and release order in every
+       ``snr_demap`` bench; ``snr_demap_chain_*``, ``snr_demap_direct_*`` and
+       ``top_llr_chain_*`` bit-exact.
+   * - 22
+     - A 30 dB fade of 56 symbols on a pilot block of 8PSK 3/4 or 16APSK 3/4:
+       the decoder model fails 200 of 200 8PSK 3/4 bursts even at 20 dB with
+       every faded symbol erased, because the air interface has no channel
+       interleaver and 108 to 144 consecutive trellis steps lose their
+       systematic bits.
+     - major
+     - None in the receiver. The top-level tests require decoding where the
+       decoder model, with the fade erased, fails at most 10 % of such
+       bursts, and accept CRC failed elsewhere.
+     - ``top_fade_deep_*`` (``make fade-points``), ``sync_fade_target``
+       listed.
+   * - 23
+     - After a noise rise of 1.5 dB the noise reference's gate refused every
+       block, and a block passed by chance restarted the count of 64. Bursts
+       alone then read the old noise, up to +1.84 dB of Es/N0 bias in
+       ``top_snr_sweep_qpsk``.
+     - major
+     - The reference restarts after 20 refused blocks, the most that the
+       longest burst covers, and only a block at or below the reference ends
+       the run. The detector model keeps the reference.
+     - ``top_snr_sweep_qpsk`` and ``top_snr_sweep_16apsk`` meet bias and
+       spread at every point. ``detect_model_*`` compare the reference after
+       every block, and ``detect_model_noise_gate_rise`` plays the rise.
+   * - 24
+     - ``sync_phase`` and ``sync`` missed setup at WC by 320.7 and 22.8 ps
+       into the ``sync_freq`` block, whose timing model asked for 1,637 ps of
+       setup at a pin against the 800 ps input delay.
+     - major
+     - Every input of ``erh_sync_freq`` and every input but ``tim_grant`` of
+       ``erh_sync_timing`` registered inside the block. The frequency choice
+       ends one clock later (2,372 clocks).
+     - ``make pnr``, runs ``sync_freq``, ``sync_timing``, ``sync_phase`` and
+       ``sync``. Two outputs of ``sync_timing`` still exceed the output delay
+       (``pnr_block_outputs``), and some pins of other hard blocks need more
+       than the input delay in synthesis (``pnr_block_inputs``).
+   * - 25
+     - ``erh_out``, ``erh_plan`` and ``erh_iter`` failed routing with 253, 344
+       and 759 violations on M4, where the macro placer had put the pin edges
+       of two register files under 5 um apart.
+     - major
+     - The memories of these runs stand in two columns at the core edges,
+       pins facing the core and a third of a pitch inside an M5 track
+       (``syn/macro_place.tcl``).
+     - ``make pnr``, runs ``out``, ``plan`` and ``iter``.
+   * - 26
+     - The routed netlist of ``erh_snr_calc`` was undecided after 1,200 s of
+       the single equivalence check.
+     - minor
+     - The check runs in two steps, RTL against the synthesized netlist and
+       that against the routed one, each with up to 7,200 s.
+     - ``make pnr``, run ``snr_calc``. A gate changed by hand in a copy of the
+       routed netlist fails the second step.
+   * - 27
+     - After a faded pilot the errors of pilot symbols 6 and 7 of the faded
+       block were still queued and steered the loop after its restore (QPSK
+       at 20 dB: the restored frequency 385 moved to 588 and 544).
+     - major
+     - The restore drops the used tag of both queued errors, in the model and
+       the RTL.
+     - ``sync_fade_track``, ``sync_fade_hold``, ``top_fade_pilot*``.
+   * - 28
+     - A fade of 56 symbols that starts or ends at a pilot block leaves 24
+       clean symbols in the two-sided window, and only about 40 % of such
+       QPSK 1/3 bursts were flagged.
+     - major
+     - The 48 symbols wholly before and wholly after a low block are also
+       tested, against 7/8 of the window level.
+     - ``snr_demap_chain_fade`` (four edge fades), ``snr_demap_flag``,
+       ``make snr-study``. The side windows raise more false flags for QPSK
+       1/3 near its threshold (``fade_flag_qpsk13``).
+   * - 29
+     - FADE_LEVEL.WINDOW, and SYNC_PHASE in the phase loop, were read every
+       clock, so a write in mid-burst changed part of a burst.
+     - minor
+     - Both are taken once a burst. The interface specification gives the
+       event at which each unit takes FADE_LEVEL.
+     - ``snr_demap`` and ``snr_demap_chain_fade`` rewrite FADE_LEVEL in
+       mid-burst. No test writes SYNC_PHASE in mid-burst.
+   * - 30
+     - A 16APSK burst with a fade of 3.4 to 16.6 dB is neither erased nor
+       rescaled, so its outer symbols cross the ring boundary at full
+       confidence (10 of 10 bursts fail at 14.5 dB with a 10 dB fade).
+     - major
+     - Open. Scaling the amplitude reference by the window's power is the
+       proposed fix.
+     - Listed (``fade_partial_16apsk``); no test.
+   * - 31
+     - A fade over the UW is never flagged and corrupts the burst's noise and
+       amplitude figures, and bursts without a pilot block are never flagged.
+     - minor
+     - Open.
+     - Listed (``fade_uw_unflagged``); no test.
+   * - 32
+     - ``erh_sync_freq``, ``erh_snr`` and ``erh_sync_phase`` held 952, 992 and
+       903 lines, past the 600-line rule.
+     - minor
+     - Split along their stages: the frequency hold, scoring and candidate
+       walk; the known-symbol statistics and the flag of the SNR unit; the
+       phase loop, gains and noise of the synchronizer.
+     - Every ``sync_*``, ``snr_demap_*`` and ``top_llr_chain_*`` test
+       bit-exact after the splits. ``erh_sync_phase.v`` keeps 722 lines, of
+       which about 380 are logic.
+   * - 33
+     - The synchronizer bench's start limit of 600 clocks failed main passes
+       that start legitimately behind a four-block frequency choice.
+     - minor
+     - The limit is the worst start delay that the synchronizer chapter
+       computes from its clock counts.
+     - ``sync_model_hold_qpsk12`` and ``sync_model_lowsnr_hold`` pass.

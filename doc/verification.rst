@@ -807,35 +807,37 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-The figures below were measured on commit 787a826.
+``make synth`` was last run on the final RTL (6a236b2), and
+``make synth-margin`` on commit 787a826, before the last changes of the
+synchronizer, the SNR unit and the detector.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,780 ps)      ``make synth-margin`` (2,500 ps)
 ========================================== ============================== ==============================
-cells                                      508,784                        511,606
-slack of the layout estimate               23 ps                          47 ps
-worst endpoint of the ideal-clock report   -548.1 ps (``erh_sync``)       -418.5 ps (``erh_sync``)
-endpoints late at the run's clock          1,192                          1,339
-endpoints late at 2,500 ps                 4,242                          1,339
+commit                                     6a236b2                        787a826
+cells                                      523,313                        511,606
+slack of the layout estimate               2 ps                           47 ps
+worst endpoint of the ideal-clock report   -421.6 ps (``erh_sync``)       -418.5 ps (``erh_sync``)
+endpoints late at the run's clock          1,500                          1,339
+endpoints late at 2,500 ps                 6,018                          1,339
 ========================================== ============================== ==============================
 
-The late endpoints of the ``make synth`` report are listed by unit below,
-those over 2,780 ps with their worst slack and those between 2,500 and
-2,780 ps with their latest arrival. An arrival counts from the clock edge, and
-an endpoint is over 2,780 ps when its arrival passes the required time of about
-2,690 ps that the clock uncertainty and the setup time leave.
+The late endpoints of the ``make synth`` report on 6a236b2 are listed by unit
+below, those over 2,780 ps with their worst slack and those between 2,500 and
+2,780 ps with their smallest slack at 2,780 ps. An endpoint is over 2,780 ps
+when its arrival passes the required time that the clock uncertainty and the
+setup time leave.
 
 ============== ============= =========== ================ ==============
-unit           over 2,780 ps worst slack 2,500 to 2,780   latest arrival
+unit           over 2,780 ps worst slack 2,500 to 2,780   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   486           -548.1 ps   896              2,710.1 ps
-``erh_snr``    328           -349.2 ps   541              2,711.8 ps
-``erh_detect`` 197           -394.3 ps   306              2,698.6 ps
-``erh_demap``  91            -294.6 ps   224              2,696.1 ps
-``erh_iter``   79            -206.5 ps   1,029            2,716.2 ps
-``erh_ingest`` 9             -133.7 ps   10               2,646.9 ps
-``erh_plan``   2             -1.3 ps     36               2,640.9 ps
-``erh_out``    0                         8                2,659.8 ps
+``erh_sync``   669           -421.6 ps   1,224            0.2 ps
+``erh_snr``    308           -368.8 ps   548              0.2 ps
+``erh_detect`` 179           -337.9 ps   465              0.1 ps
+``erh_iter``   179           -292.9 ps   1,857            0.2 ps
+``erh_demap``  148           -387.4 ps   300              0.0 ps
+``erh_ingest`` 16            -360.7 ps   22               17.5 ps
+``erh_plan``   1             -9.8 ps     102              72.1 ps
 ============== ============= =========== ================ ==============
 
 The counts are readings of one netlist and not properties of a unit. Synthesis
@@ -1093,27 +1095,27 @@ run               commit  placed macros area (um2) setup WC setup BC hold WC hol
 ``qpp_net_word``  b9a948c 982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
 ``iter_cap``      b9a948c 1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
 ``ingest``        b9a948c 4,594  0      571        735.4    1360.3   50.8    8.3     0   0        pass
-``snr_erase``     5cdeffc 9,026  0      1,138      147.0    1066.7   57.1    9.5     0   0        pass
+``snr_erase``     af4cf8e 21,003 0      2,620      128.6    1074.1   70.7    7.9     0   0        pass
 ``llrbuf``        b9a948c 29,142 144    52,696     534.9    1295.6   77.5    8.9     0   0        pass
-``detect_search`` a1cb45e 7,027  0      839        229.4    1112.9   57.0    8.6     0   0        pass
+``detect_search`` 6a236b2 7,321  0      890        232.3    1117.5   63.8    9.0     0   0        pass
 ``detect_mf``     a1cb45e 8,148  0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
 ``sync_prepass``  5cdeffc 7,103  0      917        250.0    745.6    73.3    7.9     0   0        pass
-``detect_floor``  a1cb45e 9,090  0      1,138      177.1    1077.1   57.1    9.0     0   0        pass
-``sync_release``  5cdeffc 19,038 1      5,321      1177.6   1631.3   64.2    8.4     0   0        pass
+``detect_floor``  6a236b2 10,661 0      1,337      146.2    1073.1   72.3    7.6     0   0        pass
+``sync_release``  af4cf8e 18,990 1      5,308      1175.7   1661.7   63.0    9.1     0   0        pass
 ``snr_calc``      dbc49fe 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        pass
-``out``           befdae7 13,833 2      2,244      518.9    837.4    65.2    9.5     0   0        pass
-``sync_timing``   1af9abe 19,878 0      2,585      216.2    1069.3   74.0    7.4     0   0        pass
-``iter_stop``     a1cb45e 16,976 0      1,985      602.5    1294.2   69.3    8.2     0   0        pass
-``demap``         a1cb45e 36,790 0      4,598      233.2    1134.4   71.7    9.0     0   0        pass
-``plan``          befdae7 42,171 2      5,706      449.1    1227.7   76.9    8.1     0   0        pass
+``out``           1da85ba 14,138 2      2,244      1056.9   1095.5   75.9    9.2     0   0        pass
+``sync_timing``   af4cf8e 19,878 0      2,585      216.2    1069.3   74.0    7.4     0   0        pass
+``iter_stop``     af4cf8e 18,875 0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
+``demap``         af4cf8e 41,156 0      5,324      171.5    1120.4   72.2    8.0     0   0        pass
+``plan``          af4cf8e 44,637 2      6,000      446.2    1238.4   73.8    7.9     0   0        pass
 ``detect_corr``   8a25676 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
-``sync_freq``     d6d63fe 56,244 0      7,512      270.4    1546.0   74.7    8.0     0   0        pass
-``siso``          bfbe3a9 56,638 0      7,102      450.6    1232.4   72.4    7.2     0   0        pass
+``sync_freq``     af4cf8e 56,244 0      7,512      270.4    1546.0   74.7    8.0     0   0        pass
+``siso``          af4cf8e 57,119 0      7,164      954.8    1440.2   71.6    8.1     0   0        pass
 ``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
-``sync_phase``    dc35545 30,181 1      19,545     62.2     1031.4   67.3    8.7     0   0        pass
+``sync_phase``    6a236b2 36,083 1      20,298     43.9     1042.6   71.0    7.5     0   0        pass
 ``detect``        8a25676 32,440 1      15,796     132.6    1097.8   65.3    7.6     0   0        pass
 ``sync``          1af9abe 61,081 5      39,089     33.2     1035.4   73.5    7.4     0   0        pass
-``iter``          8a25676 84,553 22     126,414    126.5    996.5    51.8    3.8     0   0        pass
+``iter``          1da85ba 99,054 22     127,594    -92.6    868.9    64.8    4.2     0   0        pass
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every one of the eighteen runs made on the RTL of dbc49fe met every check.

@@ -86,7 +86,9 @@ is named in `tools/README.rst`.
 | `make synth` | full-size synthesis at the slow corner |
 | `make synth-margin` | the same synthesis with the clock 280 ps shorter |
 | `make pnr` | unit-by-unit layout, routed-netlist equivalence and gate-level checks |
-| `make accuracy`, `make sync-study`, `make snr-study` | model studies behind the accuracy, slip and Es/N0 figures |
+| `make pnr-run RUN=name` | one layout run of `syn/runs.list` made again, with its summary line |
+| `make gate` | the gate-level runs of `make pnr` alone |
+| `make accuracy`, `make sync-study`, `make snr-study`, `make fade-study`, `make erase-decode`, `make fade-points` | model studies behind the accuracy, slip, Es/N0, fade flag, deep-fade and erasure figures, and the deep-fade points of the top-level tests |
 
 Tests listed in `dv/known_issues.list` run and report, but do not fail the
 run.
@@ -106,15 +108,18 @@ run.
 | missed detection, -1 dB, 3 % offset, 2,000 bursts | at most 1 % | 8 (0.4 %) | `make test` (`detect_target`) |
 | false alarms, 5,000 noise-only apertures | at most 5 | 2 | `make test` (`detect_target`) |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 45.96 us | `make long` (`top_throughput`) |
-| Es/N0 bias, -2 to 16 dB, bursts alone and back to back | within 0.3 dB | within 0.10 dB in the SNR unit, within 0.19 dB through the whole chain | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
-| Es/N0 standard deviation, -2 to 16 dB, alone and back to back | at most 0.5 dB | at most 0.30 dB at -2 dB and 0.42 dB elsewhere in the SNR unit, at most 0.35 dB through the whole chain | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
-| fade flag on unfaded bursts, 0 to 16 dB | none | QPSK 12 to 19 of 100 at 0 dB, 3 to 6 at 2 dB, up to 1 at 4 dB, none from 6 dB, missed | `make long` (`snr_demap_sweep`) |
-| whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 5 of 200 in the RTL, missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
+| Es/N0 bias, -2 to 16 dB, bursts alone and back to back | within 0.3 dB | within 0.11 dB in the SNR unit, within 0.15 dB through the whole chain with a noise step between points | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
+| Es/N0 standard deviation, -2 to 16 dB, alone and back to back | at most 0.5 dB | at most 0.30 dB at -2 dB and 0.22 dB elsewhere in the SNR unit, at most 0.33 dB at -2 dB and 0.24 dB elsewhere through the whole chain | `make long` (`snr_demap_sweep`, `top_snr_sweep_*`) |
+| fade flag from each MODCOD's FER 1e-2 point: unfaded bursts flagged, and bursts with a 30 dB fade of 56 symbols across the first, middle or last pilot block (centred or starting or ending at the block) left unflagged | at most 1 % each | met by every MODCOD but QPSK 1/3 from its traffic threshold; QPSK 1/3 at 0.4 dB flags 1.8 % (K = 1,024) and 11.0 % (K = 6,144) of unfaded bursts and misses up to 3.2 %, missed; the unit bench flags none of 100 QPSK and 16APSK bursts from 2 dB and from 12.5 dB | `make snr-study SNR_STUDY_ARGS="--flag --flag-k 1024 6144"`, `make long` (`snr_demap_flag`, `snr_demap_sweep`, `top_snr_sweep_*`) |
+| fade erasure, 30 dB fade of 56 symbols across a pilot block, from 2 dB above the FER 1e-2 point | at least 90 % of the faded symbols erased | 92.5 % for QPSK 1/3 at 2.4 dB, 99.9 % at 8 dB, 98.8 % for 8PSK 3/4 at 12.3 dB and 99.9 % for 16APSK 3/4 at 14.5 dB; few or none at 1.2 dB, 2 dB above the K = 1,024 point at the reset decoder setting, missed | `make test` (`snr_demap_fade`, `top_fade_deep_*`), `make erase-decode` |
+| blocks lost to the erasure, unfaded, from the FER 1e-2 point | none of 1,000 | none for QPSK 1/3 at 0.4 and 2.4 dB, 8PSK 3/4 at 10.3 and 12.3 dB and 16APSK 3/4 at 12.5 dB; 19 against 17 at -1 dB, missed | `make erase-decode` |
+| decoding through a 30 dB fade of 56 symbols across a pilot block, 2 dB above the FER 1e-2 point | 99 of 100 bursts | see the known issue `sync_fade_target`: QPSK 1/3 decodes most bursts, 8PSK 3/4 and 16APSK 3/4 at most 80, which the code cannot restore with the fade erased either, missed | `make fade-study` |
+| whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
 | random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 6 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
 | line and branch coverage, unit and top tiers | 90 % each | 99.0 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
-| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 0 ps to spare, 509,515 cells, 144 + 3 + 18 memory macros | `make synth` |
-| 280 ps of margin at the slow corner | every path | the clock shortened to 2,500 ps is met by the synthesis estimate with 34 ps spare, but 744 endpoints of the ideal-clock report miss 2,500 ps by up to 372 ps (decoder, detector and front-end arithmetic), missed | `make synth-margin` |
+| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the final RTL | `make synth` |
+| 280 ps of margin at the slow corner | every path | 1,500 endpoints of the `make synth` ideal-clock report over 2,780 ps (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps; the clock shortened to 2,500 ps was met by the synthesis estimate with 47 ps before the last changes, not repeated; missed | `make synth`, `make synth-margin` |
 | layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: of the 19 runs re-run on 5cdeffc, 14 meet every check; erh_out and erh_plan fail routing (253 and 344 violations left), erh_sync_phase and erh_sync miss setup by 320.7 and 22.8 ps at the erh_sync_freq block boundary and erh_sync hold by 8.3 ps on a reset removal path; the interleaver, stop, iteration-cap and engine runs, whose RTL has not changed since b233366, pass there, and erh_iter fails routing (759 violations) | `make pnr` |
 | routed netlists equal to their RTL | every run | every routed run proven except erh_snr_calc, undecided within its 1,200 s budget | `make pnr` |
 | synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of b233366, not repeated on the current RTL | `make pnr` (gate step) |

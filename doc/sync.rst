@@ -1180,36 +1180,33 @@ MODCOD     K      Es/N0  pilot  decoded  decoded,   pilot      phase        over
                   (dB)   block           fade       taken as   (degree)     degree
                                          erased     faded
 ========== ====== ====== ====== ======== ========== ========== ============ ========
-QPSK 1/3   1,024  2.4    0      69 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3)
-QPSK 1/3   1,024  2.4    2      90 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
-QPSK 1/3   1,024  2.4    5      75 (76)  94 (94)    99 (97)    25.6 (25.6)  7 (9)
+QPSK 1/3   1,024  2.4    0      95 (67)  99 (99)    99 (95)    22.8 (23.3)  1 (3)
+QPSK 1/3   1,024  2.4    2      99 (89)  99 (98)    99 (98)    23.4 (23.3)  1 (2)
+QPSK 1/3   1,024  2.4    5      63 (76)  64 (94)    99 (97)    25.6 (25.6)  7 (9)
 8PSK 3/4   2,048  12.3   0      0 (0)    0 (0)      100 (100)  12.1 (12.1)  2 (2)
-8PSK 3/4   2,048  12.3   1      2 (2)    0 (0)      100 (100)  6.1 (7.0)    0 (0)
+8PSK 3/4   2,048  12.3   1      0 (2)    0 (0)      100 (100)  6.1 (7.0)    0 (0)
 8PSK 3/4   2,048  12.3   2      0 (0)    0 (0)      100 (100)  6.0 (6.5)    0 (0)
 16APSK 3/4 6,144  14.5   0      1 (1)    1 (1)      100 (100)  10.8 (10.8)  0 (0)
-16APSK 3/4 6,144  14.5   3      0 (0)    3 (4)      100 (100)  6.5 (7.0)    0 (0)
-16APSK 3/4 6,144  14.5   7      53 (53)  84 (84)    100 (100)  6.4 (6.4)    0 (0)
+16APSK 3/4 6,144  14.5   3      4 (0)    4 (4)      100 (100)  6.5 (7.0)    0 (0)
+16APSK 3/4 6,144  14.5   7      80 (53)  82 (84)    100 (100)  6.4 (6.4)    0 (0)
 ========== ====== ====== ====== ======== ========== ========== ============ ========
 
-The figures of the previous design are in parentheses. Discarding the
-errors of a faded block's last two pilot symbols lowered the phase figures
-of the 8PSK rows over blocks 1 and 2 and of the 16APSK row over block 3 by
-0.3 to 0.6 degrees, with the same decoded counts, and the QPSK row over
-block 5 and the 16APSK row over block 7 measured the same as without it. It
-does not reach the other rows, whose faded block lies inside the hold or is
-the first pilot, where the queue is empty. No case reaches 99 of
-100 with the LLRs as the SNR unit leaves them. With the erasure gate at its
-reset value nothing is erased below about 6 dB, so the QPSK bursts keep 48
-faded payload symbols, and the 3/4 codes cannot absorb 48 lost symbols at
-this margin. Erasing the LLRs of 48 payload symbols of 30 of the same bursts
-without any fade makes all 30 8PSK 3/4 bursts fail and 28 of the 30 16APSK
-3/4 bursts, against none without the erasure, so that loss is the code's and
-not the phase's. With the faded payload erased, QPSK 1/3 reaches 99 of 100
-over the first and the middle block. Over the last block 94 decode, as
-before. The payload after the last pilot has no later pilot, and the
-frequency left by the last unfaded pilot, an 8-symbol residual over 264
-symbols, turns it by up to 85 degrees over the 256 symbols after the fade in
-the failing bursts. The figures without a fade in the bit-exact model at
+The figures of the previous design, with the pilot test against FADE_LEVEL
+alone, no freeze and the erasure of 8-symbol windows, are in parentheses. The
+erasure of 24-symbol windows now takes the faded payload at this Es/N0, so
+the decoded column nearly equals the column with the fade erased, and QPSK
+1/3 decodes 95 and 99 of 100 bursts faded over the first and the middle
+block. Over the last block 63 decode. The payload after the last pilot has no
+later pilot, and the frequency left by the last unfaded pilot, an 8-symbol
+residual over 264 symbols, turns it by up to 85 degrees over the 256 symbols
+after the fade in the failing bursts. Discarding the errors of a faded
+block's last two pilot symbols lowered the phase figures of the 8PSK rows
+over blocks 1 and 2 and of the 16APSK row over block 3 by 0.3 to 0.6 degrees.
+No case reaches 99 of 100 in every block. Erasing the LLRs of 48 payload
+symbols of 30 of the same bursts without any fade makes all 30 8PSK 3/4
+bursts fail and 28 of the 30 16APSK 3/4 bursts, against none without the
+erasure, so the loss of the rate-3/4 rows is the code's and not the phase's.
+The figures without a fade in the bit-exact model at
 -1 dB are unchanged, 6 whole-turn slips in 300 QPSK 1/3 bursts
 (``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``).
 

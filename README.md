@@ -113,7 +113,7 @@ run.
 | fade flag from each MODCOD's FER 1e-2 point: unfaded bursts flagged, and bursts with a 30 dB fade of 56 symbols across the first, middle or last pilot block (centred or starting or ending at the block) left unflagged | at most 1 % each | met by every MODCOD but QPSK 1/3 from its traffic threshold; QPSK 1/3 at 0.4 dB flags 1.8 % (K = 1,024) and 11.0 % (K = 6,144) of unfaded bursts and misses up to 3.2 %, missed; the unit bench flags none of 100 QPSK and 16APSK bursts from 2 dB and from 12.5 dB | `make snr-study SNR_STUDY_ARGS="--flag --flag-k 1024 6144"`, `make long` (`snr_demap_flag`, `snr_demap_sweep`, `top_snr_sweep_*`) |
 | fade erasure, 30 dB fade of 56 symbols across a pilot block, from 2 dB above the FER 1e-2 point | at least 90 % of the faded symbols erased | 92.5 % for QPSK 1/3 at 2.4 dB, 99.9 % at 8 dB, 98.8 % for 8PSK 3/4 at 12.3 dB and 99.9 % for 16APSK 3/4 at 14.5 dB; few or none at 1.2 dB, 2 dB above the K = 1,024 point at the reset decoder setting, missed | `make test` (`snr_demap_fade`, `top_fade_deep_*`), `make erase-decode` |
 | blocks lost to the erasure, unfaded, from the FER 1e-2 point | none of 1,000 | none for QPSK 1/3 at 0.4 and 2.4 dB, 8PSK 3/4 at 10.3 and 12.3 dB and 16APSK 3/4 at 12.5 dB; 19 against 17 at -1 dB, missed | `make erase-decode` |
-| decoding through a 30 dB fade of 56 symbols across a pilot block, 2 dB above the FER 1e-2 point | 99 of 100 bursts | see the known issue `sync_fade_target`: QPSK 1/3 decodes most bursts, 8PSK 3/4 and 16APSK 3/4 at most 80, which the code cannot restore with the fade erased either, missed | `make fade-study` |
+| decoding through a 30 dB fade of 56 symbols across a pilot block, 2 dB above the FER 1e-2 point | 99 of 100 bursts | QPSK 1/3 K = 1,024 at 2.4 dB: 95, 99 and 63 with the fade on the first, middle and last block; 8PSK 3/4 K = 2,048: none; 16APSK 3/4 K = 6,144: 1, 4 and 80; the rate-3/4 codes cannot restore the fade with it erased either, missed | `make fade-study` |
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
 | random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 6 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |

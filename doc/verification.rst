@@ -1183,7 +1183,12 @@ placed cells and 13,457 um2, setup slacks of 23.4 ps at WC and 1030.6 ps at
 BC, and hold slacks of 70.5 ps at WC and 7.1 ps at BC. The other runs of the
 table were proven by the single check.
 
-The gate-level runs were repeated on dbc49fe with ``make gate``. The default
+The gate-level runs were repeated on the final RTL (6a236b2) with
+``make gate``. The default build synthesized to 593,220 cells, 136,319 of them
+registers. Both runs passed. Every control output was known in all 414 judged
+clocks, and ``decode_k1024`` decoded its burst to the transmitted payload. The
+synthesis took 133 s and the two simulations 147 s on the shared machine.
+Before that they were repeated on dbc49fe with ``make gate``. The default
 build synthesized to 572,938 cells, 128,131 of them registers, with the cells
 that the flow does not use left out and 165 memory macros included. Both runs
 passed. Every control output was known in all 414 judged clocks, from the

@@ -122,7 +122,7 @@ run.
 | 280 ps of margin at the slow corner | every path | 1,500 endpoints of the `make synth` ideal-clock report over 2,780 ps (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps; the clock shortened to 2,500 ps was met by the synthesis estimate with 47 ps before the last changes, not repeated; missed | `make synth`, `make synth-margin` |
 | layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: of the 19 runs re-run on 5cdeffc, 14 meet every check; erh_out and erh_plan fail routing (253 and 344 violations left), erh_sync_phase and erh_sync miss setup by 320.7 and 22.8 ps at the erh_sync_freq block boundary and erh_sync hold by 8.3 ps on a reset removal path; the interleaver, stop, iteration-cap and engine runs, whose RTL has not changed since b233366, pass there, and erh_iter fails routing (759 violations) | `make pnr` |
 | routed netlists equal to their RTL | every run | every routed run proven except erh_snr_calc, undecided within its 1,200 s budget | `make pnr` |
-| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of b233366, not repeated on the current RTL | `make pnr` (gate step) |
+| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of the final RTL (593,220 cells) | `make gate` |
 
 Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
 ASAP7 unit by unit, and the router places and routes each unit under the

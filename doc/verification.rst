@@ -1072,18 +1072,20 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make pnr`` and ``make pnr-run``, on a shared
-8-core machine with at most two layout runs at a time and three threads each.
-The commit column gives the commit that each run recorded when it started.
-Commits b9a948c to befdae7 change only the layout settings, the scripts and the
-run summary, and their RTL is that of dbc49fe. The runs of the SNR units keep their
-figures from 5cdeffc. The runs of ``erh_sync_timing``, ``erh_sync_freq``,
-``erh_sync_phase`` and ``erh_sync`` were made on dc35545, after the inputs of
-the two hard blocks were registered, and ``erh_sync_timing`` and ``erh_sync``
-once more on 1af9abe for the registered symbol strobe. ``erh_sync_freq`` was
-laid out once more on d6d63fe, after its split into three modules.
-``sync_phase`` and ``sync`` hold its block of dc35545, whose largest pin
-figures differ by less than 25 ps. Placed cells include buffers, tie,
-tap and fill cells, and the area is that of the cells and macros. Slacks are in
+8-core machine with at most three layout runs at a time and three threads
+each. The commit column gives the commit that each run recorded when it
+started. The final RTL is that of 6a236b2. Runs recorded on af4cf8e and
+1da85ba have the final RTL of their units, because the later commits changed
+only ``erh_detect_floor``, ``erh_snr_flag`` and ``erh_sync_phase_loop``, and so
+do the runs of ``qpp``, ``qpp_net_*``, ``iter_cap``, ``ingest``, ``llrbuf``,
+``detect_mf``, ``detect_corr`` and ``sync_prepass``, whose RTL did not change
+after them. Three runs keep figures of an older RTL and were not made again
+on the final one: ``detect`` (8a25676), ``snr`` (5cdeffc) and ``sync``
+(1af9abe). The run of ``snr_calc`` on 6a236b2 met every layout check, but its
+equivalence check was still running when these figures were taken, so its row
+keeps the proof on dbc49fe. The block's RTL differs from the final one only
+in the width of its SNR_REF input, whose added bits it does not read. Placed cells include buffers, tie, tap and fill
+cells, and the area is that of the cells and macros. Slacks are in
 picoseconds after extraction of the routed layout.
 
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
@@ -1117,6 +1119,13 @@ run               commit  placed macros area (um2) setup WC setup BC hold WC hol
 ``sync``          1af9abe 61,081 5      39,089     33.2     1035.4   73.5    7.4     0   0        pass
 ``iter``          1da85ba 99,054 22     127,594    -92.6    868.9    64.8    4.2     0   0        pass
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+
+On the final RTL ``iter`` misses setup at WC by 92.6 ps at 30 %
+utilization. At 40 %, where it had passed on dbc49fe, global routing stopped
+with the channels between its ``siso`` blocks short of tracks, after the
+engine's arithmetic changed for timing. Both attempts are listed in
+``dv/known_issues.list``. ``out`` left three spacing violations on M4 at 40 %
+and passes at 30 %.
 
 Every one of the eighteen runs made on the RTL of dbc49fe met every check.
 ``out``, ``plan`` and ``iter`` route clean with the memories in edge columns,

@@ -120,7 +120,7 @@ run.
 | line and branch coverage, unit and top tiers | 90 % each | 99.0 % lines, 97.5 % branches, 27 of 27 cover points | `make coverage` |
 | slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the final RTL | `make synth` |
 | 280 ps of margin at the slow corner | every path | 1,500 endpoints of the `make synth` ideal-clock report over 2,780 ps (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps; the clock shortened to 2,500 ps was met by the synthesis estimate with 47 ps before the last changes, not repeated; missed | `make synth`, `make synth-margin` |
-| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: every run made on the final RTL meets every check but erh_iter, which misses setup at WC by 92.6 ps at 30 % utilization and global routing at 40 %; erh_out, erh_plan and erh_sync_phase pass, the latter since the hard-block inputs are registered; detect, snr and sync keep figures of older RTL | `make pnr` |
+| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: every run made on the final RTL meets every layout check but erh_iter, which misses setup at WC by 92.6 ps at 30 % utilization and global routing at 40 %; erh_out, erh_plan and erh_sync_phase pass, the latter since the hard-block inputs are registered; detect, snr and sync keep figures of older RTL | `make pnr` |
 | routed netlists equal to their RTL | every run | every routed run proven; erh_snr_calc in two steps on dbc49fe, its run on the final RTL still in the checker when the figures were taken | `make pnr` |
 | synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of the final RTL (593,220 cells) | `make gate` |
 

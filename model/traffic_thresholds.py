@@ -52,10 +52,10 @@ def fer(pool, modcod, esn0_db, bursts, salt, width=LLR_WIDTH):
     return sum(pool.map(run_burst, jobs, chunksize=8)) / bursts
 
 
-def crossing(points, rates):
+def crossing(points, rates, least=3):
     """Es/N0 where log10(FER), fitted linear over the points with errors, meets the target."""
     usable = [(p, r) for p, r in zip(points, rates) if 0 < r < 1]
-    if len(usable) < 3:
+    if len(usable) < least:
         return None
     x, y = zip(*usable)
     slope, offset = np.polyfit(x, np.log10(y), 1)

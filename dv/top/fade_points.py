@@ -23,6 +23,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT))
 
 from model.erh_model import air, decoder  # noqa: E402
+from model.traffic_thresholds import crossing  # noqa: E402
 
 CASES = ((0, 1024), (7, 2048), (10, 6144))
 START_DB = {0: -2.0, 7: 6.5, 10: 10.0}
@@ -30,7 +31,6 @@ ENGINES = 8
 LLR_WIDTH = 6
 EXT_SCALE = 16
 ITER_CAP = 8
-TARGET_FER = 1e-2
 MARGIN_DB = 2.0
 DECODE_FER = 0.1
 COARSE_DB = 0.5
@@ -91,18 +91,6 @@ def fer(pool, modcod, k, esn0_db, bursts, salt, block=None, stop_failures=None, 
     return failures / done
 
 
-def crossing(points, rates):
-    """Es/N0 where log10(FER), fitted linear over the points with errors, meets the target."""
-    usable = [(p, r) for p, r in zip(points, rates) if 0 < r < 1]
-    if len(usable) < 2:
-        return None
-    x, y = zip(*usable)
-    slope, offset = np.polyfit(x, np.log10(y), 1)
-    if slope >= 0:
-        return None
-    return (math.log10(TARGET_FER) - offset) / slope
-
-
 def fer_point(pool, modcod, k, bursts):
     """FER 1e-2 point: coarse steps while most bursts fail, then fine steps up to two points without an error."""
     esn0 = START_DB[modcod]
@@ -118,7 +106,7 @@ def fer_point(pool, modcod, k, bursts):
         quiet = quiet + 1 if rate == 0 else 0
         esn0 = round(esn0 + STEP_DB, 1)
     curve = "  ".join(f"{p:.1f}:{r:.3f}" for p, r in zip(grid, rates))
-    point = crossing(grid, rates)
+    point = crossing(grid, rates, least=2)
     return (None if point is None else math.ceil(point * 10 - 1e-9) / 10), curve
 
 

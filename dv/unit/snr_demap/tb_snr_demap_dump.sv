@@ -403,8 +403,21 @@ module tb_snr_demap_dump;
   end
 
   // stimulus
+  // symbol k + 23 of a segment must enter within 165 clocks of symbol k, which the synchronizer's release
+  // meets, so the gaps of the last 23 symbols are held to 60 clocks over their 92 clocks of spacing
+  localparam int GAP_REACH = 23;
+  localparam int GAP_BUDGET = 60;
+  int gap_recent[$];
+
   task automatic idle_gap();
-    if ($urandom_range(99) < gap_percent) repeat ($urandom_range(12, 1)) @(posedge clk);
+    int gap = 0;
+    int recent = 0;
+    if ($urandom_range(99) < gap_percent) gap = $urandom_range(12, 1);
+    foreach (gap_recent[n]) recent += gap_recent[n];
+    if (recent + gap > GAP_BUDGET) gap = GAP_BUDGET - recent;
+    gap_recent.push_back(gap);
+    if (gap_recent.size() >= GAP_REACH) void'(gap_recent.pop_front());
+    repeat (gap) @(posedge clk);
   endtask
 
   task automatic drive_symbol(input int kind, input int value_i, input int value_q, input int first,

@@ -8,6 +8,10 @@ module erh_llr_probe #(
     input logic [             11:0] ing_q,
     input logic [             31:0] ing_time,
     input logic                     ing_last,
+    input logic [             11:0] ing_gain,
+    input logic [             31:0] det_floor_time,
+    input logic                     det_floor_time_valid,
+    input logic                     plan_occupied,
     input logic                     det_mf_valid,
     input logic [             11:0] det_mf_i,
     input logic [             11:0] det_mf_q,
@@ -44,7 +48,12 @@ module erh_llr_probe #(
     input logic [              7:0] cfg_fade_level,
     input logic [             21:0] cfg_fade_flag,
     input logic [              7:0] cfg_ring_ratio,
-    input logic [             47:0] cfg_freq_pilots
+    input logic [             47:0] cfg_freq_pilots,
+    input logic [             23:0] cfg_floor_init,
+    input logic [             15:0] cfg_det_k,
+    input logic [              3:0] cfg_floor_shift,
+    input logic [              7:0] cfg_floor_gate,
+    input logic [              7:0] cfg_det_energy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -61,6 +70,48 @@ module erh_llr_probe #(
       dump = $fopen({folder, "/probe.txt"}, "w");
       if (dump == 0) $display("TEST FAILED: cannot open %s/probe.txt", folder);
       else $fdisplay(dump, "width %0d", LLR_WIDTH);
+    end
+  end
+
+  // floor steps: the plan's occupancy answer two clocks after the query, with the gain and the
+  // detector registers of that clock, written where they change
+  logic [31:0] query_time[2];
+  logic query_valid[2];
+  logic [31:0] step_time;
+  longint clocks = 0;
+  longint step_clock = -1;
+  string step_line = "";
+  string config_line = "";
+
+  always @(posedge clk) begin
+    string line;
+    if (!rst_n) begin
+      query_valid[0] <= 0;
+      query_valid[1] <= 0;
+    end else begin
+      query_valid[0] <= det_floor_time_valid;
+      query_time[0] <= det_floor_time;
+      query_valid[1] <= query_valid[0];
+      query_time[1] <= query_time[0];
+    end
+    if (dump != 0 && rst_n) begin
+      clocks++;
+      if (query_valid[1]) begin
+        step_time = query_time[1];
+        step_clock = clocks;
+        line = $sformatf("%0d %0d", plan_occupied, ing_gain);
+        if (line != step_line) $fdisplay(dump, "floor %0d %s", step_time, line);
+        step_line = line;
+        line = $sformatf("%0d %0d %0d %0d %0d", cfg_floor_init, cfg_det_k, cfg_floor_shift, cfg_floor_gate,
+                         cfg_det_energy);
+        if (line != config_line) $fdisplay(dump, "floor_cfg %0d %s", step_time, line);
+        config_line = line;
+      end
+      // the step the SNR unit's reference has reached when it takes it with the first symbol
+      if (sync_sym_valid && sync_sym_first) begin
+        if (step_clock < 0) $fdisplay(dump, "ref_at -1 0");
+        else $fdisplay(dump, "ref_at %0d %0d", step_time, clocks - step_clock);
+      end
     end
   end
 
@@ -129,6 +180,10 @@ bind erh_top erh_llr_probe #(
     .ing_q            (ing_q),
     .ing_time         (ing_time),
     .ing_last         (ing_last),
+    .ing_gain         (ing_gain),
+    .det_floor_time   (det_floor_time),
+    .det_floor_time_valid(det_floor_time_valid),
+    .plan_occupied    (plan_occupied),
     .det_mf_valid     (det_mf_valid),
     .det_mf_i         (det_mf_i),
     .det_mf_q         (det_mf_q),
@@ -165,5 +220,10 @@ bind erh_top erh_llr_probe #(
     .cfg_fade_level   (cfg_fade_level),
     .cfg_fade_flag    (cfg_fade_flag),
     .cfg_ring_ratio   (cfg_ring_ratio),
-    .cfg_freq_pilots  (cfg_freq_pilots)
+    .cfg_freq_pilots  (cfg_freq_pilots),
+    .cfg_floor_init   (cfg_floor_init),
+    .cfg_det_k        (cfg_det_k),
+    .cfg_floor_shift  (cfg_floor_shift),
+    .cfg_floor_gate   (cfg_floor_gate),
+    .cfg_det_energy   (cfg_det_energy)
 );

@@ -2,9 +2,11 @@
 """Run the model chain on the samples that erh_llr_probe saw enter the detector and require equal LLRs.
 
 The samples go through the matched-filter, synchronizer, SNR and demapper models. The
-detections, the bank answers and the two clock-level freedoms of the synchronizer (the
-symbols released before an abort and the fade bit before the last symbol) are taken from the
-unit, everything else from the model.
+detections, the bank answers, the plan's occupancy answers, the AGC gain and the two
+clock-level freedoms of the synchronizer (the symbols released before an abort and the fade
+bit before the last symbol) are taken from the unit, everything else from the model. The
+detector's noise reference comes from the floor model and is compared with the one that the
+SNR unit took.
 """
 
 import argparse
@@ -33,7 +35,8 @@ _spec.loader.exec_module(sync_compare)
 
 
 def read_probe(path):
-    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[])
+    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[],
+                 floor=[], floor_configs=[], ref_at=[])
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -65,6 +68,12 @@ def read_probe(path):
                 probe["events"].append(event)
             elif kind == "llr":
                 probe["llr"].append(("0", [int(v) for v in values[:7]], int(values[7], 16)))
+            elif kind == "floor":
+                probe["floor"].append(tuple(int(v) for v in values[:3]))
+            elif kind == "floor_cfg":
+                probe["floor_configs"].append(tuple(int(v) for v in values[:6]))
+            elif kind == "ref_at":
+                probe["ref_at"].append((int(values[0]), int(values[1])))
             elif kind == "llr_abort":
                 probe["llr"].append(("1", None, int(values[0], 16)))
             else:
@@ -97,7 +106,7 @@ def check_filter(probe, mi, mq, cases):
 
 
 def read_references(path):
-    """Per burst in order: the noise reference taken with its first symbol and SNR_REF after its last."""
+    """Per burst in order: the unit's noise reference taken with its first symbol, and SNR_REF after its last."""
     if not path.exists():
         sys.exit(f"{path} is missing")
     references = []
@@ -105,9 +114,69 @@ def read_references(path):
         words = line.split()
         if len(words) != 5 or words[0] != "ref":
             sys.exit(f"{path}:{number}: unparsed reference line: {line}")
-        racc, age, ready, register = (int(v) for v in words[1:])
-        references.append(snr_model.Reference.from_register(register, racc, age, ready))
+        references.append(tuple(int(v) for v in words[1:]))
     return references
+
+
+def run_floor_model(probe, xi, xq):
+    """Floor model over every step the probe saw, with the plan's occupancy, the gain and the registers."""
+    stats = detect.statistics(xi, xq)
+    if not probe["floor"] or not probe["floor_configs"]:
+        sys.exit("the probe recorded no floor steps")
+    last = max(tau for tau, _ in probe["ref_at"]) if probe["ref_at"] else 0
+    count = min(stats.count, max(last, probe["floor"][-1][0], probe["floor_configs"][-1][0]) + 1)
+    if last >= stats.count:
+        sys.exit(f"a reference was taken after floor step {last}, beyond the {stats.count} candidates of the samples")
+
+    occupied = np.zeros(count, dtype=bool)
+    gain = np.zeros(count, dtype=np.int64)
+    changes = probe["floor"] + [(count, 0, 0)]
+    if changes[0][0] != 0:
+        sys.exit("the probe's floor record does not begin at step 0")
+    for (tau, busy, value), (end, _, _) in zip(changes, changes[1:]):
+        occupied[tau:end] = bool(busy)
+        gain[tau:end] = value
+
+    # the detector registers in force, run by run, with the floor state carried over
+    state = None
+    references, clears = [], []
+    bounds = [tau for tau, *_ in probe["floor_configs"]][1:] + [count]
+    begin = 0
+    for (_, floor_init, det_k, shift, gate, energy), end in zip(probe["floor_configs"], bounds):
+        if end <= begin:
+            continue
+        config = detect.Config(floor_init, det_k, shift, gate, energy)
+        if state is None:
+            state = detect.FloorState.reset(floor_init)
+        trace = detect.run_floor(detect.slice_statistics(stats, begin, end), config, occupied[begin:end], state,
+                                 gain=gain[begin:end])
+        references += [(tau + begin, *rest) for tau, *rest in trace.references]
+        clears += [tau + begin for tau in trace.ref_clears]
+        begin = end
+    return detect.FloorTrace(None, None, None, None, references=references, ref_clears=clears)
+
+
+def model_references(probe, trace, unit_references, cases):
+    """The model's reference per burst, with the unit's SNR_REF register, checked against the unit's reference."""
+    if len(probe["ref_at"]) < len(unit_references):
+        sys.exit(f"{len(unit_references)} noise references but {len(probe['ref_at'])} first symbols recorded")
+    references = []
+    differing = []
+    for index, (register, (tau, since)) in enumerate(zip(unit_references, probe["ref_at"])):
+        racc, age, ready, snr_ref = register
+        # a step is in the reference registers from the third clock after its occupancy answer
+        done = tau if since >= REFERENCE_STEP_LAG else tau - 1
+        model = detect.reference_at(trace, done) if done >= 0 else (0, 0, False)
+        if (racc, age, bool(ready)) != model:
+            differing.append(f"noise reference of burst {index} after floor step {done}: unit Racc {racc} age {age} "
+                             f"ready {ready}, model Racc {model[0]} age {model[1]} ready {int(model[2])}")
+        references.append(snr_model.Reference.from_register(snr_ref, *model))
+    print(f"model chain: {len(references) - len(differing)} of {len(references)} noise references equal")
+    cases += differing[:1]
+    return references
+
+
+REFERENCE_STEP_LAG = 3
 
 
 def bursts_for_snr(outcomes, events, fade_level, ring_ratio, references):
@@ -207,7 +276,9 @@ def main():
         report.case(f"{len(events) - cursor} synchronizer events and {len(report.drops)} drops after the last burst")
     cases += report.cases
 
-    references = read_references(pathlib.Path(args.probe).parent / "snr_ref.txt")
+    unit_references = read_references(pathlib.Path(args.probe).parent / "snr_ref.txt")
+    floor = run_floor_model(probe, xi, xq)
+    references = model_references(probe, floor, unit_references, cases)
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
 

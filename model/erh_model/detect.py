@@ -313,6 +313,8 @@ class FloorTrace:
     crossed: np.ndarray = None
     # noise reference after each completed block: tau, block mean, Racc, ready
     references: list = None
+    # steps at which a gain drift cleared the count of taken blocks
+    ref_clears: list = None
 
 
 @dataclasses.dataclass
@@ -334,6 +336,8 @@ class FloorState:
     racc: int = 0
     ref_fill: int = 0
     ref_rejects: int = 0
+    # AGC gain at the last restart of the reference
+    ref_gain: int = None
 
     @classmethod
     def reset(cls, floor_init, exact=True):
@@ -341,12 +345,13 @@ class FloorState:
         return cls(facc, [floor_init, floor_init])
 
 
-def run_floor(stats, config, occupied, state=None, exact=True):
+def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     """Floor steps for every candidate of stats.
 
     With exact set, Facc carries 16 fraction bits and every shift rounds down
     as in the detector. Otherwise Facc is the floor itself in floating point,
-    and stats holds the float statistic.
+    and stats holds the float statistic. gain, if given, is the AGC gain in
+    force at each step, which empties the noise reference when it drifts.
     """
     count = stats.count
     s = stats.s[:count].tolist()
@@ -381,6 +386,8 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     racc = state.racc
     ref_fill = state.ref_fill
     ref_rejects = state.ref_rejects
+    ref_gain = state.ref_gain
+    gain = None if gain is None else gain[:count].tolist()
 
     passed = [False] * count
     crossings = [False] * count
@@ -389,8 +396,14 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     update = [False] * count
     escapes = []
     references = []
+    ref_clears = []
 
     for tau in range(count):
+        # gain drift from the reference's restart
+        if gain is not None and ref_fill and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
+            ref_fill = 0
+            ref_clears.append(tau)
+
         # crossing and freeze, threshold from two steps back
         f_threshold = history[-2]
         level[tau] = f_threshold
@@ -453,7 +466,11 @@ def run_floor(stats, config, occupied, state=None, exact=True):
             limit = ref_level + (ref_level >> 2) if ready else 10 * history[0]
             refused_run = ref_rejects == REF_REJECT_LIMIT
             if refused_run or 8 * mean <= limit:
-                racc = 8 * mean if ref_fill == 0 or refused_run else racc - (racc >> 3) + mean
+                if ref_fill == 0 or refused_run:
+                    racc = 8 * mean
+                    ref_gain = gain[tau] if gain is not None else ref_gain
+                else:
+                    racc = racc - (racc >> 3) + mean
                 ref_fill += not ready
                 if refused_run or 8 * mean <= ref_level:
                     ref_rejects = 0
@@ -489,9 +506,28 @@ def run_floor(stats, config, occupied, state=None, exact=True):
     state.racc = racc
     state.ref_fill = ref_fill
     state.ref_rejects = ref_rejects
+    state.ref_gain = ref_gain
     dtype = np.int64 if exact else np.float64
     return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
-                      np.array(level, dtype=dtype), np.array(crossings), references)
+                      np.array(level, dtype=dtype), np.array(crossings), references, ref_clears)
+
+
+AGE_PRESCALE = 1024
+AGE_MAX = 4095
+
+
+def reference_at(trace, tau):
+    """det_ref, det_ref_age and det_ref_ready after the floor step of tau."""
+    racc, ready, done = 0, False, -1
+    for step, _, value, full in trace.references:
+        if step > tau:
+            break
+        racc, ready, done = value, full, step
+    if any(done < step <= tau for step in trace.ref_clears or []):
+        ready = False
+    # the age counts from reset until the first completed block
+    steps = tau - done if done >= 0 else tau + 1
+    return racc, min(AGE_MAX, steps // AGE_PRESCALE), ready
 
 
 # phase of Dq at the peak

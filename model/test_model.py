@@ -1027,6 +1027,51 @@ class TestSnrFloorAided(unittest.TestCase):
         self.assertEqual(est["chosen"], est["lc"] + (11 * (est["lfa"] - est["lc"]) >> 4))
 
 
+class TestNoiseReference(unittest.TestCase):
+
+    @classmethod
+    def setUpClass(cls):
+        rng = np.random.default_rng(3)
+        samples = np.round(rng.normal(scale=128.0, size=(2, 15 * detect.BLOCK_POWERS + 2000))).astype(np.int64)
+        cls.stats = detect.statistics(samples[0], samples[1])
+        cls.config = detect.unit_config()
+        cls.idle = np.zeros(cls.stats.count, dtype=bool)
+
+    def run_gain(self, gain):
+        return detect.run_floor(self.stats, self.config, self.idle, gain=np.asarray(gain, dtype=np.int64))
+
+    def test_ready_from_the_eighth_block_and_age_in_thousands_of_steps(self):
+        trace = self.run_gain(np.full(self.stats.count, 256))
+        blocks = [tau for tau, *_ in trace.references]
+        self.assertEqual(len(blocks), (self.stats.count - detect.SEGMENT_STEPS) // detect.BLOCK_POWERS)
+        self.assertFalse(detect.reference_at(trace, blocks[6])[2])
+        self.assertTrue(detect.reference_at(trace, blocks[7])[2])
+        self.assertEqual(detect.reference_at(trace, blocks[0] - 1)[1], blocks[0] // detect.AGE_PRESCALE)
+        self.assertEqual(trace.ref_clears, [])
+
+        # occupied steps complete no block but age the reference
+        busy = self.idle.copy()
+        busy[blocks[9] + 1:blocks[9] + 3001] = True
+        trace = detect.run_floor(self.stats, self.config, busy, gain=np.full(self.stats.count, 256))
+        self.assertEqual(detect.reference_at(trace, blocks[9] + 2047)[1:], (1, True))
+        self.assertEqual(detect.reference_at(trace, blocks[9] + 2048)[:2], (trace.references[9][2], 2))
+
+    def test_gain_drift_beyond_a_32nd_restarts_the_average(self):
+        blocks = [tau for tau, *_ in self.run_gain(np.full(self.stats.count, 256)).references]
+        step = blocks[9] + 100
+        small = np.full(self.stats.count, 256)
+        small[step:] = 256 + 8
+        self.assertEqual(self.run_gain(small).ref_clears, [])
+        large = np.full(self.stats.count, 256)
+        large[step:] = 256 + 9
+        trace = self.run_gain(large)
+        self.assertEqual(trace.ref_clears, [step])
+        self.assertFalse(detect.reference_at(trace, step)[2])
+        # the next taken block restarts from its own mean, eight more make it ready again
+        self.assertEqual(trace.references[10][2], 8 * trace.references[10][1])
+        self.assertFalse(trace.references[12][3])
+
+
 class TestDetector(unittest.TestCase):
 
     def test_payload_stream_layout(self):

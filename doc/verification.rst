@@ -264,7 +264,22 @@ at commit, in ring order, with these additions:
   of those reports and of the overrun. ``irq`` must then follow a random
   IRQ_ENABLE.
 * Every committed entry must be reported before the input has been idle for
-  200,000 clocks, and the cycle watchdog (``+ERH_WATCHDOG``) bounds the run.
+  200,000 clocks.
+* The cycle watchdog is set from the stream once it is drawn, and the test
+  prints the limit with its parts. The parts are counted as if nothing
+  overlapped: the samples up to the later of the last aperture's end and the
+  last capture sample at four clocks each, the decoding of every burst at the
+  largest cap in force, four report beats for every entry and ``K / 64``
+  payload beats for every burst at the lowest ready probability drawn, the
+  drawn stalls, and the overrun runs and input FIFO drains. A block with lane
+  length ``L = K / ENGINES`` and cap ``N`` is allowed
+  ``2 N (L + 150) + 5 (N - 1) + L + 1`` clocks, which are the half-iteration
+  bound and the stop-check wait of the decoder core chapter and the hand-over
+  of ``L`` words. The sum is raised by 50% and by 100,000 clocks for the
+  ring fill and the checks at the end. The cap is the largest MARGIN_TABLE
+  entry written before the stream, and 16 for the stream after a reset, whose
+  table is written later. ``+ERH_WATCHDOG`` overrides the limit, and an
+  expiry fails the test.
 
 The fields FREQ, TIMING, ESN0 and FADE are held to the tolerances of the
 directed tests, and FADE to the transmitted truth at every Es/N0. The checks

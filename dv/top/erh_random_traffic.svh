@@ -538,6 +538,93 @@
       return stream;
     endfunction
 
+    // cycle limit of a run
+
+    localparam int TRAFFIC_CAP_MAX = 16;
+    localparam int TRAFFIC_HALF_ITERATION_EXTRA = 150;
+    localparam int TRAFFIC_STOP_WAIT = 5;
+    localparam int TRAFFIC_REPORT_BEATS = 4;
+    localparam int TRAFFIC_WATCHDOG_MARGIN_PERCENT = 50;
+    localparam int TRAFFIC_WATCHDOG_CLOSING = 100000;
+
+    // The decoder and the output are counted as if nothing overlapped, so the parts add up to
+    // a bound of the whole run that does not depend on how the blocks queue.
+    function void traffic_set_watchdog(erh_traffic_stream streams[$], int caps[$]);
+      longint samples;
+      longint decoding;
+      longint beats_time;
+      longint stalls;
+      longint extra;
+      longint limit;
+      int blocks;
+      int packets;
+      longint beats;
+      int slowest;
+      samples = 0;
+      decoding = 0;
+      beats_time = 0;
+      stalls = 0;
+      extra = 0;
+      blocks = 0;
+      packets = 0;
+      beats = 0;
+      slowest = 100;
+      foreach (streams[n]) begin
+        erh_traffic_stream stream;
+        longint first;
+        longint last;
+        int ready;
+        stream = streams[n];
+
+        // samples up to the last aperture's end or the capture's end
+        first = stream.segments[0].first;
+        last = stream.segments[stream.segments.size()-1].last + 1;
+        foreach (stream.entries[e])
+          if (stream.entries[e].kind inside {TRAFFIC_BURST, TRAFFIC_EMPTY} &&
+              longint'(stream.entries[e].entry.start) + stream.entries[e].entry.aplen > last)
+            last = longint'(stream.entries[e].entry.start) + stream.entries[e].entry.aplen;
+        samples += (last - first) * ERH_CLOCKS_PER_SAMPLE;
+
+        // decoding at the largest cap in force, and the packets at the slowest drawn sink
+        ready = 100;
+        foreach (stream.sink_steps[t])
+          if (stream.sink_steps[t].ready_percent > 0 && stream.sink_steps[t].ready_percent < ready)
+            ready = stream.sink_steps[t].ready_percent;
+        if (ready < slowest) slowest = ready;
+        foreach (stream.entries[e]) begin
+          longint packet;
+          packet = TRAFFIC_REPORT_BEATS;
+          if (stream.entries[e].kind == TRAFFIC_BURST) begin
+            longint lane;
+            lane = stream.entries[e].burst.k / ENGINES;
+            decoding += 2 * caps[n] * (lane + TRAFFIC_HALF_ITERATION_EXTRA) + TRAFFIC_STOP_WAIT * (caps[n] - 1) +
+                lane + 1;
+            packet += stream.entries[e].burst.k / 64;
+            blocks++;
+          end
+          packets++;
+          beats += packet;
+          beats_time += (packet * 100 + ready - 1) / ready;
+        end
+
+        // stalls, overrun runs and the input FIFO drained ahead of a new spacing
+        foreach (stream.stall_first[t])
+          if (t < stream.stall_last.size()) stalls += (stream.stall_last[t] - stream.stall_first[t]) * ERH_CLOCKS_PER_SAMPLE;
+        foreach (stream.overrun_samples[r])
+          extra += ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE * 4 + stream.overrun_samples[r] + 100;
+        if (traffic_spacing_rng != null) extra += stream.segments.size() * ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE;
+      end
+      if (traffic_front != null) extra += ERH_INPUT_FIFO_DEPTH * ERH_CLOCKS_PER_SAMPLE * 4 + traffic_front.overrun_samples + 100;
+
+      limit = cycle + (samples + decoding + beats_time + stalls + extra) * (100 + TRAFFIC_WATCHDOG_MARGIN_PERCENT) / 100 +
+          TRAFFIC_WATCHDOG_CLOSING;
+      $display("watchdog: %0d cycles, from cycle %0d: samples %0d, decoding %0d (%0d blocks at cap %0d), output %0d (%0d packets, %0d beats at %0d%% ready), stalls %0d, overrun runs and drains %0d, plus %0d%% and %0d for the closing checks",
+               limit, cycle, samples, decoding, blocks, caps[0], beats_time, packets, beats, slowest, stalls, extra,
+               TRAFFIC_WATCHDOG_MARGIN_PERCENT, TRAFFIC_WATCHDOG_CLOSING);
+      if (watchdog_given) $display("watchdog: ERH_WATCHDOG keeps %0d cycles", watchdog_limit);
+      else watchdog_limit = limit;
+    endfunction
+
     // execution
 
     task traffic_play(erh_traffic_stream stream, bit at_release);
@@ -1235,6 +1322,24 @@
       $display("stream of %0d entries in %0d captures, %0d rewrites, %0d stalls, %0d ENABLE toggles",
                first.entries.size(), first.segments.size(), first.rewrites.size(), first.stall_first.size(),
                first.disable_at.size());
+
+      // the table after a reset is written later, so that stream is decoded at the largest cap
+      begin
+        erh_traffic_stream streams[$];
+        int caps[$];
+        erh_decoder_setting setting;
+        int cap;
+        setting = traffic_setting_now();
+        cap = 1;
+        foreach (setting.margins[i]) if (setting.margins[i] > cap) cap = setting.margins[i];
+        streams.push_back(first);
+        caps.push_back(cap);
+        if (with_reset) begin
+          streams.push_back(second);
+          caps.push_back(TRAFFIC_CAP_MAX);
+        end
+        traffic_set_watchdog(streams, caps);
+      end
       run_traffic(first, 0);
 
       if (with_reset) begin
@@ -1283,6 +1388,7 @@
                traffic_polls);
       $display("%0d decoded blocks with one decoder setting in force, %0d with several, %0d samples at a rail",
                traffic_exact_settings, traffic_several_settings, traffic_rail_samples);
+      $display("run ended at cycle %0d, watchdog at %0d", cycle, watchdog_limit);
       if (traffic_model_file != 0) $fflush(traffic_model_file);
     endtask
 

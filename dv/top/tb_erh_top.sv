@@ -102,6 +102,7 @@ module tb_erh_top;
   int seed;
   longint cycle = 0;
   longint watchdog_limit;
+  bit watchdog_given;
   int failures = 0;
   int checked_packets = 0;
   int next_slot = 0;
@@ -146,7 +147,9 @@ module tb_erh_top;
   // cycle watchdog
 
   initial begin
-    if (!$value$plusargs("ERH_WATCHDOG=%d", watchdog_limit)) watchdog_limit = 2_000_000;
+    watchdog_given = $value$plusargs("ERH_WATCHDOG=%d", watchdog_limit);
+    if (!watchdog_given) watchdog_limit = 2_000_000;
+    // a test may replace the limit once it knows its traffic
     wait (cycle >= watchdog_limit);
     $display("TEST FAILED");
     $error("watchdog: %0d cycles without finishing %s", watchdog_limit, test_name);

@@ -78,7 +78,7 @@ Test plan
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
    * - ``top_llr_chain_*``
-     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, and the noise reference that the SNR unit takes with each burst against the floor model on the same samples, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, 8PSK, 16APSK and LLR widths 5 and 7
+     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, and the noise reference that the SNR unit takes with each burst against the floor model on the same samples, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, back-to-back bursts of three pilot blocks that keep all their symbols until their frequency choice at the largest FREQ_PILOTS (``top_llr_chain_hold_buffer``), 8PSK, 16APSK and LLR widths 5 and 7
      - top
    * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
      - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0

@@ -1953,6 +1953,50 @@
       check_counters();
     endtask
 
+    // Back-to-back bursts of three pilot blocks whose holds end with the burst, so that every
+    // burst keeps all of its up to 1,054 symbols in the symbol buffer until its choice, while
+    // the next burst starts its own hold. The register is at 15 for every MODCOD.
+    task test_hold_buffer();
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      int modcods[4] = '{0, 4, 8, 11};
+      int sizes[4] = '{640, 1536, 2304, 3072};
+      real levels[4] = '{10.0, 10.0, 16.0, 16.0};
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+
+      enable_block();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, '1);
+      host.write_ok(ERH_REG_FREQ_PILOTS1, '1);
+      settle_floor(LEAD_IN);
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      base = driver.accepted;
+      uw_time = base + 300;
+      for (int n = 0; n < 8; n++) begin
+        int kind;
+        kind = (n < 4) ? n : 7 - n;
+        bursts.push_back(make_burst(modcods[kind], sizes[kind], levels[kind], 0.06 * (rng.uniform() - 0.5),
+                                    rng.uniform()));
+        entries.push_back(entry_of(uw_time - guard / 2, 128, modcods[kind], sizes[kind], n));
+        uw_time += bursts[n].length + guard;
+      end
+      last_time = uw_time - guard + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + guard;
+      end
+      run_capture(capture, entries, last_time);
+      host.expect_read(ERH_REG_CNT_OVERRUN, 0, '1, "no overrun under the held bursts");
+      check_counters();
+      host.write_ok(ERH_REG_FREQ_PILOTS0, reset_value(ERH_REG_FREQ_PILOTS0));
+      host.write_ok(ERH_REG_FREQ_PILOTS1, reset_value(ERH_REG_FREQ_PILOTS1));
+    endtask
+
     // a pilot block among the first ones faded inside the reset hold
     task test_fade_hold();
       enable_block();
@@ -2072,6 +2116,7 @@
         "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
         "hold_max": test_hold_max();
+        "hold_buffer": test_hold_buffer();
         "fade_hold": test_fade_hold();
         "hold_events": test_hold_events();
         "builds": test_builds();

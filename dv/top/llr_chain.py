@@ -118,6 +118,10 @@ def read_references(path):
     return references
 
 
+# a step is in the reference registers from the third clock after its occupancy answer
+REFERENCE_STEP_LAG = 3
+
+
 def run_floor_model(probe, xi, xq):
     """Floor model over every step the probe saw, with the plan's occupancy, the gain and the registers."""
     stats = detect.statistics(xi, xq)
@@ -162,21 +166,22 @@ def model_references(probe, trace, unit_references, cases):
         sys.exit(f"{len(unit_references)} noise references but {len(probe['ref_at'])} first symbols recorded")
     references = []
     differing = []
+    # bursts whose reference changed in the step that the lag decides
+    close = 0
     for index, (register, (tau, since)) in enumerate(zip(unit_references, probe["ref_at"])):
         racc, age, ready, snr_ref = register
-        # a step is in the reference registers from the third clock after its occupancy answer
         done = tau if since >= REFERENCE_STEP_LAG else tau - 1
         model = detect.reference_at(trace, done) if done >= 0 else (0, 0, False)
+        if done >= 0 and detect.reference_at(trace, done - 1 if done == tau else tau) != model:
+            close += 1
         if (racc, age, bool(ready)) != model:
             differing.append(f"noise reference of burst {index} after floor step {done}: unit Racc {racc} age {age} "
                              f"ready {ready}, model Racc {model[0]} age {model[1]} ready {int(model[2])}")
         references.append(snr_model.Reference.from_register(snr_ref, *model))
-    print(f"model chain: {len(references) - len(differing)} of {len(references)} noise references equal")
+    print(f"model chain: {len(references) - len(differing)} of {len(references)} noise references equal, "
+          f"{close} taken next to a step that changed the reference")
     cases += differing[:1]
     return references
-
-
-REFERENCE_STEP_LAG = 3
 
 
 def bursts_for_snr(outcomes, events, fade_level, ring_ratio, references):

@@ -98,9 +98,13 @@ FADE_STUDY_ARGS ?=
 fade-study:
 	$(PYTHON) -m model.erh_model.fade_study $(FADE_STUDY_ARGS)
 
-# decoding thresholds of the random traffic test, written into its testbench include
+# decoding thresholds of the random traffic test at each LLR width, written into its testbench includes;
+# 7 to 23 minutes a width on three cores, outside continuous integration
+TRAFFIC_THRESHOLD_WIDTHS ?= 5 6 7
 traffic-thresholds:
-	$(PYTHON) model/traffic_thresholds.py
+	@set -e; for width in $(TRAFFIC_THRESHOLD_WIDTHS); do \
+	  $(PYTHON) model/traffic_thresholds.py --llr-width $$width --jobs 3; \
+	done
 
 # Es/N0 points of the deep-fade tests, written into their testbench include
 fade-points:

@@ -332,42 +332,44 @@ Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^
 
 The threshold of a MODCOD is the Es/N0 at which the fixed-point decoder of the
-model reaches FER 1e-2 on K = 256 with ideal symbols through AWGN, 6-bit LLRs,
-8 engines, 4 iterations and EXT_SCALE 12, the weakest setting that the test
-writes. ``make traffic-thresholds`` measures it with 300 bursts per 0.25 dB
-step, fits log10 FER as a straight line over the steps with some but not all
-bursts in error, rounds the crossing up to 0.1 dB and writes the table into
-``dv/top/erh_traffic_thresholds.svh``. It then decodes 1,000 bursts at the
-threshold plus 1 dB.
+model reaches FER 1e-2 on K = 256 with ideal symbols through AWGN, 8 engines,
+4 iterations and EXT_SCALE 12, the weakest setting that the test writes, at
+the LLR width of the build. ``make traffic-thresholds`` measures it at 5, 6 and
+7 bits with 300 bursts per 0.25 dB step, fits log10 FER as a straight line over
+the steps with some but not all bursts in error, rounds the crossing up to
+0.1 dB and writes one table per width: ``dv/top/erh_traffic_thresholds.svh``
+for 6 bits and ``erh_traffic_thresholds_llr5.svh`` and
+``erh_traffic_thresholds_llr7.svh`` beside it. It then decodes 1,000 bursts at
+the threshold plus 1 dB. The random traffic test takes the table of its
+build's ``LLR_WIDTH``. The 5 and 7-bit tables took 23 and 7 minutes on three
+cores of a shared machine, and the 6-bit table was not measured again with
+them.
 
-====== ============== ============== ===============================
-MODCOD modulation     threshold (dB) bursts failed at threshold + 1 dB
-====== ============== ============== ===============================
-0      QPSK 1/3       0.4            0 of 1,000
-1      QPSK 1/2       2.7            0 of 1,000
-2      QPSK 2/3       5.1            0 of 1,000
-3      QPSK 3/4       6.2            0 of 1,000
-4      QPSK 4/5       6.6            0 of 1,000
-5      8PSK 1/2       6.1            0 of 1,000
-6      8PSK 2/3       9.0            0 of 1,000
-7      8PSK 3/4       10.3           0 of 1,000
-8      8PSK 4/5       11.0           0 of 1,000
-9      16APSK 2/3     11.0           0 of 1,000
-10     16APSK 3/4     12.5           0 of 1,000
-11     16APSK 4/5     13.2           0 of 1,000
-====== ============== ============== ===============================
+====== ============== ================== ====================================
+MODCOD modulation     threshold (dB)     bursts failed at threshold + 1 dB
+                      5 / 6 / 7 bits     5 / 6 / 7 bits, of 1,000 each
+====== ============== ================== ====================================
+0      QPSK 1/3       0.4 / 0.4 / 0.4    0 / 0 / 0
+1      QPSK 1/2       2.7 / 2.7 / 2.7    0 / 0 / 0
+2      QPSK 2/3       5.1 / 5.1 / 5.1    0 / 0 / 0
+3      QPSK 3/4       6.3 / 6.2 / 6.2    0 / 0 / 0
+4      QPSK 4/5       6.7 / 6.6 / 6.6    0 / 0 / 0
+5      8PSK 1/2       6.1 / 6.1 / 6.1    0 / 0 / 0
+6      8PSK 2/3       9.0 / 9.0 / 9.0    0 / 0 / 0
+7      8PSK 3/4       10.3 / 10.3 / 10.3 0 / 0 / 0
+8      8PSK 4/5       11.4 / 11.0 / 11.0 1 / 0 / 0
+9      16APSK 2/3     11.3 / 11.0 / 11.0 0 / 0 / 0
+10     16APSK 3/4     12.7 / 12.5 / 12.5 1 / 0 / 0
+11     16APSK 4/5     13.3 / 13.2 / 13.2 0 / 0 / 0
+====== ============== ================== ====================================
 
 The table is measured in the weakest setting on the shortest block. Larger
 blocks, more iterations and an EXT_SCALE nearer 16 are expected to decode at
 least as well, which was not measured separately. The synchronizer, the
 Es/N0 estimate and the demapper are not in this figure, and a CRC failure of a
 burst 1 dB or more above its threshold is a test failure where the probe does
-not run. The 5 and 7-bit builds use the same table, which was measured with
-6-bit LLRs. ``model/traffic_thresholds.py --llr-width`` measures it at 5 or 7
-bits without writing the table. At 5 bits MODCOD 0 and 1 gave 0.4 and 2.7 dB
-and at 7 bits MODCOD 0 gave 0.4 dB, the 6-bit values. The other MODCODs were
-not measured at those widths, because each takes about 8 minutes per width on
-a shared machine.
+not run. At 5 bits one of 1,000 bursts failed 1 dB above the thresholds of
+MODCOD 8 and 10.
 
 Deep fades
 ~~~~~~~~~~

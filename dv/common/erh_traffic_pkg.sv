@@ -3,6 +3,8 @@ package erh_traffic_pkg;
   import erh_tb_pkg::*;
 
   `include "erh_traffic_thresholds.svh"
+  `include "erh_traffic_thresholds_llr5.svh"
+  `include "erh_traffic_thresholds_llr7.svh"
 
   localparam real TRAFFIC_TOP_ESN0_DB = 16.0;
   localparam real TRAFFIC_FREQ_SPAN = 0.03;

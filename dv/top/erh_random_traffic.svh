@@ -52,6 +52,19 @@
       return rng.below(100) < (traffic_dense ? dense_percent : percent);
     endfunction
 
+    // decoding threshold measured at the LLR width of the build
+    function real traffic_build_threshold_db(int modcod);
+      case (LLR_WIDTH)
+        5: return traffic_threshold_llr5_db(modcod);
+        6: return traffic_threshold_db(modcod);
+        7: return traffic_threshold_llr7_db(modcod);
+        default: begin
+          fail($sformatf("test setup: no decoding thresholds for %0d-bit LLRs", LLR_WIDTH));
+          return traffic_threshold_db(modcod);
+        end
+      endcase
+    endfunction
+
     // host access shared by the committer and the register writer
 
     task traffic_lock();
@@ -420,7 +433,7 @@
           bit loud;
 
           modcod = int'(rng.below(ERH_MODCOD_COUNT));
-          threshold = traffic_threshold_db(modcod);
+          threshold = traffic_build_threshold_db(modcod);
           wrong_crc = rng.below(100) < 6;
           if (wrong_crc)
             esn0_db = threshold + TRAFFIC_MAY_FAIL_MARGIN_DB +
@@ -430,7 +443,7 @@
           loud = traffic_front != null && traffic_front_rng.below(100) < traffic_front.loud_percent;
           if (loud) begin
             modcod = int'(traffic_front_rng.below(5));
-            threshold = traffic_threshold_db(modcod);
+            threshold = traffic_build_threshold_db(modcod);
             wrong_crc = 0;
             esn0_db = TRAFFIC_LOUD_LOW_DB + TRAFFIC_LOUD_SPAN_DB * traffic_front_rng.uniform();
           end

@@ -73,8 +73,8 @@ module erh_llr_probe #(
     end
   end
 
-  // floor steps: the plan's occupancy answer two clocks after the query, with the gain and the
-  // detector registers of that clock, written where they change
+  // the plan's occupancy answer of each floor step, two clocks after its query, and the gain and
+  // detector registers of that clock, each written where it changes
   logic [31:0] query_time[2];
   logic query_valid[2];
   logic [31:0] step_time;

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model.erh_model import air, decoder, detect, snr_demap, sync, tx, vectors  # noqa: E402
+from model.erh_model import air, decoder, detect, front, snr_demap, sync, tx, vectors  # noqa: E402
 import model.gen_tables as gen_tables  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -1068,6 +1068,89 @@ class TestDetector(unittest.TestCase):
         summary = detect.payload_summary(detect.payload_trials("weak", 40, seed=2, target_esn0=-1.0))
         self.assertEqual(summary["apertures"], 40)
         self.assertLessEqual(summary["missed_uw"], 2)
+
+
+class TestFront(unittest.TestCase):
+
+    def test_bypass(self):
+        x = np.array([5, -2048, 2047, -7, 0])
+        dc = front.DcRemoval()
+        dc.estimate = 12345
+        self.assertEqual(dc.run(x, 0).tolist(), x.tolist())
+        self.assertEqual(dc.estimate, 0)
+        z_i, z_q = front.Front().run(x, -x - 1, 0)
+        self.assertEqual(z_i.tolist(), x.tolist())
+        self.assertEqual(z_q.tolist(), (-x - 1).tolist())
+
+    def test_estimate_steps(self):
+        # D runs 0, 50, 75, 87.5 and 93.75 in LSB
+        self.assertEqual(front.DcRemoval().run([100] * 5, 1).tolist(), [100, 50, 25, 13, 7])
+        # the output and the update both round toward minus infinity
+        dc = front.DcRemoval()
+        self.assertEqual(dc.run([-1, -1], 2).tolist(), [-1, 0])
+        self.assertEqual(dc.estimate, -16384 - 12288)
+        dc = front.DcRemoval()
+        self.assertEqual(dc.run([3], 4).tolist(), [3])
+        self.assertEqual(dc.estimate, 3 << 12)
+
+    def test_saturation(self):
+        dc = front.DcRemoval()
+        dc.estimate = -100 << 16
+        self.assertEqual(dc.run([2000], 8).tolist(), [2047])
+        dc.estimate = 100 << 16
+        self.assertEqual(dc.run([-2000], 8).tolist(), [-2048])
+
+    def test_offset_removed(self):
+        rng = np.random.default_rng(3)
+        for shift in (4, 8, 12):
+            count = max(20 << shift, 20000)
+            xi = np.rint(rng.normal(0.0, 128.0, count)).astype(np.int64) + 200
+            xq = np.rint(rng.normal(0.0, 128.0, count)).astype(np.int64) - 80
+            yi, yq = front.Front().remove_dc(xi, xq, shift)
+            tail = slice(count // 2, None)
+            self.assertLess(abs(float(np.mean(yi[tail]))), 3.0, f"SHIFT {shift}")
+            self.assertLess(abs(float(np.mean(yq[tail]))), 3.0, f"SHIFT {shift}")
+
+    def test_shift_per_sample(self):
+        x = np.arange(-50, 50, dtype=np.int64) * 7
+        shifts = np.array([3] * 40 + [0] * 10 + [5] * 50)
+        dc = front.DcRemoval()
+        out = dc.run(x, shifts)
+        piecewise = front.DcRemoval()
+        parts = [piecewise.run(x[:40], 3), piecewise.run(x[40:50], 0), piecewise.run(x[50:], 5)]
+        self.assertEqual(out.tolist(), np.concatenate(parts).tolist())
+        self.assertEqual(out[40:50].tolist(), x[40:50].tolist())
+        # the estimate starts again from zero after the bypass
+        self.assertEqual(out[50], x[50])
+
+    def test_gain(self):
+        self.assertEqual(front.apply_gain([100, -1, -3, 1, 2000, -2000], 128).tolist(), [50, 0, -1, 1, 1000, -1000])
+        self.assertEqual(front.apply_gain([100, 2000, -2000], 384).tolist(), [150, 2047, -2048])
+        self.assertEqual(front.apply_gain([1, 2047, -2048], 256).tolist(), [1, 2047, -2048])
+
+    def test_gain_bounds(self):
+        rng = np.random.default_rng(5)
+        y = rng.integers(-2048, 2048, 4000)
+        gain = rng.integers(1, 4096, 4000)
+        z = front.apply_gain(y, gain)
+        low, high = front.gain_bounds(y, z)
+        self.assertTrue(np.all((low <= gain) & (gain <= high)))
+        for edge in (low - 1, high + 1):
+            inside = (edge >= 0) & (edge <= 4095)
+            self.assertFalse(np.any(front.apply_gain(y, np.clip(edge, 0, 4095))[inside] == z[inside]))
+        low, high = front.gain_bounds([0, 0], [0, 1])
+        self.assertEqual((low.tolist(), high.tolist()), ([0, 1], [4095, 0]))
+
+    def test_gain_runs(self):
+        rng = np.random.default_rng(7)
+        y_i = rng.integers(-1500, 1500, 600)
+        y_q = rng.integers(-1500, 1500, 600)
+        gain = np.where(np.arange(600) < 250, 300, 301)
+        runs = front.gain_runs(y_i, y_q, front.apply_gain(y_i, gain), front.apply_gain(y_q, gain))
+        self.assertEqual(len(runs), 2)
+        self.assertEqual((runs[0][0], runs[1][1]), (0, 600))
+        self.assertTrue(abs(runs[0][1] - 250) <= 2)
+        self.assertTrue(runs[0][2] <= 300 <= runs[0][3] and runs[1][2] <= 301 <= runs[1][3])
 
 
 if __name__ == "__main__":

@@ -3,6 +3,14 @@ module erh_llr_probe #(
 ) (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     s_axis_sample_tvalid,
+    input logic                     s_axis_sample_tready,
+    input logic [             23:0] s_axis_sample_tdata,
+    input logic                     ing_overrun_inc,
+    input logic                     det_agc_step,
+    input logic                     cfg_agc_enable,
+    input logic [             11:0] cfg_agc_gain_init,
+    input logic [              3:0] cfg_dc_shift,
     input logic                     ing_valid,
     input logic [             11:0] ing_i,
     input logic [             11:0] ing_q,
@@ -64,12 +72,34 @@ module erh_llr_probe #(
     end
   end
 
+  // port transfers and conditioned samples so far, and the front-end settings last written out
+  longint raw_count = 0;
+  longint ing_count = 0;
+  logic [16:0] front_seen = '0;
+  logic front_written = 0;
+  logic was_reset = 0;
+
   function automatic int llr_at(int index);
     return int'($signed(demap_llr_data[index*LLR_WIDTH+:LLR_WIDTH]));
   endfunction
 
   always @(posedge clk) begin
+    if (dump != 0 && !rst_n && !was_reset && raw_count != 0) $fdisplay(dump, "reset");
+    was_reset <= !rst_n;
     if (dump != 0 && rst_n) begin
+      if (!front_written || {cfg_agc_enable, cfg_agc_gain_init, cfg_dc_shift} != front_seen) begin
+        $fdisplay(dump, "front %0d %0d %0d %0d %0d", raw_count, ing_count, cfg_dc_shift, cfg_agc_gain_init,
+                  cfg_agc_enable);
+        front_seen <= {cfg_agc_enable, cfg_agc_gain_init, cfg_dc_shift};
+        front_written <= 1;
+      end
+      if (s_axis_sample_tvalid && s_axis_sample_tready) begin
+        $fdisplay(dump, "raw %0d %0d", $signed(s_axis_sample_tdata[11:0]), $signed(s_axis_sample_tdata[23:12]));
+        raw_count <= raw_count + 1;
+      end
+      if (ing_valid) ing_count <= ing_count + 1;
+      if (ing_overrun_inc) $fdisplay(dump, "overrun %0d", raw_count);
+      if (det_agc_step) $fdisplay(dump, "agc_step %0d", ing_count);
       if (ing_valid) $fdisplay(dump, "ing %0d %0d %0d %0d", ing_time, $signed(ing_i), $signed(ing_q), ing_last);
       if (det_mf_valid) $fdisplay(dump, "mf %0d %0d %0d", det_mf_time, $signed(det_mf_i), $signed(det_mf_q));
       if (det_burst_valid) begin
@@ -122,48 +152,56 @@ endmodule
 bind erh_top erh_llr_probe #(
     .LLR_WIDTH(LLR_WIDTH)
 ) u_llr_probe (
-    .clk              (clk),
-    .rst_n            (top_rst_n),
-    .ing_valid        (ing_valid),
-    .ing_i            (ing_i),
-    .ing_q            (ing_q),
-    .ing_time         (ing_time),
-    .ing_last         (ing_last),
-    .det_mf_valid     (det_mf_valid),
-    .det_mf_i         (det_mf_i),
-    .det_mf_q         (det_mf_q),
-    .det_mf_time      (det_mf_time),
-    .det_burst_valid  (det_burst_valid),
-    .det_burst_slot   (det_burst_slot),
-    .det_burst_uw_time(det_burst_uw_time),
-    .det_burst_phase  (det_burst_phase),
-    .det_burst_modcod (det_burst_modcod),
-    .det_burst_size   (det_burst_size),
-    .det_burst_len    (det_burst_len),
-    .llr_bank_ack     (llr_bank_ack),
-    .llr_bank_ok      (llr_bank_ok),
-    .llr_bank_id      (llr_bank_id),
-    .sync_drop_valid  (sync_drop_valid),
-    .sync_drop_slot   (sync_drop_slot),
-    .sync_sym_valid   (sync_sym_valid),
-    .sync_sym_i       (sync_sym_i),
-    .sync_sym_q       (sync_sym_q),
-    .sync_sym_kind    (sync_sym_kind),
-    .sync_sym_first   (sync_sym_first),
-    .sync_sym_last    (sync_sym_last),
-    .sync_sym_abort   (sync_sym_abort),
-    .sync_desc        (sync_desc),
-    .demap_llr_valid  (demap_llr_valid),
-    .demap_llr_data   (demap_llr_data),
-    .demap_llr_count  (demap_llr_count),
-    .demap_llr_first  (demap_llr_first),
-    .demap_llr_last   (demap_llr_last),
-    .demap_llr_abort  (demap_llr_abort),
-    .demap_desc       (demap_desc),
-    .cfg_sync_timing  (cfg_sync_timing),
-    .cfg_sync_phase   (cfg_sync_phase),
-    .cfg_fade_level   (cfg_fade_level),
-    .cfg_fade_flag    (cfg_fade_flag),
-    .cfg_ring_ratio   (cfg_ring_ratio),
-    .cfg_freq_pilots  (cfg_freq_pilots)
+    .clk                 (clk),
+    .rst_n               (top_rst_n),
+    .s_axis_sample_tvalid(s_axis_sample_tvalid),
+    .s_axis_sample_tready(s_axis_sample_tready),
+    .s_axis_sample_tdata (s_axis_sample_tdata),
+    .ing_overrun_inc     (ing_overrun_inc),
+    .det_agc_step        (det_agc_step),
+    .cfg_agc_enable      (cfg_agc_enable),
+    .cfg_agc_gain_init   (cfg_agc_gain_init),
+    .cfg_dc_shift        (cfg_dc_shift),
+    .ing_valid           (ing_valid),
+    .ing_i               (ing_i),
+    .ing_q               (ing_q),
+    .ing_time            (ing_time),
+    .ing_last            (ing_last),
+    .det_mf_valid        (det_mf_valid),
+    .det_mf_i            (det_mf_i),
+    .det_mf_q            (det_mf_q),
+    .det_mf_time         (det_mf_time),
+    .det_burst_valid     (det_burst_valid),
+    .det_burst_slot      (det_burst_slot),
+    .det_burst_uw_time   (det_burst_uw_time),
+    .det_burst_phase     (det_burst_phase),
+    .det_burst_modcod    (det_burst_modcod),
+    .det_burst_size      (det_burst_size),
+    .det_burst_len       (det_burst_len),
+    .llr_bank_ack        (llr_bank_ack),
+    .llr_bank_ok         (llr_bank_ok),
+    .llr_bank_id         (llr_bank_id),
+    .sync_drop_valid     (sync_drop_valid),
+    .sync_drop_slot      (sync_drop_slot),
+    .sync_sym_valid      (sync_sym_valid),
+    .sync_sym_i          (sync_sym_i),
+    .sync_sym_q          (sync_sym_q),
+    .sync_sym_kind       (sync_sym_kind),
+    .sync_sym_first      (sync_sym_first),
+    .sync_sym_last       (sync_sym_last),
+    .sync_sym_abort      (sync_sym_abort),
+    .sync_desc           (sync_desc),
+    .demap_llr_valid     (demap_llr_valid),
+    .demap_llr_data      (demap_llr_data),
+    .demap_llr_count     (demap_llr_count),
+    .demap_llr_first     (demap_llr_first),
+    .demap_llr_last      (demap_llr_last),
+    .demap_llr_abort     (demap_llr_abort),
+    .demap_desc          (demap_desc),
+    .cfg_sync_timing     (cfg_sync_timing),
+    .cfg_sync_phase      (cfg_sync_phase),
+    .cfg_fade_level      (cfg_fade_level),
+    .cfg_fade_flag       (cfg_fade_flag),
+    .cfg_ring_ratio      (cfg_ring_ratio),
+    .cfg_freq_pilots     (cfg_freq_pilots)
 );

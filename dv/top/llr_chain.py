@@ -21,7 +21,7 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-from model.erh_model import detect, sync  # noqa: E402
+from model.erh_model import detect, front, sync  # noqa: E402
 from model.erh_model import snr_demap as snr_model  # noqa: E402
 import erh_sync_dump  # noqa: E402
 import make_symbols  # noqa: E402
@@ -33,7 +33,8 @@ _spec.loader.exec_module(sync_compare)
 
 
 def read_probe(path):
-    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[])
+    probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[],
+                 raw=[], fronts=[], overruns=[], agc_steps=[], reset=False)
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -45,6 +46,17 @@ def read_probe(path):
             elif kind == "ing":
                 t, i, q, last = (int(v) for v in values)
                 probe["ing"][t] = (i, q, last)
+            elif kind == "raw":
+                probe["raw"].append((int(values[0]), int(values[1])))
+            elif kind == "front":
+                raw_count, ing_count, shift, gain, agc = (int(v) for v in values)
+                probe["fronts"].append((raw_count, ing_count, shift, gain, agc, len(probe["overruns"])))
+            elif kind == "overrun":
+                probe["overruns"].append(int(values[0]))
+            elif kind == "agc_step":
+                probe["agc_steps"].append(int(values[0]))
+            elif kind == "reset":
+                probe["reset"] = True
             elif kind == "mf":
                 probe["mf"].append(tuple(int(v) for v in values))
             elif kind == "cfg":
@@ -83,6 +95,159 @@ def capture(probe):
     xq = np.array([probe["ing"][t][1] for t in times], dtype=np.int64)
     last = np.array([probe["ing"][t][2] for t in times], dtype=np.int64)
     return xi, xq, last
+
+
+OVERRUN_REACH = 32
+AGC_REACH = 256
+
+
+def dc_step(removal, x, shift):
+    """One sample through DC removal, as front.DcRemoval does for a whole array."""
+    if shift == 0:
+        removal.estimate = 0
+        return x
+    y = min(max(x - (removal.estimate >> front.DC_FRACTION), front.SAMPLE_MIN), front.SAMPLE_MAX)
+    removal.estimate += ((x << front.DC_FRACTION) - removal.estimate) >> shift
+    return y
+
+
+def gain_step(y, gain):
+    return min(max((y * gain + front.UNITY_GAIN // 2) >> 8, front.SAMPLE_MIN), front.SAMPLE_MAX)
+
+
+def front_settings(probe, count, cases):
+    """Front-end settings as (first accepted sample, last + 1, DC shift, gain, AGC enable)."""
+    fronts = probe["fronts"]
+    if not fronts or fronts[0][1] != 0:
+        sys.exit("the probe recorded no front-end setting ahead of the first sample")
+    if probe["reset"]:
+        sys.exit("the probe saw a reset after samples; the front-end check does not follow one")
+    spans = []
+    for n, (raw_count, ing_count, shift, gain, agc, overruns) in enumerate(fronts):
+        if ing_count + overruns != raw_count:
+            cases.append(f"front-end setting (DC_CTRL.SHIFT {shift}, GAIN_INIT {gain}, AGC {agc}) changed after "
+                         f"{raw_count} transfers, {overruns} discarded, but {ing_count} conditioned samples: "
+                         "the bench must change it with no sample in the front end")
+        end = fronts[n + 1][1] if n + 1 < len(fronts) else count
+        if end > ing_count:
+            spans.append((ing_count, min(end, count), shift, gain, agc))
+    return spans
+
+
+def check_front(probe, xi, xq, cases):
+    """The conditioned samples against the front-end model run on the port's samples.
+
+    With the AGC disabled each sample must be equal. With it enabled the DC-removed samples come from the
+    model and the gain is read back from them, so the check is that a gain held between steps explains every
+    sample and that no more steps are seen than the detector asked for. Returns the model's DC-removed
+    samples, the gain bounds per sample and the number of samples compared exactly.
+    """
+    raw = probe["raw"]
+    count = len(xi)
+    spans = front_settings(probe, count, cases)
+    overruns = sorted(probe["overruns"])
+    y_i = np.zeros(count, dtype=np.int64)
+    y_q = np.zeros(count, dtype=np.int64)
+    low = np.zeros(count, dtype=np.int64)
+    high = np.full(count, 4095, dtype=np.int64)
+    dc_i = front.DcRemoval()
+    dc_q = front.DcRemoval()
+    source = 0
+    skipped = 0
+    exact = 0
+    mismatches = 0
+    ing_i = xi.tolist()
+    ing_q = xq.tolist()
+    held = None
+    steps_seen = 0
+    steps_asked = 0
+    for first, end, shift, gain, agc in spans:
+        if agc:
+            last_raw = source + (end - first)
+            if any(source - OVERRUN_REACH <= r <= last_raw + OVERRUN_REACH for r in overruns):
+                sys.exit("an overrun fell while the AGC adapted; the front-end check cannot align the samples")
+            if last_raw > len(raw):
+                sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
+            part = np.array(raw[source:last_raw], dtype=np.int64).reshape(-1, 2)
+            y_i[first:end] = dc_i.run(part[:, 0], shift)
+            y_q[first:end] = dc_q.run(part[:, 1], shift)
+            source = last_raw
+            runs = front.gain_runs(y_i[first:end], y_q[first:end], xi[first:end], xq[first:end])
+            if held is None:
+                held = gain
+                if not runs or not runs[0][2] <= gain <= runs[0][3]:
+                    cases.append(f"the AGC was enabled at sample {first} with GAIN_INIT {gain}, but the samples "
+                                 f"after it take a gain of {runs[0][2]} to {runs[0][3]}")
+            for start, stop, run_low, run_high in runs:
+                if run_low > run_high:
+                    cases.append(f"conditioned sample {first + start} ({xi[first + start]}, {xq[first + start]}) "
+                                 f"is no gain of the DC-removed sample ({y_i[first + start]}, {y_q[first + start]})")
+            steps_seen += len(runs) - 1
+            steps_asked += sum(first - AGC_REACH <= t < end for t in probe["agc_steps"])
+            probe.setdefault("gain_steps", []).extend(first + r[0] for r in runs[1:])
+            continue
+        held = None
+        for t in range(first, end):
+            while True:
+                if source >= len(raw):
+                    sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
+                value_i, value_q = raw[source]
+                saved = (dc_i.estimate, dc_q.estimate)
+                out_i = dc_step(dc_i, value_i, shift)
+                out_q = dc_step(dc_q, value_q, shift)
+                z_i = gain_step(out_i, gain)
+                z_q = gain_step(out_q, gain)
+                if z_i == ing_i[t] and z_q == ing_q[t]:
+                    exact += 1
+                    break
+                if skipped < len(overruns) and any(abs(r - source) <= OVERRUN_REACH for r in overruns):
+                    # a sample discarded at the full FIFO: take the estimate back and try the next transfer
+                    dc_i.estimate, dc_q.estimate = saved
+                    skipped += 1
+                    source += 1
+                    continue
+                mismatches += 1
+                if mismatches <= 5:
+                    cases.append(f"conditioned sample {t}: ({ing_i[t]}, {ing_q[t]}), model ({z_i}, {z_q}) from port "
+                                 f"sample ({value_i}, {value_q}) with DC_CTRL.SHIFT {shift} and gain {gain}")
+                break
+            y_i[t], y_q[t] = out_i, out_q
+            source += 1
+    if mismatches > 5:
+        cases.append(f"{mismatches} conditioned samples differ from the front-end model in all")
+    if skipped < sum(r < source - OVERRUN_REACH for r in overruns):
+        cases.append(f"{skipped} port samples taken as discarded against {len(overruns)} overruns")
+    if steps_seen > steps_asked:
+        cases.append(f"the gain changed {steps_seen} times while the detector asked for {steps_asked} AGC steps")
+    probe["front_summary"] = (exact, count - exact - mismatches, skipped, steps_seen)
+    low_i, high_i = front.gain_bounds(y_i, xi)
+    low_q, high_q = front.gain_bounds(y_q, xq)
+    return np.maximum(low_i, low_q), np.minimum(high_i, high_q)
+
+
+def check_holds(path, low, high, cases):
+    """Each listed span of samples must take one gain throughout."""
+    if not path.exists():
+        return 0
+    spans = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 4 or words[0] != "hold":
+            sys.exit(f"{path}:{number}: unparsed hold line: {line}")
+        first, end = int(words[1]), int(words[2])
+        if first < 0 or end > len(low) or first >= end:
+            cases.append(f"{words[3]}: samples {first} to {end} are not all recorded")
+            continue
+        spans += 1
+        span_low = np.maximum.accumulate(low[first:end])
+        span_high = np.minimum.accumulate(high[first:end])
+        broken = np.nonzero(span_low > span_high)[0]
+        if broken.size:
+            cases.append(f"{words[3]}: no one gain explains samples {first} to {end - 1}; the gain seen from "
+                         f"{first} changes by sample {first + int(broken[0])}")
+        else:
+            print(f"{words[3]}: samples {first} to {end - 1} take a gain of {span_low[-1]} to {span_high[-1]}")
+    return spans
 
 
 def check_filter(probe, mi, mq, cases):
@@ -189,6 +354,8 @@ def main():
     mq = detect.matched_filter(xq)
 
     cases = []
+    low, high = check_front(probe, xi, xq, cases)
+    holds = check_holds(pathlib.Path(args.probe).with_name("holds.txt"), low, high, cases)
     filtered = check_filter(probe, mi, mq, cases)
 
     # bank answers in request order; a detection dropped at the full queue asks for none
@@ -211,6 +378,11 @@ def main():
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
 
+    exact, adapted, discarded, steps = probe["front_summary"]
+    print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
+          f"steps, {discarded} port samples discarded, {holds} bursts held at one gain")
+    if probe.get("gain_steps"):
+        print("gain steps at samples " + " ".join(str(t) for t in probe["gain_steps"][:40]))
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "
           f"and {equal} of {total} LLR events equal over {len(detections)} detections")
     for text in cases[:args.limit]:

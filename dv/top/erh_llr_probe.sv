@@ -143,7 +143,7 @@ module erh_llr_probe #(
     if (dump != 0) begin
       $fclose(dump);
       status = $system({"python3 dv/top/llr_chain.py --probe ", folder, "/probe.txt"});
-      if (status != 0) $display("TEST FAILED: LLRs differ from the model chain, see %s", folder);
+      if (status != 0) $display("TEST FAILED: the model chain differs from the probe, see %s", folder);
     end
   end
 

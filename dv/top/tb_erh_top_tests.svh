@@ -2026,6 +2026,344 @@
       check_counters();
     endtask
 
+    // DC removal
+
+    localparam int DC_SETTLE = 16;
+    localparam int DC_SHIFT_LOW = 4;
+    localparam int DC_SHIFT_HIGH = 15;
+    localparam int DC_SHIFT_FAST = 8;
+    localparam int DC_LEAD = 300;
+
+    int offset_i = 0;
+    int offset_q = 0;
+    int dc_shift = 0;
+
+    // the offset in force, from the given sample of the capture on
+    function void add_offset(erh_capture capture, int from_index = 0);
+      for (int n = from_index; n < capture.size(); n++) begin
+        capture.si[n] += real'(offset_i);
+        capture.sq[n] += real'(offset_q);
+      end
+    endfunction
+
+    function void step_offset(erh_capture capture, int index, int new_i, int new_q);
+      for (int n = index; n < capture.size(); n++) begin
+        capture.si[n] += real'(new_i - offset_i);
+        capture.sq[n] += real'(new_q - offset_q);
+      end
+      offset_i = new_i;
+      offset_q = new_q;
+      $display("offset (%0d, %0d) from sample %0d", new_i, new_q, capture.base_time + index);
+    endfunction
+
+    // The probe tells which sample took a new setting only when no sample is in the front end.
+    task write_dc_shift(int shift);
+      wait_driver();
+      repeat (16 * ERH_CLOCKS_PER_SAMPLE) @(posedge clk);
+      host.write_ok(ERH_REG_DC_CTRL, 32'(shift));
+      dc_shift = shift;
+    endtask
+
+    // noise with the offset until the estimate has settled
+    task settle_offset(int samples);
+      erh_capture capture;
+      capture = make_capture(samples, driver.accepted);
+      add_offset(capture, 0);
+      capture.finish();
+      driver.play(capture);
+    endtask
+
+    function int dc_settle_samples(int shift);
+      return (DC_SETTLE << shift) > 2000 ? (DC_SETTLE << shift) : 2000;
+    endfunction
+
+    // A slow setting starts from an estimate settled at DC_SHIFT_FAST, because the estimate is kept
+    // across SHIFT changes above zero and 16 * 2^15 samples would be too long a run.
+    task enter_dc_shift(int shift);
+      if (shift > DC_SHIFT_FAST) begin
+        write_dc_shift(DC_SHIFT_FAST);
+        settle_offset(dc_settle_samples(DC_SHIFT_FAST));
+        write_dc_shift(shift);
+        settle_offset(2000);
+      end else begin
+        write_dc_shift(shift);
+        settle_offset(dc_settle_samples(shift));
+      end
+    endtask
+
+    function bit dc_usable(int shift);
+      return shift >= DC_SHIFT_LOW && shift <= DC_SHIFT_HIGH;
+    endfunction
+
+    // One burst behind the offset in force, lead samples into its capture. The offset may step at
+    // step_at samples from the UW start (negative is before it), or in the middle of the burst.
+    // Outside the usable range of DC_CTRL.SHIFT any outcome passes the scoreboard, and the LLR probe
+    // still compares every sample.
+    task dc_burst(int modcod, int kbits, real esn0_db, int lead = DC_LEAD, bit stepped = 0,
+                  int step_at = 0, int step_i = 0, int step_q = 0, bit mid_burst = 0);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      bit loose;
+      int failed_before;
+
+      failed_before = failures + host.errors;
+      loose = dc_shift != 0 && !dc_usable(dc_shift);
+      burst = make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
+      base = driver.accepted;
+      uw_time = base + lead;
+      last_time = uw_time + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      add_offset(capture, 0);
+      if (mid_burst) step_at = burst.length / 2;
+      if (stepped) step_offset(capture, lead + step_at, step_i, step_q);
+      entries.push_back(entry_of(uw_time - 40, 128, modcod, kbits, 16'h0d00 + dc_shift));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      if (loose) expected[expected.size()-1].any_outcome = 1;
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+      $display("case DC_CTRL.SHIFT %0d, offset (%0d, %0d), MODCOD %0d K %0d at %.1f dB: %s, %0d checks failed",
+               dc_shift, offset_i, offset_q, modcod, kbits, esn0_db, loose ? "any outcome" : "decoded expected",
+               failures + host.errors - failed_before);
+    endtask
+
+    // short run: offsets up to 10 % of full scale, steps between and inside bursts, a slow setting
+    // entered from a settled estimate, and the bypass clearing the estimate
+    task test_dc_removal();
+      enable_block();
+      settle_floor(LEAD_IN);
+      offset_i = 200;
+      offset_q = -80;
+      enter_dc_shift(8);
+      dc_burst(0, 1024, 8.0);
+      dc_burst(0, 1024, 8.0, 3000, 1, -2500, -80, 20);
+      dc_burst(6, 1024, 13.0, DC_LEAD, 1, 0, -60, 40, 1);
+      enter_dc_shift(13);
+      dc_burst(10, 1024, 16.0, DC_LEAD, 1, 0, -40, 20, 1);
+      write_dc_shift(0);
+      offset_i = 0;
+      offset_q = 0;
+      dc_burst(0, 1024, 6.0);
+      offset_i = -20;
+      offset_q = 80;
+      enter_dc_shift(5);
+      dc_burst(1, 512, 8.0);
+      check_counters();
+    endtask
+
+    // every setting from 1 to 15 in turn, one burst each, with the offset changed ahead of the
+    // settling and stepped by 20 in the middle of the burst
+    task test_dc_sweep();
+      int modcod;
+      int kbits;
+      real esn0_db;
+      int offsets[7] = '{0, 20, -20, 80, -80, 200, -200};
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
+      if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 1024;
+      if (!$value$plusargs("ERH_ESN0=%f", esn0_db)) esn0_db = 6.0;
+      enable_block();
+      settle_floor(LEAD_IN);
+      for (int shift = 1; shift <= 15; shift++) begin
+        offset_i = offsets[shift % 7];
+        offset_q = offsets[(3 * shift + 2) % 7];
+        enter_dc_shift(shift);
+        dc_burst(modcod, kbits, esn0_db, DC_LEAD, 1, 0, offset_i + (shift % 2 ? 20 : -20),
+                 offset_q + (shift % 3 ? -20 : 20), 1);
+      end
+      write_dc_shift(0);
+      offset_i = 0;
+      offset_q = 0;
+      dc_burst(modcod, kbits, esn0_db);
+    endtask
+
+    // AGC hold ahead of every planned START
+
+    localparam int AGC_TEST_TARGET = 300;
+    localparam int AGC_TEST_SHIFT = 3;
+    localparam int AGC_ENABLE_LAG = 60;
+    localparam bit [31:0] CTRL_AGC = 32'h2;
+    localparam bit [31:0] CTRL_AGC_ENABLE = 32'h3;
+
+    int hold_file = 0;
+
+    // A crossing freezes the floor, and with it the AGC, for the longest burst of the table, so a
+    // START sees AGC steps ahead of it only after a quiet stretch at least that long.
+    function int quiet_gap();
+      return longest_burst() + 1500;
+    endfunction
+
+    // the probe's model chain requires one gain from START to the end of each listed burst
+    function void note_hold(erh_entry entry, erh_burst burst);
+      if (hold_file == 0) return;
+      $fdisplay(hold_file, "hold %0d %0d slot%0d", entry.start, burst.uw_time + burst.length, entry.slot);
+      $fflush(hold_file);
+    endfunction
+
+    task ctrl_at(longint sample_time, bit [31:0] value);
+      wait (driver.accepted >= sample_time);
+      host.write_ok(ERH_REG_CTRL, value);
+      $display("CTRL %0h at sample %0d", value, driver.accepted);
+    endtask
+
+    // Bursts gap samples apart, their entries committed with CTRL.ENABLE 0 when held is set. ENABLE
+    // is set AGC_ENABLE_LAG samples after each START, while the detector is still short of it, and
+    // cleared 50 samples later, before the armed entry resolves, so that no entry is armed in the
+    // 192 samples before its START.
+    task agc_hold_case(int modcods[$], int kbits[$], real esn0_db[$], int gap, bit held);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+
+      base = driver.accepted;
+      uw_time = base + gap;
+      foreach (modcods[n]) begin
+        bursts.push_back(make_burst(modcods[n], kbits[n], esn0_db[n], 0.01 * (rng.uniform() - 0.5),
+                                    rng.uniform()));
+        entries.push_back(entry_of(uw_time - 40, 128, modcods[n], kbits[n], 16'h0a60 + n));
+        uw_time += bursts[n].length + gap;
+      end
+      last_time = uw_time - gap + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + gap;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + gap;
+      end
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      if (held) host.write_ok(ERH_REG_CTRL, CTRL_AGC);
+      commit_entries(entries, capture.bursts);
+      foreach (entries[n]) note_hold(entries[n], bursts[n]);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+        if (held) begin
+          foreach (entries[n]) begin
+            ctrl_at(longint'(entries[n].start) + AGC_ENABLE_LAG, CTRL_AGC_ENABLE);
+            ctrl_at(longint'(entries[n].start) + AGC_ENABLE_LAG + 50, CTRL_AGC);
+          end
+          host.write_ok(ERH_REG_CTRL, CTRL_AGC_ENABLE);
+        end
+      join_none
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // The entry after a long empty aperture starts soon after that aperture's occupancy, while the
+    // detector may still be searching it.
+    task agc_hold_after_search();
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint start;
+      longint last_time;
+      int occupancy;
+
+      base = driver.accepted;
+      occupancy = ERH_APERTURE_MAX + int'(erh_burst_len(4'd4, 5'(size_index_of(256)))) + 41;
+      burst = make_burst(0, 1024, 8.0, 0.0, rng.uniform());
+      start = base + quiet_gap() + occupancy + 100;
+      last_time = start + 40 + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, start + 40);
+      entries.push_back(entry_of(base + quiet_gap(), ERH_APERTURE_MAX, 4, 256, 16'h0a70));
+      entries.push_back(entry_of(start, 128, 0, 1024, 16'h0a71));
+      run_capture(capture, entries, last_time);
+      note_hold(entries[1], burst);
+    endtask
+
+    // A rejected entry stays owned while the report before it is held by the sink.
+    task agc_hold_rejected();
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry entries[$];
+      longint base;
+      longint start;
+      longint last_time;
+
+      base = driver.accepted;
+      burst = make_burst(0, 1024, 8.0, 0.0, rng.uniform());
+      start = base + DC_LEAD + burst.length + quiet_gap();
+      last_time = start + 1000;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, base + DC_LEAD);
+      entries.push_back(entry_of(base + DC_LEAD - 40, 128, 0, 1024, 16'h0a80));
+      entries.push_back(entry_of(start, 128, ERH_MODCOD_COUNT, 1024, 16'h0a81));
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      u_sink.ready_percent = 0;
+      commit_entries(entries, capture.bursts);
+      note_hold(entries[0], burst);
+      if (hold_file != 0) $fdisplay(hold_file, "hold %0d %0d slot%0d", start, start + 256, entries[1].slot);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      wait (driver.accepted >= start + 600);
+      u_sink.ready_percent = 100;
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    task test_agc_hold();
+      string folder;
+      int modcods[$];
+      int kbits[$];
+      real esn0_db[$];
+
+      if (!$value$plusargs("llr_probe=%s", folder)) fail("the AGC hold test needs the LLR probe");
+      else begin
+        hold_file = $fopen({folder, "/holds.txt"}, "w");
+        if (hold_file == 0) fail($sformatf("cannot open %s/holds.txt", folder));
+      end
+      host.write_ok(ERH_REG_AGC_TARGET, AGC_TEST_TARGET);
+      host.write_ok(ERH_REG_AGC_CTRL, 32'h0100_0000 | AGC_TEST_SHIFT);
+      host.write_ok(ERH_REG_CTRL, CTRL_AGC_ENABLE);
+      settle_floor(LEAD_IN);
+
+      // committed with ENABLE 1, the reference case
+      modcods = '{0, 6};
+      kbits = '{1024, 1024};
+      esn0_db = '{8.0, 12.0};
+      agc_hold_case(modcods, kbits, esn0_db, quiet_gap(), 0);
+
+      // committed while ENABLE is 0
+      modcods = '{0, 6, 1};
+      kbits = '{1024, 1024, 2048};
+      esn0_db = '{8.0, 12.0, 8.0};
+      agc_hold_case(modcods, kbits, esn0_db, quiet_gap(), 1);
+
+      // the next START behind a long search, and a rejected entry behind a held report
+      agc_hold_after_search();
+      agc_hold_rejected();
+      check_counters();
+      if (hold_file != 0) $fclose(hold_file);
+      hold_file = 0;
+    endtask
+
     // short decode on each build
 
     task test_builds();
@@ -2075,6 +2413,9 @@
         "fade_hold": test_fade_hold();
         "hold_events": test_hold_events();
         "builds": test_builds();
+        "dc_removal": test_dc_removal();
+        "dc_sweep": test_dc_sweep();
+        "agc_hold": test_agc_hold();
         "random_traffic": test_random_traffic();
         "traffic_case": test_traffic_case();
         default: fail({"unknown test ", name});

@@ -103,11 +103,15 @@
       return (traffic_front != null) ? traffic_front.ctrl(enable) : 32'(enable);
     endfunction
 
-    task traffic_front_registers();
+    // a slow DC setting first settles at TRAFFIC_DC_SHIFT_FAST, whose estimate it keeps
+    task traffic_front_registers(bit settling = 0);
+      int shift;
       if (traffic_front == null) return;
+      shift = traffic_front.dc ? traffic_front.dc_shift : 0;
+      if (settling && shift > TRAFFIC_DC_SHIFT_FAST) shift = TRAFFIC_DC_SHIFT_FAST;
       traffic_write(ERH_REG_AGC_TARGET, 32'(traffic_front.agc_target));
       traffic_write(ERH_REG_AGC_CTRL, 32'h0100_0000 | 32'(traffic_front.agc_shift));
-      traffic_write(ERH_REG_DC_CTRL, traffic_front.dc ? 32'(traffic_front.dc_shift) : 32'h0);
+      traffic_write(ERH_REG_DC_CTRL, 32'(shift));
       traffic_write(ERH_REG_CTRL, traffic_ctrl(1));
     endtask
 
@@ -118,7 +122,8 @@
       front.agc_target = 160 + int'(traffic_front_rng.below(51));
       front.agc_shift = 6 + int'(traffic_front_rng.below(5));
       front.dc = traffic_front_rng.coin();
-      front.dc_shift = 8 + int'(traffic_front_rng.below(3));
+      front.dc_shift = TRAFFIC_DC_SHIFT_LOW +
+          int'(traffic_front_rng.below(TRAFFIC_DC_SHIFT_HIGH - TRAFFIC_DC_SHIFT_LOW + 1));
       if (front.dc) begin
         front.dc_i = int'(traffic_front_rng.below(2 * TRAFFIC_DC_MAX + 1)) - TRAFFIC_DC_MAX;
         front.dc_q = int'(traffic_front_rng.below(2 * TRAFFIC_DC_MAX + 1)) - TRAFFIC_DC_MAX;
@@ -1208,7 +1213,7 @@
 
       enable_block();
       traffic_lock();
-      traffic_front_registers();
+      traffic_front_registers(1);
       traffic_unlock();
       settle_floor(LEAD_IN);
 
@@ -1220,6 +1225,14 @@
         lead.finish();
         driver.play(lead);
         traffic_rail_samples += traffic_rails(lead);
+
+        // written with the front end empty, so that the LLR probe knows the sample it applies from
+        if (traffic_front.dc_shift > TRAFFIC_DC_SHIFT_FAST) begin
+          repeat (16 * ERH_CLOCKS_PER_SAMPLE) @(posedge clk);
+          traffic_lock();
+          traffic_write(ERH_REG_DC_CTRL, 32'(traffic_front.dc_shift));
+          traffic_unlock();
+        end
       end
       traffic_setting_reset();
       traffic_program_margins();

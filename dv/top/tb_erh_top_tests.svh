@@ -2029,7 +2029,9 @@
     // DC removal
 
     localparam int DC_SETTLE = 16;
-    localparam int DC_SHIFT_LOW = 4;
+    localparam int DC_SHIFT_LOW_QPSK = 5;
+    localparam int DC_FIRST_8PSK = 5;
+    localparam int DC_SHIFT_LOW = 7;
     localparam int DC_SHIFT_HIGH = 15;
     localparam int DC_SHIFT_FAST = 8;
     localparam int DC_LEAD = 300;
@@ -2091,8 +2093,9 @@
       end
     endtask
 
-    function bit dc_usable(int shift);
-      return shift >= DC_SHIFT_LOW && shift <= DC_SHIFT_HIGH;
+    // the settings at which make dc-study lost no burst of the modulation at 1 dB above threshold
+    function bit dc_usable(int shift, int modcod);
+      return shift >= (modcod < DC_FIRST_8PSK ? DC_SHIFT_LOW_QPSK : DC_SHIFT_LOW) && shift <= DC_SHIFT_HIGH;
     endfunction
 
     // One burst behind the offset in force, lead samples into its capture. The offset may step at
@@ -2111,7 +2114,7 @@
       int failed_before;
 
       failed_before = failures + host.errors;
-      loose = dc_shift != 0 && !dc_usable(dc_shift);
+      loose = dc_shift != 0 && !dc_usable(dc_shift, modcod);
       burst = make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
       base = driver.accepted;
       uw_time = base + lead;

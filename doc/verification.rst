@@ -78,7 +78,13 @@ Test plan
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
    * - ``top_llr_chain_*``
-     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, 8PSK, 16APSK and LLR widths 5 and 7
+     - samples entering the detector against the front-end model run on the samples at the input port, and LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, 8PSK, 16APSK and LLR widths 5 and 7 (see Front-end conditioning)
+     - top
+   * - ``top_llr_chain_dc_removal``, ``top_llr_chain_dc_sweep*``
+     - DC offsets of 0 to 220 LSB on I and Q, stepped between bursts and in the middle of a burst, under every DC_CTRL.SHIFT from 1 to 15 and the bypass: every conditioned sample and LLR equal to the model chain's, and the burst decoded where the setting keeps the loss small
+     - top, long
+   * - ``top_llr_chain_agc_hold``
+     - AGC enabled, entries committed with CTRL.ENABLE 1, committed while it is 0, behind a long empty aperture and rejected behind a held report: one gain from START to the end of every planned burst and over the first 256 samples of the rejected entry, and every burst decoded
      - top
    * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
      - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0
@@ -187,8 +193,8 @@ reset                            with ``+ERH_RESET``, at a random clock in the f
 AGC (``+ERH_FRONT``)             enabled in 50% of the runs, AGC_TARGET 160 to 210, SHIFT 6 to 10,
                                  GAIN_INIT 256; the step rounds down, so with these targets the
                                  gain falls well below 256 (to about 113 in seed 34)
-DC offset (``+ERH_FRONT``)       in 50% of the runs, -150 to 150 on I and Q, with DC_CTRL.SHIFT
-                                 8 to 10
+DC offset (``+ERH_FRONT``)       in 50% of the runs, -200 to 200 on I and Q, with DC_CTRL.SHIFT
+                                 7 to 12, which settles at 8 before a larger value is written
 loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
                                  26 dB, clipped at the rails by the sample quantizer
 overrun run                      12 to 48 samples in consecutive clocks, after the stream
@@ -284,9 +290,10 @@ have these limits:
   sample from the FIFO, so the loss of a run is known only within the bounds
   above. Within them the source follows the block's own count, and the later
   bursts check that count only through their times.
-* The AGC gain and the DC estimate are not compared with a model. They are
-  seen through detection, decoding and the measured fields, and through the
-  model chain of the probe seeds, which starts at the conditioned samples.
+* Where the probe runs, the conditioned samples are compared with the
+  front-end model (see Front-end conditioning). Elsewhere the AGC gain and
+  the DC estimate are seen only through detection, decoding and the measured
+  fields.
 
 The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
@@ -353,6 +360,74 @@ bits without writing the table. At 5 bits MODCOD 0 and 1 gave 0.4 and 2.7 dB
 and at 7 bits MODCOD 0 gave 0.4 dB, the 6-bit values. The other MODCODs were
 not measured at those widths, because each takes about 8 minutes per width on
 a shared machine.
+
+Front-end conditioning
+~~~~~~~~~~~~~~~~~~~~~~
+
+The LLR probe also records every sample transferred at the input port, the
+overrun pulses and the AGC step pulses, and the front-end settings
+(DC_CTRL.SHIFT, AGC_CTRL.GAIN_INIT and CTRL.AGC_ENABLE) each time one of them
+changes, with the counts of transferred and conditioned samples at that
+clock. ``dv/top/llr_chain.py`` runs the transferred samples through the
+front-end model of ``model/erh_model/front.py`` before the rest of the chain
+and compares the result with the samples entering the detector:
+
+* With the AGC disabled every conditioned sample must equal the model's. A
+  transferred sample that the model cannot match is taken as discarded only
+  within 32 samples of an overrun pulse, and no more of them than there were
+  overruns.
+* With the AGC enabled the DC-removed samples come from the model, and the
+  gain of each conditioned sample is bounded from it. The samples are split
+  into the fewest runs of one gain each. The first run must hold GAIN_INIT,
+  and there must be no more runs than AGC step pulses.
+* A test may list spans of samples in ``holds.txt`` beside the probe file.
+  One gain must then explain every sample of each span.
+* A setting must change while no sample is in the front end, which the bench
+  ensures by writing it with the input idle. A change with a sample in flight
+  fails the check, because the sample that takes it is not defined. A reset
+  after the first sample also fails it.
+
+The DC tests play each burst alone in its capture behind a noise capture with
+the offset in force, long enough for the estimate to settle
+(``16 x 2^SHIFT`` samples, at least 2,000). A SHIFT above 8 is entered from an
+estimate settled at 8, because the estimate is kept when SHIFT changes between
+nonzero values. A change of offset between bursts falls in that noise
+capture, and a step of 20 LSB falls in the middle of a burst.
+``top_llr_chain_dc_sweep`` runs QPSK 1/3 with K = 1,024 at 6 dB, and its
+``_8psk`` and ``_16apsk`` variants 8PSK 3/4 with K = 2,048 at 13 dB and
+16APSK 3/4 with K = 2,048 at 16 dB. Below the SHIFT that keeps the loss small
+for the MODCOD any outcome passes the scoreboard, while the samples and LLRs
+are still compared.
+
+``make dc-study`` gives those settings. It decodes 40 bursts a case through
+the model chain at the traffic threshold plus 1 dB, with an offset of
+(200, -80) LSB settled at each SHIFT. The table gives the bursts decoded at
+each DC_CTRL.SHIFT, and a blank was not run:
+
+====== ===== ===== === === === === === === === === =======
+MODCOD K     Es/N0 1   2   3   4   5   6   7   8   9 to 15
+====== ===== ===== === === === === === === === === =======
+0      1,024 1.4   0   28  38  40  40  40  40  40  40
+3      1,024 7.2           33  39  40  40  40  40
+7      2,048 11.3          0   16  38  39  40  40
+10     2,048 13.5  0   0   0   0   28  39  40  40  40
+11     2,048 14.2          0   0   19  39  40  40
+====== ===== ===== === === === === === === === === =======
+
+Every reference case without offset and with DC removal bypassed decodes 40
+of 40. The tests take the burst as decoded from SHIFT 5 for QPSK and from
+SHIFT 7 for 8PSK and 16APSK, the first settings at which the study lost no
+burst of the modulation. Below that the estimate follows the burst itself and
+removes part of the signal. The interface specification does not yet state
+which settings keep the loss small.
+
+The AGC hold test sets AGC_TARGET to 300 with AGC_CTRL.SHIFT 3 and places
+every START after a quiet stretch of the longest burst plus 1,500 samples,
+because a crossing freezes the floor, and with it the AGC, for the longest
+burst. Entries committed with CTRL.ENABLE 0 have ENABLE set 60 samples after
+their START, while the detector is still short of it, and cleared 50 samples
+later. The rejected entry (MODCOD 12) waits behind the report of the burst
+before it, which a stalled sink holds until 600 samples after its START.
 
 Deep fades
 ~~~~~~~~~~

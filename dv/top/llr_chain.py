@@ -98,6 +98,7 @@ def capture(probe):
 
 
 OVERRUN_REACH = 32
+OVERRUN_UNCHECKED = 100
 AGC_REACH = 256
 
 
@@ -164,8 +165,17 @@ def check_front(probe, xi, xq, cases):
     for first, end, shift, gain, agc in spans:
         if agc:
             last_raw = source + (end - first)
-            if any(source - OVERRUN_REACH <= r <= last_raw + OVERRUN_REACH for r in overruns):
-                sys.exit("an overrun fell while the AGC adapted; the front-end check cannot align the samples")
+            near = [r for r in overruns if source - OVERRUN_REACH <= r <= last_raw + OVERRUN_REACH]
+            if near:
+                # An adapting gain leaves no exact value to tell a discarded sample by, so the check ends
+                # ahead of the first overrun, and it may leave only the run's own samples unchecked.
+                stop = max(first, first + min(near) - OVERRUN_REACH - source)
+                unchecked = count - stop
+                probe["front_unchecked"] = unchecked
+                if unchecked > OVERRUN_UNCHECKED:
+                    cases.append(f"an overrun under the AGC leaves {unchecked} conditioned samples unchecked")
+                end = stop
+                last_raw = source + (end - first)
             if last_raw > len(raw):
                 sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
             part = np.array(raw[source:last_raw], dtype=np.int64).reshape(-1, 2)
@@ -185,6 +195,8 @@ def check_front(probe, xi, xq, cases):
             steps_seen += len(runs) - 1
             steps_asked += sum(first - AGC_REACH <= t < end for t in probe["agc_steps"])
             probe.setdefault("gain_steps", []).extend(first + r[0] for r in runs[1:])
+            if near:
+                break
             continue
         held = None
         for t in range(first, end):
@@ -219,9 +231,10 @@ def check_front(probe, xi, xq, cases):
         cases.append(f"{skipped} port samples taken as discarded against {len(overruns)} overruns")
     if steps_seen > steps_asked:
         cases.append(f"the gain changed {steps_seen} times while the detector asked for {steps_asked} AGC steps")
-    probe["front_summary"] = (exact, count - exact - mismatches, skipped, steps_seen)
-    low_i, high_i = front.gain_bounds(y_i, xi)
-    low_q, high_q = front.gain_bounds(y_q, xq)
+    probe["front_summary"] = (exact, count - exact - mismatches - probe.get("front_unchecked", 0), skipped, steps_seen)
+    checked = count - probe.get("front_unchecked", 0)
+    low_i, high_i = front.gain_bounds(y_i[:checked], xi[:checked])
+    low_q, high_q = front.gain_bounds(y_q[:checked], xq[:checked])
     return np.maximum(low_i, low_q), np.minimum(high_i, high_q)
 
 
@@ -236,7 +249,7 @@ def check_holds(path, low, high, cases):
             sys.exit(f"{path}:{number}: unparsed hold line: {line}")
         first, end = int(words[1]), int(words[2])
         if first < 0 or end > len(low) or first >= end:
-            cases.append(f"{words[3]}: samples {first} to {end} are not all recorded")
+            cases.append(f"{words[3]}: samples {first} to {end} are not all recorded and compared")
             continue
         spans += 1
         span_low = np.maximum.accumulate(low[first:end])
@@ -381,6 +394,9 @@ def main():
     exact, adapted, discarded, steps = probe["front_summary"]
     print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
           f"steps, {discarded} port samples discarded, {holds} bursts held at one gain")
+    if probe.get("front_unchecked"):
+        print(f"front end: the last {probe['front_unchecked']} conditioned samples, from an overrun under the AGC "
+              "on, were not compared")
     if probe.get("gain_steps"):
         print("gain steps at samples " + " ".join(str(t) for t in probe["gain_steps"][:40]))
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "

@@ -379,7 +379,11 @@ and compares the result with the samples entering the detector:
 * With the AGC enabled the DC-removed samples come from the model, and the
   gain of each conditioned sample is bounded from it. The samples are split
   into the fewest runs of one gain each. The first run must hold GAIN_INIT,
-  and there must be no more runs than AGC step pulses.
+  and there must be no more runs than AGC step pulses. An adapting gain
+  leaves no exact value to tell a discarded sample by, so the comparison ends
+  32 samples ahead of the first overrun, and at most 100 conditioned samples
+  may remain unchecked. The random traffic plays its overrun run after the
+  stream, so only that run is left out.
 * A test may list spans of samples in ``holds.txt`` beside the probe file.
   One gain must then explain every sample of each span.
 * A setting must change while no sample is in the front end, which the bench

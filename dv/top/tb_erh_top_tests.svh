@@ -2029,6 +2029,7 @@
     // DC removal
 
     localparam int DC_SETTLE = 16;
+    localparam int DC_SETTLE_MIN = 2000;
     localparam int DC_SHIFT_LOW_QPSK = 5;
     localparam int DC_FIRST_8PSK = 5;
     localparam int DC_SHIFT_LOW = 7;
@@ -2076,7 +2077,7 @@
     endtask
 
     function int dc_settle_samples(int shift);
-      return (DC_SETTLE << shift) > 2000 ? (DC_SETTLE << shift) : 2000;
+      return (DC_SETTLE << shift) > DC_SETTLE_MIN ? (DC_SETTLE << shift) : DC_SETTLE_MIN;
     endfunction
 
     // A slow setting starts from an estimate settled at DC_SHIFT_FAST, because the estimate is kept
@@ -2086,7 +2087,7 @@
         write_dc_shift(DC_SHIFT_FAST);
         settle_offset(dc_settle_samples(DC_SHIFT_FAST));
         write_dc_shift(shift);
-        settle_offset(2000);
+        settle_offset(DC_SETTLE_MIN);
       end else begin
         write_dc_shift(shift);
         settle_offset(dc_settle_samples(shift));

@@ -194,7 +194,7 @@ AGC (``+ERH_FRONT``)             enabled in 50% of the runs, AGC_TARGET 160 to 2
                                  GAIN_INIT 256; the step rounds down, so with these targets the
                                  gain falls well below 256 (to about 113 in seed 34)
 DC offset (``+ERH_FRONT``)       in 50% of the runs, -200 to 200 on I and Q, with DC_CTRL.SHIFT
-                                 7 to 12, which settles at 8 before a larger value is written
+                                 9 to 12, which settles at 8 before the drawn value is written
 loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
                                  26 dB, clipped at the rails by the sample quantizer
 overrun run                      12 to 48 samples in consecutive clocks, after the stream
@@ -317,8 +317,8 @@ reason.
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in
 its capture and repeated, and counts the bursts that fail a check. In a
 ``+ERH_FRONT`` run, ``+ERH_NO_AGC``, ``+ERH_NO_DC``, ``+ERH_NO_DC_REMOVAL``,
-``+ERH_AGC_SHIFT`` and ``+ERH_AGC_TARGET`` change one part of the drawn front
-end, and ``+ERH_VERBOSE`` prints every burst whose gain moved.
+``+ERH_AGC_SHIFT``, ``+ERH_AGC_TARGET`` and ``+ERH_DC_SHIFT`` change one part of
+the drawn front end, and ``+ERH_VERBOSE`` prints every burst whose gain moved.
 
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^
@@ -422,7 +422,16 @@ Every reference case without offset and with DC removal bypassed decodes 40
 of 40. The tests take the burst as decoded from SHIFT 5 for QPSK and from
 SHIFT 7 for 8PSK and 16APSK, the first settings at which the study lost no
 burst of the modulation. Below that the estimate follows the burst itself and
-removes part of the signal. The interface specification does not yet state
+removes part of the signal.
+
+At high Es/N0 the estimate's own noise, which grows with the signal power,
+costs more. With the Es/N0 taken from the burst alone (``make dc-study
+DC_STUDY_ARGS="--cases 9:768 --margin 4.4 --shifts 0,7,8,9,10,12
+--no-reference"``), 16APSK 2/3 with K = 768 at 15.4 dB decodes 40 of 40 at
+every SHIFT, but its mean Es/N0 falls from 15.66 dB without DC removal to
+14.67, 15.18, 15.45, 15.62 and 15.58 dB at SHIFT 7, 8, 9, 10 and 12. The
+random traffic, which draws Es/N0 up to 16 dB and loud bursts above 20 dB,
+therefore draws SHIFT from 9. The interface specification does not yet state
 which settings keep the loss small.
 
 The AGC hold test sets AGC_TARGET to 300 with AGC_CTRL.SHIFT 3 and places

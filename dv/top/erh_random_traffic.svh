@@ -141,6 +141,7 @@
         front.dc_q = 0;
       end
       if ($test$plusargs("ERH_NO_DC_REMOVAL")) front.dc = 0;
+      void'($value$plusargs("ERH_DC_SHIFT=%d", front.dc_shift));
       return front;
     endfunction
 

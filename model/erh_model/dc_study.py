@@ -6,7 +6,9 @@ decoder setting) plus a margin. A DC offset is added to I and Q from the first s
 long enough for the estimate to settle (16 * 2^SHIFT samples, at least 2,000). The samples pass the front-end
 model with the AGC at unity, then the matched filter, synchronizer, SNR and demapper models and the
 fixed-point decoder with the reset registers, and a burst counts as decoded when the decoded payload equals the
-transmitted one. Row SHIFT 0 is the reference without offset and without DC removal.
+transmitted one. The mean Es/N0 reported by the SNR model is given beside, with the floor-aided reference
+taken from the filtered noise ahead of the burst unless --no-reference is given. Row SHIFT 0 is the reference
+without offset and without DC removal.
 
     python3 -m model.erh_model.dc_study --bursts 40
 """
@@ -51,8 +53,8 @@ def burst_samples(modcod, k, esn0_db, seed, lead, dc_i, dc_q):
 
 
 def burst(job):
-    """Decoded, and the offset left by the estimate at the UW start in LSB."""
-    modcod, k, esn0_db, seed, shift, dc_i, dc_q = job
+    """Decoded, the offset left by the estimate at the UW start in LSB, and the Es/N0 reported in dB."""
+    modcod, k, esn0_db, seed, shift, dc_i, dc_q, aided = job
     lead = max(SHORTEST_LEAD, SETTLE << shift) if shift else SHORTEST_LEAD
     i, q, start, length, u = burst_samples(modcod, k, esn0_db, seed, lead, dc_i, dc_q)
     t0 = int(math.floor(start))
@@ -73,9 +75,10 @@ def burst(job):
     n0 = float(np.mean(mf_i[t0 - 1000:t0 - 20] ** 2 + mf_q[t0 - 1000:t0 - 20] ** 2))
     desc = sync.descriptor(0, modcod, air.size_index(k), 0, result.freq, result.offset, False)
     racc = int(min(max(round(8 * n0 * 32768 / snr.GAIN_TABLE[snr.desc_gain_index(desc)]), 1), (1 << 26) - 1))
-    reference = snr.Reference.from_register(snr.SNR_REF_RESET, racc, 0, 1)
+    reference = snr.Reference.from_register(snr.SNR_REF_RESET, racc, 0, 1) if aided else None
     out = snr.run_burst(kinds, xi, xq, desc, FADE_LEVEL, RING_RATIO, LLR_WIDTH, reference=reference)
-    return bool(np.array_equal(decode(out.llr, modcod, k), u)), residual
+    reported = (out.esn0 - (1 << 16) if out.esn0 >= 1 << 15 else out.esn0) / 256
+    return bool(np.array_equal(decode(out.llr, modcod, k), u)), residual, reported
 
 
 def main():
@@ -87,13 +90,15 @@ def main():
     parser.add_argument("--dc", default="200,-80", help="offset on I and Q in LSB")
     parser.add_argument("--cases", default=CASES, help="MODCOD:K pairs")
     parser.add_argument("--shifts", default=SHIFTS)
+    parser.add_argument("--no-reference", action="store_true",
+                        help="Es/N0 from the burst alone, as with SNR_REF.ENABLE clear")
     args = parser.parse_args()
 
     points = thresholds()
     dc_i, dc_q = (int(v) for v in args.dc.split(","))
     print(f"{args.bursts} bursts a case, offset ({dc_i}, {dc_q}) LSB, noise {NOISE_RMS:g} LSB rms per component, "
           f"traffic threshold plus {args.margin:g} dB")
-    print(f"{'MODCOD':>6} {'K':>5} {'Es/N0':>6} {'SHIFT':>5} {'decoded':>8} {'DC left':>8}")
+    print(f"{'MODCOD':>6} {'K':>5} {'Es/N0':>6} {'SHIFT':>5} {'decoded':>8} {'DC left':>8} {'reported':>8}")
     with multiprocessing.Pool(args.processes) as pool:
         for case in args.cases.split(","):
             modcod, k = (int(v) for v in case.split(":"))
@@ -101,11 +106,13 @@ def main():
             for shift in (int(v) for v in args.shifts.split(",")):
                 offset = (dc_i, dc_q) if shift else (0, 0)
                 jobs = [(modcod, k, esn0_db, 1000003 * args.seed + 7919 * modcod + n, shift) + offset
-                        for n in range(args.bursts)]
+                        + (not args.no_reference,) for n in range(args.bursts)]
                 rows = pool.map(burst, jobs, chunksize=2)
                 decoded = sum(r[0] for r in rows)
                 left = float(np.mean([r[1] for r in rows]))
-                print(f"{modcod:6d} {k:5d} {esn0_db:6.1f} {shift:5d} {decoded:8d} {left:8.2f}", flush=True)
+                reported = float(np.mean([r[2] for r in rows]))
+                print(f"{modcod:6d} {k:5d} {esn0_db:6.1f} {shift:5d} {decoded:8d} {left:8.2f} {reported:8.2f}",
+                      flush=True)
 
 
 if __name__ == "__main__":

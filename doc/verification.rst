@@ -83,6 +83,9 @@ Test plan
    * - ``top_llr_chain_dc_removal``, ``top_llr_chain_dc_sweep*``
      - DC offsets of 0 to 220 LSB on I and Q, stepped between bursts and in the middle of a burst, under every DC_CTRL.SHIFT from 1 to 15 and the bypass: every conditioned sample and LLR equal to the model chain's, and the burst decoded where the setting keeps the loss small
      - top, long
+   * - ``top_llr_chain_dc_writes``
+     - DC_CTRL written to 0, 8 and 9 while samples stream, 500 samples apart: every conditioned sample equal to the model with each setting taken from one of the samples in flight, and a burst decoded after them
+     - top
    * - ``top_llr_chain_agc_hold``
      - AGC enabled, entries committed with CTRL.ENABLE 1, committed while it is 0, behind a long empty aperture and rejected behind a held report: one gain from START to the end of every planned burst and over the first 256 samples of the rejected entry, and every burst decoded
      - top
@@ -386,10 +389,12 @@ and compares the result with the samples entering the detector:
   stream, so only that run is left out.
 * A test may list spans of samples in ``holds.txt`` beside the probe file.
   One gain must then explain every sample of each span.
-* A setting must change while no sample is in the front end, which the bench
-  ensures by writing it with the input idle. A change with a sample in flight
-  fails the check, because the sample that takes it is not defined. A reset
-  after the first sample also fails it.
+* A setting that changes while samples are in the front end applies from one
+  of the samples in flight. With the AGC disabled the check takes the first of
+  them from which the new setting explains the next 512 conditioned samples,
+  and fails when none does. With the AGC enabled such a change cannot be
+  placed and fails the check, so the tests change AGC settings with the input
+  idle. A reset after the first sample also fails it.
 
 The DC tests play each burst alone in its capture behind a noise capture with
 the offset in force, long enough for the estimate to settle

@@ -117,7 +117,11 @@ def gain_step(y, gain):
 
 
 def front_settings(probe, count, cases):
-    """Front-end settings as (first accepted sample, last + 1, DC shift, gain, AGC enable)."""
+    """Front-end settings as [first accepted sample, last + 1, DC shift, gain, AGC enable, samples in flight].
+
+    A setting that changed with samples in the front end applies from one of the next samples in flight, and
+    the check places it there.
+    """
     fronts = probe["fronts"]
     if not fronts or fronts[0][1] != 0:
         sys.exit("the probe recorded no front-end setting ahead of the first sample")
@@ -125,14 +129,16 @@ def front_settings(probe, count, cases):
         sys.exit("the probe saw a reset after samples; the front-end check does not follow one")
     spans = []
     for n, (raw_count, ing_count, shift, gain, agc, overruns) in enumerate(fronts):
-        if ing_count + overruns != raw_count:
-            cases.append(f"front-end setting (DC_CTRL.SHIFT {shift}, GAIN_INIT {gain}, AGC {agc}) changed after "
-                         f"{raw_count} transfers, {overruns} discarded, but {ing_count} conditioned samples: "
-                         "the bench must change it with no sample in the front end")
+        inflight = raw_count - overruns - ing_count
+        if inflight < 0:
+            cases.append(f"{ing_count} conditioned samples but only {raw_count - overruns} kept at the port")
         end = fronts[n + 1][1] if n + 1 < len(fronts) else count
         if end > ing_count:
-            spans.append((ing_count, min(end, count), shift, gain, agc))
+            spans.append([ing_count, min(end, count), shift, gain, agc, max(inflight, 0)])
     return spans
+
+
+PLACE_WINDOW = 512
 
 
 def check_front(probe, xi, xq, cases):
@@ -140,8 +146,7 @@ def check_front(probe, xi, xq, cases):
 
     With the AGC disabled each sample must be equal. With it enabled the DC-removed samples come from the
     model and the gain is read back from them, so the check is that a gain held between steps explains every
-    sample and that no more steps are seen than the detector asked for. Returns the model's DC-removed
-    samples, the gain bounds per sample and the number of samples compared exactly.
+    sample and that no more steps are seen than the detector asked for. Returns the gain bounds per sample.
     """
     raw = probe["raw"]
     count = len(xi)
@@ -149,21 +154,71 @@ def check_front(probe, xi, xq, cases):
     overruns = sorted(probe["overruns"])
     y_i = np.zeros(count, dtype=np.int64)
     y_q = np.zeros(count, dtype=np.int64)
-    low = np.zeros(count, dtype=np.int64)
-    high = np.full(count, 4095, dtype=np.int64)
     dc_i = front.DcRemoval()
     dc_q = front.DcRemoval()
-    source = 0
-    skipped = 0
-    exact = 0
-    mismatches = 0
     ing_i = xi.tolist()
     ing_q = xq.tolist()
+    tally = dict(source=0, skipped=0, exact=0, mismatches=0)
+
+    def run_exact(first, end, shift, gain):
+        for t in range(first, end):
+            while True:
+                if tally["source"] >= len(raw):
+                    sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
+                value_i, value_q = raw[tally["source"]]
+                saved = (dc_i.estimate, dc_q.estimate)
+                out_i = dc_step(dc_i, value_i, shift)
+                out_q = dc_step(dc_q, value_q, shift)
+                z_i = gain_step(out_i, gain)
+                z_q = gain_step(out_q, gain)
+                if z_i == ing_i[t] and z_q == ing_q[t]:
+                    tally["exact"] += 1
+                    break
+                if tally["skipped"] < len(overruns) and any(abs(r - tally["source"]) <= OVERRUN_REACH
+                                                           for r in overruns):
+                    # a sample discarded at the full FIFO: take the estimate back and try the next transfer
+                    dc_i.estimate, dc_q.estimate = saved
+                    tally["skipped"] += 1
+                    tally["source"] += 1
+                    continue
+                tally["mismatches"] += 1
+                if tally["mismatches"] <= 5:
+                    cases.append(f"conditioned sample {t}: ({ing_i[t]}, {ing_q[t]}), model ({z_i}, {z_q}) from port "
+                                 f"sample ({value_i}, {value_q}) with DC_CTRL.SHIFT {shift} and gain {gain}")
+                break
+            y_i[t], y_q[t] = out_i, out_q
+            tally["source"] += 1
+
+    def place_change(first, inflight, old, new, limit):
+        """The first sample in flight from which the new setting explains every sample up to the window's end."""
+        for change in range(first, min(first + inflight, limit) + 1):
+            removal_i = front.DcRemoval()
+            removal_q = front.DcRemoval()
+            removal_i.estimate, removal_q.estimate = dc_i.estimate, dc_q.estimate
+            source = tally["source"]
+            for t in range(first, min(change + PLACE_WINDOW, limit)):
+                shift, gain = old if t < change else new
+                value_i, value_q = raw[source + t - first]
+                if (gain_step(dc_step(removal_i, value_i, shift), gain) != ing_i[t]
+                        or gain_step(dc_step(removal_q, value_q, shift), gain) != ing_q[t]):
+                    break
+            else:
+                return change
+        cases.append(f"no sample from {first} to {first + inflight} takes DC_CTRL.SHIFT {new[0]} and gain {new[1]} "
+                     f"so that the next samples follow the model")
+        return first
+
     held = None
     steps_seen = 0
     steps_asked = 0
-    for first, end, shift, gain, agc in spans:
+    for index, (first, end, shift, gain, agc, inflight) in enumerate(spans):
+        following = spans[index + 1] if index + 1 < len(spans) else None
+        if agc or (following and following[4]):
+            if following and following[5]:
+                cases.append(f"the AGC enable or gain changed with {following[5]} samples in the front end at "
+                             f"sample {end}, where an adapting gain leaves no exact sample to place it by")
         if agc:
+            source = tally["source"]
             last_raw = source + (end - first)
             near = [r for r in overruns if source - OVERRUN_REACH <= r <= last_raw + OVERRUN_REACH]
             if near:
@@ -181,7 +236,7 @@ def check_front(probe, xi, xq, cases):
             part = np.array(raw[source:last_raw], dtype=np.int64).reshape(-1, 2)
             y_i[first:end] = dc_i.run(part[:, 0], shift)
             y_q[first:end] = dc_q.run(part[:, 1], shift)
-            source = last_raw
+            tally["source"] = last_raw
             runs = front.gain_runs(y_i[first:end], y_q[first:end], xi[first:end], xq[first:end])
             if held is None:
                 held = gain
@@ -199,40 +254,22 @@ def check_front(probe, xi, xq, cases):
                 break
             continue
         held = None
-        for t in range(first, end):
-            while True:
-                if source >= len(raw):
-                    sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
-                value_i, value_q = raw[source]
-                saved = (dc_i.estimate, dc_q.estimate)
-                out_i = dc_step(dc_i, value_i, shift)
-                out_q = dc_step(dc_q, value_q, shift)
-                z_i = gain_step(out_i, gain)
-                z_q = gain_step(out_q, gain)
-                if z_i == ing_i[t] and z_q == ing_q[t]:
-                    exact += 1
-                    break
-                if skipped < len(overruns) and any(abs(r - source) <= OVERRUN_REACH for r in overruns):
-                    # a sample discarded at the full FIFO: take the estimate back and try the next transfer
-                    dc_i.estimate, dc_q.estimate = saved
-                    skipped += 1
-                    source += 1
-                    continue
-                mismatches += 1
-                if mismatches <= 5:
-                    cases.append(f"conditioned sample {t}: ({ing_i[t]}, {ing_q[t]}), model ({z_i}, {z_q}) from port "
-                                 f"sample ({value_i}, {value_q}) with DC_CTRL.SHIFT {shift} and gain {gain}")
-                break
-            y_i[t], y_q[t] = out_i, out_q
-            source += 1
+        run_exact(first, end, shift, gain)
+        if following and following[5] and not following[4]:
+            change = place_change(end, following[5], (shift, gain), (following[2], following[3]), following[1])
+            run_exact(end, change, shift, gain)
+            following[0] = change
+            probe.setdefault("placed", []).append(change - end)
+    exact, mismatches, skipped = tally["exact"], tally["mismatches"], tally["skipped"]
     if mismatches > 5:
         cases.append(f"{mismatches} conditioned samples differ from the front-end model in all")
-    if skipped < sum(r < source - OVERRUN_REACH for r in overruns):
+    if skipped < sum(r < tally["source"] - OVERRUN_REACH for r in overruns):
         cases.append(f"{skipped} port samples taken as discarded against {len(overruns)} overruns")
     if steps_seen > steps_asked:
         cases.append(f"the gain changed {steps_seen} times while the detector asked for {steps_asked} AGC steps")
-    probe["front_summary"] = (exact, count - exact - mismatches - probe.get("front_unchecked", 0), skipped, steps_seen)
-    checked = count - probe.get("front_unchecked", 0)
+    unchecked = probe.get("front_unchecked", 0)
+    probe["front_summary"] = (exact, count - exact - mismatches - unchecked, skipped, steps_seen)
+    checked = count - unchecked
     low_i, high_i = front.gain_bounds(y_i[:checked], xi[:checked])
     low_q, high_q = front.gain_bounds(y_q[:checked], xq[:checked])
     return np.maximum(low_i, low_q), np.minimum(high_i, high_q)
@@ -394,6 +431,9 @@ def main():
     exact, adapted, discarded, steps = probe["front_summary"]
     print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
           f"steps, {discarded} port samples discarded, {holds} bursts held at one gain")
+    if probe.get("placed"):
+        print("front end: settings changed with samples in flight took effect "
+              + ", ".join(f"{n}" for n in probe["placed"]) + " samples after the last one conditioned before")
     if probe.get("front_unchecked"):
         print(f"front end: the last {probe['front_unchecked']} conditioned samples, from an overrun under the AGC "
               "on, were not compared")

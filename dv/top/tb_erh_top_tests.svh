@@ -2168,6 +2168,39 @@
       check_counters();
     endtask
 
+    task test_dc_writes();
+      enable_block();
+      settle_floor(LEAD_IN);
+      offset_i = -20;
+      offset_q = 80;
+      enter_dc_shift(8);
+      dc_burst(0, 1024, 8.0);
+      dc_writes_in_flight();
+      check_counters();
+    endtask
+
+    // DC_CTRL written while samples stream, so that samples are in the front end at each write: the
+    // bypass, back to a setting from zero, and a change between two settings
+    task dc_writes_in_flight();
+      erh_capture capture;
+      int writes[$] = '{0, 8, 9};
+      capture = make_capture(6000, driver.accepted);
+      add_offset(capture, 0);
+      capture.finish();
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      foreach (writes[n]) begin
+        wait (driver.accepted >= capture.base_time + 300 + 500 * n);
+        host.write_ok(ERH_REG_DC_CTRL, 32'(writes[n]));
+        dc_shift = writes[n];
+        $display("DC_CTRL.SHIFT %0d written at sample %0d with the input running", writes[n], driver.accepted);
+      end
+      wait_driver();
+      dc_burst(0, 1024, 8.0);
+    endtask
+
     // every setting from 1 to 15 in turn, one burst each, with the offset changed ahead of the
     // settling and stepped by 20 in the middle of the burst
     task test_dc_sweep();
@@ -2419,6 +2452,7 @@
         "builds": test_builds();
         "dc_removal": test_dc_removal();
         "dc_sweep": test_dc_sweep();
+        "dc_writes": test_dc_writes();
         "agc_hold": test_agc_hold();
         "random_traffic": test_random_traffic();
         "traffic_case": test_traffic_case();

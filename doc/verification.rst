@@ -197,7 +197,7 @@ AGC (``+ERH_FRONT``)             enabled in 50% of the runs, AGC_TARGET 160 to 2
                                  GAIN_INIT 256; the step rounds down, so with these targets the
                                  gain falls well below 256 (to about 113 in seed 34)
 DC offset (``+ERH_FRONT``)       in 50% of the runs, -200 to 200 on I and Q, with DC_CTRL.SHIFT
-                                 9 to 12, which settles at 8 before the drawn value is written
+                                 10 to 12, which settles at 8 before the drawn value is written
 loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
                                  26 dB, clipped at the rails by the sample quantizer
 overrun run                      12 to 48 samples in consecutive clocks, after the stream
@@ -401,12 +401,15 @@ the offset in force, long enough for the estimate to settle
 (``16 x 2^SHIFT`` samples, at least 2,000). A SHIFT above 8 is entered from an
 estimate settled at 8, because the estimate is kept when SHIFT changes between
 nonzero values. A change of offset between bursts falls in that noise
-capture, and a step of 20 LSB falls in the middle of a burst.
-``top_llr_chain_dc_sweep`` runs QPSK 1/3 with K = 1,024 at 6 dB, and its
-``_8psk`` and ``_16apsk`` variants 8PSK 3/4 with K = 2,048 at 13 dB and
-16APSK 3/4 with K = 2,048 at 16 dB. Below the SHIFT that keeps the loss small
-for the MODCOD any outcome passes the scoreboard, while the samples and LLRs
-are still compared.
+capture, or 4,500 samples ahead of the UW, and a step of 20 LSB falls in the
+middle of a burst. ``top_llr_chain_dc_sweep`` runs QPSK 1/3 with K = 1,024 at
+6 dB, and its ``_8psk`` and ``_16apsk`` variants 8PSK 3/4 with K = 2,048 at
+13 dB and 16APSK 3/4 with K = 2,048 at 16 dB, with the step inside the burst
+below SHIFT 10. A burst must decode at SHIFT 10 and above with the UW at least
+``4 x 2^SHIFT`` samples after the last change of offset, and with DC removal
+bypassed and no offset, which is where the interface specification keeps the
+loss small. Any other burst may end with any outcome, while its samples and
+LLRs are still compared.
 
 ``make dc-study`` gives those settings. It decodes 40 bursts a case through
 the model chain at the traffic threshold plus 1 dB, with an offset of
@@ -424,10 +427,8 @@ MODCOD K     Es/N0 1   2   3   4   5   6   7   8   9 to 15
 ====== ===== ===== === === === === === === === === =======
 
 Every reference case without offset and with DC removal bypassed decodes 40
-of 40. The tests take the burst as decoded from SHIFT 5 for QPSK and from
-SHIFT 7 for 8PSK and 16APSK, the first settings at which the study lost no
-burst of the modulation. Below that the estimate follows the burst itself and
-removes part of the signal.
+of 40. Below SHIFT 5 for QPSK and 7 for 8PSK and 16APSK the estimate follows
+the burst itself and removes enough of the signal to lose bursts.
 
 At high Es/N0 the estimate's own noise, which grows with the signal power,
 costs more. With the Es/N0 taken from the burst alone (``make dc-study
@@ -435,9 +436,8 @@ DC_STUDY_ARGS="--cases 9:768 --margin 4.4 --shifts 0,7,8,9,10,12
 --no-reference"``), 16APSK 2/3 with K = 768 at 15.4 dB decodes 40 of 40 at
 every SHIFT, but its mean Es/N0 falls from 15.66 dB without DC removal to
 14.67, 15.18, 15.45, 15.62 and 15.58 dB at SHIFT 7, 8, 9, 10 and 12. The
-random traffic, which draws Es/N0 up to 16 dB and loud bursts above 20 dB,
-therefore draws SHIFT from 9. The interface specification does not yet state
-which settings keep the loss small.
+random traffic draws Es/N0 up to 16 dB and loud bursts above 20 dB, and
+takes SHIFT 10 to 12.
 
 The AGC hold test sets AGC_TARGET to 300 with AGC_CTRL.SHIFT 3 and places
 every START after a quiet stretch of the longest burst plus 1,500 samples,

@@ -13,7 +13,7 @@ package erh_traffic_pkg;
   localparam real TRAFFIC_LOUD_LOW_DB = 20.0;
   localparam real TRAFFIC_LOUD_SPAN_DB = 6.0;
   localparam int TRAFFIC_DC_MAX = 200;
-  localparam int TRAFFIC_DC_SHIFT_LOW = 9;
+  localparam int TRAFFIC_DC_SHIFT_LOW = 10;
   localparam int TRAFFIC_DC_SHIFT_HIGH = 12;
   localparam int TRAFFIC_DC_SHIFT_FAST = 8;
   localparam int TRAFFIC_DC_LEAD = 6000;

@@ -2030,10 +2030,8 @@
 
     localparam int DC_SETTLE = 16;
     localparam int DC_SETTLE_MIN = 2000;
-    localparam int DC_SHIFT_LOW_QPSK = 5;
-    localparam int DC_FIRST_8PSK = 5;
-    localparam int DC_SHIFT_LOW = 7;
-    localparam int DC_SHIFT_HIGH = 15;
+    localparam int DC_LEAD_AFTER_STEP = 4;
+    localparam int DC_SHIFT_LOW = 10;
     localparam int DC_SHIFT_FAST = 8;
     localparam int DC_LEAD = 300;
 
@@ -2094,15 +2092,11 @@
       end
     endtask
 
-    // the settings at which make dc-study lost no burst of the modulation at 1 dB above threshold
-    function bit dc_usable(int shift, int modcod);
-      return shift >= (modcod < DC_FIRST_8PSK ? DC_SHIFT_LOW_QPSK : DC_SHIFT_LOW) && shift <= DC_SHIFT_HIGH;
-    endfunction
-
     // One burst behind the offset in force, lead samples into its capture. The offset may step at
-    // step_at samples from the UW start (negative is before it), or in the middle of the burst.
-    // Outside the usable range of DC_CTRL.SHIFT any outcome passes the scoreboard, and the LLR probe
-    // still compares every sample.
+    // step_at samples from the UW start (negative is before it), or in the middle of the burst. The
+    // burst must decode only from a SHIFT for traffic, with the UW at least 4 * 2^SHIFT samples after
+    // a step, or with the bypass and no offset. Otherwise any outcome passes the scoreboard, and the
+    // LLR probe still compares every sample.
     task dc_burst(int modcod, int kbits, real esn0_db, int lead = DC_LEAD, bit stepped = 0,
                   int step_at = 0, int step_i = 0, int step_q = 0, bit mid_burst = 0);
       erh_capture capture;
@@ -2115,7 +2109,10 @@
       int failed_before;
 
       failed_before = failures + host.errors;
-      loose = dc_shift != 0 && !dc_usable(dc_shift, modcod);
+      if (dc_shift == 0) loose = offset_i != 0 || offset_q != 0 || stepped;
+      else
+        loose = dc_shift < DC_SHIFT_LOW || mid_burst
+            || (stepped && -step_at < (DC_LEAD_AFTER_STEP << dc_shift));
       burst = make_burst(modcod, kbits, esn0_db, 0.01 * (rng.uniform() - 0.5), rng.uniform());
       base = driver.accepted;
       uw_time = base + lead;
@@ -2144,19 +2141,19 @@
                failures + host.errors - failed_before);
     endtask
 
-    // short run: offsets up to 10 % of full scale, steps between and inside bursts, a slow setting
+    // short run: offsets up to 10 % of full scale, steps between and inside bursts, slow settings
     // entered from a settled estimate, and the bypass clearing the estimate
     task test_dc_removal();
       enable_block();
       settle_floor(LEAD_IN);
       offset_i = 200;
       offset_q = -80;
-      enter_dc_shift(8);
+      enter_dc_shift(10);
       dc_burst(0, 1024, 8.0);
-      dc_burst(0, 1024, 8.0, 3000, 1, -2500, -80, 20);
+      dc_burst(0, 1024, 8.0, 5000, 1, -4500, -80, 20);
       dc_burst(6, 1024, 13.0, DC_LEAD, 1, 0, -60, 40, 1);
       enter_dc_shift(13);
-      dc_burst(10, 1024, 16.0, DC_LEAD, 1, 0, -40, 20, 1);
+      dc_burst(10, 1024, 16.0);
       write_dc_shift(0);
       offset_i = 0;
       offset_q = 0;
@@ -2165,6 +2162,10 @@
       offset_q = 80;
       enter_dc_shift(5);
       dc_burst(1, 512, 8.0);
+      offset_i = 150;
+      offset_q = 120;
+      enter_dc_shift(12);
+      dc_burst(9, 1024, 14.0);
       check_counters();
     endtask
 
@@ -2202,7 +2203,7 @@
     endtask
 
     // every setting from 1 to 15 in turn, one burst each, with the offset changed ahead of the
-    // settling and stepped by 20 in the middle of the burst
+    // settling, and below the settings for traffic stepped by 20 in the middle of the burst
     task test_dc_sweep();
       int modcod;
       int kbits;
@@ -2217,8 +2218,10 @@
         offset_i = offsets[shift % 7];
         offset_q = offsets[(3 * shift + 2) % 7];
         enter_dc_shift(shift);
-        dc_burst(modcod, kbits, esn0_db, DC_LEAD, 1, 0, offset_i + (shift % 2 ? 20 : -20),
-                 offset_q + (shift % 3 ? -20 : 20), 1);
+        if (shift < DC_SHIFT_LOW)
+          dc_burst(modcod, kbits, esn0_db, DC_LEAD, 1, 0, offset_i + (shift % 2 ? 20 : -20),
+                   offset_q + (shift % 3 ? -20 : 20), 1);
+        else dc_burst(modcod, kbits, esn0_db);
       end
       write_dc_shift(0);
       offset_i = 0;

@@ -445,7 +445,13 @@ because a crossing freezes the floor, and with it the AGC, for the longest
 burst. Entries committed with CTRL.ENABLE 0 have ENABLE set 60 samples after
 their START, while the detector is still short of it, and cleared 50 samples
 later. The rejected entry (MODCOD 12) waits behind the report of the burst
-before it, which a stalled sink holds until 600 samples after its START.
+before it, which a stalled sink holds until 600 samples after its START. The
+case behind a long search cannot tell a hold on the armed entry alone from
+the hold on every owned entry, because the samples ahead of the next START
+lie in the searched entry's occupancy, where the floor takes no step. On a
+hold that looks only at the armed entry the test fails on the three entries
+committed while ENABLE is 0 and on the rejected entry, with gain steps from
+the first sample after START.
 
 Deep fades
 ~~~~~~~~~~

@@ -78,7 +78,16 @@ Test plan
      - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
    * - ``top_llr_chain_*``
-     - LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, and the noise reference that the SNR unit takes with each burst against the floor model on the same samples, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, back-to-back bursts of three pilot blocks that keep all their symbols until their frequency choice at the largest FREQ_PILOTS (``top_llr_chain_hold_buffer``), 8PSK, 16APSK and LLR widths 5 and 7
+     - samples entering the detector against the front-end model run on the samples at the input port, and LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, and the noise reference that the SNR unit takes with each burst against the floor model on the same samples, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, back-to-back bursts of three pilot blocks that keep all their symbols until their frequency choice at the largest FREQ_PILOTS (``top_llr_chain_hold_buffer``), 8PSK, 16APSK and LLR widths 5 and 7 (see Front-end conditioning)
+     - top
+   * - ``top_llr_chain_dc_removal``, ``top_llr_chain_dc_sweep*``
+     - DC offsets of 0 to 220 LSB on I and Q, stepped between bursts and in the middle of a burst, under every DC_CTRL.SHIFT from 1 to 15 and the bypass: every conditioned sample and LLR equal to the model chain's, and the burst decoded where the setting keeps the loss small
+     - top, long
+   * - ``top_llr_chain_dc_writes``
+     - DC_CTRL written to 0, 8 and 9 while samples stream, 500 samples apart: every conditioned sample equal to the model with each setting taken from one of the samples in flight, and a burst decoded after them
+     - top
+   * - ``top_llr_chain_agc_hold``
+     - AGC enabled, entries committed with CTRL.ENABLE 1, committed while it is 0, behind a long empty aperture and rejected behind a held report: one gain from START to the end of every planned burst and over the first 256 samples of the rejected entry, and every burst decoded
      - top
    * - ``top_early_stop``, ``top_margin_caps``, ``top_no_stop``
      - iteration count of every decoded and CRC-failed report against the cap from its own ESN0 and the stopping rule, three half-iterations on clean blocks, exact caps from programmed thresholds and margin table, STOP_ENABLE at 0
@@ -187,8 +196,8 @@ reset                            with ``+ERH_RESET``, at a random clock in the f
 AGC (``+ERH_FRONT``)             enabled in 50% of the runs, AGC_TARGET 160 to 210, SHIFT 6 to 10,
                                  GAIN_INIT 256; the step rounds down, so with these targets the
                                  gain falls well below 256 (to about 113 in seed 34)
-DC offset (``+ERH_FRONT``)       in 50% of the runs, -150 to 150 on I and Q, with DC_CTRL.SHIFT
-                                 8 to 10
+DC offset (``+ERH_FRONT``)       in 50% of the runs, -200 to 200 on I and Q, with DC_CTRL.SHIFT
+                                 10 to 12, which settles at 8 before the drawn value is written
 loud burst (``+ERH_FRONT``)      5% to 20% of the bursts, drawn per run: QPSK of any rate at 20 to
                                  26 dB, clipped at the rails by the sample quantizer
 overrun run                      12 to 48 samples in consecutive clocks, after the stream
@@ -299,9 +308,10 @@ have these limits:
   sample from the FIFO, so the loss of a run is known only within the bounds
   above. Within them the source follows the block's own count, and the later
   bursts check that count only through their times.
-* The AGC gain and the DC estimate are not compared with a model. They are
-  seen through detection, decoding and the measured fields, and through the
-  model chain of the probe seeds, which starts at the conditioned samples.
+* Where the probe runs, the conditioned samples are compared with the
+  front-end model (see Front-end conditioning). Elsewhere the AGC gain and
+  the DC estimate are seen only through detection, decoding and the measured
+  fields.
 
 The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
@@ -325,8 +335,8 @@ reason.
 parameters, or with ``+ERH_LEAD_MODCOD`` a burst behind a leading one, alone in
 its capture and repeated, and counts the bursts that fail a check. In a
 ``+ERH_FRONT`` run, ``+ERH_NO_AGC``, ``+ERH_NO_DC``, ``+ERH_NO_DC_REMOVAL``,
-``+ERH_AGC_SHIFT`` and ``+ERH_AGC_TARGET`` change one part of the drawn front
-end, and ``+ERH_VERBOSE`` prints every burst whose gain moved.
+``+ERH_AGC_SHIFT``, ``+ERH_AGC_TARGET`` and ``+ERH_DC_SHIFT`` change one part of
+the drawn front end, and ``+ERH_VERBOSE`` prints every burst whose gain moved.
 
 Decoding thresholds
 ^^^^^^^^^^^^^^^^^^^
@@ -370,6 +380,95 @@ Es/N0 estimate and the demapper are not in this figure, and a CRC failure of a
 burst 1 dB or more above its threshold is a test failure where the probe does
 not run. At 5 bits one of 1,000 bursts failed 1 dB above the thresholds of
 MODCOD 8 and 10.
+
+Front-end conditioning
+~~~~~~~~~~~~~~~~~~~~~~
+
+The LLR probe also records every sample transferred at the input port, the
+overrun pulses and the AGC step pulses, and the front-end settings
+(DC_CTRL.SHIFT, AGC_CTRL.GAIN_INIT and CTRL.AGC_ENABLE) each time one of them
+changes, with the counts of transferred and conditioned samples at that
+clock. ``dv/top/llr_chain.py`` runs the transferred samples through the
+front-end model of ``model/erh_model/front.py`` before the rest of the chain
+and compares the result with the samples entering the detector:
+
+* With the AGC disabled every conditioned sample must equal the model's. A
+  transferred sample that the model cannot match is taken as discarded only
+  within 32 samples of an overrun pulse, and no more of them than there were
+  overruns.
+* With the AGC enabled the DC-removed samples come from the model, and the
+  gain of each conditioned sample is bounded from it. The samples are split
+  into the fewest runs of one gain each. The first run must hold GAIN_INIT,
+  and there must be no more runs than AGC step pulses. An adapting gain
+  leaves no exact value to tell a discarded sample by, so the comparison ends
+  32 samples ahead of the first overrun, and at most 100 conditioned samples
+  may remain unchecked. The random traffic plays its overrun run after the
+  stream, so only that run is left out.
+* A test may list spans of samples in ``holds.txt`` beside the probe file.
+  One gain must then explain every sample of each span.
+* A setting that changes while samples are in the front end applies from one
+  of the samples in flight. With the AGC disabled the check takes the first of
+  them from which the new setting explains the next 512 conditioned samples,
+  and fails when none does. With the AGC enabled such a change cannot be
+  placed and fails the check, so the tests change AGC settings with the input
+  idle. A reset after the first sample also fails it.
+
+The DC tests play each burst alone in its capture behind a noise capture with
+the offset in force, long enough for the estimate to settle
+(``16 x 2^SHIFT`` samples, at least 2,000). A SHIFT above 8 is entered from an
+estimate settled at 8, because the estimate is kept when SHIFT changes between
+nonzero values. A change of offset between bursts falls in that noise
+capture, or 4,500 samples ahead of the UW, and a step of 20 LSB falls in the
+middle of a burst. ``top_llr_chain_dc_sweep`` runs QPSK 1/3 with K = 1,024 at
+6 dB, and its ``_8psk`` and ``_16apsk`` variants 8PSK 3/4 with K = 2,048 at
+13 dB and 16APSK 3/4 with K = 2,048 at 16 dB, with the step inside the burst
+below SHIFT 10. A burst must decode at SHIFT 10 and above with the UW at least
+``4 x 2^SHIFT`` samples after the last change of offset, and with DC removal
+bypassed and no offset, which is where the interface specification keeps the
+loss small. Any other burst may end with any outcome, while its samples and
+LLRs are still compared.
+
+``make dc-study`` gives those settings. It decodes 40 bursts a case through
+the model chain at the traffic threshold plus 1 dB, with an offset of
+(200, -80) LSB settled at each SHIFT. The table gives the bursts decoded at
+each DC_CTRL.SHIFT, and a blank was not run:
+
+====== ===== ===== === === === === === === === === =======
+MODCOD K     Es/N0 1   2   3   4   5   6   7   8   9 to 15
+====== ===== ===== === === === === === === === === =======
+0      1,024 1.4   0   28  38  40  40  40  40  40  40
+3      1,024 7.2           33  39  40  40  40  40
+7      2,048 11.3          0   16  38  39  40  40
+10     2,048 13.5  0   0   0   0   28  39  40  40  40
+11     2,048 14.2          0   0   19  39  40  40
+====== ===== ===== === === === === === === === === =======
+
+Every reference case without offset and with DC removal bypassed decodes 40
+of 40. Below SHIFT 5 for QPSK and 7 for 8PSK and 16APSK the estimate follows
+the burst itself and removes enough of the signal to lose bursts.
+
+At high Es/N0 the estimate's own noise, which grows with the signal power,
+costs more. With the Es/N0 taken from the burst alone (``make dc-study
+DC_STUDY_ARGS="--cases 9:768 --margin 4.4 --shifts 0,7,8,9,10,12
+--no-reference"``), 16APSK 2/3 with K = 768 at 15.4 dB decodes 40 of 40 at
+every SHIFT, but its mean Es/N0 falls from 15.66 dB without DC removal to
+14.67, 15.18, 15.45, 15.62 and 15.58 dB at SHIFT 7, 8, 9, 10 and 12. The
+random traffic draws Es/N0 up to 16 dB and loud bursts above 20 dB, and
+takes SHIFT 10 to 12.
+
+The AGC hold test sets AGC_TARGET to 300 with AGC_CTRL.SHIFT 3 and places
+every START after a quiet stretch of the longest burst plus 1,500 samples,
+because a crossing freezes the floor, and with it the AGC, for the longest
+burst. Entries committed with CTRL.ENABLE 0 have ENABLE set 60 samples after
+their START, while the detector is still short of it, and cleared 50 samples
+later. The rejected entry (MODCOD 12) waits behind the report of the burst
+before it, which a stalled sink holds until 600 samples after its START. The
+case behind a long search cannot tell a hold on the armed entry alone from
+the hold on every owned entry, because the samples ahead of the next START
+lie in the searched entry's occupancy, where the floor takes no step. On a
+hold that looks only at the armed entry the test fails on the three entries
+committed while ENABLE is 0 and on the rejected entry, with gain steps from
+the first sample after START.
 
 Deep fades
 ~~~~~~~~~~

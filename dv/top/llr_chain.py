@@ -23,7 +23,7 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr_demap"))
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-from model.erh_model import detect, sync  # noqa: E402
+from model.erh_model import detect, front, sync  # noqa: E402
 from model.erh_model import snr_demap as snr_model  # noqa: E402
 import erh_sync_dump  # noqa: E402
 import make_symbols  # noqa: E402
@@ -36,7 +36,8 @@ _spec.loader.exec_module(sync_compare)
 
 def read_probe(path):
     probe = dict(width=None, ing={}, mf=[], detections=[], banks=[], config=None, configs=[], events=[], llr=[],
-                 floor=[], floor_configs=[], ref_at=[])
+                 floor=[], floor_configs=[], ref_at=[], raw=[], fronts=[], overruns=[], agc_steps=[],
+                 reset=False)
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -48,6 +49,17 @@ def read_probe(path):
             elif kind == "ing":
                 t, i, q, last = (int(v) for v in values)
                 probe["ing"][t] = (i, q, last)
+            elif kind == "raw":
+                probe["raw"].append((int(values[0]), int(values[1])))
+            elif kind == "front":
+                raw_count, ing_count, shift, gain, agc = (int(v) for v in values)
+                probe["fronts"].append((raw_count, ing_count, shift, gain, agc, len(probe["overruns"])))
+            elif kind == "overrun":
+                probe["overruns"].append(int(values[0]))
+            elif kind == "agc_step":
+                probe["agc_steps"].append(int(values[0]))
+            elif kind == "reset":
+                probe["reset"] = True
             elif kind == "mf":
                 probe["mf"].append(tuple(int(v) for v in values))
             elif kind == "cfg":
@@ -92,6 +104,209 @@ def capture(probe):
     xq = np.array([probe["ing"][t][1] for t in times], dtype=np.int64)
     last = np.array([probe["ing"][t][2] for t in times], dtype=np.int64)
     return xi, xq, last
+
+
+OVERRUN_REACH = 32
+OVERRUN_UNCHECKED = 100
+AGC_REACH = 256
+
+
+def dc_step(removal, x, shift):
+    """One sample through DC removal, as front.DcRemoval does for a whole array."""
+    if shift == 0:
+        removal.estimate = 0
+        return x
+    y = min(max(x - (removal.estimate >> front.DC_FRACTION), front.SAMPLE_MIN), front.SAMPLE_MAX)
+    removal.estimate += ((x << front.DC_FRACTION) - removal.estimate) >> shift
+    return y
+
+
+def gain_step(y, gain):
+    return min(max((y * gain + front.UNITY_GAIN // 2) >> 8, front.SAMPLE_MIN), front.SAMPLE_MAX)
+
+
+def front_settings(probe, count, cases):
+    """Front-end settings as [first accepted sample, last + 1, DC shift, gain, AGC enable, samples in flight].
+
+    A setting that changed with samples in the front end applies from one of the next samples in flight, and
+    the check places it there.
+    """
+    fronts = probe["fronts"]
+    if not fronts or fronts[0][1] != 0:
+        sys.exit("the probe recorded no front-end setting ahead of the first sample")
+    if probe["reset"]:
+        sys.exit("the probe saw a reset after samples; the front-end check does not follow one")
+    spans = []
+    for n, (raw_count, ing_count, shift, gain, agc, overruns) in enumerate(fronts):
+        inflight = raw_count - overruns - ing_count
+        if inflight < 0:
+            cases.append(f"{ing_count} conditioned samples but only {raw_count - overruns} kept at the port")
+        end = fronts[n + 1][1] if n + 1 < len(fronts) else count
+        if end > ing_count:
+            spans.append([ing_count, min(end, count), shift, gain, agc, max(inflight, 0)])
+    return spans
+
+
+PLACE_WINDOW = 512
+
+
+def check_front(probe, xi, xq, cases):
+    """The conditioned samples against the front-end model run on the port's samples.
+
+    With the AGC disabled each sample must be equal. With it enabled the DC-removed samples come from the
+    model and the gain is read back from them, so the check is that a gain held between steps explains every
+    sample and that no more steps are seen than the detector asked for. Returns the gain bounds per sample.
+    """
+    raw = probe["raw"]
+    count = len(xi)
+    spans = front_settings(probe, count, cases)
+    overruns = sorted(probe["overruns"])
+    y_i = np.zeros(count, dtype=np.int64)
+    y_q = np.zeros(count, dtype=np.int64)
+    dc_i = front.DcRemoval()
+    dc_q = front.DcRemoval()
+    ing_i = xi.tolist()
+    ing_q = xq.tolist()
+    tally = dict(source=0, skipped=0, exact=0, mismatches=0)
+
+    def run_exact(first, end, shift, gain):
+        for t in range(first, end):
+            while True:
+                if tally["source"] >= len(raw):
+                    sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
+                value_i, value_q = raw[tally["source"]]
+                saved = (dc_i.estimate, dc_q.estimate)
+                out_i = dc_step(dc_i, value_i, shift)
+                out_q = dc_step(dc_q, value_q, shift)
+                z_i = gain_step(out_i, gain)
+                z_q = gain_step(out_q, gain)
+                if z_i == ing_i[t] and z_q == ing_q[t]:
+                    tally["exact"] += 1
+                    break
+                if tally["skipped"] < len(overruns) and any(abs(r - tally["source"]) <= OVERRUN_REACH
+                                                           for r in overruns):
+                    # a sample discarded at the full FIFO: take the estimate back and try the next transfer
+                    dc_i.estimate, dc_q.estimate = saved
+                    tally["skipped"] += 1
+                    tally["source"] += 1
+                    continue
+                tally["mismatches"] += 1
+                if tally["mismatches"] <= 5:
+                    cases.append(f"conditioned sample {t}: ({ing_i[t]}, {ing_q[t]}), model ({z_i}, {z_q}) from port "
+                                 f"sample ({value_i}, {value_q}) with DC_CTRL.SHIFT {shift} and gain {gain}")
+                break
+            y_i[t], y_q[t] = out_i, out_q
+            tally["source"] += 1
+
+    def place_change(first, inflight, old, new, limit):
+        """The first sample in flight from which the new setting explains every sample up to the window's end."""
+        for change in range(first, min(first + inflight, limit) + 1):
+            removal_i = front.DcRemoval()
+            removal_q = front.DcRemoval()
+            removal_i.estimate, removal_q.estimate = dc_i.estimate, dc_q.estimate
+            source = tally["source"]
+            for t in range(first, min(change + PLACE_WINDOW, limit)):
+                shift, gain = old if t < change else new
+                value_i, value_q = raw[source + t - first]
+                if (gain_step(dc_step(removal_i, value_i, shift), gain) != ing_i[t]
+                        or gain_step(dc_step(removal_q, value_q, shift), gain) != ing_q[t]):
+                    break
+            else:
+                return change
+        cases.append(f"no sample from {first} to {first + inflight} takes DC_CTRL.SHIFT {new[0]} and gain {new[1]} "
+                     f"so that the next samples follow the model")
+        return first
+
+    held = None
+    steps_seen = 0
+    steps_asked = 0
+    for index, (first, end, shift, gain, agc, inflight) in enumerate(spans):
+        following = spans[index + 1] if index + 1 < len(spans) else None
+        if agc or (following and following[4]):
+            if following and following[5]:
+                cases.append(f"the AGC enable or gain changed with {following[5]} samples in the front end at "
+                             f"sample {end}, where an adapting gain leaves no exact sample to place it by")
+        if agc:
+            source = tally["source"]
+            last_raw = source + (end - first)
+            near = [r for r in overruns if source - OVERRUN_REACH <= r <= last_raw + OVERRUN_REACH]
+            if near:
+                # An adapting gain leaves no exact value to tell a discarded sample by, so the check ends
+                # ahead of the first overrun, and it may leave only the run's own samples unchecked.
+                stop = max(first, first + min(near) - OVERRUN_REACH - source)
+                unchecked = count - stop
+                probe["front_unchecked"] = unchecked
+                if unchecked > OVERRUN_UNCHECKED:
+                    cases.append(f"an overrun under the AGC leaves {unchecked} conditioned samples unchecked")
+                end = stop
+                last_raw = source + (end - first)
+            if last_raw > len(raw):
+                sys.exit(f"{count} conditioned samples but only {len(raw)} port samples")
+            part = np.array(raw[source:last_raw], dtype=np.int64).reshape(-1, 2)
+            y_i[first:end] = dc_i.run(part[:, 0], shift)
+            y_q[first:end] = dc_q.run(part[:, 1], shift)
+            tally["source"] = last_raw
+            runs = front.gain_runs(y_i[first:end], y_q[first:end], xi[first:end], xq[first:end])
+            if held is None:
+                held = gain
+                if not runs or not runs[0][2] <= gain <= runs[0][3]:
+                    cases.append(f"the AGC was enabled at sample {first} with GAIN_INIT {gain}, but the samples "
+                                 f"after it take a gain of {runs[0][2]} to {runs[0][3]}")
+            for start, stop, run_low, run_high in runs:
+                if run_low > run_high:
+                    cases.append(f"conditioned sample {first + start} ({xi[first + start]}, {xq[first + start]}) "
+                                 f"is no gain of the DC-removed sample ({y_i[first + start]}, {y_q[first + start]})")
+            steps_seen += len(runs) - 1
+            steps_asked += sum(first - AGC_REACH <= t < end for t in probe["agc_steps"])
+            probe.setdefault("gain_steps", []).extend(first + r[0] for r in runs[1:])
+            if near:
+                break
+            continue
+        held = None
+        run_exact(first, end, shift, gain)
+        if following and following[5] and not following[4]:
+            change = place_change(end, following[5], (shift, gain), (following[2], following[3]), following[1])
+            run_exact(end, change, shift, gain)
+            following[0] = change
+            probe.setdefault("placed", []).append(change - end)
+    exact, mismatches, skipped = tally["exact"], tally["mismatches"], tally["skipped"]
+    if mismatches > 5:
+        cases.append(f"{mismatches} conditioned samples differ from the front-end model in all")
+    if skipped < sum(r < tally["source"] - OVERRUN_REACH for r in overruns):
+        cases.append(f"{skipped} port samples taken as discarded against {len(overruns)} overruns")
+    if steps_seen > steps_asked:
+        cases.append(f"the gain changed {steps_seen} times while the detector asked for {steps_asked} AGC steps")
+    unchecked = probe.get("front_unchecked", 0)
+    probe["front_summary"] = (exact, count - exact - mismatches - unchecked, skipped, steps_seen)
+    checked = count - unchecked
+    low_i, high_i = front.gain_bounds(y_i[:checked], xi[:checked])
+    low_q, high_q = front.gain_bounds(y_q[:checked], xq[:checked])
+    return np.maximum(low_i, low_q), np.minimum(high_i, high_q)
+
+
+def check_holds(path, low, high, cases):
+    """Each listed span of samples must take one gain throughout."""
+    if not path.exists():
+        return 0
+    spans = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 4 or words[0] != "hold":
+            sys.exit(f"{path}:{number}: unparsed hold line: {line}")
+        first, end = int(words[1]), int(words[2])
+        if first < 0 or end > len(low) or first >= end:
+            cases.append(f"{words[3]}: samples {first} to {end} are not all recorded and compared")
+            continue
+        spans += 1
+        span_low = np.maximum.accumulate(low[first:end])
+        span_high = np.minimum.accumulate(high[first:end])
+        broken = np.nonzero(span_low > span_high)[0]
+        if broken.size:
+            cases.append(f"{words[3]}: no one gain explains samples {first} to {end - 1}; the gain seen from "
+                         f"{first} changes by sample {first + int(broken[0])}")
+        else:
+            print(f"{words[3]}: samples {first} to {end - 1} take a gain of {span_low[-1]} to {span_high[-1]}")
+    return spans
 
 
 def check_filter(probe, mi, mq, cases):
@@ -263,6 +478,8 @@ def main():
     mq = detect.matched_filter(xq)
 
     cases = []
+    low, high = check_front(probe, xi, xq, cases)
+    holds = check_holds(pathlib.Path(args.probe).with_name("holds.txt"), low, high, cases)
     filtered = check_filter(probe, mi, mq, cases)
 
     # bank answers in request order; a detection dropped at the full queue asks for none
@@ -287,6 +504,17 @@ def main():
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
 
+    exact, adapted, discarded, steps = probe["front_summary"]
+    print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
+          f"steps, {discarded} port samples discarded, {holds} bursts held at one gain")
+    if probe.get("placed"):
+        print("front end: settings changed with samples in flight took effect "
+              + ", ".join(f"{n}" for n in probe["placed"]) + " samples after the last one conditioned before")
+    if probe.get("front_unchecked"):
+        print(f"front end: the last {probe['front_unchecked']} conditioned samples, from an overrun under the AGC "
+              "on, were not compared")
+    if probe.get("gain_steps"):
+        print("gain steps at samples " + " ".join(str(t) for t in probe["gain_steps"][:40]))
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "
           f"and {equal} of {total} LLR events equal over {len(detections)} detections")
     for text in cases[:args.limit]:

@@ -186,15 +186,18 @@ and the step for ``tau`` applies these rules in order:
 #. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
    the freeze count is zero, then
    ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)``, and
-   ``det_agc_step`` is pulsed unless the AGC hold of ``tau`` is set.
+   ``det_agc_step`` is pulsed unless ``plan_agc_hold`` is set for ``tau``.
 
 The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
-``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
+``det_floor_time_valid``. The plan answers with ``plan_occupied`` and
+``plan_agc_hold``, which are both sampled two clocks after the pulse.
 ``det_agc_step`` follows the query by five clocks.
 
-The AGC hold of ``tau`` is set when, in the clock of the query pulse, an entry
-is armed and its START lies from ``tau + 1`` to ``tau + 192``. The update
-itself is made as usual. The hold is needed because the statistic of
+``plan_agc_hold`` is the AGC hold of ``tau`` as the interface specification
+defines it (section Front-end conditioning). It is set when the plan entry
+reached by the occupancy scan has its START from ``tau + 1`` to ``tau + 192``,
+whether or not that entry is armed. The floor update itself is made as usual.
+The hold is needed because the statistic of
 candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
 step reaches the gain while the samples about 140 after ``tau`` are
 conditioned, and its level ``m`` is taken from one of them. Without the hold
@@ -492,15 +495,6 @@ register        value                 reason
 ``FLOOR_GATE``  32 (2.0)              passes about 99% of noise windows
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
 =============== ===================== ===========================================
-
-Limitations
------------
-
-The AGC hold looks only at the armed entry. A committed entry that is not
-armed yet, because CTRL.ENABLE is 0 or because an earlier entry is still
-searched, can have its first samples conditioned with a gain that changed
-after its START. The interface specification (section Front-end
-conditioning) does not allow this, and the case is not covered by a test.
 
 Verification
 ------------

@@ -96,10 +96,29 @@ The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
 ``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals
 AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
-takes one step each time the detector marks a sample as a noise-floor update.
-The step reaches the gain about 140 samples after the marked sample, so no step
-is taken for a marked sample ``t`` while the entry armed at the detector has a
-START from ``t + 1`` to ``t + 192``.
+takes one step each time the detector marks a sample as a noise-floor update,
+unless the AGC hold of that sample is set. The step reaches the gain about 140
+samples after the marked sample, so the hold covers the 192 samples ahead of
+every planned START.
+
+The hold of a marked sample ``t`` is set when an owned plan entry that the plan
+has reached has a START from ``t + 1`` to ``t + 192``, that is
+``(START - t) mod 2^32`` from 1 to 192. Every owned entry takes part, whether it is
+armed, waiting while an earlier entry is searched, rejected and not yet
+reported, or committed while CTRL.ENABLE is 0. The plan reaches the entries one
+at a time in ring order, as it does for the planned occupancy. It passes an
+entry when the detector's floor step is at a sample ``t`` with
+``(t - START) mod 2^32`` below 2^31, or when the entry's report leaves, and it
+then reads the next owned entry, which takes up to 10 clocks when no other
+read of the plan entries competes. An entry counts from the end of that read
+until it is passed. An entry whose START is out of time order therefore counts only
+once the entries before it have started. The first samples after a START that
+was reached in time lie in that entry's occupancy, where the floor takes no
+step, so the read leaves no gap there. A burst is clear of gain steps when its
+entry is committed in aperture order before sample ``START - 192`` enters the
+block, and no entry before it in ring order is reported while the floor step
+lies within the 192 samples before its START.
+
 The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
 is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
 4095. The gain therefore changes only outside the planned occupancy, and never

@@ -507,8 +507,8 @@ plusarg. With ``+mode=model`` every result field, the floor and the noise
 reference after every block are compared bit-exact with the model, and with ``+mode=noise`` the floor is compared with
 the noise level once it has settled after a change of noise. The bench holds
 the AGC gain at unity, so the restart on a gain drift is not exercised there.
-In every mode the testbench fails an AGC step for a sample that lies 1 to 192
-samples before the START of the entry it has armed.
+In every mode the testbench answers ``plan_agc_hold`` for every entry it
+commits, armed or not, and fails an AGC step for a sample whose hold it set.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
 handshakes, the input spacing and the order of resolution.
 

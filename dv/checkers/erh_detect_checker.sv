@@ -17,6 +17,8 @@ module erh_detect_checker (
     input logic det_bound_valid,
     input logic [31:0] det_search_time,
     input logic det_floor_time_valid,
+    input logic plan_agc_hold,
+    input logic det_agc_step,
     input logic det_mf_valid,
     input logic det_burst_valid,
     input logic [5:0] det_burst_slot,
@@ -39,6 +41,12 @@ module erh_detect_checker (
   else $error("det_mf_valid closer than four clocks");
   assert property (spaced(det_floor_time_valid))
   else $error("det_floor_time_valid closer than four clocks");
+
+  // agc step five clocks after its query, never with the hold sampled two clocks after the query
+  assert property (@(posedge clk) disable iff (!rst_n) det_agc_step |-> $past(det_floor_time_valid, 5))
+  else $error("det_agc_step without a floor query five clocks before");
+  assert property (@(posedge clk) disable iff (!rst_n) det_agc_step |-> !$past(plan_agc_hold, 3))
+  else $error("det_agc_step for a sample whose AGC hold was set");
 
   // signal test registers are read six clocks after they are loaded
   assert property (spaced(det_corr_pre_valid))

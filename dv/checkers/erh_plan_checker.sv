@@ -18,7 +18,10 @@ module erh_plan_checker (
     input logic [160:0] plan_rec,
     input logic         out_done_valid,
     input logic [  5:0] out_done_slot,
-    input logic [  2:0] out_done_outcome
+    input logic [  2:0] out_done_outcome,
+    input logic         det_floor_time_valid,
+    input logic         plan_occupied,
+    input logic         plan_agc_hold
 );
 
   `include "erh_defs.vh"
@@ -81,6 +84,11 @@ module erh_plan_checker (
       plan_rec
   ))
   else $error("record changed before it was taken");
+
+  // floor query answers move only two clocks after a query
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable({plan_occupied, plan_agc_hold}) |-> $past(det_floor_time_valid, 2))
+  else $error("occupancy or AGC hold answer changed without a query two clocks before");
 
   // handshakes
   plan_valid_in_reset :

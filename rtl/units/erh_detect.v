@@ -26,6 +26,7 @@ module erh_detect (
     det_floor_time,
     det_floor_time_valid,
     plan_occupied,
+    plan_agc_hold,
     ing_gain,
     det_floor,
     det_ref,
@@ -87,6 +88,7 @@ module erh_detect (
   output wire [ERH_TIME_WIDTH-1:0] det_floor_time;
   output wire det_floor_time_valid;
   input wire plan_occupied;
+  input wire plan_agc_hold;
   input wire [ERH_GAIN_WIDTH-1:0] ing_gain;
   output wire [ERH_FLOOR_WIDTH-1:0] det_floor;
   output wire [ERH_REF_WIDTH-1:0] det_ref;
@@ -115,8 +117,6 @@ module erh_detect (
   input wire [ERH_FLOOR_GATE_WIDTH-1:0] cfg_floor_gate;
   input wire [ERH_DET_ENERGY_WIDTH-1:0] cfg_det_energy;
 
-  wire det_srch_armed;
-  wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
   wire det_corr_pre_valid;
   wire [ERH_TIME_WIDTH-1:0] det_corr_pre_time;
   wire [ERH_CORR_ENERGY_WIDTH-1:0] det_corr_pre_energy;
@@ -182,9 +182,8 @@ module erh_detect (
       .det_corr_cand_window(det_corr_cand_window),
       .det_corr_cand_power(det_corr_cand_power),
       .plan_occupied(plan_occupied),
+      .plan_agc_hold(plan_agc_hold),
       .ing_gain(ing_gain),
-      .det_srch_armed(det_srch_armed),
-      .det_srch_armed_start(det_srch_armed_start),
       .cfg_floor_init(cfg_floor_init),
       .cfg_det_k(cfg_det_k),
       .cfg_floor_shift(cfg_floor_shift),
@@ -237,9 +236,7 @@ module erh_detect (
       .det_burst_phase(det_burst_phase),
       .det_burst_modcod(det_burst_modcod),
       .det_burst_size(det_burst_size),
-      .det_burst_len(det_burst_len),
-      .det_srch_armed(det_srch_armed),
-      .det_srch_armed_start(det_srch_armed_start)
+      .det_burst_len(det_burst_len)
   );
 
 endmodule

@@ -12,8 +12,7 @@ module erh_detect_floor (
     det_corr_cand_power,
     plan_occupied,
     ing_gain,
-    det_srch_armed,
-    det_srch_armed_start,
+    plan_agc_hold,
     cfg_floor_init,
     cfg_det_k,
     cfg_floor_shift,
@@ -48,8 +47,7 @@ module erh_detect_floor (
   input wire [ERH_CORR_POWER_WIDTH-1:0] det_corr_cand_power;
   input wire plan_occupied;
   input wire [ERH_GAIN_WIDTH-1:0] ing_gain;
-  input wire det_srch_armed;
-  input wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
+  input wire plan_agc_hold;
   input wire [ERH_FLOOR_WIDTH-1:0] cfg_floor_init;
   input wire [ERH_DET_K_WIDTH-1:0] cfg_det_k;
   input wire [ERH_FLOOR_SHIFT_WIDTH-1:0] cfg_floor_shift;
@@ -87,7 +85,6 @@ module erh_detect_floor (
   localparam SPREAD_WIDTH = ENERGY_WIDTH + 5;
   localparam ES_WIDTH = 16;
   localparam ES_SHIFT = 13;
-  localparam [ERH_TIME_WIDTH-1:0] AGC_LEAD = 32'd192;
 
   // a Verilog-2005 function needs an input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -259,30 +256,21 @@ module erh_detect_floor (
       (det_floor_spread_s3 & ({det_corr_cand_stat, 2'b00} >= {2'b00, det_floor_es2_s4}));
 
   // occupancy query
-  // the agc step of an update lands about 140 samples after its sample, so it is held
-  // while the start of the armed entry lies 1 to AGC_LEAD samples ahead
   reg det_floor_occupied_s5;
-  reg det_floor_agc_hold_s4;
   reg det_floor_agc_hold_s5;
-
-  wire [ERH_TIME_WIDTH-1:0] det_floor_to_start = det_srch_armed_start - det_floor_time;
-  wire det_floor_start_near = (det_floor_to_start != {ERH_TIME_WIDTH{1'b0}}) &
-      (det_floor_to_start <= AGC_LEAD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_floor_time <= 32'd0;
       det_floor_time_valid <= 1'b0;
       det_floor_occupied_s5 <= 1'b0;
-      det_floor_agc_hold_s4 <= 1'b0;
       det_floor_agc_hold_s5 <= 1'b0;
     end else begin
       det_floor_time_valid <= det_floor_stage[2];
       if (det_floor_stage[2]) det_floor_time <= det_corr_pre_time;
-      if (det_floor_stage[3]) det_floor_agc_hold_s4 <= det_srch_armed & det_floor_start_near;
       if (det_floor_stage[5]) begin
         det_floor_occupied_s5 <= plan_occupied;
-        det_floor_agc_hold_s5 <= det_floor_agc_hold_s4;
+        det_floor_agc_hold_s5 <= plan_agc_hold;
       end
     end
   end

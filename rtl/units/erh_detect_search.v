@@ -35,9 +35,7 @@ module erh_detect_search (
     det_burst_phase,
     det_burst_modcod,
     det_burst_size,
-    det_burst_len,
-    det_srch_armed,
-    det_srch_armed_start
+    det_burst_len
 );
 
   // shared constants, most of them unused here
@@ -82,8 +80,6 @@ module erh_detect_search (
   output reg [ERH_MODCOD_WIDTH-1:0] det_burst_modcod;
   output reg [ERH_SIZE_WIDTH-1:0] det_burst_size;
   output reg [ERH_BLEN_WIDTH-1:0] det_burst_len;
-  output wire det_srch_armed;
-  output wire [ERH_TIME_WIDTH-1:0] det_srch_armed_start;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_SEARCH = 3'd1;
@@ -103,9 +99,6 @@ module erh_detect_search (
   reg [3:0] det_srch_modcod;
   reg [4:0] det_srch_size;
   reg [15:0] det_srch_burst_len;
-
-  assign det_srch_armed = det_srch_state != STATE_IDLE;
-  assign det_srch_armed_start = det_srch_start;
 
   // running maximum
   reg det_srch_peak_valid;

@@ -70,6 +70,7 @@ module erh_plan #(
     det_floor_time,
     det_floor_time_valid,
     plan_occupied,
+    plan_agc_hold,
     det_floor,
     sync_drop_valid,
     sync_drop_slot,
@@ -163,6 +164,7 @@ module erh_plan #(
   input wire [ERH_TIME_WIDTH-1:0] det_floor_time;
   input wire det_floor_time_valid;
   output wire plan_occupied;
+  output wire plan_agc_hold;
   input wire [ERH_FLOOR_WIDTH-1:0] det_floor;
 
   input wire sync_drop_valid;
@@ -329,6 +331,7 @@ module erh_plan #(
       .det_floor_time      (det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
+      .plan_agc_hold       (plan_agc_hold),
       .sync_drop_valid     (sync_drop_valid),
       .sync_drop_slot      (sync_drop_slot),
       .llr_res_valid       (llr_res_valid),

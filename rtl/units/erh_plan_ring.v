@@ -42,6 +42,7 @@ module erh_plan_ring #(
     det_floor_time,
     det_floor_time_valid,
     plan_occupied,
+    plan_agc_hold,
     sync_drop_valid,
     sync_drop_slot,
     llr_res_valid,
@@ -107,6 +108,7 @@ module erh_plan_ring #(
   input wire [ERH_TIME_WIDTH-1:0] det_floor_time;
   input wire det_floor_time_valid;
   output reg plan_occupied;
+  output reg plan_agc_hold;
 
   input wire sync_drop_valid;
   input wire [ERH_SLOT_WIDTH-1:0] sync_drop_slot;
@@ -125,6 +127,7 @@ module erh_plan_ring #(
   localparam [15:0] MAX_K_BITS = MAX_K_VALUE[15:0];
   localparam [16:0] OCCUPANCY_MARGIN = ERH_FILTER_TAIL + ERH_RRC_TAPS;
   localparam [1:0] SETTLE_CLOCKS = 2'd3;
+  localparam [31:0] AGC_HOLD_LEAD = ERH_AGC_HOLD_LEAD;
 
   function [15:0] largest_burst_len;
     input integer modcod_count;
@@ -588,6 +591,7 @@ module erh_plan_ring #(
   reg         hold_valid;
   reg  [31:0] hold_start;
   reg  [31:0] hold_end;
+  reg  [31:0] hold_lead;
   reg         max_valid;
   reg  [31:0] max_end;
   reg         query_s1;
@@ -601,6 +605,8 @@ module erh_plan_ring #(
   wire        query_in_hold = query_started & time_before(query_time, hold_end);
   wire        query_in_max = max_valid & query_before_max;
   wire        max_keep = query_in_max & time_before(hold_end, max_end);
+  wire        query_in_lead = hold_valid & ~scan_behind & ~time_before(query_time, hold_lead) &
+      time_before(query_time, hold_start);
 
   assign scan_rd_req = (scan_state == SCAN_READ) & ~scan_behind;
 
@@ -620,11 +626,13 @@ module erh_plan_ring #(
       hold_valid <= 1'b0;
       hold_start <= 32'd0;
       hold_end <= 32'd0;
+      hold_lead <= 32'd0;
       max_valid <= 1'b0;
       max_end <= 32'd0;
       query_s1 <= 1'b0;
       query_time <= 32'd0;
       plan_occupied <= 1'b0;
+      plan_agc_hold <= 1'b0;
     end else begin
       query_s1 <= det_floor_time_valid;
       if (det_floor_time_valid) begin
@@ -634,6 +642,7 @@ module erh_plan_ring #(
       // answer two clocks after the pulse
       if (query_s1) begin
         plan_occupied <= query_in_hold | query_in_max;
+        plan_agc_hold <= query_in_lead;
         if (query_started) begin
           max_valid <= 1'b1;
           max_end   <= max_keep ? max_end : hold_end;
@@ -689,6 +698,7 @@ module erh_plan_ring #(
             hold_valid <= 1'b1;
             hold_start <= scan_start;
             hold_end   <= scan_start + {14'd0, scan_span};
+            hold_lead  <= scan_start - AGC_HOLD_LEAD;
             scan_state <= SCAN_IDLE;
           end
         endcase

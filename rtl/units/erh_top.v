@@ -141,6 +141,7 @@ module erh_top #(
   wire [                ERH_TIME_WIDTH-1:0] det_floor_time;
   wire                                  det_floor_time_valid;
   wire                                  plan_occupied;
+  wire                                  plan_agc_hold;
   wire [           ERH_FLOOR_WIDTH-1:0] det_floor;
   wire [             ERH_REF_WIDTH-1:0] det_ref;
   wire [         ERH_REF_AGE_WIDTH-1:0] det_ref_age;
@@ -340,6 +341,7 @@ module erh_top #(
       .det_floor_time      (det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
+      .plan_agc_hold       (plan_agc_hold),
       .det_floor           (det_floor),
       .sync_drop_valid     (sync_drop_valid),
       .sync_drop_slot      (sync_drop_slot),
@@ -389,6 +391,7 @@ module erh_top #(
       .det_floor_time      (det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied       (plan_occupied),
+      .plan_agc_hold       (plan_agc_hold),
       .ing_gain            (ing_gain),
       .det_floor           (det_floor),
       .det_ref             (det_ref),

@@ -54,6 +54,7 @@ module tb_detect;
   logic [31:0] det_floor_time;
   logic det_floor_time_valid;
   logic plan_occupied;
+  logic plan_agc_hold;
   logic [23:0] det_floor;
   logic det_mf_valid;
   logic [11:0] det_mf_i;
@@ -106,6 +107,7 @@ module tb_detect;
       .det_floor_time(det_floor_time),
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied(plan_occupied),
+      .plan_agc_hold(plan_agc_hold),
       .ing_gain(12'd256),
       .det_floor(det_floor),
       .det_ref(det_ref),
@@ -441,12 +443,8 @@ module tb_detect;
 
   // plan side, entries armed in order
   int next_arm;
-  bit arm_seen;
-  int unsigned arm_start;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_seen <= 1'b0;
-      arm_start <= 0;
       plan_arm_valid <= 1'b0;
       plan_arm_slot <= 6'd0;
       plan_arm_start <= 32'd0;
@@ -456,8 +454,6 @@ module tb_detect;
       plan_arm_burst_len <= 16'd0;
       next_arm <= 0;
     end else if (plan_arm_valid && det_arm_ready) begin
-      arm_seen <= 1'b1;
-      arm_start <= plan_arm_start;
       plan_arm_valid <= 1'b0;
       next_arm <= next_arm + 1;
     end else if (!plan_arm_valid && next_arm < entry_count) begin
@@ -509,22 +505,54 @@ module tb_detect;
     end
   endfunction
 
+  // AGC hold, every committed entry whose START lies 1 to 192 samples after the sample, armed or
+  // not; called after occupied(), which moves the first indices on
+  function automatic bit agc_hold(input int unsigned time_value);
+    bit hit;
+    begin
+      hit = 1'b0;
+      for (
+          int index = occupancy_first;
+          index < entry_count && int'(time_value - entry_start[index]) >= -4096;
+          index++
+      ) begin
+        if (entry_start[index] - time_value >= 1 && entry_start[index] - time_value <= AGC_LEAD)
+          hit = 1'b1;
+      end
+      for (
+          int index = spare_first;
+          index < spare_count && int'(time_value - spare_start[index]) >= -4096;
+          index++
+      ) begin
+        if (spare_start[index] - time_value >= 1 && spare_start[index] - time_value <= AGC_LEAD)
+          hit = 1'b1;
+      end
+      agc_hold = hit;
+    end
+  endfunction
+
   // the update pulse for a sample follows its query by five clocks
   logic occupied_now;
   logic occupied_s1;
   logic occupied_s2;
+  logic hold_s1;
+  logic hold_s2;
   int unsigned query_time_pipe[QUERY_TO_STEP];
   bit query_occupied_pipe[QUERY_TO_STEP];
   bit query_valid_pipe[QUERY_TO_STEP];
   bit query_hold_pipe[QUERY_TO_STEP];
   bit hold_now;
+  int held_queries;
+  int held_free_queries;
   always @(posedge clk) begin
     occupied_now = det_floor_time_valid ? occupied(det_floor_time) : 1'b0;
-    // no AGC step while the START of the armed entry lies 1 to 192 samples ahead
-    hold_now = det_floor_time_valid && arm_seen && !det_arm_ready &&
-        int'(arm_start - det_floor_time) >= 1 && int'(arm_start - det_floor_time) <= AGC_LEAD;
+    hold_now = det_floor_time_valid ? agc_hold(det_floor_time) : 1'b0;
     occupied_s1 <= occupied_now;
     occupied_s2 <= occupied_s1;
+    hold_s1 <= hold_now;
+    hold_s2 <= hold_s1;
+    if (hold_now) held_queries++;
+    if (hold_now && !occupied_now) held_free_queries++;
     for (int stage = QUERY_TO_STEP - 1; stage > 0; stage--) begin
       query_time_pipe[stage] <= query_time_pipe[stage-1];
       query_occupied_pipe[stage] <= query_occupied_pipe[stage-1];
@@ -537,6 +565,7 @@ module tb_detect;
     query_valid_pipe[0] <= det_floor_time_valid;
   end
   assign plan_occupied = occupied_s2;
+  assign plan_agc_hold = hold_s2;
 
   // floor updates never on an occupied sample
   int agc_steps;
@@ -546,7 +575,7 @@ module tb_detect;
     if (rst_n && det_agc_step) begin
       agc_steps++;
       if (query_valid_pipe[QUERY_TO_STEP-1] && query_hold_pipe[QUERY_TO_STEP-1])
-        fail($sformatf("AGC step at sample %0d, 192 or fewer samples before the armed START",
+        fail($sformatf("AGC step at sample %0d, 192 or fewer samples before a committed START",
                        query_time_pipe[QUERY_TO_STEP-1]));
       if (mode != MODE_MODEL) begin
         if (!query_valid_pipe[QUERY_TO_STEP-1])
@@ -867,6 +896,8 @@ module tb_detect;
     string mode_name;
     error_count = 0;
     agc_steps = 0;
+    held_queries = 0;
+    held_free_queries = 0;
     steps_before = 0;
     steps_after = 0;
     occupancy_first = 0;
@@ -977,6 +1008,10 @@ module tb_detect;
         if (false_counted > allowed_false)
           fail($sformatf("%0d false alarms, %0d allowed", false_counted, allowed_false));
         if (agc_steps == 0) fail("the floor never learned");
+        $display("AGC hold on %0d queries, %0d of them outside the occupancy", held_queries,
+                 held_free_queries);
+        if (entry_count + spare_count > 0 && held_free_queries == 0)
+          fail("no AGC hold outside the occupancy, so the hold was never tested");
       end
       MODE_MODEL: begin
         $display("results %0d, field mismatches %0d, floor checks %0d with %0d mismatches",

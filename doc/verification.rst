@@ -71,6 +71,9 @@ Test plan
    * - ``plan_*``
      - entry store, start order and reserved register bits
      - unit
+   * - ``plan_hold``
+     - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
+     - unit
    * - ``plan_counters``
      - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half
      - unit

@@ -86,11 +86,17 @@ Front-end conditioning
 
 Each sample ``x`` (I and Q alike) passes DC removal and then the AGC gain.
 
-DC removal keeps an estimate ``D`` per component with 16 fraction bits, cleared
-by reset. With ``s = DC_CTRL.SHIFT`` greater than zero the output is
-``y = sat12(x - floor(D / 2^16))`` and the estimate then becomes
+DC removal keeps an estimate ``D`` per component, a signed integer of 28 bits
+with 16 fraction bits, cleared by reset. Each sample takes ``s`` from
+DC_CTRL.SHIFT as it is in force when the sample enters the front end, and uses
+that value for its output and for its update. With ``s`` greater than zero the
+output is ``y = sat12(x - floor(D / 2^16))`` and the estimate then becomes
 ``D + floor((x * 2^16 - D) / 2^s)``. With ``s = 0`` DC removal is bypassed,
-``y = x`` and ``D`` is held at zero.
+``y = x`` and ``D`` is set to zero. Each update moves ``D`` toward
+``x * 2^16`` without passing it, so ``D`` stays within the input range and
+never wraps. A change of SHIFT between two nonzero values keeps ``D``, so the
+estimate restarts from zero only after a reset or a sample taken with
+``s = 0``.
 
 The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to

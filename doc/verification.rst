@@ -71,6 +71,9 @@ Test plan
    * - ``plan_*``
      - entry store, start order and reserved register bits
      - unit
+   * - ``ingest_dc``
+     - DC removal and the fixed gain of the front end against the formulas of the interface specification at every DC_CTRL.SHIFT, at the rails, with the gain away from unity, with SHIFT written while a sample is in the pipeline, and across a reset
+     - unit
    * - ``plan_hold``
      - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
      - unit

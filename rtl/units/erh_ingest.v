@@ -146,6 +146,8 @@ module erh_ingest (
   reg signed [DC_WIDTH:0] dc_error_i_s2;
   reg signed [DC_WIDTH:0] dc_error_q_s2;
   reg [ERH_DC_SHIFT_WIDTH-1:0] dc_shift_s2;
+  reg dc_bypass_s2;
+  reg dc_bypass_s3;
   reg signed [DC_WIDTH:0] dc_step_i_s3;
   reg signed [DC_WIDTH:0] dc_step_q_s3;
   reg valid_s3;
@@ -171,6 +173,8 @@ module erh_ingest (
       dc_error_i_s2 <= {(DC_WIDTH + 1) {1'b0}};
       dc_error_q_s2 <= {(DC_WIDTH + 1) {1'b0}};
       dc_shift_s2 <= {ERH_DC_SHIFT_WIDTH{1'b0}};
+      dc_bypass_s2 <= 1'b1;
+      dc_bypass_s3 <= 1'b1;
       dc_step_i_s3 <= {(DC_WIDTH + 1) {1'b0}};
       dc_step_q_s3 <= {(DC_WIDTH + 1) {1'b0}};
       dc_i <= {DC_WIDTH{1'b0}};
@@ -191,21 +195,27 @@ module erh_ingest (
         dc_error_i_s2 <= dc_error_i;
         dc_error_q_s2 <= dc_error_q;
         dc_shift_s2 <= cfg_dc_shift;
+        dc_bypass_s2 <= dc_bypass;
       end
 
       // Difference, shift and add take a clock each. The estimate is updated three clocks after
       // its sample, before the next sample reads it, because samples are four clocks apart.
+      // Output and update of one sample use the shift it was taken with, so a write between them
+      // cannot load a bypassed sample into the estimate.
       if (valid_s2) begin
         dc_step_i_s3 <= dc_error_i_s2 >>> dc_shift_s2;
         dc_step_q_s3 <= dc_error_q_s2 >>> dc_shift_s2;
+        dc_bypass_s3 <= dc_bypass_s2;
       end
 
-      if (dc_bypass) begin
-        dc_i <= {DC_WIDTH{1'b0}};
-        dc_q <= {DC_WIDTH{1'b0}};
-      end else if (valid_s3) begin
-        dc_i <= dc_i + dc_step_i_s3[DC_WIDTH-1:0];
-        dc_q <= dc_q + dc_step_q_s3[DC_WIDTH-1:0];
+      if (valid_s3) begin
+        if (dc_bypass_s3) begin
+          dc_i <= {DC_WIDTH{1'b0}};
+          dc_q <= {DC_WIDTH{1'b0}};
+        end else begin
+          dc_i <= dc_i + dc_step_i_s3[DC_WIDTH-1:0];
+          dc_q <= dc_q + dc_step_q_s3[DC_WIDTH-1:0];
+        end
       end
     end
   end

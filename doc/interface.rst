@@ -98,6 +98,27 @@ never wraps. A change of SHIFT between two nonzero values keeps ``D``, so the
 estimate restarts from zero only after a reset or a sample taken with
 ``s = 0``.
 
+DC removal is a first-order high-pass filter with its corner near
+``fs / (2 pi 2^s)`` for the sample rate ``fs``. SHIFT 10 to 12 are the settings for traffic. From SHIFT 10
+up, the loss of a burst at 2 samples per symbol stays below 0.1 dB for every
+MODCOD at its decoding threshold plus 1 dB, and each step down below 10 about
+doubles the distortion. The loss is measured with the estimate settled on a
+constant offset (``make dc-study``):
+
+===== ================ ================ ================ ==================
+SHIFT QPSK 1/3, 1.4 dB QPSK 4/5, 7.6 dB 8PSK 4/5, 12 dB  16APSK 4/5, 14.2 dB
+===== ================ ================ ================ ==================
+8     0.03 dB          0.12 dB          0.41 dB          0.48 dB
+9     0.02 dB          0.07 dB          0.19 dB          0.22 dB
+10    0.01 dB          0.03 dB          0.07 dB          0.09 dB
+11    below 0.01 dB    0.01 dB          0.02 dB          0.03 dB
+12    below 0.01 dB    below 0.01 dB    0.01 dB          0.01 dB
+===== ================ ================ ================ ==================
+
+The estimate closes on a new offset by a factor ``e`` every ``2^s`` samples, so
+a burst should begin at least ``4 * 2^s`` samples after DC removal is enabled
+or the offset changes. SHIFT 13 to 15 lose less still but settle slowly.
+
 The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
 ``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals

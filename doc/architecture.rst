@@ -161,7 +161,8 @@ signal                     width meaning
 ``plan_occupied``          1     that sample lies inside a planned occupancy, two clocks after
                                  the pulse
 ``plan_agc_hold``          1     the START of the entry reached by the occupancy scan lies 1 to
-                                 192 samples after that sample, two clocks after the pulse
+                                 192 samples after that sample, or the scan is reading the
+                                 next entry, two clocks after the pulse
 ``det_floor``              24    current noise floor, for the status register
 ========================== ===== ============================================================
 

@@ -196,7 +196,8 @@ The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
 ``plan_agc_hold`` is the AGC hold of ``tau`` as the interface specification
 defines it (section Front-end conditioning). It is set when the plan entry
 reached by the occupancy scan has its START from ``tau + 1`` to ``tau + 192``,
-whether or not that entry is armed. The floor update itself is made as usual.
+whether or not that entry is armed, and while the scan reads the next entry.
+The floor update itself is made as usual.
 The hold is needed because the statistic of
 candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
 step reaches the gain while the samples about 140 after ``tau`` are

@@ -130,27 +130,29 @@ every planned START.
 
 The hold of a marked sample ``t`` is set when an owned plan entry that the plan
 has reached has a START from ``t + 1`` to ``t + 192``, that is
-``(START - t) mod 2^32`` from 1 to 192. Every owned entry takes part, whether it is
-armed, waiting while an earlier entry is searched, rejected and not yet
+``(START - t) mod 2^32`` from 1 to 192. Every owned entry takes part, whether
+it is armed, waiting while an earlier entry is searched, rejected and not yet
 reported, or committed while CTRL.ENABLE is 0. The plan reaches the entries one
 at a time in ring order, as it does for the planned occupancy. It passes an
 entry when the detector's floor step is at a sample ``t`` with
 ``(t - START) mod 2^32`` below 2^31, or when the entry's report leaves, and it
-then reads the next owned entry, which takes up to 10 clocks when no other
-read of the plan entries competes. An entry counts from the end of that read
-until it is passed. An entry whose START is out of time order therefore counts only
-once the entries before it have started. The first samples after a START that
-was reached in time lie in that entry's occupancy, where the floor takes no
-step, so the read leaves no gap there. A burst is clear of gain steps when its
-entry is committed in aperture order before sample ``START - 192`` enters the
-block, and no entry before it in ring order is reported while the floor step
-lies within the 192 samples before its START.
+then reads the next owned entry. A commit also starts a read when every owned
+entry has been passed. A read takes up to 10 clocks when no other read of the
+plan entries competes, and the hold is set for every marked sample whose query
+is answered during the read, because the START being read is not known yet. An entry counts
+from the end of its read until it is passed. An entry whose START is out of
+time order therefore counts only once the entries before it have started.
+
+The hold can only cover an entry that is committed before the floor step
+reaches its lead. The host procedure therefore asks for a commit before
+sample ``START - 192`` enters the block (section Host procedure).
 
 The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
 is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
-4095. The gain therefore changes only outside the planned occupancy, and never
-inside a planned burst. The step rounds toward minus infinity, so a level above
-AGC_TARGET always lowers the gain, while a rise needs a level at least
+4095. With entries committed as the host procedure asks, the gain therefore
+changes only outside the planned occupancy, and never inside a planned burst.
+The step rounds toward minus infinity, so a level above AGC_TARGET always
+lowers the gain, while a rise needs a level at least
 ``2^AGC_CTRL.SHIFT`` below it. With AGC_TARGET below ``2^AGC_CTRL.SHIFT`` the
 gain can only fall. Because the step instant depends on the detector
 pipeline, a run that must match the reference model bit for bit keeps the AGC
@@ -471,7 +473,10 @@ The host writes the four words of one or more free entries, then writes
 PLAN_PROD with the index one past the last of them. It learns of reports from
 the output stream and may read PLAN_CONS or take the REPORT interrupt to find
 free entries. Entries must be committed in aperture order, before the detector
-has passed their start.
+has passed their start. To keep the AGC gain constant over a burst, its entry
+must also be committed before sample ``START - 192`` enters the block
+(section Front-end conditioning). A later entry is searched normally, but the
+AGC may already have stepped on its first samples.
 
 Refused writes
 ~~~~~~~~~~~~~~

@@ -608,6 +608,11 @@ module erh_plan_ring #(
   wire        query_in_lead = hold_valid & ~scan_behind & ~time_before(query_time, hold_lead) &
       time_before(query_time, hold_start);
 
+  // The hold is also set while the next entry is read, because its START is not known yet. After
+  // a pass those queries lie in the passed entry's occupancy, and after a report or a commit they
+  // may lie in the lead of the entry being read.
+  wire        scan_reading = scan_behind ? (cons != prod) : (~hold_valid & (scan_ptr != prod));
+
   assign scan_rd_req = (scan_state == SCAN_READ) & ~scan_behind;
 
   always @(posedge clk or negedge rst_n) begin
@@ -642,7 +647,7 @@ module erh_plan_ring #(
       // answer two clocks after the pulse
       if (query_s1) begin
         plan_occupied <= query_in_hold | query_in_max;
-        plan_agc_hold <= query_in_lead;
+        plan_agc_hold <= query_in_lead | scan_reading;
         if (query_started) begin
           max_valid <= 1'b1;
           max_end   <= max_keep ? max_end : hold_end;

@@ -6,10 +6,12 @@ module tb_plan_hold;
   localparam int HOLD_LEAD = 192;
   localparam int MAX_ENTRIES = 1024;
   localparam int NEVER = 1 << 30;
-  // The plan reads the next entry in up to 10 clocks. A validation or release read goes first, so
-  // the late bound allows two more clocks for them.
+  // The plan reads the next entry in up to 10 clocks after a commit, a pass or a report, and holds
+  // while it reads. A validation or release read goes first, so the late bound allows two more
+  // clocks for them. No read ends in fewer than 6 clocks.
   localparam int READ_EARLY = 4;
   localparam int READ_LATE = 12;
+  localparam int READ_SHORTEST = 6;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -116,24 +118,41 @@ module tb_plan_hold;
   endfunction
 
   function automatic int gone_late(input int index);
-    gone_late = entry_pass_late[index] < entry_report[index] + 1 ? entry_pass_late[index] :
-        entry_report[index] + 1;
+    gone_late = entry_pass_late[index] < entry_report[index] ? entry_pass_late[index] :
+        entry_report[index];
+  endfunction
+
+  // a report holds from the query in its own clock, a pass or a commit from the next one
+  function automatic int hold_from(input int index);
+    int begin_at;
+    begin_at = begin_late(index);
+    hold_from = begin_at >= NEVER ? NEVER :
+        index > 0 && begin_at == entry_report[index - 1] ? begin_at : begin_at + 1;
   endfunction
 
   function automatic int later(input int a, input int b);
     later = a > b ? a : b;
   endfunction
 
-  function automatic int read_early(input int index);
+  // the read of an entry begins at its commit or when the entry before it is gone
+  function automatic int begin_early(input int index);
     int previous;
     previous = index == 0 ? -NEVER : gone_early(index - 1);
-    read_early = previous >= NEVER ? NEVER : later(entry_commit[index], previous) + READ_EARLY;
+    begin_early = previous >= NEVER ? NEVER : later(entry_commit[index], previous);
+  endfunction
+
+  function automatic int begin_late(input int index);
+    int previous;
+    previous = index == 0 ? -NEVER : gone_late(index - 1);
+    begin_late = previous >= NEVER ? NEVER : later(entry_commit[index], previous);
+  endfunction
+
+  function automatic int read_early(input int index);
+    read_early = begin_early(index) >= NEVER ? NEVER : begin_early(index) + READ_EARLY;
   endfunction
 
   function automatic int read_late(input int index);
-    int previous;
-    previous = index == 0 ? -NEVER : gone_late(index - 1);
-    read_late = previous >= NEVER ? NEVER : later(entry_commit[index], previous) + READ_LATE;
+    read_late = begin_late(index) >= NEVER ? NEVER : begin_late(index) + READ_LATE;
   endfunction
 
   // model state changes at the clock edge where the event is seen
@@ -177,9 +196,18 @@ module tb_plan_hold;
       early = read_early(index);
       late = read_late(index);
       if (early >= NEVER) break;
+      // a read after a pass begins with the next query, one after a commit can begin a clock early
+      if (c >= begin_early(index) + (index > 0 && begin_early(index) == entry_pass_early[index - 1] ?
+                                     1 : -1) && c < late)
+        may = 1;
+      if (c >= hold_from(index) && c < begin_early(index) + READ_SHORTEST &&
+          entry_report[index] > c + 1)
+        must = 1;
       if (in_lead(entry_start[index], t)) begin
         if (c >= early && entry_report[index] >= c) may = 1;
-        if (c >= late && entry_report[index] > c + 1 && c < entry_pass_early[index]) must = 1;
+        // read or still being read, the entry holds from the start of its read
+        if (c >= hold_from(index) && entry_report[index] > c + 1 && c < entry_pass_early[index])
+          must = 1;
       end
     end
     if (must) must_hold++;
@@ -423,6 +451,20 @@ module tb_plan_hold;
     wait_sample(7900);
     output_on = 1;
     wait_sample(8400);
+
+    // the entry ahead reported at every distance from the START of the next one
+    for (int distance = 1; distance <= 260; distance += distance < 8 ? 1 : 13) begin
+      logic [31:0] next_start;
+      output_on = 0;
+      next_start = next_sample + 400;
+      add_entry(next_start - 50, 64, MODCOD_BAD);
+      add_entry(next_start, 64, 1);
+      wait_sample(next_start - distance);
+      output_on = 1;
+      wait_sample(next_start + 1);
+      expect_at(next_start + 300, 0);
+      wait_sample(next_start + 400);
+    end
 
     // an entry committed inside its own lead
     add_entry(next_sample + 100, 128, 1);

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study fade-study snr-study erase-decode dc-study lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all ci accuracy sync-study fade-study snr-study erase-decode dc-loss lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -88,9 +88,9 @@ erase-decode:
 	$(PYTHON) dv/unit/snr_demap/erase_decode.py $(ERASE_DECODE_ARGS)
 
 # loss of a burst through the DC removal at every DC_CTRL.SHIFT, outside continuous integration
-DC_STUDY_ARGS ?=
-dc-study:
-	$(PYTHON) dv/unit/ingest/dc_study.py $(DC_STUDY_ARGS)
+DC_LOSS_ARGS ?=
+dc-loss:
+	$(PYTHON) dv/unit/ingest/dc_loss.py $(DC_LOSS_ARGS)
 
 # float and bit-exact studies of the frequency choice and its whole-turn slips, outside continuous integration
 SYNC_STUDY_ARGS ?=

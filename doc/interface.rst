@@ -103,7 +103,7 @@ DC removal is a first-order high-pass filter with its corner near
 up, the loss of a burst at 2 samples per symbol stays below 0.1 dB for every
 MODCOD at its decoding threshold plus 1 dB, and each step down below 10 about
 doubles the distortion. The loss is measured with the estimate settled on a
-constant offset (``make dc-study``):
+constant offset (``make dc-loss``):
 
 ===== ================ ================ ================ ==================
 SHIFT QPSK 1/3, 1.4 dB QPSK 4/5, 7.6 dB 8PSK 4/5, 12 dB  16APSK 4/5, 14.2 dB

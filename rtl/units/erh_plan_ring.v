@@ -601,12 +601,13 @@ module erh_plan_ring #(
   wire        scan_behind = scan_offset > pending;
   wire [ 5:0] scan_lookup = erh_size_lookup_valid_index(scan_kbits);
   wire        query_before_max = time_before(query_time, max_end);
+  wire        query_before_start = time_before(query_time, hold_start);
   wire        query_started = hold_valid & ~time_before(query_time, hold_start);
   wire        query_in_hold = query_started & time_before(query_time, hold_end);
   wire        query_in_max = max_valid & query_before_max;
   wire        max_keep = query_in_max & time_before(hold_end, max_end);
-  wire        query_in_lead = hold_valid & ~scan_behind & ~time_before(query_time, hold_lead) &
-      time_before(query_time, hold_start);
+  wire        query_after_lead = ~time_before(query_time, hold_lead);
+  wire        query_in_lead = hold_valid & ~scan_behind & query_after_lead & query_before_start;
 
   // The hold is also set while the next entry is read, because its START is not known yet. After
   // a pass those queries lie in the passed entry's occupancy, and after a report or a commit they

@@ -75,7 +75,7 @@ Test plan
      - DC removal and the fixed gain of the front end against the formulas of the interface specification at every DC_CTRL.SHIFT, at the rails, with the gain away from unity, with SHIFT written while a sample is in the pipeline, and across a reset
      - unit
    * - ``plan_hold``
-     - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START and the report of the entry ahead at distances of 1 to 248 samples from the next START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
+     - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START and the report of the entry ahead at distances of 1 to 255 samples from the next START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
      - unit
    * - ``plan_counters``
      - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half

@@ -197,10 +197,9 @@ The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
 defines it (section Front-end conditioning). It is set when the plan entry
 reached by the occupancy scan has its START from ``tau + 1`` to ``tau + 192``,
 whether or not that entry is armed, and while the scan reads the next entry.
-The floor update itself is made as usual.
-The hold is needed because the statistic of
-candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
-step reaches the gain while the samples about 140 after ``tau`` are
+The floor update itself is made as usual. The hold is needed because the
+statistic of candidate ``tau`` waits for the filter outputs up to ``tau + 128``,
+so the step reaches the gain while the samples about 140 after ``tau`` are
 conditioned, and its level ``m`` is taken from one of them. Without the hold
 the updates just ahead of START would step the gain on the first samples of
 the burst, with levels taken from the burst itself. At AGC_CTRL.SHIFT 6 a
@@ -511,7 +510,8 @@ the AGC gain at unity, so the restart on a gain drift is not exercised there.
 In every mode the testbench answers ``plan_agc_hold`` for every entry it
 commits, armed or not, and fails an AGC step for a sample whose hold it set.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
-handshakes, the input spacing and the order of resolution.
+handshakes, the input spacing, the order of resolution and that no AGC step
+follows a query whose hold was set.
 
 ====================== ============================================================================
 test                   content

@@ -186,17 +186,20 @@ and the step for ``tau`` applies these rules in order:
 #. Otherwise, if ``tau`` is outside the planned occupancy, the gate holds and
    the freeze count is zero, then
    ``Facc = Facc + ((p(tau) x 2^16 - Facc) >> FLOOR_CTRL.SHIFT)``, and
-   ``det_agc_step`` is pulsed unless the AGC hold of ``tau`` is set.
+   ``det_agc_step`` is pulsed unless ``plan_agc_hold`` is set for ``tau``.
 
 The occupancy question is asked with ``det_floor_time = tau`` and a pulse on
-``det_floor_time_valid``, and ``plan_occupied`` is sampled two clocks later.
+``det_floor_time_valid``. The plan answers with ``plan_occupied`` and
+``plan_agc_hold``, which are both sampled two clocks after the pulse.
 ``det_agc_step`` follows the query by five clocks.
 
-The AGC hold of ``tau`` is set when, in the clock of the query pulse, an entry
-is armed and its START lies from ``tau + 1`` to ``tau + 192``. The update
-itself is made as usual. The hold is needed because the statistic of
-candidate ``tau`` waits for the filter outputs up to ``tau + 128``, so the
-step reaches the gain while the samples about 140 after ``tau`` are
+``plan_agc_hold`` is the AGC hold of ``tau`` as the interface specification
+defines it (section Front-end conditioning). It is set when the plan entry
+reached by the occupancy scan has its START from ``tau + 1`` to ``tau + 192``,
+whether or not that entry is armed, and while the scan reads the next entry.
+The floor update itself is made as usual. The hold is needed because the
+statistic of candidate ``tau`` waits for the filter outputs up to ``tau + 128``,
+so the step reaches the gain while the samples about 140 after ``tau`` are
 conditioned, and its level ``m`` is taken from one of them. Without the hold
 the updates just ahead of START would step the gain on the first samples of
 the burst, with levels taken from the burst itself. At AGC_CTRL.SHIFT 6 a
@@ -493,15 +496,6 @@ register        value                 reason
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
 =============== ===================== ===========================================
 
-Limitations
------------
-
-The AGC hold looks only at the armed entry. A committed entry that is not
-armed yet, because CTRL.ENABLE is 0 or because an earlier entry is still
-searched, can have its first samples conditioned with a gain that changed
-after its START. The interface specification (section Front-end
-conditioning) does not allow this, and the case is not covered by a test.
-
 Verification
 ------------
 
@@ -513,10 +507,11 @@ plusarg. With ``+mode=model`` every result field, the floor and the noise
 reference after every block are compared bit-exact with the model, and with ``+mode=noise`` the floor is compared with
 the noise level once it has settled after a change of noise. The bench holds
 the AGC gain at unity, so the restart on a gain drift is not exercised there.
-In every mode the testbench fails an AGC step for a sample that lies 1 to 192
-samples before the START of the entry it has armed.
+In every mode the testbench answers ``plan_agc_hold`` for every entry it
+commits, armed or not, and fails an AGC step for a sample whose hold it set.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
-handshakes, the input spacing and the order of resolution.
+handshakes, the input spacing, the order of resolution and that no AGC step
+follows a query whose hold was set.
 
 ====================== ============================================================================
 test                   content

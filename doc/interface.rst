@@ -86,25 +86,73 @@ Front-end conditioning
 
 Each sample ``x`` (I and Q alike) passes DC removal and then the AGC gain.
 
-DC removal keeps an estimate ``D`` per component with 16 fraction bits, cleared
-by reset. With ``s = DC_CTRL.SHIFT`` greater than zero the output is
-``y = sat12(x - floor(D / 2^16))`` and the estimate then becomes
+DC removal keeps an estimate ``D`` per component, a signed integer of 28 bits
+with 16 fraction bits, cleared by reset. Each sample takes ``s`` from
+DC_CTRL.SHIFT as it is in force when the sample enters the front end, and uses
+that value for its output and for its update. With ``s`` greater than zero the
+output is ``y = sat12(x - floor(D / 2^16))`` and the estimate then becomes
 ``D + floor((x * 2^16 - D) / 2^s)``. With ``s = 0`` DC removal is bypassed,
-``y = x`` and ``D`` is held at zero.
+``y = x`` and ``D`` is set to zero. Each update moves ``D`` toward
+``x * 2^16`` without passing it, so ``D`` stays within the input range and
+never wraps. A change of SHIFT between two nonzero values keeps ``D``, so the
+estimate restarts from zero only after a reset or a sample taken with
+``s = 0``.
+
+DC removal is a first-order high-pass filter with its corner near
+``fs / (2 pi 2^s)`` for the sample rate ``fs``. SHIFT 10 to 12 are the settings for traffic. From SHIFT 10
+up, the loss of a burst at 2 samples per symbol stays below 0.1 dB for every
+MODCOD at its decoding threshold plus 1 dB, and each step down below 10 about
+doubles the distortion. The loss is measured with the estimate settled on a
+constant offset (``make dc-loss``):
+
+===== ================ ================ ================ ==================
+SHIFT QPSK 1/3, 1.4 dB QPSK 4/5, 7.6 dB 8PSK 4/5, 12 dB  16APSK 4/5, 14.2 dB
+===== ================ ================ ================ ==================
+8     0.03 dB          0.12 dB          0.41 dB          0.48 dB
+9     0.02 dB          0.07 dB          0.19 dB          0.22 dB
+10    0.01 dB          0.03 dB          0.07 dB          0.09 dB
+11    below 0.01 dB    0.01 dB          0.02 dB          0.03 dB
+12    below 0.01 dB    below 0.01 dB    0.01 dB          0.01 dB
+===== ================ ================ ================ ==================
+
+The estimate closes on a new offset by a factor ``e`` every ``2^s`` samples, so
+a burst should begin at least ``4 * 2^s`` samples after DC removal is enabled
+or the offset changes. SHIFT 13 to 15 lose less still but settle slowly.
 
 The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
 ``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals
 AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
-takes one step each time the detector marks a sample as a noise-floor update.
-The step reaches the gain about 140 samples after the marked sample, so no step
-is taken for a marked sample ``t`` while the entry armed at the detector has a
-START from ``t + 1`` to ``t + 192``.
+takes one step each time the detector marks a sample as a noise-floor update,
+unless the AGC hold of that sample is set. The step reaches the gain about 140
+samples after the marked sample, so the hold covers the 192 samples ahead of
+every planned START.
+
+The hold of a marked sample ``t`` is set when an owned plan entry that the plan
+has reached has a START from ``t + 1`` to ``t + 192``, that is
+``(START - t) mod 2^32`` from 1 to 192. Every owned entry takes part, whether
+it is armed, waiting while an earlier entry is searched, rejected and not yet
+reported, or committed while CTRL.ENABLE is 0. The plan reaches the entries one
+at a time in ring order, as it does for the planned occupancy. It passes an
+entry when the detector's floor step is at a sample ``t`` with
+``(t - START) mod 2^32`` below 2^31, or when the entry's report leaves, and it
+then reads the next owned entry. A commit also starts a read when every owned
+entry has been passed. A read takes up to 10 clocks when no other read of the
+plan entries competes, and the hold is set for every marked sample whose query
+is answered during the read, because the START being read is not known yet. An entry counts
+from the end of its read until it is passed. An entry whose START is out of
+time order therefore counts only once the entries before it have started.
+
+The hold can only cover an entry that is committed before the floor step
+reaches its lead. The host procedure therefore asks for a commit before
+sample ``START - 192`` enters the block (section Host procedure).
+
 The step uses ``m = |z_I| + |z_Q|`` of the most recent conditioned sample and
 is ``G = G + floor((AGC_TARGET - m) / 2^AGC_CTRL.SHIFT)``, limited to 1 and
-4095. The gain therefore changes only outside the planned occupancy, and never
-inside a planned burst. The step rounds toward minus infinity, so a level above
-AGC_TARGET always lowers the gain, while a rise needs a level at least
+4095. With entries committed as the host procedure asks, the gain therefore
+changes only outside the planned occupancy, and never inside a planned burst.
+The step rounds toward minus infinity, so a level above AGC_TARGET always
+lowers the gain, while a rise needs a level at least
 ``2^AGC_CTRL.SHIFT`` below it. With AGC_TARGET below ``2^AGC_CTRL.SHIFT`` the
 gain can only fall. Because the step instant depends on the detector
 pipeline, a run that must match the reference model bit for bit keeps the AGC
@@ -425,7 +473,10 @@ The host writes the four words of one or more free entries, then writes
 PLAN_PROD with the index one past the last of them. It learns of reports from
 the output stream and may read PLAN_CONS or take the REPORT interrupt to find
 free entries. Entries must be committed in aperture order, before the detector
-has passed their start.
+has passed their start. To keep the AGC gain constant over a burst, its entry
+must also be committed before sample ``START - 192`` enters the block
+(section Front-end conditioning). A later entry is searched normally, but the
+AGC may already have stepped on its first samples.
 
 Refused writes
 ~~~~~~~~~~~~~~

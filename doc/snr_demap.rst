@@ -346,26 +346,30 @@ When the last symbol has passed the tap the unit normalizes the moments with
 ``h = max(0, msb(T) - 16)``, ``t = floor(T / 2^h)`` and
 ``w = floor(M / 4^h)``, and forms ``G = 2 t^2 - S w``. ``q`` is the integer
 square root of ``G``, or 0 when ``G <= 0``, and ``d = floor(c t / 2^14) - q``.
-Three estimates follow, in log2 units with 12 fraction bits, where ``X``,
-``n``, ``v`` and ``E`` are the burst's final data-aided values and
-``Et = E + 128 Tk + 2 D``::
+Four estimates follow, in log2 units with 12 fraction bits, where ``X``,
+``n``, ``v`` and ``E`` are the burst's final data-aided values,
+``Et = E + 128 Tk + 2 D`` and ``Ed = 128 Tk + 2 D``, clamped to at least 1::
 
    LDA  = 2 log2(X) + 24576 - 2 log2(n) - log2(E)  + log2(v)
    LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + Sk)
+   LDP  = 2 log2(X) + 24576 - 2 log2(n) - log2(Ed) + log2(Sk)
    LMOM = log2(q) - log2(d)
 
 ``LMOM`` is ``LMIN = -27213`` when ``q = 0`` and ``LMAX = 81640`` when
-``d <= 0``. ``LDA`` chooses the estimate:
+``d <= 0``. ``LDP`` is the decision-directed estimate of the payload alone,
+and ``LDC`` is ``LDP`` corrected for wrong decisions (see Decision
+correction). ``LDA`` chooses the estimate:
 
-============= ============== ============== ============== =====================
-constellation LDD from       LDA from       LMOM from      below
-============= ============== ============== ============== =====================
-QPSK          12246 (9 dB)   not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
-8PSK          17689 (13 dB)  not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
-16APSK        20410 (15 dB)  14967 (11 dB)  not used       ``(LMOM + LDA) / 2``
-============= ============== ============== ============== =====================
+============= ============== ===================== ============== =====================
+constellation LDD from       ``(LDA + LDC) / 2``   LMOM from      below
+                             from
+============= ============== ===================== ============== =====================
+QPSK          12246 (9 dB)   not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
+8PSK          17689 (13 dB)  not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
+16APSK        20410 (15 dB)  12246 (9 dB)          not used       ``(LMOM + LDA) / 2``
+============= ============== ===================== ============== =====================
 
-The average is floored. The result ``Lc`` is then blended with the
+Both averages are floored. The result ``Lc`` is then blended with the
 floor-aided estimate below, clamped to ``[LMIN, LMAX]`` (-20 dB to 60 dB) and
 converted to decibels with 8 fraction bits as
 ``floor((L 12330 + 32768) / 65536)``, which is written to the descriptor's
@@ -374,8 +378,42 @@ Es/N0 field.
 The moment estimate serves the low end, where decisions are unreliable and the
 known symbols are too few. The decision-directed residual serves the high end,
 where the fourth moment of 16APSK no longer separates signal from noise. For
-16APSK between 11 and 15 dB the decisions are still biased and the data-aided
-estimate alone is used.
+16APSK between 9 and 15 dB neither serves alone. There the 80 known symbols
+of a burst with ``K = 1408`` leave ``LDA`` a spread of about 0.55 dB, the
+fourth moment spreads by 0.9 to 2.4 dB and ``LDD`` reads up to 1.7 dB high,
+so the unit averages ``LDA`` with the corrected decision estimate. ``Lc`` decides the
+result only where the floor-aided weight is below 16, for example after
+reset until the detector's reference is ready.
+
+Decision correction
+^^^^^^^^^^^^^^^^^^^
+
+A 16APSK symbol in AWGN at an Es/N0 ``rho`` lies on average ``f(rho) N0``
+(squared) from its nearest point, with ``f < 1`` because a symbol that has
+crossed a decision boundary is measured from the wrong point. ``LDP``
+therefore reads about ``log2(rho) - log2(f(rho))``. The table ``DT``
+(``erh_snr_decision`` in ``erh_snr_decision.vh``) holds the difference at 31
+points ``y_j = 10240 + 512 j``, 7.5 to 18.8 dB in steps of 0.38 dB:
+
+.. code-block:: text
+
+   log2(rho_j) - log2(f(rho_j)) = y_j / 4096
+   DT[j] = round(y_j - 4096 log2(rho_j))
+
+``f`` is taken for RING_RATIO 91. Between 82 and 101 no entry moves by more
+than 113 (0.08 dB), and none from 12 dB up by more than 41. With
+``o = LDP - 10240``:
+
+.. code-block:: text
+
+   B   = DT[0]                                          o < 0
+   B   = DT[30]                                         o >= 15360
+   B   = DT[i] + floor((DT[i + 1] - DT[i]) r / 512)     otherwise, i = floor(o / 512), r = o mod 512
+   LDC = LDP - B,  or LDA when Sk = 0
+
+``DT`` runs from 5,819 (4.3 dB) down to 4. The correction does not cover the
+self-noise of the front end, which the payload carries and the pilots do not,
+so ``LDC`` reads about 0.3 dB low from 10 dB up.
 
 Floor-aided estimate
 ^^^^^^^^^^^^^^^^^^^^

@@ -360,14 +360,15 @@ Four estimates follow, in log2 units with 12 fraction bits, where ``X``,
 and ``LDC`` is ``LDP`` corrected for wrong decisions (see Decision
 correction). ``LDA`` chooses the estimate:
 
-============= ============== ===================== ============== =====================
+============= ============== ===================== ============== ==============================
 constellation LDD from       ``(LDA + LDC) / 2``   LMOM from      below
                              from
-============= ============== ===================== ============== =====================
+============= ============== ===================== ============== ==============================
 QPSK          12246 (9 dB)   not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
 8PSK          17689 (13 dB)  not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
-16APSK        20410 (15 dB)  12246 (9 dB)          not used       ``(LMOM + LDA) / 2``
-============= ============== ===================== ============== =====================
+16APSK        20410 (15 dB)  12246 (9 dB)          not used       ``(LMOM + LDA) / 2``, or
+                                                                  ``LDA`` when ``S < 256``
+============= ============== ===================== ============== ==============================
 
 Both averages are floored. The result ``Lc`` is then blended with the
 floor-aided estimate below, clamped to ``[LMIN, LMAX]`` (-20 dB to 60 dB) and
@@ -381,9 +382,12 @@ where the fourth moment of 16APSK no longer separates signal from noise. For
 16APSK between 9 and 15 dB neither serves alone. There the 80 known symbols
 of a burst with ``K = 1408`` leave ``LDA`` a spread of about 0.55 dB, the
 fourth moment spreads by 0.9 to 2.4 dB and ``LDD`` reads up to 1.7 dB high,
-so the unit averages ``LDA`` with the corrected decision estimate. ``Lc`` decides the
-result only where the floor-aided weight is below 16, for example after
-reset until the detector's reference is ready.
+so the unit averages ``LDA`` with the corrected decision estimate. A 16APSK
+burst with fewer than 256 payload symbols has no pilot block, and its fourth
+moment over 83 to 255 symbols spreads by 1.2 dB or more from 7 dB up, so such
+a burst takes ``LDA`` alone below 9 dB. ``Lc`` decides the result only where
+the floor-aided weight is below 16, for example after reset until the
+detector's reference is ready.
 
 Decision correction
 ^^^^^^^^^^^^^^^^^^^
@@ -411,9 +415,11 @@ than 113 (0.08 dB), and none from 12 dB up by more than 41. With
    B   = DT[i] + floor((DT[i + 1] - DT[i]) r / 512)     otherwise, i = floor(o / 512), r = o mod 512
    LDC = LDP - B,  or LDA when Sk = 0
 
-``DT`` runs from 5,819 (4.3 dB) down to 4. The correction does not cover the
-self-noise of the front end, which the payload carries and the pilots do not,
-so ``LDC`` reads about 0.3 dB low from 10 dB up.
+``DT`` runs from 5,819 (4.3 dB) down to 4. The correction leaves out the
+self-noise of the front end. The payload carries more of it than the pilot
+blocks, whose phase is measured block by block, so in the model chain
+``LDC`` reads 0.25 to 0.4 dB low from 10 dB up and ``LDA`` up to 0.2 dB low
+(see Results).
 
 Floor-aided estimate
 ^^^^^^^^^^^^^^^^^^^^
@@ -528,6 +534,17 @@ symbols, 6 pilot blocks) and 16APSK 3/4 with ``K = 6144`` (2,051 payload
 symbols, 8 pilot blocks), 100 bursts a point in the long test
 ``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
 stream.
+
+The estimate without the floor-aided term, which is the result while the
+detector's reference is not ready, is measured through the model chain
+(matched filter, synchronizer and SNR models, offsets up to 3%, random timing
+and phase) by ``make snr-study SNR_STUDY_ARGS="--chain"``, on 16APSK 2/3 with
+``K = 1408`` and ``K = 2816``, 16APSK 3/4 with ``K = 2816`` and 16APSK 4/5
+with ``K = 256``, from 8 to 16 dB. The bit-exact unit tests
+``snr_demap_chain_16apsk`` (and its 5-bit and 7-bit forms) hold bursts with a
+floor-aided weight below 16 that take each branch of the 16APSK choice: the
+mean with ``LDC``, ``LDC`` held at the first table entry, a burst without a
+pilot block below 9 dB and a burst whose payload is erased throughout.
 
 The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
 decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB

@@ -11,6 +11,7 @@ import tempfile
 import numpy as np
 
 from erh_model import air
+from erh_model import snr_demap
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 INCLUDE_DIR = os.path.join(ROOT, "rtl", "include")
@@ -466,6 +467,25 @@ def rst_table(table):
     return "\n".join(text) + "\n"
 
 
+def write_snr_decision(path, table):
+    lines = [header(), "// include inside a module body\n\n"]
+    lines.append("// wrong-decision bias of the 16APSK decision estimate in log2 units of 1/4096,\n")
+    lines.append(f"// entry j at an estimate of {snr_demap.DECISION_BASE} + {1 << snr_demap.DECISION_SHIFT} j, "
+                 f"RING_RATIO {snr_demap.DECISION_RING_RATIO}\n")
+    lines.append("function [12:0] erh_snr_decision;\n")
+    lines.append("  input [4:0] index;\n")
+    lines.append("  begin\n")
+    lines.append("    case (index)\n")
+    for j, value in enumerate(table):
+        label = "default" if j == len(table) - 1 else f"5'd{j}"
+        lines.append(f"      {label}: erh_snr_decision = 13'd{value};\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n")
+    lines.append("endfunction\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
 def generate(out_dir):
     table = block_table()
     write_blocksize(os.path.join(out_dir, "erh_blocksize.vh"), table)
@@ -473,6 +493,7 @@ def generate(out_dir):
     write_rrc(os.path.join(out_dir, "erh_rrc.vh"))
     write_stopcrc(os.path.join(out_dir, "erh_stopcrc.vh"), table)
     write_snr_gain(os.path.join(out_dir, "erh_snr_gain.vh"))
+    write_snr_decision(os.path.join(out_dir, "erh_snr_decision.vh"), snr_demap.decision_table())
     return table
 
 
@@ -540,12 +561,14 @@ def main():
             table = generate(scratch)
             errors = check_table(table)
             for name in ("erh_blocksize.vh", "erh_burstlen.vh", "erh_rrc.vh", "erh_stopcrc.vh",
-                         "erh_snr_gain.vh"):
+                         "erh_snr_gain.vh", "erh_snr_decision.vh"):
                 committed = os.path.join(INCLUDE_DIR, name)
                 if not os.path.exists(committed):
                     errors.append(f"{name} missing")
                 elif not filecmp.cmp(committed, os.path.join(scratch, name), shallow=False):
                     errors.append(f"{name} differs from a fresh generation")
+        if snr_demap.decision_table() != snr_demap.DECISION_TABLE:
+            errors.append("DECISION_TABLE of the SNR model differs from a fresh generation")
         with open(DOC_PATH) as handle:
             if rst_table(table) not in handle.read():
                 errors.append("block-size table in the air interface document is stale")

@@ -5,6 +5,7 @@ in stream order (UW, each pilot block followed by the payload segment before
 it, then the tail). ``run_burst`` returns what leaves the two units for it.
 """
 
+import functools
 import math
 from dataclasses import dataclass, field
 
@@ -38,12 +39,21 @@ WEIGHT_FULL = 16
 GAIN_ENTRIES = 64
 LIMIT30 = (1 << 30) - 1
 
-# thresholds on LDA: (LDD from, LDA from, LMOM from); None is not used
+# thresholds on LDA: (LDD from, mean of LDA and LDC from, LMOM from); None is not used
 CHOICE = {
     CONST_QPSK: (12246, None, 5443),
     CONST_8PSK: (17689, None, 5443),
-    CONST_16APSK: (20410, 14967, None),
+    CONST_16APSK: (20410, 12246, None),
 }
+
+# correction of the 16APSK decision estimate, entries 1/8 of a log2 unit apart from DECISION_BASE
+DECISION_BASE = 10240
+DECISION_SHIFT = 9
+DECISION_ENTRIES = 31
+DECISION_RING_RATIO = 91
+# decision_table() of RING_RATIO 91, which gen_tables.py checks
+DECISION_TABLE = (5819, 5662, 5471, 5230, 4959, 4633, 4263, 3845, 3394, 2933, 2483, 2069, 1696, 1375, 1103, 876,
+                  689, 537, 414, 314, 236, 174, 127, 90, 63, 42, 28, 18, 11, 7, 4)
 
 
 def constellation_of(modcod):
@@ -312,11 +322,55 @@ class Burst:
     estimates: dict = field(default_factory=dict)
 
 
-def _choose(constellation, lda, ldd, lmom):
-    ldd_from, lda_from, lmom_from = CHOICE[constellation]
+def nearest_residual(esn0, ring_ratio=DECISION_RING_RATIO, half=6.0, steps=121):
+    """Mean squared distance of a 16APSK symbol in AWGN to its nearest point, over N0, at each linear Es/N0."""
+    points = air.constellation(4, ring_ratio / 32)
+    grid = np.linspace(-half, half, steps)
+    weight = np.exp(-grid ** 2 / 2)
+    weight = np.outer(weight, weight) / weight.sum() ** 2
+    noise = (grid[None, :] + 1j * grid[:, None]) / math.sqrt(2)
+    esn0 = np.asarray(esn0, dtype=float)
+    sigma = np.sqrt(1 / esn0)[:, None, None]
+    total = np.zeros(len(esn0))
+    # one inner point and the two kinds of outer point stand for all sixteen
+    for label, share in ((0b1100, 4), (0b0000, 8), (0b1000, 4)):
+        received = points[label] + sigma * noise
+        nearest = np.min(np.abs(received[..., None] - points) ** 2, axis=-1)
+        total += share * np.sum(weight * nearest, axis=(1, 2)) * esn0
+    return total / 16
+
+
+@functools.lru_cache(maxsize=None)
+def decision_table(ring_ratio=DECISION_RING_RATIO, iterations=30):
+    """Per entry y, 4096 (y - log2 rho) with log2 rho - log2 f(rho) = y, f from nearest_residual."""
+    y = (DECISION_BASE + (np.arange(DECISION_ENTRIES) << DECISION_SHIFT)) / 4096
+    x = y.copy()
+    # the map is a contraction, because log2 f changes by less than half of log2 rho
+    for _ in range(iterations):
+        x = y + np.log2(nearest_residual(2 ** x, ring_ratio))
+    return tuple(int(math.floor(4096 * (a - b) + 0.5)) for a, b in zip(y, x))
+
+
+def decision_correction(ldp):
+    """B of the decision estimate LDP, interpolated in the table and held at its ends."""
+    offset = ldp - DECISION_BASE
+    last = DECISION_ENTRIES - 1
+    if offset < 0:
+        return DECISION_TABLE[0]
+    if offset >= last << DECISION_SHIFT:
+        return DECISION_TABLE[last]
+    index = offset >> DECISION_SHIFT
+    step = DECISION_TABLE[index + 1] - DECISION_TABLE[index]
+    return DECISION_TABLE[index] + ((step * (offset & ((1 << DECISION_SHIFT) - 1))) >> DECISION_SHIFT)
+
+
+def _choose(constellation, lda, ldd, lmom, ldc=None, count=0):
+    ldd_from, mean_from, lmom_from = CHOICE[constellation]
     if lda >= ldd_from:
         return ldd
-    if lda_from is not None and lda >= lda_from:
+    if mean_from is not None and lda >= mean_from:
+        return (lda + ldc) >> 1
+    if constellation == CONST_16APSK and count < air.PILOT_PERIOD:
         return lda
     if lmom_from is not None and lda >= lmom_from:
         return lmom
@@ -347,20 +401,23 @@ def esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, referenc
     x = max(da.x, 1)
     e = max(da.e, 1)
     et = max(da.e + 128 * kept_sum + 2 * d_sum, 1)
+    ed = max(128 * kept_sum + 2 * d_sum, 1)
     lda = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(e) + log2_fixed(da.v)
     ldd = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(et) + log2_fixed(da.v + kept)
+    ldp = 2 * log2_fixed(x) + 24576 - 2 * log2_fixed(da.n) - log2_fixed(ed) + log2_fixed(kept)
+    ldc = ldp - decision_correction(ldp) if kept > 0 else lda
     if q == 0:
         lmom = LMIN
     elif d <= 0:
         lmom = LMAX
     else:
         lmom = log2_fixed(q) - log2_fixed(d)
-    lc = _choose(constellation, lda, ldd, lmom)
+    lc = _choose(constellation, lda, ldd, lmom, ldc, count)
     lfa, weight, n = floor_aided(reference, gain_index, t_sum, count)
     blended = lc + (weight * (lfa - lc) >> 4) if weight > 0 else lc
     chosen = min(max(blended, LMIN), LMAX)
     db = (chosen * 12330 + 32768) >> 16
-    return db, dict(lda=lda, ldd=ldd, lmom=lmom, lc=lc, lfa=lfa, weight=weight, noise=n, chosen=chosen, q=q, d=d, h=h)
+    return db, dict(lda=lda, ldd=ldd, lmom=lmom, ldp=ldp, ldc=ldc, lc=lc, lfa=lfa, weight=weight, noise=n, chosen=chosen, q=q, d=d, h=h)
 
 
 def demap_symbol(x, y, amp, scale_word, constellation, geometry, table, llr_width):
@@ -750,6 +807,12 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     amplitude = max(x_sum, 1e-9) / (math.sqrt(2) * n)
     lda = math.log2(amplitude ** 2 / (max(e_sum, 1e-9) / v))
     ldd = math.log2(amplitude ** 2 / ((max(e_sum, 1e-9) + kept_sum + d_sum) / (v + kept)))
+    if kept > 0:
+        ldp = math.log2(amplitude ** 2 / (max(kept_sum + d_sum, 1e-9) / kept))
+        grid = (DECISION_BASE + (np.arange(DECISION_ENTRIES) << DECISION_SHIFT)) / 4096
+        ldc = ldp - float(np.interp(ldp, grid, DECISION_TABLE)) / 4096
+    else:
+        ldc = lda
     g = 2 * t_sum * t_sum - count * m_sum
     q = math.sqrt(g) if g > 0 else 0.0
     d = c * t_sum - q
@@ -760,10 +823,12 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
         lmom = lmax
     else:
         lmom = math.log2(q / d)
-    ldd_from, lda_from, lmom_from = (None if v_ is None else v_ / 4096 for v_ in CHOICE[constellation])
+    ldd_from, mean_from, lmom_from = (None if v_ is None else v_ / 4096 for v_ in CHOICE[constellation])
     if lda >= ldd_from:
         chosen = ldd
-    elif lda_from is not None and lda >= lda_from:
+    elif mean_from is not None and lda >= mean_from:
+        chosen = (lda + ldc) / 2
+    elif constellation == CONST_16APSK and count < air.PILOT_PERIOD:
         chosen = lda
     elif lmom_from is not None and lda >= lmom_from:
         chosen = lmom
@@ -772,7 +837,7 @@ def run_burst_float(kinds, xi, xq, constellation, fade_level, ring_ratio, aborte
     noise = (reference.racc if reference is not None else 0) / 8 * interpolator_gain((gain_index + 0.5) / 64)
     weight = reference_weight(reference, count * noise)
     if details is not None:
-        details.update(lda=lda, ldd=ldd, lmom=lmom, lc=chosen, weight=weight)
+        details.update(lda=lda, ldd=ldd, lmom=lmom, ldc=ldc, lc=chosen, weight=weight)
     if weight > 0:
         mean = t_sum / count
         lfa = math.log2((mean - noise) / noise) if mean > noise else lmin

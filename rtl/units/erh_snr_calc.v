@@ -47,6 +47,7 @@ module erh_snr_calc (
   `include "erh_regmap.vh"
   `include "erh_snr.vh"
   `include "erh_snr_gain.vh"
+  `include "erh_snr_decision.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -104,10 +105,13 @@ module erh_snr_calc (
   localparam signed [19:0] LOG_MAX = 20'sd81640;
   localparam signed [19:0] LOG_4DB = 20'sd5443;
   localparam signed [19:0] LOG_9DB = 20'sd12246;
-  localparam signed [19:0] LOG_11DB = 20'sd14967;
   localparam signed [19:0] LOG_13DB = 20'sd17689;
   localparam signed [19:0] LOG_15DB = 20'sd20410;
   localparam [13:0] DB_PER_LOG = 14'd12330;
+  localparam signed [19:0] DECISION_BASE = 20'sd10240;
+  localparam signed [19:0] DECISION_SPAN = 20'sd15360;
+  localparam [4:0] DECISION_LAST = 5'd30;
+  localparam [ERH_SNR_PAY_COUNT_WIDTH-1:0] PAYLOAD_PERIOD = ERH_PILOT_PERIOD;
   localparam [4:0] WEIGHT_FULL = 5'd16;
 
   // shared log and exp units, inputs registered here
@@ -153,8 +157,11 @@ module erh_snr_calc (
   reg [17:0] calc_log_den;
   reg [17:0] calc_log_excess;
   reg [17:0] calc_log_noise;
+  reg [17:0] calc_log_decided;
+  reg [17:0] calc_log_kept;
 
   reg [47:0] calc_total_energy;
+  reg [47:0] calc_decided_energy;
   reg [5:0] calc_shift;
   reg [16:0] calc_t;
   reg [35:0] calc_f;
@@ -179,6 +186,16 @@ module erh_snr_calc (
   reg signed [19:0] calc_est_dd;
   reg signed [19:0] calc_est_mom;
   reg signed [19:0] calc_est_fa;
+  reg signed [19:0] calc_est_dp;
+  reg signed [19:0] calc_est_dc;
+  reg [4:0] calc_dec_index;
+  reg [8:0] calc_dec_frac;
+  reg [12:0] calc_dec_low;
+  reg signed [13:0] calc_dec_step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the interpolation keeps the product over 512
+  reg signed [23:0] calc_dec_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [21:0] calc_est;
 
   // floor-aided terms
@@ -231,6 +248,9 @@ module erh_snr_calc (
   wire [36:0] calc_t_full = fin_all_sum2 >> calc_shift;
   wire [38:0] calc_rem_diff = {1'b0, calc_rem[35:0], calc_disc[35:34]} - {1'b0, 18'd0, calc_root, 2'b01};
   wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
+  wire signed [19:0] calc_dec_term = (fin_pay_count == 14'd0) ? calc_est_da : calc_est_dc;
+  wire signed [20:0] calc_dec_avg = calc_est_da + calc_dec_term;
+  wire signed [19:0] calc_dec_offset = calc_est_dp - DECISION_BASE;
   wire signed [33:0] calc_db_round = calc_db_full + 34'sd32768;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
@@ -243,6 +263,7 @@ module erh_snr_calc (
   wire [16:0] calc_gain_outer_round = calc_gain_outer[27:11] + 17'd1;
   wire [16:0] calc_gain_inner_round = calc_gain_inner[27:11] + 17'd1;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [12:0] calc_dec_next = erh_snr_decision(calc_dec_index + 5'd1);
 
   always @(*) begin
     calc_log_select = 64'd1;
@@ -262,17 +283,21 @@ module erh_snr_calc (
       end
     end else if (calc_mode == CALC_FINAL) begin
       case (calc_step)
-        6'd26: calc_log_select = {37'd0, calc_corr_clamped};
-        6'd27: calc_log_select = {54'd0, fin_da_count};
-        6'd28: calc_log_select = {54'd0, fin_da_dof};
-        6'd29: calc_log_select = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
-        6'd30:
+        6'd22: calc_log_select = {37'd0, calc_corr_clamped};
+        6'd23: calc_log_select = {54'd0, fin_da_count};
+        6'd24:
+        calc_log_select = (calc_decided_energy == 48'd0 || calc_decided_energy[47]) ?
+            64'd1 : {16'd0, calc_decided_energy};
+        6'd25: calc_log_select = {50'd0, fin_pay_count};
+        6'd26: calc_log_select = {54'd0, fin_da_dof};
+        6'd27: calc_log_select = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
+        6'd28:
         calc_log_select = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
-        6'd31: calc_log_select = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
-        6'd32: calc_log_select = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
-        6'd33: calc_log_select = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
-        6'd34: calc_log_select = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
-        6'd35: calc_log_select = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
+        6'd29: calc_log_select = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
+        6'd30: calc_log_select = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
+        6'd31: calc_log_select = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
+        6'd32: calc_log_select = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
+        6'd33: calc_log_select = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
         default: calc_log_select = 64'd1;
       endcase
     end
@@ -363,6 +388,7 @@ module erh_snr_calc (
             6'd0: begin
               calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
               calc_total_energy <= fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
+              calc_decided_energy <= {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
             end
             6'd1: begin
               calc_t <= calc_t_full[16:0];
@@ -408,18 +434,58 @@ module erh_snr_calc (
             end
             6'd24: calc_work <= {calc_work_high, 8'd0} + {8'd0, calc_work_low};
             6'd25: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
-            6'd30: calc_log_x <= math_log_out;
-            6'd31: calc_log_count <= math_log_out;
-            6'd32: calc_log_dof <= math_log_out;
-            6'd33: calc_log_energy <= math_log_out;
-            6'd34: calc_log_total <= math_log_out;
-            6'd35: calc_log_total_dof <= math_log_out;
-            6'd36: calc_log_root <= math_log_out;
-            6'd37: calc_log_den <= math_log_out;
-            6'd38: calc_log_excess <= math_log_out;
-            6'd39: calc_log_noise <= math_log_out;
+            6'd26: calc_log_x <= math_log_out;
+            6'd27: calc_log_count <= math_log_out;
+            6'd28: calc_log_decided <= math_log_out;
+            6'd29: calc_log_kept <= math_log_out;
+            // decision estimate of the payload, corrected by the table
+            6'd30: begin
+              calc_log_dof <= math_log_out;
+              calc_est_dp <= $signed(
+                  {1'b0, calc_log_x, 1'b0}
+              ) + 20'sd24576 - $signed(
+                  {1'b0, calc_log_count, 1'b0}
+              ) - $signed(
+                  {2'b00, calc_log_decided}
+              ) + $signed(
+                  {2'b00, calc_log_kept}
+              );
+            end
+            6'd31: begin
+              calc_log_energy <= math_log_out;
+              if (calc_dec_offset < 20'sd0) begin
+                calc_dec_index <= 5'd0;
+                calc_dec_frac  <= 9'd0;
+              end else if (calc_dec_offset >= DECISION_SPAN) begin
+                calc_dec_index <= DECISION_LAST;
+                calc_dec_frac  <= 9'd0;
+              end else begin
+                calc_dec_index <= calc_dec_offset[13:9];
+                calc_dec_frac  <= calc_dec_offset[8:0];
+              end
+            end
+            6'd32: begin
+              calc_log_total <= math_log_out;
+              calc_dec_low <= erh_snr_decision(calc_dec_index);
+              calc_dec_step <= $signed({1'b0, calc_dec_next}) - $signed({1'b0, erh_snr_decision(calc_dec_index)});
+            end
+            6'd33: begin
+              calc_log_total_dof <= math_log_out;
+              calc_dec_prod <= calc_dec_step * $signed({1'b0, calc_dec_frac});
+            end
+            6'd34: begin
+              calc_log_root <= math_log_out;
+              calc_est_dc <= calc_est_dp - $signed(
+                  {7'd0, calc_dec_low}
+              ) - $signed(
+                  {{5{calc_dec_prod[23]}}, calc_dec_prod[23:9]}
+              );
+            end
+            6'd35: calc_log_den <= math_log_out;
+            6'd36: calc_log_excess <= math_log_out;
+            6'd37: calc_log_noise <= math_log_out;
             // four estimates in log2 units of 1/4096
-            6'd40: begin
+            6'd38: begin
               calc_est_da <= $signed(
                   {1'b0, calc_log_x, 1'b0}
               ) + 20'sd24576 - $signed(
@@ -445,7 +511,7 @@ module erh_snr_calc (
               else calc_est_fa <= $signed({2'b00, calc_log_excess}) - $signed({2'b00, calc_log_noise});
             end
             // estimator choice by the data-aided estimate
-            6'd41: begin
+            6'd39: begin
               case (fin_const)
                 ERH_CONST_QPSK: begin
                   if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
@@ -459,23 +525,25 @@ module erh_snr_calc (
                 end
                 default: begin
                   if (calc_est_da >= LOG_15DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
-                  else if (calc_est_da >= LOG_11DB) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
+                  else if (calc_est_da >= LOG_9DB)
+                    calc_est <= {calc_dec_avg[20], calc_dec_avg[20], calc_dec_avg[20:1]};
+                  else if (fin_all_count < PAYLOAD_PERIOD) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
                   else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
                 end
               endcase
             end
             // blend with the floor-aided estimate
-            6'd42: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
-            6'd43: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
-            6'd44: begin
+            6'd40: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
+            6'd41: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
+            6'd42: begin
               if (calc_fa_weight != 5'd0) calc_est <= calc_fa_blend;
             end
-            6'd45: begin
+            6'd43: begin
               if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};
               else if (calc_est > $signed({2'b00, LOG_MAX})) calc_est <= {2'b00, LOG_MAX};
             end
-            6'd46: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
-            6'd47: begin
+            6'd44: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
+            6'd45: begin
               calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade;

@@ -238,6 +238,17 @@ def burst_plan(scenario, rng):
     if scenario == "16apsk":
         plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0, ring_ratio=80))
         plan.append(dict(esn0_db=13, modcod=modcods[1], k=512, amplitude=400.0))
+        # the mean of the data-aided and corrected decision estimates under a partial floor-aided weight
+        plan.append(dict(esn0_db=12, modcod=modcods[0], k=1024, amplitude=400.0, ref="none"))
+        plan.append(dict(esn0_db=10, modcod=modcods[1], k=2048, amplitude=360.0, ref="aged"))
+        # a payload stronger than the UW holds the correction at its first entry
+        plan.append(dict(esn0_db=12, modcod=modcods[1], k=1024, amplitude=400.0, ref="none",
+                         fades=((0, 1 << 20, 1.6),)))
+        # a burst without a pilot block takes the data-aided estimate alone below the mean's range
+        plan.append(dict(esn0_db=6, modcod=modcods[-1], k=256, amplitude=400.0, ref="none"))
+        # with every payload symbol erased the data-aided estimate stands in for the decision estimate
+        plan.append(dict(esn0_db=14, modcod=modcods[1], k=512, amplitude=400.0, ref="none",
+                         fades=((0, 1 << 20, DEEP_FADE),)))
     # the floor-aided figure at the low end: aged and wrong references, not ready, and switched off
     plan += [
         dict(esn0_db=-1, modcod=modcods[0], k=1024, amplitude=380.0, ref="aged"),

@@ -1,4 +1,5 @@
 import json
+import math
 import os
 import subprocess
 import sys
@@ -641,6 +642,29 @@ class TestFrequencyChoice(unittest.TestCase):
         result, errors = self.run_hold(200, 0.0, 4, 8)
         self.assertIsNone(result.chosen)
         self.assertEqual(result.residuals, [])
+
+class TestDecisionCorrection(unittest.TestCase):
+    def test_table_ends_and_interpolation(self):
+        table = snr_demap.DECISION_TABLE
+        base = snr_demap.DECISION_BASE
+        self.assertEqual(snr_demap.decision_correction(base - 1), table[0])
+        self.assertEqual(snr_demap.decision_correction(base + (30 << 9)), table[30])
+        self.assertEqual(snr_demap.decision_correction(base + (5 << 9)), table[5])
+        self.assertEqual(snr_demap.decision_correction(base + (5 << 9) + 256), table[5] + ((table[6] - table[5]) >> 1))
+
+    def test_corrects_nearest_point_residual(self):
+        # ideal amplitude, AWGN: the corrected reading of 40,000 symbols lies within 0.1 dB of the truth
+        rng = np.random.default_rng(3)
+        points = air.constellation(4, 91 / 32)
+        for esn0_db in (10.0, 13.0):
+            sent = points[rng.integers(0, 16, 40000)]
+            noise = rng.normal(size=(len(sent), 2)) @ np.array([1, 1j]) * math.sqrt(10 ** (-esn0_db / 10) / 2)
+            nearest = np.min(np.abs((sent + noise)[:, None] - points) ** 2, axis=1)
+            reading = 4096 * math.log2(1 / nearest.mean())
+            corrected = reading - snr_demap.decision_correction(int(reading))
+            self.assertGreater(reading / 4096 * 10 * math.log10(2) - esn0_db, 0.3)
+            self.assertLess(abs(corrected / 4096 * 10 * math.log10(2) - esn0_db), 0.1)
+
 
 class TestSnrErasure(unittest.TestCase):
     # QPSK at x = y = 400 after a UW whose symbols carry a fixed error of +-40 on each rail

@@ -5,6 +5,7 @@ Run from the repository root as ``python3 -m model.erh_model.snr_study``.
 
 import argparse
 import math
+import multiprocessing
 import os
 
 import numpy as np
@@ -526,6 +527,71 @@ def study(bursts, seed, iterations):
     return "\n".join(lines)
 
 
+# whole bursts through the model chain
+
+CHAIN_CASES = "9:1408,9:2816,10:2816,11:256"
+CHAIN_POINTS = "8,9,10,11,12,13,14,15,16"
+CHAIN_OFFSET = 0.03
+CHAIN_LEAD = 400
+# FREQ_PILOTS and the loop settings of the random traffic
+CHAIN_SYNC = (0x120A, 0x0C06, 64, 0x44444)
+
+
+def chain_burst(job):
+    """Es/N0 in dB of one burst from the transmitter through the matched filter, synchronizer and SNR models."""
+    from . import detect, sync
+    from .sync_study import arg_d
+    modcod, k, esn0_db, seed, ready = job
+    rng = np.random.default_rng(seed)
+    freq = float(rng.uniform(-CHAIN_OFFSET, CHAIN_OFFSET))
+    timing = float(rng.uniform(0.0, 1.0))
+    phase = float(rng.uniform(-math.pi, math.pi))
+    payload_bits = rng.integers(0, 2, k - air.CRC_WIDTH).astype(np.int8)
+    _, _, _, symbols = air.transmit(payload_bits, k, modcod)
+    shaped = air.shape(symbols, timing)
+    centre = (air.RRC_TAPS - 1) // 2
+    length = air.burst_length(k, modcod)
+    total = CHAIN_LEAD + length + air.FILTER_TAIL + 64
+    clean = np.zeros(total, complex)
+    clean[CHAIN_LEAD - centre:CHAIN_LEAD - centre + len(shaped)] = shaped[:total - CHAIN_LEAD + centre]
+    i, q = air.channel(clean, esn0_db, rng, freq, phase)
+    mf_i = detect.matched_filter(i)
+    mf_q = detect.matched_filter(q)
+    t0 = int(math.floor(CHAIN_LEAD + timing))
+    result = sync.run_burst(mf_i, mf_q, t0, arg_d(mf_i + 1j * mf_q, t0), modcod, length,
+                            sync.Config.from_registers(*CHAIN_SYNC))
+    desc = sync.descriptor(0, modcod, air.size_index(k), 0, result.freq, result.offset, False)
+    # the reference as the detector would hold it for this noise at the filter output, with its spread;
+    # the channel scales Es to (2 x 256)^2 and the filter divides by 512, each rounding adds 1/6
+    taps = detect.rrc_taps().astype(float)
+    noise = (10 ** (-esn0_db / 10) * 512 ** 2 + 1 / 6) * float(np.sum(taps ** 2)) / 512 ** 2 + 1 / 6
+    racc = 8 * noise * 32768 / snr_demap.GAIN_TABLE[snr_demap.desc_gain_index(desc)]
+    racc = int(min(max(round(racc * (1 + REFERENCE_SPREAD * rng.normal())), 1), (1 << 26) - 1))
+    reference = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc, 0, ready)
+    out = snr_demap.run_burst([s[0] for s in result.symbols], [s[1] for s in result.symbols],
+                              [s[2] for s in result.symbols], desc, 64, 91, 6, reference=reference)
+    esn0 = out.esn0 - (1 << 16) if out.esn0 >= 1 << 15 else out.esn0
+    return esn0 / 256
+
+
+def chain_study(bursts, seed, cases, points, ready, processes):
+    lines = [f"Es/N0 of whole bursts through the model chain, {bursts} bursts a point, offsets up to "
+             f"{100 * CHAIN_OFFSET:g} %, detector's reference {'ready' if ready else 'not ready'}",
+             f"{'MODCOD':>6} {'K':>5} {'Es/N0':>6} {'bias':>6} {'std':>5} {'> 1 dB':>6} {'> 1.5 dB':>8}"]
+    with multiprocessing.Pool(processes) as pool:
+        for case in cases.split(","):
+            modcod, k = (int(v) for v in case.split(":"))
+            for point in points.split(","):
+                esn0_db = float(point)
+                jobs = [(modcod, k, esn0_db, 1000003 * seed + 7919 * modcod + 131 * k + 17 * int(10 * esn0_db) + n,
+                         ready) for n in range(bursts)]
+                errors = np.array(pool.map(chain_burst, jobs, chunksize=4)) - esn0_db
+                lines.append(f"{modcod:6d} {k:5d} {esn0_db:6.1f} {errors.mean():6.2f} {errors.std():5.2f} "
+                             f"{int(np.sum(np.abs(errors) > 1)):6d} {int(np.sum(np.abs(errors) > 1.5)):8d}")
+                print(lines[-1], flush=True)
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--bursts", type=int, default=200)
@@ -539,8 +605,16 @@ def main():
                         help="the true noise with the reference's spread in place of the UW's estimate")
     parser.add_argument("--flag-setting", nargs=3, type=int, action="append", default=[],
                         metavar=("PILOT", "LEVEL", "WINDOW"), help="another FADE_LEVEL flag setting to compare")
+    parser.add_argument("--chain", action="store_true", help="Es/N0 of whole bursts through the model chain instead")
+    parser.add_argument("--chain-cases", default=CHAIN_CASES, help="MODCOD:K pairs")
+    parser.add_argument("--chain-points", default=CHAIN_POINTS, help="Es/N0 points in dB")
+    parser.add_argument("--chain-ready", type=int, default=0, help="1 when the detector's reference is ready")
+    parser.add_argument("--processes", type=int, default=2)
     args = parser.parse_args()
-    if args.flag:
+    if args.chain:
+        text = chain_study(args.bursts, args.seed, args.chain_cases, args.chain_points, bool(args.chain_ready),
+                           args.processes)
+    elif args.flag:
         settings = [snr_demap.FadeFlag(*values) for values in args.flag_setting]
         text = flag_study(args.flag_bursts, args.seed, args.flag_k, settings, args.flag_reference)
     else:

@@ -533,6 +533,7 @@ CHAIN_CASES = "9:1408,9:2816,10:2816,11:256"
 CHAIN_POINTS = "8,9,10,11,12,13,14,15,16"
 CHAIN_OFFSET = 0.03
 CHAIN_LEAD = 400
+CHAIN_NOISE = 16384
 # FREQ_PILOTS and the loop settings of the random traffic
 CHAIN_SYNC = (0x120A, 0x0C06, 64, 0x44444)
 
@@ -561,12 +562,11 @@ def chain_burst(job):
     result = sync.run_burst(mf_i, mf_q, t0, arg_d(mf_i + 1j * mf_q, t0), modcod, length,
                             sync.Config.from_registers(*CHAIN_SYNC))
     desc = sync.descriptor(0, modcod, air.size_index(k), 0, result.freq, result.offset, False)
-    # the reference as the detector would hold it for this noise at the filter output, with its spread;
-    # the channel scales Es to (2 x 256)^2 and the filter divides by 512, each rounding adds 1/6
-    taps = detect.rrc_taps().astype(float)
-    noise = (10 ** (-esn0_db / 10) * 512 ** 2 + 1 / 6) * float(np.sum(taps ** 2)) / 512 ** 2 + 1 / 6
+    # the reference as the detector measures it, the filtered power of noise alone over 16 blocks
+    noise_i, noise_q = air.channel(np.zeros(CHAIN_NOISE), esn0_db, rng)
+    noise = float(np.mean(detect.matched_filter(noise_i)[64:] ** 2 + detect.matched_filter(noise_q)[64:] ** 2))
     racc = 8 * noise * 32768 / snr_demap.GAIN_TABLE[snr_demap.desc_gain_index(desc)]
-    racc = int(min(max(round(racc * (1 + REFERENCE_SPREAD * rng.normal())), 1), (1 << 26) - 1))
+    racc = int(min(max(round(racc), 1), (1 << 26) - 1))
     reference = snr_demap.Reference.from_register(snr_demap.SNR_REF_RESET, racc, 0, ready)
     out = snr_demap.run_burst([s[0] for s in result.symbols], [s[1] for s in result.symbols],
                               [s[2] for s in result.symbols], desc, 64, 91, 6, reference=reference)

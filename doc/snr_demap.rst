@@ -630,6 +630,37 @@ symbols of 100 unfaded QPSK bursts the erasure took 109 at -2 dB, 96 at 0 dB,
 50 at 2 dB and 25 at 4 dB, and of the 205,100 of 100 16APSK bursts 84, 192, 708
 and 103, with bursts alone, and none from 6 dB up.
 
+Results without the floor-aided term
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`` (seed 1, the
+detector's reference not ready, offsets up to 3%) gave the following Es/N0
+errors in decibels through the model chain: the bias, the standard deviation
+and the number of the 100 bursts that were more than 1 dB off.
+
+======== ================= ================= ================= =================
+Es/N0    16APSK 2/3        16APSK 2/3        16APSK 3/4        16APSK 4/5
+         ``K = 1408``      ``K = 2816``      ``K = 2816``      ``K = 256``
+======== ================= ================= ================= =================
+8        0.03  0.50  3     -0.05  0.38  2    0.05  0.41  1     0.04  0.60  7
+9        -0.05  0.48  3    0.00  0.44  2     -0.03  0.42  1    -0.17  0.64  14
+10       -0.22  0.48  4    -0.21  0.45  4    -0.13  0.44  3    -0.10  0.62  12
+11       -0.21  0.46  3    -0.18  0.38  2    -0.14  0.35  1    -0.11  0.47  3
+12       -0.16  0.38  1    -0.23  0.31  2    -0.17  0.35  1    -0.20  0.58  10
+13       -0.20  0.33  0    -0.23  0.29  0    -0.22  0.31  0    -0.29  0.49  9
+14       -0.16  0.32  0    -0.26  0.31  1    -0.27  0.24  0    -0.30  0.42  4
+15       -0.32  0.30  2    -0.28  0.26  1    -0.32  0.28  1    -0.14  0.47  4
+16       -0.28  0.28  0    -0.30  0.24  1    -0.30  0.23  1    -0.23  0.43  2
+======== ================= ================= ================= =================
+
+From 10 to 14 dB the three bursts with pilot blocks were more than 1 dB off in
+22 of 1,500 cases and more than 1.5 dB in 3. The earlier choice, ``LDA`` alone
+from 11 dB and ``(LMOM + LDA) / 2`` below, gave 70 and 3 on the same bursts,
+with a spread of up to 0.62 dB (``K = 1408`` at 11 dB). For the burst without a
+pilot block the counts were 38 and 6 of 500, against 89 and 30 with a spread
+of up to 2.79 dB at 9 dB. From 15 dB up, where ``LDD`` is chosen as before,
+the estimate reads 0.28 to 0.32 dB low.
+
 Fade erasure results
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -776,8 +807,14 @@ Known issues
   segment faded is not erased.
 * Until the detector has averaged eight block means after reset, and once the
   reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
-  estimate falls back to the data-aided and moment estimates, which miss
-  0.5 dB at -2 dB.
+  estimate falls back to the data-aided, decision and moment estimates, which
+  miss 0.5 dB at -2 dB. For 16APSK through the model chain they read 0.28 to
+  0.32 dB low at 15 and 16 dB, a burst without a pilot block (16APSK 4/5,
+  ``K = 256``) spreads by up to 0.64 dB from 8 to 12 dB, and from 10 to
+  14 dB 1.5% of the 16APSK 2/3 and 3/4 bursts with pilot blocks are more
+  than 1 dB off and 0.2% more than 1.5 dB (see Results without the
+  floor-aided term). The front end's self-noise in the payload is the main
+  part of the low reading, and the decision correction does not remove it.
 * The reference scales with the noise at the filter output. A change of the
   noise level inside a back-to-back stream, or another signal outside the
   planned occupancy, reaches the estimate until the reference follows it, and

@@ -661,6 +661,12 @@ pilot block the counts were 38 and 6 of 500, against 89 and 30 with a spread
 of up to 2.79 dB at 9 dB. From 15 dB up, where ``LDD`` is chosen as before,
 the estimate reads 0.28 to 0.32 dB low.
 
+With the reference ready (``--chain-ready 1``) the three bursts with pilot
+blocks read 0.16 to 0.19 dB low from 10 to 14 dB, with a spread of at most
+0.17 dB and none of 1,500 more than 1 dB off. That bias is larger than the
+0.05 dB of ``top_snr_sweep_16apsk``, whose offsets stay within 1%, and its
+cause was not traced.
+
 Fade erasure results
 ^^^^^^^^^^^^^^^^^^^^
 

@@ -192,10 +192,16 @@ module erh_snr_calc (
   reg [8:0] calc_dec_frac;
   reg [12:0] calc_dec_low;
   reg signed [13:0] calc_dec_step;
+  reg signed [19:0] calc_dec_prod_low;
+  reg signed [18:0] calc_dec_prod_high;
   /* verilator lint_off UNUSEDSIGNAL */
   // the interpolation keeps the product over 512
   reg signed [23:0] calc_dec_prod;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg calc_kept_none;
+  reg calc_short;
+  reg signed [19:0] calc_dec_mean;
+  reg signed [19:0] calc_mom_mean;
   reg signed [21:0] calc_est;
 
   // floor-aided terms
@@ -248,7 +254,7 @@ module erh_snr_calc (
   wire [36:0] calc_t_full = fin_all_sum2 >> calc_shift;
   wire [38:0] calc_rem_diff = {1'b0, calc_rem[35:0], calc_disc[35:34]} - {1'b0, 18'd0, calc_root, 2'b01};
   wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
-  wire signed [19:0] calc_dec_term = (fin_pay_count == 14'd0) ? calc_est_da : calc_est_dc;
+  wire signed [19:0] calc_dec_term = calc_kept_none ? calc_est_da : calc_est_dc;
   wire signed [20:0] calc_dec_avg = calc_est_da + calc_dec_term;
   wire signed [19:0] calc_dec_offset = calc_est_dp - DECISION_BASE;
   wire signed [33:0] calc_db_round = calc_db_full + 34'sd32768;
@@ -387,10 +393,12 @@ module erh_snr_calc (
             // normalize the payload moments
             6'd0: begin
               calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
-              calc_total_energy <= fin_da_energy + {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
               calc_decided_energy <= {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
+              calc_kept_none <= (fin_pay_count == 14'd0);
+              calc_short <= (fin_all_count < PAYLOAD_PERIOD);
             end
             6'd1: begin
+              calc_total_energy <= fin_da_energy + calc_decided_energy;
               calc_t <= calc_t_full[16:0];
               calc_f <= calc_f_full[35:0];
               calc_fa_noise_full <= {16'd0, fin_ref} * {26'd0, erh_snr_gain(fin_mu_index)};
@@ -471,17 +479,21 @@ module erh_snr_calc (
             end
             6'd33: begin
               calc_log_total_dof <= math_log_out;
-              calc_dec_prod <= calc_dec_step * $signed({1'b0, calc_dec_frac});
+              calc_dec_prod_low <= calc_dec_step * $signed({1'b0, calc_dec_frac[4:0]});
+              calc_dec_prod_high <= calc_dec_step * $signed({1'b0, calc_dec_frac[8:5]});
             end
             6'd34: begin
               calc_log_root <= math_log_out;
+              calc_dec_prod <= $signed({calc_dec_prod_high, 5'd0}) + {{4{calc_dec_prod_low[19]}}, calc_dec_prod_low};
+            end
+            6'd35: begin
+              calc_log_den <= math_log_out;
               calc_est_dc <= calc_est_dp - $signed(
                   {7'd0, calc_dec_low}
               ) - $signed(
                   {{5{calc_dec_prod[23]}}, calc_dec_prod[23:9]}
               );
             end
-            6'd35: calc_log_den <= math_log_out;
             6'd36: calc_log_excess <= math_log_out;
             6'd37: calc_log_noise <= math_log_out;
             // four estimates in log2 units of 1/4096
@@ -510,40 +522,45 @@ module erh_snr_calc (
               if (calc_fa_excess <= 41'sd0) calc_est_fa <= LOG_MIN;
               else calc_est_fa <= $signed({2'b00, calc_log_excess}) - $signed({2'b00, calc_log_noise});
             end
-            // estimator choice by the data-aided estimate
+            // means of two estimates, floored
             6'd39: begin
+              calc_dec_mean <= calc_dec_avg[20:1];
+              calc_mom_mean <= calc_avg[20:1];
+            end
+            // estimator choice by the data-aided estimate
+            6'd40: begin
               case (fin_const)
                 ERH_CONST_QPSK: begin
                   if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
                   else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
-                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
+                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
                 end
                 ERH_CONST_8PSK: begin
                   if (calc_est_da >= LOG_13DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
                   else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
-                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
+                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
                 end
                 default: begin
                   if (calc_est_da >= LOG_15DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
                   else if (calc_est_da >= LOG_9DB)
-                    calc_est <= {calc_dec_avg[20], calc_dec_avg[20], calc_dec_avg[20:1]};
-                  else if (fin_all_count < PAYLOAD_PERIOD) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
-                  else calc_est <= {calc_avg[20], calc_avg[20], calc_avg[20:1]};
+                    calc_est <= {{2{calc_dec_mean[19]}}, calc_dec_mean};
+                  else if (calc_short) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
+                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
                 end
               endcase
             end
             // blend with the floor-aided estimate
-            6'd40: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
-            6'd41: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
-            6'd42: begin
+            6'd41: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
+            6'd42: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
+            6'd43: begin
               if (calc_fa_weight != 5'd0) calc_est <= calc_fa_blend;
             end
-            6'd43: begin
+            6'd44: begin
               if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};
               else if (calc_est > $signed({2'b00, LOG_MAX})) calc_est <= {2'b00, LOG_MAX};
             end
-            6'd44: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
-            6'd45: begin
+            6'd45: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
+            6'd46: begin
               calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade;

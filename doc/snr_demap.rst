@@ -661,6 +661,12 @@ pilot block the counts were 38 and 6 of 500, against 89 and 30 with a spread
 of up to 2.79 dB at 9 dB. From 15 dB up, where ``LDD`` is chosen as before,
 the estimate reads 0.28 to 0.32 dB low.
 
+``snr_demap_sweep_no_ref`` runs the sweep of ``snr_demap_sweep`` with
+SNR_REF.ENABLE clear (simulator seed 1). Its largest bias was 0.16 dB (QPSK at
+4 dB). The spread was 0.71 and 0.70 dB for QPSK and 0.79 and 0.76 dB for
+16APSK at -2 dB (alone and stream), 0.56 and 0.54 dB for 16APSK at 0 dB, and
+at most 0.48 dB elsewhere.
+
 With the reference ready (``--chain-ready 1``) the three bursts with pilot
 blocks read 0.16 to 0.19 dB low from 10 to 14 dB, with a spread of at most
 0.17 dB and none of 1,500 more than 1 dB off. That bias is larger than the
@@ -814,7 +820,8 @@ Known issues
 * Until the detector has averaged eight block means after reset, and once the
   reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
   estimate falls back to the data-aided, decision and moment estimates, which
-  miss 0.5 dB at -2 dB. For 16APSK through the model chain they read 0.28 to
+  miss 0.5 dB at -2 dB, and for 16APSK also at 0 dB
+  (``snr_demap_sweep_no_ref``). For 16APSK through the model chain they read 0.28 to
   0.32 dB low at 15 and 16 dB, a burst without a pilot block (16APSK 4/5,
   ``K = 256``) spreads by up to 0.64 dB from 8 to 12 dB, and from 10 to
   14 dB 1.5% of the 16APSK 2/3 and 3/4 bursts with pilot blocks are more

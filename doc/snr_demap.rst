@@ -346,26 +346,31 @@ When the last symbol has passed the tap the unit normalizes the moments with
 ``h = max(0, msb(T) - 16)``, ``t = floor(T / 2^h)`` and
 ``w = floor(M / 4^h)``, and forms ``G = 2 t^2 - S w``. ``q`` is the integer
 square root of ``G``, or 0 when ``G <= 0``, and ``d = floor(c t / 2^14) - q``.
-Three estimates follow, in log2 units with 12 fraction bits, where ``X``,
-``n``, ``v`` and ``E`` are the burst's final data-aided values and
-``Et = E + 128 Tk + 2 D``::
+Four estimates follow, in log2 units with 12 fraction bits, where ``X``,
+``n``, ``v`` and ``E`` are the burst's final data-aided values,
+``Et = E + 128 Tk + 2 D`` and ``Ed = 128 Tk + 2 D``, clamped to at least 1::
 
    LDA  = 2 log2(X) + 24576 - 2 log2(n) - log2(E)  + log2(v)
    LDD  = 2 log2(X) + 24576 - 2 log2(n) - log2(Et) + log2(v + Sk)
+   LDP  = 2 log2(X) + 24576 - 2 log2(n) - log2(Ed) + log2(Sk)
    LMOM = log2(q) - log2(d)
 
 ``LMOM`` is ``LMIN = -27213`` when ``q = 0`` and ``LMAX = 81640`` when
-``d <= 0``. ``LDA`` chooses the estimate:
+``d <= 0``. ``LDP`` is the decision-directed estimate of the payload alone,
+and ``LDC`` is ``LDP`` corrected for wrong decisions (see Decision
+correction). ``LDA`` chooses the estimate:
 
-============= ============== ============== ============== =====================
-constellation LDD from       LDA from       LMOM from      below
-============= ============== ============== ============== =====================
-QPSK          12246 (9 dB)   not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
-8PSK          17689 (13 dB)  not used       5443 (4 dB)    ``(LMOM + LDA) / 2``
-16APSK        20410 (15 dB)  14967 (11 dB)  not used       ``(LMOM + LDA) / 2``
-============= ============== ============== ============== =====================
+============= ============== ===================== ============== ==============================
+constellation LDD from       ``(LDA + LDC) / 2``   LMOM from      below
+                             from
+============= ============== ===================== ============== ==============================
+QPSK          12246 (9 dB)   not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
+8PSK          17689 (13 dB)  not used              5443 (4 dB)    ``(LMOM + LDA) / 2``
+16APSK        20410 (15 dB)  12246 (9 dB)          not used       ``(LMOM + LDA) / 2``, or
+                                                                  ``LDA`` when ``S < 256``
+============= ============== ===================== ============== ==============================
 
-The average is floored. The result ``Lc`` is then blended with the
+Both averages are floored. The result ``Lc`` is then blended with the
 floor-aided estimate below, clamped to ``[LMIN, LMAX]`` (-20 dB to 60 dB) and
 converted to decibels with 8 fraction bits as
 ``floor((L 12330 + 32768) / 65536)``, which is written to the descriptor's
@@ -374,8 +379,47 @@ Es/N0 field.
 The moment estimate serves the low end, where decisions are unreliable and the
 known symbols are too few. The decision-directed residual serves the high end,
 where the fourth moment of 16APSK no longer separates signal from noise. For
-16APSK between 11 and 15 dB the decisions are still biased and the data-aided
-estimate alone is used.
+16APSK between 9 and 15 dB neither serves alone. There the 80 known symbols
+of a burst with ``K = 1408`` leave ``LDA`` a spread of about 0.55 dB, the
+fourth moment spreads by 0.9 to 2.4 dB and ``LDD`` reads up to 1.7 dB high,
+so the unit averages ``LDA`` with the corrected decision estimate. A 16APSK
+burst with fewer than 256 payload symbols has no pilot block, and its fourth
+moment over 83 to 255 symbols spreads by 1.2 dB or more from 7 dB up, so such
+a burst takes ``LDA`` alone below 9 dB. ``Lc`` decides the result only where
+the floor-aided weight is below 16, for example after reset until the
+detector's reference is ready.
+
+Decision correction
+^^^^^^^^^^^^^^^^^^^
+
+A 16APSK symbol in AWGN at an Es/N0 ``rho`` lies on average ``f(rho) N0``
+(squared) from its nearest point, with ``f < 1`` because a symbol that has
+crossed a decision boundary is measured from the wrong point. ``LDP``
+therefore reads about ``log2(rho) - log2(f(rho))``. The table ``DT``
+(``erh_snr_decision`` in ``erh_snr_decision.vh``) holds the difference at 31
+points ``y_j = 10240 + 512 j``, 7.5 to 18.8 dB in steps of 0.38 dB:
+
+.. code-block:: text
+
+   log2(rho_j) - log2(f(rho_j)) = y_j / 4096
+   DT[j] = round(y_j - 4096 log2(rho_j))
+
+``f`` is taken for RING_RATIO 91. Between 82 and 101 no entry moves by more
+than 113 (0.08 dB), and none from 12 dB up by more than 41. With
+``o = LDP - 10240``:
+
+.. code-block:: text
+
+   B   = DT[0]                                          o < 0
+   B   = DT[30]                                         o >= 15360
+   B   = DT[i] + floor((DT[i + 1] - DT[i]) r / 512)     otherwise, i = floor(o / 512), r = o mod 512
+   LDC = LDP - B,  or LDA when Sk = 0
+
+``DT`` runs from 5,819 (4.3 dB) down to 4. The correction leaves out the
+self-noise of the front end. The payload carries more of it than the pilot
+blocks, whose phase is measured block by block, so in the model chain
+``LDC`` reads 0.25 to 0.4 dB low from 10 dB up and ``LDA`` up to 0.2 dB low
+(see Results).
 
 Floor-aided estimate
 ^^^^^^^^^^^^^^^^^^^^
@@ -491,6 +535,17 @@ symbols, 8 pilot blocks), 100 bursts a point in the long test
 ``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
 stream.
 
+The estimate without the floor-aided term, which is the result while the
+detector's reference is not ready, is measured through the model chain
+(matched filter, synchronizer and SNR models, offsets up to 3%, random timing
+and phase) by ``make snr-study SNR_STUDY_ARGS="--chain"``, on 16APSK 2/3 with
+``K = 1408`` and ``K = 2816``, 16APSK 3/4 with ``K = 2816`` and 16APSK 4/5
+with ``K = 256``, from 8 to 16 dB. The bit-exact unit tests
+``snr_demap_chain_16apsk`` (and its 5-bit and 7-bit forms) hold bursts with a
+floor-aided weight below 16 that take each branch of the 16APSK choice: the
+mean with ``LDC``, ``LDC`` held at the first table entry, a burst without a
+pilot block below 9 dB and a burst whose payload is erased throughout.
+
 The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
 decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB
 for 8PSK 3/4 and 12.5 dB for 16APSK 3/4), and above it. There the decoder
@@ -574,6 +629,49 @@ and the floor-aided estimate take every payload symbol. Of the 154,200 payload
 symbols of 100 unfaded QPSK bursts the erasure took 109 at -2 dB, 96 at 0 dB,
 50 at 2 dB and 25 at 4 dB, and of the 205,100 of 100 16APSK bursts 84, 192, 708
 and 103, with bursts alone, and none from 6 dB up.
+
+Results without the floor-aided term
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`` (seed 1, the
+detector's reference not ready, offsets up to 3%) gave the following Es/N0
+errors in decibels through the model chain: the bias, the standard deviation
+and the number of the 100 bursts that were more than 1 dB off.
+
+======== ================= ================= ================= =================
+Es/N0    16APSK 2/3        16APSK 2/3        16APSK 3/4        16APSK 4/5
+         ``K = 1408``      ``K = 2816``      ``K = 2816``      ``K = 256``
+======== ================= ================= ================= =================
+8        0.03  0.50  3     -0.05  0.38  2    0.05  0.41  1     0.04  0.60  7
+9        -0.05  0.48  3    0.00  0.44  2     -0.03  0.42  1    -0.17  0.64  14
+10       -0.22  0.48  4    -0.21  0.45  4    -0.13  0.44  3    -0.10  0.62  12
+11       -0.21  0.46  3    -0.18  0.38  2    -0.14  0.35  1    -0.11  0.47  3
+12       -0.16  0.38  1    -0.23  0.31  2    -0.17  0.35  1    -0.20  0.58  10
+13       -0.20  0.33  0    -0.23  0.29  0    -0.22  0.31  0    -0.29  0.49  9
+14       -0.16  0.32  0    -0.26  0.31  1    -0.27  0.24  0    -0.30  0.42  4
+15       -0.32  0.30  2    -0.28  0.26  1    -0.32  0.28  1    -0.14  0.47  4
+16       -0.28  0.28  0    -0.30  0.24  1    -0.30  0.23  1    -0.23  0.43  2
+======== ================= ================= ================= =================
+
+From 10 to 14 dB the three bursts with pilot blocks were more than 1 dB off in
+22 of 1,500 cases and more than 1.5 dB in 3. The earlier choice, ``LDA`` alone
+from 11 dB and ``(LMOM + LDA) / 2`` below, gave 70 and 3 on the same bursts,
+with a spread of up to 0.62 dB (``K = 1408`` at 11 dB). For the burst without a
+pilot block the counts were 38 and 6 of 500, against 89 and 30 with a spread
+of up to 2.79 dB at 9 dB. From 15 dB up, where ``LDD`` is chosen as before,
+the estimate reads 0.28 to 0.32 dB low.
+
+``snr_demap_sweep_no_ref`` runs the sweep of ``snr_demap_sweep`` with
+SNR_REF.ENABLE clear (simulator seed 1). Its largest bias was 0.16 dB (QPSK at
+4 dB). The spread was 0.71 and 0.70 dB for QPSK and 0.79 and 0.76 dB for
+16APSK at -2 dB (alone and stream), 0.56 and 0.54 dB for 16APSK at 0 dB, and
+at most 0.48 dB elsewhere.
+
+With the reference ready (``--chain-ready 1``) the three bursts with pilot
+blocks read 0.16 to 0.19 dB low from 10 to 14 dB, with a spread of at most
+0.17 dB and none of 1,500 more than 1 dB off. That bias is larger than the
+0.05 dB of ``top_snr_sweep_16apsk``, whose offsets stay within 1%, and its
+cause was not traced.
 
 Fade erasure results
 ^^^^^^^^^^^^^^^^^^^^
@@ -721,8 +819,15 @@ Known issues
   segment faded is not erased.
 * Until the detector has averaged eight block means after reset, and once the
   reference is older than AGE_FULL plus ``16 x 2^AGE_SHIFT`` units, the
-  estimate falls back to the data-aided and moment estimates, which miss
-  0.5 dB at -2 dB.
+  estimate falls back to the data-aided, decision and moment estimates, which
+  miss 0.5 dB at -2 dB, and for 16APSK also at 0 dB
+  (``snr_demap_sweep_no_ref``). For 16APSK through the model chain they read 0.28 to
+  0.32 dB low at 15 and 16 dB, a burst without a pilot block (16APSK 4/5,
+  ``K = 256``) spreads by up to 0.64 dB from 8 to 12 dB, and from 10 to
+  14 dB 1.5% of the 16APSK 2/3 and 3/4 bursts with pilot blocks are more
+  than 1 dB off and 0.2% more than 1.5 dB (see Results without the
+  floor-aided term). The front end's self-noise in the payload is the main
+  part of the low reading, and the decision correction does not remove it.
 * The reference scales with the noise at the filter output. A change of the
   noise level inside a back-to-back stream, or another signal outside the
   planned occupancy, reaches the estimate until the reference follows it, and

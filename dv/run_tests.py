@@ -106,7 +106,11 @@ def select(options):
     tests, preps = read_list(ROOT / "dv" / "tests.list")
     known = read_known(ROOT / "dv" / "known_issues.list")
     tiers = options.tiers.split()
-    chosen = [t for t in tests if t["tier"] in tiers and (not options.only or t["name"] in options.only.split())]
+    names = options.only.split()
+    chosen = [t for t in tests if t["tier"] in tiers and (not names or t["name"] in names)]
+    missing = sorted(set(names) - {t["name"] for t in chosen})
+    if missing:
+        sys.exit(f"not a test of tiers {options.tiers}: {' '.join(missing)}")
     return chosen, preps, known
 
 

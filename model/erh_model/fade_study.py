@@ -18,9 +18,7 @@ import re
 
 import numpy as np
 
-from . import air, decoder, detect, sync
-from . import snr_demap as snr
-from .sync_study import arg_d
+from . import air, chain, sync
 
 FADE_DB = 30.0
 FADE_MARGIN = 24
@@ -28,11 +26,8 @@ MARGIN_DB = 2.0
 OFFSET = 0.005
 THRESHOLDS = os.path.join(air.ROOT, "dv", "top", "erh_traffic_thresholds.svh")
 ENGINES = 8
-LLR_WIDTH = 6
 EXT_SCALE = 16
 ITER_CAP = 8
-FADE_LEVEL = 64
-RING_RATIO = 91
 FREQ_PILOTS = 0x44444
 WINDOW = 32
 CASES = "0:1024,7:2048,10:6144"
@@ -57,65 +52,36 @@ def faded_burst(modcod, k, esn0_db, seed, block):
     phase = float(rng.uniform(-math.pi, math.pi))
     payload_bits = rng.integers(0, 2, k - air.CRC_WIDTH).astype(np.int8)
     u, _, _, symbols = air.transmit(payload_bits, k, modcod)
-    shaped = air.shape(symbols, timing)
-    lead = 100
-    centre = (air.RRC_TAPS - 1) // 2
+    lead = chain.LEAD
     length = air.burst_length(k, modcod)
-    total = lead + length + air.FILTER_TAIL + 64
-    clean = np.zeros(total, complex)
-    clean[lead - centre:lead - centre + len(shaped)] = shaped[:total - lead + centre]
+    clean = chain.place(symbols, timing, length)
     first = air.UW_SYMBOLS + air.PILOT_PERIOD * (block + 1) + air.PILOT_SYMBOLS * block - FADE_MARGIN
     clean[lead + 2 * first - 1:lead + 2 * (first + air.PILOT_SYMBOLS + 2 * FADE_MARGIN) - 1] *= 10 ** (-FADE_DB / 20)
     i, q = air.channel(clean, esn0_db, rng, freq, phase)
     return i, q, lead + timing, length, u, symbols
 
 
-def stream_order(frame):
-    """Transmitted symbols in the order of release: the UW, then each pilot block before its payload."""
-    out = list(frame[:air.UW_SYMBOLS])
-    rest = list(frame[air.UW_SYMBOLS:])
-    period = air.PILOT_PERIOD + air.PILOT_SYMBOLS
-    while len(rest) >= period:
-        out += rest[air.PILOT_PERIOD:period] + rest[:air.PILOT_PERIOD]
-        rest = rest[period:]
-    return np.array(out + rest)
-
-
 def decode(llr, modcod, k):
-    _, period = air.MODCODS[modcod]
-    _, f1, f2 = air.block_sizes()[air.size_index(k)]
-    llrs = np.array([v for values in llr for v in values], dtype=np.int64)[:air.coded_length(k, period)]
-    return decoder.decode_fixed(*air.depuncture(llrs, k, period), f1, f2, ENGINES, LLR_WIDTH, EXT_SCALE, ITER_CAP,
-                                stop=True).hard
+    return chain.decode(chain.coded_llrs(llr, modcod, k), modcod, k, ENGINES, chain.LLR_WIDTH, EXT_SCALE, ITER_CAP,
+                        stop=True)
 
 
 def burst(job):
     """Decoded as is, decoded with the fade erased, faded pilot judged faded, worst phase error in degrees."""
     modcod, k, esn0_db, seed, block = job
     i, q, start, length, u, sent = faded_burst(modcod, k, esn0_db, seed, block)
-    mf_i = detect.matched_filter(i)
-    mf_q = detect.matched_filter(q)
-    t0 = int(math.floor(start))
     config = sync.Config.from_registers(freq_pilots=FREQ_PILOTS)
-    result = sync.run_burst(mf_i, mf_q, t0, arg_d(mf_i + 1j * mf_q, t0), modcod, length, config)
-    kinds = [s[0] for s in result.symbols]
+    result, out = chain.receive(i, q, start, modcod, k, config)
     xi = [s[1] for s in result.symbols]
     xq = [s[2] for s in result.symbols]
-
-    # the detector's noise reference, from the filtered noise ahead of the burst
-    n0 = float(np.mean(mf_i[20:t0 - 20] ** 2 + mf_q[20:t0 - 20] ** 2))
-    desc = sync.descriptor(0, modcod, air.size_index(k), 0, result.freq, result.offset, False)
-    racc = int(min(max(round(8 * n0 * 32768 / snr.GAIN_TABLE[snr.desc_gain_index(desc)]), 1), (1 << 26) - 1))
-    reference = snr.Reference.from_register(snr.SNR_REF_RESET, racc, 0, 1)
-    out = snr.run_burst(kinds, xi, xq, desc, FADE_LEVEL, RING_RATIO, LLR_WIDTH, reference=reference)
     low = air.PILOT_PERIOD * (block + 1) - FADE_MARGIN
     erased = [[0] * len(v) if low <= n < low + 2 * FADE_MARGIN else v for n, v in enumerate(out.llr)]
 
     # phase error over windows of released symbols that lie clear of the fade
     received = np.array([complex(a, b) for a, b in zip(xi, xq)])
-    truth = stream_order(sent)[:len(received)]
+    truth = chain.stream_order(sent)[:len(received)]
     first_faded = air.UW_SYMBOLS + air.PILOT_PERIOD * (block + 1) + air.PILOT_SYMBOLS * block - FADE_MARGIN
-    position = stream_order(np.arange(len(sent)))[:len(received)]
+    position = chain.stream_order(np.arange(len(sent)))[:len(received)]
     faded = (position >= first_faded) & (position < first_faded + air.PILOT_SYMBOLS + 2 * FADE_MARGIN)
     worst = 0.0
     for first in range(0, len(received) - WINDOW + 1, WINDOW):

@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study fade-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all ci accuracy sync-study fade-study frontend-loss frontend-points snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -97,6 +97,16 @@ sync-study:
 FADE_STUDY_ARGS ?=
 fade-study:
 	$(PYTHON) -m model.erh_model.fade_study $(FADE_STUDY_ARGS)
+
+# loss of the 8PSK and 16APSK MODCODs against ideal symbols at FER 1e-2 through the bit-exact model chain, outside
+# continuous integration
+FRONTEND_LOSS_ARGS ?=
+frontend-loss:
+	$(PYTHON) -m model.erh_model.frontend_loss $(FRONTEND_LOSS_ARGS)
+
+# ideal FER 1e-2 points of the front-end loss tests, written into their testbench include
+frontend-points:
+	$(PYTHON) -m model.erh_model.frontend_loss --no-goal --include dv/top/erh_frontend_points.svh
 
 # decoding thresholds of the random traffic test, written into its testbench include
 traffic-thresholds:

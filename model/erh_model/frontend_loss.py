@@ -288,6 +288,32 @@ class Study:
         with open(path + ".new", "w") as handle:
             handle.write("\n".join(lines) + "\n")
         os.replace(path + ".new", path)
+        with open(os.path.join(self.args.out, "digest.txt"), "w") as handle:
+            handle.write("\n".join(digest(self.traces.name)) + "\n")
+
+
+def digest(path):
+    """Medians of the traces of each point's failures, read back from the trace file."""
+    rows = {}
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                continue
+            words = line.split()
+            key = (int(words[0]), int(words[1]), float(words[2]))
+            rows.setdefault(key, []).append([float(v) for v in words[6:14]] + [words[5] == "fail"])
+    lines = ["# medians of the magnitudes over the chain's failures at each Es/N0; slipped: share with the end phase",
+             "# beyond half the angle between neighbouring points (22.5 degrees for 8PSK, 15 for the outer 16APSK ring)",
+             f"#{'MODCOD':>5} {'K':>5} {'Es/N0':>6} {'fails':>5} {'timing':>6} {'uw_freq':>7} {'uw_ph':>5} "
+             f"{'end_freq':>8} {'end_ph':>6} {'slipped':>7} {'faded':>5} {'esn0':>5} {'ideal':>5}"]
+    for (modcod, k, esn0_db), values in sorted(rows.items()):
+        table = np.abs(np.array(values, dtype=float))
+        half = 22.5 if sync.constellation_of(modcod) == 1 else 15.0
+        lines.append(f"{modcod:6d} {k:5d} {esn0_db:6.2f} {len(values):5d} {np.median(table[:, 0]):6.3f} "
+                     f"{np.median(table[:, 1]):7.2f} {np.median(table[:, 2]):5.1f} {np.median(table[:, 3]):8.2f} "
+                     f"{np.median(table[:, 4]):6.1f} {np.mean(table[:, 4] > half):7.2f} "
+                     f"{np.mean(table[:, 6] > 0):5.2f} {np.median(table[:, 7]):5.2f} {int(table[:, 8].sum()):5d}")
+    return lines
 
 
 def write_include(path, rows):
@@ -323,6 +349,7 @@ def main():
     parser.add_argument("--all-curves", action="store_true",
                         help=f"run the chain's curve also where its FER at the goal exceeds {CURVE_LIMIT:g}")
     parser.add_argument("--include", help="testbench include written with the ideal crossings")
+    parser.add_argument("--digest", action="store_true", help="print the digest of the trace file in --out and stop")
     parser.add_argument("--out", default=OUT_DIR)
     args = parser.parse_args()
 
@@ -330,6 +357,9 @@ def main():
         points = [tuple(int(v) for v in p.split(":")) for p in args.points.split(",")]
     else:
         points = [(modcod, k) for k in SIZES for modcod in MODCODS]
+    if args.digest:
+        print("\n".join(digest(os.path.join(args.out, "failures.txt"))))
+        return
     start = thresholds()
     with multiprocessing.Pool(args.processes) as pool:
         study = Study(pool, args)

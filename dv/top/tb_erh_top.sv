@@ -122,6 +122,7 @@ module tb_erh_top;
   bit verbose_iterations = 0;
   int demand_iterations = 0;
   bit allow_failure = 0;
+  int model_report_file = 0;
 
   always @(posedge clk) cycle++;
 
@@ -492,6 +493,7 @@ module tb_erh_top;
           end
           want = expected.pop_front();
           check_report(report, want);
+          log_model_report(report);
           note_latency(packet, want);
         end
       end

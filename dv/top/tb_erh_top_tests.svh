@@ -1719,6 +1719,96 @@
       check_counters();
     endtask
 
+    // bursts alone 1 dB above the ideal FER 1e-2 point of their MODCOD and size, with a 3 % offset
+
+    `include "erh_frontend_points.svh"
+
+    // The bound is the most CRC failures that a design meeting the goal FER exceeds with a
+    // probability below FRONTEND_ALPHA, so a test of a handful of bursts allows one.
+    localparam real FRONTEND_ALPHA = 0.001;
+
+    function int frontend_allowed(int count);
+      real term;
+      real above;
+      term = (1.0 - FRONTEND_GOAL_FER) ** count;
+      above = 1.0 - term;
+      for (int failures = 0; failures < count; failures++) begin
+        if (above < FRONTEND_ALPHA) return failures;
+        term = term * (count - failures) / (failures + 1) * FRONTEND_GOAL_FER / (1.0 - FRONTEND_GOAL_FER);
+        above -= term;
+      end
+      return count;
+    endfunction
+
+    // decoded block, its report and the setting in force, for the model decode beside the LLR probe
+    function void log_model_report(erh_report report);
+      erh_decoder_setting setting;
+      string bits;
+      if (model_report_file == 0 || !(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}))
+        return;
+      setting = new();
+      setting.cap = model.iter_cap;
+      setting.stop = model.iter_stop;
+      setting.ext_scale = FRONTEND_EXT_SCALE;
+      setting.thresholds = model.modcod_thresh;
+      setting.margins = model.margin_table;
+      bits = "";
+      foreach (report.payload[n]) bits = {bits, report.payload[n] ? "1" : "0"};
+      $fdisplay(model_report_file, "report %0d %0d %0d %0d %0d %0d %s", report.slot, report.outcome,
+                report.iterations, report.esn0, report.modcod, report.kbits, bits);
+      $fdisplay(model_report_file, "%s", setting.line(int'(report.modcod)));
+      $fflush(model_report_file);
+    endfunction
+
+    task test_frontend_loss();
+      int modcod;
+      int kbits;
+      int count;
+      int allowed;
+      real esn0_db;
+      string folder;
+      erh_burst burst;
+      bit [31:0] crc_failed;
+
+      if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 5;
+      if (!$value$plusargs("ERH_KBITS=%d", kbits)) kbits = 256;
+      if (!$value$plusargs("ERH_BURSTS=%d", count)) count = 4;
+      if (frontend_point_db(modcod, kbits) > 90.0)
+        fail($sformatf("test setup: no ideal FER 1e-2 point for MODCOD %0d K %0d", modcod, kbits));
+      if (!$value$plusargs("llr_probe=%s", folder))
+        fail("test setup: the front-end loss test needs +llr_probe for its model decode");
+      else begin
+        model_report_file = $fopen({folder, "/reports.txt"}, "w");
+        if (model_report_file == 0) fail($sformatf("cannot open %s/reports.txt", folder));
+        else $fdisplay(model_report_file, "build %0d %0d %0d", ENGINES, MAX_K, LLR_WIDTH);
+      end
+      esn0_db = frontend_point_db(modcod, kbits) + FRONTEND_GOAL_DB;
+      enable_block();
+      settle_floor(LEAD_IN);
+      verbose_iterations = 1;
+      write_iter_cap(FRONTEND_ITER_CAP, 1);
+      host.write_ok(ERH_REG_EXT_SCALE, 32'(FRONTEND_EXT_SCALE));
+
+      // each outcome is held to the model decode of the model chain's LLRs, and the count to the goal
+      for (int n = 0; n < count; n++) begin
+        burst = make_burst(modcod, kbits, esn0_db, rng.coin() ? FRONTEND_OFFSET : -FRONTEND_OFFSET,
+                           rng.uniform());
+        allow_failure = 1;
+        burst_alone(burst, int'(rng.below(80)));
+        allow_failure = 0;
+      end
+      host.read_ok(ERH_REG_CNT_CRC_FAILED, crc_failed);
+      allowed = frontend_allowed(count);
+      $display("case MODCOD %0d K %0d at %.2f dB (ideal FER 1e-2 point plus %.1f dB), offset %.0f %%: %0d of %0d bursts failed their CRC, %0d allowed",
+               modcod, kbits, esn0_db, FRONTEND_GOAL_DB, 100.0 * FRONTEND_OFFSET, crc_failed, count, allowed);
+      if (int'(crc_failed) > allowed)
+        fail($sformatf("%0d CRC failures in %0d bursts, FER %.2f at the goal allows %0d", crc_failed, count,
+                       FRONTEND_GOAL_FER, allowed));
+      check_counters();
+      if (model_report_file != 0) $fclose(model_report_file);
+      model_report_file = 0;
+    endtask
+
     // Es/N0 sweep through the whole chain
 
     // commits and plays one capture; outcomes are left free, because only Es/N0 is measured
@@ -2069,6 +2159,7 @@
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();
         "fade_deep": test_fade_deep();
+        "frontend_loss": test_frontend_loss();
         "snr_sweep": test_snr_sweep();
         "phase_noise": test_phase_noise();
         "hold_max": test_hold_max();

@@ -92,6 +92,9 @@ Test plan
    * - ``top_fade_deep_*``
      - QPSK 1/3 with K = 1,024, 8PSK 3/4 with K = 2,048 and 16APSK 3/4 with K = 6,144, 2 dB above the FER 1e-2 point of each, with a 30 dB fade of 56 or of 12 symbols centred on the first, a middle or the last pilot block, and unfaded: the fade flag set exactly on the faded bursts, every LLR equal to the model chain's, and the transmitted payload decoded wherever the decoder model decodes such bursts with the faded symbols erased (see Deep fades)
      - top, long
+   * - ``top_frontend_loss_*``
+     - 8PSK 1/2 and 2/3 with K = 256 and 16APSK 2/3 with K = 512, bursts alone 1 dB above the ideal FER 1e-2 point with a 3% offset and random timing: every LLR equal to the model chain's, each outcome equal to the decoder model's on those LLRs, and the CRC failures held to the 1 dB goal (see Front-end loss)
+     - top, long
    * - ``top_builds_*``
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
      - top
@@ -438,6 +441,119 @@ pilot block (``--at 0 1024 3``), so the QPSK bursts at 3 and 8 dB must decode.
 The top tier runs seed 1 of each of the 21 tests and the long tier seeds 2
 and 3. Each of the 63 took 2 to 8 s on the shared 8-core machine, run two at a
 time by ``dv/run_tests.py``, and the 21 of the top tier 75 s in all.
+
+Front-end loss
+~~~~~~~~~~~~~~
+
+The front-end loss is the Es/N0 that the matched filter, synchronizer, SNR
+unit and demapper cost against ideal symbols at FER 1e-2. The random traffic
+test lets a burst fail its CRC only within 1 dB of its threshold, so the goal
+is a chain FER of at most 1% at the ideal FER 1e-2 point plus 1 dB.
+
+``make frontend-loss`` measures it for every 8PSK and 16APSK MODCOD with
+K = 256, 512 and 1,024. Each burst comes from the model transmitter with a
+frequency offset of 3% of the symbol rate (random sign), random timing within
+one sample and random phase, and is decoded in the decoder setting of the
+traffic thresholds (4 iterations, EXT_SCALE 12, 8 engines, 6-bit LLRs) with
+STOP_ENABLE set. The chain runs the matched-filter, synchronizer, SNR and
+demapper models with every other register at its reset value, with the
+detection at the true UW sample and the 12-bit D of the filtered UW. The
+ideal path demaps the transmitted payload symbols plus the same channel noise,
+taken through the matched filter at the true symbol instants, with the max-log
+demapper and the true Es/N0. Both paths decode the same payload and noise.
+
+The ideal curve starts 1.5 dB below the traffic threshold of the MODCOD and
+steps by 0.25 dB with 1,000 bursts a step, a step ending early once 100 bursts
+have failed, until a step has at most 2 failures. log10 FER is fitted as a
+straight line over the steps at or below FER 0.5, as for the traffic
+thresholds, and the crossing of FER 1e-2 is taken from the fit. The chain then
+runs 1,000 bursts at the ideal point plus 1 dB. Where its FER there is at most
+0.1, the chain's curve follows from the ideal point upwards in the same steps,
+for at most 3 dB, a step ending early once 100 bursts have failed, until a
+step has at most 2 failures. Its crossing is fitted in the same way, and only
+where a step lies at or below FER 1e-2. Every failing burst of the chain
+is written to ``build/frontend_loss/failures.txt`` with its timing error, the
+residual frequency of the descriptor and the phase of the last 32 UW symbols
+against the truth, the phase of its last 32 symbols and the frequency fitted
+over its last 128, the worst phase of a 32-symbol window, its pilot blocks
+taken as faded, the error of its Es/N0 estimate and the outcome of the ideal
+path. ``digest.txt`` beside it gives their medians per step.
+
+The table gives the ideal point, the chain's FER over 1,000 bursts at the
+ideal point plus 1 dB, and, where its curve was run, the chain's point and the
+loss. The curves were run in order of the FER at the goal and stopped for
+time after nine cases, so the remaining rows carry only the FER at the goal.
+The payload column gives the payload symbols and, in parentheses, the pilot
+blocks of the burst.
+
+========== ===== ================ ========== ============ ========== =========
+MODCOD     K     payload (pilots) ideal (dB) FER at +1 dB chain (dB) loss (dB)
+========== ===== ================ ========== ============ ========== =========
+8PSK 1/2   256   175 (0)          5.66       0.330        -          -
+8PSK 2/3   256   132 (0)          8.56       0.087        -          -
+8PSK 3/4   256   118 (0)          9.89       0.022        -          -
+8PSK 4/5   256   111 (0)          10.74      0.013        -          -
+16APSK 2/3 256   99 (0)           10.72      0.057        -          -
+16APSK 3/4 256   89 (0)           12.34      0.016        -          -
+16APSK 4/5 256   83 (0)           12.96      0.015        -          -
+8PSK 1/2   512   346 (1)          5.31       0.010        6.31       1.00
+8PSK 2/3   512   260 (1)          8.03       0.002        8.59       0.56
+8PSK 3/4   512   232 (0)          9.45       0.068        -          -
+8PSK 4/5   512   218 (0)          10.26      0.031        -          -
+16APSK 2/3 512   195 (0)          10.36      0.207        -          -
+16APSK 3/4 512   174 (0)          11.80      0.076        -          -
+16APSK 4/5 512   163 (0)          12.55      0.048        -          -
+8PSK 1/2   1,024 687 (2)          5.08       0.065        -          -
+8PSK 2/3   1,024 516 (2)          7.84       0.011        8.74       0.90
+8PSK 3/4   1,024 460 (1)          9.23       0.006        10.24      1.01
+8PSK 4/5   1,024 431 (1)          10.15      0.003        10.90      0.75
+16APSK 2/3 1,024 387 (1)          10.17      0.010        11.18      1.01
+16APSK 3/4 1,024 345 (1)          11.67      0.003        12.27      0.60
+16APSK 4/5 1,024 323 (1)          12.40      0.007        13.08      0.68
+========== ===== ================ ========== ============ ========== =========
+
+The traffic thresholds lie 0.16 to 0.44 dB above the ideal points at
+K = 256. They are rounded up to 0.1 dB and come from 300 bursts a step with
+noise drawn per symbol, and their fit takes every step below FER 1, where
+this one stops at FER 0.5.
+
+Every burst without a pilot block misses the goal, and so does 8PSK 1/2
+with K = 1,024, whose last 175 payload symbols follow its last pilot block.
+The other cases with pilot blocks meet it. Of the 2,790 failures of the chain
+in the run, 99 also failed on the ideal path. The failures have a timing
+error within 0.07 sample and a phase within about 1 degree over the last UW
+symbols (medians), but the descriptor frequency is 2 to 5e-4 cycles per
+symbol off the truth, and the frequency fitted over the last 128 symbols of
+the burst is the same error with the opposite sign (correlation -0.94 over the
+330 failures of 8PSK 1/2 with K = 256). The decision-directed loop thus takes
+out almost none of the frequency error that the UW leaves, and the phase at
+the end of the burst is 8 to 35 degrees off (medians), beyond half the point
+spacing in 90% of those 8PSK 1/2 failures. No pilot block was taken as faded
+on a failing burst, and the Es/N0 estimate was within 0.4 to 1.1 dB (medians).
+
+The chain's curve of 8PSK 3/4 with K = 1,024 flattens below 1% (0.6% at 1 and
+1.25 dB above the ideal point), so the straight-line fit puts its crossing at
+1.01 dB above the ideal point although its FER at 1 dB meets the goal. The
+same holds for 16APSK 2/3 with K = 1,024.
+
+The front-end loss tests (``+ERH_TEST=frontend_loss``) play
+``+ERH_BURSTS`` bursts of ``+ERH_MODCOD`` and ``+ERH_KBITS`` alone at the ideal
+point of the table plus 1 dB, from ``dv/top/erh_frontend_points.svh``, which
+``make frontend-points`` writes. Each burst has a frequency offset of 3% of
+the symbol rate with a random sign and random timing. The test writes ITER_CAP
+4 with STOP_ENABLE and EXT_SCALE 12 and runs the LLR probe, so that every LLR
+must equal the model chain's and each report must carry the outcome, payload
+and half-iteration count of the decoder model on those LLRs. A CRC failure
+is accepted as an outcome, but CNT_CRC_FAILED must not exceed the smallest
+count that a FER of 1% exceeds with a probability below 0.001, which is 1 of
+4 bursts and 2 of 8. The top tier runs 4 bursts of 8PSK 1/2 with K = 256 and
+the long tier 8 bursts of each of the two other cases, all with seed 1.
+
+At seed 1 every LLR and every outcome of the three tests equals the model's.
+8PSK 1/2 fails its count with 2 CRC failures in 4 bursts, and 8PSK 2/3 and
+16APSK 2/3 pass with 1 in 8 each. On a handful of bursts the count is a weak
+check: at the chain's FER of 33%, 8.7% and 20.7% at these points, runs of 4,
+8 and 8 bursts stay within it with probabilities of 60%, 97% and 78%.
 
 Formal proofs
 -------------

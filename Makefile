@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study fade-study dc-study dc-loss snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all ci accuracy sync-study fade-study dc-study dc-loss frontend-loss frontend-points snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -102,6 +102,16 @@ sync-study:
 FADE_STUDY_ARGS ?=
 fade-study:
 	$(PYTHON) -m model.erh_model.fade_study $(FADE_STUDY_ARGS)
+
+# loss of the 8PSK and 16APSK MODCODs against ideal symbols at FER 1e-2 through the bit-exact model chain, outside
+# continuous integration
+FRONTEND_LOSS_ARGS ?=
+frontend-loss:
+	$(PYTHON) -m model.erh_model.frontend_loss $(FRONTEND_LOSS_ARGS)
+
+# ideal FER 1e-2 points of the front-end loss tests, written into their testbench include
+frontend-points:
+	$(PYTHON) -m model.erh_model.frontend_loss --no-goal --include dv/top/erh_frontend_points.svh
 
 # decoding of bursts behind a DC offset and each DC_CTRL.SHIFT through the bit-exact model chain, outside continuous
 # integration

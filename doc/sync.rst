@@ -131,7 +131,8 @@ FADE_LEVEL      7:0     pilot power threshold, U0.8 of UW power   64
 
 The recommended values, which are also the resets, are ``0x120A`` and
 ``0x0C06``. The phase gains were chosen on the unit test bursts at 10 dB and
--1 dB. The timing gains were slowed from ``0x0E08`` once the loop rounded to
+-1 dB. A burst without pilots takes its phase shifts lowered, as described in
+Phase. The timing gains were slowed from ``0x0E08`` once the loop rounded to
 nearest, because at -1 dB the faster loop slips whole samples and with them
 the phase: in the bit-exact model with a QPSK hold of 4, ``0x0E08`` slips a
 whole turn in 196 of 2,000 QPSK 1/3 bursts and ``0x120A`` in 14 of 600
@@ -471,9 +472,9 @@ described in Frequency choice.
 At -1 dB the UW leaves about 1.6 rad of phase uncertainty at the first
 pilot, and a loop that steers on its own decisions over that distance slips a
 quarter turn in a fifth of the bursts. In a burst without pilots the loop runs
-from payload symbol 0, and for its first 64 errors ``Kp`` is reduced by two
-when it is larger than 2, to pull in the error left by extrapolating the UW
-phase.
+from payload symbol 0 to the end of the burst with both shifts lowered, ``Kp``
+by one and ``Ki`` by two, neither below zero. Such a burst has only the UW
+frequency, and the loop must follow its error alone (see Short bursts).
 
 Pilots
 ------

@@ -44,8 +44,9 @@ UW_SLOPE = 24966
 FIRST_PILOT_SLOPE = 57456
 PILOT_SLOPE = 63550
 W_LIMIT = 1 << 18
-BOOST_ERRORS = 64
-BOOST_SHIFT = 2
+# a burst without pilots tracks on a faster loop, because the uw leaves it a frequency error it must follow alone
+OPEN_KP_CUT = 1
+OPEN_KI_CUT = 2
 # the error of a tracked symbol steers the loop this many symbols later
 ERROR_DELAY = 3
 
@@ -497,7 +498,6 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
     # after a faded pilot the loop runs on the frequency of the last good one and skips FREEZE_SYMBOLS errors
     frozen = 0
     nu_good = nu
-    errors_used = 0
     pending = []
     jobs = [Job(SYM_UW, [(clamp(yr, 12), clamp(yi, 12)) for yr, yi in symbols[:UW_SYMBOLS]],
                 wrap(uw.mid - 32 * uw.slope + (uw.slope >> 1), 24), uw.slope)]
@@ -507,14 +507,14 @@ def track(symbols, uw, constellation, config, result, hold=0, burst_symbols=None
     first_pilot = True
     chosen = None
 
+    kp, ki = config.phase_p, config.phase_i
+    if not has_pilots:
+        kp, ki = max(kp - OPEN_KP_CUT, 0), max(ki - OPEN_KI_CUT, 0)
+
     def apply(error):
-        nonlocal phi, nu, errors_used
-        shift = config.phase_p
-        if not has_pilots and errors_used < BOOST_ERRORS and shift > BOOST_SHIFT:
-            shift -= BOOST_SHIFT
-        phi = wrap(phi + ((wrap(error << 8, 24)) >> shift), 24)
-        nu = wrap(nu + ((wrap(error << 8, 24)) >> config.phase_i), 24)
-        errors_used += 1
+        nonlocal phi, nu
+        phi = wrap(phi + ((wrap(error << 8, 24)) >> kp), 24)
+        nu = wrap(nu + ((wrap(error << 8, 24)) >> ki), 24)
 
     def end_hold():
         nonlocal phi, nu, steering, first_pilot, holding, chosen

@@ -29,6 +29,9 @@ module erh_sync_phase_loop (
   localparam EW = ERH_SYNC_ERR_WIDTH;
   // the loop takes no errors from this many symbols after a faded pilot
   localparam [5:0] FREEZE_SYMBOLS = 6'd32;
+  // a burst without pilots follows the uw frequency error alone, so its loop is faster
+  localparam [4:0] OPEN_KP_CUT = 5'd1;
+  localparam [4:0] OPEN_KI_CUT = 5'd2;
 
   input wire clk;
   input wire rst_n;
@@ -57,8 +60,6 @@ module erh_sync_phase_loop (
   reg  [AW-1:0] lp_freq_good;
   reg           lp_hold;
   reg  [   5:0] lp_frozen;
-  reg           lp_gear;
-  reg  [   5:0] lp_gear_count;
   wire          lp_anchor;
   wire          lp_restore;
 
@@ -121,32 +122,36 @@ module erh_sync_phase_loop (
   end
 
   // loop gains of the burst, taken at its start as the timing loop takes its own
-  reg [4:0] lp_kp_burst;
-  reg [4:0] lp_ki_burst;
+  reg  [4:0] lp_kp_burst;
+  reg  [4:0] lp_ki_burst;
+  wire [4:0] lp_kp_reg;
+  wire [4:0] lp_ki_reg;
+  wire [4:0] lp_kp_open;
+  wire [4:0] lp_ki_open;
+
+  assign lp_kp_reg  = cfg_sync_phase[4:0];
+  assign lp_ki_reg  = cfg_sync_phase[12:8];
+  assign lp_kp_open = (lp_kp_reg > OPEN_KP_CUT) ? lp_kp_reg - OPEN_KP_CUT : 5'd0;
+  assign lp_ki_open = (lp_ki_reg > OPEN_KI_CUT) ? lp_ki_reg - OPEN_KI_CUT : 5'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lp_kp_burst <= 5'd0;
       lp_ki_burst <= 5'd0;
     end else if (lp_start) begin
-      lp_kp_burst <= cfg_sync_phase[4:0];
-      lp_ki_burst <= cfg_sync_phase[12:8];
+      lp_kp_burst <= lp_pilot_burst ? lp_kp_reg : lp_kp_open;
+      lp_ki_burst <= lp_pilot_burst ? lp_ki_reg : lp_ki_open;
     end
   end
 
   // loop filter, the phase also steps by the frequency at every tracked symbol
-  wire        [   4:0] lp_kp_shift;
-  wire        [   4:0] lp_ki_shift;
   wire signed [AW-1:0] lp_err_wide;
   wire signed [AW-1:0] lp_err_prop;
   wire signed [AW-1:0] lp_err_int;
 
-  // the proportional gain is four times higher for the first payload symbols, to pull in the uw extrapolation error
-  assign lp_kp_shift = (lp_gear && (lp_kp_burst > 5'd2)) ? lp_kp_burst - 5'd2 : lp_kp_burst;
-  assign lp_ki_shift = lp_ki_burst;
   assign lp_err_wide = {lp_err_head[EW-1:0], {(AW - EW) {1'b0}}};
-  assign lp_err_prop = lp_err_wide >>> lp_kp_shift;
-  assign lp_err_int  = lp_err_wide >>> lp_ki_shift;
+  assign lp_err_prop = lp_err_wide >>> lp_kp_burst;
+  assign lp_err_int  = lp_err_wide >>> lp_ki_burst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,8 +160,6 @@ module erh_sync_phase_loop (
       lp_freq_good <= {AW{1'b0}};
       lp_hold <= 1'b0;
       lp_frozen <= 6'd0;
-      lp_gear <= 1'b0;
-      lp_gear_count <= 6'd0;
     end else begin
       // the loop starts on the first payload symbol
       if (lp_load) begin
@@ -183,20 +186,12 @@ module erh_sync_phase_loop (
 
       // a burst with a pilot block ignores the error until the first pilot has fixed the frequency
       if (lp_start) begin
-        lp_gear <= 1'b1;
-        lp_gear_count <= 6'd0;
-        lp_hold <= lp_pilot_burst;
+        lp_hold   <= lp_pilot_burst;
         lp_frozen <= 6'd0;
       end else if (lp_anchor) begin
-        lp_gear   <= 1'b0;
         lp_hold   <= 1'b0;
         // before the first pilot the loop has only the uw line, which its own errors correct better
         lp_frozen <= (lp_faded && (lp_choice || !lp_first_pilot)) ? FREEZE_SYMBOLS : 6'd0;
-      end else if (lp_err_apply_used && lp_gear) begin
-        lp_gear_count <= lp_gear_count + 6'd1;
-        if (lp_gear_count == 6'd63) begin
-          lp_gear <= 1'b0;
-        end
       end
     end
   end

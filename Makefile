@@ -15,7 +15,7 @@ ONLY ?=
 SEED ?= 1
 PYTHON ?= python3
 
-.PHONY: all ci accuracy sync-study fade-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all ci accuracy sync-study fade-study short-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -97,6 +97,12 @@ sync-study:
 FADE_STUDY_ARGS ?=
 fade-study:
 	$(PYTHON) -m model.erh_model.fade_study $(FADE_STUDY_ARGS)
+
+# phase loss of bursts without pilots through the bit-exact model chain, against the true carrier and ideal
+# symbols, outside continuous integration
+SHORT_STUDY_ARGS ?=
+short-study:
+	$(PYTHON) -m model.erh_model.short_study $(SHORT_STUDY_ARGS)
 
 # decoding thresholds of the random traffic test, written into its testbench include
 traffic-thresholds:

@@ -1211,10 +1211,134 @@ The figures without a fade in the bit-exact model at
 -1 dB are unchanged, 6 whole-turn slips in 300 QPSK 1/3 bursts
 (``make sync-study SYNC_STUDY_ARGS="--model --seed 41 --bursts 300"``).
 
+Short bursts
+------------
+
+A burst of fewer than 328 symbols has no pilot block, so its phase comes from
+the UW line and the decision-directed loop alone. The UW frequency is a line
+fit over 64 symbols, and its error is close to the bound of such a fit,
+``sqrt(6 / ((2 pi)^2 N (N^2 - 1) Es/N0))`` cycles per symbol with ``N = 64``,
+which is 1.6e-4 at 13.75 dB and 3.6e-4 at 6.5 dB. Left uncorrected, that
+error turns the last of 255 payload symbols by 0.3 rad and 0.65 rad rms.
+
+The loss of such bursts was traced in the model chain
+(``make short-study SHORT_STUDY_ARGS="--modcod M --k K --esn0 E --bursts N"``,
+with the options named below). Each burst, with an offset of up
+to 3% and random timing and phase, is decoded three times with the same noise
+and the same SNR, demapper and decoder models: as released, from the
+interpolants of the unit turned by the true carrier (true phase), and from the
+received samples turned by the true carrier and filtered at the true instants
+(ideal). Of 600 16APSK 3/4 bursts of K = 512 at 13.75 dB, the previous loop
+failed 6, and neither other path failed any. The pre-pass timing error was
+0.034 sample rms and 0.13 sample at most, so the timing loop, the pre-pass
+and the interpolator are not the cause. The UW frequency error was 1.5e-4
+cycles per symbol rms, at the bound, and 4.4e-4 at most. In every failing
+burst the loop phase error had the sign of the UW frequency error and grew
+along the payload. In the burst with the largest error it grew from
+-0.10 rad at the first payload symbol to -0.50 rad at the last, nearly at the
+slope of the UW error, so the loop hardly corrected it.
+
+The loop is weak because its detector folds. The outer 16APSK ring folds the
+phase error at 15 degrees, and at 13 dB an outer symbol has about 0.14 rad of
+phase noise, so once the error reaches 0.13 rad one outer symbol in five
+lands beyond the fold and counts with the wrong sign. The mean error that
+the loop sees then falls to about a third of the true one in the burst
+above, and the lag that holds the phase against a frequency error, ``2^Kp``
+times that error divided by this fraction, exceeds the fold for the largest
+UW errors. The faster proportional gain of the first 64 errors, which
+the previous design applied to bursts without pilots, left the integrator
+too slow to take the frequency before it ended. In 8PSK 1/2 at 6.66 dB the
+phase noise of a symbol, 0.33 rad, nearly fills the fold of 22.5 degrees, so
+the loop can do little there. With the loop opened (SYNC_PHASE ``0x1F1F``),
+129 of 400 8PSK 1/2 bursts of K = 256 at 6.66 dB failed, against 123 with
+the reset value (``--seed 2``).
+
+The shifts were swept over bursts without pilots (16APSK 3/4, K = 512,
+13.0 dB, 800 bursts, ``--sync-phase``), with the lowered shifts of Phase
+applied to the register value:
+
+=================== ========== ========= ======== ==============================
+SYNC_PHASE          ``Kp``     ``Ki``    failed   loop phase error over the
+                    in use     in use             payload, rms (rad)
+=================== ========== ========= ======== ==============================
+previous rule       4, then 6  12        34       0.079
+``0x0E07``          6          12        66       0.095
+``0x0C06``          5          10        22       0.068
+``0x0C05``          4          10        15       0.068
+``0x0D05``          4          11        15       0.068
+``0x0B05``          4          9         30       0.079
+``0x0B04``          3          9         62       0.126
+=================== ========== ========= ======== ==============================
+
+Neither the true-phase nor the ideal path failed any of these bursts. A
+faster integrator takes noise from the folded errors, and a proportional shift
+of 3 fails far more often. ``Kp`` of 4 does better here but worse in 8PSK
+without pilots. Of 400 8PSK 1/2 bursts of K = 256 at 6.66 dB (``--seed 2``)
+it failed 146 against 123, and of 400 8PSK 2/3 bursts of K = 256 at 9.56 dB
+(``--seed 4``) 22 against 15. The lowered shifts are therefore 5 and 10 for
+the reset value, the same for every constellation.
+
+At the FER 1e-2 crossing of ideal symbols plus 1 dB, with offsets up to 3%
+and 400 bursts a point (``--seed 7``), the bursts without pilots fail as
+follows. The crossings are those of the front-end loss study, with the
+decoder at 4 iterations and EXT_SCALE 12. The goal of 1 dB allows 4 failures
+of 400.
+
+============ ====== ======== ======== ========== ========== ==========
+MODCOD       K      Es/N0    ideal    true       previous   lowered
+                    (dB)              phase      rule       shifts
+============ ====== ======== ======== ========== ========== ==========
+8PSK 1/2     256    6.66     0        0          114        115
+8PSK 2/3     256    9.56     1        1          31         31
+8PSK 3/4     256    10.89    0        0          6          8
+8PSK 4/5     256    11.74    0        0          3          3
+16APSK 2/3   256    11.72    1        1          30         26
+16APSK 3/4   256    13.34    0        0          5          5
+16APSK 4/5   256    13.96    0        0          3          2
+8PSK 3/4     512    10.45    0        0          32         12
+8PSK 4/5     512    11.26    0        0          9          7
+16APSK 2/3   512    11.36    0        0          98         71
+16APSK 3/4   512    12.80    0        0          23         12
+16APSK 4/5   512    13.55    0        0          13         8
+============ ====== ======== ======== ========== ========== ==========
+
+The true-phase path failed as often as the ideal path.
+The lowered shifts gain where the burst is long, because the previous rule
+already tracked the first 64 errors faster. The goal is met by 8PSK 4/5 and
+16APSK 4/5 at K = 256 only, and nearly by 16APSK 3/4 at K = 256. It is
+missed by far for 8PSK 1/2 and 2/3 and 16APSK 2/3 at K = 256 and 16APSK 2/3
+at K = 512, where the UW alone leaves too large a frequency error near the
+threshold and the decision-directed loop cannot recover it at that Es/N0. A
+pilot block in bursts below 328 symbols, or a second phase pass over the held
+payload of such a burst, would be needed. Neither is built. 8PSK 1/2 and 2/3
+at K = 512 carry one pilot block and keep the register's shifts. 8PSK 2/3
+failed none of its 400 bursts at 9.03 dB, and 8PSK 1/2 10 at 6.31 dB, on
+the loop after its only pilot.
+
+Two traffic bursts of this kind fail with the lowered shifts as before. The
+16APSK 3/4 burst of K = 512 at 13.75 dB in
+``top_random_traffic_long_reset_seed15`` still fails its CRC, with 40 of 488
+bits wrong instead of 47. Such bursts fail 2 times in 600 in the study
+above, against 6 before. The 8PSK 4/5 burst of K = 320 at 12.15 dB in
+``top_random_traffic_front_seed31`` was traced through the model chain from
+the samples that the LLR probe recorded. Its UW line is 7.5e-4 cycles per
+symbol below the frequency of the testbench, four times the rms error of
+the UW fit at that Es/N0 in the study (1.9e-4), so the payload leaves
+0.29 rad behind and slips one 8PSK point after 48 symbols. The lowered
+shifts do not recover it, and what made its UW error so large was not
+traced.
+
 Known limitations
 -----------------
 
-The figures below were measured with the unit testbench.
+The figures below were measured with the unit testbench, except the first,
+which comes from the model chain (Short bursts).
+
+* Bursts without pilots lose more than 1 dB against ideal symbols in every
+  8PSK and 16APSK MODCOD at K = 256 and 512 except 8PSK 4/5 and 16APSK 4/5
+  at K = 256, by far in 8PSK 1/2 and 2/3 and 16APSK 2/3. Their UW frequency error is at the bound
+  of a 64-symbol fit, and near threshold the decision-directed loop recovers
+  little of it.
 
 * ``sync_lowsnr`` and its seeds 2 to 5 (``make long``) fail on whole-turn
   slips: 7 of their 200 bursts slip with the resets, where the target allows

@@ -131,11 +131,13 @@ FADE_LEVEL      7:0     pilot power threshold, U0.8 of UW power   64
 
 The recommended values, which are also the resets, are ``0x120A`` and
 ``0x0C06``. The phase gains were chosen on the unit test bursts at 10 dB and
--1 dB. A burst without pilots takes its phase shifts lowered, as described in
-Phase. The timing gains were slowed from ``0x0E08`` once the loop rounded to
-nearest, because at -1 dB the faster loop slips whole samples and with them
-the phase: in the bit-exact model with a QPSK hold of 4, ``0x0E08`` slips a
-whole turn in 196 of 2,000 QPSK 1/3 bursts and ``0x120A`` in 14 of 600
+-1 dB. A burst without pilots uses the phase shifts lowered by one and two
+(see Phase), so a SYNC_PHASE ``Kp`` below 5 gives it a proportional shift of 3
+or less, which fails far more often (see Short bursts). The timing gains
+were slowed from ``0x0E08`` once the loop rounded to nearest, because at
+-1 dB the faster loop slips whole samples and with them the phase: in the
+bit-exact model with a QPSK hold of 4, ``0x0E08`` slips a whole turn in 196
+of 2,000 QPSK 1/3 bursts and ``0x120A`` in 14 of 600
 (``python3 -m model.erh_model.sync_study --model --seed 41``). A
 proportional shift of 3 or less makes the loop unstable.
 
@@ -1302,18 +1304,33 @@ MODCOD       K      Es/N0    ideal    true       previous   lowered
 16APSK 4/5   512    13.55    0        0          13         8
 ============ ====== ======== ======== ========== ========== ==========
 
-The true-phase path failed as often as the ideal path.
-The lowered shifts gain where the burst is long, because the previous rule
-already tracked the first 64 errors faster. The goal is met by 8PSK 4/5 and
-16APSK 4/5 at K = 256 only, and nearly by 16APSK 3/4 at K = 256. It is
-missed by far for 8PSK 1/2 and 2/3 and 16APSK 2/3 at K = 256 and 16APSK 2/3
-at K = 512, where the UW alone leaves too large a frequency error near the
+The true-phase path failed as often as the ideal path. The lowered shifts
+gain where the burst is long, because the previous rule already tracked the
+first 64 errors faster. Only 8PSK 4/5 and 16APSK 4/5 at K = 256 stay within
+4 failures, which 400 bursts cannot show to be a FER below 1e-2 (3 and 2
+failures bound it at 1.9% and 1.6% with 95% confidence). The goal is missed
+by far for 8PSK 1/2 and 2/3 and 16APSK 2/3 at K = 256 and 16APSK 2/3 at
+K = 512, where the UW alone leaves too large a frequency error near the
 threshold and the decision-directed loop cannot recover it at that Es/N0. A
 pilot block in bursts below 328 symbols, or a second phase pass over the held
-payload of such a burst, would be needed. Neither is built. 8PSK 1/2 and 2/3
-at K = 512 carry one pilot block and keep the register's shifts. 8PSK 2/3
-failed none of its 400 bursts at 9.03 dB, and 8PSK 1/2 10 at 6.31 dB, on
-the loop after its only pilot.
+payload of such a burst, would be needed. Neither is built.
+
+The longest bursts without pilots, of up to 244 payload symbols, were run at
+the crossing of K = 512 plus 1 dB, which lies above their own crossing plus
+1 dB (400 bursts, ``--seed 7``). 16APSK 4/5 at K = 768 (243 payload symbols)
+failed 7 against 17 with the previous rule, 16APSK 2/3 at K = 640 (243) 73
+against 94, and 8PSK 4/5 at K = 576 (244) 4 against 16. The ideal and
+true-phase paths failed none.
+
+8PSK 1/2 and 2/3 at K = 512 carry one pilot block and keep the register's
+shifts. 8PSK 2/3 failed none of its 400 bursts at 9.03 dB, and 8PSK 1/2 10
+at 6.31 dB, on the loop after its only pilot.
+
+The QPSK bursts without pilots (QPSK 2/3 and 3/4 at K = 256 and 4/5 at
+K = 256 and 384) run the same lowered shifts. At their traffic thresholds
+plus 1 dB (6.1, 7.2, 7.6 and 7.6 dB, 400 bursts, ``--seed 7``) they failed 1,
+0, 1 and 0 times, against 3, 0, 0 and 0 with the previous rule, and the ideal
+path failed none.
 
 Two traffic bursts of this kind fail with the lowered shifts as before. The
 16APSK 3/4 burst of K = 512 at 13.75 dB in
@@ -1336,7 +1353,9 @@ which comes from the model chain (Short bursts).
 
 * Bursts without pilots lose more than 1 dB against ideal symbols in every
   8PSK and 16APSK MODCOD at K = 256 and 512 except 8PSK 4/5 and 16APSK 4/5
-  at K = 256, by far in 8PSK 1/2 and 2/3 and 16APSK 2/3. Their UW frequency error is at the bound
+  at K = 256, by far in 8PSK 1/2 and 2/3 and 16APSK 2/3. The larger sizes
+  without pilots (K = 576 to 768) fail about as often at the points of
+  K = 512. Their UW frequency error is at the bound
   of a 64-symbol fit, and near threshold the decision-directed loop recovers
   little of it.
 

@@ -23,7 +23,7 @@ clocks per input sample.
 
 - AXI4-Stream sample input with an 8-entry FIFO, overrun and saturation
   counters, DC removal and an AGC that adapts only on noise-floor samples and
-  holds ahead of an armed aperture.
+  holds ahead of every committed aperture.
 - A 64-entry burst plan ring written over AXI4-Lite, validated at issue, with
   one report per committed entry in ring order and an interrupt.
 - Matched filter, segmented differential UW correlator, a noise floor that
@@ -88,7 +88,8 @@ is named in `tools/README.rst`.
 | `make pnr` | unit-by-unit layout, routed-netlist equivalence and gate-level checks |
 | `make pnr-run RUN=name` | one layout run of `syn/runs.list` made again, with its summary line |
 | `make gate` | the gate-level runs of `make pnr` alone |
-| `make accuracy`, `make sync-study`, `make snr-study`, `make fade-study`, `make erase-decode`, `make fade-points` | model studies behind the accuracy, slip, Es/N0, fade flag, deep-fade and erasure figures, and the deep-fade points of the top-level tests |
+| `make accuracy`, `make sync-study`, `make snr-study`, `make fade-study`, `make short-study`, `make frontend-loss`, `make dc-study`, `make dc-loss`, `make erase-decode` | model studies behind the accuracy, slip, Es/N0, fade flag, deep-fade, short-burst, front-end loss, DC removal and erasure figures |
+| `make fade-points`, `make frontend-points`, `make traffic-thresholds` | the Es/N0 points of the deep-fade and front-end loss tests and the decoding thresholds of the random traffic at each LLR width, written into testbench includes |
 
 Tests listed in `dv/known_issues.list` run and report, but do not fail the
 run.
@@ -102,7 +103,10 @@ run.
 | decoder loss at FER 1e-2, QPSK 1/3, K = 6,144 | at most 0.25 dB | 0.037 dB (spread 0.035 dB), 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=6144"` |
 | decoder loss at FER 1e-2, 16APSK 3/4, K = 6,144 | at most 0.25 dB | 0.010 dB (spread 0.005 dB), 2,000 bursts per point | `make accuracy ACCURACY_ARGS="--only K=6144"` |
 | RTL decoder bit-exact to the model | 200 bursts | 200 distinct blocks of every size and MODCOD with the stopping rule, plus one block in each of about 150 decoder tests | `make test` (`dec_mix200`, `dec_*`) |
-| LLRs bit-exact to the model at the top level | every burst | every symbol and LLR of 14 top-level runs and of the random traffic seeds with the probe, symbols of 19 synchronizer runs with and without the frequency hold | `make test` (`top_llr_chain_*`, `sync_model_*`, `top_random_traffic_*llr_chain*`) |
+| LLRs bit-exact to the model at the top level | every burst | every symbol and LLR of the top-level runs and random traffic seeds with the probe, and the noise reference of each of their bursts against the floor model (144 of 144 in the top tier, 129 of 129 on four long seeds), symbols of 19 synchronizer runs with and without the frequency hold | `make test` (`top_llr_chain_*`, `sync_model_*`, `top_random_traffic_*llr_chain*`), `make long` |
+| front-end conditioning bit-exact to the model at the top level | every sample | every conditioned sample of the DC runs (DC_CTRL.SHIFT 0 to 15, offsets up to 220 LSB stepped between and inside bursts, writes with samples in flight) and of the random traffic probe seeds, overrun discards included | `make test`, `make long` (`top_llr_chain_dc_*`, `top_random_traffic_*llr_chain*`) |
+| AGC gain inside planned bursts, entries armed, committed while ENABLE is 0, behind a search and rejected | unchanged from START to the burst's end | unchanged in every span | `make test` (`top_llr_chain_agc_hold`, `plan_hold`) |
+| DC removal loss at each MODCOD's threshold plus 1 dB, estimate settled | none in the requirements; the interface specification names SHIFT 10 to 12 for traffic | at most 0.09 dB from SHIFT 10; no burst of 40 lost from SHIFT 4 (QPSK 1/3), 5 (QPSK 3/4) and 7 (8PSK and 16APSK); the Es/N0 estimate at 15.4 dB loses 1.0, 0.5 and 0.2 dB at SHIFT 7, 8 and 9 | `make dc-loss`, `make dc-study` |
 | 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 15,003 cycles (41.7 us), 15,038 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
 | half-iteration length | L plus about 150 | L + 115 natural, L + 126 interleaved, plus 5 clocks for the stop check (the earlier measurement plus the 3 clocks added to the extrinsic path, not measured again) | `make test` (`iter_*` checker) |
 | missed detection, -1 dB, 3 % offset, 2,000 bursts | at most 1 % | 8 (0.4 %) | `make test` (`detect_target`) |
@@ -114,6 +118,8 @@ run.
 | fade erasure, 30 dB fade of 56 symbols across a pilot block, from 2 dB above the FER 1e-2 point | at least 90 % of the faded symbols erased | 92.5 % for QPSK 1/3 at 2.4 dB, 99.9 % at 8 dB, 98.8 % for 8PSK 3/4 at 12.3 dB and 99.9 % for 16APSK 3/4 at 14.5 dB; few or none at 1.2 dB, 2 dB above the K = 1,024 point at the reset decoder setting, missed | `make test` (`snr_demap_fade`, `top_fade_deep_*`), `make erase-decode` |
 | blocks lost to the erasure, unfaded, from the FER 1e-2 point | none of 1,000 | none for QPSK 1/3 at 0.4 and 2.4 dB, 8PSK 3/4 at 10.3 and 12.3 dB and 16APSK 3/4 at 12.5 dB; 19 against 17 at -1 dB, missed | `make erase-decode` |
 | decoding through a 30 dB fade of 56 symbols across a pilot block, 2 dB above the FER 1e-2 point | 99 of 100 bursts | QPSK 1/3 K = 1,024 at 2.4 dB: 95, 99 and 63 with the fade on the first, middle and last block; 8PSK 3/4 K = 2,048: none; 16APSK 3/4 K = 6,144: 1, 4 and 80; the rate-3/4 codes cannot restore the fade with it erased either, missed | `make fade-study` |
+| 8PSK and 16APSK bursts of K = 256 to 1,024, 3 % offset, random timing, against ideal symbols | within the 1 dB margin of the random traffic at FER 1e-2 | missed: FER at the ideal crossing plus 1 dB (at most 1 % meets it) over 1,000 bursts before the lowered phase shifts of bursts without pilots, see the verification chapter's front-end loss table; after them, of 400 bursts at that point, 8PSK 4/5 and 16APSK 4/5 at K = 256 fail 3 and 2, 8PSK 1/2, 2/3 and 16APSK 2/3 at K = 256 fail 115, 31 and 26, 16APSK 2/3 and 3/4 at K = 512 fail 71 and 12 | `make frontend-loss`, `make short-study`, `make test` (`top_frontend_loss_*`) |
+| Es/N0 without the detector's noise reference, 16APSK 2/3 and 3/4 with pilot blocks, 10 to 14 dB, offsets up to 3 % | bias within 0.3 dB, standard deviation at most 0.5 dB | bias -0.13 to -0.27 dB, standard deviation at most 0.48 dB; 22 of 1,500 bursts more than 1 dB off (70 before the decision estimate), 3 more than 1.5 dB; 0.28 to 0.32 dB low at 15 and 16 dB and 0.64 dB spread for 16APSK 4/5 K = 256, missed | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
 | random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 6 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |

@@ -118,7 +118,7 @@ run.
 | fade erasure, 30 dB fade of 56 symbols across a pilot block, from 2 dB above the FER 1e-2 point | at least 90 % of the faded symbols erased | 92.5 % for QPSK 1/3 at 2.4 dB, 99.9 % at 8 dB, 98.8 % for 8PSK 3/4 at 12.3 dB and 99.9 % for 16APSK 3/4 at 14.5 dB; few or none at 1.2 dB, 2 dB above the K = 1,024 point at the reset decoder setting, missed | `make test` (`snr_demap_fade`, `top_fade_deep_*`), `make erase-decode` |
 | blocks lost to the erasure, unfaded, from the FER 1e-2 point | none of 1,000 | none for QPSK 1/3 at 0.4 and 2.4 dB, 8PSK 3/4 at 10.3 and 12.3 dB and 16APSK 3/4 at 12.5 dB; 19 against 17 at -1 dB, missed | `make erase-decode` |
 | decoding through a 30 dB fade of 56 symbols across a pilot block, 2 dB above the FER 1e-2 point | 99 of 100 bursts | QPSK 1/3 K = 1,024 at 2.4 dB: 95, 99 and 63 with the fade on the first, middle and last block; 8PSK 3/4 K = 2,048: none; 16APSK 3/4 K = 6,144: 1, 4 and 80; the rate-3/4 codes cannot restore the fade with it erased either, missed | `make fade-study` |
-| 8PSK and 16APSK bursts of K = 256 to 1,024, 3 % offset, random timing, against ideal symbols | within the 1 dB margin of the random traffic at FER 1e-2 | missed: FER at the ideal crossing plus 1 dB (at most 1 % meets it) over 1,000 bursts before the lowered phase shifts of bursts without pilots, see the verification chapter's front-end loss table; after them, of 400 bursts at that point, 8PSK 4/5 and 16APSK 4/5 at K = 256 fail 3 and 2, 8PSK 1/2, 2/3 and 16APSK 2/3 at K = 256 fail 115, 31 and 26, 16APSK 2/3 and 3/4 at K = 512 fail 71 and 12 | `make frontend-loss`, `make short-study`, `make test` (`top_frontend_loss_*`) |
+| front-end loss against ideal symbols, 8PSK and 16APSK, K = 256 to 1,024, 3 % offset, random timing | chain FER at most 1 % at the ideal FER 1e-2 point plus 1 dB (the random traffic's margin) | missed: before the lowered phase shifts of bursts without pilots, met by 7 of 21 cases (losses 0.56 to 1.01 dB) and missed by all 12 cases without a pilot block (FER 1.3 % to 33 %, losses 0.94 dB to above 3 dB), 8PSK 1/2 K = 1,024 (6.5 %) and 8PSK 2/3 K = 1,024 (1.1 %), 1,000 bursts a point; with them, of 400 bursts, 8PSK 4/5 and 16APSK 4/5 at K = 256 fail 3 and 2, 8PSK 1/2, 2/3 and 16APSK 2/3 at K = 256 fail 115, 31 and 26, 16APSK 2/3 and 3/4 at K = 512 fail 71 and 12 | `make frontend-loss`, `make short-study` |
 | Es/N0 without the detector's noise reference, 16APSK 2/3 and 3/4 with pilot blocks, 10 to 14 dB, offsets up to 3 % | bias within 0.3 dB, standard deviation at most 0.5 dB | bias -0.13 to -0.27 dB, standard deviation at most 0.48 dB; 22 of 1,500 bursts more than 1 dB off (70 before the decision estimate), 3 more than 1.5 dB; 0.28 to 0.32 dB low at 15 and 16 dB and 0.64 dB spread for 16APSK 4/5 K = 256, missed | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |

@@ -6,15 +6,16 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 
 if [ $# -eq 0 ]; then
-  set -- $(ls dv/mutants/equiv/*.eqy | xargs -n1 basename | sed 's/\.eqy$//')
+  set -- $(ls dv/mutants/equiv/*.eqy dv/mutants/equiv/*.sby | xargs -n1 basename | sed 's/\.[a-z]*$//')
 fi
 
 status=0
 for id in "$@"; do
   config=dv/mutants/equiv/$id.eqy
+  [ -f "$config" ] || config=dv/mutants/equiv/$id.sby
   work=build/equiv/$id
   if [ ! -f "$config" ]; then
-    echo "$id: no configuration $config"
+    echo "$id: no configuration dv/mutants/equiv/$id.eqy or .sby"
     status=1
     continue
   fi
@@ -44,6 +45,37 @@ target.write_text("".join(text))
 PYTHON
     echo "$id: could not apply the fault"
     status=1
+    continue
+  fi
+
+  # a miter reads both designs together, so the copied modules take a suffix
+  if [ "${config##*.}" = sby ]; then
+    copies=$(grep -o "build/equiv/$id/rtl/[^ ]*" "$config" || true)
+    if [ -z "$copies" ]; then
+      echo "$id: $config reads no faulty copy"
+      status=1
+      continue
+    fi
+    for module in $(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $copies); do
+      sed -i "s/\b$module\b/${module}_mutant/g" $copies
+    done
+
+    # every task must pass, the cover task shows that the assumptions leave the design free
+    start=$(date +%s)
+    sby -f --prefix "$work/sby" "$config" > "$work/sby.log" 2>&1 || true
+    seconds=$(($(date +%s) - start))
+    failed=""
+    for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$config"); do
+      read -r result _ < "$work/sby_$task/status" 2>/dev/null || result="no status"
+      [ "$result" = PASS ] || failed="$failed $task ($result)"
+    done
+    if [ -z "$failed" ]; then
+      echo "$id: equivalent from reset (${seconds} s)"
+    else
+      echo "$id: not proven,$failed (${seconds} s), see $work/sby.log"
+      grep -E 'summary|DONE|ERROR' "$work/sby.log" | tail -n 8 || true
+      status=1
+    fi
     continue
   fi
 

@@ -640,16 +640,28 @@ after both designs have been reset by simulation (``sim -w``), with the
 mutated register and the stage flag that qualifies it left unmatched, so that
 they are proven together with their reader. M13 does not close that way,
 because the lane memory addresses of ``erh_llrbuf`` are driven from the
-mutated register whether or not a write takes place. It is checked instead by
-``dv/mutants/equiv/reset_miter.sh``, which builds a miter of the two designs
-with SymbiYosys, starts both from reset with equal values in every register
-that has no reset, replaces each memory by a free read value that both designs
-share, and asserts equal outputs and equal memory requests while a request is
-enabled. abc pdr proves the miter and a cover task shows that the assumptions
-leave runs of the stated depth. The same miter found M24 not equivalent, but
-only with decoder inputs that break the decoder's transfer rules (addresses out
-of order, data while the buffer is not ready), so M24 is waived with the
-reason given in the table.
+mutated register whether or not a write takes place. It is proven instead by
+the SymbiYosys job ``dv/mutants/equiv/M13.sby`` on the miter
+``dv/mutants/equiv/M13_miter.sv``, which ``prove.sh`` runs after it has made
+the faulty copy and renamed its modules. The miter instantiates ``erh_llrbuf``
+and the faulty copy with the same inputs, holds both in reset in the first
+clock, after which the reset is a free input like the others, and gives the
+registers that have no reset (``llr_tail``, ``llr_desc``
+and ``llr_tail_mem``) equal start values. Every lane memory is replaced by the
+cut of ``ram_cut.v``, whose read value is free in every clock and equal in both
+designs. The miter asserts equal outputs in every clock and equal memory
+enables, with equal write enables and addresses while a memory is enabled and
+equal write data while it is written.
+
+abc pdr proves these assertions without a depth bound. A cover task of depth
+20 reaches a write into a lane memory and a later read of it, which shows that
+the assumptions leave the memory traffic free. The front end ignores the
+``anyseq`` attribute of the cut, so the job turns undriven wires into free
+values (``setundef -undriven -anyseq``). Without that step the read values
+would be constant zero. A miter built the same way found M24 not equivalent,
+but only with decoder inputs that break the decoder's transfer rules
+(addresses out of order, data while the buffer is not ready), so M24 is waived
+with the reason given in the table.
 
 Coverage
 --------

@@ -90,7 +90,10 @@ module erh_detect_floor (
   localparam [ERH_TIME_WIDTH-1:0] AGC_LEAD = 32'd192;
 
   // a Verilog-2005 function needs an input
+  // The function only sets FREEZE_LENGTH during elaboration and never runs in simulation, so it is
+  // left out of coverage.
   /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator coverage_off */
   function [15:0] longest_burst;
     input dummy;
     integer modcod;
@@ -106,6 +109,7 @@ module erh_detect_floor (
       end
     end
   endfunction
+  /* verilator coverage_on */
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [FREEZE_WIDTH-1:0] FREEZE_LENGTH = longest_burst(1'b0);

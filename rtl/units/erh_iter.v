@@ -240,7 +240,11 @@ module erh_iter #(
             iter_state        <= STATE_IDLE;
           end
         end
+        // Only the seven named states are ever assigned, so code 7 cannot occur and the arm is
+        // left out of coverage.
+        /* verilator coverage_off */
         default: iter_state <= STATE_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -486,7 +486,11 @@ module erh_snr_calc (
           endcase
         end
 
+        // Only the three named modes are ever assigned, so code 3 cannot occur and the arm is
+        // left out of coverage.
+        /* verilator coverage_off */
         default: calc_mode <= CALC_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

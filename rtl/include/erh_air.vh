@@ -20,6 +20,8 @@ localparam [2:0] ERH_RATE_4_5 = 3'd4;
 
 // puncturing period in trellis positions
 // parity 1 is kept at phase 0 and parity 2 at phase period/2, both kept at rate 1/3
+// a constant lookup, left out of coverage like the generated tables
+/* verilator coverage_off */
 function [3:0] erh_punct_period;
   input [2:0] rate;
   begin
@@ -32,3 +34,4 @@ function [3:0] erh_punct_period;
     endcase
   end
 endfunction
+/* verilator coverage_on */

@@ -1,6 +1,8 @@
 // modcod table
 // include inside a module body after erh_defs.vh and erh_air.vh
 
+// constant lookups, left out of coverage like the generated tables
+/* verilator coverage_off */
 function erh_modcod_valid;
   input [3:0] modcod;
   begin
@@ -49,3 +51,4 @@ function [2:0] erh_modcod_rate;
     endcase
   end
 endfunction
+/* verilator coverage_on */

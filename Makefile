@@ -63,8 +63,9 @@ formal:
 equiv:
 	dv/mutants/equiv/run_proved.sh
 
+COVERAGE_ARGS ?=
 coverage: tables
-	$(PYTHON) dv/coverage.py --tiers "$(TIERS)" $(if $(ONLY),--only "$(ONLY)")
+	$(PYTHON) dv/coverage.py --tiers "$(TIERS)" $(if $(ONLY),--only "$(ONLY)") $(COVERAGE_ARGS)
 
 elab: tools-check
 	@mkdir -p build/elab

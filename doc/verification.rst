@@ -669,12 +669,20 @@ Coverage
 Line and branch coverage of the RTL is measured with Verilator, because the
 simulator counts none. ``make coverage`` runs ``dv/coverage.py`` over the
 ``unit`` and ``top`` tiers of ``dv/tests.list`` (``TIERS`` and ``ONLY``
-select others, as for ``make test``). Every test is built with
-``--binary --timing --assert --coverage-line --coverage-user``. Toggle
-coverage is not collected. One model is built for each distinct file list,
-top module and parameter set, and tests that differ only in their plusargs
-share it. The prep commands of each test run first, from the repository root
-and with ``ERH_TEST_BUILD`` set, as in ``make test``. Each test then runs with
+select others, as for ``make test``, and ``COVERAGE_ARGS`` passes options
+such as ``--jobs 2``). Every test is built with
+``--binary --timing --assert --coverage-line --coverage-user`` and the control
+file ``dv/coverage.vlt``. That file turns coverage off in the testbenches,
+checkers, formal harnesses, macro models and the simulator's own library,
+while the cover points of the checkers are kept. The constant tables and
+lookups of ``rtl/include`` are fenced off in their own files (the generated
+ones by ``model/gen_tables.py``), because Verilator applies a control file to
+the first inclusion of a file only. Only ``rtl/units`` and ``rtl/common``
+therefore carry line and branch points. Toggle coverage is
+not collected. One model is built for each distinct file list, top module and
+parameter set, and tests that differ only in their plusargs share it. The
+prep commands of each test run first, from the repository root and with
+``ERH_TEST_BUILD`` set, as in ``make test``. Each test then runs with
 ``+verilator+seed+1`` and writes its own data file.
 
 A test passes when it prints ``TEST PASSED``, prints no ``TEST FAILED`` and
@@ -683,22 +691,25 @@ exits with 0. Only the data of passing tests are merged. A test listed in
 the coverage run and its data are left out. The last line of the output is
 ``N passed, N failed`` over the tests.
 
-The design top (``rtl/erh_top.f`` with ``rtl/macros.f``) is also built once
-and run for zero time. Its counts are cleared before the merge, so it adds no
-hits, but it lists every point of the RTL at the default parameters. A file
-that no test reaches is therefore counted as uncovered instead of being left
-out. This model is compiled without C++ optimization because it simulates
-nothing.
+``verilator_coverage`` merges the data files and computes every figure. The
+script reads the line and branch totals from the tool's summary of all points
+(``--report summary,hier``) and the cover points from its summary of the user
+points alone (``--filter-type user``). It counts no points itself. The points
+are those of the models the tests use, so every file in ``rtl/units`` and
+``rtl/common`` must be in at least one of their file lists.
 
 The outputs are placed in ``build/coverage``:
 
 ====================== =========================================================
 file                   contents
 ====================== =========================================================
-``report.txt``         per-file figures, totals, cover points and failures
-``merged.dat``         the merged Verilator data file
-``coverage.info``      the same data in lcov format
-``annotated/``         sources annotated by ``verilator_coverage``
+``report.txt``         the totals read from the tool, cover points and failures
+``summary.txt``        the tool's summary and hierarchy report of all points
+``cover.txt``          the same report for the cover points alone
+``merged.dat``         the merged data file
+``coverage.info``      the same data in lcov format (``--write-info``)
+``annotated/``         sources annotated by the tool, points never hit marked
+                       (``--annotate-min 1``)
 ``logs/``              one log per test, prep commands included
 ``builds/``            one model folder per build, with its ``build.log``
 ====================== =========================================================
@@ -706,38 +717,27 @@ file                   contents
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
 
-Each point in the data file carries a type (``t``), a kind (``o``), its first
-line (``l``), a column (``n``), the source lines it stands for (``S``) and an
-instance (``h``). Points with the same file, line, column, type and kind are
-taken as one point, and their counts are summed over instances, tests and
-build parameters. A point is hit when that sum is not zero.
-
-* A source line is counted when a ``line`` or ``branch`` point names it in
-  ``l`` or ``S``. It is covered when one of those points is hit. These are the
-  ``DA`` lines of ``coverage.info``.
-* A branch is one arm of a decision. Verilator 5.052 writes ``if`` and
-  ``else`` arms and both arms of ``?:`` as ``branch`` points (kinds ``if``,
-  ``else``, ``cond_then``, ``cond_else``). It writes the arms of ``if`` and
-  ``else if`` chains as ``line`` points of kind ``elsif``, ``if`` or ``else``,
-  and every ``case`` item, ``default`` included, as a ``line`` point of kind
-  ``case``. All of these count as branches. A ``line`` point of kind
-  ``block`` counts as lines only.
+The tool counts coverage points, not source lines. Its line figure counts
+the points of type ``line``, which Verilator 5.052 writes for statement
+blocks, for every ``case`` item (``default`` included) and for the arms of
+``if`` and ``else if`` chains. Its branch figure counts the points of type ``branch``,
+which are the ``if`` and ``else`` arms of a plain ``if`` and both arms of
+``?:``. A point belongs to one module as elaborated. Instances of that module
+in one model share it, and the data of every test on a model with the same
+hierarchy and parameters add up. A module elaborated with other parameter
+values (``erh_iter`` in the ``ENGINES = 2`` build, for example) or under
+another testbench has points of its own, and each of them must be hit in that
+form. The figures are therefore lower than a count of source lines, such as
+the ``DA`` records of ``coverage.info``, in which a line is covered when any
+of its forms is hit.
 
 Note that only procedural code has points. A continuous ``assign`` has none
-unless it contains ``?:``, so a module of instances and assignments shows
-"no points". Code in a generate branch that no build elaborates has no points
-either. The lcov branch records (``BRDA``) are kept per instance and grouped
-by line, so their summary differs from the branch figure, which is given only
-in ``report.txt``.
-
-The figures cover ``rtl/units`` and ``rtl/common``. Testbenches, checkers,
-the include files (the generated tables among them) and the macro models in
-``rtl/macros`` are not counted. A point of an unknown type or kind, or a line
-of the data file that cannot be read, stops the run.
+unless it contains ``?:``, and code in a generate branch that no build
+elaborates has none either.
 
 Cover points are counted wherever they are written, in the RTL, a testbench
-or a bound checker. Every ``cover property`` and every covergroup bin is one point,
-summed over instances like the code points.
+or a bound checker. Every ``cover property``, and every copy of one in a
+generate loop, is one user point of the tool.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -745,21 +745,22 @@ Pass criteria
 The coverage run fails (exit 1) if any of the following holds:
 
 * a build fails, or a test fails that is not a known issue
-* line or branch coverage over the counted files is below 90%
-* a cover point is never hit, or the data contain no cover point at all
-* an exclusion matches no point, or an excluded point is hit
+* no data file is written, the data do not merge, or the tool's summary lacks
+  a line, branch or user total or cannot be read
+* the tool's line or branch figure is below 90%
+* the tool reports other than the 27 cover points of the test plan, or a
+  cover point is never hit
 * a file in ``rtl/units`` or ``rtl/common`` is in no build
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage_exclusions.txt`` lists code that cannot be reached by design,
-one entry per line. An entry gives the file, then either the lines (``N`` or
-``N-M``) or a regular expression between slashes that is matched against the
-first line of each point (``\s`` stands for a blank), optionally ``@kind`` to
-take one arm only, and then the reason. The chosen points leave both the line
-and the branch figures. A hole that a test can reach is closed by a test, not
-by an exclusion.
+Code that cannot be reached by design is left out in the RTL itself. It is
+placed between ``/* verilator coverage_off */`` and
+``/* verilator coverage_on */``, with the reason in a comment beside it, and
+Verilator makes no point for it. Synthesis and the other tools read the
+pragmas as comments. A hole that a test can reach is closed by a test, not by
+an exclusion.
 
 ================================ ==================================== ==========================================
 file                             excluded                             reason
@@ -775,35 +776,30 @@ file                             excluded                             reason
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``dv/coverage.py`` over the ``unit``
-and ``top`` tiers, with 223 tests passed and none failed, and the run passed.
-It took 21 minutes with two parallel jobs (``--jobs 2``) on a shared 8-core
-machine, most of it in the C++ compiles of 45 models.
-``sync_model_prepass_clamp`` was added after this run.
+The figures below come from one run of ``make coverage COVERAGE_ARGS="--jobs 2"``
+over the ``unit`` and ``top`` tiers on the RTL of this chapter. 289 tests
+passed and none failed, and the 14 listed known issues failed as listed, so
+their data are left out. The run took 38 minutes on a shared 8-core machine,
+most of it in the C++ compiles of 43 models. It failed, because the line
+figure is below the target.
 
-======== ================ ==========
-metric   covered / total  percent
-======== ================ ==========
-lines    4,542 / 4,597    98.8
-branches 2,015 / 2,071    97.3
-======== ================ ==========
+============ ================ ========== ======== ========
+metric       covered / total  percent    target   result
+============ ================ ========== ======== ========
+lines        6,121 / 6,991    87.6       90       missed
+branches     9,768 / 10,654   91.7       90       met
+cover points 27 / 27          100        every    met
+============ ================ ========== ======== ========
 
-Two files are below the target in one of the figures:
-
-================================ =========== =============
-file                             lines (%)   branches (%)
-================================ =========== =============
-``rtl/units/erh_ingest.v``       93.2        78.3
-``rtl/units/erh_sync_farrow.v``  95.2        60.0
-================================ =========== =============
-
-``erh_iter_cap.v`` and ``erh_iter_stop.v`` are fully covered, and
-``erh_iter.v`` and ``erh_detect_floor.v`` each miss one branch. The three
-branches that ``erh_sync_prepass.v`` missed in this run are reached by
-``sync_model_prepass_clamp`` when it runs alone under Verilator.
-
-All 27 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
-hit.
+Two thirds of the missed line points are in the register block
+``erh_plan_axil``, whose read and write decode is elaborated under
+``erh_top`` at six parameter sets and in three unit testbenches of the
+planner. The top-level tests at the default parameters hit 101 of its 104
+points, but the other five builds hit 31 to 46 each and the planner
+testbenches 25 to 33, because their tests touch few registers. The design
+units with the most missed line points after it are ``erh_plan_ring`` (117 of
+168) and ``erh_snr_calc`` (252 of 279). All 27 cover points, which are placed
+in ``dv/checkers/erh_cover.sv``, were hit.
 
 Timing margin
 -------------

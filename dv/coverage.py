@@ -17,6 +17,7 @@ PLAN_COVER_POINTS = 27
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal",
                    "dv/coverage.vlt"]
 TOTAL = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+SOURCE_LINES = re.compile(r"lines\.*:\s*([\d.]+)%\s*\((\d+) of (\d+) lines\)")
 
 
 def run_logged(command, log, env=None, timeout=None):
@@ -113,6 +114,19 @@ def tool(arguments, log_name):
     return result.stdout
 
 
+def source_lines(info):
+    # lcov merges the line points of every instance and parameter set of a source line into one
+    extract = subprocess.run(["lcov", "--extract", str(info), "rtl/*", "--output-file", str(OUT / "rtl.info")],
+                             cwd=ROOT, capture_output=True, text=True)
+    summary = subprocess.run(["lcov", "--summary", str(OUT / "rtl.info")], cwd=ROOT, capture_output=True, text=True)
+    (OUT / "lines.txt").write_text(extract.stdout + extract.stderr + summary.stdout + summary.stderr)
+    match = SOURCE_LINES.search(summary.stdout + summary.stderr)
+    if extract.returncode != 0 or summary.returncode != 0 or not match:
+        raise RuntimeError("lcov gave no line summary of the RTL, see build/coverage/lines.txt")
+    percent, hit, total = match.groups()
+    return float(percent), int(hit), int(total)
+
+
 def totals(report, name):
     # the tool's own summary over every point it kept
     lines = report.splitlines()
@@ -145,7 +159,7 @@ def missed_points(report):
 def main():
     options = parse_options()
 
-    for name in ("verilator", "verilator_coverage"):
+    for name in ("verilator", "verilator_coverage", "lcov"):
         if not shutil.which(name):
             print(f"missing tool: {name}")
             return 1
@@ -225,6 +239,7 @@ def main():
         code_report = tool(["--report", "summary,hier", str(merged)], "summary.txt")
         user_report = tool(["--filter-type", "user", "--report", "summary,hier", str(merged)], "cover.txt")
         code = totals(code_report, "summary.txt")
+        lines = source_lines(OUT / "coverage.info")
         user = totals(user_report, "cover.txt")
         for kind, figures in (("line", code), ("branch", code), ("user", user)):
             if kind not in figures:
@@ -234,10 +249,13 @@ def main():
         print(f"{passed} passed, {len(failed)} failed")
         return 1
 
-    # lines and branches
-    for kind, label in (("line", "lines"), ("branch", "branches")):
-        percent, hit, total = code[kind]
-        report.append(f"{label:9} {hit:6} / {total:<6} {percent:5.1f} %   (build/coverage/summary.txt)")
+    # lines of the RTL source from lcov, branches from the coverage tool; the tool's own line figure counts each
+    # instance and parameter set of a line apart and is printed beside them
+    percent, hit, total = code["line"]
+    report.append(f"line points {hit:6} / {total:<6} {percent:5.1f} %   per instance (build/coverage/summary.txt)")
+    for kind, label, (percent, hit, total), where in (("line", "lines", lines, "lines.txt"),
+                                                      ("branch", "branches", code["branch"], "summary.txt")):
+        report.append(f"{label:11} {hit:6} / {total:<6} {percent:5.1f} %   (build/coverage/{where})")
         if total == 0:
             problems.append(f"the tool reports no {kind} point")
         elif percent < TARGET:

@@ -122,7 +122,7 @@ run.
 | Es/N0 without the detector's noise reference, 16APSK 2/3 and 3/4 with pilot blocks, 10 to 14 dB, offsets up to 3 % | bias within 0.3 dB, standard deviation at most 0.5 dB | bias -0.13 to -0.27 dB, standard deviation at most 0.48 dB; 22 of 1,500 bursts more than 1 dB off (70 before the decision estimate), 3 more than 1.5 dB; 0.28 to 0.32 dB low at 15 and 16 dB and 0.64 dB spread for 16APSK 4/5 K = 256, missed | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
-| random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 6 of them failing as listed; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
+| random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 3 of them failing as listed; DC offsets with removal on in the front-end seeds; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
 | line and branch coverage, unit and top tiers | 90 % each | 98.9 % lines, 97.7 % branches, 27 of 27 cover points | `make coverage` |
 | slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the final RTL | `make synth` |
 | 280 ps of margin at the slow corner | every path | 1,500 endpoints of the `make synth` ideal-clock report over 2,780 ps (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps; the clock shortened to 2,500 ps was met by the synthesis estimate with 47 ps before the last changes, not repeated; missed | `make synth`, `make synth-margin` |

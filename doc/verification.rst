@@ -480,30 +480,31 @@ taken as faded, the error of its Es/N0 estimate and the outcome of the ideal
 path. ``digest.txt`` beside it gives their medians per step.
 
 The table gives the ideal point, the chain's FER over 1,000 bursts at the
-ideal point plus 1 dB, and, where its curve was run, the chain's point and the
-loss. The curves were run in order of the FER at the goal and stopped for
-time after nine cases, so the remaining rows carry only the FER at the goal.
-The payload column gives the payload symbols and, in parentheses, the pilot
-blocks of the burst.
+ideal point plus 1 dB, and the chain's point and the loss. The payload column
+gives the payload symbols and, in parentheses, the pilot blocks of the burst.
+The chain's curves of 8PSK 1/2 with K = 256 and 16APSK 2/3 with K = 512 were
+run 3 dB up with ``--all-curves`` in spite of their FER at the goal and ended
+there at FER 8.3% and
+2.3%, so no crossing was fitted for them.
 
 ========== ===== ================ ========== ============ ========== =========
 MODCOD     K     payload (pilots) ideal (dB) FER at +1 dB chain (dB) loss (dB)
 ========== ===== ================ ========== ============ ========== =========
-8PSK 1/2   256   175 (0)          5.66       0.330        -          -
-8PSK 2/3   256   132 (0)          8.56       0.087        -          -
-8PSK 3/4   256   118 (0)          9.89       0.022        -          -
-8PSK 4/5   256   111 (0)          10.74      0.013        -          -
-16APSK 2/3 256   99 (0)           10.72      0.057        -          -
-16APSK 3/4 256   89 (0)           12.34      0.016        -          -
-16APSK 4/5 256   83 (0)           12.96      0.015        -          -
+8PSK 1/2   256   175 (0)          5.66       0.330        > 8.66     > 3.00
+8PSK 2/3   256   132 (0)          8.56       0.087        10.57      2.01
+8PSK 3/4   256   118 (0)          9.89       0.022        11.23      1.34
+8PSK 4/5   256   111 (0)          10.74      0.013        11.80      1.06
+16APSK 2/3 256   99 (0)           10.72      0.057        12.76      2.04
+16APSK 3/4 256   89 (0)           12.34      0.016        13.49      1.15
+16APSK 4/5 256   83 (0)           12.96      0.015        13.90      0.94
 8PSK 1/2   512   346 (1)          5.31       0.010        6.31       1.00
 8PSK 2/3   512   260 (1)          8.03       0.002        8.59       0.56
-8PSK 3/4   512   232 (0)          9.45       0.068        -          -
-8PSK 4/5   512   218 (0)          10.26      0.031        -          -
-16APSK 2/3 512   195 (0)          10.36      0.207        -          -
-16APSK 3/4 512   174 (0)          11.80      0.076        -          -
-16APSK 4/5 512   163 (0)          12.55      0.048        -          -
-8PSK 1/2   1,024 687 (2)          5.08       0.065        -          -
+8PSK 3/4   512   232 (0)          9.45       0.068        11.39      1.94
+8PSK 4/5   512   218 (0)          10.26      0.031        11.75      1.49
+16APSK 2/3 512   195 (0)          10.36      0.207        > 13.36    > 3.00
+16APSK 3/4 512   174 (0)          11.80      0.076        14.05      2.25
+16APSK 4/5 512   163 (0)          12.55      0.048        14.15      1.60
+8PSK 1/2   1,024 687 (2)          5.08       0.065        7.59       2.51
 8PSK 2/3   1,024 516 (2)          7.84       0.011        8.74       0.90
 8PSK 3/4   1,024 460 (1)          9.23       0.006        10.24      1.01
 8PSK 4/5   1,024 431 (1)          10.15      0.003        10.90      0.75
@@ -517,24 +518,29 @@ K = 256. They are rounded up to 0.1 dB and come from 300 bursts a step with
 noise drawn per symbol, and their fit takes every step below FER 1, where
 this one stops at FER 0.5.
 
-Every burst without a pilot block misses the goal, and so does 8PSK 1/2
-with K = 1,024, whose last 175 payload symbols follow its last pilot block.
-The other cases with pilot blocks meet it. Of the 2,790 failures of the chain
-in the run, 99 also failed on the ideal path. The failures have a timing
-error within 0.07 sample and a phase within about 1 degree over the last UW
-symbols (medians), but the descriptor frequency is 2 to 5e-4 cycles per
-symbol off the truth, and the frequency fitted over the last 128 symbols of
-the burst is the same error with the opposite sign (correlation -0.94 over the
+Every case without a pilot block misses the goal, with FER 1.3% to 33% at
+the goal and losses of 0.94 dB to more than 3 dB, and so does 8PSK 1/2 with
+K = 1,024 (2.51 dB), whose last 175 payload symbols follow its last pilot
+block. The other cases with pilot blocks meet it, except 8PSK 2/3 with
+K = 1,024 at 1.1%, with losses of 0.56 to 1.01 dB. Of the 9,789 failures of
+the chain over all steps, 192 also failed on the ideal path.
+
+In the cases without a pilot block the failures at the goal have a timing
+error within 0.07 sample and a phase within 1 degree over the last UW symbols
+(medians), but the descriptor frequency is 2.3 to 4.9e-4 cycles per symbol
+off the truth, and the frequency fitted over the last 128 symbols of the
+burst is the same error with the opposite sign (correlation -0.94 over the
 330 failures of 8PSK 1/2 with K = 256). The decision-directed loop thus takes
 out almost none of the frequency error that the UW leaves, and the phase at
 the end of the burst is 8 to 35 degrees off (medians), beyond half the point
-spacing in 90% of those 8PSK 1/2 failures. No pilot block was taken as faded
-on a failing burst, and the Es/N0 estimate was within 0.4 to 1.1 dB (medians).
+spacing in 90% of those 8PSK 1/2 failures. One failing burst in all had a
+pilot block taken as faded, and the Es/N0 estimate was within 0.4 to 1.1 dB
+(medians).
 
-The chain's curve of 8PSK 3/4 with K = 1,024 flattens below 1% (0.6% at 1 and
-1.25 dB above the ideal point), so the straight-line fit puts its crossing at
-1.01 dB above the ideal point although its FER at 1 dB meets the goal. The
-same holds for 16APSK 2/3 with K = 1,024.
+The chain's curves of 8PSK 3/4 and 16APSK 2/3 with K = 1,024 flatten near 1%
+(0.6% at 1 and 1.25 dB above the ideal point for 8PSK 3/4), so the
+straight-line fit puts their crossings 1.01 dB above the ideal point although
+their FER at 1 dB meets the goal.
 
 The front-end loss tests (``+ERH_TEST=frontend_loss``) play
 ``+ERH_BURSTS`` bursts of ``+ERH_MODCOD`` and ``+ERH_KBITS`` alone at the ideal

@@ -483,9 +483,8 @@ The table gives the ideal point, the chain's FER over 1,000 bursts at the
 ideal point plus 1 dB, and the chain's point and the loss. The payload column
 gives the payload symbols and, in parentheses, the pilot blocks of the burst.
 The chain's curves of 8PSK 1/2 with K = 256 and 16APSK 2/3 with K = 512 were
-run 3 dB up with ``--all-curves`` in spite of their FER at the goal and ended
-there at FER 8.3% and
-2.3%, so no crossing was fitted for them.
+run 3 dB up with ``--all-curves`` in spite of their FER at the goal and
+ended there at FER 8.3% and 2.3%, so no crossing was fitted for them.
 
 ========== ===== ================ ========== ============ ========== =========
 MODCOD     K     payload (pilots) ideal (dB) FER at +1 dB chain (dB) loss (dB)

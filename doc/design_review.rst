@@ -540,3 +540,108 @@ numbered on from the third review.
      - The limit is the worst start delay that the synchronizer chapter
        computes from its clock counts.
      - ``sync_model_hold_qpsk12`` and ``sync_model_lowsnr_hold`` pass.
+
+Fourth review
+-------------
+
+The fourth review read three later changes, each before or beside its RTL:
+the AGC hold of every owned plan entry, the decision estimate of 16APSK
+Es/N0, and the phase loop of bursts without pilots. Its findings are
+numbered on from the third review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 34
+     - An entry reported before its START (rejected with ENABLE just set, or
+       held behind a stalled sink) leaves the plan reading the next entry for
+       8 clocks. The two floor queries in that gap get no hold, and their AGC
+       steps land inside the next burst's UW when the STARTs are less than
+       about 146 samples apart.
+     - major
+     - The hold is also answered while the occupancy scan reads the next
+       owned entry.
+     - ``plan_hold`` sweeps the report of the entry ahead over the 255
+       samples before the next START.
+   * - 35
+     - The first text of the hold excluded bursts whose earlier entry was
+       reported inside their lead, which most dense plans do, so it could not
+       serve as a test rule.
+     - minor
+     - The condition is dropped, since the fix of finding 34 covers the case.
+     - ``plan_hold``.
+   * - 36
+     - An entry committed after sample ``START - 192`` has entered, which the
+       host procedure allowed, has gain steps decided for its first samples
+       before the plan can know of it.
+     - minor
+     - Committing before sample ``START - 192`` enters is a host rule, and the
+       interface specification's promise of a constant gain refers to it.
+     - ``plan_hold`` (a late commit). No top-level test commits at the limit.
+   * - 37
+     - Without the floor-aided term, 16APSK bursts without a pilot block
+       spread 1.18 to 1.34 dB at 9 dB and 0.55 to 0.64 dB at 10 to 11 dB
+       under the mean with the corrected decision estimate.
+     - major
+     - A burst without a pilot block below 9 dB takes the data-aided estimate
+       alone. The spread of 16APSK 4/5 K = 256 stays at 0.64 dB and is
+       listed.
+     - ``make snr-study SNR_STUDY_ARGS="--chain"``, ``snr_demap_sweep_no_ref``
+       (fails, listed), ``snr_fallback_16apsk`` (listed).
+   * - 38
+     - The chapter's sentence on the synchronizer's self-noise contradicted
+       its own figures, and the bias of the fallback was not shown.
+     - minor
+     - Sentence corrected, and the chain's bias of -0.13 to -0.32 dB given.
+     - ``make snr-study SNR_STUDY_ARGS="--chain"``.
+   * - 39
+     - No test reached the decision estimate, its table or the new choice.
+     - minor
+     - Bit-exact bursts for every branch.
+     - ``snr_demap_chain_16apsk`` and its 5 and 7-bit forms,
+       ``snr_demap_sweep_no_ref``.
+   * - 40
+     - Short 8PSK and 16APSK bursts without pilots still lose more than 1 dB
+       against ideal symbols after the lowered phase shifts (8PSK 1/2 K = 256
+       fails 115 of 400 at the ideal point plus 1 dB), because the UW leaves
+       a frequency error at the bound of a 64-symbol fit and the
+       decision-directed loop sees only part of it past the fold.
+     - critical
+     - Open. A second phase pass over the held payload was tried in a float
+       model and gained nothing. A pilot block or a longer UW in short bursts
+       changes the air interface and is not made.
+     - ``make frontend-loss``, ``make short-study``,
+       ``top_frontend_loss_8psk12_k256`` (fails, listed),
+       ``top_random_traffic_long_reset_seed15`` and
+       ``top_random_traffic_front_seed31`` (fail, listed).
+   * - 41
+     - The lowered shifts also apply to QPSK bursts without pilots (QPSK 2/3,
+       3/4 and 4/5 at the smallest sizes), which no figure covered.
+     - major
+     - Measured: 1, 0, 1 and 0 failures of 400 against 3, 0, 0 and 0 before.
+     - ``make short-study`` on MODCODs 2 to 4.
+   * - 42
+     - The study stopped at K = 512, while bursts without pilots reach 244
+       payload symbols (16APSK 4/5 K = 768, 8PSK 4/5 K = 576).
+     - minor
+     - The largest sizes were run and are given in the synchronizer chapter.
+     - ``make short-study``.
+   * - 43
+     - 400 bursts cannot show an FER of 1e-2 either way.
+     - minor
+     - The counts are given with their confidence bounds, and the front-end
+       loss study fits crossings over 1,000 bursts a point.
+     - ``make frontend-loss``.
+   * - 44
+     - A register phase shift of 4 now gives bursts without pilots a shift of
+       3, where the sweep fails 62 of 800 bursts.
+     - minor
+     - The synchronizer chapter states the shifts in use and the lowest safe
+       register value.
+     - The sweep of the synchronizer chapter.

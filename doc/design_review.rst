@@ -645,3 +645,12 @@ numbered on from the third review.
      - The synchronizer chapter states the shifts in use and the lowest safe
        register value.
      - The sweep of the synchronizer chapter.
+   * - 45
+     - The decision estimate reads 0.25 to 0.4 dB low from 10 dB up and the
+       data-aided one up to 0.2 dB low in the model chain, so their mean can
+       sit at the 0.3 dB bias limit with no margin.
+     - minor
+     - The chain figures are given in the SNR chapter's results. The table is
+       still built from AWGN, and the low reading at 15 and 16 dB is listed.
+     - ``make snr-study SNR_STUDY_ARGS="--chain"``, ``snr_fallback_16apsk``
+       (listed).

@@ -19,9 +19,10 @@ import multiprocessing
 
 import numpy as np
 
-from . import air, detect, front, sync
+from . import air, chain, detect, front, sync
 from . import snr_demap as snr
-from .fade_study import FADE_LEVEL, FREQ_PILOTS, LLR_WIDTH, RING_RATIO, decode, thresholds
+from .chain import FADE_LEVEL, LLR_WIDTH, RING_RATIO
+from .fade_study import FREQ_PILOTS, decode, thresholds
 from .sync_study import arg_d
 
 NOISE_RMS = 128.0
@@ -39,12 +40,8 @@ def burst_samples(modcod, k, esn0_db, seed, lead, dc_i, dc_q):
     phase = float(rng.uniform(-math.pi, math.pi))
     payload_bits = rng.integers(0, 2, k - air.CRC_WIDTH).astype(np.int8)
     u, _, _, symbols = air.transmit(payload_bits, k, modcod)
-    shaped = air.shape(symbols, timing)
-    centre = (air.RRC_TAPS - 1) // 2
     length = air.burst_length(k, modcod)
-    total = lead + length + air.FILTER_TAIL + 64
-    clean = np.zeros(total, complex)
-    clean[lead - centre:lead - centre + len(shaped)] = shaped[:total - lead + centre]
+    clean = chain.place(symbols, timing, length, lead)
     level = NOISE_RMS * 10 ** (esn0_db / 20)
     i, q = air.channel(clean, esn0_db, rng, freq, phase, level)
     i = np.clip(i + dc_i, front.SAMPLE_MIN, front.SAMPLE_MAX)

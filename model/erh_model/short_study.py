@@ -16,9 +16,9 @@ import multiprocessing
 
 import numpy as np
 
-from . import air, decoder, detect, sync
+from . import air, chain, decoder, detect, sync
 from . import snr_demap as snr
-from .fade_study import stream_order
+from .chain import stream_order
 from .sync_study import arg_d
 
 ENGINES = 8
@@ -38,12 +38,8 @@ def make_burst(modcod, k, esn0_db, seed, offset):
     phase = float(rng.uniform(-math.pi, math.pi))
     payload_bits = rng.integers(0, 2, k - air.CRC_WIDTH).astype(np.int8)
     u, _, _, symbols = air.transmit(payload_bits, k, modcod)
-    shaped = air.shape(symbols, timing)
-    centre = (air.RRC_TAPS - 1) // 2
     length = air.burst_length(k, modcod)
-    total = LEAD + length + air.FILTER_TAIL + 64
-    clean = np.zeros(total, complex)
-    clean[LEAD - centre:LEAD - centre + len(shaped)] = shaped[:total - LEAD + centre]
+    clean = chain.place(symbols, timing, length, LEAD)
     i, q = air.channel(clean, esn0_db, rng, freq, phase)
     return dict(i=i, q=q, start=LEAD + timing, length=length, u=u, sent=symbols, freq=freq, phase=phase)
 

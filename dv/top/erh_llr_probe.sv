@@ -81,6 +81,12 @@ module erh_llr_probe #(
     end
   end
 
+  // the rails are sign-extended by hand, because the coverage build printed a signed part-select of
+  // the port with the bits above it
+  function automatic int rail(logic [11:0] value);
+    return value[11] ? int'({20'hfffff, value}) : int'({20'h00000, value});
+  endfunction
+
   // port transfers and conditioned samples so far, and the front-end settings last written out
   longint raw_count = 0;
   longint ing_count = 0;
@@ -145,7 +151,7 @@ module erh_llr_probe #(
         front_written <= 1;
       end
       if (s_axis_sample_tvalid && s_axis_sample_tready) begin
-        $fdisplay(dump, "raw %0d %0d", $signed(s_axis_sample_tdata[11:0]), $signed(s_axis_sample_tdata[23:12]));
+        $fdisplay(dump, "raw %0d %0d", rail(s_axis_sample_tdata[11:0]), rail(s_axis_sample_tdata[23:12]));
         raw_count <= raw_count + 1;
       end
       if (ing_valid) ing_count <= ing_count + 1;

@@ -1029,23 +1029,21 @@ file                             excluded                             reason
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage COVERAGE_ARGS="--jobs 2"``
-over the ``unit`` and ``top`` tiers on the RTL of this chapter. 289 tests
-passed and none failed, and the 14 listed known issues failed as listed, so
-their data are left out. The run took 38 minutes on a shared 8-core machine,
-most of it in the C++ compiles of 43 models. The source-line figure was taken
-afterwards from that run's lcov data with the same two lcov commands.
+The figures below come from one run of ``make coverage`` within ``make ci``
+over the ``unit`` and ``top`` tiers on the final RTL. 295 tests passed and
+none failed, and the listed known issues failed as listed, so their data are
+left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,026 / 6,091    98.9       90       met
-line points         6,121 / 6,991    87.6       none     printed
-branches            9,768 / 10,654   91.7       90       met
+source lines (lcov) 6,106 / 6,172    98.9       90       met
+line points         6,315 / 7,300    86.5       none     printed
+branches            9,956 / 10,874   91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 
-Two thirds of the missed line points are in the register block
+In a run on the RTL before the last merge, two thirds of the missed line points were in the register block
 ``erh_plan_axil``, whose read and write decode is elaborated under
 ``erh_top`` at six parameter sets and in three unit testbenches of the
 planner. The top-level tests at the default parameters hit 101 of its 104
@@ -1334,21 +1332,24 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make pnr`` and ``make pnr-run``, on a shared
-8-core machine with at most three layout runs at a time and three threads
-each. The commit column gives the commit that each run recorded when it
-started. The final RTL is that of 6a236b2. Runs recorded on af4cf8e and
-1da85ba have the final RTL of their units, because the later commits changed
-only ``erh_detect_floor``, ``erh_snr_flag`` and ``erh_sync_phase_loop``, and so
-do the runs of ``qpp``, ``qpp_net_*``, ``iter_cap``, ``ingest``, ``llrbuf``,
-``detect_mf``, ``detect_corr`` and ``sync_prepass``, whose RTL did not change
-after them. Three runs keep figures of an older RTL and were not made again
-on the final one: ``detect`` (8a25676), ``snr`` (5cdeffc) and ``sync``
-(1af9abe). The run of ``snr_calc`` on 6a236b2 met every layout check, but its
-equivalence check was still running when these figures were taken, so its row
-keeps the proof on dbc49fe. The block's RTL differs from the final one only
-in the width of its SNR_REF input, whose added bits it does not read. Placed cells include buffers, tie, tap and fill
-cells, and the area is that of the cells and macros. Slacks are in
-picoseconds after extraction of the routed layout.
+8-core machine with at most three layout runs at a time and three threads each.
+The commit column gives the commit that each run recorded when it started. The
+layout figures are those of the RTL of 6a236b2. The units changed after it
+(``erh_plan_ring``, ``erh_ingest``, ``erh_detect_floor``,
+``erh_detect_search``, ``erh_sync_phase_loop`` and ``erh_snr_calc``) were not
+laid out or synthesized again. Runs recorded on af4cf8e and 1da85ba have the
+RTL of 6a236b2 for their units, because the later commits changed only
+``erh_detect_floor``, ``erh_snr_flag`` and ``erh_sync_phase_loop``, and so do
+the runs of ``qpp``, ``qpp_net_*``, ``iter_cap``, ``llrbuf``, ``detect_mf``,
+``detect_corr`` and ``sync_prepass``, whose RTL did not change after them.
+Three runs keep figures of an older RTL and were not made again on 6a236b2:
+``detect`` (8a25676), ``snr`` (5cdeffc) and ``sync`` (1af9abe). The run of
+``snr_calc`` on 6a236b2 met every layout check, but its equivalence check was
+still running when these figures were taken, so its row keeps the proof on
+dbc49fe. The block's RTL on dbc49fe differs from that of 6a236b2 only in the
+width of its SNR_REF input, whose added bits it does not read. Placed cells
+include buffers, tie, tap and fill cells, and the area is that of the cells and
+macros. Slacks are in picoseconds after extraction of the routed layout.
 
 ================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence

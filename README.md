@@ -123,12 +123,12 @@ run.
 | whole-turn phase slips, QPSK 1/3, -1 dB, 3 % offset | under 0.2 % of bursts | 30 of 2,000 (1.5 %) in the bit-exact model with the hold of four blocks, 32 of 3,000 (1.07 %) in the fixed-point study, 7 of 200 in the RTL (5 before the noise-aware pilot test), missed | `make sync-study SYNC_STUDY_ARGS="--model --bursts 2000"`, `make long` (`sync_lowsnr*`) |
 | whole-turn slips, the other eleven MODCODs at their FER 1e-2 points | under 0.2 % of bursts | 0 or 1 of 2,000 each in the study, 0 of 2,000 in the bit-exact model for QPSK 1/2, QPSK 2/3 and 8PSK 1/2 | `make sync-study` |
 | random top-level traffic | every seed passes | 15 seeds per landing, 1 of them failing as listed, and 36 in the long tier, 3 of them failing as listed; DC offsets with removal on in the front-end seeds; every build covered | `make test`, `make long` (`top_random_traffic_*`) |
-| line and branch coverage, unit and top tiers | 90 % each | 98.9 % lines, 97.7 % branches, 27 of 27 cover points | `make coverage` |
-| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the final RTL | `make synth` |
+| line and branch coverage, unit and top tiers | 90 % each | 98.9 % of the RTL's source lines (6,106 of 6,172, lcov), 91.6 % of branch points (9,956 of 10,874, verilator_coverage), 27 of 27 cover points; the tool's own line figure, which counts each parameter set and testbench of a module apart, is 86.5 % | `make coverage` |
+| slow-corner timing, default build | 2,780 ps | met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the RTL of 6a236b2; not run since the changes to the plan, front end, phase loop and SNR unit | `make synth` |
 | 280 ps of margin at the slow corner | every path | 1,500 endpoints of the `make synth` ideal-clock report over 2,780 ps (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps; the clock shortened to 2,500 ps was met by the synthesis estimate with 47 ps before the last changes, not repeated; missed | `make synth`, `make synth-margin` |
-| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: every run made on the final RTL meets every layout check but erh_iter, which misses setup at WC by 92.6 ps at 30 % utilization and global routing at 40 %; erh_out, erh_plan and erh_sync_phase pass, the latter since the hard-block inputs are registered; detect, snr and sync keep figures of older RTL | `make pnr` |
-| routed netlists equal to their RTL | every run | every routed run proven; erh_snr_calc in two steps on dbc49fe, its run on the final RTL still in the checker when the figures were taken | `make pnr` |
-| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of the final RTL (593,220 cells) | `make gate` |
+| layout of every unit: all nets routed, no DRC, no negative setup or hold slack at both corners | every run | missed: every run made on the RTL of 6a236b2 meets every layout check but erh_iter, which misses setup at WC by 92.6 ps at 30 % utilization and global routing at 40 %; erh_out, erh_plan and erh_sync_phase pass, the latter since the hard-block inputs are registered; detect, snr and sync keep figures of older RTL | `make pnr` |
+| routed netlists equal to their RTL | every run | every routed run proven; erh_snr_calc in two steps on dbc49fe, its run on the RTL of 6a236b2 still in the checker when the figures were taken | `make pnr` |
+| synthesized default netlist: `decode_k1024`, and reset from an unknown state | pass, every control output known | both pass on the netlist of the RTL of 6a236b2 (593,220 cells); not run since | `make gate` |
 
 Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
 ASAP7 unit by unit, and the router places and routes each unit under the

@@ -18,22 +18,13 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, ROOT)
 
-from model.erh_model import air  # noqa: E402
+from model.erh_model import air, front  # noqa: E402
 
 LEVEL = 256.0
 MODCODS = (0, 4, 8, 11)
 NAMES = {0: "QPSK 1/3", 4: "QPSK 4/5", 8: "8PSK 4/5", 11: "16APSK 4/5"}
 # decoding threshold of the random traffic test plus its 1 dB margin
 ESN0_DB = {0: 1.4, 4: 7.6, 8: 12.0, 11: 14.2}
-
-
-def dc_removal(x, shift, estimate):
-    """One rail, integer arithmetic as specified."""
-    out = np.empty_like(x)
-    for n, value in enumerate(x):
-        out[n] = min(2047, max(-2048, value - (estimate >> 16)))
-        estimate += ((value << 16) - estimate) >> shift
-    return out
 
 
 def burst(modcod, k, rng, freq):
@@ -54,7 +45,9 @@ def distortion(modcod, shift, k, seed, freq, offset):
     power = 0.0
     for rail, value in ((0, clean.real), (1, clean.imag)):
         x = np.clip(np.floor(value + 0.5), -2048 - offset[rail], 2047 - offset[rail]).astype(np.int64)
-        y = dc_removal(x + offset[rail], shift, offset[rail] << 16)
+        removal = front.DcRemoval()
+        removal.estimate = offset[rail] << front.DC_FRACTION
+        y = removal.run(x + offset[rail], shift)
         reference = np.convolve(x, taps)[centres]
         seen = np.convolve(y, taps)[centres]
         error += np.sum((seen - reference) ** 2)

@@ -190,6 +190,7 @@ beat bits    field          content
 1    32:29   REASON         reject reason, 0 unless the outcome is rejected
 1    33      CRC_OK         1 for decoded, 0 otherwise
 1    34      FADE           fade flag of the burst, from the SNR estimator
+1    35      ESN0_REF       1 when ESN0 took the detector's noise reference, 0 when it fell back
 1    47:40   ITERATIONS     half-iterations run by the decoder
 1    63:48   ESN0           Es/N0 estimate, signed, in units of 1/256 dB
 2    31:0    UW_TIME        sample time of the detected UW start
@@ -204,8 +205,20 @@ The fields are filled as follows:
   committed.
 * UW_TIME and METRIC are set for the outcomes decoded, CRC failed, truncated
   and dropped, and are zero for not detected and rejected.
-* FADE, ITERATIONS, ESN0, FREQ and TIMING are set for decoded and CRC failed
-  and are zero otherwise.
+* FADE, ESN0_REF, ITERATIONS, ESN0, FREQ and TIMING are set for decoded and
+  CRC failed and are zero otherwise.
+
+ESN0_REF tells the host which estimate ESN0 holds. It is 1 when the
+floor-aided term entered the estimate with a nonzero weight (``u > 0`` in
+"SNR estimator and demapper", section Floor-aided estimate), and 0 when the estimate fell back to the
+data-aided, moment and decision figures alone. It is 0 for every burst while
+SNR_REF.ENABLE is clear, for bursts whose first symbol arrived before the
+detector's noise reference held eight block means (after a reset, or after the
+detector emptied the reference on an AGC gain change), and once the
+reference's age has run the weight down to zero. The Es/N0 targets of the
+specification apply to reports with ESN0_REF set at the reset values of
+SNR_REF. Reports with ESN0_REF clear carry the fallback estimate, whose
+figures are given in the verification chapter.
 
 UW_TIME is the detector's candidate, the earlier of the two samples around the
 centre of the first UW symbol. The synchronizer's estimate of that centre is

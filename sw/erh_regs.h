@@ -149,6 +149,7 @@
 #define ERH_RPT1_REASON(beat) ((uint32_t)(((beat) >> 29) & 0xfu))
 #define ERH_RPT1_CRC_OK(beat) ((uint32_t)(((beat) >> 33) & 0x1u))
 #define ERH_RPT1_FADE(beat) ((uint32_t)(((beat) >> 34) & 0x1u))
+#define ERH_RPT1_ESN0_REF(beat) ((uint32_t)(((beat) >> 35) & 0x1u))
 #define ERH_RPT1_ITERATIONS(beat) ((uint32_t)(((beat) >> 40) & 0xffu))
 #define ERH_RPT1_ESN0(beat) ((int16_t)(((beat) >> 48) & 0xffffu))
 

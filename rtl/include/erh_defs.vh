@@ -137,7 +137,8 @@ localparam ERH_DESC_FREQ_LSB = 17;
 localparam ERH_DESC_TIMING_LSB = 33;
 localparam ERH_DESC_ESN0_LSB = 49;
 localparam ERH_DESC_FADE_BIT = 65;
-localparam ERH_DESC_WIDTH = 66;
+localparam ERH_DESC_ESN0_REF_BIT = 66;
+localparam ERH_DESC_WIDTH = 67;
 
 // report record passed from erh_plan to erh_out
 localparam ERH_REC_START_LSB = 0;
@@ -170,6 +171,7 @@ localparam ERH_RPT1_OUTCOME_LSB = 26;
 localparam ERH_RPT1_REASON_LSB = 29;
 localparam ERH_RPT1_CRC_OK_BIT = 33;
 localparam ERH_RPT1_FADE_BIT = 34;
+localparam ERH_RPT1_ESN0_REF_BIT = 35;
 localparam ERH_RPT1_ITER_LSB = 40;
 localparam ERH_RPT1_ESN0_LSB = 48;
 // beat 2

@@ -42,8 +42,9 @@ test: tools-check tables
 long:
 	$(MAKE) test TIERS=long
 
+MUTANTS ?=
 mutants: tools-check
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py $(if $(MUTANTS),--only "$(MUTANTS)")
 
 FORMAL_JOBS := llrbuf_own:safety llrbuf_own:progress llrbuf_own:reach plan_order:order plan_order:reach
 

@@ -56,8 +56,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="", help="ids or units, separated by spaces or commas")
     options = parser.parse_args()
     rows = load(TABLE)
+    chosen = set(options.only.replace(",", " ").split())
+    if chosen:
+        rows = [row for row in rows if row["id"] in chosen or row["unit"] in chosen]
+        if not rows:
+            sys.exit(f"no mutant matches {options.only}")
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
     proved = {row["id"] for row in load(PROVED)}
     if len(waived) > 2:

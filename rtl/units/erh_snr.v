@@ -165,7 +165,7 @@ module erh_snr (
   end
 
   // per-burst context, one slot per tag
-  reg [65:0] snr_desc_slot[0:1];
+  reg [ERH_DESC_WIDTH-1:0] snr_desc_slot[0:1];
   reg [1:0] snr_in_const;
   reg [15:0] snr_in_r1;
   reg [15:0] snr_in_r2;
@@ -493,7 +493,7 @@ module erh_snr (
   wire tap_abort = snr_tap_pop && snr_tap_entry[29];
   /* verilator lint_off UNUSEDSIGNAL */
   // only the modcod field of the descriptor is needed on the tap
-  wire [65:0] tap_desc = snr_desc_slot[snr_tap_entry[30]];
+  wire [ERH_DESC_WIDTH-1:0] tap_desc = snr_desc_slot[snr_tap_entry[30]];
   /* verilator lint_on UNUSEDSIGNAL */
   wire tap_dd_done;
   wire signed [47:0] tap_dd_total;

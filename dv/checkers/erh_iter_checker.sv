@@ -6,7 +6,8 @@ module erh_iter_checker #(
     parameter int HALF_OVERHEAD = 150,
     parameter int ADDR_WIDTH = $clog2(MAX_K / ENGINES),
     parameter int LEN_WIDTH = $clog2(MAX_K / ENGINES + 1),
-    parameter int BANK_WIDTH = $clog2(ENGINES)
+    parameter int BANK_WIDTH = $clog2(ENGINES),
+    parameter int DESC_WIDTH = 67
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -173,7 +174,7 @@ module erh_iter_checker #(
     return value == 0 ? 1 : (value > 16 ? 16 : value);
   endfunction
 
-  function automatic int margin_cap(input logic [65:0] desc, input logic [4:0] cap,
+  function automatic int margin_cap(input logic [DESC_WIDTH-1:0] desc, input logic [4:0] cap,
                                     input logic [12*16-1:0] thresholds,
                                     input logic [16*5-1:0] table_words);
     int modcod;
@@ -300,7 +301,8 @@ endmodule
 bind erh_iter erh_iter_checker #(
     .ENGINES  (ENGINES),
     .MAX_K    (MAX_K),
-    .LLR_WIDTH(LLR_WIDTH)
+    .LLR_WIDTH(LLR_WIDTH),
+    .DESC_WIDTH(ERH_DESC_WIDTH)
 ) u_iter_checker (
     .clk               (clk),
     .rst_n             (rst_n),

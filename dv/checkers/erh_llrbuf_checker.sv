@@ -1,5 +1,6 @@
 module erh_llrbuf_checker #(
-    parameter int ENGINES = 8
+    parameter int ENGINES = 8,
+    parameter int DESC_WIDTH = 67
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -11,7 +12,7 @@ module erh_llrbuf_checker #(
     input logic        sync_bank_req,
     input logic        llr_full_valid,
     input logic [ 1:0] llr_full_bank,
-    input logic [65:0] llr_full_desc,
+    input logic [DESC_WIDTH-1:0] llr_full_desc,
     input logic        iter_take,
     input logic        iter_release,
     input logic [ 1:0] iter_release_bank,
@@ -281,7 +282,8 @@ module erh_llrbuf_checker #(
 endmodule
 
 bind erh_llrbuf erh_llrbuf_checker #(
-    .ENGINES(ENGINES)
+    .ENGINES(ENGINES),
+    .DESC_WIDTH(ERH_DESC_WIDTH)
 ) u_llrbuf_checker (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -25,7 +25,7 @@ module erh_snr_probe (
     input logic        snr_sym_first,
     input logic        snr_sym_last,
     input logic        snr_sym_erase,
-    input logic [65:0] snr_desc
+    input logic [ERH_DESC_WIDTH-1:0] snr_desc
 );
 
   `include "erh_defs.vh"

@@ -142,14 +142,14 @@ module erh_llrbuf #(
 
   // bank states
   reg [  1:0] llr_state   [0:ERH_BANKS-1];
-  reg [ 65:0] llr_desc    [0:ERH_BANKS-1];
+  reg [ERH_DESC_WIDTH-1:0] llr_desc    [0:ERH_BANKS-1];
   reg [W-1:0] llr_tail_mem[0:ERH_BANKS-1] [0:ERH_TAIL_BITS-1];
 
   // Bank code 3 names no bank. Reads by a bank code go through views with a constant entry for it,
   // so that no read passes the end of an array, and every such read is masked or never happens.
   localparam BANK_CODES = 4;
   wire [ 1:0] llr_state_view  [0:BANK_CODES-1];
-  wire [65:0] llr_desc_view   [0:BANK_CODES-1];
+  wire [ERH_DESC_WIDTH-1:0] llr_desc_view   [0:BANK_CODES-1];
 
   // fill-order queue of FULL banks
   reg  [ 1:0] llr_queue       [ 0:ERH_BANKS-1];
@@ -180,7 +180,7 @@ module erh_llrbuf #(
         assign llr_desc_view[bank]  = llr_desc[bank];
       end else begin : g_no_bank
         assign llr_state_view[bank] = ERH_BANK_FREE;
-        assign llr_desc_view[bank]  = 66'd0;
+        assign llr_desc_view[bank]  = {ERH_DESC_WIDTH{1'b0}};
       end
     end
   endgenerate

@@ -124,7 +124,7 @@ module erh_llrbuf_depunct #(
   // position state
   reg  [           1:0] dep_bank;
   reg  [           5:0] dep_slot;
-  reg  [          65:0] dep_desc_held;
+  reg  [ERH_DESC_WIDTH-1:0] dep_desc_held;
   reg  [ LEN_WIDTH-1:0] dep_len;
   reg  [           3:0] dep_period_last;
   reg  [           3:0] dep_half;
@@ -176,7 +176,7 @@ module erh_llrbuf_depunct #(
       dep_active <= 1'b0;
       dep_bank <= 2'd0;
       dep_slot <= 6'd0;
-      dep_desc_held <= 66'd0;
+      dep_desc_held <= {ERH_DESC_WIDTH{1'b0}};
       dep_len <= {LEN_WIDTH{1'b0}};
       dep_period_last <= 4'd0;
       dep_half <= 4'd0;
@@ -318,7 +318,7 @@ module erh_llrbuf_depunct #(
       dep_done_valid <= 1'b0;
       dep_done_bank <= 2'd0;
       dep_done_slot <= 6'd0;
-      dep_done_desc <= 66'd0;
+      dep_done_desc <= {ERH_DESC_WIDTH{1'b0}};
       dep_done_complete <= 1'b0;
       dep_abort_valid <= 1'b0;
       dep_abort_bank <= 2'd0;

@@ -523,8 +523,7 @@ module erh_sync (
   wire [ERH_FREQ_WIDTH-1:0] sync_coarse_freq_new;
 
   assign sync_desc_new = {
-    1'b0,
-    {ERH_ESN0_WIDTH{1'b0}},
+    {(ERH_DESC_WIDTH - ERH_DESC_ESN0_LSB) {1'b0}},
     sync_pre_timing,
     sync_coarse_freq_new,
     sync_bank,

@@ -20,7 +20,7 @@ module tb_snr_demap_dump;
   logic sync_sym_first = 1'b0;
   logic sync_sym_last = 1'b0;
   logic sync_sym_abort = 1'b0;
-  logic [65:0] sync_desc = '0;
+  logic [ERH_DESC_WIDTH-1:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [21:0] cfg_fade_flag = 22'h18_7080;
   logic [7:0] cfg_ring_ratio = 8'd91;
@@ -36,7 +36,7 @@ module tb_snr_demap_dump;
   logic snr_sym_first;
   logic snr_sym_last;
   logic snr_sym_abort;
-  logic [65:0] snr_desc;
+  logic [ERH_DESC_WIDTH-1:0] snr_desc;
   logic [11:0] snr_amp_ref;
   logic [11:0] snr_llr_scale;
   logic snr_sym_erase;
@@ -50,7 +50,7 @@ module tb_snr_demap_dump;
   logic direct_first = 1'b0;
   logic direct_last = 1'b0;
   logic direct_abort = 1'b0;
-  logic [65:0] direct_desc = '0;
+  logic [ERH_DESC_WIDTH-1:0] direct_desc = '0;
   logic [11:0] direct_amp_ref = '0;
   logic [11:0] direct_llr_scale = '0;
   logic direct_erase = 1'b0;
@@ -73,7 +73,7 @@ module tb_snr_demap_dump;
   logic demap_llr_first;
   logic demap_llr_last;
   logic demap_llr_abort;
-  logic [65:0] demap_desc;
+  logic [ERH_DESC_WIDTH-1:0] demap_desc;
 
   erh_snr u_snr (
       .clk(clk),
@@ -192,9 +192,9 @@ module tb_snr_demap_dump;
 
   task automatic check_sym();
     int code, operation, kind, value_i, value_q, first, last, amp, scale, erase, desc_check;
-    logic [65:0] desc;
+    logic [ERH_DESC_WIDTH-1:0] desc;
     longint latency;
-    logic [65:0] mask;
+    logic [ERH_DESC_WIDTH-1:0] mask;
     code = $fscanf(expect_sym_file, "%d", operation);
     if (code != 1) begin
       mismatch("snr unit output with no expected event left");
@@ -310,7 +310,7 @@ module tb_snr_demap_dump;
     int code, operation, count, first, last;
     int llr[4];
     int seen[4];
-    logic [65:0] desc;
+    logic [ERH_DESC_WIDTH-1:0] desc;
     longint latency;
     bit differs;
     code = $fscanf(expect_llr_file, "%d", operation);
@@ -421,7 +421,7 @@ module tb_snr_demap_dump;
   endtask
 
   task automatic drive_symbol(input int kind, input int value_i, input int value_q, input int first,
-                              input int last, input logic [65:0] desc);
+                              input int last, input logic [ERH_DESC_WIDTH-1:0] desc);
     @(posedge clk);
     sync_sym_valid <= 1'b1;
     sync_sym_i <= value_i[11:0];
@@ -450,7 +450,7 @@ module tb_snr_demap_dump;
   // with +demap_only the model's expected snr stream stands in for erh_snr
   task automatic drive_direct();
     int code, operation, kind, value_i, value_q, first, last, amp, scale, erase, desc_check;
-    logic [65:0] desc;
+    logic [ERH_DESC_WIDTH-1:0] desc;
     code = $fscanf(expect_sym_file, "%d", operation);
     if (code != 1) fatal("expect_sym.txt ends before stimulus.txt");
     @(posedge clk);
@@ -495,7 +495,7 @@ module tb_snr_demap_dump;
   task automatic run_stimulus();
     int code, operation, kind, value_i, value_q, first, last, ring_ratio, fade_level, clocks;
     int snr_ref, racc, age, ready;
-    logic [65:0] desc;
+    logic [ERH_DESC_WIDTH-1:0] desc;
     forever begin
       code = $fscanf(stim_file, "%d", operation);
       if (code != 1) break;

@@ -13,11 +13,27 @@ PARAMS_llr7 := ENGINES=8 MAX_K=6144 LLR_WIDTH=7
 TIERS ?= unit top
 ONLY ?=
 SEED ?= 1
-PYTHON ?= python3
+# the model's packages live in a virtual environment in the build folder, and its python3
+# comes first on PATH, so recipes and the commands of dv/tests.list run the same interpreter
+VENV := build/venv
+VENV_READY := $(VENV)/installed
+export PATH := $(CURDIR)/$(VENV)/bin:$(PATH)
+PYTHON := python3
 
-.PHONY: all ci accuracy sync-study fade-study dc-study dc-loss frontend-loss frontend-points short-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all venv ci accuracy sync-study fade-study dc-study dc-loss frontend-loss frontend-points short-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
+
+venv: $(VENV_READY)
+
+$(VENV_READY): model/requirements.txt
+	@rm -rf $(VENV)
+	python3 -m venv $(VENV)
+	$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check -r model/requirements.txt
+	@touch $@
+
+tools-check tables coverage accuracy snr-study erase-decode dc-loss sync-study fade-study short-study \
+frontend-loss frontend-points dc-study traffic-thresholds fade-points: $(VENV_READY)
 
 lint: tools-check
 	@set -e; for b in $(BUILDS); do \

@@ -70,10 +70,37 @@ Symbols come at most one every four clocks and an abort pulse only after a
 symbol of its burst, so 240 clocks hold at most 120 entries and the line never
 overflows. A burst with its UW has at least 65 symbols and takes longer than
 240 clocks to enter, so at most two such bursts are inside the unit at once.
+
 The descriptor is kept per burst and driven on ``snr_desc`` from the first
-symbol out. Its Es/N0 field and fade bit read zero until the final estimate and
-the unit's fade flag (see Fade flag) are written, which happens before the last
-symbol leaves. The fade bit that arrives on ``sync_desc`` is not used.
+symbol out. Its Es/N0 field, fade bit and ESN0_REF bit read zero until the
+final estimate and the unit's fade flag (see Fade flag) are written, which
+happens before the last symbol leaves. The estimate fields that arrive on
+``sync_desc`` are not used.
+
+Descriptor slots
+^^^^^^^^^^^^^^^^
+
+Each burst's descriptor, less the fields from ESN0 up, is written at its first
+symbol into the next of 49 slots, taken in turn. The tap and the output each
+count the first symbols that pass them, so they read the slot of a burst
+without a tag in the delay line. A slot belongs to its burst until the burst's
+last entry has left the output.
+
+The slot count covers the densest stream the synchronizer can send. A burst
+truncated before its UW is released is one zero payload symbol followed four
+clocks later by the abort (synchronizer chapter, Truncation), and the next
+symbol cannot share the abort's clock, so the first symbols of such bursts
+come at least five clocks apart. The first symbol of burst ``b + n`` therefore
+enters at least ``1 + 5 (n - 1)`` clocks after the last entry of burst ``b``.
+That entry appears on the output 241 clocks after it entered, and the slot
+may be written again in that clock::
+
+   1 + 5 (n - 1) >= 241,  so  n >= 240 / 5 + 1 = 49
+
+A complete burst takes longer to enter than the delay, so it never adds a
+slot to this count. The bound checker asserts that an abort comes at least
+four clocks after the symbol before it and that no slot is written while its
+burst is inside the unit.
 
 Data-aided statistics
 ---------------------
@@ -166,6 +193,8 @@ The result applies to the payload that follows the block in the stream. The
 output and the decision-directed tap both take it at the first payload symbol
 after a known symbol and hold it until the next such symbol, so every payload
 segment uses the estimate of the UW and the pilots before it in the stream.
+A payload symbol ahead of its burst's first known block, such as the zero
+symbol of a truncated burst, keeps the values held from the bursts before.
 
 Fade flag
 ---------
@@ -546,6 +575,16 @@ floor-aided weight below 16 that take each branch of the 16APSK choice: the
 mean with ``LDC``, ``LDC`` held at the first table entry, a burst without a
 pilot block below 9 dB and a burst whose payload is erased throughout.
 
+``snr_demap_slots`` sends bursts truncated before their UW, each one zero
+payload symbol and an abort, among complete bursts: two inside the output
+delay ahead of a third burst, both after reset and behind a complete burst,
+and a train of 64 at five clocks a burst, which takes every slot. Each
+truncated burst comes at least 20 clocks after a complete one. Every symbol,
+amplitude reference, LLR and descriptor is compared with the model, which
+carries the held amplitude reference and LLR scale from burst to burst.
+``snr_demap_slots_close`` is the same stream with each truncated burst as
+close behind a complete burst as the synchronizer allows.
+
 The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
 decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB
 for 8PSK 3/4 and 12.5 dB for 16APSK 3/4), and above it. There the decoder
@@ -800,12 +839,11 @@ Known issues
   erases 0.13% of the clear symbols at -1 dB and 0.12% at 2.4 dB
   (``snr_demap_fade``). A larger signal margin trades these for faded symbols
   kept at 2.4 dB (see Fade erasure results).
-* The unit keeps the descriptors of two bursts. A burst truncated before its
-  UW was released brings only one symbol and an abort, so three bursts could
-  be inside the 240 clocks of the delay line at once if two such bursts left
-  the synchronizer within that time, and the third would overwrite the
-  descriptor of the first. The synchronizer's detections are at least a UW
-  apart, and the case is not tested.
+* The demapper takes ``demap_desc`` from each payload symbol as it enters
+  and sends the LLRs 14 clocks later. When the zero symbol of a burst
+  truncated before its UW follows the last symbol of a complete burst within
+  those 14 clocks, the last LLR of the complete burst carries the truncated
+  burst's descriptor (``snr_demap_slots_close``, 3 of 3 such bursts).
 * ``Ts`` leaves out the variance that the rings of 16APSK add, so unfaded
   16APSK bursts between 0 and 4 dB lose more symbols than QPSK, up to 0.35%
   at 2 dB (``snr_demap_sweep``). 16APSK is not decoded at that Es/N0.

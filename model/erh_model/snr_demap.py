@@ -26,7 +26,8 @@ DESC_MODCOD_LSB = 6
 DESC_TIMING_LSB = 33
 DESC_ESN0_LSB = 49
 DESC_FADE_BIT = 65
-DESC_WIDTH = 66
+DESC_ESN0_REF_BIT = 66
+DESC_WIDTH = 67
 
 UNIT = 1 << 14
 K45 = 23170
@@ -318,6 +319,7 @@ class Burst:
     esn0: int = 0
     fade: bool = False
     aborted: bool = False
+    held: tuple = (0, 0)
     erased: list = field(default_factory=list)
     estimates: dict = field(default_factory=dict)
 
@@ -566,14 +568,18 @@ def fade_flag(low_pilots, excess, window, faded_pilots=(), direct=False, side_ex
 
 
 def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=None, aborted=False,
-              reference=None, flag=FADE_FLAG_RESET):
+              reference=None, flag=FADE_FLAG_RESET, held=(0, 0)):
     """Integer model of one burst.
 
     ``desc`` is the descriptor on ``sync_desc`` at the first symbol. Its fade
     bit and ``sync_fade``, the synchronizer's bit at every symbol, do not
     reach the result. ``reference`` is the detector's noise reference with the
     SNR_REF fields (default: not ready) and ``flag`` the fade flag fields of
-    FADE_LEVEL. An aborted burst ends after the symbols given.
+    FADE_LEVEL. An aborted burst ends after the symbols given. ``held`` is the
+    amplitude reference and LLR scale that the output holds from the bursts
+    before. Payload ahead of the burst's first known block takes them, as the
+    zero symbol of a burst cut before its UW does, and ``result.held`` gives
+    them to the next burst.
     """
     constellation = constellation_of(desc_modcod(desc))
     geometry = ring_geometry(ring_ratio, constellation)
@@ -585,7 +591,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     block_count = 0
     ci = cq = power = 0
     uw_index = pilot_index = 0
-    amp = scale = 0
+    amp, scale = held
     low_pilots = []
     faded_pilots = []
     t_sum = m_sum = count = d_sum = 0
@@ -651,8 +657,9 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
         kept += 1
         d_sum += tap_metric(x, y, amp, constellation, geometry)
 
-    esn0_mask = 0xFFFF << DESC_ESN0_LSB
-    result.desc_first = desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)
+    result.held = (result.amp[-1], result.scale[-1]) if result.amp else held
+    estimate_mask = (0xFFFF << DESC_ESN0_LSB) | (1 << DESC_FADE_BIT) | (1 << DESC_ESN0_REF_BIT)
+    result.desc_first = desc & ~estimate_mask
     if aborted:
         return result
     db, result.estimates = esn0_fixed(constellation, geometry, da, t_sum, m_sum, count, d_sum, reference,
@@ -661,8 +668,7 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     fade = fade_flag(low_pilots, [flag_window_excess(p, da.limits) for _, _, p, _ in payload], flag.window,
                      faded_pilots, direct_flag(da.limits), [flag_side_excess(p, da.limits) for _, _, p, _ in payload])
     result.fade = fade
-    result.desc = (desc & ~esn0_mask & ~(1 << DESC_FADE_BIT)) | (result.esn0 << DESC_ESN0_LSB) \
-        | (int(fade) << DESC_FADE_BIT)
+    result.desc = result.desc_first | (result.esn0 << DESC_ESN0_LSB) | (int(fade) << DESC_FADE_BIT)
     result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, tk=kept_sum, sk=kept,
                             dd=d_sum, erased=sum(result.erased), threshold=threshold)
     return result

@@ -48,7 +48,10 @@ module erh_snr (
   input wire sync_sym_first;
   input wire sync_sym_last;
   input wire sync_sym_abort;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the unit fills in the estimate fields itself
   input wire [ERH_DESC_WIDTH-1:0] sync_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
   input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
@@ -73,9 +76,31 @@ module erh_snr (
   localparam DELAY_DEPTH = 128;
   localparam DELAY_PTR_WIDTH = 7;
   localparam STAMP_WIDTH = 8;
-  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd176;
-  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd240;
-  localparam ENTRY_WIDTH = 31;
+  localparam TAP_DELAY = 176;
+  localparam OUT_DELAY = 240;
+  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = TAP_DELAY;
+  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = OUT_DELAY;
+
+  // delay line entry
+  localparam ENTRY_I_LSB = 0;
+  localparam ENTRY_Q_LSB = ENTRY_I_LSB + ERH_SYM_WIDTH;
+  localparam ENTRY_KIND_LSB = ENTRY_Q_LSB + ERH_SYM_WIDTH;
+  localparam ENTRY_FIRST_BIT = ENTRY_KIND_LSB + ERH_SYM_KIND_WIDTH;
+  localparam ENTRY_LAST_BIT = ENTRY_FIRST_BIT + 1;
+  localparam ENTRY_VALID_BIT = ENTRY_LAST_BIT + 1;
+  localparam ENTRY_ABORT_BIT = ENTRY_VALID_BIT + 1;
+  localparam ENTRY_WIDTH = ENTRY_ABORT_BIT + 1;
+
+  // descriptor slots
+  // A burst cut before its uw is one symbol and an abort four clocks later, so first symbols can come five
+  // clocks apart. A slot stays taken until its burst's last entry has left the output.
+  localparam ABORTED_BURST_CLOCKS = 5;
+  localparam DESC_SLOTS = (OUT_DELAY + ABORTED_BURST_CLOCKS - 1) / ABORTED_BURST_CLOCKS + 1;
+  localparam SLOT_WIDTH = $clog2(DESC_SLOTS);
+  localparam LAST_SLOT_INDEX = DESC_SLOTS - 1;
+  localparam [SLOT_WIDTH-1:0] SLOT_LAST = LAST_SLOT_INDEX[SLOT_WIDTH-1:0];
+  // the fields the unit fills in lie above ESN0_LSB and are not kept
+  localparam SLOT_DESC_WIDTH = ERH_DESC_ESN0_LSB;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
 
@@ -103,12 +128,9 @@ module erh_snr (
   reg [DELAY_PTR_WIDTH:0] snr_tap_ptr;
   reg [DELAY_PTR_WIDTH:0] snr_out_ptr;
   reg [STAMP_WIDTH-1:0] snr_now;
-  reg snr_in_tag;
 
   wire snr_in_push = sync_sym_valid || sync_sym_abort;
-  wire snr_tag_next = (sync_sym_valid && sync_sym_first) ? !snr_in_tag : snr_in_tag;
   wire [ENTRY_WIDTH-1:0] snr_in_entry = {
-    snr_tag_next,
     sync_sym_abort && !sync_sym_valid,
     sync_sym_valid,
     sync_sym_last,
@@ -154,18 +176,46 @@ module erh_snr (
       snr_tap_ptr <= {(DELAY_PTR_WIDTH + 1) {1'b0}};
       snr_out_ptr <= {(DELAY_PTR_WIDTH + 1) {1'b0}};
       snr_now <= {STAMP_WIDTH{1'b0}};
-      snr_in_tag <= 1'b0;
     end else begin
       snr_now <= snr_now + 1'b1;
-      snr_in_tag <= snr_tag_next;
       if (snr_in_push) snr_wr_ptr <= snr_wr_ptr + 1'b1;
       if (snr_tap_pop) snr_tap_ptr <= snr_tap_ptr + 1'b1;
       if (snr_out_pop) snr_out_ptr <= snr_out_ptr + 1'b1;
     end
   end
 
-  // per-burst context, one slot per tag
-  reg [ERH_DESC_WIDTH-1:0] snr_desc_slot[0:1];
+  // per-burst descriptors, written at the first symbol and read at the tap and at the output
+  reg [SLOT_DESC_WIDTH-1:0] snr_desc_slot[0:DESC_SLOTS-1];
+  reg [SLOT_WIDTH-1:0] snr_in_slot;
+  reg [SLOT_WIDTH-1:0] snr_tap_slot;
+  reg [SLOT_WIDTH-1:0] snr_out_slot_next;
+
+  function [SLOT_WIDTH-1:0] slot_after;
+    input [SLOT_WIDTH-1:0] slot;
+    begin
+      slot_after = (slot == SLOT_LAST) ? {SLOT_WIDTH{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  wire snr_slot_write = sync_sym_valid && sync_sym_first;
+  wire [SLOT_WIDTH-1:0] snr_in_slot_next = slot_after(snr_in_slot);
+  wire [SLOT_WIDTH-1:0] snr_in_slot_now = snr_slot_write ? snr_in_slot_next : snr_in_slot;
+
+  always @(posedge clk) begin
+    if (snr_slot_write) begin
+      snr_desc_slot[snr_in_slot_next] <= sync_desc[SLOT_DESC_WIDTH-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_in_slot <= SLOT_LAST;
+    end else if (snr_slot_write) begin
+      snr_in_slot <= snr_in_slot_next;
+    end
+  end
+
+  // per-burst context
   reg [1:0] snr_in_const;
   reg [15:0] snr_in_r1;
   reg [15:0] snr_in_r2;
@@ -174,12 +224,6 @@ module erh_snr (
   reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
   reg snr_in_ref_ready;
   reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_in_mu_index;
-
-  always @(posedge clk) begin
-    if (sync_sym_valid && sync_sym_first) begin
-      snr_desc_slot[snr_tag_next] <= sync_desc;
-    end
-  end
 
   // noise reference and timing fraction of the burst
   always @(posedge clk or negedge rst_n) begin
@@ -442,8 +486,8 @@ module erh_snr (
   reg [1:0] fin_const;
   reg [15:0] fin_kurt_root;
   reg fin_fade;
-  reg fin_tag;
-  reg snr_last_tag;
+  reg [SLOT_WIDTH-1:0] fin_slot;
+  reg [SLOT_WIDTH-1:0] snr_last_slot;
   reg [1:0] snr_last_const;
   reg [15:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
@@ -458,7 +502,7 @@ module erh_snr (
   // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
-      snr_last_tag <= snr_tag_next;
+      snr_last_slot <= snr_in_slot_now;
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
       snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
@@ -480,7 +524,7 @@ module erh_snr (
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= flg_fade;
-      fin_tag <= snr_last_tag;
+      fin_slot <= snr_last_slot;
       fin_ref <= snr_last_ref;
       fin_ref_age <= snr_last_ref_age;
       fin_ref_ready <= snr_last_ref_ready;
@@ -488,13 +532,23 @@ module erh_snr (
     end
   end
 
+  // calc carries the low bit of the slot with its result
+  wire fin_tag = fin_slot[0];
+
   // decision-directed residual on the tap
-  wire tap_valid = snr_tap_pop && snr_tap_entry[28];
-  wire tap_abort = snr_tap_pop && snr_tap_entry[29];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the modcod field of the descriptor is needed on the tap
-  wire [ERH_DESC_WIDTH-1:0] tap_desc = snr_desc_slot[snr_tap_entry[30]];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire tap_valid = snr_tap_pop && snr_tap_entry[ENTRY_VALID_BIT];
+  wire tap_abort = snr_tap_pop && snr_tap_entry[ENTRY_ABORT_BIT];
+  wire tap_first = snr_tap_entry[ENTRY_FIRST_BIT];
+  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = snr_desc_slot[snr_tap_slot][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_tap_slot <= {SLOT_WIDTH{1'b0}};
+    end else if (tap_valid && tap_first) begin
+      snr_tap_slot <= slot_after(snr_tap_slot);
+    end
+  end
+
   wire tap_dd_done;
   wire signed [47:0] tap_dd_total;
 
@@ -510,13 +564,13 @@ module erh_snr (
       .rst_n(rst_n),
       .tap_valid(tap_valid),
       .tap_abort(tap_abort),
-      .tap_first(snr_tap_entry[26]),
-      .tap_last(snr_tap_entry[27]),
+      .tap_first(tap_first),
+      .tap_last(snr_tap_entry[ENTRY_LAST_BIT]),
       .tap_erase(snr_delay_erase[snr_tap_index]),
-      .tap_kind(snr_tap_entry[25:24]),
-      .tap_i(snr_tap_entry[11:0]),
-      .tap_q(snr_tap_entry[23:12]),
-      .tap_modcod(tap_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]),
+      .tap_kind(snr_tap_entry[ENTRY_KIND_LSB+:ERH_SYM_KIND_WIDTH]),
+      .tap_i(snr_tap_entry[ENTRY_I_LSB+:ERH_SYM_WIDTH]),
+      .tap_q(snr_tap_entry[ENTRY_Q_LSB+:ERH_SYM_WIDTH]),
+      .tap_modcod(tap_modcod),
       .ref_gain_outer(ref_gain_outer),
       .ref_gain_inner(ref_gain_inner),
       .ref_energy_outer(ref_energy_outer),
@@ -575,11 +629,14 @@ module erh_snr (
   );
 
   // output side
-  wire out_valid = snr_out_pop && snr_out_entry[28];
-  wire out_abort = snr_out_pop && snr_out_entry[29];
-  wire [1:0] out_kind = snr_out_entry[25:24];
+  wire out_valid = snr_out_pop && snr_out_entry[ENTRY_VALID_BIT];
+  wire out_abort = snr_out_pop && snr_out_entry[ENTRY_ABORT_BIT];
+  wire out_first = snr_out_entry[ENTRY_FIRST_BIT];
+  wire [ERH_SYM_KIND_WIDTH-1:0] out_kind = snr_out_entry[ENTRY_KIND_LSB+:ERH_SYM_KIND_WIDTH];
   reg out_prev_known;
-  reg out_tag;
+  reg [SLOT_WIDTH-1:0] out_slot;
+
+  wire out_esn0_here = {fin_slot[SLOT_WIDTH-1:1], calc_esn0_tag} == out_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,34 +652,34 @@ module erh_snr (
       snr_amp_ref <= 12'd0;
       snr_llr_scale <= 12'd0;
       out_prev_known <= 1'b0;
-      out_tag <= 1'b0;
+      out_slot <= SLOT_LAST;
+      snr_out_slot_next <= {SLOT_WIDTH{1'b0}};
     end else begin
       snr_sym_valid <= out_valid;
       snr_sym_abort <= out_abort;
       snr_sym_erase <= out_valid && (out_kind == ERH_SYM_PAYLOAD) && snr_delay_erase[snr_out_index];
       if (out_valid) begin
-        snr_sym_i <= snr_out_entry[11:0];
-        snr_sym_q <= snr_out_entry[23:12];
+        snr_sym_i <= snr_out_entry[ENTRY_I_LSB+:ERH_SYM_WIDTH];
+        snr_sym_q <= snr_out_entry[ENTRY_Q_LSB+:ERH_SYM_WIDTH];
         snr_sym_kind <= out_kind;
-        snr_sym_first <= snr_out_entry[26];
-        snr_sym_last <= snr_out_entry[27];
+        snr_sym_first <= out_first;
+        snr_sym_last <= snr_out_entry[ENTRY_LAST_BIT];
         out_prev_known <= (out_kind != ERH_SYM_PAYLOAD);
         if (out_kind == ERH_SYM_PAYLOAD && out_prev_known) begin
           snr_amp_ref   <= ref_amp;
           snr_llr_scale <= ref_scale;
         end
-        if (snr_out_entry[26]) begin
-          out_tag <= snr_out_entry[30];
-          snr_desc <= snr_desc_slot[snr_out_entry[30]];
-          snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= {ERH_ESN0_WIDTH{1'b0}};
-          snr_desc[ERH_DESC_FADE_BIT] <= 1'b0;
+        if (out_first) begin
+          out_slot <= snr_out_slot_next;
+          snr_out_slot_next <= slot_after(snr_out_slot_next);
+          snr_desc <= {{(ERH_DESC_WIDTH - SLOT_DESC_WIDTH) {1'b0}}, snr_desc_slot[snr_out_slot_next]};
         end
       end else begin
         snr_sym_first <= 1'b0;
         snr_sym_last  <= 1'b0;
       end
       if (out_abort) out_prev_known <= 1'b0;
-      if (calc_esn0_valid && calc_esn0_tag == out_tag) begin
+      if (calc_esn0_valid && out_esn0_here) begin
         snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= calc_esn0;
         snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade;
       end

@@ -10,6 +10,8 @@ stimulus.txt, one operation a line:
   4 racc age ready             noise reference of the detector from the next burst on
   5 fade_level                 FADE_LEVEL written in mid-burst, between two symbols and without idle clocks,
                                which the model takes from the next burst on
+  6 tight                      with 1, every abort follows its symbol by four clocks and the next symbol
+                               follows the abort directly, with no random gaps; 0 ends it
 expect_sym.txt, one line per event leaving erh_snr:
   0 kind i q first last amp scale erase check desc   check 0 leaves desc out, 1 compares it less its fade bit,
                                                      2 all of it
@@ -320,10 +322,84 @@ def build_sync(seed):
     return operations, bursts
 
 
+def cut_burst(rng, operations, bursts, modcod):
+    """A burst truncated before its UW left the synchronizer: one zero payload symbol, then the abort."""
+    desc = descriptor(rng, modcod, False)
+    operations.append((0, model.SYM_PAYLOAD, 0, 0, 1, 0, desc))
+    operations.append((1,))
+    bursts.append(dict(spec=dict(modcod=modcod, cut=True), kinds=np.array([model.SYM_PAYLOAD]),
+                       xi=np.zeros(1, dtype=np.int64), xq=np.zeros(1, dtype=np.int64), desc=desc,
+                       sync_fade=np.zeros(1, dtype=np.int64), ring_ratio=DEFAULT_RING_RATIO,
+                       fade_level=DEFAULT_FADE_REGISTER, aborted=True, coded=None,
+                       reference=model.Reference.from_register(DEFAULT_SNR_REF)))
+
+
+def full_burst(rng, operations, bursts, spec):
+    kinds, xi, xq, coded = make_burst(rng, spec, DEFAULT_RING_RATIO)
+    desc = descriptor(rng, spec["modcod"], False)
+    n0 = spec["amplitude"] ** 2 * 10 ** (-spec["esn0_db"] / 10)
+    racc, age, ready = reference_for(rng, "fresh", n0, desc)
+    operations.append((4, racc, age, ready))
+    count = abort_point(kinds, spec["abort_kind"]) if spec.get("abort_kind") is not None else len(kinds)
+    for n in range(count):
+        operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1), desc))
+    if count < len(kinds):
+        operations.append((1,))
+    bursts.append(dict(spec=spec, kinds=kinds[:count], xi=xi[:count], xq=xq[:count], desc=desc,
+                       sync_fade=np.zeros(count, dtype=np.int64), ring_ratio=DEFAULT_RING_RATIO,
+                       fade_level=DEFAULT_FADE_REGISTER, aborted=count < len(kinds), coded=coded,
+                       reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
+
+
+def build_slots(seed, close):
+    """Bursts truncated before their UW, which hold descriptor slots with almost no symbols.
+
+    Without ``close`` a cut burst comes at least 20 clocks after the last symbol of a complete burst, which
+    keeps it out of the demapper's 14 clocks. With ``close`` it follows as soon as the synchronizer allows.
+    """
+    rng = np.random.default_rng(seed)
+    operations = []
+    bursts = []
+    settle = [] if close else [(3, 20)]
+
+    def spec(modcod, esn0_db, k, **extra):
+        return dict(modcod=modcod, esn0_db=esn0_db, k=k, amplitude=float(rng.uniform(300, 500)),
+                    phase=float(rng.uniform(-0.05, 0.05)), **extra)
+
+    # two cut bursts inside the output delay, then a third burst, after reset and behind a burst
+    cut_burst(rng, operations, bursts, 3)
+    cut_burst(rng, operations, bursts, 10)
+    full_burst(rng, operations, bursts, spec(9, 14, 512))
+    operations += settle
+    cut_burst(rng, operations, bursts, 0)
+    cut_burst(rng, operations, bursts, 11)
+    full_burst(rng, operations, bursts, spec(0, 6, 256))
+    operations.append((3, 60))
+    # a burst cut inside its UW, then cut bursts whose MODCODs differ from the bursts around them
+    full_burst(rng, operations, bursts, spec(10, 12, 320, abort_kind=model.SYM_UW))
+    for modcod in (6, 2, 9):
+        cut_burst(rng, operations, bursts, modcod)
+    full_burst(rng, operations, bursts, spec(5, 10, 512))
+    # the densest train the synchronizer can send, longer than the output delay, then bursts at full rate
+    operations += settle
+    operations.append((6, 1))
+    for _ in range(64):
+        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
+    full_burst(rng, operations, bursts, spec(11, 15, 256))
+    operations += settle
+    for _ in range(3):
+        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
+    full_burst(rng, operations, bursts, spec(1, 8, 256))
+    operations.append((6, 0))
+    return operations, bursts
+
+
 def build(scenario, seed):
     """The stimulus as a list of operations and the bursts behind it."""
     if scenario == "sync":
         return build_sync(seed)
+    if scenario in ("slots", "slots_close"):
+        return build_slots(seed, scenario == "slots_close")
     rng = np.random.default_rng(seed)
     operations = []
     bursts = []
@@ -411,16 +487,16 @@ def read_stimulus(path):
             racc, age, ready = int(words[1]), int(words[2]), int(words[3])
         elif code == 5:
             fade_level = int(words[1])
-        elif code != 3:
+        elif code not in (3, 6):
             raise ValueError(f"{path}:{number}: unknown operation {code}")
     return bursts
 
 
-def run_model(burst, llr_width):
+def run_model(burst, llr_width, held=(0, 0)):
     return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"] & 0xFF,
                            burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"],
                            reference=burst.get("reference"),
-                           flag=model.FadeFlag.from_register(burst["fade_level"]))
+                           flag=model.FadeFlag.from_register(burst["fade_level"]), held=held)
 
 
 def expected_lines(bursts, llr_width):
@@ -428,8 +504,10 @@ def expected_lines(bursts, llr_width):
     sym_lines = []
     llr_lines = []
     summaries = []
+    held = (0, 0)
     for burst in bursts:
-        result = run_model(burst, llr_width)
+        result = run_model(burst, llr_width, held)
+        held = result.held
         kinds = burst["kinds"]
         payload = 0
         for n, kind in enumerate(kinds):
@@ -474,7 +552,7 @@ def write_stimulus(path, operations):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", choices=sorted(SCENARIOS) + ["sync"], required=True)
+    parser.add_argument("--scenario", choices=sorted(SCENARIOS) + ["slots", "slots_close", "sync"], required=True)
     parser.add_argument("--llr-width", type=int, choices=(5, 6, 7), default=6)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)

@@ -62,7 +62,7 @@ module tb_snr_demap_dump;
   wire in_first = demap_only ? direct_first : snr_sym_first;
   wire in_last = demap_only ? direct_last : snr_sym_last;
   wire in_abort = demap_only ? direct_abort : snr_sym_abort;
-  wire [65:0] in_desc = demap_only ? direct_desc : snr_desc;
+  wire [ERH_DESC_WIDTH-1:0] in_desc = demap_only ? direct_desc : snr_desc;
   wire [11:0] in_amp_ref = demap_only ? direct_amp_ref : snr_amp_ref;
   wire [11:0] in_llr_scale = demap_only ? direct_llr_scale : snr_llr_scale;
   wire in_erase = demap_only ? direct_erase : snr_sym_erase;
@@ -420,9 +420,15 @@ module tb_snr_demap_dump;
     repeat (gap) @(posedge clk);
   endtask
 
+  // in tight mode the symbol after an abort is driven on the edge that ends the abort
+  bit tight = 1'b0;
+  bit at_edge = 1'b0;
+
   task automatic drive_symbol(input int kind, input int value_i, input int value_q, input int first,
                               input int last, input logic [ERH_DESC_WIDTH-1:0] desc);
-    @(posedge clk);
+    if (!at_edge) @(posedge clk);
+    at_edge = 1'b0;
+    sync_sym_abort <= 1'b0;
     sync_sym_valid <= 1'b1;
     sync_sym_i <= value_i[11:0];
     sync_sym_q <= value_q[11:0];
@@ -435,7 +441,7 @@ module tb_snr_demap_dump;
     sync_sym_first <= 1'b0;
     sync_sym_last  <= 1'b0;
     repeat (2) @(posedge clk);
-    idle_gap();
+    if (!tight) idle_gap();
   endtask
 
   task automatic drive_abort();
@@ -443,6 +449,10 @@ module tb_snr_demap_dump;
     sync_sym_abort <= 1'b1;
     @(posedge clk);
     sync_sym_abort <= 1'b0;
+    if (tight) begin
+      at_edge = 1'b1;
+      return;
+    end
     repeat (2) @(posedge clk);
     idle_gap();
   endtask
@@ -513,6 +523,7 @@ module tb_snr_demap_dump;
         2: begin
           code = $fscanf(stim_file, "%d %d %d", ring_ratio, fade_level, snr_ref);
           if (code != 3) fatal("cannot read a configuration from stimulus.txt");
+          at_edge = 1'b0;
           repeat (CONFIG_SETTLE) @(posedge clk);
           cfg_ring_ratio <= ring_ratio[7:0];
           cfg_fade_level <= fade_level[7:0];
@@ -523,6 +534,7 @@ module tb_snr_demap_dump;
         3: begin
           code = $fscanf(stim_file, "%d", clocks);
           if (code != 1) fatal("cannot read idle clocks from stimulus.txt");
+          at_edge = 1'b0;
           repeat (clocks) @(posedge clk);
         end
         4: begin
@@ -538,6 +550,11 @@ module tb_snr_demap_dump;
           if (code != 1) fatal("cannot read FADE_LEVEL from stimulus.txt");
           cfg_fade_level <= fade_level[7:0];
           cfg_fade_flag  <= fade_level[29:8];
+        end
+        6: begin
+          code = $fscanf(stim_file, "%d", clocks);
+          if (code != 1) fatal("cannot read the tight mode from stimulus.txt");
+          tight = (clocks != 0);
         end
         default: fatal($sformatf("unknown operation %0d in stimulus.txt", operation));
       endcase

@@ -38,6 +38,7 @@ module erh_snr_calc (
     calc_esn0_valid,
     calc_esn0,
     calc_esn0_fade,
+    calc_esn0_ref,
     calc_esn0_tag
 );
 
@@ -97,6 +98,7 @@ module erh_snr_calc (
   output reg calc_esn0_valid;
   output reg signed [ERH_ESN0_WIDTH-1:0] calc_esn0;
   output reg calc_esn0_fade;
+  output reg calc_esn0_ref;
   output reg calc_esn0_tag;
 
   localparam [15:0] RADIUS_ONE = 16'h4000;
@@ -324,6 +326,7 @@ module erh_snr_calc (
       calc_esn0_valid <= 1'b0;
       calc_esn0 <= 16'sd0;
       calc_esn0_fade <= 1'b0;
+      calc_esn0_ref <= 1'b0;
       calc_esn0_tag <= 1'b0;
     end else begin
       calc_esn0_valid <= 1'b0;
@@ -564,6 +567,7 @@ module erh_snr_calc (
               calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade;
+              calc_esn0_ref <= (calc_fa_weight != 5'd0);
               calc_esn0_tag <= fin_tag;
               calc_mode <= CALC_IDLE;
             end

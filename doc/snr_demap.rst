@@ -490,7 +490,8 @@ with the reference's age ``a``::
    u = max(0, 16 - ((a - AGE_FULL) >> AGE_SHIFT)) otherwise
 
 When ``u > 0`` the estimate is ``L = Lc + floor(u (LFA - Lc) / 16)``,
-otherwise ``L = Lc``.
+otherwise ``L = Lc``. The descriptor's ESN0_REF bit is written with the Es/N0
+field and is 1 when ``u > 0`` and 0 when the estimate fell back to ``Lc``.
 
 The floor-aided figure is used at every Es/N0. At the high end the data-aided
 and decision-directed estimates count the self-noise of the front end
@@ -563,6 +564,13 @@ symbols, 6 pilot blocks) and 16APSK 3/4 with ``K = 6144`` (2,051 payload
 symbols, 8 pilot blocks), 100 bursts a point in the long test
 ``snr_demap_sweep``, each burst alone and all of a point in one back-to-back
 stream.
+
+The ``snr_demap_chain_*`` tests compare every descriptor bit with the model,
+ESN0_REF included. Each of their streams holds a burst with SNR_REF.ENABLE
+clear, bursts whose reference is not ready, bursts whose reference carries a
+weight, and bursts with a ready reference of weight zero, too old or with
+``N = 0``. ``tb_snr_demap`` checks ESN0_REF from the reference that it drives,
+with ENABLE set and, in ``snr_demap_no_ref``, clear.
 
 The estimate without the floor-aided term, which is the result while the
 detector's reference is not ready, is measured through the model chain

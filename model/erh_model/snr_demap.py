@@ -318,6 +318,7 @@ class Burst:
     desc: int = 0
     esn0: int = 0
     fade: bool = False
+    esn0_ref: bool = False
     aborted: bool = False
     held: tuple = (0, 0)
     erased: list = field(default_factory=list)
@@ -668,7 +669,9 @@ def run_burst(kinds, xi, xq, desc, fade_level, ring_ratio, llr_width, sync_fade=
     fade = fade_flag(low_pilots, [flag_window_excess(p, da.limits) for _, _, p, _ in payload], flag.window,
                      faded_pilots, direct_flag(da.limits), [flag_side_excess(p, da.limits) for _, _, p, _ in payload])
     result.fade = fade
-    result.desc = result.desc_first | (result.esn0 << DESC_ESN0_LSB) | (int(fade) << DESC_FADE_BIT)
+    result.esn0_ref = result.estimates["weight"] > 0
+    result.desc = result.desc_first | (result.esn0 << DESC_ESN0_LSB) | (int(fade) << DESC_FADE_BIT) \
+        | (int(result.esn0_ref) << DESC_ESN0_REF_BIT)
     result.estimates.update(x=da.x, e=da.e, n=da.n, v=da.v, t=t_sum, m=m_sum, s=count, tk=kept_sum, sk=kept,
                             dd=d_sum, erased=sum(result.erased), threshold=threshold)
     return result

@@ -583,6 +583,7 @@ module erh_snr (
   wire calc_esn0_valid;
   wire signed [15:0] calc_esn0;
   wire calc_esn0_fade;
+  wire calc_esn0_ref;
   wire calc_esn0_tag;
 
   erh_snr_calc u_calc (
@@ -625,6 +626,7 @@ module erh_snr (
       .calc_esn0_valid(calc_esn0_valid),
       .calc_esn0(calc_esn0),
       .calc_esn0_fade(calc_esn0_fade),
+      .calc_esn0_ref(calc_esn0_ref),
       .calc_esn0_tag(calc_esn0_tag)
   );
 
@@ -682,6 +684,7 @@ module erh_snr (
       if (calc_esn0_valid && out_esn0_here) begin
         snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= calc_esn0;
         snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade;
+        snr_desc[ERH_DESC_ESN0_REF_BIT] <= calc_esn0_ref;
       end
     end
   end

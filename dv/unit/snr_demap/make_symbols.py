@@ -189,7 +189,8 @@ def reference_for(rng, mode, n0, desc):
     """(racc, age, ready) for a burst whose symbols carry noise of power n0 (LSB squared).
 
     fresh: the reference a detector gives for that noise at the burst's timing fraction, young;
-    aged: the same past AGE_FULL, so that its weight is partial; none: not ready; high: 25 % too high.
+    aged: the same past AGE_FULL, so that its weight is partial; stale: so old that its weight is zero;
+    none: not ready; high: 25 % too high.
     """
     index = model.desc_gain_index(desc)
     racc = 8 * n0 * 32768 / model.GAIN_TABLE[index] * (1 + REFERENCE_SPREAD * rng.normal())
@@ -199,6 +200,8 @@ def reference_for(rng, mode, n0, desc):
     age = int(rng.integers(0, 200))
     if mode == "aged":
         age = 1024 + int(rng.integers(0, 16 * 64))
+    if mode == "stale":
+        age = 1024 + 16 * 64 + int(rng.integers(0, 1024))
     return racc, age, int(mode != "none")
 
 
@@ -258,6 +261,7 @@ def burst_plan(scenario, rng):
         dict(esn0_db=0, modcod=modcods[0], k=512, amplitude=350.0, ref="none"),
         dict(esn0_db=2, modcod=modcods[-1], k=512, amplitude=450.0, snr_ref=DEFAULT_SNR_REF & ~(1 << 16)),
         dict(esn0_db=-2, modcod=modcods[0], k=1024, amplitude=400.0, snr_ref=0x17200, ref="aged"),
+        dict(esn0_db=3, modcod=modcods[-1], k=512, amplitude=380.0, ref="stale"),
     ]
     for spec in plan:
         spec["phase"] = float(rng.uniform(-0.05, 0.05))
@@ -536,7 +540,8 @@ def expected_lines(bursts, llr_width):
         esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
         summaries.append(dict(symbols=len(kinds), payload=payload, aborted=burst["aborted"],
                               erased=sum(result.erased),
-                              esn0_db=esn0 / 256, fade=result.fade, ring_ratio=burst["ring_ratio"],
+                              esn0_db=esn0 / 256, fade=result.fade, esn0_ref=result.esn0_ref,
+                              ring_ratio=burst["ring_ratio"],
                               fade_level=burst["fade_level"], estimates=result.estimates))
     return sym_lines, llr_lines, summaries
 
@@ -576,6 +581,19 @@ def main():
     erased = sum(summary["erased"] for summary in summaries)
     print(f"{len(bursts)} bursts, {len(sym_lines)} symbol events, {len(llr_lines)} llr events, {erased} erased "
           f"in {out}")
+    # ESN0_REF of the complete bursts: ENABLE clear, reference not ready, ready with and without weight
+    cases = dict(disabled=0, not_ready=0, weighted=0, aged_out=0)
+    for summary, burst in zip(summaries, bursts):
+        reference = burst["reference"]
+        if summary["aborted"]:
+            continue
+        if not reference.enable:
+            cases["disabled"] += 1
+        elif not reference.ready:
+            cases["not_ready"] += 1
+        else:
+            cases["weighted" if summary["esn0_ref"] else "aged_out"] += 1
+    print("ESN0_REF cases: " + ", ".join(f"{name} {count}" for name, count in cases.items()))
 
 
 if __name__ == "__main__":

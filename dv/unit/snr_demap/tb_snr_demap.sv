@@ -50,7 +50,7 @@ module tb_snr_demap;
   logic sync_sym_first = 1'b0;
   logic sync_sym_last = 1'b0;
   logic sync_sym_abort = 1'b0;
-  logic [65:0] sync_desc = '0;
+  logic [ERH_DESC_WIDTH-1:0] sync_desc = '0;
   logic [7:0] cfg_fade_level = 8'd64;
   logic [21:0] cfg_fade_flag = FADE_FLAG_RESET[21:0];
   logic [7:0] cfg_ring_ratio = RING_RATIO[7:0];
@@ -66,7 +66,7 @@ module tb_snr_demap;
   logic snr_sym_first;
   logic snr_sym_last;
   logic snr_sym_abort;
-  logic [65:0] snr_desc;
+  logic [ERH_DESC_WIDTH-1:0] snr_desc;
   logic [11:0] snr_amp_ref;
   logic [11:0] snr_llr_scale;
   logic snr_sym_erase;
@@ -77,7 +77,7 @@ module tb_snr_demap;
   logic demap_llr_first;
   logic demap_llr_last;
   logic demap_llr_abort;
-  logic [65:0] demap_desc;
+  logic [ERH_DESC_WIDTH-1:0] demap_desc;
 
   erh_snr u_snr (
       .clk(clk),
@@ -348,8 +348,9 @@ module tb_snr_demap;
   int pass_i[$];
   int pass_q[$];
   bit check_signs;
-  logic [65:0] current_desc;
-  logic [65:0] sent_desc[$];
+  logic [ERH_DESC_WIDTH-1:0] current_desc;
+  logic [ERH_DESC_WIDTH-1:0] sent_desc[$];
+  bit sent_ref[$];
   int aborts_seen;
   int llr_aborts_seen;
 
@@ -412,7 +413,15 @@ module tb_snr_demap;
     value = 8.0 * 2.0 * sigma * sigma / interpolator_gain(mu) * (1.0 + reference_error);
     det_ref <= 26'($rtoi(value + 0.5));
     det_ref_ready <= 1'b1;
+    // the reference noise N is zero only for Racc below 2, because the interpolator gain lies above one half
+    sent_ref.push_back(cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT] && reference_weighted(age) && $rtoi(value + 0.5) >= 2);
   endtask
+
+  function automatic bit reference_weighted(input int age);
+    int age_full = cfg_snr_ref[11:0];
+    int age_shift = cfg_snr_ref[15:12];
+    return age <= age_full || ((age - age_full) >> age_shift) < 16;
+  endfunction
 
   task automatic send_burst(input burst_spec_t spec);
     real sigma, gain, fade_gain, mu;
@@ -625,7 +634,10 @@ module tb_snr_demap;
           if (sent_desc.size() == 0) fail("last llr of a burst that was not sent");
           else if (demap_desc[ERH_DESC_SLOT_LSB+:49] != sent_desc[0][ERH_DESC_SLOT_LSB+:49])
             fail("descriptor not forwarded");
+          else if (demap_desc[ERH_DESC_ESN0_REF_BIT] != sent_ref[0])
+            fail($sformatf("ESN0_REF %0d, expected %0d", demap_desc[ERH_DESC_ESN0_REF_BIT], sent_ref[0]));
           if (sent_desc.size() != 0) void'(sent_desc.pop_front());
+          if (sent_ref.size() != 0) void'(sent_ref.pop_front());
           results.push_back(current);
           clear_current();
         end
@@ -886,6 +898,7 @@ module tb_snr_demap;
     ref_scale.delete();
     ref_erase.delete();
     sent_desc.delete();
+    sent_ref.delete();
     clear_current();
     if (aborts_seen != 1 || llr_aborts_seen != 1) fail("abort not forwarded exactly once");
     run_plain(ERH_CONST_16APSK, 300, 14.0, 400.0, -1, 1'b0, result);

@@ -278,7 +278,7 @@ module tb_snr_demap_dump;
     if (desc_check != 0) begin
       if ((snr_desc & mask) != (desc & mask)) begin
         mismatch($sformatf(
-                 "snr symbol %0d: snr_desc %h, expected %h (esn0 %0d/%0d, fade %0d/%0d)",
+                 "snr symbol %0d: snr_desc %h, expected %h (esn0 %0d/%0d, fade %0d/%0d, esn0_ref %0d/%0d)",
                  sym_checked,
                  snr_desc,
                  desc,
@@ -289,7 +289,9 @@ module tb_snr_demap_dump;
                      desc[ERH_DESC_ESN0_LSB+:16]
                  ),
                  snr_desc[ERH_DESC_FADE_BIT],
-                 desc[ERH_DESC_FADE_BIT]
+                 desc[ERH_DESC_FADE_BIT],
+                 snr_desc[ERH_DESC_ESN0_REF_BIT],
+                 desc[ERH_DESC_ESN0_REF_BIT]
                  ));
       end
       desc_checked++;

@@ -36,6 +36,7 @@ module erh_snr (
   `include "erh_modcod.vh"
   `include "erh_regmap.vh"
   `include "erh_snr.vh"
+  `include "erh_snr_block.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -102,13 +103,17 @@ module erh_snr (
   // the fields the unit fills in lie above ESN0_LSB and are not kept
   localparam SLOT_DESC_WIDTH = ERH_DESC_ESN0_LSB;
 
-  localparam [15:0] RADIUS_ONE = 16'h4000;
+  localparam [ERH_RADIUS_WIDTH-1:0] RADIUS_ONE = 16'h4000;
+
+  // the noise gain index is the top of the timing fraction
+  localparam TIMING_FRACTION_WIDTH = 12;
+  localparam MU_INDEX_LSB = ERH_DESC_TIMING_LSB + TIMING_FRACTION_WIDTH - ERH_SNR_MU_INDEX_WIDTH;
 
   // ring geometry
   wire ring_ready;
-  wire [15:0] ring_r1;
-  wire [15:0] ring_r2;
-  wire [15:0] ring_kurt_root;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_r1;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_r2;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_kurt_root;
 
   erh_demap_ring u_ring (
       .clk(clk),
@@ -216,10 +221,10 @@ module erh_snr (
   end
 
   // per-burst context
-  reg [1:0] snr_in_const;
-  reg [15:0] snr_in_r1;
-  reg [15:0] snr_in_r2;
-  reg [15:0] snr_in_kurt_root;
+  reg [ERH_CONST_WIDTH-1:0] snr_in_const;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r1;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r2;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_in_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
   reg snr_in_ref_ready;
@@ -236,7 +241,7 @@ module erh_snr (
       snr_in_ref <= det_ref;
       snr_in_ref_age <= det_ref_age;
       snr_in_ref_ready <= det_ref_ready;
-      snr_in_mu_index <= sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH];
+      snr_in_mu_index <= sync_desc[MU_INDEX_LSB+:ERH_SNR_MU_INDEX_WIDTH];
     end
   end
 
@@ -267,15 +272,15 @@ module erh_snr (
   wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
   wire snr_block_valid_b;
   wire snr_block_uw_b;
-  wire signed [20:0] snr_block_ci_b;
-  wire [41:0] snr_block_ci_sq_b;
-  wire [40:0] snr_block_coh_b;
+  wire signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_b;
+  wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq_b;
+  wire [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_b;
   wire snr_block_valid_r;
   wire snr_block_uw_r;
   wire snr_block_faded_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // the flag takes the fade threshold over 2^17
-  wire [48:0] snr_fade_threshold;
+  wire [ERH_SNR_THRESHOLD_WIDTH-1:0] snr_fade_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   wire uw_pipe;
@@ -327,20 +332,26 @@ module erh_snr (
 
 
   // payload power squared over two clocks
-  reg [23:0] snr_m4_power;
-  reg [11:0] snr_m4_operand;
-  reg [35:0] snr_m4_low;
-  reg [35:0] snr_m4_high;
-  reg [2:0] snr_m4_pipe;
+  localparam M4_OPERAND_WIDTH = ERH_SNR_POWER_WIDTH / 2;
+  localparam M4_PRODUCT_WIDTH = ERH_SNR_POWER_WIDTH + M4_OPERAND_WIDTH;
+  localparam M4_DEPTH = 3;
+
+  reg [ERH_SNR_POWER_WIDTH-1:0] snr_m4_power;
+  reg [M4_OPERAND_WIDTH-1:0] snr_m4_operand;
+  reg [M4_PRODUCT_WIDTH-1:0] snr_m4_low;
+  reg [M4_PRODUCT_WIDTH-1:0] snr_m4_high;
+  reg [M4_DEPTH-1:0] snr_m4_pipe;
   reg snr_m4_last;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
-  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
-  wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
+  wire [M4_PRODUCT_WIDTH-1:0] snr_m4_product = {{M4_OPERAND_WIDTH{1'b0}}, snr_m4_power} *
+      {{ERH_SNR_POWER_WIDTH{1'b0}}, snr_m4_operand};
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] snr_m4_square = {snr_m4_high, {M4_OPERAND_WIDTH{1'b0}}} +
+      {{M4_OPERAND_WIDTH{1'b0}}, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_m4_pipe <= 3'd0;
+      snr_m4_pipe <= {M4_DEPTH{1'b0}};
     end else begin
       snr_m4_pipe <= {snr_m4_pipe[1:0], snr_pay_s2};
     end
@@ -349,10 +360,10 @@ module erh_snr (
   always @(posedge clk) begin
     if (snr_pay_s2) begin
       snr_m4_power <= snr_power_s2;
-      snr_m4_operand <= snr_power_s2[11:0];
+      snr_m4_operand <= snr_power_s2[M4_OPERAND_WIDTH-1:0];
       snr_m4_last <= snr_last_s2;
     end
-    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
+    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[M4_OPERAND_WIDTH+:M4_OPERAND_WIDTH];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
@@ -375,7 +386,7 @@ module erh_snr (
       .snr_block_faded_r(snr_block_faded_r),
       .uw_pipe(uw_pipe),
       .uw_sum_pipe(uw_sum_pipe),
-      .uw_fade_level(snr_fade_threshold[48:17]),
+      .uw_fade_level(snr_fade_threshold[ERH_SNR_LEVEL_SHIFT+:ERH_SNR_LEVEL_WIDTH]),
       .uw_noise(uw_noise),
       .snr_m4_mid(snr_m4_pipe[1]),
       .snr_m4_done(snr_m4_pipe[2]),
@@ -386,8 +397,8 @@ module erh_snr (
 
 
   // fade erasure decision
-  wire [23:0] ers_dec_power;
-  wire [47:0] ers_dec_square;
+  wire [ERH_SNR_POWER_WIDTH-1:0] ers_dec_power;
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] ers_dec_square;
   wire ers_dec_first;
   wire ers_dec_last;
 
@@ -399,7 +410,7 @@ module erh_snr (
       .cfg_snr_ref(cfg_snr_ref),
       .snr_uw_done(uw_sum_pipe),
       .snr_uw_noise(uw_noise),
-      .snr_uw_signal(snr_block_coh_b[40:9]),
+      .snr_uw_signal(snr_block_coh_b[ERH_SNR_ES16_SHIFT+:ERH_SNR_SIGNAL_WIDTH]),
       .snr_valid_s2(snr_valid_s2),
       .snr_first_s2(snr_first_s2),
       .snr_last_s2(snr_last_s2),
@@ -451,19 +462,28 @@ module erh_snr (
   reg [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2;
   reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count;
 
-  wire [36:0] snr_pay_sum2_next = (acc_first ? 37'd0 : snr_pay_sum2) + {13'd0, acc_power};
-  wire [13:0] snr_pay_count_next = (acc_first ? 14'd0 : snr_pay_count) + {13'd0, acc_kept};
-  wire [59:0] snr_pay_sum4_next = (acc_first ? 60'd0 : snr_pay_sum4) + {12'd0, acc_square};
-  wire [36:0] snr_all_sum2_next = (acc_first ? 37'd0 : snr_all_sum2) + {13'd0, acc_power_all};
-  wire [13:0] snr_all_count_next = (acc_first ? 14'd0 : snr_all_count) + 14'd1;
+  localparam SUM2_PAD = ERH_SNR_SUM2_WIDTH - ERH_SNR_POWER_WIDTH;
+  localparam SUM4_PAD = ERH_SNR_SUM4_WIDTH - ERH_SNR_SQUARE_WIDTH;
+  localparam [ERH_SNR_PAY_COUNT_WIDTH-1:0] COUNT_ONE = 1;
+
+  wire [ERH_SNR_SUM2_WIDTH-1:0] snr_pay_sum2_next = (acc_first ? {ERH_SNR_SUM2_WIDTH{1'b0}} : snr_pay_sum2) +
+      {{SUM2_PAD{1'b0}}, acc_power};
+  wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_pay_count_next = (acc_first ?
+      {ERH_SNR_PAY_COUNT_WIDTH{1'b0}} : snr_pay_count) + {{(ERH_SNR_PAY_COUNT_WIDTH - 1) {1'b0}}, acc_kept};
+  wire [ERH_SNR_SUM4_WIDTH-1:0] snr_pay_sum4_next = (acc_first ? {ERH_SNR_SUM4_WIDTH{1'b0}} : snr_pay_sum4) +
+      {{SUM4_PAD{1'b0}}, acc_square};
+  wire [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2_next = (acc_first ? {ERH_SNR_SUM2_WIDTH{1'b0}} : snr_all_sum2) +
+      {{SUM2_PAD{1'b0}}, acc_power_all};
+  wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count_next = (acc_first ?
+      {ERH_SNR_PAY_COUNT_WIDTH{1'b0}} : snr_all_count) + COUNT_ONE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_pay_sum2  <= 37'd0;
-      snr_pay_count <= 14'd0;
-      snr_pay_sum4  <= 60'd0;
-      snr_all_sum2  <= 37'd0;
-      snr_all_count <= 14'd0;
+      snr_pay_sum2  <= {ERH_SNR_SUM2_WIDTH{1'b0}};
+      snr_pay_count <= {ERH_SNR_PAY_COUNT_WIDTH{1'b0}};
+      snr_pay_sum4  <= {ERH_SNR_SUM4_WIDTH{1'b0}};
+      snr_all_sum2  <= {ERH_SNR_SUM2_WIDTH{1'b0}};
+      snr_all_count <= {ERH_SNR_PAY_COUNT_WIDTH{1'b0}};
     end else if (acc_valid) begin
       snr_pay_sum2  <= snr_pay_sum2_next;
       snr_pay_count <= snr_pay_count_next;
@@ -474,22 +494,22 @@ module erh_snr (
   end
 
   // burst snapshot for the final estimate
-  reg signed [26:0] fin_da_corr;
-  reg [47:0] fin_da_energy;
-  reg [9:0] fin_da_count;
-  reg [9:0] fin_da_dof;
-  reg [36:0] fin_pay_sum2;
-  reg [59:0] fin_pay_sum4;
-  reg [13:0] fin_pay_count;
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] fin_da_corr;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] fin_da_energy;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_count;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_dof;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_pay_sum2;
+  reg [ERH_SNR_SUM4_WIDTH-1:0] fin_pay_sum4;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count;
   reg [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
   reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
-  reg [1:0] fin_const;
-  reg [15:0] fin_kurt_root;
+  reg [ERH_CONST_WIDTH-1:0] fin_const;
+  reg [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
   reg fin_fade;
   reg [SLOT_WIDTH-1:0] fin_slot;
   reg [SLOT_WIDTH-1:0] snr_last_slot;
-  reg [1:0] snr_last_const;
-  reg [15:0] snr_last_kurt_root;
+  reg [ERH_CONST_WIDTH-1:0] snr_last_const;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_last_ref_age;
   reg snr_last_ref_ready;
@@ -509,7 +529,7 @@ module erh_snr (
       snr_last_ref_age <= sync_sym_first ? det_ref_age : snr_in_ref_age;
       snr_last_ref_ready <= sync_sym_first ? det_ref_ready : snr_in_ref_ready;
       snr_last_mu_index <= sync_sym_first ?
-          sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
+          sync_desc[MU_INDEX_LSB+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
     end
     if (acc_valid && acc_last) begin
       fin_da_corr <= snr_da_corr;
@@ -550,14 +570,14 @@ module erh_snr (
   end
 
   wire tap_dd_done;
-  wire signed [47:0] tap_dd_total;
+  wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
 
-  wire [11:0] ref_amp;
-  wire [11:0] ref_scale;
-  wire [14:0] ref_gain_outer;
-  wire [14:0] ref_gain_inner;
-  wire [29:0] ref_energy_outer;
-  wire [29:0] ref_energy_inner;
+  wire [ERH_AMP_REF_WIDTH-1:0] ref_amp;
+  wire [ERH_LLR_SCALE_WIDTH-1:0] ref_scale;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_outer;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_inner;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_outer;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_inner;
 
   erh_snr_tap u_tap (
       .clk(clk),
@@ -581,7 +601,7 @@ module erh_snr (
 
   // reference and final Es/N0 programs
   wire calc_esn0_valid;
-  wire signed [15:0] calc_esn0;
+  wire signed [ERH_ESN0_WIDTH-1:0] calc_esn0;
   wire calc_esn0_fade;
   wire calc_esn0_ref;
   wire calc_esn0_tag;
@@ -643,16 +663,16 @@ module erh_snr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_sym_valid <= 1'b0;
-      snr_sym_i <= 12'd0;
-      snr_sym_q <= 12'd0;
-      snr_sym_kind <= 2'd0;
+      snr_sym_i <= {ERH_SYM_WIDTH{1'b0}};
+      snr_sym_q <= {ERH_SYM_WIDTH{1'b0}};
+      snr_sym_kind <= {ERH_SYM_KIND_WIDTH{1'b0}};
       snr_sym_first <= 1'b0;
       snr_sym_last <= 1'b0;
       snr_sym_abort <= 1'b0;
       snr_sym_erase <= 1'b0;
       snr_desc <= {ERH_DESC_WIDTH{1'b0}};
-      snr_amp_ref <= 12'd0;
-      snr_llr_scale <= 12'd0;
+      snr_amp_ref <= {ERH_AMP_REF_WIDTH{1'b0}};
+      snr_llr_scale <= {ERH_LLR_SCALE_WIDTH{1'b0}};
       out_prev_known <= 1'b0;
       out_slot <= SLOT_LAST;
       snr_out_slot_next <= {SLOT_WIDTH{1'b0}};

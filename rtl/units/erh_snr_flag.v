@@ -26,6 +26,7 @@ module erh_snr_flag (
   `include "erh_defs.vh"
   `include "erh_regmap.vh"
   `include "erh_snr.vh"
+  `include "erh_snr_block.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -34,15 +35,15 @@ module erh_snr_flag (
   input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
   input wire snr_block_valid_b;
   input wire snr_block_uw_b;
-  input wire signed [20:0] snr_block_ci_b;
-  input wire [41:0] snr_block_ci_sq_b;
-  input wire [40:0] snr_block_coh_b;
+  input wire signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_b;
+  input wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq_b;
+  input wire [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_b;
   input wire snr_block_valid_r;
   input wire snr_block_uw_r;
   input wire snr_block_faded_r;
   input wire uw_pipe;
   input wire uw_sum_pipe;
-  input wire [31:0] uw_fade_level;
+  input wire [ERH_SNR_LEVEL_WIDTH-1:0] uw_fade_level;
   input wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   input wire snr_m4_mid;
   input wire snr_m4_done;
@@ -59,29 +60,36 @@ module erh_snr_flag (
   always @(posedge clk) flg_setting <= cfg_fade_flag;
 
   // pilot level and window level of the burst from the uw, products registered before every add
+  localparam PART_WIDTH = ERH_FADE_LEVEL_WIDTH / 2;
+  localparam PRODUCT_WIDTH = ERH_SNR_BLOCK_COH_WIDTH + PART_WIDTH;
+  localparam LEVEL_TOP = ERH_SNR_LEVEL_SHIFT + ERH_SNR_LIMIT_WIDTH;
+  localparam SIDE_SHIFT = 3;
+  localparam DIRECT_PAD = ERH_SNR_LEVEL_WIDTH - ERH_SNR_LIMIT_WIDTH;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // the window level keeps the upper bits
-  reg [48:0] flg_level_full;
+  reg [ERH_SNR_THRESHOLD_WIDTH-1:0] flg_level_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [48:0] flg_pilot_threshold;
-  reg [44:0] flg_pilot_part_low;
-  reg [44:0] flg_pilot_part_high;
-  reg [44:0] flg_level_part_low;
-  reg [44:0] flg_level_part_high;
+  reg [ERH_SNR_THRESHOLD_WIDTH-1:0] flg_pilot_threshold;
+  reg [PRODUCT_WIDTH-1:0] flg_pilot_part_low;
+  reg [PRODUCT_WIDTH-1:0] flg_pilot_part_high;
+  reg [PRODUCT_WIDTH-1:0] flg_level_part_low;
+  reg [PRODUCT_WIDTH-1:0] flg_level_part_high;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_level;
   reg [ERH_SNR_LIMIT_WIDTH-1:0] flg_side_level;
   reg flg_direct;
-  wire [ERH_SNR_LIMIT_WIDTH-1:0] flg_level_next = (|flg_level_full[48:47]) ? LIMIT_MAX : flg_level_full[46:17];
+  wire [ERH_SNR_LIMIT_WIDTH-1:0] flg_level_next = (|flg_level_full[ERH_SNR_THRESHOLD_WIDTH-1:LEVEL_TOP]) ?
+      LIMIT_MAX : flg_level_full[ERH_SNR_LEVEL_SHIFT+:ERH_SNR_LIMIT_WIDTH];
   reg [ERH_FADE_WINDOW_WIDTH-1:0] flg_window;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flg_pilot_threshold <= 49'd0;
-      flg_pilot_part_low <= 45'd0;
-      flg_pilot_part_high <= 45'd0;
-      flg_level_part_low <= 45'd0;
-      flg_level_part_high <= 45'd0;
-      flg_level_full <= 49'd0;
+      flg_pilot_threshold <= {ERH_SNR_THRESHOLD_WIDTH{1'b0}};
+      flg_pilot_part_low <= {PRODUCT_WIDTH{1'b0}};
+      flg_pilot_part_high <= {PRODUCT_WIDTH{1'b0}};
+      flg_level_part_low <= {PRODUCT_WIDTH{1'b0}};
+      flg_level_part_high <= {PRODUCT_WIDTH{1'b0}};
+      flg_level_full <= {ERH_SNR_THRESHOLD_WIDTH{1'b0}};
       flg_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       flg_side_level <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
       flg_direct <= 1'b0;
@@ -90,20 +98,20 @@ module erh_snr_flag (
       // every field is taken in the same clock, so a write in mid-burst waits for the next burst
       if (snr_block_valid_b && snr_block_uw_b) begin
         flg_window <= flg_setting[ERH_FADE_WINDOW_LSB+:ERH_FADE_WINDOW_WIDTH];
-        flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:4];
-        flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+4+:4];
-        flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:4];
-        flg_level_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+4+:4];
+        flg_pilot_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+:PART_WIDTH];
+        flg_pilot_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_PILOT_LSB+PART_WIDTH+:PART_WIDTH];
+        flg_level_part_low <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+:PART_WIDTH];
+        flg_level_part_high <= snr_block_coh_b * flg_setting[ERH_FADE_WINDOW_LEVEL_LSB+PART_WIDTH+:PART_WIDTH];
       end
       if (uw_pipe) begin
-        flg_pilot_threshold <= {flg_pilot_part_high, 4'd0} + {4'd0, flg_pilot_part_low};
-        flg_level_full <= {flg_level_part_high, 4'd0} + {4'd0, flg_level_part_low};
+        flg_pilot_threshold <= {flg_pilot_part_high, {PART_WIDTH{1'b0}}} + {{PART_WIDTH{1'b0}}, flg_pilot_part_low};
+        flg_level_full <= {flg_level_part_high, {PART_WIDTH{1'b0}}} + {{PART_WIDTH{1'b0}}, flg_level_part_low};
       end
       if (uw_sum_pipe) begin
         flg_level <= flg_level_next;
-        flg_side_level <= flg_level_next - {3'd0, flg_level_next[ERH_SNR_LIMIT_WIDTH-1:3]};
+        flg_side_level <= flg_level_next - {{SIDE_SHIFT{1'b0}}, flg_level_next[ERH_SNR_LIMIT_WIDTH-1:SIDE_SHIFT]};
         // above the noise the pilot acceptance test is reliable enough to raise the flag alone
-        flg_direct <= uw_fade_level >= {2'd0, uw_noise};
+        flg_direct <= uw_fade_level >= {{DIRECT_PAD{1'b0}}, uw_noise};
       end
     end
   end
@@ -114,23 +122,33 @@ module erh_snr_flag (
   always @(posedge clk) begin
     if (snr_block_valid_b) begin
       snr_block_low_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, flg_pilot_threshold});
+          (snr_block_ci_b <= $signed({ERH_SNR_BLOCK_SUM_WIDTH{1'b0}}) ||
+          {snr_block_ci_sq_b, {ERH_SNR_FADE_TEST_SHIFT{1'b0}}} < {{ERH_SNR_FADE_TEST_PAD{1'b0}}, flg_pilot_threshold});
     end
   end
 
   // a low pilot block confirmed by the power of the payload on both sides of it, or a faded one in a burst
   // whose uw noise lies below the fade level
-  localparam [8:0] SEGMENT_LENGTH = ERH_PILOT_PERIOD;
+  localparam OFFSET_WIDTH = $clog2(ERH_PILOT_PERIOD);
+  localparam SEGMENT_WIDTH = OFFSET_WIDTH + 1;
+  localparam [SEGMENT_WIDTH-1:0] SEGMENT_LENGTH = ERH_PILOT_PERIOD[SEGMENT_WIDTH-1:0];
+  localparam WINDOW_PAD = SEGMENT_WIDTH - ERH_FADE_WINDOW_WIDTH;
   localparam FLAG_EXCESS_WIDTH = 33;
   localparam FLAG_SUM_WIDTH = 41;
 
-  wire [8:0] flg_tail_first = SEGMENT_LENGTH - {3'd0, flg_window};
-  wire [8:0] flg_side_length = {2'd0, flg_window, 1'b0};
-  wire [8:0] flg_before_first = SEGMENT_LENGTH - flg_side_length;
+  // excess power in sixteenths of an lsb squared
+  localparam SIXTEENTH_BITS = 4;
+  localparam POWER_PAD = FLAG_EXCESS_WIDTH - 1 - ERH_SNR_POWER_WIDTH - SIXTEENTH_BITS;
+  localparam NOISE_PAD = FLAG_EXCESS_WIDTH - 1 - ERH_SNR_LIMIT_WIDTH;
+  localparam LEVEL_PAD = FLAG_EXCESS_WIDTH - ERH_SNR_LIMIT_WIDTH;
+
+  wire [SEGMENT_WIDTH-1:0] flg_tail_first = SEGMENT_LENGTH - {{WINDOW_PAD{1'b0}}, flg_window};
+  wire [SEGMENT_WIDTH-1:0] flg_side_length = {{(WINDOW_PAD - 1) {1'b0}}, flg_window, 1'b0};
+  wire [SEGMENT_WIDTH-1:0] flg_before_first = SEGMENT_LENGTH - flg_side_length;
   wire flg_burst_start = snr_block_valid_r && snr_block_uw_r;
   wire flg_pilot_done = snr_block_valid_r && !snr_block_uw_r;
 
-  reg [7:0] flg_offset;
+  reg [OFFSET_WIDTH-1:0] flg_offset;
   reg flg_later;
   reg flg_pilot_low;
   reg flg_pilot_new;
@@ -164,16 +182,16 @@ module erh_snr_flag (
   // window position of each payload symbol, counted from the burst's first payload symbol
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flg_offset <= 8'd0;
+      flg_offset <= {OFFSET_WIDTH{1'b0}};
       flg_later <= 1'b0;
       flg_valid_a <= 1'b0;
     end else begin
       flg_valid_a <= snr_m4_done;
       if (flg_burst_start) begin
-        flg_offset <= 8'd0;
+        flg_offset <= {OFFSET_WIDTH{1'b0}};
         flg_later <= 1'b0;
       end else if (snr_m4_done) begin
-        flg_offset <= flg_offset + 8'd1;
+        flg_offset <= flg_offset + 1'b1;
         if (&flg_offset) flg_later <= 1'b1;
       end
     end
@@ -181,23 +199,26 @@ module erh_snr_flag (
 
   // power less the noise, then less the window level
   always @(posedge clk) begin
-    if (snr_m4_mid) flg_power_excess <= $signed({4'd0, snr_m4_power, 4'd0}) - $signed({2'd0, uw_noise});
+    if (snr_m4_mid) begin
+      flg_power_excess <= $signed({{POWER_PAD{1'b0}}, snr_m4_power, {SIXTEENTH_BITS{1'b0}}}) -
+          $signed({{NOISE_PAD{1'b0}}, uw_noise});
+    end
     if (snr_m4_done) begin
       flg_last_a <= snr_m4_last;
-      flg_head_a <= flg_later && ({1'b0, flg_offset} < {3'd0, flg_window});
-      flg_head_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == {3'd0, flg_window});
+      flg_head_a <= flg_later && ({1'b0, flg_offset} < {{WINDOW_PAD{1'b0}}, flg_window});
+      flg_head_end_a <= flg_later && ({1'b0, flg_offset} + 1'b1 == {{WINDOW_PAD{1'b0}}, flg_window});
       flg_tail_a <= {1'b0, flg_offset} >= flg_tail_first;
       flg_tail_start_a <= {1'b0, flg_offset} == flg_tail_first;
       flg_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
-          $signed({3'd0, flg_level});
+          $signed({{LEVEL_PAD{1'b0}}, flg_level});
       flg_before_a <= {1'b0, flg_offset} >= flg_before_first;
       flg_before_start_a <= {1'b0, flg_offset} == flg_before_first;
       flg_segment_end_a <= &flg_offset;
       flg_after_a <= flg_later && ({1'b0, flg_offset} < flg_side_length);
-      flg_after_start_a <= flg_later && (flg_offset == 8'd0);
-      flg_after_end_a <= flg_later && ({1'b0, flg_offset} + 9'd1 == flg_side_length);
+      flg_after_start_a <= flg_later && (flg_offset == {OFFSET_WIDTH{1'b0}});
+      flg_after_end_a <= flg_later && ({1'b0, flg_offset} + 1'b1 == flg_side_length);
       flg_side_excess_a <= $signed({flg_power_excess[FLAG_EXCESS_WIDTH-2], flg_power_excess}) -
-          $signed({3'd0, flg_side_level});
+          $signed({{LEVEL_PAD{1'b0}}, flg_side_level});
     end
   end
 

@@ -42,6 +42,7 @@ module erh_snr_known #(
   `include "erh_defs.vh"
   `include "erh_air.vh"
   `include "erh_snr.vh"
+  `include "erh_snr_block.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -65,13 +66,13 @@ module erh_snr_known #(
   output reg [DELAY_PTR_WIDTH:0] snr_ptr_s2;
   output reg snr_block_valid_b;
   output reg snr_block_uw_b;
-  output reg signed [20:0] snr_block_ci_b;
-  output reg [41:0] snr_block_ci_sq_b;
-  output reg [40:0] snr_block_coh_b;
+  output reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_b;
+  output reg [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq_b;
+  output reg [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_b;
   output reg snr_block_valid_r;
   output reg snr_block_uw_r;
   output reg snr_block_faded_r;
-  output reg [48:0] snr_fade_threshold;
+  output reg [ERH_SNR_THRESHOLD_WIDTH-1:0] snr_fade_threshold;
   output reg [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   output reg uw_pipe;
   output reg uw_sum_pipe;
@@ -82,47 +83,57 @@ module erh_snr_known #(
   output reg snr_ref_start;
 
   // known symbol sequence
-  reg [5:0] snr_uw_index;
-  reg [2:0] snr_pilot_index;
+  localparam UW_INDEX_WIDTH = $clog2(ERH_UW_SYMBOLS);
+  localparam PILOT_INDEX_WIDTH = $clog2(ERH_PILOT_SYMBOLS);
+  localparam UW_LAST = ERH_UW_SYMBOLS - 1;
+  localparam PILOT_LAST = ERH_PILOT_SYMBOLS - 1;
+  localparam [UW_INDEX_WIDTH-1:0] UW_INDEX_LAST = UW_LAST[UW_INDEX_WIDTH-1:0];
+  localparam [UW_INDEX_WIDTH-1:0] PILOT_INDEX_LAST = PILOT_LAST[UW_INDEX_WIDTH-1:0];
+
+  reg [UW_INDEX_WIDTH-1:0] snr_uw_index;
+  reg [PILOT_INDEX_WIDTH-1:0] snr_pilot_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
+      snr_uw_index <= {UW_INDEX_WIDTH{1'b0}};
+      snr_pilot_index <= {PILOT_INDEX_WIDTH{1'b0}};
     end else if (sync_sym_valid) begin
       if (sync_sym_first) begin
-        snr_uw_index <= (sync_sym_kind == ERH_SYM_UW) ? 6'd1 : 6'd0;
+        snr_uw_index <= {{(UW_INDEX_WIDTH - 1) {1'b0}}, sync_sym_kind == ERH_SYM_UW};
       end else if (sync_sym_kind == ERH_SYM_UW) begin
-        snr_uw_index <= snr_uw_index + 6'd1;
+        snr_uw_index <= snr_uw_index + 1'b1;
       end
-      snr_pilot_index <= (sync_sym_kind == ERH_SYM_PILOT && !sync_sym_first) ? snr_pilot_index + 3'd1 : 3'd0;
+      snr_pilot_index <= (sync_sym_kind == ERH_SYM_PILOT && !sync_sym_first) ?
+          snr_pilot_index + 1'b1 : {PILOT_INDEX_WIDTH{1'b0}};
     end else if (sync_sym_abort) begin
-      snr_uw_index <= 6'd0;
-      snr_pilot_index <= 3'd0;
+      snr_uw_index <= {UW_INDEX_WIDTH{1'b0}};
+      snr_pilot_index <= {PILOT_INDEX_WIDTH{1'b0}};
     end
   end
 
-  wire [5:0] snr_known_index = (sync_sym_kind == ERH_SYM_UW && !sync_sym_first) ? snr_uw_index :
-      (sync_sym_kind == ERH_SYM_UW) ? 6'd0 : {3'd0, snr_pilot_index};
+  wire [UW_INDEX_WIDTH-1:0] snr_known_index = (sync_sym_kind == ERH_SYM_UW && !sync_sym_first) ? snr_uw_index :
+      (sync_sym_kind == ERH_SYM_UW) ? {UW_INDEX_WIDTH{1'b0}} :
+      {{(UW_INDEX_WIDTH - PILOT_INDEX_WIDTH) {1'b0}}, snr_pilot_index};
   wire snr_known_bit_i = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b0}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b0}];
+      ERH_PILOT_BITS[{snr_known_index[PILOT_INDEX_WIDTH-1:0], 1'b0}];
   wire snr_known_bit_q = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b1}] :
-      ERH_PILOT_BITS[{snr_known_index[2:0], 1'b1}];
-  wire snr_block_end = (sync_sym_kind == ERH_SYM_UW) ? (snr_known_index == 6'd63) : (snr_known_index == 6'd7);
+      ERH_PILOT_BITS[{snr_known_index[PILOT_INDEX_WIDTH-1:0], 1'b1}];
+  wire snr_block_end = (sync_sym_kind == ERH_SYM_UW) ? (snr_known_index == UW_INDEX_LAST) :
+      (snr_known_index == PILOT_INDEX_LAST);
 
   // input stage
   reg snr_valid_s1;
   reg snr_first_s1;
   reg snr_last_s1;
-  reg [1:0] snr_kind_s1;
-  reg signed [11:0] snr_i_s1;
-  reg signed [11:0] snr_q_s1;
+  reg [ERH_SYM_KIND_WIDTH-1:0] snr_kind_s1;
+  reg signed [ERH_SYM_WIDTH-1:0] snr_i_s1;
+  reg signed [ERH_SYM_WIDTH-1:0] snr_q_s1;
   reg snr_bit_i_s1;
   reg snr_bit_q_s1;
   reg snr_block_end_s1;
   reg [DELAY_PTR_WIDTH:0] snr_ptr_s1;
-  reg [23:0] snr_i_sq_s1;
-  reg [23:0] snr_q_sq_s1;
+  reg [ERH_SNR_POWER_WIDTH-1:0] snr_i_sq_s1;
+  reg [ERH_SNR_POWER_WIDTH-1:0] snr_q_sq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,17 +160,19 @@ module erh_snr_known #(
   end
 
   // power and known-symbol correlation
-  wire signed [12:0] snr_i_ext = {snr_i_s1[11], snr_i_s1};
-  wire signed [12:0] snr_q_ext = {snr_q_s1[11], snr_q_s1};
-  wire signed [12:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
-  wire signed [12:0] snr_q_signed = snr_bit_q_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_q_cross = snr_bit_i_s1 ? -snr_q_ext : snr_q_ext;
-  wire signed [12:0] snr_i_cross = snr_bit_q_s1 ? -snr_i_ext : snr_i_ext;
+  localparam SIGNED_WIDTH = ERH_SYM_WIDTH + 1;
+
+  wire signed [SIGNED_WIDTH-1:0] snr_i_ext = {snr_i_s1[ERH_SYM_WIDTH-1], snr_i_s1};
+  wire signed [SIGNED_WIDTH-1:0] snr_q_ext = {snr_q_s1[ERH_SYM_WIDTH-1], snr_q_s1};
+  wire signed [SIGNED_WIDTH-1:0] snr_i_signed = snr_bit_i_s1 ? -snr_i_ext : snr_i_ext;
+  wire signed [SIGNED_WIDTH-1:0] snr_q_signed = snr_bit_q_s1 ? -snr_q_ext : snr_q_ext;
+  wire signed [SIGNED_WIDTH-1:0] snr_q_cross = snr_bit_i_s1 ? -snr_q_ext : snr_q_ext;
+  wire signed [SIGNED_WIDTH-1:0] snr_i_cross = snr_bit_q_s1 ? -snr_i_ext : snr_i_ext;
 
   reg snr_block_end_s2;
   reg snr_block_restart_s2;
-  reg signed [13:0] snr_corr_i_s2;
-  reg signed [13:0] snr_corr_q_s2;
+  reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_i_s2;
+  reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_q_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,22 +197,27 @@ module erh_snr_known #(
   end
 
   // block accumulators
-  reg signed [20:0] snr_block_ci;
-  reg signed [20:0] snr_block_cq;
-  reg [30:0] snr_block_power;
+  localparam SUM_GROWTH = ERH_SNR_BLOCK_SUM_WIDTH - ERH_SNR_TERM_WIDTH;
+  localparam POWER_GROWTH = ERH_SNR_BLOCK_POWER_WIDTH - ERH_SNR_POWER_WIDTH;
+
+  reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci;
+  reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_cq;
+  reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power;
   reg snr_block_new;
-  wire signed [20:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_ci) + {{7{snr_corr_i_s2[13]}}, snr_corr_i_s2};
-  wire signed [20:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
-      21'sd0 : snr_block_cq) + {{7{snr_corr_q_s2[13]}}, snr_corr_q_s2};
-  wire [30:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
-      31'd0 : snr_block_power) + {7'd0, snr_power_s2};
+  wire signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_next = (snr_block_restart_s2 || snr_block_new ?
+      {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}} : snr_block_ci) +
+      {{SUM_GROWTH{snr_corr_i_s2[ERH_SNR_TERM_WIDTH-1]}}, snr_corr_i_s2};
+  wire signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_cq_next = (snr_block_restart_s2 || snr_block_new ?
+      {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}} : snr_block_cq) +
+      {{SUM_GROWTH{snr_corr_q_s2[ERH_SNR_TERM_WIDTH-1]}}, snr_corr_q_s2};
+  wire [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
+      {ERH_SNR_BLOCK_POWER_WIDTH{1'b0}} : snr_block_power) + {{POWER_GROWTH{1'b0}}, snr_power_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_block_ci <= 21'sd0;
-      snr_block_cq <= 21'sd0;
-      snr_block_power <= 31'd0;
+      snr_block_ci <= {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}};
+      snr_block_cq <= {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}};
+      snr_block_power <= {ERH_SNR_BLOCK_POWER_WIDTH{1'b0}};
       snr_block_new <= 1'b1;
     end else if (snr_valid_s2) begin
       if (snr_kind_s2 != ERH_SYM_PAYLOAD) begin
@@ -216,19 +234,25 @@ module erh_snr_known #(
   // block energy at the block end, squares registered before their sum
   reg snr_block_valid_s3;
   reg snr_block_uw_s3;
-  reg signed [20:0] snr_block_ci_s3;
-  reg [20:0] snr_block_ci_abs_s3;
-  reg [20:0] snr_block_cq_abs_s3;
-  reg [30:0] snr_block_power_s3;
+  // each square is formed from a low and a high part of its multiplier
+  localparam SQUARE_SPLIT = 11;
+  localparam SQUARE_HIGH_WIDTH = ERH_SNR_BLOCK_SUM_WIDTH - SQUARE_SPLIT;
+  localparam SQUARE_LOW_PRODUCT_WIDTH = ERH_SNR_BLOCK_SUM_WIDTH + SQUARE_SPLIT;
+  localparam SQUARE_HIGH_PRODUCT_WIDTH = ERH_SNR_BLOCK_SUM_WIDTH + SQUARE_HIGH_WIDTH;
+
+  reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_s3;
+  reg [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_abs_s3;
+  reg [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_cq_abs_s3;
+  reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_s3;
   reg snr_block_valid_s4;
   reg snr_block_uw_s4;
-  reg signed [20:0] snr_block_ci_s4;
-  reg [30:0] snr_block_power_s4;
-  reg [31:0] snr_block_ci_low_s4;
-  reg [30:0] snr_block_ci_high_s4;
-  reg [31:0] snr_block_cq_low_s4;
-  reg [30:0] snr_block_cq_high_s4;
-  reg [30:0] snr_block_power_b;
+  reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_s4;
+  reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_s4;
+  reg [SQUARE_LOW_PRODUCT_WIDTH-1:0] snr_block_ci_low_s4;
+  reg [SQUARE_HIGH_PRODUCT_WIDTH-1:0] snr_block_ci_high_s4;
+  reg [SQUARE_LOW_PRODUCT_WIDTH-1:0] snr_block_cq_low_s4;
+  reg [SQUARE_HIGH_PRODUCT_WIDTH-1:0] snr_block_cq_high_s4;
+  reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,13 +267,19 @@ module erh_snr_known #(
   end
 
   // squares from two partial products each
-  wire [20:0] snr_block_ci_abs = snr_block_ci_next[20] ? 21'd0 - snr_block_ci_next : snr_block_ci_next;
-  wire [20:0] snr_block_cq_abs = snr_block_cq_next[20] ? 21'd0 - snr_block_cq_next : snr_block_cq_next;
-  wire [41:0] snr_block_ci_sq = {snr_block_ci_high_s4, 11'd0} + {10'd0, snr_block_ci_low_s4};
-  wire [41:0] snr_block_cq_sq = {snr_block_cq_high_s4, 11'd0} + {10'd0, snr_block_cq_low_s4};
+  localparam SUM_SIGN = ERH_SNR_BLOCK_SUM_WIDTH - 1;
+
+  wire [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_abs = snr_block_ci_next[SUM_SIGN] ?
+      {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}} - snr_block_ci_next : snr_block_ci_next;
+  wire [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_cq_abs = snr_block_cq_next[SUM_SIGN] ?
+      {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}} - snr_block_cq_next : snr_block_cq_next;
+  wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq = {snr_block_ci_high_s4, {SQUARE_SPLIT{1'b0}}} +
+      {{SQUARE_HIGH_WIDTH{1'b0}}, snr_block_ci_low_s4};
+  wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_cq_sq = {snr_block_cq_high_s4, {SQUARE_SPLIT{1'b0}}} +
+      {{SQUARE_HIGH_WIDTH{1'b0}}, snr_block_cq_low_s4};
   /* verilator lint_off UNUSEDSIGNAL */
-  // the two squares never carry into bit 41 of their sum
-  wire [41:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
+  // the two squares never carry into the top bit of their sum
+  wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_coh_sum = snr_block_ci_sq + snr_block_cq_sq;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -264,16 +294,16 @@ module erh_snr_known #(
       snr_block_uw_s4 <= snr_block_uw_s3;
       snr_block_ci_s4 <= snr_block_ci_s3;
       snr_block_power_s4 <= snr_block_power_s3;
-      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[10:0];
-      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[20:11];
-      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[10:0];
-      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[20:11];
+      snr_block_ci_low_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[SQUARE_SPLIT-1:0];
+      snr_block_ci_high_s4 <= snr_block_ci_abs_s3 * snr_block_ci_abs_s3[SUM_SIGN:SQUARE_SPLIT];
+      snr_block_cq_low_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[SQUARE_SPLIT-1:0];
+      snr_block_cq_high_s4 <= snr_block_cq_abs_s3 * snr_block_cq_abs_s3[SUM_SIGN:SQUARE_SPLIT];
     end
     if (snr_block_valid_s4) begin
       snr_block_uw_b <= snr_block_uw_s4;
       snr_block_ci_b <= snr_block_ci_s4;
       snr_block_power_b <= snr_block_power_s4;
-      snr_block_coh_b <= snr_block_coh_sum[40:0];
+      snr_block_coh_b <= snr_block_coh_sum[ERH_SNR_BLOCK_COH_WIDTH-1:0];
       snr_block_ci_sq_b <= snr_block_ci_sq;
     end
   end
@@ -284,21 +314,36 @@ module erh_snr_known #(
   always @(posedge clk) snr_fade_level <= cfg_fade_level;
 
   // burst thresholds from the uw, products registered before every add
-  localparam [15:0] UW_NOISE_RECIPROCAL = 16'd33288;
+  localparam RECIPROCAL_WIDTH = 16;
+  localparam [RECIPROCAL_WIDTH-1:0] UW_NOISE_RECIPROCAL = 16'd33288;
+  localparam NOISE_SHIFT = 24;
   localparam [ERH_SNR_LIMIT_WIDTH-1:0] LIMIT_MAX = {ERH_SNR_LIMIT_WIDTH{1'b1}};
 
-  reg [46:0] uw_noise_power;
-  reg [53:0] uw_noise_coh;
+  // E is 128 P - Q, and the uw's Q is at most 2 (64 2^12)^2
+  localparam ENERGY_SHIFT = 7;
+  localparam UW_COH_WIDTH = 2 * ($clog2(ERH_UW_SYMBOLS) + ERH_SYM_WIDTH) + 2;
+  localparam NOISE_POWER_WIDTH = ERH_SNR_BLOCK_POWER_WIDTH + RECIPROCAL_WIDTH;
+  localparam NOISE_PRODUCT_WIDTH = UW_COH_WIDTH + RECIPROCAL_WIDTH;
+  localparam NOISE_FULL_WIDTH = NOISE_PRODUCT_WIDTH + ENERGY_SHIFT;
+  localparam NOISE_TOP = NOISE_SHIFT + ERH_SNR_LIMIT_WIDTH;
+
+  // F in two products of four level bits each
+  localparam LEVEL_PART_WIDTH = ERH_FADE_LEVEL_WIDTH / 2;
+  localparam FADE_PART_WIDTH = ERH_SNR_BLOCK_COH_WIDTH + LEVEL_PART_WIDTH;
+
+  reg [NOISE_POWER_WIDTH-1:0] uw_noise_power;
+  reg [NOISE_PRODUCT_WIDTH-1:0] uw_noise_coh;
   /* verilator lint_off UNUSEDSIGNAL */
   // products of which the scaling keeps the upper bits
-  reg [44:0] snr_fade_part_low;
-  reg [44:0] snr_fade_part_high;
+  reg [FADE_PART_WIDTH-1:0] snr_fade_part_low;
+  reg [FADE_PART_WIDTH-1:0] snr_fade_part_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
   /* verilator lint_off UNUSEDSIGNAL */
   // the scaling keeps the upper bits
-  wire [60:0] uw_noise_full = {7'd0, uw_noise_power, 7'd0} - {7'd0, uw_noise_coh};
+  wire [NOISE_FULL_WIDTH-1:0] uw_noise_full = {{ENERGY_SHIFT{1'b0}}, uw_noise_power, {ENERGY_SHIFT{1'b0}}} -
+      {{ENERGY_SHIFT{1'b0}}, uw_noise_coh};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -313,34 +358,43 @@ module erh_snr_known #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_fade_threshold <= 49'd0;
-      snr_fade_part_low <= 45'd0;
-      snr_fade_part_high <= 45'd0;
-      uw_noise_power <= 47'd0;
-      uw_noise_coh <= 54'd0;
+      snr_fade_threshold <= {ERH_SNR_THRESHOLD_WIDTH{1'b0}};
+      snr_fade_part_low <= {FADE_PART_WIDTH{1'b0}};
+      snr_fade_part_high <= {FADE_PART_WIDTH{1'b0}};
+      uw_noise_power <= {NOISE_POWER_WIDTH{1'b0}};
+      uw_noise_coh <= {NOISE_PRODUCT_WIDTH{1'b0}};
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
     end else begin
       if (snr_uw_block) begin
-        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[3:0];
-        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[7:4];
+        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[0+:LEVEL_PART_WIDTH];
+        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[LEVEL_PART_WIDTH+:LEVEL_PART_WIDTH];
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
-        uw_noise_coh <= snr_block_coh_b[37:0] * UW_NOISE_RECIPROCAL;
+        uw_noise_coh <= snr_block_coh_b[UW_COH_WIDTH-1:0] * UW_NOISE_RECIPROCAL;
       end
       // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
       if (uw_pipe) begin
-        snr_fade_threshold <= {snr_fade_part_high, 4'd0} + {4'd0, snr_fade_part_low};
-        uw_noise <= (|uw_noise_full[60:54]) ? LIMIT_MAX : uw_noise_full[53:24];
+        snr_fade_threshold <= {snr_fade_part_high, {LEVEL_PART_WIDTH{1'b0}}} +
+            {{LEVEL_PART_WIDTH{1'b0}}, snr_fade_part_low};
+        uw_noise <= (|uw_noise_full[NOISE_FULL_WIDTH-1:NOISE_TOP]) ? LIMIT_MAX :
+            uw_noise_full[NOISE_SHIFT+:ERH_SNR_LIMIT_WIDTH];
       end
     end
   end
 
   // pilot acceptance on the in-phase sum, which carries no noise bias, and data-aided totals
-  reg signed [20:0] snr_block_ci_r;
-  reg [47:0] snr_block_residual_r;
+  // a pilot block's Q counts eight times, the uw's once
+  localparam PILOT_SHIFT = $clog2(ERH_UW_SYMBOLS / ERH_PILOT_SYMBOLS);
+  localparam RESIDUAL_POWER_PAD = ERH_SNR_ENERGY_WIDTH - ERH_SNR_BLOCK_POWER_WIDTH - ENERGY_SHIFT;
+  localparam RESIDUAL_COH_PAD = ERH_SNR_ENERGY_WIDTH - ERH_SNR_BLOCK_COH_WIDTH;
 
-  wire [47:0] snr_block_residual = snr_block_uw_b ?
-      {10'd0, snr_block_power_b, 7'd0} - {7'd0, snr_block_coh_b} :
-      {10'd0, snr_block_power_b, 7'd0} - {4'd0, snr_block_coh_b, 3'd0};
+  reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_r;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual_r;
+
+  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual = snr_block_uw_b ?
+      {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
+      {{RESIDUAL_COH_PAD{1'b0}}, snr_block_coh_b} :
+      {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
+      {{(RESIDUAL_COH_PAD - PILOT_SHIFT) {1'b0}}, snr_block_coh_b, {PILOT_SHIFT{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,34 +408,40 @@ module erh_snr_known #(
     if (snr_block_valid_b) begin
       snr_block_uw_r <= snr_block_uw_b;
       snr_block_faded_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= 21'sd0 || {snr_block_ci_sq_b, 14'd0} < {7'd0, snr_fade_threshold});
+          (snr_block_ci_b <= $signed({ERH_SNR_BLOCK_SUM_WIDTH{1'b0}}) ||
+          {snr_block_ci_sq_b, {ERH_SNR_FADE_TEST_SHIFT{1'b0}}} < {{ERH_SNR_FADE_TEST_PAD{1'b0}}, snr_fade_threshold});
       snr_block_ci_r <= snr_block_ci_b;
       snr_block_residual_r <= snr_block_residual;
     end
   end
 
 
+  // data-aided totals: n and v grow by the symbols of each block and by one less
+  localparam [ERH_SNR_COUNT_WIDTH-1:0] UW_COUNT = ERH_UW_SYMBOLS[ERH_SNR_COUNT_WIDTH-1:0];
+  localparam [ERH_SNR_COUNT_WIDTH-1:0] PILOT_COUNT = ERH_PILOT_SYMBOLS[ERH_SNR_COUNT_WIDTH-1:0];
+  localparam CORR_GROWTH = ERH_SNR_CORR_WIDTH - ERH_SNR_BLOCK_SUM_WIDTH;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_da_corr <= 27'sd0;
-      snr_da_energy <= 48'd0;
-      snr_da_count <= 10'd0;
-      snr_da_dof <= 10'd0;
+      snr_da_corr <= {ERH_SNR_CORR_WIDTH{1'b0}};
+      snr_da_energy <= {ERH_SNR_ENERGY_WIDTH{1'b0}};
+      snr_da_count <= {ERH_SNR_COUNT_WIDTH{1'b0}};
+      snr_da_dof <= {ERH_SNR_COUNT_WIDTH{1'b0}};
       snr_ref_start <= 1'b0;
     end else begin
       snr_ref_start <= 1'b0;
       if (snr_block_valid_r) begin
         if (snr_block_uw_r) begin
-          snr_da_corr <= {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_corr <= {{CORR_GROWTH{snr_block_ci_r[SUM_SIGN]}}, snr_block_ci_r};
           snr_da_energy <= snr_block_residual_r;
-          snr_da_count <= 10'd64;
-          snr_da_dof <= 10'd63;
+          snr_da_count <= UW_COUNT;
+          snr_da_dof <= UW_COUNT - 1'b1;
           snr_ref_start <= 1'b1;
         end else if (!snr_block_faded_r) begin
-          snr_da_corr <= snr_da_corr + {{6{snr_block_ci_r[20]}}, snr_block_ci_r};
+          snr_da_corr <= snr_da_corr + {{CORR_GROWTH{snr_block_ci_r[SUM_SIGN]}}, snr_block_ci_r};
           snr_da_energy <= snr_da_energy + snr_block_residual_r;
-          snr_da_count <= snr_da_count + 10'd8;
-          snr_da_dof <= snr_da_dof + 10'd7;
+          snr_da_count <= snr_da_count + PILOT_COUNT;
+          snr_da_dof <= snr_da_dof + PILOT_COUNT - 1'b1;
           snr_ref_start <= 1'b1;
         end
       end

@@ -47,68 +47,86 @@ module erh_snr_tap (
   output reg tap_dd_done;
   output reg signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_final;
 
-  localparam [15:0] COEF_K45 = 16'd23170;
-  localparam [15:0] COEF_C15 = 16'd31651;
-  localparam [15:0] COEF_S15 = 16'd8481;
+  // projections in sixteenths of an lsb, rounded from products over 2^11
+  localparam COEF_WIDTH = 16;
+  localparam [COEF_WIDTH-1:0] COEF_K45 = 16'd23170;
+  localparam [COEF_WIDTH-1:0] COEF_C15 = 16'd31651;
+  localparam [COEF_WIDTH-1:0] COEF_S15 = 16'd8481;
+  localparam PROJECTION_SHIFT = 11;
+  localparam SIXTEENTH_BITS = 4;
+  localparam PRODUCT_WIDTH = ERH_SYM_WIDTH + COEF_WIDTH;
+  localparam PAIR_PRODUCT_WIDTH = PRODUCT_WIDTH + 1;
+  localparam PROJECTION_WIDTH = PRODUCT_WIDTH - PROJECTION_SHIFT;
+  localparam [PAIR_PRODUCT_WIDTH-1:0] PROJECTION_HALF = 1 << (PROJECTION_SHIFT - 1);
+
+  // ring metric g^2 - g po
+  localparam GAIN_PRODUCT_WIDTH = ERH_SNR_GAIN_WIDTH + PROJECTION_WIDTH;
+  localparam METRIC_WIDTH = GAIN_PRODUCT_WIDTH + 1;
+
+  // stages from the tap to the metric
+  localparam PIPE_DEPTH = 5;
 
   reg tap_prev_known;
   reg tap_load_s1;
   reg tap_pay_first;
-  reg [1:0] tap_const;
-  reg [14:0] tap_gain_outer;
-  reg [14:0] tap_gain_inner;
-  reg [29:0] tap_energy_outer;
-  reg [29:0] tap_energy_inner;
-  reg [4:0] tap_pipe;
-  reg [4:0] tap_erase_pipe;
-  reg [4:0] tap_first_pipe;
-  reg [4:0] tap_last_pipe;
-  reg [11:0] tap_x_s1;
-  reg [11:0] tap_y_s1;
-  reg [28:0] tap_uk_s2;
-  reg [27:0] tap_xc_s2;
-  reg [27:0] tap_xs_s2;
-  reg [27:0] tap_yc_s2;
-  reg [27:0] tap_ys_s2;
-  reg [11:0] tap_x_s2;
-  reg [11:0] tap_y_s2;
-  reg [16:0] tap_pu_s3;
-  reg [16:0] tap_po_s3;
-  reg [31:0] tap_prod_outer;
-  reg [31:0] tap_prod_inner;
-  reg signed [32:0] tap_metric_s5;
-  reg signed [47:0] tap_dd_sum;
+  reg [ERH_CONST_WIDTH-1:0] tap_const;
+  reg [ERH_SNR_GAIN_WIDTH-1:0] tap_gain_outer;
+  reg [ERH_SNR_GAIN_WIDTH-1:0] tap_gain_inner;
+  reg [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] tap_energy_outer;
+  reg [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] tap_energy_inner;
+  reg [PIPE_DEPTH-1:0] tap_pipe;
+  reg [PIPE_DEPTH-1:0] tap_erase_pipe;
+  reg [PIPE_DEPTH-1:0] tap_first_pipe;
+  reg [PIPE_DEPTH-1:0] tap_last_pipe;
+  reg [ERH_SYM_WIDTH-1:0] tap_x_s1;
+  reg [ERH_SYM_WIDTH-1:0] tap_y_s1;
+  reg [PAIR_PRODUCT_WIDTH-1:0] tap_uk_s2;
+  reg [PRODUCT_WIDTH-1:0] tap_xc_s2;
+  reg [PRODUCT_WIDTH-1:0] tap_xs_s2;
+  reg [PRODUCT_WIDTH-1:0] tap_yc_s2;
+  reg [PRODUCT_WIDTH-1:0] tap_ys_s2;
+  reg [ERH_SYM_WIDTH-1:0] tap_x_s2;
+  reg [ERH_SYM_WIDTH-1:0] tap_y_s2;
+  reg [PROJECTION_WIDTH-1:0] tap_pu_s3;
+  reg [PROJECTION_WIDTH-1:0] tap_po_s3;
+  reg [GAIN_PRODUCT_WIDTH-1:0] tap_prod_outer;
+  reg [GAIN_PRODUCT_WIDTH-1:0] tap_prod_inner;
+  reg signed [METRIC_WIDTH-1:0] tap_metric_s5;
+  reg signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_sum;
 
   wire tap_payload = tap_valid && (tap_kind == ERH_SYM_PAYLOAD);
-  wire [11:0] tap_abs_i = tap_i[11] ? 12'd0 - tap_i : tap_i;
-  wire [11:0] tap_abs_q = tap_q[11] ? 12'd0 - tap_q : tap_q;
+  wire [ERH_SYM_WIDTH-1:0] tap_abs_i = tap_i[ERH_SYM_WIDTH-1] ? {ERH_SYM_WIDTH{1'b0}} - tap_i : tap_i;
+  wire [ERH_SYM_WIDTH-1:0] tap_abs_q = tap_q[ERH_SYM_WIDTH-1] ? {ERH_SYM_WIDTH{1'b0}} - tap_q : tap_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // sums whose low or high bits are dropped by the rounding below
-  wire [28:0] tap_u_full = tap_uk_s2 + 29'd1024;
-  wire [28:0] tap_a_full = {1'b0, tap_xc_s2} + {1'b0, tap_ys_s2} + 29'd1024;
-  wire [28:0] tap_b_full = {1'b0, tap_xs_s2} + {1'b0, tap_yc_s2} + 29'd1024;
+  wire [PAIR_PRODUCT_WIDTH-1:0] tap_u_full = tap_uk_s2 + PROJECTION_HALF;
+  wire [PAIR_PRODUCT_WIDTH-1:0] tap_a_full = {1'b0, tap_xc_s2} + {1'b0, tap_ys_s2} + PROJECTION_HALF;
+  wire [PAIR_PRODUCT_WIDTH-1:0] tap_b_full = {1'b0, tap_xs_s2} + {1'b0, tap_yc_s2} + PROJECTION_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [16:0] tap_pu = tap_u_full[27:11];
-  wire [16:0] tap_pa = tap_a_full[27:11];
-  wire [16:0] tap_pb = tap_b_full[27:11];
-  wire [16:0] tap_px = {1'b0, tap_x_s2, 4'd0};
-  wire [16:0] tap_py = {1'b0, tap_y_s2, 4'd0};
-  wire [16:0] tap_max_psk = (tap_px > tap_py) ? ((tap_px > tap_pu) ? tap_px : tap_pu) : ((tap_py > tap_pu) ? tap_py : tap_pu);
-  wire [16:0] tap_max_apsk = (tap_pa > tap_pb) ? ((tap_pa > tap_pu) ? tap_pa : tap_pu) : ((tap_pb > tap_pu) ? tap_pb : tap_pu);
-  wire signed [32:0] tap_metric_outer = $signed(
-      {3'd0, tap_energy_outer}
+  wire [PROJECTION_WIDTH-1:0] tap_pu = tap_u_full[PROJECTION_SHIFT+:PROJECTION_WIDTH];
+  wire [PROJECTION_WIDTH-1:0] tap_pa = tap_a_full[PROJECTION_SHIFT+:PROJECTION_WIDTH];
+  wire [PROJECTION_WIDTH-1:0] tap_pb = tap_b_full[PROJECTION_SHIFT+:PROJECTION_WIDTH];
+  wire [PROJECTION_WIDTH-1:0] tap_px = {1'b0, tap_x_s2, {SIXTEENTH_BITS{1'b0}}};
+  wire [PROJECTION_WIDTH-1:0] tap_py = {1'b0, tap_y_s2, {SIXTEENTH_BITS{1'b0}}};
+  wire [PROJECTION_WIDTH-1:0] tap_max_psk = (tap_px > tap_py) ? ((tap_px > tap_pu) ? tap_px : tap_pu) : ((tap_py > tap_pu) ? tap_py : tap_pu);
+  wire [PROJECTION_WIDTH-1:0] tap_max_apsk = (tap_pa > tap_pb) ? ((tap_pa > tap_pu) ? tap_pa : tap_pu) : ((tap_pb > tap_pu) ? tap_pb : tap_pu);
+  localparam ENERGY_PAD = METRIC_WIDTH - ERH_SNR_GAIN_ENERGY_WIDTH;
+  localparam METRIC_GROWTH = ERH_SNR_DD_WIDTH - METRIC_WIDTH;
+
+  wire signed [METRIC_WIDTH-1:0] tap_metric_outer = $signed(
+      {{ENERGY_PAD{1'b0}}, tap_energy_outer}
   ) - $signed(
       {1'b0, tap_prod_outer}
   );
-  wire signed [32:0] tap_metric_inner = $signed(
-      {3'd0, tap_energy_inner}
+  wire signed [METRIC_WIDTH-1:0] tap_metric_inner = $signed(
+      {{ENERGY_PAD{1'b0}}, tap_energy_inner}
   ) - $signed(
       {1'b0, tap_prod_inner}
   );
-  wire signed [32:0] tap_metric = (tap_const == ERH_CONST_16APSK && tap_metric_inner < tap_metric_outer) ?
+  wire signed [METRIC_WIDTH-1:0] tap_metric = (tap_const == ERH_CONST_16APSK && tap_metric_inner < tap_metric_outer) ?
       tap_metric_inner : tap_metric_outer;
-  wire signed [47:0] tap_dd_next = (tap_first_pipe[4] ? 48'sd0 : tap_dd_sum) +
-      (tap_erase_pipe[4] ? 48'sd0 : {{15{tap_metric_s5[32]}}, tap_metric_s5});
+  wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_next = (tap_first_pipe[4] ? {ERH_SNR_DD_WIDTH{1'b0}} : tap_dd_sum) +
+      (tap_erase_pipe[4] ? {ERH_SNR_DD_WIDTH{1'b0}} : {{METRIC_GROWTH{tap_metric_s5[METRIC_WIDTH-1]}}, tap_metric_s5});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,16 +134,16 @@ module erh_snr_tap (
       tap_load_s1 <= 1'b0;
       tap_pay_first <= 1'b1;
       tap_const <= ERH_CONST_QPSK;
-      tap_gain_outer <= 15'd0;
-      tap_gain_inner <= 15'd0;
-      tap_energy_outer <= 30'd0;
-      tap_energy_inner <= 30'd0;
-      tap_pipe <= 5'd0;
-      tap_erase_pipe <= 5'd0;
-      tap_first_pipe <= 5'd0;
-      tap_last_pipe <= 5'd0;
-      tap_dd_sum <= 48'sd0;
-      tap_dd_final <= 48'sd0;
+      tap_gain_outer <= {ERH_SNR_GAIN_WIDTH{1'b0}};
+      tap_gain_inner <= {ERH_SNR_GAIN_WIDTH{1'b0}};
+      tap_energy_outer <= {ERH_SNR_GAIN_ENERGY_WIDTH{1'b0}};
+      tap_energy_inner <= {ERH_SNR_GAIN_ENERGY_WIDTH{1'b0}};
+      tap_pipe <= {PIPE_DEPTH{1'b0}};
+      tap_erase_pipe <= {PIPE_DEPTH{1'b0}};
+      tap_first_pipe <= {PIPE_DEPTH{1'b0}};
+      tap_last_pipe <= {PIPE_DEPTH{1'b0}};
+      tap_dd_sum <= {ERH_SNR_DD_WIDTH{1'b0}};
+      tap_dd_final <= {ERH_SNR_DD_WIDTH{1'b0}};
       tap_dd_done <= 1'b0;
     end else begin
       tap_pipe <= {tap_pipe[3:0], tap_payload};
@@ -169,7 +187,8 @@ module erh_snr_tap (
       tap_y_s1 <= tap_abs_q;
     end
     if (tap_pipe[0]) begin
-      tap_uk_s2 <= ({17'd0, tap_x_s1} + {17'd0, tap_y_s1}) * {13'd0, COEF_K45};
+      tap_uk_s2 <= ({{(COEF_WIDTH + 1) {1'b0}}, tap_x_s1} + {{(COEF_WIDTH + 1) {1'b0}}, tap_y_s1}) *
+          {{(ERH_SYM_WIDTH + 1) {1'b0}}, COEF_K45};
       tap_xc_s2 <= tap_x_s1 * COEF_C15;
       tap_xs_s2 <= tap_x_s1 * COEF_S15;
       tap_yc_s2 <= tap_y_s1 * COEF_C15;
@@ -182,8 +201,8 @@ module erh_snr_tap (
       tap_po_s3 <= (tap_const == ERH_CONST_QPSK) ? tap_pu : (tap_const == ERH_CONST_8PSK) ? tap_max_psk : tap_max_apsk;
     end
     if (tap_pipe[2]) begin
-      tap_prod_outer <= {17'd0, tap_gain_outer} * {15'd0, tap_po_s3};
-      tap_prod_inner <= {17'd0, tap_gain_inner} * {15'd0, tap_pu_s3};
+      tap_prod_outer <= {{PROJECTION_WIDTH{1'b0}}, tap_gain_outer} * {{ERH_SNR_GAIN_WIDTH{1'b0}}, tap_po_s3};
+      tap_prod_inner <= {{PROJECTION_WIDTH{1'b0}}, tap_gain_inner} * {{ERH_SNR_GAIN_WIDTH{1'b0}}, tap_pu_s3};
     end
     if (tap_pipe[3]) tap_metric_s5 <= tap_metric;
   end

@@ -559,7 +559,10 @@ module erh_snr (
   wire tap_valid = snr_tap_pop && snr_tap_entry[ENTRY_VALID_BIT];
   wire tap_abort = snr_tap_pop && snr_tap_entry[ENTRY_ABORT_BIT];
   wire tap_first = snr_tap_entry[ENTRY_FIRST_BIT];
-  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = snr_desc_slot[snr_tap_slot][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
+
+  // an index past the last slot is never formed, and reading zero there keeps the netlist defined
+  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = (snr_tap_slot > SLOT_LAST) ? {ERH_MODCOD_WIDTH{1'b0}} :
+      snr_desc_slot[snr_tap_slot][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -658,6 +661,8 @@ module erh_snr (
   reg out_prev_known;
   reg [SLOT_WIDTH-1:0] out_slot;
 
+  wire [SLOT_DESC_WIDTH-1:0] out_slot_desc = (snr_out_slot_next > SLOT_LAST) ? {SLOT_DESC_WIDTH{1'b0}} :
+      snr_desc_slot[snr_out_slot_next];
   wire out_esn0_here = {fin_slot[SLOT_WIDTH-1:1], calc_esn0_tag} == out_slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -694,7 +699,7 @@ module erh_snr (
         if (out_first) begin
           out_slot <= snr_out_slot_next;
           snr_out_slot_next <= slot_after(snr_out_slot_next);
-          snr_desc <= {{(ERH_DESC_WIDTH - SLOT_DESC_WIDTH) {1'b0}}, snr_desc_slot[snr_out_slot_next]};
+          snr_desc <= {{(ERH_DESC_WIDTH - SLOT_DESC_WIDTH) {1'b0}}, out_slot_desc};
         end
       end else begin
         snr_sym_first <= 1'b0;

@@ -164,7 +164,7 @@ module erh_snr_slot_checker #(
 
   // slots of the bursts inside the unit, in burst order
   bit [(1<<SLOT_WIDTH)-1:0] owned;
-  int unsigned order[$];
+  logic [SLOT_WIDTH-1:0] order[$];
   logic burst_leaves;
   logic slot_taken;
 

@@ -36,6 +36,7 @@ module erh_snr (
   `include "erh_modcod.vh"
   `include "erh_regmap.vh"
   `include "erh_snr.vh"
+  `include "erh_snr_block.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -48,7 +49,10 @@ module erh_snr (
   input wire sync_sym_first;
   input wire sync_sym_last;
   input wire sync_sym_abort;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the unit fills in the estimate fields itself
   input wire [ERH_DESC_WIDTH-1:0] sync_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input wire [ERH_FADE_LEVEL_WIDTH-1:0] cfg_fade_level;
   input wire [ERH_FADE_FLAG_WIDTH-1:0] cfg_fade_flag;
@@ -73,17 +77,43 @@ module erh_snr (
   localparam DELAY_DEPTH = 128;
   localparam DELAY_PTR_WIDTH = 7;
   localparam STAMP_WIDTH = 8;
-  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = 8'd176;
-  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = 8'd240;
-  localparam ENTRY_WIDTH = 31;
+  localparam TAP_DELAY = 176;
+  localparam OUT_DELAY = 240;
+  localparam [STAMP_WIDTH-1:0] TAP_LATENCY = TAP_DELAY;
+  localparam [STAMP_WIDTH-1:0] OUT_LATENCY = OUT_DELAY;
 
-  localparam [15:0] RADIUS_ONE = 16'h4000;
+  // delay line entry
+  localparam ENTRY_I_LSB = 0;
+  localparam ENTRY_Q_LSB = ENTRY_I_LSB + ERH_SYM_WIDTH;
+  localparam ENTRY_KIND_LSB = ENTRY_Q_LSB + ERH_SYM_WIDTH;
+  localparam ENTRY_FIRST_BIT = ENTRY_KIND_LSB + ERH_SYM_KIND_WIDTH;
+  localparam ENTRY_LAST_BIT = ENTRY_FIRST_BIT + 1;
+  localparam ENTRY_VALID_BIT = ENTRY_LAST_BIT + 1;
+  localparam ENTRY_ABORT_BIT = ENTRY_VALID_BIT + 1;
+  localparam ENTRY_WIDTH = ENTRY_ABORT_BIT + 1;
+
+  // descriptor slots
+  // A burst cut before its uw is one symbol and an abort four clocks later, so first symbols can come five
+  // clocks apart. A slot stays taken until its burst's last entry has left the output.
+  localparam ABORTED_BURST_CLOCKS = 5;
+  localparam DESC_SLOTS = (OUT_DELAY + ABORTED_BURST_CLOCKS - 1) / ABORTED_BURST_CLOCKS + 1;
+  localparam SLOT_WIDTH = $clog2(DESC_SLOTS);
+  localparam LAST_SLOT_INDEX = DESC_SLOTS - 1;
+  localparam [SLOT_WIDTH-1:0] SLOT_LAST = LAST_SLOT_INDEX[SLOT_WIDTH-1:0];
+  // the fields the unit fills in lie above ESN0_LSB and are not kept
+  localparam SLOT_DESC_WIDTH = ERH_DESC_ESN0_LSB;
+
+  localparam [ERH_RADIUS_WIDTH-1:0] RADIUS_ONE = 16'h4000;
+
+  // the noise gain index is the top of the timing fraction
+  localparam TIMING_FRACTION_WIDTH = 12;
+  localparam MU_INDEX_LSB = ERH_DESC_TIMING_LSB + TIMING_FRACTION_WIDTH - ERH_SNR_MU_INDEX_WIDTH;
 
   // ring geometry
   wire ring_ready;
-  wire [15:0] ring_r1;
-  wire [15:0] ring_r2;
-  wire [15:0] ring_kurt_root;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_r1;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_r2;
+  wire [ERH_RADIUS_WIDTH-1:0] ring_kurt_root;
 
   erh_demap_ring u_ring (
       .clk(clk),
@@ -103,12 +133,9 @@ module erh_snr (
   reg [DELAY_PTR_WIDTH:0] snr_tap_ptr;
   reg [DELAY_PTR_WIDTH:0] snr_out_ptr;
   reg [STAMP_WIDTH-1:0] snr_now;
-  reg snr_in_tag;
 
   wire snr_in_push = sync_sym_valid || sync_sym_abort;
-  wire snr_tag_next = (sync_sym_valid && sync_sym_first) ? !snr_in_tag : snr_in_tag;
   wire [ENTRY_WIDTH-1:0] snr_in_entry = {
-    snr_tag_next,
     sync_sym_abort && !sync_sym_valid,
     sync_sym_valid,
     sync_sym_last,
@@ -154,32 +181,54 @@ module erh_snr (
       snr_tap_ptr <= {(DELAY_PTR_WIDTH + 1) {1'b0}};
       snr_out_ptr <= {(DELAY_PTR_WIDTH + 1) {1'b0}};
       snr_now <= {STAMP_WIDTH{1'b0}};
-      snr_in_tag <= 1'b0;
     end else begin
       snr_now <= snr_now + 1'b1;
-      snr_in_tag <= snr_tag_next;
       if (snr_in_push) snr_wr_ptr <= snr_wr_ptr + 1'b1;
       if (snr_tap_pop) snr_tap_ptr <= snr_tap_ptr + 1'b1;
       if (snr_out_pop) snr_out_ptr <= snr_out_ptr + 1'b1;
     end
   end
 
-  // per-burst context, one slot per tag
-  reg [ERH_DESC_WIDTH-1:0] snr_desc_slot[0:1];
-  reg [1:0] snr_in_const;
-  reg [15:0] snr_in_r1;
-  reg [15:0] snr_in_r2;
-  reg [15:0] snr_in_kurt_root;
+  // per-burst descriptors, written at the first symbol and read at the tap and at the output
+  reg [SLOT_DESC_WIDTH-1:0] snr_desc_slot[0:DESC_SLOTS-1];
+  reg [SLOT_WIDTH-1:0] snr_in_slot;
+  reg [SLOT_WIDTH-1:0] snr_tap_slot;
+  reg [SLOT_WIDTH-1:0] snr_out_slot_next;
+
+  function [SLOT_WIDTH-1:0] slot_after;
+    input [SLOT_WIDTH-1:0] slot;
+    begin
+      slot_after = (slot == SLOT_LAST) ? {SLOT_WIDTH{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  wire snr_slot_write = sync_sym_valid && sync_sym_first;
+  wire [SLOT_WIDTH-1:0] snr_in_slot_next = slot_after(snr_in_slot);
+  wire [SLOT_WIDTH-1:0] snr_in_slot_now = snr_slot_write ? snr_in_slot_next : snr_in_slot;
+
+  always @(posedge clk) begin
+    if (snr_slot_write) begin
+      snr_desc_slot[snr_in_slot_next] <= sync_desc[SLOT_DESC_WIDTH-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_in_slot <= SLOT_LAST;
+    end else if (snr_slot_write) begin
+      snr_in_slot <= snr_in_slot_next;
+    end
+  end
+
+  // per-burst context
+  reg [ERH_CONST_WIDTH-1:0] snr_in_const;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r1;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r2;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_in_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_in_ref_age;
   reg snr_in_ref_ready;
   reg [ERH_SNR_MU_INDEX_WIDTH-1:0] snr_in_mu_index;
-
-  always @(posedge clk) begin
-    if (sync_sym_valid && sync_sym_first) begin
-      snr_desc_slot[snr_tag_next] <= sync_desc;
-    end
-  end
 
   // noise reference and timing fraction of the burst
   always @(posedge clk or negedge rst_n) begin
@@ -192,7 +241,7 @@ module erh_snr (
       snr_in_ref <= det_ref;
       snr_in_ref_age <= det_ref_age;
       snr_in_ref_ready <= det_ref_ready;
-      snr_in_mu_index <= sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH];
+      snr_in_mu_index <= sync_desc[MU_INDEX_LSB+:ERH_SNR_MU_INDEX_WIDTH];
     end
   end
 
@@ -223,15 +272,15 @@ module erh_snr (
   wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
   wire snr_block_valid_b;
   wire snr_block_uw_b;
-  wire signed [20:0] snr_block_ci_b;
-  wire [41:0] snr_block_ci_sq_b;
-  wire [40:0] snr_block_coh_b;
+  wire signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_b;
+  wire [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq_b;
+  wire [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_b;
   wire snr_block_valid_r;
   wire snr_block_uw_r;
   wire snr_block_faded_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // the flag takes the fade threshold over 2^17
-  wire [48:0] snr_fade_threshold;
+  wire [ERH_SNR_THRESHOLD_WIDTH-1:0] snr_fade_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ERH_SNR_LIMIT_WIDTH-1:0] uw_noise;
   wire uw_pipe;
@@ -283,20 +332,26 @@ module erh_snr (
 
 
   // payload power squared over two clocks
-  reg [23:0] snr_m4_power;
-  reg [11:0] snr_m4_operand;
-  reg [35:0] snr_m4_low;
-  reg [35:0] snr_m4_high;
-  reg [2:0] snr_m4_pipe;
+  localparam M4_OPERAND_WIDTH = ERH_SNR_POWER_WIDTH / 2;
+  localparam M4_PRODUCT_WIDTH = ERH_SNR_POWER_WIDTH + M4_OPERAND_WIDTH;
+  localparam M4_DEPTH = 3;
+
+  reg [ERH_SNR_POWER_WIDTH-1:0] snr_m4_power;
+  reg [M4_OPERAND_WIDTH-1:0] snr_m4_operand;
+  reg [M4_PRODUCT_WIDTH-1:0] snr_m4_low;
+  reg [M4_PRODUCT_WIDTH-1:0] snr_m4_high;
+  reg [M4_DEPTH-1:0] snr_m4_pipe;
   reg snr_m4_last;
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
-  wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
-  wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
+  wire [M4_PRODUCT_WIDTH-1:0] snr_m4_product = {{M4_OPERAND_WIDTH{1'b0}}, snr_m4_power} *
+      {{ERH_SNR_POWER_WIDTH{1'b0}}, snr_m4_operand};
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] snr_m4_square = {snr_m4_high, {M4_OPERAND_WIDTH{1'b0}}} +
+      {{M4_OPERAND_WIDTH{1'b0}}, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_m4_pipe <= 3'd0;
+      snr_m4_pipe <= {M4_DEPTH{1'b0}};
     end else begin
       snr_m4_pipe <= {snr_m4_pipe[1:0], snr_pay_s2};
     end
@@ -305,10 +360,10 @@ module erh_snr (
   always @(posedge clk) begin
     if (snr_pay_s2) begin
       snr_m4_power <= snr_power_s2;
-      snr_m4_operand <= snr_power_s2[11:0];
+      snr_m4_operand <= snr_power_s2[M4_OPERAND_WIDTH-1:0];
       snr_m4_last <= snr_last_s2;
     end
-    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[23:12];
+    if (snr_m4_pipe[0]) snr_m4_operand <= snr_m4_power[M4_OPERAND_WIDTH+:M4_OPERAND_WIDTH];
     if (snr_m4_pipe[0]) snr_m4_low <= snr_m4_product;
     if (snr_m4_pipe[1]) snr_m4_high <= snr_m4_product;
   end
@@ -331,7 +386,7 @@ module erh_snr (
       .snr_block_faded_r(snr_block_faded_r),
       .uw_pipe(uw_pipe),
       .uw_sum_pipe(uw_sum_pipe),
-      .uw_fade_level(snr_fade_threshold[48:17]),
+      .uw_fade_level(snr_fade_threshold[ERH_SNR_LEVEL_SHIFT+:ERH_SNR_LEVEL_WIDTH]),
       .uw_noise(uw_noise),
       .snr_m4_mid(snr_m4_pipe[1]),
       .snr_m4_done(snr_m4_pipe[2]),
@@ -342,8 +397,8 @@ module erh_snr (
 
 
   // fade erasure decision
-  wire [23:0] ers_dec_power;
-  wire [47:0] ers_dec_square;
+  wire [ERH_SNR_POWER_WIDTH-1:0] ers_dec_power;
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] ers_dec_square;
   wire ers_dec_first;
   wire ers_dec_last;
 
@@ -355,7 +410,7 @@ module erh_snr (
       .cfg_snr_ref(cfg_snr_ref),
       .snr_uw_done(uw_sum_pipe),
       .snr_uw_noise(uw_noise),
-      .snr_uw_signal(snr_block_coh_b[40:9]),
+      .snr_uw_signal(snr_block_coh_b[ERH_SNR_ES16_SHIFT+:ERH_SNR_SIGNAL_WIDTH]),
       .snr_valid_s2(snr_valid_s2),
       .snr_first_s2(snr_first_s2),
       .snr_last_s2(snr_last_s2),
@@ -407,19 +462,28 @@ module erh_snr (
   reg [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2;
   reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count;
 
-  wire [36:0] snr_pay_sum2_next = (acc_first ? 37'd0 : snr_pay_sum2) + {13'd0, acc_power};
-  wire [13:0] snr_pay_count_next = (acc_first ? 14'd0 : snr_pay_count) + {13'd0, acc_kept};
-  wire [59:0] snr_pay_sum4_next = (acc_first ? 60'd0 : snr_pay_sum4) + {12'd0, acc_square};
-  wire [36:0] snr_all_sum2_next = (acc_first ? 37'd0 : snr_all_sum2) + {13'd0, acc_power_all};
-  wire [13:0] snr_all_count_next = (acc_first ? 14'd0 : snr_all_count) + 14'd1;
+  localparam SUM2_PAD = ERH_SNR_SUM2_WIDTH - ERH_SNR_POWER_WIDTH;
+  localparam SUM4_PAD = ERH_SNR_SUM4_WIDTH - ERH_SNR_SQUARE_WIDTH;
+  localparam [ERH_SNR_PAY_COUNT_WIDTH-1:0] COUNT_ONE = 1;
+
+  wire [ERH_SNR_SUM2_WIDTH-1:0] snr_pay_sum2_next = (acc_first ? {ERH_SNR_SUM2_WIDTH{1'b0}} : snr_pay_sum2) +
+      {{SUM2_PAD{1'b0}}, acc_power};
+  wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_pay_count_next = (acc_first ?
+      {ERH_SNR_PAY_COUNT_WIDTH{1'b0}} : snr_pay_count) + {{(ERH_SNR_PAY_COUNT_WIDTH - 1) {1'b0}}, acc_kept};
+  wire [ERH_SNR_SUM4_WIDTH-1:0] snr_pay_sum4_next = (acc_first ? {ERH_SNR_SUM4_WIDTH{1'b0}} : snr_pay_sum4) +
+      {{SUM4_PAD{1'b0}}, acc_square};
+  wire [ERH_SNR_SUM2_WIDTH-1:0] snr_all_sum2_next = (acc_first ? {ERH_SNR_SUM2_WIDTH{1'b0}} : snr_all_sum2) +
+      {{SUM2_PAD{1'b0}}, acc_power_all};
+  wire [ERH_SNR_PAY_COUNT_WIDTH-1:0] snr_all_count_next = (acc_first ?
+      {ERH_SNR_PAY_COUNT_WIDTH{1'b0}} : snr_all_count) + COUNT_ONE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_pay_sum2  <= 37'd0;
-      snr_pay_count <= 14'd0;
-      snr_pay_sum4  <= 60'd0;
-      snr_all_sum2  <= 37'd0;
-      snr_all_count <= 14'd0;
+      snr_pay_sum2  <= {ERH_SNR_SUM2_WIDTH{1'b0}};
+      snr_pay_count <= {ERH_SNR_PAY_COUNT_WIDTH{1'b0}};
+      snr_pay_sum4  <= {ERH_SNR_SUM4_WIDTH{1'b0}};
+      snr_all_sum2  <= {ERH_SNR_SUM2_WIDTH{1'b0}};
+      snr_all_count <= {ERH_SNR_PAY_COUNT_WIDTH{1'b0}};
     end else if (acc_valid) begin
       snr_pay_sum2  <= snr_pay_sum2_next;
       snr_pay_count <= snr_pay_count_next;
@@ -430,22 +494,22 @@ module erh_snr (
   end
 
   // burst snapshot for the final estimate
-  reg signed [26:0] fin_da_corr;
-  reg [47:0] fin_da_energy;
-  reg [9:0] fin_da_count;
-  reg [9:0] fin_da_dof;
-  reg [36:0] fin_pay_sum2;
-  reg [59:0] fin_pay_sum4;
-  reg [13:0] fin_pay_count;
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] fin_da_corr;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] fin_da_energy;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_count;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_dof;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_pay_sum2;
+  reg [ERH_SNR_SUM4_WIDTH-1:0] fin_pay_sum4;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count;
   reg [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2;
   reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count;
-  reg [1:0] fin_const;
-  reg [15:0] fin_kurt_root;
+  reg [ERH_CONST_WIDTH-1:0] fin_const;
+  reg [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
   reg fin_fade;
-  reg fin_tag;
-  reg snr_last_tag;
-  reg [1:0] snr_last_const;
-  reg [15:0] snr_last_kurt_root;
+  reg [SLOT_WIDTH-1:0] fin_slot;
+  reg [SLOT_WIDTH-1:0] snr_last_slot;
+  reg [ERH_CONST_WIDTH-1:0] snr_last_const;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
   reg [ERH_REF_AGE_WIDTH-1:0] snr_last_ref_age;
   reg snr_last_ref_ready;
@@ -458,14 +522,14 @@ module erh_snr (
   // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
-      snr_last_tag <= snr_tag_next;
+      snr_last_slot <= snr_in_slot_now;
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
       snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
       snr_last_ref_age <= sync_sym_first ? det_ref_age : snr_in_ref_age;
       snr_last_ref_ready <= sync_sym_first ? det_ref_ready : snr_in_ref_ready;
       snr_last_mu_index <= sync_sym_first ?
-          sync_desc[ERH_DESC_TIMING_LSB+12-ERH_SNR_MU_INDEX_WIDTH+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
+          sync_desc[MU_INDEX_LSB+:ERH_SNR_MU_INDEX_WIDTH] : snr_in_mu_index;
     end
     if (acc_valid && acc_last) begin
       fin_da_corr <= snr_da_corr;
@@ -480,7 +544,7 @@ module erh_snr (
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= flg_fade;
-      fin_tag <= snr_last_tag;
+      fin_slot <= snr_last_slot;
       fin_ref <= snr_last_ref;
       fin_ref_age <= snr_last_ref_age;
       fin_ref_ready <= snr_last_ref_ready;
@@ -488,35 +552,48 @@ module erh_snr (
     end
   end
 
-  // decision-directed residual on the tap
-  wire tap_valid = snr_tap_pop && snr_tap_entry[28];
-  wire tap_abort = snr_tap_pop && snr_tap_entry[29];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the modcod field of the descriptor is needed on the tap
-  wire [ERH_DESC_WIDTH-1:0] tap_desc = snr_desc_slot[snr_tap_entry[30]];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire tap_dd_done;
-  wire signed [47:0] tap_dd_total;
+  // calc carries the low bit of the slot with its result
+  wire fin_tag = fin_slot[0];
 
-  wire [11:0] ref_amp;
-  wire [11:0] ref_scale;
-  wire [14:0] ref_gain_outer;
-  wire [14:0] ref_gain_inner;
-  wire [29:0] ref_energy_outer;
-  wire [29:0] ref_energy_inner;
+  // decision-directed residual on the tap
+  wire tap_valid = snr_tap_pop && snr_tap_entry[ENTRY_VALID_BIT];
+  wire tap_abort = snr_tap_pop && snr_tap_entry[ENTRY_ABORT_BIT];
+  wire tap_first = snr_tap_entry[ENTRY_FIRST_BIT];
+
+  // an index past the last slot is never formed, and reading zero there keeps the netlist defined
+  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = (snr_tap_slot > SLOT_LAST) ? {ERH_MODCOD_WIDTH{1'b0}} :
+      snr_desc_slot[snr_tap_slot][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_tap_slot <= {SLOT_WIDTH{1'b0}};
+    end else if (tap_valid && tap_first) begin
+      snr_tap_slot <= slot_after(snr_tap_slot);
+    end
+  end
+
+  wire tap_dd_done;
+  wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
+
+  wire [ERH_AMP_REF_WIDTH-1:0] ref_amp;
+  wire [ERH_LLR_SCALE_WIDTH-1:0] ref_scale;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_outer;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_inner;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_outer;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_inner;
 
   erh_snr_tap u_tap (
       .clk(clk),
       .rst_n(rst_n),
       .tap_valid(tap_valid),
       .tap_abort(tap_abort),
-      .tap_first(snr_tap_entry[26]),
-      .tap_last(snr_tap_entry[27]),
+      .tap_first(tap_first),
+      .tap_last(snr_tap_entry[ENTRY_LAST_BIT]),
       .tap_erase(snr_delay_erase[snr_tap_index]),
-      .tap_kind(snr_tap_entry[25:24]),
-      .tap_i(snr_tap_entry[11:0]),
-      .tap_q(snr_tap_entry[23:12]),
-      .tap_modcod(tap_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]),
+      .tap_kind(snr_tap_entry[ENTRY_KIND_LSB+:ERH_SYM_KIND_WIDTH]),
+      .tap_i(snr_tap_entry[ENTRY_I_LSB+:ERH_SYM_WIDTH]),
+      .tap_q(snr_tap_entry[ENTRY_Q_LSB+:ERH_SYM_WIDTH]),
+      .tap_modcod(tap_modcod),
       .ref_gain_outer(ref_gain_outer),
       .ref_gain_inner(ref_gain_inner),
       .ref_energy_outer(ref_energy_outer),
@@ -527,8 +604,9 @@ module erh_snr (
 
   // reference and final Es/N0 programs
   wire calc_esn0_valid;
-  wire signed [15:0] calc_esn0;
+  wire signed [ERH_ESN0_WIDTH-1:0] calc_esn0;
   wire calc_esn0_fade;
+  wire calc_esn0_ref;
   wire calc_esn0_tag;
 
   erh_snr_calc u_calc (
@@ -571,60 +649,67 @@ module erh_snr (
       .calc_esn0_valid(calc_esn0_valid),
       .calc_esn0(calc_esn0),
       .calc_esn0_fade(calc_esn0_fade),
+      .calc_esn0_ref(calc_esn0_ref),
       .calc_esn0_tag(calc_esn0_tag)
   );
 
   // output side
-  wire out_valid = snr_out_pop && snr_out_entry[28];
-  wire out_abort = snr_out_pop && snr_out_entry[29];
-  wire [1:0] out_kind = snr_out_entry[25:24];
+  wire out_valid = snr_out_pop && snr_out_entry[ENTRY_VALID_BIT];
+  wire out_abort = snr_out_pop && snr_out_entry[ENTRY_ABORT_BIT];
+  wire out_first = snr_out_entry[ENTRY_FIRST_BIT];
+  wire [ERH_SYM_KIND_WIDTH-1:0] out_kind = snr_out_entry[ENTRY_KIND_LSB+:ERH_SYM_KIND_WIDTH];
   reg out_prev_known;
-  reg out_tag;
+  reg [SLOT_WIDTH-1:0] out_slot;
+
+  wire [SLOT_DESC_WIDTH-1:0] out_slot_desc = (snr_out_slot_next > SLOT_LAST) ? {SLOT_DESC_WIDTH{1'b0}} :
+      snr_desc_slot[snr_out_slot_next];
+  wire out_esn0_here = {fin_slot[SLOT_WIDTH-1:1], calc_esn0_tag} == out_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_sym_valid <= 1'b0;
-      snr_sym_i <= 12'd0;
-      snr_sym_q <= 12'd0;
-      snr_sym_kind <= 2'd0;
+      snr_sym_i <= {ERH_SYM_WIDTH{1'b0}};
+      snr_sym_q <= {ERH_SYM_WIDTH{1'b0}};
+      snr_sym_kind <= {ERH_SYM_KIND_WIDTH{1'b0}};
       snr_sym_first <= 1'b0;
       snr_sym_last <= 1'b0;
       snr_sym_abort <= 1'b0;
       snr_sym_erase <= 1'b0;
       snr_desc <= {ERH_DESC_WIDTH{1'b0}};
-      snr_amp_ref <= 12'd0;
-      snr_llr_scale <= 12'd0;
+      snr_amp_ref <= {ERH_AMP_REF_WIDTH{1'b0}};
+      snr_llr_scale <= {ERH_LLR_SCALE_WIDTH{1'b0}};
       out_prev_known <= 1'b0;
-      out_tag <= 1'b0;
+      out_slot <= SLOT_LAST;
+      snr_out_slot_next <= {SLOT_WIDTH{1'b0}};
     end else begin
       snr_sym_valid <= out_valid;
       snr_sym_abort <= out_abort;
       snr_sym_erase <= out_valid && (out_kind == ERH_SYM_PAYLOAD) && snr_delay_erase[snr_out_index];
       if (out_valid) begin
-        snr_sym_i <= snr_out_entry[11:0];
-        snr_sym_q <= snr_out_entry[23:12];
+        snr_sym_i <= snr_out_entry[ENTRY_I_LSB+:ERH_SYM_WIDTH];
+        snr_sym_q <= snr_out_entry[ENTRY_Q_LSB+:ERH_SYM_WIDTH];
         snr_sym_kind <= out_kind;
-        snr_sym_first <= snr_out_entry[26];
-        snr_sym_last <= snr_out_entry[27];
+        snr_sym_first <= out_first;
+        snr_sym_last <= snr_out_entry[ENTRY_LAST_BIT];
         out_prev_known <= (out_kind != ERH_SYM_PAYLOAD);
         if (out_kind == ERH_SYM_PAYLOAD && out_prev_known) begin
           snr_amp_ref   <= ref_amp;
           snr_llr_scale <= ref_scale;
         end
-        if (snr_out_entry[26]) begin
-          out_tag <= snr_out_entry[30];
-          snr_desc <= snr_desc_slot[snr_out_entry[30]];
-          snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= {ERH_ESN0_WIDTH{1'b0}};
-          snr_desc[ERH_DESC_FADE_BIT] <= 1'b0;
+        if (out_first) begin
+          out_slot <= snr_out_slot_next;
+          snr_out_slot_next <= slot_after(snr_out_slot_next);
+          snr_desc <= {{(ERH_DESC_WIDTH - SLOT_DESC_WIDTH) {1'b0}}, out_slot_desc};
         end
       end else begin
         snr_sym_first <= 1'b0;
         snr_sym_last  <= 1'b0;
       end
       if (out_abort) out_prev_known <= 1'b0;
-      if (calc_esn0_valid && calc_esn0_tag == out_tag) begin
+      if (calc_esn0_valid && out_esn0_here) begin
         snr_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH] <= calc_esn0;
         snr_desc[ERH_DESC_FADE_BIT] <= calc_esn0_fade;
+        snr_desc[ERH_DESC_ESN0_REF_BIT] <= calc_esn0_ref;
       end
     end
   end

@@ -728,6 +728,7 @@ package erh_tb_pkg;
     bit [3:0] reason;
     bit crc_ok;
     bit fade;
+    bit esn0_ref;
     bit [7:0] iterations;
     bit [15:0] esn0;
     bit [31:0] uw_time;
@@ -761,6 +762,7 @@ package erh_tb_pkg;
       reason = packet.data[1][ERH_RPT1_REASON_LSB+:4];
       crc_ok = packet.data[1][ERH_RPT1_CRC_OK_BIT];
       fade = packet.data[1][ERH_RPT1_FADE_BIT];
+      esn0_ref = packet.data[1][ERH_RPT1_ESN0_REF_BIT];
       iterations = packet.data[1][ERH_RPT1_ITER_LSB+:8];
       esn0 = packet.data[1][ERH_RPT1_ESN0_LSB+:16];
       uw_time = packet.data[2][ERH_RPT2_UW_TIME_LSB+:32];
@@ -768,7 +770,7 @@ package erh_tb_pkg;
       freq = packet.data[3][ERH_RPT3_FREQ_LSB+:16];
       timing = packet.data[3][ERH_RPT3_TIMING_LSB+:16];
 
-      if (packet.data[1][39:35] != 0 || packet.data[3][63:32] != 0)
+      if (packet.data[1][39:36] != 0 || packet.data[3][63:32] != 0)
         error = "unused report bits set";
 
       beats = packet.data.size() - ERH_REPORT_BEATS;
@@ -800,7 +802,7 @@ package erh_tb_pkg;
 
     function string text();
       return $sformatf(
-          "slot %0d outcome %0d reason %0d start %0d aplen %0d modcod %0d kbits %0d term %0d crc %0d iter %0d uw %0d metric %0d esn0 %0d freq %0d timing %0d fade %0d",
+          "slot %0d outcome %0d reason %0d start %0d aplen %0d modcod %0d kbits %0d term %0d crc %0d iter %0d uw %0d metric %0d esn0 %0d freq %0d timing %0d fade %0d esn0_ref %0d",
           slot,
           outcome,
           reason,
@@ -816,7 +818,8 @@ package erh_tb_pkg;
           esn0,
           freq,
           timing,
-          fade
+          fade,
+          esn0_ref
       );
     endfunction
   endclass
@@ -845,7 +848,8 @@ package erh_tb_pkg;
 
   // expected report with the truth it came from
 
-  // iterations is 0 where the stopping rule decides, or the exact count a test demands
+  // iterations is 0 where the stopping rule decides, or the exact count a test demands, and
+  // esn0_ref is -1 where the rules of the report decide it, or the value a test demands
   class erh_expect;
     erh_entry entry;
     erh_burst burst;
@@ -853,6 +857,7 @@ package erh_tb_pkg;
     bit [3:0] reason;
     bit measured;
     bit [7:0] iterations;
+    int esn0_ref = -1;
     bit any_outcome;
     bit decode_or_fail;
     bit decode_failed;

@@ -6,6 +6,12 @@
     localparam int TRAFFIC_EMPTY_CLEARANCE = 200;
     localparam int TRAFFIC_DETECT_SPAN = 400;
     localparam int TRAFFIC_IDLE_LIMIT = 200000;
+    localparam int TRAFFIC_SLOTS_PERCENT = 25;
+    localparam int TRAFFIC_SLOTS_CUT_LOW = 148;
+    localparam int TRAFFIC_SLOTS_CUT_SPAN = 53;
+    localparam int TRAFFIC_SLOTS_GAP_LOW = 16;
+    localparam int TRAFFIC_SLOTS_GAP_SPAN = 33;
+    localparam int TRAFFIC_SLOTS_LEAD = 8;
 
     erh_traffic_entry traffic_items[$];
     erh_expect traffic_expect[$];
@@ -30,6 +36,8 @@
     erh_rng traffic_tight_rng = null;
     erh_rng traffic_poll_rng = null;
     erh_rng traffic_toggle_rng = null;
+    erh_rng traffic_slots_rng = null;
+    int traffic_slots_drawn = 0;
     int traffic_phase_outcomes[8];
     bit traffic_collect_done = 0;
     int traffic_polls = 0;
@@ -332,6 +340,7 @@
       int sizes;
       bit previous_whole;
       int previous_length;
+      int close;
 
       stream = new();
       segment = new();
@@ -346,9 +355,23 @@
       stall_left = 0;
       previous_whole = 0;
       previous_length = 0;
+      close = 0;
 
       for (int n = 0; n < count; n++) begin
         gap = (n == 0) ? lead : traffic_gap();
+
+        // With +ERH_SLOTS two bursts cut by tlast shortly after their detection are followed by
+        // a burst that decodes, each UW a few samples into its capture and at the second last
+        // candidate of its aperture, so that their symbols reach the SNR unit close together.
+        if (traffic_slots_rng != null) begin
+          if (close > 0) close++;
+          if (close > 3) close = 0;
+          if (close == 0 && n > 0 && n < count - 2 && traffic_slots_rng.below(100) < TRAFFIC_SLOTS_PERCENT) begin
+            close = 1;
+            traffic_slots_drawn++;
+          end
+          if (close > 1) gap = TRAFFIC_SLOTS_GAP_LOW + int'(traffic_slots_rng.below(TRAFFIC_SLOTS_GAP_SPAN));
+        end
         uw = previous_end + gap;
 
         // register rewrite between this burst and the previous one
@@ -473,6 +496,14 @@
 
           // a UW on an aperture edge keeps its centre clear of the neighbouring sample
           if (burst_lead == 0 || burst_lead == width - 1) burst.delay = 0.25 + 0.5 * rng.uniform();
+          if (close > 0) begin
+            burst_lead = TRAFFIC_SLOTS_LEAD;
+            if (uw - reference_start - 1 < burst_lead) burst_lead = int'(uw - reference_start - 1);
+            if (uw - floor_start < burst_lead) burst_lead = int'(uw - floor_start);
+            if (burst_lead < 0) burst_lead = 0;
+            width = burst_lead + 2;
+            burst.delay = 0.25 + 0.5 * traffic_slots_rng.uniform();
+          end
 
           item = new(TRAFFIC_BURST, entry_of(uw - burst_lead, width, modcod, burst.k, int'(rng.below(65536))),
                      stream.segments.size() - 1);
@@ -515,7 +546,18 @@
         end
 
         // capture cut inside the burst, the next capture starting at the following sample
-        if (n < count - 1 && burst.length > 400 && traffic_chance(10, 30)) begin
+        if (close == 1 || close == 2) begin
+          segment.last = uw + TRAFFIC_SLOTS_CUT_LOW + traffic_slots_rng.below(TRAFFIC_SLOTS_CUT_SPAN);
+          item.note = {item.note, $sformatf(", cut %0d samples after the UW", segment.last - uw)};
+          segment.cut = 1;
+          previous_end = segment.last + 1;
+          floor_start = previous_end;
+          segment = new();
+          segment.first = previous_end;
+          segment.cut = 0;
+          stream.segments.push_back(segment);
+          previous_whole = 0;
+        end else if (close != 3 && n < count - 1 && burst.length > 400 && traffic_chance(10, 30)) begin
           segment.last = uw + 300 + rng.below(burst.length + ERH_FILTER_TAIL + 20 - 300);
           segment.cut = 1;
           previous_end = segment.last + 1;
@@ -946,6 +988,7 @@
 
       failed_before = failures;
       check_report(report, want);
+      log_chain_report(report);
       if (failures != failed_before)
         $display("slot %0d: %s, entry start %0d aperture %0d, burst UW %0d, committed at %0d",
                  want.entry.slot, item.note, want.entry.start, want.entry.aplen,
@@ -1101,6 +1144,7 @@
         part = stream.segments[s];
         foreach (part.bursts[b]) begin
           traffic_bursts.push_back(part.bursts[b]);
+          note_air(part.bursts[b]);
           symbol_cycle[part.bursts[b].uw_time] = -1;
           symbol_cycle[part.bursts[b].uw_time + part.bursts[b].length - 1] = -1;
         end
@@ -1294,6 +1338,7 @@
       traffic_poll_rng = new(64'(seed) + 64'd16381);
       if ($test$plusargs("ERH_TOGGLE")) traffic_toggle_rng = new(64'(seed) + 64'd32749);
       if ($test$plusargs("ERH_OVERRUN")) traffic_overrun_rng = new(64'(seed) + 64'd131071);
+      if ($test$plusargs("ERH_SLOTS")) traffic_slots_rng = new(64'(seed) + 64'd262139);
       if ($test$plusargs("ERH_FRONT")) begin
         traffic_front_rng = new(64'(seed) + 64'd65521);
         traffic_front = traffic_draw_front();
@@ -1415,6 +1460,9 @@
                traffic_polls);
       $display("%0d decoded blocks with one decoder setting in force, %0d with several, %0d samples at a rail",
                traffic_exact_settings, traffic_several_settings, traffic_rail_samples);
+      if (traffic_slots_rng != null)
+        $display("%0d close pairs of truncations drawn, at most %0d bursts inside the SNR unit at once, %0d first symbols entered with three inside",
+                 traffic_slots_drawn, erh_snr_probe_pkg::most_inside, erh_snr_probe_pkg::crowded);
       $display("run ended at cycle %0d, watchdog at %0d", cycle, watchdog_limit);
       if (traffic_model_file != 0) $fflush(traffic_model_file);
     endtask

@@ -7,6 +7,11 @@ package erh_snr_probe_pkg;
   int done_esn0[$];
   bit done_fade[$];
   int done_erased[$];
+  bit done_ref[$];
+  int entered[$];
+  bit entered_abort[$];
+  int most_inside = 0;
+  int crowded = 0;
 endpackage
 
 module erh_snr_probe (
@@ -85,8 +90,39 @@ module erh_snr_probe (
         erh_snr_probe_pkg::done_slot.push_back(int'(snr_desc[ERH_DESC_SLOT_LSB+:6]));
         erh_snr_probe_pkg::done_esn0.push_back(int'($signed(snr_desc[ERH_DESC_ESN0_LSB+:16])));
         erh_snr_probe_pkg::done_fade.push_back(snr_desc[ERH_DESC_FADE_BIT]);
+        erh_snr_probe_pkg::done_ref.push_back(snr_desc[ERH_DESC_ESN0_REF_BIT]);
         erh_snr_probe_pkg::done_erased.push_back(erased);
       end
+    end
+  end
+
+  // Bursts inside the unit: from the first symbol in until 240 clocks after the last entry, a
+  // symbol or the abort, went in. The count of entries and the most bursts inside at once are kept.
+  localparam int DELAY_CLOCKS = 240;
+  longint clock_count = 0;
+  longint leave_at[$];
+  int entries = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_at.delete();
+      entries = 0;
+    end else begin
+      clock_count++;
+      while (leave_at.size() != 0 && leave_at[0] >= 0 && leave_at[0] <= clock_count) void'(leave_at.pop_front());
+      if (sync_sym_valid && sync_sym_first) begin
+        leave_at.push_back(-1);
+        entries = 0;
+      end
+      if (sync_sym_valid) entries++;
+      if (sync_sym_abort) entries++;
+      if (leave_at.size() != 0 && ((sync_sym_valid && sync_sym_last) || sync_sym_abort)) begin
+        leave_at[leave_at.size()-1] = clock_count + DELAY_CLOCKS;
+        erh_snr_probe_pkg::entered.push_back(entries);
+        erh_snr_probe_pkg::entered_abort.push_back(sync_sym_abort);
+      end
+      if (leave_at.size() > erh_snr_probe_pkg::most_inside) erh_snr_probe_pkg::most_inside = leave_at.size();
+      if (leave_at.size() >= 3 && sync_sym_valid && sync_sym_first) erh_snr_probe_pkg::crowded++;
     end
   end
 

@@ -6,7 +6,8 @@ detections, the bank answers, the plan's occupancy answers, the AGC gain and the
 clock-level freedoms of the synchronizer (the symbols released before an abort and the fade
 bit before the last symbol) are taken from the unit, everything else from the model. The
 detector's noise reference comes from the floor model and is compared with the one that the
-SNR unit took.
+SNR unit took. The ESN0_REF, ESN0 and FADE fields of every decoded or CRC-failed report must equal
+those of the model chain's burst of the same slot.
 """
 
 import argparse
@@ -460,6 +461,55 @@ def check_llrs(probe, bursts, width, cases):
     return equal, len(expected)
 
 
+def read_report_fields(path):
+    """Slot, outcome, ESN0_REF, ESN0 and FADE of every report, in the order they left."""
+    if not path.exists():
+        sys.exit(f"{path} is missing")
+    fields = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 6 or words[0] != "fields":
+            sys.exit(f"{path}:{number}: unparsed report line: {line}")
+        fields.append(tuple(int(v) for v in words[1:]))
+    return fields
+
+
+OUTCOMES_MEASURED = (0, 1)
+
+
+def check_report_fields(fields, bursts, width, cases):
+    """ESN0_REF, ESN0 and FADE of each decoded or CRC-failed report against the model chain's burst of its slot."""
+    results = []
+    for burst in bursts:
+        if burst["aborted"] or burst["reference"] is None:
+            continue
+        result = make_symbols.run_model(burst, width)
+        if not hasattr(result, "esn0_ref"):
+            sys.exit("the SNR model's burst result has no esn0_ref")
+        results.append([burst["desc"] & 0x3F, result, False])
+    equal = 0
+    compared = 0
+    for slot, outcome, esn0_ref, esn0, fade in fields:
+        if outcome not in OUTCOMES_MEASURED:
+            continue
+        match = next((entry for entry in results if entry[0] == slot and not entry[2]), None)
+        if match is None:
+            cases.append(f"report of slot {slot} with outcome {outcome} has no complete burst in the model chain")
+            continue
+        match[2] = True
+        result = match[1]
+        compared += 1
+        model_esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
+        seen = (esn0_ref, esn0, fade)
+        want = (int(result.esn0_ref), model_esn0, int(result.fade))
+        if seen != want:
+            cases.append(f"report of slot {slot}: ESN0_REF {esn0_ref} ESN0 {esn0} FADE {fade}, model chain "
+                         f"ESN0_REF {want[0]} ESN0 {want[1]} FADE {want[2]}")
+            continue
+        equal += 1
+    return equal, compared
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--probe", required=True, help="probe.txt written by erh_llr_probe")
@@ -503,6 +553,8 @@ def main():
     references = model_references(probe, floor, unit_references, cases)
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
+    fields = read_report_fields(pathlib.Path(args.probe).with_name("report_fields.txt"))
+    fields_equal, fields_compared = check_report_fields(fields, bursts, probe["width"], cases)
 
     exact, adapted, discarded, steps = probe["front_summary"]
     print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
@@ -517,6 +569,8 @@ def main():
         print("gain steps at samples " + " ".join(str(t) for t in probe["gain_steps"][:40]))
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "
           f"and {equal} of {total} LLR events equal over {len(detections)} detections")
+    print(f"model chain: ESN0_REF, ESN0 and FADE of {fields_equal} of {fields_compared} decoded and CRC-failed "
+          f"reports equal")
     for text in cases[:args.limit]:
         print("  " + text)
     if total == 0 or report.symbols == 0:

@@ -21,6 +21,11 @@ module tb_erh_top;
   localparam real TIMING_TOLERANCE = 0.25;
   localparam real TIMING_UNIT = 4096.0;
   localparam real CLOCK_MHZ = 360.0;
+  localparam bit [31:0] SNR_REF_RESET = 32'h0DE3_6400;
+  localparam int REF_BLOCK = 1024;
+  localparam int REF_BLOCKS = 8;
+  localparam int REF_SEGMENT = 32;
+  localparam int REF_TAKE_REACH = 1500;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -123,6 +128,8 @@ module tb_erh_top;
   bit verbose_iterations = 0;
   int demand_iterations = 0;
   bit allow_failure = 0;
+  int demand_outcome = -1;
+  int demand_esn0_ref = -1;
   int model_report_file = 0;
 
   always @(posedge clk) cycle++;
@@ -137,6 +144,159 @@ module tb_erh_top;
   end
 
   always @(negedge rst_n) if (driver != null) driver.accepted = 0;
+
+  // Register writes as the block took them, with the planned occupancy and the bursts on air
+  // since the last reset, for the ESN0_REF that the specification decides.
+  bit [11:0] snoop_addr;
+  bit [31:0] snoop_data;
+  bit [3:0] snoop_strobe;
+  bit [31:0] snoop_words[4*ERH_RING_DEPTH];
+  int snoop_prod = 0;
+  bit [31:0] snr_ref_value = SNR_REF_RESET;
+  bit front_moved = 0;
+  real reset_noise_rms = 181.0;
+  longint occupied_first[$];
+  longint occupied_end[$];
+  longint air_first[$];
+  longint air_end[$];
+  int ref_checked = 0;
+  int ref_set = 0;
+  int chain_report_file = 0;
+
+  function automatic bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strobe);
+    for (int b = 0; b < 4; b++) if (strobe[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  function automatic int longest_table_burst();
+    int longest;
+    longest = 0;
+    for (int m = 0; m < ERH_MODCOD_COUNT; m++)
+      for (int k = 0; k < 32; k++)
+        if (int'(erh_burst_len(4'(m), 5'(k))) > longest) longest = int'(erh_burst_len(4'(m), 5'(k)));
+    return longest;
+  endfunction
+
+  // an entry occupies START to START + APLEN + B + 41, B the longest burst when its format is invalid
+  function automatic void note_commit(int index);
+    bit [31:0] format;
+    bit [5:0] size;
+    longint first;
+    int length;
+    first = longint'(snoop_words[4*index]);
+    format = snoop_words[4*index+2];
+    size = erh_size_lookup_valid_index(format[15:0]);
+    if (format[19:16] < ERH_MODCOD_COUNT && size[5]) length = int'(erh_burst_len(format[19:16], size[4:0]));
+    else length = longest_table_burst();
+    occupied_first.push_back(first);
+    occupied_end.push_back(first + longint'(snoop_words[4*index+1][15:0]) + length + 41);
+  endfunction
+
+  function automatic void snoop_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+    bit [31:0] value;
+    if (addr >= ERH_REG_PLAN_BASE) begin
+      value = merge(snoop_words[(addr-ERH_REG_PLAN_BASE)/4], data, strobe);
+      snoop_words[(addr-ERH_REG_PLAN_BASE)/4] = value;
+      return;
+    end
+    case (addr & 12'hffc)
+      ERH_REG_SNR_REF: snr_ref_value = merge(snr_ref_value, data, strobe) & 32'h0fff_ffff;
+      ERH_REG_CTRL: if (strobe[0] && data[1]) front_moved = 1;
+      ERH_REG_AGC_CTRL: begin
+        value = merge(32'h0100_0008, data, strobe);
+        if (value[27:16] != 12'h100) front_moved = 1;
+      end
+      ERH_REG_DC_CTRL: if (strobe[0] && data[3:0] != 0) front_moved = 1;
+      ERH_REG_PLAN_PROD: begin
+        if (strobe[0]) begin
+          while (snoop_prod != int'(data[6:0])) begin
+            note_commit(snoop_prod % ERH_RING_DEPTH);
+            snoop_prod = (snoop_prod + 1) % (2 * ERH_RING_DEPTH);
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_prod = 0;
+      foreach (snoop_words[n]) snoop_words[n] = 0;
+      snr_ref_value = SNR_REF_RESET;
+      front_moved = 0;
+      reset_noise_rms = noise_rms;
+      occupied_first.delete();
+      occupied_end.delete();
+      air_first.delete();
+      air_end.delete();
+    end else begin
+      if (axil.awvalid && axil.awready) snoop_addr = axil.awaddr;
+      if (axil.wvalid && axil.wready) begin
+        snoop_data = axil.wdata;
+        snoop_strobe = axil.wstrb;
+      end
+      if (axil.bvalid && axil.bready && axil.bresp == 2'b00) snoop_write(snoop_addr, snoop_data, snoop_strobe);
+    end
+  end
+
+  // the span of a burst's samples, filter response included
+  function automatic void note_air(erh_burst burst);
+    air_first.push_back(burst.uw_time - RRC_HALF);
+    air_end.push_back(burst.uw_time + burst.length + RRC_HALF);
+  endfunction
+
+  // samples before limit covered by the union of the spans
+  function automatic longint covered(longint first[$], longint last[$], longint limit);
+    longint low[$];
+    longint high[$];
+    longint total;
+    longint reach;
+    foreach (first[n]) begin
+      int at;
+      if (first[n] >= limit || last[n] <= 0) continue;
+      at = 0;
+      while (at < low.size() && low[at] <= first[n]) at++;
+      low.insert(at, first[n] < 0 ? 0 : first[n]);
+      high.insert(at, last[n] > limit ? limit : last[n]);
+    end
+    total = 0;
+    reach = 0;
+    foreach (low[n]) begin
+      if (high[n] <= reach) continue;
+      total += high[n] - ((low[n] > reach) ? low[n] : reach);
+      reach = high[n];
+    end
+    return total;
+  endfunction
+
+  // Blocks of the noise reference that must have been taken before sample limit. Every power
+  // reaches a block only after 32 further unoccupied steps, an occupied step discards up to two
+  // segments, and a burst outside the occupancy may spoil every block it touches and one more.
+  // The filter response up to 32 samples ahead of an occupancy never reaches a block.
+  function automatic longint reference_blocks(longint limit);
+    longint unoccupied;
+    longint spoiled;
+    longint both_first[$];
+    longint both_end[$];
+    int loose;
+    unoccupied = limit - covered(occupied_first, occupied_end, limit);
+    foreach (air_first[n]) both_first.push_back(air_first[n] + REF_SEGMENT);
+    both_first = {occupied_first, both_first};
+    both_end = {occupied_end, air_end};
+    spoiled = covered(both_first, both_end, limit) - covered(occupied_first, occupied_end, limit);
+    loose = 0;
+    foreach (air_first[n]) begin
+      bit inside_one;
+      if (air_first[n] >= limit) continue;
+      inside_one = 0;
+      foreach (occupied_first[m])
+        if (occupied_first[m] <= air_first[n] + REF_SEGMENT && occupied_end[m] >= air_end[n]) inside_one = 1;
+      if (!inside_one) loose++;
+    end
+    return (unoccupied - spoiled - 2 * REF_BLOCK * loose - REF_SEGMENT - 2 * REF_SEGMENT * occupied_first.size()) /
+        REF_BLOCK;
+  endfunction
 
   // Failures are counted and $error is raised once at the end, because a run
   // under Verilator stops at its first $error.
@@ -216,6 +376,13 @@ module tb_erh_top;
         if (demand_iterations != 0
             && prediction.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})
           expect_iterations(prediction, demand_iterations);
+        // a burst that no decoder can restore keeps its payload unchecked, bit for bit
+        if (demand_outcome >= 0 && prediction.burst != null
+            && prediction.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
+          set_outcome(prediction, 3'(demand_outcome));
+          prediction.decode_failed = !prediction.burst.wrong_crc;
+        end
+        if (demand_esn0_ref >= 0) prediction.esn0_ref = demand_esn0_ref;
       end
     endtask
 
@@ -362,10 +529,11 @@ module tb_erh_top;
         fail($sformatf("%s: UW time or metric set without a detection", tag));
       end
       if (report.outcome != ERH_OUTCOME_DECODED && report.outcome != ERH_OUTCOME_CRC_FAILED
-          && (report.fade || report.iterations != 0 || report.esn0 != 0 || report.freq != 0
-              || report.timing != 0)) begin
+          && (report.fade || report.esn0_ref || report.iterations != 0 || report.esn0 != 0
+              || report.freq != 0 || report.timing != 0)) begin
         fail($sformatf("%s: measurement fields set on outcome %0d", tag, report.outcome));
       end
+      check_esn0_ref(report, want, tag);
       if (want.any_outcome) return;
 
       // UW time within one sample of the sample before the true centre
@@ -447,6 +615,49 @@ module tb_erh_top;
         fail($sformatf("%s: no fade flag on a burst faded across a pilot block", tag));
     endfunction
 
+    // ESN0_REF where the rules of the report decide it, -1 where they leave it open. The
+    // reference is taken with the first symbol, up to REF_TAKE_REACH samples after the UW, and
+    // the steps after START lie in the entry's own occupancy until its burst has ended.
+    function int esn0_ref_rule(erh_report report, erh_expect want);
+      longint start;
+      int reach;
+      if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})) return 0;
+      if (!snr_ref_value[ERH_SNR_REF_ENABLE_BIT]) return 0;
+      if (want.burst == null) return -1;
+      start = longint'(want.entry.start);
+      reach = (want.burst.length < REF_TAKE_REACH) ? REF_TAKE_REACH - want.burst.length : 0;
+      if (start + reach < REF_BLOCKS * REF_BLOCK + REF_SEGMENT) return 0;
+      if (front_moved || noise_rms != reset_noise_rms || snr_ref_value != SNR_REF_RESET) return -1;
+      return (reference_blocks(start) >= REF_BLOCKS) ? 1 : -1;
+    endfunction
+
+    function void check_esn0_ref(erh_report report, erh_expect want, string tag);
+      int rule;
+      int wanted;
+      rule = esn0_ref_rule(report, want);
+      wanted = rule;
+      if (want.esn0_ref >= 0 && report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
+        if (rule != want.esn0_ref)
+          fail($sformatf("test setup: %s: ESN0_REF %0d demanded where the rules give %0d", tag, want.esn0_ref,
+                         rule));
+        wanted = want.esn0_ref;
+      end
+      if (wanted < 0) return;
+      ref_checked++;
+      if (report.esn0_ref) ref_set++;
+      if (report.esn0_ref != wanted)
+        fail($sformatf("%s: ESN0_REF %0d on outcome %0d, %0d expected (SNR_REF %h)", tag, report.esn0_ref,
+                       report.outcome, wanted, snr_ref_value));
+    endfunction
+
+    // the fields of every report for the model chain beside the LLR probe
+    function void log_chain_report(erh_report report);
+      if (chain_report_file == 0) return;
+      $fdisplay(chain_report_file, "fields %0d %0d %0d %0d %0d", report.slot, report.outcome, report.esn0_ref,
+                $signed(report.esn0), report.fade);
+      $fflush(chain_report_file);
+    endfunction
+
     // The cap comes from the report's own ESN0, whose accuracy is checked on its own.
     // A decoded block may stop after an even half-iteration from 2 to 2N - 2.
     function void check_iterations(erh_report report, erh_expect want, string tag);
@@ -496,6 +707,7 @@ module tb_erh_top;
           end
           want = expected.pop_front();
           check_report(report, want);
+          log_chain_report(report);
           log_model_report(report);
           note_latency(packet, want);
         end
@@ -584,6 +796,14 @@ module tb_erh_top;
     if (!$value$plusargs("ERH_TEST=%s", test_name)) test_name = "decode_k1024";
     if (!$value$plusargs("ERH_SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("ERH_NOISE_RMS=%f", noise_rms)) noise_rms = 181.0;
+    reset_noise_rms = noise_rms;
+    begin
+      string folder;
+      if ($value$plusargs("llr_probe=%s", folder)) begin
+        chain_report_file = $fopen({folder, "/report_fields.txt"}, "w");
+        if (chain_report_file == 0) $display("TEST FAILED: cannot open %s/report_fields.txt", folder);
+      end
+    end
     begin
       string dump_path;
       if ($value$plusargs("ERH_DUMP=%s", dump_path)) dump_file = $fopen(dump_path, "w");
@@ -611,7 +831,9 @@ module tb_erh_top;
 
     if (host.errors != 0) failures += host.errors;
     if (dump_file != 0) $fclose(dump_file);
-    $display("%0d packets checked", checked_packets);
+    if (chain_report_file != 0) $fclose(chain_report_file);
+    $display("%0d packets checked, ESN0_REF decided on %0d reports and set on %0d of them", checked_packets,
+             ref_checked, ref_set);
     if (failures == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED");

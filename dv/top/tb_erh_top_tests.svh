@@ -9,6 +9,7 @@
 
     function void place(erh_capture capture, erh_burst burst, longint uw_time);
       capture.add_burst(tx, burst, uw_time);
+      note_air(burst);
       log_burst(burst);
     endfunction
 
@@ -1647,9 +1648,13 @@
       return -1;
     endfunction
 
+    // the decoder model failed every burst of the case with the fade erased
+    localparam real FADE_UNDECODABLE_FER = 1.0;
+
     // One burst 2 dB above the FER 1e-2 point of its case, faded or not, with FADE exactly when a
     // pilot block lies inside the fade. It must decode with the transmitted payload unless the
-    // decoder model fails such bursts even with every faded payload symbol erased.
+    // decoder model fails such bursts even with every faded payload symbol erased, and it must end
+    // CRC failed where the model failed all of them.
     task test_fade_deep();
       string where;
       int modcod;
@@ -1664,6 +1669,7 @@
       int high;
       int index;
       real esn0_db;
+      bit undecodable;
       erh_fade fade;
       erh_burst burst;
 
@@ -1700,9 +1706,12 @@
         if (high >= burst.data_symbols) high = burst.data_symbols - 1;
       end
       number = erh_snr_probe_pkg::bursts + 1;
-      allow_failure = fade_ideal_fer(modcod, kbits, where, symbols) > FADE_DECODE_FER;
+      undecodable = fade_ideal_fer(modcod, kbits, where, symbols) >= FADE_UNDECODABLE_FER;
+      allow_failure = !undecodable && fade_ideal_fer(modcod, kbits, where, symbols) > FADE_DECODE_FER;
+      if (undecodable) demand_outcome = ERH_OUTCOME_CRC_FAILED;
       burst_alone(burst, int'(rng.below(80)), fade);
       allow_failure = 0;
+      demand_outcome = -1;
 
       erased = 0;
       faded_erased = 0;
@@ -1712,10 +1721,11 @@
         erased++;
         if (index >= low && index <= high) faded_erased++;
       end
-      $display("case MODCOD %0d K %0d at %.1f dB, %0d-symbol fade %s (pilot block %0d of %0d), FER %.3f with the fade erased: %0d payload symbols erased, %0d of %0d inside the fade",
+      $display("case MODCOD %0d K %0d at %.1f dB, %0d-symbol fade %s (pilot block %0d of %0d), FER %.3f with the fade erased, %s: %0d payload symbols erased, %0d of %0d inside the fade",
                modcod, kbits, esn0_db, symbols, where, block, burst.data_symbols / ERH_PILOT_PERIOD,
-               fade_ideal_fer(modcod, kbits, where, symbols), erased, faded_erased,
-               (high >= low) ? high - low + 1 : 0);
+               fade_ideal_fer(modcod, kbits, where, symbols),
+               undecodable ? "CRC failed required" : allow_failure ? "CRC failed allowed" : "decoding required",
+               erased, faded_erased, (high >= low) ? high - low + 1 : 0);
       check_counters();
     endtask
 
@@ -2552,6 +2562,231 @@
       check_counters();
     endtask
 
+    // ESN0_REF against the noise reference and SNR_REF.ENABLE
+
+    localparam int REF_WARM_NOISE = 6000;
+
+    task write_snr_ref(bit [31:0] value);
+      host.write_ok(ERH_REG_SNR_REF, value);
+      host.expect_read(ERH_REG_SNR_REF, value, '1, "SNR_REF");
+    endtask
+
+    // bursts one after another in one capture, each with ESN0_REF demanded
+    task esn0_ref_bursts(int modcods[$], int kbits[$], real esn0_db[$], int want);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint uw_time;
+      longint last_time;
+      int guard;
+
+      guard = 8 * ERH_SAMPLES_PER_SYMBOL;
+      base = driver.accepted;
+      uw_time = base + 300;
+      foreach (modcods[n]) begin
+        bursts.push_back(make_burst(modcods[n], kbits[n], esn0_db[n], 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+        entries.push_back(entry_of(uw_time - guard / 2, 64, modcods[n], kbits[n], 16'h0e00 + n));
+        uw_time += bursts[n].length + guard;
+      end
+      last_time = uw_time - guard + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      uw_time = base + 300;
+      foreach (bursts[n]) begin
+        place(capture, bursts[n], uw_time);
+        uw_time += bursts[n].length + guard;
+      end
+      demand_esn0_ref = want;
+      run_capture(capture, entries, last_time);
+      demand_esn0_ref = -1;
+    endtask
+
+    // bursts after a reset, before the detector's reference can hold eight block means
+    task test_esn0_ref_cold();
+      int modcods[$];
+      int kbits[$];
+      real levels[$];
+      int checked_before;
+
+      enable_block();
+      settle_floor(LEAD_IN);
+      checked_before = ref_checked;
+      modcods = '{0, 10};
+      kbits = '{256, 2048};
+      levels = '{8.0, 16.0};
+      esn0_ref_bursts(modcods, kbits, levels, 0);
+      check_counters();
+
+      // again right after a reset, the floor loaded from FLOOR_INIT
+      reset_and_forget();
+      enable_block();
+      settle_floor(LEAD_IN);
+      modcods = '{7, 0, 1};
+      kbits = '{1024, 512, 256};
+      levels = '{14.0, 6.0, 8.0};
+      esn0_ref_bursts(modcods, kbits, levels, 0);
+      check_counters();
+
+      // enough noise for eight block means, then the reference holds
+      settle_noise(REF_BLOCKS * REF_BLOCK + REF_WARM_NOISE);
+      modcods = '{0};
+      kbits = '{1024};
+      levels = '{6.0};
+      esn0_ref_bursts(modcods, kbits, levels, 1);
+      check_counters();
+      if (ref_checked - checked_before != 6) fail($sformatf("ESN0_REF checked on %0d of 6 reports", ref_checked - checked_before));
+    endtask
+
+    // SNR_REF.ENABLE clear with the reference ready, then set again
+    task test_esn0_ref_disabled();
+      int modcods[$];
+      int kbits[$];
+      real levels[$];
+      int checked_before;
+
+      enable_block();
+      write_snr_ref(SNR_REF_RESET & ~(32'd1 << ERH_SNR_REF_ENABLE_BIT));
+      settle_floor(LEAD_IN);
+      settle_noise(REF_BLOCKS * REF_BLOCK);
+      checked_before = ref_checked;
+      modcods = '{0, 7, 10};
+      kbits = '{1024, 2048, 2048};
+      levels = '{4.0, 13.0, 16.0};
+      esn0_ref_bursts(modcods, kbits, levels, 0);
+      write_snr_ref(SNR_REF_RESET);
+      modcods = '{0};
+      kbits = '{1024};
+      levels = '{4.0};
+      esn0_ref_bursts(modcods, kbits, levels, 1);
+      check_counters();
+      if (ref_checked - checked_before != 4) fail($sformatf("ESN0_REF checked on %0d of 4 reports", ref_checked - checked_before));
+    endtask
+
+    // the reference ready and SNR_REF at its reset value
+    task test_esn0_ref_warm();
+      int modcods[$];
+      int kbits[$];
+      real levels[$];
+      int checked_before;
+
+      enable_block();
+      host.expect_read(ERH_REG_SNR_REF, SNR_REF_RESET, '1, "SNR_REF reset value");
+      settle_floor(LEAD_IN);
+      settle_noise(REF_WARM_NOISE);
+      checked_before = ref_checked;
+      modcods = '{0, 5, 7, 10, 11};
+      kbits = '{1024, 512, 2048, 2048, 256};
+      levels = '{2.0, 9.0, 13.0, 15.0, 16.0};
+      esn0_ref_bursts(modcods, kbits, levels, 1);
+      settle_noise(3000);
+      modcods = '{1};
+      kbits = '{6144};
+      levels = '{6.0};
+      esn0_ref_bursts(modcods, kbits, levels, 1);
+      check_counters();
+      if (ref_checked - checked_before != 6) fail($sformatf("ESN0_REF checked on %0d of 6 reports", ref_checked - checked_before));
+    endtask
+
+    // three bursts inside the SNR unit
+
+    localparam int SLOTS_APERTURE_LEAD = 8;
+    localparam int SLOTS_APERTURE = SLOTS_APERTURE_LEAD + 2;
+
+    // A burst whose UW is at the second last candidate of a short aperture, in a capture of its own
+    // that opens lead samples before the UW and ends cut samples after it, or after the trailer.
+    function erh_capture slots_capture(erh_burst burst, longint base, int lead, int cut, output erh_entry entry,
+                                       output longint last_time);
+      erh_capture capture;
+      longint uw_time;
+      uw_time = base + lead;
+      last_time = (cut > 0) ? uw_time + cut : uw_time + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, uw_time);
+      close_capture(capture, last_time);
+      entry = entry_of(uw_time - SLOTS_APERTURE_LEAD, SLOTS_APERTURE, burst.modcod, burst.k,
+                       16'h0f00 + burst.modcod);
+      return capture;
+    endfunction
+
+    // Two bursts cut by tlast cut samples after their UW, then a burst that decodes, in three
+    // captures played without a gap, each UW lead samples into its capture.
+    task slots_case(int cut, int lead);
+      erh_burst bursts[3];
+      erh_capture captures[3];
+      erh_entry entry;
+      erh_entry entries[$];
+      erh_burst aired[$];
+      longint last_time[3];
+      longint base;
+      int modcods[3] = '{0, 6, 10};
+      int sizes[3] = '{1024, 2048, 1536};
+      real levels[3] = '{12.0, 15.0, 16.0};
+      real offsets[3] = '{0.012, -0.012, 0.004};
+      int crowded_before;
+      int failed_before;
+
+      failed_before = failures + host.errors;
+      crowded_before = erh_snr_probe_pkg::crowded;
+      base = driver.accepted;
+      foreach (bursts[n]) begin
+        bursts[n] = make_burst(modcods[n], sizes[n], levels[n], offsets[n], 0.25 + 0.5 * rng.uniform());
+        captures[n] = slots_capture(bursts[n], base, lead, (n < 2) ? cut : 0, entry, last_time[n]);
+        base = last_time[n] + 1;
+
+        // each entry is predicted against the end of its own capture
+        entries.delete();
+        entries.push_back(entry);
+        aired.delete();
+        aired.push_back(bursts[n]);
+        model.capture_end = last_time[n];
+        log_event("capture_end", last_time[n]);
+        commit_entries(entries, aired);
+        model.end_capture(last_time[n]);
+        log_event("capture_done", last_time[n]);
+      end
+      if (expected.size() < 3 || expected[expected.size()-3].outcome != ERH_OUTCOME_TRUNCATED
+          || expected[expected.size()-2].outcome != ERH_OUTCOME_TRUNCATED
+          || expected[expected.size()-1].outcome != ERH_OUTCOME_DECODED)
+        fail("test setup: the plan model does not predict truncated, truncated and decoded");
+
+      driver.busy = 1;
+      fork
+        begin
+          foreach (captures[n]) driver.play(captures[n]);
+        end
+      join_none
+      collect();
+      wait_driver();
+      $display("case cut %0d, lead %0d: %0d first symbols entered with three bursts inside the SNR unit, %0d checks failed",
+               cut, lead, erh_snr_probe_pkg::crowded - crowded_before, failures + host.errors - failed_before);
+    endtask
+
+    task test_descriptor_slots();
+      int cuts[$];
+      int cut;
+      int lead;
+      string list;
+
+      if (!$value$plusargs("ERH_LEAD=%d", lead)) lead = 24;
+      if ($value$plusargs("ERH_CUT=%d", cut)) cuts.push_back(cut);
+      else cuts = '{148, 152, 170, 240};
+      enable_block();
+      settle_floor(LEAD_IN);
+      settle_noise(REF_WARM_NOISE);
+      verbose_iterations = 1;
+      foreach (cuts[n]) slots_case(cuts[n], lead);
+      single_burst(1, 512, 8.0, 0.0, 40, rng.uniform());
+      check_counters();
+
+      list = "";
+      foreach (erh_snr_probe_pkg::entered[n])
+        list = {list, $sformatf(" %0d%s", erh_snr_probe_pkg::entered[n], erh_snr_probe_pkg::entered_abort[n] ? "a" : "")};
+      $display("entries per burst into the SNR unit (a for an abort):%s", list);
+      $display("at most %0d bursts inside the SNR unit at once", erh_snr_probe_pkg::most_inside);
+      if (erh_snr_probe_pkg::crowded == 0)
+        fail("no burst entered the SNR unit while two others were inside it, so the case was not reached");
+    endtask
+
     task run_test(string name);
       case (name)
         "decode_k1024": test_decode(1024);
@@ -2595,6 +2830,10 @@
         "agc_hold": test_agc_hold();
         "random_traffic": test_random_traffic();
         "traffic_case": test_traffic_case();
+        "esn0_ref_cold": test_esn0_ref_cold();
+        "esn0_ref_disabled": test_esn0_ref_disabled();
+        "esn0_ref_warm": test_esn0_ref_warm();
+        "descriptor_slots": test_descriptor_slots();
         default: fail({"unknown test ", name});
       endcase
     endtask

@@ -46,6 +46,7 @@ class Report:
     reason: int
     crc_ok: int
     fade: int
+    esn0_ref: int
     iterations: int
     esn0: int
     uw_time: int
@@ -71,11 +72,12 @@ def parse_packet(beats):
         start=bits(b0, 0, 32), aplen=bits(b0, 32, 16), terminal=bits(b0, 48, 16),
         kbits=bits(b1, 0, 16), modcod=bits(b1, 16, 4), slot=bits(b1, 20, 6),
         outcome=bits(b1, 26, 3), reason=bits(b1, 29, 4), crc_ok=bits(b1, 33, 1),
-        fade=bits(b1, 34, 1), iterations=bits(b1, 40, 8), esn0=signed(bits(b1, 48, 16), 16),
+        fade=bits(b1, 34, 1), esn0_ref=bits(b1, 35, 1), iterations=bits(b1, 40, 8),
+        esn0=signed(bits(b1, 48, 16), 16),
         uw_time=bits(b2, 0, 32), metric=bits(b2, 32, 32),
         freq=signed(bits(b3, 0, 16), 16), timing=signed(bits(b3, 16, 16), 16),
         payload=np.zeros(0, dtype=np.int8), errors=errors)
-    if bits(b1, 35, 5) or bits(b3, 32, 32):
+    if bits(b1, 36, 4) or bits(b3, 32, 32):
         errors.append("unused report bits set")
 
     payload_bits = 0
@@ -122,7 +124,8 @@ def compare(report, prediction):
     if not detected and (report.uw_time or report.metric):
         found.append(f"{tag}: UW time or metric set without a detection")
     if report.outcome not in (plan.DECODED, plan.CRC_FAILED) and (
-            report.fade or report.iterations or report.esn0 or report.freq or report.timing):
+            report.fade or report.esn0_ref or report.iterations or report.esn0 or report.freq
+            or report.timing):
         found.append(f"{tag}: measurement fields set on outcome {report.outcome}")
     if entry.free:
         return found

@@ -1,7 +1,8 @@
 module erh_out_checker #(
     parameter ENGINES = 8,
     parameter MAX_K = 6144,
-    parameter LANE_ADDR_WIDTH = $clog2(MAX_K / ENGINES)
+    parameter LANE_ADDR_WIDTH = $clog2(MAX_K / ENGINES),
+    parameter DESC_WIDTH = 67
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -9,7 +10,7 @@ module erh_out_checker #(
     input logic                       iter_hd_valid,
     input logic [LANE_ADDR_WIDTH-1:0] iter_hd_addr,
     input logic                       iter_hd_last,
-    input logic [               65:0] iter_hd_desc,
+    input logic [     DESC_WIDTH-1:0] iter_hd_desc,
     input logic                       plan_rec_valid,
     input logic                       out_rec_ready,
     input logic [              160:0] plan_rec,
@@ -38,12 +39,26 @@ module erh_out_checker #(
   logic [2:0] blocks_in;
   logic [2:0] records_in;
   logic [2:0] pairs_out;
+  logic [1:0] block_flags[0:3];
+  logic [2:0] reports_out;
 
   wire beat_taken = m_axis_out_tvalid && m_axis_out_tready;
   wire record_banked = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] == ERH_OUTCOME_BANKED;
   wire block_in = iter_hd_valid && iter_hd_last;
   wire record_in = plan_rec_valid && out_rec_ready && record_banked;
   wire pair_ready = blocks_in != pairs_out && records_in != pairs_out;
+
+  // report beat 1 fields
+  wire report_taken = beat_taken && beat_index == 16'd1;
+  wire [ERH_OUTCOME_WIDTH-1:0] report_outcome =
+      m_axis_out_tdata[ERH_RPT1_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
+  wire report_banked =
+      report_outcome == ERH_OUTCOME_DECODED || report_outcome == ERH_OUTCOME_CRC_FAILED;
+  wire [1:0] report_flags = {
+    m_axis_out_tdata[ERH_RPT1_ESN0_REF_BIT], m_axis_out_tdata[ERH_RPT1_FADE_BIT]
+  };
+  wire [ERH_RPT1_ITER_LSB-ERH_RPT1_ESN0_REF_BIT-2:0] report_spare =
+      m_axis_out_tdata[ERH_RPT1_ITER_LSB-1:ERH_RPT1_ESN0_REF_BIT+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,6 +68,7 @@ module erh_out_checker #(
       blocks_in <= 3'd0;
       records_in <= 3'd0;
       pairs_out <= 3'd0;
+      reports_out <= 3'd0;
     end else begin
       if (iter_hd_valid) begin
         copying   <= !iter_hd_last;
@@ -61,6 +77,9 @@ module erh_out_checker #(
       if (beat_taken) beat_index <= m_axis_out_tlast ? 16'd0 : beat_index + 16'd1;
       if (block_in) begin
         block_slots[blocks_in[1:0]] <= iter_hd_desc[ERH_DESC_SLOT_LSB+:ERH_SLOT_WIDTH];
+        block_flags[blocks_in[1:0]] <= {
+          iter_hd_desc[ERH_DESC_ESN0_REF_BIT], iter_hd_desc[ERH_DESC_FADE_BIT]
+        };
         blocks_in <= blocks_in + 3'd1;
       end
       if (record_in) begin
@@ -68,6 +87,7 @@ module erh_out_checker #(
         records_in <= records_in + 3'd1;
       end
       if (pair_ready) pairs_out <= pairs_out + 3'd1;
+      if (report_taken && report_banked) reports_out <= reports_out + 3'd1;
     end
   end
 
@@ -145,6 +165,35 @@ module erh_out_checker #(
   ))
   else $error("out_done without a last beat");
 
+  out_report_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_taken && report_banked |-> blocks_in != reports_out
+      && report_flags == block_flags[reports_out[1:0]])
+  else
+    $error(
+        "report of slot %0d carries ESN0_REF and FADE %b, its block %b",
+        $sampled(
+            m_axis_out_tdata[ERH_RPT1_SLOT_LSB+:ERH_SLOT_WIDTH]
+        ),
+        $sampled(
+            report_flags
+        ),
+        $sampled(
+            block_flags[reports_out[1:0]]
+        )
+    );
+
+  out_report_unbanked_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_taken && !report_banked |-> report_flags == 2'b00
+      && m_axis_out_tdata[ERH_RPT1_ITER_LSB+:ERH_ITER_WIDTH] == '0
+      && m_axis_out_tdata[ERH_RPT1_ESN0_LSB+:ERH_ESN0_WIDTH] == '0)
+  else $error("ESN0_REF, FADE, ITERATIONS or ESN0 set in a report without a decoded block");
+
+  out_report_spare_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) report_taken |-> report_spare == '0)
+  else $error("unused bits of report beat 1 set");
+
   // beat fifo
   assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push && fifo_full))
   else $error("beat fifo overflow");
@@ -173,7 +222,8 @@ endmodule
 
 bind erh_out erh_out_checker #(
     .ENGINES(ENGINES),
-    .MAX_K  (MAX_K)
+    .MAX_K     (MAX_K),
+    .DESC_WIDTH(ERH_DESC_WIDTH)
 ) u_out_checker (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -349,6 +349,7 @@ module erh_out #(
         report_entry[ERH_RPT1_CRC_OK_BIT] = banked & crc_ok;
         if (banked) begin
           report_entry[ERH_RPT1_FADE_BIT] = desc[ERH_DESC_FADE_BIT];
+          report_entry[ERH_RPT1_ESN0_REF_BIT] = desc[ERH_DESC_ESN0_REF_BIT];
           report_entry[ERH_RPT1_ITER_LSB+:ERH_ITER_WIDTH] = half_iterations[read_half];
           report_entry[ERH_RPT1_ESN0_LSB+:ERH_ESN0_WIDTH] = desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH];
         end

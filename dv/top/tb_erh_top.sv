@@ -26,6 +26,7 @@ module tb_erh_top;
   localparam int REF_BLOCKS = 8;
   localparam int REF_SEGMENT = 32;
   localparam int REF_TAKE_REACH = 1500;
+  localparam real NOMINAL_NOISE_RMS = 181.0;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -627,7 +628,10 @@ module tb_erh_top;
       start = longint'(want.entry.start);
       reach = (want.burst.length < REF_TAKE_REACH) ? REF_TAKE_REACH - want.burst.length : 0;
       if (start + reach < REF_BLOCKS * REF_BLOCK + REF_SEGMENT) return 0;
-      if (front_moved || noise_rms != reset_noise_rms || snr_ref_value != SNR_REF_RESET) return -1;
+      // the first blocks pass the gate against the floor only when FLOOR_INIT suits the noise
+      if (front_moved || noise_rms != reset_noise_rms || noise_rms != NOMINAL_NOISE_RMS
+          || snr_ref_value != SNR_REF_RESET)
+        return -1;
       return (reference_blocks(start) >= REF_BLOCKS) ? 1 : -1;
     endfunction
 

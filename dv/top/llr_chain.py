@@ -483,10 +483,11 @@ def check_report_fields(fields, bursts, width, cases):
     for burst in bursts:
         if burst["aborted"] or burst["reference"] is None:
             continue
-        result = make_symbols.run_model(burst, width)
-        if not hasattr(result, "esn0_ref"):
-            sys.exit("the SNR model's burst result has no esn0_ref")
-        results.append([burst["desc"] & 0x3F, result, False])
+        results.append([burst["desc"] & 0x3F, make_symbols.run_model(burst, width), False])
+    missing = any(not hasattr(entry[1], "esn0_ref") for entry in results)
+    if missing:
+        # fails the run, while ESN0 and FADE are still compared
+        cases.append("the SNR model's burst result has no esn0_ref, so ESN0_REF was not compared")
     equal = 0
     compared = 0
     for slot, outcome, esn0_ref, esn0, fade in fields:
@@ -501,13 +502,13 @@ def check_report_fields(fields, bursts, width, cases):
         compared += 1
         model_esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
         seen = (esn0_ref, esn0, fade)
-        want = (int(result.esn0_ref), model_esn0, int(result.fade))
+        want = (esn0_ref if missing else int(result.esn0_ref), model_esn0, int(result.fade))
         if seen != want:
             cases.append(f"report of slot {slot}: ESN0_REF {esn0_ref} ESN0 {esn0} FADE {fade}, model chain "
                          f"ESN0_REF {want[0]} ESN0 {want[1]} FADE {want[2]}")
             continue
         equal += 1
-    return equal, compared
+    return equal, compared, "ESN0 and FADE" if missing else "ESN0_REF, ESN0 and FADE"
 
 
 def main():
@@ -554,7 +555,7 @@ def main():
     bursts = bursts_for_snr(outcomes, probe["events"], fade_level, ring_ratio, references)
     equal, total = check_llrs(probe, bursts, probe["width"], cases)
     fields = read_report_fields(pathlib.Path(args.probe).with_name("report_fields.txt"))
-    fields_equal, fields_compared = check_report_fields(fields, bursts, probe["width"], cases)
+    fields_equal, fields_compared, fields_named = check_report_fields(fields, bursts, probe["width"], cases)
 
     exact, adapted, discarded, steps = probe["front_summary"]
     print(f"front end: {exact} conditioned samples compared exactly, {adapted} under the AGC with {steps} gain "
@@ -569,8 +570,7 @@ def main():
         print("gain steps at samples " + " ".join(str(t) for t in probe["gain_steps"][:40]))
     print(f"model chain: {filtered} filtered samples, {report.equal} of {report.symbols} synchronizer symbols "
           f"and {equal} of {total} LLR events equal over {len(detections)} detections")
-    print(f"model chain: ESN0_REF, ESN0 and FADE of {fields_equal} of {fields_compared} decoded and CRC-failed "
-          f"reports equal")
+    print(f"model chain: {fields_named} of {fields_equal} of {fields_compared} decoded and CRC-failed reports equal")
     for text in cases[:args.limit]:
         print("  " + text)
     if total == 0 or report.symbols == 0:

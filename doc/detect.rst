@@ -442,6 +442,15 @@ square by ``K`` in eight 4 by 18 parts, and the signal test squares ``Es`` in
 two 16 by 8 parts. The threshold is then in place one clock before the
 candidate that it is compared with.
 
+The correlator is laid out alone and stands in the detector as a hard block,
+so every input but the clock and the reset goes straight into a register
+inside it and every output leaves a register. The filter output is written
+into the sample line in the clock after it arrives, and the first step of the
+correlation reads the new sample from the input register, which keeps the
+steps above at the lengths given. ``cfg_det_energy`` is registered too, so a
+DET_ENERGY write reaches the energy test one clock after it reaches the
+correlator.
+
 Widths
 ------
 

@@ -79,6 +79,10 @@ module erh_detect_corr (
   localparam POS_CAND = CAND_OFFSET;
 
   reg [DEPTH*ENTRY-1:0] det_corr_line;
+  reg signed [SW-1:0] det_corr_in_i;
+  reg signed [SW-1:0] det_corr_in_q;
+  reg [ERH_TIME_WIDTH-1:0] det_corr_in_time;
+  reg [ERH_DET_ENERGY_WIDTH-1:0] det_corr_cfg_energy;
   reg [STAGES:1] det_corr_stage;
   reg [7:0] det_corr_fill;
   reg det_corr_cand_s1;
@@ -90,6 +94,21 @@ module erh_detect_corr (
   reg [31:0] det_corr_time_s5;
   reg [31:0] det_corr_time_s9;
 
+  // input registers
+  // Every input pin but the clock and reset ends in a register here because the block is laid out
+  // alone and timed in its parent with the full input delay of the constraints. The sample is
+  // written into the line in stage 1, and stage 1 reads the line through the input register.
+  always @(posedge clk) begin
+    det_corr_in_i <= det_mf_i;
+    det_corr_in_q <= det_mf_q;
+    det_corr_in_time <= det_mf_time;
+    det_corr_cfg_energy <= cfg_det_energy;
+  end
+
+  wire [DEPTH*ENTRY-1:0] det_corr_line_s1 = {
+    det_corr_line[(DEPTH-1)*ENTRY-1:0], det_corr_in_i, det_corr_in_q
+  };
+
   // sample line and step bookkeeping
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,11 +117,11 @@ module erh_detect_corr (
       det_corr_cand_s1 <= 1'b0;
       det_corr_time_low <= 17'd0;
       det_corr_time_high <= 16'd0;
-    end else if (det_mf_valid) begin
-      det_corr_line <= {det_corr_line[(DEPTH-1)*ENTRY-1:0], det_mf_i, det_mf_q};
+    end else if (det_corr_stage[1]) begin
+      det_corr_line <= det_corr_line_s1;
       det_corr_cand_s1 <= (det_corr_fill == CAND_OFFSET);
-      det_corr_time_low <= {1'b0, det_mf_time[15:0]} - CAND_OFFSET;
-      det_corr_time_high <= det_mf_time[31:16];
+      det_corr_time_low <= {1'b0, det_corr_in_time[15:0]} - CAND_OFFSET;
+      det_corr_time_high <= det_corr_in_time[31:16];
       if (det_corr_fill != CAND_OFFSET) det_corr_fill <= det_corr_fill + 8'd1;
     end
   end
@@ -112,7 +131,7 @@ module erh_detect_corr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_corr_time_s1 <= 32'd0;
-    end else if (det_corr_stage[1]) begin
+    end else if (det_corr_stage[2]) begin
       det_corr_time_s1 <= {det_corr_time_high - {15'd0, det_corr_time_low[16]}, det_corr_time_low[15:0]};
     end
   end
@@ -150,8 +169,8 @@ module erh_detect_corr (
       for (sym = 0; sym < SEG_SYMBOLS; sym = sym + 1) begin : g_symbol
         localparam integer INDEX = seg * SEG_SYMBOLS + sym;
         localparam integer POS = SPAN - 1 - 2 * INDEX;
-        wire signed [SW-1:0] sample_i = det_corr_line[POS*ENTRY+SW+:SW];
-        wire signed [SW-1:0] sample_q = det_corr_line[POS*ENTRY+:SW];
+        wire signed [SW-1:0] sample_i = det_corr_line_s1[POS*ENTRY+SW+:SW];
+        wire signed [SW-1:0] sample_q = det_corr_line_s1[POS*ENTRY+:SW];
         wire signed [SEG_WIDTH-1:0] y_i = {{(SEG_WIDTH - SW) {sample_i[SW-1]}}, sample_i};
         wire signed [SEG_WIDTH-1:0] y_q = {{(SEG_WIDTH - SW) {sample_q[SW-1]}}, sample_q};
         wire bit_i = ERH_UW_BITS[2*INDEX];
@@ -347,21 +366,22 @@ module erh_detect_corr (
   reg signed [SW-1:0] det_corr_sq_b_in_i;
   reg signed [SW-1:0] det_corr_sq_b_in_q;
 
-  // The taps of each square are taken a clock ahead, the first pair from the sample coming in
-  // and from the line before it shifts, so that no select sits in front of the squares.
-  localparam POS_ENERGY_OLD_BEFORE = POS_ENERGY_OLD - 1;
+  // The taps of each square are taken a clock ahead so that no wide select sits in front of the
+  // squares. The first pair is the input register and the line tap that leaves with it, chosen in
+  // stage 1 by a two-way select.
+  wire signed [SW-1:0] det_corr_sq_a_sel_i = det_corr_stage[1] ? det_corr_in_i : det_corr_sq_a_in_i;
+  wire signed [SW-1:0] det_corr_sq_a_sel_q = det_corr_stage[1] ? det_corr_in_q : det_corr_sq_a_in_q;
+  wire signed [SW-1:0] det_corr_sq_b_sel_i =
+      det_corr_stage[1] ? det_corr_line_s1[POS_ENERGY_OLD*ENTRY+SW+:SW] : det_corr_sq_b_in_i;
+  wire signed [SW-1:0] det_corr_sq_b_sel_q =
+      det_corr_stage[1] ? det_corr_line_s1[POS_ENERGY_OLD*ENTRY+:SW] : det_corr_sq_b_in_q;
 
   always @(posedge clk) begin
-    if (det_mf_valid) begin
-      det_corr_sq_a_in_i <= det_mf_i;
-      det_corr_sq_a_in_q <= det_mf_q;
-      det_corr_sq_b_in_i <= det_corr_line[POS_ENERGY_OLD_BEFORE*ENTRY+SW+:SW];
-      det_corr_sq_b_in_q <= det_corr_line[POS_ENERGY_OLD_BEFORE*ENTRY+:SW];
-    end else if (det_corr_stage[1]) begin
-      det_corr_sq_a_in_i <= det_corr_line[POS_WINDOW_NEW*ENTRY+SW+:SW];
-      det_corr_sq_a_in_q <= det_corr_line[POS_WINDOW_NEW*ENTRY+:SW];
-      det_corr_sq_b_in_i <= det_corr_line[POS_WINDOW_OLD*ENTRY+SW+:SW];
-      det_corr_sq_b_in_q <= det_corr_line[POS_WINDOW_OLD*ENTRY+:SW];
+    if (det_corr_stage[1]) begin
+      det_corr_sq_a_in_i <= det_corr_line_s1[POS_WINDOW_NEW*ENTRY+SW+:SW];
+      det_corr_sq_a_in_q <= det_corr_line_s1[POS_WINDOW_NEW*ENTRY+:SW];
+      det_corr_sq_b_in_i <= det_corr_line_s1[POS_WINDOW_OLD*ENTRY+SW+:SW];
+      det_corr_sq_b_in_q <= det_corr_line_s1[POS_WINDOW_OLD*ENTRY+:SW];
     end else if (det_corr_stage[2]) begin
       det_corr_sq_a_in_i <= det_corr_line[POS_CAND*ENTRY+SW+:SW];
       det_corr_sq_a_in_q <= det_corr_line[POS_CAND*ENTRY+:SW];
@@ -371,10 +391,10 @@ module erh_detect_corr (
   end
 
   always @(posedge clk) begin
-    det_corr_sq_a_i <= square12(det_corr_sq_a_in_i);
-    det_corr_sq_a_q <= square12(det_corr_sq_a_in_q);
-    det_corr_sq_b_i <= square12(det_corr_sq_b_in_i);
-    det_corr_sq_b_q <= square12(det_corr_sq_b_in_q);
+    det_corr_sq_a_i <= square12(det_corr_sq_a_sel_i);
+    det_corr_sq_a_q <= square12(det_corr_sq_a_sel_q);
+    det_corr_sq_b_i <= square12(det_corr_sq_b_sel_i);
+    det_corr_sq_b_q <= square12(det_corr_sq_b_sel_q);
     if (det_corr_stage[2]) begin
       det_corr_power_new_s2 <= {1'b0, det_corr_sq_a_i} + {1'b0, det_corr_sq_a_q};
       det_corr_power_old_s2 <= {1'b0, det_corr_sq_b_i} + {1'b0, det_corr_sq_b_q};
@@ -437,8 +457,8 @@ module erh_detect_corr (
       det_corr_eq2_high_s6 <= det_corr_eq_s5 * det_corr_eq_s5[15:8];
     end
     if (det_corr_stage[7]) begin
-      det_corr_epow_low_s7  <= cfg_det_energy * det_corr_eq2_low_s6;
-      det_corr_epow_high_s7 <= cfg_det_energy * det_corr_eq2_high_s6;
+      det_corr_epow_low_s7  <= det_corr_cfg_energy * det_corr_eq2_low_s6;
+      det_corr_epow_high_s7 <= det_corr_cfg_energy * det_corr_eq2_high_s6;
     end
     if (det_corr_stage[8]) begin
       det_corr_epow_s8 <= {8'd0, det_corr_epow_low_s7} + {det_corr_epow_high_s7, 8'd0};

@@ -96,8 +96,7 @@ module erh_snr_probe (
     end
   end
 
-  // Bursts inside the unit: from the first symbol in until 240 clocks after the last entry, a
-  // symbol or the abort, went in. The count of entries and the most bursts inside at once are kept.
+  // bursts inside the unit, each from its first symbol until 240 clocks after its last entry
   localparam int DELAY_CLOCKS = 240;
   longint clock_count = 0;
   longint leave_at[$];

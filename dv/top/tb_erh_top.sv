@@ -146,8 +146,7 @@ module tb_erh_top;
 
   always @(negedge rst_n) if (driver != null) driver.accepted = 0;
 
-  // Register writes as the block took them, with the planned occupancy and the bursts on air
-  // since the last reset, for the ESN0_REF that the specification decides.
+  // register writes as taken, planned occupancy and bursts on air since reset
   bit [11:0] snoop_addr;
   bit [31:0] snoop_data;
   bit [3:0] snoop_strobe;
@@ -377,11 +376,12 @@ module tb_erh_top;
         if (demand_iterations != 0
             && prediction.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})
           expect_iterations(prediction, demand_iterations);
-        // a burst that no decoder can restore keeps its payload unchecked, bit for bit
+        // a demanded CRC failure leaves the payload uncompared
         if (demand_outcome >= 0 && prediction.burst != null
             && prediction.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
           set_outcome(prediction, 3'(demand_outcome));
           prediction.decode_failed = !prediction.burst.wrong_crc;
+          if (prediction.decode_failed && dump_file != 0) $fdisplay(dump_file, "may_fail %0d", prediction.entry.slot);
         end
         if (demand_esn0_ref >= 0) prediction.esn0_ref = demand_esn0_ref;
       end

@@ -131,7 +131,7 @@ def compare(report, prediction):
         return found
 
     # a decode that the channel may defeat is held to the outcome it reports
-    failed = (prediction.decode_or_fail and prediction.outcome == plan.DECODED
+    failed = (prediction.decode_or_fail and prediction.outcome in (plan.DECODED, plan.CRC_FAILED)
               and report.outcome == plan.CRC_FAILED)
     if report.outcome != prediction.outcome and not failed:
         found.append(f"{tag}: outcome {report.outcome}, {prediction.outcome} expected")

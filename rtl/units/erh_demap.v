@@ -58,29 +58,66 @@ module erh_demap (
   output reg [ERH_DESC_WIDTH-1:0] demap_desc;
 
   localparam PIPE_DEPTH = 14;
-  localparam PROJ_WIDTH = 17;
+  localparam SYM_WIDTH = ERH_SYM_WIDTH;
+  localparam AMP_WIDTH = ERH_AMP_REF_WIDTH;
+  localparam SCALE_WIDTH = ERH_LLR_SCALE_WIDTH;
+  localparam RADIUS_WIDTH = ERH_RADIUS_WIDTH;
+  localparam CONST_WIDTH = ERH_CONST_WIDTH;
+  localparam COUNT_WIDTH = ERH_LLR_COUNT_WIDTH;
+  localparam BITS = ERH_SYMBOL_BITS_MAX;
+  localparam LABEL_WIDTH = BITS;
+
+  // rotations by 45 and 15 degrees, coefficients in U1.15
+  localparam COEF_WIDTH = 16;
+  localparam COEF_FRAC = 15;
+  localparam SUM_WIDTH = SYM_WIDTH + 1;
+  localparam ROT_WIDTH = SUM_WIDTH + COEF_WIDTH + 1;
+  localparam ROT_SYM_WIDTH = SYM_WIDTH + COEF_WIDTH + 1;
+  localparam PROJ_FRAC = 4;
+  localparam PROJ_SHIFT = COEF_FRAC - PROJ_FRAC;
+  localparam PROJ_WIDTH = SYM_WIDTH + PROJ_FRAC + 1;
+
+  // radius gains
   localparam GAIN_WIDTH = 15;
+  localparam GAIN_FULL_WIDTH = AMP_WIDTH + RADIUS_WIDTH;
+  localparam GAIN_ROUND_LSB = GAIN_FULL_WIDTH - GAIN_WIDTH - 2;
+  localparam GAIN_ROUND_WIDTH = GAIN_FULL_WIDTH - GAIN_ROUND_LSB;
+
+  // metrics in 1/64 lsb^2 and their scaling
   localparam PROD_WIDTH = 32;
   localparam METRIC_WIDTH = 34;
-  localparam DELTA_WIDTH = 35;
+  localparam METRIC_FRAC = 6;
+  localparam DELTA_WIDTH = METRIC_WIDTH + 1;
   localparam SCALED_WIDTH = 44;
+  localparam FRACTION_WIDTH = 7;
+  localparam FRACTION_LOW = 4;
+  localparam EXPONENT_WIDTH = SCALE_WIDTH - FRACTION_WIDTH;
+  localparam SHIFT_WIDTH = EXPONENT_WIDTH + 1;
+  localparam [SHIFT_WIDTH-1:0] SHIFT_BASE = FRACTION_WIDTH + METRIC_FRAC;
+  localparam [SHIFT_WIDTH-1:0] SHIFT_HALF = SHIFT_BASE - 1;
+
   localparam POINTS = 16;
+  localparam POINTS_QPSK = 4;
+  localparam POINTS_8PSK = 8;
   localparam QUARTER = 4;
-  localparam [15:0] COEF_K45 = 16'd23170;
-  localparam [15:0] COEF_C15 = 16'd31651;
-  localparam [15:0] COEF_S15 = 16'd8481;
-  localparam [15:0] RADIUS_ONE = 16'h4000;
+  localparam [COUNT_WIDTH-1:0] BITS_QPSK = 2;
+  localparam [COUNT_WIDTH-1:0] BITS_8PSK = 3;
+  localparam [COUNT_WIDTH-1:0] BITS_16APSK = 4;
+  localparam [COEF_WIDTH-1:0] COEF_K45 = 16'd23170;
+  localparam [COEF_WIDTH-1:0] COEF_C15 = 16'd31651;
+  localparam [COEF_WIDTH-1:0] COEF_S15 = 16'd8481;
+  localparam [RADIUS_WIDTH-1:0] RADIUS_ONE = {2'b01, {(RADIUS_WIDTH - 2) {1'b0}}};
   localparam [METRIC_WIDTH-1:0] METRIC_MAX = {1'b0, {(METRIC_WIDTH - 1) {1'b1}}};
   localparam signed [LLR_WIDTH-1:0] LLR_MAX = {1'b0, {(LLR_WIDTH - 1) {1'b1}}};
   localparam signed [LLR_WIDTH-1:0] LLR_MIN = -LLR_MAX;
 
   // ring geometry, held per burst
   wire ring_ready;
-  wire [15:0] ring_r1;
-  wire [15:0] ring_r2;
+  wire [RADIUS_WIDTH-1:0] ring_r1;
+  wire [RADIUS_WIDTH-1:0] ring_r2;
   /* verilator lint_off UNUSEDSIGNAL */
   // the kurtosis root serves the snr unit only
-  wire [15:0] ring_kurt_root;
+  wire [RADIUS_WIDTH-1:0] ring_kurt_root;
   /* verilator lint_on UNUSEDSIGNAL */
 
   erh_demap_ring u_ring (
@@ -93,8 +130,8 @@ module erh_demap (
       .ring_kurt_root(ring_kurt_root)
   );
 
-  reg [15:0] demap_r1_held;
-  reg [15:0] demap_r2_held;
+  reg [RADIUS_WIDTH-1:0] demap_r1_held;
+  reg [RADIUS_WIDTH-1:0] demap_r2_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,13 +175,13 @@ module erh_demap (
   end
 
   // input capture
-  reg signed [11:0] demap_i_s0;
-  reg signed [11:0] demap_q_s0;
-  reg [1:0] demap_const_s0;
-  reg [11:0] demap_amp_s0;
-  reg [11:0] demap_scale_s0;
-  reg [15:0] demap_r1_s0;
-  reg [15:0] demap_r2_s0;
+  reg signed [SYM_WIDTH-1:0] demap_i_s0;
+  reg signed [SYM_WIDTH-1:0] demap_q_s0;
+  reg [CONST_WIDTH-1:0] demap_const_s0;
+  reg [AMP_WIDTH-1:0] demap_amp_s0;
+  reg [SCALE_WIDTH-1:0] demap_scale_s0;
+  reg [RADIUS_WIDTH-1:0] demap_r1_s0;
+  reg [RADIUS_WIDTH-1:0] demap_r2_s0;
 
   always @(posedge clk) begin
     if (demap_in_payload) begin
@@ -168,24 +205,26 @@ module erh_demap (
   end
 
   // projection products, registered before they are rounded
-  wire signed [12:0] demap_sum_s0 = {demap_i_s0[11], demap_i_s0} + {demap_q_s0[11], demap_q_s0};
-  wire signed [12:0] demap_diff_s0 = {demap_i_s0[11], demap_i_s0} - {demap_q_s0[11], demap_q_s0};
+  wire signed [SUM_WIDTH-1:0] demap_sum_s0 = {demap_i_s0[SYM_WIDTH-1], demap_i_s0}
+      + {demap_q_s0[SYM_WIDTH-1], demap_q_s0};
+  wire signed [SUM_WIDTH-1:0] demap_diff_s0 = {demap_i_s0[SYM_WIDTH-1], demap_i_s0}
+      - {demap_q_s0[SYM_WIDTH-1], demap_q_s0};
 
-  reg signed [29:0] demap_uk_s1;
-  reg signed [29:0] demap_vk_s1;
-  reg signed [28:0] demap_ic_s1;
-  reg signed [28:0] demap_is_s1;
-  reg signed [28:0] demap_qc_s1;
-  reg signed [28:0] demap_qs_s1;
-  reg signed [11:0] demap_i_s1;
-  reg signed [11:0] demap_q_s1;
+  reg signed [ROT_WIDTH-1:0] demap_uk_s1;
+  reg signed [ROT_WIDTH-1:0] demap_vk_s1;
+  reg signed [ROT_SYM_WIDTH-1:0] demap_ic_s1;
+  reg signed [ROT_SYM_WIDTH-1:0] demap_is_s1;
+  reg signed [ROT_SYM_WIDTH-1:0] demap_qc_s1;
+  reg signed [ROT_SYM_WIDTH-1:0] demap_qs_s1;
+  reg signed [SYM_WIDTH-1:0] demap_i_s1;
+  reg signed [SYM_WIDTH-1:0] demap_q_s1;
   /* verilator lint_off UNUSEDSIGNAL */
   // the gain rounding keeps bits 27:11
-  reg [27:0] demap_g_outer_full_s1;
-  reg [27:0] demap_g_inner_full_s1;
+  reg [GAIN_FULL_WIDTH-1:0] demap_g_outer_full_s1;
+  reg [GAIN_FULL_WIDTH-1:0] demap_g_inner_full_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [1:0] demap_const_s1;
-  reg [11:0] demap_scale_s1;
+  reg [CONST_WIDTH-1:0] demap_const_s1;
+  reg [SCALE_WIDTH-1:0] demap_scale_s1;
 
   always @(posedge clk) begin
     if (demap_pipe[0]) begin
@@ -197,34 +236,39 @@ module erh_demap (
       demap_qs_s1 <= demap_q_s0 * $signed({1'b0, COEF_S15});
       demap_i_s1 <= demap_i_s0;
       demap_q_s1 <= demap_q_s0;
-      demap_g_outer_full_s1 <= {16'd0, demap_amp_s0} *
-          {12'd0, (demap_const_s0 == ERH_CONST_16APSK) ? demap_r2_s0 : RADIUS_ONE};
-      demap_g_inner_full_s1 <= {16'd0, demap_amp_s0} * {12'd0, demap_r1_s0};
+      demap_g_outer_full_s1 <= {{RADIUS_WIDTH{1'b0}}, demap_amp_s0} *
+          {{AMP_WIDTH{1'b0}}, (demap_const_s0 == ERH_CONST_16APSK) ? demap_r2_s0 : RADIUS_ONE};
+      demap_g_inner_full_s1 <= {{RADIUS_WIDTH{1'b0}}, demap_amp_s0}
+          * {{AMP_WIDTH{1'b0}}, demap_r1_s0};
       demap_const_s1 <= demap_const_s0;
       demap_scale_s1 <= demap_scale_s0;
     end
   end
 
+  localparam signed [ROT_WIDTH-1:0] PROJ_HALF = 1 <<< (PROJ_SHIFT - 1);
+
   // a 12-bit symbol projects to at most 2896, so the top bits are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
   function signed [PROJ_WIDTH-1:0] round_proj;
-    input signed [29:0] value;
-    reg signed [29:0] rounded;
+    input signed [ROT_WIDTH-1:0] value;
+    reg signed [ROT_WIDTH-1:0] rounded;
     begin
-      rounded = (value + 30'sd1024) >>> 11;
+      rounded = (value + PROJ_HALF) >>> PROJ_SHIFT;
       round_proj = rounded[PROJ_WIDTH-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire signed [29:0] demap_a_full = demap_ic_s1 + demap_qs_s1;
-  wire signed [29:0] demap_b_full = demap_is_s1 + demap_qc_s1;
-  wire signed [29:0] demap_c_full = demap_ic_s1 - demap_qs_s1;
-  wire signed [29:0] demap_d_full = demap_is_s1 - demap_qc_s1;
+  wire signed [ROT_WIDTH-1:0] demap_a_full = demap_ic_s1 + demap_qs_s1;
+  wire signed [ROT_WIDTH-1:0] demap_b_full = demap_is_s1 + demap_qc_s1;
+  wire signed [ROT_WIDTH-1:0] demap_c_full = demap_ic_s1 - demap_qs_s1;
+  wire signed [ROT_WIDTH-1:0] demap_d_full = demap_is_s1 - demap_qc_s1;
   /* verilator lint_off UNUSEDSIGNAL */
   // the rounding keeps bits 15:1 of each sum
-  wire [16:0] demap_g_outer_round = demap_g_outer_full_s1[27:11] + 17'd1;
-  wire [16:0] demap_g_inner_round = demap_g_inner_full_s1[27:11] + 17'd1;
+  wire [GAIN_ROUND_WIDTH-1:0] demap_g_outer_round =
+      demap_g_outer_full_s1[GAIN_FULL_WIDTH-1:GAIN_ROUND_LSB] + 1'b1;
+  wire [GAIN_ROUND_WIDTH-1:0] demap_g_inner_round =
+      demap_g_inner_full_s1[GAIN_FULL_WIDTH-1:GAIN_ROUND_LSB] + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // unit-circle projections in sixteenths of an lsb, radius gains in eighths
@@ -232,15 +276,15 @@ module erh_demap (
   reg signed [PROJ_WIDTH-1:0] demap_pv_s2;
   reg [GAIN_WIDTH-1:0] demap_g_outer_s2;
   reg [GAIN_WIDTH-1:0] demap_g_inner_s2;
-  reg [1:0] demap_const_s2;
-  reg [11:0] demap_scale_s2;
+  reg [CONST_WIDTH-1:0] demap_const_s2;
+  reg [SCALE_WIDTH-1:0] demap_scale_s2;
 
   always @(posedge clk) begin
     if (demap_pipe[1]) begin
       demap_pu_s2 <= round_proj(demap_uk_s1);
       demap_pv_s2 <= round_proj(demap_vk_s1);
-      demap_g_outer_s2 <= demap_g_outer_round[15:1];
-      demap_g_inner_s2 <= demap_g_inner_round[15:1];
+      demap_g_outer_s2 <= demap_g_outer_round[GAIN_WIDTH:1];
+      demap_g_inner_s2 <= demap_g_inner_round[GAIN_WIDTH:1];
       demap_const_s2 <= demap_const_s1;
       demap_scale_s2 <= demap_scale_s1;
     end
@@ -253,12 +297,14 @@ module erh_demap (
 
   always @(posedge clk) begin
     if (demap_pipe[1]) begin
-      demap_mul_proj[0] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_a_full) : {demap_i_s1[11], demap_i_s1, 4'd0};
-      demap_mul_proj[1] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_b_full) : {demap_q_s1[11], demap_q_s1, 4'd0};
+      demap_mul_proj[0] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_a_full)
+          : {demap_i_s1[SYM_WIDTH-1], demap_i_s1, {PROJ_FRAC{1'b0}}};
+      demap_mul_proj[1] <= (demap_const_s1 == ERH_CONST_16APSK) ? round_proj(demap_b_full)
+          : {demap_q_s1[SYM_WIDTH-1], demap_q_s1, {PROJ_FRAC{1'b0}}};
       demap_mul_proj[2] <= round_proj(demap_c_full);
       demap_mul_proj[3] <= round_proj(demap_d_full);
-      demap_mul_gain_a <= demap_g_outer_round[15:1];
-      demap_mul_gain_b <= demap_g_outer_round[15:1];
+      demap_mul_gain_a <= demap_g_outer_round[GAIN_WIDTH:1];
+      demap_mul_gain_b <= demap_g_outer_round[GAIN_WIDTH:1];
     end else if (demap_pipe[2]) begin
       demap_mul_proj[0] <= demap_pu_s2;
       demap_mul_proj[1] <= demap_pv_s2;
@@ -285,8 +331,8 @@ module erh_demap (
   reg signed [PROD_WIDTH-1:0] demap_prod_iv_s3;
   reg [2*GAIN_WIDTH-1:0] demap_energy_outer_s3;
   reg [2*GAIN_WIDTH-1:0] demap_energy_inner_s3;
-  reg [1:0] demap_const_s3;
-  reg [11:0] demap_scale_s3;
+  reg [CONST_WIDTH-1:0] demap_const_s3;
+  reg [SCALE_WIDTH-1:0] demap_scale_s3;
 
   always @(posedge clk) begin
     if (demap_pipe[2]) begin
@@ -324,18 +370,18 @@ module erh_demap (
   endfunction
 
   reg [POINTS*METRIC_WIDTH-1:0] demap_metric_next;
-  reg [POINTS*4-1:0] demap_label_next;
+  reg [POINTS*LABEL_WIDTH-1:0] demap_label_next;
 
   always @(*) begin
     demap_metric_next = {POINTS{METRIC_MAX}};
-    demap_label_next  = {POINTS * 4{1'b0}};
+    demap_label_next  = {POINTS * LABEL_WIDTH{1'b0}};
     case (demap_const_s3)
       ERH_CONST_QPSK: begin
         demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b0);
         demap_metric_next[1*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b1);
         demap_metric_next[2*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_u_s3, 1'b1);
         demap_metric_next[3*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b0);
-        demap_label_next[15:0] = {4'b0010, 4'b0011, 4'b0001, 4'b0000};
+        demap_label_next[0+:POINTS_QPSK*LABEL_WIDTH] = {4'b0010, 4'b0011, 4'b0001, 4'b0000};
       end
       ERH_CONST_8PSK: begin
         demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_a_s3, 1'b0);
@@ -347,7 +393,7 @@ module erh_demap (
         demap_metric_next[6*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_b_s3, 1'b1);
         demap_metric_next[7*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_outer_s3, demap_prod_v_s3, 1'b0);
         // labels are b2 b1 b0 from the gray map 000 001 011 010 110 111 101 100
-        demap_label_next[31:0] = {4'b0001, 4'b0101, 4'b0111, 4'b0011, 4'b0010, 4'b0110, 4'b0100, 4'b0000};
+        demap_label_next[0+:POINTS_8PSK*LABEL_WIDTH] = {4'b0001, 4'b0101, 4'b0111, 4'b0011, 4'b0010, 4'b0110, 4'b0100, 4'b0000};
       end
       default: begin
         demap_metric_next[0*METRIC_WIDTH+:METRIC_WIDTH] = metric(demap_energy_inner_s3, demap_prod_iu_s3, 1'b0);
@@ -390,16 +436,17 @@ module erh_demap (
   end
 
   reg [POINTS*METRIC_WIDTH-1:0] demap_metric_s4;
-  reg [POINTS*4-1:0] demap_label_s4;
-  reg [11:0] demap_scale_s4;
-  reg [2:0] demap_count_s4;
+  reg [POINTS*LABEL_WIDTH-1:0] demap_label_s4;
+  reg [SCALE_WIDTH-1:0] demap_scale_s4;
+  reg [COUNT_WIDTH-1:0] demap_count_s4;
 
   always @(posedge clk) begin
     if (demap_pipe[4]) begin
       demap_metric_s4 <= demap_metric_next;
       demap_label_s4  <= demap_label_next;
       demap_scale_s4  <= demap_scale_s3;
-      demap_count_s4  <= (demap_const_s3 == ERH_CONST_QPSK) ? 3'd2 : (demap_const_s3 == ERH_CONST_8PSK) ? 3'd3 : 3'd4;
+      demap_count_s4  <= (demap_const_s3 == ERH_CONST_QPSK) ? BITS_QPSK
+          : (demap_const_s3 == ERH_CONST_8PSK) ? BITS_8PSK : BITS_16APSK;
     end
   end
 
@@ -429,20 +476,20 @@ module erh_demap (
     end
   endfunction
 
-  localparam TREES = 8;
+  localparam TREES = 2 * BITS;
   localparam PAIRS = POINTS / 2;
 
   reg [POINTS*METRIC_WIDTH-1:0] demap_metric_s5;
-  reg [POINTS*4-1:0] demap_label_s5;
+  reg [POINTS*LABEL_WIDTH-1:0] demap_label_s5;
   reg [PAIRS*METRIC_WIDTH-1:0] demap_pair_min_s5;
   reg [QUARTER*METRIC_WIDTH-1:0] demap_quarter_s6[0:TREES-1];
   reg [2*METRIC_WIDTH-1:0] demap_half_s7[0:TREES-1];
   reg [METRIC_WIDTH-1:0] demap_min_s8[0:TREES-1];
-  reg signed [DELTA_WIDTH-1:0] demap_delta_s9[0:3];
-  reg [11:0] demap_scale_s7;
-  reg [2:0] demap_count_s7;
-  reg [4:0] demap_exponent_s9;
-  reg [2:0] demap_count_s9;
+  reg signed [DELTA_WIDTH-1:0] demap_delta_s9[0:BITS-1];
+  reg [SCALE_WIDTH-1:0] demap_scale_s7;
+  reg [COUNT_WIDTH-1:0] demap_count_s7;
+  reg [EXPONENT_WIDTH-1:0] demap_exponent_s9;
+  reg [COUNT_WIDTH-1:0] demap_count_s9;
   integer bit_index;
   integer tree;
   integer pair;
@@ -454,8 +501,8 @@ module erh_demap (
   always @(*) begin
     for (tree = 0; tree < TREES; tree = tree + 1) begin
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-        member[0] = demap_label_s5[(2*pair)*4+tree/2] == tree[0];
-        member[1] = demap_label_s5[(2*pair+1)*4+tree/2] == tree[0];
+        member[0] = demap_label_s5[(2*pair)*LABEL_WIDTH+tree/2] == tree[0];
+        member[1] = demap_label_s5[(2*pair+1)*LABEL_WIDTH+tree/2] == tree[0];
         demap_entries[tree][pair*METRIC_WIDTH+:METRIC_WIDTH] = pair_entry(
             demap_metric_s5[(2*pair)*METRIC_WIDTH+:2*METRIC_WIDTH],
             demap_pair_min_s5[pair*METRIC_WIDTH+:METRIC_WIDTH],
@@ -499,40 +546,42 @@ module erh_demap (
       end
     end
     if (demap_pipe[9]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
         demap_delta_s9[bit_index] <= $signed({demap_min_s8[2*bit_index+1][METRIC_WIDTH-1], demap_min_s8[2*bit_index+1]}) -
             $signed({demap_min_s8[2*bit_index][METRIC_WIDTH-1], demap_min_s8[2*bit_index]});
       end
-      demap_exponent_s9 <= demap_scale_s7[11:7];
+      demap_exponent_s9 <= demap_scale_s7[FRACTION_WIDTH+:EXPONENT_WIDTH];
       demap_count_s9 <= demap_count_s7;
     end
   end
 
   // Scaling of every bit at once, then round and saturate. The mantissa 128 + f is split as
   // 16 (8 + f[6:4]) + f[3:0], and the two products are summed with the rounding half.
-  localparam PART_WIDTH = DELTA_WIDTH + 5;
+  localparam PART_WIDTH = DELTA_WIDTH + FRACTION_WIDTH - FRACTION_LOW + 2;
 
-  reg signed [PART_WIDTH-1:0] demap_part_high_s10[0:3];
-  reg signed [PART_WIDTH-1:0] demap_part_low_s10[0:3];
+  reg signed [PART_WIDTH-1:0] demap_part_high_s10[0:BITS-1];
+  reg signed [PART_WIDTH-1:0] demap_part_low_s10[0:BITS-1];
   reg signed [SCALED_WIDTH-1:0] demap_half_s10;
-  reg [5:0] demap_shift_s10;
-  reg [2:0] demap_count_s10;
-  reg signed [SCALED_WIDTH-1:0] demap_biased_s11[0:3];
-  reg [5:0] demap_shift_s11;
-  reg [2:0] demap_count_s11;
+  reg [SHIFT_WIDTH-1:0] demap_shift_s10;
+  reg [COUNT_WIDTH-1:0] demap_count_s10;
+  reg signed [SCALED_WIDTH-1:0] demap_biased_s11[0:BITS-1];
+  reg [SHIFT_WIDTH-1:0] demap_shift_s11;
+  reg [COUNT_WIDTH-1:0] demap_count_s11;
 
   // Each bit has its own copy of f, held apart by the keep attribute, because one register
   // drove every partial product of the four bits.
   genvar scaled_bit;
   generate
-    for (scaled_bit = 0; scaled_bit < 4; scaled_bit = scaled_bit + 1) begin : g_scale
-      (* keep *) reg [6:0] demap_fraction_s9;
+    for (scaled_bit = 0; scaled_bit < BITS; scaled_bit = scaled_bit + 1) begin : g_scale
+      (* keep *) reg [FRACTION_WIDTH-1:0] demap_fraction_s9;
 
       always @(posedge clk) begin
-        if (demap_pipe[9]) demap_fraction_s9 <= demap_scale_s7[6:0];
+        if (demap_pipe[9]) demap_fraction_s9 <= demap_scale_s7[0+:FRACTION_WIDTH];
         if (demap_pipe[10]) begin
-          demap_part_high_s10[scaled_bit] <= demap_delta_s9[scaled_bit] * $signed({2'b01, demap_fraction_s9[6:4]});
-          demap_part_low_s10[scaled_bit] <= demap_delta_s9[scaled_bit] * $signed({1'b0, demap_fraction_s9[3:0]});
+          demap_part_high_s10[scaled_bit] <= demap_delta_s9[scaled_bit]
+              * $signed({2'b01, demap_fraction_s9[FRACTION_WIDTH-1:FRACTION_LOW]});
+          demap_part_low_s10[scaled_bit] <= demap_delta_s9[scaled_bit]
+              * $signed({1'b0, demap_fraction_s9[FRACTION_LOW-1:0]});
         end
       end
     end
@@ -540,13 +589,14 @@ module erh_demap (
 
   always @(posedge clk) begin
     if (demap_pipe[10]) begin
-      demap_half_s10 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1}) <<< ({1'b0, demap_exponent_s9} + 6'd12);
-      demap_shift_s10 <= {1'b0, demap_exponent_s9} + 6'd13;
+      demap_half_s10 <= $signed({{(SCALED_WIDTH - 1) {1'b0}}, 1'b1})
+          <<< ({1'b0, demap_exponent_s9} + SHIFT_HALF);
+      demap_shift_s10 <= {1'b0, demap_exponent_s9} + SHIFT_BASE;
       demap_count_s10 <= demap_count_s9;
     end
     if (demap_pipe[11]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        demap_biased_s11[bit_index] <= $signed({demap_part_high_s10[bit_index], 4'd0})
+      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+        demap_biased_s11[bit_index] <= $signed({demap_part_high_s10[bit_index], {FRACTION_LOW{1'b0}}})
             + $signed({{(SCALED_WIDTH - PART_WIDTH) {demap_part_low_s10[bit_index][PART_WIDTH-1]}}, demap_part_low_s10[bit_index]})
             + demap_half_s10;
       end
@@ -565,12 +615,12 @@ module erh_demap (
   endfunction
 
   // the shift and the saturation take a clock each
-  reg signed [SCALED_WIDTH-1:0] demap_shifted_s12[0:3];
-  reg [2:0] demap_count_s12;
+  reg signed [SCALED_WIDTH-1:0] demap_shifted_s12[0:BITS-1];
+  reg [COUNT_WIDTH-1:0] demap_count_s12;
 
   always @(posedge clk) begin
     if (demap_pipe[12]) begin
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
         demap_shifted_s12[bit_index] <= demap_biased_s11[bit_index] >>> demap_shift_s11;
       end
       demap_count_s12 <= demap_count_s11;
@@ -580,11 +630,13 @@ module erh_demap (
   reg [ERH_SYMBOL_BITS_MAX*LLR_WIDTH-1:0] demap_llr_next;
 
   always @(*) begin
-    for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       demap_llr_next[bit_index*LLR_WIDTH+:LLR_WIDTH] = saturate(demap_shifted_s12[bit_index]);
     end
-    if (demap_count_s12 != 3'd4) demap_llr_next[3*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
-    if (demap_count_s12 == 3'd2) demap_llr_next[2*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_count_s12 != BITS_16APSK)
+      demap_llr_next[BITS_8PSK*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
+    if (demap_count_s12 == BITS_QPSK)
+      demap_llr_next[BITS_QPSK*LLR_WIDTH+:LLR_WIDTH] = {LLR_WIDTH{1'b0}};
     if (demap_erase_pipe[13]) demap_llr_next = {ERH_SYMBOL_BITS_MAX * LLR_WIDTH{1'b0}};
   end
 

@@ -81,69 +81,78 @@ module erh_detect_search (
   output reg [ERH_SIZE_WIDTH-1:0] det_burst_size;
   output reg [ERH_BLEN_WIDTH-1:0] det_burst_len;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_SEARCH = 3'd1;
-  localparam [2:0] STATE_LATE = 3'd2;
-  localparam [2:0] STATE_PHASE = 3'd3;
-  localparam [7:0] QUIET_LIMIT = 2 * ERH_UW_SYMBOLS;
+  localparam STATE_WIDTH = 3;
+  localparam [STATE_WIDTH-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_WIDTH-1:0] STATE_SEARCH = 3'd1;
+  localparam [STATE_WIDTH-1:0] STATE_LATE = 3'd2;
+  localparam [STATE_WIDTH-1:0] STATE_PHASE = 3'd3;
 
-  reg [2:0] det_srch_state;
-  reg [2:0] det_srch_state_next;
+  localparam TW = ERH_TIME_WIDTH;
+  localparam SW = ERH_METRIC_WIDTH;
+  localparam QUIET_WIDTH = $clog2(2 * ERH_UW_SYMBOLS + 1);
+  localparam [QUIET_WIDTH-1:0] QUIET_LIMIT = 2 * ERH_UW_SYMBOLS;
+  localparam [TW-ERH_APLEN_WIDTH-1:0] LENGTH_PAD = {(TW - ERH_APLEN_WIDTH) {1'b0}};
+  localparam [TW-ERH_BLEN_WIDTH-1:0] BLEN_PAD = {(TW - ERH_BLEN_WIDTH) {1'b0}};
+  localparam [TW-1:0] TIME_ONE = {{(TW - 1) {1'b0}}, 1'b1};
+  localparam [TW-1:0] COMPLETE_OFFSET = ERH_FILTER_TAIL - 1;
+
+  reg [STATE_WIDTH-1:0] det_srch_state;
+  reg [STATE_WIDTH-1:0] det_srch_state_next;
 
   // armed entry
   reg det_srch_first;
-  reg [5:0] det_srch_slot;
-  reg [31:0] det_srch_start;
-  reg [15:0] det_srch_length;
-  reg [31:0] det_srch_end;
-  reg [3:0] det_srch_modcod;
-  reg [4:0] det_srch_size;
-  reg [15:0] det_srch_burst_len;
+  reg [ERH_SLOT_WIDTH-1:0] det_srch_slot;
+  reg [TW-1:0] det_srch_start;
+  reg [ERH_APLEN_WIDTH-1:0] det_srch_length;
+  reg [TW-1:0] det_srch_end;
+  reg [ERH_MODCOD_WIDTH-1:0] det_srch_modcod;
+  reg [ERH_SIZE_WIDTH-1:0] det_srch_size;
+  reg [ERH_BLEN_WIDTH-1:0] det_srch_burst_len;
 
   // running maximum
   reg det_srch_peak_valid;
-  reg [31:0] det_srch_peak_time;
-  reg [31:0] det_srch_peak_bound;
-  reg [31:0] det_srch_peak_stat;
-  reg [15:0] det_srch_peak_d_i;
-  reg [15:0] det_srch_peak_d_q;
-  reg [31:0] det_srch_early;
-  reg [31:0] det_srch_late;
-  reg [7:0] det_srch_quiet;
-  reg [31:0] det_srch_stat_prev;
+  reg [TW-1:0] det_srch_peak_time;
+  reg [TW-1:0] det_srch_peak_bound;
+  reg [SW-1:0] det_srch_peak_stat;
+  reg [ERH_CORR_DIFF_WIDTH-1:0] det_srch_peak_d_i;
+  reg [ERH_CORR_DIFF_WIDTH-1:0] det_srch_peak_d_q;
+  reg [SW-1:0] det_srch_early;
+  reg [SW-1:0] det_srch_late;
+  reg [QUIET_WIDTH-1:0] det_srch_quiet;
+  reg [SW-1:0] det_srch_stat_prev;
 
   // capture end and the burst last declared
   reg det_srch_capture_end_valid;
-  reg [31:0] det_srch_capture_end;
-  reg [31:0] det_srch_capture_next;
+  reg [TW-1:0] det_srch_capture_end;
+  reg [TW-1:0] det_srch_capture_next;
   reg det_srch_last_valid;
   reg det_srch_last_truncated;
-  reg [31:0] det_srch_last_complete;
+  reg [TW-1:0] det_srch_last_complete;
 
   wire det_srch_cand = det_floor_pass_valid;
-  wire [31:0] det_srch_t = det_corr_cand_time;
+  wire [TW-1:0] det_srch_t = det_corr_cand_time;
   wire det_srch_end_event = ing_valid & ing_last;
 
   function time_before;
-    input [31:0] a;
-    input [31:0] b;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
     begin
       time_before = ($signed(a - b) < 0);
     end
   endfunction
 
   // candidate against the armed aperture
-  wire [31:0] det_srch_offset = det_srch_t - det_srch_start;
-  wire det_srch_in_aperture = (det_srch_offset < {16'd0, det_srch_length}) &
+  wire [TW-1:0] det_srch_offset = det_srch_t - det_srch_start;
+  wire det_srch_in_aperture = (det_srch_offset < {LENGTH_PAD, det_srch_length}) &
       (~det_bound_valid | ~time_before(
       det_srch_t, det_bound
   ));
-  wire det_srch_aperture_last = (det_srch_offset == {16'd0, det_srch_length} - 32'd1);
+  wire det_srch_aperture_last = (det_srch_offset == {LENGTH_PAD, det_srch_length} - TIME_ONE);
   wire det_srch_new_max = det_srch_in_aperture & det_floor_pass &
       (~det_srch_peak_valid | (det_corr_cand_stat > det_srch_peak_stat));
   wire det_srch_peak_after = det_srch_peak_valid | det_srch_new_max;
-  wire [7:0] det_srch_quiet_after = det_srch_new_max ? 8'd0 :
-      det_srch_quiet + {7'd0, det_srch_peak_valid & det_srch_in_aperture};
+  wire [QUIET_WIDTH-1:0] det_srch_quiet_after = det_srch_new_max ? {QUIET_WIDTH{1'b0}} :
+      det_srch_quiet + {{(QUIET_WIDTH - 1) {1'b0}}, det_srch_peak_valid & det_srch_in_aperture};
   wire det_srch_declare = det_srch_peak_after & ((det_srch_quiet_after == QUIET_LIMIT) | det_srch_aperture_last);
   wire det_srch_miss = det_srch_aperture_last & ~det_srch_peak_after;
 
@@ -158,7 +167,7 @@ module erh_detect_search (
   reg det_srch_resolve_detected;
   reg det_srch_cordic_start;
   wire det_srch_cordic_done;
-  wire [11:0] det_srch_phase;
+  wire [ERH_PHASE_WIDTH-1:0] det_srch_phase;
 
   always @* begin
     det_srch_state_next = det_srch_state;
@@ -221,7 +230,7 @@ module erh_detect_search (
   wire det_srch_clamp_end = time_before(det_srch_capture_end, det_srch_end);
   wire det_srch_bound_clamp = det_srch_capture_end_valid &
       (det_srch_resolve_detected ? det_srch_clamp_peak : det_srch_clamp_end);
-  wire [31:0] det_srch_bound_candidate = det_srch_bound_clamp ? det_srch_capture_next :
+  wire [TW-1:0] det_srch_bound_candidate = det_srch_bound_clamp ? det_srch_capture_next :
       (det_srch_resolve_detected ? det_srch_peak_bound : det_srch_end);
 
   function pick_bound;
@@ -264,47 +273,47 @@ module erh_detect_search (
       det_srch_state <= STATE_IDLE;
       det_arm_ready <= 1'b0;
       det_srch_first <= 1'b0;
-      det_srch_slot <= 6'd0;
-      det_srch_start <= 32'd0;
-      det_srch_length <= 16'd0;
-      det_srch_end <= 32'd0;
-      det_srch_modcod <= 4'd0;
-      det_srch_size <= 5'd0;
-      det_srch_burst_len <= 16'd0;
+      det_srch_slot <= {ERH_SLOT_WIDTH{1'b0}};
+      det_srch_start <= {TW{1'b0}};
+      det_srch_length <= {ERH_APLEN_WIDTH{1'b0}};
+      det_srch_end <= {TW{1'b0}};
+      det_srch_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
+      det_srch_size <= {ERH_SIZE_WIDTH{1'b0}};
+      det_srch_burst_len <= {ERH_BLEN_WIDTH{1'b0}};
       det_srch_peak_valid <= 1'b0;
-      det_srch_peak_time <= 32'd0;
-      det_srch_peak_bound <= 32'd0;
-      det_srch_peak_stat <= 32'd0;
-      det_srch_peak_d_i <= 16'd0;
-      det_srch_peak_d_q <= 16'd0;
-      det_srch_early <= 32'd0;
-      det_srch_late <= 32'd0;
-      det_srch_quiet <= 8'd0;
-      det_srch_stat_prev <= 32'd0;
-      det_search_time <= 32'd0;
+      det_srch_peak_time <= {TW{1'b0}};
+      det_srch_peak_bound <= {TW{1'b0}};
+      det_srch_peak_stat <= {SW{1'b0}};
+      det_srch_peak_d_i <= {ERH_CORR_DIFF_WIDTH{1'b0}};
+      det_srch_peak_d_q <= {ERH_CORR_DIFF_WIDTH{1'b0}};
+      det_srch_early <= {SW{1'b0}};
+      det_srch_late <= {SW{1'b0}};
+      det_srch_quiet <= {QUIET_WIDTH{1'b0}};
+      det_srch_stat_prev <= {SW{1'b0}};
+      det_search_time <= {TW{1'b0}};
       det_srch_capture_end_valid <= 1'b0;
-      det_srch_capture_end <= 32'd0;
-      det_srch_capture_next <= 32'd1;
+      det_srch_capture_end <= {TW{1'b0}};
+      det_srch_capture_next <= TIME_ONE;
       det_srch_last_valid <= 1'b0;
       det_srch_last_truncated <= 1'b0;
-      det_srch_last_complete <= 32'd0;
-      det_bound <= 32'd0;
+      det_srch_last_complete <= {TW{1'b0}};
+      det_bound <= {TW{1'b0}};
       det_bound_valid <= 1'b0;
       det_res_valid <= 1'b0;
-      det_res_slot <= 6'd0;
+      det_res_slot <= {ERH_SLOT_WIDTH{1'b0}};
       det_res_detected <= 1'b0;
-      det_res_uw_time <= 32'd0;
-      det_res_metric <= 32'd0;
+      det_res_uw_time <= {TW{1'b0}};
+      det_res_metric <= {SW{1'b0}};
       det_burst_valid <= 1'b0;
-      det_burst_slot <= 6'd0;
-      det_burst_uw_time <= 32'd0;
-      det_burst_stat_early <= 32'd0;
-      det_burst_stat_peak <= 32'd0;
-      det_burst_stat_late <= 32'd0;
-      det_burst_phase <= 12'd0;
-      det_burst_modcod <= 4'd0;
-      det_burst_size <= 5'd0;
-      det_burst_len <= 16'd0;
+      det_burst_slot <= {ERH_SLOT_WIDTH{1'b0}};
+      det_burst_uw_time <= {TW{1'b0}};
+      det_burst_stat_early <= {SW{1'b0}};
+      det_burst_stat_peak <= {SW{1'b0}};
+      det_burst_stat_late <= {SW{1'b0}};
+      det_burst_phase <= {ERH_PHASE_WIDTH{1'b0}};
+      det_burst_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
+      det_burst_size <= {ERH_SIZE_WIDTH{1'b0}};
+      det_burst_len <= {ERH_BLEN_WIDTH{1'b0}};
     end else begin
       det_srch_state  <= det_srch_state_next;
       det_arm_ready   <= (det_srch_state_next == STATE_IDLE);
@@ -317,12 +326,12 @@ module erh_detect_search (
         det_srch_slot <= plan_arm_slot;
         det_srch_start <= plan_arm_start;
         det_srch_length <= plan_arm_length;
-        det_srch_end <= plan_arm_start + {16'd0, plan_arm_length};
+        det_srch_end <= plan_arm_start + {LENGTH_PAD, plan_arm_length};
         det_srch_modcod <= plan_arm_modcod;
         det_srch_size <= plan_arm_size;
         det_srch_burst_len <= plan_arm_burst_len;
         det_srch_peak_valid <= 1'b0;
-        det_srch_quiet <= 8'd0;
+        det_srch_quiet <= {QUIET_WIDTH{1'b0}};
       end else begin
         det_srch_first <= 1'b0;
       end
@@ -330,7 +339,7 @@ module erh_detect_search (
       // every candidate
       if (det_srch_cand) begin
         det_srch_stat_prev <= det_corr_cand_stat;
-        det_search_time <= det_srch_t + 32'd1;
+        det_search_time <= det_srch_t + TIME_ONE;
       end
 
       // running maximum
@@ -339,19 +348,19 @@ module erh_detect_search (
         if (det_srch_new_max) begin
           det_srch_peak_valid <= 1'b1;
           det_srch_peak_time <= det_srch_t;
-          det_srch_peak_bound <= det_srch_t + {16'd0, det_srch_burst_len};
+          det_srch_peak_bound <= det_srch_t + {BLEN_PAD, det_srch_burst_len};
           det_srch_peak_stat <= det_corr_cand_stat;
           det_srch_peak_d_i <= det_corr_cand_d_i;
           det_srch_peak_d_q <= det_corr_cand_d_q;
           det_srch_early <= det_srch_stat_prev;
-        end else if (det_srch_peak_valid && det_srch_quiet == 8'd0) begin
+        end else if (det_srch_peak_valid && det_srch_quiet == {QUIET_WIDTH{1'b0}}) begin
           det_srch_late <= det_corr_cand_stat;
         end
         if (det_srch_declare) begin
           det_srch_last_valid <= 1'b1;
           det_srch_last_truncated <= 1'b0;
           det_srch_last_complete <= (det_srch_new_max ? det_srch_t : det_srch_peak_time) +
-              {16'd0, det_srch_burst_len} + ERH_FILTER_TAIL - 32'd1;
+              {BLEN_PAD, det_srch_burst_len} + COMPLETE_OFFSET;
         end
       end
       if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut)
@@ -362,8 +371,8 @@ module erh_detect_search (
         det_res_valid <= 1'b1;
         det_res_slot <= det_srch_slot;
         det_res_detected <= det_srch_resolve_detected;
-        det_res_uw_time <= det_srch_resolve_detected ? det_srch_peak_time : 32'd0;
-        det_res_metric <= det_srch_resolve_detected ? det_srch_peak_stat : 32'd0;
+        det_res_uw_time <= det_srch_resolve_detected ? det_srch_peak_time : {TW{1'b0}};
+        det_res_metric <= det_srch_resolve_detected ? det_srch_peak_stat : {SW{1'b0}};
         det_burst_valid <= det_srch_resolve_detected;
         det_burst_slot <= det_srch_slot;
         det_burst_uw_time <= det_srch_peak_time;
@@ -391,13 +400,13 @@ module erh_detect_search (
       if (det_srch_end_event) begin
         det_srch_capture_end_valid <= 1'b1;
         det_srch_capture_end <= ing_time;
-        det_srch_capture_next <= ing_time + 32'd1;
+        det_srch_capture_next <= ing_time + TIME_ONE;
         // neither a burst nor an aperture cut by the capture end holds the bound beyond it
         if (det_srch_in_air) begin
           det_srch_last_truncated <= 1'b1;
         end
         if (det_srch_in_air || (det_srch_bound_next_valid && det_srch_before_bound_next)) begin
-          det_bound <= ing_time + 32'd1;
+          det_bound <= ing_time + TIME_ONE;
           det_bound_valid <= 1'b1;
         end
       end

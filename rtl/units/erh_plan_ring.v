@@ -121,24 +121,34 @@ module erh_plan_ring #(
   output reg [ERH_REC_WIDTH-1:0] plan_rec;
   input wire out_done_valid;
 
-  localparam [6:0] RING_FULL_COUNT = 7'd64;
-  localparam [15:0] APERTURE_LIMIT = ERH_APERTURE_MAX;
-  localparam integer MAX_K_VALUE = MAX_K;
-  localparam [15:0] MAX_K_BITS = MAX_K_VALUE[15:0];
-  localparam [16:0] OCCUPANCY_MARGIN = ERH_FILTER_TAIL + ERH_RRC_TAPS;
-  localparam [1:0] SETTLE_CLOCKS = 2'd3;
-  localparam [31:0] AGC_HOLD_LEAD = ERH_AGC_HOLD_LEAD;
+  localparam TW = ERH_TIME_WIDTH;
+  localparam PW = ERH_RING_PTR_WIDTH;
+  localparam LOOKUP_VALID_BIT = ERH_SIZE_WIDTH;
+  localparam LOOKUP_WIDTH = ERH_SIZE_WIDTH + 1;
+  localparam MARGIN_WIDTH = ERH_APLEN_WIDTH + 1;
+  localparam SPAN_WIDTH = MARGIN_WIDTH + 1;
+  localparam SETTLE_WIDTH = 2;
 
-  function [15:0] largest_burst_len;
+  localparam [PW-1:0] RING_FULL_COUNT = ERH_RING_DEPTH;
+  localparam [ERH_APLEN_WIDTH-1:0] APERTURE_LIMIT = ERH_APERTURE_MAX;
+  localparam integer MAX_K_VALUE = MAX_K;
+  localparam [ERH_KBITS_WIDTH-1:0] MAX_K_BITS = MAX_K_VALUE[ERH_KBITS_WIDTH-1:0];
+  localparam [MARGIN_WIDTH-1:0] OCCUPANCY_MARGIN = ERH_FILTER_TAIL + ERH_RRC_TAPS;
+  localparam [SETTLE_WIDTH-1:0] SETTLE_CLOCKS = 2'd3;
+  localparam [TW-1:0] AGC_HOLD_LEAD = ERH_AGC_HOLD_LEAD;
+  localparam [TW-1:0] TIME_HALF = {1'b1, {(TW - 1) {1'b0}}};
+  localparam [TW-1:0] TIME_QUARTER = {2'b01, {(TW - 2) {1'b0}}};
+
+  function [ERH_BLEN_WIDTH-1:0] largest_burst_len;
     input integer modcod_count;
     integer modcod;
     integer size;
-    reg [15:0] length;
+    reg [ERH_BLEN_WIDTH-1:0] length;
     begin
-      largest_burst_len = 16'd0;
+      largest_burst_len = {ERH_BLEN_WIDTH{1'b0}};
       for (modcod = 0; modcod < modcod_count; modcod = modcod + 1) begin
         for (size = 0; size < ERH_SIZE_COUNT; size = size + 1) begin
-          length = erh_burst_len(modcod[3:0], size[4:0]);
+          length = erh_burst_len(modcod[ERH_MODCOD_WIDTH-1:0], size[ERH_SIZE_WIDTH-1:0]);
           if (length > largest_burst_len) begin
             largest_burst_len = length;
           end
@@ -147,35 +157,35 @@ module erh_plan_ring #(
     end
   endfunction
 
-  localparam [15:0] BURST_LEN_LARGEST = largest_burst_len(ERH_MODCOD_COUNT);
+  localparam [ERH_BLEN_WIDTH-1:0] BURST_LEN_LARGEST = largest_burst_len(ERH_MODCOD_COUNT);
 
   function time_before;
-    input [31:0] a;
-    input [31:0] b;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
     begin
-      time_before = (a - b) >= 32'h8000_0000;
+      time_before = (a - b) >= TIME_HALF;
     end
   endfunction
 
   // a at least 2^30 later than b and not wrapped
   function time_stale;
-    input [31:0] a;
-    input [31:0] b;
-    reg [31:0] difference;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
+    reg [TW-1:0] difference;
     begin
       difference = a - b;
-      time_stale = (difference >= 32'h4000_0000) & (difference < 32'h8000_0000);
+      time_stale = (difference >= TIME_QUARTER) & (difference < TIME_HALF);
     end
   endfunction
 
   // a later than b, modulo 2^32
   function time_later;
-    input [31:0] a;
-    input [31:0] b;
-    reg [31:0] difference;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
+    reg [TW-1:0] difference;
     begin
       difference = a - b;
-      time_later = (difference != 32'd0) & ~difference[31];
+      time_later = (difference != {TW{1'b0}}) & ~difference[TW-1];
     end
   endfunction
 
@@ -183,28 +193,28 @@ module erh_plan_ring #(
 
   // outcome records
   reg [ERH_RING_DEPTH-1:0] rec_resolved;
-  reg [2:0] rec_outcome[0:ERH_RING_DEPTH-1];
-  reg [3:0] rec_reason[0:ERH_RING_DEPTH-1];
-  reg [31:0] rec_uw_time[0:ERH_RING_DEPTH-1];
-  reg [31:0] rec_metric[0:ERH_RING_DEPTH-1];
+  reg [ERH_OUTCOME_WIDTH-1:0] rec_outcome[0:ERH_RING_DEPTH-1];
+  reg [ERH_REASON_WIDTH-1:0] rec_reason[0:ERH_RING_DEPTH-1];
+  reg [TW-1:0] rec_uw_time[0:ERH_RING_DEPTH-1];
+  reg [ERH_METRIC_WIDTH-1:0] rec_metric[0:ERH_RING_DEPTH-1];
 
   // ring indices
-  reg [6:0] prod;
-  reg [6:0] cons;
-  reg [6:0] issue_ptr;
-  reg [6:0] release_ptr;
-  reg [6:0] scan_ptr;
+  reg [PW-1:0] prod;
+  reg [PW-1:0] cons;
+  reg [PW-1:0] issue_ptr;
+  reg [PW-1:0] release_ptr;
+  reg [PW-1:0] scan_ptr;
 
-  wire [6:0] pending = prod - cons;
-  wire [5:0] host_wr_offset = host_wr_slot - cons[5:0];
-  wire [6:0] prod_new_distance = host_prod_wr_value - cons;
+  wire [PW-1:0] pending = prod - cons;
+  wire [ERH_SLOT_WIDTH-1:0] host_wr_offset = host_wr_slot - cons[ERH_SLOT_WIDTH-1:0];
+  wire [PW-1:0] prod_new_distance = host_prod_wr_value - cons;
 
   assign ring_prod = prod;
   assign ring_cons = cons;
   assign ring_pending = pending;
   assign host_wr_owned = (pending == RING_FULL_COUNT) | ({1'b0, host_wr_offset} < pending);
   assign host_prod_wr_ok = (prod_new_distance >= pending) & (prod_new_distance <= RING_FULL_COUNT);
-  assign ring_empty_event = out_done_valid & (cons + 7'd1 == prod);
+  assign ring_empty_event = out_done_valid & (cons + 1'b1 == prod);
 
   // entry store
   wire [    ERH_TIME_WIDTH-1:0] entry_start;
@@ -218,7 +228,7 @@ module erh_plan_ring #(
   wire                          val_rd_grant;
   wire                          scan_rd_req;
   wire                          scan_rd_grant;
-  wire [                   5:0] release_slot = release_ptr[5:0];
+  wire [    ERH_SLOT_WIDTH-1:0] release_slot = release_ptr[ERH_SLOT_WIDTH-1:0];
 
   erh_plan_entries u_entries (
       .clk             (clk),
@@ -237,10 +247,10 @@ module erh_plan_ring #(
       .release_rd_slot (release_slot),
       .release_rd_grant(release_rd_grant),
       .val_rd_req      (val_rd_req),
-      .val_rd_slot     (issue_ptr[5:0]),
+      .val_rd_slot     (issue_ptr[ERH_SLOT_WIDTH-1:0]),
       .val_rd_grant    (val_rd_grant),
       .scan_rd_req     (scan_rd_req),
-      .scan_rd_slot    (scan_ptr[5:0]),
+      .scan_rd_slot    (scan_ptr[ERH_SLOT_WIDTH-1:0]),
       .scan_rd_grant   (scan_rd_grant),
       .entry_start     (entry_start),
       .entry_aplen     (entry_aplen),
@@ -251,85 +261,85 @@ module erh_plan_ring #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod <= 7'd0;
-      cons <= 7'd0;
+      prod <= {PW{1'b0}};
+      cons <= {PW{1'b0}};
     end else begin
       if (host_prod_wr_en & host_prod_wr_ok) begin
         prod <= host_prod_wr_value;
       end
       if (out_done_valid) begin
-        cons <= cons + 7'd1;
+        cons <= cons + 1'b1;
       end
     end
   end
 
   // validation pipeline
-  reg         val_s0;
-  reg         val_s1;
-  reg         val_s2;
-  reg         val_s3;
-  reg  [ 5:0] val_slot;
-  reg  [31:0] val_start;
-  reg  [15:0] val_aplen;
-  reg  [15:0] val_kbits;
-  reg  [ 3:0] val_modcod;
-  reg         val_modcod_bad_s2;
-  reg         val_size_unlisted_s2;
-  reg         val_size_above_s2;
-  reg         val_aplen_zero_s2;
-  reg         val_aplen_long_s2;
-  reg         val_order_bad_s2;
-  reg  [ 4:0] val_size_s2;
-  reg  [ 3:0] val_reason_s3;
-  reg  [15:0] val_burst_len_s3;
+  reg                         val_s0;
+  reg                         val_s1;
+  reg                         val_s2;
+  reg                         val_s3;
+  reg  [  ERH_SLOT_WIDTH-1:0] val_slot;
+  reg  [              TW-1:0] val_start;
+  reg  [ ERH_APLEN_WIDTH-1:0] val_aplen;
+  reg  [ ERH_KBITS_WIDTH-1:0] val_kbits;
+  reg  [ERH_MODCOD_WIDTH-1:0] val_modcod;
+  reg                         val_modcod_bad_s2;
+  reg                         val_size_unlisted_s2;
+  reg                         val_size_above_s2;
+  reg                         val_aplen_zero_s2;
+  reg                         val_aplen_long_s2;
+  reg                         val_order_bad_s2;
+  reg  [  ERH_SIZE_WIDTH-1:0] val_size_s2;
+  reg  [ERH_REASON_WIDTH-1:0] val_reason_s3;
+  reg  [  ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
 
-  reg         order_valid;
-  reg  [31:0] order_start;
-  reg         order_stale;
-  reg         order_compared;
-  reg         order_outside;
+  reg                         order_valid;
+  reg  [              TW-1:0] order_start;
+  reg                         order_stale;
+  reg                         order_compared;
+  reg                         order_outside;
 
-  reg         arm_full;
-  reg         arm_fresh;
-  reg  [ 5:0] arm_slot;
-  reg  [31:0] arm_start;
-  reg  [15:0] arm_length;
-  reg  [ 3:0] arm_modcod;
-  reg  [ 4:0] arm_size;
-  reg  [15:0] arm_burst_len;
+  reg                         arm_full;
+  reg                         arm_fresh;
+  reg  [  ERH_SLOT_WIDTH-1:0] arm_slot;
+  reg  [              TW-1:0] arm_start;
+  reg  [ ERH_APLEN_WIDTH-1:0] arm_length;
+  reg  [ERH_MODCOD_WIDTH-1:0] arm_modcod;
+  reg  [  ERH_SIZE_WIDTH-1:0] arm_size;
+  reg  [  ERH_BLEN_WIDTH-1:0] arm_burst_len;
 
-  reg         det_armed;
-  reg  [ 1:0] settle_count;
+  reg                         det_armed;
+  reg  [    SETTLE_WIDTH-1:0] settle_count;
 
-  wire        val_busy = val_s0 | val_s1 | val_s2 | val_s3;
-  wire        val_take = val_rd_grant;
-  wire [ 5:0] size_lookup = erh_size_lookup_valid_index(val_kbits);
-  wire        val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
-  wire        val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
+  wire                        val_busy = val_s0 | val_s1 | val_s2 | val_s3;
+  wire                        val_take = val_rd_grant;
+  wire [    LOOKUP_WIDTH-1:0] size_lookup = erh_size_lookup_valid_index(val_kbits);
+  wire                        val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
+  wire                        val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
 
   assign val_rd_req = cfg_enable & ~val_busy & ~arm_full & (issue_ptr != prod);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_ptr <= 7'd0;
+      issue_ptr <= {PW{1'b0}};
       val_s0 <= 1'b0;
       val_s1 <= 1'b0;
       val_s2 <= 1'b0;
       val_s3 <= 1'b0;
-      val_slot <= 6'd0;
-      val_start <= 32'd0;
-      val_aplen <= 16'd0;
-      val_kbits <= 16'd0;
-      val_modcod <= 4'd0;
+      val_slot <= {ERH_SLOT_WIDTH{1'b0}};
+      val_start <= {TW{1'b0}};
+      val_aplen <= {ERH_APLEN_WIDTH{1'b0}};
+      val_kbits <= {ERH_KBITS_WIDTH{1'b0}};
+      val_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
       val_modcod_bad_s2 <= 1'b0;
       val_size_unlisted_s2 <= 1'b0;
       val_size_above_s2 <= 1'b0;
       val_aplen_zero_s2 <= 1'b0;
       val_aplen_long_s2 <= 1'b0;
       val_order_bad_s2 <= 1'b0;
-      val_size_s2 <= 5'd0;
+      val_size_s2 <= {ERH_SIZE_WIDTH{1'b0}};
       val_reason_s3 <= ERH_REASON_NONE;
-      val_burst_len_s3 <= 16'd0;
+      val_burst_len_s3 <= {ERH_BLEN_WIDTH{1'b0}};
     end else begin
       val_s0 <= val_take;
       val_s1 <= val_s0;
@@ -337,8 +347,8 @@ module erh_plan_ring #(
       val_s3 <= val_s2;
 
       if (val_take) begin
-        issue_ptr <= issue_ptr + 7'd1;
-        val_slot  <= issue_ptr[5:0];
+        issue_ptr <= issue_ptr + 1'b1;
+        val_slot  <= issue_ptr[ERH_SLOT_WIDTH-1:0];
       end
       if (val_s0) begin
         val_start  <= entry_start;
@@ -350,12 +360,12 @@ module erh_plan_ring #(
       // static checks
       if (val_s1) begin
         val_modcod_bad_s2 <= ~erh_modcod_valid(val_modcod);
-        val_size_unlisted_s2 <= ~size_lookup[5];
+        val_size_unlisted_s2 <= ~size_lookup[LOOKUP_VALID_BIT];
         val_size_above_s2 <= val_kbits > MAX_K_BITS;
-        val_aplen_zero_s2 <= val_aplen == 16'd0;
+        val_aplen_zero_s2 <= val_aplen == {ERH_APLEN_WIDTH{1'b0}};
         val_aplen_long_s2 <= val_aplen > APERTURE_LIMIT;
         val_order_bad_s2 <= order_valid & ~time_later(val_start, order_start);
-        val_size_s2 <= size_lookup[4:0];
+        val_size_s2 <= size_lookup[ERH_SIZE_WIDTH-1:0];
       end
 
       // first failing check names the reason
@@ -367,7 +377,7 @@ module erh_plan_ring #(
         else if (val_aplen_long_s2) val_reason_s3 <= ERH_REASON_APLEN_LONG;
         else if (val_order_bad_s2) val_reason_s3 <= ERH_REASON_ORDER;
         else val_reason_s3 <= ERH_REASON_NONE;
-        val_burst_len_s3 <= (val_modcod_bad_s2 | val_size_unlisted_s2) ? 16'd0 : erh_burst_len(
+        val_burst_len_s3 <= (val_modcod_bad_s2 | val_size_unlisted_s2) ? {ERH_BLEN_WIDTH{1'b0}} : erh_burst_len(
             val_modcod, val_size_s2
         );
       end
@@ -382,7 +392,7 @@ module erh_plan_ring #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_valid <= 1'b0;
-      order_start <= 32'd0;
+      order_start <= {TW{1'b0}};
       order_stale <= 1'b0;
       order_compared <= 1'b0;
       order_outside <= 1'b0;
@@ -408,19 +418,19 @@ module erh_plan_ring #(
   // late check, every time compared against the search time to stay inside one half turn
   reg late_vs_start_s1;
   reg bound_open_s1;
-  reg [31:0] bound_seen;
+  reg [TW-1:0] bound_seen;
   reg bound_stale;
   wire arm_late = late_vs_start_s1 & ~bound_open_s1;
   wire arm_offer = arm_full & arm_fresh & cfg_enable & ~arm_late;
   wire arm_take = arm_offer & det_arm_ready;
   wire        arm_reject_late = arm_full & arm_fresh & cfg_enable & arm_late & ~det_armed &
-      (settle_count == 2'd0);
+      (settle_count == {SETTLE_WIDTH{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_vs_start_s1 <= 1'b0;
       bound_open_s1 <= 1'b0;
-      bound_seen <= 32'd0;
+      bound_seen <= {TW{1'b0}};
       bound_stale <= 1'b0;
     end else begin
       late_vs_start_s1 <= time_later(det_search_time, arm_start);
@@ -438,14 +448,14 @@ module erh_plan_ring #(
     if (!rst_n) begin
       arm_full <= 1'b0;
       arm_fresh <= 1'b0;
-      arm_slot <= 6'd0;
-      arm_start <= 32'd0;
-      arm_length <= 16'd0;
-      arm_modcod <= 4'd0;
-      arm_size <= 5'd0;
-      arm_burst_len <= 16'd0;
+      arm_slot <= {ERH_SLOT_WIDTH{1'b0}};
+      arm_start <= {TW{1'b0}};
+      arm_length <= {ERH_APLEN_WIDTH{1'b0}};
+      arm_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
+      arm_size <= {ERH_SIZE_WIDTH{1'b0}};
+      arm_burst_len <= {ERH_BLEN_WIDTH{1'b0}};
       det_armed <= 1'b0;
-      settle_count <= 2'd0;
+      settle_count <= {SETTLE_WIDTH{1'b0}};
     end else begin
       if (val_pass_s3) begin
         arm_full <= 1'b1;
@@ -471,8 +481,8 @@ module erh_plan_ring #(
       end
       if (det_res_valid) begin
         settle_count <= SETTLE_CLOCKS;
-      end else if (settle_count != 2'd0) begin
-        settle_count <= settle_count - 2'd1;
+      end else if (settle_count != {SETTLE_WIDTH{1'b0}}) begin
+        settle_count <= settle_count - 1'b1;
       end
     end
   end
@@ -487,11 +497,11 @@ module erh_plan_ring #(
   assign ring_armed = det_armed;
 
   // record writers, each for a different slot in one clock
-  wire       reject_valid = val_reject_s3 | arm_reject_late;
-  wire [5:0] reject_slot = val_reject_s3 ? val_slot : arm_slot;
-  wire [3:0] reject_reason = val_reject_s3 ? val_reason_s3 : ERH_REASON_LATE;
-  reg        release_wait;
-  wire       release_take = release_rd_grant;
+  wire                        reject_valid = val_reject_s3 | arm_reject_late;
+  wire [  ERH_SLOT_WIDTH-1:0] reject_slot = val_reject_s3 ? val_slot : arm_slot;
+  wire [ERH_REASON_WIDTH-1:0] reject_reason = val_reject_s3 ? val_reason_s3 : ERH_REASON_LATE;
+  reg                         release_wait;
+  wire                        release_take = release_rd_grant;
 
   assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot];
 
@@ -500,11 +510,11 @@ module erh_plan_ring #(
       rec_resolved <= {ERH_RING_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
-        if ((reject_valid & (reject_slot == i[5:0])) |
-            (det_res_valid & ~det_res_detected & (det_res_slot == i[5:0])) |
-            (sync_drop_valid & (sync_drop_slot == i[5:0])) | (llr_res_valid & (llr_res_slot == i[5:0]))) begin
+        if ((reject_valid & (reject_slot == i[ERH_SLOT_WIDTH-1:0])) |
+            (det_res_valid & ~det_res_detected & (det_res_slot == i[ERH_SLOT_WIDTH-1:0])) |
+            (sync_drop_valid & (sync_drop_slot == i[ERH_SLOT_WIDTH-1:0])) | (llr_res_valid & (llr_res_slot == i[ERH_SLOT_WIDTH-1:0]))) begin
           rec_resolved[i] <= 1'b1;
-        end else if (release_take & (release_slot == i[5:0])) begin
+        end else if (release_take & (release_slot == i[ERH_SLOT_WIDTH-1:0])) begin
           rec_resolved[i] <= 1'b0;
         end
       end
@@ -513,22 +523,22 @@ module erh_plan_ring #(
 
   always @(posedge clk) begin
     for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
-      if (reject_valid & (reject_slot == i[5:0])) begin
+      if (reject_valid & (reject_slot == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= ERH_OUTCOME_REJECTED;
         rec_reason[i]  <= reject_reason;
-        rec_uw_time[i] <= 32'd0;
-        rec_metric[i]  <= 32'd0;
+        rec_uw_time[i] <= {TW{1'b0}};
+        rec_metric[i]  <= {ERH_METRIC_WIDTH{1'b0}};
       end
-      if (det_res_valid & (det_res_slot == i[5:0])) begin
+      if (det_res_valid & (det_res_slot == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= ERH_OUTCOME_NOT_DETECTED;
         rec_reason[i]  <= ERH_REASON_NONE;
-        rec_uw_time[i] <= det_res_detected ? det_res_uw_time : 32'd0;
-        rec_metric[i]  <= det_res_detected ? det_res_metric : 32'd0;
+        rec_uw_time[i] <= det_res_detected ? det_res_uw_time : {TW{1'b0}};
+        rec_metric[i]  <= det_res_detected ? det_res_metric : {ERH_METRIC_WIDTH{1'b0}};
       end
-      if (sync_drop_valid & (sync_drop_slot == i[5:0])) begin
+      if (sync_drop_valid & (sync_drop_slot == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= ERH_OUTCOME_DROPPED;
       end
-      if (llr_res_valid & (llr_res_slot == i[5:0])) begin
+      if (llr_res_valid & (llr_res_slot == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= llr_res_truncated ? ERH_OUTCOME_TRUNCATED : ERH_OUTCOME_BANKED;
       end
     end
@@ -537,7 +547,7 @@ module erh_plan_ring #(
   // release in ring order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_ptr <= 7'd0;
+      release_ptr <= {PW{1'b0}};
       release_wait <= 1'b0;
       plan_rec_valid <= 1'b0;
       plan_rec <= {ERH_REC_WIDTH{1'b0}};
@@ -557,7 +567,7 @@ module erh_plan_ring #(
       end
 
       if (release_take) begin
-        release_ptr <= release_ptr + 7'd1;
+        release_ptr <= release_ptr + 1'b1;
         plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH] <= release_slot;
         plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH] <= rec_outcome[release_slot];
         plan_rec[ERH_REC_REASON_LSB+:ERH_REASON_WIDTH] <=
@@ -570,73 +580,74 @@ module erh_plan_ring #(
   end
 
   // occupancy scan
-  localparam [2:0] SCAN_IDLE = 3'd0;
-  localparam [2:0] SCAN_READ = 3'd1;
-  localparam [2:0] SCAN_SIZE = 3'd2;
-  localparam [2:0] SCAN_LENGTH = 3'd3;
-  localparam [2:0] SCAN_SPAN = 3'd4;
-  localparam [2:0] SCAN_END = 3'd5;
-  localparam [2:0] SCAN_WAIT = 3'd6;
+  localparam SCAN_STATE_WIDTH = 3;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_IDLE = 3'd0;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_READ = 3'd1;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_SIZE = 3'd2;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_LENGTH = 3'd3;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_SPAN = 3'd4;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_END = 3'd5;
+  localparam [SCAN_STATE_WIDTH-1:0] SCAN_WAIT = 3'd6;
 
-  reg  [ 2:0] scan_state;
-  reg  [31:0] scan_start;
-  reg  [15:0] scan_aplen;
-  reg  [15:0] scan_kbits;
-  reg  [ 3:0] scan_modcod;
-  reg         scan_known;
-  reg  [ 4:0] scan_size;
-  reg  [16:0] scan_aplen_margin;
-  reg  [15:0] scan_burst_len;
-  reg  [17:0] scan_span;
-  reg         hold_valid;
-  reg  [31:0] hold_start;
-  reg  [31:0] hold_end;
-  reg  [31:0] hold_lead;
-  reg         max_valid;
-  reg  [31:0] max_end;
-  reg         query_s1;
-  reg  [31:0] query_time;
+  reg [SCAN_STATE_WIDTH-1:0] scan_state;
+  reg [TW-1:0] scan_start;
+  reg [ERH_APLEN_WIDTH-1:0] scan_aplen;
+  reg [ERH_KBITS_WIDTH-1:0] scan_kbits;
+  reg [ERH_MODCOD_WIDTH-1:0] scan_modcod;
+  reg scan_known;
+  reg [ERH_SIZE_WIDTH-1:0] scan_size;
+  reg [MARGIN_WIDTH-1:0] scan_aplen_margin;
+  reg [ERH_BLEN_WIDTH-1:0] scan_burst_len;
+  reg [SPAN_WIDTH-1:0] scan_span;
+  reg hold_valid;
+  reg [TW-1:0] hold_start;
+  reg [TW-1:0] hold_end;
+  reg [TW-1:0] hold_lead;
+  reg max_valid;
+  reg [TW-1:0] max_end;
+  reg query_s1;
+  reg [TW-1:0] query_time;
 
-  wire [ 6:0] scan_offset = scan_ptr - cons;
-  wire        scan_behind = scan_offset > pending;
-  wire [ 5:0] scan_lookup = erh_size_lookup_valid_index(scan_kbits);
-  wire        query_before_max = time_before(query_time, max_end);
-  wire        query_before_start = time_before(query_time, hold_start);
-  wire        query_started = hold_valid & ~time_before(query_time, hold_start);
-  wire        query_in_hold = query_started & time_before(query_time, hold_end);
-  wire        query_in_max = max_valid & query_before_max;
-  wire        max_keep = query_in_max & time_before(hold_end, max_end);
-  wire        query_after_lead = ~time_before(query_time, hold_lead);
-  wire        query_in_lead = hold_valid & ~scan_behind & query_after_lead & query_before_start;
+  wire [PW-1:0] scan_offset = scan_ptr - cons;
+  wire scan_behind = scan_offset > pending;
+  wire [LOOKUP_WIDTH-1:0] scan_lookup = erh_size_lookup_valid_index(scan_kbits);
+  wire query_before_max = time_before(query_time, max_end);
+  wire query_before_start = time_before(query_time, hold_start);
+  wire query_started = hold_valid & ~time_before(query_time, hold_start);
+  wire query_in_hold = query_started & time_before(query_time, hold_end);
+  wire query_in_max = max_valid & query_before_max;
+  wire max_keep = query_in_max & time_before(hold_end, max_end);
+  wire query_after_lead = ~time_before(query_time, hold_lead);
+  wire query_in_lead = hold_valid & ~scan_behind & query_after_lead & query_before_start;
 
   // The hold is also set while the next entry is read, because its START is not known yet. After
   // a pass those queries lie in the passed entry's occupancy, and after a report or a commit they
   // may lie in the lead of the entry being read.
-  wire        scan_reading = scan_behind ? (cons != prod) : (~hold_valid & (scan_ptr != prod));
+  wire scan_reading = scan_behind ? (cons != prod) : (~hold_valid & (scan_ptr != prod));
 
   assign scan_rd_req = (scan_state == SCAN_READ) & ~scan_behind;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_ptr <= 7'd0;
+      scan_ptr <= {PW{1'b0}};
       scan_state <= SCAN_IDLE;
-      scan_start <= 32'd0;
-      scan_aplen <= 16'd0;
-      scan_kbits <= 16'd0;
-      scan_modcod <= 4'd0;
+      scan_start <= {TW{1'b0}};
+      scan_aplen <= {ERH_APLEN_WIDTH{1'b0}};
+      scan_kbits <= {ERH_KBITS_WIDTH{1'b0}};
+      scan_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
       scan_known <= 1'b0;
-      scan_size <= 5'd0;
-      scan_aplen_margin <= 17'd0;
-      scan_burst_len <= 16'd0;
-      scan_span <= 18'd0;
+      scan_size <= {ERH_SIZE_WIDTH{1'b0}};
+      scan_aplen_margin <= {MARGIN_WIDTH{1'b0}};
+      scan_burst_len <= {ERH_BLEN_WIDTH{1'b0}};
+      scan_span <= {SPAN_WIDTH{1'b0}};
       hold_valid <= 1'b0;
-      hold_start <= 32'd0;
-      hold_end <= 32'd0;
-      hold_lead <= 32'd0;
+      hold_start <= {TW{1'b0}};
+      hold_end <= {TW{1'b0}};
+      hold_lead <= {TW{1'b0}};
       max_valid <= 1'b0;
-      max_end <= 32'd0;
+      max_end <= {TW{1'b0}};
       query_s1 <= 1'b0;
-      query_time <= 32'd0;
+      query_time <= {TW{1'b0}};
       plan_occupied <= 1'b0;
       plan_agc_hold <= 1'b0;
     end else begin
@@ -663,7 +674,7 @@ module erh_plan_ring #(
         scan_state <= SCAN_IDLE;
         hold_valid <= 1'b0;
       end else if (query_s1 & query_started) begin
-        scan_ptr   <= scan_ptr + 7'd1;
+        scan_ptr   <= scan_ptr + 1'b1;
         hold_valid <= 1'b0;
       end else begin
         case (scan_state)
@@ -685,8 +696,8 @@ module erh_plan_ring #(
             scan_state  <= SCAN_SIZE;
           end
           SCAN_SIZE: begin
-            scan_known <= scan_lookup[5] & erh_modcod_valid(scan_modcod);
-            scan_size <= scan_lookup[4:0];
+            scan_known <= scan_lookup[LOOKUP_VALID_BIT] & erh_modcod_valid(scan_modcod);
+            scan_size <= scan_lookup[ERH_SIZE_WIDTH-1:0];
             scan_aplen_margin <= {1'b0, scan_aplen} + OCCUPANCY_MARGIN;
             scan_state <= SCAN_LENGTH;
           end
@@ -697,13 +708,13 @@ module erh_plan_ring #(
             scan_state <= SCAN_SPAN;
           end
           SCAN_SPAN: begin
-            scan_span  <= {1'b0, scan_aplen_margin} + {2'b00, scan_burst_len};
+            scan_span  <= {1'b0, scan_aplen_margin} + {{(SPAN_WIDTH - ERH_BLEN_WIDTH) {1'b0}}, scan_burst_len};
             scan_state <= SCAN_END;
           end
           default: begin
             hold_valid <= 1'b1;
             hold_start <= scan_start;
-            hold_end   <= scan_start + {14'd0, scan_span};
+            hold_end   <= scan_start + {{(TW - SPAN_WIDTH) {1'b0}}, scan_span};
             hold_lead  <= scan_start - AGC_HOLD_LEAD;
             scan_state <= SCAN_IDLE;
           end

@@ -1144,7 +1144,7 @@
         part = stream.segments[s];
         foreach (part.bursts[b]) begin
           traffic_bursts.push_back(part.bursts[b]);
-          note_air(part.bursts[b]);
+          note_air(part.bursts[b], part.last + 1);
           symbol_cycle[part.bursts[b].uw_time] = -1;
           symbol_cycle[part.bursts[b].uw_time + part.bursts[b].length - 1] = -1;
         end

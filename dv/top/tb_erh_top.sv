@@ -157,6 +157,7 @@ module tb_erh_top;
   real reset_noise_rms = 181.0;
   longint occupied_first[$];
   longint occupied_end[$];
+  int occupied_reported = 0;
   longint air_first[$];
   longint air_end[$];
   int ref_checked = 0;
@@ -228,6 +229,7 @@ module tb_erh_top;
       reset_noise_rms = noise_rms;
       occupied_first.delete();
       occupied_end.delete();
+      occupied_reported = 0;
       air_first.delete();
       air_end.delete();
     end else begin
@@ -240,10 +242,22 @@ module tb_erh_top;
     end
   end
 
-  // the span of a burst's samples, filter response included
-  function automatic void note_air(erh_burst burst);
+  // An entry counts until its report leaves, so its occupancy ends by the sample that has
+  // arrived when the report is taken. Reports leave in ring order, as the entries were committed.
+  function automatic void note_report_left();
+    if (occupied_reported >= occupied_end.size()) return;
+    if (occupied_end[occupied_reported] > driver.accepted) occupied_end[occupied_reported] = driver.accepted;
+    if (occupied_end[occupied_reported] < occupied_first[occupied_reported])
+      occupied_end[occupied_reported] = occupied_first[occupied_reported];
+    occupied_reported++;
+  endfunction
+
+  // the span of a burst's samples up to the end of its capture, filter response included
+  function automatic void note_air(erh_burst burst, longint capture_end);
+    longint last;
+    last = burst.uw_time + burst.length + RRC_HALF;
     air_first.push_back(burst.uw_time - RRC_HALF);
-    air_end.push_back(burst.uw_time + burst.length + RRC_HALF);
+    air_end.push_back((last < capture_end) ? last : capture_end);
   endfunction
 
   // samples before limit covered by the union of the spans
@@ -535,6 +549,7 @@ module tb_erh_top;
         fail($sformatf("%s: measurement fields set on outcome %0d", tag, report.outcome));
       end
       check_esn0_ref(report, want, tag);
+      note_report_left();
       if (want.any_outcome) return;
 
       // UW time within one sample of the sample before the true centre

@@ -9,7 +9,7 @@
 
     function void place(erh_capture capture, erh_burst burst, longint uw_time);
       capture.add_burst(tx, burst, uw_time);
-      note_air(burst);
+      note_air(burst, capture.base_time + capture.size());
       log_burst(burst);
     endfunction
 

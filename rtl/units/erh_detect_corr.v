@@ -52,6 +52,7 @@ module erh_detect_corr (
   localparam CAND_OFFSET = SPAN;
   localparam WINDOW_HALF = 8;
   localparam DEPTH = CAND_OFFSET + WINDOW_HALF + 2;
+  localparam LINE_DEPTH = DEPTH - 1;
   localparam SEGMENTS = 16;
   localparam SEG_SYMBOLS = ERH_UW_SYMBOLS / SEGMENTS;
   localparam SEG_WIDTH = 16;
@@ -78,7 +79,7 @@ module erh_detect_corr (
   localparam POS_WINDOW_OLD = CAND_OFFSET + WINDOW_HALF + 1;
   localparam POS_CAND = CAND_OFFSET;
 
-  reg [DEPTH*ENTRY-1:0] det_corr_line;
+  reg [LINE_DEPTH*ENTRY-1:0] det_corr_line;
   reg signed [SW-1:0] det_corr_in_i;
   reg signed [SW-1:0] det_corr_in_q;
   reg [ERH_TIME_WIDTH-1:0] det_corr_in_time;
@@ -105,20 +106,19 @@ module erh_detect_corr (
     det_corr_cfg_energy <= cfg_det_energy;
   end
 
-  wire [DEPTH*ENTRY-1:0] det_corr_line_s1 = {
-    det_corr_line[(DEPTH-1)*ENTRY-1:0], det_corr_in_i, det_corr_in_q
-  };
+  // the line holds one entry less than the step reads, the newest being the input register
+  wire [DEPTH*ENTRY-1:0] det_corr_line_s1 = {det_corr_line, det_corr_in_i, det_corr_in_q};
 
   // sample line and step bookkeeping
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_corr_line <= {DEPTH * ENTRY{1'b0}};
+      det_corr_line <= {LINE_DEPTH * ENTRY{1'b0}};
       det_corr_fill <= 8'd0;
       det_corr_cand_s1 <= 1'b0;
       det_corr_time_low <= 17'd0;
       det_corr_time_high <= 16'd0;
     end else if (det_corr_stage[1]) begin
-      det_corr_line <= det_corr_line_s1;
+      det_corr_line <= det_corr_line_s1[LINE_DEPTH*ENTRY-1:0];
       det_corr_cand_s1 <= (det_corr_fill == CAND_OFFSET);
       det_corr_time_low <= {1'b0, det_corr_in_time[15:0]} - CAND_OFFSET;
       det_corr_time_high <= det_corr_in_time[31:16];

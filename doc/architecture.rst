@@ -302,7 +302,7 @@ Plan to output
 signal                 width meaning
 ====================== ===== ================================================================
 ``plan_rec_valid``     1     the record at the ring head is resolved
-``out_rec_ready``      1     the output takes it
+``out_rec_ready``      1     high while the output is idle, and a record offered then is taken
 ``plan_rec``           161   record fields, positions in ``erh_defs.vh``
 ``out_done_valid``     1     pulse, a packet's last beat has left
 ``out_done_slot``      6     its ring index

@@ -26,6 +26,7 @@ module erh_out_checker #(
     input logic                       fifo_pop,
     input logic                       fifo_empty,
     input logic                       crc_busy,
+    input logic                       state_idle,
     input logic                       crc_taken
 );
 
@@ -126,6 +127,10 @@ module erh_out_checker #(
       plan_rec
   ))
   else $error("record withdrawn or changed before it was taken");
+
+  out_record_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) out_rec_ready == state_idle)
+  else $error("record ready differs from the idle state");
 
   // output stream
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,5 +252,6 @@ bind erh_out erh_out_checker #(
     .fifo_pop         (fifo_pop),
     .fifo_empty       (fifo_empty),
     .crc_busy         (crc_valid_s1 | crc_valid_s2 | crc_valid_s3),
+    .state_idle       (out_state == OUT_IDLE),
     .crc_taken        ((out_state == OUT_CHECK) & ~read_active & ~data_valid & (check_drain == 2'd0))
 );

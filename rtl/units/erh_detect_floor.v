@@ -474,6 +474,7 @@ module erh_detect_floor (
   localparam [REF_REJECT_WIDTH-1:0] REF_REJECT_LIMIT = 5'd20;
 
   reg [REF_FILL_WIDTH-1:0] det_ref_fill;
+  reg det_ref_full;
   reg [REF_PRESCALE_WIDTH-1:0] det_ref_prescale;
   reg [REF_LIMIT_WIDTH-1:0] det_ref_limit;
   reg [REF_LIMIT_WIDTH-1:0] det_ref_level;
@@ -484,7 +485,8 @@ module erh_detect_floor (
   wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
   wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
 
-  assign det_ref_ready = (det_ref_fill == REF_FILL_FULL);
+  // the fill compare is kept in a register of its own because det_ref_ready leaves the unit
+  assign det_ref_ready = det_ref_full;
 
   // block gate at 1.25 times the reference, or the floor while the reference fills
   // a block mean of noise lies within 6 % of either, so the gate only stops blocks that hold a
@@ -508,6 +510,7 @@ module erh_detect_floor (
     if (!rst_n) begin
       det_ref <= {ERH_REF_WIDTH{1'b0}};
       det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+      det_ref_full <= 1'b0;
       det_ref_prescale <= {REF_PRESCALE_WIDTH{1'b0}};
       det_ref_age <= {ERH_REF_AGE_WIDTH{1'b0}};
       det_ref_limit <= {REF_LIMIT_WIDTH{1'b0}};
@@ -531,7 +534,10 @@ module erh_detect_floor (
           end else begin
             det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           end
-          if (!det_ref_ready) det_ref_fill <= det_ref_fill + 1'b1;
+          if (!det_ref_ready) begin
+            det_ref_fill <= det_ref_fill + 1'b1;
+            det_ref_full <= (det_ref_fill == REF_FILL_FULL - 1'b1);
+          end
           if (det_ref_run_end) det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
         end else begin
           det_ref_rejects <= det_ref_rejects + 1'b1;
@@ -539,6 +545,7 @@ module erh_detect_floor (
       end
       if (det_ref_gain_moved) begin
         det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+        det_ref_full <= 1'b0;
         det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
       end
 

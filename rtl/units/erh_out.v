@@ -296,6 +296,7 @@ module erh_out #(
   reg  [    ERH_REC_WIDTH-1:0] record;
   reg  [                  2:0] outcome;
   reg                          banked;
+  reg                          out_idle;
   reg                          crc_ok;
   reg  [                  1:0] report_beat;
   reg  [                  1:0] check_drain;
@@ -305,11 +306,12 @@ module erh_out #(
   wire [  ERH_KBITS_WIDTH-1:0] rec_lane_len = rec_kbits >> LOG2_ENGINES;
   wire [  ERH_KBITS_WIDTH-1:0] rec_lane_end = rec_lane_len - 16'd1;
   wire [ERH_OUTCOME_WIDTH-1:0] rec_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
-  wire                         take_record = (out_state == OUT_IDLE) & plan_rec_valid;
+  wire                         take_record = out_idle & plan_rec_valid;
   wire [   ERH_DESC_WIDTH-1:0] desc = half_desc[read_half];
   wire                         with_payload = banked;
 
-  assign out_rec_ready = take_record;
+  // ready from a register of its own, not from plan_rec_valid, so no path crosses the unit
+  assign out_rec_ready = out_idle;
 
   wire fifo_pop = m_axis_out_tvalid & m_axis_out_tready;
   wire report_push = (out_state == OUT_REPORT) & ~fifo_full;
@@ -398,6 +400,7 @@ module erh_out #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_state <= OUT_IDLE;
+      out_idle <= 1'b1;
       record <= {ERH_REC_WIDTH{1'b0}};
       outcome <= 3'd0;
       banked <= 1'b0;
@@ -429,6 +432,7 @@ module erh_out #(
             beat_total <= rec_kbits >> 6;
             report_beat <= 2'd0;
             out_state <= (rec_outcome == ERH_OUTCOME_BANKED) ? OUT_WAIT_BLOCK : OUT_REPORT;
+            out_idle <= 1'b0;
           end
         end
         OUT_WAIT_BLOCK: begin
@@ -465,6 +469,7 @@ module erh_out #(
             out_done_slot <= record[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
             out_done_outcome <= outcome;
             out_state <= OUT_IDLE;
+            out_idle <= 1'b1;
             if (banked) begin
               half_full[read_half] <= 1'b0;
               read_half <= ~read_half;

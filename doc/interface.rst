@@ -208,17 +208,26 @@ The fields are filled as follows:
 * FADE, ESN0_REF, ITERATIONS, ESN0, FREQ and TIMING are set for decoded and
   CRC failed and are zero otherwise.
 
-ESN0_REF tells the host which estimate ESN0 holds. It is 1 when the
-floor-aided term entered the estimate with a nonzero weight (``u > 0`` in
-"SNR estimator and demapper", section Floor-aided estimate), and 0 when the estimate fell back to the
-data-aided, moment and decision figures alone. It is 0 for every burst while
-SNR_REF.ENABLE is clear, for bursts whose first symbol arrived before the
-detector's noise reference held eight block means (after a reset, or after the
-detector emptied the reference on an AGC gain change), and once the
-reference's age has run the weight down to zero. The Es/N0 targets of the
-specification apply to reports with ESN0_REF set at the reset values of
-SNR_REF. Reports with ESN0_REF clear carry the fallback estimate, whose
-figures are given in the verification chapter.
+ESN0_REF tells the host which estimate ESN0 holds. It is 1 when ESN0 is the
+floor-aided estimate at its full weight (``u = 16`` in "SNR estimator and
+demapper", section Floor-aided estimate), and 0 when the estimate fell back to
+the data-aided, moment and decision figures or blends them with a partial
+weight. It is 0 for every burst while SNR_REF.ENABLE is clear, for bursts whose
+first symbol arrived before the detector's noise reference held eight block
+means (after a reset, or after the detector emptied the reference on an AGC
+gain change), when the reference noise rounds to zero (``SN = 0``), and once
+the reference's age has run past AGE_FULL. The Es/N0 targets of the
+specification apply to reports with ESN0_REF set. Reports with ESN0_REF clear
+carry the fallback estimate, whose figures are given in the verification
+chapter.
+
+The SNR unit takes the detector's reference, its age and its readiness when
+the burst's first symbol reaches it, which follows the detection by a number
+of clocks that depends on the synchronizer's work (the pre-pass, a frequency
+hold and the catch-up). A step of the reference's age, the arrival of its
+eighth block mean or an AGC restart that falls between the detection and that
+clock can therefore go either way, and ESN0_REF and ESN0 of that burst may
+take either value.
 
 UW_TIME is the detector's candidate, the earlier of the two samples around the
 centre of the first UW symbol. The synchronizer's estimate of that centre is

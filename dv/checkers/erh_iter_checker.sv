@@ -28,7 +28,7 @@ module erh_iter_checker #(
     input logic                             siso_clk,
     input logic                             test_mode,
     input logic                             llr_full_valid,
-    input logic [                     65:0] llr_full_desc,
+    input logic [           DESC_WIDTH-1:0] llr_full_desc,
     input logic [                      4:0] cfg_iter_cap,
     input logic                             cfg_iter_stop,
     input logic [                12*16-1:0] cfg_modcod_thresh,

@@ -1,6 +1,7 @@
 module erh_out_checker #(
     parameter ENGINES = 8,
     parameter MAX_K = 6144,
+    parameter DESC_WIDTH = 67,
     parameter LANE_ADDR_WIDTH = $clog2(MAX_K / ENGINES)
 ) (
     input logic                       clk,
@@ -9,7 +10,7 @@ module erh_out_checker #(
     input logic                       iter_hd_valid,
     input logic [LANE_ADDR_WIDTH-1:0] iter_hd_addr,
     input logic                       iter_hd_last,
-    input logic [               65:0] iter_hd_desc,
+    input logic [     DESC_WIDTH-1:0] iter_hd_desc,
     input logic                       plan_rec_valid,
     input logic                       out_rec_ready,
     input logic [              160:0] plan_rec,
@@ -172,8 +173,9 @@ module erh_out_checker #(
 endmodule
 
 bind erh_out erh_out_checker #(
-    .ENGINES(ENGINES),
-    .MAX_K  (MAX_K)
+    .ENGINES   (ENGINES),
+    .MAX_K     (MAX_K),
+    .DESC_WIDTH(ERH_DESC_WIDTH)
 ) u_out_checker (
     .clk              (clk),
     .rst_n            (rst_n),

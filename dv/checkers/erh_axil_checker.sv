@@ -1,4 +1,6 @@
-module erh_axil_checker (
+module erh_axil_checker #(
+    parameter HOST_RESET = 1
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        s_axil_awvalid,
@@ -46,10 +48,14 @@ module erh_axil_checker (
   assert property (@(posedge clk) !rst_n |-> s_axil_bvalid !== 1'b1 && s_axil_rvalid !== 1'b1)
   else $error("axil response in reset");
 
-  axil_request_in_reset :
-  assert property (@(posedge clk) !rst_n |->
-      s_axil_awvalid !== 1'b1 && s_axil_wvalid !== 1'b1 && s_axil_arvalid !== 1'b1)
-  else $error("host request in reset");
+  // The host of the top level is reset by the block's rst_n, which reaches this unit two clocks later
+  // through the reset synchronizer, so there the top-level checker holds the host to its reset instead.
+  if (HOST_RESET) begin : g_host_reset
+    axil_request_in_reset :
+    assert property (@(posedge clk) !rst_n |->
+        s_axil_awvalid !== 1'b1 && s_axil_wvalid !== 1'b1 && s_axil_arvalid !== 1'b1)
+    else $error("host request in reset");
+  end
 
   axil_ready_after_release :
   assert property (@(posedge clk) $rose(

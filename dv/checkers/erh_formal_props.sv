@@ -1,3 +1,7 @@
+// guarded because formal/top_props.f lists this file after the top-level list, which already holds it
+`ifndef ERH_FORMAL_PROPS_SV
+`define ERH_FORMAL_PROPS_SV
+
 module erh_llrbuf_formal_props (
     input logic       clk,
     input logic       rst_n,
@@ -577,3 +581,5 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .arm_slot          (arm_slot),
     .det_armed         (det_armed)
 );
+
+`endif

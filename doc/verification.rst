@@ -129,6 +129,56 @@ margin table below CAP. The checker forms the cap from the descriptor and the
 ``cfg_*`` levels at ``iter_take``. ``make coverage`` requires every cover point
 to be hit.
 
+Bound checkers
+~~~~~~~~~~~~~~
+
+The properties of each unit are concurrent assertions in ``dv/checkers``. A
+checker is bound with ``bind`` to the module it watches, so a testbench runs
+it by naming its file in the file list, and it sees every instance of that
+module. A failed assertion calls ``$error``, which fails the test in the
+simulator and under Verilator.
+
+=========================== =================================== ====================== =========
+file                        bound to                            unit testbenches       top level
+=========================== =================================== ====================== =========
+``erh_top_checker.sv``      ``erh_top``                                                yes
+``erh_cover.sv``            ``erh_top``                                                yes
+``erh_ingest_checker.sv``   ``erh_ingest``                      ingest                 yes
+``erh_detect_checker.sv``   ``erh_detect``                      detect                 yes
+``erh_sync_checker.sv``     ``erh_sync``                        sync                   no
+``erh_demap_checker.sv``    ``erh_demap``, ``erh_snr``,         SNR and demapper       yes
+                            ``erh_snr_erase``
+``erh_llrbuf_checker.sv``   ``erh_llrbuf``                      LLR buffer, decoder    yes
+``erh_qpp_checker.sv``      ``erh_qpp``                         QPP, decoder           yes
+``erh_iter_checker.sv``     ``erh_iter``                        decoder, cycle budget  yes
+``erh_out_checker.sv``      ``erh_out``                                                yes
+``erh_ram_1r1w_checker.sv`` ``erh_ram_1r1w``                    plan                   yes
+``erh_plan_checker.sv``     ``erh_plan``                        plan                   yes
+``erh_axil_checker.sv``     ``erh_plan``                        plan                   yes
+``erh_formal_props.sv``     ``erh_llrbuf``, ``erh_plan_ring``   LLR buffer             yes
+=========================== =================================== ====================== =========
+
+The top-level file list binds every checker but the synchronizer's, so every
+top-level test runs them on the build that its parameters select. The plan
+testbenches bind the plan and AXI4-Lite checkers from their own top modules,
+and ``erh_plan_bind.sv`` binds them for the top level. The synchronizer's
+checker is left out of the top-level list because its lag property fires in
+two top-level tests and has not been traced (``sync_checker_lag`` in the
+known issues).
+
+Two properties are narrower at the top level than in the unit testbenches,
+and the checker gives the reason beside each. The read and write of one row
+of ``erh_ram_1r1w`` in the same clock is checked only where the wrapper uses
+macros, because the engine stacks of the decoder core read the entry they
+overwrite on purpose behind a bypass register and the flip-flop form returns
+the stored word. The AXI4-Lite checker in ``erh_plan`` leaves the host's
+reset rule to ``erh_top_checker``, because the host is reset by ``rst_n``
+while the plan unit takes the synchronized reset two clocks later.
+
+The gate-level testbench binds ``erh_top_checker`` alone. The synthesized
+netlist is flat, so the units and internal signals that the other checkers
+bind to do not exist in it.
+
 Random traffic
 ~~~~~~~~~~~~~~
 
@@ -843,7 +893,7 @@ reach the registers inside ``erh_plan_ring`` through the bind. The fair
 decoder and the progress bound are left out, because the decoder of a real
 run holds a bank for thousands of clocks, far beyond ``HOLD_MAX``. The checker
 is included by ``formal/llrbuf_props.f`` (the LLR buffer unit testbench) and
-``formal/top_props.f`` (the top-level testbench).
+by the top-level file list, so every top-level test runs it.
 
 Mutant equivalence
 ------------------

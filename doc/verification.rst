@@ -135,8 +135,8 @@ Bound checkers
 The properties of each unit are concurrent assertions in ``dv/checkers``. A
 checker is bound with ``bind`` to the module it watches, so a testbench runs
 it by naming its file in the file list, and it sees every instance of that
-module. A failed assertion calls ``$error``, which fails the test in the
-simulator and under Verilator.
+module. A failed assertion fails the test in the simulator and under
+Verilator.
 
 =========================== =================================== ====================== =========
 file                        bound to                            unit testbenches       top level

@@ -290,11 +290,11 @@ before it. The tail is the exception, since it follows the last full segment
 directly in the stream, but it is treated the same way.
 
 The decision of symbol ``k`` is made when window ``k + 23`` of its segment is
-judged, or when the last symbol of its segment arrives, 11 clocks after that
+judged, or when the last symbol of its segment arrives, 12 clocks after that
 symbol enters, and the decisions leave in payload order at one a clock. At a
 segment end up to 24 decisions are made at once and leave within 24 clocks. A
 decision must land before ``k`` reaches the tap, so symbol ``k + 23`` of the
-same segment must enter within 165 clocks after symbol ``k``, 7.1 clocks a
+same segment must enter within 164 clocks after symbol ``k``, 7.1 clocks a
 symbol on average, and the bound checker of the unit asserts that every
 decision is in time. The symbol stream meets this because the payload of a
 pilot period is released as one job at about one symbol every four clocks.
@@ -304,11 +304,18 @@ burst.
 
 The unit keeps the last 32 payload symbols in a ring with their power, the
 square of the power and their place in the delay line. ``N0q`` is registered
-seven clocks after the last UW symbol enters, and ``T`` about 61 clocks later,
+seven clocks after the last UW symbol enters, and ``T`` 62 clocks later,
 from multipliers that take two bits a clock and a root that takes one bit a
-clock. The first window of a burst is judged 7 clocks after payload symbol 23
-enters, at least 103 clocks after the last UW symbol, so the payload may
+clock. The first window of a burst is judged 8 clocks after payload symbol 23
+enters, at least 104 clocks after the last UW symbol, so the payload may
 follow the UW directly. ERASE and the two margins are taken with ``T``.
+
+The erasure stage (``erh_snr_erase``) and the calculator of the amplitude
+reference, the LLR scale and the final Es/N0 (``erh_snr_calc``) are laid out
+as hard blocks. Every input of either block is registered as it arrives and
+every output leaves a register, so the 12 clocks of a decision include one for
+the input registers, and both programs of the calculator start a clock after
+their trigger.
 
 Payload statistics
 ------------------

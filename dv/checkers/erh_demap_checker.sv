@@ -137,7 +137,7 @@ endmodule
 bind erh_snr_erase erh_snr_erase_ring_checker u_ring_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .snr_m4_done(snr_m4_done),
+    .snr_m4_done(ers_m4_done_s0),
     .ers_wr_pos(ers_wr_pos),
     .ers_allowed_pos(ers_allowed_pos),
     .ers_dec_pos(ers_dec_pos)

@@ -28,3 +28,7 @@ localparam ERH_SNR_SIGNAL_WIDTH = 32;
 localparam ERH_SNR_ERASE_WINDOW = 24;
 localparam ERH_SNR_WINDOW_SUM_WIDTH = 33;
 localparam ERH_SNR_ERASE_LIMIT_WIDTH = 40;
+
+// payload power squared in two parts
+localparam ERH_SNR_POWER_HALF_WIDTH = ERH_SNR_POWER_WIDTH / 2;
+localparam ERH_SNR_SQUARE_PART_WIDTH = ERH_SNR_POWER_WIDTH + ERH_SNR_POWER_HALF_WIDTH;

@@ -292,7 +292,6 @@ module erh_snr (
 
   wire snr_pay_s2 = snr_valid_s2 && (snr_kind_s2 == ERH_SYM_PAYLOAD);
   wire [35:0] snr_m4_product = {12'd0, snr_m4_power} * {24'd0, snr_m4_operand};
-  wire [47:0] snr_m4_square = {snr_m4_high, 12'd0} + {12'd0, snr_m4_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,11 +358,12 @@ module erh_snr (
       .snr_valid_s2(snr_valid_s2),
       .snr_first_s2(snr_first_s2),
       .snr_last_s2(snr_last_s2),
-      .snr_pay_s2(snr_pay_s2),
+      .snr_kind_s2(snr_kind_s2),
       .snr_ptr_s2(snr_ptr_s2),
       .snr_m4_done(snr_m4_pipe[2]),
       .snr_m4_power(snr_m4_power),
-      .snr_m4_square(snr_m4_square),
+      .snr_m4_low(snr_m4_low),
+      .snr_m4_high(snr_m4_high),
       .ers_dec_valid(ers_dec_valid),
       .ers_dec_erase(ers_dec_erase),
       .ers_dec_ptr(ers_dec_ptr),

@@ -81,11 +81,11 @@ module erh_snr_calc (
   input wire [ERH_REF_AGE_WIDTH-1:0] fin_ref_age;
   input wire fin_ref_ready;
   input wire [ERH_SNR_MU_INDEX_WIDTH-1:0] fin_mu_index;
-  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the residual sum is non-negative once the payload power is added
-  input wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
+  // the erasure fields are read by the erasure stage
+  input wire [ERH_SNR_REF_WIDTH-1:0] cfg_snr_ref;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
 
   output reg [ERH_AMP_REF_WIDTH-1:0] ref_amp;
   output reg [ERH_LLR_SCALE_WIDTH-1:0] ref_scale;
@@ -113,6 +113,83 @@ module erh_snr_calc (
   localparam [4:0] DECISION_LAST = 5'd30;
   localparam [ERH_SNR_PAY_COUNT_WIDTH-1:0] PAYLOAD_PERIOD = ERH_PILOT_PERIOD;
   localparam [4:0] WEIGHT_FULL = 5'd16;
+
+  // Every input is registered first, so that the hard block asks only a register setup of its
+  // parent. Both programs start a clock later for it.
+  reg calc_ref_start_s0;
+  reg calc_final_start_s0;
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr_s0;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy_s0;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count_s0;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof_s0;
+  reg [ERH_CONST_WIDTH-1:0] snr_in_const_s0;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r1_s0;
+  reg [ERH_RADIUS_WIDTH-1:0] snr_in_r2_s0;
+  reg signed [ERH_SNR_CORR_WIDTH-1:0] fin_da_corr_s0;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] fin_da_energy_s0;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_count_s0;
+  reg [ERH_SNR_COUNT_WIDTH-1:0] fin_da_dof_s0;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_pay_sum2_s0;
+  reg [ERH_SNR_SUM4_WIDTH-1:0] fin_pay_sum4_s0;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_pay_count_s0;
+  reg [ERH_SNR_SUM2_WIDTH-1:0] fin_all_sum2_s0;
+  reg [ERH_SNR_PAY_COUNT_WIDTH-1:0] fin_all_count_s0;
+  reg [ERH_CONST_WIDTH-1:0] fin_const_s0;
+  reg [ERH_RADIUS_WIDTH-1:0] fin_kurt_root_s0;
+  reg fin_fade_s0;
+  reg fin_tag_s0;
+  reg [ERH_REF_WIDTH-1:0] fin_ref_s0;
+  reg [ERH_REF_AGE_WIDTH-1:0] fin_ref_age_s0;
+  reg fin_ref_ready_s0;
+  reg [ERH_SNR_MU_INDEX_WIDTH-1:0] fin_mu_index_s0;
+  reg [ERH_REF_AGE_FULL_WIDTH-1:0] cfg_age_full_s0;
+  reg [ERH_REF_AGE_SHIFT_WIDTH-1:0] cfg_age_shift_s0;
+  reg cfg_ref_enable_s0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the residual sum is non-negative once the payload power is added
+  reg signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_ref_start_s0 <= 1'b0;
+      calc_final_start_s0 <= 1'b0;
+    end else begin
+      calc_ref_start_s0 <= calc_ref_start;
+      calc_final_start_s0 <= calc_final_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    snr_da_corr_s0 <= snr_da_corr;
+    snr_da_energy_s0 <= snr_da_energy;
+    snr_da_count_s0 <= snr_da_count;
+    snr_da_dof_s0 <= snr_da_dof;
+    snr_in_const_s0 <= snr_in_const;
+    snr_in_r1_s0 <= snr_in_r1;
+    snr_in_r2_s0 <= snr_in_r2;
+    fin_da_corr_s0 <= fin_da_corr;
+    fin_da_energy_s0 <= fin_da_energy;
+    fin_da_count_s0 <= fin_da_count;
+    fin_da_dof_s0 <= fin_da_dof;
+    fin_pay_sum2_s0 <= fin_pay_sum2;
+    fin_pay_sum4_s0 <= fin_pay_sum4;
+    fin_pay_count_s0 <= fin_pay_count;
+    fin_all_sum2_s0 <= fin_all_sum2;
+    fin_all_count_s0 <= fin_all_count;
+    fin_const_s0 <= fin_const;
+    fin_kurt_root_s0 <= fin_kurt_root;
+    fin_fade_s0 <= fin_fade;
+    fin_tag_s0 <= fin_tag;
+    fin_ref_s0 <= fin_ref;
+    fin_ref_age_s0 <= fin_ref_age;
+    fin_ref_ready_s0 <= fin_ref_ready;
+    fin_mu_index_s0 <= fin_mu_index;
+    cfg_age_full_s0 <= cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH-1:0];
+    cfg_age_shift_s0 <= cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH+:ERH_REF_AGE_SHIFT_WIDTH];
+    cfg_ref_enable_s0 <= cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT];
+    tap_dd_total_s0 <= tap_dd_total;
+  end
 
   // shared log and exp units, inputs registered here
   reg [ERH_SNR_LOG_IN_WIDTH-1:0] math_log_in;
@@ -227,31 +304,27 @@ module erh_snr_calc (
   reg [22:0] calc_energy_inner_low;
   reg [21:0] calc_energy_inner_high;
 
-  wire [ERH_REF_AGE_FULL_WIDTH-1:0] cfg_age_full = cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH-1:0];
-  wire [ERH_REF_AGE_SHIFT_WIDTH-1:0] cfg_age_shift =
-      cfg_snr_ref[ERH_REF_AGE_FULL_WIDTH+:ERH_REF_AGE_SHIFT_WIDTH];
-  wire cfg_ref_enable = cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT];
   wire [25:0] calc_fa_noise = calc_fa_noise_full[40:15];
-  wire [12:0] calc_fa_over = {1'b0, fin_ref_age} - {1'b0, cfg_age_full};
-  wire [11:0] calc_fa_fall = calc_fa_over[11:0] >> cfg_age_shift;
-  wire calc_fa_usable = cfg_ref_enable && fin_ref_ready && (calc_fa_sn != 40'd0);
+  wire [12:0] calc_fa_over = {1'b0, fin_ref_age_s0} - {1'b0, cfg_age_full_s0};
+  wire [11:0] calc_fa_fall = calc_fa_over[11:0] >> cfg_age_shift_s0;
+  wire calc_fa_usable = cfg_ref_enable_s0 && fin_ref_ready_s0 && (calc_fa_sn != 40'd0);
 
-  wire [26:0] calc_corr_clamped = (fin_da_corr[26] || fin_da_corr == 27'sd0) ? 27'd1 : fin_da_corr;
-  wire [26:0] ref_corr_clamped = (snr_da_corr[26] || snr_da_corr == 27'sd0) ? 27'd1 : snr_da_corr;
+  wire [26:0] calc_corr_clamped = (fin_da_corr_s0[26] || fin_da_corr_s0 == 27'sd0) ? 27'd1 : fin_da_corr_s0;
+  wire [26:0] ref_corr_clamped = (snr_da_corr_s0[26] || snr_da_corr_s0 == 27'sd0) ? 27'd1 : snr_da_corr_s0;
 
   reg [5:0] calc_sum2_msb;
   integer msb_index;
   always @(*) begin
     calc_sum2_msb = 6'd0;
     for (msb_index = 0; msb_index < 37; msb_index = msb_index + 1) begin
-      if (fin_all_sum2[msb_index]) calc_sum2_msb = msb_index[5:0];
+      if (fin_all_sum2_s0[msb_index]) calc_sum2_msb = msb_index[5:0];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // shifted moments and sums of which the program keeps a slice
-  wire [59:0] calc_f_full = fin_pay_sum4 >> {calc_shift, 1'b0};
-  wire [36:0] calc_t_full = fin_all_sum2 >> calc_shift;
+  wire [59:0] calc_f_full = fin_pay_sum4_s0 >> {calc_shift, 1'b0};
+  wire [36:0] calc_t_full = fin_all_sum2_s0 >> calc_shift;
   wire [38:0] calc_rem_diff = {1'b0, calc_rem[35:0], calc_disc[35:34]} - {1'b0, 18'd0, calc_root, 2'b01};
   wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
   wire signed [19:0] calc_dec_term = calc_kept_none ? calc_est_da : calc_est_dc;
@@ -277,9 +350,9 @@ module erh_snr_calc (
     if (calc_mode == CALC_REF) begin
       case (calc_step)
         6'd0: calc_log_select = {37'd0, ref_corr_clamped};
-        6'd1: calc_log_select = {54'd0, snr_da_count};
-        6'd2: calc_log_select = {54'd0, snr_da_dof};
-        6'd3: calc_log_select = (snr_da_energy == 48'd0) ? 64'd1 : {16'd0, snr_da_energy};
+        6'd1: calc_log_select = {54'd0, snr_da_count_s0};
+        6'd2: calc_log_select = {54'd0, snr_da_dof_s0};
+        6'd3: calc_log_select = (snr_da_energy_s0 == 48'd0) ? 64'd1 : {16'd0, snr_da_energy_s0};
         default: calc_log_select = 64'd1;
       endcase
       if (calc_step == 6'd8) begin
@@ -290,16 +363,16 @@ module erh_snr_calc (
     end else if (calc_mode == CALC_FINAL) begin
       case (calc_step)
         6'd22: calc_log_select = {37'd0, calc_corr_clamped};
-        6'd23: calc_log_select = {54'd0, fin_da_count};
+        6'd23: calc_log_select = {54'd0, fin_da_count_s0};
         6'd24:
         calc_log_select = (calc_decided_energy == 48'd0 || calc_decided_energy[47]) ?
             64'd1 : {16'd0, calc_decided_energy};
-        6'd25: calc_log_select = {50'd0, fin_pay_count};
-        6'd26: calc_log_select = {54'd0, fin_da_dof};
-        6'd27: calc_log_select = (fin_da_energy == 48'd0) ? 64'd1 : {16'd0, fin_da_energy};
+        6'd25: calc_log_select = {50'd0, fin_pay_count_s0};
+        6'd26: calc_log_select = {54'd0, fin_da_dof_s0};
+        6'd27: calc_log_select = (fin_da_energy_s0 == 48'd0) ? 64'd1 : {16'd0, fin_da_energy_s0};
         6'd28:
         calc_log_select = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
-        6'd29: calc_log_select = {50'd0, fin_pay_count} + {54'd0, fin_da_dof};
+        6'd29: calc_log_select = {50'd0, fin_pay_count_s0} + {54'd0, fin_da_dof_s0};
         6'd30: calc_log_select = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
         6'd31: calc_log_select = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
         6'd32: calc_log_select = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
@@ -327,8 +400,8 @@ module erh_snr_calc (
       calc_esn0_tag <= 1'b0;
     end else begin
       calc_esn0_valid <= 1'b0;
-      if (calc_ref_start) calc_ref_pending <= 1'b1;
-      if (calc_final_start) calc_final_pending <= 1'b1;
+      if (calc_ref_start_s0) calc_ref_pending <= 1'b1;
+      if (calc_final_start_s0) calc_final_pending <= 1'b1;
 
       case (calc_mode)
         CALC_IDLE: begin
@@ -365,8 +438,8 @@ module erh_snr_calc (
               else ref_scale <= {5'd0 - math_exp_int[4:0], math_exp_mant[14:8]};
             end
             6'd13: begin
-              calc_gain_outer <= {16'd0, ref_amp} * {12'd0, (snr_in_const == ERH_CONST_16APSK) ? snr_in_r2 : RADIUS_ONE};
-              calc_gain_inner <= {16'd0, ref_amp} * {12'd0, snr_in_r1};
+              calc_gain_outer <= {16'd0, ref_amp} * {12'd0, (snr_in_const_s0 == ERH_CONST_16APSK) ? snr_in_r2_s0 : RADIUS_ONE};
+              calc_gain_inner <= {16'd0, ref_amp} * {12'd0, snr_in_r1_s0};
             end
             6'd14: begin
               ref_gain_outer <= calc_gain_outer_round[15:1];
@@ -393,25 +466,25 @@ module erh_snr_calc (
             // normalize the payload moments
             6'd0: begin
               calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
-              calc_decided_energy <= {4'd0, fin_pay_sum2, 7'd0} + {tap_dd_total[46:0], 1'b0};
-              calc_kept_none <= (fin_pay_count == 14'd0);
-              calc_short <= (fin_all_count < PAYLOAD_PERIOD);
+              calc_decided_energy <= {4'd0, fin_pay_sum2_s0, 7'd0} + {tap_dd_total_s0[46:0], 1'b0};
+              calc_kept_none <= (fin_pay_count_s0 == 14'd0);
+              calc_short <= (fin_all_count_s0 < PAYLOAD_PERIOD);
             end
             6'd1: begin
-              calc_total_energy <= fin_da_energy + calc_decided_energy;
+              calc_total_energy <= fin_da_energy_s0 + calc_decided_energy;
               calc_t <= calc_t_full[16:0];
               calc_f <= calc_f_full[35:0];
-              calc_fa_noise_full <= {16'd0, fin_ref} * {26'd0, erh_snr_gain(fin_mu_index)};
+              calc_fa_noise_full <= {16'd0, fin_ref_s0} * {26'd0, erh_snr_gain(fin_mu_index_s0)};
             end
             6'd2: begin
               calc_t_sq <= calc_t * calc_t;
-              calc_sf_low <= calc_f[17:0] * fin_all_count;
-              calc_sf_high <= calc_f[35:18] * fin_all_count;
-              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_all_count};
+              calc_sf_low <= calc_f[17:0] * fin_all_count_s0;
+              calc_sf_high <= calc_f[35:18] * fin_all_count_s0;
+              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_all_count_s0};
             end
             6'd3: begin
               calc_sf <= {calc_sf_high, 18'd0} + {18'd0, calc_sf_low};
-              calc_fa_excess <= $signed({1'b0, fin_all_sum2, 3'd0}) - $signed({1'b0, calc_fa_sn});
+              calc_fa_excess <= $signed({1'b0, fin_all_sum2_s0, 3'd0}) - $signed({1'b0, calc_fa_sn});
               if (!calc_fa_usable) calc_fa_weight <= 5'd0;
               else if (calc_fa_over[12]) calc_fa_weight <= WEIGHT_FULL;
               else if (calc_fa_fall >= 12'd16) calc_fa_weight <= 5'd0;
@@ -437,8 +510,8 @@ module erh_snr_calc (
             end
             6'd23: begin
               if (calc_disc_bad) calc_root <= 18'd0;
-              calc_work_low <= calc_t * fin_kurt_root[7:0];
-              calc_work_high <= calc_t * fin_kurt_root[15:8];
+              calc_work_low <= calc_t * fin_kurt_root_s0[7:0];
+              calc_work_high <= calc_t * fin_kurt_root_s0[15:8];
             end
             6'd24: calc_work <= {calc_work_high, 8'd0} + {8'd0, calc_work_low};
             6'd25: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
@@ -529,7 +602,7 @@ module erh_snr_calc (
             end
             // estimator choice by the data-aided estimate
             6'd40: begin
-              case (fin_const)
+              case (fin_const_s0)
                 ERH_CONST_QPSK: begin
                   if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
                   else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
@@ -563,8 +636,8 @@ module erh_snr_calc (
             6'd46: begin
               calc_esn0 <= calc_db_round[31:16];
               calc_esn0_valid <= 1'b1;
-              calc_esn0_fade <= fin_fade;
-              calc_esn0_tag <= fin_tag;
+              calc_esn0_fade <= fin_fade_s0;
+              calc_esn0_tag <= fin_tag_s0;
               calc_mode <= CALC_IDLE;
             end
             default: ;

@@ -8,11 +8,12 @@ module erh_snr_erase (
     snr_valid_s2,
     snr_first_s2,
     snr_last_s2,
-    snr_pay_s2,
+    snr_kind_s2,
     snr_ptr_s2,
     snr_m4_done,
     snr_m4_power,
-    snr_m4_square,
+    snr_m4_low,
+    snr_m4_high,
     ers_dec_valid,
     ers_dec_erase,
     ers_dec_ptr,
@@ -45,11 +46,12 @@ module erh_snr_erase (
   input wire snr_valid_s2;
   input wire snr_first_s2;
   input wire snr_last_s2;
-  input wire snr_pay_s2;
+  input wire [ERH_SYM_KIND_WIDTH-1:0] snr_kind_s2;
   input wire [DELAY_PTR_WIDTH:0] snr_ptr_s2;
   input wire snr_m4_done;
   input wire [ERH_SNR_POWER_WIDTH-1:0] snr_m4_power;
-  input wire [ERH_SNR_SQUARE_WIDTH-1:0] snr_m4_square;
+  input wire [ERH_SNR_SQUARE_PART_WIDTH-1:0] snr_m4_low;
+  input wire [ERH_SNR_SQUARE_PART_WIDTH-1:0] snr_m4_high;
 
   output reg ers_dec_valid;
   output reg ers_dec_erase;
@@ -70,6 +72,55 @@ module erh_snr_erase (
   localparam [4:0] WINDOW_LAST = 5'd23;
   localparam [POS_WIDTH-1:0] WINDOW_BACK = 6'd22;
   localparam [RING_WIDTH-1:0] WINDOW_SPAN = 5'd24;
+
+  // Every input is registered first, so that the hard block asks only a register setup of its
+  // parent. Decisions leave a clock later for it.
+  reg cfg_erase_s0;
+  reg [ERH_SNR_REF_MARGIN_WIDTH-1:0] cfg_noise_margin_s0;
+  reg [ERH_SNR_REF_MARGIN_WIDTH-1:0] cfg_signal_margin_s0;
+  reg ers_uw_done_s0;
+  reg [ERH_SNR_LIMIT_WIDTH-1:0] ers_uw_noise_s0;
+  reg [ERH_SNR_SIGNAL_WIDTH-1:0] ers_uw_signal_s0;
+  reg ers_valid_s0;
+  reg ers_first_s0;
+  reg ers_last_s0;
+  reg [ERH_SYM_KIND_WIDTH-1:0] ers_kind_s0;
+  reg [DELAY_PTR_WIDTH:0] ers_ptr_s0;
+  reg ers_m4_done_s0;
+  reg [ERH_SNR_POWER_WIDTH-1:0] ers_m4_power_s0;
+  reg [ERH_SNR_SQUARE_PART_WIDTH-1:0] ers_m4_low_s0;
+  reg [ERH_SNR_SQUARE_PART_WIDTH-1:0] ers_m4_high_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ers_uw_done_s0 <= 1'b0;
+      ers_valid_s0 <= 1'b0;
+      ers_m4_done_s0 <= 1'b0;
+    end else begin
+      ers_uw_done_s0 <= snr_uw_done;
+      ers_valid_s0 <= snr_valid_s2;
+      ers_m4_done_s0 <= snr_m4_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    cfg_erase_s0 <= cfg_snr_ref[ERH_SNR_REF_ERASE_BIT];
+    cfg_noise_margin_s0 <= cfg_snr_ref[ERH_SNR_REF_NOISE_LSB+:ERH_SNR_REF_MARGIN_WIDTH];
+    cfg_signal_margin_s0 <= cfg_snr_ref[ERH_SNR_REF_SIGNAL_LSB+:ERH_SNR_REF_MARGIN_WIDTH];
+    ers_uw_noise_s0 <= snr_uw_noise;
+    ers_uw_signal_s0 <= snr_uw_signal;
+    ers_first_s0 <= snr_first_s2;
+    ers_last_s0 <= snr_last_s2;
+    ers_kind_s0 <= snr_kind_s2;
+    ers_ptr_s0 <= snr_ptr_s2;
+    ers_m4_power_s0 <= snr_m4_power;
+    ers_m4_low_s0 <= snr_m4_low;
+    ers_m4_high_s0 <= snr_m4_high;
+  end
+
+  wire ers_pay_s0 = ers_valid_s0 && (ers_kind_s0 == ERH_SYM_PAYLOAD);
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] ers_m4_square_s0 = {ers_m4_high_s0, {ERH_SNR_POWER_HALF_WIDTH{1'b0}}} +
+      {{ERH_SNR_POWER_HALF_WIDTH{1'b0}}, ers_m4_low_s0};
 
   // burst threshold: two bits of a multiplier a clock, one root bit a clock, then the signal margin
   localparam [2:0] THR_IDLE = 3'd0;
@@ -98,10 +149,8 @@ module erh_snr_erase (
   reg signed [LIMIT_WIDTH-1:0] ers_limit;
   reg ers_enable;
 
-  wire [MARGIN_WIDTH-1:0] cfg_noise_margin = cfg_snr_ref[ERH_SNR_REF_NOISE_LSB+:MARGIN_WIDTH];
-  wire [MARGIN_WIDTH-1:0] cfg_signal_margin = cfg_snr_ref[ERH_SNR_REF_SIGNAL_LSB+:MARGIN_WIDTH];
-  wire [33:0] thr_mix = {4'd0, snr_uw_noise} + {1'b0, snr_uw_signal, 1'b0};
-  wire [15:0] thr_noise_factor = NOISE_BASE + {1'd0, cfg_noise_margin} * ROOT_WINDOW[9:0];
+  wire [33:0] thr_mix = {4'd0, ers_uw_noise_s0} + {1'b0, ers_uw_signal_s0, 1'b0};
+  wire [15:0] thr_noise_factor = NOISE_BASE + {1'd0, cfg_noise_margin_s0} * ROOT_WINDOW[9:0];
   wire [15:0] thr_signal_factor = {1'd0, thr_signal_margin} * ROOT_WINDOW[9:0];
 
   // one root bit per clock
@@ -147,17 +196,17 @@ module erh_snr_erase (
       thr_noise_limit <= {LIMIT_WIDTH{1'b0}};
       ers_limit <= {LIMIT_WIDTH{1'b0}};
       ers_enable <= 1'b0;
-    end else if (snr_uw_done) begin
+    end else if (ers_uw_done_s0) begin
       thr_state <= THR_PRODUCT;
       thr_step <= 6'd17;
-      thr_noise <= snr_uw_noise;
-      thr_signal <= snr_uw_signal;
+      thr_noise <= ers_uw_noise_s0;
+      thr_signal <= ers_uw_signal_s0;
       thr_mix_digits <= {2'd0, thr_mix};
       thr_noise_digits <= {20'd0, thr_noise_factor};
       thr_radicand <= 64'd0;
       thr_noise_product <= 46'd0;
-      thr_signal_margin <= cfg_signal_margin;
-      thr_enable_next <= cfg_snr_ref[ERH_SNR_REF_ERASE_BIT];
+      thr_signal_margin <= cfg_signal_margin_s0;
+      thr_enable_next <= cfg_erase_s0;
     end else begin
       case (thr_state)
         THR_PRODUCT: begin
@@ -218,19 +267,19 @@ module erh_snr_erase (
     if (!rst_n) begin
       ers_seg_pos <= 8'd0;
       ers_fresh <= 1'b0;
-    end else if (snr_valid_s2) begin
-      ers_seg_pos <= (snr_first_s2 || !snr_pay_s2) ? 8'd0 : ers_seg_pos + 8'd1;
-      if (snr_pay_s2) ers_fresh <= 1'b0;
-      else if (snr_first_s2) ers_fresh <= 1'b1;
+    end else if (ers_valid_s0) begin
+      ers_seg_pos <= (ers_first_s0 || !ers_pay_s0) ? 8'd0 : ers_seg_pos + 8'd1;
+      if (ers_pay_s0) ers_fresh <= 1'b0;
+      else if (ers_first_s0) ers_fresh <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (snr_pay_s2) begin
-      ers_first_m <= ers_fresh || snr_first_s2;
-      ers_end_m <= (ers_seg_pos == 8'd255) || snr_last_s2;
-      ers_last_m <= snr_last_s2;
-      ers_ptr_m <= snr_ptr_s2;
+    if (ers_pay_s0) begin
+      ers_first_m <= ers_fresh || ers_first_s0;
+      ers_end_m <= (ers_seg_pos == 8'd255) || ers_last_s0;
+      ers_last_m <= ers_last_s0;
+      ers_ptr_m <= ers_ptr_s0;
     end
   end
 
@@ -295,11 +344,11 @@ module erh_snr_erase (
       ers_valid_e3 <= 1'b0;
       ers_fire_e3 <= 1'b0;
     end else begin
-      ers_valid_e1 <= snr_m4_done;
+      ers_valid_e1 <= ers_m4_done_s0;
       ers_valid_e2 <= ers_valid_e1;
       ers_valid_e3 <= ers_valid_e2;
       ers_fire_e3 <= ers_valid_e2 && ers_full_e2 && ers_enable && ers_below;
-      if (snr_m4_done) begin
+      if (ers_m4_done_s0) begin
         ers_wr_pos <= ers_in_pos + 1'b1;
         ers_window_count <= ers_window_next;
         ers_seg_count <= ers_seg_next;
@@ -309,9 +358,9 @@ module erh_snr_erase (
   end
 
   always @(posedge clk) begin
-    if (snr_m4_done) begin
-      ring_power[ers_in_pos[RING_WIDTH-1:0]] <= snr_m4_power;
-      ring_square[ers_in_pos[RING_WIDTH-1:0]] <= snr_m4_square;
+    if (ers_m4_done_s0) begin
+      ring_power[ers_in_pos[RING_WIDTH-1:0]] <= ers_m4_power_s0;
+      ring_square[ers_in_pos[RING_WIDTH-1:0]] <= ers_m4_square_s0;
       ring_ptr[ers_in_pos[RING_WIDTH-1:0]] <= ers_ptr_m;
       ring_first[ers_in_pos[RING_WIDTH-1:0]] <= ers_first_m;
       ring_last[ers_in_pos[RING_WIDTH-1:0]] <= ers_last_m;
@@ -320,7 +369,7 @@ module erh_snr_erase (
       ers_full_e1 <= (ers_window_next == WINDOW_LAST + 5'd1);
       ers_span_e1 <= ers_seg_next - 5'd1;
       ers_pos_e1 <= ers_in_pos;
-      ers_in_e1 <= snr_m4_power;
+      ers_in_e1 <= ers_m4_power_s0;
       ers_out_e1 <= ers_window_full ? ring_power[ers_out_index] : {ERH_SNR_POWER_WIDTH{1'b0}};
     end
     if (ers_valid_e1) begin
@@ -347,7 +396,7 @@ module erh_snr_erase (
       ers_allowed_pos <= {POS_WIDTH{1'b0}};
     end else begin
       for (ring_index = 0; ring_index < RING_DEPTH; ring_index = ring_index + 1) begin
-        if (snr_m4_done && ers_in_pos[RING_WIDTH-1:0] == ring_index[RING_WIDTH-1:0]) begin
+        if (ers_m4_done_s0 && ers_in_pos[RING_WIDTH-1:0] == ring_index[RING_WIDTH-1:0]) begin
           ring_erase[ring_index] <= 1'b0;
         end else if (ers_fire_e3 && (ers_pos_e3[RING_WIDTH-1:0] - ring_index[RING_WIDTH-1:0] <= ers_span_e3)) begin
           ring_erase[ring_index] <= 1'b1;

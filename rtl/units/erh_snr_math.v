@@ -21,9 +21,30 @@ module erh_snr_math (
   output reg signed [ERH_SNR_EXP_INT_WIDTH-1:0] math_exp_int;
   output reg [ERH_SNR_MANT_WIDTH-1:0] math_exp_mant;
 
+  // log2 fields: leading-one position, table index, interpolation fraction
+  localparam LOG_EXP_WIDTH = $clog2(ERH_SNR_LOG_IN_WIDTH);
+  localparam [LOG_EXP_WIDTH-1:0] LOG_MSB_TOP = {LOG_EXP_WIDTH{1'b1}};
+  localparam LOG_FRAC_WIDTH = ERH_SNR_LOG_WIDTH - LOG_EXP_WIDTH;
+  localparam LOG_INDEX_WIDTH = 6;
+  localparam LOG_INTERP_WIDTH = 8;
+  localparam LOG_INDEX_LSB = ERH_SNR_LOG_IN_WIDTH - 1 - LOG_INDEX_WIDTH;
+  localparam LOG_INTERP_LSB = LOG_INDEX_LSB - LOG_INTERP_WIDTH;
+  localparam LOG_TABLE_WIDTH = LOG_FRAC_WIDTH + 1;
+  localparam LOG_STEP_WIDTH = LOG_TABLE_WIDTH + LOG_INTERP_WIDTH;
+  localparam LOG_ROUND_WIDTH = LOG_STEP_WIDTH - LOG_INTERP_WIDTH;
+  localparam [LOG_STEP_WIDTH-1:0] LOG_ROUND = 1 << (LOG_INTERP_WIDTH - 1);
+
+  // exp2 fields: integer part, table index, interpolation fraction
+  localparam EXP_INDEX_WIDTH = 6;
+  localparam EXP_INTERP_WIDTH = 6;
+  localparam EXP_FRAC_WIDTH = EXP_INDEX_WIDTH + EXP_INTERP_WIDTH;
+  localparam EXP_STEP_WIDTH = ERH_SNR_MANT_WIDTH - 1 - EXP_INDEX_WIDTH;
+  localparam EXP_PRODUCT_WIDTH = EXP_STEP_WIDTH + EXP_INTERP_WIDTH;
+  localparam [EXP_PRODUCT_WIDTH-1:0] EXP_ROUND = 1 << (EXP_INTERP_WIDTH - 1);
+
   // log2 table, entry i is round(4096 log2(1 + i/64))
-  function [12:0] log_table;
-    input [6:0] index;
+  function [LOG_TABLE_WIDTH-1:0] log_table;
+    input [LOG_INDEX_WIDTH:0] index;
     begin
       case (index)
         7'd0: log_table = 13'd0;
@@ -96,8 +117,8 @@ module erh_snr_math (
   endfunction
 
   // exp2 table, entry j is round(32768 2^(j/64))
-  function [16:0] exp_table;
-    input [5:0] index;
+  function [ERH_SNR_MANT_WIDTH-1:0] exp_table;
+    input [EXP_INDEX_WIDTH-1:0] index;
     begin
       case (index)
         6'd0: exp_table = 17'd32768;
@@ -169,8 +190,8 @@ module erh_snr_math (
   endfunction
 
   // exp2 step table, entry j is exp_table(j + 1) - exp_table(j)
-  function [9:0] exp_step_table;
-    input [5:0] index;
+  function [EXP_STEP_WIDTH-1:0] exp_step_table;
+    input [EXP_INDEX_WIDTH-1:0] index;
     begin
       case (index)
         6'd0: exp_step_table = 10'd357;
@@ -242,74 +263,76 @@ module erh_snr_math (
   endfunction
 
   // log2: normalize, then interpolate between table entries
-  reg [5:0] log_msb;
+  reg [LOG_EXP_WIDTH-1:0] log_msb;
   integer bit_index;
 
   always @(*) begin
-    log_msb = 6'd0;
-    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-      if (math_log_in[bit_index]) log_msb = bit_index[5:0];
+    log_msb = {LOG_EXP_WIDTH{1'b0}};
+    for (bit_index = 0; bit_index < ERH_SNR_LOG_IN_WIDTH; bit_index = bit_index + 1) begin
+      if (math_log_in[bit_index]) log_msb = bit_index[LOG_EXP_WIDTH-1:0];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // only the bits below the leading one are used
-  wire [63:0] log_norm = math_log_in << (6'd63 - log_msb);
+  wire [ERH_SNR_LOG_IN_WIDTH-1:0] log_norm = math_log_in << (LOG_MSB_TOP - log_msb);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [ 5:0] log_exponent_s1;
-  reg  [ 5:0] log_index_s1;
-  reg  [ 7:0] log_frac_s1;
+  reg [LOG_EXP_WIDTH-1:0] log_exponent_s1;
+  reg [LOG_INDEX_WIDTH-1:0] log_index_s1;
+  reg [LOG_INTERP_WIDTH-1:0] log_frac_s1;
 
   always @(posedge clk) begin
     log_exponent_s1 <= log_msb;
-    log_index_s1 <= log_norm[62:57];
-    log_frac_s1 <= log_norm[56:49];
+    log_index_s1 <= log_norm[LOG_INDEX_LSB+:LOG_INDEX_WIDTH];
+    log_frac_s1 <= log_norm[LOG_INTERP_LSB+:LOG_INTERP_WIDTH];
   end
 
-  wire [12:0] log_low = log_table({1'b0, log_index_s1});
-  wire [12:0] log_high = log_table({1'b0, log_index_s1} + 7'd1);
+  wire [LOG_TABLE_WIDTH-1:0] log_low = log_table({1'b0, log_index_s1});
+  wire [LOG_TABLE_WIDTH-1:0] log_high = log_table({1'b0, log_index_s1} + 1'b1);
 
-  reg [5:0] log_exponent_s2;
-  reg [12:0] log_low_s2;
-  reg [16:0] log_step_s2;
+  reg [LOG_EXP_WIDTH-1:0] log_exponent_s2;
+  reg [LOG_TABLE_WIDTH-1:0] log_low_s2;
+  reg [LOG_STEP_WIDTH-1:0] log_step_s2;
 
   always @(posedge clk) begin
     log_exponent_s2 <= log_exponent_s1;
     log_low_s2 <= log_low;
-    log_step_s2 <= ({4'd0, log_high} - {4'd0, log_low}) * {9'd0, log_frac_s1};
+    log_step_s2 <= ({{LOG_INTERP_WIDTH{1'b0}}, log_high} - {{LOG_INTERP_WIDTH{1'b0}}, log_low}) * log_frac_s1;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the low eight bits of the step are dropped by the rounding
-  wire [16:0] log_step_round = log_step_s2 + 17'd128;
+  // the rounding drops the fraction bits of the step
+  wire [LOG_STEP_WIDTH-1:0] log_step_round = log_step_s2 + LOG_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    math_log_out <= {log_exponent_s2, 12'd0} + {5'd0, log_low_s2} + {9'd0, log_step_round[16:8]};
+    math_log_out <= {log_exponent_s2, {LOG_FRAC_WIDTH{1'b0}}} + {{LOG_EXP_WIDTH - 1{1'b0}}, log_low_s2} +
+        {{LOG_EXP_WIDTH - 1{1'b0}}, log_step_round[LOG_INTERP_WIDTH+:LOG_ROUND_WIDTH]};
   end
 
   // exp2 of a signed log value
-  wire [5:0] exp_index = math_exp_in[11:6];
+  wire [EXP_INDEX_WIDTH-1:0] exp_index = math_exp_in[EXP_INTERP_WIDTH+:EXP_INDEX_WIDTH];
+  wire [EXP_INTERP_WIDTH-1:0] exp_frac = math_exp_in[EXP_INTERP_WIDTH-1:0];
 
-  reg signed [7:0] exp_int_s1;
-  reg [16:0] exp_low_s1;
-  reg [15:0] exp_step_s1;
+  reg signed [ERH_SNR_EXP_INT_WIDTH-1:0] exp_int_s1;
+  reg [ERH_SNR_MANT_WIDTH-1:0] exp_low_s1;
+  reg [EXP_PRODUCT_WIDTH-1:0] exp_step_s1;
 
   always @(posedge clk) begin
-    exp_int_s1  <= math_exp_in[19:12];
+    exp_int_s1  <= math_exp_in[EXP_FRAC_WIDTH+:ERH_SNR_EXP_INT_WIDTH];
     exp_low_s1  <= exp_table(exp_index);
-    exp_step_s1 <= {6'd0, exp_step_table(exp_index)} * {10'd0, math_exp_in[5:0]};
+    exp_step_s1 <= exp_step_table(exp_index) * exp_frac;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the low six bits of the step are dropped by the rounding
-  wire [15:0] exp_step_round = exp_step_s1 + 16'd32;
+  // the rounding drops the fraction bits of the step
+  wire [EXP_PRODUCT_WIDTH-1:0] exp_step_round = exp_step_s1 + EXP_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     math_exp_int  <= exp_int_s1;
-    math_exp_mant <= exp_low_s1 + {7'd0, exp_step_round[15:6]};
+    math_exp_mant <= exp_low_s1 + {{EXP_INDEX_WIDTH + 1{1'b0}}, exp_step_round[EXP_INTERP_WIDTH+:EXP_STEP_WIDTH]};
   end
 
 endmodule

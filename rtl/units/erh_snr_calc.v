@@ -99,20 +99,58 @@ module erh_snr_calc (
   output reg calc_esn0_fade;
   output reg calc_esn0_tag;
 
-  localparam [15:0] RADIUS_ONE = 16'h4000;
+  // radii with 14 fraction bits
+  localparam RADIUS_FRAC_WIDTH = ERH_RADIUS_WIDTH - 2;
+  localparam RADIUS_HALF_WIDTH = ERH_RADIUS_WIDTH / 2;
+  localparam [ERH_RADIUS_WIDTH-1:0] RADIUS_ONE = 1 << RADIUS_FRAC_WIDTH;
 
-  localparam signed [19:0] LOG_MIN = -20'sd27213;
-  localparam signed [19:0] LOG_MAX = 20'sd81640;
-  localparam signed [19:0] LOG_4DB = 20'sd5443;
-  localparam signed [19:0] LOG_9DB = 20'sd12246;
-  localparam signed [19:0] LOG_13DB = 20'sd17689;
-  localparam signed [19:0] LOG_15DB = 20'sd20410;
-  localparam [13:0] DB_PER_LOG = 14'd12330;
-  localparam signed [19:0] DECISION_BASE = 20'sd10240;
-  localparam signed [19:0] DECISION_SPAN = 20'sd15360;
-  localparam [4:0] DECISION_LAST = 5'd30;
+  // estimates in log2 units of 1/4096: twice a log and a sign
+  localparam LOG_FRAC_WIDTH = 12;
+  localparam EST_WIDTH = ERH_SNR_LOG_WIDTH + 2;
+  localparam AVG_WIDTH = EST_WIDTH + 1;
+  localparam BLEND_WIDTH = EST_WIDTH + 2;
+  localparam LOG_MIN_VALUE = -27213;
+  localparam LOG_MAX_VALUE = 81640;
+  localparam signed [EST_WIDTH-1:0] LOG_MIN = LOG_MIN_VALUE;
+  localparam signed [EST_WIDTH-1:0] LOG_MAX = LOG_MAX_VALUE;
+  localparam signed [EST_WIDTH-1:0] LOG_4DB = 5443;
+  localparam signed [EST_WIDTH-1:0] LOG_9DB = 12246;
+  localparam signed [EST_WIDTH-1:0] LOG_13DB = 17689;
+  localparam signed [EST_WIDTH-1:0] LOG_15DB = 20410;
+  localparam signed [BLEND_WIDTH-1:0] BLEND_MIN = LOG_MIN_VALUE;
+  localparam signed [BLEND_WIDTH-1:0] BLEND_MAX = LOG_MAX_VALUE;
+  localparam signed [EST_WIDTH-1:0] LOG_HALF = 1 << (LOG_FRAC_WIDTH - 1);
+  localparam signed [EST_WIDTH-1:0] LOG_SCALE_BASE = 8 << LOG_FRAC_WIDTH;
+  localparam signed [EST_WIDTH-1:0] LOG_ESN0_BASE = 6 << LOG_FRAC_WIDTH;
+
+  // decibels with 8 fraction bits from 12330 / 65536 of a log unit
+  localparam DB_FACTOR_WIDTH = 14;
+  localparam DB_SHIFT = 16;
+  localparam DB_WIDTH = EST_WIDTH + DB_FACTOR_WIDTH;
+  localparam [DB_FACTOR_WIDTH-1:0] DB_PER_LOG = 12330;
+  localparam signed [DB_WIDTH-1:0] DB_ROUND = 1 << (DB_SHIFT - 1);
+
+  // decision table: 31 entries 512 log units apart
+  localparam DEC_INDEX_WIDTH = 5;
+  localparam DEC_FRAC_WIDTH = 9;
+  localparam DEC_FRAC_LOW_WIDTH = 5;
+  localparam DEC_FRAC_HIGH_WIDTH = DEC_FRAC_WIDTH - DEC_FRAC_LOW_WIDTH;
+  localparam DEC_TABLE_WIDTH = 13;
+  localparam DEC_STEP_WIDTH = DEC_TABLE_WIDTH + 1;
+  localparam DEC_LOW_PRODUCT_WIDTH = DEC_STEP_WIDTH + DEC_FRAC_LOW_WIDTH + 1;
+  localparam DEC_HIGH_PRODUCT_WIDTH = DEC_STEP_WIDTH + DEC_FRAC_HIGH_WIDTH + 1;
+  localparam DEC_PRODUCT_WIDTH = DEC_HIGH_PRODUCT_WIDTH + DEC_FRAC_LOW_WIDTH;
+  localparam DEC_TERM_WIDTH = DEC_PRODUCT_WIDTH - DEC_FRAC_WIDTH;
+  localparam signed [EST_WIDTH-1:0] DECISION_BASE = 10240;
+  localparam signed [EST_WIDTH-1:0] DECISION_SPAN = 15360;
+  localparam [DEC_INDEX_WIDTH-1:0] DECISION_LAST = 30;
+
+  // floor-aided weight from 0 to 16
+  localparam WEIGHT_WIDTH = 5;
+  localparam WEIGHT_SHIFT = WEIGHT_WIDTH - 1;
+  localparam [WEIGHT_WIDTH-1:0] WEIGHT_FULL = 1 << WEIGHT_SHIFT;
+  localparam [ERH_REF_AGE_WIDTH-1:0] WEIGHT_SPAN = 1 << WEIGHT_SHIFT;
   localparam [ERH_SNR_PAY_COUNT_WIDTH-1:0] PAYLOAD_PERIOD = ERH_PILOT_PERIOD;
-  localparam [4:0] WEIGHT_FULL = 5'd16;
 
   // Every input is registered first, so that the hard block asks only a register setup of its
   // parent. Both programs start a clock later for it.
@@ -215,169 +253,253 @@ module erh_snr_calc (
   end
 
   // reference and final programs
-  localparam [1:0] CALC_IDLE = 2'd0;
-  localparam [1:0] CALC_REF = 2'd1;
-  localparam [1:0] CALC_FINAL = 2'd2;
+  localparam MODE_WIDTH = 2;
+  localparam STEP_WIDTH = 6;
+  localparam [MODE_WIDTH-1:0] CALC_IDLE = 2'd0;
+  localparam [MODE_WIDTH-1:0] CALC_REF = 2'd1;
+  localparam [MODE_WIDTH-1:0] CALC_FINAL = 2'd2;
 
-  reg [1:0] calc_mode;
-  reg [5:0] calc_step;
+  // payload moments normalized to a 17-bit sum, and the products behind G and d
+  localparam SHIFT_WIDTH = $clog2(ERH_SNR_SUM2_WIDTH);
+  localparam NORM_WIDTH = 17;
+  localparam NORM_SQ_WIDTH = 2 * NORM_WIDTH;
+  localparam DISC_WIDTH = NORM_SQ_WIDTH + 2;
+  localparam DISC_HALF_WIDTH = DISC_WIDTH / 2;
+  localparam SF_PART_WIDTH = DISC_HALF_WIDTH + ERH_SNR_PAY_COUNT_WIDTH;
+  localparam SF_WIDTH = DISC_WIDTH + ERH_SNR_PAY_COUNT_WIDTH;
+  localparam ROOT_WIDTH = DISC_WIDTH / 2;
+  localparam REM_WIDTH = DISC_WIDTH + 2;
+  localparam WORK_PART_WIDTH = NORM_WIDTH + RADIUS_HALF_WIDTH;
+  localparam WORK_WIDTH = NORM_WIDTH + ERH_RADIUS_WIDTH;
+  localparam DEN_WIDTH = WORK_WIDTH - RADIUS_FRAC_WIDTH + 1;
+  localparam [SHIFT_WIDTH-1:0] NORM_TOP = NORM_WIDTH - 1;
+
+  // energies: 128 Tk plus twice the residual
+  localparam ENERGY_TOP = ERH_SNR_ENERGY_WIDTH - 1;
+  localparam DECIDED_SHIFT = 7;
+  localparam DECIDED_PAD_WIDTH = ERH_SNR_ENERGY_WIDTH - ERH_SNR_SUM2_WIDTH - DECIDED_SHIFT;
+
+  // floor-aided terms: N over 2^15, S N, 8 T - S N
+  localparam NOISE_GAIN_WIDTH = 16;
+  localparam NOISE_GAIN_FRAC_WIDTH = 15;
+  localparam FA_NOISE_FULL_WIDTH = ERH_REF_WIDTH + NOISE_GAIN_WIDTH;
+  localparam FA_SN_WIDTH = ERH_REF_WIDTH + ERH_SNR_PAY_COUNT_WIDTH;
+  localparam FA_EXCESS_WIDTH = FA_SN_WIDTH + 1;
+  localparam FA_EXCESS_SHIFT = 3;
+  localparam FA_DIFF_WIDTH = EST_WIDTH + 1;
+  localparam FA_STEP_WIDTH = FA_DIFF_WIDTH + WEIGHT_WIDTH;
+  localparam FA_OVER_WIDTH = ERH_REF_AGE_WIDTH + 1;
+
+  // amplitude reference, LLR scale and ring gains
+  localparam AMP_SHIFT_WIDTH = $clog2(ERH_SNR_MANT_WIDTH);
+  localparam [AMP_SHIFT_WIDTH-1:0] AMP_SHIFT_BASE = ERH_SNR_MANT_WIDTH - 2;
+  localparam [ERH_AMP_REF_WIDTH-1:0] AMP_MAX = {ERH_AMP_REF_WIDTH{1'b1}};
+  localparam signed [ERH_SNR_EXP_INT_WIDTH-1:0] AMP_INT_MAX = ERH_AMP_REF_WIDTH - 1;
+  localparam signed [ERH_SNR_EXP_INT_WIDTH-1:0] AMP_INT_MIN = -1;
+  localparam SCALE_MANT_WIDTH = 7;
+  localparam SCALE_EXP_WIDTH = ERH_LLR_SCALE_WIDTH - SCALE_MANT_WIDTH;
+  localparam SCALE_MANT_LSB = ERH_SNR_MANT_WIDTH - 2 - SCALE_MANT_WIDTH;
+  localparam signed [ERH_SNR_EXP_INT_WIDTH-1:0] SCALE_INT_MIN = -((1 << SCALE_EXP_WIDTH) - 1);
+  localparam GAIN_PRODUCT_WIDTH = ERH_AMP_REF_WIDTH + ERH_RADIUS_WIDTH;
+  localparam GAIN_SHIFT = 11;
+  localparam GAIN_ROUND_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_SHIFT;
+  localparam GAIN_LOW_WIDTH = 8;
+  localparam GAIN_HIGH_WIDTH = ERH_SNR_GAIN_WIDTH - GAIN_LOW_WIDTH;
+  localparam ENERGY_LOW_WIDTH = ERH_SNR_GAIN_WIDTH + GAIN_LOW_WIDTH;
+  localparam ENERGY_HIGH_WIDTH = ERH_SNR_GAIN_WIDTH + GAIN_HIGH_WIDTH;
+
+  // zero padding of the log operands
+  localparam LOG_PAD_CORR = ERH_SNR_LOG_IN_WIDTH - ERH_SNR_CORR_WIDTH;
+  localparam LOG_PAD_COUNT = ERH_SNR_LOG_IN_WIDTH - ERH_SNR_COUNT_WIDTH;
+  localparam LOG_PAD_PAY_COUNT = ERH_SNR_LOG_IN_WIDTH - ERH_SNR_PAY_COUNT_WIDTH;
+  localparam LOG_PAD_ENERGY = ERH_SNR_LOG_IN_WIDTH - ERH_SNR_ENERGY_WIDTH;
+  localparam LOG_PAD_ROOT = ERH_SNR_LOG_IN_WIDTH - ROOT_WIDTH;
+  localparam LOG_PAD_DEN = ERH_SNR_LOG_IN_WIDTH - DEN_WIDTH;
+  localparam LOG_PAD_EXCESS = ERH_SNR_LOG_IN_WIDTH - FA_EXCESS_WIDTH;
+  localparam LOG_PAD_SN = ERH_SNR_LOG_IN_WIDTH - FA_SN_WIDTH;
+  localparam [ERH_SNR_LOG_IN_WIDTH-1:0] LOG_ONE = 1;
+  localparam [ERH_SNR_CORR_WIDTH-1:0] CORR_ONE = 1;
+
+  reg [MODE_WIDTH-1:0] calc_mode;
+  reg [STEP_WIDTH-1:0] calc_step;
   reg calc_ref_pending;
   reg calc_final_pending;
 
-  reg [17:0] calc_log_x;
-  reg [17:0] calc_log_count;
-  reg [17:0] calc_log_dof;
-  reg [17:0] calc_log_energy;
-  reg [17:0] calc_log_total;
-  reg [17:0] calc_log_total_dof;
-  reg [17:0] calc_log_root;
-  reg [17:0] calc_log_den;
-  reg [17:0] calc_log_excess;
-  reg [17:0] calc_log_noise;
-  reg [17:0] calc_log_decided;
-  reg [17:0] calc_log_kept;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_x;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_count;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_dof;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_energy;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_total;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_total_dof;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_root;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_den;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_excess;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_noise;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_decided;
+  reg [ERH_SNR_LOG_WIDTH-1:0] calc_log_kept;
 
-  reg [47:0] calc_total_energy;
-  reg [47:0] calc_decided_energy;
-  reg [5:0] calc_shift;
-  reg [16:0] calc_t;
-  reg [35:0] calc_f;
-  reg [33:0] calc_t_sq;
-  reg [31:0] calc_sf_low;
-  reg [31:0] calc_sf_high;
-  reg [49:0] calc_sf;
-  reg [35:0] calc_disc;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] calc_total_energy;
+  reg [ERH_SNR_ENERGY_WIDTH-1:0] calc_decided_energy;
+  reg [SHIFT_WIDTH-1:0] calc_shift;
+  reg [NORM_WIDTH-1:0] calc_t;
+  reg [DISC_WIDTH-1:0] calc_f;
+  reg [NORM_SQ_WIDTH-1:0] calc_t_sq;
+  reg [SF_PART_WIDTH-1:0] calc_sf_low;
+  reg [SF_PART_WIDTH-1:0] calc_sf_high;
+  reg [SF_WIDTH-1:0] calc_sf;
+  reg [DISC_WIDTH-1:0] calc_disc;
   reg calc_disc_bad;
-  reg [24:0] calc_work_low;
-  reg [24:0] calc_work_high;
+  reg [WORK_PART_WIDTH-1:0] calc_work_low;
+  reg [WORK_PART_WIDTH-1:0] calc_work_high;
   /* verilator lint_off UNUSEDSIGNAL */
   // wide working registers of which the program reads a slice
-  reg [37:0] calc_rem;
-  reg [17:0] calc_root;
-  reg [32:0] calc_work;
-  reg [41:0] calc_fa_noise_full;
-  reg signed [33:0] calc_db_full;
+  reg [REM_WIDTH-1:0] calc_rem;
+  reg [ROOT_WIDTH-1:0] calc_root;
+  reg [WORK_WIDTH-1:0] calc_work;
+  reg [FA_NOISE_FULL_WIDTH-1:0] calc_fa_noise_full;
+  reg signed [DB_WIDTH-1:0] calc_db_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [19:0] calc_den;
-  reg signed [19:0] calc_est_da;
-  reg signed [19:0] calc_est_dd;
-  reg signed [19:0] calc_est_mom;
-  reg signed [19:0] calc_est_fa;
-  reg signed [19:0] calc_est_dp;
-  reg signed [19:0] calc_est_dc;
-  reg [4:0] calc_dec_index;
-  reg [8:0] calc_dec_frac;
-  reg [12:0] calc_dec_low;
-  reg signed [13:0] calc_dec_step;
-  reg signed [19:0] calc_dec_prod_low;
-  reg signed [18:0] calc_dec_prod_high;
+  reg signed [DEN_WIDTH-1:0] calc_den;
+  reg signed [EST_WIDTH-1:0] calc_est_da;
+  reg signed [EST_WIDTH-1:0] calc_est_dd;
+  reg signed [EST_WIDTH-1:0] calc_est_mom;
+  reg signed [EST_WIDTH-1:0] calc_est_fa;
+  reg signed [EST_WIDTH-1:0] calc_est_dp;
+  reg signed [EST_WIDTH-1:0] calc_est_dc;
+  reg [DEC_INDEX_WIDTH-1:0] calc_dec_index;
+  reg [DEC_FRAC_WIDTH-1:0] calc_dec_frac;
+  reg [DEC_TABLE_WIDTH-1:0] calc_dec_low;
+  reg signed [DEC_STEP_WIDTH-1:0] calc_dec_step;
+  reg signed [DEC_LOW_PRODUCT_WIDTH-1:0] calc_dec_prod_low;
+  reg signed [DEC_HIGH_PRODUCT_WIDTH-1:0] calc_dec_prod_high;
   /* verilator lint_off UNUSEDSIGNAL */
   // the interpolation keeps the product over 512
-  reg signed [23:0] calc_dec_prod;
+  reg signed [DEC_PRODUCT_WIDTH-1:0] calc_dec_prod;
   /* verilator lint_on UNUSEDSIGNAL */
   reg calc_kept_none;
   reg calc_short;
-  reg signed [19:0] calc_dec_mean;
-  reg signed [19:0] calc_mom_mean;
-  reg signed [21:0] calc_est;
+  reg signed [EST_WIDTH-1:0] calc_dec_mean;
+  reg signed [EST_WIDTH-1:0] calc_mom_mean;
+  reg signed [BLEND_WIDTH-1:0] calc_est;
 
   // floor-aided terms
-  reg [39:0] calc_fa_sn;
-  reg signed [40:0] calc_fa_excess;
-  reg [4:0] calc_fa_weight;
-  reg signed [20:0] calc_fa_diff;
+  reg [FA_SN_WIDTH-1:0] calc_fa_sn;
+  reg signed [FA_EXCESS_WIDTH-1:0] calc_fa_excess;
+  reg [WEIGHT_WIDTH-1:0] calc_fa_weight;
+  reg signed [FA_DIFF_WIDTH-1:0] calc_fa_diff;
   /* verilator lint_off UNUSEDSIGNAL */
   // the blend keeps the product over 16
-  reg signed [25:0] calc_fa_step;
+  reg signed [FA_STEP_WIDTH-1:0] calc_fa_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // amplitude and gains
   reg signed [ERH_SNR_EXP_INT_WIDTH-1:0] calc_amp_int;
-  reg [16:0] calc_amp_rounded;
+  reg [ERH_SNR_MANT_WIDTH-1:0] calc_amp_rounded;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the rounding keeps bits 15:1 of each sum
-  reg [27:0] calc_gain_outer;
-  reg [27:0] calc_gain_inner;
+  // the rounding keeps the gain bits of each sum
+  reg [GAIN_PRODUCT_WIDTH-1:0] calc_gain_outer;
+  reg [GAIN_PRODUCT_WIDTH-1:0] calc_gain_inner;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [22:0] calc_energy_outer_low;
-  reg [21:0] calc_energy_outer_high;
-  reg [22:0] calc_energy_inner_low;
-  reg [21:0] calc_energy_inner_high;
+  reg [ENERGY_LOW_WIDTH-1:0] calc_energy_outer_low;
+  reg [ENERGY_HIGH_WIDTH-1:0] calc_energy_outer_high;
+  reg [ENERGY_LOW_WIDTH-1:0] calc_energy_inner_low;
+  reg [ENERGY_HIGH_WIDTH-1:0] calc_energy_inner_high;
 
-  wire [25:0] calc_fa_noise = calc_fa_noise_full[40:15];
-  wire [12:0] calc_fa_over = {1'b0, fin_ref_age_s0} - {1'b0, cfg_age_full_s0};
-  wire [11:0] calc_fa_fall = calc_fa_over[11:0] >> cfg_age_shift_s0;
-  wire calc_fa_usable = cfg_ref_enable_s0 && fin_ref_ready_s0 && (calc_fa_sn != 40'd0);
+  wire [ERH_REF_WIDTH-1:0] calc_fa_noise = calc_fa_noise_full[NOISE_GAIN_FRAC_WIDTH+:ERH_REF_WIDTH];
+  wire [FA_OVER_WIDTH-1:0] calc_fa_over = {1'b0, fin_ref_age_s0} - {1'b0, cfg_age_full_s0};
+  wire [ERH_REF_AGE_WIDTH-1:0] calc_fa_fall = calc_fa_over[ERH_REF_AGE_WIDTH-1:0] >> cfg_age_shift_s0;
+  wire calc_fa_usable = cfg_ref_enable_s0 && fin_ref_ready_s0 && (calc_fa_sn != {FA_SN_WIDTH{1'b0}});
 
-  wire [26:0] calc_corr_clamped = (fin_da_corr_s0[26] || fin_da_corr_s0 == 27'sd0) ? 27'd1 : fin_da_corr_s0;
-  wire [26:0] ref_corr_clamped = (snr_da_corr_s0[26] || snr_da_corr_s0 == 27'sd0) ? 27'd1 : snr_da_corr_s0;
+  wire calc_corr_low = fin_da_corr_s0[ERH_SNR_CORR_WIDTH-1] || fin_da_corr_s0 == {ERH_SNR_CORR_WIDTH{1'b0}};
+  wire ref_corr_low = snr_da_corr_s0[ERH_SNR_CORR_WIDTH-1] || snr_da_corr_s0 == {ERH_SNR_CORR_WIDTH{1'b0}};
+  wire [ERH_SNR_CORR_WIDTH-1:0] calc_corr_clamped = calc_corr_low ? CORR_ONE : fin_da_corr_s0;
+  wire [ERH_SNR_CORR_WIDTH-1:0] ref_corr_clamped = ref_corr_low ? CORR_ONE : snr_da_corr_s0;
 
-  reg [5:0] calc_sum2_msb;
+  reg [SHIFT_WIDTH-1:0] calc_sum2_msb;
   integer msb_index;
   always @(*) begin
-    calc_sum2_msb = 6'd0;
-    for (msb_index = 0; msb_index < 37; msb_index = msb_index + 1) begin
-      if (fin_all_sum2_s0[msb_index]) calc_sum2_msb = msb_index[5:0];
+    calc_sum2_msb = {SHIFT_WIDTH{1'b0}};
+    for (msb_index = 0; msb_index < ERH_SNR_SUM2_WIDTH; msb_index = msb_index + 1) begin
+      if (fin_all_sum2_s0[msb_index]) calc_sum2_msb = msb_index[SHIFT_WIDTH-1:0];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // shifted moments and sums of which the program keeps a slice
-  wire [59:0] calc_f_full = fin_pay_sum4_s0 >> {calc_shift, 1'b0};
-  wire [36:0] calc_t_full = fin_all_sum2_s0 >> calc_shift;
-  wire [38:0] calc_rem_diff = {1'b0, calc_rem[35:0], calc_disc[35:34]} - {1'b0, 18'd0, calc_root, 2'b01};
-  wire signed [20:0] calc_avg = calc_est_mom + calc_est_da;
-  wire signed [19:0] calc_dec_term = calc_kept_none ? calc_est_da : calc_est_dc;
-  wire signed [20:0] calc_dec_avg = calc_est_da + calc_dec_term;
-  wire signed [19:0] calc_dec_offset = calc_est_dp - DECISION_BASE;
-  wire signed [33:0] calc_db_round = calc_db_full + 34'sd32768;
+  wire [ERH_SNR_SUM4_WIDTH-1:0] calc_f_full = fin_pay_sum4_s0 >> {calc_shift, 1'b0};
+  wire [ERH_SNR_SUM2_WIDTH-1:0] calc_t_full = fin_all_sum2_s0 >> calc_shift;
+  wire [REM_WIDTH:0] calc_rem_diff = {1'b0, calc_rem[DISC_WIDTH-1:0], calc_disc[DISC_WIDTH-1-:2]} -
+      {{REM_WIDTH - ROOT_WIDTH - 1{1'b0}}, calc_root, 2'b01};
+  wire signed [AVG_WIDTH-1:0] calc_avg = calc_est_mom + calc_est_da;
+  wire signed [EST_WIDTH-1:0] calc_dec_term = calc_kept_none ? calc_est_da : calc_est_dc;
+  wire signed [AVG_WIDTH-1:0] calc_dec_avg = calc_est_da + calc_dec_term;
+  wire signed [EST_WIDTH-1:0] calc_dec_offset = calc_est_dp - DECISION_BASE;
+  wire signed [DB_WIDTH-1:0] calc_db_round = calc_db_full + DB_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [37:0] calc_rem_shifted = {calc_rem[35:0], calc_disc[35:34]};
-  wire signed [21:0] calc_fa_blend = calc_est + $signed(calc_fa_step[25:4]);
+  wire [REM_WIDTH-1:0] calc_rem_shifted = {calc_rem[DISC_WIDTH-1:0], calc_disc[DISC_WIDTH-1-:2]};
+  wire signed [BLEND_WIDTH-1:0] calc_fa_blend = calc_est + $signed(calc_fa_step[FA_STEP_WIDTH-1:WEIGHT_SHIFT]);
 
-  wire [4:0] calc_amp_shift = 5'd15 - math_exp_int[4:0];
-  wire [16:0] calc_amp_round = (math_exp_mant + (17'd1 << (calc_amp_shift - 5'd1))) >> calc_amp_shift;
+  wire [AMP_SHIFT_WIDTH-1:0] calc_amp_shift = AMP_SHIFT_BASE - math_exp_int[AMP_SHIFT_WIDTH-1:0];
+  wire [ERH_SNR_MANT_WIDTH-1:0] calc_amp_round =
+      (math_exp_mant + ({{ERH_SNR_MANT_WIDTH - 1{1'b0}}, 1'b1} << (calc_amp_shift - 1'b1))) >> calc_amp_shift;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the rounding keeps bits 15:1 of each sum
-  wire [16:0] calc_gain_outer_round = calc_gain_outer[27:11] + 17'd1;
-  wire [16:0] calc_gain_inner_round = calc_gain_inner[27:11] + 17'd1;
+  // the rounding keeps the gain bits of each sum
+  wire [GAIN_ROUND_WIDTH-1:0] calc_gain_outer_round = calc_gain_outer[GAIN_PRODUCT_WIDTH-1:GAIN_SHIFT] + 1'b1;
+  wire [GAIN_ROUND_WIDTH-1:0] calc_gain_inner_round = calc_gain_inner[GAIN_PRODUCT_WIDTH-1:GAIN_SHIFT] + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [12:0] calc_dec_next = erh_snr_decision(calc_dec_index + 5'd1);
+  wire [DEC_TABLE_WIDTH-1:0] calc_dec_next = erh_snr_decision(calc_dec_index + 1'b1);
+  wire [ERH_RADIUS_WIDTH-1:0] calc_radius_outer = (snr_in_const_s0 == ERH_CONST_16APSK) ? snr_in_r2_s0 : RADIUS_ONE;
+
+  // log and exp operands of each step
+  wire [EST_WIDTH-1:0] calc_amp_log = $signed({2'b00, calc_log_x}) + LOG_HALF - $signed({2'b00, calc_log_count});
+  wire [EST_WIDTH-1:0] calc_scale_log = LOG_SCALE_BASE + $signed({2'b00, calc_log_dof}) -
+      $signed({2'b00, calc_log_energy});
+  wire [ERH_SNR_LOG_IN_WIDTH-1:0] calc_log_corr_ref = {{LOG_PAD_CORR{1'b0}}, ref_corr_clamped};
+  wire [ERH_SNR_LOG_IN_WIDTH-1:0] calc_log_corr_fin = {{LOG_PAD_CORR{1'b0}}, calc_corr_clamped};
+  wire [ERH_SNR_LOG_IN_WIDTH-1:0] calc_log_pay_count = {{LOG_PAD_PAY_COUNT{1'b0}}, fin_pay_count_s0};
+  wire [ERH_SNR_LOG_IN_WIDTH-1:0] calc_log_fin_dof = {{LOG_PAD_COUNT{1'b0}}, fin_da_dof_s0};
+  wire calc_decided_none = calc_decided_energy == {ERH_SNR_ENERGY_WIDTH{1'b0}} || calc_decided_energy[ENERGY_TOP];
+  wire calc_total_none = calc_total_energy == {ERH_SNR_ENERGY_WIDTH{1'b0}} || calc_total_energy[ENERGY_TOP];
+
+  // estimates widened for the choice
+  wire signed [BLEND_WIDTH-1:0] calc_wide_dd = {{BLEND_WIDTH - EST_WIDTH{calc_est_dd[EST_WIDTH-1]}}, calc_est_dd};
+  wire signed [BLEND_WIDTH-1:0] calc_wide_mom = {{BLEND_WIDTH - EST_WIDTH{calc_est_mom[EST_WIDTH-1]}}, calc_est_mom};
+  wire signed [BLEND_WIDTH-1:0] calc_wide_mom_mean = {{BLEND_WIDTH - EST_WIDTH{calc_mom_mean[EST_WIDTH-1]}}, calc_mom_mean};
+  wire signed [BLEND_WIDTH-1:0] calc_wide_dec_mean = {{BLEND_WIDTH - EST_WIDTH{calc_dec_mean[EST_WIDTH-1]}}, calc_dec_mean};
+  wire signed [BLEND_WIDTH-1:0] calc_wide_da = {{BLEND_WIDTH - EST_WIDTH{calc_est_da[EST_WIDTH-1]}}, calc_est_da};
 
   always @(*) begin
-    calc_log_select = 64'd1;
-    calc_exp_select = 20'sd0;
+    calc_log_select = LOG_ONE;
+    calc_exp_select = {ERH_SNR_EXP_IN_WIDTH{1'b0}};
     if (calc_mode == CALC_REF) begin
       case (calc_step)
-        6'd0: calc_log_select = {37'd0, ref_corr_clamped};
-        6'd1: calc_log_select = {54'd0, snr_da_count_s0};
-        6'd2: calc_log_select = {54'd0, snr_da_dof_s0};
-        6'd3: calc_log_select = (snr_da_energy_s0 == 48'd0) ? 64'd1 : {16'd0, snr_da_energy_s0};
-        default: calc_log_select = 64'd1;
+        6'd0: calc_log_select = calc_log_corr_ref;
+        6'd1: calc_log_select = {{LOG_PAD_COUNT{1'b0}}, snr_da_count_s0};
+        6'd2: calc_log_select = {{LOG_PAD_COUNT{1'b0}}, snr_da_dof_s0};
+        6'd3:
+        calc_log_select = (snr_da_energy_s0 == {ERH_SNR_ENERGY_WIDTH{1'b0}}) ?
+            LOG_ONE : {{LOG_PAD_ENERGY{1'b0}}, snr_da_energy_s0};
+        default: calc_log_select = LOG_ONE;
       endcase
-      if (calc_step == 6'd8) begin
-        calc_exp_select = $signed({2'b00, calc_log_x}) + 20'sd2048 - $signed({2'b00, calc_log_count});
-      end else if (calc_step == 6'd9) begin
-        calc_exp_select = 20'sd32768 + $signed({2'b00, calc_log_dof}) - $signed({2'b00, calc_log_energy});
-      end
+      if (calc_step == 6'd8) calc_exp_select = calc_amp_log;
+      else if (calc_step == 6'd9) calc_exp_select = calc_scale_log;
     end else if (calc_mode == CALC_FINAL) begin
       case (calc_step)
-        6'd22: calc_log_select = {37'd0, calc_corr_clamped};
-        6'd23: calc_log_select = {54'd0, fin_da_count_s0};
-        6'd24:
-        calc_log_select = (calc_decided_energy == 48'd0 || calc_decided_energy[47]) ?
-            64'd1 : {16'd0, calc_decided_energy};
-        6'd25: calc_log_select = {50'd0, fin_pay_count_s0};
-        6'd26: calc_log_select = {54'd0, fin_da_dof_s0};
-        6'd27: calc_log_select = (fin_da_energy_s0 == 48'd0) ? 64'd1 : {16'd0, fin_da_energy_s0};
-        6'd28:
-        calc_log_select = (calc_total_energy == 48'd0 || calc_total_energy[47]) ? 64'd1 : {16'd0, calc_total_energy};
-        6'd29: calc_log_select = {50'd0, fin_pay_count_s0} + {54'd0, fin_da_dof_s0};
-        6'd30: calc_log_select = (calc_root == 18'd0) ? 64'd1 : {46'd0, calc_root};
-        6'd31: calc_log_select = (calc_den <= 20'sd0) ? 64'd1 : {44'd0, calc_den};
-        6'd32: calc_log_select = (calc_fa_excess <= 41'sd0) ? 64'd1 : {23'd0, calc_fa_excess};
-        6'd33: calc_log_select = (calc_fa_sn == 40'd0) ? 64'd1 : {24'd0, calc_fa_sn};
-        default: calc_log_select = 64'd1;
+        6'd22: calc_log_select = calc_log_corr_fin;
+        6'd23: calc_log_select = {{LOG_PAD_COUNT{1'b0}}, fin_da_count_s0};
+        6'd24: calc_log_select = calc_decided_none ? LOG_ONE : {{LOG_PAD_ENERGY{1'b0}}, calc_decided_energy};
+        6'd25: calc_log_select = calc_log_pay_count;
+        6'd26: calc_log_select = calc_log_fin_dof;
+        6'd27:
+        calc_log_select = (fin_da_energy_s0 == {ERH_SNR_ENERGY_WIDTH{1'b0}}) ?
+            LOG_ONE : {{LOG_PAD_ENERGY{1'b0}}, fin_da_energy_s0};
+        6'd28: calc_log_select = calc_total_none ? LOG_ONE : {{LOG_PAD_ENERGY{1'b0}}, calc_total_energy};
+        6'd29: calc_log_select = calc_log_pay_count + calc_log_fin_dof;
+        6'd30: calc_log_select = (calc_root == {ROOT_WIDTH{1'b0}}) ? LOG_ONE : {{LOG_PAD_ROOT{1'b0}}, calc_root};
+        6'd31: calc_log_select = (calc_den <= 0) ? LOG_ONE : {{LOG_PAD_DEN{1'b0}}, calc_den};
+        6'd32: calc_log_select = (calc_fa_excess <= 0) ? LOG_ONE : {{LOG_PAD_EXCESS{1'b0}}, calc_fa_excess};
+        6'd33: calc_log_select = (calc_fa_sn == {FA_SN_WIDTH{1'b0}}) ? LOG_ONE : {{LOG_PAD_SN{1'b0}}, calc_fa_sn};
+        default: calc_log_select = LOG_ONE;
       endcase
     end
   end
@@ -385,17 +507,17 @@ module erh_snr_calc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       calc_mode <= CALC_IDLE;
-      calc_step <= 6'd0;
+      calc_step <= {STEP_WIDTH{1'b0}};
       calc_ref_pending <= 1'b0;
       calc_final_pending <= 1'b0;
-      ref_amp <= 12'd0;
-      ref_scale <= 12'd0;
-      ref_gain_outer <= 15'd0;
-      ref_gain_inner <= 15'd0;
-      ref_energy_outer <= 30'd0;
-      ref_energy_inner <= 30'd0;
+      ref_amp <= {ERH_AMP_REF_WIDTH{1'b0}};
+      ref_scale <= {ERH_LLR_SCALE_WIDTH{1'b0}};
+      ref_gain_outer <= {ERH_SNR_GAIN_WIDTH{1'b0}};
+      ref_gain_inner <= {ERH_SNR_GAIN_WIDTH{1'b0}};
+      ref_energy_outer <= {ERH_SNR_GAIN_ENERGY_WIDTH{1'b0}};
+      ref_energy_inner <= {ERH_SNR_GAIN_ENERGY_WIDTH{1'b0}};
       calc_esn0_valid <= 1'b0;
-      calc_esn0 <= 16'sd0;
+      calc_esn0 <= {ERH_ESN0_WIDTH{1'b0}};
       calc_esn0_fade <= 1'b0;
       calc_esn0_tag <= 1'b0;
     end else begin
@@ -405,7 +527,7 @@ module erh_snr_calc (
 
       case (calc_mode)
         CALC_IDLE: begin
-          calc_step <= 6'd0;
+          calc_step <= {STEP_WIDTH{1'b0}};
           if (calc_final_pending) begin
             calc_final_pending <= 1'b0;
             calc_mode <= CALC_FINAL;
@@ -416,7 +538,7 @@ module erh_snr_calc (
         end
 
         CALC_REF: begin
-          calc_step <= calc_step + 6'd1;
+          calc_step <= calc_step + 1'b1;
           case (calc_step)
             6'd4: calc_log_x <= math_log_out;
             6'd5: calc_log_count <= math_log_out;
@@ -429,31 +551,36 @@ module erh_snr_calc (
             // amplitude reference, twice the amplitude, saturated
             // llr scale as five exponent bits over seven mantissa bits
             6'd12: begin
-              if (calc_amp_int > 8'sd11) ref_amp <= 12'd4095;
-              else if (calc_amp_int < -8'sd1) ref_amp <= 12'd0;
-              else if (calc_amp_rounded > 17'd4095) ref_amp <= 12'd4095;
-              else ref_amp <= calc_amp_rounded[11:0];
-              if (math_exp_int >= 8'sd0) ref_scale <= {5'd0, 7'd127};
-              else if (math_exp_int < -8'sd31) ref_scale <= {5'd31, 7'd0};
-              else ref_scale <= {5'd0 - math_exp_int[4:0], math_exp_mant[14:8]};
+              if (calc_amp_int > AMP_INT_MAX) ref_amp <= AMP_MAX;
+              else if (calc_amp_int < AMP_INT_MIN) ref_amp <= {ERH_AMP_REF_WIDTH{1'b0}};
+              else if (calc_amp_rounded > {{ERH_SNR_MANT_WIDTH - ERH_AMP_REF_WIDTH{1'b0}}, AMP_MAX}) ref_amp <= AMP_MAX;
+              else ref_amp <= calc_amp_rounded[ERH_AMP_REF_WIDTH-1:0];
+              if (math_exp_int >= 0) ref_scale <= {{SCALE_EXP_WIDTH{1'b0}}, {SCALE_MANT_WIDTH{1'b1}}};
+              else if (math_exp_int < SCALE_INT_MIN) ref_scale <= {{SCALE_EXP_WIDTH{1'b1}}, {SCALE_MANT_WIDTH{1'b0}}};
+              else
+                ref_scale <= {
+                  -math_exp_int[SCALE_EXP_WIDTH-1:0], math_exp_mant[SCALE_MANT_LSB+:SCALE_MANT_WIDTH]
+                };
             end
             6'd13: begin
-              calc_gain_outer <= {16'd0, ref_amp} * {12'd0, (snr_in_const_s0 == ERH_CONST_16APSK) ? snr_in_r2_s0 : RADIUS_ONE};
-              calc_gain_inner <= {16'd0, ref_amp} * {12'd0, snr_in_r1_s0};
+              calc_gain_outer <= ref_amp * calc_radius_outer;
+              calc_gain_inner <= ref_amp * snr_in_r1_s0;
             end
             6'd14: begin
-              ref_gain_outer <= calc_gain_outer_round[15:1];
-              ref_gain_inner <= calc_gain_inner_round[15:1];
+              ref_gain_outer <= calc_gain_outer_round[1+:ERH_SNR_GAIN_WIDTH];
+              ref_gain_inner <= calc_gain_inner_round[1+:ERH_SNR_GAIN_WIDTH];
             end
             6'd15: begin
-              calc_energy_outer_low <= ref_gain_outer * ref_gain_outer[7:0];
-              calc_energy_outer_high <= ref_gain_outer * ref_gain_outer[14:8];
-              calc_energy_inner_low <= ref_gain_inner * ref_gain_inner[7:0];
-              calc_energy_inner_high <= ref_gain_inner * ref_gain_inner[14:8];
+              calc_energy_outer_low <= ref_gain_outer * ref_gain_outer[GAIN_LOW_WIDTH-1:0];
+              calc_energy_outer_high <= ref_gain_outer * ref_gain_outer[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
+              calc_energy_inner_low <= ref_gain_inner * ref_gain_inner[GAIN_LOW_WIDTH-1:0];
+              calc_energy_inner_high <= ref_gain_inner * ref_gain_inner[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
             end
             6'd16: begin
-              ref_energy_outer <= {calc_energy_outer_high, 8'd0} + {7'd0, calc_energy_outer_low};
-              ref_energy_inner <= {calc_energy_inner_high, 8'd0} + {7'd0, calc_energy_inner_low};
+              ref_energy_outer <= {calc_energy_outer_high, {GAIN_LOW_WIDTH{1'b0}}} +
+                  {{GAIN_HIGH_WIDTH{1'b0}}, calc_energy_outer_low};
+              ref_energy_inner <= {calc_energy_inner_high, {GAIN_LOW_WIDTH{1'b0}}} +
+                  {{GAIN_HIGH_WIDTH{1'b0}}, calc_energy_inner_low};
               calc_mode <= CALC_IDLE;
             end
             default: ;
@@ -461,60 +588,65 @@ module erh_snr_calc (
         end
 
         CALC_FINAL: begin
-          calc_step <= calc_step + 6'd1;
+          calc_step <= calc_step + 1'b1;
           case (calc_step)
             // normalize the payload moments
             6'd0: begin
-              calc_shift <= (calc_sum2_msb > 6'd16) ? calc_sum2_msb - 6'd16 : 6'd0;
-              calc_decided_energy <= {4'd0, fin_pay_sum2_s0, 7'd0} + {tap_dd_total_s0[46:0], 1'b0};
-              calc_kept_none <= (fin_pay_count_s0 == 14'd0);
+              calc_shift <= (calc_sum2_msb > NORM_TOP) ? calc_sum2_msb - NORM_TOP : {SHIFT_WIDTH{1'b0}};
+              calc_decided_energy <= {{DECIDED_PAD_WIDTH{1'b0}}, fin_pay_sum2_s0, {DECIDED_SHIFT{1'b0}}} +
+                  {tap_dd_total_s0[ERH_SNR_DD_WIDTH-2:0], 1'b0};
+              calc_kept_none <= (fin_pay_count_s0 == {ERH_SNR_PAY_COUNT_WIDTH{1'b0}});
               calc_short <= (fin_all_count_s0 < PAYLOAD_PERIOD);
             end
             6'd1: begin
               calc_total_energy <= fin_da_energy_s0 + calc_decided_energy;
-              calc_t <= calc_t_full[16:0];
-              calc_f <= calc_f_full[35:0];
-              calc_fa_noise_full <= {16'd0, fin_ref_s0} * {26'd0, erh_snr_gain(fin_mu_index_s0)};
+              calc_t <= calc_t_full[NORM_WIDTH-1:0];
+              calc_f <= calc_f_full[DISC_WIDTH-1:0];
+              calc_fa_noise_full <= fin_ref_s0 * erh_snr_gain(fin_mu_index_s0);
             end
             6'd2: begin
               calc_t_sq <= calc_t * calc_t;
-              calc_sf_low <= calc_f[17:0] * fin_all_count_s0;
-              calc_sf_high <= calc_f[35:18] * fin_all_count_s0;
-              calc_fa_sn <= {14'd0, calc_fa_noise} * {26'd0, fin_all_count_s0};
+              calc_sf_low <= calc_f[DISC_HALF_WIDTH-1:0] * fin_all_count_s0;
+              calc_sf_high <= calc_f[DISC_HALF_WIDTH+:DISC_HALF_WIDTH] * fin_all_count_s0;
+              calc_fa_sn <= calc_fa_noise * fin_all_count_s0;
             end
             6'd3: begin
-              calc_sf <= {calc_sf_high, 18'd0} + {18'd0, calc_sf_low};
-              calc_fa_excess <= $signed({1'b0, fin_all_sum2_s0, 3'd0}) - $signed({1'b0, calc_fa_sn});
-              if (!calc_fa_usable) calc_fa_weight <= 5'd0;
-              else if (calc_fa_over[12]) calc_fa_weight <= WEIGHT_FULL;
-              else if (calc_fa_fall >= 12'd16) calc_fa_weight <= 5'd0;
-              else calc_fa_weight <= WEIGHT_FULL - {1'b0, calc_fa_fall[3:0]};
+              calc_sf <= {calc_sf_high, {DISC_HALF_WIDTH{1'b0}}} + {{DISC_HALF_WIDTH{1'b0}}, calc_sf_low};
+              calc_fa_excess <= $signed({1'b0, fin_all_sum2_s0, {FA_EXCESS_SHIFT{1'b0}}}) - $signed({1'b0, calc_fa_sn});
+              if (!calc_fa_usable) calc_fa_weight <= {WEIGHT_WIDTH{1'b0}};
+              else if (calc_fa_over[ERH_REF_AGE_WIDTH]) calc_fa_weight <= WEIGHT_FULL;
+              else if (calc_fa_fall >= WEIGHT_SPAN) calc_fa_weight <= {WEIGHT_WIDTH{1'b0}};
+              else calc_fa_weight <= WEIGHT_FULL - {1'b0, calc_fa_fall[WEIGHT_SHIFT-1:0]};
             end
             6'd4: begin
-              calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[35:0]) || (calc_sf[49:36] != 14'd0);
-              calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[35:0];
-              calc_rem <= 38'd0;
-              calc_root <= 18'd0;
+              calc_disc_bad <= ({1'b0, calc_t_sq, 1'b0} <= calc_sf[DISC_WIDTH-1:0]) ||
+                  (calc_sf[SF_WIDTH-1:DISC_WIDTH] != {ERH_SNR_PAY_COUNT_WIDTH{1'b0}});
+              calc_disc <= {1'b0, calc_t_sq, 1'b0} - calc_sf[DISC_WIDTH-1:0];
+              calc_rem <= {REM_WIDTH{1'b0}};
+              calc_root <= {ROOT_WIDTH{1'b0}};
             end
             // integer square root, one bit per clock
             6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11, 6'd12, 6'd13,
             6'd14, 6'd15, 6'd16, 6'd17, 6'd18, 6'd19, 6'd20, 6'd21, 6'd22: begin
-              calc_disc <= {calc_disc[33:0], 2'b00};
-              if (!calc_rem_diff[38]) begin
-                calc_rem  <= calc_rem_diff[37:0];
-                calc_root <= {calc_root[16:0], 1'b1};
+              calc_disc <= {calc_disc[DISC_WIDTH-3:0], 2'b00};
+              if (!calc_rem_diff[REM_WIDTH]) begin
+                calc_rem  <= calc_rem_diff[REM_WIDTH-1:0];
+                calc_root <= {calc_root[ROOT_WIDTH-2:0], 1'b1};
               end else begin
                 calc_rem  <= calc_rem_shifted;
-                calc_root <= {calc_root[16:0], 1'b0};
+                calc_root <= {calc_root[ROOT_WIDTH-2:0], 1'b0};
               end
             end
             6'd23: begin
-              if (calc_disc_bad) calc_root <= 18'd0;
-              calc_work_low <= calc_t * fin_kurt_root_s0[7:0];
-              calc_work_high <= calc_t * fin_kurt_root_s0[15:8];
+              if (calc_disc_bad) calc_root <= {ROOT_WIDTH{1'b0}};
+              calc_work_low <= calc_t * fin_kurt_root_s0[RADIUS_HALF_WIDTH-1:0];
+              calc_work_high <= calc_t * fin_kurt_root_s0[RADIUS_HALF_WIDTH+:RADIUS_HALF_WIDTH];
             end
-            6'd24: calc_work <= {calc_work_high, 8'd0} + {8'd0, calc_work_low};
-            6'd25: calc_den <= $signed({1'b0, calc_work[32:14]}) - $signed({2'b00, calc_root});
+            6'd24:
+            calc_work <= {calc_work_high, {RADIUS_HALF_WIDTH{1'b0}}} + {{RADIUS_HALF_WIDTH{1'b0}}, calc_work_low};
+            6'd25:
+            calc_den <= $signed({1'b0, calc_work[WORK_WIDTH-1:RADIUS_FRAC_WIDTH]}) -
+                $signed({{DEN_WIDTH - ROOT_WIDTH{1'b0}}, calc_root});
             6'd26: calc_log_x <= math_log_out;
             6'd27: calc_log_count <= math_log_out;
             6'd28: calc_log_decided <= math_log_out;
@@ -524,7 +656,7 @@ module erh_snr_calc (
               calc_log_dof <= math_log_out;
               calc_est_dp <= $signed(
                   {1'b0, calc_log_x, 1'b0}
-              ) + 20'sd24576 - $signed(
+              ) + LOG_ESN0_BASE - $signed(
                   {1'b0, calc_log_count, 1'b0}
               ) - $signed(
                   {2'b00, calc_log_decided}
@@ -534,15 +666,15 @@ module erh_snr_calc (
             end
             6'd31: begin
               calc_log_energy <= math_log_out;
-              if (calc_dec_offset < 20'sd0) begin
-                calc_dec_index <= 5'd0;
-                calc_dec_frac  <= 9'd0;
+              if (calc_dec_offset < 0) begin
+                calc_dec_index <= {DEC_INDEX_WIDTH{1'b0}};
+                calc_dec_frac  <= {DEC_FRAC_WIDTH{1'b0}};
               end else if (calc_dec_offset >= DECISION_SPAN) begin
                 calc_dec_index <= DECISION_LAST;
-                calc_dec_frac  <= 9'd0;
+                calc_dec_frac  <= {DEC_FRAC_WIDTH{1'b0}};
               end else begin
-                calc_dec_index <= calc_dec_offset[13:9];
-                calc_dec_frac  <= calc_dec_offset[8:0];
+                calc_dec_index <= calc_dec_offset[DEC_FRAC_WIDTH+:DEC_INDEX_WIDTH];
+                calc_dec_frac  <= calc_dec_offset[DEC_FRAC_WIDTH-1:0];
               end
             end
             6'd32: begin
@@ -552,19 +684,23 @@ module erh_snr_calc (
             end
             6'd33: begin
               calc_log_total_dof <= math_log_out;
-              calc_dec_prod_low <= calc_dec_step * $signed({1'b0, calc_dec_frac[4:0]});
-              calc_dec_prod_high <= calc_dec_step * $signed({1'b0, calc_dec_frac[8:5]});
+              calc_dec_prod_low <= calc_dec_step * $signed({1'b0, calc_dec_frac[DEC_FRAC_LOW_WIDTH-1:0]});
+              calc_dec_prod_high <=
+                  calc_dec_step * $signed({1'b0, calc_dec_frac[DEC_FRAC_LOW_WIDTH+:DEC_FRAC_HIGH_WIDTH]});
             end
             6'd34: begin
               calc_log_root <= math_log_out;
-              calc_dec_prod <= $signed({calc_dec_prod_high, 5'd0}) + {{4{calc_dec_prod_low[19]}}, calc_dec_prod_low};
+              calc_dec_prod <= $signed({calc_dec_prod_high, {DEC_FRAC_LOW_WIDTH{1'b0}}}) +
+                  {{DEC_PRODUCT_WIDTH - DEC_LOW_PRODUCT_WIDTH{calc_dec_prod_low[DEC_LOW_PRODUCT_WIDTH-1]}},
+                   calc_dec_prod_low};
             end
             6'd35: begin
               calc_log_den <= math_log_out;
               calc_est_dc <= calc_est_dp - $signed(
-                  {7'd0, calc_dec_low}
+                  {{EST_WIDTH - DEC_TABLE_WIDTH{1'b0}}, calc_dec_low}
               ) - $signed(
-                  {{5{calc_dec_prod[23]}}, calc_dec_prod[23:9]}
+                  {{EST_WIDTH - DEC_TERM_WIDTH{calc_dec_prod[DEC_PRODUCT_WIDTH-1]}},
+                   calc_dec_prod[DEC_PRODUCT_WIDTH-1:DEC_FRAC_WIDTH]}
               );
             end
             6'd36: calc_log_excess <= math_log_out;
@@ -573,7 +709,7 @@ module erh_snr_calc (
             6'd38: begin
               calc_est_da <= $signed(
                   {1'b0, calc_log_x, 1'b0}
-              ) + 20'sd24576 - $signed(
+              ) + LOG_ESN0_BASE - $signed(
                   {1'b0, calc_log_count, 1'b0}
               ) - $signed(
                   {2'b00, calc_log_energy}
@@ -582,59 +718,59 @@ module erh_snr_calc (
               );
               calc_est_dd <= $signed(
                   {1'b0, calc_log_x, 1'b0}
-              ) + 20'sd24576 - $signed(
+              ) + LOG_ESN0_BASE - $signed(
                   {1'b0, calc_log_count, 1'b0}
               ) - $signed(
                   {2'b00, calc_log_total}
               ) + $signed(
                   {2'b00, calc_log_total_dof}
               );
-              if (calc_root == 18'd0) calc_est_mom <= LOG_MIN;
-              else if (calc_den <= 20'sd0) calc_est_mom <= LOG_MAX;
+              if (calc_root == {ROOT_WIDTH{1'b0}}) calc_est_mom <= LOG_MIN;
+              else if (calc_den <= 0) calc_est_mom <= LOG_MAX;
               else calc_est_mom <= $signed({2'b00, calc_log_root}) - $signed({2'b00, calc_log_den});
-              if (calc_fa_excess <= 41'sd0) calc_est_fa <= LOG_MIN;
+              if (calc_fa_excess <= 0) calc_est_fa <= LOG_MIN;
               else calc_est_fa <= $signed({2'b00, calc_log_excess}) - $signed({2'b00, calc_log_noise});
             end
             // means of two estimates, floored
             6'd39: begin
-              calc_dec_mean <= calc_dec_avg[20:1];
-              calc_mom_mean <= calc_avg[20:1];
+              calc_dec_mean <= calc_dec_avg[AVG_WIDTH-1:1];
+              calc_mom_mean <= calc_avg[AVG_WIDTH-1:1];
             end
             // estimator choice by the data-aided estimate
             6'd40: begin
               case (fin_const_s0)
                 ERH_CONST_QPSK: begin
-                  if (calc_est_da >= LOG_9DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
-                  else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
-                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
+                  if (calc_est_da >= LOG_9DB) calc_est <= calc_wide_dd;
+                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_wide_mom;
+                  else calc_est <= calc_wide_mom_mean;
                 end
                 ERH_CONST_8PSK: begin
-                  if (calc_est_da >= LOG_13DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
-                  else if (calc_est_da >= LOG_4DB) calc_est <= {{2{calc_est_mom[19]}}, calc_est_mom};
-                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
+                  if (calc_est_da >= LOG_13DB) calc_est <= calc_wide_dd;
+                  else if (calc_est_da >= LOG_4DB) calc_est <= calc_wide_mom;
+                  else calc_est <= calc_wide_mom_mean;
                 end
                 default: begin
-                  if (calc_est_da >= LOG_15DB) calc_est <= {{2{calc_est_dd[19]}}, calc_est_dd};
+                  if (calc_est_da >= LOG_15DB) calc_est <= calc_wide_dd;
                   else if (calc_est_da >= LOG_9DB)
-                    calc_est <= {{2{calc_dec_mean[19]}}, calc_dec_mean};
-                  else if (calc_short) calc_est <= {{2{calc_est_da[19]}}, calc_est_da};
-                  else calc_est <= {{2{calc_mom_mean[19]}}, calc_mom_mean};
+                    calc_est <= calc_wide_dec_mean;
+                  else if (calc_short) calc_est <= calc_wide_da;
+                  else calc_est <= calc_wide_mom_mean;
                 end
               endcase
             end
             // blend with the floor-aided estimate
-            6'd41: calc_fa_diff <= $signed({calc_est_fa[19], calc_est_fa}) - calc_est[20:0];
+            6'd41: calc_fa_diff <= $signed({calc_est_fa[EST_WIDTH-1], calc_est_fa}) - calc_est[FA_DIFF_WIDTH-1:0];
             6'd42: calc_fa_step <= $signed({1'b0, calc_fa_weight}) * calc_fa_diff;
             6'd43: begin
-              if (calc_fa_weight != 5'd0) calc_est <= calc_fa_blend;
+              if (calc_fa_weight != {WEIGHT_WIDTH{1'b0}}) calc_est <= calc_fa_blend;
             end
             6'd44: begin
-              if (calc_est < $signed({{2{LOG_MIN[19]}}, LOG_MIN})) calc_est <= {{2{LOG_MIN[19]}}, LOG_MIN};
-              else if (calc_est > $signed({2'b00, LOG_MAX})) calc_est <= {2'b00, LOG_MAX};
+              if (calc_est < BLEND_MIN) calc_est <= BLEND_MIN;
+              else if (calc_est > BLEND_MAX) calc_est <= BLEND_MAX;
             end
-            6'd45: calc_db_full <= $signed(calc_est[19:0]) * $signed({1'b0, DB_PER_LOG});
+            6'd45: calc_db_full <= $signed(calc_est[EST_WIDTH-1:0]) * $signed({1'b0, DB_PER_LOG});
             6'd46: begin
-              calc_esn0 <= calc_db_round[31:16];
+              calc_esn0 <= calc_db_round[DB_SHIFT+:ERH_ESN0_WIDTH];
               calc_esn0_valid <= 1'b1;
               calc_esn0_fade <= fin_fade_s0;
               calc_esn0_tag <= fin_tag_s0;

@@ -341,8 +341,8 @@ module erh_snr (
 
 
   // fade erasure decision
-  wire [23:0] ers_dec_power;
-  wire [47:0] ers_dec_square;
+  wire [ERH_SNR_POWER_WIDTH-1:0] ers_dec_power;
+  wire [ERH_SNR_SQUARE_WIDTH-1:0] ers_dec_square;
   wire ers_dec_first;
   wire ers_dec_last;
 
@@ -496,14 +496,14 @@ module erh_snr (
   wire [ERH_DESC_WIDTH-1:0] tap_desc = snr_desc_slot[snr_tap_entry[30]];
   /* verilator lint_on UNUSEDSIGNAL */
   wire tap_dd_done;
-  wire signed [47:0] tap_dd_total;
+  wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
 
-  wire [11:0] ref_amp;
-  wire [11:0] ref_scale;
-  wire [14:0] ref_gain_outer;
-  wire [14:0] ref_gain_inner;
-  wire [29:0] ref_energy_outer;
-  wire [29:0] ref_energy_inner;
+  wire [ERH_AMP_REF_WIDTH-1:0] ref_amp;
+  wire [ERH_LLR_SCALE_WIDTH-1:0] ref_scale;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_outer;
+  wire [ERH_SNR_GAIN_WIDTH-1:0] ref_gain_inner;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_outer;
+  wire [ERH_SNR_GAIN_ENERGY_WIDTH-1:0] ref_energy_inner;
 
   erh_snr_tap u_tap (
       .clk(clk),
@@ -527,7 +527,7 @@ module erh_snr (
 
   // reference and final Es/N0 programs
   wire calc_esn0_valid;
-  wire signed [15:0] calc_esn0;
+  wire signed [ERH_ESN0_WIDTH-1:0] calc_esn0;
   wire calc_esn0_fade;
   wire calc_esn0_tag;
 

@@ -448,6 +448,16 @@ module erh_snr_calc (
   wire [GAIN_ROUND_WIDTH-1:0] calc_gain_inner_round = calc_gain_inner[GAIN_PRODUCT_WIDTH-1:GAIN_SHIFT] + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DEC_TABLE_WIDTH-1:0] calc_dec_next = erh_snr_decision(calc_dec_index + 1'b1);
+
+  // The program reads its own copies of the amplitude and the gains, formed again from the registers
+  // behind them, so that the output registers drive nothing but the pins.
+  wire [ERH_AMP_REF_WIDTH-1:0] calc_amp_sat =
+      (calc_amp_int > AMP_INT_MAX) ? AMP_MAX :
+      (calc_amp_int < AMP_INT_MIN) ? {ERH_AMP_REF_WIDTH{1'b0}} :
+      (calc_amp_rounded > {{ERH_SNR_MANT_WIDTH - ERH_AMP_REF_WIDTH{1'b0}}, AMP_MAX}) ? AMP_MAX :
+      calc_amp_rounded[ERH_AMP_REF_WIDTH-1:0];
+  wire [ERH_SNR_GAIN_WIDTH-1:0] calc_gain_outer_next = calc_gain_outer_round[1+:ERH_SNR_GAIN_WIDTH];
+  wire [ERH_SNR_GAIN_WIDTH-1:0] calc_gain_inner_next = calc_gain_inner_round[1+:ERH_SNR_GAIN_WIDTH];
   wire [ERH_RADIUS_WIDTH-1:0] calc_radius_outer = (snr_in_const_s0 == ERH_CONST_16APSK) ? snr_in_r2_s0 : RADIUS_ONE;
 
   // log and exp operands of each step
@@ -551,10 +561,7 @@ module erh_snr_calc (
             // amplitude reference, twice the amplitude, saturated
             // llr scale as five exponent bits over seven mantissa bits
             6'd12: begin
-              if (calc_amp_int > AMP_INT_MAX) ref_amp <= AMP_MAX;
-              else if (calc_amp_int < AMP_INT_MIN) ref_amp <= {ERH_AMP_REF_WIDTH{1'b0}};
-              else if (calc_amp_rounded > {{ERH_SNR_MANT_WIDTH - ERH_AMP_REF_WIDTH{1'b0}}, AMP_MAX}) ref_amp <= AMP_MAX;
-              else ref_amp <= calc_amp_rounded[ERH_AMP_REF_WIDTH-1:0];
+              ref_amp <= calc_amp_sat;
               if (math_exp_int >= 0) ref_scale <= {{SCALE_EXP_WIDTH{1'b0}}, {SCALE_MANT_WIDTH{1'b1}}};
               else if (math_exp_int < SCALE_INT_MIN) ref_scale <= {{SCALE_EXP_WIDTH{1'b1}}, {SCALE_MANT_WIDTH{1'b0}}};
               else
@@ -563,18 +570,18 @@ module erh_snr_calc (
                 };
             end
             6'd13: begin
-              calc_gain_outer <= ref_amp * calc_radius_outer;
-              calc_gain_inner <= ref_amp * snr_in_r1_s0;
+              calc_gain_outer <= calc_amp_sat * calc_radius_outer;
+              calc_gain_inner <= calc_amp_sat * snr_in_r1_s0;
             end
             6'd14: begin
-              ref_gain_outer <= calc_gain_outer_round[1+:ERH_SNR_GAIN_WIDTH];
-              ref_gain_inner <= calc_gain_inner_round[1+:ERH_SNR_GAIN_WIDTH];
+              ref_gain_outer <= calc_gain_outer_next;
+              ref_gain_inner <= calc_gain_inner_next;
             end
             6'd15: begin
-              calc_energy_outer_low <= ref_gain_outer * ref_gain_outer[GAIN_LOW_WIDTH-1:0];
-              calc_energy_outer_high <= ref_gain_outer * ref_gain_outer[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
-              calc_energy_inner_low <= ref_gain_inner * ref_gain_inner[GAIN_LOW_WIDTH-1:0];
-              calc_energy_inner_high <= ref_gain_inner * ref_gain_inner[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
+              calc_energy_outer_low <= calc_gain_outer_next * calc_gain_outer_next[GAIN_LOW_WIDTH-1:0];
+              calc_energy_outer_high <= calc_gain_outer_next * calc_gain_outer_next[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
+              calc_energy_inner_low <= calc_gain_inner_next * calc_gain_inner_next[GAIN_LOW_WIDTH-1:0];
+              calc_energy_inner_high <= calc_gain_inner_next * calc_gain_inner_next[GAIN_LOW_WIDTH+:GAIN_HIGH_WIDTH];
             end
             6'd16: begin
               ref_energy_outer <= {calc_energy_outer_high, {GAIN_LOW_WIDTH{1'b0}}} +

@@ -104,7 +104,7 @@ module erh_snr_calc (
   localparam RADIUS_HALF_WIDTH = ERH_RADIUS_WIDTH / 2;
   localparam [ERH_RADIUS_WIDTH-1:0] RADIUS_ONE = 1 << RADIUS_FRAC_WIDTH;
 
-  // estimates in log2 units of 1/4096: twice a log and a sign
+  // estimates in log2 units of 1/4096, wide enough for twice a log and a sign
   localparam LOG_FRAC_WIDTH = 12;
   localparam EST_WIDTH = ERH_SNR_LOG_WIDTH + 2;
   localparam AVG_WIDTH = EST_WIDTH + 1;
@@ -290,7 +290,7 @@ module erh_snr_calc (
   localparam FA_STEP_WIDTH = FA_DIFF_WIDTH + WEIGHT_WIDTH;
   localparam FA_OVER_WIDTH = ERH_REF_AGE_WIDTH + 1;
 
-  // amplitude reference, LLR scale and ring gains
+  // amplitude reference, llr scale and ring gains
   localparam AMP_SHIFT_WIDTH = $clog2(ERH_SNR_MANT_WIDTH);
   localparam [AMP_SHIFT_WIDTH-1:0] AMP_SHIFT_BASE = ERH_SNR_MANT_WIDTH - 2;
   localparam [ERH_AMP_REF_WIDTH-1:0] AMP_MAX = {ERH_AMP_REF_WIDTH{1'b1}};

@@ -23,7 +23,7 @@ module erh_snr_erase (
     ers_dec_last
 );
 
-  parameter DELAY_PTR_WIDTH = 6;
+  parameter DELAY_PTR_WIDTH = 7;
 
   /* verilator lint_off UNUSEDPARAM */
   // the shared include files define constants for every unit

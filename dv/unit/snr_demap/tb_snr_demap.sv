@@ -414,13 +414,12 @@ module tb_snr_demap;
     det_ref <= 26'($rtoi(value + 0.5));
     det_ref_ready <= 1'b1;
     // the reference noise N is zero only for Racc below 2, because the interpolator gain lies above one half
-    sent_ref.push_back(cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT] && reference_weighted(age) && $rtoi(value + 0.5) >= 2);
+    sent_ref.push_back(cfg_snr_ref[ERH_SNR_REF_ENABLE_BIT] && reference_full(age) && $rtoi(value + 0.5) >= 2);
   endtask
 
-  function automatic bit reference_weighted(input int age);
+  function automatic bit reference_full(input int age);
     int age_full = cfg_snr_ref[11:0];
-    int age_shift = cfg_snr_ref[15:12];
-    return age <= age_full || ((age - age_full) >> age_shift) < 16;
+    return age <= age_full;
   endfunction
 
   task automatic send_burst(input burst_spec_t spec);

@@ -80,27 +80,23 @@ happens before the last symbol leaves. The estimate fields that arrive on
 Descriptor slots
 ^^^^^^^^^^^^^^^^
 
-Each burst's descriptor, less the fields from ESN0 up, is written at its first
-symbol into the next of 49 slots, taken in turn. The tap and the output each
-count the first symbols that pass them, so they read the slot of a burst
-without a tag in the delay line. A slot belongs to its burst until the burst's
-last entry has left the output.
+The unit has one descriptor slot per LLR bank, three in all. Each burst's
+descriptor, less the fields from ESN0 up, is written at its first symbol into
+the slot named by its bank field. Every delay-line entry carries the bank of
+its burst, so the tap and the output read the slot of the entry they take, and
+the Es/N0 result is matched to the burst on the output by its bank.
 
-The slot count covers the densest stream the synchronizer can send. A burst
-truncated before its UW is released is one zero payload symbol followed four
-clocks later by the abort (synchronizer chapter, Truncation), and the next
-symbol cannot share the abort's clock, so the first symbols of such bursts
-come at least five clocks apart. The first symbol of burst ``b + n`` therefore
-enters at least ``1 + 5 (n - 1)`` clocks after the last entry of burst ``b``.
-That entry appears on the output 241 clocks after it entered, and the slot
-may be written again in that clock::
-
-   1 + 5 (n - 1) >= 241,  so  n >= 240 / 5 + 1 = 49
-
-A complete burst takes longer to enter than the delay, so it never adds a
-slot to this count. The bound checker asserts that an abort comes at least
-four clocks after the symbol before it and that no slot is written while its
-burst is inside the unit.
+A slot is free whenever a first symbol writes it. The synchronizer requests a
+bank at the start of every burst and sends nothing of a burst that is refused
+one (synchronizer chapter, Burst start), so every burst in the symbol stream
+holds a bank from its first symbol on. A bank leaves FILLING only when the
+burst's last LLR or its abort has passed the demapper (LLR banks and QPP lanes
+chapter, Bank states), which is after the burst's last entry has left this
+unit. At most three bursts are therefore inside the unit at once, each with
+its own bank, however short they are. The bound checker asserts that the bank
+field of a first symbol names one of the three banks and that no burst of the
+same bank is still inside the unit. The clock in which that burst's last entry
+appears on the output counts as free.
 
 Data-aided statistics
 ---------------------
@@ -584,12 +580,17 @@ mean with ``LDC``, ``LDC`` held at the first table entry, a burst without a
 pilot block below 9 dB and a burst whose payload is erased throughout.
 
 ``snr_demap_slots`` sends bursts truncated before their UW, each one zero
-payload symbol and an abort, among complete bursts: two inside the output
-delay ahead of a third burst, both after reset and behind a complete burst,
-and a train of 64 at five clocks a burst, which takes every slot. Each
-truncated burst comes at least 20 clocks after a complete one. Every symbol,
-amplitude reference, LLR and descriptor is compared with the model, which
-carries the held amplitude reference and LLR scale from burst to burst.
+payload symbol and an abort, among complete bursts. Banks are given as the LLR
+buffer would grant them, so that two bursts in a row never share a bank, and
+every burst starts in the first clock at which its bank is free again. Three
+bursts are inside the unit at once after reset, behind a complete burst, after
+a burst cut inside its UW and in a train of 24 truncated bursts that enter
+three at a time, five clocks apart. Each truncated burst comes at least 20
+clocks after a complete one. Every symbol, amplitude reference, LLR and
+descriptor is compared with the model, which carries the held amplitude
+reference and LLR scale from burst to burst. A copy of the unit with two
+slots taken in turn gives 19 mismatches on this stream, and the same stream
+with every bank taken one clock earlier fails the bound checker 28 times.
 ``snr_demap_slots_close`` is the same stream with each truncated burst as
 close behind a complete burst as the synchronizer allows.
 

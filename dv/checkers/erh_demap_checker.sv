@@ -144,57 +144,54 @@ bind erh_snr_erase erh_snr_erase_ring_checker u_ring_checker (
 );
 
 module erh_snr_slot_checker #(
-    parameter int SLOT_WIDTH = 6
+    parameter int BANKS = 3,
+    parameter int BANK_WIDTH = 2
 ) (
     input logic clk,
     input logic rst_n,
-    input logic sync_sym_valid,
-    input logic sync_sym_abort,
     input logic snr_slot_write,
-    input logic [SLOT_WIDTH-1:0] snr_in_slot_next,
+    input logic [BANK_WIDTH-1:0] snr_first_bank,
     input logic snr_sym_valid,
     input logic snr_sym_last,
     input logic snr_sym_abort
 );
 
-  // the slot count assumes an abort at least four clocks after the symbol before it
-  snr_abort_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_sym_valid |=> !sync_sym_abort [* 3])
-  else $error("abort closer than four clocks to the symbol before it");
-
-  // slots of the bursts inside the unit, in burst order
-  bit [(1<<SLOT_WIDTH)-1:0] owned;
-  logic [SLOT_WIDTH-1:0] order[$];
+  // bursts inside the unit per bank, and their banks in burst order
+  int occupied[1<<BANK_WIDTH];
+  logic [BANK_WIDTH-1:0] order[$];
   logic burst_leaves;
-  logic slot_taken;
+  logic bank_taken;
 
   assign burst_leaves = snr_sym_abort || (snr_sym_valid && snr_sym_last);
 
-  // a slot may be written in the clock its last owner's final entry appears on the output
+  // the clock in which the last entry of the old burst appears on the output may start the next one
   always_comb begin
-    slot_taken = owned[snr_in_slot_next];
-    if (burst_leaves && order.size() != 0 && order[0] == snr_in_slot_next) slot_taken = 1'b0;
+    bank_taken = occupied[snr_first_bank] != 0;
+    if (burst_leaves && order.size() != 0 && order[0] == snr_first_bank) bank_taken = occupied[snr_first_bank] > 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owned <= '0;
+      foreach (occupied[bank]) occupied[bank] <= 0;
       order.delete();
     end else begin
-      if (burst_leaves && order.size() != 0) begin
-        owned[order[0]] <= 1'b0;
-        void'(order.pop_front());
+      foreach (occupied[bank]) begin
+        occupied[bank] <= occupied[bank]
+            + int'(snr_slot_write && snr_first_bank == bank)
+            - int'(burst_leaves && order.size() != 0 && order[0] == bank);
       end
-      if (snr_slot_write) begin
-        owned[snr_in_slot_next] <= 1'b1;
-        order.push_back(snr_in_slot_next);
-      end
+      if (burst_leaves && order.size() != 0) void'(order.pop_front());
+      if (snr_slot_write) order.push_back(snr_first_bank);
     end
   end
 
+  snr_slot_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_slot_write |-> snr_first_bank < BANKS)
+  else $error("first symbol names bank %0d of %0d", snr_first_bank, BANKS);
+
   snr_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) snr_slot_write |-> !slot_taken)
-  else $error("descriptor slot %0d written while its burst is still inside the unit", snr_in_slot_next);
+  assert property (@(posedge clk) disable iff (!rst_n) snr_slot_write |-> !bank_taken)
+  else $error("first symbol of bank %0d while a burst of that bank is still inside the unit", snr_first_bank);
 
   snr_slot_framing :
   assert property (@(posedge clk) disable iff (!rst_n) burst_leaves |-> order.size() != 0)
@@ -203,14 +200,13 @@ module erh_snr_slot_checker #(
 endmodule
 
 bind erh_snr erh_snr_slot_checker #(
-    .SLOT_WIDTH(SLOT_WIDTH)
+    .BANKS(ERH_BANKS),
+    .BANK_WIDTH(ERH_BANK_WIDTH)
 ) u_snr_slot_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .sync_sym_valid(sync_sym_valid),
-    .sync_sym_abort(sync_sym_abort),
     .snr_slot_write(snr_slot_write),
-    .snr_in_slot_next(snr_in_slot_next),
+    .snr_first_bank(snr_first_bank),
     .snr_sym_valid(snr_sym_valid),
     .snr_sym_last(snr_sym_last),
     .snr_sym_abort(snr_sym_abort)

@@ -90,16 +90,12 @@ module erh_snr (
   localparam ENTRY_LAST_BIT = ENTRY_FIRST_BIT + 1;
   localparam ENTRY_VALID_BIT = ENTRY_LAST_BIT + 1;
   localparam ENTRY_ABORT_BIT = ENTRY_VALID_BIT + 1;
-  localparam ENTRY_WIDTH = ENTRY_ABORT_BIT + 1;
+  localparam ENTRY_BANK_LSB = ENTRY_ABORT_BIT + 1;
+  localparam ENTRY_WIDTH = ENTRY_BANK_LSB + ERH_BANK_WIDTH;
 
-  // descriptor slots
-  // A burst cut before its uw is one symbol and an abort four clocks later, so first symbols can come five
-  // clocks apart. A slot stays taken until its burst's last entry has left the output.
-  localparam ABORTED_BURST_CLOCKS = 5;
-  localparam DESC_SLOTS = (OUT_DELAY + ABORTED_BURST_CLOCKS - 1) / ABORTED_BURST_CLOCKS + 1;
-  localparam SLOT_WIDTH = $clog2(DESC_SLOTS);
-  localparam LAST_SLOT_INDEX = DESC_SLOTS - 1;
-  localparam [SLOT_WIDTH-1:0] SLOT_LAST = LAST_SLOT_INDEX[SLOT_WIDTH-1:0];
+  // descriptor slots, one per llr bank
+  localparam LAST_BANK_INDEX = ERH_BANKS - 1;
+  localparam [ERH_BANK_WIDTH-1:0] BANK_LAST = LAST_BANK_INDEX[ERH_BANK_WIDTH-1:0];
   // the fields the unit fills in lie above ESN0_LSB and are not kept
   localparam SLOT_DESC_WIDTH = ERH_DESC_ESN0_LSB;
 
@@ -133,9 +129,15 @@ module erh_snr (
   reg [DELAY_PTR_WIDTH:0] snr_tap_ptr;
   reg [DELAY_PTR_WIDTH:0] snr_out_ptr;
   reg [STAMP_WIDTH-1:0] snr_now;
+  reg [ERH_BANK_WIDTH-1:0] snr_in_bank;
+
+  wire snr_slot_write = sync_sym_valid && sync_sym_first;
+  wire [ERH_BANK_WIDTH-1:0] snr_first_bank = sync_desc[ERH_DESC_BANK_LSB+:ERH_BANK_WIDTH];
+  wire [ERH_BANK_WIDTH-1:0] snr_in_bank_now = snr_slot_write ? snr_first_bank : snr_in_bank;
 
   wire snr_in_push = sync_sym_valid || sync_sym_abort;
   wire [ENTRY_WIDTH-1:0] snr_in_entry = {
+    snr_in_bank_now,
     sync_sym_abort && !sync_sym_valid,
     sync_sym_valid,
     sync_sym_last,
@@ -190,33 +192,21 @@ module erh_snr (
   end
 
   // per-burst descriptors, written at the first symbol and read at the tap and at the output
-  reg [SLOT_DESC_WIDTH-1:0] snr_desc_slot[0:DESC_SLOTS-1];
-  reg [SLOT_WIDTH-1:0] snr_in_slot;
-  reg [SLOT_WIDTH-1:0] snr_tap_slot;
-  reg [SLOT_WIDTH-1:0] snr_out_slot_next;
-
-  function [SLOT_WIDTH-1:0] slot_after;
-    input [SLOT_WIDTH-1:0] slot;
-    begin
-      slot_after = (slot == SLOT_LAST) ? {SLOT_WIDTH{1'b0}} : slot + 1'b1;
-    end
-  endfunction
-
-  wire snr_slot_write = sync_sym_valid && sync_sym_first;
-  wire [SLOT_WIDTH-1:0] snr_in_slot_next = slot_after(snr_in_slot);
-  wire [SLOT_WIDTH-1:0] snr_in_slot_now = snr_slot_write ? snr_in_slot_next : snr_in_slot;
+  // A bank is granted again only after the last entry of its burst has left the unit, so the slot of the bank
+  // is free whenever a first symbol writes it.
+  reg [SLOT_DESC_WIDTH-1:0] snr_desc_slot[0:ERH_BANKS-1];
 
   always @(posedge clk) begin
     if (snr_slot_write) begin
-      snr_desc_slot[snr_in_slot_next] <= sync_desc[SLOT_DESC_WIDTH-1:0];
+      snr_desc_slot[snr_first_bank] <= sync_desc[SLOT_DESC_WIDTH-1:0];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_in_slot <= SLOT_LAST;
+      snr_in_bank <= {ERH_BANK_WIDTH{1'b0}};
     end else if (snr_slot_write) begin
-      snr_in_slot <= snr_in_slot_next;
+      snr_in_bank <= snr_first_bank;
     end
   end
 
@@ -506,8 +496,8 @@ module erh_snr (
   reg [ERH_CONST_WIDTH-1:0] fin_const;
   reg [ERH_RADIUS_WIDTH-1:0] fin_kurt_root;
   reg fin_fade;
-  reg [SLOT_WIDTH-1:0] fin_slot;
-  reg [SLOT_WIDTH-1:0] snr_last_slot;
+  reg [ERH_BANK_WIDTH-1:0] fin_bank;
+  reg [ERH_BANK_WIDTH-1:0] snr_last_bank;
   reg [ERH_CONST_WIDTH-1:0] snr_last_const;
   reg [ERH_RADIUS_WIDTH-1:0] snr_last_kurt_root;
   reg [ERH_REF_WIDTH-1:0] snr_last_ref;
@@ -522,7 +512,7 @@ module erh_snr (
   // burst state is taken at the last symbol, because the next burst can start before the snapshot and overwrite it
   always @(posedge clk) begin
     if (sync_sym_valid && sync_sym_last) begin
-      snr_last_slot <= snr_in_slot_now;
+      snr_last_bank <= snr_in_bank_now;
       snr_last_const <= snr_in_const;
       snr_last_kurt_root <= (snr_in_const == ERH_CONST_16APSK) ? snr_in_kurt_root : RADIUS_ONE;
       snr_last_ref <= sync_sym_first ? det_ref : snr_in_ref;
@@ -544,7 +534,7 @@ module erh_snr (
       fin_const <= snr_last_const;
       fin_kurt_root <= snr_last_kurt_root;
       fin_fade <= flg_fade;
-      fin_slot <= snr_last_slot;
+      fin_bank <= snr_last_bank;
       fin_ref <= snr_last_ref;
       fin_ref_age <= snr_last_ref_age;
       fin_ref_ready <= snr_last_ref_ready;
@@ -552,25 +542,18 @@ module erh_snr (
     end
   end
 
-  // calc carries the low bit of the slot with its result
-  wire fin_tag = fin_slot[0];
+  // calc carries the low bit of the bank with its result
+  wire fin_tag = fin_bank[0];
 
   // decision-directed residual on the tap
   wire tap_valid = snr_tap_pop && snr_tap_entry[ENTRY_VALID_BIT];
   wire tap_abort = snr_tap_pop && snr_tap_entry[ENTRY_ABORT_BIT];
   wire tap_first = snr_tap_entry[ENTRY_FIRST_BIT];
+  wire [ERH_BANK_WIDTH-1:0] tap_bank = snr_tap_entry[ENTRY_BANK_LSB+:ERH_BANK_WIDTH];
 
-  // an index past the last slot is never formed, and reading zero there keeps the netlist defined
-  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = (snr_tap_slot > SLOT_LAST) ? {ERH_MODCOD_WIDTH{1'b0}} :
-      snr_desc_slot[snr_tap_slot][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_tap_slot <= {SLOT_WIDTH{1'b0}};
-    end else if (tap_valid && tap_first) begin
-      snr_tap_slot <= slot_after(snr_tap_slot);
-    end
-  end
+  // the bank field never exceeds the last bank, and reading zero there keeps the netlist defined
+  wire [ERH_MODCOD_WIDTH-1:0] tap_modcod = (tap_bank > BANK_LAST) ? {ERH_MODCOD_WIDTH{1'b0}} :
+      snr_desc_slot[tap_bank][ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH];
 
   wire tap_dd_done;
   wire signed [ERH_SNR_DD_WIDTH-1:0] tap_dd_total;
@@ -658,12 +641,13 @@ module erh_snr (
   wire out_abort = snr_out_pop && snr_out_entry[ENTRY_ABORT_BIT];
   wire out_first = snr_out_entry[ENTRY_FIRST_BIT];
   wire [ERH_SYM_KIND_WIDTH-1:0] out_kind = snr_out_entry[ENTRY_KIND_LSB+:ERH_SYM_KIND_WIDTH];
+  wire [ERH_BANK_WIDTH-1:0] out_entry_bank = snr_out_entry[ENTRY_BANK_LSB+:ERH_BANK_WIDTH];
   reg out_prev_known;
-  reg [SLOT_WIDTH-1:0] out_slot;
+  reg [ERH_BANK_WIDTH-1:0] out_bank;
 
-  wire [SLOT_DESC_WIDTH-1:0] out_slot_desc = (snr_out_slot_next > SLOT_LAST) ? {SLOT_DESC_WIDTH{1'b0}} :
-      snr_desc_slot[snr_out_slot_next];
-  wire out_esn0_here = {fin_slot[SLOT_WIDTH-1:1], calc_esn0_tag} == out_slot;
+  wire [SLOT_DESC_WIDTH-1:0] out_slot_desc = (out_entry_bank > BANK_LAST) ? {SLOT_DESC_WIDTH{1'b0}} :
+      snr_desc_slot[out_entry_bank];
+  wire out_esn0_here = {fin_bank[ERH_BANK_WIDTH-1:1], calc_esn0_tag} == out_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -679,8 +663,7 @@ module erh_snr (
       snr_amp_ref <= {ERH_AMP_REF_WIDTH{1'b0}};
       snr_llr_scale <= {ERH_LLR_SCALE_WIDTH{1'b0}};
       out_prev_known <= 1'b0;
-      out_slot <= SLOT_LAST;
-      snr_out_slot_next <= {SLOT_WIDTH{1'b0}};
+      out_bank <= {ERH_BANK_WIDTH{1'b0}};
     end else begin
       snr_sym_valid <= out_valid;
       snr_sym_abort <= out_abort;
@@ -697,8 +680,7 @@ module erh_snr (
           snr_llr_scale <= ref_scale;
         end
         if (out_first) begin
-          out_slot <= snr_out_slot_next;
-          snr_out_slot_next <= slot_after(snr_out_slot_next);
+          out_bank <= out_entry_bank;
           snr_desc <= {{(ERH_DESC_WIDTH - SLOT_DESC_WIDTH) {1'b0}}, out_slot_desc};
         end
       end else begin

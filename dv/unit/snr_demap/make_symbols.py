@@ -56,6 +56,10 @@ DEFAULT_SNR_REF = model.SNR_REF_RESET
 REWRITE_REGISTER = 96 | model.FadeFlag(pilot=160, level=96, window=24).register_bits()
 # relative error of the detector's averaged block means
 REFERENCE_SPREAD = 0.011
+BANKS = 3
+BANK_MASK = 3
+# clocks from a delay-line entry to its appearance on the SNR unit's output
+OUT_CLOCKS = 241
 
 
 def stream_order(payload):
@@ -205,10 +209,30 @@ def reference_for(rng, mode, n0, desc):
     return racc, age, int(mode != "none")
 
 
-def descriptor(rng, modcod, sync_fade):
+def grant(candidate, busy):
+    """The bank the LLR buffer gives: the drawn one when it is free, else the lowest free one.
+
+    ``busy`` holds the banks of the bursts that may still be inside the SNR unit.
+    """
+    free = [bank for bank in range(BANKS) if bank not in busy]
+    return candidate if candidate in free else free[0]
+
+
+def desc_bank(desc):
+    return (desc >> sync.DESC_BANK_LSB) & BANK_MASK
+
+
+def recent_banks(bursts):
+    return [desc_bank(burst["desc"]) for burst in bursts[-(BANKS - 1):]]
+
+
+def descriptor(rng, modcod, sync_fade, busy=()):
     desc = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 16)) << 62)
+    bank = grant(desc_bank(desc), busy)
     desc &= ~(0xF << model.DESC_MODCOD_LSB) & ~(0xFFFF << model.DESC_ESN0_LSB) & ~(1 << model.DESC_FADE_BIT)
-    return desc | (modcod << model.DESC_MODCOD_LSB) | (int(sync_fade) << model.DESC_FADE_BIT)
+    desc &= ~(BANK_MASK << sync.DESC_BANK_LSB)
+    return desc | (modcod << model.DESC_MODCOD_LSB) | (int(sync_fade) << model.DESC_FADE_BIT) \
+        | (bank << sync.DESC_BANK_LSB)
 
 
 def burst_plan(scenario, rng):
@@ -278,7 +302,7 @@ def abort_point(kinds, kind):
     return int(positions[len(positions) // 2])
 
 
-def sync_burst(rng, modcod, k, esn0_db, seed):
+def sync_burst(rng, modcod, k, esn0_db, seed, busy):
     """One burst from the transmitter through the matched filter and the synchronizer model."""
     freq = float(rng.uniform(-0.03, 0.03))
     timing = float(rng.uniform(0.0, 1.0))
@@ -300,8 +324,9 @@ def sync_burst(rng, modcod, k, esn0_db, seed):
     # the synchronizer leaves the descriptor's fade bit clear
     fade = np.zeros(len(kinds), dtype=np.int64)
     coded = np.array([int(c) for c in truth["coded_bits"]], dtype=np.int8)
-    desc = sync.descriptor(int(rng.integers(0, 64)), modcod, truth["size_index"], int(rng.integers(0, 3)),
-                           result.freq, result.offset, False)
+    slot = int(rng.integers(0, 64))
+    bank = grant(int(rng.integers(0, BANKS)), busy)
+    desc = sync.descriptor(slot, modcod, truth["size_index"], bank, result.freq, result.offset, False)
     spec = dict(modcod=modcod, k=k, esn0_db=esn0_db, freq=freq, timing=timing, phase=phase)
     return spec, kinds, values_i, values_q, fade, desc, coded
 
@@ -311,7 +336,8 @@ def build_sync(seed):
     operations = []
     bursts = []
     for index, (modcod, k, esn0_db) in enumerate(SYNC_PLAN):
-        spec, kinds, xi, xq, fade, desc, coded = sync_burst(rng, modcod, k, esn0_db, seed * 100 + index)
+        spec, kinds, xi, xq, fade, desc, coded = sync_burst(rng, modcod, k, esn0_db, seed * 100 + index,
+                                                            recent_banks(bursts))
         payload = kinds == model.SYM_PAYLOAD
         power = float(np.mean(xi[payload].astype(float) ** 2 + xq[payload].astype(float) ** 2))
         n0 = power / (1 + 10 ** (esn0_db / 10))
@@ -328,7 +354,7 @@ def build_sync(seed):
 
 def cut_burst(rng, operations, bursts, modcod):
     """A burst truncated before its UW left the synchronizer: one zero payload symbol, then the abort."""
-    desc = descriptor(rng, modcod, False)
+    desc = descriptor(rng, modcod, False, recent_banks(bursts))
     operations.append((0, model.SYM_PAYLOAD, 0, 0, 1, 0, desc))
     operations.append((1,))
     bursts.append(dict(spec=dict(modcod=modcod, cut=True), kinds=np.array([model.SYM_PAYLOAD]),
@@ -340,7 +366,7 @@ def cut_burst(rng, operations, bursts, modcod):
 
 def full_burst(rng, operations, bursts, spec):
     kinds, xi, xq, coded = make_burst(rng, spec, DEFAULT_RING_RATIO)
-    desc = descriptor(rng, spec["modcod"], False)
+    desc = descriptor(rng, spec["modcod"], False, recent_banks(bursts))
     n0 = spec["amplitude"] ** 2 * 10 ** (-spec["esn0_db"] / 10)
     racc, age, ready = reference_for(rng, "fresh", n0, desc)
     operations.append((4, racc, age, ready))
@@ -355,42 +381,138 @@ def full_burst(rng, operations, bursts, spec):
                        reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
 
 
-def build_slots(seed, close):
-    """Bursts truncated before their UW, which hold descriptor slots with almost no symbols.
+class BankTrain:
+    """A stream in tight mode that starts every burst as soon as the LLR buffer could have granted its bank.
 
-    Without ``close`` a cut burst comes at least 20 clocks after the last symbol of a complete burst, which
-    keeps it out of the demapper's 14 clocks. With ``close`` it follows as soon as the synchronizer allows.
+    The clock of every symbol and abort is counted as the testbench drives them: a symbol every four clocks, an
+    abort four clocks after its symbol and the next symbol one clock after the abort. A bank is granted again
+    in the clock in which the last entry of its previous burst appears on the SNR unit's output.
     """
+
+    # a cut burst stays this far behind a complete one, out of the demapper's 14 clocks
+    DEMAP_CLEAR = 20
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.operations = [(6, 1)]
+        self.bursts = []
+        self.next = 0
+        self.after_abort = False
+        self.free_at = [0] * BANKS
+        self.complete_end = None
+        self.spans = []
+
+    def spec(self, modcod, esn0_db, k, **extra):
+        return dict(modcod=modcod, esn0_db=esn0_db, k=k, amplitude=float(self.rng.uniform(300, 500)),
+                    phase=float(self.rng.uniform(-0.05, 0.05)), **extra)
+
+    def cut(self, modcod=None):
+        if modcod is None:
+            modcod = int(self.rng.integers(0, 12))
+        self.place(lambda operations: cut_burst(self.rng, operations, self.bursts, modcod), cut=True)
+
+    def full(self, spec):
+        self.place(lambda operations: full_burst(self.rng, operations, self.bursts, spec), cut=False)
+
+    def place(self, make, cut):
+        operations = []
+        make(operations)
+        burst = self.bursts[-1]
+        bank = desc_bank(burst["desc"])
+        start = self.free_at[bank]
+        if cut and self.complete_end is not None:
+            start = max(start, self.complete_end + self.DEMAP_CLEAR)
+        self.wait_until(start)
+        first = last = None
+        for operation in operations:
+            if operation[0] in (0, 1):
+                last = self.next
+                if first is None:
+                    first = last
+                self.after_abort = operation[0] == 1
+                self.next += 1 if self.after_abort else 4
+            self.operations.append(operation)
+        self.free_at[bank] = last + OUT_CLOCKS
+        self.spans.append((first, last + OUT_CLOCKS))
+        if not burst["aborted"]:
+            self.complete_end = last
+
+    def wait_until(self, start):
+        if start > self.next:
+            self.operations.append((3, start - self.next - int(self.after_abort)))
+            self.next = start
+            self.after_abort = False
+
+    def drain(self):
+        self.wait_until(max(self.free_at))
+
+    def most_inside(self):
+        events = sorted([(start, 1) for start, _ in self.spans] + [(end, -1) for _, end in self.spans])
+        inside = most = 0
+        for _, step in events:
+            inside += step
+            most = max(most, inside)
+        return most
+
+
+def build_slots(seed):
+    """Bursts truncated before their UW, which hold descriptor slots with almost no symbols, among complete
+    bursts, with three bursts inside the unit wherever the banks allow it."""
+    train = BankTrain(seed)
+    # three cut bursts after reset, then a complete burst in the clock its bank comes free
+    for modcod in (3, 10, 7):
+        train.cut(modcod)
+    train.full(train.spec(9, 14, 512))
+    # two cut bursts behind a complete burst, then a complete burst that waits for its bank
+    train.cut(0)
+    train.cut(11)
+    train.full(train.spec(0, 6, 256))
+    # a burst cut inside its UW, then cut bursts whose MODCODs differ from the bursts around them
+    train.full(train.spec(10, 12, 320, abort_kind=model.SYM_UW))
+    for modcod in (6, 2, 9):
+        train.cut(modcod)
+    train.full(train.spec(5, 10, 512))
+    # cut bursts three at a time from an empty unit, each bank taken again in the clock it comes free
+    train.drain()
+    for _ in range(24):
+        train.cut()
+    train.full(train.spec(11, 15, 256))
+    for _ in range(2):
+        train.cut()
+    train.full(train.spec(1, 8, 256))
+    train.full(train.spec(7, 11, 256))
+    train.operations.append((6, 0))
+    if train.most_inside() != BANKS:
+        raise SystemExit(f"the slots stream holds at most {train.most_inside()} bursts inside the unit")
+    return train.operations, train.bursts
+
+
+def build_slots_close(seed):
+    """Cut bursts as close behind a complete burst as the synchronizer allows, and a train of 64 at five
+    clocks a burst."""
     rng = np.random.default_rng(seed)
     operations = []
     bursts = []
-    settle = [] if close else [(3, 20)]
 
     def spec(modcod, esn0_db, k, **extra):
         return dict(modcod=modcod, esn0_db=esn0_db, k=k, amplitude=float(rng.uniform(300, 500)),
                     phase=float(rng.uniform(-0.05, 0.05)), **extra)
 
-    # two cut bursts inside the output delay, then a third burst, after reset and behind a burst
     cut_burst(rng, operations, bursts, 3)
     cut_burst(rng, operations, bursts, 10)
     full_burst(rng, operations, bursts, spec(9, 14, 512))
-    operations += settle
     cut_burst(rng, operations, bursts, 0)
     cut_burst(rng, operations, bursts, 11)
     full_burst(rng, operations, bursts, spec(0, 6, 256))
     operations.append((3, 60))
-    # a burst cut inside its UW, then cut bursts whose MODCODs differ from the bursts around them
     full_burst(rng, operations, bursts, spec(10, 12, 320, abort_kind=model.SYM_UW))
     for modcod in (6, 2, 9):
         cut_burst(rng, operations, bursts, modcod)
     full_burst(rng, operations, bursts, spec(5, 10, 512))
-    # the densest train the synchronizer can send, longer than the output delay, then bursts at full rate
-    operations += settle
     operations.append((6, 1))
     for _ in range(64):
         cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
     full_burst(rng, operations, bursts, spec(11, 15, 256))
-    operations += settle
     for _ in range(3):
         cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
     full_burst(rng, operations, bursts, spec(1, 8, 256))
@@ -402,8 +524,10 @@ def build(scenario, seed):
     """The stimulus as a list of operations and the bursts behind it."""
     if scenario == "sync":
         return build_sync(seed)
-    if scenario in ("slots", "slots_close"):
-        return build_slots(seed, scenario == "slots_close")
+    if scenario == "slots":
+        return build_slots(seed)
+    if scenario == "slots_close":
+        return build_slots_close(seed)
     rng = np.random.default_rng(seed)
     operations = []
     bursts = []
@@ -419,7 +543,7 @@ def build(scenario, seed):
         elif spec.get("idle"):
             operations.append((3, spec["idle"]))
         kinds, xi, xq, coded = make_burst(rng, spec, ring_ratio)
-        desc = descriptor(rng, spec["modcod"], False)
+        desc = descriptor(rng, spec["modcod"], False, recent_banks(bursts))
         n0 = spec["amplitude"] ** 2 * 10 ** (-spec["esn0_db"] / 10)
         racc, age, ready = reference_for(rng, spec.get("ref", "fresh"), n0, desc)
         operations.append((4, racc, age, ready))

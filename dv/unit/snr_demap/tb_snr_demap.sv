@@ -351,6 +351,8 @@ module tb_snr_demap;
   logic [ERH_DESC_WIDTH-1:0] current_desc;
   logic [ERH_DESC_WIDTH-1:0] sent_desc[$];
   bit sent_ref[$];
+  // banks in turn, so that a bank is never taken while its previous burst is inside the unit
+  logic [ERH_BANK_WIDTH-1:0] next_bank = '0;
   int aborts_seen;
   int llr_aborts_seen;
 
@@ -439,6 +441,8 @@ module tb_snr_demap;
     current_desc[ERH_DESC_ESN0_LSB+:16] = 16'd0;
     current_desc[ERH_DESC_FADE_BIT] = spec.sync_fade;
     current_desc[ERH_DESC_TIMING_LSB+:12] = 12'($urandom_range(4095));
+    current_desc[ERH_DESC_BANK_LSB+:ERH_BANK_WIDTH] = next_bank;
+    next_bank = (next_bank == ERH_BANK_WIDTH'(ERH_BANKS - 1)) ? '0 : next_bank + 1'b1;
     mu = current_desc[ERH_DESC_TIMING_LSB+:12] / 4096.0;
     zones = new[spec.payload_symbols];
     foreach (zones[n]) zones[n] = zone_of(spec, n);

@@ -53,16 +53,25 @@ module erh_siso #(
   output wire siso_out_hd;
   output wire siso_out_last;
   output reg siso_alpha_edge_valid;
-  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_alpha_edge;
+  output reg [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_alpha_edge;
   output reg siso_beta_edge_valid;
-  output wire [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_beta_edge;
+  output reg [ERH_TRELLIS_STATES * METRIC_WIDTH-1:0] siso_beta_edge;
 
   localparam W = LLR_WIDTH;
   localparam MW = METRIC_WIDTH;
   localparam CW = ERH_MAXSTAR_CORR_WIDTH;
+  localparam STATES = ERH_TRELLIS_STATES;
+  localparam EXT_WIDTH = W + 2;
+  localparam SCALE_WIDTH = ERH_EXT_SCALE_WIDTH;
+  localparam TAIL_STEPS = ERH_TAIL_BITS / 4;
+  localparam TAIL_STEP_WIDTH = 2 * W;
+  localparam TAIL_WIDTH = TAIL_STEPS * TAIL_STEP_WIDTH;
   localparam A_WIDTH = W + 3;
   localparam B_WIDTH = W + 2;
-  localparam IN_WIDTH = 3 * W + 2;
+  localparam IN_SYS_LSB = 0;
+  localparam IN_PAR_LSB = W;
+  localparam IN_APRIORI_LSB = 2 * W;
+  localparam IN_WIDTH = IN_APRIORI_LSB + EXT_WIDTH;
   localparam AB_WIDTH = A_WIDTH + B_WIDTH;
   localparam WINDOW_BITS = 5;
   localparam WINDOW_INDEX_WIDTH = ADDR_WIDTH - WINDOW_BITS;
@@ -74,13 +83,49 @@ module erh_siso #(
   localparam [PERIOD_WIDTH-1:0] PERIOD_TWO = 2;
   localparam [PERIOD_WIDTH-1:0] PERIOD_THREE = 3;
 
+  // boundary registers, one on every input pin
+  reg                        siso_start_q;
+  reg                        siso_in_valid_q;
+  reg                        siso_tail_enable_q;
+  reg  [      LEN_WIDTH-1:0] siso_length_q;
+  reg  [  STATES * MW-1:0]   siso_alpha_init_q;
+  reg  [  STATES * MW-1:0]   siso_beta_init_q;
+  reg  [     TAIL_WIDTH-1:0] siso_tail_q;
+  reg  [    SCALE_WIDTH-1:0] siso_ext_scale_q;
+  reg  [              W-1:0] siso_in_sys_q;
+  reg  [              W-1:0] siso_in_par_q;
+  reg  [      EXT_WIDTH-1:0] siso_in_apriori_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      siso_start_q       <= 1'b0;
+      siso_in_valid_q    <= 1'b0;
+      siso_tail_enable_q <= 1'b0;
+    end else begin
+      siso_start_q       <= iter_start;
+      siso_in_valid_q    <= iter_in_valid;
+      siso_tail_enable_q <= iter_tail_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    siso_length_q     <= iter_length;
+    siso_alpha_init_q <= iter_alpha_init;
+    siso_beta_init_q  <= iter_beta_init;
+    siso_tail_q       <= iter_tail;
+    siso_ext_scale_q  <= iter_ext_scale;
+    siso_in_sys_q     <= iter_in_sys;
+    siso_in_par_q     <= iter_in_par;
+    siso_in_apriori_q <= iter_in_apriori;
+  end
+
   // metrics held as candidate and correction, summed where a full value leaves the loop
-  function [8*METRIC_WIDTH-1:0] metric_sum;
-    input [8*METRIC_WIDTH-1:0] metric;
-    input [8*CW-1:0] corr;
+  function [STATES * METRIC_WIDTH-1:0] metric_sum;
+    input [STATES * METRIC_WIDTH-1:0] metric;
+    input [STATES * CW-1:0] corr;
     integer state;
     begin
-      for (state = 0; state < 8; state = state + 1) begin
+      for (state = 0; state < STATES; state = state + 1) begin
         metric_sum[state*METRIC_WIDTH+:METRIC_WIDTH] = metric[state*METRIC_WIDTH+:METRIC_WIDTH]
             + {{(METRIC_WIDTH - CW) {1'b0}}, corr[state*CW+:CW]};
       end
@@ -89,19 +134,19 @@ module erh_siso #(
 
   // known start or end state: 0 for state 0 and -512 elsewhere
   localparam [MW-1:0] METRIC_UNLIKELY = -512;
-  localparam [8*MW-1:0] METRIC_KNOWN = {{7{METRIC_UNLIKELY}}, {MW{1'b0}}};
+  localparam [STATES * MW-1:0] METRIC_KNOWN = {{(STATES - 1) {METRIC_UNLIKELY}}, {MW{1'b0}}};
 
   // window plan, latched at the start
   reg  [PERIOD_WIDTH-1:0] siso_warm_end;
   reg  [PERIOD_WIDTH-1:0] siso_fwd_end;
   reg  [PERIOD_WIDTH-1:0] siso_back_end;
   reg  [ WINDOW_BITS-1:0] siso_last_m1;
-  reg  [             4:0] siso_scale;
+  reg  [ SCALE_WIDTH-1:0] siso_scale;
 
   wire [   LEN_WIDTH-1:0] siso_length_m1;
   wire [PERIOD_WIDTH-1:0] siso_windows_m1;
 
-  assign siso_length_m1  = iter_length - 1'b1;
+  assign siso_length_m1  = siso_length_q - 1'b1;
   assign siso_windows_m1 = siso_length_m1[LEN_WIDTH-1:WINDOW_BITS];
 
   always @(posedge clk or negedge rst_n) begin
@@ -110,13 +155,13 @@ module erh_siso #(
       siso_fwd_end  <= {PERIOD_WIDTH{1'b0}};
       siso_back_end <= {PERIOD_WIDTH{1'b0}};
       siso_last_m1  <= {WINDOW_BITS{1'b0}};
-      siso_scale    <= 5'd0;
-    end else if (iter_start) begin
+      siso_scale    <= {SCALE_WIDTH{1'b0}};
+    end else if (siso_start_q) begin
       siso_warm_end <= siso_windows_m1 + PERIOD_ONE;
       siso_fwd_end  <= siso_windows_m1 + PERIOD_TWO;
       siso_back_end <= siso_windows_m1 + PERIOD_THREE;
       siso_last_m1  <= siso_length_m1[WINDOW_BITS-1:0];
-      siso_scale    <= iter_ext_scale;
+      siso_scale    <= siso_ext_scale_q;
     end
   end
 
@@ -133,7 +178,7 @@ module erh_siso #(
       grid_run    <= 1'b0;
       grid_period <= {PERIOD_WIDTH{1'b0}};
       grid_slot   <= {WINDOW_BITS{1'b0}};
-    end else if (iter_start) begin
+    end else if (siso_start_q) begin
       grid_run    <= 1'b1;
       grid_period <= {PERIOD_WIDTH{1'b0}};
       grid_slot   <= {{(WINDOW_BITS - 1) {1'b0}}, 1'b1};
@@ -242,13 +287,13 @@ module erh_siso #(
   wire [  IN_WIDTH-1:0] fwd_d_data;
   wire [  IN_WIDTH-1:0] warm_d_data;
 
-  assign in_wr_addr = iter_start ? {ADDR_WIDTH{1'b0}} : in_wr_pos;
-  assign in_wr_data = {iter_in_apriori, iter_in_par, iter_in_sys};
+  assign in_wr_addr = siso_start_q ? {ADDR_WIDTH{1'b0}} : in_wr_pos;
+  assign in_wr_data = {siso_in_apriori_q, siso_in_par_q, siso_in_sys_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_wr_pos <= {ADDR_WIDTH{1'b0}};
-    end else if (iter_in_valid) begin
+    end else if (siso_in_valid_q) begin
       in_wr_pos <= in_wr_addr + 1'b1;
     end
   end
@@ -261,7 +306,7 @@ module erh_siso #(
       .ram_rd_en  (fwd_c_valid),
       .ram_rd_addr(fwd_c_pos[BUFFER_ADDR_WIDTH-1:0]),
       .ram_rd_data(fwd_d_data),
-      .ram_wr_en  (iter_in_valid),
+      .ram_wr_en  (siso_in_valid_q),
       .ram_wr_addr(in_wr_addr[BUFFER_ADDR_WIDTH-1:0]),
       .ram_wr_data(in_wr_data)
   );
@@ -274,7 +319,7 @@ module erh_siso #(
       .ram_rd_en  (warm_c_valid),
       .ram_rd_addr(warm_c_pos),
       .ram_rd_data(warm_d_data),
-      .ram_wr_en  (iter_in_valid),
+      .ram_wr_en  (siso_in_valid_q),
       .ram_wr_addr(in_wr_addr[BUFFER_ADDR_WIDTH-1:0]),
       .ram_wr_data(in_wr_data)
   );
@@ -294,18 +339,18 @@ module erh_siso #(
   reg  [        MW-1:0] fwd_g_amb;
   reg  [        MW-1:0] fwd_g_nab;
   reg  [        MW-1:0] fwd_g_namb;
-  reg  [      8*MW-1:0] fwd_alpha;
-  reg  [         8*CW-1:0] fwd_alpha_corr;
-  wire [      8*MW-1:0] fwd_alpha_next;
-  wire [         8*CW-1:0] fwd_alpha_next_corr;
-  wire [      8*MW-1:0] fwd_alpha_full;
+  reg  [      STATES * MW-1:0] fwd_alpha;
+  reg  [         STATES * CW-1:0] fwd_alpha_corr;
+  wire [      STATES * MW-1:0] fwd_alpha_next;
+  wire [         STATES * CW-1:0] fwd_alpha_next_corr;
+  wire [      STATES * MW-1:0] fwd_alpha_full;
   wire [   A_WIDTH-1:0] fwd_d_a;
   wire [   B_WIDTH-1:0] fwd_d_b;
 
   // A = 4 ys + la, B = 4 yp
-  assign fwd_d_a = {fwd_d_data[3*W+1], fwd_d_data[2*W+:W+2]}
-                   + {fwd_d_data[W-1], fwd_d_data[W-1:0], 2'b00};
-  assign fwd_d_b = {fwd_d_data[2*W-1:W], 2'b00};
+  assign fwd_d_a = {fwd_d_data[IN_APRIORI_LSB+EXT_WIDTH-1], fwd_d_data[IN_APRIORI_LSB+:EXT_WIDTH]}
+                   + {fwd_d_data[IN_SYS_LSB+W-1], fwd_d_data[IN_SYS_LSB+:W], 2'b00};
+  assign fwd_d_b = {fwd_d_data[IN_PAR_LSB+:W], 2'b00};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,23 +407,33 @@ module erh_siso #(
 
   // the forward metric register holds the start metrics until its first step
   always @(posedge clk) begin
-    if (iter_start) begin
-      fwd_alpha <= iter_alpha_init;
-      fwd_alpha_corr <= {8 * CW{1'b0}};
+    if (siso_start_q) begin
+      fwd_alpha <= siso_alpha_init_q;
+      fwd_alpha_corr <= {STATES * CW{1'b0}};
     end else if (fwd_e_valid) begin
       fwd_alpha <= fwd_alpha_next;
       fwd_alpha_corr <= fwd_alpha_next_corr;
     end
   end
 
-  assign fwd_alpha_full  = metric_sum(fwd_alpha, fwd_alpha_corr);
-  assign siso_alpha_edge = fwd_alpha_full;
+  assign fwd_alpha_full = metric_sum(fwd_alpha, fwd_alpha_corr);
+
+  // alpha at address L, summed and registered for the pin
+  reg fwd_f_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fwd_f_last            <= 1'b0;
       siso_alpha_edge_valid <= 1'b0;
     end else begin
-      siso_alpha_edge_valid <= fwd_e_valid & fwd_e_last;
+      fwd_f_last            <= fwd_e_valid & fwd_e_last;
+      siso_alpha_edge_valid <= fwd_f_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fwd_f_last) begin
+      siso_alpha_edge <= fwd_alpha_full;
     end
   end
 
@@ -395,21 +450,21 @@ module erh_siso #(
   reg  [     MW-1:0] warm_g_amb;
   reg  [     MW-1:0] warm_g_nab;
   reg  [     MW-1:0] warm_g_namb;
-  reg  [   8*MW-1:0] warm_beta;
-  reg  [    8*CW-1:0] warm_beta_corr;
-  reg  [   8*MW-1:0] warm_handoff;
-  reg  [    8*CW-1:0] warm_handoff_corr;
-  reg  [   8*MW-1:0] end_beta;
-  reg  [    8*CW-1:0] end_beta_corr;
-  wire [   8*MW-1:0] warm_beta_next;
-  wire [    8*CW-1:0] warm_beta_next_corr;
+  reg  [   STATES * MW-1:0] warm_beta;
+  reg  [    STATES * CW-1:0] warm_beta_corr;
+  reg  [   STATES * MW-1:0] warm_handoff;
+  reg  [    STATES * CW-1:0] warm_handoff_corr;
+  reg  [   STATES * MW-1:0] end_beta;
+  reg  [    STATES * CW-1:0] end_beta_corr;
+  wire [   STATES * MW-1:0] warm_beta_next;
+  wire [    STATES * CW-1:0] warm_beta_next_corr;
   wire [A_WIDTH-1:0] warm_d_a;
   wire [B_WIDTH-1:0] warm_d_b;
 
   // A = 4 ys + la, B = 4 yp
-  assign warm_d_a = {warm_d_data[3*W+1], warm_d_data[2*W+:W+2]}
-                   + {warm_d_data[W-1], warm_d_data[W-1:0], 2'b00};
-  assign warm_d_b = {warm_d_data[2*W-1:W], 2'b00};
+  assign warm_d_a = {warm_d_data[IN_APRIORI_LSB+EXT_WIDTH-1], warm_d_data[IN_APRIORI_LSB+:EXT_WIDTH]}
+                   + {warm_d_data[IN_SYS_LSB+W-1], warm_d_data[IN_SYS_LSB+:W], 2'b00};
+  assign warm_d_b = {warm_d_data[IN_PAR_LSB+:W], 2'b00};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,8 +521,8 @@ module erh_siso #(
   // a window's result moves to the handoff register in the cycle the next window loads
   always @(posedge clk) begin
     if (warm_d_valid & warm_d_first) begin
-      warm_beta <= warm_d_from_end ? end_beta : {8 * MW{1'b0}};
-      warm_beta_corr <= warm_d_from_end ? end_beta_corr : {8 * CW{1'b0}};
+      warm_beta <= warm_d_from_end ? end_beta : {STATES * MW{1'b0}};
+      warm_beta_corr <= warm_d_from_end ? end_beta_corr : {STATES * CW{1'b0}};
     end else if (warm_e_valid) begin
       warm_beta <= warm_beta_next;
       warm_beta_corr <= warm_beta_next_corr;
@@ -492,10 +547,10 @@ module erh_siso #(
 
   wire [WINDOW_BITS-1:0] stack_wr_addr;
   wire [WINDOW_BITS-1:0] stack_rd_addr;
-  wire [       8*MW-1:0] stack_rd_alpha;
+  wire [       STATES * MW-1:0] stack_rd_alpha;
   wire [   AB_WIDTH-1:0] stack_rd_ab;
   reg                    stack_bypass_hit;
-  reg  [       8*MW-1:0] stack_bypass_alpha;
+  reg  [       STATES * MW-1:0] stack_bypass_alpha;
   reg  [   AB_WIDTH-1:0] stack_bypass_ab;
 
   assign stack_wr_addr = fwd_e_pos[WINDOW_BITS] ? ~fwd_e_pos[WINDOW_BITS-1:0] : fwd_e_pos[WINDOW_BITS-1:0];
@@ -503,7 +558,7 @@ module erh_siso #(
 
   erh_ram_1r1w #(
       .DEPTH(STACK_DEPTH),
-      .WIDTH(8 * MW)
+      .WIDTH(STATES * MW)
   ) u_alpha_stack (
       .clk        (clk),
       .ram_rd_en  (back_d_valid),
@@ -551,21 +606,21 @@ module erh_siso #(
   reg                   back_f_edge;
   reg                   back_f_final;
   reg  [ADDR_WIDTH-1:0] back_f_pos;
-  reg  [      8*MW-1:0] back_alpha;
-  reg  [      8*MW-1:0] back_beta;
-  reg  [         8*CW-1:0] back_beta_corr;
-  reg  [      8*MW-1:0] beta_edge;
-  reg  [         8*CW-1:0] beta_edge_corr;
+  reg  [      STATES * MW-1:0] back_alpha;
+  reg  [      STATES * MW-1:0] back_beta;
+  reg  [         STATES * CW-1:0] back_beta_corr;
+  reg  [      STATES * MW-1:0] beta_edge;
+  reg  [         STATES * CW-1:0] beta_edge_corr;
   reg  [        MW-1:0] back_g_a;
   reg  [        MW-1:0] back_g_b;
   reg  [        MW-1:0] back_g_ab;
   reg  [        MW-1:0] back_g_amb;
   reg  [        MW-1:0] back_g_nab;
   reg  [        MW-1:0] back_g_namb;
-  reg  [           3:0] tail_step;
-  wire [      8*MW-1:0] back_beta_next;
-  wire [         8*CW-1:0] back_beta_next_corr;
-  wire [      8*MW-1:0] back_e_alpha;
+  reg  [  TAIL_STEPS:0] tail_step;
+  wire [      STATES * MW-1:0] back_beta_next;
+  wire [         STATES * CW-1:0] back_beta_next_corr;
+  wire [      STATES * MW-1:0] back_e_alpha;
   wire [  AB_WIDTH-1:0] back_e_ab;
   wire [   A_WIDTH-1:0] back_e_a;
   wire [   B_WIDTH-1:0] back_e_b;
@@ -630,24 +685,26 @@ module erh_siso #(
   // tail steps 2, 1 and 0 run in cycles 2 to 4 of a tail lane, long before the first window
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_step <= 4'd0;
-    end else if (iter_start) begin
-      tail_step <= {3'd0, iter_tail_enable};
+      tail_step <= {(TAIL_STEPS + 1) {1'b0}};
+    end else if (siso_start_q) begin
+      tail_step <= {{TAIL_STEPS{1'b0}}, siso_tail_enable_q};
     end else begin
-      tail_step <= {tail_step[2:0], 1'b0};
+      tail_step <= {tail_step[TAIL_STEPS-1:0], 1'b0};
     end
   end
 
   wire [W-1:0] tail_sys;
   wire [W-1:0] tail_par;
 
-  assign tail_sys = tail_step[0] ? iter_tail[4*W+:W] : (tail_step[1] ? iter_tail[2*W+:W] : iter_tail[0+:W]);
-  assign tail_par = tail_step[0] ? iter_tail[5*W+:W] : (tail_step[1] ? iter_tail[3*W+:W] : iter_tail[W+:W]);
-  assign back_terms_a = (|tail_step[2:0]) ? {tail_sys[W-1], tail_sys, 2'b00} : back_e_a;
-  assign back_terms_b = (|tail_step[2:0]) ? {tail_par, 2'b00} : back_e_b;
+  assign tail_sys = tail_step[0] ? siso_tail_q[2*TAIL_STEP_WIDTH+:W]
+                  : (tail_step[1] ? siso_tail_q[TAIL_STEP_WIDTH+:W] : siso_tail_q[0+:W]);
+  assign tail_par = tail_step[0] ? siso_tail_q[2*TAIL_STEP_WIDTH+W+:W]
+                  : (tail_step[1] ? siso_tail_q[TAIL_STEP_WIDTH+W+:W] : siso_tail_q[W+:W]);
+  assign back_terms_a = (|tail_step[TAIL_STEPS-1:0]) ? {tail_sys[W-1], tail_sys, 2'b00} : back_e_a;
+  assign back_terms_b = (|tail_step[TAIL_STEPS-1:0]) ? {tail_par, 2'b00} : back_e_b;
 
-  assign back_terms_load = back_e_valid | (|tail_step[2:0]);
-  assign back_step = back_f_valid | (|tail_step[3:1]);
+  assign back_terms_load = back_e_valid | (|tail_step[TAIL_STEPS-1:0]);
+  assign back_step = back_f_valid | (|tail_step[TAIL_STEPS:1]);
 
   erh_siso_terms #(
       .LLR_WIDTH   (W),
@@ -684,7 +741,7 @@ module erh_siso #(
   always @(posedge clk) begin
     if (tail_step[0]) begin
       back_beta <= METRIC_KNOWN;
-      back_beta_corr <= {8 * CW{1'b0}};
+      back_beta_corr <= {STATES * CW{1'b0}};
     end else if (back_e_valid & back_e_first) begin
       back_beta <= back_e_from_end ? end_beta : warm_handoff;
       back_beta_corr <= back_e_from_end ? end_beta_corr : warm_handoff_corr;
@@ -696,29 +753,35 @@ module erh_siso #(
 
   // lane end metrics, from the neighbour or from the tail
   always @(posedge clk) begin
-    if (iter_start) begin
-      end_beta <= iter_beta_init;
-      end_beta_corr <= {8 * CW{1'b0}};
-    end else if (tail_step[3]) begin
+    if (siso_start_q) begin
+      end_beta <= siso_beta_init_q;
+      end_beta_corr <= {STATES * CW{1'b0}};
+    end else if (tail_step[TAIL_STEPS]) begin
       end_beta <= back_beta_next;
       end_beta_corr <= back_beta_next_corr;
     end
   end
 
+  // beta at address 0, summed and registered for the pin
+  reg back_g_edge;
+
   always @(posedge clk) begin
     if (back_f_valid & back_f_edge) begin
-      beta_edge <= back_beta_next;
+      beta_edge      <= back_beta_next;
       beta_edge_corr <= back_beta_next_corr;
+    end
+    if (back_g_edge) begin
+      siso_beta_edge <= metric_sum(beta_edge, beta_edge_corr);
     end
   end
 
-  assign siso_beta_edge = metric_sum(beta_edge, beta_edge_corr);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      back_g_edge          <= 1'b0;
       siso_beta_edge_valid <= 1'b0;
     end else begin
-      siso_beta_edge_valid <= back_f_valid & back_f_edge;
+      back_g_edge          <= back_f_valid & back_f_edge;
+      siso_beta_edge_valid <= back_g_edge;
     end
   end
 

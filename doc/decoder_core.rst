@@ -10,10 +10,13 @@ specification. This page describes how the RTL schedules that arithmetic.
 Block sequence
 --------------
 
-The core waits in idle until ``llr_full_valid`` is high. It then pulses
-``iter_take`` and latches the bank, the descriptor, EXT_SCALE, CAP and
+Every input of the core but ``clk``, ``rst_n`` and ``test_mode`` goes
+straight into a register, and only the registered copy reaches any logic. The
+core waits in idle until the registered ``llr_full_valid`` is high. It then
+pulses ``iter_take`` and latches the bank, the descriptor, EXT_SCALE, CAP and
 STOP_ENABLE, the MODCOD_THRESH word of the block's MODCOD and all 16
-MARGIN_TABLE words. It looks up ``K`` for the descriptor's size index in the
+MARGIN_TABLE words, all from the copies registered in the same clock as the
+valid. A block is therefore taken two clocks after ``llr_full_valid`` rises. It looks up ``K`` for the descriptor's size index in the
 block-size table, and the lane length is ``L = K / ENGINES``. Three registered
 steps after the take form the margin, the table index and the cap ``N``, long
 before the first half-iteration ends. CAP and the table words are clamped to 1
@@ -30,10 +33,12 @@ written its last word:
   ``n + 1`` half-iterations, and a failure starts half-iteration ``n + 1``.
 * After every other half-iteration the next one starts at once.
 
-At the end the core waits for ``out_hd_ready`` and reads the extrinsic memory
-from lane address 0 to ``L - 1``, one word per clock without a stall. Bit ``i``
-of ``iter_hd_bits`` is the hard decision stored in lane ``i``, which is that of
-the last half-iteration run. The last word carries ``iter_hd_last``, the
+At the end the core waits for the registered ``out_hd_ready`` and reads the
+extrinsic memory from lane address 0 to ``L - 1``, one word per clock without
+a stall. The decisions are registered once more before they leave, so every
+hand-over output comes from a register. Bit ``i`` of ``iter_hd_bits`` is the
+hard decision stored in lane ``i``, which is that of the last half-iteration
+run. The last word carries ``iter_hd_last``, the
 descriptor and the count of half-iterations. One clock after the last word the
 core pulses ``iter_release`` for its bank and returns to idle.
 
@@ -93,37 +98,60 @@ and its bank field for every lane. Both orders then use the same pipeline.
 ============ ==================================================================
 stage        operation
 ============ ==================================================================
-issue        address registers drive the systematic read, the parity read at
-             ``t`` and the extrinsic read
-read         bank and extrinsic data arrive, the parity of the half-iteration's
-             encoder is selected, and the step's address, banks and stored
-             hard decisions are written to the tag ring at ``t mod 256``
+issue        address registers drive the systematic and parity reads of the
+             bank at ``t``
+read         the bank is read, and the extrinsic read is issued at the step's
+             address
+receive      bank data arrive in the input registers and extrinsic data from
+             the memory, and the step's address, banks and stored hard
+             decisions are written to the tag ring at ``t mod 256``
 network      ``erh_qpp_net`` moves the systematic and extrinsic words to their
-             engines (identity selects in natural order)
-engine       one position per engine per clock
+             engines (identity selects in natural order), and the parity of
+             the half-iteration's encoder is selected, each into the register
+             that drives the engine pin
+engine       input registers, then one position per engine per clock
+return       every engine output is registered
 tag          the tag ring is read at the output's lane address
 write-back   the inverse network places every lane at its bank, and the word is
              written at the tagged address
 ============ ==================================================================
 
-Half-iteration 0 reads no extrinsic memory and feeds ``la = 0``. Every
-interleaved step must hit distinct banks, which the lane-network property of
-the interleaver guarantees. The tag ring is needed because the engines return
-positions out of order, up to 140 clocks after their issue.
+Half-iteration 0 reads no extrinsic memory, and the receive stage replaces the
+extrinsic words by zero, which feeds ``la = 0``. Every interleaved step must
+hit distinct banks, which the lane-network property of the interleaver
+guarantees. The tag ring is needed because the engines return positions out
+of order, up to about 145 clocks after their issue.
 
-Edge metrics are kept in flip-flops, one set per lane and per kind of
-half-iteration. Lane ``i`` stores the ``alpha`` it reached at lane address
-``L`` and the ``beta`` it reached at lane address 0. Lane ``i`` starts from the
-``alpha`` of lane ``i - 1`` and ends on the ``beta`` of lane ``i + 1`` taken
-two half-iterations earlier. Lane 0 starts from the known state, the last lane
-ends on its own tail metrics, and every other start or end uses equal metrics
-in half-iterations 0 and 1. An engine samples its start and end metrics when
-its first position arrives, because its neighbours overwrite the stored sets
-while the half-iteration runs.
+Lane ``i`` starts from the ``alpha`` that lane ``i - 1`` reached at lane
+address ``L`` and ends on the ``beta`` that lane ``i + 1`` reached at lane
+address 0, both taken two half-iterations earlier. Lane 0 starts from the
+known state, the last lane ends on its own tail metrics, and every other start
+or end uses equal metrics in half-iterations 0 and 1. The edge metrics are
+kept in two sets of flip-flops for each lane boundary and direction. The start
+set drives the engine pin, and the kept set holds the metrics of the other
+kind of half-iteration. Both are set to equal metrics when a block is taken,
+and they are swapped when a half-iteration starts. The engines sample the start
+set with their first position, so the new edge metrics of the running
+half-iteration are written into it when they arrive. Only the last lane
+receives the tail LLRs, and the other lanes' tail pins are tied to zero.
 
-The engine clocks come from one ``erh_clkgate``. The enable is set when a
-half-iteration starts and cleared after its last write-back, and ``test_mode``
-opens the gate.
+The engine clocks come from one ``erh_clkgate`` in ``erh_iter``. Its enable
+is a register of the core, set when a half-iteration starts and cleared after
+its last write-back, and ``test_mode`` opens the gate. The engine has no
+enable pin of its own.
+
+Engine boundary
+---------------
+
+Each engine is laid out alone and stands in ``erh_iter`` as a hard block, so
+every pin of ``erh_siso`` but ``clk`` and ``rst_n`` is registered inside it.
+Each input pin goes straight into a flip-flop, and the engine acts on the
+registered copy one clock after the pin. The outputs ``siso_out_*`` leave the
+last registers of the extrinsic pipeline. The edge metrics are summed with
+their max-star corrections and registered before they leave, so that
+``siso_alpha_edge_valid`` and ``siso_beta_edge_valid`` rise two clocks after
+the step that reached the edge. On the side of ``erh_iter`` every engine input
+is driven by a register and every engine output is taken into one.
 
 Engine schedule
 ---------------
@@ -132,7 +160,7 @@ An engine takes the positions of its lane in natural lane order, one per clock,
 and returns the extrinsic value and hard decision of every position with its
 lane address. Each lane is split into windows of 32 positions from address 0,
 and the last window holds the remaining 1 to 32 positions. Time is divided into
-periods of 32 clocks from the arrival of position 0. Three recursion units run
+periods of 32 clocks from the arrival of position 0 in the input registers. Three recursion units run
 in parallel.
 
 ============ ===================== ==============================================
@@ -199,14 +227,15 @@ the warm-up unit.
 Cycle counts
 ------------
 
-The last extrinsic output of an engine leaves ``L + 109`` clocks after its
-first input. A half-iteration, counted from its start to its last write-back,
-takes ``L + 115`` clocks in natural order and ``L + 126`` in interleaved order,
-where the interleaver adds its latency of 12 clocks. The bound checker fails a
-half-iteration longer than ``L + 150`` clocks.
+The last extrinsic output of an engine leaves ``L + 110`` clocks after its
+first input at the pins. A half-iteration, counted from its start to its last
+write-back, takes ``L + 118`` clocks in natural order and ``L + 129`` in
+interleaved order, where the interleaver adds its latency of 12 clocks. The
+bound checker fails a half-iteration longer than ``L + 150`` clocks.
 
 The following counts were measured in the simulator (``make test``, tests
-``iter_budget``, ``iter_budget_stop`` and ``iter_short``) from ``iter_take`` to
+``iter_budget``, ``iter_budget_stop`` and ``iter_short``, and the half-iteration
+lengths on ``iter_budget``) from ``iter_take`` to
 ``iter_release`` with ``out_hd_ready`` high, on blocks that are never stopped.
 With STOP_ENABLE set every natural half-iteration from the third on waits for
 its stop result.
@@ -214,9 +243,9 @@ its stop result.
 ========= ======= ========== =========== ============= ================
 K         ENGINES iterations STOP_ENABLE cycles        budget
 ========= ======= ========== =========== ============= ================
-6,144     8       8          0           15,003        17,496
-6,144     8       8          1           15,038        17,496
-320       8       3          0           1,012
+6,144     8       8          0           15,052        17,496
+6,144     8       8          1           15,087        17,496
+320       8       3          0           1,031
 ========= ======= ========== =========== ============= ================
 
 Engine ports
@@ -245,5 +274,6 @@ signal                    width            meaning
 ``siso_beta_edge_valid``  1                ``siso_beta_edge`` holds the beta at address 0
 ========================= ================ ===================================================
 
+Every input is registered in the engine and every output leaves a register.
 Metrics are carried modulo ``2^(W + 8)``. A testbench compares them with the
 model's unbounded values modulo the same power of two.

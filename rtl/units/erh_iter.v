@@ -38,6 +38,7 @@ module erh_iter #(
   /* verilator lint_off UNUSEDPARAM */
   `include "erh_defs.vh"
   `include "erh_blocksize.vh"
+  `include "erh_stopcrc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -64,15 +65,22 @@ module erh_iter #(
   input wire out_hd_ready;
   output reg iter_hd_valid;
   output reg [$clog2(MAX_K/ENGINES)-1:0] iter_hd_addr;
-  output wire [ENGINES-1:0] iter_hd_bits;
+  output reg [ENGINES-1:0] iter_hd_bits;
   output reg iter_hd_last;
   output wire [ERH_DESC_WIDTH-1:0] iter_hd_desc;
   output wire [ERH_ITER_WIDTH-1:0] iter_hd_iterations;
-  output wire iter_busy;
+  output reg iter_busy;
 
   localparam E = ENGINES;
   localparam W = LLR_WIDTH;
   localparam MW = W + 8;
+  localparam STATES = ERH_TRELLIS_STATES;
+  localparam METRICS_WIDTH = STATES * MW;
+  localparam TAIL_WIDTH = (ERH_TAIL_BITS / 2) * W;
+  localparam SCALE_WIDTH = ERH_EXT_SCALE_WIDTH;
+  localparam OFFSET_WIDTH = $clog2(ERH_CRC_FOLD_BITS);
+  localparam THRESH_WORDS_WIDTH = ERH_MODCOD_COUNT * ERH_THRESH_WIDTH;
+  localparam TABLE_WIDTH = ERH_MARGIN_TABLE_ENTRIES * ERH_MARGIN_TABLE_WIDTH;
   localparam EXT_WIDTH = W + 2;
   localparam WORD_WIDTH = W + 3;
   localparam LANE_MAX = MAX_K / ENGINES;
@@ -82,13 +90,52 @@ module erh_iter #(
   localparam ENGINE_SHIFT = $clog2(ENGINES);
   localparam SEL_WIDTH = E * BANK_WIDTH;
   localparam TAG_DEPTH = 256;
-  localparam TAG_ADDR_WIDTH = 8;
+  localparam TAG_ADDR_WIDTH = $clog2(TAG_DEPTH);
   localparam TAG_WIDTH = ADDR_WIDTH + SEL_WIDTH + E;
-  localparam HALF_WIDTH = 6;
+  localparam HALF_WIDTH = ERH_HALF_ITER_WIDTH;
 
   localparam [MW-1:0] METRIC_UNLIKELY = -512;
-  localparam [8*MW-1:0] METRIC_KNOWN = {{7{METRIC_UNLIKELY}}, {MW{1'b0}}};
-  localparam [8*MW-1:0] METRIC_EQUAL = {8 * MW{1'b0}};
+  localparam [METRICS_WIDTH-1:0] METRIC_KNOWN = {{(STATES - 1) {METRIC_UNLIKELY}}, {MW{1'b0}}};
+  localparam [METRICS_WIDTH-1:0] METRIC_EQUAL = {METRICS_WIDTH{1'b0}};
+
+  // input registers, so that every input pin lands in a flip-flop
+  reg                          llr_full_valid_q;
+  reg                          out_hd_ready_q;
+  reg [    ERH_BANK_WIDTH-1:0] llr_full_bank_q;
+  reg [    ERH_DESC_WIDTH-1:0] llr_full_desc_q;
+  reg [       SCALE_WIDTH-1:0] cfg_ext_scale_q;
+  reg [ERH_ITER_CAP_WIDTH-1:0] cfg_iter_cap_q;
+  reg                          cfg_iter_stop_q;
+  reg [THRESH_WORDS_WIDTH-1:0] cfg_modcod_thresh_q;
+  reg [       TABLE_WIDTH-1:0] cfg_margin_table_q;
+  reg [             E*W-1:0] llr_rd_sys_q;
+  reg [             E*W-1:0] llr_rd_par1_q;
+  reg [             E*W-1:0] llr_rd_par2_q;
+  reg [ERH_TAIL_BITS*W-1:0] llr_tail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_full_valid_q <= 1'b0;
+      out_hd_ready_q   <= 1'b0;
+    end else begin
+      llr_full_valid_q <= llr_full_valid;
+      out_hd_ready_q   <= out_hd_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_full_bank_q     <= llr_full_bank;
+    llr_full_desc_q     <= llr_full_desc;
+    cfg_ext_scale_q     <= cfg_ext_scale;
+    cfg_iter_cap_q      <= cfg_iter_cap;
+    cfg_iter_stop_q     <= cfg_iter_stop;
+    cfg_modcod_thresh_q <= cfg_modcod_thresh;
+    cfg_margin_table_q  <= cfg_margin_table;
+    llr_rd_sys_q        <= llr_rd_sys;
+    llr_rd_par1_q       <= llr_rd_par1;
+    llr_rd_par2_q       <= llr_rd_par2;
+    llr_tail_q          <= llr_tail;
+  end
 
   // block states
   localparam STATE_WIDTH = 3;
@@ -112,7 +159,7 @@ module erh_iter #(
   reg  [   STATE_WIDTH-1:0] iter_state;
   reg  [    HALF_WIDTH-1:0] iter_half;
   reg  [    HALF_WIDTH-1:0] iter_half_run;
-  reg  [               4:0] iter_scale;
+  reg  [   SCALE_WIDTH-1:0] iter_scale;
   reg  [ERH_DESC_WIDTH-1:0] iter_desc;
   reg  [ERH_SIZE_WIDTH-1:0] iter_size;
   reg  [     LEN_WIDTH-1:0] iter_length;
@@ -130,23 +177,22 @@ module erh_iter #(
   wire                      iter_stop_enable;
   wire                      stop_done;
   wire                      stop_pass;
-  wire [              15:0] iter_k_lookup;
+  wire [ERH_KBITS_WIDTH-1:0] iter_k_lookup;
 
   assign iter_interleaved = iter_half[0];
-  assign iter_busy = iter_state != STATE_IDLE;
-  assign iter_take_now = (iter_state == STATE_IDLE) & llr_full_valid;
+  assign iter_take_now = (iter_state == STATE_IDLE) & llr_full_valid_q;
   assign iter_k_lookup = erh_size_k(iter_size);
 
   erh_iter_cap u_cap (
       .clk              (clk),
       .rst_n            (rst_n),
       .cap_take         (iter_take_now),
-      .cap_modcod       (llr_full_desc[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]),
-      .cap_desc_esn0    (llr_full_desc[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH]),
-      .cfg_iter_cap     (cfg_iter_cap),
-      .cfg_iter_stop    (cfg_iter_stop),
-      .cfg_modcod_thresh(cfg_modcod_thresh),
-      .cfg_margin_table (cfg_margin_table),
+      .cap_modcod       (llr_full_desc_q[ERH_DESC_MODCOD_LSB+:ERH_MODCOD_WIDTH]),
+      .cap_desc_esn0    (llr_full_desc_q[ERH_DESC_ESN0_LSB+:ERH_ESN0_WIDTH]),
+      .cfg_iter_cap     (cfg_iter_cap_q),
+      .cfg_iter_stop    (cfg_iter_stop_q),
+      .cfg_modcod_thresh(cfg_modcod_thresh_q),
+      .cfg_margin_table (cfg_margin_table_q),
       .cap_half_total   (iter_half_total),
       .cap_stop_enable  (iter_stop_enable)
   );
@@ -160,29 +206,31 @@ module erh_iter #(
       iter_state        <= STATE_IDLE;
       iter_half         <= {HALF_WIDTH{1'b0}};
       iter_half_run     <= {HALF_WIDTH{1'b0}};
-      iter_scale        <= 5'd0;
+      iter_scale        <= {SCALE_WIDTH{1'b0}};
       iter_desc         <= {ERH_DESC_WIDTH{1'b0}};
       iter_size         <= {ERH_SIZE_WIDTH{1'b0}};
       iter_length       <= {LEN_WIDTH{1'b0}};
       iter_last_addr    <= {ADDR_WIDTH{1'b0}};
-      iter_rd_bank      <= 2'd0;
+      iter_rd_bank      <= {ERH_BANK_WIDTH{1'b0}};
       iter_take         <= 1'b0;
       iter_half_go      <= 1'b0;
       iter_release      <= 1'b0;
-      iter_release_bank <= 2'd0;
+      iter_release_bank <= {ERH_BANK_WIDTH{1'b0}};
       iter_copy_addr    <= {ADDR_WIDTH{1'b0}};
+      iter_busy         <= 1'b0;
     end else begin
       iter_take    <= 1'b0;
       iter_half_go <= 1'b0;
       iter_release <= 1'b0;
       case (iter_state)
         STATE_IDLE: begin
-          if (llr_full_valid) begin
+          if (llr_full_valid_q) begin
             iter_take    <= 1'b1;
-            iter_rd_bank <= llr_full_bank;
-            iter_desc    <= llr_full_desc;
-            iter_size    <= llr_full_desc[ERH_DESC_SIZE_LSB+:ERH_SIZE_WIDTH];
-            iter_scale   <= cfg_ext_scale;
+            iter_busy    <= 1'b1;
+            iter_rd_bank <= llr_full_bank_q;
+            iter_desc    <= llr_full_desc_q;
+            iter_size    <= llr_full_desc_q[ERH_DESC_SIZE_LSB+:ERH_SIZE_WIDTH];
+            iter_scale   <= cfg_ext_scale_q;
             iter_state   <= STATE_SETUP;
           end
         end
@@ -222,7 +270,7 @@ module erh_iter #(
           end
         end
         STATE_COPY_WAIT: begin
-          if (out_hd_ready) begin
+          if (out_hd_ready_q) begin
             iter_copy_addr <= {ADDR_WIDTH{1'b0}};
             iter_state     <= STATE_COPY;
           end
@@ -236,6 +284,7 @@ module erh_iter #(
         STATE_RELEASE: begin
           if (iter_hd_last) begin
             iter_release      <= 1'b1;
+            iter_busy         <= 1'b0;
             iter_release_bank <= iter_rd_bank;
             iter_state        <= STATE_IDLE;
           end
@@ -343,6 +392,26 @@ module erh_iter #(
   assign iter_rd_sys_addr = iss_addr;
   assign iter_rd_par_addr = iss_t;
 
+  // read stage: the bank words are in flight, the extrinsic read is issued
+  reg                  rd_valid;
+  reg [ADDR_WIDTH-1:0] rd_t;
+  reg [ SEL_WIDTH-1:0] rd_sel;
+  reg [ADDR_WIDTH-1:0] rd_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+    end else begin
+      rd_valid <= iss_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_t    <= iss_t;
+    rd_sel  <= iss_sel;
+    rd_addr <= iss_addr;
+  end
+
   // extrinsic memory, one lane of extrinsic and hard decision per engine
   wire                    ext_rd_en;
   wire [  ADDR_WIDTH-1:0] ext_rd_addr;
@@ -353,8 +422,8 @@ module erh_iter #(
   wire                    iter_zero_apriori;
 
   assign iter_zero_apriori = iter_half == {HALF_WIDTH{1'b0}};
-  assign ext_rd_en = (iss_valid & ~iter_zero_apriori) | (iter_state == STATE_COPY);
-  assign ext_rd_addr = (iter_state == STATE_COPY) ? iter_copy_addr : iss_addr;
+  assign ext_rd_en = (rd_valid & ~iter_zero_apriori) | (iter_state == STATE_COPY);
+  assign ext_rd_addr = (iter_state == STATE_COPY) ? iter_copy_addr : rd_addr;
 
   erh_ram_1r1w #(
       .DEPTH(LANE_MAX),
@@ -369,73 +438,92 @@ module erh_iter #(
       .ram_wr_data(ext_wr_data)
   );
 
-  // step tags, kept from the read stage to write-back
-  wire [  TAG_WIDTH-1:0] tag_rd_data;
-  wire                   siso_out_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the tag ring is indexed by the step modulo its depth
-  wire [ ADDR_WIDTH-1:0] siso_out_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                   siso_out_last;
-
-  // read data stage
-  reg                    rd_valid;
-  reg  [ ADDR_WIDTH-1:0] rd_t;
-  reg  [  SEL_WIDTH-1:0] rd_sel;
-  reg  [ ADDR_WIDTH-1:0] rd_addr;
-  wire [          E-1:0] rd_hd_prior;
-  reg                    in_valid;
-  reg  [ ADDR_WIDTH-1:0] in_t;
-  reg  [        E*W-1:0] in_par;
-  wire [        E*W-1:0] in_sys;
-  wire [E*EXT_WIDTH-1:0] rd_ext;
-  wire [E*EXT_WIDTH-1:0] in_ext;
-  reg                    in_zero_apriori;
+  // receive stage: bank words in the input registers, extrinsic words from the memory
+  reg                    rx_valid;
+  reg  [ ADDR_WIDTH-1:0] rx_t;
+  reg  [  SEL_WIDTH-1:0] rx_sel;
+  reg  [ ADDR_WIDTH-1:0] rx_addr;
+  wire [          E-1:0] rx_hd_prior;
+  wire [E*EXT_WIDTH-1:0] rx_ext;
+  wire                   rx_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid <= 1'b0;
-      in_valid <= 1'b0;
+      rx_valid <= 1'b0;
     end else begin
-      rd_valid <= iss_valid;
-      in_valid <= rd_valid;
+      rx_valid <= rd_valid;
     end
   end
 
   always @(posedge clk) begin
-    rd_t            <= iss_t;
-    rd_sel          <= iss_sel;
-    rd_addr         <= iss_addr;
-    in_t            <= rd_t;
-    in_par          <= iter_interleaved ? llr_rd_par2 : llr_rd_par1;
-    in_zero_apriori <= iter_zero_apriori;
+    rx_t    <= rd_t;
+    rx_sel  <= rd_sel;
+    rx_addr <= rd_addr;
   end
 
+  assign rx_start = rx_valid & (rx_t == {ADDR_WIDTH{1'b0}});
+
+  // half-iteration 0 feeds a zero a priori value, the memory is not read then
   generate
-    for (lane = 0; lane < E; lane = lane + 1) begin : g_rd_ext
-      assign rd_ext[lane*EXT_WIDTH+:EXT_WIDTH] = ext_rd_data[lane*WORD_WIDTH+:EXT_WIDTH];
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_rx_ext
+      assign rx_ext[lane*EXT_WIDTH+:EXT_WIDTH] = iter_zero_apriori ? {EXT_WIDTH{1'b0}}
+                                               : ext_rd_data[lane*WORD_WIDTH+:EXT_WIDTH];
     end
   endgenerate
 
   // the stored decisions of the previous half-iteration travel with the step
   generate
-    for (lane = 0; lane < E; lane = lane + 1) begin : g_rd_hd
-      assign rd_hd_prior[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
+    for (lane = 0; lane < E; lane = lane + 1) begin : g_rx_hd
+      assign rx_hd_prior[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
     end
   endgenerate
+
+  // step tags, kept from the receive stage to write-back
+  wire [TAG_WIDTH-1:0] tag_rd_data;
+  reg                  ret_valid;
+  reg                  ret_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the tag ring is indexed by the step modulo its depth
+  reg [ADDR_WIDTH-1:0] ret_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   erh_ram_1r1w #(
       .DEPTH(TAG_DEPTH),
       .WIDTH(TAG_WIDTH)
   ) u_tag_ram (
       .clk        (clk),
-      .ram_rd_en  (siso_out_valid),
-      .ram_rd_addr(siso_out_addr[TAG_ADDR_WIDTH-1:0]),
+      .ram_rd_en  (ret_valid),
+      .ram_rd_addr(ret_addr[TAG_ADDR_WIDTH-1:0]),
       .ram_rd_data(tag_rd_data),
-      .ram_wr_en  (rd_valid),
-      .ram_wr_addr(rd_t[TAG_ADDR_WIDTH-1:0]),
-      .ram_wr_data({rd_addr, rd_sel, rd_hd_prior})
+      .ram_wr_en  (rx_valid),
+      .ram_wr_addr(rx_t[TAG_ADDR_WIDTH-1:0]),
+      .ram_wr_data({rx_addr, rx_sel, rx_hd_prior})
   );
+
+  // engine input stage, every engine pin driven by a register
+  reg                    in_valid;
+  reg                    siso_start;
+  reg  [        E*W-1:0] in_par;
+  wire [        E*W-1:0] in_sys;
+  wire [E*EXT_WIDTH-1:0] in_ext;
+  reg  [ TAIL_WIDTH-1:0] iter_tail_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid   <= 1'b0;
+      siso_start <= 1'b0;
+    end else begin
+      in_valid   <= rx_valid;
+      siso_start <= rx_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_par <= iter_interleaved ? llr_rd_par2_q : llr_rd_par1_q;
+    if (rx_start) begin
+      iter_tail_sel <= iter_interleaved ? llr_tail_q[TAIL_WIDTH+:TAIL_WIDTH] : llr_tail_q[0+:TAIL_WIDTH];
+    end
+  end
 
   erh_qpp_net #(
       .ENGINES(E),
@@ -444,8 +532,8 @@ module erh_iter #(
   ) u_sys_net (
       .clk    (clk),
       .rst_n  (rst_n),
-      .net_in (llr_rd_sys),
-      .net_sel(rd_sel),
+      .net_in (llr_rd_sys_q),
+      .net_sel(rx_sel),
       .net_out(in_sys)
   );
 
@@ -456,22 +544,10 @@ module erh_iter #(
   ) u_ext_net (
       .clk    (clk),
       .rst_n  (rst_n),
-      .net_in (rd_ext),
-      .net_sel(rd_sel),
+      .net_in (rx_ext),
+      .net_sel(rx_sel),
       .net_out(in_ext)
   );
-
-  // per-half engine settings
-  reg  [6*W-1:0] iter_tail_sel;
-  wire           siso_start;
-
-  always @(posedge clk) begin
-    if (iter_half_go) begin
-      iter_tail_sel <= iter_interleaved ? llr_tail[6*W+:6*W] : llr_tail[0+:6*W];
-    end
-  end
-
-  assign siso_start = in_valid & (in_t == {ADDR_WIDTH{1'b0}});
 
   // engine clocks run from the start of a half-iteration to its last write-back
   wire siso_clk;
@@ -497,43 +573,43 @@ module erh_iter #(
   // Lanes run in lockstep, so only lane 0 paces the write-back, and the edge
   // metrics that no neighbour takes (alpha of the last lane, beta of lane 0) are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           E-1:0] siso_out_valid_lane;
-  wire [           E-1:0] siso_out_last_lane;
-  wire [E*ADDR_WIDTH-1:0] siso_out_addr_lane;
-  wire [ E*EXT_WIDTH-1:0] siso_out_ext;
-  wire [           E-1:0] siso_out_hd;
-  wire [           E-1:0] siso_alpha_edge_valid;
-  wire [      E*8*MW-1:0] siso_alpha_edge;
-  wire [           E-1:0] siso_beta_edge_valid;
-  wire [      E*8*MW-1:0] siso_beta_edge;
+  wire [            E-1:0] siso_out_valid;
+  wire [            E-1:0] siso_out_last;
+  wire [ E*ADDR_WIDTH-1:0] siso_out_addr;
+  wire [  E*EXT_WIDTH-1:0] siso_out_ext;
+  wire [            E-1:0] siso_out_hd;
+  wire [            E-1:0] siso_alpha_edge_valid;
+  wire [E*METRICS_WIDTH-1:0] siso_alpha_edge;
+  wire [            E-1:0] siso_beta_edge_valid;
+  wire [E*METRICS_WIDTH-1:0] siso_beta_edge;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [  (E-1)*8*MW-1:0] edge_alpha_natural;
-  reg  [  (E-1)*8*MW-1:0] edge_alpha_interleaved;
-  reg  [  (E-1)*8*MW-1:0] edge_beta_natural;
-  reg  [  (E-1)*8*MW-1:0] edge_beta_interleaved;
 
-  wire                    iter_edges_known;
-  assign iter_edges_known = iter_half[HALF_WIDTH-1:1] != {(HALF_WIDTH - 1) {1'b0}};
+  // Each kind of half-iteration starts from the edges of the last one of its kind. The set that
+  // drives the engine pins is swapped with the kept one at every start, and the engines' new
+  // edges then overwrite it, because every engine has sampled it by the time they arrive.
+  reg [(E-1)*METRICS_WIDTH-1:0] edge_alpha_start;
+  reg [(E-1)*METRICS_WIDTH-1:0] edge_alpha_kept;
+  reg [(E-1)*METRICS_WIDTH-1:0] edge_beta_start;
+  reg [(E-1)*METRICS_WIDTH-1:0] edge_beta_kept;
 
   generate
     for (lane = 0; lane < E; lane = lane + 1) begin : g_engine
-      wire [8*MW-1:0] siso_alpha_init;
-      wire [8*MW-1:0] siso_beta_init;
+      wire [METRICS_WIDTH-1:0] siso_alpha_init;
+      wire [METRICS_WIDTH-1:0] siso_beta_init;
+      wire [   TAIL_WIDTH-1:0] siso_tail;
 
       if (lane == 0) begin : g_first
         assign siso_alpha_init = METRIC_KNOWN;
       end else begin : g_alpha
-        assign siso_alpha_init = ~iter_edges_known ? METRIC_EQUAL
-                               : (iter_interleaved ? edge_alpha_interleaved[(lane-1)*8*MW+:8*MW]
-                                                   : edge_alpha_natural[(lane-1)*8*MW+:8*MW]);
+        assign siso_alpha_init = edge_alpha_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
       end
 
       if (lane == E - 1) begin : g_last
         assign siso_beta_init = METRIC_EQUAL;
+        assign siso_tail = iter_tail_sel;
       end else begin : g_beta
-        assign siso_beta_init = ~iter_edges_known ? METRIC_EQUAL
-                              : (iter_interleaved ? edge_beta_interleaved[lane*8*MW+:8*MW]
-                                                  : edge_beta_natural[lane*8*MW+:8*MW]);
+        assign siso_beta_init = edge_beta_start[lane*METRICS_WIDTH+:METRICS_WIDTH];
+        assign siso_tail = {TAIL_WIDTH{1'b0}};
       end
 
       erh_siso #(
@@ -547,75 +623,99 @@ module erh_iter #(
           .iter_alpha_init(siso_alpha_init),
           .iter_beta_init(siso_beta_init),
           .iter_tail_enable(lane == E - 1),
-          .iter_tail(iter_tail_sel),
+          .iter_tail(siso_tail),
           .iter_ext_scale(iter_scale),
           .iter_in_valid(in_valid),
           .iter_in_sys(in_sys[lane*W+:W]),
           .iter_in_par(in_par[lane*W+:W]),
-          .iter_in_apriori(in_zero_apriori ? {EXT_WIDTH{1'b0}} : in_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
-          .siso_out_valid(siso_out_valid_lane[lane]),
-          .siso_out_addr(siso_out_addr_lane[lane*ADDR_WIDTH+:ADDR_WIDTH]),
+          .iter_in_apriori(in_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
+          .siso_out_valid(siso_out_valid[lane]),
+          .siso_out_addr(siso_out_addr[lane*ADDR_WIDTH+:ADDR_WIDTH]),
           .siso_out_ext(siso_out_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
           .siso_out_hd(siso_out_hd[lane]),
-          .siso_out_last(siso_out_last_lane[lane]),
+          .siso_out_last(siso_out_last[lane]),
           .siso_alpha_edge_valid(siso_alpha_edge_valid[lane]),
-          .siso_alpha_edge(siso_alpha_edge[lane*8*MW+:8*MW]),
+          .siso_alpha_edge(siso_alpha_edge[lane*METRICS_WIDTH+:METRICS_WIDTH]),
           .siso_beta_edge_valid(siso_beta_edge_valid[lane]),
-          .siso_beta_edge(siso_beta_edge[lane*8*MW+:8*MW])
+          .siso_beta_edge(siso_beta_edge[lane*METRICS_WIDTH+:METRICS_WIDTH])
       );
 
       // lane E - 1 hands no alpha on, lane 0 no beta
       if (lane < E - 1) begin : g_alpha_store
         always @(posedge clk) begin
-          if (siso_alpha_edge_valid[lane]) begin
-            if (iter_interleaved) begin
-              edge_alpha_interleaved[lane*8*MW+:8*MW] <= siso_alpha_edge[lane*8*MW+:8*MW];
-            end else begin
-              edge_alpha_natural[lane*8*MW+:8*MW] <= siso_alpha_edge[lane*8*MW+:8*MW];
-            end
+          if (iter_state == STATE_SETUP) begin
+            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <= METRIC_EQUAL;
+            edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH]  <= METRIC_EQUAL;
+          end else if (iter_half_go) begin
+            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
+                edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH];
+            edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
+                edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH];
+          end else if (siso_alpha_edge_valid[lane]) begin
+            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
+                siso_alpha_edge[lane*METRICS_WIDTH+:METRICS_WIDTH];
           end
         end
       end
 
       if (lane > 0) begin : g_beta_store
         always @(posedge clk) begin
-          if (siso_beta_edge_valid[lane]) begin
-            if (iter_interleaved) begin
-              edge_beta_interleaved[(lane-1)*8*MW+:8*MW] <= siso_beta_edge[lane*8*MW+:8*MW];
-            end else begin
-              edge_beta_natural[(lane-1)*8*MW+:8*MW] <= siso_beta_edge[lane*8*MW+:8*MW];
-            end
+          if (iter_state == STATE_SETUP) begin
+            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <= METRIC_EQUAL;
+            edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH]  <= METRIC_EQUAL;
+          end else if (iter_half_go) begin
+            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
+                edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
+            edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
+                edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
+          end else if (siso_beta_edge_valid[lane]) begin
+            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
+                siso_beta_edge[lane*METRICS_WIDTH+:METRICS_WIDTH];
           end
         end
       end
     end
   endgenerate
 
-  assign siso_out_valid = siso_out_valid_lane[0];
-  assign siso_out_addr  = siso_out_addr_lane[ADDR_WIDTH-1:0];
-  assign siso_out_last  = siso_out_last_lane[0];
+  // return stage, every engine output pin lands in a register
+  reg [E*WORD_WIDTH-1:0] ret_word;
 
-  // write-back through the inverse network
-  reg                        wb_valid;
-  reg                        wb_last;
-  reg     [E*WORD_WIDTH-1:0] wb_word;
-  reg                        wb_net_valid;
-  reg                        wb_net_last;
-  reg     [  ADDR_WIDTH-1:0] wb_net_addr;
-  wire    [   SEL_WIDTH-1:0] wb_sel;
-  wire    [  ADDR_WIDTH-1:0] wb_addr;
-  wire    [           E-1:0] wb_hd_prior;
-  wire    [           E-1:0] wb_hd;
-  reg     [             4:0] wb_offset;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid <= 1'b0;
+      ret_last  <= 1'b0;
+    end else begin
+      ret_valid <= siso_out_valid[0];
+      ret_last  <= siso_out_last[0];
+    end
+  end
 
-  integer                    index;
+  integer index;
   always @(posedge clk) begin
+    ret_addr <= siso_out_addr[ADDR_WIDTH-1:0];
     for (index = 0; index < E; index = index + 1) begin
-      wb_word[index*WORD_WIDTH+:WORD_WIDTH] <= {
+      ret_word[index*WORD_WIDTH+:WORD_WIDTH] <= {
         siso_out_hd[index], siso_out_ext[index*EXT_WIDTH+:EXT_WIDTH]
       };
     end
-    wb_offset <= siso_out_addr[4:0];
+  end
+
+  // write-back through the inverse network
+  reg                     wb_valid;
+  reg                     wb_last;
+  reg  [E*WORD_WIDTH-1:0] wb_word;
+  reg                     wb_net_valid;
+  reg                     wb_net_last;
+  reg  [  ADDR_WIDTH-1:0] wb_net_addr;
+  wire [   SEL_WIDTH-1:0] wb_sel;
+  wire [  ADDR_WIDTH-1:0] wb_addr;
+  wire [           E-1:0] wb_hd_prior;
+  wire [           E-1:0] wb_hd;
+  reg  [OFFSET_WIDTH-1:0] wb_offset;
+
+  always @(posedge clk) begin
+    wb_word   <= ret_word;
+    wb_offset <= ret_addr[OFFSET_WIDTH-1:0];
   end
 
   generate
@@ -631,8 +731,8 @@ module erh_iter #(
       wb_net_valid <= 1'b0;
       wb_net_last  <= 1'b0;
     end else begin
-      wb_valid     <= siso_out_valid & (iter_state == STATE_HALF);
-      wb_last      <= siso_out_valid & siso_out_last & (iter_state == STATE_HALF);
+      wb_valid     <= ret_valid & (iter_state == STATE_HALF);
+      wb_last      <= ret_valid & ret_last & (iter_state == STATE_HALF);
       wb_net_valid <= wb_valid;
       wb_net_last  <= wb_last;
     end
@@ -677,26 +777,41 @@ module erh_iter #(
       .stop_pass    (stop_pass)
   );
 
-  // hand-over of the final hard decisions
+  // hand-over of the final hard decisions, the memory word registered before it leaves
+  reg                  copy_valid;
+  reg                  copy_last;
+  reg [ADDR_WIDTH-1:0] copy_addr;
+  wire [E-1:0]         copy_hd;
+
   generate
     for (lane = 0; lane < E; lane = lane + 1) begin : g_hd
-      assign iter_hd_bits[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
+      assign copy_hd[lane] = ext_rd_data[lane*WORD_WIDTH+EXT_WIDTH];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      copy_valid    <= 1'b0;
+      copy_last     <= 1'b0;
+      copy_addr     <= {ADDR_WIDTH{1'b0}};
       iter_hd_valid <= 1'b0;
       iter_hd_last  <= 1'b0;
       iter_hd_addr  <= {ADDR_WIDTH{1'b0}};
     end else begin
-      iter_hd_valid <= iter_state == STATE_COPY;
-      iter_hd_last  <= (iter_state == STATE_COPY) & (iter_copy_addr == iter_last_addr);
-      iter_hd_addr  <= iter_copy_addr;
+      copy_valid    <= iter_state == STATE_COPY;
+      copy_last     <= (iter_state == STATE_COPY) & (iter_copy_addr == iter_last_addr);
+      copy_addr     <= iter_copy_addr;
+      iter_hd_valid <= copy_valid;
+      iter_hd_last  <= copy_last;
+      iter_hd_addr  <= copy_addr;
     end
   end
 
+  always @(posedge clk) begin
+    iter_hd_bits <= copy_hd;
+  end
+
   assign iter_hd_desc = iter_desc;
-  assign iter_hd_iterations = {{(8 - HALF_WIDTH) {1'b0}}, iter_half_run};
+  assign iter_hd_iterations = {{(ERH_ITER_WIDTH - HALF_WIDTH) {1'b0}}, iter_half_run};
 
 endmodule

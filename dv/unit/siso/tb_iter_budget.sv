@@ -181,6 +181,21 @@ module tb_iter_budget;
     for (int j = 0; j < 12; j++) llr_tail[j*W+:W] = W'(tail[j]);
   endtask
 
+  // half-iteration lengths, from the start to the last write-back
+  integer half_start;
+  reg     half_running = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.iter_half_go) begin
+      half_start   = cycle;
+      half_running = 1'b1;
+    end else if (rst_n && half_running && dut.iter_wb_done) begin
+      half_running = 1'b0;
+      $display("half-iteration %0d (%s): L + %0d cycles", dut.iter_half,
+               dut.iter_interleaved ? "interleaved" : "natural", cycle - half_start - lane_length);
+    end
+  end
+
   // hand-over monitor
   integer        words;
   integer        copy_start;

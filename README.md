@@ -107,8 +107,8 @@ run.
 | front-end conditioning bit-exact to the model at the top level | every sample | every conditioned sample of the DC runs (DC_CTRL.SHIFT 0 to 15, offsets up to 220 LSB stepped between and inside bursts, writes with samples in flight) and of the random traffic probe seeds, overrun discards included | `make test`, `make long` (`top_llr_chain_dc_*`, `top_random_traffic_*llr_chain*`) |
 | AGC gain inside planned bursts, entries armed, committed while ENABLE is 0, behind a search and rejected | unchanged from START to the burst's end | unchanged in every span | `make test` (`top_llr_chain_agc_hold`, `plan_hold`) |
 | DC removal loss at each MODCOD's threshold plus 1 dB, estimate settled | none in the requirements; the interface specification names SHIFT 10 to 12 for traffic | at most 0.09 dB from SHIFT 10; no burst of 40 lost from SHIFT 4 (QPSK 1/3), 5 (QPSK 3/4) and 7 (8PSK and 16APSK); the Es/N0 estimate at 15.4 dB loses 1.0, 0.5 and 0.2 dB at SHIFT 7, 8 and 9 | `make dc-loss`, `make dc-study` |
-| 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 15,003 cycles (41.7 us), 15,038 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
-| half-iteration length | L plus about 150 | L + 115 natural, L + 126 interleaved, plus 5 clocks for the stop check (the earlier measurement plus the 3 clocks added to the extrinsic path, not measured again) | `make test` (`iter_*` checker) |
+| 8 iterations plus hand-over, K = 6,144, 8 engines | under 17,496 cycles | 15,052 cycles (41.8 us), 15,087 with the stop check on every natural half-iteration | `make test` (`iter_budget`, `iter_budget_stop`) |
+| half-iteration length | L plus about 150 | L + 118 natural, L + 129 interleaved, plus 5 clocks for the stop check | `make test` (`iter_budget`, `iter_*` checker) |
 | missed detection, -1 dB, 3 % offset, 2,000 bursts | at most 1 % | 8 (0.4 %) | `make test` (`detect_target`) |
 | false alarms, 5,000 noise-only apertures | at most 5 | 2 | `make test` (`detect_target`) |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 45.96 us | `make long` (`top_throughput`) |

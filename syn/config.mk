@@ -22,12 +22,16 @@ export MACRO_PLACE_HALO = 2 2
 # wires in front of the pins. The macro placer had set the two register files
 # of erh_out and erh_plan pin edge to pin edge under 5 um apart, and the router
 # left hundreds of M4 violations there, as it did at the packed register files
-# of erh_iter.
+# of erh_iter. The same script sets hard blocks in a grid between the columns
+# with channels of at least HARD_BLOCK_CHANNEL um, because the macro placer
+# packed the eight erh_siso blocks of erh_iter too closely for global routing.
 MACRO_COLUMNS ?= 0
 ifeq ($(MACRO_COLUMNS),1)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
 export MACRO_COLUMN_GAP ?= 2
 export MACRO_ROWS_HALO_X ?= 4
+export HARD_BLOCK_ROWS ?= 2
+export HARD_BLOCK_CHANNEL ?= 15
 endif
 
 # A run that serves as a hard block of a larger one keeps its wires and power

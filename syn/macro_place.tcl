@@ -1,7 +1,7 @@
 # Memory macros stand in two columns against the left and right core edges,
 # with their pin edges turned towards the middle of the core. The macro placer
 # set pairs of them pin edge to pin edge a few um apart, where the router could
-# not reach every M4 pin. Hard blocks are left to the macro placer.
+# not reach every M4 pin. Hard blocks are placed by hard_block_place.tcl.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -80,3 +80,5 @@ foreach column $columns side {left right} {
     set y [expr {$y + [$master getHeight] + $gap}]
   }
 }
+
+source [file join [file dirname [info script]] hard_block_place.tcl]

@@ -148,7 +148,7 @@ module erh_qpp #(
   wire [BANK_WIDTH-1:0] qpp_g_start[0:ENGINES-1];
 
   assign qpp_f1_bank = qpp_f1_s1[BANK_WIDTH-1:0];
-  assign qpp_f2_twice_bank = qpp_f2_s1[BANK_WIDTH-1:0] << 1;
+  assign qpp_f2_twice_bank = qpp_f2_s1[BANK_WIDTH-1:0] + qpp_f2_s1[BANK_WIDTH-1:0];
 
   assign qpp_pi_start[0] = {BANK_WIDTH{1'b0}};
   assign qpp_g_start[0] = qpp_g_bank_s2;

@@ -108,10 +108,10 @@ module erh_iter #(
   reg                          cfg_iter_stop_q;
   reg [THRESH_WORDS_WIDTH-1:0] cfg_modcod_thresh_q;
   reg [       TABLE_WIDTH-1:0] cfg_margin_table_q;
-  reg [             E*W-1:0] llr_rd_sys_q;
-  reg [             E*W-1:0] llr_rd_par1_q;
-  reg [             E*W-1:0] llr_rd_par2_q;
-  reg [ERH_TAIL_BITS*W-1:0] llr_tail_q;
+  reg [               E*W-1:0] llr_rd_sys_q;
+  reg [               E*W-1:0] llr_rd_par1_q;
+  reg [               E*W-1:0] llr_rd_par2_q;
+  reg [   ERH_TAIL_BITS*W-1:0] llr_tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,27 +156,27 @@ module erh_iter #(
     end
   endgenerate
 
-  reg  [   STATE_WIDTH-1:0] iter_state;
-  reg  [    HALF_WIDTH-1:0] iter_half;
-  reg  [    HALF_WIDTH-1:0] iter_half_run;
-  reg  [   SCALE_WIDTH-1:0] iter_scale;
-  reg  [ERH_DESC_WIDTH-1:0] iter_desc;
-  reg  [ERH_SIZE_WIDTH-1:0] iter_size;
-  reg  [     LEN_WIDTH-1:0] iter_length;
-  reg  [    ADDR_WIDTH-1:0] iter_last_addr;
-  reg                       iter_half_go;
-  reg                       iter_engine_run;
-  reg  [    ADDR_WIDTH-1:0] iter_copy_addr;
+  reg  [    STATE_WIDTH-1:0] iter_state;
+  reg  [     HALF_WIDTH-1:0] iter_half;
+  reg  [     HALF_WIDTH-1:0] iter_half_run;
+  reg  [    SCALE_WIDTH-1:0] iter_scale;
+  reg  [ ERH_DESC_WIDTH-1:0] iter_desc;
+  reg  [ ERH_SIZE_WIDTH-1:0] iter_size;
+  reg  [      LEN_WIDTH-1:0] iter_length;
+  reg  [     ADDR_WIDTH-1:0] iter_last_addr;
+  reg                        iter_half_go;
+  reg                        iter_engine_run;
+  reg  [     ADDR_WIDTH-1:0] iter_copy_addr;
 
-  wire                      iter_interleaved;
-  wire                      iter_wb_done;
-  wire                      iter_stop_now;
-  wire                      iter_check_now;
-  wire                      iter_take_now;
-  wire [    HALF_WIDTH-1:0] iter_half_total;
-  wire                      iter_stop_enable;
-  wire                      stop_done;
-  wire                      stop_pass;
+  wire                       iter_interleaved;
+  wire                       iter_wb_done;
+  wire                       iter_stop_now;
+  wire                       iter_check_now;
+  wire                       iter_take_now;
+  wire [     HALF_WIDTH-1:0] iter_half_total;
+  wire                       iter_stop_enable;
+  wire                       stop_done;
+  wire                       stop_pass;
   wire [ERH_KBITS_WIDTH-1:0] iter_k_lookup;
 
   assign iter_interleaved = iter_half[0];
@@ -479,12 +479,12 @@ module erh_iter #(
   endgenerate
 
   // step tags, kept from the receive stage to write-back
-  wire [TAG_WIDTH-1:0] tag_rd_data;
-  reg                  ret_valid;
-  reg                  ret_last;
+  wire [ TAG_WIDTH-1:0] tag_rd_data;
+  reg                   ret_valid;
+  reg                   ret_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // the tag ring is indexed by the step modulo its depth
-  reg [ADDR_WIDTH-1:0] ret_addr;
+  reg  [ADDR_WIDTH-1:0] ret_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   erh_ram_1r1w #(
@@ -573,24 +573,24 @@ module erh_iter #(
   // Lanes run in lockstep, so only lane 0 paces the write-back, and the edge
   // metrics that no neighbour takes (alpha of the last lane, beta of lane 0) are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            E-1:0] siso_out_valid;
-  wire [            E-1:0] siso_out_last;
-  wire [ E*ADDR_WIDTH-1:0] siso_out_addr;
-  wire [  E*EXT_WIDTH-1:0] siso_out_ext;
-  wire [            E-1:0] siso_out_hd;
-  wire [            E-1:0] siso_alpha_edge_valid;
-  wire [E*METRICS_WIDTH-1:0] siso_alpha_edge;
-  wire [            E-1:0] siso_beta_edge_valid;
-  wire [E*METRICS_WIDTH-1:0] siso_beta_edge;
+  wire [                  E-1:0] siso_out_valid;
+  wire [                  E-1:0] siso_out_last;
+  wire [       E*ADDR_WIDTH-1:0] siso_out_addr;
+  wire [        E*EXT_WIDTH-1:0] siso_out_ext;
+  wire [                  E-1:0] siso_out_hd;
+  wire [                  E-1:0] siso_alpha_edge_valid;
+  wire [    E*METRICS_WIDTH-1:0] siso_alpha_edge;
+  wire [                  E-1:0] siso_beta_edge_valid;
+  wire [    E*METRICS_WIDTH-1:0] siso_beta_edge;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Each kind of half-iteration starts from the edges of the last one of its kind. The set that
   // drives the engine pins is swapped with the kept one at every start, and the engines' new
   // edges then overwrite it, because every engine has sampled it by the time they arrive.
-  reg [(E-1)*METRICS_WIDTH-1:0] edge_alpha_start;
-  reg [(E-1)*METRICS_WIDTH-1:0] edge_alpha_kept;
-  reg [(E-1)*METRICS_WIDTH-1:0] edge_beta_start;
-  reg [(E-1)*METRICS_WIDTH-1:0] edge_beta_kept;
+  reg  [(E-1)*METRICS_WIDTH-1:0] edge_alpha_start;
+  reg  [(E-1)*METRICS_WIDTH-1:0] edge_alpha_kept;
+  reg  [(E-1)*METRICS_WIDTH-1:0] edge_beta_start;
+  reg  [(E-1)*METRICS_WIDTH-1:0] edge_beta_kept;
 
   generate
     for (lane = 0; lane < E; lane = lane + 1) begin : g_engine
@@ -778,10 +778,10 @@ module erh_iter #(
   );
 
   // hand-over of the final hard decisions, the memory word registered before it leaves
-  reg                  copy_valid;
-  reg                  copy_last;
-  reg [ADDR_WIDTH-1:0] copy_addr;
-  wire [E-1:0]         copy_hd;
+  reg                   copy_valid;
+  reg                   copy_last;
+  reg  [ADDR_WIDTH-1:0] copy_addr;
+  wire [         E-1:0] copy_hd;
 
   generate
     for (lane = 0; lane < E; lane = lane + 1) begin : g_hd

@@ -84,17 +84,17 @@ module erh_siso #(
   localparam [PERIOD_WIDTH-1:0] PERIOD_THREE = 3;
 
   // boundary registers, one on every input pin
-  reg                        siso_start_q;
-  reg                        siso_in_valid_q;
-  reg                        siso_tail_enable_q;
-  reg  [      LEN_WIDTH-1:0] siso_length_q;
-  reg  [  STATES * MW-1:0]   siso_alpha_init_q;
-  reg  [  STATES * MW-1:0]   siso_beta_init_q;
-  reg  [     TAIL_WIDTH-1:0] siso_tail_q;
-  reg  [    SCALE_WIDTH-1:0] siso_ext_scale_q;
-  reg  [              W-1:0] siso_in_sys_q;
-  reg  [              W-1:0] siso_in_par_q;
-  reg  [      EXT_WIDTH-1:0] siso_in_apriori_q;
+  reg                   siso_start_q;
+  reg                   siso_in_valid_q;
+  reg                   siso_tail_enable_q;
+  reg [  LEN_WIDTH-1:0] siso_length_q;
+  reg [STATES * MW-1:0] siso_alpha_init_q;
+  reg [STATES * MW-1:0] siso_beta_init_q;
+  reg [ TAIL_WIDTH-1:0] siso_tail_q;
+  reg [SCALE_WIDTH-1:0] siso_ext_scale_q;
+  reg [          W-1:0] siso_in_sys_q;
+  reg [          W-1:0] siso_in_par_q;
+  reg [  EXT_WIDTH-1:0] siso_in_apriori_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -325,27 +325,27 @@ module erh_siso #(
   );
 
   // forward recursion
-  reg                   fwd_d_valid;
-  reg                   fwd_d_last;
-  reg  [ADDR_WIDTH-1:0] fwd_d_pos;
-  reg                   fwd_e_valid;
-  reg                   fwd_e_last;
-  reg  [ADDR_WIDTH-1:0] fwd_e_pos;
-  reg  [   A_WIDTH-1:0] fwd_e_a;
-  reg  [   B_WIDTH-1:0] fwd_e_b;
-  reg  [        MW-1:0] fwd_g_a;
-  reg  [        MW-1:0] fwd_g_b;
-  reg  [        MW-1:0] fwd_g_ab;
-  reg  [        MW-1:0] fwd_g_amb;
-  reg  [        MW-1:0] fwd_g_nab;
-  reg  [        MW-1:0] fwd_g_namb;
-  reg  [      STATES * MW-1:0] fwd_alpha;
-  reg  [         STATES * CW-1:0] fwd_alpha_corr;
-  wire [      STATES * MW-1:0] fwd_alpha_next;
-  wire [         STATES * CW-1:0] fwd_alpha_next_corr;
-  wire [      STATES * MW-1:0] fwd_alpha_full;
-  wire [   A_WIDTH-1:0] fwd_d_a;
-  wire [   B_WIDTH-1:0] fwd_d_b;
+  reg                    fwd_d_valid;
+  reg                    fwd_d_last;
+  reg  [ ADDR_WIDTH-1:0] fwd_d_pos;
+  reg                    fwd_e_valid;
+  reg                    fwd_e_last;
+  reg  [ ADDR_WIDTH-1:0] fwd_e_pos;
+  reg  [    A_WIDTH-1:0] fwd_e_a;
+  reg  [    B_WIDTH-1:0] fwd_e_b;
+  reg  [         MW-1:0] fwd_g_a;
+  reg  [         MW-1:0] fwd_g_b;
+  reg  [         MW-1:0] fwd_g_ab;
+  reg  [         MW-1:0] fwd_g_amb;
+  reg  [         MW-1:0] fwd_g_nab;
+  reg  [         MW-1:0] fwd_g_namb;
+  reg  [STATES * MW-1:0] fwd_alpha;
+  reg  [STATES * CW-1:0] fwd_alpha_corr;
+  wire [STATES * MW-1:0] fwd_alpha_next;
+  wire [STATES * CW-1:0] fwd_alpha_next_corr;
+  wire [STATES * MW-1:0] fwd_alpha_full;
+  wire [    A_WIDTH-1:0] fwd_d_a;
+  wire [    B_WIDTH-1:0] fwd_d_b;
 
   // A = 4 ys + la, B = 4 yp
   assign fwd_d_a = {fwd_d_data[IN_APRIORI_LSB+EXT_WIDTH-1], fwd_d_data[IN_APRIORI_LSB+:EXT_WIDTH]}
@@ -438,28 +438,28 @@ module erh_siso #(
   end
 
   // warm-up recursion
-  reg                warm_d_valid;
-  reg                warm_d_first;
-  reg                warm_d_last;
-  reg                warm_d_from_end;
-  reg                warm_e_valid;
-  reg                warm_e_last;
-  reg  [     MW-1:0] warm_g_a;
-  reg  [     MW-1:0] warm_g_b;
-  reg  [     MW-1:0] warm_g_ab;
-  reg  [     MW-1:0] warm_g_amb;
-  reg  [     MW-1:0] warm_g_nab;
-  reg  [     MW-1:0] warm_g_namb;
-  reg  [   STATES * MW-1:0] warm_beta;
-  reg  [    STATES * CW-1:0] warm_beta_corr;
-  reg  [   STATES * MW-1:0] warm_handoff;
-  reg  [    STATES * CW-1:0] warm_handoff_corr;
-  reg  [   STATES * MW-1:0] end_beta;
-  reg  [    STATES * CW-1:0] end_beta_corr;
-  wire [   STATES * MW-1:0] warm_beta_next;
-  wire [    STATES * CW-1:0] warm_beta_next_corr;
-  wire [A_WIDTH-1:0] warm_d_a;
-  wire [B_WIDTH-1:0] warm_d_b;
+  reg                    warm_d_valid;
+  reg                    warm_d_first;
+  reg                    warm_d_last;
+  reg                    warm_d_from_end;
+  reg                    warm_e_valid;
+  reg                    warm_e_last;
+  reg  [         MW-1:0] warm_g_a;
+  reg  [         MW-1:0] warm_g_b;
+  reg  [         MW-1:0] warm_g_ab;
+  reg  [         MW-1:0] warm_g_amb;
+  reg  [         MW-1:0] warm_g_nab;
+  reg  [         MW-1:0] warm_g_namb;
+  reg  [STATES * MW-1:0] warm_beta;
+  reg  [STATES * CW-1:0] warm_beta_corr;
+  reg  [STATES * MW-1:0] warm_handoff;
+  reg  [STATES * CW-1:0] warm_handoff_corr;
+  reg  [STATES * MW-1:0] end_beta;
+  reg  [STATES * CW-1:0] end_beta_corr;
+  wire [STATES * MW-1:0] warm_beta_next;
+  wire [STATES * CW-1:0] warm_beta_next_corr;
+  wire [    A_WIDTH-1:0] warm_d_a;
+  wire [    B_WIDTH-1:0] warm_d_b;
 
   // A = 4 ys + la, B = 4 yp
   assign warm_d_a = {warm_d_data[IN_APRIORI_LSB+EXT_WIDTH-1], warm_d_data[IN_APRIORI_LSB+:EXT_WIDTH]}
@@ -547,10 +547,10 @@ module erh_siso #(
 
   wire [WINDOW_BITS-1:0] stack_wr_addr;
   wire [WINDOW_BITS-1:0] stack_rd_addr;
-  wire [       STATES * MW-1:0] stack_rd_alpha;
+  wire [STATES * MW-1:0] stack_rd_alpha;
   wire [   AB_WIDTH-1:0] stack_rd_ab;
   reg                    stack_bypass_hit;
-  reg  [       STATES * MW-1:0] stack_bypass_alpha;
+  reg  [STATES * MW-1:0] stack_bypass_alpha;
   reg  [   AB_WIDTH-1:0] stack_bypass_ab;
 
   assign stack_wr_addr = fwd_e_pos[WINDOW_BITS] ? ~fwd_e_pos[WINDOW_BITS-1:0] : fwd_e_pos[WINDOW_BITS-1:0];
@@ -596,38 +596,38 @@ module erh_siso #(
   end
 
   // backward recursion
-  reg                   back_e_valid;
-  reg                   back_e_first;
-  reg                   back_e_from_end;
-  reg                   back_e_edge;
-  reg                   back_e_final;
-  reg  [ADDR_WIDTH-1:0] back_e_pos;
-  reg                   back_f_valid;
-  reg                   back_f_edge;
-  reg                   back_f_final;
-  reg  [ADDR_WIDTH-1:0] back_f_pos;
-  reg  [      STATES * MW-1:0] back_alpha;
-  reg  [      STATES * MW-1:0] back_beta;
-  reg  [         STATES * CW-1:0] back_beta_corr;
-  reg  [      STATES * MW-1:0] beta_edge;
-  reg  [         STATES * CW-1:0] beta_edge_corr;
-  reg  [        MW-1:0] back_g_a;
-  reg  [        MW-1:0] back_g_b;
-  reg  [        MW-1:0] back_g_ab;
-  reg  [        MW-1:0] back_g_amb;
-  reg  [        MW-1:0] back_g_nab;
-  reg  [        MW-1:0] back_g_namb;
-  reg  [  TAIL_STEPS:0] tail_step;
-  wire [      STATES * MW-1:0] back_beta_next;
-  wire [         STATES * CW-1:0] back_beta_next_corr;
-  wire [      STATES * MW-1:0] back_e_alpha;
-  wire [  AB_WIDTH-1:0] back_e_ab;
-  wire [   A_WIDTH-1:0] back_e_a;
-  wire [   B_WIDTH-1:0] back_e_b;
-  wire                  back_terms_load;
-  wire [   A_WIDTH-1:0] back_terms_a;
-  wire [   B_WIDTH-1:0] back_terms_b;
-  wire                  back_step;
+  reg                    back_e_valid;
+  reg                    back_e_first;
+  reg                    back_e_from_end;
+  reg                    back_e_edge;
+  reg                    back_e_final;
+  reg  [ ADDR_WIDTH-1:0] back_e_pos;
+  reg                    back_f_valid;
+  reg                    back_f_edge;
+  reg                    back_f_final;
+  reg  [ ADDR_WIDTH-1:0] back_f_pos;
+  reg  [STATES * MW-1:0] back_alpha;
+  reg  [STATES * MW-1:0] back_beta;
+  reg  [STATES * CW-1:0] back_beta_corr;
+  reg  [STATES * MW-1:0] beta_edge;
+  reg  [STATES * CW-1:0] beta_edge_corr;
+  reg  [         MW-1:0] back_g_a;
+  reg  [         MW-1:0] back_g_b;
+  reg  [         MW-1:0] back_g_ab;
+  reg  [         MW-1:0] back_g_amb;
+  reg  [         MW-1:0] back_g_nab;
+  reg  [         MW-1:0] back_g_namb;
+  reg  [   TAIL_STEPS:0] tail_step;
+  wire [STATES * MW-1:0] back_beta_next;
+  wire [STATES * CW-1:0] back_beta_next_corr;
+  wire [STATES * MW-1:0] back_e_alpha;
+  wire [   AB_WIDTH-1:0] back_e_ab;
+  wire [    A_WIDTH-1:0] back_e_a;
+  wire [    B_WIDTH-1:0] back_e_b;
+  wire                   back_terms_load;
+  wire [    A_WIDTH-1:0] back_terms_a;
+  wire [    B_WIDTH-1:0] back_terms_b;
+  wire                   back_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

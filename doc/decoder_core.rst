@@ -10,17 +10,18 @@ specification. This page describes how the RTL schedules that arithmetic.
 Block sequence
 --------------
 
-Every input of the core but ``clk``, ``rst_n`` and ``test_mode`` goes
-straight into a register, and only the registered copy reaches any logic. The
-core waits in idle until the registered ``llr_full_valid`` is high. It then
-pulses ``iter_take`` and latches the bank, the descriptor, EXT_SCALE, CAP and
+Every input of the core but ``clk``, ``rst_n`` and ``test_mode`` goes straight
+into a register, and only the registered copy reaches any logic. The core waits
+in idle until the registered ``llr_full_valid`` is high. It then pulses
+``iter_take`` and latches the bank, the descriptor, EXT_SCALE, CAP and
 STOP_ENABLE, the MODCOD_THRESH word of the block's MODCOD and all 16
 MARGIN_TABLE words, all from the copies registered in the same clock as the
-valid. A block is therefore taken two clocks after ``llr_full_valid`` rises. It looks up ``K`` for the descriptor's size index in the
-block-size table, and the lane length is ``L = K / ENGINES``. Three registered
-steps after the take form the margin, the table index and the cap ``N``, long
-before the first half-iteration ends. CAP and the table words are clamped to 1
-to 16 once more on the way in.
+valid. A block is therefore taken two clocks after ``llr_full_valid`` rises. It
+looks up ``K`` for the descriptor's size index in the block-size table, and the
+lane length is ``L = K / ENGINES``. Three registered steps after the take form
+the margin, the table index and the cap ``N``, long before the first
+half-iteration ends. CAP and the table words are clamped to 1 to 16 once more
+on the way in.
 
 Each half-iteration starts in the clock after the previous one wrote its last
 word to the extrinsic memory, so a read can never overtake a pending write.
@@ -160,8 +161,8 @@ An engine takes the positions of its lane in natural lane order, one per clock,
 and returns the extrinsic value and hard decision of every position with its
 lane address. Each lane is split into windows of 32 positions from address 0,
 and the last window holds the remaining 1 to 32 positions. Time is divided into
-periods of 32 clocks from the arrival of position 0 in the input registers. Three recursion units run
-in parallel.
+periods of 32 clocks from the arrival of position 0 in the input registers.
+Three recursion units run in parallel.
 
 ============ ===================== ==============================================
 unit         window in period p    start metrics
@@ -233,9 +234,9 @@ write-back, takes ``L + 118`` clocks in natural order and ``L + 129`` in
 interleaved order, where the interleaver adds its latency of 12 clocks. The
 bound checker fails a half-iteration longer than ``L + 150`` clocks.
 
-The following counts were measured in the simulator (``make test``, tests
-``iter_budget``, ``iter_budget_stop`` and ``iter_short``, and the half-iteration
-lengths on ``iter_budget``) from ``iter_take`` to
+The half-iteration lengths above are printed by ``iter_budget``. The
+following counts were measured in the simulator (``make test``, tests
+``iter_budget``, ``iter_budget_stop`` and ``iter_short``) from ``iter_take`` to
 ``iter_release`` with ``out_hd_ready`` high, on blocks that are never stopped.
 With STOP_ENABLE set every natural half-iteration from the third on waits for
 its stop result.

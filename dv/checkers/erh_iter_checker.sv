@@ -200,6 +200,27 @@ module erh_iter_checker #(
   logic reference_valid;
   logic reference_pass;
 
+  // the core registers its inputs, so the reference takes the ports one clock late as well
+  logic             full_valid_late;
+  logic [     65:0] full_desc_late;
+  logic [      4:0] iter_cap_late;
+  logic             iter_stop_late;
+  logic [12*16-1:0] modcod_thresh_late;
+  logic [ 16*5-1:0] margin_table_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) full_valid_late <= 1'b0;
+    else full_valid_late <= llr_full_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    full_desc_late     <= llr_full_desc;
+    iter_cap_late      <= cfg_iter_cap;
+    iter_stop_late     <= cfg_iter_stop;
+    modcod_thresh_late <= cfg_modcod_thresh;
+    margin_table_late  <= cfg_margin_table;
+  end
+
   function automatic logic crc_passes(input int k);
     logic [23:0] register;
     logic feedback;
@@ -222,9 +243,9 @@ module erh_iter_checker #(
       reference_valid <= 1'b0;
       reference_pass  <= 1'b0;
     end else begin
-      if (llr_full_valid && !iter_busy) begin
-        block_cap  <= margin_cap(llr_full_desc, cfg_iter_cap, cfg_modcod_thresh, cfg_margin_table);
-        block_stop <= cfg_iter_stop;
+      if (full_valid_late && !iter_busy) begin
+        block_cap  <= margin_cap(full_desc_late, iter_cap_late, modcod_thresh_late, margin_table_late);
+        block_stop <= iter_stop_late;
         stopped    <= 1'b0;
       end
       if (iter_checking && stop_done && stop_pass) stopped <= 1'b1;
@@ -322,12 +343,12 @@ bind erh_iter erh_iter_checker #(
     .iter_busy         (iter_busy),
     .siso_clk          (siso_clk),
     .test_mode         (test_mode),
-    .llr_full_valid    (llr_full_valid_q),
-    .llr_full_desc     (llr_full_desc_q),
-    .cfg_iter_cap      (cfg_iter_cap_q),
-    .cfg_iter_stop     (cfg_iter_stop_q),
-    .cfg_modcod_thresh (cfg_modcod_thresh_q),
-    .cfg_margin_table  (cfg_margin_table_q),
+    .llr_full_valid    (llr_full_valid),
+    .llr_full_desc     (llr_full_desc),
+    .cfg_iter_cap      (cfg_iter_cap),
+    .cfg_iter_stop     (cfg_iter_stop),
+    .cfg_modcod_thresh (cfg_modcod_thresh),
+    .cfg_margin_table  (cfg_margin_table),
     .iter_half         (iter_half),
     .iter_half_total   (iter_half_total),
     .iter_stop_enable  (iter_stop_enable),

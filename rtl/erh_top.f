@@ -44,6 +44,7 @@ rtl/units/erh_demap.v
 rtl/units/erh_detect.v
 rtl/units/erh_ingest.v
 rtl/units/erh_iter_cap.v
+rtl/units/erh_iter_engines.v
 rtl/units/erh_iter_stop.v
 rtl/units/erh_iter.v
 rtl/units/erh_llrbuf.v

@@ -73,10 +73,6 @@ module erh_iter #(
 
   localparam E = ENGINES;
   localparam W = LLR_WIDTH;
-  localparam MW = W + 8;
-  localparam STATES = ERH_TRELLIS_STATES;
-  localparam METRICS_WIDTH = STATES * MW;
-  localparam TAIL_WIDTH = (ERH_TAIL_BITS / 2) * W;
   localparam SCALE_WIDTH = ERH_EXT_SCALE_WIDTH;
   localparam OFFSET_WIDTH = $clog2(ERH_CRC_FOLD_BITS);
   localparam THRESH_WORDS_WIDTH = ERH_MODCOD_COUNT * ERH_THRESH_WIDTH;
@@ -93,10 +89,6 @@ module erh_iter #(
   localparam TAG_ADDR_WIDTH = $clog2(TAG_DEPTH);
   localparam TAG_WIDTH = ADDR_WIDTH + SEL_WIDTH + E;
   localparam HALF_WIDTH = ERH_HALF_ITER_WIDTH;
-
-  localparam [MW-1:0] METRIC_UNLIKELY = -512;
-  localparam [METRICS_WIDTH-1:0] METRIC_KNOWN = {{(STATES - 1) {METRIC_UNLIKELY}}, {MW{1'b0}}};
-  localparam [METRICS_WIDTH-1:0] METRIC_EQUAL = {METRICS_WIDTH{1'b0}};
 
   // input registers, so that every input pin lands in a flip-flop
   reg                          llr_full_valid_q;
@@ -479,12 +471,13 @@ module erh_iter #(
   endgenerate
 
   // step tags, kept from the receive stage to write-back
-  wire [ TAG_WIDTH-1:0] tag_rd_data;
-  reg                   ret_valid;
-  reg                   ret_last;
+  wire [   TAG_WIDTH-1:0] tag_rd_data;
+  wire                    ret_valid;
+  wire                    ret_last;
+  wire [E*WORD_WIDTH-1:0] ret_word;
   /* verilator lint_off UNUSEDSIGNAL */
   // the tag ring is indexed by the step modulo its depth
-  reg  [ADDR_WIDTH-1:0] ret_addr;
+  wire [  ADDR_WIDTH-1:0] ret_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   erh_ram_1r1w #(
@@ -498,55 +491,6 @@ module erh_iter #(
       .ram_wr_en  (rx_valid),
       .ram_wr_addr(rx_t[TAG_ADDR_WIDTH-1:0]),
       .ram_wr_data({rx_addr, rx_sel, rx_hd_prior})
-  );
-
-  // engine input stage, every engine pin driven by a register
-  reg                    in_valid;
-  reg                    siso_start;
-  reg  [        E*W-1:0] in_par;
-  wire [        E*W-1:0] in_sys;
-  wire [E*EXT_WIDTH-1:0] in_ext;
-  reg  [ TAIL_WIDTH-1:0] iter_tail_sel;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid   <= 1'b0;
-      siso_start <= 1'b0;
-    end else begin
-      in_valid   <= rx_valid;
-      siso_start <= rx_start;
-    end
-  end
-
-  always @(posedge clk) begin
-    in_par <= iter_interleaved ? llr_rd_par2_q : llr_rd_par1_q;
-    if (rx_start) begin
-      iter_tail_sel <= iter_interleaved ? llr_tail_q[TAIL_WIDTH+:TAIL_WIDTH] : llr_tail_q[0+:TAIL_WIDTH];
-    end
-  end
-
-  erh_qpp_net #(
-      .ENGINES(E),
-      .WIDTH  (W),
-      .INVERSE(0)
-  ) u_sys_net (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .net_in (llr_rd_sys_q),
-      .net_sel(rx_sel),
-      .net_out(in_sys)
-  );
-
-  erh_qpp_net #(
-      .ENGINES(E),
-      .WIDTH  (EXT_WIDTH),
-      .INVERSE(0)
-  ) u_ext_net (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .net_in (rx_ext),
-      .net_sel(rx_sel),
-      .net_out(in_ext)
   );
 
   // engine clocks run from the start of a half-iteration to its last write-back
@@ -569,136 +513,37 @@ module erh_iter #(
       .clk_out       (siso_clk)
   );
 
-  // engines and edge metrics
-  // Lanes run in lockstep, so only lane 0 paces the write-back, and the edge
-  // metrics that no neighbour takes (alpha of the last lane, beta of lane 0) are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                  E-1:0] siso_out_valid;
-  wire [                  E-1:0] siso_out_last;
-  wire [       E*ADDR_WIDTH-1:0] siso_out_addr;
-  wire [        E*EXT_WIDTH-1:0] siso_out_ext;
-  wire [                  E-1:0] siso_out_hd;
-  wire [                  E-1:0] siso_alpha_edge_valid;
-  wire [    E*METRICS_WIDTH-1:0] siso_alpha_edge;
-  wire [                  E-1:0] siso_beta_edge_valid;
-  wire [    E*METRICS_WIDTH-1:0] siso_beta_edge;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // engines with their input and return stages
+  wire iter_setup;
 
-  // Each kind of half-iteration starts from the edges of the last one of its kind. The set that
-  // drives the engine pins is swapped with the kept one at every start, and the engines' new
-  // edges then overwrite it, because every engine has sampled it by the time they arrive.
-  reg  [(E-1)*METRICS_WIDTH-1:0] edge_alpha_start;
-  reg  [(E-1)*METRICS_WIDTH-1:0] edge_alpha_kept;
-  reg  [(E-1)*METRICS_WIDTH-1:0] edge_beta_start;
-  reg  [(E-1)*METRICS_WIDTH-1:0] edge_beta_kept;
+  assign iter_setup = iter_state == STATE_SETUP;
 
-  generate
-    for (lane = 0; lane < E; lane = lane + 1) begin : g_engine
-      wire [METRICS_WIDTH-1:0] siso_alpha_init;
-      wire [METRICS_WIDTH-1:0] siso_beta_init;
-      wire [   TAIL_WIDTH-1:0] siso_tail;
-
-      if (lane == 0) begin : g_first
-        assign siso_alpha_init = METRIC_KNOWN;
-      end else begin : g_alpha
-        assign siso_alpha_init = edge_alpha_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
-      end
-
-      if (lane == E - 1) begin : g_last
-        assign siso_beta_init = METRIC_EQUAL;
-        assign siso_tail = iter_tail_sel;
-      end else begin : g_beta
-        assign siso_beta_init = edge_beta_start[lane*METRICS_WIDTH+:METRICS_WIDTH];
-        assign siso_tail = {TAIL_WIDTH{1'b0}};
-      end
-
-      erh_siso #(
-          .LLR_WIDTH(W),
-          .LANE_MAX (LANE_MAX)
-      ) u_siso (
-          .clk(siso_clk),
-          .rst_n(rst_n),
-          .iter_start(siso_start),
-          .iter_length(iter_length),
-          .iter_alpha_init(siso_alpha_init),
-          .iter_beta_init(siso_beta_init),
-          .iter_tail_enable(lane == E - 1),
-          .iter_tail(siso_tail),
-          .iter_ext_scale(iter_scale),
-          .iter_in_valid(in_valid),
-          .iter_in_sys(in_sys[lane*W+:W]),
-          .iter_in_par(in_par[lane*W+:W]),
-          .iter_in_apriori(in_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
-          .siso_out_valid(siso_out_valid[lane]),
-          .siso_out_addr(siso_out_addr[lane*ADDR_WIDTH+:ADDR_WIDTH]),
-          .siso_out_ext(siso_out_ext[lane*EXT_WIDTH+:EXT_WIDTH]),
-          .siso_out_hd(siso_out_hd[lane]),
-          .siso_out_last(siso_out_last[lane]),
-          .siso_alpha_edge_valid(siso_alpha_edge_valid[lane]),
-          .siso_alpha_edge(siso_alpha_edge[lane*METRICS_WIDTH+:METRICS_WIDTH]),
-          .siso_beta_edge_valid(siso_beta_edge_valid[lane]),
-          .siso_beta_edge(siso_beta_edge[lane*METRICS_WIDTH+:METRICS_WIDTH])
-      );
-
-      // lane E - 1 hands no alpha on, lane 0 no beta
-      if (lane < E - 1) begin : g_alpha_store
-        always @(posedge clk) begin
-          if (iter_state == STATE_SETUP) begin
-            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <= METRIC_EQUAL;
-            edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH]  <= METRIC_EQUAL;
-          end else if (iter_half_go) begin
-            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
-                edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH];
-            edge_alpha_kept[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
-                edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH];
-          end else if (siso_alpha_edge_valid[lane]) begin
-            edge_alpha_start[lane*METRICS_WIDTH+:METRICS_WIDTH] <=
-                siso_alpha_edge[lane*METRICS_WIDTH+:METRICS_WIDTH];
-          end
-        end
-      end
-
-      if (lane > 0) begin : g_beta_store
-        always @(posedge clk) begin
-          if (iter_state == STATE_SETUP) begin
-            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <= METRIC_EQUAL;
-            edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH]  <= METRIC_EQUAL;
-          end else if (iter_half_go) begin
-            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
-                edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
-            edge_beta_kept[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
-                edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH];
-          end else if (siso_beta_edge_valid[lane]) begin
-            edge_beta_start[(lane-1)*METRICS_WIDTH+:METRICS_WIDTH] <=
-                siso_beta_edge[lane*METRICS_WIDTH+:METRICS_WIDTH];
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // return stage, every engine output pin lands in a register
-  reg [E*WORD_WIDTH-1:0] ret_word;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_valid <= 1'b0;
-      ret_last  <= 1'b0;
-    end else begin
-      ret_valid <= siso_out_valid[0];
-      ret_last  <= siso_out_last[0];
-    end
-  end
-
-  integer index;
-  always @(posedge clk) begin
-    ret_addr <= siso_out_addr[ADDR_WIDTH-1:0];
-    for (index = 0; index < E; index = index + 1) begin
-      ret_word[index*WORD_WIDTH+:WORD_WIDTH] <= {
-        siso_out_hd[index], siso_out_ext[index*EXT_WIDTH+:EXT_WIDTH]
-      };
-    end
-  end
+  erh_iter_engines #(
+      .ENGINES  (E),
+      .MAX_K    (MAX_K),
+      .LLR_WIDTH(W)
+  ) u_engines (
+      .clk             (clk),
+      .siso_clk        (siso_clk),
+      .rst_n           (rst_n),
+      .iter_setup      (iter_setup),
+      .iter_half_go    (iter_half_go),
+      .iter_interleaved(iter_interleaved),
+      .iter_length     (iter_length),
+      .iter_scale      (iter_scale),
+      .rx_valid        (rx_valid),
+      .rx_start        (rx_start),
+      .rx_sel          (rx_sel),
+      .rx_ext          (rx_ext),
+      .llr_rd_sys_q    (llr_rd_sys_q),
+      .llr_rd_par1_q   (llr_rd_par1_q),
+      .llr_rd_par2_q   (llr_rd_par2_q),
+      .llr_tail_q      (llr_tail_q),
+      .ret_valid       (ret_valid),
+      .ret_last        (ret_last),
+      .ret_addr        (ret_addr),
+      .ret_word        (ret_word)
+  );
 
   // write-back through the inverse network
   reg                     wb_valid;

@@ -12,6 +12,7 @@ rtl/units/erh_siso_terms.v
 rtl/units/erh_siso_ext.v
 rtl/units/erh_siso.v
 rtl/units/erh_iter_cap.v
+rtl/units/erh_iter_engines.v
 rtl/units/erh_iter_stop.v
 rtl/units/erh_iter.v
 dv/checkers/erh_iter_checker.sv

@@ -7,6 +7,12 @@ final hard decisions into ``erh_out`` before it returns the bank. The arithmetic
 that every engine reproduces is defined in the turbo decoder arithmetic
 specification. This page describes how the RTL schedules that arithmetic.
 
+The engines are instantiated in ``erh_iter_engines`` together with the
+registers and networks that drive their pins, the edge metric registers and
+the return stage. ``erh_iter`` contains that module, the block sequence, the
+issue and read stages, the extrinsic memory, the tag ring, the write-back, the
+stop check, the hand-over and the engine clock gate.
+
 Block sequence
 --------------
 
@@ -144,15 +150,15 @@ enable pin of its own.
 Engine boundary
 ---------------
 
-Each engine is laid out alone and stands in ``erh_iter`` as a hard block, so
-every pin of ``erh_siso`` but ``clk`` and ``rst_n`` is registered inside it.
-Each input pin goes straight into a flip-flop, and the engine acts on the
-registered copy one clock after the pin. The outputs ``siso_out_*`` leave the
+Each engine is laid out alone and stands in ``erh_iter_engines`` as a hard
+block, so every pin of ``erh_siso`` but ``clk`` and ``rst_n`` is registered
+inside it. Each input pin goes straight into a flip-flop, and the engine acts
+on the registered copy one clock after the pin. The outputs ``siso_out_*`` leave the
 last registers of the extrinsic pipeline. The edge metrics are summed with
 their max-star corrections and registered before they leave, so that
 ``siso_alpha_edge_valid`` and ``siso_beta_edge_valid`` rise two clocks after
-the step that reached the edge. On the side of ``erh_iter`` every engine input
-is driven by a register and every engine output is taken into one.
+the step that reached the edge. On the side of ``erh_iter_engines`` every
+engine input is driven by a register and every engine output is taken into one.
 
 Engine schedule
 ---------------

@@ -76,15 +76,13 @@ requirements. The reasons for every missed figure are in
      - ``make dc-loss``, ``make dc-study``
    * - 8 iterations plus hand-over, K = 6,144, 8 engines
      - under 17,496 cycles
-     - 15,003 cycles (41.7 us), 15,038 with the stop check on every natural
+     - 15,052 cycles (41.8 us), 15,087 with the stop check on every natural
        half-iteration
      - ``make test`` (``iter_budget``, ``iter_budget_stop``)
    * - half-iteration length
      - L plus about 150
-     - L + 115 natural, L + 126 interleaved, plus 5 clocks for the stop check
-       (the earlier measurement plus the 3 clocks added to the extrinsic path,
-       not measured again)
-     - ``make test`` (``iter_*`` checker)
+     - L + 118 natural, L + 129 interleaved, plus 5 clocks for the stop check
+     - ``make test`` (``iter_budget``, ``iter_*`` checker)
    * - missed detection, -1 dB, 3 % offset, 2,000 bursts
      - at most 1 %
      - 8 (0.4 %)

@@ -1,11 +1,12 @@
 """Decoding of bursts with a deep fade across one pilot block, through the bit-exact model chain.
 
 Each burst comes from the model transmitter with a 30 dB fade of 56 symbols centred on its first, a middle
-or its last pilot block, random timing and phase and an offset of up to 0.5 %, at the MODCOD's traffic
-threshold (FER 1e-2 at K = 256 in the weakest decoder setting) plus 2 dB. It goes through the matched
-filter, synchronizer, SNR and demapper models and the fixed-point decoder with the reset registers, and
-counts as decoded when the decoded payload equals the transmitted one. Each burst is decoded a second time
-with the LLRs of its faded payload symbols set to zero, which leaves the synchronizer's share of the losses.
+or its last pilot block, random timing and phase and an offset of up to 0.5 %, 2 dB above the FER 1e-2
+point of its MODCOD and size at the reset decoder setting, as make fade-points writes it. It goes through
+the matched filter, synchronizer, SNR and demapper models and the fixed-point decoder with the reset
+registers, and counts as decoded when the decoded payload equals the transmitted one. Each burst is decoded
+a second time with the LLRs of its faded payload symbols set to zero, which leaves the synchronizer's share
+of the losses.
 
     python3 -m model.erh_model.fade_study --bursts 100
 """
@@ -18,13 +19,14 @@ import re
 
 import numpy as np
 
-from . import air, chain, sync
+from . import air, chain, decoder, sync
+from . import snr_demap as snr
 
 FADE_DB = 30.0
 FADE_MARGIN = 24
 MARGIN_DB = 2.0
 OFFSET = 0.005
-THRESHOLDS = os.path.join(air.ROOT, "dv", "top", "erh_traffic_thresholds.svh")
+POINTS = os.path.join(air.ROOT, "dv", "top", "erh_fade_points.svh")
 ENGINES = 8
 EXT_SCALE = 16
 ITER_CAP = 8
@@ -34,9 +36,19 @@ CASES = "0:1024,7:2048,10:6144"
 PLACES = "first,middle,last"
 
 
-def thresholds():
-    with open(THRESHOLDS) as handle:
-        return {int(m): float(v) for m, v in re.findall(r"^\s*(\d+): return ([-\d.]+);", handle.read(), re.M)}
+def fade_points(path=POINTS):
+    """FER 1e-2 point of each (MODCOD, K) at the reset decoder setting, from the include of make fade-points."""
+    with open(path) as handle:
+        rows = re.findall(r"if \(modcod == (\d+) && kbits == (\d+)\) return ([-\d.]+);", handle.read())
+    if not rows:
+        raise ValueError(f"{path}: no FER 1e-2 point")
+    return {(int(m), int(k)): float(v) for m, k, v in rows}
+
+
+def fade_point(points, modcod, k):
+    if (modcod, k) not in points:
+        raise KeyError(f"no FER 1e-2 point of MODCOD {modcod} K {k} in {POINTS}, run make fade-points")
+    return points[(modcod, k)]
 
 
 def faded_block(modcod, k, place):
@@ -67,15 +79,25 @@ def decode(llr, modcod, k):
 
 
 def burst(job):
-    """Decoded as is, decoded with the fade erased, faded pilot judged faded, worst phase error in degrees."""
+    """Decoded as is, decoded with the fade erased, faded pilot judged faded, worst phase error in degrees, fade
+    flag, CRC failed, faded payload symbols erased by the unit, faded payload symbols, other symbols erased."""
     modcod, k, esn0_db, seed, block = job
     i, q, start, length, u, sent = faded_burst(modcod, k, esn0_db, seed, block)
     config = sync.Config.from_registers(freq_pilots=FREQ_PILOTS)
     result, out = chain.receive(i, q, start, modcod, k, config)
+    kinds = [s[0] for s in result.symbols]
     xi = [s[1] for s in result.symbols]
     xq = [s[2] for s in result.symbols]
     low = air.PILOT_PERIOD * (block + 1) - FADE_MARGIN
-    erased = [[0] * len(v) if low <= n < low + 2 * FADE_MARGIN else v for n, v in enumerate(out.llr)]
+
+    # every payload symbol demapped and then the fade zeroed, so that erasures beside the fade stay out
+    constellation = snr.constellation_of(modcod)
+    geometry = snr.ring_geometry(chain.RING_RATIO, constellation)
+    table = snr.point_table(constellation, chain.RING_RATIO)
+    payload = [(x, y) for kind, x, y in zip(kinds, xi, xq) if kind == snr.SYM_PAYLOAD]
+    erased = [[0] * snr.CONST_BITS[constellation] if low <= n < low + 2 * FADE_MARGIN else
+              snr.demap_symbol(x, y, amp, scale, constellation, geometry, table, chain.LLR_WIDTH)
+              for n, ((x, y), amp, scale) in enumerate(zip(payload, out.amp, out.scale))]
 
     # phase error over windows of released symbols that lie clear of the fade
     received = np.array([complex(a, b) for a, b in zip(xi, xq)])
@@ -90,8 +112,11 @@ def burst(job):
         error = np.angle(np.sum(received[first:first + WINDOW] * np.conj(truth[first:first + WINDOW])))
         worst = max(worst, abs(math.degrees(error)))
     judged = result.residuals[block][2] if block < len(result.residuals) else None
-    return (bool(np.array_equal(decode(out.llr, modcod, k), u)), bool(np.array_equal(decode(erased, modcod, k), u)),
-            judged, worst)
+    hard = decode(out.llr, modcod, k)
+    inside = [low <= n < low + 2 * FADE_MARGIN for n in range(len(payload))]
+    return (bool(np.array_equal(hard, u)), bool(np.array_equal(decode(erased, modcod, k), u)), judged, worst,
+            bool(out.fade), not decoder.crc_passes(hard), sum(e and f for e, f in zip(out.erased, inside)),
+            sum(inside), sum(e and not f for e, f in zip(out.erased, inside)))
 
 
 def main():
@@ -101,17 +126,19 @@ def main():
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--cases", default=CASES, help="MODCOD:K pairs")
     parser.add_argument("--places", default=PLACES)
+    parser.add_argument("--above", type=float, default=MARGIN_DB, help="Es/N0 above the FER 1e-2 point in dB")
     args = parser.parse_args()
 
-    points = thresholds()
+    points = fade_points()
     print(f"{args.bursts} bursts a case, {FADE_DB:.0f} dB fade of {air.PILOT_SYMBOLS + 2 * FADE_MARGIN} symbols "
-          f"centred on a pilot block, offsets up to {100 * OFFSET:g} %, traffic threshold plus {MARGIN_DB:g} dB")
+          f"centred on a pilot block, offsets up to {100 * OFFSET:g} %, FER 1e-2 point at the reset decoder "
+          f"setting plus {args.above:g} dB")
     print(f"{'MODCOD':>6} {'K':>5} {'Es/N0':>6} {'block':>9} {'decoded':>8} {'erased':>7} {'faded':>6} "
-          f"{'median':>7} {'> 45 deg':>8}")
+          f"{'flagged':>7} {'CRC failed':>10} {'median':>7} {'> 45 deg':>8} {'fade erased':>11} {'others':>6}")
     with multiprocessing.Pool(args.processes) as pool:
         for case in args.cases.split(","):
             modcod, k = (int(v) for v in case.split(":"))
-            esn0_db = points[modcod] + MARGIN_DB
+            esn0_db = round(fade_point(points, modcod, k) + args.above, 2)
             for place in args.places.split(","):
                 block = faded_block(modcod, k, place)
                 jobs = [(modcod, k, esn0_db, 1000003 * args.seed + 7919 * modcod + n, block)
@@ -120,9 +147,19 @@ def main():
                 decoded = sum(r[0] for r in rows)
                 erased = sum(r[1] for r in rows)
                 faded = sum(bool(r[2]) for r in rows)
+                flagged = sum(r[4] for r in rows)
+                failed = sum(r[5] for r in rows)
+                failed_flagged = sum(r[4] and r[5] for r in rows)
+                covered = sum(r[6] for r in rows) / max(sum(r[7] for r in rows), 1)
+                beside = sum(r[8] for r in rows)
                 worst = [r[3] for r in rows]
                 print(f"{modcod:6d} {k:5d} {esn0_db:6.1f} {place + ' ' + str(block):>9} {decoded:8d} {erased:7d} "
-                      f"{faded:6d} {float(np.median(worst)):7.1f} {sum(w > 45 for w in worst):8d}", flush=True)
+                      f"{faded:6d} {flagged:7d} {f'{failed} ({failed_flagged})':>10} "
+                      f"{float(np.median(worst)):7.1f} {sum(w > 45 for w in worst):8d} {100 * covered:10.1f}% "
+                      f"{beside:6d}", flush=True)
+    print("erased: decoded with every payload symbol demapped and the faded ones zeroed; CRC failed: in parentheses "
+          "with the fade flag set; fade erased: faded payload symbols that the unit erased; others: payload symbols "
+          "outside the fade that it erased")
 
 
 if __name__ == "__main__":

@@ -5,6 +5,8 @@ The bursts are those of the unit bench (known symbols, random payload, amplitude
 with a fresh detector reference, unfaded or with a 30 dB fade of 56 symbols centred on a pilot block.
 Each is decoded twice by the fixed-point decoder model: once with the model's LLRs, where erased symbols
 read zero, and once with every payload symbol demapped, which is what SNR_REF.ERASE at 0 gives.
+By default the bursts are sent at the FER 1e-2 point of their MODCOD and size at the reset decoder
+setting, as make fade-points writes it, and 2 dB above it, or only 2 dB above it with a fade.
 """
 
 import argparse
@@ -21,6 +23,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from model.erh_model import air, decoder  # noqa: E402
 from model.erh_model import snr_demap as model  # noqa: E402
+from model.erh_model.fade_study import fade_point, fade_points  # noqa: E402
 import make_symbols  # noqa: E402
 
 AMPLITUDE = 400.0
@@ -79,7 +82,9 @@ def decode_pair(job):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--esn0", type=float, nargs="+", default=[0.4])
+    parser.add_argument("--esn0", type=float, nargs="+", help="Es/N0 in dB, in place of the FER 1e-2 point")
+    parser.add_argument("--above", type=float, nargs="+",
+                        help="Es/N0 above the FER 1e-2 point in dB (0 and 2, or 2 with a fade)")
     parser.add_argument("--bursts", type=int, default=1000)
     parser.add_argument("--modcod", type=int, default=0)
     parser.add_argument("--k", type=int, default=1024)
@@ -91,8 +96,16 @@ def main():
                         help="SNR_REF register value")
     args = parser.parse_args()
 
+    if args.esn0:
+        points = args.esn0
+    else:
+        point = fade_point(fade_points(), args.modcod, args.k)
+        above = args.above or ([2.0] if args.fade_pilot else [0.0, 2.0])
+        points = [round(point + step, 2) for step in above]
+        print(f"MODCOD {args.modcod} K {args.k}: FER 1e-2 point {point} dB at the reset decoder setting", flush=True)
+
     with multiprocessing.Pool(args.jobs) as pool:
-        for esn0_db in args.esn0:
+        for esn0_db in points:
             jobs = [(esn0_db, args.seed + n, args.modcod, args.k, args.snr_ref, args.fade_pilot)
                     for n in range(args.bursts)]
             failed = [0, 0]

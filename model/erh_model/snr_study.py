@@ -11,6 +11,7 @@ import os
 import numpy as np
 
 from . import air, snr_demap
+from .fade_study import fade_point, fade_points
 
 QPSK_PAYLOAD = 1542
 QPSK_PILOTS = 6
@@ -439,27 +440,31 @@ def flag_self_check(rng, flag, bursts=4, level=64):
                 raise AssertionError(f"MODCOD {modcod} K {k} burst {burst}: model flag {exact}, study {fast[burst]}")
 
 
-def flag_study(bursts, seed, sizes, settings, reference=False):
+def flag_study(bursts, seed, sizes, settings, reference=False, modcods=None, lowest=None):
     rng = np.random.default_rng(seed)
     chosen = snr_demap.FADE_FLAG_RESET
     flag_self_check(rng, chosen)
     alone = snr_demap.FadeFlag(pilot=chosen.pilot, level=chosen.level, window=0)
     settings = [chosen, alone] + list(settings)
-    thresholds = traffic_thresholds()
+    points = fade_points()
     noise = "the true noise with the reference's spread" if reference else "the UW's noise estimate"
+    start = "the FER 1e-2 point of each MODCOD and size at the reset decoder setting" if lowest is None else \
+        f"{lowest} dB"
     lines = [f"fade flag over {bursts:,} bursts a point, 30 dB over 56 symbols across the first, middle or "
-             f"last pilot block, centred on it or wholly before or after it with the block, FER 1e-2 points of "
-             f"the traffic thresholds, {noise}; a fade after the last block is left out (-) where the burst "
-             f"ends sooner"]
+             f"last pilot block, centred on it or wholly before or after it with the block, from {start}, "
+             f"{noise}; a fade after the last block is left out (-) where the burst ends sooner"]
     columns = " | ".join(f"{align} {place}" for align in FLAG_ALIGNS for place in FLAG_PLACES)
     lines.append(f"| MODCOD | K | Es/N0 | pilot | level | window | unfaded flagged | {columns} |")
     lines.append("| --- " * (7 + len(FLAG_ALIGNS) * len(FLAG_PLACES)) + "|")
+    for line in lines:
+        print(line, flush=True)
     for k in sizes:
-        for modcod in range(len(air.MODCODS)):
+        for modcod in modcods if modcods is not None else range(len(air.MODCODS)):
             if air.payload_symbols(k, modcod) < air.PILOT_PERIOD:
                 continue
+            point = fade_point(points, modcod, k) if lowest is None else lowest
             for step in FLAG_STEPS_DB:
-                esn0_db = thresholds[modcod] + step
+                esn0_db = point + step
                 rates = flag_rates(rng, modcod, k, esn0_db, bursts, settings, reference)
                 for flag, (false, missed) in zip(settings, rates):
                     cells = " | ".join([f"{false:.3f}"] + [f"{missed[(place, align)]:.3f}"
@@ -467,6 +472,7 @@ def flag_study(bursts, seed, sizes, settings, reference=False):
                                                           for align in FLAG_ALIGNS for place in FLAG_PLACES])
                     lines.append(f"| {modcod} | {k} | {esn0_db:.1f} | {flag.pilot} | {flag.level} | {flag.window} | "
                                  f"{cells} |")
+                    print(lines[-1], flush=True)
     return "\n".join(lines)
 
 
@@ -518,9 +524,11 @@ def study(bursts, seed, iterations):
         lines.append(f"  {esn0_db:+d} dB: false {false}; missed {missed}")
     lines.append("")
     lines.append("erasure of 24-symbol windows, margins 3 and 3.375: (faded erased, clean erased), 30 dB fade "
-                 "of 56 symbols across a pilot block")
-    for bits, label, points in ((2, "QPSK", (-1, 0.4, 2.4, 8)), (3, "8PSK", (10.3, 12.3)), (4, "16APSK", (12.5, 14.5))):
-        for esn0_db in points:
+                 "of 56 symbols across a pilot block, at the FER 1e-2 point and 2 dB above it")
+    points = fade_points()
+    for bits, label, modcod, k in ((2, "QPSK", 0, 1024), (3, "8PSK", 7, 2048), (4, "16APSK", 10, 6144)):
+        point = fade_point(points, modcod, k)
+        for esn0_db in (point, point + 2, 8.0) if bits == 2 else (point, point + 2):
             faded, clean = erasure_rates(rng, bits, esn0_db, 2000)
             lines.append(f"  {label} {esn0_db:+.1f} dB: {faded:.4f} / {clean:.5f}")
     lines.append(f"  16APSK runs of 24 inner-ring symbols at 16 dB erased: {inner_run_erased():.4f}")
@@ -601,6 +609,8 @@ def main():
     parser.add_argument("--flag", action="store_true", help="the fade flag over whole bursts instead")
     parser.add_argument("--flag-bursts", type=int, default=1000)
     parser.add_argument("--flag-k", type=int, nargs="+", default=[1024])
+    parser.add_argument("--flag-modcods", type=int, nargs="+", help="MODCODs of the flag study, all by default")
+    parser.add_argument("--flag-at", type=float, help="lowest Es/N0 of the flag study in dB, in place of the point")
     parser.add_argument("--flag-reference", action="store_true",
                         help="the true noise with the reference's spread in place of the UW's estimate")
     parser.add_argument("--flag-setting", nargs=3, type=int, action="append", default=[],
@@ -616,10 +626,12 @@ def main():
                            args.processes)
     elif args.flag:
         settings = [snr_demap.FadeFlag(*values) for values in args.flag_setting]
-        text = flag_study(args.flag_bursts, args.seed, args.flag_k, settings, args.flag_reference)
+        text = flag_study(args.flag_bursts, args.seed, args.flag_k, settings, args.flag_reference, args.flag_modcods,
+                          args.flag_at)
     else:
         text = study(args.bursts, args.seed, args.iterations)
-    print(text)
+    if not args.flag:
+        print(text)
     if args.out:
         with open(args.out, "w") as handle:
             handle.write(text + "\n")

@@ -482,6 +482,17 @@ the first sample after START.
 Deep fades
 ~~~~~~~~~~
 
+Every goal on the fade flag, the fade erasure and decoding through a deep fade
+is judged from the FER 1e-2 point of the burst's MODCOD and block size with
+the decoder at its reset setting, which is the Es/N0 at which a user of the
+block loses 1% of unfaded bursts. A goal stated from 2 dB above the point is
+judged there and above. ``make fade-points`` measures the points, and the
+deep-fade tests, ``make fade-study``, ``make snr-study`` and
+``make erase-decode`` read them from the include it writes. The thresholds of
+the random traffic test hold for K = 256 at the weakest decoder setting and
+are not used for any fade goal. They lie 1.2 dB (QPSK 1/3), 1.6 dB (8PSK 3/4)
+and 1.4 dB (16APSK 3/4) above the points of the deep-fade cases.
+
 The deep-fade test (``+ERH_TEST=fade_deep``) plays one burst alone in its
 capture with every register at its reset value. ``+ERH_MODCOD`` and
 ``+ERH_KBITS`` choose the case, and ``+ERH_FADE`` the fade: ``first``,
@@ -517,7 +528,11 @@ the steps with some but not all bursts in error and rounds the crossing up to
 0.1 dB. A step ends early once 40 of its bursts have failed. At the test
 point it decodes 200 bursts unfaded and 200 with each fade erased, a fade
 ending early once 21 have failed, which already puts it above 10%. The table
-is written into ``dv/top/erh_fade_points.svh``.
+is written into ``dv/top/erh_fade_points.svh``. The target also measures the
+point of every MODCOD at K = 1,024 and K = 6,144, the sizes of the fade flag
+study, in the same way and writes it into the same include.
+``--only MODCOD:K`` measures some cases again and keeps the others as the
+include has them.
 
 The last seven columns give the FER of the decoder model at the test point,
 unfaded and with each fade of 56 or 12 symbols erased. A figure of 0.967 is a check that stopped
@@ -534,9 +549,10 @@ QPSK 1/3, K = 1,024   -0.8 dB  1.2 dB     0.000   0.000  0.000  0.010  0.000  0.
 16APSK 3/4, K = 6,144 11.1 dB  13.1 dB    0.000   0.967  0.967  0.035  0.000  0.000  0.000
 ===================== ======== ========== ======= ====== ====== ====== ====== ====== ======
 
-The thresholds of the random traffic test hold for K = 256 at the weakest
-decoder setting and lie 1.2 dB (QPSK 1/3), 1.6 dB (8PSK 3/4) and 1.4 dB
-(16APSK 3/4) above these points, so they are not used here.
+The include holds the points of these three cases only. The points of the
+other MODCODs with K = 1,024 and K = 6,144, and of QPSK 1/3 with
+K = 6,144, have not been measured, and ``make snr-study`` stops on a case
+without a point.
 
 A 56-symbol fade on the first or a middle pilot block takes the channel
 values of 48 consecutive payload symbols. The code has no channel
@@ -544,8 +560,9 @@ interleaver, so at rate 3/4 these are about 108 (8PSK) and 144 (16APSK)
 consecutive trellis positions with no systematic bit and only the kept parity
 of the other encoder, and the decoder model fails such bursts. A higher Es/N0
 does not help: with 8PSK 3/4 it failed 200 of 200 bursts at 20 dB for each
-fade position (``dv/top/fade_points.py --at 7 2048 20``). QPSK 1/3 loses 32
-positions and decodes. The 56-symbol fades of 8PSK, and those of 16APSK on
+fade position (``dv/top/fade_points.py --at 7 2048 20``). This is the bound
+of a rate-3/4 code on an air interface without a channel interleaver, which
+is kept as it is. QPSK 1/3 loses 32 positions and decodes. The 56-symbol fades of 8PSK, and those of 16APSK on
 the first and the middle block, therefore check the report of a burst that
 cannot be decoded: CRC failed, with the fade flag set and the measured fields
 within their tolerances. A 12-symbol fade takes 4
@@ -559,6 +576,75 @@ fails 96% of 8PSK 2/3 bursts with K = 2,048 at 14 dB faded on pilot block 2
 faded on pilot block 1, 2 or 3 (``--at 0 1024 -1``), where the unfaded FER is
 1%. Those bursts may end CRC failed. At 3 dB it fails none of 200 on any
 pilot block (``--at 0 1024 3``), so the QPSK bursts at 3 and 8 dB must decode.
+
+``make fade-study`` runs the three cases through the model chain. Each burst
+comes from the model transmitter with a 30 dB fade of 56 symbols centred on
+the first, a middle or the last pilot block, an offset of up to 0.5% and
+random timing and phase, 2 dB above the point of its case. It goes through
+the matched filter, synchronizer, SNR and demapper models and the decoder
+model at the reset registers. Each burst is decoded as the SNR unit leaves
+it, and again with every payload symbol demapped and the faded ones set to
+zero, which leaves the synchronizer's share of the losses. The table gives
+the bursts decoded both ways, those whose faded pilot block the synchronizer
+took as faded, those with the fade flag set, the CRC failures (in
+parentheses those with the flag set), the median over the bursts of the
+worst phase error over 32 released symbols away from the fade, the bursts
+whose worst error exceeds 45 degrees, the share of the faded payload symbols
+that the unit erased and the other payload symbols that it erased. QPSK 1/3
+and 8PSK 3/4 ran 100 bursts a case (``FADE_STUDY_ARGS="--processes 1"``) and
+16APSK 3/4 the first 40 of the same bursts
+(``FADE_STUDY_ARGS="--cases 10:6144 --bursts 40 --processes 2"``).
+
+=========== ====== ===== ======= ======== ======== ===== ========= ====== ===== ====== ======
+case        Es/N0  pilot decoded decoded, pilot    flag  CRC       phase  over  faded  others
+            (dB)   block         fade     taken as set   failed    (deg)  45    erased erased
+                                 erased   faded          (flag)           deg
+=========== ====== ===== ======= ======== ======== ===== ========= ====== ===== ====== ======
+QPSK 1/3    1.2    0     89      97       96       99    11 (10)   25.4   6     67.9%  855
+QPSK 1/3    1.2    2     95      97       98       99    5 (4)     26.3   3     71.0%  960
+QPSK 1/3    1.2    5     64      87       97       100   36 (36)   29.8   18    60.3%  676
+8PSK 3/4    10.7   0     0       0        100      100   100 (100) 15.6   5     98.9%  212
+8PSK 3/4    10.7   1     0       0        100      100   100 (100) 8.0    0     99.3%  219
+8PSK 3/4    10.7   2     0       0        100      100   100 (100) 7.4    0     98.9%  207
+16APSK 3/4  13.1   0     0       0        40       40    40 (40)   13.2   0     99.4%  57
+16APSK 3/4  13.1   3     2       2        40       40    38 (38)   8.2    0     99.4%  46
+16APSK 3/4  13.1   7     27      31       40       40    13 (13)   8.2    0     100.0% 53
+=========== ====== ===== ======= ======== ======== ===== ========= ====== ===== ====== ======
+
+QPSK 1/3 is K = 1,024, 8PSK 3/4 K = 2,048 and 16APSK 3/4 K = 6,144. No case
+decodes 99 of 100 on every block. Every 8PSK 3/4 burst ended CRC failed with
+the fade flag set, and so did every failing 16APSK 3/4 burst (40, 38 and 13
+of 40), so the report of such a burst tells the user that the fade took it. At 1.2 dB the erasure took 60% to 71% of the
+faded QPSK symbols, against 90% (SNR estimator and demapper, section Fade
+erasure results). With the fade erased the chain loses 3, 3 and 13 of 100
+QPSK 1/3 bursts, against FER 0, 0 and 1% of the decoder model on ideal
+symbols in the table above, so most of that loss is the synchronizer's. On
+the last block the payload after the last pilot has no later pilot to
+correct its phase. The synchronizer specification's deep-fade study ran the
+same bursts 1.2 to 1.6 dB higher, at the traffic thresholds.
+
+The last block of QPSK 1/3 was traced at 2.4 dB, where it decoded 63 of 100
+bursts against 76 on the model of dbc49fe, before the present fade flag,
+erasure and noise-aware pilot test. The same 100 bursts went through both
+models. The pilot residuals were the same in 94 of them, and the others
+differed by pilot blocks taken as faded. 23 bursts decoded before and fail
+now, and 10 failed before and decode now, 9 of them because the fade is now
+erased where its noise had been demapped. 22 of the 23 decode again when the
+erasure is held to the faded symbols. 35 of the 37 failures are a single
+wrong bit, and in each of the 8 looked at it was bit 1,011 of the block. The
+fade takes payload symbols 1,512 to 1,541, that is the
+trellis steps from 1,008 on and the tail. With f1 = 31 and f2 = 64 the
+interleaver puts the parity of the second encoder for bit 1,011 at step
+1,005, in payload symbol 1,508. The 24-symbol windows that end inside the fade
+and hold a few clean symbols also read as faded at this Es/N0, so the
+erasure took clean payload symbols before the fade in 82 of the 100 bursts
+(5 in the median, 777 in all), and it took symbol 1,508 in 21 of the 23.
+Bit 1,011 then has no channel value left, and the trellis alone does not
+recover it. The erasure's reach of up to 23 symbols beyond a fade is a
+property of the design, so the cause is listed and not fixed here.
+Before this change the study's column with the fade erased zeroed the fade
+on top of the unit's erasures, so it also carried these clean symbols and
+gave 64 where the synchronizer's share is 94.
 
 The top tier runs seed 1 of each of the 21 tests and the long tier seeds 2
 and 3. Each of the 63 took 2 to 8 s on the shared 8-core machine, run two at a

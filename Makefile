@@ -135,9 +135,11 @@ traffic-thresholds:
 	  $(PYTHON) model/traffic_thresholds.py --llr-width $$width --jobs 3; \
 	done
 
-# Es/N0 points of the deep-fade tests, written into their testbench include
+# FER 1e-2 points of the fade flag, erasure and deep-fade goals, written into the deep-fade tests' include;
+# FADE_POINTS_ARGS="--only 0:6144" measures some cases alone
+FADE_POINTS_ARGS ?=
 fade-points:
-	$(PYTHON) dv/top/fade_points.py
+	$(PYTHON) dv/top/fade_points.py $(FADE_POINTS_ARGS)
 
 # full-size synthesis at the slow corner, outside continuous integration
 synth: tools-check

@@ -27,6 +27,7 @@ FADE_MARGIN = 24
 MARGIN_DB = 2.0
 OFFSET = 0.005
 POINTS = os.path.join(air.ROOT, "dv", "top", "erh_fade_points.svh")
+THRESHOLDS = os.path.join(air.ROOT, "dv", "top", "erh_traffic_thresholds.svh")
 ENGINES = 8
 EXT_SCALE = 16
 ITER_CAP = 8
@@ -34,6 +35,11 @@ FREQ_PILOTS = 0x44444
 WINDOW = 32
 CASES = "0:1024,7:2048,10:6144"
 PLACES = "first,middle,last"
+
+
+def thresholds():
+    with open(THRESHOLDS) as handle:
+        return {int(m): float(v) for m, v in re.findall(r"^\s*(\d+): return ([-\d.]+);", handle.read(), re.M)}
 
 
 def fade_points(path=POINTS):

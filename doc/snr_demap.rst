@@ -676,10 +676,20 @@ cause was not traced.
 Fade erasure results
 ^^^^^^^^^^^^^^^^^^^^
 
+The erasure's figures are judged from the FER 1e-2 point of each MODCOD and
+size at the reset decoder setting (verification specification, section Deep
+fades). From the point up the decoder model must fail no more unfaded blocks
+with the erasure on than with it off, and from 2 dB above it at least 90% of
+the payload symbols inside a 30 dB fade of 56 symbols centred on a pilot
+block must be erased. The points are -0.8 dB for QPSK 1/3 with ``K = 1024``,
+8.7 dB for 8PSK 3/4 with ``K = 2048`` and 11.1 dB for 16APSK 3/4 with
+``K = 6144``.
+
 ``snr_demap_fade`` (simulator seed 1) faded 100 QPSK 1/3 bursts of 1,542
 payload symbols a point by 30 dB over 56 symbols centred on one of the first
 five pilot blocks. A symbol is clear when it lies more than 23 symbols from
-the fade.
+the fade. Its Es/N0 points were chosen before the rule above, and 2.4 dB lies
+3.2 dB above the QPSK 1/3 point.
 
 ======== ====================== =======================
 Es/N0    faded symbols erased   clear symbols erased
@@ -695,52 +705,74 @@ Es/N0    faded symbols erased   clear symbols erased
 test erased 95.8% of the faded and 0.17% of the clear symbols at 2.4 dB, and
 87.5% and 0.05%.
 
+At 2 dB above the point the model chain (``make fade-study``, 100 bursts a
+case, 40 for 16APSK, see verification specification, section Deep fades)
+erased 67.9%, 71.0% and 60.3% of the faded QPSK 1/3 payload symbols at
+1.2 dB with the fade on the first, the middle and the last pilot block,
+98.9% to 99.3% of those of 8PSK 3/4 at 10.7 dB and 99.4% to 100% of those
+of 16APSK 3/4 at 13.1 dB. QPSK 1/3 misses the figure there, because below
+about 2 dB the signal margin puts the threshold near the power of noise alone.
+
 The decoder figures come from ``make erase-decode`` (``erase_decode.py`` of
-the unit bench, with ``--modcod``, ``--k``, ``--esn0``, ``--bursts`` and
-``--fade-pilot`` as in each row) with the reset SNR_REF, 8 engines, 6-bit LLRs
-and 8 iterations. Every burst is decoded with the model's LLRs (on) and with
-every payload symbol demapped (off). Other symbols are those outside the fade,
-including those next to it.
+the unit bench, with ``--modcod``, ``--k``, ``--bursts`` and ``--fade-pilot``
+as in each row, and ``--esn0`` where the row is not at the point or 2 dB
+above it) with the reset SNR_REF, 8 engines, 6-bit LLRs and 8 iterations.
+Every burst is decoded with the model's LLRs (on) and with every payload
+symbol demapped (off). Other symbols are those outside the fade, including
+those next to it.
 
 ======================= ======== ========= ================== ==================== ============
 burst                   Es/N0    fade on   faded erased       other erased         failed, on
                                  pilot                                             and off
 ======================= ======== ========= ================== ==================== ============
 QPSK 1/3, K = 1,024     -1 dB    none                         1,097 of 1,542,000   19, 17
+QPSK 1/3, K = 1,024     -0.8 dB  none                         1,268 of 1,542,000   3, 2
+QPSK 1/3, K = 1,024     1.2 dB   none                         2,228 of 1,542,000   0, 0
 QPSK 1/3, K = 1,024     0.4 dB   none                         1,773 of 1,542,000   0, 0
 QPSK 1/3, K = 1,024     2.4 dB   none                         2,161 of 1,542,000   0, 0
+8PSK 3/4, K = 2,048     8.7 dB   none                         0 of 915,000         4, 4
+8PSK 3/4, K = 2,048     10.7 dB  none                         0 of 915,000         0, 0
 8PSK 3/4, K = 2,048     10.3 dB  none                         0 of 915,000         0, 0
 8PSK 3/4, K = 2,048     12.3 dB  none                         0 of 915,000         0, 0
 16APSK 3/4, K = 6,144   12.5 dB  none                         0 of 2,051,000       0, 0
+QPSK 1/3, K = 1,024     1.2 dB   1         9,513 of 14,400    2,147 of 448,200     32, 73
 QPSK 1/3, K = 1,024     2.4 dB   1         13,233 of 14,400   3,284 of 448,200     6, 82
 8PSK 3/4, K = 2,048     12.3 dB  2         9,485 of 9,600     202 of 173,400       200, 200
 16APSK 3/4, K = 6,144   14.5 dB  2         4,795 of 4,800     51 of 200,300        94, 100
 ======================= ======== ========= ================== ==================== ============
 
-The unfaded rows ran 1,000 bursts each and the faded rows 300, 200 and 100.
-At each FER 1e-2 point and 2 dB above it no block is lost to the erasure. At
--1 dB, below the point of the traffic test but close to the FER 1e-2 point of
-QPSK 1/3 with ``K = 1024`` and 8 iterations, the erasure costs 2 of 1,000
-blocks. In a fade it saves most of the QPSK 1/3 blocks.
+The unfaded rows ran 1,000 bursts each and the faded rows 300, 300, 200 and
+100. At -0.8 dB, the QPSK 1/3 point, the decoder model failed 3 of 1,000
+unfaded blocks with the erasure on and 2 with it off, so the figure is missed
+there, as at -1 dB (19 and 17). At 1.2 dB no block was lost to the erasure,
+and 8PSK 3/4 had no symbol erased at 8.7 and 10.7 dB. 16APSK 3/4 was not run
+at its point. The row at -1 dB and those at 0.4 and 2.4 dB (QPSK 1/3), 10.3
+and 12.3 dB (8PSK 3/4) and 12.5 and 14.5 dB (16APSK 3/4) were measured with
+``--esn0`` before the rule above, the last six at the traffic thresholds and
+2 dB above them. In a fade the erasure saves most of the QPSK 1/3 blocks,
+also at 1.2 dB, where it took 66% of the faded symbols and the decoder model
+failed 32 of 300 blocks with it against 73 without.
 
 Fade flag results
 ^^^^^^^^^^^^^^^^^
 
 The flag's figures are at most 1% of unfaded bursts flagged and at most 1% of
 bursts with a 30 dB fade of 56 symbols across the first, middle or last pilot
-block left unflagged, at each MODCOD's FER 1e-2 point and above. The fade is
-centred on the block, or covers the block and the 48 payload symbols before
-it or after it. The points are the decoding thresholds of the random traffic
-test (K = 256, 4 iterations), from 0.4 dB for QPSK 1/3 to 13.2 dB for 16APSK
-4/5.
+block left unflagged, from the FER 1e-2 point of the burst's MODCOD and size
+at the reset decoder setting (verification specification, section Deep
+fades) up. The fade is centred on the block, or covers the block and the 48
+payload symbols before it or after it.
 
 The whole-burst study of the bit-exact flag (``make snr-study
-SNR_STUDY_ARGS="--flag --flag-k 1024 6144"``, 1,000 bursts a point at the
-threshold and 1, 2, 4 and 8 dB above it, with the reset value of FADE_LEVEL)
-meets both figures at every point of every MODCOD but QPSK 1/3, for the
-centred fades and for those that start or end at the block. A fade after the
-last block is not counted where the burst ends less than 48 symbols after
-it, which is the case for both sizes of QPSK 1/3:
+SNR_STUDY_ARGS="--flag --flag-k K --flag-modcods M"``, 1,000 bursts a point
+at the point and 1, 2, 4 and 8 dB above it, with the reset value of
+FADE_LEVEL) flagged no unfaded burst and missed no faded one for 8PSK 3/4
+with ``K = 2048`` from 8.7 dB and 16APSK 3/4 with ``K = 6144`` from 11.1 dB.
+QPSK 1/3 misses both figures. Its point with ``K = 1024`` is -0.8 dB. The
+point with ``K = 6144`` was not measured, so that size was run from -0.8 dB
+(``--flag-at -0.8``), which lies above its point. A fade after the last block
+is not counted where the burst ends less than 48 symbols after it, which is
+the case for both sizes of QPSK 1/3:
 
 ========== ====== ======== ================ ================ ========== =========
 QPSK 1/3   Es/N0  unfaded  missed, centred  missed, before   missed,    pilot
@@ -749,24 +781,32 @@ QPSK 1/3   Es/N0  unfaded  missed, centred  missed, before   missed,    pilot
                                                                         unfaded
                                                                         flagged
 ========== ====== ======== ================ ================ ========== =========
-K = 1,024  0.4    1.8%     1.4/1.4/2.9%     1.7/2.1/1.3%     1.5/3.2%   50%
-K = 1,024  1.4    0.8%     0.6/0.3/0.9%     0.9/0.5/0.3%     0.6/0.8%   43%
-K = 1,024  2.4    0.0%     0.0/0.0/0.3%     0.0/0.2/0.1%     0.0/0.1%   37%
-K = 6,144  0.4    11.0%    1.2/1.9/2.3%     2.0/2.2/1.8%     2.3/2.1%   96%
-K = 6,144  1.4    3.1%     0.7/0.5/0.8%     0.7/0.5/1.0%     0.5/0.5%   93%
-K = 6,144  2.4    1.3%     0.0/0.1/0.1%     0.2/0.0/0.0%     0.2/0.2%   87%
+K = 1,024  -0.8   6.6%     4.1/3.4/6.6%     5.4/5.3/4.6%     6.5/6.5%   60%
+K = 1,024  0.2    4.0%     2.5/2.1/3.1%     3.9/2.1/1.5%     2.7/2.9%   53%
+K = 1,024  1.2    1.3%     0.1/0.2/1.0%     1.0/0.7/0.9%     0.8/0.5%   47%
+K = 1,024  3.2    0.0%     0.0/0.0/0.0%     0.1/0.0/0.0%     0.1/0.0%   27%
+K = 6,144  -0.8   27.0%    4.0/4.7/5.5%     5.4/6.3/3.9%     5.6/6.4%   98%
+K = 6,144  0.2    13.8%    1.2/1.6/3.6%     2.3/3.5/2.4%     4.0/2.6%   98%
+K = 6,144  1.2    4.8%     0.0/0.7/0.9%     1.2/1.3/0.7%     0.8/0.8%   95%
+K = 6,144  3.2    0.2%     0.0/0.0/0.0%     0.0/0.0/0.0%     0.0/0.0%   79%
 ========== ====== ======== ================ ================ ========== =========
 
-QPSK 1/3 with ``K = 1024`` has 6 payload symbols after its last pilot block,
-so that block is judged on 30 symbols by the two-sided test and on 48 before
-it by the one-sided one. With 36 pilot blocks, ``K = 6144`` gives the pilot
-test 36 chances a burst, and the three window tests of each low block raise
-its false flags above those of ``K = 1024`` up to 2.4 dB.
-With the noise known to the 1.1% of the detector's reference in place of the
-UW's estimate (``--flag-reference``) ``K = 1024`` gives 1.2% unfaded bursts
-flagged and at most 2.2% faded bursts missed at 0.4 dB and meets both figures
-from 1.4 dB, so the 56 symbols of the fade itself, not the noise estimate,
-set the limit at the threshold.
+Both sizes meet the figures from 3.2 dB and none was missed at 7.2 dB. QPSK
+1/3 with ``K = 1024`` has 6 payload symbols after its last pilot block, so
+that block is judged on 30 symbols by the two-sided test and on 48 before it
+by the one-sided one. With 36 pilot blocks, ``K = 6144`` gives the pilot test
+36 chances a burst, and the three window tests of each low block raise its
+false flags above those of ``K = 1024``. With the noise known to the 1.1% of
+the detector's reference in place of the UW's estimate
+(``--flag-reference``) ``K = 1024`` gave 1.2% unfaded bursts flagged and at
+most 2.2% faded bursts missed at 0.4 dB, so the 56 symbols of the fade
+itself, not the noise estimate, set the limit there.
+
+The other MODCODs were run only from their traffic thresholds (K = 256 at the
+weakest decoder setting), where every one met both figures with
+``K = 1024`` and ``K = 6144``. Their points at the reset decoder setting with
+those sizes were not measured, so they are not yet judged under the rule
+above.
 
 ``snr_demap_flag`` measures the same figures on the RTL, 100 bursts a point,
 for QPSK 1/3 with ``K = 1024`` at 0.4, 1.4, 2.4 and 4.4 dB and 16APSK 3/4 with
@@ -776,9 +816,10 @@ starting with the first and the middle. At 0.4 dB it flagged 3 of 100
 unfaded QPSK bursts and left 3 of 100 bursts faded up to the middle block
 unflagged, and at most 1 of 100 in every other case. At 1.4 dB it flagged 1
 unfaded burst and left at most 1 faded burst unflagged, and from 2.4 dB and
-for 16APSK it flagged no unfaded burst and missed no fade. ``snr_demap_fade``
-flags 95 of 100 bursts with the centred fade at -1 dB, below the threshold,
-and every one at 2.4 and 8 dB.
+for 16APSK it flagged no unfaded burst and missed no fade. Its points were
+chosen from the traffic thresholds and lie 1.2 dB (QPSK) and 1.4 dB (16APSK)
+above the points of the rule. ``snr_demap_fade`` flags 95 of 100 bursts with
+the centred fade at -1 dB and every one at 2.4 and 8 dB.
 
 Known issues
 ------------

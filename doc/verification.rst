@@ -549,10 +549,11 @@ QPSK 1/3, K = 1,024   -0.8 dB  1.2 dB     0.000   0.000  0.000  0.010  0.000  0.
 16APSK 3/4, K = 6,144 11.1 dB  13.1 dB    0.000   0.967  0.967  0.035  0.000  0.000  0.000
 ===================== ======== ========== ======= ====== ====== ====== ====== ====== ======
 
-The include holds the points of these three cases only. The points of the
-other MODCODs with K = 1,024 and K = 6,144, and of QPSK 1/3 with
-K = 6,144, have not been measured, and ``make snr-study`` stops on a case
-without a point.
+The include also holds the point of QPSK 1/3 with K = 6,144, -1.0 dB,
+measured with 100 bursts a step
+(``FADE_POINTS_ARGS="--only 0:6144 --bursts 100 --jobs 1"``). The points of
+the other MODCODs with K = 1,024 and K = 6,144 have not been measured, and
+``make snr-study`` stops on a case without a point.
 
 A 56-symbol fade on the first or a middle pilot block takes the channel
 values of 48 consecutive payload symbols. The code has no channel

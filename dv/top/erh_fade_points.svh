@@ -8,6 +8,7 @@ function real fade_point_db(int modcod, int kbits);
   if (modcod == 0 && kbits == 1024) return -0.8;
   if (modcod == 7 && kbits == 2048) return 8.7;
   if (modcod == 10 && kbits == 6144) return 11.1;
+  if (modcod == 0 && kbits == 6144) return -1.0;
   return 99.0;
 endfunction
 

@@ -768,11 +768,10 @@ SNR_STUDY_ARGS="--flag --flag-k K --flag-modcods M"``, 1,000 bursts a point
 at the point and 1, 2, 4 and 8 dB above it, with the reset value of
 FADE_LEVEL) flagged no unfaded burst and missed no faded one for 8PSK 3/4
 with ``K = 2048`` from 8.7 dB and 16APSK 3/4 with ``K = 6144`` from 11.1 dB.
-QPSK 1/3 misses both figures. Its point with ``K = 1024`` is -0.8 dB. The
-point with ``K = 6144`` was not measured, so that size was run from -0.8 dB
-(``--flag-at -0.8``), which lies above its point. A fade after the last block
-is not counted where the burst ends less than 48 symbols after it, which is
-the case for both sizes of QPSK 1/3:
+QPSK 1/3 misses both figures from its points, -0.8 dB with ``K = 1024`` and
+-1.0 dB with ``K = 6144``. A fade after the last block is not counted where
+the burst ends less than 48 symbols after it, which is the case for both
+sizes of QPSK 1/3:
 
 ========== ====== ======== ================ ================ ========== =========
 QPSK 1/3   Es/N0  unfaded  missed, centred  missed, before   missed,    pilot
@@ -785,13 +784,14 @@ K = 1,024  -0.8   6.6%     4.1/3.4/6.6%     5.4/5.3/4.6%     6.5/6.5%   60%
 K = 1,024  0.2    4.0%     2.5/2.1/3.1%     3.9/2.1/1.5%     2.7/2.9%   53%
 K = 1,024  1.2    1.3%     0.1/0.2/1.0%     1.0/0.7/0.9%     0.8/0.5%   47%
 K = 1,024  3.2    0.0%     0.0/0.0/0.0%     0.1/0.0/0.0%     0.1/0.0%   27%
-K = 6,144  -0.8   27.0%    4.0/4.7/5.5%     5.4/6.3/3.9%     5.6/6.4%   98%
-K = 6,144  0.2    13.8%    1.2/1.6/3.6%     2.3/3.5/2.4%     4.0/2.6%   98%
-K = 6,144  1.2    4.8%     0.0/0.7/0.9%     1.2/1.3/0.7%     0.8/0.8%   95%
-K = 6,144  3.2    0.2%     0.0/0.0/0.0%     0.0/0.0/0.0%     0.0/0.0%   79%
+K = 6,144  -1.0   31.3%    5.0/4.9/6.1%     5.9/6.8/4.5%     6.4/6.8%   99%
+K = 6,144  0.0    16.9%    1.3/2.3/4.1%     2.8/4.0/2.9%     4.7/3.3%   98%
+K = 6,144  1.0    6.1%     0.2/0.9/1.2%     1.6/1.4/0.9%     0.8/0.9%   96%
+K = 6,144  3.0    0.2%     0.0/0.0/0.0%     0.0/0.0/0.0%     0.0/0.1%   81%
 ========== ====== ======== ================ ================ ========== =========
 
-Both sizes meet the figures from 3.2 dB and none was missed at 7.2 dB. QPSK
+Both sizes meet the figures 4 dB above their points, and none was flagged
+or missed 8 dB above them. QPSK
 1/3 with ``K = 1024`` has 6 payload symbols after its last pilot block, so
 that block is judged on 30 symbols by the two-sided test and on 48 before it
 by the one-sided one. With 36 pilot blocks, ``K = 6144`` gives the pilot test

@@ -74,7 +74,7 @@ def main():
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
     if not existing:
         existing = [header]
-    next_id = len(existing)
+    next_id = 1 + max((int(line.split("\t")[0][1:]) for line in existing[1:] if line.strip()), default=0)
     pool = []
     for name in options.files:
         for number, old, new, kind in candidates(ROOT / name):

@@ -991,7 +991,11 @@ answer, the abort, the burst framing, the sample-buffer lag and the job queue.
 It also checks that the main pass of a complete burst never fetches a sample
 later than ``T - 12`` once the capture has ended, that a truncated main pass
 never goes 64 clocks without reading a sample, interpolating a symbol or
-releasing one, and that every abort follows a first symbol of its burst. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase`` check
+releasing one, and that every abort follows a first symbol of its burst.
+The lag is checked from the second busy clock of a main pass on. The fetch
+address of a burst is loaded one clock after ``tim_busy`` rises and holds the
+last fetch of the previous burst until then, or zero after reset, so a gap of
+more than 3,800 samples before a burst would otherwise be taken for lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase`` check
 the loop lags: a timing correction is never due before it has been computed,
 every tracked symbol takes its phase with exactly the errors up to three
 symbols before it, and neither queue overflows.

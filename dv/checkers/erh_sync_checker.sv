@@ -106,8 +106,10 @@ module erh_sync_checker (
   assert property (p_inside_burst)
   else $error("symbol outside a burst");
 
+  // busy rises a clock before the fetch address of the new burst is loaded, so that first clock still shows the
+  // last fetch of the previous burst (zero after reset) and is left out
   property p_lag;
-    @(posedge clk) disable iff (!rst_n) sync_tim_busy |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
+    @(posedge clk) disable iff (!rst_n) sync_tim_busy && $past(sync_tim_busy) |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
   endproperty
   a_lag :
   assert property (p_lag)

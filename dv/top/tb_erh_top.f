@@ -11,6 +11,7 @@ dv/common/erh_axis_sink.sv
 dv/checkers/erh_top_checker.sv
 dv/checkers/erh_ingest_checker.sv
 dv/checkers/erh_out_checker.sv
+dv/checkers/erh_sync_checker.sv
 dv/checkers/erh_cover.sv
 dv/top/erh_llr_probe.sv
 dv/top/erh_snr_probe.sv

@@ -992,6 +992,9 @@ It also checks that the main pass of a complete burst never fetches a sample
 later than ``T - 12`` once the capture has ended, that a truncated main pass
 never goes 64 clocks without reading a sample, interpolating a symbol or
 releasing one, and that every abort follows a first symbol of its burst.
+The 64 clocks are counted outside the frequency choice, because a truncated
+burst whose main pass reaches the end of its hold waits for the choice like
+any other. The choice itself must end within 2,372 clocks.
 The lag is checked from the second busy clock of a main pass on. The fetch
 address of a burst is loaded one clock after ``tim_busy`` rises and holds the
 last fetch of the previous burst until then, or zero after reset, so a gap of

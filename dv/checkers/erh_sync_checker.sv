@@ -35,11 +35,14 @@ module erh_sync_checker (
   localparam int MF_HALF_SPAN = 12;
   // a truncated main pass reads, interpolates or releases at least every hold of about 25 clocks
   localparam int ABORT_LIMIT = 64;
+  // the frequency choice of a hold stops the main pass for up to 2,372 clocks
+  localparam int CHOICE_LIMIT = 2372;
 
   logic in_burst;
   int   symbol_gap;
   int   sample_gap;
   int   truncated_clocks;
+  int   choice_clocks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,9 +50,12 @@ module erh_sync_checker (
       symbol_gap <= SYMBOL_GAP;
       sample_gap <= SYMBOL_GAP;
       truncated_clocks <= 0;
+      choice_clocks <= 0;
     end else begin
-      truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid) ?
-          truncated_clocks + 1 : 0;
+      // the main pass of a truncated burst waits on the choice of its hold like any other
+      truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid &&
+                           !sync_choice_busy) ? truncated_clocks + 1 : 0;
+      choice_clocks <= sync_choice_busy ? choice_clocks + 1 : 0;
       if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
       if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
       symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
@@ -131,6 +137,13 @@ module erh_sync_checker (
   a_truncated_ends :
   assert property (p_truncated_ends)
   else $error("truncated main pass stalled");
+
+  property p_choice_ends;
+    @(posedge clk) disable iff (!rst_n) choice_clocks <= CHOICE_LIMIT;
+  endproperty
+  a_choice_ends :
+  assert property (p_choice_ends)
+  else $error("frequency choice longer than its stop of the main pass");
 
   property p_abort_after_first;
     @(posedge clk) disable iff (!rst_n) sync_sym_abort |-> in_burst;

@@ -26,7 +26,9 @@ module                      content
 ``erh_sync_prepass``        UW segment energies and fractional timing
 ``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
 ``erh_sync_farrow``         cubic Farrow interpolator
-``erh_sync_phase``          phase stage control, pilot residuals, release jobs
+``erh_sync_phase``          phase stage, connects the modules below
+``erh_sync_phase_jobs``     phase stage control, symbol buffer writes, pilot
+                            residuals, release jobs
 ``erh_sync_phase_gain``     UW segments, pilot sums, their shared CORDIC, UW
                             fade reference and pilot fade test
 ``erh_sync_phase_noise``    UW noise floor for the pilot fade test
@@ -998,7 +1000,7 @@ any other. The choice itself must end within 2,372 clocks.
 The lag is checked from the second busy clock of a main pass on. The fetch
 address of a burst is loaded one clock after ``tim_busy`` rises and holds the
 last fetch of the previous burst until then, or zero after reset, so a gap of
-more than 3,800 samples before a burst would otherwise be taken for lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase`` check
+more than 3,800 samples before a burst would otherwise be taken for lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
 the loop lags: a timing correction is never due before it has been computed,
 every tracked symbol takes its phase with exactly the errors up to three
 symbols before it, and neither queue overflows.

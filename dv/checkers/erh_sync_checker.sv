@@ -217,7 +217,7 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_job_full  (sync_job_full),
     .sync_main_start(sync_main_start),
     .sync_hold_blocks(sync_hold_blocks),
-    .sync_held      (u_phase.ph_held),
+    .sync_held      (u_phase.u_jobs.ph_held),
     .sync_choice_busy(u_phase.u_freq.fq_busy),
     .sync_track     (u_phase.ph_track)
 );

@@ -15,6 +15,7 @@ rtl/units/erh_sync_timing.v
 rtl/units/erh_sync_phase_noise.v
 rtl/units/erh_sync_phase_gain.v
 rtl/units/erh_sync_phase_loop.v
+rtl/units/erh_sync_phase_jobs.v
 rtl/units/erh_sync_phase.v
 rtl/units/erh_sync_release.v
 rtl/units/erh_sync_freq_terms.v

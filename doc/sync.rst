@@ -169,13 +169,18 @@ Sample buffer and queue
 
 The sample buffer is an ``erh_ram_1rw`` of 4,096 words of 24 bits (Q in the
 upper half), addressed by the low 12 bits of ``det_mf_time``. Each input
-sample is registered and written in the next clock. The write has the port
-first, the pre-pass second and the main pass last, so with one write in four
-clocks at least three clocks in four are left for reads. ``write_end`` is one
-past the time of the last sample written. A read is issued only for a time
-before ``write_end``. A sample is overwritten 4,096 samples later, and the
-bound checker requires the main pass to stay within 3,800 samples of the
-newest one.
+sample passes two registers and is written two clocks after it arrives. The
+write has the port first, so with one write in four clocks at least three
+clocks in four are left for reads. The pre-pass reads in the clocks without a
+write. The main pass is granted the port when no sample arrives two clocks
+earlier, so ``erh_sync_timing`` can register the grant and issue its read
+from a register a clock later. The grant leaves the pre-pass out, because the
+pre-pass and the main pass never run at the same time, and the bound checker
+asserts that they never read together. ``write_end`` is one past the time of
+the last sample written. A read is issued only for a time before
+``write_end``. A sample is overwritten 4,096 samples later, and the bound
+checker requires the main pass to stay within 3,800 samples of the newest
+one.
 
 Detections are queued in an ``erh_fifo`` of four entries (slot, UW time,
 ``arg D``, MODCOD, size, burst length). The head stays in the queue while its
@@ -902,9 +907,14 @@ Every multiplier result is registered before it is added, and a CORDIC stage
 is one or two add-subtract steps of 16 to 20 bits. The main pass gains one sample of
 lag every four clocks while it catches up, the pre-pass takes about 190 clocks
 with one write in four, and each burst start adds four clocks for the bank.
-``erh_sync_timing`` takes its inputs through registers, so its start, its
-release after a hold and each sample read from the buffer are one clock later
-than the signals that carry them. Without holds every main pass of
+``erh_sync_timing`` and ``erh_sync_freq`` take every input through a register
+and drive every output from one. The start and the release after a hold
+therefore reach the timing loop a clock after the signals that carry them.
+The main pass decides each read a clock before the memory access, and the
+data enters the NCO rotation two clocks after the access. A sample can
+therefore be read five clocks after it arrives, two clocks later than with
+the grant taken straight from the write, which adds less than a sample to
+the lag. Without holds every main pass of
 ``sync_unit`` (``make test``) started at most 198 clocks after its detection,
 so the lag of a back-to-back stream with 8-symbol guards does not carry from
 one burst to the next. A burst whose hold ends with its
@@ -997,10 +1007,10 @@ releasing one, and that every abort follows a first symbol of its burst.
 The 64 clocks are counted outside the frequency choice, because a truncated
 burst whose main pass reaches the end of its hold waits for the choice like
 any other. The choice itself must end within 2,372 clocks.
-The lag is checked from the second busy clock of a main pass on. The fetch
-address of a burst is loaded one clock after ``tim_busy`` rises and holds the
-last fetch of the previous burst until then, or zero after reset, so a gap of
-more than 3,800 samples before a burst would otherwise be taken for lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
+The lag is checked only while ``tim_busy`` is high. ``tim_busy`` rises in
+the clock in which the fetch time of the new burst is loaded, and between
+bursts the fetch time holds the last read of the previous burst, or zero
+after reset, which a gap of more than 3,800 samples would turn into lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
 the loop lags: a timing correction is never due before it has been computed,
 every tracked symbol takes its phase with exactly the errors up to three
 symbols before it, and neither queue overflows.

@@ -15,6 +15,7 @@ module erh_sync_checker (
     input logic [31:0] sync_fetch_time,
     input logic        sync_tim_busy,
     input logic        sync_tim_read,
+    input logic        sync_pre_read,
     input logic        sync_cap_empty,
     input logic [31:0] sync_cap_head,
     input logic        sync_truncated,
@@ -112,14 +113,21 @@ module erh_sync_checker (
   assert property (p_inside_burst)
   else $error("symbol outside a burst");
 
-  // busy rises a clock before the fetch address of the new burst is loaded, so that first clock still shows the
-  // last fetch of the previous burst (zero after reset) and is left out
+  // between bursts the fetch time still holds the last read of the previous burst, zero after reset
   property p_lag;
-    @(posedge clk) disable iff (!rst_n) sync_tim_busy && $past(sync_tim_busy) |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
+    @(posedge clk) disable iff (!rst_n) sync_tim_busy |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
   endproperty
   a_lag :
   assert property (p_lag)
   else $error("main pass about to fall out of the sample buffer");
+
+  // the main pass is granted the port without looking at the pre-pass
+  property p_one_reader;
+    @(posedge clk) disable iff (!rst_n) !(sync_tim_read && sync_pre_read);
+  endproperty
+  a_one_reader :
+  assert property (p_one_reader)
+  else $error("pre-pass and main pass read the sample buffer together");
 
   // only samples up to the capture end minus the filter half-span exist without further input
   property p_no_read_past_capture;
@@ -208,6 +216,7 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_fetch_time(sync_fetch_time),
     .sync_tim_busy  (sync_tim_busy),
     .sync_tim_read  (sync_tim_read),
+    .sync_pre_read  (sync_pre_read),
     .sync_cap_empty (sync_cap_empty),
     .sync_cap_head  (sync_cap_head),
     .sync_truncated (sync_truncated),

@@ -90,6 +90,7 @@ module erh_sync (
   output wire [ERH_DESC_WIDTH-1:0] sync_desc;
 
   localparam SAMPLE_DEPTH = 4096;
+  localparam WORD_WIDTH = 2 * ERH_MF_WIDTH;
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_WIDTH = ERH_SLOT_WIDTH + ERH_TIME_WIDTH + ERH_PHASE_WIDTH + ERH_MODCOD_WIDTH + ERH_SIZE_WIDTH +
                            ERH_BLEN_WIDTH;
@@ -102,28 +103,41 @@ module erh_sync (
   /* verilator lint_on UNUSEDSIGNAL */
   assign sync_stats_unused = {det_burst_stat_early, det_burst_stat_peak, det_burst_stat_late};
 
-  // input register and sample buffer writes
+  // input registers and sample buffer writes
   reg                                  sync_mf_valid_s1;
-  reg [                          23:0] sync_mf_data_s1;
+  reg [                WORD_WIDTH-1:0] sync_mf_data_s1;
   reg [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_mf_time_s1;
   reg [            ERH_TIME_WIDTH-1:0] sync_mf_next_s1;
+  reg                                  sync_mf_valid_s2;
+  reg [                WORD_WIDTH-1:0] sync_mf_data_s2;
+  reg [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_mf_time_s2;
+  reg [            ERH_TIME_WIDTH-1:0] sync_mf_next_s2;
   reg [            ERH_TIME_WIDTH-1:0] sync_write_end;
 
+  // a sample is written two clocks after it arrives, so the main pass learns of the write a clock ahead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_mf_valid_s1 <= 1'b0;
       sync_mf_time_s1  <= {ERH_SYNC_SAMPLE_ADDR_WIDTH{1'b0}};
       sync_mf_next_s1  <= {ERH_TIME_WIDTH{1'b0}};
+      sync_mf_valid_s2 <= 1'b0;
+      sync_mf_time_s2  <= {ERH_SYNC_SAMPLE_ADDR_WIDTH{1'b0}};
+      sync_mf_next_s2  <= {ERH_TIME_WIDTH{1'b0}};
       sync_write_end   <= {ERH_TIME_WIDTH{1'b0}};
     end else begin
       sync_mf_valid_s1 <= det_mf_valid;
+      sync_mf_valid_s2 <= sync_mf_valid_s1;
       // the end one past the sample is formed with the input register
       if (det_mf_valid) begin
         sync_mf_time_s1 <= det_mf_time[ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0];
         sync_mf_next_s1 <= det_mf_time + 1'b1;
       end
       if (sync_mf_valid_s1) begin
-        sync_write_end <= sync_mf_next_s1;
+        sync_mf_time_s2 <= sync_mf_time_s1;
+        sync_mf_next_s2 <= sync_mf_next_s1;
+      end
+      if (sync_mf_valid_s2) begin
+        sync_write_end <= sync_mf_next_s2;
       end
     end
   end
@@ -131,6 +145,9 @@ module erh_sync (
   always @(posedge clk) begin
     if (det_mf_valid) begin
       sync_mf_data_s1 <= {det_mf_q, det_mf_i};
+    end
+    if (sync_mf_valid_s1) begin
+      sync_mf_data_s2 <= sync_mf_data_s1;
     end
   end
 
@@ -163,30 +180,32 @@ module erh_sync (
   end
 
   // one port: the write wins, then the pre-pass, then the main pass
-  wire        sync_pre_read;
-  wire [11:0] sync_pre_addr;
-  wire        sync_tim_read;
-  wire [11:0] sync_tim_addr;
-  wire        sync_pre_grant;
-  wire        sync_tim_grant;
-  wire        sync_ram_en;
-  wire [11:0] sync_ram_addr;
-  wire [23:0] sync_ram_rdata;
+  wire                                  sync_pre_read;
+  wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_pre_addr;
+  wire                                  sync_tim_read;
+  wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_tim_addr;
+  wire                                  sync_pre_grant;
+  wire                                  sync_tim_grant;
+  wire                                  sync_ram_en;
+  wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] sync_ram_addr;
+  wire [                WORD_WIDTH-1:0] sync_ram_rdata;
 
-  assign sync_pre_grant = !sync_mf_valid_s1;
-  assign sync_tim_grant = !sync_mf_valid_s1 && !sync_pre_read;
-  assign sync_ram_en = sync_mf_valid_s1 | sync_pre_read | sync_tim_read;
-  assign sync_ram_addr = sync_mf_valid_s1 ? sync_mf_time_s1 : sync_pre_read ? sync_pre_addr : sync_tim_addr;
+  // The main pass is granted the port of the clock after next, when no sample arrives now, and
+  // leaves the pre-pass out. Both never run together, which the bound checker asserts.
+  assign sync_pre_grant = !sync_mf_valid_s2;
+  assign sync_tim_grant = !det_mf_valid;
+  assign sync_ram_en = sync_mf_valid_s2 | sync_pre_read | sync_tim_read;
+  assign sync_ram_addr = sync_mf_valid_s2 ? sync_mf_time_s2 : sync_pre_read ? sync_pre_addr : sync_tim_addr;
 
   erh_ram_1rw #(
       .DEPTH(SAMPLE_DEPTH),
-      .WIDTH(24)
+      .WIDTH(WORD_WIDTH)
   ) u_sample_buffer (
       .clk      (clk),
       .ram_en   (sync_ram_en),
-      .ram_we   (sync_mf_valid_s1),
+      .ram_we   (sync_mf_valid_s2),
       .ram_addr (sync_ram_addr),
-      .ram_wdata(sync_mf_data_s1),
+      .ram_wdata(sync_mf_data_s2),
       .ram_rdata(sync_ram_rdata)
   );
 

@@ -437,14 +437,14 @@ module erh_sync_freq (
     end
   end
 
-  // busy is registered, one clock ahead of the state it stands for
+  // busy is registered and stands for every state but idle
   reg fq_busy_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_busy_r <= 1'b0;
     end else begin
-      fq_busy_r <= fq_start || ((fq_state == FQ_IDLE) ? fq_start_s0 : !((fq_state == FQ_ANCHORS) && an_done));
+      fq_busy_r <= (fq_state == FQ_IDLE) ? fq_start_s0 : !((fq_state == FQ_ANCHORS) && an_done);
     end
   end
 

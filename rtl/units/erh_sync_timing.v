@@ -54,7 +54,7 @@ module erh_sync_timing (
   input wire tim_cap_valid;
   input wire [ERH_TIME_WIDTH-1:0] tim_cap_time;
   input wire tim_grant;
-  output wire tim_read;
+  output reg tim_read;
   output wire [ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0] tim_read_addr;
   input wire [2*ERH_MF_WIDTH-1:0] tim_read_data;
   input wire tim_loop_release;
@@ -68,7 +68,7 @@ module erh_sync_timing (
   output reg tim_end_valid;
   output reg tim_end_abort;
   output wire tim_busy;
-  output wire tim_truncated;
+  output reg tim_truncated;
   output wire [ERH_TIME_WIDTH-1:0] tim_fetch_time;
 
   localparam XW = 13;
@@ -93,9 +93,7 @@ module erh_sync_timing (
   localparam [STATE_WIDTH-1:0] TIM_TAIL = 2'd2;
   localparam [STATE_WIDTH-1:0] TIM_END = 2'd3;
 
-  // Every input but the grant of the shared sample memory is taken into a
-  // register first. The grant stays direct because the read must fall in the
-  // clock that the memory was granted, and only one gate lies behind it.
+  // input registers
   /* verilator lint_off UNUSEDSIGNAL */
   reg [     ERH_SYNC_TIMING_WIDTH-1:0] cfg_sync_timing_s0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -113,6 +111,7 @@ module erh_sync_timing (
   reg                                  tim_loop_release_s0;
   reg                                  tim_credit_valid_s0;
   reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] tim_credit_count_s0;
+  reg                                  tim_grant_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,11 +119,13 @@ module erh_sync_timing (
       tim_cap_valid_s0 <= 1'b0;
       tim_loop_release_s0 <= 1'b0;
       tim_credit_valid_s0 <= 1'b0;
+      tim_grant_s0 <= 1'b0;
     end else begin
       tim_start_s0 <= tim_start;
       tim_cap_valid_s0 <= tim_cap_valid;
       tim_loop_release_s0 <= tim_loop_release;
       tim_credit_valid_s0 <= tim_credit_valid;
+      tim_grant_s0 <= tim_grant;
     end
   end
 
@@ -156,14 +157,15 @@ module erh_sync_timing (
   wire [           31:0] tim_cap_span;
   wire [           31:0] tim_ing_span;
   wire                   tim_cap_near;
+  wire                   tim_cut;
   wire                   tim_complete;
   wire [           31:0] tim_fetch_last;
 
   assign tim_end_span_wide = {15'd0, tim_end_span};
   assign tim_cap_span = tim_cap_time_s0 - tim_t0;
   assign tim_ing_span = tim_ing_end_s0 - tim_t0;
-  assign tim_truncated = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide);
-  assign tim_complete = !tim_truncated && (tim_cap_valid_s0 || (tim_ing_span >= tim_end_span_wide));
+  assign tim_cut = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide);
+  assign tim_complete = !tim_cut && (tim_cap_valid_s0 || (tim_ing_span >= tim_end_span_wide));
 
   // after a capture end only samples up to the end minus the filter half-span exist without further input
   assign tim_cap_near = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 32'd1);
@@ -171,6 +173,7 @@ module erh_sync_timing (
 
   // fetch and derotation
   reg  [             31:0] tim_fetch;
+  reg  [             31:0] tim_read_time;
   reg  [             23:0] tim_nco;
   reg  [              4:0] tim_fetch_inflight;
   reg  [FETCH_LATENCY-1:0] tim_fetch_pipe;
@@ -185,15 +188,27 @@ module erh_sync_timing (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [             31:0] tim_fetch_ahead;
   wire                     tim_fetch_want;
+  wire                     tim_fetch_issue;
   wire [              4:0] tim_fifo_count;
 
   assign tim_fetch_room = tim_fetch_last - tim_fetch;
   assign tim_fetch_ahead = tim_write_end_s0 - tim_fetch;
   assign tim_fetch_want = (tim_state == TIM_RUN) && !tim_fetch_room[31] && (tim_fetch_ahead != 32'd0) &&
                           !tim_fetch_ahead[31] && ({1'b0, tim_fifo_count} + {1'b0, tim_fetch_inflight} < FIFO_DEPTH);
-  assign tim_read = tim_fetch_want & tim_grant;
-  assign tim_read_addr = tim_fetch[11:0];
-  assign tim_fetch_time = tim_fetch;
+  // the grant says the port is free in the next clock, so the read is issued a clock ahead and leaves a register
+  assign tim_fetch_issue = tim_fetch_want & tim_grant_s0;
+  assign tim_read_addr = tim_read_time[11:0];
+  assign tim_fetch_time = tim_read_time;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_read <= 1'b0;
+      tim_truncated <= 1'b0;
+    end else begin
+      tim_read <= tim_fetch_issue;
+      tim_truncated <= tim_cut;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,7 +386,7 @@ module erh_sync_timing (
   // with every existing sample fetched, a complete burst pads the window with zeros and a truncated one ends
   assign tim_starved = tim_fetch_room[31] && (tim_fetch_inflight == 5'd0) && (tim_fifo_level == 5'd0) &&
                        ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
-  assign tim_pad = (tim_state == TIM_RUN) && tim_starved && !tim_truncated && (tim_interp_count != tim_interp_total);
+  assign tim_pad = (tim_state == TIM_RUN) && tim_starved && !tim_cut && (tim_interp_count != tim_interp_total);
   assign tim_win_shift = tim_fifo_pop | tim_pad;
   assign tim_win_in = tim_pad ? {(2 * XW) {1'b0}} : tim_fifo_head;
 
@@ -641,12 +656,12 @@ module erh_sync_timing (
   assign tim_drained = !tim_far_busy && (tim_ted_pipe == {GARDNER_LATENCY{1'b0}}) && (tim_fetch_inflight == 5'd0) &&
                        (tim_fetch_pipe == {FETCH_LATENCY{1'b0}});
 
-  // busy is registered, one clock ahead of the state it stands for
+  // busy is registered and stands for every state but idle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_busy_r <= 1'b0;
     end else begin
-      tim_busy_r <= tim_start || ((tim_state == TIM_IDLE) ? tim_start_s0 : !((tim_state == TIM_END) && tim_drained));
+      tim_busy_r <= (tim_state == TIM_IDLE) ? tim_start_s0 : !((tim_state == TIM_END) && tim_drained);
     end
   end
 
@@ -663,6 +678,7 @@ module erh_sync_timing (
       tim_log <= 6'd0;
       tim_abort_pending <= 1'b0;
       tim_fetch <= 32'd0;
+      tim_read_time <= 32'd0;
       tim_nco <= 24'd0;
       tim_fetch_inflight <= 5'd0;
       tim_win_count <= 3'd0;
@@ -674,10 +690,13 @@ module erh_sync_timing (
       tim_end_abort <= 1'b0;
     end else begin
       tim_end_valid <= 1'b0;
-      tim_fetch_inflight <= tim_fetch_inflight + {4'd0, tim_read} - {4'd0, tim_gain_valid_s10};
-      if (tim_read) begin
+      tim_fetch_inflight <= tim_fetch_inflight + {4'd0, tim_fetch_issue} - {4'd0, tim_gain_valid_s10};
+      if (tim_fetch_issue) begin
         tim_fetch <= tim_fetch + 32'd1;
-        tim_nco   <= tim_nco + tim_step;
+        tim_read_time <= tim_fetch;
+      end
+      if (tim_read) begin
+        tim_nco <= tim_nco + tim_step;
       end
       if (tim_win_shift) begin
         tim_win_last <= tim_win_last + 32'd1;
@@ -708,6 +727,7 @@ module erh_sync_timing (
             tim_base <= tim_offset_base;
             tim_frac <= {tim_offset_s0[OFFSET_FRAC-1:0], {(FRAC_WIDTH - OFFSET_FRAC) {1'b0}}};
             tim_fetch <= tim_offset_base - 32'd1;
+            tim_read_time <= tim_offset_base - 32'd1;
             tim_win_last <= tim_offset_base - 32'd2;
             tim_nco <= tim_nco_init;
             tim_win_count <= 3'd0;
@@ -717,7 +737,7 @@ module erh_sync_timing (
         end
         TIM_RUN: begin
           // a truncated burst runs on the samples before its capture end and stops at the first one it lacks
-          if (tim_truncated && tim_starved) begin
+          if (tim_cut && tim_starved) begin
             tim_abort_pending <= 1'b1;
             tim_state <= TIM_END;
           end else if (tim_interp_count == tim_interp_total) begin
@@ -725,7 +745,7 @@ module erh_sync_timing (
           end
         end
         TIM_TAIL: begin
-          if (tim_truncated) begin
+          if (tim_cut) begin
             tim_abort_pending <= 1'b1;
             tim_state <= TIM_END;
           end else if (tim_complete) begin

@@ -34,4 +34,6 @@ localparam ERH_SYNC_SAMPLE_ADDR_WIDTH = 12;
 localparam ERH_SYNC_MU_WIDTH = 12;
 localparam ERH_SYNC_WIN_WIDTH = 13;
 localparam ERH_SYNC_ERR_WIDTH = 16;
-localparam ERH_SYNC_DESC_STORE_WIDTH = 4 * 67;
+
+// descriptors of the bursts on their way out, one slot per tag
+localparam ERH_SYNC_DESC_SLOTS = 1 << ERH_SYNC_TAG_WIDTH;

@@ -91,6 +91,16 @@ module erh_sync (
 
   localparam SAMPLE_DEPTH = 4096;
   localparam WORD_WIDTH = 2 * ERH_MF_WIDTH;
+  localparam FIFO_COUNT_WIDTH = 3;
+  localparam TW = ERH_TIME_WIDTH;
+  localparam PW = ERH_SYNC_ACC_WIDTH;
+  // arg D spans four symbols, eight samples: 2^24 / (4096 * 8) per unit
+  localparam NCO_SHIFT = 9;
+  localparam FREQ_SHIFT = 2;
+  // the hold field of every possible MODCOD, the register holds those of MODCODs 0 to 11
+  localparam HOLD_FIELDS_WIDTH = (1 << ERH_MODCOD_WIDTH) * ERH_SYNC_HOLD_FIELD_WIDTH;
+  // more than four blocks do not fit the symbol buffer
+  localparam [ERH_SYNC_HOLD_FIELD_WIDTH-1:0] HOLD_MAX = 4;
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_WIDTH = ERH_SLOT_WIDTH + ERH_TIME_WIDTH + ERH_PHASE_WIDTH + ERH_MODCOD_WIDTH + ERH_SIZE_WIDTH +
                            ERH_BLEN_WIDTH;
@@ -99,7 +109,7 @@ module erh_sync (
 
   // the detector statistics are part of the contract, timing comes from the pre-pass energies instead
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [95:0] sync_stats_unused;
+  wire [3*ERH_METRIC_WIDTH-1:0] sync_stats_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign sync_stats_unused = {det_burst_stat_early, det_burst_stat_peak, det_burst_stat_late};
 
@@ -210,11 +220,11 @@ module erh_sync (
   );
 
   // capture ends
-  wire                      sync_cap_full_unused;
-  wire                      sync_cap_empty;
-  wire [ERH_TIME_WIDTH-1:0] sync_cap_head;
-  wire [               2:0] sync_cap_count_unused;
-  reg                       sync_cap_pop;
+  wire                        sync_cap_full_unused;
+  wire                        sync_cap_empty;
+  wire [  ERH_TIME_WIDTH-1:0] sync_cap_head;
+  wire [FIFO_COUNT_WIDTH-1:0] sync_cap_count_unused;
+  reg                         sync_cap_pop;
 
   erh_fifo #(
       .DEPTH(CAPTURE_DEPTH),
@@ -232,13 +242,13 @@ module erh_sync (
   );
 
   // descriptor queue
-  wire                      sync_queue_full;
-  wire                      sync_queue_empty;
-  wire [   QUEUE_WIDTH-1:0] sync_queue_head;
-  wire [               2:0] sync_queue_count_unused;
-  reg                       sync_queue_pop;
-  reg                       sync_overflow_pending;
-  reg  [ERH_SLOT_WIDTH-1:0] sync_overflow_slot;
+  wire                        sync_queue_full;
+  wire                        sync_queue_empty;
+  wire [     QUEUE_WIDTH-1:0] sync_queue_head;
+  wire [FIFO_COUNT_WIDTH-1:0] sync_queue_count_unused;
+  reg                         sync_queue_pop;
+  reg                         sync_overflow_pending;
+  reg  [  ERH_SLOT_WIDTH-1:0] sync_overflow_slot;
 
   erh_fifo #(
       .DEPTH(QUEUE_DEPTH),
@@ -268,11 +278,11 @@ module erh_sync (
       sync_queue_head;
 
   // pre-pass
-  wire        sync_pre_done;
-  wire [15:0] sync_pre_offset;
-  wire [ 5:0] sync_pre_log;
-  reg         sync_pre_start;
-  wire        sync_pre_cancel;
+  wire                             sync_pre_done;
+  wire [ERH_SYNC_OFFSET_WIDTH-1:0] sync_pre_offset;
+  wire [   ERH_SYNC_LOG_WIDTH-1:0] sync_pre_log;
+  reg                              sync_pre_start;
+  wire                             sync_pre_cancel;
 
   erh_sync_prepass u_prepass (
       .clk           (clk),
@@ -291,30 +301,31 @@ module erh_sync (
   );
 
   // main pass
-  reg         sync_main_start;
-  reg  [15:0] sync_offset;
-  reg  [ 5:0] sync_log;
-  wire        sync_loop_release;
-  wire        sync_credit_valid;
-  wire [10:0] sync_credit_count;
-  wire [11:0] sync_buffer_used;
-  wire        sync_tsym_valid;
-  wire [13:0] sync_tsym_i;
-  wire [13:0] sync_tsym_q;
-  wire [15:0] sync_tsym_index;
-  wire        sync_end_valid;
-  wire        sync_end_abort;
-  wire        sync_tim_busy;
+  reg                                   sync_main_start;
+  reg  [     ERH_SYNC_OFFSET_WIDTH-1:0] sync_offset;
+  reg  [        ERH_SYNC_LOG_WIDTH-1:0] sync_log;
+  wire                                  sync_loop_release;
+  wire                                  sync_credit_valid;
+  wire [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] sync_credit_count;
+  wire [ERH_SYNC_BUFFER_USED_WIDTH-1:0] sync_buffer_used;
+  wire                                  sync_tsym_valid;
+  wire [     ERH_SYNC_INTERP_WIDTH-1:0] sync_tsym_i;
+  wire [     ERH_SYNC_INTERP_WIDTH-1:0] sync_tsym_q;
+  wire [      ERH_SYNC_INDEX_WIDTH-1:0] sync_tsym_index;
+  wire                                  sync_end_valid;
+  wire                                  sync_end_abort;
+  wire                                  sync_tim_busy;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] sync_fetch_time;
-  wire        sync_job_full;
-  wire        sync_truncated;
+  wire [                        TW-1:0] sync_fetch_time;
+  wire                                  sync_job_full;
+  wire                                  sync_truncated;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [23:0] sync_nco_step;
+  wire [                        PW-1:0] sync_nco_step;
 
-  // arg D spans four symbols, eight samples: 2^24 / (4096 * 8) per unit
-  assign sync_nco_step = {{3{sync_head_phase[ERH_PHASE_WIDTH-1]}}, sync_head_phase, 9'd0};
+  assign sync_nco_step = {
+    {(PW - ERH_PHASE_WIDTH - NCO_SHIFT) {sync_head_phase[ERH_PHASE_WIDTH-1]}}, sync_head_phase, {NCO_SHIFT{1'b0}}
+  };
 
   erh_sync_timing u_timing (
       .clk             (clk),
@@ -350,27 +361,27 @@ module erh_sync (
   );
 
   // phase recovery
-  reg  [ 1:0] sync_tag;
-  reg  [ 1:0] sync_phase_tag;
-  wire        sync_ph_idle;
-  wire        sync_wr_valid;
-  wire [10:0] sync_wr_addr;
-  wire [23:0] sync_wr_data;
-  wire        sync_job_valid;
-  wire [75:0] sync_job_data;
-  wire        sync_delta_valid;
+  reg  [        ERH_SYNC_TAG_WIDTH-1:0] sync_tag;
+  reg  [        ERH_SYNC_TAG_WIDTH-1:0] sync_phase_tag;
+  wire                                  sync_ph_idle;
+  wire                                  sync_wr_valid;
+  wire [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] sync_wr_addr;
+  wire [           2*ERH_SYM_WIDTH-1:0] sync_wr_data;
+  wire                                  sync_job_valid;
+  wire [        ERH_SYNC_JOB_WIDTH-1:0] sync_job_data;
+  wire                                  sync_delta_valid;
   // the report keeps 16 fraction bits of the frequency
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] sync_delta;
+  wire [                        PW-1:0] sync_delta;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [63:0] sync_hold_fields;
-  wire [ 3:0] sync_hold_field;
-  wire [ 2:0] sync_hold_blocks;
+  wire [         HOLD_FIELDS_WIDTH-1:0] sync_hold_fields;
+  wire [ ERH_SYNC_HOLD_FIELD_WIDTH-1:0] sync_hold_field;
+  wire [       ERH_SYNC_HOLD_WIDTH-1:0] sync_hold_blocks;
 
-  // more than four blocks do not fit the symbol buffer
-  assign sync_hold_fields = {16'd0, cfg_freq_pilots};
-  assign sync_hold_field  = sync_hold_fields[{sync_head_modcod, 2'b00}+:4];
-  assign sync_hold_blocks = (sync_hold_field > 4'd4) ? 3'd4 : sync_hold_field[2:0];
+  assign sync_hold_fields = {{(HOLD_FIELDS_WIDTH - ERH_FREQ_PILOTS_WIDTH) {1'b0}}, cfg_freq_pilots};
+  assign sync_hold_field = sync_hold_fields[sync_head_modcod*ERH_SYNC_HOLD_FIELD_WIDTH+:ERH_SYNC_HOLD_FIELD_WIDTH];
+  assign sync_hold_blocks = (sync_hold_field > HOLD_MAX) ? HOLD_MAX[ERH_SYNC_HOLD_WIDTH-1:0] :
+                            sync_hold_field[ERH_SYNC_HOLD_WIDTH-1:0];
 
   erh_sync_phase u_phase (
       .clk            (clk),
@@ -378,7 +389,7 @@ module erh_sync (
       .cfg_sync_phase (cfg_sync_phase),
       .cfg_fade_level (cfg_fade_level),
       .ph_start       (sync_main_start),
-      .ph_symbols     ({1'b0, sync_head_len[15:1]}),
+      .ph_symbols     ({1'b0, sync_head_len[ERH_BLEN_WIDTH-1:1]}),
       .ph_hold_blocks (sync_hold_blocks),
       .ph_buffer_used (sync_buffer_used),
       .ph_const       (erh_modcod_const(sync_head_modcod)),
@@ -401,13 +412,17 @@ module erh_sync (
   );
 
   // descriptors of the bursts on their way out
-  reg  [4*ERH_DESC_WIDTH-1:0] sync_desc_store;
-  reg  [ ERH_PHASE_WIDTH-1:0] sync_coarse_phase;
-  wire [  ERH_FREQ_WIDTH-1:0] sync_coarse_freq;
-  wire [  ERH_FREQ_WIDTH-1:0] sync_fine_freq;
+  reg [ERH_SYNC_DESC_SLOTS*ERH_DESC_WIDTH-1:0] sync_desc_store;
+  reg [ERH_PHASE_WIDTH-1:0] sync_coarse_phase;
+  wire [ERH_FREQ_WIDTH-1:0] sync_coarse_freq;
+  wire [ERH_FREQ_WIDTH-1:0] sync_fine_freq;
 
-  assign sync_coarse_freq = {{2{sync_coarse_phase[ERH_PHASE_WIDTH-1]}}, sync_coarse_phase, 2'd0};
-  assign sync_fine_freq   = sync_coarse_freq + sync_delta[23:8];
+  assign sync_coarse_freq = {
+    {(ERH_FREQ_WIDTH - ERH_PHASE_WIDTH - FREQ_SHIFT) {sync_coarse_phase[ERH_PHASE_WIDTH-1]}},
+    sync_coarse_phase,
+    {FREQ_SHIFT{1'b0}}
+  };
+  assign sync_fine_freq = sync_coarse_freq + sync_delta[PW-1:PW-ERH_FREQ_WIDTH];
 
   erh_sync_release u_release (
       .clk             (clk),
@@ -440,27 +455,27 @@ module erh_sync (
   localparam [STATE_WIDTH-1:0] SYNC_PRE = 3'd4;
   localparam [STATE_WIDTH-1:0] SYNC_MAIN = 3'd5;
 
-  reg  [   STATE_WIDTH-1:0] sync_state;
-  reg  [ERH_BANK_WIDTH-1:0] sync_bank;
-  reg                       sync_cap_pop_last;
-  wire [ERH_TIME_WIDTH-1:0] sync_cap_age;
-  wire                      sync_cap_stale;
-  reg                       sync_bank_drop;
-  reg  [ERH_SLOT_WIDTH-1:0] sync_desc_drop_slot;
-  wire [ERH_TIME_WIDTH-1:0] sync_cap_span;
-  wire                      sync_pre_starved;
-  wire                      sync_pre_finish;
-  wire [              15:0] sync_pre_timing;
+  reg  [          STATE_WIDTH-1:0] sync_state;
+  reg  [       ERH_BANK_WIDTH-1:0] sync_bank;
+  reg                              sync_cap_pop_last;
+  wire [       ERH_TIME_WIDTH-1:0] sync_cap_age;
+  wire                             sync_cap_stale;
+  reg                              sync_bank_drop;
+  reg  [       ERH_SLOT_WIDTH-1:0] sync_desc_drop_slot;
+  wire [       ERH_TIME_WIDTH-1:0] sync_cap_span;
+  wire                             sync_pre_starved;
+  wire                             sync_pre_finish;
+  wire [ERH_SYNC_OFFSET_WIDTH-1:0] sync_pre_timing;
 
   assign sync_cap_age = sync_head_uw_time - sync_cap_head;
-  assign sync_cap_stale = !sync_cap_empty && !sync_cap_age[31] && (sync_cap_age != 32'd0);
+  assign sync_cap_stale = !sync_cap_empty && !sync_cap_age[TW-1] && (sync_cap_age != {TW{1'b0}});
 
   // the last pre-pass sample, t0 + 128, needs input up to t0 + 140, which a capture ending earlier never brings
   assign sync_cap_span = sync_cap_head - sync_head_uw_time;
   assign sync_pre_starved = !sync_cap_empty && (sync_cap_span < PRE_SPAN);
   assign sync_pre_cancel = (sync_state == SYNC_PRE) && sync_pre_starved && !sync_pre_done;
   assign sync_pre_finish = (sync_state == SYNC_PRE) && (sync_pre_done || sync_pre_starved);
-  assign sync_pre_timing = sync_pre_done ? sync_pre_offset : 16'd0;
+  assign sync_pre_timing = sync_pre_done ? sync_pre_offset : {ERH_SYNC_OFFSET_WIDTH{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,10 +488,10 @@ module erh_sync (
       sync_cap_pop_last <= 1'b0;
       sync_pre_start <= 1'b0;
       sync_main_start <= 1'b0;
-      sync_offset <= 16'd0;
-      sync_log <= 6'd0;
-      sync_tag <= 2'd0;
-      sync_phase_tag <= 2'd0;
+      sync_offset <= {ERH_SYNC_OFFSET_WIDTH{1'b0}};
+      sync_log <= {ERH_SYNC_LOG_WIDTH{1'b0}};
+      sync_tag <= {ERH_SYNC_TAG_WIDTH{1'b0}};
+      sync_phase_tag <= {ERH_SYNC_TAG_WIDTH{1'b0}};
       sync_coarse_phase <= {ERH_PHASE_WIDTH{1'b0}};
     end else begin
       sync_bank_req <= 1'b0;
@@ -529,7 +544,7 @@ module erh_sync (
         default: begin
           if (sync_end_valid) begin
             sync_queue_pop <= 1'b1;
-            sync_tag <= sync_tag + 2'd1;
+            sync_tag <= sync_tag + 1'b1;
             sync_state <= SYNC_IDLE;
           end
         end
@@ -551,11 +566,15 @@ module erh_sync (
     sync_head_slot
   };
 
-  assign sync_coarse_freq_new = {{2{sync_head_phase[ERH_PHASE_WIDTH-1]}}, sync_head_phase, 2'd0};
+  assign sync_coarse_freq_new = {
+    {(ERH_FREQ_WIDTH - ERH_PHASE_WIDTH - FREQ_SHIFT) {sync_head_phase[ERH_PHASE_WIDTH-1]}},
+    sync_head_phase,
+    {FREQ_SHIFT{1'b0}}
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_desc_store <= {(4 * ERH_DESC_WIDTH) {1'b0}};
+      sync_desc_store <= {(ERH_SYNC_DESC_SLOTS * ERH_DESC_WIDTH) {1'b0}};
     end else begin
       if (sync_pre_finish) begin
         sync_desc_store[sync_tag*ERH_DESC_WIDTH+:ERH_DESC_WIDTH] <= sync_desc_new;

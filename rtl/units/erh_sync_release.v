@@ -33,7 +33,7 @@ module erh_sync_release (
   input wire [2*ERH_SYM_WIDTH-1:0] rel_wr_data;
   input wire rel_job_valid;
   input wire [ERH_SYNC_JOB_WIDTH-1:0] rel_job_data;
-  input wire [ERH_SYNC_DESC_STORE_WIDTH-1:0] rel_desc_store;
+  input wire [ERH_SYNC_DESC_SLOTS*ERH_DESC_WIDTH-1:0] rel_desc_store;
   output reg rel_credit_valid;
   output reg [ERH_SYNC_BUFFER_ADDR_WIDTH-1:0] rel_credit_count;
   output wire rel_job_full;

@@ -71,21 +71,43 @@ module erh_sync_timing (
   output reg tim_truncated;
   output wire [ERH_TIME_WIDTH-1:0] tim_fetch_time;
 
+  localparam TW = ERH_TIME_WIDTH;
+  localparam PW = ERH_SYNC_ACC_WIDTH;
+  localparam AW = ERH_SYNC_ANGLE_WIDTH;
+  localparam IW = ERH_SYNC_INDEX_WIDTH;
+  localparam SPAN_WIDTH = ERH_BLEN_WIDTH + 1;
+  localparam LEVEL_WIDTH = 5;
+  localparam POINTER_WIDTH = LEVEL_WIDTH - 1;
+  localparam WIN_COUNT_WIDTH = 3;
+  localparam PERIOD_WIDTH = 9;
+  localparam SHIFT_WIDTH = 5;
+  localparam KP_LSB = 0;
+  localparam KI_LSB = 8;
+  localparam TED_WIDTH = 24;
+  localparam TED_WIDE_WIDTH = 48;
+  localparam LOOP_WIDTH = 36;
+  localparam STEP_WIDTH = 20;
   localparam XW = 13;
+  localparam [WIN_COUNT_WIDTH-1:0] WIN_FULL = 4;
+  // the window reaches two samples past the base instant
+  localparam [TW-1:0] WIN_AHEAD = 2;
+  // a uw energy of 2^19 leaves the gardner error unscaled
+  localparam [ERH_SYNC_LOG_WIDTH-1:0] NORM_LOG = 19;
   localparam YW = 14;
   localparam FRAC_WIDTH = 20;
   localparam MU_WIDTH = 12;
   localparam OFFSET_FRAC = 12;
-  localparam [31:0] MF_HALF_SPAN = 32'd12;
-  localparam [16:0] TAIL_SPAN = ERH_FILTER_TAIL - 1;
+  localparam WHOLE_WIDTH = ERH_SYNC_OFFSET_WIDTH - OFFSET_FRAC;
+  localparam [TW-1:0] MF_HALF_SPAN = 12;
+  localparam [SPAN_WIDTH-1:0] TAIL_SPAN = ERH_FILTER_TAIL - 1;
   localparam FIFO_DEPTH = 16;
   localparam FETCH_LATENCY = 12;
   localparam GARDNER_LATENCY = 4;
   localparam SYMBOL_BUFFER_DEPTH = 2048;
-  localparam [15:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
-  localparam [8:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
-  localparam signed [35:0] STEP_LIMIT = 36'sd262144;
-  localparam [15:0] INV_K = 16'd19898;
+  localparam [IW-1:0] UW_LAST_INDEX = ERH_UW_SYMBOLS - 1;
+  localparam [PERIOD_WIDTH-1:0] PERIOD_LAST = ERH_PILOT_PERIOD + ERH_PILOT_SYMBOLS - 1;
+  localparam signed [LOOP_WIDTH-1:0] STEP_LIMIT = 262144;
+  localparam [AW-1:0] INV_K = 16'd19898;
 
   localparam STATE_WIDTH = 2;
   localparam [STATE_WIDTH-1:0] TIM_IDLE = 2'd0;
@@ -143,61 +165,61 @@ module erh_sync_timing (
     tim_credit_count_s0 <= tim_credit_count;
   end
 
-  reg  [STATE_WIDTH-1:0] tim_state;
-  reg  [           31:0] tim_t0;
-  reg  [           16:0] tim_end_span;
-  reg  [           16:0] tim_interp_total;
-  reg  [           16:0] tim_interp_count;
-  reg  [           23:0] tim_step;
-  reg  [            5:0] tim_log;
-  reg                    tim_abort_pending;
+  reg  [       STATE_WIDTH-1:0] tim_state;
+  reg  [                TW-1:0] tim_t0;
+  reg  [        SPAN_WIDTH-1:0] tim_end_span;
+  reg  [        SPAN_WIDTH-1:0] tim_interp_total;
+  reg  [        SPAN_WIDTH-1:0] tim_interp_count;
+  reg  [                PW-1:0] tim_step;
+  reg  [ERH_SYNC_LOG_WIDTH-1:0] tim_log;
+  reg                           tim_abort_pending;
 
   // burst bounds and truncation
-  wire [           31:0] tim_end_span_wide;
-  wire [           31:0] tim_cap_span;
-  wire [           31:0] tim_ing_span;
-  wire                   tim_cap_near;
-  wire                   tim_cut;
-  wire                   tim_complete;
-  wire [           31:0] tim_fetch_last;
+  wire [                TW-1:0] tim_end_span_wide;
+  wire [                TW-1:0] tim_cap_span;
+  wire [                TW-1:0] tim_ing_span;
+  wire                          tim_cap_near;
+  wire                          tim_cut;
+  wire                          tim_complete;
+  wire [                TW-1:0] tim_fetch_last;
 
-  assign tim_end_span_wide = {15'd0, tim_end_span};
+  assign tim_end_span_wide = {{(TW - SPAN_WIDTH) {1'b0}}, tim_end_span};
   assign tim_cap_span = tim_cap_time_s0 - tim_t0;
   assign tim_ing_span = tim_ing_end_s0 - tim_t0;
   assign tim_cut = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide);
   assign tim_complete = !tim_cut && (tim_cap_valid_s0 || (tim_ing_span >= tim_end_span_wide));
 
   // after a capture end only samples up to the end minus the filter half-span exist without further input
-  assign tim_cap_near = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 32'd1);
-  assign tim_fetch_last = tim_cap_near ? tim_cap_time_s0 - MF_HALF_SPAN : tim_t0 + tim_end_span_wide - 32'd1;
+  assign tim_cap_near = tim_cap_valid_s0 && (tim_cap_span < tim_end_span_wide + MF_HALF_SPAN - 1'b1);
+  assign tim_fetch_last = tim_cap_near ? tim_cap_time_s0 - MF_HALF_SPAN : tim_t0 + tim_end_span_wide - 1'b1;
 
   // fetch and derotation
-  reg  [             31:0] tim_fetch;
-  reg  [             31:0] tim_read_time;
-  reg  [             23:0] tim_nco;
-  reg  [              4:0] tim_fetch_inflight;
+  reg  [           TW-1:0] tim_fetch;
+  reg  [           TW-1:0] tim_read_time;
+  reg  [           PW-1:0] tim_nco;
+  reg  [  LEVEL_WIDTH-1:0] tim_fetch_inflight;
   reg  [FETCH_LATENCY-1:0] tim_fetch_pipe;
   reg                      tim_read_s1;
-  reg  [             15:0] tim_nco_s1;
+  reg  [           AW-1:0] tim_nco_s1;
   reg                      tim_read_s2;
-  reg  [             15:0] tim_nco_s2;
+  reg  [           AW-1:0] tim_nco_s2;
 
   // only the sign of the room is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             31:0] tim_fetch_room;
+  wire [           TW-1:0] tim_fetch_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [             31:0] tim_fetch_ahead;
+  wire [           TW-1:0] tim_fetch_ahead;
   wire                     tim_fetch_want;
   wire                     tim_fetch_issue;
-  wire [              4:0] tim_fifo_count;
+  wire [  LEVEL_WIDTH-1:0] tim_fifo_count;
 
   assign tim_fetch_room = tim_fetch_last - tim_fetch;
   assign tim_fetch_ahead = tim_write_end_s0 - tim_fetch;
-  assign tim_fetch_want = (tim_state == TIM_RUN) && !tim_fetch_room[31] && (tim_fetch_ahead != 32'd0) &&
-                          !tim_fetch_ahead[31] && ({1'b0, tim_fifo_count} + {1'b0, tim_fetch_inflight} < FIFO_DEPTH);
+  assign tim_fetch_want = (tim_state == TIM_RUN) && !tim_fetch_room[TW-1] && (tim_fetch_ahead != {TW{1'b0}}) &&
+                          !tim_fetch_ahead[TW-1] && ({1'b0, tim_fifo_count} + {1'b0, tim_fetch_inflight} < FIFO_DEPTH);
   // the grant says the port is free in the next clock, so the read is issued a clock ahead and leaves a register
   assign tim_fetch_issue = tim_fetch_want & tim_grant_s0;
-  assign tim_read_addr = tim_read_time[11:0];
+  assign tim_read_addr = tim_read_time[ERH_SYNC_SAMPLE_ADDR_WIDTH-1:0];
   assign tim_fetch_time = tim_read_time;
 
   always @(posedge clk or negedge rst_n) begin
@@ -213,23 +235,23 @@ module erh_sync_timing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_read_s1 <= 1'b0;
-      tim_nco_s1  <= 16'd0;
+      tim_nco_s1  <= {AW{1'b0}};
       tim_read_s2 <= 1'b0;
-      tim_nco_s2  <= 16'd0;
+      tim_nco_s2  <= {AW{1'b0}};
     end else begin
       tim_read_s1 <= tim_read;
-      tim_nco_s1  <= -tim_nco[23:8];
+      tim_nco_s1  <= -tim_nco[PW-1:PW-AW];
       tim_read_s2 <= tim_read_s1;
       tim_nco_s2  <= tim_nco_s1;
     end
   end
 
   // the memory data comes through the input register, a clock after the memory read
-  wire        tim_rot_valid;
-  wire [XW:0] tim_rot_x;
-  wire [XW:0] tim_rot_y;
-  wire [15:0] tim_rot_angle_unused;
-  wire        tim_rot_tag_unused;
+  wire          tim_rot_valid;
+  wire [  XW:0] tim_rot_x;
+  wire [  XW:0] tim_rot_y;
+  wire [AW-1:0] tim_rot_angle_unused;
+  wire          tim_rot_tag_unused;
 
   erh_sync_cordic #(
       .VECTORING (0),
@@ -295,12 +317,12 @@ module erh_sync_timing (
   endfunction
 
   // sample fifo, cleared at each burst start
-  reg  [2*XW-1:0] tim_fifo_mem   [0:FIFO_DEPTH-1];
-  reg  [     3:0] tim_fifo_rd;
-  reg  [     3:0] tim_fifo_wr;
-  reg  [     4:0] tim_fifo_level;
-  wire            tim_fifo_pop;
-  wire [2*XW-1:0] tim_fifo_head;
+  reg  [         2*XW-1:0] tim_fifo_mem   [0:FIFO_DEPTH-1];
+  reg  [POINTER_WIDTH-1:0] tim_fifo_rd;
+  reg  [POINTER_WIDTH-1:0] tim_fifo_wr;
+  reg  [  LEVEL_WIDTH-1:0] tim_fifo_level;
+  wire                     tim_fifo_pop;
+  wire [         2*XW-1:0] tim_fifo_head;
 
   assign tim_fifo_count = tim_fifo_level;
   assign tim_fifo_head  = tim_fifo_mem[tim_fifo_rd];
@@ -313,79 +335,79 @@ module erh_sync_timing (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_fifo_rd <= 4'd0;
-      tim_fifo_wr <= 4'd0;
-      tim_fifo_level <= 5'd0;
+      tim_fifo_rd <= {POINTER_WIDTH{1'b0}};
+      tim_fifo_wr <= {POINTER_WIDTH{1'b0}};
+      tim_fifo_level <= {LEVEL_WIDTH{1'b0}};
     end else if (tim_start_s0) begin
-      tim_fifo_rd <= 4'd0;
-      tim_fifo_wr <= 4'd0;
-      tim_fifo_level <= 5'd0;
+      tim_fifo_rd <= {POINTER_WIDTH{1'b0}};
+      tim_fifo_wr <= {POINTER_WIDTH{1'b0}};
+      tim_fifo_level <= {LEVEL_WIDTH{1'b0}};
     end else begin
       if (tim_gain_valid_s10) begin
-        tim_fifo_wr <= tim_fifo_wr + 4'd1;
+        tim_fifo_wr <= tim_fifo_wr + 1'b1;
       end
       if (tim_fifo_pop) begin
-        tim_fifo_rd <= tim_fifo_rd + 4'd1;
+        tim_fifo_rd <= tim_fifo_rd + 1'b1;
       end
-      tim_fifo_level <= tim_fifo_level + {4'd0, tim_gain_valid_s10} - {4'd0, tim_fifo_pop};
+      tim_fifo_level <= tim_fifo_level + tim_gain_valid_s10 - tim_fifo_pop;
     end
   end
 
   // four-sample window x[m-1] to x[m+2]
-  reg        [        XW-1:0] tim_win_i       [0:3];
-  reg        [        XW-1:0] tim_win_q       [0:3];
-  reg        [           2:0] tim_win_count;
-  wire                        tim_pad;
-  wire                        tim_starved;
-  wire                        tim_win_shift;
-  wire       [      2*XW-1:0] tim_win_in;
-  reg        [          31:0] tim_win_last;
-  reg        [          31:0] tim_base;
-  reg        [FRAC_WIDTH-1:0] tim_frac;
+  reg        [             XW-1:0] tim_win_i       [0:3];
+  reg        [             XW-1:0] tim_win_q       [0:3];
+  reg        [WIN_COUNT_WIDTH-1:0] tim_win_count;
+  wire                             tim_pad;
+  wire                             tim_starved;
+  wire                             tim_win_shift;
+  wire       [           2*XW-1:0] tim_win_in;
+  reg        [             TW-1:0] tim_win_last;
+  reg        [             TW-1:0] tim_base;
+  reg        [     FRAC_WIDTH-1:0] tim_frac;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [          35:0] tim_step_adjust;
+  reg signed [     LOOP_WIDTH-1:0] tim_step_adjust;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        [           1:0] tim_gap;
+  reg        [                1:0] tim_gap;
 
   // corrections wait until the symbol three later, so the loop lag is counted in symbols
   localparam W_QUEUE_DEPTH = 3;
-  localparam [15:0] W_LAG = 16'd3;
-  reg signed  [          19:0] tim_w_queue        [0:W_QUEUE_DEPTH-1];
-  reg         [           1:0] tim_w_count;
-  wire                         tim_w_push;
-  wire                         tim_w_pop;
-  wire                         tim_w_due;
-  wire signed [          19:0] tim_w_new;
-  wire signed [          35:0] tim_w_head;
-  wire        [           1:0] tim_w_slot;
-  wire        [FRAC_WIDTH+1:0] tim_w_now;
-  reg         [          11:0] tim_credit_used;
+  localparam [IW-1:0] W_LAG = 3;
+  reg signed  [                STEP_WIDTH-1:0] tim_w_queue        [0:W_QUEUE_DEPTH-1];
+  reg         [                           1:0] tim_w_count;
+  wire                                         tim_w_push;
+  wire                                         tim_w_pop;
+  wire                                         tim_w_due;
+  wire signed [                STEP_WIDTH-1:0] tim_w_new;
+  wire signed [                LOOP_WIDTH-1:0] tim_w_head;
+  wire        [                           1:0] tim_w_slot;
+  wire        [                FRAC_WIDTH+1:0] tim_w_now;
+  reg         [ERH_SYNC_BUFFER_USED_WIDTH-1:0] tim_credit_used;
 
-  reg                          tim_hold;
-  reg         [           8:0] tim_period;
-  wire                         tim_block_end;
-  wire        [          31:0] tim_win_need;
-  wire                         tim_win_aligned;
-  wire                         tim_interp_strobe;
-  wire        [          15:0] tim_interp_symbol;
-  wire                         tim_interp_allowed;
-  wire                         tim_interp_issue;
-  wire        [FRAC_WIDTH+1:0] tim_frac_next;
+  reg                                          tim_hold;
+  reg         [              PERIOD_WIDTH-1:0] tim_period;
+  wire                                         tim_block_end;
+  wire        [                        TW-1:0] tim_win_need;
+  wire                                         tim_win_aligned;
+  wire                                         tim_interp_strobe;
+  wire        [                        IW-1:0] tim_interp_symbol;
+  wire                                         tim_interp_allowed;
+  wire                                         tim_interp_issue;
+  wire        [                FRAC_WIDTH+1:0] tim_frac_next;
 
-  assign tim_win_need = tim_base + 32'd2 - tim_win_last;
-  assign tim_win_aligned = (tim_win_count == 3'd4) && (tim_win_need == 32'd0);
-  assign tim_fifo_pop = (tim_state != TIM_IDLE) && (tim_fifo_level != 5'd0) &&
-                        ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  assign tim_win_need = tim_base + WIN_AHEAD - tim_win_last;
+  assign tim_win_aligned = (tim_win_count == WIN_FULL) && (tim_win_need == {TW{1'b0}});
+  assign tim_fifo_pop = (tim_state != TIM_IDLE) && (tim_fifo_level != {LEVEL_WIDTH{1'b0}}) &&
+                        ((tim_win_count != WIN_FULL) || (!tim_win_need[TW-1] && (tim_win_need != {TW{1'b0}})));
   assign tim_interp_strobe = !tim_interp_count[0];
-  assign tim_interp_symbol = tim_interp_count[16:1];
+  assign tim_interp_symbol = tim_interp_count[SPAN_WIDTH-1:1];
   assign tim_interp_allowed = !tim_interp_strobe || ((tim_credit_used < SYMBOL_BUFFER_DEPTH) && !tim_hold);
   assign tim_interp_issue = (tim_state == TIM_RUN) && (tim_interp_count != tim_interp_total) &&
                             tim_win_aligned && (tim_gap == 2'd0) && tim_interp_allowed;
   assign tim_frac_next = {2'b00, tim_frac} + {2'b01, {FRAC_WIDTH{1'b0}}} + tim_w_now;
 
   // with every existing sample fetched, a complete burst pads the window with zeros and a truncated one ends
-  assign tim_starved = tim_fetch_room[31] && (tim_fetch_inflight == 5'd0) && (tim_fifo_level == 5'd0) &&
-                       ((tim_win_count != 3'd4) || (!tim_win_need[31] && (tim_win_need != 32'd0)));
+  assign tim_starved = tim_fetch_room[TW-1] && (tim_fetch_inflight == {LEVEL_WIDTH{1'b0}}) && (tim_fifo_level == {LEVEL_WIDTH{1'b0}}) &&
+                       ((tim_win_count != WIN_FULL) || (!tim_win_need[TW-1] && (tim_win_need != {TW{1'b0}})));
   assign tim_pad = (tim_state == TIM_RUN) && tim_starved && !tim_cut && (tim_interp_count != tim_interp_total);
   assign tim_win_shift = tim_fifo_pop | tim_pad;
   assign tim_win_in = tim_pad ? {(2 * XW) {1'b0}} : tim_fifo_head;
@@ -409,7 +431,7 @@ module erh_sync_timing (
   wire            tim_far_strobe;
   wire            tim_far_sym_valid;
   wire            tim_far_busy;
-  wire [    15:0] tim_far_symbol;
+  wire [  IW-1:0] tim_far_symbol;
   wire [  YW-1:0] tim_y_i_s8;
   wire [  YW-1:0] tim_y_q_s8;
 
@@ -440,81 +462,85 @@ module erh_sync_timing (
   assign tim_sym_index = tim_far_symbol;
 
   // gardner detector, error = Re{mid * conj(previous - current)}
-  reg                               tim_have_prev;
-  reg signed  [             YW-1:0] tim_prev_i;
-  reg signed  [             YW-1:0] tim_prev_q;
-  reg signed  [             YW-1:0] tim_mid_i;
-  reg signed  [             YW-1:0] tim_mid_q;
-  reg                               tim_ted_valid_g1;
-  reg signed  [             2*YW:0] tim_ted_i_g1;
-  reg signed  [             2*YW:0] tim_ted_q_g1;
-  reg                               tim_ted_valid_g2;
-  reg signed  [           2*YW+1:0] tim_ted_g2;
-  reg                               tim_ted_valid_g3;
-  reg signed  [               23:0] tim_ted_g3;
-  reg signed  [               35:0] tim_integral;
-  reg         [GARDNER_LATENCY-1:0] tim_ted_pipe;
+  reg                                  tim_have_prev;
+  reg signed  [                YW-1:0] tim_prev_i;
+  reg signed  [                YW-1:0] tim_prev_q;
+  reg signed  [                YW-1:0] tim_mid_i;
+  reg signed  [                YW-1:0] tim_mid_q;
+  reg                                  tim_ted_valid_g1;
+  reg signed  [                2*YW:0] tim_ted_i_g1;
+  reg signed  [                2*YW:0] tim_ted_q_g1;
+  reg                                  tim_ted_valid_g2;
+  reg signed  [              2*YW+1:0] tim_ted_g2;
+  reg                                  tim_ted_valid_g3;
+  reg signed  [         TED_WIDTH-1:0] tim_ted_g3;
+  reg signed  [        LOOP_WIDTH-1:0] tim_integral;
+  reg         [   GARDNER_LATENCY-1:0] tim_ted_pipe;
 
-  wire signed [               YW:0] tim_diff_i;
-  wire signed [               YW:0] tim_diff_q;
-  reg                               tim_norm_right;
-  reg         [                5:0] tim_norm_down_r;
-  reg         [                5:0] tim_norm_up_r;
-  wire        [                5:0] tim_norm_down;
-  wire        [                5:0] tim_norm_up;
-  wire signed [               47:0] tim_ted_wide;
-  wire signed [               47:0] tim_ted_scaled;
-  wire signed [               23:0] tim_ted_sat;
-  wire                              tim_ki_round;
-  wire                              tim_kp_round;
-  wire signed [               35:0] tim_ted_fine;
-  wire signed [               35:0] tim_integral_next;
-  wire signed [               35:0] tim_adjust_next;
+  wire signed [                  YW:0] tim_diff_i;
+  wire signed [                  YW:0] tim_diff_q;
+  reg                                  tim_norm_right;
+  reg         [ERH_SYNC_LOG_WIDTH-1:0] tim_norm_down_r;
+  reg         [ERH_SYNC_LOG_WIDTH-1:0] tim_norm_up_r;
+  wire        [ERH_SYNC_LOG_WIDTH-1:0] tim_norm_down;
+  wire        [ERH_SYNC_LOG_WIDTH-1:0] tim_norm_up;
+  wire signed [    TED_WIDE_WIDTH-1:0] tim_ted_wide;
+  wire signed [    TED_WIDE_WIDTH-1:0] tim_ted_scaled;
+  wire signed [         TED_WIDTH-1:0] tim_ted_sat;
+  wire                                 tim_ki_round;
+  wire                                 tim_kp_round;
+  wire signed [        LOOP_WIDTH-1:0] tim_ted_fine;
+  wire signed [        LOOP_WIDTH-1:0] tim_integral_next;
+  wire signed [        LOOP_WIDTH-1:0] tim_adjust_next;
 
-  reg         [                4:0] tim_kp_shift;
-  reg         [                4:0] tim_ki_shift;
+  reg         [       SHIFT_WIDTH-1:0] tim_kp_shift;
+  reg         [       SHIFT_WIDTH-1:0] tim_ki_shift;
 
   // the loop gains are taken at the burst start, as the register map promises
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_kp_shift <= 5'd0;
-      tim_ki_shift <= 5'd0;
+      tim_kp_shift <= {SHIFT_WIDTH{1'b0}};
+      tim_ki_shift <= {SHIFT_WIDTH{1'b0}};
     end else if (tim_start_s0) begin
-      tim_kp_shift <= cfg_sync_timing_s0[4:0];
-      tim_ki_shift <= cfg_sync_timing_s0[12:8];
+      tim_kp_shift <= cfg_sync_timing_s0[KP_LSB+:SHIFT_WIDTH];
+      tim_ki_shift <= cfg_sync_timing_s0[KI_LSB+:SHIFT_WIDTH];
     end
   end
   assign tim_diff_i = {tim_prev_i[YW-1], tim_prev_i} - {tim_y_i_s8[YW-1], tim_y_i_s8};
   assign tim_diff_q = {tim_prev_q[YW-1], tim_prev_q} - {tim_y_q_s8[YW-1], tim_y_q_s8};
 
   // normalize by the UW energy so that the loop gain does not follow the signal level
-  assign tim_norm_down = tim_log - 6'd19;
-  assign tim_norm_up = 6'd19 - tim_log;
-  assign tim_ted_wide = {{(48 - 2 * YW - 2) {tim_ted_g2[2*YW+1]}}, tim_ted_g2};
+  assign tim_norm_down = tim_log - NORM_LOG;
+  assign tim_norm_up = NORM_LOG - tim_log;
+  assign tim_ted_wide = {{(TED_WIDE_WIDTH - 2 * YW - 2) {tim_ted_g2[2*YW+1]}}, tim_ted_g2};
   assign tim_ted_scaled = tim_norm_right ? (tim_ted_wide >>> tim_norm_down_r) : (tim_ted_wide <<< tim_norm_up_r);
 
   // the shift is fixed for a burst, so it is decoded a clock after the energy log is taken
   always @(posedge clk) begin
-    tim_norm_right  <= (tim_log > 6'd19);
+    tim_norm_right  <= (tim_log > NORM_LOG);
     tim_norm_down_r <= tim_norm_down;
     tim_norm_up_r   <= tim_norm_up;
   end
   assign tim_ted_sat = (tim_ted_scaled > 48'sd8388607) ? 24'sd8388607 :
-                       (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[23:0];
-  assign tim_ted_fine = {{2{tim_ted_g3[23]}}, tim_ted_g3, 10'd0};
+                       (tim_ted_scaled < -48'sd8388608) ? -24'sd8388608 : tim_ted_scaled[TED_WIDTH-1:0];
+  assign tim_ted_fine = {{2{tim_ted_g3[TED_WIDTH-1]}}, tim_ted_g3, {(LOOP_WIDTH - TED_WIDTH - 2) {1'b0}}};
   // both gains round to nearest, because a floor would feed half an LSB of bias into the integrator every symbol
   assign tim_ki_round = (tim_ki_shift != 5'd0) && tim_ted_fine[{1'b0, tim_ki_shift-5'd1}];
   assign tim_kp_round = (tim_kp_shift != 5'd0) && tim_ted_fine[{1'b0, tim_kp_shift-5'd1}];
-  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift) + $signed({35'd0, tim_ki_round});
-  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + $signed({35'd0, tim_kp_round}) + tim_integral;
+  assign tim_integral_next = tim_integral + (tim_ted_fine >>> tim_ki_shift) + $signed(
+      {{(LOOP_WIDTH - 1) {1'b0}}, tim_ki_round}
+  );
+  assign tim_adjust_next = (tim_ted_fine >>> tim_kp_shift) + $signed(
+      {{(LOOP_WIDTH - 1) {1'b0}}, tim_kp_round}
+  ) + tim_integral;
 
-  assign tim_w_new = (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT[19:0] :
-                     (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT[19:0] : tim_adjust_next[19:0];
+  assign tim_w_new = (tim_adjust_next > STEP_LIMIT) ? STEP_LIMIT[STEP_WIDTH-1:0] :
+                     (tim_adjust_next < -STEP_LIMIT) ? -STEP_LIMIT[STEP_WIDTH-1:0] : tim_adjust_next[STEP_WIDTH-1:0];
   assign tim_w_push = tim_ted_valid_g3;
   // the select comes from the interpolant count alone, to keep the issue decision out of the step adder
   assign tim_w_due = tim_interp_strobe && (tim_interp_symbol > W_LAG);
   assign tim_w_pop = tim_interp_issue && tim_w_due;
-  assign tim_w_head = {{16{tim_w_queue[0][19]}}, tim_w_queue[0]};
+  assign tim_w_head = {{(LOOP_WIDTH - STEP_WIDTH) {tim_w_queue[0][STEP_WIDTH-1]}}, tim_w_queue[0]};
   assign tim_w_now = tim_w_due ? tim_w_head[FRAC_WIDTH+1:0] : tim_step_adjust[FRAC_WIDTH+1:0];
   assign tim_w_slot = tim_w_count - {1'b0, tim_w_pop};
 
@@ -523,7 +549,7 @@ module erh_sync_timing (
     if (!rst_n) begin
       tim_w_count <= 2'd0;
       for (w_index = 0; w_index < W_QUEUE_DEPTH; w_index = w_index + 1) begin
-        tim_w_queue[w_index] <= 20'sd0;
+        tim_w_queue[w_index] <= {STEP_WIDTH{1'b0}};
       end
     end else if (tim_start_s0) begin
       tim_w_count <= 2'd0;
@@ -549,16 +575,16 @@ module erh_sync_timing (
       tim_ted_valid_g1 <= 1'b0;
       tim_ted_valid_g2 <= 1'b0;
       tim_ted_valid_g3 <= 1'b0;
-      tim_integral <= 36'sd0;
-      tim_step_adjust <= 36'sd0;
+      tim_integral <= {LOOP_WIDTH{1'b0}};
+      tim_step_adjust <= {LOOP_WIDTH{1'b0}};
     end else begin
       tim_ted_valid_g1 <= tim_sym_valid && tim_have_prev;
       tim_ted_valid_g2 <= tim_ted_valid_g1;
       tim_ted_valid_g3 <= tim_ted_valid_g2;
       if (tim_start_s0) begin
         tim_have_prev <= 1'b0;
-        tim_integral <= 36'sd0;
-        tim_step_adjust <= 36'sd0;
+        tim_integral <= {LOOP_WIDTH{1'b0}};
+        tim_step_adjust <= {LOOP_WIDTH{1'b0}};
       end else begin
         if (tim_sym_valid) begin
           tim_have_prev <= 1'b1;
@@ -610,10 +636,10 @@ module erh_sync_timing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_hold   <= 1'b0;
-      tim_period <= 9'd0;
+      tim_period <= {PERIOD_WIDTH{1'b0}};
     end else if (tim_start_s0) begin
       tim_hold   <= 1'b0;
-      tim_period <= 9'd0;
+      tim_period <= {PERIOD_WIDTH{1'b0}};
     end else begin
       if (tim_block_end) begin
         tim_hold <= 1'b1;
@@ -621,7 +647,7 @@ module erh_sync_timing (
         tim_hold <= 1'b0;
       end
       if (tim_interp_issue && tim_interp_strobe && (tim_interp_symbol > UW_LAST_INDEX)) begin
-        tim_period <= (tim_period == PERIOD_LAST) ? 9'd0 : tim_period + 9'd1;
+        tim_period <= (tim_period == PERIOD_LAST) ? {PERIOD_WIDTH{1'b0}} : tim_period + 1'b1;
       end
     end
   end
@@ -629,9 +655,9 @@ module erh_sync_timing (
   // symbol buffer credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_credit_used <= 12'd0;
+      tim_credit_used <= {ERH_SYNC_BUFFER_USED_WIDTH{1'b0}};
     end else begin
-      tim_credit_used <= tim_credit_used + {11'd0, tim_interp_issue & tim_interp_strobe} -
+      tim_credit_used <= tim_credit_used + {{(ERH_SYNC_BUFFER_USED_WIDTH - 1) {1'b0}}, tim_interp_issue & tim_interp_strobe} -
                          (tim_credit_valid_s0 ? {1'b0, tim_credit_count_s0} : 12'd0);
     end
   end
@@ -639,20 +665,20 @@ module erh_sync_timing (
   assign tim_buffer_used = tim_credit_used;
 
   // control
-  wire [ 1:0] tim_offset_whole;
-  wire [23:0] tim_nco_init;
-  wire [ 3:0] tim_offset_round;
-  wire [31:0] tim_offset_base;
-  wire        tim_drained;
-  reg         tim_busy_r;
+  wire [            1:0] tim_offset_whole;
+  wire [         PW-1:0] tim_nco_init;
+  wire [WHOLE_WIDTH-1:0] tim_offset_round;
+  wire [         TW-1:0] tim_offset_base;
+  wire                   tim_drained;
+  reg                    tim_busy_r;
 
   assign tim_offset_whole = tim_offset_s0[OFFSET_FRAC+1:OFFSET_FRAC];
   // the first fetch is at t0 + offset - 1, one to two samples either side of t0
   assign tim_nco_init = (tim_offset_whole == 2'd3) ? -(tim_nco_step_s0 <<< 1) :
                         (tim_offset_whole == 2'd0) ? -tim_nco_step_s0 :
-                        (tim_offset_whole == 2'd1) ? 24'd0 : tim_nco_step_s0;
-  assign tim_offset_base = tim_uw_time_s0 + {{(32 - 16 + OFFSET_FRAC) {tim_offset_s0[15]}}, tim_offset_s0[15:OFFSET_FRAC]};
-  assign tim_offset_round = tim_offset_s0[15:OFFSET_FRAC] + {3'd0, tim_offset_s0[OFFSET_FRAC-1]};
+                        (tim_offset_whole == 2'd1) ? {PW{1'b0}} : tim_nco_step_s0;
+  assign tim_offset_base = tim_uw_time_s0 + {{(TW - WHOLE_WIDTH) {tim_offset_s0[ERH_SYNC_OFFSET_WIDTH-1]}}, tim_offset_s0[ERH_SYNC_OFFSET_WIDTH-1:OFFSET_FRAC]};
+  assign tim_offset_round = tim_offset_s0[ERH_SYNC_OFFSET_WIDTH-1:OFFSET_FRAC] + tim_offset_s0[OFFSET_FRAC-1];
   assign tim_drained = !tim_far_busy && (tim_ted_pipe == {GARDNER_LATENCY{1'b0}}) && (tim_fetch_inflight == 5'd0) &&
                        (tim_fetch_pipe == {FETCH_LATENCY{1'b0}});
 
@@ -670,46 +696,46 @@ module erh_sync_timing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_state <= TIM_IDLE;
-      tim_t0 <= 32'd0;
-      tim_end_span <= 17'd0;
-      tim_interp_total <= 17'd0;
-      tim_interp_count <= 17'd0;
-      tim_step <= 24'd0;
-      tim_log <= 6'd0;
+      tim_t0 <= {TW{1'b0}};
+      tim_end_span <= {SPAN_WIDTH{1'b0}};
+      tim_interp_total <= {SPAN_WIDTH{1'b0}};
+      tim_interp_count <= {SPAN_WIDTH{1'b0}};
+      tim_step <= {PW{1'b0}};
+      tim_log <= {ERH_SYNC_LOG_WIDTH{1'b0}};
       tim_abort_pending <= 1'b0;
-      tim_fetch <= 32'd0;
-      tim_read_time <= 32'd0;
-      tim_nco <= 24'd0;
-      tim_fetch_inflight <= 5'd0;
-      tim_win_count <= 3'd0;
-      tim_win_last <= 32'd0;
-      tim_base <= 32'd0;
+      tim_fetch <= {TW{1'b0}};
+      tim_read_time <= {TW{1'b0}};
+      tim_nco <= {PW{1'b0}};
+      tim_fetch_inflight <= {LEVEL_WIDTH{1'b0}};
+      tim_win_count <= {WIN_COUNT_WIDTH{1'b0}};
+      tim_win_last <= {TW{1'b0}};
+      tim_base <= {TW{1'b0}};
       tim_frac <= {FRAC_WIDTH{1'b0}};
       tim_gap <= 2'd0;
       tim_end_valid <= 1'b0;
       tim_end_abort <= 1'b0;
     end else begin
       tim_end_valid <= 1'b0;
-      tim_fetch_inflight <= tim_fetch_inflight + {4'd0, tim_fetch_issue} - {4'd0, tim_gain_valid_s10};
+      tim_fetch_inflight <= tim_fetch_inflight + tim_fetch_issue - tim_gain_valid_s10;
       if (tim_fetch_issue) begin
-        tim_fetch <= tim_fetch + 32'd1;
+        tim_fetch <= tim_fetch + 1'b1;
         tim_read_time <= tim_fetch;
       end
       if (tim_read) begin
         tim_nco <= tim_nco + tim_step;
       end
       if (tim_win_shift) begin
-        tim_win_last <= tim_win_last + 32'd1;
-        if (tim_win_count != 3'd4) begin
-          tim_win_count <= tim_win_count + 3'd1;
+        tim_win_last <= tim_win_last + 1'b1;
+        if (tim_win_count != WIN_FULL) begin
+          tim_win_count <= tim_win_count + 1'b1;
         end
       end
       if (tim_gap != 2'd0) begin
         tim_gap <= tim_gap - 2'd1;
       end
       if (tim_interp_issue) begin
-        tim_interp_count <= tim_interp_count + 17'd1;
-        tim_base <= tim_base + {30'd0, tim_frac_next[FRAC_WIDTH+1:FRAC_WIDTH]};
+        tim_interp_count <= tim_interp_count + 1'b1;
+        tim_base <= tim_base + {{(TW - 2) {1'b0}}, tim_frac_next[FRAC_WIDTH+1:FRAC_WIDTH]};
         tim_frac <= tim_frac_next[FRAC_WIDTH-1:0];
         tim_gap <= 2'd1;
       end
@@ -719,18 +745,18 @@ module erh_sync_timing (
           if (tim_start_s0) begin
             tim_t0 <= tim_uw_time_s0;
             // the tail is counted from the UW start rounded to the nearest sample
-            tim_end_span <= {1'b0, tim_burst_len_s0} + TAIL_SPAN + {{13{tim_offset_round[3]}}, tim_offset_round};
+            tim_end_span <= {1'b0, tim_burst_len_s0} + TAIL_SPAN + {{(SPAN_WIDTH - WHOLE_WIDTH) {tim_offset_round[WHOLE_WIDTH-1]}}, tim_offset_round};
             tim_interp_total <= {1'b0, tim_burst_len_s0} - 17'd1;
-            tim_interp_count <= 17'd0;
+            tim_interp_count <= {SPAN_WIDTH{1'b0}};
             tim_step <= tim_nco_step_s0;
             tim_log <= tim_energy_log_s0;
             tim_base <= tim_offset_base;
             tim_frac <= {tim_offset_s0[OFFSET_FRAC-1:0], {(FRAC_WIDTH - OFFSET_FRAC) {1'b0}}};
-            tim_fetch <= tim_offset_base - 32'd1;
-            tim_read_time <= tim_offset_base - 32'd1;
-            tim_win_last <= tim_offset_base - 32'd2;
+            tim_fetch <= tim_offset_base - 1'b1;
+            tim_read_time <= tim_offset_base - 1'b1;
+            tim_win_last <= tim_offset_base - WIN_AHEAD;
             tim_nco <= tim_nco_init;
-            tim_win_count <= 3'd0;
+            tim_win_count <= {WIN_COUNT_WIDTH{1'b0}};
             tim_abort_pending <= 1'b0;
             tim_state <= TIM_RUN;
           end

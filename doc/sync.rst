@@ -912,9 +912,8 @@ and drive every output from one. The start and the release after a hold
 therefore reach the timing loop a clock after the signals that carry them.
 The main pass decides each read a clock before the memory access, and the
 data enters the NCO rotation two clocks after the access. A sample can
-therefore be read five clocks after it arrives, two clocks later than with
-the grant taken straight from the write, which adds less than a sample to
-the lag. Without holds every main pass of
+therefore be read five clocks after it arrives at the earliest, which adds
+less than a sample to the lag figures below. Without holds every main pass of
 ``sync_unit`` (``make test``) started at most 198 clocks after its detection,
 so the lag of a back-to-back stream with 8-symbol guards does not carry from
 one burst to the next. A burst whose hold ends with its
@@ -1010,7 +1009,9 @@ any other. The choice itself must end within 2,372 clocks.
 The lag is checked only while ``tim_busy`` is high. ``tim_busy`` rises in
 the clock in which the fetch time of the new burst is loaded, and between
 bursts the fetch time holds the last read of the previous burst, or zero
-after reset, which a gap of more than 3,800 samples would turn into lag. Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
+after reset, which a gap of more than 3,800 samples would turn into lag.
+
+Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
 the loop lags: a timing correction is never due before it has been computed,
 every tracked symbol takes its phase with exactly the errors up to three
 symbols before it, and neither queue overflows.

@@ -15,6 +15,7 @@ module erh_sync_checker (
     input logic [31:0] sync_fetch_time,
     input logic        sync_tim_busy,
     input logic        sync_tim_read,
+    input logic        sync_pre_read,
     input logic        sync_cap_empty,
     input logic [31:0] sync_cap_head,
     input logic        sync_truncated,
@@ -35,11 +36,14 @@ module erh_sync_checker (
   localparam int MF_HALF_SPAN = 12;
   // a truncated main pass reads, interpolates or releases at least every hold of about 25 clocks
   localparam int ABORT_LIMIT = 64;
+  // the frequency choice of a hold stops the main pass for up to 2,372 clocks
+  localparam int CHOICE_LIMIT = 2372;
 
   logic in_burst;
   int   symbol_gap;
   int   sample_gap;
   int   truncated_clocks;
+  int   choice_clocks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,9 +51,12 @@ module erh_sync_checker (
       symbol_gap <= SYMBOL_GAP;
       sample_gap <= SYMBOL_GAP;
       truncated_clocks <= 0;
+      choice_clocks <= 0;
     end else begin
-      truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid) ?
-          truncated_clocks + 1 : 0;
+      // the main pass of a truncated burst waits on the choice of its hold like any other
+      truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid &&
+                           !sync_choice_busy) ? truncated_clocks + 1 : 0;
+      choice_clocks <= sync_choice_busy ? choice_clocks + 1 : 0;
       if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
       if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
       symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
@@ -106,12 +113,21 @@ module erh_sync_checker (
   assert property (p_inside_burst)
   else $error("symbol outside a burst");
 
+  // between bursts the fetch time still holds the last read of the previous burst, zero after reset
   property p_lag;
     @(posedge clk) disable iff (!rst_n) sync_tim_busy |-> (sync_write_end - sync_fetch_time) < LAG_LIMIT;
   endproperty
   a_lag :
   assert property (p_lag)
   else $error("main pass about to fall out of the sample buffer");
+
+  // the main pass is granted the port without looking at the pre-pass
+  property p_one_reader;
+    @(posedge clk) disable iff (!rst_n) !(sync_tim_read && sync_pre_read);
+  endproperty
+  a_one_reader :
+  assert property (p_one_reader)
+  else $error("pre-pass and main pass read the sample buffer together");
 
   // only samples up to the capture end minus the filter half-span exist without further input
   property p_no_read_past_capture;
@@ -129,6 +145,13 @@ module erh_sync_checker (
   a_truncated_ends :
   assert property (p_truncated_ends)
   else $error("truncated main pass stalled");
+
+  property p_choice_ends;
+    @(posedge clk) disable iff (!rst_n) choice_clocks <= CHOICE_LIMIT;
+  endproperty
+  a_choice_ends :
+  assert property (p_choice_ends)
+  else $error("frequency choice longer than its stop of the main pass");
 
   property p_abort_after_first;
     @(posedge clk) disable iff (!rst_n) sync_sym_abort |-> in_burst;
@@ -193,6 +216,7 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_fetch_time(sync_fetch_time),
     .sync_tim_busy  (sync_tim_busy),
     .sync_tim_read  (sync_tim_read),
+    .sync_pre_read  (sync_pre_read),
     .sync_cap_empty (sync_cap_empty),
     .sync_cap_head  (sync_cap_head),
     .sync_truncated (sync_truncated),
@@ -202,7 +226,7 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_job_full  (sync_job_full),
     .sync_main_start(sync_main_start),
     .sync_hold_blocks(sync_hold_blocks),
-    .sync_held      (u_phase.ph_held),
+    .sync_held      (u_phase.u_jobs.ph_held),
     .sync_choice_busy(u_phase.u_freq.fq_busy),
     .sync_track     (u_phase.ph_track)
 );

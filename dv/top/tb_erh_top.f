@@ -12,6 +12,7 @@ dv/common/erh_axis_sink.sv
 dv/checkers/erh_top_checker.sv
 dv/checkers/erh_ingest_checker.sv
 dv/checkers/erh_out_checker.sv
+dv/checkers/erh_sync_checker.sv
 dv/checkers/erh_cover.sv
 dv/checkers/erh_detect_checker.sv
 dv/checkers/erh_demap_checker.sv

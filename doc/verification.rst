@@ -351,7 +351,7 @@ file                        bound to                            unit testbenches
 ``erh_cover.sv``            ``erh_top``                                                yes
 ``erh_ingest_checker.sv``   ``erh_ingest``                      ingest                 yes
 ``erh_detect_checker.sv``   ``erh_detect``                      detect                 yes
-``erh_sync_checker.sv``     ``erh_sync``                        sync                   no
+``erh_sync_checker.sv``     ``erh_sync``                        sync                   yes
 ``erh_demap_checker.sv``    ``erh_demap``, ``erh_snr``,         SNR and demapper       yes
                             ``erh_snr_erase``
 ``erh_llrbuf_checker.sv``   ``erh_llrbuf``                      LLR buffer, decoder    yes
@@ -364,13 +364,10 @@ file                        bound to                            unit testbenches
 ``erh_formal_props.sv``     ``erh_llrbuf``, ``erh_plan_ring``   LLR buffer             yes
 =========================== =================================== ====================== =========
 
-The top-level file list binds every checker but the synchronizer's, so every
-top-level test runs them on the build that its parameters select. The plan
-testbenches bind the plan and AXI4-Lite checkers from their own top modules,
-and ``erh_plan_bind.sv`` binds them for the top level. The synchronizer's
-checker is left out of the top-level list because its lag property fires in
-two top-level tests and has not been traced (``sync_checker_lag`` in the
-known issues).
+The top-level file list binds every checker, so every top-level test runs
+them on the build that its parameters select. The plan testbenches bind the
+plan and AXI4-Lite checkers from their own top modules, and
+``erh_plan_bind.sv`` binds them for the top level.
 
 Two properties are narrower at the top level than in the unit testbenches,
 and the checker gives the reason beside each. The read and write of one row

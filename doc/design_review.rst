@@ -531,8 +531,8 @@ numbered on from the third review.
        walk; the known-symbol statistics and the flag of the SNR unit; the
        phase loop, gains and noise of the synchronizer.
      - Every ``sync_*``, ``snr_demap_*`` and ``top_llr_chain_*`` test
-       bit-exact after the splits. ``erh_sync_phase.v`` keeps 722 lines, of
-       which about 380 are logic.
+       bit-exact after the splits. ``erh_sync_phase`` was split again into
+       ``erh_sync_phase`` and ``erh_sync_phase_jobs`` (finding 51).
    * - 33
      - The synchronizer bench's start limit of 600 clocks failed main passes
        that start legitimately behind a four-block frequency choice.
@@ -654,3 +654,147 @@ numbered on from the third review.
        still built from AWGN, and the low reading at 15 and 16 dB is listed.
      - ``make snr-study SNR_STUDY_ARGS="--chain"``, ``snr_fallback_16apsk``
        (listed).
+
+Release review
+--------------
+
+The changes made for release 1.0 were read by one reviewer with the
+requirements and the plan, beside their RTL: the SNR unit's descriptor slots,
+the ESN0_REF report bit, the registered pins of every hard block and the
+synchronizer checker's lag property. The table also holds the faults that
+were found by reasoning, by the checkers bound at the top and on a new machine
+during the same work. Findings are numbered on from the fourth review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 46
+     - The SNR unit kept the descriptors of two bursts under a one-bit tag.
+       Three bursts inside its 240-clock delay line (two of them truncated)
+       would let the third overwrite the first one's descriptor, and a report
+       would carry another burst's fields.
+     - critical
+     - One descriptor slot per LLR bank, indexed by the burst's bank, which
+       every delay-line entry carries. A bank is granted again only after its
+       burst's last entry has left the unit, so a slot is never written while
+       it is owned. A checker assertion states it.
+     - ``snr_demap_slots`` (three bursts inside the unit at once, fails on the
+       two-slot RTL). ``top_descriptor_slots`` and
+       ``top_llr_chain_descriptor_slots`` cannot reach three bursts at the top,
+       because each detected burst sends its 64 UW symbols (listed).
+   * - 47
+     - A first fix sized the slots for a train of bursts cut before their UW,
+       five clocks apart: 49 slots, about 8,200 cells. Bank ownership allows
+       at most three bursts inside the unit.
+     - minor
+     - Slots indexed by bank, as in finding 46.
+     - ``snr_demap_slots``.
+   * - 48
+     - The demapper took the descriptor from each payload symbol as it
+       entered and sent it with LLRs 14 clocks later. A burst cut before its
+       UW right behind a complete burst put its descriptor on that burst's
+       last LLR, so the bank was decoded with the wrong MODCOD and size, the
+       wrong bank was aborted and the report stream could stop.
+     - critical
+     - The descriptor travels with its burst through the demapper pipeline,
+       and a checker assertion compares the descriptor that leaves with a
+       burst's last LLR with the one that entered with it.
+     - ``snr_demap_slots_close``.
+   * - 49
+     - Without the detector's noise reference the Es/N0 spread reaches
+       0.79 dB, and the report did not say which estimate it holds.
+     - major
+     - Report bit ESN0_REF (beat 1 bit 35, descriptor bit 66).
+     - ``top_esn0_ref_cold``, ``top_esn0_ref_disabled``,
+       ``top_esn0_ref_warm`` and their ``top_llr_chain_*`` forms, the ESN0_REF
+       check of every top-level report, ``snr_demap_chain_*``.
+   * - 50
+     - ESN0_REF set for any nonzero floor-aided weight would mark blends of
+       weight 1 to 15 as reference estimates, whose spread reaches that of the
+       fallback (a back-to-back stream 22.6 ms after its last block mean).
+       The zero reference (``SN = 0``) was missing from the definition.
+     - major
+     - ESN0_REF is 1 only at the full weight, where the estimate is the
+       floor-aided one. The interface states the zero-reference case.
+     - ``snr_demap_chain_*`` (partial weights among their bursts),
+       ``tb_snr_demap``.
+   * - 51
+     - The reference is taken when the burst's first symbol reaches the SNR
+       unit, a number of clocks after the detection that depends on the
+       synchronizer's work, so an age step or the eighth block mean in that
+       window gives a result that depends on the sample spacing.
+     - minor
+     - The interface states that the outcome in that window is free.
+     - None.
+   * - 52
+     - The synchronizer checker's lag property fired in ``top_hold_max`` and
+       ``top_llr_chain_hold_buffer``: the busy flag rose a clock before the
+       fetch address of the new burst was loaded, so the property read the
+       previous burst's last fetch (0 after reset).
+     - major
+     - The property was wrong. Busy now rises with the address load. The
+       worst lag in those tests is 589 samples against the 3,800 bound.
+     - The whole top tier with the checker bound.
+   * - 53
+     - The lag property, checked only while the timing stage is busy, misses
+       a synchronizer that stops starting bursts while a detection waits and
+       its UW samples are overwritten.
+     - minor
+     - A property on the head of the detection queue while the stage is idle.
+     - The sync unit tier and the top tier with the checker bound.
+   * - 54
+     - The checker's bound on the frequency choice and the sync bench's start
+       limit were counted before the registered pins of ``erh_sync_freq``.
+     - minor
+     - Both recounted from the chapter's clock counts.
+     - ``sync_model_hold_*``, ``top_hold_max``.
+   * - 55
+     - Pins of the hard blocks needed far more than the 800 ps port budget
+       (``cfg_det_energy`` 2,231 ps, ``iter_start`` 1,697 ps, ``tim_read``
+       1,972 ps), so the parents' timing rested on the inside of each block.
+     - major
+     - Every input and output pin of ``erh_detect_corr``, ``erh_siso``,
+       ``erh_snr_calc``, ``erh_snr_erase``, ``erh_sync_timing`` and
+       ``erh_sync_freq`` is registered inside the block, ``tim_grant``
+       included, with the latencies in the chapters.
+     - ``make pnr-run`` of each block; the timing models give at most
+       386.7 ps of input setup and 739.9 ps of clock to output.
+   * - 56
+     - ``erh_iter`` missed setup by 92.6 ps at 30 % and global routing at
+       40 %: an input path padded with hold buffers behind a clock tree of
+       large latency, and channels between the engines short of tracks.
+     - major
+     - Every input of ``erh_iter`` and both sides of each engine pin
+       registered. The engines are placed in two rows of four between the
+       memory columns, with routing channels.
+     - ``make pnr-run RUN=iter``.
+   * - 57
+     - ``.ci/run`` stopped before any test on a new machine: installing lcov
+       brings an externally managed Python, and ``pip install`` refuses it.
+     - major
+     - The model's packages go into a virtual environment in the build
+       folder, whose ``python3`` runs every Python step.
+     - ``.ci/run`` from a clean clone with the system PATH, an empty HOME and
+       neither lcov nor the model's packages installed.
+   * - 58
+     - The fade goals were measured at two sets of Es/N0 points, so the model
+       studies judged them up to 1.4 dB higher than the top-level tests.
+     - minor
+     - One set: each block size's FER 1e-2 point at the reset decoder setting,
+       read by every study from the include of ``make fade-points``.
+     - ``make fade-study``, ``make snr-study``, ``make erase-decode``.
+   * - 59
+     - QPSK 1/3 with a fade over the last pilot block decoded 63 of 100
+       bursts against 76 before the erasure changed. The 24-symbol windows
+       also erase clean symbols before the fade, among them the second
+       parity of a bit whose other values lie in the fade.
+     - minor
+     - Traced and listed. Holding the erasure to the faded symbols gains the
+       last block and loses the first.
+     - ``make fade-study`` (``fade_last_block_qpsk13`` listed).

@@ -10,6 +10,8 @@ stimulus.txt, one operation a line:
   4 racc age ready             noise reference of the detector from the next burst on
   5 fade_level                 FADE_LEVEL written in mid-burst, between two symbols and without idle clocks,
                                which the model takes from the next burst on
+  6 tight                      with 1, every abort follows its symbol by four clocks and the next symbol
+                               follows the abort directly, with no random gaps; 0 ends it
 expect_sym.txt, one line per event leaving erh_snr:
   0 kind i q first last amp scale erase check desc   check 0 leaves desc out, 1 compares it less its fade bit,
                                                      2 all of it
@@ -187,7 +189,8 @@ def reference_for(rng, mode, n0, desc):
     """(racc, age, ready) for a burst whose symbols carry noise of power n0 (LSB squared).
 
     fresh: the reference a detector gives for that noise at the burst's timing fraction, young;
-    aged: the same past AGE_FULL, so that its weight is partial; none: not ready; high: 25 % too high.
+    aged: the same past AGE_FULL, so that its weight is partial; stale: so old that its weight is zero;
+    none: not ready; high: 25 % too high.
     """
     index = model.desc_gain_index(desc)
     racc = 8 * n0 * 32768 / model.GAIN_TABLE[index] * (1 + REFERENCE_SPREAD * rng.normal())
@@ -197,6 +200,8 @@ def reference_for(rng, mode, n0, desc):
     age = int(rng.integers(0, 200))
     if mode == "aged":
         age = 1024 + int(rng.integers(0, 16 * 64))
+    if mode == "stale":
+        age = 1024 + 16 * 64 + int(rng.integers(0, 1024))
     return racc, age, int(mode != "none")
 
 
@@ -256,6 +261,7 @@ def burst_plan(scenario, rng):
         dict(esn0_db=0, modcod=modcods[0], k=512, amplitude=350.0, ref="none"),
         dict(esn0_db=2, modcod=modcods[-1], k=512, amplitude=450.0, snr_ref=DEFAULT_SNR_REF & ~(1 << 16)),
         dict(esn0_db=-2, modcod=modcods[0], k=1024, amplitude=400.0, snr_ref=0x17200, ref="aged"),
+        dict(esn0_db=3, modcod=modcods[-1], k=512, amplitude=380.0, ref="stale"),
     ]
     for spec in plan:
         spec["phase"] = float(rng.uniform(-0.05, 0.05))
@@ -320,10 +326,84 @@ def build_sync(seed):
     return operations, bursts
 
 
+def cut_burst(rng, operations, bursts, modcod):
+    """A burst truncated before its UW left the synchronizer: one zero payload symbol, then the abort."""
+    desc = descriptor(rng, modcod, False)
+    operations.append((0, model.SYM_PAYLOAD, 0, 0, 1, 0, desc))
+    operations.append((1,))
+    bursts.append(dict(spec=dict(modcod=modcod, cut=True), kinds=np.array([model.SYM_PAYLOAD]),
+                       xi=np.zeros(1, dtype=np.int64), xq=np.zeros(1, dtype=np.int64), desc=desc,
+                       sync_fade=np.zeros(1, dtype=np.int64), ring_ratio=DEFAULT_RING_RATIO,
+                       fade_level=DEFAULT_FADE_REGISTER, aborted=True, coded=None,
+                       reference=model.Reference.from_register(DEFAULT_SNR_REF)))
+
+
+def full_burst(rng, operations, bursts, spec):
+    kinds, xi, xq, coded = make_burst(rng, spec, DEFAULT_RING_RATIO)
+    desc = descriptor(rng, spec["modcod"], False)
+    n0 = spec["amplitude"] ** 2 * 10 ** (-spec["esn0_db"] / 10)
+    racc, age, ready = reference_for(rng, "fresh", n0, desc)
+    operations.append((4, racc, age, ready))
+    count = abort_point(kinds, spec["abort_kind"]) if spec.get("abort_kind") is not None else len(kinds)
+    for n in range(count):
+        operations.append((0, int(kinds[n]), int(xi[n]), int(xq[n]), int(n == 0), int(n == len(kinds) - 1), desc))
+    if count < len(kinds):
+        operations.append((1,))
+    bursts.append(dict(spec=spec, kinds=kinds[:count], xi=xi[:count], xq=xq[:count], desc=desc,
+                       sync_fade=np.zeros(count, dtype=np.int64), ring_ratio=DEFAULT_RING_RATIO,
+                       fade_level=DEFAULT_FADE_REGISTER, aborted=count < len(kinds), coded=coded,
+                       reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
+
+
+def build_slots(seed, close):
+    """Bursts truncated before their UW, which hold descriptor slots with almost no symbols.
+
+    Without ``close`` a cut burst comes at least 20 clocks after the last symbol of a complete burst, which
+    keeps it out of the demapper's 14 clocks. With ``close`` it follows as soon as the synchronizer allows.
+    """
+    rng = np.random.default_rng(seed)
+    operations = []
+    bursts = []
+    settle = [] if close else [(3, 20)]
+
+    def spec(modcod, esn0_db, k, **extra):
+        return dict(modcod=modcod, esn0_db=esn0_db, k=k, amplitude=float(rng.uniform(300, 500)),
+                    phase=float(rng.uniform(-0.05, 0.05)), **extra)
+
+    # two cut bursts inside the output delay, then a third burst, after reset and behind a burst
+    cut_burst(rng, operations, bursts, 3)
+    cut_burst(rng, operations, bursts, 10)
+    full_burst(rng, operations, bursts, spec(9, 14, 512))
+    operations += settle
+    cut_burst(rng, operations, bursts, 0)
+    cut_burst(rng, operations, bursts, 11)
+    full_burst(rng, operations, bursts, spec(0, 6, 256))
+    operations.append((3, 60))
+    # a burst cut inside its UW, then cut bursts whose MODCODs differ from the bursts around them
+    full_burst(rng, operations, bursts, spec(10, 12, 320, abort_kind=model.SYM_UW))
+    for modcod in (6, 2, 9):
+        cut_burst(rng, operations, bursts, modcod)
+    full_burst(rng, operations, bursts, spec(5, 10, 512))
+    # the densest train the synchronizer can send, longer than the output delay, then bursts at full rate
+    operations += settle
+    operations.append((6, 1))
+    for _ in range(64):
+        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
+    full_burst(rng, operations, bursts, spec(11, 15, 256))
+    operations += settle
+    for _ in range(3):
+        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
+    full_burst(rng, operations, bursts, spec(1, 8, 256))
+    operations.append((6, 0))
+    return operations, bursts
+
+
 def build(scenario, seed):
     """The stimulus as a list of operations and the bursts behind it."""
     if scenario == "sync":
         return build_sync(seed)
+    if scenario in ("slots", "slots_close"):
+        return build_slots(seed, scenario == "slots_close")
     rng = np.random.default_rng(seed)
     operations = []
     bursts = []
@@ -411,16 +491,16 @@ def read_stimulus(path):
             racc, age, ready = int(words[1]), int(words[2]), int(words[3])
         elif code == 5:
             fade_level = int(words[1])
-        elif code != 3:
+        elif code not in (3, 6):
             raise ValueError(f"{path}:{number}: unknown operation {code}")
     return bursts
 
 
-def run_model(burst, llr_width):
+def run_model(burst, llr_width, held=(0, 0)):
     return model.run_burst(burst["kinds"], burst["xi"], burst["xq"], burst["desc"], burst["fade_level"] & 0xFF,
                            burst["ring_ratio"], llr_width, sync_fade=burst["sync_fade"], aborted=burst["aborted"],
                            reference=burst.get("reference"),
-                           flag=model.FadeFlag.from_register(burst["fade_level"]))
+                           flag=model.FadeFlag.from_register(burst["fade_level"]), held=held)
 
 
 def expected_lines(bursts, llr_width):
@@ -428,8 +508,10 @@ def expected_lines(bursts, llr_width):
     sym_lines = []
     llr_lines = []
     summaries = []
+    held = (0, 0)
     for burst in bursts:
-        result = run_model(burst, llr_width)
+        result = run_model(burst, llr_width, held)
+        held = result.held
         kinds = burst["kinds"]
         payload = 0
         for n, kind in enumerate(kinds):
@@ -458,7 +540,8 @@ def expected_lines(bursts, llr_width):
         esn0 = result.esn0 - (1 << 16) if result.esn0 >= 1 << 15 else result.esn0
         summaries.append(dict(symbols=len(kinds), payload=payload, aborted=burst["aborted"],
                               erased=sum(result.erased),
-                              esn0_db=esn0 / 256, fade=result.fade, ring_ratio=burst["ring_ratio"],
+                              esn0_db=esn0 / 256, fade=result.fade, esn0_ref=result.esn0_ref,
+                              ring_ratio=burst["ring_ratio"],
                               fade_level=burst["fade_level"], estimates=result.estimates))
     return sym_lines, llr_lines, summaries
 
@@ -474,7 +557,7 @@ def write_stimulus(path, operations):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", choices=sorted(SCENARIOS) + ["sync"], required=True)
+    parser.add_argument("--scenario", choices=sorted(SCENARIOS) + ["slots", "slots_close", "sync"], required=True)
     parser.add_argument("--llr-width", type=int, choices=(5, 6, 7), default=6)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
@@ -498,6 +581,19 @@ def main():
     erased = sum(summary["erased"] for summary in summaries)
     print(f"{len(bursts)} bursts, {len(sym_lines)} symbol events, {len(llr_lines)} llr events, {erased} erased "
           f"in {out}")
+    # ESN0_REF of the complete bursts: ENABLE clear, reference not ready, ready with and without weight
+    cases = dict(disabled=0, not_ready=0, weighted=0, aged_out=0)
+    for summary, burst in zip(summaries, bursts):
+        reference = burst["reference"]
+        if summary["aborted"]:
+            continue
+        if not reference.enable:
+            cases["disabled"] += 1
+        elif not reference.ready:
+            cases["not_ready"] += 1
+        else:
+            cases["weighted" if summary["esn0_ref"] else "aged_out"] += 1
+    print("ESN0_REF cases: " + ", ".join(f"{name} {count}" for name, count in cases.items()))
 
 
 if __name__ == "__main__":

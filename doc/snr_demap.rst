@@ -541,8 +541,24 @@ points, and each tree then uses that minimum, one of the two metrics or
 summed with the rounding half a clock later. The operands of the four
 multipliers are registered for each of their two clocks. The output follows
 the input by 14 clocks, and ``demap_llr_abort`` follows ``snr_sym_abort`` by
-the same 14 clocks. ``demap_desc`` is the descriptor of the last payload
-symbol taken, which carries the final Es/N0 with the last symbol.
+the same 14 clocks. The constellation, ring radii, amplitude reference and
+LLR scale of a symbol are registered beside it at every stage.
+
+Each burst is given a tag at its first payload symbol, and the tag follows
+every symbol and abort of the burst through the pipeline. The burst's
+descriptor is kept in the queue entry of its tag, and every payload symbol of
+the burst writes ``snr_desc`` into that entry, because Es/N0 and the fade bit
+arrive while the burst passes. ``demap_desc`` is read from the entry of the
+outgoing burst with each LLR and each abort, so the last LLR carries its own
+burst's final descriptor and an abort names its own burst's bank. A payload
+symbol of the same burst that enters in the clock of the read is passed
+straight to ``demap_desc``.
+
+The queue has four entries. Bursts truncated before their UW can start five
+clocks apart, so the first payload symbol of burst ``b + n`` enters at least
+``1 + 5 (n - 1)`` clocks after the last symbol or abort of burst ``b``. That
+last entry is read 14 clocks after it entered, so bursts four apart can share
+a queue entry (``1 + 5 x 3 = 16 > 14``) and bursts three apart cannot.
 
 Verification
 ------------
@@ -591,7 +607,10 @@ truncated burst comes at least 20 clocks after a complete one. Every symbol,
 amplitude reference, LLR and descriptor is compared with the model, which
 carries the held amplitude reference and LLR scale from burst to burst.
 ``snr_demap_slots_close`` is the same stream with each truncated burst as
-close behind a complete burst as the synchronizer allows.
+close behind a complete burst as the synchronizer allows. The demapper's bound
+checker asserts that ``demap_desc`` with the last LLR or the abort of a burst
+equals ``snr_desc`` of the burst's last payload symbol, and that its fields
+below ESN0 equal those of the burst's first payload symbol.
 
 The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
 decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB
@@ -847,11 +866,6 @@ Known issues
   erases 0.13% of the clear symbols at -1 dB and 0.12% at 2.4 dB
   (``snr_demap_fade``). A larger signal margin trades these for faded symbols
   kept at 2.4 dB (see Fade erasure results).
-* The demapper takes ``demap_desc`` from each payload symbol as it enters
-  and sends the LLRs 14 clocks later. When the zero symbol of a burst
-  truncated before its UW follows the last symbol of a complete burst within
-  those 14 clocks, the last LLR of the complete burst carries the truncated
-  burst's descriptor (``snr_demap_slots_close``, 3 of 3 such bursts).
 * ``Ts`` leaves out the variance that the rings of 16APSK add, so unfaded
   16APSK bursts between 0 and 4 dB lose more symbols than QPSK, up to 0.35%
   at 2 dB (``snr_demap_sweep``). 16APSK is not decoded at that Es/N0.

@@ -58,6 +58,13 @@ module erh_demap (
   output reg [ERH_DESC_WIDTH-1:0] demap_desc;
 
   localparam PIPE_DEPTH = 14;
+
+  // Bursts cut before their UW can start every five clocks. Burst b + n may take the queue entry
+  // of burst b only if 1 + 5 (n - 1) > PIPE_DEPTH, so that no read of b meets the write of b + n.
+  localparam BURST_SPACING = 5;
+  localparam BURSTS_IN_FLIGHT = (PIPE_DEPTH + BURST_SPACING - 1) / BURST_SPACING + 1;
+  localparam TAG_WIDTH = $clog2(BURSTS_IN_FLIGHT);
+  localparam DESC_ENTRIES = 1 << TAG_WIDTH;
   localparam SYM_WIDTH = ERH_SYM_WIDTH;
   localparam AMP_WIDTH = ERH_AMP_REF_WIDTH;
   localparam SCALE_WIDTH = ERH_LLR_SCALE_WIDTH;
@@ -195,12 +202,45 @@ module erh_demap (
     end
   end
 
-  // descriptor of the payload in flight
+  // burst tags and descriptor queue
+  // Every payload symbol rewrites its own burst's entry, because the SNR unit writes Es/N0 and the
+  // fade bit into the descriptor while the burst is still passing.
+  reg [TAG_WIDTH-1:0] demap_tag;
+  reg [PIPE_DEPTH*TAG_WIDTH-1:0] demap_tag_pipe;
+  reg [ERH_DESC_WIDTH-1:0] demap_desc_queue[0:DESC_ENTRIES-1];
+  wire demap_in_first = demap_in_payload && !demap_seen_payload;
+  wire [TAG_WIDTH-1:0] demap_tag_in = demap_in_first ? demap_tag + 1'b1 : demap_tag;
+  wire [TAG_WIDTH-1:0] demap_tag_out = demap_tag_pipe[(PIPE_DEPTH-1)*TAG_WIDTH+:TAG_WIDTH];
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_tag <= {TAG_WIDTH{1'b0}};
+      demap_tag_pipe <= {PIPE_DEPTH * TAG_WIDTH{1'b0}};
+      for (entry = 0; entry < DESC_ENTRIES; entry = entry + 1) begin
+        demap_desc_queue[entry] <= {ERH_DESC_WIDTH{1'b0}};
+      end
+    end else begin
+      demap_tag_pipe <= {demap_tag_pipe[(PIPE_DEPTH-1)*TAG_WIDTH-1:0], demap_tag_in};
+      if (demap_in_payload) begin
+        demap_tag <= demap_tag_in;
+        demap_desc_queue[demap_tag_in] <= snr_desc;
+      end
+    end
+  end
+
+  // descriptor of the burst leaving
+  // A payload symbol of the same burst entering in this clock is passed straight through, as the
+  // queue entry only takes it at the clock edge.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demap_desc <= {ERH_DESC_WIDTH{1'b0}};
-    end else if (demap_in_payload) begin
-      demap_desc <= snr_desc;
+    end else if (demap_pipe[PIPE_DEPTH-1] || demap_abort_pipe[PIPE_DEPTH-1]) begin
+      if (demap_in_payload && (demap_tag_in == demap_tag_out)) begin
+        demap_desc <= snr_desc;
+      end else begin
+        demap_desc <= demap_desc_queue[demap_tag_out];
+      end
     end
   end
 

@@ -1,14 +1,20 @@
-module erh_demap_checker (
+module erh_demap_checker #(
+    parameter int DESC_WIDTH  = 67,
+    parameter int FIXED_WIDTH = 49
+) (
     input logic clk,
     input logic rst_n,
     input logic snr_sym_valid,
     input logic [1:0] snr_sym_kind,
+    input logic snr_sym_last,
     input logic snr_sym_abort,
+    input logic [DESC_WIDTH-1:0] snr_desc,
     input logic demap_llr_valid,
     input logic [2:0] demap_llr_count,
     input logic demap_llr_first,
     input logic demap_llr_last,
-    input logic demap_llr_abort
+    input logic demap_llr_abort,
+    input logic [DESC_WIDTH-1:0] demap_desc
 );
 
   // input rate
@@ -36,6 +42,11 @@ module erh_demap_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n) snr_sym_abort |-> !snr_sym_valid)
   else $error("snr abort together with valid");
+
+  // the descriptor queue is sized for bursts that start five clocks apart
+  demap_abort_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_sym_valid |=> !snr_sym_abort [* 3])
+  else $error("abort closer than four clocks to the symbol before it");
 
   // reset
   demap_valid_in_reset :
@@ -65,19 +76,88 @@ module erh_demap_checker (
       demap_llr_valid && demap_llr_first |-> llr_out == 0 || !burst_open)
   else $error("llr first inside an open burst");
 
+  // descriptors of the bursts inside the demapper, oldest first
+  // The fields from ESN0 up are written by the SNR unit while the burst passes, so only the fields
+  // below them are held from the first payload symbol, and the whole descriptor from the latest.
+  typedef struct packed {
+    logic has_payload;
+    logic [DESC_WIDTH-1:0] first;
+    logic [DESC_WIDTH-1:0] latest;
+  } burst_desc_t;
+
+  burst_desc_t bursts_inside[$];
+  bit payload_seen;
+  logic payload_in;
+  logic burst_out;
+  logic expect_known;
+  logic [DESC_WIDTH-1:0] expect_first;
+  logic [DESC_WIDTH-1:0] expect_latest;
+
+  assign payload_in = snr_sym_valid && snr_sym_kind == 2'd2;
+  assign burst_out  = (demap_llr_valid && demap_llr_last) || demap_llr_abort;
+
+  always_comb begin
+    expect_known  = 1'b0;
+    expect_first  = '0;
+    expect_latest = '0;
+    if (bursts_inside.size() != 0) begin
+      expect_known  = bursts_inside[0].has_payload;
+      expect_first  = bursts_inside[0].first;
+      expect_latest = bursts_inside[0].latest;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_inside.delete();
+      payload_seen <= 1'b0;
+    end else begin
+      if (burst_out && bursts_inside.size() != 0) void'(bursts_inside.pop_front());
+
+      // an abort of a burst that sent no payload symbol keeps its place without a descriptor
+      if (payload_in && !payload_seen) bursts_inside.push_back('{1'b1, snr_desc, snr_desc});
+      else if (payload_in) bursts_inside[$].latest = snr_desc;
+      else if (snr_sym_abort && !payload_seen) bursts_inside.push_back('{1'b0, '0, '0});
+
+      if (snr_sym_abort || (snr_sym_valid && snr_sym_last)) payload_seen <= 1'b0;
+      else if (payload_in) payload_seen <= 1'b1;
+    end
+  end
+
+  demap_burst_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_out |-> bursts_inside.size() != 0)
+  else $error("last llr or abort of a burst that did not enter");
+
+  demap_desc_fields_of_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_out && expect_known |-> demap_desc[FIXED_WIDTH-1:0] == expect_first[FIXED_WIDTH-1:0])
+  else $error("demap_desc %h leaves with its burst, the burst's first payload symbol brought %h",
+              $sampled(demap_desc), $sampled(expect_first));
+
+  demap_desc_of_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_out && expect_known |-> demap_desc == expect_latest)
+  else $error("demap_desc %h leaves with its burst, the burst's last payload symbol brought %h",
+              $sampled(demap_desc), $sampled(expect_latest));
+
 endmodule
 
-bind erh_demap erh_demap_checker u_demap_checker (
+bind erh_demap erh_demap_checker #(
+    .DESC_WIDTH(ERH_DESC_WIDTH),
+    .FIXED_WIDTH(ERH_DESC_ESN0_LSB)
+) u_demap_checker (
     .clk(clk),
     .rst_n(rst_n),
     .snr_sym_valid(snr_sym_valid),
     .snr_sym_kind(snr_sym_kind),
+    .snr_sym_last(snr_sym_last),
     .snr_sym_abort(snr_sym_abort),
+    .snr_desc(snr_desc),
     .demap_llr_valid(demap_llr_valid),
     .demap_llr_count(demap_llr_count),
     .demap_llr_first(demap_llr_first),
     .demap_llr_last(demap_llr_last),
-    .demap_llr_abort(demap_llr_abort)
+    .demap_llr_abort(demap_llr_abort),
+    .demap_desc(demap_desc)
 );
 
 module erh_snr_erase_checker (

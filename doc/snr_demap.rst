@@ -610,7 +610,8 @@ carries the held amplitude reference and LLR scale from burst to burst.
 close behind a complete burst as the synchronizer allows. The demapper's bound
 checker asserts that ``demap_desc`` with the last LLR or the abort of a burst
 equals ``snr_desc`` of the burst's last payload symbol, and that its fields
-below ESN0 equal those of the burst's first payload symbol.
+below ESN0 equal those of the burst's first payload symbol. It also asserts
+that no burst enters while four bursts are inside the demapper.
 
 The fade erasure is judged at the FER 1e-2 point of each MODCOD, which is the
 decoding threshold of the random traffic test (0.4 dB for QPSK 1/3, 10.3 dB

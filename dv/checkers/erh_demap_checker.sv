@@ -1,6 +1,7 @@
 module erh_demap_checker #(
-    parameter int DESC_WIDTH  = 67,
-    parameter int FIXED_WIDTH = 49
+    parameter int DESC_WIDTH   = 67,
+    parameter int FIXED_WIDTH  = 49,
+    parameter int DESC_ENTRIES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,11 +43,6 @@ module erh_demap_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) snr_sym_abort |-> !snr_sym_valid)
   else $error("snr abort together with valid");
-
-  // the descriptor queue is sized for bursts that start five clocks apart
-  demap_abort_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) snr_sym_valid |=> !snr_sym_abort [* 3])
-  else $error("abort closer than four clocks to the symbol before it");
 
   // reset
   demap_valid_in_reset :
@@ -124,6 +120,12 @@ module erh_demap_checker #(
     end
   end
 
+  // a burst leaving in this clock has had its last read, so its entry may be written again
+  demap_desc_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_in && !payload_seen |-> bursts_inside.size() - int'(burst_out) < DESC_ENTRIES)
+  else $error("a new burst takes the descriptor entry of a burst still inside the demapper");
+
   demap_burst_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) burst_out |-> bursts_inside.size() != 0)
   else $error("last llr or abort of a burst that did not enter");
@@ -143,7 +145,8 @@ endmodule
 
 bind erh_demap erh_demap_checker #(
     .DESC_WIDTH(ERH_DESC_WIDTH),
-    .FIXED_WIDTH(ERH_DESC_ESN0_LSB)
+    .FIXED_WIDTH(ERH_DESC_ESN0_LSB),
+    .DESC_ENTRIES(DESC_ENTRIES)
 ) u_demap_checker (
     .clk(clk),
     .rst_n(rst_n),

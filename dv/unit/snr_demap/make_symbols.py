@@ -381,6 +381,10 @@ def full_burst(rng, operations, bursts, spec):
                        reference=model.Reference.from_register(DEFAULT_SNR_REF, racc, age, ready)))
 
 
+# clocks from a payload symbol's entry into the demapper to its LLRs
+DEMAP_PIPE_CLOCKS = 14
+
+
 class BankTrain:
     """A stream in tight mode that starts every burst as soon as the LLR buffer could have granted its bank.
 
@@ -400,6 +404,7 @@ class BankTrain:
         self.after_abort = False
         self.free_at = [0] * BANKS
         self.complete_end = None
+        self.complete_ends = []
         self.spans = []
 
     def spec(self, modcod, esn0_db, k, **extra):
@@ -436,6 +441,7 @@ class BankTrain:
         self.spans.append((first, last + OUT_CLOCKS))
         if not burst["aborted"]:
             self.complete_end = last
+            self.complete_ends.append(last)
 
     def wait_until(self, start):
         if start > self.next:
@@ -488,36 +494,32 @@ def build_slots(seed):
 
 
 def build_slots_close(seed):
-    """Cut bursts as close behind a complete burst as the synchronizer allows, and a train of 64 at five
-    clocks a burst."""
-    rng = np.random.default_rng(seed)
-    operations = []
-    bursts = []
-
-    def spec(modcod, esn0_db, k, **extra):
-        return dict(modcod=modcod, esn0_db=esn0_db, k=k, amplitude=float(rng.uniform(300, 500)),
-                    phase=float(rng.uniform(-0.05, 0.05)), **extra)
-
-    cut_burst(rng, operations, bursts, 3)
-    cut_burst(rng, operations, bursts, 10)
-    full_burst(rng, operations, bursts, spec(9, 14, 512))
-    cut_burst(rng, operations, bursts, 0)
-    cut_burst(rng, operations, bursts, 11)
-    full_burst(rng, operations, bursts, spec(0, 6, 256))
-    operations.append((3, 60))
-    full_burst(rng, operations, bursts, spec(10, 12, 320, abort_kind=model.SYM_UW))
+    """Cut bursts as close behind a complete burst as their banks allow, inside the demapper's pipeline."""
+    train = BankTrain(seed)
+    train.DEMAP_CLEAR = 0
+    for modcod in (3, 10):
+        train.cut(modcod)
+    train.full(train.spec(9, 14, 512))
+    train.cut(0)
+    train.cut(11)
+    train.full(train.spec(0, 6, 256))
+    train.full(train.spec(10, 12, 320, abort_kind=model.SYM_UW))
     for modcod in (6, 2, 9):
-        cut_burst(rng, operations, bursts, modcod)
-    full_burst(rng, operations, bursts, spec(5, 10, 512))
-    operations.append((6, 1))
-    for _ in range(64):
-        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
-    full_burst(rng, operations, bursts, spec(11, 15, 256))
-    for _ in range(3):
-        cut_burst(rng, operations, bursts, int(rng.integers(0, 12)))
-    full_burst(rng, operations, bursts, spec(1, 8, 256))
-    operations.append((6, 0))
-    return operations, bursts
+        train.cut(modcod)
+    train.full(train.spec(5, 10, 512))
+    train.drain()
+    for _ in range(12):
+        train.cut()
+    train.full(train.spec(11, 15, 256))
+    for _ in range(2):
+        train.cut()
+    train.full(train.spec(1, 8, 256))
+    train.operations.append((6, 0))
+    close = sum(1 for (start, _), burst in zip(train.spans, train.bursts) if burst["spec"].get("cut")
+                and any(0 < start - end <= DEMAP_PIPE_CLOCKS for end in train.complete_ends))
+    if close == 0:
+        raise SystemExit("no cut burst enters the demapper behind a complete burst's last symbol")
+    return train.operations, train.bursts
 
 
 def build(scenario, seed):

@@ -1745,6 +1745,37 @@ path from ``llr_full_valid`` missed setup at WC. At 40 % the die is 558 um wide
 and the latency 579 ps. The worst setup path is the same kind of input path,
 now with 126.5 ps to spare.
 
+For release 1.0 every input and output pin of the six hard blocks was
+registered inside the block, and the engines of ``erh_iter`` are placed by
+``syn/hard_block_place.tcl`` in two rows of four between the memory columns.
+The runs below were made with ``make pnr-run`` on the commits named, before
+the release commit, and each met every check of Pass criteria, its routed
+netlist proven in both steps. The port figures are the largest setup and clock
+to output in the block's timing model at the slow corner, ``rst_n`` excepted,
+in picoseconds. The table above keeps the older runs, and no run has yet been
+made on the release commit.
+
+=============== ======= ======== ======= ======= ========================= ==============================
+run             commit  setup WC hold WC hold BC input setup               clock to output
+=============== ======= ======== ======= ======= ========================= ==============================
+``detect_corr`` 3a2f660 485.8    70.0    6.9     331.2 (``det_mf_i``)      678.3 (``det_corr_cand_stat``)
+``siso``        8963324 1117.5   62.7    9.2     287                       387
+``iter``        123ac81 509.0    39.5    6.0
+``snr_calc``    3912436 123.3    60.7            221.0 (``fin_kurt_root``) 669.8 (``ref_scale``)
+``snr_erase``   9914cc5 354.4    76.7            281.6 (``snr_uw_noise``)  671.4 (``ers_dec_last``)
+``snr``         9914cc5 96.2
+``sync_timing`` a0ffb28 172.8                    270.3 (``tim_cap_time``)  739.9 (``tim_buffer_used``)
+``sync_freq``   a0ffb28 365.1                    386.7 (``fq_pilot_q``)    718.7 (``fq_job_pilot_start``)
+=============== ======= ======== ======= ======= ========================= ==============================
+
+``tim_grant`` now needs 240.7 ps, ``tim_read`` 711.2 ps and ``tim_truncated``
+704.0 ps, against 607.3, 1,972.3 and 1,971.6 ps before, and
+``cfg_det_energy`` 300.2 ps against 2,231 ps in synthesis. The ``iter`` run
+needed about 23,000 hold buffers behind a clock tree of about 450 ps at the
+slow corner, and its power grid left 320 M5 to M6 vias uninserted at the top
+edge of each row of engines, which Pass criteria does not check. ``erh_iter``
+was split into ``erh_iter`` and ``erh_iter_engines`` after its run.
+
 On dc35545 every input of ``sync_freq`` and every input but ``tim_grant`` of
 ``sync_timing`` is registered, and the setup misses of ``sync_phase`` and
 ``sync`` at the boundary of ``sync_freq`` (320.7 and 22.8 ps on 5cdeffc) are

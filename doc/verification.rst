@@ -816,10 +816,11 @@ of the other encoder, and the decoder model fails such bursts. A higher Es/N0
 does not help: with 8PSK 3/4 it failed 200 of 200 bursts at 20 dB for each
 fade position (``dv/top/fade_points.py --at 7 2048 20``). This is the bound
 of a rate-3/4 code on an air interface without a channel interleaver, which
-is kept as it is. QPSK 1/3 loses 32 positions and decodes. The 56-symbol fades of 8PSK, and those of 16APSK on
-the first and the middle block, therefore check the report of a burst that
-cannot be decoded: CRC failed, with the fade flag set and the measured fields
-within their tolerances. A 12-symbol fade takes 4
+is kept as it is. QPSK 1/3 loses 32 positions and decodes. The 56-symbol fades of 8PSK, where the decoder model failed every burst,
+therefore check the report of a burst that cannot be decoded: CRC failed, with
+the fade flag set and the measured fields within their tolerances. Those of
+16APSK on the first and the middle block, where the model decoded one burst of
+30, accept either outcome, and a decoded payload must match. A 12-symbol fade takes 4
 payload symbols, which the decoder model recovers in every case, so the
 narrow fades judge decoding through a faded pilot block on all three cases.
 

@@ -404,6 +404,25 @@ and set it again up to 1,000 samples later. Such a gap holds no late or empty
 entry, and the next aperture opens at least 600 samples after ENABLE returns,
 so every outcome stays as planned.
 
+``+ERH_SLOTS`` adds pairs of bursts whose captures end a short time after
+their UW, back to back, each followed by a burst that must decode, so that
+several bursts with truncated captures pass the SNR unit and the demapper
+close together (``top_random_traffic_slots_seed9``).
+
+Every report is checked for ESN0_REF by the rule of the interface
+specification wherever that rule decides it without the model: 0 while
+SNR_REF.ENABLE is clear, 0 for a burst whose START lies before the noise
+after a reset can hold eight block means, and 1 where the unoccupied noise
+before START must already hold them, at the nominal noise and the reset
+SNR_REF with the AGC and DC removal untouched. Other reports are left open
+and counted. Where the LLR probe runs, ESN0_REF, ESN0 and FADE of every
+decoded and CRC-failed report are compared with the model chain. The directed
+tests ``top_esn0_ref_cold`` (bursts after a reset and after a second reset,
+then a burst once the reference is ready), ``top_esn0_ref_disabled`` (ENABLE
+clear, then set) and ``top_esn0_ref_warm`` (six MODCODs with the reference
+ready) demand the bit. ``top_descriptor_slots`` plays two bursts whose
+captures end shortly after their UW and a third that must decode.
+
 ``+ERH_FRONT`` draws the front end of the run from a generator of its own.
 The AGC and DC removal are each enabled in half of the runs, DC removal with
 a constant offset on both components of every sample. A share of the bursts

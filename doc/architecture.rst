@@ -111,14 +111,33 @@ Every unit takes ``clk`` and the synchronized ``rst_n``. Pulses are one clock
 wide. A field named in ``rtl/include/erh_defs.vh`` is used through its
 localparam. Signals are named ``<source unit>_<name>``.
 
-A module that is laid out as a hard block takes every input but the reset
-into a register before any logic, or keeps the logic behind that input within
-the input delay budget of the one constraint file. Its outputs likewise come
-from registers, or from logic within the output delay budget. The parent of
-the block can then be timed against the same budgets as any other unit,
-whatever the inside of the block needs. Registering an input delays the work
-of the block by a clock. In the synchronizer this moves results in time only,
-because they depend on symbol counts and not on clock spacing.
+A module that is laid out as a hard block (``erh_detect_corr``, ``erh_siso``,
+``erh_snr_calc``, ``erh_snr_erase``, ``erh_sync_timing`` and
+``erh_sync_freq``) takes every input but the clock and the reset straight into
+a register, and drives every output straight from a register. The parent of
+the block is then timed against the port budgets of the one constraint file,
+whatever the inside of the block needs, and the block's own run times the rest
+of each path. The reset comes from the reset synchronizer of the top with no
+logic in the parent, so its recovery is timed in the parent. Registering a pin
+delays the work of the block by a clock. The chapters of the units give the
+latencies that result.
+
+Every signal between two units also leaves a register, so that the unit by
+unit layout times every path but the wire between the units. Three exceptions
+remain, each short:
+
+======================================= ====================================================
+signal                                  reason
+======================================= ====================================================
+``plan_arm_valid`` (plan to detector)   the AND of five register bits; a register would
+                                        need the next values of CTRL.ENABLE and of the late
+                                        check, or would move the arm by a clock
+``out_hd_ready`` (output to decoder)    the state of the payload buffer's halves; the
+                                        decoder registers it as it enters
+``llr_full_valid``, ``llr_full_desc``,  the head of the bank queue and the read data of the
+``llr_rd_*`` (LLR buffer to decoder)    bank memories through the bank select; the decoder
+                                        registers them as they enter
+======================================= ====================================================
 
 Ingest to detector
 ~~~~~~~~~~~~~~~~~~

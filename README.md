@@ -39,7 +39,8 @@ clocks per input sample.
   candidate grid scored on the UW, the pilots and, for QPSK, the fourth powers
   of the held payload.
 - Data-aided, payload-moment and floor-aided Es/N0, the last from a noise
-  reference that the detector keeps outside planned bursts, a pilot fade flag
+  reference that the detector keeps outside planned bursts, with a report bit
+  (ESN0_REF) that tells which estimate the host reads, a pilot fade flag
   and a noise-aware erasure of payload symbols inside a deep fade, max-log
   demapping of the three constellations with 5, 6 or 7-bit LLRs.
 - Three LLR banks with depuncturing of five code rates and clean ownership
@@ -49,6 +50,8 @@ clocks per input sample.
   iteration cap from the SNR-margin table and an early stop on a CRC pass with
   agreeing hard decisions.
 - CRC-24 check and report and payload packets with full backpressure.
+- Every hard block of the layout registered at its pins, and every bound
+  checker of the design running in the top-level tests.
 
 Not built: the later items of the requirements (eight-carrier front end, soft
 combining, successive cancellation, diversity, beacon mode).

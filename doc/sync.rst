@@ -924,9 +924,9 @@ started up to 920 clocks after its detection. A burst shorter than the detection
 (about 300 samples) cannot catch up within itself and ends up to 175 samples
 behind the input, which the next detection then absorbs.
 
-The choice of a hold stops the main pass for up to 2,372 clocks, 593
-samples, after the last held block, two of them for the input registers of
-the frequency stage and of the timing loop. This and the figures below are computed
+The choice of a hold stops the main pass for up to 2,373 clocks, 594
+samples, after the last held block. Three of them are the input and output
+registers of the frequency stage and the input register of the timing loop. This and the figures below are computed
 from the clock counts of Frequency choice, not measured. The sample buffer keeps its 4,096 words,
 because the worst lag of back-to-back bursts with the longest hold stays
 well inside it:
@@ -937,13 +937,13 @@ part of the lag                                       samples
 detection latency, before the main pass starts        300
 pre-pass, bank and the UW hold                        60
 pilot measurements inside the hold, 4 x 40 clocks     40
-choice and jobs of four QPSK blocks, 2,372 clocks     593
+choice and jobs of four QPSK blocks, 2,373 clocks     594
 carried over from the previous burst                  0
-total                                                 993
+total                                                 994
 ===================================================== ==========
 
 Nothing is carried over, because the main pass catches up by one sample
-every four clocks and so recovers the 593 samples within 593 input samples,
+every four clocks and so recovers the 594 samples within 594 input samples,
 while the shortest burst with four held blocks lasts 2,256 samples and starts
 its own scoring only after its fourth block, 2,176 samples past its start.
 Bursts with fewer blocks score in proportion. A QPSK 1/3 burst of 256 bits
@@ -980,16 +980,17 @@ the payload symbol errors and the phase error over every 32 symbols. The fade
 bit of the descriptor must stay clear. An aborted burst must have had a first
 symbol, and a zero payload symbol is accepted only directly before the abort.
 
-Every main pass must start within 1,464 clocks of its detection. The worst
+Every main pass must start within 1,467 clocks of its detection. The worst
 start follows a burst whose hold of four QPSK blocks ends with its own end, so
 that its choice is made after its main pass. That burst is complete when
 input sample ``s + B + 14`` has arrived, 60 clocks after its last sample at
-four clocks per sample. Its last pilot block is then measured in about 40
-clocks, the choice and its jobs take 2,370 clocks (Frequency choice), and the
-pre-pass and bank request of the next burst about 194 (Timing and rates). The
+four clocks per sample. The limit allows 40 clocks for the measurement of
+its last pilot block, 2,373 clocks for the choice and its jobs (Frequency
+choice) and 194 clocks for the pre-pass and bank request of the next burst
+(Timing and rates). The
 next detection is released 300 samples, 1,200 clocks, after a UW start that
 lies after the end of the burst before. The limit is therefore
-``60 + 40 + 2,370 + 194 - 1,200 = 1,464`` clocks. Slower input only moves the
+``60 + 40 + 2,373 + 194 - 1,200 = 1,467`` clocks. Slower input only moves the
 detection later in clocks.
 
 When a capture end is followed by silence, the testbench stops both the input
@@ -1005,11 +1006,17 @@ never goes 64 clocks without reading a sample, interpolating a symbol or
 releasing one, and that every abort follows a first symbol of its burst.
 The 64 clocks are counted outside the frequency choice, because a truncated
 burst whose main pass reaches the end of its hold waits for the choice like
-any other. The choice itself must end within 2,372 clocks.
-The lag is checked only while ``tim_busy`` is high. ``tim_busy`` rises in
-the clock in which the fetch time of the new burst is loaded, and between
-bursts the fetch time holds the last read of the previous burst, or zero
-after reset, which a gap of more than 3,800 samples would turn into lag.
+any other. The choice itself must end within 2,373 clocks.
+The lag of the main pass is checked while ``tim_busy`` is high. ``tim_busy``
+rises in the clock in which the fetch time of the new burst is loaded, and
+between bursts the fetch time holds the last read of the previous burst, or
+zero after reset, which a gap of more than 3,800 samples would turn into lag.
+While ``tim_busy`` is low and the head of the detection queue has not yet
+had its main pass, ``write_end`` minus the head's UW time less two must stay
+below the same 3,800 samples. A detection that is never started is caught
+that way before its UW samples are overwritten. The head whose main pass has
+ended stays queued until it is popped and is not checked, and neither is an
+idle gap with an empty queue.
 
 Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
 the loop lags: a timing correction is never due before it has been computed,

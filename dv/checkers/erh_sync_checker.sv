@@ -21,6 +21,9 @@ module erh_sync_checker (
     input logic        sync_truncated,
     input logic        sync_tsym_valid,
     input logic        sync_queue_full,
+    input logic        sync_queue_empty,
+    input logic        sync_queue_pop,
+    input logic [31:0] sync_head_uw_time,
     input logic        sync_job_valid,
     input logic        sync_job_full,
     input logic        sync_main_start,
@@ -36,14 +39,15 @@ module erh_sync_checker (
   localparam int MF_HALF_SPAN = 12;
   // a truncated main pass reads, interpolates or releases at least every hold of about 25 clocks
   localparam int ABORT_LIMIT = 64;
-  // the frequency choice of a hold stops the main pass for up to 2,372 clocks
-  localparam int CHOICE_LIMIT = 2372;
+  // the frequency choice of a hold stops the main pass for up to 2,373 clocks
+  localparam int CHOICE_LIMIT = 2373;
 
   logic in_burst;
   int   symbol_gap;
   int   sample_gap;
   int   truncated_clocks;
   int   choice_clocks;
+  logic head_served;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,11 +56,15 @@ module erh_sync_checker (
       sample_gap <= SYMBOL_GAP;
       truncated_clocks <= 0;
       choice_clocks <= 0;
+      head_served <= 1'b0;
     end else begin
       // the main pass of a truncated burst waits on the choice of its hold like any other
       truncated_clocks <= (sync_tim_busy && sync_truncated && !sync_tim_read && !sync_tsym_valid && !sync_sym_valid &&
                            !sync_choice_busy) ? truncated_clocks + 1 : 0;
       choice_clocks <= sync_choice_busy ? choice_clocks + 1 : 0;
+      // the head stays queued until its main pass has ended, so it only waits until its pass starts
+      if (sync_queue_pop) head_served <= 1'b0;
+      else if (sync_tim_busy) head_served <= 1'b1;
       if (sync_sym_valid && sync_sym_first) in_burst <= 1'b1;
       if ((sync_sym_valid && sync_sym_last) || sync_sym_abort) in_burst <= 1'b0;
       symbol_gap <= sync_sym_valid ? 1 : symbol_gap + 1;
@@ -120,6 +128,15 @@ module erh_sync_checker (
   a_lag :
   assert property (p_lag)
   else $error("main pass about to fall out of the sample buffer");
+
+  // a waiting detection needs its samples from two before the uw time on, whether or not a main pass runs
+  property p_queue_lag;
+    @(posedge clk) disable iff (!rst_n) !sync_queue_empty && !head_served && !sync_tim_busy |-> (sync_write_end - (sync_head_uw_time - 32'd2)) <
+        LAG_LIMIT;
+  endproperty
+  a_queue_lag :
+  assert property (p_queue_lag)
+  else $error("queued detection about to fall out of the sample buffer");
 
   // the main pass is granted the port without looking at the pre-pass
   property p_one_reader;
@@ -222,6 +239,9 @@ bind erh_sync erh_sync_checker u_sync_checker (
     .sync_truncated (sync_truncated),
     .sync_tsym_valid(sync_tsym_valid),
     .sync_queue_full(sync_queue_full),
+    .sync_queue_empty(sync_queue_empty),
+    .sync_queue_pop (sync_queue_pop),
+    .sync_head_uw_time(sync_head_uw_time),
     .sync_job_valid (sync_job_valid),
     .sync_job_full  (sync_job_full),
     .sync_main_start(sync_main_start),

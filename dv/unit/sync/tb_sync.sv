@@ -13,7 +13,7 @@ module tb_sync;
   localparam int SCALE = 16384;
   localparam real PI = 3.14159265358979;
   // worst start behind a four-block QPSK choice that ends with the burst before, as the specification computes it
-  localparam int START_LIMIT = 1464;
+  localparam int START_LIMIT = 1467;
   localparam int FREQ_TOLERANCE = 131;
   localparam int TIMING_TOLERANCE = 819;
   localparam int PHASE_WINDOW = 32;

@@ -24,7 +24,8 @@ module                      content
 ``erh_sync``                sample buffer, descriptor queue, bank request,
                             descriptor store
 ``erh_sync_prepass``        UW segment energies and fractional timing
-``erh_sync_timing``         fetch, NCO, window, Gardner detector and loop
+``erh_sync_timing``         input registers, fetch, NCO, window, control
+``erh_sync_timing_loop``    Gardner detector, loop filter, correction queue
 ``erh_sync_farrow``         cubic Farrow interpolator
 ``erh_sync_phase``          phase stage, connects the modules below
 ``erh_sync_phase_jobs``     phase stage control, symbol buffer writes, pilot
@@ -1018,7 +1019,7 @@ that way before its UW samples are overwritten. The head whose main pass has
 ended stays queued until it is popped and is not checked, and neither is an
 idle gap with an empty queue.
 
-Two checkers bound to ``erh_sync_timing`` and ``erh_sync_phase_loop`` check
+Two checkers bound to ``erh_sync_timing_loop`` and ``erh_sync_phase_loop`` check
 the loop lags: a timing correction is never due before it has been computed,
 every tracked symbol takes its phase with exactly the errors up to three
 symbols before it, and neither queue overflows.

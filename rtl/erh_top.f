@@ -40,6 +40,7 @@ rtl/units/erh_sync_freq_anchor.v
 rtl/units/erh_sync_freq_hold.v
 rtl/units/erh_sync_freq_score.v
 rtl/units/erh_sync_freq.v
+rtl/units/erh_sync_timing_loop.v
 rtl/units/erh_sync_timing.v
 rtl/units/erh_demap.v
 rtl/units/erh_detect.v

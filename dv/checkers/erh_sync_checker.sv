@@ -311,7 +311,7 @@ module erh_sync_phase_lag_checker (
 
 endmodule
 
-bind erh_sync_timing erh_sync_timing_lag_checker u_lag_checker (
+bind erh_sync_timing_loop erh_sync_timing_lag_checker u_lag_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .tim_w_pop  (tim_w_pop),

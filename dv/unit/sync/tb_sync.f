@@ -11,6 +11,7 @@ rtl/units/erh_sync_farrow.v
 rtl/units/erh_sync_uwfreq.v
 rtl/units/erh_sync_phase_track.v
 rtl/units/erh_sync_prepass.v
+rtl/units/erh_sync_timing_loop.v
 rtl/units/erh_sync_timing.v
 rtl/units/erh_sync_phase_noise.v
 rtl/units/erh_sync_phase_gain.v

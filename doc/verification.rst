@@ -1208,9 +1208,14 @@ by the top-level file list, so every top-level test runs it.
 Mutant equivalence
 ------------------
 
-Six faults of the mutant table are not detected by their tests. Four are
-proven equivalent to the original RTL and two are waived, each with its reason
-in ``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
+The table holds the rows of the draw script (``dv/mutants/draw.py``). The
+registered engine boundary of the decoder core rewrote the lines of M07
+(``iter_busy`` is now a register set with the state) and M09 (the write-back
+strobe now follows the return stage), and both rows were moved onto the
+registered form of the same fault on the same signal, killed by
+``iter_budget`` as before. Six faults of the mutant table are not detected by
+their tests. Four are proven equivalent to the original RTL and two are
+waived, each with its reason in ``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
 repeats each proof, and ``make equiv`` runs every one of them. A proof that
 fails or does not finish fails the target. The faulty copy is made under
 ``build/equiv/<id>`` from the table's old and new text.

@@ -177,10 +177,10 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 98.9 % of the RTL's source lines (6,106 of 6,172, lcov), 91.6 % of
-       branch points (9,956 of 10,874, verilator_coverage), 27 of 27 cover
-       points; the tool's own line figure, which counts each parameter set and
-       testbench of a module apart, is 86.5 %
+     - 99.0 % of the RTL's source lines (6,360 of 6,423, lcov), 91.6 % of
+       branch points (10,203 of 11,136, verilator_coverage), 27 of 27 cover
+       points, on 6ae7ea7; the tool's own line figure, which counts each
+       parameter set and testbench of a module apart, is 87.2 %
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,780 ps
@@ -1395,16 +1395,16 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on the final RTL. 295 tests passed and
-none failed, and the listed known issues failed as listed, so their data are
-left out.
+over the ``unit`` and ``top`` tiers on the release commit (6ae7ea7). 301 tests
+passed and none failed, and the listed known issues failed as listed, so their
+data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,106 / 6,172    98.9       90       met
-line points         6,315 / 7,300    86.5       none     printed
-branches            9,956 / 10,874   91.6       90       met
+source lines (lcov) 6,360 / 6,423    99.0       90       met
+line points         6,638 / 7,611    87.2       none     printed
+branches            10,203 / 11,136  91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

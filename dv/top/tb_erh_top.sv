@@ -26,6 +26,7 @@ module tb_erh_top;
   localparam int REF_BLOCKS = 8;
   localparam int REF_SEGMENT = 32;
   localparam int REF_TAKE_REACH = 1500;
+  localparam int FLOOR_LAG = 192;
   localparam real NOMINAL_NOISE_RMS = 181.0;
 
   logic clk = 0;
@@ -157,7 +158,10 @@ module tb_erh_top;
   real reset_noise_rms = 181.0;
   longint occupied_first[$];
   longint occupied_end[$];
+  longint covering_first[$];
+  longint covering_end[$];
   int occupied_reported = 0;
+  longint snr_ref_changed = 0;
   longint air_first[$];
   longint air_end[$];
   int ref_checked = 0;
@@ -191,6 +195,14 @@ module tb_erh_top;
     else length = longest_table_burst();
     occupied_first.push_back(first);
     occupied_end.push_back(first + longint'(snoop_words[4*index+1][15:0]) + length + 41);
+
+    // Samples that arrived before the commit may already have been judged, and an entry
+    // behind an unreported one with a later START covers nothing until that START.
+    if (driver != null && driver.accepted > first) first = driver.accepted;
+    for (int m = occupied_reported; m < occupied_first.size() - 1; m++)
+      if (occupied_first[m] > first) first = occupied_first[m];
+    covering_first.push_back(first);
+    covering_end.push_back(occupied_end[occupied_end.size()-1]);
   endfunction
 
   function automatic void snoop_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
@@ -201,7 +213,11 @@ module tb_erh_top;
       return;
     end
     case (addr & 12'hffc)
-      ERH_REG_SNR_REF: snr_ref_value = merge(snr_ref_value, data, strobe) & 32'h0fff_ffff;
+      ERH_REG_SNR_REF: begin
+        value = merge(snr_ref_value, data, strobe) & 32'h0fff_ffff;
+        if (value != snr_ref_value && driver != null) snr_ref_changed = driver.accepted;
+        snr_ref_value = value;
+      end
       ERH_REG_CTRL: if (strobe[0] && data[1]) front_moved = 1;
       ERH_REG_AGC_CTRL: begin
         value = merge(32'h0100_0008, data, strobe);
@@ -229,7 +245,10 @@ module tb_erh_top;
       reset_noise_rms = noise_rms;
       occupied_first.delete();
       occupied_end.delete();
+      covering_first.delete();
+      covering_end.delete();
       occupied_reported = 0;
+      snr_ref_changed = 0;
       air_first.delete();
       air_end.delete();
     end else begin
@@ -242,22 +261,27 @@ module tb_erh_top;
     end
   end
 
-  // An entry counts until its report leaves, so its occupancy ends by the sample that has
-  // arrived when the report is taken. Reports leave in ring order, as the entries were committed.
+  // An entry counts until its report leaves, which ends its occupancy at the floor step then
+  // being made. That step trails the port by about 140 samples and by less than the 192 of the
+  // AGC hold, so the unoccupied count ends the entry at the port and the test for a loose burst
+  // ends it FLOOR_LAG samples earlier. Reports leave in ring order, as the entries were committed.
   function automatic void note_report_left();
-    if (occupied_reported >= occupied_end.size()) return;
-    if (occupied_end[occupied_reported] > driver.accepted) occupied_end[occupied_reported] = driver.accepted;
-    if (occupied_end[occupied_reported] < occupied_first[occupied_reported])
-      occupied_end[occupied_reported] = occupied_first[occupied_reported];
+    int n;
+    n = occupied_reported;
+    if (n >= occupied_end.size()) return;
+    if (occupied_end[n] > driver.accepted) occupied_end[n] = driver.accepted;
+    if (occupied_end[n] < occupied_first[n]) occupied_end[n] = occupied_first[n];
+    if (covering_end[n] > driver.accepted - FLOOR_LAG) covering_end[n] = driver.accepted - FLOOR_LAG;
+    if (covering_end[n] < covering_first[n]) covering_end[n] = covering_first[n];
     occupied_reported++;
   endfunction
 
-  // the span of a burst's samples up to the end of its capture, filter response included
+  // the span of a burst's filter response, which a cut burst carries into the next capture
   function automatic void note_air(erh_burst burst, longint capture_end);
     longint last;
     last = burst.uw_time + burst.length + RRC_HALF;
     air_first.push_back(burst.uw_time - RRC_HALF);
-    air_end.push_back((last < capture_end) ? last : capture_end);
+    air_end.push_back((last < capture_end + RRC_HALF) ? last : capture_end + RRC_HALF);
   endfunction
 
   // samples before limit covered by the union of the spans
@@ -285,31 +309,97 @@ module tb_erh_top;
   endfunction
 
   // Blocks of the noise reference that must have been taken before sample limit. Every power
-  // reaches a block only after 32 further unoccupied steps, an occupied step discards up to two
-  // segments, and a burst outside the occupancy may spoil every block it touches and one more.
-  // The filter response up to 32 samples ahead of an occupancy never reaches a block.
+  // reaches a block only after 32 further unoccupied steps and an occupied step discards up to
+  // two segments. A block of noise alone is always taken, so the blocks lost are those holding a
+  // power of a burst outside the occupancy, which the filter response up to 32 samples ahead of
+  // an occupancy never reaches.
   function automatic longint reference_blocks(longint limit);
-    longint unoccupied;
-    longint spoiled;
-    longint both_first[$];
-    longint both_end[$];
-    int loose;
-    unoccupied = limit - covered(occupied_first, occupied_end, limit);
-    foreach (air_first[n]) both_first.push_back(air_first[n] + REF_SEGMENT);
-    both_first = {occupied_first, both_first};
-    both_end = {occupied_end, air_end};
-    spoiled = covered(both_first, both_end, limit) - covered(occupied_first, occupied_end, limit);
-    loose = 0;
+    longint completed;
+    longint lost;
+    longint span_first[$];
+    longint span_end[$];
+    longint cluster_first;
+    longint cluster_end;
+
+    completed = (limit - covered(occupied_first, occupied_end, limit) - REF_SEGMENT
+                 - 2 * REF_SEGMENT * occupied_first.size()) / REF_BLOCK;
+
+    // loose bursts as spans of the steps that no entry surely covers
     foreach (air_first[n]) begin
       bit inside_one;
+      longint first;
+      longint last;
+      int at;
       if (air_first[n] >= limit) continue;
       inside_one = 0;
-      foreach (occupied_first[m])
-        if (occupied_first[m] <= air_first[n] + REF_SEGMENT && occupied_end[m] >= air_end[n]) inside_one = 1;
-      if (!inside_one) loose++;
+      foreach (covering_first[m])
+        if (covering_first[m] <= air_first[n] + REF_SEGMENT && covering_end[m] >= air_end[n]) inside_one = 1;
+      if (inside_one) continue;
+      first = air_first[n] < 0 ? 0 : air_first[n];
+      last = air_end[n] > limit ? limit : air_end[n];
+      first -= covered(covering_first, covering_end, first);
+      last -= covered(covering_first, covering_end, last);
+      if (last <= first) continue;
+      at = 0;
+      while (at < span_first.size() && span_first[at] <= first) at++;
+      span_first.insert(at, first);
+      span_end.insert(at, last);
     end
-    return (unoccupied - spoiled - 2 * REF_BLOCK * loose - REF_SEGMENT - 2 * REF_SEGMENT * occupied_first.size()) /
-        REF_BLOCK;
+
+    // Spans count together while that touches fewer blocks. Blocks are filled from these steps
+    // in order, so a span of S of them touches at most S / 1024 rounded up, plus one, blocks.
+    lost = 0;
+    foreach (span_first[n]) begin
+      longint apart;
+      longint together;
+      if (n == 0) begin
+        cluster_first = span_first[n];
+        cluster_end = span_end[n];
+        continue;
+      end
+      apart = touched(cluster_end - cluster_first) + touched(span_end[n] - span_first[n]);
+      together = touched(((span_end[n] > cluster_end) ? span_end[n] : cluster_end) - cluster_first);
+      if (together <= apart) begin
+        if (span_end[n] > cluster_end) cluster_end = span_end[n];
+      end else begin
+        lost += touched(cluster_end - cluster_first);
+        cluster_first = span_first[n];
+        cluster_end = span_end[n];
+      end
+    end
+    if (span_first.size() != 0) lost += touched(cluster_end - cluster_first);
+    return completed - lost;
+  endfunction
+
+  function automatic longint touched(longint steps);
+    return (steps + REF_BLOCK - 1) / REF_BLOCK + 1;
+  endfunction
+
+  // Latest step at which a block must have been completed before sample limit, 0 for none.
+  // From the 64th step of an unoccupied run a segment is added every 32 steps, so a run of
+  // REF_BLOCK + 2 x REF_SEGMENT steps completes a block within its last that many steps.
+  function automatic longint last_block_by(longint limit);
+    longint low[$];
+    longint high[$];
+    longint reach;
+    longint latest;
+    foreach (occupied_first[n]) begin
+      int at;
+      if (occupied_first[n] >= limit || occupied_end[n] <= 0) continue;
+      at = 0;
+      while (at < low.size() && low[at] <= occupied_first[n]) at++;
+      low.insert(at, occupied_first[n] < 0 ? 0 : occupied_first[n]);
+      high.insert(at, occupied_end[n] > limit ? limit : occupied_end[n]);
+    end
+    low.push_back(limit);
+    high.push_back(limit);
+    reach = 0;
+    latest = 0;
+    foreach (low[n]) begin
+      if (low[n] - reach >= REF_BLOCK + 2 * REF_SEGMENT) latest = low[n] - REF_BLOCK - 2 * REF_SEGMENT;
+      if (high[n] > reach) reach = high[n];
+    end
+    return latest;
   endfunction
 
   // Failures are counted and $error is raised once at the end, because a run
@@ -633,21 +723,39 @@ module tb_erh_top;
 
     // ESN0_REF where the rules of the report decide it, -1 where they leave it open. The
     // reference is taken with the first symbol, up to REF_TAKE_REACH samples after the UW, and
-    // the steps after START lie in the entry's own occupancy until its burst has ended.
+    // the steps after START lie in the entry's own occupancy until its burst has ended. A noise
+    // block passes the block gate whether or not a run of refused blocks is open, and neither
+    // the run nor its restart clears the count, so only blocks touched by a loose burst are lost.
     function int esn0_ref_rule(erh_report report, erh_expect want);
       longint start;
+      longint first;
+      longint symbol;
+      longint age;
       int reach;
+      int n;
       if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})) return 0;
+
+      // SNR_REF is read after the last symbol, whose sample the testbench does not know
+      start = longint'(want.entry.start);
+      if (snr_ref_changed > start) return -1;
       if (!snr_ref_value[ERH_SNR_REF_ENABLE_BIT]) return 0;
       if (want.burst == null) return -1;
-      start = longint'(want.entry.start);
+
+      n = occupied_reported;
+      if (n >= occupied_first.size() || occupied_first[n] != start) return -1;
+      first = covering_first[n];
+      symbol = want.burst.uw_time + REF_TAKE_REACH;
       reach = (want.burst.length < REF_TAKE_REACH) ? REF_TAKE_REACH - want.burst.length : 0;
-      if (start + reach < REF_BLOCKS * REF_BLOCK + REF_SEGMENT) return 0;
+      if (first + reach < symbol) symbol = first + reach;
+      if (symbol < REF_BLOCKS * REF_BLOCK + REF_SEGMENT) return 0;
+
       // the first blocks pass the gate against the floor only when FLOOR_INIT suits the noise
       if (front_moved || noise_rms != reset_noise_rms || noise_rms != NOMINAL_NOISE_RMS
           || snr_ref_value != SNR_REF_RESET)
         return -1;
-      return (reference_blocks(start) >= REF_BLOCKS) ? 1 : -1;
+      if (reference_blocks(start) < REF_BLOCKS) return -1;
+      age = (want.burst.uw_time + REF_TAKE_REACH - last_block_by(start)) / REF_BLOCK;
+      return (age <= longint'(snr_ref_value[11:0])) ? 1 : -1;
     endfunction
 
     function void check_esn0_ref(erh_report report, erh_expect want, string tag);

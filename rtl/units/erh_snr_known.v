@@ -1,5 +1,5 @@
 module erh_snr_known #(
-    parameter DELAY_PTR_WIDTH = 6
+    parameter DELAY_PTR_WIDTH = 7
 ) (
     clk,
     rst_n,
@@ -82,6 +82,35 @@ module erh_snr_known #(
   output reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof;
   output reg snr_ref_start;
 
+  // input registers, because the block is laid out as a hard block
+  reg snr_valid_s0;
+  reg [ERH_SYM_WIDTH-1:0] snr_i_s0;
+  reg [ERH_SYM_WIDTH-1:0] snr_q_s0;
+  reg [ERH_SYM_KIND_WIDTH-1:0] snr_kind_s0;
+  reg snr_first_s0;
+  reg snr_last_s0;
+  reg snr_abort_s0;
+  reg [DELAY_PTR_WIDTH:0] snr_ptr_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_valid_s0 <= 1'b0;
+      snr_abort_s0 <= 1'b0;
+    end else begin
+      snr_valid_s0 <= sync_sym_valid;
+      snr_abort_s0 <= sync_sym_abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    snr_i_s0 <= sync_sym_i;
+    snr_q_s0 <= sync_sym_q;
+    snr_kind_s0 <= sync_sym_kind;
+    snr_first_s0 <= sync_sym_first;
+    snr_last_s0 <= sync_sym_last;
+    snr_ptr_s0 <= snr_wr_ptr;
+  end
+
   // known symbol sequence
   localparam UW_INDEX_WIDTH = $clog2(ERH_UW_SYMBOLS);
   localparam PILOT_INDEX_WIDTH = $clog2(ERH_PILOT_SYMBOLS);
@@ -97,28 +126,28 @@ module erh_snr_known #(
     if (!rst_n) begin
       snr_uw_index <= {UW_INDEX_WIDTH{1'b0}};
       snr_pilot_index <= {PILOT_INDEX_WIDTH{1'b0}};
-    end else if (sync_sym_valid) begin
-      if (sync_sym_first) begin
-        snr_uw_index <= {{(UW_INDEX_WIDTH - 1) {1'b0}}, sync_sym_kind == ERH_SYM_UW};
-      end else if (sync_sym_kind == ERH_SYM_UW) begin
+    end else if (snr_valid_s0) begin
+      if (snr_first_s0) begin
+        snr_uw_index <= {{(UW_INDEX_WIDTH - 1) {1'b0}}, snr_kind_s0 == ERH_SYM_UW};
+      end else if (snr_kind_s0 == ERH_SYM_UW) begin
         snr_uw_index <= snr_uw_index + 1'b1;
       end
-      snr_pilot_index <= (sync_sym_kind == ERH_SYM_PILOT && !sync_sym_first) ?
+      snr_pilot_index <= (snr_kind_s0 == ERH_SYM_PILOT && !snr_first_s0) ?
           snr_pilot_index + 1'b1 : {PILOT_INDEX_WIDTH{1'b0}};
-    end else if (sync_sym_abort) begin
+    end else if (snr_abort_s0) begin
       snr_uw_index <= {UW_INDEX_WIDTH{1'b0}};
       snr_pilot_index <= {PILOT_INDEX_WIDTH{1'b0}};
     end
   end
 
-  wire [UW_INDEX_WIDTH-1:0] snr_known_index = (sync_sym_kind == ERH_SYM_UW && !sync_sym_first) ? snr_uw_index :
-      (sync_sym_kind == ERH_SYM_UW) ? {UW_INDEX_WIDTH{1'b0}} :
+  wire [UW_INDEX_WIDTH-1:0] snr_known_index = (snr_kind_s0 == ERH_SYM_UW && !snr_first_s0) ? snr_uw_index :
+      (snr_kind_s0 == ERH_SYM_UW) ? {UW_INDEX_WIDTH{1'b0}} :
       {{(UW_INDEX_WIDTH - PILOT_INDEX_WIDTH) {1'b0}}, snr_pilot_index};
-  wire snr_known_bit_i = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b0}] :
+  wire snr_known_bit_i = (snr_kind_s0 == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b0}] :
       ERH_PILOT_BITS[{snr_known_index[PILOT_INDEX_WIDTH-1:0], 1'b0}];
-  wire snr_known_bit_q = (sync_sym_kind == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b1}] :
+  wire snr_known_bit_q = (snr_kind_s0 == ERH_SYM_UW) ? ERH_UW_BITS[{snr_known_index, 1'b1}] :
       ERH_PILOT_BITS[{snr_known_index[PILOT_INDEX_WIDTH-1:0], 1'b1}];
-  wire snr_block_end = (sync_sym_kind == ERH_SYM_UW) ? (snr_known_index == UW_INDEX_LAST) :
+  wire snr_block_end = (snr_kind_s0 == ERH_SYM_UW) ? (snr_known_index == UW_INDEX_LAST) :
       (snr_known_index == PILOT_INDEX_LAST);
 
   // input stage
@@ -139,23 +168,23 @@ module erh_snr_known #(
     if (!rst_n) begin
       snr_valid_s1 <= 1'b0;
     end else begin
-      snr_valid_s1 <= sync_sym_valid;
+      snr_valid_s1 <= snr_valid_s0;
     end
   end
 
   always @(posedge clk) begin
-    if (sync_sym_valid) begin
-      snr_first_s1 <= sync_sym_first;
-      snr_last_s1 <= sync_sym_last;
-      snr_kind_s1 <= sync_sym_kind;
-      snr_i_s1 <= sync_sym_i;
-      snr_q_s1 <= sync_sym_q;
-      snr_i_sq_s1 <= $signed(sync_sym_i) * $signed(sync_sym_i);
-      snr_q_sq_s1 <= $signed(sync_sym_q) * $signed(sync_sym_q);
+    if (snr_valid_s0) begin
+      snr_first_s1 <= snr_first_s0;
+      snr_last_s1 <= snr_last_s0;
+      snr_kind_s1 <= snr_kind_s0;
+      snr_i_s1 <= snr_i_s0;
+      snr_q_s1 <= snr_q_s0;
+      snr_i_sq_s1 <= $signed(snr_i_s0) * $signed(snr_i_s0);
+      snr_q_sq_s1 <= $signed(snr_q_s0) * $signed(snr_q_s0);
       snr_bit_i_s1 <= snr_known_bit_i;
       snr_bit_q_s1 <= snr_known_bit_q;
-      snr_block_end_s1 <= snr_block_end && (sync_sym_kind != ERH_SYM_PAYLOAD);
-      snr_ptr_s1 <= snr_wr_ptr;
+      snr_block_end_s1 <= snr_block_end && (snr_kind_s0 != ERH_SYM_PAYLOAD);
+      snr_ptr_s1 <= snr_ptr_s0;
     end
   end
 

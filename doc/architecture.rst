@@ -112,8 +112,8 @@ wide. A field named in ``rtl/include/erh_defs.vh`` is used through its
 localparam. Signals are named ``<source unit>_<name>``.
 
 A module that is laid out as a hard block (``erh_detect_corr``, ``erh_siso``,
-``erh_snr_calc``, ``erh_snr_erase``, ``erh_sync_timing`` and
-``erh_sync_freq``) takes every input but the clock and the reset straight into
+``erh_snr_known``, ``erh_snr_calc``, ``erh_snr_erase``, ``erh_sync_timing``
+and ``erh_sync_freq``) takes every input but the clock and the reset straight into
 a register, and drives every output straight from a register. The parent of
 the block is then timed against the port budgets of the one constraint file,
 whatever the inside of the block needs, and the block's own run times the rest

@@ -258,7 +258,7 @@ the next segment. The tail after the last pilot block opens no window of its
 own. The flag of a
 burst is cleared when the next burst's UW ends.
 
-PILOT, WINDOW_LEVEL and WINDOW are taken with LEVEL, in one clock four clocks
+PILOT, WINDOW_LEVEL and WINDOW are taken with LEVEL, in one clock five clocks
 after the last UW symbol enters, and held for the whole burst. A write in
 mid-burst therefore applies from the next burst, also where it would move a
 window that has already opened or not yet opened (interface specification,
@@ -315,11 +315,11 @@ before it. The tail is the exception, since it follows the last full segment
 directly in the stream, but it is treated the same way.
 
 The decision of symbol ``k`` is made when window ``k + 23`` of its segment is
-judged, or when the last symbol of its segment arrives, 12 clocks after that
+judged, or when the last symbol of its segment arrives, 13 clocks after that
 symbol enters, and the decisions leave in payload order at one a clock. At a
 segment end up to 24 decisions are made at once and leave within 24 clocks. A
 decision must land before ``k`` reaches the tap, so symbol ``k + 23`` of the
-same segment must enter within 164 clocks after symbol ``k``, 7.1 clocks a
+same segment must enter within 163 clocks after symbol ``k``, 7.1 clocks a
 symbol on average, and the bound checker of the unit asserts that every
 decision is in time. The symbol stream meets this because the payload of a
 pilot period is released as one job at about one symbol every four clocks.
@@ -329,18 +329,20 @@ burst.
 
 The unit keeps the last 32 payload symbols in a ring with their power, the
 square of the power and their place in the delay line. ``N0q`` is registered
-seven clocks after the last UW symbol enters, and ``T`` 62 clocks later,
+eight clocks after the last UW symbol enters, and ``T`` 62 clocks later,
 from multipliers that take two bits a clock and a root that takes one bit a
-clock. The first window of a burst is judged 8 clocks after payload symbol 23
-enters, at least 104 clocks after the last UW symbol, so the payload may
+clock. The first window of a burst is judged 9 clocks after payload symbol 23
+enters, at least 105 clocks after the last UW symbol, so the payload may
 follow the UW directly. ERASE and the two margins are taken with ``T``.
 
-The erasure stage (``erh_snr_erase``) and the calculator of the amplitude
-reference, the LLR scale and the final Es/N0 (``erh_snr_calc``) are laid out
-as hard blocks. Every input of either block is registered as it arrives and
-every output leaves a register, so the 12 clocks of a decision include one for
-the input registers, and both programs of the calculator start a clock after
-their trigger.
+The known-symbol statistics (``erh_snr_known``), the erasure stage
+(``erh_snr_erase``) and the calculator of the amplitude reference, the LLR
+scale and the final Es/N0 (``erh_snr_calc``) are laid out as hard blocks.
+Every input of these blocks is registered as it arrives and every output
+leaves a register. The 13 clocks of a decision therefore include one for the
+input registers of the statistics and one for those of the erasure stage. The
+UW figures above count the first of the two, and both programs of the
+calculator start a clock after their trigger.
 
 Payload statistics
 ------------------

@@ -145,7 +145,14 @@ receives the tail LLRs, and the other lanes' tail pins are tied to zero.
 The engine clocks come from one ``erh_clkgate`` in ``erh_iter``. Its enable
 is a register of the core, set when a half-iteration starts and cleared after
 its last write-back, and ``test_mode`` opens the gate. The engine has no
-enable pin of its own.
+enable pin of its own. The gate holds the enable in a latch that is open while
+``clk`` is low, so the gated clock rises with ``clk`` and the engines take the
+values that the registers of the core held before that edge. The synthesis
+lint keeps ``erh_clkgate`` as a black box and cannot see the latch, so it
+warns that the enable clocks a block that reads registers of the same edge.
+With the gate's own model in view the lint gives no such warning, and the
+bound checker of the decoder fails when the gated edge is moved after the
+register updates of its edge.
 
 Engine boundary
 ---------------

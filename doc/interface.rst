@@ -657,7 +657,7 @@ before samples arrive. A later write has no effect until the next reset.
 FADE_LEVEL is taken once a burst by each of its two readers, when that unit
 has the burst's UW. The synchronizer takes LEVEL when its UW estimate is
 done, before it tracks the first symbol after the UW. The SNR unit takes all
-four fields in one clock, four clocks after the last UW symbol enters it.
+four fields in one clock, five clocks after the last UW symbol enters it.
 The synchronizer releases the UW only after its estimate, so the SNR unit
 always takes the register later. A write between the two events applies to
 the SNR unit's tests of the burst under way and to the synchronizer's from

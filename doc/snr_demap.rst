@@ -333,7 +333,8 @@ eight clocks after the last UW symbol enters, and ``T`` 62 clocks later,
 from multipliers that take two bits a clock and a root that takes one bit a
 clock. The first window of a burst is judged 9 clocks after payload symbol 23
 enters, at least 105 clocks after the last UW symbol, so the payload may
-follow the UW directly. ERASE and the two margins are taken with ``T``.
+follow the UW directly. ERASE and the two margins are taken eight clocks
+after the last UW symbol enters and apply from ``T`` on.
 
 The known-symbol statistics (``erh_snr_known``), the erasure stage
 (``erh_snr_erase``) and the calculator of the amplitude reference, the LLR
@@ -341,8 +342,9 @@ scale and the final Es/N0 (``erh_snr_calc``) are laid out as hard blocks.
 Every input of these blocks is registered as it arrives and every output
 leaves a register. The 13 clocks of a decision therefore include one for the
 input registers of the statistics and one for those of the erasure stage. The
-UW figures above count the first of the two, and both programs of the
-calculator start a clock after their trigger.
+counts from the last UW symbol above include the first of the two, and those
+of ``T`` and of the first window, which the erasure stage forms, also the
+second. Both programs of the calculator start a clock after their trigger.
 
 Payload statistics
 ------------------

@@ -405,7 +405,7 @@ module tb_snr_demap_dump;
   end
 
   // stimulus
-  // symbol k + 23 of a segment must enter within 165 clocks of symbol k, which the synchronizer's release
+  // symbol k + 23 of a segment must enter within 163 clocks of symbol k, which the synchronizer's release
   // meets, so the gaps of the last 23 symbols are held to 60 clocks over their 92 clocks of spacing
   localparam int GAP_REACH = 23;
   localparam int GAP_BUDGET = 60;

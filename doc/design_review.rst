@@ -664,6 +664,8 @@ the ESN0_REF report bit, the registered pins of every hard block and the
 synchronizer checker's lag property. The table also holds the faults that
 were found by reasoning, by the checkers bound at the top and on a new machine
 during the same work. Findings are numbered on from the fourth review.
+Findings 60 to 63 come from a later reading of the known-symbol statistics of
+the SNR unit, which were made a hard block so that the unit can be laid out.
 
 .. list-table::
    :header-rows: 1
@@ -798,3 +800,73 @@ during the same work. Findings are numbered on from the fourth review.
      - Traced and listed. Holding the erasure to the faded symbols gains the
        last block and loses the first.
      - ``make fade-study`` (``fade_last_block_qpsk13`` listed).
+   * - 60
+     - Two counts were not moved with the input registers of
+       ``erh_snr_known``. The interface specification still had the SNR unit
+       take FADE_LEVEL four clocks after the last UW symbol enters, where it
+       now takes it five clocks after. The SNR dump bench still held 23
+       symbols to 165 clocks, a figure from before the erasure stage's input
+       registers, where the chapter now gives 163.
+     - minor
+     - Both counts corrected. The bench's gap budget of 60 clocks keeps 23
+       symbol spacings within 152 clocks, so its stimulus is unchanged.
+     - None. The counts were read from the RTL.
+   * - 61
+     - The SNR chapter said that ERASE and the two margins are taken with
+       ``T``. The erasure stage takes them eight clocks after the last UW
+       symbol enters, 62 clocks before ``T``, so a write in between applies
+       from the next burst, as the interface specification states. The new
+       hard-block paragraph also read as if every UW figure counted only the
+       input registers of the statistics, while ``T`` and the first window
+       count those of the erasure stage as well.
+     - minor
+     - Both sentences corrected.
+     - None. The counts were read from the RTL.
+   * - 62
+     - The bound checker counts an erase decision as late only once its entry
+       has left the part of the delay line between the tap and the write
+       pointer. A decision in the clock in which the tap takes its entry
+       passes, although the tap has already read the erase bit, so the
+       decision-directed residual keeps a symbol that the output erases and
+       ``Tk`` leaves out. The chapter's bound of 163 clocks for 23 symbols is
+       exact, and the checker accepts 164.
+     - minor
+     - Open. The late flag must also be raised when ``ers_dec_ptr`` equals
+       ``snr_tap_ptr`` in a clock with ``snr_tap_pop``. The flag is read only
+       by the checker, so the netlist does not change, but every test that
+       binds the checker must be run again.
+     - No test reaches that clock. The unit benches space 23 symbols by at
+       most 152 clocks (92 in ``tb_snr_demap``). Listed
+       (``snr_erase_in_time_tap_clock``).
+   * - 63
+     - Registering every input of ``erh_snr_known`` delays its outputs by a
+       clock against the delay line, against the burst state that is taken as
+       symbols enter and against the final program, which the tap starts.
+     - none
+     - No fault found. Every ordering between the statistics and the rest of
+       the unit still holds. The six registers of the input stage without
+       reset load in every clock from the synchronizer's symbol outputs and
+       ``snr_wr_ptr``, which are reset, and every reader is gated by
+       ``snr_valid_s0``, which is reset. No X from them reaches a control
+       output.
+     - Margins in clocks from the chapter's counts, with one symbol every four
+       clocks, at least 65 symbols a burst and at least 83 payload symbols
+       after a burst's last known block, before the change in parentheses:
+
+       * erase decision ahead of the tap, 71 (72)
+       * ``snr_last_*`` held until ``fin_*`` is taken, 224 (225), and 84 when
+         the last decision lands just before the tap
+       * ``fin_*`` ahead of the final program, 147 (148), and 7 in that case
+       * ``fin_*`` held through the final program, 43 (42), and ``fin_bank``
+         through the ESN0 write, 41 (40)
+       * fade flag settled before ``fin_fade`` is taken, 4 (4)
+       * amplitude reference and gains ahead of the output and the tap, 220
+         and 153 (221, 154)
+       * ``snr_in_const`` and the radii held through the reference program,
+         313 (314)
+
+       The ESN0 write still lands 8 clocks before the last symbol leaves. A
+       burst aborted right after a known block can be followed within those
+       clocks, but the gains its reference program then forms reach no
+       result. ``snr_demap`` and ``snr_demap_slots`` pass on the change. The
+       gate-level start from X was not run.

@@ -834,8 +834,8 @@ the SNR unit, which were made a hard block so that the unit can be laid out.
      - A second property of the checker fails a decision that arrives while
        the tap takes the entry it names. The RTL is unchanged.
      - No test reaches that clock. The unit benches space 23 symbols by at
-       most 152 clocks (92 in ``tb_snr_demap``). The SNR unit tier and the
-       top tier pass with the property bound.
+       most 152 clocks (92 in ``tb_snr_demap``). The SNR unit tests pass with
+       the property bound.
    * - 63
      - Registering every input of ``erh_snr_known`` delays its outputs by a
        clock against the delay line, against the burst state that is taken as

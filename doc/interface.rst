@@ -585,9 +585,12 @@ committed entry. The occupancy of an entry runs from START to
 ``START + APLEN + B + 41``, exclusive, where ``B`` is the burst length in
 samples of its MODCOD and block size (the largest burst length of the table
 when either is invalid) and 41 covers the filter tail and the matched filter.
-An entry counts from its commit until its report leaves. Occupancies are
-scanned in ring order, so an entry whose start is out of time order covers its
-samples only once the entries before it have started.
+An entry counts from its commit. Once the floor has reached its START, the
+entry covers its whole occupancy whatever its outcome, also after its report
+has left, because a truncated or dropped burst can still be on the air. An
+entry whose report leaves before the floor reaches its START covers nothing.
+Occupancies are scanned in ring order, so an entry whose start is out of time
+order covers its samples only once the entries before it have started.
 
 Reset
 -----

@@ -167,6 +167,10 @@ module erh_snr_erase_checker (
     input logic clk,
     input logic rst_n,
     input logic snr_erase_late,
+    input logic ers_dec_valid,
+    input logic [7:0] ers_dec_ptr,
+    input logic [7:0] snr_tap_ptr,
+    input logic snr_tap_pop,
     input logic snr_sym_valid,
     input logic [1:0] snr_sym_kind,
     input logic snr_sym_erase
@@ -176,6 +180,11 @@ module erh_snr_erase_checker (
   snr_erase_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !snr_erase_late)
   else $error("erase decision made after the symbol passed the tap");
+
+  // the tap reads the erase bit in the clock it takes the entry, so a decision in that clock is late as well
+  snr_erase_before_tap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ers_dec_valid && snr_tap_pop && ers_dec_ptr == snr_tap_ptr))
+  else $error("erase decision made in the clock the tap took its symbol");
 
   snr_erase_on_payload :
   assert property (@(posedge clk) disable iff (!rst_n) snr_sym_erase |-> snr_sym_valid && snr_sym_kind == 2'd2)
@@ -187,6 +196,10 @@ bind erh_snr erh_snr_erase_checker u_snr_erase_checker (
     .clk(clk),
     .rst_n(rst_n),
     .snr_erase_late(snr_erase_late),
+    .ers_dec_valid(ers_dec_valid),
+    .ers_dec_ptr(ers_dec_ptr),
+    .snr_tap_ptr(snr_tap_ptr),
+    .snr_tap_pop(snr_tap_pop),
     .snr_sym_valid(snr_sym_valid),
     .snr_sym_kind(snr_sym_kind),
     .snr_sym_erase(snr_sym_erase)

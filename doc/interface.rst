@@ -585,9 +585,12 @@ committed entry. The occupancy of an entry runs from START to
 ``START + APLEN + B + 41``, exclusive, where ``B`` is the burst length in
 samples of its MODCOD and block size (the largest burst length of the table
 when either is invalid) and 41 covers the filter tail and the matched filter.
-An entry counts from its commit until its report leaves. Occupancies are
-scanned in ring order, so an entry whose start is out of time order covers its
-samples only once the entries before it have started.
+An entry counts from its commit. Once the floor has reached its START, the
+entry covers its whole occupancy whatever its outcome, also after its report
+has left, because a truncated or dropped burst can still be on the air. An
+entry whose report leaves before the floor reaches its START covers nothing.
+Occupancies are scanned in ring order, so an entry whose start is out of time
+order covers its samples only once the entries before it have started.
 
 Reset
 -----
@@ -657,7 +660,7 @@ before samples arrive. A later write has no effect until the next reset.
 FADE_LEVEL is taken once a burst by each of its two readers, when that unit
 has the burst's UW. The synchronizer takes LEVEL when its UW estimate is
 done, before it tracks the first symbol after the UW. The SNR unit takes all
-four fields in one clock, four clocks after the last UW symbol enters it.
+four fields in one clock, five clocks after the last UW symbol enters it.
 The synchronizer releases the UW only after its estimate, so the SNR unit
 always takes the register later. A write between the two events applies to
 the SNR unit's tests of the burst under way and to the synchronizer's from

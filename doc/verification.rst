@@ -414,9 +414,12 @@ specification wherever that rule decides it without the model: 0 while
 SNR_REF.ENABLE is clear, 0 for a burst whose START lies before the noise
 after a reset can hold eight block means, and 1 where the unoccupied noise
 before START must already hold them, at the nominal noise and the reset
-SNR_REF with the AGC and DC removal untouched. Other reports are left open
-and counted. Where the LLR probe runs, ESN0_REF, ESN0 and FADE of every
-decoded and CRC-failed report are compared with the model chain. The directed
+SNR_REF with the AGC and DC removal untouched. A rejected entry whose report
+leaves after sample START has entered the block counts as occupied but is never
+taken to cover a burst, because the testbench cannot tell whether the floor had
+reached START by then. Other reports are left open and counted by reason.
+Where the LLR probe runs, ESN0_REF, ESN0 and FADE of every decoded and
+CRC-failed report are compared with the model chain. The directed
 tests ``top_esn0_ref_cold`` (bursts after a reset and after a second reset,
 then a burst once the reference is ready), ``top_esn0_ref_disabled`` (ENABLE
 clear, then set) and ``top_esn0_ref_warm`` (six MODCODs with the reference

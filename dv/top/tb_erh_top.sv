@@ -26,7 +26,6 @@ module tb_erh_top;
   localparam int REF_BLOCKS = 8;
   localparam int REF_SEGMENT = 32;
   localparam int REF_TAKE_REACH = 1500;
-  localparam int FLOOR_LAG = 192;
   localparam real NOMINAL_NOISE_RMS = 181.0;
 
   logic clk = 0;
@@ -160,12 +159,17 @@ module tb_erh_top;
   longint occupied_end[$];
   longint covering_first[$];
   longint covering_end[$];
+  bit covering_unsure[$];
   int occupied_reported = 0;
   longint snr_ref_changed = 0;
   longint air_first[$];
   longint air_end[$];
   int ref_checked = 0;
   int ref_set = 0;
+  int ref_measured = 0;
+  int rejected_early = 0;
+  int rejected_unsure = 0;
+  int ref_open[string];
   int chain_report_file = 0;
 
   function automatic bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strobe);
@@ -203,6 +207,7 @@ module tb_erh_top;
       if (occupied_first[m] > first) first = occupied_first[m];
     covering_first.push_back(first);
     covering_end.push_back(occupied_end[occupied_end.size()-1]);
+    covering_unsure.push_back(0);
   endfunction
 
   function automatic void snoop_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
@@ -247,6 +252,7 @@ module tb_erh_top;
       occupied_end.delete();
       covering_first.delete();
       covering_end.delete();
+      covering_unsure.delete();
       occupied_reported = 0;
       snr_ref_changed = 0;
       air_first.delete();
@@ -261,19 +267,24 @@ module tb_erh_top;
     end
   end
 
-  // An entry counts until its report leaves, which ends its occupancy at the floor step then
-  // being made. That step trails the port by about 140 samples and by less than the 192 of the
-  // AGC hold, so the unoccupied count ends the entry at the port and the test for a loose burst
-  // ends it FLOOR_LAG samples earlier. Reports leave in ring order, as the entries were committed.
-  function automatic void note_report_left();
+  // Reports leave in ring order. An entry that the detector searched had the floor past its
+  // START and keeps its whole occupancy. A rejected entry whose report leaves before sample
+  // START has entered covers nothing. For any other rejected entry the floor step behind the port
+  // is not known, so the entry counts as occupied but is never trusted to cover a burst.
+  function automatic void note_report_left(bit searched);
     int n;
     n = occupied_reported;
     if (n >= occupied_end.size()) return;
-    if (occupied_end[n] > driver.accepted) occupied_end[n] = driver.accepted;
-    if (occupied_end[n] < occupied_first[n]) occupied_end[n] = occupied_first[n];
-    if (covering_end[n] > driver.accepted - FLOOR_LAG) covering_end[n] = driver.accepted - FLOOR_LAG;
-    if (covering_end[n] < covering_first[n]) covering_end[n] = covering_first[n];
     occupied_reported++;
+    if (searched) return;
+    if (driver.accepted <= occupied_first[n]) begin
+      occupied_end[n] = occupied_first[n];
+      covering_end[n] = covering_first[n];
+      rejected_early++;
+    end else begin
+      covering_unsure[n] = 1;
+      rejected_unsure++;
+    end
   endfunction
 
   // the span of a burst's filter response, which a cut burst carries into the next capture
@@ -312,14 +323,23 @@ module tb_erh_top;
   // reaches a block only after 32 further unoccupied steps and an occupied step discards up to
   // two segments. A block of noise alone is always taken, so the blocks lost are those holding a
   // power of a burst outside the occupancy, which the filter response up to 32 samples ahead of
-  // an occupancy never reaches.
-  function automatic longint reference_blocks(longint limit);
+  // an occupancy never reaches. With trust_unsure set, rejected entries whose floor step is
+  // unknown are taken to cover their bursts, which only names the reason for an open report.
+  function automatic longint reference_blocks(longint limit, bit trust_unsure = 0);
     longint completed;
     longint lost;
     longint span_first[$];
     longint span_end[$];
     longint cluster_first;
     longint cluster_end;
+    longint sure_first[$];
+    longint sure_end[$];
+
+    foreach (covering_first[m])
+      if (trust_unsure || !covering_unsure[m]) begin
+        sure_first.push_back(covering_first[m]);
+        sure_end.push_back(covering_end[m]);
+      end
 
     completed = (limit - covered(occupied_first, occupied_end, limit) - REF_SEGMENT
                  - 2 * REF_SEGMENT * occupied_first.size()) / REF_BLOCK;
@@ -332,13 +352,13 @@ module tb_erh_top;
       int at;
       if (air_first[n] >= limit) continue;
       inside_one = 0;
-      foreach (covering_first[m])
-        if (covering_first[m] <= air_first[n] + REF_SEGMENT && covering_end[m] >= air_end[n]) inside_one = 1;
+      foreach (sure_first[m])
+        if (sure_first[m] <= air_first[n] + REF_SEGMENT && sure_end[m] >= air_end[n]) inside_one = 1;
       if (inside_one) continue;
       first = air_first[n] < 0 ? 0 : air_first[n];
       last = air_end[n] > limit ? limit : air_end[n];
-      first -= covered(covering_first, covering_end, first);
-      last -= covered(covering_first, covering_end, last);
+      first -= covered(sure_first, sure_end, first);
+      last -= covered(sure_first, sure_end, last);
       if (last <= first) continue;
       at = 0;
       while (at < span_first.size() && span_first[at] <= first) at++;
@@ -639,7 +659,7 @@ module tb_erh_top;
         fail($sformatf("%s: measurement fields set on outcome %0d", tag, report.outcome));
       end
       check_esn0_ref(report, want, tag);
-      note_report_left();
+      note_report_left(report.outcome != ERH_OUTCOME_REJECTED);
       if (want.any_outcome) return;
 
       // UW time within one sample of the sample before the true centre
@@ -726,23 +746,33 @@ module tb_erh_top;
     // the steps after START lie in the entry's own occupancy until its burst has ended. A noise
     // block passes the block gate whether or not a run of refused blocks is open, and neither
     // the run nor its restart clears the count, so only blocks touched by a loose burst are lost.
-    function int esn0_ref_rule(erh_report report, erh_expect want);
+    function int esn0_ref_rule(erh_report report, erh_expect want, output string reason);
       longint start;
       longint first;
       longint symbol;
       longint age;
       int reach;
       int n;
+      reason = "";
       if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED})) return 0;
 
       // SNR_REF is read after the last symbol, whose sample the testbench does not know
       start = longint'(want.entry.start);
-      if (snr_ref_changed > start) return -1;
+      if (snr_ref_changed > start) begin
+        reason = "SNR_REF written after START";
+        return -1;
+      end
       if (!snr_ref_value[ERH_SNR_REF_ENABLE_BIT]) return 0;
-      if (want.burst == null) return -1;
+      if (want.burst == null) begin
+        reason = "no burst planned for the entry";
+        return -1;
+      end
 
       n = occupied_reported;
-      if (n >= occupied_first.size() || occupied_first[n] != start) return -1;
+      if (n >= occupied_first.size() || occupied_first[n] != start) begin
+        reason = "report out of ring order";
+        return -1;
+      end
       first = covering_first[n];
       symbol = want.burst.uw_time + REF_TAKE_REACH;
       reach = (want.burst.length < REF_TAKE_REACH) ? REF_TAKE_REACH - want.burst.length : 0;
@@ -751,17 +781,30 @@ module tb_erh_top;
 
       // the first blocks pass the gate against the floor only when FLOOR_INIT suits the noise
       if (front_moved || noise_rms != reset_noise_rms || noise_rms != NOMINAL_NOISE_RMS
-          || snr_ref_value != SNR_REF_RESET)
+          || snr_ref_value != SNR_REF_RESET) begin
+        reason = "front end, noise or SNR_REF off nominal";
         return -1;
-      if (reference_blocks(start) < REF_BLOCKS) return -1;
+      end
+
+      if (reference_blocks(start) < REF_BLOCKS) begin
+        if (reference_blocks(start, 1) >= REF_BLOCKS) reason = "floor step unknown at a rejected report";
+        else reason = "fewer than eight sure blocks";
+        return -1;
+      end
+
       age = (want.burst.uw_time + REF_TAKE_REACH - last_block_by(start)) / REF_BLOCK;
-      return (age <= longint'(snr_ref_value[11:0])) ? 1 : -1;
+      if (age > longint'(snr_ref_value[11:0])) begin
+        reason = "age may pass AGE_FULL";
+        return -1;
+      end
+      return 1;
     endfunction
 
     function void check_esn0_ref(erh_report report, erh_expect want, string tag);
       int rule;
       int wanted;
-      rule = esn0_ref_rule(report, want);
+      string reason;
+      rule = esn0_ref_rule(report, want, reason);
       wanted = rule;
       if (want.esn0_ref >= 0 && report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
         if (rule != want.esn0_ref)
@@ -769,8 +812,13 @@ module tb_erh_top;
                          rule));
         wanted = want.esn0_ref;
       end
-      if (wanted < 0) return;
+      if (wanted < 0) begin
+        if (ref_open.exists(reason)) ref_open[reason]++;
+        else ref_open[reason] = 1;
+        return;
+      end
       ref_checked++;
+      if (report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) ref_measured++;
       if (report.esn0_ref) ref_set++;
       if (report.esn0_ref != wanted)
         fail($sformatf("%s: ESN0_REF %0d on outcome %0d, %0d expected (SNR_REF %h)", tag, report.esn0_ref,
@@ -959,8 +1007,10 @@ module tb_erh_top;
     if (host.errors != 0) failures += host.errors;
     if (dump_file != 0) $fclose(dump_file);
     if (chain_report_file != 0) $fclose(chain_report_file);
-    $display("%0d packets checked, ESN0_REF decided on %0d reports and set on %0d of them", checked_packets,
-             ref_checked, ref_set);
+    $display("%0d packets checked, ESN0_REF decided on %0d reports (%0d decoded or CRC failed) and set on %0d of them",
+             checked_packets, ref_checked, ref_measured, ref_set);
+    $display("rejected reports: %0d left before START entered, %0d after", rejected_early, rejected_unsure);
+    foreach (ref_open[reason]) $display("ESN0_REF left open on %0d reports: %s", ref_open[reason], reason);
     if (failures == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED");

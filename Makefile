@@ -13,6 +13,7 @@ PARAMS_llr7 := ENGINES=8 MAX_K=6144 LLR_WIDTH=7
 TIERS ?= unit top
 ONLY ?=
 SEED ?= 1
+JOBS ?=
 # the model's packages live in a virtual environment in the build folder, and its python3
 # comes first on PATH, so recipes and the commands of dv/tests.list run the same interpreter
 VENV := build/venv
@@ -53,7 +54,7 @@ tables:
 	$(PYTHON) model/test_model.py
 
 test: tools-check tables
-	$(PYTHON) dv/run_tests.py --tiers "$(TIERS)" --seed $(SEED) $(if $(ONLY),--only "$(ONLY)")
+	$(PYTHON) dv/run_tests.py --tiers "$(TIERS)" --seed $(SEED) $(if $(ONLY),--only "$(ONLY)") $(if $(JOBS),--jobs $(JOBS))
 
 long:
 	$(MAKE) test TIERS=long

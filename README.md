@@ -82,7 +82,7 @@ simulations. The tool behind each step is named in `tools/README.rst`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the six shipped builds |
 | `make elab` | synthesis lint of the default build: no latch, loop, undriven or multiply driven net |
-| `make test` | table check, model self-test, and every `unit` and `top` test of `dv/tests.list` in the simulator |
+| `make test` | table check, model self-test, and every `unit` and `top` test of `dv/tests.list` in the simulator (`ONLY="names"` for some tests, `JOBS=n` simulations at once, every core by default) |
 | `make mutants` | every fault of `dv/mutants/mutants.tsv` against its test (`MUTANTS="M01 snr"` for some ids or units) |
 | `make equiv` | the equivalence proofs of the mutants that no test can catch |
 | `make formal` | the SymbiYosys proofs |

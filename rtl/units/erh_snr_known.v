@@ -282,6 +282,8 @@ module erh_snr_known #(
   reg [SQUARE_LOW_PRODUCT_WIDTH-1:0] snr_block_cq_low_s4;
   reg [SQUARE_HIGH_PRODUCT_WIDTH-1:0] snr_block_cq_high_s4;
   reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_b;
+  // the products below read a copy, so that the register of the output pin drives the pin alone
+  (* keep *) reg [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_read_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,6 +335,7 @@ module erh_snr_known #(
       snr_block_ci_b <= snr_block_ci_s4;
       snr_block_power_b <= snr_block_power_s4;
       snr_block_coh_b <= snr_block_coh_sum[ERH_SNR_BLOCK_COH_WIDTH-1:0];
+      snr_block_coh_read_b <= snr_block_coh_sum[ERH_SNR_BLOCK_COH_WIDTH-1:0];
       snr_block_ci_sq_b <= snr_block_ci_sq;
     end
   end
@@ -395,10 +398,10 @@ module erh_snr_known #(
       uw_noise <= {ERH_SNR_LIMIT_WIDTH{1'b0}};
     end else begin
       if (snr_uw_block) begin
-        snr_fade_part_low <= snr_block_coh_b * snr_fade_level[0+:LEVEL_PART_WIDTH];
-        snr_fade_part_high <= snr_block_coh_b * snr_fade_level[LEVEL_PART_WIDTH+:LEVEL_PART_WIDTH];
+        snr_fade_part_low <= snr_block_coh_read_b * snr_fade_level[0+:LEVEL_PART_WIDTH];
+        snr_fade_part_high <= snr_block_coh_read_b * snr_fade_level[LEVEL_PART_WIDTH+:LEVEL_PART_WIDTH];
         uw_noise_power <= snr_block_power_b * UW_NOISE_RECIPROCAL;
-        uw_noise_coh <= snr_block_coh_b[UW_COH_WIDTH-1:0] * UW_NOISE_RECIPROCAL;
+        uw_noise_coh <= snr_block_coh_read_b[UW_COH_WIDTH-1:0] * UW_NOISE_RECIPROCAL;
       end
       // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
       if (uw_pipe) begin
@@ -421,9 +424,9 @@ module erh_snr_known #(
 
   wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual = snr_block_uw_b ?
       {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
-      {{RESIDUAL_COH_PAD{1'b0}}, snr_block_coh_b} :
+      {{RESIDUAL_COH_PAD{1'b0}}, snr_block_coh_read_b} :
       {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
-      {{(RESIDUAL_COH_PAD - PILOT_SHIFT) {1'b0}}, snr_block_coh_b, {PILOT_SHIFT{1'b0}}};
+      {{(RESIDUAL_COH_PAD - PILOT_SHIFT) {1'b0}}, snr_block_coh_read_b, {PILOT_SHIFT{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1435,23 +1435,27 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-``make synth`` was last run on the final RTL (6a236b2), and
-``make synth-margin`` on commit 787a826, before the last changes of the
-synchronizer, the SNR unit and the detector.
+Both targets were run on the RTL of 8c56c4f, beside ``make pnr`` on the same
+machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,780 ps)      ``make synth-margin`` (2,500 ps)
 ========================================== ============================== ==============================
-commit                                     6a236b2                        787a826
-cells                                      523,313                        511,606
-slack of the layout estimate               2 ps                           47 ps
-worst endpoint of the ideal-clock report   -421.6 ps (``erh_sync``)       -418.5 ps (``erh_sync``)
-endpoints late at the run's clock          1,500                          1,339
-endpoints late at 2,500 ps                 6,018                          1,339
+cells                                      533,912                        536,519
+registers                                  142,020                        142,020
+slack of the layout estimate               5.9 ps                         -30.9 ps
+worst endpoint of the ideal-clock report   -523.2 ps (``erh_sync``)       -474.8 ps (``erh_detect``)
+endpoints late at the run's clock          1,728                          1,228
+endpoints late at 2,500 ps                 5,869                          1,228
 ========================================== ============================== ==============================
 
-The late endpoints of the ``make synth`` report on 6a236b2 are listed by unit
-below, those over 2,780 ps with their worst slack and those between 2,500 and
+``make synth`` meets 2,780 ps by the layout estimate with 5.9 ps to spare.
+``make synth-margin`` misses 2,500 ps by 30.9 ps, so the 280 ps margin is not
+met. The latest path of its estimate runs from ``tim_ki_shift`` to
+``tim_integral`` in ``erh_sync_timing_loop``.
+
+The late endpoints of the ``make synth`` report are listed by unit below,
+those over 2,780 ps with their worst slack and those between 2,500 and
 2,780 ps with their smallest slack at 2,780 ps. An endpoint is over 2,780 ps
 when its arrival passes the required time that the clock uncertainty and the
 setup time leave.
@@ -1459,23 +1463,19 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,780 ps worst slack 2,500 to 2,780   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   669           -421.6 ps   1,224            0.2 ps
-``erh_snr``    308           -368.8 ps   548              0.2 ps
-``erh_detect`` 179           -337.9 ps   465              0.1 ps
-``erh_iter``   179           -292.9 ps   1,857            0.2 ps
-``erh_demap``  148           -387.4 ps   300              0.0 ps
-``erh_ingest`` 16            -360.7 ps   22               17.5 ps
-``erh_plan``   1             -9.8 ps     102              72.1 ps
+``erh_sync``   956           -523.2 ps   1,085            0.2 ps
+``erh_snr``    417           -430.8 ps   632              0.6 ps
+``erh_detect`` 181           -474.7 ps   443              0.4 ps
+``erh_demap``  121           -280.0 ps   352              1.0 ps
+``erh_plan``   30            -113.5 ps   56               200.2 ps
+``erh_iter``   12            -85.3 ps    1,401            4.5 ps
+``erh_out``    11            -287.2 ps   160              148.6 ps
+``erh_ingest`` 0                         12               89.9 ps
 ============== ============= =========== ================ ==============
 
-The counts are readings of one netlist and not properties of a unit. Synthesis
-is repeatable, and a second run on the same commit gave the same report. Area
-recovery spreads over the whole design, however, so a change in one unit moves
-the late endpoints of the others. Over seven ``make synth`` runs on nearby
-commits the count of ``erh_sync``, whose RTL did not change, ranged from 373
-to 822. Most of the late paths that were read end in a carry chain of 24 bits
-or more, which area recovery leaves as a ripple adder, or start at a register
-with a fan-out above 20, which is not buffered before layout.
+The counts are readings of one netlist and not properties of a unit. Area
+recovery spreads over the whole design, so a change in one unit moves the late
+endpoints of the others.
 
 Layout and netlist checks
 -------------------------
@@ -1499,40 +1499,44 @@ corner) then stands in the unit as a hard block, and its GDS is merged into
 the unit's. A hard block need not be a direct child of the run's top, and
 several blocks of one run are joined by ``+`` in ``HARD_BLOCK_RUNS``. The runs
 are listed in ``syn/runs.list``, and every unit of the block is the top of at
-least one run. The cells are those of synthesis, memory macros and hard blocks
-included:
+least one run. The hard blocks and the runs that hold them are listed first,
+and the small units after them. In the release call of ``make pnr``, however,
+make started the five runs that hold hard blocks after every other run. The
+cells are those of synthesis, memory macros and hard blocks included, as the
+run's own cell statistics count them:
 
-================= ===================== ================================== ====== =======================================
+================= ===================== ================================== ====== ===================================================
 run               top                   parameters                         cells  note
-================= ===================== ================================== ====== =======================================
-``qpp``           ``erh_qpp``           ENGINES=8, MAX_K=6144              804
-``qpp_net_llr``   ``erh_qpp_net``       ENGINES=8, WIDTH=6, INVERSE=0      435
-``qpp_net_ext``   ``erh_qpp_net``       ENGINES=8, WIDTH=8, INVERSE=0      473
-``qpp_net_word``  ``erh_qpp_net``       ENGINES=8, WIDTH=9, INVERSE=1      589
-``iter_cap``      ``erh_iter_cap``                                         584
-``ingest``        ``erh_ingest``                                           3,061
-``snr_erase``     ``erh_snr_erase``                                        5,313  also a hard block
-``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,920
-``detect_search`` ``erh_detect_search``                                    4,203
+================= ===================== ================================== ====== ===================================================
+``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          37,544 hard block of ``iter``
+``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,537 holds eight ``siso``
+``snr_calc``      ``erh_snr_calc``                                         13,335 hard block of ``snr``
+``snr_erase``     ``erh_snr_erase``                                        13,329 hard block of ``snr``
+``snr_known``     ``erh_snr_known``                                        6,819  hard block of ``snr``
+``snr``           ``erh_snr``                                              38,744 holds ``snr_calc``, ``snr_erase`` and ``snr_known``
+``sync_freq``     ``erh_sync_freq``                                        38,373 hard block of ``sync`` and ``sync_phase``
+``sync_timing``   ``erh_sync_timing``                                      13,886 hard block of ``sync``
+``sync``          ``erh_sync``                                             37,589 holds ``sync_timing`` and ``sync_freq``
+``sync_phase``    ``erh_sync_phase``                                       20,473 holds ``sync_freq``
+``detect_corr``   ``erh_detect_corr``                                      27,958 hard block of ``detect``
+``detect``        ``erh_detect``                                           17,576 holds ``detect_corr``
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,409
+``demap``         ``erh_demap``         LLR_WIDTH=6                        32,311
+``iter_stop``     ``erh_iter_stop``     ENGINES=8                          16,345
+``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,351
+``sync_release``  ``erh_sync_release``                                     7,873
+``detect_floor``  ``erh_detect_floor``                                     7,419
+``ingest``        ``erh_ingest``                                           3,066
+``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,891
 ``detect_mf``     ``erh_detect_mf``                                        5,700
+``detect_search`` ``erh_detect_search``                                    4,281
 ``sync_prepass``  ``erh_sync_prepass``                                     5,591
-``detect_floor``  ``erh_detect_floor``                                     6,304
-``sync_release``  ``erh_sync_release``                                     7,974
-``snr_calc``      ``erh_snr_calc``                                         10,407 also a hard block
-``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,624
-``sync_timing``   ``erh_sync_timing``                                      14,390 also a hard block
-``iter_stop``     ``erh_iter_stop``     ENGINES=8                          14,699
-``demap``         ``erh_demap``         LLR_WIDTH=6                        29,960
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,047
-``detect_corr``   ``erh_detect_corr``                                      27,971 also a hard block
-``sync_freq``     ``erh_sync_freq``                                        39,100 also a hard block
-``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          35,906 also a hard block
-``snr``           ``erh_snr``                                              36,710 holds ``snr_calc`` and ``snr_erase``
-``sync_phase``    ``erh_sync_phase``                                       18,780 holds ``sync_freq``
-``detect``        ``erh_detect``                                           16,544 holds ``detect_corr``
-``sync``          ``erh_sync``                                             37,244 holds ``sync_timing`` and ``sync_freq``
-``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,231 holds eight ``siso``
-================= ===================== ================================== ====== =======================================
+``iter_cap``      ``erh_iter_cap``                                         584
+``qpp``           ``erh_qpp``           ENGINES=8, MAX_K=6144              804
+``qpp_net_word``  ``erh_qpp_net``       ENGINES=8, WIDTH=9, INVERSE=1      589
+``qpp_net_ext``   ``erh_qpp_net``       ENGINES=8, WIDTH=8, INVERSE=0      473
+``qpp_net_llr``   ``erh_qpp_net``       ENGINES=8, WIDTH=6, INVERSE=0      435
+================= ===================== ================================== ====== ===================================================
 
 ``make pnr-run RUN=name`` makes one run again and prints its summary line. It
 remakes the hard blocks that the run holds only where their runs are missing.
@@ -1542,14 +1546,15 @@ summary counts such a run as a miss.
 
 The three lane networks of the decoder are separate runs because ``erh_qpp``
 computes the addresses only, and ``erh_iter`` instantiates the networks.
-``erh_iter`` holds the eight ``erh_siso`` engines as hard blocks and
-``erh_detect`` its correlator. ``erh_snr`` holds its calculator and its
-erasure stage. ``erh_sync`` holds its timing loop and the frequency stage of
-its phase loop, and ``erh_sync_phase`` holds the same frequency stage when it
-is laid out alone. The glue of ``erh_top`` itself (the reset synchronizer and
-the wiring between the units) is not laid out, and neither is a path that
-crosses a unit boundary. The unit's ports have the input and output delays
-below instead.
+``erh_iter`` contains ``erh_iter_engines``, which holds the eight ``erh_siso``
+engines as hard blocks, and the ``iter`` run lays out both. ``erh_detect``
+holds its correlator. ``erh_snr`` holds its known-symbol statistics, its
+calculator and its erasure stage. ``erh_sync`` holds its timing loop and the
+frequency stage of its phase loop, and ``erh_sync_phase`` holds the same
+frequency stage when it is laid out alone. The glue of ``erh_top`` itself (the
+reset synchronizer and the wiring between the units) is not laid out, and
+neither is a path that crosses a unit boundary. The unit's ports have the
+input and output delays below instead.
 
 Constraints
 ~~~~~~~~~~~
@@ -1572,18 +1577,17 @@ buffers it, so its timing before then would only mislead synthesis and the
 floorplan repair.
 
 A hard block is timed in its parent through the timing model of its own run,
-and that run assumes the input and output delays above. Each input pin of a
-hard block but ``rst_n`` must therefore be registered on the inside, or the
-logic behind it, with the setup of the register it reaches, must fit in
-800 ps. ``rst_n`` comes straight from the reset synchronizer of the top with
-no logic in the parent, so the recovery time of the whole reset tree of the
-block is timed in the parent against the rest of the period. Each output pin
-must come from a register, or its logic, with the clock to output time, must
-fit in 800 ps. Both are read from the timing model of the block at the slow
-corner, counted from its clock pin. A pin that needs more moves the miss into
-the parent, where it shows as a path into or out of the block. Measured
-figures gives the largest setup and clock to output time of the models of
-``sync_freq`` and ``sync_timing``.
+and that run assumes the input and output delays above. Every input pin of a
+hard block but ``rst_n`` therefore goes straight into a register inside the
+block, and the setup of that register, counted from the clock pin of the
+block, must fit in 800 ps. Every output pin leaves a register, and its clock
+to output time must fit in 800 ps as well. Both are read from the timing model
+of the block at the slow corner. A pin that needs more moves the miss into the
+parent, where it shows as a path into or out of the block. ``rst_n`` comes
+straight from the reset synchronizer of the top with no logic in the parent,
+so the recovery time of the whole reset tree of the block is timed in the
+parent against the rest of the period. Measured figures gives the largest
+input setup and clock to output time of every hard block.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -1600,7 +1604,12 @@ memory macros          ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_256x
                        ``fakeregfile_128x64``, with a 2 um placement halo
 memory placement       two columns at the left and right core edges, pins facing the core,
                        rows 4 um short of the pin edge (``syn/macro_place.tcl``), for
-                       ``erh_out``, ``erh_plan`` and ``erh_iter``; the macro placer elsewhere
+                       ``erh_out``, ``erh_plan`` and ``erh_iter``, and the macro placer in
+                       the other runs
+hard block placement   the eight ``erh_siso`` blocks of ``erh_iter`` in two rows of four
+                       between the memory columns, with channels of at least 15 um
+                       (``syn/hard_block_place.tcl``), and the macro placer in the other
+                       parents
 core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out`` and ``erh_iter``
 placement density      0.55
 hold margin            10 ps
@@ -1613,23 +1622,18 @@ The flow's own hold repair stops at added buffers of 20 % of the instances,
 which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
 fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 166.6 um tall and does not fit the core of its few cells at 40 %, so the run
-is at 12 %.
-On the final RTL ``erh_out`` left three spacing violations on M4 beside a
-macro pin at 40 %, and ``erh_iter`` stopped in global routing with the
-channels between its ``siso`` blocks short of tracks, so both runs are at 30 %
-to give the router more room.
+is at 12 %. ``erh_out`` left three spacing violations on M4 beside a macro pin
+at 40 %, and ``erh_iter`` stopped in global routing with the channels between
+its ``siso`` blocks short of tracks, so both runs are at 30 % to give the
+router more room.
 
 Every signal pin of the memory macros is on one long edge, on M4. The macro
-placer chooses among a few arrangements by wire length and timing. On the RTL
-of dbc49fe it turns the two ``fakeregfile_128x64`` macros of ``erh_out``, and
-those of ``erh_plan``, pin edge to pin edge under 5 um apart. The router left
-253 violations on M4 between the macros of ``erh_out``, exactly as on 5cdeffc,
-and ``erh_plan`` had left 344 there, mostly on M4. On the RTL of b233366,
-where ``erh_out`` passed, the placer turned both of its macros the same way,
-so the small change of the unit's logic since then was enough to move the
-placer to the other arrangement.
-``erh_iter`` (759 violations, nearly all on M4 at the pin edges of its
-register files) missed routing as well.
+placer chooses among a few arrangements by wire length and timing, and a small
+change of a unit's logic can move it from one to another. It has turned the
+two ``fakeregfile_128x64`` macros of ``erh_out``, and those of ``erh_plan``,
+pin edge to pin edge under 5 um apart, where the router left hundreds of
+violations on M4, and the register files of ``erh_iter`` missed routing at
+their pin edges in the same way.
 
 ``syn/macro_place.tcl`` therefore places the memories of these three runs
 itself. The first half of them, in name order, is stacked at the left core
@@ -1639,9 +1643,20 @@ edge with the pins facing left. The rows stop 4 um short of each macro
 wires. The pin edge is put a third of a track pitch inside an M5 track. With
 an M5 track on the pin edge itself, the router's M4 under each via came within
 spacing of the macro's power stripes, which left 1,898 violations on the right
-column of ``erh_iter``. The macro placer then places only the hard blocks. The
-script stops the run if a column is taller than the core or a memory has a
-signal pin off its left edge.
+column of ``erh_iter``. The script stops the run if a column is taller than
+the core or a memory has a signal pin off its left edge.
+
+The same script then calls ``syn/hard_block_place.tcl`` for the hard blocks,
+because the macro placer had packed the eight engines of ``erh_iter`` so
+closely that global routing ran out of tracks between them. The blocks are set
+in ``HARD_BLOCK_ROWS`` rows (two) between the memory columns and the strips in
+front of their pins, with equal channels between them and towards the core
+edges, in lane order along a serpentine so that lanes i and i + 1 are
+neighbours. Each origin is put on a common multiple of the M4 and M5 track
+pitches, the site width and a pair of rows, so that the pins of the block meet
+the tracks of the parent and the rails stay aligned. The script stops the run
+if the blocks differ in size or a channel is narrower than
+``HARD_BLOCK_CHANNEL`` (15 um).
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -1699,173 +1714,101 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr`` and ``make pnr-run``, on a shared
-8-core machine with at most three layout runs at a time and three threads each.
-The commit column gives the commit that each run recorded when it started. The
-layout figures are those of the RTL of 6a236b2. The units changed after it
-(``erh_plan_ring``, ``erh_ingest``, ``erh_detect_floor``,
-``erh_detect_search``, ``erh_sync_phase_loop`` and ``erh_snr_calc``) were not
-laid out or synthesized again. Runs recorded on af4cf8e and 1da85ba have the
-RTL of 6a236b2 for their units, because the later commits changed only
-``erh_detect_floor``, ``erh_snr_flag`` and ``erh_sync_phase_loop``, and so do
-the runs of ``qpp``, ``qpp_net_*``, ``iter_cap``, ``llrbuf``, ``detect_mf``,
-``detect_corr`` and ``sync_prepass``, whose RTL did not change after them.
-Three runs keep figures of an older RTL and were not made again on 6a236b2:
-``detect`` (8a25676), ``snr`` (5cdeffc) and ``sync`` (1af9abe). The run of
-``snr_calc`` on 6a236b2 met every layout check, but its equivalence check was
-still running when these figures were taken, so its row keeps the proof on
-dbc49fe. The block's RTL on dbc49fe differs from that of 6a236b2 only in the
-width of its SNR_REF input, whose added bits it does not read. Placed cells
-include buffers, tie, tap and fill cells, and the area is that of the cells and
-macros. Slacks are in picoseconds after extraction of the routed layout.
+The figures below come from one call of ``make pnr`` with three runs at a
+time (``PNR_JOBS=3``) and three threads each, on a shared 8-core machine on
+which ``make synth`` and ``make synth-margin`` also ran. The call took
+2,049 s. The commit column gives the commit that each run recorded when it
+started. The four commits differ only in documents, the known-issue list and
+testbench files, so every run has the RTL, constraints, flow settings and
+tool commands of 8c56c4f, and none recorded an uncommitted change. Placed
+cells include buffers, tie, tap and fill cells, and the area is that of the
+cells and macros. Slacks are in picoseconds after extraction of the routed
+layout.
 
-================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-run               commit  placed macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
-================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
-``qpp``           b9a948c 1,169  0      149        1485.6   1715.7   32.2    9.0     0   0        pass
-``qpp_net_llr``   8a25676 650    0      67         1693.3   1818.3   49.4    17.9    0   0        pass
-``qpp_net_ext``   b9a948c 810    0      89         1708.9   1824.5   34.1    12.5    0   0        pass
-``qpp_net_word``  b9a948c 982    0      104        1602.0   1775.0   36.1    12.7    0   0        pass
-``iter_cap``      b9a948c 1,412  0      158        1609.7   1772.2   33.3    10.4    0   0        pass
-``ingest``        b9a948c 4,594  0      571        735.4    1360.3   50.8    8.3     0   0        pass
-``snr_erase``     af4cf8e 21,003 0      2,620      128.6    1074.1   70.7    7.9     0   0        pass
-``llrbuf``        b9a948c 29,142 144    52,696     534.9    1295.6   77.5    8.9     0   0        pass
-``detect_search`` 6a236b2 7,321  0      890        232.3    1117.5   63.8    9.0     0   0        pass
-``detect_mf``     a1cb45e 8,148  0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
-``sync_prepass``  5cdeffc 7,103  0      917        250.0    745.6    73.3    7.9     0   0        pass
-``detect_floor``  6a236b2 10,661 0      1,337      146.2    1073.1   72.3    7.6     0   0        pass
-``sync_release``  af4cf8e 18,990 1      5,308      1175.7   1661.7   63.0    9.1     0   0        pass
-``snr_calc``      dbc49fe 13,966 0      1,685      40.7     1015.9   74.3    8.8     0   0        pass
-``out``           1da85ba 14,138 2      2,244      1056.9   1095.5   75.9    9.2     0   0        pass
-``sync_timing``   af4cf8e 19,878 0      2,585      216.2    1069.3   74.0    7.4     0   0        pass
-``iter_stop``     af4cf8e 18,875 0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
-``demap``         af4cf8e 41,156 0      5,324      171.5    1120.4   72.2    8.0     0   0        pass
-``plan``          af4cf8e 44,637 2      6,000      446.2    1238.4   73.8    7.9     0   0        pass
-``detect_corr``   8a25676 39,792 0      5,435      122.1    1099.7   71.0    6.1     0   0        pass
-``sync_freq``     af4cf8e 56,244 0      7,512      270.4    1546.0   74.7    8.0     0   0        pass
-``siso``          af4cf8e 57,119 0      7,164      954.8    1440.2   71.6    8.1     0   0        pass
-``snr``           5cdeffc 55,989 2      13,404     38.7     1034.0   65.7    6.5     0   0        pass
-``sync_phase``    6a236b2 36,083 1      20,298     43.9     1042.6   71.0    7.5     0   0        pass
-``detect``        8a25676 32,440 1      15,796     132.6    1097.8   65.3    7.6     0   0        pass
-``sync``          1af9abe 61,081 5      39,089     33.2     1035.4   73.5    7.4     0   0        pass
-``iter``          1da85ba 99,054 22     127,594    -92.6    868.9    64.8    4.2     0   0        pass
-================= ======= ====== ====== ========== ======== ======== ======= ======= === ======== ===========
+================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
+run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
+================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
+``siso``          8c56c4f 55,752  0      7,121      1117.5   1603.5   62.7    9.2     0   0        pass
+``iter``          0ebb144 109,605 22     132,671    208.1    1073.4   34.6    6.1     3   0        pass
+``snr_calc``      8c56c4f 20,269  0      2,464      136.3    1452.8   67.8    8.7     0   0        pass
+``snr_erase``     8c56c4f 20,657  0      2,682      354.4    1590.3   76.7    8.5     0   0        pass
+``snr_known``     40f8e2d 9,472   0      1,181      180.3    1498.1   74.4    7.2     0   0        pass
+``snr``           0ebb144 75,382  3      22,482     128.6    1096.9   68.5    8.8     0   0        pass
+``sync_freq``     40f8e2d 56,566  0      7,537      365.1    1563.1   73.1    7.0     0   0        pass
+``sync_timing``   40f8e2d 19,866  0      2,588      171.9    1485.8   73.5    8.7     0   0        pass
+``sync``          0ebb144 64,739  5      39,722     36.2     1028.2   68.1    6.1     0   0        pass
+``sync_phase``    0ebb144 35,467  1      20,310     30.2     1030.1   72.1    6.2     0   0        pass
+``detect_corr``   40f8e2d 38,191  0      5,309      485.8    1607.3   70.0    6.9     0   0        pass
+``detect``        0ebb144 33,763  1      16,075     121.9    1062.0   74.1    8.4     0   0        pass
+``plan``          40f8e2d 44,999  2      6,050      445.1    1241.0   76.1    9.0     6   0        pass
+``demap``         40f8e2d 43,500  0      5,622      166.1    1162.9   73.0    8.5     0   0        pass
+``iter_stop``     40f8e2d 18,875  0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
+``out``           2b44b59 14,199  2      2,255      991.0    1483.5   77.7    9.3     0   0        pass
+``sync_release``  2b44b59 18,891  1      5,318      1172.5   1617.6   49.2    7.1     0   0        pass
+``detect_floor``  2b44b59 10,490  0      1,320      173.1    1118.9   75.6    8.5     0   0        pass
+``ingest``        2b44b59 4,588   0      572        719.9    1352.0   64.4    8.9     0   0        pass
+``llrbuf``        2b44b59 33,242  144    52,902     287.1    1165.5   66.5    5.1     0   0        pass
+``detect_mf``     2b44b59 8,148   0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
+``detect_search`` 2b44b59 7,277   0      886        194.4    1107.0   55.8    9.2     0   0        pass
+``sync_prepass``  2b44b59 7,103   0      917        250.0    745.6    73.3    7.9     0   0        pass
+``iter_cap``      2b44b59 1,412   0      158        1609.7   1772.2   33.3    10.4    0   0        pass
+``qpp``           2b44b59 1,169   0      149        1485.6   1715.7   32.2    9.0     0   0        pass
+``qpp_net_word``  0ebb144 982     0      104        1602.0   1775.0   36.1    12.7    0   0        pass
+``qpp_net_ext``   0ebb144 810     0      89         1708.9   1824.5   34.1    12.5    0   0        pass
+``qpp_net_llr``   0ebb144 650     0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
-On the final RTL ``iter`` misses setup at WC by 92.6 ps at 30 %
-utilization. At 40 %, where it had passed on dbc49fe, global routing stopped
-with the channels between its ``siso`` blocks short of tracks, after the
-engine's arithmetic changed for timing. Both attempts are listed in
-``dv/known_issues.list``. ``out`` left three spacing violations on M4 at 40 %
-and passes at 30 %.
+Two runs miss a check, both at the router. ``iter`` left three violations on
+M4 (an end-of-line spacing and two metal spacings) where one net reaches a pin
+of its extrinsic memory ``u_ext_ram`` (row 4, column 0), and ``plan`` left six
+of the same kinds where two nets reach pins of its entry memory
+``u_ring.u_entries.u_entry_ram`` (row 0, column 1). Both memories stand in the
+columns of ``syn/macro_place.tcl``. Every other figure of the two runs meets
+its check, and every other run meets every check of Pass criteria. The report
+of ``make pnr`` counts 26 of 28 runs as met, and the target fails.
 
-Every one of the eighteen runs made on the RTL of dbc49fe met every check.
-``out``, ``plan`` and ``iter`` route clean with the memories in edge columns,
-all three at the default 40 % utilization. ``out`` and ``plan`` also passed at
-30 %, their earlier setting. ``iter`` took three attempts with the columns. In
-the first, the right column stood on an M5 track and left 1,898 violations. In
-the second, at 20 % utilization, it
-routed clean and its netlist was proven, but setup at WC missed by 23.3 ps
-(total -160.6 ps). The clock tree of that 787 um die had 656 ps of latency at
-the registers, because it is balanced against the insertion delay of the
-``siso`` blocks behind their clock gate. The inputs, whose minimum delay of
-50 ps counts from the ideal clock, then took so many hold buffers at BC that a
-path from ``llr_full_valid`` missed setup at WC. At 40 % the die is 558 um wide
-and the latency 579 ps. The worst setup path is the same kind of input path,
-now with 126.5 ps to spare.
+The ``iter`` die is about 656 um wide. Its clock tree has 512.5 to 741.6 ps of
+latency at WC (229.1 ps of skew), and hold repair added
+22,157 buffers: 14,807 by the flow's own repair, which stopped at its buffer
+limit, and 7,350 by ``syn/hold_repair.tcl``. The power grid left 320 M5 to M6
+vias of VSS uninserted near the top edge of each row of engines, which Pass
+criteria does not check.
 
-For release 1.0 every input and output pin of the six hard blocks was
-registered inside the block, and the engines of ``erh_iter`` are placed by
-``syn/hard_block_place.tcl`` in two rows of four between the memory columns.
-The runs below were made with ``make pnr-run`` on the commits named, before
-the release commit, and each met every check of Pass criteria, its routed
-netlist proven in both steps. The port figures are the largest setup and clock
-to output in the block's timing model at the slow corner, ``rst_n`` excepted,
-in picoseconds. The table above keeps the older runs, and no run has yet been
-made on the release commit.
+The timing model that each hard-block run writes gives these largest figures
+at the slow corner, in picoseconds from the clock pin of the block. A figure
+is the largest entry of the pin's table over the clock slew and the load that
+the model spans, and the figure of ``rst_n`` is given apart from the other
+inputs.
 
-=============== ======= ======== ======= ======= ========================= ==============================
-run             commit  setup WC hold WC hold BC input setup               clock to output
-=============== ======= ======== ======= ======= ========================= ==============================
-``detect_corr`` 3a2f660 485.8    70.0    6.9     331.2 (``det_mf_i``)      678.3 (``det_corr_cand_stat``)
-``siso``        8963324 1117.5   62.7    9.2     287                       387
-``iter``        123ac81 509.0    39.5    6.0
-``snr_calc``    3912436 123.3    60.7            221.0 (``fin_kurt_root``) 669.8 (``ref_scale``)
-``snr_erase``   9914cc5 354.4    76.7            281.6 (``snr_uw_noise``)  671.4 (``ers_dec_last``)
-``snr``         9914cc5 96.2
-``sync_timing`` a0ffb28 172.8                    270.3 (``tim_cap_time``)  739.9 (``tim_buffer_used``)
-``sync_freq``   a0ffb28 365.1                    386.7 (``fq_pilot_q``)    718.7 (``fq_job_pilot_start``)
-=============== ======= ======== ======= ======= ========================= ==============================
+=============== =============================== ==================================== =========
+run             input setup                     clock to output                      ``rst_n``
+=============== =============================== ==================================== =========
+``siso``        365.9 (``iter_alpha_init[75]``) 739.7 (``siso_alpha_edge[85]``)      736.1
+``snr_calc``    234.5 (``tap_dd_total[26]``)    692.9 (``ref_scale[7]``)             766.7
+``snr_erase``   281.6 (``snr_uw_noise[9]``)     671.4 (``ers_dec_last``)             483.3
+``snr_known``   241.2 (``snr_wr_ptr[0]``)       820.5 (``snr_block_coh_b[8]``)       346.2
+``sync_freq``   386.7 (``fq_pilot_q[3]``)       695.1 (``fq_job_payload_start[15]``) 848.2
+``sync_timing`` 258.0 (``tim_cap_time[24]``)    741.5 (``tim_buffer_used[11]``)      303.0
+``detect_corr`` 331.2 (``det_mf_i[1]``)         678.3 (``det_corr_cand_stat[0]``)    760.1
+=============== =============================== ==================================== =========
 
-``tim_grant`` now needs 240.7 ps, ``tim_read`` 711.2 ps and ``tim_truncated``
-704.0 ps, against 607.3, 1,972.3 and 1,971.6 ps before, and
-``cfg_det_energy`` 300.2 ps against 2,231 ps in synthesis. The ``iter`` run
-needed about 23,000 hold buffers behind a clock tree of about 450 ps at the
-slow corner, and its power grid left 320 M5 to M6 vias uninserted at the top
-edge of each row of engines, which Pass criteria does not check. ``erh_iter``
-was split into ``erh_iter`` and ``erh_iter_engines`` after its run.
+Every input figure is under the 800 ps input delay, the largest being
+386.7 ps (``fq_pilot_q`` of ``sync_freq``). Every output figure is under the
+800 ps output delay except two of ``snr_known``, which miss the rule:
+``snr_block_coh_b[8]`` needs 820.5 ps and ``snr_block_coh_b[40]`` 811.0 ps.
+Both figures are at the largest clock slew (304 ps) and load (92 fF) of their
+tables. At the smallest load ``snr_block_coh_b[8]`` needs 454 to 519 ps over
+the clock slews of the table, and the ``snr`` run, which times these outputs
+into their real loads, met setup at WC with 128.6 ps. The figure of ``rst_n``
+is the recovery of the reset tree inside the block, which the parent times
+against the rest of the period. Inputs that a block does not read, and
+outputs that synthesis ties to a constant (the low three bits of
+``snr_da_count`` and bit 23 of ``det_corr_cand_power``), have no arc in the
+model.
 
-On dc35545 every input of ``sync_freq`` and every input but ``tim_grant`` of
-``sync_timing`` is registered, and the setup misses of ``sync_phase`` and
-``sync`` at the boundary of ``sync_freq`` (320.7 and 22.8 ps on 5cdeffc) are
-gone. The timing models of the two blocks (``sync_freq`` on dc35545,
-``sync_timing`` on 1af9abe) give these largest figures at the slow corner, in
-picoseconds from the clock pin of the block:
-
-=============== ===================== ============== =========================
-block           input setup           rst_n recovery clock to output
-=============== ===================== ============== =========================
-``sync_freq``   410.2 (``fq_uw_q``)   472.8          714.9 (``fq_job_last``)
-``sync_timing`` 607.3 (``tim_grant``) 354.3          1,972.3 (``tim_read``)
-=============== ===================== ============== =========================
-
-Two outputs of ``sync_timing`` exceed the 800 ps output delay, ``tim_read``
-(1,972.3 ps) and ``tim_truncated`` (1,971.6 ps). ``tim_sym_valid`` took
-814.5 ps on dc35545 and 722.3 ps on 1af9abe, where it comes from a register of
-the interpolator. ``tim_read`` is the fetch request, formed in the clock of the
-grant from the comparisons of the fetch address with the written and the
-captured end. Meeting the rule needs a request that is registered a clock
-ahead. ``sync`` met setup with these outputs, and the miss of the rule is
-listed in ``dv/known_issues.list``. On d6d63fe the model of ``sync_freq``
-gives 386.6 ps (``fq_mid``), 465.6 ps and 712.0 ps (``fq_busy``).
-
-The reset removal paths of ``sync``, which missed hold at BC by 8.3 ps on
-5cdeffc, had 121 ps of slack on dc35545 and 137 ps on 1af9abe, after the hold
-repair of the flow. On dc35545 the run met hold at BC by 0.41 ps only, on the
-address pin ``addr_in[9]`` of the symbol buffer macro of ``erh_sync_release``.
-A trial with a 25 ps repair margin met hold there by 3.07 ps at the cost of
-4,359 more placed cells, so the run keeps the 10 ps of the flow configuration.
-On 1af9abe the worst hold path at BC is a register of ``erh_sync`` itself, with
-7.38 ps.
-
-On 5cdeffc the routed netlist of ``snr_calc`` was not proven. The single
-check from the RTL to the routed netlist ended undecided at its 1,200 s budget
-with 138 compare points open. Because ``make pnr`` then skips ``snr``, that run
-was made on its own with the abstract of ``snr_calc`` as it stood, and met
-every check. The same check against the synthesized netlist passed in 50 s,
-so the check was split there into the two steps of Pass criteria.
-``snr_calc`` was laid out again on dbc49fe, whose RTL of ``erh_snr_calc`` is
-that of 5cdeffc. The layout gave the same figures, and the two steps passed in
-106 s and 3 s of wall time on the shared machine. A gate of this routed
-netlist that was changed by hand in a copy failed the second step.
-``make build/pnr/snr/run.done`` then laid out ``snr_erase`` and ``snr`` on
-dbc49fe with the two-step check, and both met every check. ``snr_erase`` gave
-the figures of its row. ``snr``, whose RTL changed after 5cdeffc, had 56,511
-placed cells and 13,457 um2, setup slacks of 23.4 ps at WC and 1030.6 ps at
-BC, and hold slacks of 70.5 ps at WC and 7.1 ps at BC. The other runs of the
-table were proven by the single check.
-
-The gate-level runs were repeated on the final RTL (6a236b2) with
-``make gate``. The default build synthesized to 593,220 cells, 136,319 of them
-registers. Both runs passed. Every control output was known in all 414 judged
-clocks, and ``decode_k1024`` decoded its burst to the transmitted payload. The
-synthesis took 133 s and the two simulations 147 s on the shared machine.
-Before that they were repeated on dbc49fe with ``make gate``. The default
-build synthesized to 572,938 cells, 128,131 of them registers, with the cells
-that the flow does not use left out and 165 memory macros included. Both runs
-passed. Every control output was known in all 414 judged clocks, from the
-third clock of reset on, and ``decode_k1024`` decoded its burst to the
-transmitted payload. On the shared machine under heavy load, ``make gate``
-took 484 s, of which synthesis took 226 s and the two simulations 256 s, and
-a second ``make gate`` on the same RTL, which skips synthesis, took 88 s. On
-b233366 the netlist had 498,294 cells and 166 macros, and both runs passed as
-well.
+``make gate`` ran at the end of ``make pnr``, with the RTL of 8c56c4f and the
+top-level testbench of 71339aa. The default build synthesized to 606,227
+cells, 142,020 of them registers and 165 of them memory macros. Both runs
+passed. Every control output was known in all 414 judged clocks, and
+``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
+took 142 s and the two simulations 107 s on the shared machine.

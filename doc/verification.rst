@@ -184,36 +184,31 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,780 ps
-     - met by the synthesis estimate with 2 ps to spare, 523,313 cells, on the
-       RTL of 6a236b2; not run since the changes to the plan, front end, phase
-       loop and SNR unit
+     - met by the synthesis estimate with 5.9 ps to spare, 533,912 cells, on the
+       RTL of 8c56c4f
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
-     - 1,500 endpoints of the ``make synth`` ideal-clock report over 2,780 ps
-       (worst -421.6 ps, 669 of them in erh_sync) and 4,518 more over 2,500 ps;
-       the clock shortened to 2,500 ps was met by the synthesis estimate with
-       47 ps before the last changes, not repeated; missed
+     - missed: the clock shortened to 2,500 ps is missed by 30.9 ps by the
+       synthesis estimate, and the ``make synth`` ideal-clock report has 1,728
+       endpoints over 2,780 ps (worst -523.2 ps, 956 of them in erh_sync) and
+       4,141 more over 2,500 ps, on the RTL of 8c56c4f
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
-     - missed: every run made on the RTL of 6a236b2 meets every layout check
-       but erh_iter, which misses setup at WC by 92.6 ps at 30 % utilization
-       and global routing at 40 %; erh_out, erh_plan and erh_sync_phase pass,
-       the latter since the hard-block inputs are registered; detect, snr and
-       sync keep figures of older RTL
+     - missed: 26 of 28 runs on the RTL of 8c56c4f meet every check; iter and
+       plan leave 3 and 6 violations on M4 at a memory pin and meet every other
+       check
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - every routed run proven; erh_snr_calc in two steps on dbc49fe, its run
-       on the RTL of 6a236b2 still in the checker when the figures were taken
+     - all 28 routed netlists proven in both steps, on the RTL of 8c56c4f
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of the RTL of 6a236b2 (593,220 cells); not run
-       since
+     - both pass on the netlist of the RTL of 8c56c4f (606,227 cells)
      - ``make gate``
 
 Test plan

@@ -95,12 +95,14 @@ requirements. The reasons for every missed figure are in
      - none dropped, last byte within 60 us
      - none dropped, worst 45.96 us
      - ``make long`` (``top_throughput``)
-   * - Es/N0 bias, -2 to 16 dB, bursts alone and back to back
+   * - Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set, bursts alone and
+       back to back
      - within 0.3 dB
      - within 0.11 dB in the SNR unit, within 0.15 dB through the whole chain
        with a noise step between points
      - ``make long`` (``snr_demap_sweep``, ``top_snr_sweep_*``)
-   * - Es/N0 standard deviation, -2 to 16 dB, alone and back to back
+   * - Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set,
+       alone and back to back
      - at most 0.5 dB
      - at most 0.30 dB at -2 dB and 0.22 dB elsewhere in the SNR unit, at most
        0.33 dB at -2 dB and 0.24 dB elsewhere through the whole chain
@@ -425,6 +427,17 @@ then a burst once the reference is ready), ``top_esn0_ref_disabled`` (ENABLE
 clear, then set) and ``top_esn0_ref_warm`` (six MODCODs with the reference
 ready) demand the bit. ``top_descriptor_slots`` plays two bursts whose
 captures end shortly after their UW and a third that must decode.
+
+The Es/N0 sweeps ``top_snr_sweep_qpsk`` and ``top_snr_sweep_16apsk`` take
+the bias and standard deviation of each point over the SNR unit's descriptors
+with ESN0_REF set, and print how many were set and clear beside the figures
+over every measured burst. A point fails when fewer than nine in ten of its
+bursts give a descriptor with ESN0_REF set. The run also fails unless the
+reference is known to be ready after the settling at the nominal noise before
+the first point. With the AGC and DC removal off nothing empties it
+afterwards, so ESN0_REF must be set on every measured burst whose reference
+age, counted from the last block that must have completed before START, stays
+below AGE_FULL.
 
 ``+ERH_FRONT`` draws the front end of the run from a generator of its own.
 The AGC and DC removal are each enabled in half of the runs, DC removal with

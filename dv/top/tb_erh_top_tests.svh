@@ -1860,25 +1860,38 @@
       end
     endfunction
 
-    // Bursts of one point, each in its own capture or back to back with 8-symbol guards.
-    task snr_point(int modcod, int kbits, real esn0_db, int count, bit stream, ref int missed);
+    // Bursts of one point, each in its own capture or back to back with 8-symbol guards. The
+    // figures are taken over the reports with ESN0_REF set, the population of the goal, and the
+    // bit must be set wherever a ready reference, SNR_REF.ENABLE and the age leave no other value.
+    task snr_point(int modcod, int kbits, real esn0_db, int count, bit stream, bit ref_ready, ref int missed,
+                   ref int ref_total, ref int clear_total);
       erh_capture capture;
       erh_burst bursts[$];
       erh_entry single[$];
       int record_of[$];
+      longint starts[$];
       longint base;
       longint uw_time;
       longint last_time;
+      longint age;
       int guard;
       int start;
       int measured;
+      int with_ref;
+      int without_ref;
+      int due;
+      int due_clear;
       int fades;
       int erased;
       real error;
       real sum;
       real sum_sq;
+      real sum_all;
+      real sum_sq_all;
       real bias;
       real spread;
+      real bias_all;
+      real spread_all;
 
       guard = 8 * ERH_SAMPLES_PER_SYMBOL;
       for (int n = 0; n < count; n++)
@@ -1893,6 +1906,7 @@
           uw_time = base + 300;
           for (int n = first; n < last; n++) begin
             single.push_back(entry_of(uw_time - guard / 2, 128, modcod, kbits, n));
+            starts.push_back(uw_time - guard / 2);
             uw_time += bursts[n].length + guard;
           end
           last_time = uw_time - guard + TRAILER;
@@ -1915,6 +1929,7 @@
           capture = make_capture(int'(last_time - base + 1), base);
           place(capture, bursts[n], uw_time);
           single.push_back(entry_of(base + 300, 128, modcod, kbits, n));
+          starts.push_back(base + 300);
           start = erh_snr_probe_pkg::done_slot.size();
           play_measured(capture, single, last_time);
           take_records(single, start, record_of);
@@ -1923,10 +1938,16 @@
 
       // each burst's descriptor out of erh_snr
       measured = 0;
+      with_ref = 0;
+      without_ref = 0;
+      due = 0;
+      due_clear = 0;
       fades = 0;
       erased = 0;
       sum = 0.0;
       sum_sq = 0.0;
+      sum_all = 0.0;
+      sum_sq_all = 0.0;
       foreach (record_of[n]) begin
         int at;
         at = record_of[n];
@@ -1935,22 +1956,55 @@
           continue;
         end
         error = erh_snr_probe_pkg::done_esn0[at] / 256.0 - esn0_db;
-        sum += error;
-        sum_sq += error * error;
+        sum_all += error;
+        sum_sq_all += error * error;
+        if (erh_snr_probe_pkg::done_ref[at]) begin
+          sum += error;
+          sum_sq += error * error;
+          with_ref++;
+        end else begin
+          without_ref++;
+        end
         fades += erh_snr_probe_pkg::done_fade[at];
         erased += erh_snr_probe_pkg::done_erased[at];
         measured++;
+
+        // The age is counted from the last block that must have completed before START, so it
+        // can only read high. One unit of margin keeps an age step during the take out of the check.
+        age = (bursts[n].uw_time + REF_TAKE_REACH - last_block_by(starts[n])) / REF_BLOCK;
+        if (ref_ready && !front_moved && snr_ref_value[ERH_SNR_REF_ENABLE_BIT]
+            && age < longint'(snr_ref_value[11:0])) begin
+          due++;
+          if (!erh_snr_probe_pkg::done_ref[at]) due_clear++;
+        end
       end
+      ref_total += with_ref;
+      clear_total += without_ref;
+
       // a burst that was not detected has no estimate, and a point with few estimates is no measurement
       if (measured < 2 || 10 * measured < 9 * count) begin
         fail($sformatf("MODCOD %0d at %.1f dB: %0d of %0d bursts measured", modcod, esn0_db, measured, count));
         if (measured < 2) return;
       end
-      bias = sum / measured;
-      spread = $sqrt((sum_sq - measured * bias * bias) / (measured - 1));
-      $display("snr MODCOD %0d K %0d %s %6.1f dB, noise rms %.0f: bias %.3f dB, std %.3f dB over %0d of %0d bursts, %0d fade flags, %0d erased",
-               modcod, kbits, stream ? "stream" : "alone", esn0_db, noise_rms, bias, spread, measured, count, fades,
-               erased);
+      bias_all = sum_all / measured;
+      spread_all = $sqrt((sum_sq_all - measured * bias_all * bias_all) / (measured - 1));
+      bias = 0.0;
+      spread = 0.0;
+      if (with_ref >= 2) begin
+        bias = sum / with_ref;
+        spread = $sqrt((sum_sq - with_ref * bias * bias) / (with_ref - 1));
+      end
+      $display("snr MODCOD %0d K %0d %s %6.1f dB, noise rms %.0f: bias %.3f dB, std %.3f dB over %0d of %0d bursts with ESN0_REF set, %0d clear, %0d checked; all %0d measured: bias %.3f dB, std %.3f dB; %0d fade flags, %0d erased",
+               modcod, kbits, stream ? "stream" : "alone", esn0_db, noise_rms, bias, spread, with_ref, count,
+               without_ref, due, measured, bias_all, spread_all, fades, erased);
+      if (due_clear != 0)
+        fail($sformatf("MODCOD %0d %s at %.1f dB: ESN0_REF clear on %0d of %0d reports with a ready reference under AGE_FULL",
+                       modcod, stream ? "stream" : "alone", esn0_db, due_clear, due));
+      if (with_ref < 2 || 10 * with_ref < 9 * count) begin
+        fail($sformatf("MODCOD %0d %s at %.1f dB: ESN0_REF set on %0d of %0d bursts", modcod,
+                       stream ? "stream" : "alone", esn0_db, with_ref, count));
+        if (with_ref < 2) return;
+      end
       if (bias > 0.3 || bias < -0.3 || spread > 0.5)
         fail($sformatf("snr target missed for MODCOD %0d %s at %.1f dB", modcod, stream ? "stream" : "alone",
                        esn0_db));
@@ -1964,6 +2018,9 @@
       int kbits;
       int count;
       int missed;
+      int ref_total;
+      int clear_total;
+      bit ref_ready;
       real steps[3] = '{0.0, -3.0, -1.5};
 
       if (!$value$plusargs("ERH_MODCOD=%d", modcod)) modcod = 0;
@@ -1973,15 +2030,27 @@
       settle_floor(LEAD_IN);
       u_sink.ready_percent = 100;
       missed = 0;
+      ref_total = 0;
+      clear_total = 0;
+      ref_ready = 0;
       // The noise level steps between points, so that a noise reference that never follows it
       // gives a wrong Es/N0. The level stays put within a point.
       for (int db = -2; db <= 16; db += 2) begin
         noise_rms = 181.0 * 10.0 ** (steps[((db + 2) / 2) % 3] / 20.0);
         settle_noise(24 * 1024);
-        snr_point(modcod, kbits, db, count, 1'b0, missed);
-        snr_point(modcod, kbits, db, count, 1'b1, missed);
+
+        // Readiness is known only where the first blocks pass the gate at the nominal noise. Once
+        // ready, only an AGC restart clears the count of blocks, so it holds over the later steps.
+        if (!ref_ready && !front_moved && noise_rms == NOMINAL_NOISE_RMS && reset_noise_rms == NOMINAL_NOISE_RMS
+            && reference_blocks(driver.accepted) >= REF_BLOCKS)
+          ref_ready = 1;
+        if (!ref_ready) fail($sformatf("noise reference not known ready at %0d dB", db));
+
+        snr_point(modcod, kbits, db, count, 1'b0, ref_ready, missed, ref_total, clear_total);
+        snr_point(modcod, kbits, db, count, 1'b1, ref_ready, missed, ref_total, clear_total);
       end
-      $display("%0d bursts without an Es/N0 from the SNR unit", missed);
+      $display("%0d bursts without an Es/N0 from the SNR unit, ESN0_REF set on %0d and clear on %0d of the others",
+               missed, ref_total, clear_total);
       noise_rms = 181.0;
     endtask
 

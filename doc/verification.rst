@@ -186,31 +186,31 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,780 ps
-     - met by the synthesis estimate with 5.9 ps to spare, 533,912 cells, on the
-       RTL of 8c56c4f
+     - met by the synthesis estimate with 94 ps to spare, 535,686 cells, on
+       the release commit 22c0dbe
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
-     - missed: the clock shortened to 2,500 ps is missed by 30.9 ps by the
-       synthesis estimate, and the ``make synth`` ideal-clock report has 1,728
-       endpoints over 2,780 ps (worst -523.2 ps, 956 of them in erh_sync) and
-       4,141 more over 2,500 ps, on the RTL of 8c56c4f
+     - met by the synthesis estimate of the clock shortened to 2,500 ps with
+       67 ps to spare, on 22c0dbe; the ideal-clock report of ``make synth``
+       has 692 endpoints over 2,780 ps (worst -427.0 ps, 320 of them in
+       erh_sync) and 3,436 more over 2,500 ps, which the layout runs, not
+       that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
-     - missed: 26 of 28 runs on the RTL of 8c56c4f meet every check; iter and
-       plan leave 3 and 6 violations on M4 at a memory pin and meet every other
-       check
+     - 28 of 28 runs meet every check in one call on 22c0dbe; worst setup
+       30.2 ps at WC (sync_phase), worst hold 5.1 ps at BC (llrbuf)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on the RTL of 8c56c4f
+     - all 28 routed netlists proven in both steps, on 22c0dbe
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of the RTL of 8c56c4f (606,227 cells)
+     - both pass on the netlist of 22c0dbe (606,720 cells)
      - ``make gate``
 
 Test plan
@@ -1443,24 +1443,23 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the RTL of 8c56c4f, beside ``make pnr`` on the same
-machine.
+Both targets were run on the release commit (22c0dbe), beside ``make pnr``
+on the same machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,780 ps)      ``make synth-margin`` (2,500 ps)
 ========================================== ============================== ==============================
-cells                                      533,912                        536,519
-registers                                  142,020                        142,020
-slack of the layout estimate               5.9 ps                         -30.9 ps
-worst endpoint of the ideal-clock report   -523.2 ps (``erh_sync``)       -474.8 ps (``erh_detect``)
-endpoints late at the run's clock          1,728                          1,228
-endpoints late at 2,500 ps                 5,869                          1,228
+cells                                      535,686                        536,474
+registers                                  142,061                        142,061
+slack of the layout estimate               94 ps                          67 ps
+worst endpoint of the ideal-clock report   -427.0 ps (``erh_sync``)       -367.2 ps (``erh_snr``)
+endpoints late at the run's clock          692                            998
+endpoints late at 2,500 ps                 4,128                          998
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,780 ps by the layout estimate with 5.9 ps to spare.
-``make synth-margin`` misses 2,500 ps by 30.9 ps, so the 280 ps margin is not
-met. The latest path of its estimate runs from ``tim_ki_shift`` to
-``tim_integral`` in ``erh_sync_timing_loop``.
+``make synth`` meets 2,780 ps by the layout estimate with 94 ps to spare, and
+``make synth-margin`` meets 2,500 ps with 67 ps, so the 280 ps margin is met
+by the estimate.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
 those over 2,780 ps with their worst slack and those between 2,500 and
@@ -1471,14 +1470,14 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,780 ps worst slack 2,500 to 2,780   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   956           -523.2 ps   1,085            0.2 ps
-``erh_snr``    417           -430.8 ps   632              0.6 ps
-``erh_detect`` 181           -474.7 ps   443              0.4 ps
-``erh_demap``  121           -280.0 ps   352              1.0 ps
-``erh_plan``   30            -113.5 ps   56               200.2 ps
-``erh_iter``   12            -85.3 ps    1,401            4.5 ps
-``erh_out``    11            -287.2 ps   160              148.6 ps
-``erh_ingest`` 0                         12               89.9 ps
+``erh_sync``   320           -427.0 ps   1,466            1.4 ps
+``erh_snr``    176           -298.0 ps   574              1.1 ps
+``erh_detect`` 146           -315.3 ps   406              2.6 ps
+``erh_demap``  32            -197.3 ps   252              2.9 ps
+``erh_iter``   14            -115.2 ps   612              24.9 ps
+``erh_plan``   2             -75.8 ps    49               122.9 ps
+``erh_ingest`` 2             -6.7 ps     64               12.5 ps
+``erh_out``    0                         13               8.4 ps
 ============== ============= =========== ================ ==============
 
 The counts are readings of one netlist and not properties of a unit. Area
@@ -1508,8 +1507,8 @@ the unit's. A hard block need not be a direct child of the run's top, and
 several blocks of one run are joined by ``+`` in ``HARD_BLOCK_RUNS``. The runs
 are listed in ``syn/runs.list``, and every unit of the block is the top of at
 least one run. The hard blocks and the runs that hold them are listed first,
-and the small units after them. In the release call of ``make pnr``, however,
-make started the five runs that hold hard blocks after every other run. The
+and the small units after them. Make starts the hard blocks first, but defers
+a run that waits for its hard blocks until it has started every other run. The
 cells are those of synthesis, memory macros and hard blocks included, as the
 run's own cell statistics count them:
 
@@ -1520,8 +1519,8 @@ run               top                   parameters                         cells
 ``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,537 holds eight ``siso``
 ``snr_calc``      ``erh_snr_calc``                                         13,335 hard block of ``snr``
 ``snr_erase``     ``erh_snr_erase``                                        13,329 hard block of ``snr``
-``snr_known``     ``erh_snr_known``                                        6,819  hard block of ``snr``
-``snr``           ``erh_snr``                                              38,744 holds ``snr_calc``, ``snr_erase`` and ``snr_known``
+``snr_known``     ``erh_snr_known``                                        6,965  hard block of ``snr``
+``snr``           ``erh_snr``                                              37,524 holds ``snr_calc``, ``snr_erase`` and ``snr_known``
 ``sync_freq``     ``erh_sync_freq``                                        38,373 hard block of ``sync`` and ``sync_phase``
 ``sync_timing``   ``erh_sync_timing``                                      13,886 hard block of ``sync``
 ``sync``          ``erh_sync``                                             37,589 holds ``sync_timing`` and ``sync_freq``
@@ -1618,7 +1617,8 @@ hard block placement   the eight ``erh_siso`` blocks of ``erh_iter`` in two rows
                        between the memory columns, with channels of at least 15 um
                        (``syn/hard_block_place.tcl``), and the macro placer in the other
                        parents
-core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out`` and ``erh_iter``
+core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out`` and ``erh_plan``,
+                       28 % for ``erh_iter``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -1631,9 +1631,11 @@ which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
 fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 166.6 um tall and does not fit the core of its few cells at 40 %, so the run
 is at 12 %. ``erh_out`` left three spacing violations on M4 beside a macro pin
-at 40 %, and ``erh_iter`` stopped in global routing with the channels between
-its ``siso`` blocks short of tracks, so both runs are at 30 % to give the
-router more room.
+at 40 %, and so did ``erh_plan`` (six), so both runs are at 30 % to give the
+router more room. ``erh_iter`` stopped in global routing at 40 % with the
+channels between its ``siso`` blocks short of tracks. At 30 % the release RTL
+left three violations on M4 at a pin of its extrinsic memory, and it routes
+clean at 28 %.
 
 Every signal pin of the memory macros is on one long edge, on M4. The macro
 placer chooses among a few arrangements by wire length and timing, and a small
@@ -1722,65 +1724,57 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one call of ``make pnr`` with three runs at a
-time (``PNR_JOBS=3``) and three threads each, on a shared 8-core machine on
-which ``make synth`` and ``make synth-margin`` also ran. The call took
-2,049 s. The commit column gives the commit that each run recorded when it
-started. The four commits differ only in documents, the known-issue list and
-testbench files, so every run has the RTL, constraints, flow settings and
-tool commands of 8c56c4f, and none recorded an uncommitted change. Placed
-cells include buffers, tie, tap and fill cells, and the area is that of the
-cells and macros. Slacks are in picoseconds after extraction of the routed
-layout.
+The figures below come from one call of ``make pnr`` on the release commit
+(22c0dbe), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+on a shared 8-core machine on which ``make synth`` and ``make synth-margin``
+also ran. The call took 1,714 s, and every run recorded 22c0dbe with no
+uncommitted change. Placed cells include buffers, tie, tap and fill cells, and
+the area is that of the cells and macros. Slacks are in picoseconds after
+extraction of the routed layout.
 
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          8c56c4f 55,752  0      7,121      1117.5   1603.5   62.7    9.2     0   0        pass
-``iter``          0ebb144 109,605 22     132,671    208.1    1073.4   34.6    6.1     3   0        pass
-``snr_calc``      8c56c4f 20,269  0      2,464      136.3    1452.8   67.8    8.7     0   0        pass
-``snr_erase``     8c56c4f 20,657  0      2,682      354.4    1590.3   76.7    8.5     0   0        pass
-``snr_known``     40f8e2d 9,472   0      1,181      180.3    1498.1   74.4    7.2     0   0        pass
-``snr``           0ebb144 75,382  3      22,482     128.6    1096.9   68.5    8.8     0   0        pass
-``sync_freq``     40f8e2d 56,566  0      7,537      365.1    1563.1   73.1    7.0     0   0        pass
-``sync_timing``   40f8e2d 19,866  0      2,588      171.9    1485.8   73.5    8.7     0   0        pass
-``sync``          0ebb144 64,739  5      39,722     36.2     1028.2   68.1    6.1     0   0        pass
-``sync_phase``    0ebb144 35,467  1      20,310     30.2     1030.1   72.1    6.2     0   0        pass
-``detect_corr``   40f8e2d 38,191  0      5,309      485.8    1607.3   70.0    6.9     0   0        pass
-``detect``        0ebb144 33,763  1      16,075     121.9    1062.0   74.1    8.4     0   0        pass
-``plan``          40f8e2d 44,999  2      6,050      445.1    1241.0   76.1    9.0     6   0        pass
-``demap``         40f8e2d 43,500  0      5,622      166.1    1162.9   73.0    8.5     0   0        pass
-``iter_stop``     40f8e2d 18,875  0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
-``out``           2b44b59 14,199  2      2,255      991.0    1483.5   77.7    9.3     0   0        pass
-``sync_release``  2b44b59 18,891  1      5,318      1172.5   1617.6   49.2    7.1     0   0        pass
-``detect_floor``  2b44b59 10,490  0      1,320      173.1    1118.9   75.6    8.5     0   0        pass
-``ingest``        2b44b59 4,588   0      572        719.9    1352.0   64.4    8.9     0   0        pass
-``llrbuf``        2b44b59 33,242  144    52,902     287.1    1165.5   66.5    5.1     0   0        pass
-``detect_mf``     2b44b59 8,148   0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
-``detect_search`` 2b44b59 7,277   0      886        194.4    1107.0   55.8    9.2     0   0        pass
-``sync_prepass``  2b44b59 7,103   0      917        250.0    745.6    73.3    7.9     0   0        pass
-``iter_cap``      2b44b59 1,412   0      158        1609.7   1772.2   33.3    10.4    0   0        pass
-``qpp``           2b44b59 1,169   0      149        1485.6   1715.7   32.2    9.0     0   0        pass
-``qpp_net_word``  0ebb144 982     0      104        1602.0   1775.0   36.1    12.7    0   0        pass
-``qpp_net_ext``   0ebb144 810     0      89         1708.9   1824.5   34.1    12.5    0   0        pass
-``qpp_net_llr``   0ebb144 650     0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+``siso``          22c0dbe 55,752  0      7,121      1117.5   1603.5   62.7    9.2     0   0        pass
+``iter``          22c0dbe 112,972 22     132,815    606.6    1298.2   65.7    5.7     0   0        pass
+``snr_calc``      22c0dbe 20,269  0      2,464      136.3    1452.8   67.8    8.7     0   0        pass
+``snr_erase``     22c0dbe 20,657  0      2,682      354.4    1590.3   76.7    8.5     0   0        pass
+``snr_known``     22c0dbe 9,737   0      1,205      160.3    1489.4   75.6    8.3     0   0        pass
+``snr``           22c0dbe 73,087  3      22,329     90.3     1168.4   72.4    6.7     0   0        pass
+``sync_freq``     22c0dbe 56,566  0      7,537      365.1    1563.1   73.1    7.0     0   0        pass
+``sync_timing``   22c0dbe 19,866  0      2,588      171.9    1485.8   73.5    8.7     0   0        pass
+``sync``          22c0dbe 64,739  5      39,722     36.2     1028.2   68.1    6.1     0   0        pass
+``sync_phase``    22c0dbe 35,467  1      20,310     30.2     1030.1   72.1    6.2     0   0        pass
+``detect_corr``   22c0dbe 38,191  0      5,309      485.8    1607.3   70.0    6.9     0   0        pass
+``detect``        22c0dbe 33,763  1      16,075     121.9    1062.0   74.1    8.4     0   0        pass
+``plan``          22c0dbe 42,866  2      5,850      452.1    1247.3   72.8    6.2     0   0        pass
+``demap``         22c0dbe 43,500  0      5,622      166.1    1162.9   73.0    8.5     0   0        pass
+``iter_stop``     22c0dbe 18,875  0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
+``out``           22c0dbe 14,199  2      2,255      991.0    1483.5   77.7    9.3     0   0        pass
+``sync_release``  22c0dbe 18,891  1      5,318      1172.5   1617.6   49.2    7.1     0   0        pass
+``detect_floor``  22c0dbe 10,490  0      1,320      173.1    1118.9   75.6    8.5     0   0        pass
+``ingest``        22c0dbe 4,588   0      572        719.9    1352.0   64.4    8.9     0   0        pass
+``llrbuf``        22c0dbe 33,242  144    52,902     287.1    1165.5   66.5    5.1     0   0        pass
+``detect_mf``     22c0dbe 8,148   0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
+``detect_search`` 22c0dbe 7,277   0      886        194.4    1107.0   55.8    9.2     0   0        pass
+``sync_prepass``  22c0dbe 7,103   0      917        250.0    745.6    73.3    7.9     0   0        pass
+``iter_cap``      22c0dbe 1,412   0      158        1609.7   1772.2   33.3    10.4    0   0        pass
+``qpp``           22c0dbe 1,169   0      149        1485.6   1715.7   32.2    9.0     0   0        pass
+``qpp_net_word``  22c0dbe 982     0      104        1602.0   1775.0   36.1    12.7    0   0        pass
+``qpp_net_ext``   22c0dbe 810     0      89         1708.9   1824.5   34.1    12.5    0   0        pass
+``qpp_net_llr``   22c0dbe 650     0      67         1693.3   1818.3   49.4    17.9    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
-Two runs miss a check, both at the router. ``iter`` left three violations on
-M4 (an end-of-line spacing and two metal spacings) where one net reaches a pin
-of its extrinsic memory ``u_ext_ram`` (row 4, column 0), and ``plan`` left six
-of the same kinds where two nets reach pins of its entry memory
-``u_ring.u_entries.u_entry_ram`` (row 0, column 1). Both memories stand in the
-columns of ``syn/macro_place.tcl``. Every other figure of the two runs meets
-its check, and every other run meets every check of Pass criteria. The report
-of ``make pnr`` counts 26 of 28 runs as met, and the target fails.
+Every run meets every check of Pass criteria, and the report of ``make pnr``
+counts 28 of 28 runs as met. The smallest setup slack at WC is 30.2 ps
+(``sync_phase``) and the smallest hold slack at BC 5.1 ps (``llrbuf``).
 
-The ``iter`` die is about 656 um wide. Its clock tree has 512.5 to 741.6 ps of
-latency at WC (229.1 ps of skew), and hold repair added
-22,157 buffers: 14,807 by the flow's own repair, which stopped at its buffer
-limit, and 7,350 by ``syn/hold_repair.tcl``. The power grid left 320 M5 to M6
-vias of VSS uninserted near the top edge of each row of engines, which Pass
-criteria does not check.
+The ``iter`` die is about 656 um wide at 28 % utilization. Hold repair added
+29,169 buffers. After the clock tree the flow's own repair added 15,380 and
+stopped at its buffer limit short of the hold margin, ``syn/hold_repair.tcl``
+added 6,840, and the repair after global routing 6,949. These buffers make up
+about a quarter of the placed cells. Pass criteria does not count them, and
+they are listed in the known issues.
 
 The timing model that each hard-block run writes gives these largest figures
 at the slow corner, in picoseconds from the clock pin of the block. A figure
@@ -1794,7 +1788,7 @@ run             input setup                     clock to output                 
 ``siso``        365.9 (``iter_alpha_init[75]``) 739.7 (``siso_alpha_edge[85]``)      736.1
 ``snr_calc``    234.5 (``tap_dd_total[26]``)    692.9 (``ref_scale[7]``)             766.7
 ``snr_erase``   281.6 (``snr_uw_noise[9]``)     671.4 (``ers_dec_last``)             483.3
-``snr_known``   241.2 (``snr_wr_ptr[0]``)       820.5 (``snr_block_coh_b[8]``)       346.2
+``snr_known``   253.6 (``sync_sym_q[4]``)       808.7 (``snr_block_valid_b``)        504.2
 ``sync_freq``   386.7 (``fq_pilot_q[3]``)       695.1 (``fq_job_payload_start[15]``) 848.2
 ``sync_timing`` 258.0 (``tim_cap_time[24]``)    741.5 (``tim_buffer_used[11]``)      303.0
 ``detect_corr`` 331.2 (``det_mf_i[1]``)         678.3 (``det_corr_cand_stat[0]``)    760.1
@@ -1802,21 +1796,20 @@ run             input setup                     clock to output                 
 
 Every input figure is under the 800 ps input delay, the largest being
 386.7 ps (``fq_pilot_q`` of ``sync_freq``). Every output figure is under the
-800 ps output delay except two of ``snr_known``, which miss the rule:
-``snr_block_coh_b[8]`` needs 820.5 ps and ``snr_block_coh_b[40]`` 811.0 ps.
-Both figures are at the largest clock slew (304 ps) and load (92 fF) of their
-tables. At the smallest load ``snr_block_coh_b[8]`` needs 454 to 519 ps over
-the clock slews of the table, and the ``snr`` run, which times these outputs
-into their real loads, met setup at WC with 128.6 ps. The figure of ``rst_n``
-is the recovery of the reset tree inside the block, which the parent times
-against the rest of the period. Inputs that a block does not read, and
-outputs that synthesis ties to a constant (the low three bits of
-``snr_da_count`` and bit 23 of ``det_corr_cand_power``), have no arc in the
-model.
+800 ps output delay except one of ``snr_known``: ``snr_block_valid_b`` needs
+808.7 ps at the largest clock slew and load of its table. The register that
+drives it also enables registers inside the block, and so do those of
+``uw_pipe`` (798.3 ps) and ``snr_block_uw_r`` (760.2 ps). The output register
+of ``snr_block_coh_b``, which needed 820.5 ps while the products inside the
+block read it, now drives its pin alone and needs at most 597 ps. The ``snr``
+run, which times these outputs into their real loads, met setup at WC with
+90.3 ps. The figure of ``rst_n`` is the recovery of the reset tree inside the
+block, which the parent times against the rest of the period. Pins that a
+block does not read, and outputs that synthesis ties to a constant, have no
+arc in the model.
 
-``make gate`` ran at the end of ``make pnr``, with the RTL of 8c56c4f and the
-top-level testbench of 71339aa. The default build synthesized to 606,227
-cells, 142,020 of them registers and 165 of them memory macros. Both runs
-passed. Every control output was known in all 414 judged clocks, and
-``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
-took 142 s and the two simulations 107 s on the shared machine.
+``make gate`` ran at the end of ``make pnr`` on 22c0dbe. The default build
+synthesized to 606,720 cells, 142,061 of them registers. Both runs passed.
+Every control output was known in all 414 judged clocks, and ``decode_k1024``
+decoded its burst to the transmitted payload. The synthesis took 139 s and the
+two simulations 103 s on the shared machine.

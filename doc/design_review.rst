@@ -463,9 +463,8 @@ numbered on from the third review.
        ``erh_sync_timing`` registered inside the block. The frequency choice
        ends one clock later (2,372 clocks).
      - ``make pnr``, runs ``sync_freq``, ``sync_timing``, ``sync_phase`` and
-       ``sync``. Two outputs of ``sync_timing`` still exceed the output delay
-       (``pnr_block_outputs``), and some pins of other hard blocks need more
-       than the input delay in synthesis (``pnr_block_inputs``).
+       ``sync``. The other pins of the hard blocks were registered later
+       (finding 55).
    * - 25
      - ``erh_out``, ``erh_plan`` and ``erh_iter`` failed routing with 253, 344
        and 759 violations on M4, where the macro placer had put the pin edges
@@ -666,6 +665,8 @@ were found by reasoning, by the checkers bound at the top and on a new machine
 during the same work. Findings are numbered on from the fourth review.
 Findings 60 to 63 come from a later reading of the known-symbol statistics of
 the SNR unit, which were made a hard block so that the unit can be laid out.
+Finding 64 was found by the top-level testbench's ESN0_REF rule, and 65 by the
+timing models of the release runs.
 
 .. list-table::
    :header-rows: 1
@@ -765,8 +766,10 @@ the SNR unit, which were made a hard block so that the unit can be laid out.
        ``erh_snr_calc``, ``erh_snr_erase``, ``erh_sync_timing`` and
        ``erh_sync_freq`` is registered inside the block, ``tim_grant``
        included, with the latencies in the chapters.
-     - ``make pnr-run`` of each block; the timing models give at most
-       386.7 ps of input setup and 739.9 ps of clock to output.
+     - ``make pnr`` on the release commit. The timing models give at most
+       386.7 ps of input setup. Every output needs at most 741.5 ps but
+       ``snr_block_valid_b`` of ``erh_snr_known`` (808.7 ps), listed as
+       ``pnr_block_outputs``.
    * - 56
      - ``erh_iter`` missed setup by 92.6 ps at 30 % and global routing at
        40 %: an input path padded with hold buffers behind a clock tree of
@@ -775,7 +778,9 @@ the SNR unit, which were made a hard block so that the unit can be laid out.
      - Every input of ``erh_iter`` and both sides of each engine pin
        registered. The engines are placed in two rows of four between the
        memory columns, with routing channels.
-     - ``make pnr-run RUN=iter``.
+     - ``make pnr`` on the release commit: ``iter`` meets every check at
+       28 % (setup 606.6 ps at WC), with 29,169 hold buffers listed as
+       ``pnr_iter_hold``.
    * - 57
      - ``.ci/run`` stopped before any test on a new machine: installing lcov
        brings an externally managed Python, and ``pip install`` refuses it.
@@ -866,5 +871,25 @@ the SNR unit, which were made a hard block so that the unit can be laid out.
        The ESN0 write still lands 8 clocks before the last symbol leaves. A
        burst aborted right after a known block can be followed within those
        clocks, but the gains its reference program then forms reach no
-       result. ``snr_demap`` and ``snr_demap_slots`` pass on the change. The
-       gate-level start from X was not run.
+       result. ``snr_demap`` and ``snr_demap_slots`` pass on the change, and
+       ``make gate`` on the release commit passes the start from X.
+   * - 64
+     - The interface specification ended an entry's planned occupancy when
+       its report leaves, while the architecture, the plan and the model keep
+       it, whatever the outcome, once the floor has reached START. A
+       truncated burst can still be on the air after its report.
+     - minor
+     - The specification now states the kept occupancy, and an entry whose
+       report leaves before the floor reaches START covers nothing. The
+       top-level testbench's ESN0_REF rule follows it.
+     - ``top_hold_events`` and ``top_llr_chain_hold_events``, which failed
+       on the old rule, pass.
+   * - 65
+     - The timing model of ``erh_snr_known`` needed 820.5 ps from the clock
+       to ``snr_block_coh_b`` against the 800 ps output delay, because the
+       multipliers inside the block read the same register.
+     - minor
+     - A kept copy of the register serves the inside, and the output
+       register drives its pin alone (at most 597 ps). ``snr_block_valid_b``
+       still needs 808.7 ps for the same reason and is listed.
+     - ``make pnr`` on the release commit.

@@ -1773,8 +1773,13 @@ The ``iter`` die is about 656 um wide at 28 % utilization. Hold repair added
 29,169 buffers. After the clock tree the flow's own repair added 15,380 and
 stopped at its buffer limit short of the hold margin, ``syn/hold_repair.tcl``
 added 6,840, and the repair after global routing 6,949. These buffers make up
-about a quarter of the placed cells. Pass criteria does not count them, and
-they are listed in the known issues.
+about a quarter of the placed cells. Of these, 21,474 stand in chains of
+about 37 on the inputs of ``erh_iter``, because the minimum input delay of
+50 ps counts from the ideal clock, while the clock tree reaches the unit's
+registers 518 to 591 ps later at WC and 292 to 338 ps later at BC. It is
+balanced against the clock pins of the engines behind their gate, which lie
+about 180 ps earlier. Pass criteria does not count the buffers, and they are
+listed in the known issues.
 
 The timing model that each hard-block run writes gives these largest figures
 at the slow corner, in picoseconds from the clock pin of the block. A figure

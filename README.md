@@ -101,8 +101,9 @@ run.
 
 ## Measured results
 
-Release 1.0. Each row names the commit it was measured on: the release
-commit is 6ae7ea7 and later commits change only documents. The verification
+Release 1.0. Each row names the commit it was measured on. The release RTL,
+constraints and flow settings are those of 22c0dbe, and later commits change
+only testbenches, checkers and documents. The verification
 chapter (section Results) gives every figure of the specification's goals, the
 studies behind them and the misses, and the known issues give the reason for
 each.
@@ -113,14 +114,14 @@ each.
 | RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (6ae7ea7) | `make test` (`dec_mix200`) |
 | missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (6ae7ea7) | `make test` (`detect_target`) |
 | false alarms in 5,000 noise-only apertures | at most 5 | 2 (6ae7ea7) | `make test` (`detect_target`) |
-| throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 45.96 us before the registered boundaries; not run on 6ae7ea7, where the decoder takes 49 clocks more for 8 iterations | `make long` (`top_throughput`) |
+| throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 46.42 us (b6f64df) | `make long` (`top_throughput`) |
 | Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain before release 1.0; not run on 6ae7ea7 | `make long` (`top_snr_sweep_*`) |
 | Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set | at most 0.5 dB | at most 0.33 dB through the whole chain before release 1.0; not run on 6ae7ea7 | `make long` (`top_snr_sweep_*`) |
 | line and branch coverage, unit and top tiers | 90 % each | 99.0 % of source lines (6,360 of 6,423), 91.6 % of branches (10,203 of 11,136), 27 of 27 cover points (6ae7ea7) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived (6ae7ea7) | `make mutants`, `make equiv` |
 | proofs of bank ownership and report order | every proof passes | every proof passes (6ae7ea7) | `make formal` |
-| slow-corner timing of the default build | 2,780 ps | not run on 6ae7ea7 | `make synth` |
-| layout of every run, routed netlists equal to their RTL, gate-level runs | every run | not run on 6ae7ea7; the hard-block runs made before it are in the verification chapter | `make pnr` |
+| slow-corner timing of the default build | 2,780 ps | met by the synthesis estimate with 94 ps, and 2,500 ps with 67 ps (22c0dbe) | `make synth`, `make synth-margin` |
+| layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (22c0dbe) | `make pnr` |
 
 Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
 ASAP7 unit by unit, and the router places and routes each unit under the

@@ -105,7 +105,7 @@ requirements. The reasons for every missed figure are in
        alone and back to back
      - at most 0.5 dB
      - at most 0.30 dB at -2 dB and 0.22 dB elsewhere in the SNR unit, at most
-       0.33 dB at -2 dB and 0.24 dB elsewhere through the whole chain
+       0.33 dB at -2 dB and 0.23 dB elsewhere through the whole chain
      - ``make long`` (``snr_demap_sweep``, ``top_snr_sweep_*``)
    * - fade flag from each MODCOD's FER 1e-2 point: unfaded bursts flagged, and
        bursts with a 30 dB fade of 56 symbols across the first, middle or last
@@ -179,9 +179,9 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.0 % of the RTL's source lines (6,360 of 6,423, lcov), 91.6 % of
-       branch points (10,203 of 11,136, verilator_coverage), 27 of 27 cover
-       points, on 6ae7ea7; the tool's own line figure, which counts each
+     - 99.0 % of the RTL's source lines (6,375 of 6,438, lcov), 91.6 % of
+       branch points (10,209 of 11,142, verilator_coverage), 27 of 27 cover
+       points, on 1f74cae (RTL of 22c0dbe); the tool's own line figure, which counts each
        parameter set and testbench of a module apart, is 87.2 %
      - ``make coverage``
    * - slow-corner timing, default build
@@ -1406,16 +1406,16 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on the release commit (6ae7ea7). 301 tests
-passed and none failed, and the listed known issues failed as listed, so their
+over the ``unit`` and ``top`` tiers on 1f74cae, whose RTL is that of the
+release commit 22c0dbe. 303 tests passed and none failed, and the listed known issues failed as listed, so their
 data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,360 / 6,423    99.0       90       met
-line points         6,638 / 7,611    87.2       none     printed
-branches            10,203 / 11,136  91.6       90       met
+source lines (lcov) 6,375 / 6,438    99.0       90       met
+line points         6,644 / 7,617    87.2       none     printed
+branches            10,209 / 11,142  91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

@@ -111,15 +111,15 @@ each.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | decoder loss at FER 1e-2 against floating-point log-MAP, QPSK 1/3 and 16APSK 3/4, K = 1,024 and 6,144 | at most 0.25 dB | at most 0.090 dB, 2,000 bursts per point, in the model, which did not change for release 1.0 | `make accuracy` |
-| RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (6ae7ea7) | `make test` (`dec_mix200`) |
-| missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (6ae7ea7) | `make test` (`detect_target`) |
-| false alarms in 5,000 noise-only apertures | at most 5 | 2 (6ae7ea7) | `make test` (`detect_target`) |
+| RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (1f74cae) | `make test` (`dec_mix200`) |
+| missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (1f74cae) | `make test` (`detect_target`) |
+| false alarms in 5,000 noise-only apertures | at most 5 | 2 (1f74cae) | `make test` (`detect_target`) |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 46.42 us (b6f64df) | `make long` (`top_throughput`) |
-| Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain before release 1.0; not run on 6ae7ea7 | `make long` (`top_snr_sweep_*`) |
-| Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set | at most 0.5 dB | at most 0.33 dB through the whole chain before release 1.0; not run on 6ae7ea7 | `make long` (`top_snr_sweep_*`) |
-| line and branch coverage, unit and top tiers | 90 % each | 99.0 % of source lines (6,360 of 6,423), 91.6 % of branches (10,203 of 11,136), 27 of 27 cover points (6ae7ea7) | `make coverage` |
-| mutants | 30, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived (6ae7ea7) | `make mutants`, `make equiv` |
-| proofs of bank ownership and report order | every proof passes | every proof passes (6ae7ea7) | `make formal` |
+| Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain (worst -0.142 dB, 16APSK at 0 dB), every report with ESN0_REF set (b6f64df) | `make long` (`top_snr_sweep_*`) |
+| Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set | at most 0.5 dB | at most 0.33 dB through the whole chain, at -2 dB, and 0.23 dB from 0 dB up (b6f64df) | `make long` (`top_snr_sweep_*`) |
+| line and branch coverage, unit and top tiers | 90 % each | 99.0 % of source lines (6,375 of 6,438), 91.6 % of branches (10,209 of 11,142), 27 of 27 cover points (1f74cae) | `make coverage` |
+| mutants | 30, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived (1f74cae) | `make mutants`, `make equiv` |
+| proofs of bank ownership and report order | every proof passes | every proof passes (1f74cae) | `make formal` |
 | slow-corner timing of the default build | 2,780 ps | met by the synthesis estimate with 94 ps, and 2,500 ps with 67 ps (22c0dbe) | `make synth`, `make synth-margin` |
 | layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (22c0dbe) | `make pnr` |
 

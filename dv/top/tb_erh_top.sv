@@ -295,12 +295,11 @@ module tb_erh_top;
     air_end.push_back((last < capture_end + RRC_HALF) ? last : capture_end + RRC_HALF);
   endfunction
 
-  // samples before limit covered by the union of the spans
-  function automatic longint covered(longint first[$], longint last[$], longint limit);
-    longint low[$];
-    longint high[$];
-    longint total;
-    longint reach;
+  // spans clipped to samples 0 to limit, in order of their first sample
+  function automatic void clipped_spans(input longint first[$], input longint last[$], input longint limit,
+                                        output longint low[$], output longint high[$]);
+    low.delete();
+    high.delete();
     foreach (first[n]) begin
       int at;
       if (first[n] >= limit || last[n] <= 0) continue;
@@ -309,6 +308,15 @@ module tb_erh_top;
       low.insert(at, first[n] < 0 ? 0 : first[n]);
       high.insert(at, last[n] > limit ? limit : last[n]);
     end
+  endfunction
+
+  // samples before limit covered by the union of the spans
+  function automatic longint covered(longint first[$], longint last[$], longint limit);
+    longint low[$];
+    longint high[$];
+    longint total;
+    longint reach;
+    clipped_spans(first, last, limit, low, high);
     total = 0;
     reach = 0;
     foreach (low[n]) begin
@@ -403,14 +411,7 @@ module tb_erh_top;
     longint high[$];
     longint reach;
     longint latest;
-    foreach (occupied_first[n]) begin
-      int at;
-      if (occupied_first[n] >= limit || occupied_end[n] <= 0) continue;
-      at = 0;
-      while (at < low.size() && low[at] <= occupied_first[n]) at++;
-      low.insert(at, occupied_first[n] < 0 ? 0 : occupied_first[n]);
-      high.insert(at, occupied_end[n] > limit ? limit : occupied_end[n]);
-    end
+    clipped_spans(occupied_first, occupied_end, limit, low, high);
     low.push_back(limit);
     high.push_back(limit);
     reach = 0;

@@ -316,9 +316,22 @@ down by 1/8 of the difference each. The gate and the end of the run take
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock
 after the gain differs from it by more than ``G0 >> 5`` (about 3 %), the
-count of taken blocks is cleared. ``det_ref_ready`` then falls, and the next
-taken block restarts the average at the new gain. A steady AGC, or a
-disabled one, never restarts it.
+gain has moved. A move clears the count of taken blocks and the run of
+refused blocks, sets ``G0`` to the gain in force, and sets a skip count of
+two. ``det_ref_ready`` then falls. A block completed while the skip count is
+nonzero only decrements it, and is neither taken nor refused. After that,
+the next taken block restarts the average at the new gain and sets ``G0``
+again. A move is also seen while the skip count is nonzero, and it sets the
+count to two again. A steady AGC, or a disabled one, never restarts it.
+
+Two blocks are skipped because a power reaches a block long after its
+samples were conditioned. The floor step of ``tau`` is made about 140
+samples after ``tau`` entered the detector, a power waits for one more
+segment before it is added, and the block being collected at the move
+already holds earlier powers. The first block completed after the move can
+therefore hold powers at the old gain, and so can the second when the first
+completes soon after the move. The third holds only powers of samples
+conditioned after it.
 
 The age ``det_ref_age`` counts floor steps since the last completed block in
 units of 1,024. Every floor step that completes a block clears it and its
@@ -339,9 +352,14 @@ bound is valid, ``t >= det_bound``. For each of them:
 #. Otherwise, once a peak is held, the candidate counts toward the quiet run.
    The candidate after the peak gives the late statistic ``S(t + 1)``.
 #. The detection is declared when the quiet run reaches 128 candidates or
-   when the aperture's last candidate has been evaluated with a peak held. A
-   peak on the last candidate waits for the next candidate for its late
-   statistic.
+   when the aperture's last candidate has been evaluated with a peak held.
+#. A peak on the last candidate ``e - 1``, with ``e = start + length``,
+   waits for candidate ``e``, which lies outside the aperture. ``S(e)`` is
+   its late statistic. If ``e`` passes and ``S(e)`` is greater than the
+   peak, the peak is no maximum and belongs to a UW that starts at ``e``
+   or later. The entry is then not detected and is resolved in the clock of
+   candidate ``e``, and candidate ``e`` is kept for the next entry.
+   Otherwise the detection is declared with that late statistic.
 #. An aperture whose last candidate is evaluated without a peak is not
    detected.
 
@@ -349,6 +367,22 @@ A declared detection is resolved once the phase of ``Dq`` at the peak is
 known, 17 clocks later. Every entry is resolved exactly once, in the
 order taken, with one pulse on ``det_res_valid``. A detection also sends the
 burst descriptor to ``erh_sync`` in the same clock.
+
+A kept candidate is evaluated for the next entry as if it arrived in the
+clock after that entry is taken, with ``S(e - 1)`` as its early statistic,
+provided the entry is taken before candidate ``e + 1`` arrives. Otherwise it
+is dropped. While it is kept, ``det_search_time`` stays at ``e``. This lets
+an entry whose aperture starts at ``e`` search its first candidate, which
+the earlier entry needed for its decision. The plan holds a validated entry
+ready to be armed, so it is taken two clocks after the resolution, and
+candidates arrive at most once every four clocks.
+
+The rule is not mirrored at the start of an aperture. A UW whose true start
+lies in ``[start - 1, start)`` peaks at ``start - 1``, which the entry does
+not cover, and its first candidate ``start`` then usually holds the largest
+statistic in the aperture. Such a UW is taken with the peak at ``start``,
+and the synchronizer's timing estimate places it before that sample. An
+entry whose aperture ends at ``start`` takes the UW first by rule 4.
 
 ============================ ============================================================
 output                       value

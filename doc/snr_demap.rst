@@ -513,7 +513,8 @@ Note that the reference and the burst must see the same AGC gain. The
 detector empties the reference when the gain drifts by more than about 3 %
 from the gain of its restart (see the detector chapter), so while the AGC is
 adapting the estimate falls back to the data-aided and moment figures
-until eight new block means are in.
+until eight new block means are in. The first two blocks completed after a
+gain move are not taken, because they may hold powers at the old gain.
 
 A rise of the noise beyond the reference's block gate is followed 21 blocks
 after it (see the detector chapter). Bursts in between take the old

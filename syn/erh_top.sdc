@@ -1,5 +1,5 @@
 # 360 MHz, times in picoseconds as the ASAP7 libraries use
-set clock_period 2780
+set clock_period 2777
 set io_max_delay 800
 set io_min_delay 50
 

@@ -154,8 +154,8 @@ Block sizes
 
 The 32 block sizes and their interleaver coefficients are generated into
 ``rtl/include/erh_blocksize.vh`` by ``model/gen_tables.py``, which also checks
-each pair. A plan entry names a block size by its index in the table below.
-A build with ``MAX_K`` of 2048 accepts indices 0 to 15.
+each pair. A plan entry gives ``K`` in bits, which must be one of the sizes in
+the table below. A build with ``MAX_K`` of 2048 accepts the first 16.
 
 ===== ==== === === ======
 index K    f1  f2  spread

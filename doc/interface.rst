@@ -232,7 +232,8 @@ take either value.
 UW_TIME is the detector's candidate, the earlier of the two samples around the
 centre of the first UW symbol. The synchronizer's estimate of that centre is
 ``UW_TIME + TIMING / 4096`` samples, so TIMING normally lies between 0 and 4,096.
-FREQ is the frequency offset estimated from the UW and refined on the pilots.
+FREQ is the frequency offset estimated from the UW, before any frequency
+choice over the pilot blocks.
 
 Outcomes
 ~~~~~~~~
@@ -295,7 +296,7 @@ address   register          access reset          content
 ``0x024`` AGC_CTRL          RW     ``0x01000008`` SHIFT in bits 3:0, GAIN_INIT in bits 27:16
 ``0x028`` DC_CTRL           RW     ``0x00000000`` SHIFT in bits 3:0, 0 bypasses DC removal
 ``0x030`` FLOOR_INIT        RW     ``0x00010000`` noise floor after reset, bits 23:0
-``0x034`` DET_K             RW     ``0x00001F80`` threshold factor, unsigned with 8 fraction bits
+``0x034`` DET_K             RW     ``0x00001F80`` threshold factor in bits 15:0, unsigned with 8 fraction bits
 ``0x038`` FLOOR_CTRL        RW     ``0x0000000B`` SHIFT in bits 3:0, floor averaging constant
 ``0x03C`` FLOOR_GATE        RW     ``0x00000020`` gate factor, bits 7:0, 4 fraction bits
 ``0x040`` DET_ENERGY        RW     ``0x0000000C`` energy factor, bits 7:0, 8 fraction bits

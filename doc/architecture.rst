@@ -74,8 +74,8 @@ Clock and reset
 synchronously, and every unit takes the synchronized reset. Because there is
 one clock domain, a reset clears everything: the plan ring, the counters, the
 banks and every burst in flight. No report is produced for an aperture that
-was in flight. While the reset is asserted and in the first clock after its
-release every ready output of the block is low.
+was in flight. The clock in which each ready output rises after a reset is
+given in the interface specification (section Reset).
 
 Ordering and ownership
 ----------------------
@@ -96,8 +96,8 @@ final outcome or BANKED. The plan hands records to ``erh_out`` strictly in ring
 order as they resolve. For a BANKED record ``erh_out`` waits for the next block
 from the decoder, which is the same burst because banks are decoded in fill
 order and filled in ring order. ``erh_out`` then sets the outcome to decoded or
-CRC failed. An entry stays owned by the block until its report's last beat has
-left, and only then does the consumer index advance.
+CRC failed. An entry stays owned by the block until the consumer index
+advances past it, after its report's last beat has left.
 
 Nothing ahead of the LLR banks ever waits. The synchronizer, the SNR unit, the
 demapper and the bank write port accept a symbol every four clocks with no

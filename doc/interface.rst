@@ -121,7 +121,7 @@ or the offset changes. SHIFT 13 to 15 lose less still but settle slowly.
 
 The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
-``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain equals
+``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain follows
 AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
 takes one step each time the detector marks a sample as a noise-floor update,
 unless the AGC hold of that sample is set. The step reaches the gain about 140
@@ -326,10 +326,10 @@ address   register          access reset          content
 ``0x400`` PLAN entries      RW     ``0x00000000`` 64 entries of four words
 ========= ================= ====== ============== =================================================
 
-Counters are 32 bits wide and wrap at 2^32. CNT_DETECTED counts when the
-detector resolves an aperture as detected. The outcome counters count when the
-last beat of the report leaves. Every counter increments one clock after its
-event.
+Counters are 32 bits wide and wrap at 2^32. CNT_DETECTED increments one clock
+after the detector resolves an aperture as detected. An outcome counter
+increments one clock after PLAN_CONS advances for the report, and CNT_OVERRUN
+and CNT_SATURATION two clocks after the transfer of the sample.
 
 Identification and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -460,8 +460,10 @@ bit  cause        set when
 5    RING_EMPTY   PLAN_CONS advances to equal PLAN_PROD
 ==== ============ =====================================================================
 
-IRQ_STATUS bits are set by their cause whatever IRQ_ENABLE holds. ``irq`` is
-high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+PLAN_CONS advances, and REPORT, DROPPED, REJECTED, CRC_FAILED and RING_EMPTY
+are set, one clock after the transfer of the packet's last beat. IRQ_STATUS
+bits are set by their cause whatever IRQ_ENABLE holds. ``irq`` is high while
+any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 Plan ring
 ---------
@@ -470,8 +472,9 @@ The plan is a ring of 64 entries at ``0x400 + 16 n`` for entry ``n``. PLAN_PROD
 and PLAN_CONS are 7-bit indices. Bits 5:0 give the entry and bit 6 is a wrap
 bit, so the ring holds ``(PLAN_PROD - PLAN_CONS) mod 128`` committed entries,
 from 0 to 64. An entry is committed when PLAN_PROD moves past it, and it is
-owned by the block from that write until the last beat of its report has left.
-PLAN_CONS then advances by one. An entry that is not owned is free.
+owned by the block from that write until PLAN_CONS advances past it, after the
+last beat of its report has left (section Interrupts). An entry that is not
+owned is free.
 
 Entry words
 ~~~~~~~~~~~
@@ -511,8 +514,9 @@ Refused writes
 A refused write answers SLVERR and changes nothing.
 
 * A write to a word of an owned entry is refused. Ownership is judged in the
-  clock in which the write is performed, and an entry whose report ends in that
-  same clock is still owned.
+  clock in which the write is performed. An entry stays owned until PLAN_CONS
+  advances, so a write whose AW and W are both taken no later than its
+  report's last beat is refused.
 * A write to PLAN_PROD is refused unless
   ``(PLAN_PROD - PLAN_CONS) mod 128 <= (new - PLAN_CONS) mod 128 <= 64``. This
   refuses a write that would overfill the ring or move the index backwards. A
@@ -600,10 +604,12 @@ order covers its samples only once the entries before it have started.
 Reset
 -----
 
-The block has one clock domain and one reset. While ``rst_n`` is low, and in
-the first clock after it rises, ``s_axis_sample_tready``, ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``
-and ``m_axis_out_tvalid`` are low. A reset clears the plan ring (PLAN_PROD and
+The block has one clock domain and one reset. While ``rst_n`` is low,
+``s_axis_sample_tready``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
+``m_axis_out_tvalid`` are low. The ready outputs rise after the third rising
+edge of ``clk`` that follows the rise of ``rst_n``, so the first transfer is
+taken at the fourth. A reset clears the plan ring (PLAN_PROD and
 PLAN_CONS to 0 and the entry words to 0), every register to its reset value,
 the counters, the interrupt status, the input FIFO, the LLR banks and every
 burst in flight. No report is produced for an entry that was committed before
@@ -614,15 +620,15 @@ AXI4-Lite behaviour
 -------------------
 
 The write address and write data channels are accepted independently and in
-either order. The block holds one write at a time. Once it has taken both the
-address and the data it performs the write and raises ``bvalid``, and it takes
-no further address or data until the response has been accepted. Reads are
-likewise taken one at a time, and ``rvalid`` follows ``arready`` by at least
-one clock. A read and a write presented together both complete, in any order.
-A read of a register that a write changes in the same clock may return either
-value.
+either order. The block holds one write at a time. The write is performed in
+the clock after the later of its AW and W transfers, and ``bvalid`` rises at
+the end of that clock. No further address or data is taken until the response
+has been accepted. Reads are likewise taken one at a time, and ``rvalid``
+follows ``arready`` by at least one clock. A read and a write presented
+together both complete, in any order. A read of a register that a write
+changes in the same clock may return either value.
 
-A written value is in force from the clock in which ``bvalid`` rises. A read
+A written value is in force from the clock after the write is performed. A read
 returns the state at the end of the clock before the read is performed, so a
 read in the clock of an update by the block returns the value before the
 update.
@@ -649,7 +655,9 @@ Registers may be changed while traffic runs. They take effect as follows:
 registers                                                         take effect
 ================================================================= =================================================
 CTRL, IRQ_ENABLE                                                  in the next clock
-AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end
+AGC_TARGET, AGC_CTRL, DC_CTRL                                     from the next sample into the front end, and
+                                                                  with the AGC off, the gain and AGC_GAIN follow
+                                                                  GAIN_INIT from the clock after it is in force
 FLOOR_INIT                                                        until the first floor update after reset
 DET_K, FLOOR_CTRL, FLOOR_GATE, DET_ENERGY                         from the next sample at the detector
 SYNC_TIMING, SYNC_PHASE, RING_RATIO, FREQ_PILOTS                  from the next burst start at the synchronizer

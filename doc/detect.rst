@@ -316,13 +316,15 @@ down by 1/8 of the difference each. The gate and the end of the run take
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock
 after the gain differs from it by more than ``G0 >> 5`` (about 3 %), the
-gain has moved. A move clears the count of taken blocks and the run of
-refused blocks, sets ``G0`` to the gain in force, and sets a skip count of
-two. ``det_ref_ready`` then falls. A block completed while the skip count is
+gain has moved. No move is judged before the first taken block after reset
+sets ``G0``. A move clears the count of taken blocks and the run of refused
+blocks, sets ``G0`` to the gain in force, and sets a skip count of two.
+``det_ref_ready`` then falls. A block completed while the skip count is
 nonzero only decrements it, and is neither taken nor refused. After that,
 the next taken block restarts the average at the new gain and sets ``G0``
-again. A move is also seen while the skip count is nonzero, and it sets the
-count to two again. A steady AGC, or a disabled one, never restarts it.
+again. A move is also judged while the skip count is nonzero, and it sets
+the count to two again. A move in the clock that completes a block wins over
+that block. A steady AGC, or a disabled one, never restarts it.
 
 Two blocks are skipped because a power reaches a block long after its
 samples were conditioned. The floor step of ``tau`` is made about 140
@@ -355,11 +357,12 @@ bound is valid, ``t >= det_bound``. For each of them:
    when the aperture's last candidate has been evaluated with a peak held.
 #. A peak on the last candidate ``e - 1``, with ``e = start + length``,
    waits for candidate ``e``, which lies outside the aperture. ``S(e)`` is
-   its late statistic. If ``e`` passes and ``S(e)`` is greater than the
-   peak, the peak is no maximum and belongs to a UW that starts at ``e``
-   or later. The entry is then not detected and is resolved in the clock of
-   candidate ``e``, and candidate ``e`` is kept for the next entry.
-   Otherwise the detection is declared with that late statistic.
+   its late statistic. If ``e`` passes, ``S(e)`` is greater than the peak,
+   and the plan offers an entry whose aperture covers ``e``, the peak is
+   left to that entry. The held entry is then not detected and is resolved
+   in the clock of candidate ``e``, and candidate ``e`` is kept for the
+   offered entry. Otherwise the detection is declared with that late
+   statistic.
 #. An aperture whose last candidate is evaluated without a peak is not
    detected.
 
@@ -368,21 +371,35 @@ known, 17 clocks later. Every entry is resolved exactly once, in the
 order taken, with one pulse on ``det_res_valid``. A detection also sends the
 burst descriptor to ``erh_sync`` in the same clock.
 
-A kept candidate is evaluated for the next entry as if it arrived in the
-clock after that entry is taken, with ``S(e - 1)`` as its early statistic,
-provided the entry is taken before candidate ``e + 1`` arrives. Otherwise it
-is dropped. While it is kept, ``det_search_time`` stays at ``e``. This lets
-an entry whose aperture starts at ``e`` search its first candidate, which
-the earlier entry needed for its decision. The plan holds a validated entry
-ready to be armed, so it is taken two clocks after the resolution, and
-candidates arrive at most once every four clocks.
+The offer is judged on ``plan_arm_valid``, ``plan_arm_start`` and
+``plan_arm_length`` as registered in the clock before candidate ``e``
+arrives. A kept candidate is evaluated for the offered entry as if it
+arrived in the clock after that entry is taken, with ``S(e - 1)`` as its
+early statistic. The entry is taken in the clock after the resolution,
+because it is already offered and ``det_arm_ready`` rises then, and
+candidates arrive at least four clocks apart. While the candidate is kept,
+``det_search_time`` stays at ``e``. A capture end that arrives while the
+candidate is kept is handled first, so an offered entry with
+``start <= T`` is resolved as not detected by the capture-end rule below.
+
+Without an offered entry the peak at ``e - 1`` is declared whatever
+``S(e)`` is, so a UW centred just before ``e`` is never lost to an entry that
+does not exist. An entry is offered only once the plan has validated it,
+which takes several clocks after the previous entry is taken. After entries
+of apertures of a few samples, or a rejected entry, the next one may not yet
+be offered at ``e``, and a UW that starts at ``e`` is then declared by the
+held entry as before this rule. Because ``S(e - 1)`` and ``S(e)`` straddle
+``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
+go to either entry.
 
 The rule is not mirrored at the start of an aperture. A UW whose true start
 lies in ``[start - 1, start)`` peaks at ``start - 1``, which the entry does
-not cover, and its first candidate ``start`` then usually holds the largest
+not cover, and its first candidate ``start`` then often holds the largest
 statistic in the aperture. Such a UW is taken with the peak at ``start``,
-and the synchronizer's timing estimate places it before that sample. An
-entry whose aperture ends at ``start`` takes the UW first by rule 4.
+and the synchronizer's timing estimate places it before that sample. The
+closer the UW lies to ``start - 1``, the more often candidate ``start``
+fails the energy test and the UW is not detected. An entry whose aperture
+ends at ``start`` takes the UW first by rule 4.
 
 ============================ ============================================================
 output                       value

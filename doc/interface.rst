@@ -490,11 +490,14 @@ offset bits    field      content
 ====== ======= ========== ==============================================
 
 The aperture holds the sample times at which the first UW sample may arrive,
-from START to ``START + APLEN - 1``. A UW whose first symbol is centred on or
-after ``START + APLEN`` is left to the next entry, whose aperture may start
-there. A UW centred up to one sample before START may still be taken, with
-UW_TIME equal to START and a negative TIMING, unless an entry whose aperture
-ends at START takes it first. Entry words can be read at any time.
+from START to ``START + APLEN - 1``. A UW whose first symbol is centred
+after ``START + APLEN`` is left to the next entry when that entry's
+aperture covers its start and the plan has validated that entry, and a UW
+centred within a small fraction of a sample of ``START + APLEN`` can go to
+either entry (Detector specification, section Aperture search). A UW
+centred less than one sample before START may still be taken, with UW_TIME
+equal to START and a negative TIMING, unless an entry whose aperture ends at
+START takes it first. Entry words can be read at any time.
 
 Host procedure
 ~~~~~~~~~~~~~~

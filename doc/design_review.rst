@@ -893,3 +893,208 @@ timing models of the release runs.
        register drives its pin alone (at most 597 ps). ``snr_block_valid_b``
        still needs 808.7 ps for the same reason and is listed.
      - ``make pnr`` on the release commit.
+
+Aperture end and noise reference review
+---------------------------------------
+
+The change to the detector's aperture search and noise reference was read
+against the requirements and the specification. Its RTL was not yet
+available. The change makes a peak on an aperture's last candidate beat the candidate
+after it, keeps that candidate for the next entry, and skips two blocks of the
+noise reference after an AGC gain move. The arming path was followed clock by
+clock through the plan ring, its entry store and the detector's search as
+their RTL stands today. The figures below come from the reference model's
+statistic of single bursts placed in noise at a chosen fraction of a sample
+(QPSK 1/3, K = 256, 3 % offset, the unit tests' noise and settings) and from
+the AGC step rule run sample by sample on Gaussian noise of 128 LSB rms. No
+RTL or testbench of the change was run. Findings are numbered on from the
+release review.
+
+Several cases were worked through without a fault. Candidates reach the
+search at least four clocks apart, because the input FIFO is read once every
+four clocks and the pipeline behind it has a fixed length, so uneven sample
+spacing only widens the gaps. A capture end resolves an entry that waits for
+candidate ``e`` before ``e`` can arrive. A tie ``S(e) = S(e - 1)`` and a
+candidate ``e`` that fails keep the declaration at ``e - 1``. An entry whose
+aperture starts after ``e`` ignores the replay, and one that starts before
+``e`` is bounded at ``e`` and still sees it. The claim that the third block
+after a move holds no power at the old gain holds. The last power that
+contains a sample conditioned before the move reaches a block sum at most
+about 220 unoccupied steps after the move (145 samples of pipeline lag, 12 of
+filter span and up to 63 steps of segment wait), and an occupied step in
+between discards such powers instead of delaying them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 66
+     - With the AGC enabled on steady noise the noise reference is never
+       ready, so ESN0_REF is 0 on every report. The AGC steps on nearly
+       every unoccupied sample of noise, from the level of one sample, and its gain jitters
+       by more than the 1/32 limit. At the reset values (AGC_TARGET 512,
+       SHIFT 8) and 128 LSB rms the gain settles at 481 with a standard
+       deviation of 10.5 against a limit of 15 (1/32 of 481). Over 3,000,000 samples
+       (2,929 blocks) the changed rule sees 7,444 moves, each of which sets
+       the skip to two again, and not one block with the reference ready.
+       At AGC_TARGET 160 or 210 with SHIFT 6, inside the range that the
+       random top-level runs draw, a move comes every 28 or 29 samples. The rule before
+       the change was never ready either, since it needs eight blocks
+       without a move and the change raises that to ten.
+     - major
+     - Proposed: judge a move on the gain averaged over each completed
+       block, against the average of the block that restarted the
+       reference, with a limit above the AGC's own jitter at every allowed
+       AGC setting, which the model must give. Carry the residual scale
+       error into the Es/N0 budget of the SNR chapter. The SNR chapter's
+       sentence that the estimate falls back only until new block means are
+       in must not stand while the AGC's jitter can restart the reference.
+     - A model run of the floor with the AGC step rule on noise at the reset
+       values and at SHIFT 6 to 10, which must show ``det_ref_ready`` high
+       within ten blocks and staying high. ``top_snr_sweep_qpsk`` with the
+       AGC enabled, where nine in ten bursts must carry ESN0_REF.
+   * - 67
+     - A kept candidate is lost when the next entry is not yet validated,
+       and that entry is then rejected as late. Entry Z (START 10,000, APLEN
+       100, noise only), entry A (START 10,100, APLEN 1), entry X (MODCOD 12)
+       and entry B (START 10,101, APLEN 128) are committed in advance. A UW
+       is centred at 10,101.15 at 10 dB, where the model's candidate 10,100
+       passed and was beaten by ``S(10,101)`` in 84 of 100 bursts. Z misses at candidate 10,099 in clock ``c``,
+       and A is taken at ``c + 1``. The plan reads the next entry only once
+       A leaves its arm register, and Z's report read wins the port at
+       ``c + 2``. X is read at ``c + 3`` and rejected at ``c + 7``, and B is
+       read at ``c + 8`` and offered at ``c + 14``. Candidates 10,100,
+       10,101 and 10,102 arrive at ``c + 4``, ``c + 8`` and ``c + 12``. A
+       resolves as not detected at ``c + 8`` and keeps 10,101, which is
+       dropped at ``c + 12``. At ``c + 14`` the search time 10,103 is later
+       than B's START and the bound 10,101, and B is rejected with reason 7.
+       The UW is lost, where A declared it before the change. Without X, a
+       host write to a free entry at ``c + 3`` delays B's offer to
+       ``c + 11``, whose replay falls in the clock of candidate 10,102,
+       which the rule "taken before candidate ``e + 1`` arrives" allows.
+     - major
+     - Proposed: keep candidate ``e`` only when, in its clock, the plan
+       holds a validated entry whose aperture covers ``e``, and otherwise
+       declare the peak at ``e - 1`` as before the change. That entry is
+       then taken in the next clock, or a clock later when it starts before
+       ``e`` and the previous bound has lapsed, and the replay follows one
+       clock after the take, ahead of candidate ``e + 1``. The text must
+       give these take clocks from the plan's handshake, in place of "two
+       clocks after the resolution".
+     - A plan-and-detector test that places the case above with a rejected
+       entry between A and B, and with host writes in the clocks after Z
+       resolves. B must report the UW at 10,101, or A must declare it at
+       10,100, and no entry may be rejected as late.
+   * - 68
+     - A UW inside the aperture, centred within a few hundredths of a sample
+       before ``e``, now makes the entry not detected, and it is lost when
+       no entry starts at ``e``. ``S(e) > S(e - 1)`` reduces to
+       ``M(e + 1) > M(e - 1)``, two samples placed evenly around ``e``, so
+       the test cannot tell a centre just before ``e`` from one just after. With
+       the aperture ending at ``e`` and nothing planned after it, a UW
+       centred at ``e - 0.05`` was declared by the model in 200 of 200
+       bursts at 10 dB before the change and is lost in 26 of them after it.
+       At ``e - 0.02`` it is lost in 77 of 200 at 10 dB and 57 of 200 at
+       16 dB. This is the requirements' corner case of a burst starting on
+       an aperture's last sample. The other side is not absolute either. A
+       UW centred at ``e + 0.15`` at -1 dB is still declared by the entry in
+       8 of 200 bursts.
+     - major
+     - Proposed: the fix of finding 67, which keeps ``e`` only for a
+       validated entry that covers it, so that a UW near ``e`` goes to one
+       of the two entries and is never dropped. The interface
+       specification's Entry words paragraph must state that a UW centred
+       within a small fraction of a sample of ``START + APLEN`` may be taken
+       by either entry, with the model's figures, instead of "is left to
+       the next entry".
+     - ``top_aperture_edges`` with the UW at ``e - 0.05``, ``e - 0.02``,
+       ``e + 0.15`` and ``e + 0.25`` at -1, 10 and 16 dB, with and without
+       an entry that starts at ``e``. Every UW must be reported by one of
+       the entries.
+   * - 69
+     - The arming text claims that the next entry is ready when the current
+       one resolves, so that no candidate is lost (interface specification,
+       section Late entries, and the new detector text). The plan validates
+       the next entry only after the current one is taken, which takes at
+       least seven clocks. Z (START 10,000, APLEN 100) misses at candidate
+       10,099 in clock ``c``, A (START 10,100, APLEN 1, noise) is taken at
+       ``c + 1`` and misses at ``c + 4``, and B (START 10,101) is offered at
+       ``c + 8`` at the earliest, the clock in which candidate 10,101
+       arrives. B never sees its first candidate. This holds before the
+       change too, and the change makes such a chain more frequent, because
+       an entry that starts at a kept ``e`` is taken one clock before
+       ``e`` is replayed.
+     - minor
+     - Proposed: the plan validates the entry after the armed one while the
+       armed one is searched (a second holding register behind the arm
+       register), so that a validated entry is offered in the clock after
+       every resolution. Otherwise the text must state the shortest
+       aperture and the earliest arming for which no candidate is lost.
+     - ``plan_rules`` or a plan-and-detector test with the chain Z, A, B
+       above and with APLEN 1 and 2 for A. B's first candidate must be
+       searched.
+   * - 70
+     - The noise reference's rule does not say what ``G0`` is between reset
+       and the first taken block, and a move now has an effect there. A
+       model written from the text with ``G0`` cleared by reset, as the RTL
+       clears its register, sees a move one clock after reset with
+       CTRL.AGC_ENABLE 0 and GAIN_INIT 256. The first two blocks are then
+       skipped, and ``det_ref_ready`` rises at the tenth completed block
+       instead of the eighth, which breaks "a disabled one never restarts
+       it" and the ESN0_REF rule of the top-level testbench. The RTL judges
+       a move only while the count of taken blocks is nonzero, which would
+       in turn miss the move during the skip that the text asks for.
+     - minor
+     - Proposed: state that no move is judged from reset until the first
+       taken block sets ``G0``, and that from then on a move is judged in
+       every clock, during the skip and before the restart block too.
+     - ``detect_model_seed1`` with the noise reference compared after every
+       block from reset, and ``top_esn0_ref_cold``.
+   * - 71
+     - A move and a completed block can meet in one clock, and the text
+       gives no order. The skip count is 1 after a first move, and a second
+       move is seen in the clock of the floor step that completes a block.
+       If the decrement is applied last, the count ends at 0 and the next
+       block, which holds up to about 220 steps of powers at the gain before
+       the second move, restarts the reference.
+     - minor
+     - Proposed: the move wins. The count is set to two, and the block of
+       that clock is neither taken nor refused nor counted against the
+       skip.
+     - A floor unit test that drives ``ing_gain`` to move in the clock of
+       each of the first three block completions after a move, compared
+       with the model.
+   * - 72
+     - The start edge paragraph says that a UW whose true start lies in
+       ``[start - 1, start)`` is usually taken with the peak at
+       ``start``. Near ``start - 1`` candidate ``start`` fails the energy
+       test. The entry took a UW centred at ``start - 0.95`` in 6 of 100
+       bursts at 10 dB, 0 of 100 at 16 dB and 36 of 200 at -1 dB, and one
+       centred at ``start - 0.9`` in 33 of 100 at 10 dB. At
+       ``start - 0.8`` it took 93 of 100.
+     - minor
+     - Proposed: state that such a UW is taken only when candidate
+       ``start`` passes, with the model's figures by distance from START,
+       and change "up to one sample before START" in the Entry words
+       paragraph to the distance that the figures support.
+     - ``top_aperture_edges`` with UWs centred 0.2, 0.5, 0.8 and 0.95 sample
+       before START, each checked against the stated figures.
+   * - 73
+     - An entry taken after a capture end with START at or before it is
+       resolved as not detected in the clock after it is taken, which is
+       also the clock in which a kept candidate is replayed to it. The text
+       gives no order. Entry A resolves at candidate ``e`` and keeps it,
+       ``ing_last`` arrives for a sample after ``e`` in the next clock, and
+       B (START ``e``, APLEN 1) is taken. If the replay wins, B's peak on
+       ``e`` waits for candidate ``e + 1``, which needs samples of the next
+       capture.
+     - minor
+     - Proposed: the capture end wins. B is resolved as not detected and
+       the kept candidate is dropped.
+     - ``detect_unit`` with a capture end in each of the three clocks
+       between a resolution that keeps ``e`` and the replay.

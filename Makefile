@@ -21,7 +21,7 @@ VENV_READY := $(VENV)/installed
 export PATH := $(CURDIR)/$(VENV)/bin:$(PATH)
 PYTHON := python3
 
-.PHONY: all venv ci accuracy sync-study fade-study dc-study dc-loss frontend-loss frontend-points short-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
+.PHONY: all venv ci accuracy false-alarms sync-study fade-study dc-study dc-loss frontend-loss frontend-points short-study snr-study erase-decode lint test elab tables long mutants formal equiv coverage synth synth-margin pnr pnr-runs pnr-run gate clean tools-check
 
 all: lint test elab
 
@@ -33,7 +33,7 @@ $(VENV_READY): model/requirements.txt
 	$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check -r model/requirements.txt
 	@touch $@
 
-tools-check tables coverage accuracy snr-study erase-decode dc-loss sync-study fade-study short-study \
+tools-check tables coverage accuracy false-alarms snr-study erase-decode dc-loss sync-study fade-study short-study \
 frontend-loss frontend-points dc-study traffic-thresholds fade-points: $(VENV_READY)
 
 lint: tools-check
@@ -95,6 +95,11 @@ elab: tools-check
 ACCURACY_ARGS ?=
 accuracy:
 	$(PYTHON) model/accuracy.py $(ACCURACY_ARGS)
+
+# noise-only false alarms of the bit-exact detector model with the running floor, outside continuous integration
+FALSE_ALARMS_ARGS ?=
+false-alarms:
+	$(PYTHON) -m model.erh_model.detect alarms $(FALSE_ALARMS_ARGS)
 
 # float study of the low-end Es/N0 estimators and the fade tests, outside continuous integration
 SNR_STUDY_ARGS ?=

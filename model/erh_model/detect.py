@@ -819,16 +819,18 @@ def slice_statistics(stats, begin, end):
                       stats.half[begin:end])
 
 
-def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk_apertures=8192,
-                 settle_apertures=256):
+def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, aperture=APERTURE,
+                 chunk_candidates=8192 * APERTURE, settle_candidates=256 * APERTURE):
     """Noise-only false alarms per aperture with the floor running as in the detector.
 
     Every candidate is a floor step outside the occupancy. An aperture is a run
-    of 128 candidates and counts as a false alarm when any of them passes. The
-    first settle_apertures apertures let the floor settle and are not counted.
-    Also returns, per aperture, the smallest DET_K that would have kept it
-    quiet on the same floor trajectory.
+    of aperture candidates and counts as a false alarm when any of them passes.
+    The apertures that hold the first settle_candidates candidates let the floor
+    settle and are not counted. Also returns, per aperture, the smallest DET_K
+    that would have kept it quiet on the same floor trajectory.
     """
+    chunk_apertures = max(1, chunk_candidates // aperture)
+    settle_apertures = -(-settle_candidates // aperture)
     rng = np.random.default_rng(seed)
     state = FloorState.reset(config.floor_init, integer)
     alarms = []
@@ -839,7 +841,7 @@ def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk
     total = apertures + settle_apertures
     while done < total:
         block = min(chunk_apertures, total - done)
-        length = block * APERTURE + SPAN + 2 * TAPS
+        length = block * aperture + SPAN + 2 * TAPS
         xi = rng.normal(scale=noise_rms, size=length)
         xq = rng.normal(scale=noise_rms, size=length)
         if integer:
@@ -849,7 +851,7 @@ def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk
         else:
             stats = statistics_float(xi, xq)
         # candidates clear of the filter start
-        stats = slice_statistics(stats, TAPS, TAPS + block * APERTURE)
+        stats = slice_statistics(stats, TAPS, TAPS + block * aperture)
         trace = run_floor(stats, config, np.zeros(stats.count, dtype=bool), state, exact=integer)
         escapes += len(trace.escapes)
 
@@ -860,9 +862,9 @@ def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk
         else:
             k_min = stats.s * 2.0 ** 30 / (trace.level * trace.level)
         k_min = np.where(ok, k_min, 0)
-        alarms.append(trace.passed.reshape(block, APERTURE).any(axis=1))
-        needed.append(k_min.reshape(block, APERTURE).max(axis=1))
-        floors.append(trace.floor[::APERTURE])
+        alarms.append(trace.passed.reshape(block, aperture).any(axis=1))
+        needed.append(k_min.reshape(block, aperture).max(axis=1))
+        floors.append(trace.floor[::aperture])
         done += block
 
     alarms = np.concatenate(alarms)[settle_apertures:]
@@ -871,8 +873,9 @@ def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, chunk
     return alarms, needed, floors, escapes
 
 
-def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=4000):
-    alarms, needed, floors, escapes = false_alarms(apertures, config, seed=seed, integer=integer)
+def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=4000, aperture=APERTURE):
+    alarms, needed, floors, escapes = false_alarms(apertures, config, seed=seed, integer=integer,
+                                                   aperture=aperture)
     count = int(alarms.sum())
     low, high = poisson_bounds(count)
     taps = rrc_taps()
@@ -882,6 +885,7 @@ def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=40
     return {
         "path": "integer" if integer else "float",
         "seed": seed,
+        "aperture": aperture,
         "apertures": len(alarms),
         "det_k": config.det_k,
         "false_alarms": count,
@@ -1111,8 +1115,10 @@ def main():
     tail.add_argument("--floor-ratio", type=float, default=1.0, help="settled floor over the mean power")
     alarm = commands.add_parser("alarms", help="noise-only false alarms with the running floor")
     alarm.add_argument("--apertures", type=int, default=400000)
+    alarm.add_argument("--aperture", type=int, default=APERTURE, help="aperture length in samples, 1 to 2,048")
     alarm.add_argument("--seed", type=int, default=1)
     alarm.add_argument("--det-k", type=int, default=8064)
+    alarm.add_argument("--per-alarm", type=int, default=4000, help="apertures per false alarm for det_k_for_rate")
     alarm.add_argument("--floor-gate", type=int, default=32)
     alarm.add_argument("--det-energy", type=int, default=12)
     alarm.add_argument("--floor-shift", type=int, default=11)
@@ -1141,7 +1147,10 @@ def main():
         taps = rrc_taps()
         floor_init = int(round(2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
         config = Config(floor_init, args.det_k, args.floor_shift, args.floor_gate, args.det_energy)
-        report = alarm_report(args.apertures, config, seed=args.seed, integer=not args.float)
+        if not 1 <= args.aperture <= 2048:
+            parser.error("--aperture must be 1 to 2,048")
+        report = alarm_report(args.apertures, config, seed=args.seed, integer=not args.float,
+                              apertures_per_alarm=args.per_alarm, aperture=args.aperture)
         for key, value in report.items():
             print(f"{key:24} {value:.6g}" if isinstance(value, float) else f"{key:24} {value}")
     elif args.command == "run":

@@ -29,6 +29,7 @@ from model.erh_model import air, detect, tx  # noqa: E402
 
 NOISE_RMS = 128.0
 APERTURE = 128
+LONGEST_APERTURE = 2048
 GUARD = 28
 KIND_MISS, KIND_HIT, KIND_HIT_COUNTED, KIND_MISS_COUNTED = 0, 1, 2, 3
 
@@ -192,6 +193,20 @@ def long(rng):
     return stream, cursor + 1024, 20, 5
 
 
+def longest_apertures(rng, count=5000):
+    # entries of QPSK 1/3 K = 1,024 whose occupancy runs into the next aperture, so
+    # the floor learns from the noise ahead of the first one and is held from there on
+    stream = Stream(16384 + count * (LONGEST_APERTURE + 64) + 4096, rng)
+    size = air.size_index(1024)
+    burst_len = air.burst_length(1024, 0)
+    cursor = 16384
+    for _ in range(count):
+        stream.entry(cursor, 0, size, burst_len, KIND_MISS_COUNTED, length=LONGEST_APERTURE)
+        cursor += LONGEST_APERTURE + int(rng.integers(16, 65))
+    stream.floors.append((16384 + 64, cursor - 64, 0))
+    return stream, cursor + 1024, 0, count // 1000
+
+
 # scenario, front Es/N0, target Es/N0, trials
 PAYLOAD_CASES = (
     ("next", 10.0, 10.0, 24),
@@ -248,7 +263,8 @@ def payload(rng, cases=PAYLOAD_CASES, repeat=1):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--scenario", default="unit",
-                        choices=("unit", "long", "payload", "payload_long", "payload_edge"))
+                        choices=("unit", "long", "payload", "payload_long", "payload_edge",
+                                 "longest_apertures"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -256,7 +272,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     build = {"unit": unit, "long": long, "payload": payload,
              "payload_long": lambda generator: payload(generator, repeat=4),
-             "payload_edge": lambda generator: payload(generator, EDGE_CASES)}[args.scenario]
+             "payload_edge": lambda generator: payload(generator, EDGE_CASES),
+             "longest_apertures": longest_apertures}[args.scenario]
     stream, total, allowed_missed, allowed_false = build(rng)
     stream.i = stream.i[:total]
     stream.q = stream.q[:total]

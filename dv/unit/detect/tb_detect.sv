@@ -2,7 +2,7 @@ module tb_detect;
 
   `include "erh_defs.vh"
 
-  localparam MAX_SAMPLES = 4000000;
+  localparam MAX_SAMPLES = 12000000;
   localparam MAX_ENTRIES = 8192;
   localparam MAX_CHECKS = 64;
   localparam MAX_LEVELS = 1024;

@@ -533,11 +533,17 @@ detector input and these settings:
 register        value                 reason
 =============== ===================== ===========================================
 ``FLOOR_INIT``  58,711                ``2 x 128^2 x 1.79``, the expected floor
-``DET_K``       8,064 (31.5)          one false alarm in 4,000 apertures needs 7,873
+``DET_K``       8,064 (31.5)          one false alarm in 4,000 apertures of 128 samples needs 7,873
 ``FLOOR_CTRL``  11                    average over 2,048 samples
 ``FLOOR_GATE``  32 (2.0)              passes about 99% of noise windows
 ``DET_ENERGY``  12 (0.047)            about 0.5% loss at -1 dB, worst timing
 =============== ===================== ===========================================
+
+Every candidate of an aperture can cross the threshold, so the false-alarm rate
+per aperture grows about in proportion to the aperture length, and a host that
+plans longer apertures needs a larger ``DET_K`` for the same rate. The model's
+noise-only study (``make false-alarms``) gives the rate and the ``DET_K`` for a
+chosen rate at any aperture length.
 
 Verification
 ------------
@@ -565,7 +571,11 @@ test                   content
                        missed planned burst with the floor held within 10%, and two capture ends
 ``detect_unit_jitter`` the same with another seed and uneven sample spacing
 ``detect_target``      2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
-                       missed), and 5,000 noise-only apertures (at most 5 false alarms)
+                       missed), and 5,000 noise-only apertures of 128 samples (at most 5 false
+                       alarms)
+``detect_target_2048`` 5,000 noise-only apertures of 2,048 samples (at most 5 false alarms),
+                       16 to 64 samples apart, for entries of QPSK 1/3 K = 1,024 whose
+                       occupancy holds the floor unchanged from the first aperture on
 ``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
                        against the transmitted truth (``detect_payload_long`` and
                        ``detect_payload_edge`` in the long tier)

@@ -87,10 +87,25 @@ requirements. The reasons for every missed figure are in
      - at most 1 %
      - 8 (0.4 %)
      - ``make test`` (``detect_target``)
-   * - false alarms, 5,000 noise-only apertures
+   * - false alarms, 5,000 noise-only apertures of 128 samples
      - at most 5
      - 2
      - ``make test`` (``detect_target``)
+   * - false alarms, 5,000 noise-only apertures of 2,048 samples, the longest
+       aperture of the interface, ``DET_K`` at 8,064
+     - at most 5
+     - 18 (3.6 per 1,000), missed
+     - ``make test`` (``detect_target_2048``)
+   * - false alarms per noise-only aperture in the detector model, running
+       floor, ``DET_K`` at 8,064
+     - at most 1e-3
+     - 1.97e-4 at 128 samples (236 in 1,200,000), 7.87e-4 at 512 samples
+       (236 in 300,000) and 3.13e-3 at 2,048 samples (235 in 75,000), missed
+       there; one in 1,000 apertures of 2,048 samples needs ``DET_K`` 9,271
+     - ``make false-alarms FALSE_ALARMS_ARGS="--apertures 1200000"``, ``make
+       false-alarms FALSE_ALARMS_ARGS="--aperture 512 --apertures 300000
+       --per-alarm 1000"``, ``make false-alarms FALSE_ALARMS_ARGS="--aperture
+       2048 --apertures 75000 --per-alarm 1000"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
      - none dropped, worst 45.96 us

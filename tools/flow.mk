@@ -10,6 +10,11 @@ EQUIV_TOOL := eqcheck
 export ERH_SIM_CMD := poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} {args}
 export ERH_PARAM_FMT := -G {name}={value}
 
+# failure lines of the simulator, and its exit status after $error or a failed assertion
+# (a null handle or a compile fault is printed as file, line and "error:")
+export ERH_SIM_FAILURE := ^(ERROR|FATAL): |^[^ ]+:[0-9]+: error:
+export ERH_SIM_FAIL_STATUS := 1
+
 # synthesis lint of the whole design: latches, loops, undriven and multiply driven nets are refused
 ELAB_CMD = gatesyn lint --top erh_top --rules chip --no-latches --blackbox erh_clkgate \
 	--ours rtl/macros/fakeram7_256x32.v --ours rtl/macros/fakeram7_2048x39.v \

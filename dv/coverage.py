@@ -8,7 +8,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import ROOT, parse_options, select
+from run_tests import ROOT, judge, parse_options, report_known, run_command, select
 
 OUT = ROOT / "build" / "coverage"
 SCOPE = ("rtl/units/", "rtl/common/")
@@ -19,12 +19,15 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--cov
 TOTAL = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
 SOURCE_LINES = re.compile(r"lines\.*:\s*([\d.]+)%\s*\((\d+) of (\d+) lines\)")
 
+# a model stops at its first $error or failed assertion, prints "Verilog $stop" after the report and exits with 1
+VERILATOR_FAILURE = r"%(Error|Fatal)(?!.*: Verilog \$stop\s*$)"
+VERILATOR_FAIL_STATUS = 1
+
 
 def run_logged(command, log, env=None, timeout=None):
     log.write(f"$ {command if isinstance(command, str) else ' '.join(map(str, command))}\n")
     log.flush()
-    return subprocess.run(command, shell=isinstance(command, str), cwd=ROOT, env=env, stdout=log,
-                          stderr=subprocess.STDOUT, timeout=timeout).returncode
+    return run_command(command, log, env, timeout)
 
 
 def split_args(test):
@@ -81,29 +84,31 @@ def run_test(test, plusargs, commands, build_future, seed, timeout):
     log_path = OUT / "logs" / f"{name}.log"
     data = OUT / "data" / f"{name}.dat"
     start = time.time()
+    result = dict(name=name, passed=False, code=None, text="", data=None)
 
     # the time shown leaves out the wait for the build
     with open(log_path, "w") as log:
         try:
             for command in commands:
                 if run_logged(command, log, env=env, timeout=timeout) != 0:
-                    return name, False, "prep failed", time.time() - start, None
+                    return dict(result, why="prep failed", seconds=time.time() - start)
             prep_seconds = time.time() - start
             binary = build_future.result()
             start = time.time() - prep_seconds
             if binary is None:
-                return name, False, "build failed", 0.0, None
+                return dict(result, why="build failed", seconds=0.0)
             words = [str(binary), f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}", *plusargs]
             code = run_logged(" ".join(words), log, env=env, timeout=timeout)
         except subprocess.TimeoutExpired:
-            return name, False, "wall-clock time-out", time.time() - start, None
+            return dict(result, why="wall-clock time-out", seconds=time.time() - start)
 
     text = log_path.read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     why = "" if passed else f"exit {code}" + ("" if "TEST PASSED" in text else ", no pass line")
     if passed and not data.exists():
         passed, why = False, "no coverage data written"
-    return name, passed, why, time.time() - start, data if passed else None
+    return dict(result, passed=passed, why=why, code=code, text=text, seconds=time.time() - start,
+                data=data if passed else None)
 
 
 def tool(arguments, log_name):
@@ -213,15 +218,13 @@ def main():
                                        options.timeout))
         results = []
         for future in concurrent.futures.as_completed(futures):
-            name, passed, why, seconds, data = future.result()
-            tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
-            print(f"{tag:5} {name:40} {seconds:7.1f} s {why}", flush=True)
-            results.append((name, passed, data))
+            result = judge(future.result(), known, VERILATOR_FAILURE, VERILATOR_FAIL_STATUS)
+            print(f"{result['tag']:5} {result['name']:40} {result['seconds']:7.1f} s {result['why']}", flush=True)
+            results.append(result)
 
-    failed = sorted(n for n, p, _ in results if not p and n not in known)
-    known_failed = sorted(n for n, p, _ in results if not p and n in known)
-    passed = sum(1 for _, p, _ in results if p)
-    inputs = sorted(str(d) for _, _, d in results if d)
+    failed = sorted(r["name"] for r in results if r["tag"] == "FAIL")
+    passed = sum(1 for r in results if r["tag"] == "PASS")
+    inputs = sorted(str(r["data"]) for r in results if r["data"])
     report = [version]
 
     # merge, then the tool's own summaries
@@ -245,6 +248,7 @@ def main():
             if kind not in figures:
                 raise RuntimeError(f"the tool's summary has no {kind} total")
     except RuntimeError as error:
+        print("\n".join(report_known(results, known, ", its coverage not counted")))
         print(f"coverage not measured: {error}")
         print(f"{passed} passed, {len(failed)} failed")
         return 1
@@ -271,10 +275,7 @@ def main():
     if hit < total:
         problems.append(f"{total - hit} cover points never hit")
 
-    for name in known_failed:
-        report.append(f"known issue, still failing, its coverage not counted: {name}: {known[name]}")
-    for name in sorted(n for n, p, _ in results if p and n in known):
-        report.append(f"known issue now passing, remove it from the list: {name}")
+    report += report_known(results, known, ", its coverage not counted")
     report += [f"coverage failure: {p}" for p in problems]
     report.append(f"{passed} passed, {len(failed)} failed")
 

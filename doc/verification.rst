@@ -7,8 +7,9 @@ file list, top module, tier and plusargs. ``make test`` runs the ``unit`` and
 when it prints ``TEST PASSED`` and exits with 0. Expected values come from the
 reference model in ``model/`` or from the transmitted payload and channel
 truth, never from the design. A test that fails today stays in the list and is
-named, with its reason, in ``dv/known_issues.list``. It still runs, and its
-failure is reported without failing the run.
+named in ``dv/known_issues.list`` with its reason and the failure it is
+expected to show. It still runs, and that failure is reported without failing
+the run, but any other failure of the test fails it (see Known issues).
 
 Results
 -------
@@ -1048,10 +1049,93 @@ count that a FER of 1% exceeds with a probability below 0.001, which is 1 of
 the long tier 8 bursts of each of the two other cases, all with seed 1.
 
 At seed 1 every LLR and every outcome of the three tests equals the model's.
-8PSK 1/2 fails its count with 2 CRC failures in 4 bursts, and 8PSK 2/3 and
-16APSK 2/3 pass with 1 in 8 each. On a handful of bursts the count is a weak
+8PSK 1/2 fails its count with 3 CRC failures in 4 bursts, as the decoder
+model does on the same LLRs, in the simulator and under Verilator
+(``make test``, ``make coverage``), and 8PSK 2/3 and 16APSK 2/3 pass with 1 in
+8 each. On a handful of bursts the count is a weak
 check: at the chain's FER of 33%, 8.7% and 20.7% at these points, runs of 4,
 8 and 8 bursts stay within it with probabilities of 60%, 97% and 78%.
+
+Known issues
+------------
+
+``dv/known_issues.list`` names each test that fails today, with the reason
+and the failure that the test is expected to show. An entry starts at the
+beginning of a line with the test's name, followed by the reason. One or more
+indented lines below it hold the word ``expect`` and a pattern, which is a
+Python regular expression:
+
+.. code-block:: text
+
+   top_fade_hold slots 3 and 4 (QPSK 1/3, K = 1,024, -1 dB, ...) decode but raise no fade flag ... (make test)
+       expect slot 3: no fade flag on a burst faded across a pilot block$
+       expect slot 4: no fade flag on a burst faded across a pilot block$
+
+A name that is not a test of ``dv/tests.list`` stands for a missed target or a
+missing feature. It has a reason and no ``expect`` line, and the runners do not
+judge it. The list is read before any test runs, and the run stops with a
+message if an indented line is not ``expect`` with a pattern, a pattern does
+not compile, a name is listed twice, a name with ``expect`` lines is not a test
+of ``dv/tests.list``, or a test of ``dv/tests.list`` is listed without one.
+
+The patterns are searched in the failure lines of the test's log. These are
+the lines by which a testbench, a host model or the simulator reports a failed
+check:
+
+=============================== ==============================================
+source                          failure line
+=============================== ==============================================
+top-level testbench, host model ``ERROR ...``
+unit testbenches                ``check failed: ...``, ``mismatch: ...``,
+                                ``survey: ...``
+LLR and SNR probes              ``TEST FAILED: ...`` with a message
+simulator of ``make test``      its error, fatal and fault reports, whose
+                                forms the tool include gives (``tools/``)
+Verilator (``make coverage``)   ``%Error ...``, ``%Fatal ...``
+=============================== ==============================================
+
+A failed assertion of a bound checker, ``$error``, ``$fatal`` and the
+watchdogs of the testbenches all print such a line. The closing line by which
+a testbench counts its failures (``N checks failed``) is counted apart.
+
+A listed test that fails is reported as ``KNOWN`` and leaves the run's result
+unchanged only if all of the following hold:
+
+* its prep commands pass, its model is built (``make coverage``) and it ends
+  within the wall-clock limit
+* it exits with 0 or with the simulator's code for a failed check, which is 1
+  for both simulators
+* its log holds exactly one verdict line, ``TEST FAILED``, and no
+  ``TEST PASSED``
+* every failure line except the closing count matches one of its patterns
+* every pattern matches at least one failure line
+* the closing count is not larger than the number of the other failure lines,
+  because the unit testbenches print only their first 20 or 40 failures
+
+Otherwise the test is reported as ``FAIL`` and fails the run. The output gives
+its reason, its patterns and each line or condition beyond them, the first 20
+of them. A hang, a watchdog, a checker's assertion, a crash that leaves no
+verdict line, and a payload, outcome or register mismatch that no pattern names
+therefore fail the run although the test is listed. A listed test that passes
+is reported as ``PASS`` and counted with the passed tests, with a note to
+remove it from the list, and does not fail the run. ``make test``,
+``make long`` and ``make coverage`` judge known issues alike. Under Verilator
+a run stops at its first ``$error``, which the testbenches raise after their
+verdict line.
+
+A pattern names the failed check and the slot, burst or Es/N0 point of the
+failure. A count that measures the miss is left open (``\d+``), and register
+values that follow from a known CRC failure are written out, so the test
+stays known while the count moves, but a failure of another check or case
+fails the run. The checks of a listed test that pass are held to passing in
+this way. Counts can differ between the two simulators, because the unit
+testbenches draw their noise from the simulator's own generator
+(``snr_demap_fade`` misses the flag on 5 of 100 faded bursts in the simulator
+and on 6 under Verilator). Every pattern was taken from a run of its test with
+``make test`` or ``make long``, and those of the ``unit`` and ``top`` tiers
+were also met under ``make coverage``. ``tb_sync`` stops at its first failed check unless ``+survey`` is
+given, so in ``sync_fade_track`` the checks after the listed phase error are
+not run.
 
 Formal proofs
 -------------
@@ -1305,10 +1389,10 @@ prep commands of each test run first, from the repository root and with
 ``+verilator+seed+1`` and writes its own data file.
 
 A test passes when it prints ``TEST PASSED``, prints no ``TEST FAILED`` and
-exits with 0. Only the data of passing tests are merged. A test listed in
-``dv/known_issues.list`` is run and reported, but its failure does not fail
-the coverage run and its data are left out. The last line of the output is
-``N passed, N failed`` over the tests.
+exits with 0. Only the data of passing tests are merged. A listed known issue
+is run and judged as in ``make test`` (see Known issues). If it fails exactly as
+listed, the coverage run does not fail and its data are left out. The last
+line of the output is ``N passed, N failed`` over the tests.
 
 ``verilator_coverage`` merges the data files and writes the summaries. The
 script reads the branch total from the tool's summary of all points
@@ -1372,7 +1456,8 @@ Pass criteria
 
 The coverage run fails (exit 1) if any of the following holds:
 
-* a build fails, or a test fails that is not a known issue
+* a build fails, a test fails that is not a known issue, or a known issue
+  fails other than as listed
 * no data file is written, the data do not merge, or the tool's summary lacks
   a line, branch or user total or cannot be read
 * lcov's figure of source lines or the tool's branch figure is below 90%, or

@@ -96,8 +96,10 @@ simulations. The tool behind each step is named in `tools/README.rst`.
 | `make accuracy`, `make sync-study`, `make snr-study`, `make fade-study`, `make short-study`, `make frontend-loss`, `make dc-study`, `make dc-loss`, `make erase-decode` | model studies behind the accuracy, slip, Es/N0, fade flag, deep-fade, short-burst, front-end loss, DC removal and erasure figures |
 | `make fade-points`, `make frontend-points`, `make traffic-thresholds` | the Es/N0 points of the deep-fade and front-end loss tests and the decoding thresholds of the random traffic at each LLR width, written into testbench includes |
 
-Tests listed in `dv/known_issues.list` run and report, but do not fail the
-run.
+A test listed in `dv/known_issues.list` carries its reason and, on indented
+`expect` lines, patterns of the failure it is expected to show, and it fails
+the run only when it fails in any other way (verification chapter, section
+Known issues).
 
 ## Measured results
 

@@ -142,3 +142,60 @@ module erh_detect_checker (
 endmodule
 
 bind erh_detect erh_detect_checker u_detect_checker (.*);
+
+module erh_detect_search_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] det_srch_state,
+    input logic det_srch_cand,
+    input logic det_srch_keep,
+    input logic det_srch_take,
+    input logic det_srch_kept,
+    input logic det_srch_replay,
+    input logic det_srch_replay_next,
+    input logic [31:0] det_srch_peak_time,
+    input logic [31:0] det_search_time,
+    input logic det_arm_ready,
+    input logic det_res_valid,
+    input logic det_res_detected,
+    input logic det_bound_valid,
+    input logic [31:0] det_bound
+);
+
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_LATE = 3'd2;
+
+  // a candidate is kept only from the late wait, and only while no entry is held
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |-> det_srch_state == STATE_LATE)
+  else $error("candidate kept outside the late wait");
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept |-> det_srch_state == STATE_IDLE)
+  else $error("kept candidate while an entry is held");
+
+  // an entry that loses its peak to candidate e resolves undetected in that clock, its bound at e at least
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |=> det_res_valid && !det_res_detected)
+  else $error("late wait lost without an undetected result in the candidate's clock");
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |=> det_srch_kept && det_arm_ready)
+  else $error("beaten peak did not keep its candidate for the next entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_srch_keep |=> det_bound_valid && !($signed(det_bound - det_srch_peak_time) > 0))
+  else $error("bound of the lost entry beyond the kept candidate");
+
+  // the search time rests on the kept candidate
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept |-> det_search_time == det_srch_peak_time)
+  else $error("det_search_time moved while a candidate is kept");
+
+  // the kept candidate is replayed or dropped no later than the next live candidate
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept && det_srch_cand |=> !det_srch_kept)
+  else $error("kept candidate outlived the next candidate");
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept && det_srch_take |=> !det_srch_kept)
+  else $error("kept candidate outlived the take of the next entry");
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_replay_next |-> det_srch_kept && !det_srch_cand)
+  else $error("replay without a kept candidate or in a candidate's clock");
+
+  // a replay moves the search time one past the kept candidate, unless a live candidate moves it on
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_srch_replay && !det_srch_cand |=> det_search_time == $past(det_search_time) + 32'd1)
+  else $error("search time not advanced past the replayed candidate");
+endmodule
+
+bind erh_detect_search erh_detect_search_checker u_detect_search_checker (.*);

@@ -472,6 +472,8 @@ module erh_detect_floor (
   localparam REF_LIMIT_WIDTH = ERH_REF_WIDTH + 2;
   localparam REF_REJECT_WIDTH = 5;
   localparam [REF_REJECT_WIDTH-1:0] REF_REJECT_LIMIT = 5'd20;
+  localparam REF_SKIP_WIDTH = 2;
+  localparam [REF_SKIP_WIDTH-1:0] REF_SKIP_BLOCKS = 2'd2;
 
   reg [REF_FILL_WIDTH-1:0] det_ref_fill;
   reg det_ref_full;
@@ -481,6 +483,7 @@ module erh_detect_floor (
   reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
   reg [ERH_GAIN_WIDTH-1:0] det_ref_gain;
   reg det_ref_gain_moved;
+  reg [REF_SKIP_WIDTH-1:0] det_ref_skip;
 
   wire det_ref_block_step = det_floor_commit & (&det_floor_block_segments);
   wire [ERH_REF_WIDTH-1:0] det_ref_mean_wide = {{(ERH_REF_WIDTH - POWER_WIDTH) {1'b0}}, det_floor_block_mean_s7};
@@ -500,9 +503,11 @@ module erh_detect_floor (
   wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | det_ref_refused_run;
   wire det_ref_accept = det_ref_refused_run | (det_ref_mean_scaled <= det_ref_limit);
 
-  // gain drift since the average restarted
-  // block means taken at another agc gain would scale the noise estimate, so a drift of more than
-  // 1/32 empties the average and it fills again at the new gain
+  // gain drift since the average restarted or the gain last moved
+  // Block means taken at another AGC gain would scale the noise estimate, so a drift of more than
+  // 1/32 empties the average. The next two blocks are skipped because they can still hold powers
+  // of samples conditioned at the old gain.
+  wire det_ref_skipping = (det_ref_skip != {REF_SKIP_WIDTH{1'b0}});
   wire [ERH_GAIN_WIDTH-1:0] det_ref_gain_drift = (ing_gain > det_ref_gain) ? ing_gain - det_ref_gain :
       det_ref_gain - ing_gain;
 
@@ -518,15 +523,20 @@ module erh_detect_floor (
       det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
       det_ref_gain <= {ERH_GAIN_WIDTH{1'b0}};
       det_ref_gain_moved <= 1'b0;
+      det_ref_skip <= {REF_SKIP_WIDTH{1'b0}};
     end else begin
-      det_ref_gain_moved <= (det_ref_fill != {REF_FILL_WIDTH{1'b0}}) &&
+      // the clock of a move is left out because the drift still reads the gain it replaces
+      det_ref_gain_moved <= ~det_ref_gain_moved &&
+          ((det_ref_fill != {REF_FILL_WIDTH{1'b0}}) || det_ref_skipping) &&
           (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
       if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
       else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
       if (det_ref_ready) det_ref_level <= {2'b00, det_ref};
       else det_ref_level <= {1'b0, det_floor, 3'b000};
 
-      if (det_floor_block_done_s7) begin
+      if (det_floor_block_done_s7 && det_ref_skipping) begin
+        det_ref_skip <= det_ref_skip - 1'b1;
+      end else if (det_floor_block_done_s7) begin
         if (det_ref_accept) begin
           if (det_ref_restart) begin
             det_ref <= det_ref_mean_wide << REF_SHIFT;
@@ -547,6 +557,8 @@ module erh_detect_floor (
         det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
         det_ref_full <= 1'b0;
         det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
+        det_ref_gain <= ing_gain;
+        det_ref_skip <= REF_SKIP_BLOCKS;
       end
 
       if (det_floor_pass_valid) begin

@@ -121,6 +121,11 @@ module erh_detect_search (
   reg [QUIET_WIDTH-1:0] det_srch_quiet;
   reg [SW-1:0] det_srch_stat_prev;
 
+  // candidate e kept for the next entry after beating a peak on the aperture's last candidate
+  reg det_srch_kept;
+  reg det_srch_replay;
+  reg det_srch_replay_miss;
+
   // capture end and the burst last declared
   reg det_srch_capture_end_valid;
   reg [TW-1:0] det_srch_capture_end;
@@ -163,6 +168,24 @@ module erh_detect_search (
       det_search_time, det_srch_end
   ));
 
+  // late wait
+  wire det_srch_late_beaten = det_floor_pass & (det_corr_cand_stat > det_srch_peak_stat);
+  wire det_srch_keep = det_srch_cand & (det_srch_state == STATE_LATE) & ~det_srch_cut & ~det_srch_stale &
+      det_srch_late_beaten;
+
+  // The kept candidate is judged against the offered entry in the clock that takes it, so that a
+  // candidate arriving in the next clock meets the peak already in place. Its result is the one
+  // it would give in that next clock.
+  wire det_srch_take = (det_srch_state == STATE_IDLE) & plan_arm_valid & det_arm_ready;
+  wire det_srch_replay_next = det_srch_take & det_srch_kept & ~det_srch_cand;
+  wire [TW-1:0] det_srch_kept_offset = det_search_time - plan_arm_start;
+  wire det_srch_kept_covered = (det_srch_kept_offset < {LENGTH_PAD, plan_arm_length}) &
+      (~det_bound_valid | ~time_before(
+      det_search_time, det_bound
+  ));
+  wire det_srch_kept_last = (det_srch_kept_offset == {LENGTH_PAD, plan_arm_length} - TIME_ONE);
+  wire det_srch_replay_wait = det_srch_replay_next & det_srch_kept_covered & det_srch_kept_last;
+
   reg det_srch_resolve;
   reg det_srch_resolve_detected;
   reg det_srch_cordic_start;
@@ -176,10 +199,10 @@ module erh_detect_search (
     det_srch_cordic_start = 1'b0;
     case (det_srch_state)
       STATE_IDLE: begin
-        if (plan_arm_valid & det_arm_ready) det_srch_state_next = STATE_SEARCH;
+        if (det_srch_take) det_srch_state_next = det_srch_replay_wait ? STATE_LATE : STATE_SEARCH;
       end
       STATE_SEARCH: begin
-        if (det_srch_cut | det_srch_stale) begin
+        if (det_srch_cut | det_srch_stale | det_srch_replay_miss) begin
           det_srch_resolve = 1'b1;
           det_srch_state_next = STATE_IDLE;
         end else if (det_srch_cand & det_srch_declare) begin
@@ -195,12 +218,17 @@ module erh_detect_search (
         end
       end
       STATE_LATE: begin
-        if (det_srch_cut) begin
+        if (det_srch_cut | det_srch_stale) begin
           det_srch_resolve = 1'b1;
           det_srch_state_next = STATE_IDLE;
         end else if (det_srch_cand) begin
-          det_srch_state_next   = STATE_PHASE;
-          det_srch_cordic_start = 1'b1;
+          if (det_srch_late_beaten) begin
+            det_srch_resolve = 1'b1;
+            det_srch_state_next = STATE_IDLE;
+          end else begin
+            det_srch_state_next   = STATE_PHASE;
+            det_srch_cordic_start = 1'b1;
+          end
         end
       end
       default: begin
@@ -290,6 +318,9 @@ module erh_detect_search (
       det_srch_late <= {SW{1'b0}};
       det_srch_quiet <= {QUIET_WIDTH{1'b0}};
       det_srch_stat_prev <= {SW{1'b0}};
+      det_srch_kept <= 1'b0;
+      det_srch_replay <= 1'b0;
+      det_srch_replay_miss <= 1'b0;
       det_search_time <= {TW{1'b0}};
       det_srch_capture_end_valid <= 1'b0;
       det_srch_capture_end <= {TW{1'b0}};
@@ -321,7 +352,7 @@ module erh_detect_search (
       det_burst_valid <= 1'b0;
 
       // arm
-      if (det_srch_state == STATE_IDLE && plan_arm_valid && det_arm_ready) begin
+      if (det_srch_take) begin
         det_srch_first <= 1'b1;
         det_srch_slot <= plan_arm_slot;
         det_srch_start <= plan_arm_start;
@@ -330,20 +361,36 @@ module erh_detect_search (
         det_srch_modcod <= plan_arm_modcod;
         det_srch_size <= plan_arm_size;
         det_srch_burst_len <= plan_arm_burst_len;
-        det_srch_peak_valid <= 1'b0;
+        det_srch_peak_valid <= det_srch_replay_next & det_srch_kept_covered;
         det_srch_quiet <= {QUIET_WIDTH{1'b0}};
       end else begin
         det_srch_first <= 1'b0;
       end
 
-      // every candidate
+      // kept candidate, dropped by the next candidate
+      if (det_srch_keep) det_srch_kept <= 1'b1;
+      else if (det_srch_cand | det_srch_take) det_srch_kept <= 1'b0;
+      det_srch_replay <= det_srch_replay_next;
+      det_srch_replay_miss <= det_srch_replay_next & det_srch_kept_last & ~det_srch_kept_covered;
+      if (det_srch_replay_next) det_srch_peak_bound <= det_search_time + {BLEN_PAD, plan_arm_burst_len};
+      if (det_srch_keep) begin
+        det_srch_peak_time <= det_srch_t;
+        det_srch_peak_stat <= det_corr_cand_stat;
+        det_srch_peak_d_i  <= det_corr_cand_d_i;
+        det_srch_peak_d_q  <= det_corr_cand_d_q;
+        det_srch_early     <= det_srch_stat_prev;
+      end
+
+      // every candidate, the search time held at e while e is kept
+      if (det_srch_replay) det_search_time <= det_search_time + TIME_ONE;
       if (det_srch_cand) begin
         det_srch_stat_prev <= det_corr_cand_stat;
-        det_search_time <= det_srch_t + TIME_ONE;
+        if (!det_srch_keep) det_search_time <= det_srch_t + TIME_ONE;
       end
 
       // running maximum
-      if (det_srch_cand && det_srch_state == STATE_SEARCH && !det_srch_stale && !det_srch_cut) begin
+      if (det_srch_cand && det_srch_state == STATE_SEARCH && !det_srch_stale && !det_srch_cut &&
+          !det_srch_replay_miss) begin
         det_srch_quiet <= det_srch_quiet_after;
         if (det_srch_new_max) begin
           det_srch_peak_valid <= 1'b1;
@@ -356,15 +403,22 @@ module erh_detect_search (
         end else if (det_srch_peak_valid && det_srch_quiet == {QUIET_WIDTH{1'b0}}) begin
           det_srch_late <= det_corr_cand_stat;
         end
-        if (det_srch_declare) begin
+        if (det_srch_declare && !det_srch_new_max) begin
           det_srch_last_valid <= 1'b1;
           det_srch_last_truncated <= 1'b0;
-          det_srch_last_complete <= (det_srch_new_max ? det_srch_t : det_srch_peak_time) +
-              {BLEN_PAD, det_srch_burst_len} + COMPLETE_OFFSET;
+          det_srch_last_complete <= det_srch_peak_time + {BLEN_PAD, det_srch_burst_len} + COMPLETE_OFFSET;
         end
       end
-      if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut)
+
+      // a peak on the last candidate is declared only once candidate e fails to beat it
+      if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut && !det_srch_stale) begin
         det_srch_late <= det_corr_cand_stat;
+        if (!det_srch_late_beaten) begin
+          det_srch_last_valid <= 1'b1;
+          det_srch_last_truncated <= 1'b0;
+          det_srch_last_complete <= det_srch_peak_time + {BLEN_PAD, det_srch_burst_len} + COMPLETE_OFFSET;
+        end
+      end
 
       // resolution
       if (det_srch_resolve) begin

@@ -1091,9 +1091,116 @@ class TestNoiseReference(unittest.TestCase):
         trace = self.run_gain(large)
         self.assertEqual(trace.ref_clears, [step])
         self.assertFalse(detect.reference_at(trace, step)[2])
-        # the next taken block restarts from its own mean, eight more make it ready again
-        self.assertEqual(trace.references[10][2], 8 * trace.references[10][1])
-        self.assertFalse(trace.references[12][3])
+        # two blocks are skipped, the third restarts from its own mean, and eight taken make it ready
+        for block in (10, 11):
+            self.assertEqual(trace.references[block][2], trace.references[9][2])
+            self.assertFalse(trace.references[block][3])
+        self.assertEqual(trace.references[12][2], 8 * trace.references[12][1])
+        self.assertFalse(trace.references[14][3])
+
+    def test_move_during_the_skip_skips_two_more(self):
+        blocks = [tau for tau, *_ in self.run_gain(np.full(self.stats.count, 256)).references]
+        gain = np.full(self.stats.count, 256)
+        gain[blocks[5] + 100:] = 128
+        gain[blocks[6] + 100:] = 256
+        trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [blocks[5] + 100, blocks[6] + 100])
+        for block in (6, 7, 8):
+            self.assertEqual(trace.references[block][2], trace.references[5][2])
+        self.assertEqual(trace.references[9][2], 8 * trace.references[9][1])
+
+        # a return within a 32nd of the gain of the move is no second move
+        gain[blocks[6] + 100:] = 128 + 4
+        trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [blocks[5] + 100])
+        self.assertEqual(trace.references[8][2], 8 * trace.references[8][1])
+
+    def test_move_clears_the_run_of_refused_blocks(self):
+        # a floor a quarter of the noise refuses every block while the reference is not ready
+        config = detect.unit_config()
+        config.floor_init //= 4
+
+        def run(gain):
+            state = detect.FloorState.reset(config.floor_init)
+            state.racc, state.ref_fill, state.ref_rejects, state.ref_gain = 1000, 3, detect.REF_REJECT_LIMIT, 256
+            return detect.run_floor(self.stats, config, self.idle, state, gain=np.asarray(gain, dtype=np.int64))
+
+        steady = run(np.full(self.stats.count, 256))
+        self.assertEqual(steady.references[0][2], 8 * steady.references[0][1])
+        gain = np.full(self.stats.count, 256)
+        gain[100:] = 128
+        moved = run(gain)
+        self.assertEqual(moved.ref_clears, [100])
+        self.assertEqual([racc for _, _, racc, _ in moved.references[:3]], [1000] * 3)
+
+
+def search_results(values, passed, entries):
+    """Aperture search alone over a made-up statistic, with every listed candidate passing."""
+    count = len(values) - 1
+    s = np.asarray(values, dtype=np.int64)
+    stats = detect.Statistics(None, None, np.ones(count + 1, dtype=np.int64), np.zeros(count + 1, dtype=np.int64),
+                              None, s, None, None, None, count)
+    flags = np.zeros(count, dtype=bool)
+    flags[list(passed)] = True
+    trace = detect.FloorTrace(flags, None, None, None)
+    armed = [detect.Entry(slot, start, length, 0, 4, 1000) for slot, (start, length) in enumerate(entries)]
+    return detect.Search(stats, trace, armed, np.zeros(count + 200, dtype=np.int64)).run()
+
+
+class TestApertureEdge(unittest.TestCase):
+
+    def stat(self, peaks):
+        values = [0] * 1200
+        for t, value in peaks.items():
+            values[t] = value
+        return values
+
+    def test_later_candidate_takes_the_peak_to_the_next_entry(self):
+        values = self.stat({299: 900, 300: 1000, 301: 400})
+        first, second = search_results(values, (299, 300, 301), [(200, 100), (300, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.resolved, first.reason),
+                         (0, 0, 300, "beaten after the aperture"))
+        self.assertEqual((second.detected, second.uw_time), (1, 300))
+        self.assertEqual((second.early, second.peak, second.late), (900, 1000, 400))
+
+    def test_later_candidate_below_the_peak_declares(self):
+        values = self.stat({299: 1000, 300: 999})
+        first, second = search_results(values, (299, 300), [(200, 100), (300, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.late), (1, 299, 999))
+        # the bound of the detection covers the next aperture
+        self.assertEqual(second.detected, 0)
+
+    def test_later_candidate_that_fails_declares(self):
+        values = self.stat({299: 1000, 300: 5000})
+        first, second = search_results(values, (299,), [(200, 100), (300, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.late), (1, 299, 5000))
+        self.assertEqual(second.detected, 0)
+
+    def test_earlier_peak_in_the_aperture_is_no_wait(self):
+        values = self.stat({250: 2000, 299: 1000, 300: 3000})
+        first, second = search_results(values, (250, 299, 300), [(200, 100), (300, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.resolved), (1, 250, 299))
+        self.assertEqual(second.detected, 0)
+
+    def test_kept_candidate_outside_the_next_aperture(self):
+        # an entry that starts after e never sees it, and finds its own peak
+        values = self.stat({299: 900, 300: 1000, 310: 700})
+        first, second = search_results(values, (299, 300, 310), [(200, 100), (305, 100)])
+        self.assertEqual((first.detected, first.resolved), (0, 300))
+        self.assertEqual((second.detected, second.uw_time, second.early), (1, 310, 0))
+
+    def test_kept_candidate_dropped_when_the_next_entry_is_late(self):
+        # the entry taken after the resolution is late, so the one after it misses candidate e
+        values = self.stat({299: 900, 300: 1000, 320: 700})
+        results = search_results(values, (299, 300, 320), [(200, 100), (250, 50), (300, 100)])
+        self.assertEqual([(r.detected, r.reason) for r in results[:2]],
+                         [(0, "beaten after the aperture"), (0, "late")])
+        self.assertEqual((results[2].detected, results[2].uw_time), (1, 320))
+
+    def test_no_next_entry(self):
+        values = self.stat({299: 900, 300: 1000})
+        (first,) = search_results(values, (299, 300), [(200, 100)])
+        self.assertEqual((first.detected, first.resolved), (0, 300))
 
 
 class TestDetector(unittest.TestCase):

@@ -32,6 +32,8 @@ WINDOW_POWERS = BLOCK_POWERS * WINDOW_BLOCKS
 RELOAD_FACTOR = 71
 REF_FILL_FULL = 8
 REF_REJECT_LIMIT = 20
+# blocks completed after a gain move that may still hold powers at the old gain
+REF_SKIP_BLOCKS = 2
 # a noise change is followed by a reload within two windows of block powers
 ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
@@ -313,7 +315,7 @@ class FloorTrace:
     crossed: np.ndarray = None
     # noise reference after each completed block: tau, block mean, Racc, ready
     references: list = None
-    # steps at which a gain drift cleared the count of taken blocks
+    # steps at which a gain move cleared the count of taken blocks
     ref_clears: list = None
 
 
@@ -336,8 +338,9 @@ class FloorState:
     racc: int = 0
     ref_fill: int = 0
     ref_rejects: int = 0
-    # AGC gain at the last restart of the reference
+    # AGC gain at the last restart of the reference or the last gain move
     ref_gain: int = None
+    ref_skip: int = 0
 
     @classmethod
     def reset(cls, floor_init, exact=True):
@@ -351,7 +354,9 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     With exact set, Facc carries 16 fraction bits and every shift rounds down
     as in the detector. Otherwise Facc is the floor itself in floating point,
     and stats holds the float statistic. gain, if given, is the AGC gain in
-    force at each step, which empties the noise reference when it drifts.
+    force at each step. A move of more than a 32nd from the gain of the last
+    restart or move empties the noise reference, and the next two completed
+    blocks are skipped.
     """
     count = stats.count
     s = stats.s[:count].tolist()
@@ -387,6 +392,7 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     ref_fill = state.ref_fill
     ref_rejects = state.ref_rejects
     ref_gain = state.ref_gain
+    ref_skip = state.ref_skip
     gain = None if gain is None else gain[:count].tolist()
 
     passed = [False] * count
@@ -399,9 +405,13 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     ref_clears = []
 
     for tau in range(count):
-        # gain drift from the reference's restart
-        if gain is not None and ref_fill and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
+        # gain move, also during the skip of an earlier one
+        # No gain is held before the first restart after reset, so no move is seen there.
+        if gain is not None and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
             ref_fill = 0
+            ref_rejects = 0
+            ref_gain = gain[tau]
+            ref_skip = REF_SKIP_BLOCKS
             ref_clears.append(tau)
 
         # crossing and freeze, threshold from two steps back
@@ -460,7 +470,10 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
 
         # noise reference, gated at 1.25 times itself or the floor before this step
         # a run of refused blocks ends only at a block at or below that level
-        if exact:
+        if exact and ref_skip:
+            ref_skip -= 1
+            references.append((tau, mean, racc, False))
+        elif exact:
             ready = ref_fill == REF_FILL_FULL
             ref_level = racc if ready else 8 * history[0]
             limit = ref_level + (ref_level >> 2) if ready else 10 * history[0]
@@ -507,6 +520,7 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     state.ref_fill = ref_fill
     state.ref_rejects = ref_rejects
     state.ref_gain = ref_gain
+    state.ref_skip = ref_skip
     dtype = np.int64 if exact else np.float64
     return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
                       np.array(level, dtype=dtype), np.array(crossings), references, ref_clears)
@@ -594,6 +608,8 @@ class Search:
             self.results.append(result)
 
         held_from = 0
+        # candidate e after a peak on e - 1 that it beat, kept for the next entry
+        kept = None
         for cand in range(self.count + 1):
             # capture ends whose sample arrives before this candidate is evaluated
             while ends and ends[0] - self.arrival_lag < cand:
@@ -613,37 +629,44 @@ class Search:
                 break
 
             # take the next entry, resolving those that cannot be searched
+            offer = kept
+            kept = None
             while held is None and pending and arm_at <= cand:
                 entry = self.entries[pending.pop()]
                 held_from = cand
                 if stored_end is not None and entry.start <= stored_end:
                     finish(entry, cand, False, "after capture end")
+                    offer = None
                     continue
                 if entry.start + entry.length - 1 < cand:
                     finish(entry, cand, False, "late")
+                    offer = None
                     continue
                 held = entry
                 peak = None
+                # the kept candidate goes only to the entry taken right after the resolution
+                if offer is not None and offer == cand - 1:
+                    peak = self.evaluate(entry, offer, None, bound)
+                offer = None
 
             if held is not None:
                 entry = held
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
-                    peak["declared"] = True
-                    last_burst = (peak["t"], entry.burst_len)
-                    finish(entry, cand, True, "late statistic", peak)
+                    late_beats = bool(self.passed[cand]) and int(self.s[cand]) > peak["s"]
+                    if late_beats:
+                        # the peak on the last candidate is no maximum
+                        finish(entry, cand, False, "beaten after the aperture")
+                        kept = cand
+                        arm_at = cand + ARM_LAG_IMMEDIATE
+                    else:
+                        peak["declared"] = True
+                        last_burst = (peak["t"], entry.burst_len)
+                        finish(entry, cand, True, "late statistic", peak)
+                        arm_at = cand + ARM_LAG_DETECTED
                     held = None
                     peak = None
-                    arm_at = cand + ARM_LAG_DETECTED
                 else:
-                    covered = entry.start <= cand < entry.start + entry.length
-                    if covered and bound is not None and cand < bound:
-                        covered = False
-                    if covered:
-                        value = int(self.s[cand])
-                        if self.passed[cand] and (peak is None or value > peak["s"]):
-                            peak = {"t": cand, "s": value, "quiet": 0}
-                        elif peak is not None:
-                            peak["quiet"] += 1
+                    peak = self.evaluate(entry, cand, peak, bound)
                     last = cand == entry.start + entry.length - 1
                     if peak is not None and (peak["quiet"] >= QUIET_RUN or last):
                         if peak["t"] == cand:
@@ -660,14 +683,26 @@ class Search:
                         held = None
                         arm_at = cand + ARM_LAG_IMMEDIATE
 
-            # search time and the stored capture end
-            search_time = cand + 1
+            # search time, which stays on a kept candidate, and the stored capture end
+            search_time = cand if kept is not None else cand + 1
             if stored_end is not None and search_time > stored_end:
                 stored_end = None
             if bound is not None and search_time > bound:
                 bound = None
 
         return self.results
+
+    def evaluate(self, entry, cand, peak, bound):
+        """Rules 1 and 2 for one candidate of the held entry, returning the peak held after it."""
+        covered = entry.start <= cand < entry.start + entry.length
+        if not covered or (bound is not None and cand < bound):
+            return peak
+        value = int(self.s[cand])
+        if self.passed[cand] and (peak is None or value > peak["s"]):
+            return {"t": cand, "s": value, "quiet": 0}
+        if peak is not None:
+            peak["quiet"] += 1
+        return peak
 
 
 def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG):

@@ -482,6 +482,7 @@ module erh_detect_floor (
   reg [REF_LIMIT_WIDTH-1:0] det_ref_level;
   reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
   reg [ERH_GAIN_WIDTH-1:0] det_ref_gain;
+  reg det_ref_gain_held;
   reg det_ref_gain_moved;
   reg [REF_SKIP_WIDTH-1:0] det_ref_skip;
 
@@ -522,12 +523,13 @@ module erh_detect_floor (
       det_ref_level <= {REF_LIMIT_WIDTH{1'b0}};
       det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
       det_ref_gain <= {ERH_GAIN_WIDTH{1'b0}};
+      det_ref_gain_held <= 1'b0;
       det_ref_gain_moved <= 1'b0;
       det_ref_skip <= {REF_SKIP_WIDTH{1'b0}};
     end else begin
-      // the clock of a move is left out because the drift still reads the gain it replaces
-      det_ref_gain_moved <= ~det_ref_gain_moved &&
-          ((det_ref_fill != {REF_FILL_WIDTH{1'b0}}) || det_ref_skipping) &&
+      // No gain is held before the first restart after reset. The clock of a move is left out
+      // because its drift still reads the gain that the move replaces.
+      det_ref_gain_moved <= det_ref_gain_held && !det_ref_gain_moved &&
           (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
       if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
       else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
@@ -541,6 +543,7 @@ module erh_detect_floor (
           if (det_ref_restart) begin
             det_ref <= det_ref_mean_wide << REF_SHIFT;
             det_ref_gain <= ing_gain;
+            det_ref_gain_held <= 1'b1;
           end else begin
             det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           end

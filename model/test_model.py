@@ -1197,6 +1197,17 @@ class TestApertureEdge(unittest.TestCase):
                          [(0, "beaten after the aperture"), (0, "late")])
         self.assertEqual((results[2].detected, results[2].uw_time), (1, 320))
 
+    def test_kept_candidate_is_the_whole_next_aperture(self):
+        # an aperture of one candidate at e is not late while e is kept, and waits for e + 1
+        values = self.stat({299: 900, 300: 1000, 301: 400})
+        first, second = search_results(values, (299, 300, 301), [(200, 100), (300, 1)])
+        self.assertEqual(first.detected, 0)
+        self.assertEqual((second.detected, second.uw_time, second.late, second.resolved), (1, 300, 400, 301))
+        values = self.stat({299: 900, 300: 1000, 301: 1100})
+        first, second, third = search_results(values, (299, 300, 301), [(200, 100), (300, 1), (301, 10)])
+        self.assertEqual((first.detected, second.detected, second.resolved), (0, 0, 301))
+        self.assertEqual((third.detected, third.uw_time, third.early), (1, 301, 1000))
+
     def test_no_next_entry(self):
         values = self.stat({299: 900, 300: 1000})
         (first,) = search_results(values, (299, 300), [(200, 100)])

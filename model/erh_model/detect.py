@@ -579,130 +579,135 @@ class Search:
         pending = list(range(len(self.entries)))
         pending.reverse()
         ends = list(self.capture_ends)
-        held = None
-        arm_at = 0
-        bound = None
+        self.held = None
+        self.peak = None
+        self.bound = None
+        self.last_burst = None
+        self.arm_at = 0
+        self.held_from = 0
         stored_end = None
-        last_burst = None
-        peak = None
-
-        def finish(entry, cand, detected, reason, peak_state=None):
-            nonlocal bound
-            result = Result(entry.slot, modcod=entry.modcod, size=entry.size, burst_len=entry.burst_len,
-                            taken=held_from, resolved=cand, reason=reason)
-            if detected:
-                t = peak_state["t"]
-                result.detected = 1
-                result.uw_time = t & TIME_MASK
-                result.metric = int(self.s[t])
-                result.early = int(self.s[t - 1]) if t > 0 else 0
-                result.peak = int(self.s[t])
-                result.late = int(self.s[t + 1])
-                result.phase = cordic_phase(self.dq_real[t], self.dq_imag[t])
-                new_bound = t + entry.burst_len
-            else:
-                new_bound = entry.start + entry.length
-            if not (detected and peak_state.get("cut")):
-                if bound is None or new_bound > bound:
-                    bound = new_bound
-            self.results.append(result)
-
-        held_from = 0
         # candidate e after a peak on e - 1 that it beat, kept for the next entry
         kept = None
+
         for cand in range(self.count + 1):
             # capture ends whose sample arrives before this candidate is evaluated
             while ends and ends[0] - self.arrival_lag < cand:
                 end = ends.pop(0)
-                if last_burst is not None and end < last_burst[0] + last_burst[1] + 15:
-                    bound = end + 1
-                    if peak is not None and peak.get("declared"):
-                        peak["cut"] = True
-                if held is not None and held.start <= end and not (peak and peak.get("declared")):
-                    finish(held, cand, False, "capture end")
-                    held = None
-                    peak = None
-                    arm_at = cand
+                if self.last_burst is not None and end < self.last_burst[0] + self.last_burst[1] + 15:
+                    self.bound = end + 1
+                    if self.peak is not None and self.peak.get("declared"):
+                        self.peak["cut"] = True
+                if self.held is not None and self.held.start <= end and not (
+                        self.peak and self.peak.get("declared")):
+                    self.finish(cand, False, "capture end")
+                    self.arm_at = cand
                 stored_end = end
 
             if cand == self.count:
                 break
 
             # take the next entry, resolving those that cannot be searched
+            # While a candidate is kept the search time stays on it, so it is not yet produced.
             offer = kept
             kept = None
-            while held is None and pending and arm_at <= cand:
+            while self.held is None and pending and self.arm_at <= cand:
                 entry = self.entries[pending.pop()]
-                held_from = cand
+                self.held_from = cand
+                search_time = cand if offer is None else offer
                 if stored_end is not None and entry.start <= stored_end:
-                    finish(entry, cand, False, "after capture end")
+                    self.results.append(self.result(entry, cand, False, "after capture end"))
+                    self.raise_bound(entry.start + entry.length)
                     offer = None
                     continue
-                if entry.start + entry.length - 1 < cand:
-                    finish(entry, cand, False, "late")
+                if entry.start + entry.length - 1 < search_time:
+                    self.results.append(self.result(entry, cand, False, "late"))
+                    self.raise_bound(entry.start + entry.length)
                     offer = None
                     continue
-                held = entry
-                peak = None
+                self.held = entry
+                self.peak = None
                 # the kept candidate goes only to the entry taken right after the resolution
-                if offer is not None and offer == cand - 1:
-                    peak = self.evaluate(entry, offer, None, bound)
+                if offer is not None:
+                    self.step(offer, cand)
                 offer = None
 
-            if held is not None:
-                entry = held
+            if self.held is not None:
+                peak = self.peak
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
-                    late_beats = bool(self.passed[cand]) and int(self.s[cand]) > peak["s"]
-                    if late_beats:
+                    if self.passed[cand] and int(self.s[cand]) > peak["s"]:
                         # the peak on the last candidate is no maximum
-                        finish(entry, cand, False, "beaten after the aperture")
+                        self.finish(cand, False, "beaten after the aperture")
                         kept = cand
-                        arm_at = cand + ARM_LAG_IMMEDIATE
+                        self.arm_at = cand + ARM_LAG_IMMEDIATE
                     else:
-                        peak["declared"] = True
-                        last_burst = (peak["t"], entry.burst_len)
-                        finish(entry, cand, True, "late statistic", peak)
-                        arm_at = cand + ARM_LAG_DETECTED
-                    held = None
-                    peak = None
+                        self.declare(cand, "late statistic")
                 else:
-                    peak = self.evaluate(entry, cand, peak, bound)
-                    last = cand == entry.start + entry.length - 1
-                    if peak is not None and (peak["quiet"] >= QUIET_RUN or last):
-                        if peak["t"] == cand:
-                            peak["wait_late"] = True
-                        else:
-                            peak["declared"] = True
-                            last_burst = (peak["t"], entry.burst_len)
-                            finish(entry, cand, True, "quiet run" if not last else "aperture end", peak)
-                            held = None
-                            peak = None
-                            arm_at = cand + ARM_LAG_DETECTED
-                    elif peak is None and last:
-                        finish(entry, cand, False, "no crossing")
-                        held = None
-                        arm_at = cand + ARM_LAG_IMMEDIATE
+                    self.step(cand, cand)
 
-            # search time, which stays on a kept candidate, and the stored capture end
+            # search time and the stored capture end
             search_time = cand if kept is not None else cand + 1
             if stored_end is not None and search_time > stored_end:
                 stored_end = None
-            if bound is not None and search_time > bound:
-                bound = None
+            if self.bound is not None and search_time > self.bound:
+                self.bound = None
 
         return self.results
 
-    def evaluate(self, entry, cand, peak, bound):
-        """Rules 1 and 2 for one candidate of the held entry, returning the peak held after it."""
+    def step(self, cand, now):
+        """Rules 1 to 3 and 5 for candidate cand of the held entry, in the iteration of candidate now."""
+        entry = self.held
         covered = entry.start <= cand < entry.start + entry.length
-        if not covered or (bound is not None and cand < bound):
-            return peak
-        value = int(self.s[cand])
-        if self.passed[cand] and (peak is None or value > peak["s"]):
-            return {"t": cand, "s": value, "quiet": 0}
-        if peak is not None:
-            peak["quiet"] += 1
-        return peak
+        if covered and not (self.bound is not None and cand < self.bound):
+            value = int(self.s[cand])
+            if self.passed[cand] and (self.peak is None or value > self.peak["s"]):
+                self.peak = {"t": cand, "s": value, "quiet": 0}
+            elif self.peak is not None:
+                self.peak["quiet"] += 1
+        last = cand == entry.start + entry.length - 1
+        if self.peak is not None and (self.peak["quiet"] >= QUIET_RUN or last):
+            if self.peak["t"] == cand:
+                self.peak["wait_late"] = True
+            else:
+                self.declare(now, "quiet run" if not last else "aperture end")
+        elif self.peak is None and last:
+            self.finish(now, False, "no crossing")
+            self.arm_at = now + ARM_LAG_IMMEDIATE
+
+    def declare(self, cand, reason):
+        self.peak["declared"] = True
+        self.last_burst = (self.peak["t"], self.held.burst_len)
+        self.finish(cand, True, reason)
+        self.arm_at = cand + ARM_LAG_DETECTED
+
+    def raise_bound(self, value):
+        if self.bound is None or value > self.bound:
+            self.bound = value
+
+    def result(self, entry, cand, detected, reason, peak=None):
+        result = Result(entry.slot, modcod=entry.modcod, size=entry.size, burst_len=entry.burst_len,
+                        taken=self.held_from, resolved=cand, reason=reason)
+        if detected:
+            t = peak["t"]
+            result.detected = 1
+            result.uw_time = t & TIME_MASK
+            result.metric = int(self.s[t])
+            result.early = int(self.s[t - 1]) if t > 0 else 0
+            result.peak = int(self.s[t])
+            result.late = int(self.s[t + 1])
+            result.phase = cordic_phase(self.dq_real[t], self.dq_imag[t])
+        return result
+
+    def finish(self, cand, detected, reason):
+        """Resolve the held entry and move the bound."""
+        entry = self.held
+        peak = self.peak
+        self.results.append(self.result(entry, cand, detected, reason, peak))
+        if not detected:
+            self.raise_bound(entry.start + entry.length)
+        elif not peak.get("cut"):
+            self.raise_bound(peak["t"] + entry.burst_len)
+        self.held = None
+        self.peak = None
 
 
 def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG):

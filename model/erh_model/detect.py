@@ -154,11 +154,26 @@ def read_stimulus(folder):
             entries.append(Entry(-1, start, length, 0, 0, burst_len, armed=False))
         elif words[0] == "floor":
             checks.append(tuple(int(v) for v in words[1:]))
-        elif words[0] not in ("settle", "level", "factor"):
+        elif words[0] not in ("settle", "level", "factor", "gain"):
             raise ValueError(f"{folder}/plan.txt: unknown line {line!r}")
     if config is None:
         raise ValueError(f"{folder}/plan.txt has no config line")
     return data[:, 0], data[:, 1], data[:, 2], config, entries, checks
+
+
+def read_gain(folder, count):
+    """AGC gain in force at each floor step, from the stimulus's gain lines, or None without them."""
+    moves = []
+    for line in (pathlib.Path(folder) / "plan.txt").read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "gain":
+            moves.append((int(words[1]), int(words[2])))
+    if not moves:
+        return None
+    gain = np.full(count, 256, dtype=np.int64)
+    for step, value in sorted(moves):
+        gain[max(0, step):] = value
+    return gain
 
 
 # matched filter, correlator and powers
@@ -710,10 +725,10 @@ class Search:
         self.peak = None
 
 
-def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG):
+def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG, gain=None):
     stats = statistics(xi, xq)
     occupied = occupancy(entries, stats.count, config.occupancy_tail)
-    trace = run_floor(stats, config, occupied)
+    trace = run_floor(stats, config, occupied, gain=None if gain is None else gain[:stats.count])
     armed = [entry for entry in entries if entry.armed]
     results = Search(stats, trace, armed, last, arrival_lag).run()
     return stats, trace, results

@@ -20,9 +20,25 @@ FIELDS = ("slot", "detected", "uw_time", "metric", "stat_early", "stat_peak", "s
 FLOOR_WINDOW = 6
 
 
-def write_expected(stim, path, floor_every):
+def ready_after_steps(trace, count):
+    """det_ref_ready after every floor step, from the completed blocks and the gain moves."""
+    events = sorted([(tau, 0, False) for tau in trace.ref_clears] +
+                    [(tau, 1, ready) for tau, _, _, ready in trace.references])
+    ready = np.zeros(count, dtype=bool)
+    for (tau, _, value), following in zip(events, events[1:] + [(count, 0, False)]):
+        ready[tau:following[0]] = value
+    return ready
+
+
+def run(stim):
     xi, xq, last, config, entries, _ = detect.read_stimulus(stim)
-    stats, trace, results = detect.run_model(xi, xq, last, config, entries)
+    gain = detect.read_gain(stim, len(xi))
+    stats, trace, results = detect.run_model(xi, xq, last, config, entries, gain=gain)
+    return config, entries, stats, trace, results
+
+
+def write_expected(stim, path, floor_every):
+    config, entries, stats, trace, results = run(stim)
     entries = [entry for entry in entries if entry.armed]
     with open(path, "w") as handle:
         for result in results:
@@ -33,6 +49,10 @@ def write_expected(stim, path, floor_every):
                 window = [int(trace.floor[tau - lag]) if tau - lag >= 0 else config.floor_init
                           for lag in range(FLOOR_WINDOW)]
                 handle.write("floorwin " + " ".join(str(v) for v in [tau] + window) + "\n")
+            ready = ready_after_steps(trace, stats.count)
+            for tau in range(FLOOR_WINDOW, stats.count, floor_every):
+                window = set(ready[tau - FLOOR_WINDOW + 1:tau + 1].tolist())
+                handle.write(f"readywin {tau} {int(window.pop()) if len(window) == 1 else 2}\n")
         for _, _, racc, ready in trace.references:
             handle.write(f"refblock {racc} {int(ready)}\n")
     return entries, trace, results
@@ -143,8 +163,7 @@ def main():
     if not args.dump:
         sys.exit("give --dump or --run")
 
-    xi, xq, last, config, entries, _ = detect.read_stimulus(args.stim)
-    _, trace, results = detect.run_model(xi, xq, last, config, entries)
+    _, entries, _, trace, results = run(args.stim)
     entries = [entry for entry in entries if entry.armed]
     seen = read_results(args.dump)
     queries, steps, holds = read_trace(args.trace) if args.trace else (None, None, set())

@@ -12,6 +12,7 @@ Files written to --out:
                'entry' slot start length modcod size burst_len kind uw tolerance phase phase_tolerance
                'occupy' start length burst_len, a committed entry that is never armed
                'floor' reference_time check_time percent
+               'gain' step value, the AGC gain from the floor step of that sample on
 """
 
 import argparse
@@ -30,7 +31,7 @@ from model.erh_model import air, detect, tx  # noqa: E402
 NOISE_RMS = 128.0
 APERTURE = 128
 GUARD = 28
-KIND_MISS, KIND_HIT, KIND_HIT_COUNTED, KIND_MISS_COUNTED = 0, 1, 2, 3
+KIND_MISS, KIND_HIT, KIND_HIT_COUNTED, KIND_MISS_COUNTED, KIND_UNCHECKED = 0, 1, 2, 3, 4
 
 # register settings, chosen from a noise-only run of the statistic at one
 # false alarm per 4,000 apertures
@@ -56,6 +57,7 @@ class Stream:
         self.entries = []
         self.spares = []
         self.floors = []
+        self.gains = []
         self.slot = 0
 
     def burst(self, uw, modcod, k, esn0, freq, timing, seed, cut=None):
@@ -90,6 +92,8 @@ class Stream:
                 handle.write("occupy " + " ".join(str(v) for v in spare) + "\n")
             for check in self.floors:
                 handle.write("floor " + " ".join(str(v) for v in check) + "\n")
+            for step, value in self.gains:
+                handle.write(f"gain {step} {value}\n")
 
 
 def expected_phase(freq):
@@ -185,6 +189,99 @@ def unit(rng):
     return stream, cursor, 1, 0
 
 
+# UW centres around the boundary e of two abutting apertures, in samples after e
+ABUT_OFFSETS = (-0.3, -0.25, -0.2, -0.1, -0.05, 0.0, 0.05, 0.1, 0.15, 0.18, 0.2, 0.22, 0.25, 0.3)
+# Es/N0, MODCOD choices
+ABUT_LEVELS = ((16.0, (10, 7, 11)), (10.0, (1, 5, 6)), (4.0, (0,)), (2.0, (0,)))
+
+
+def abutting(stream, cursor, seed, offset, esn0, modcod, first_length, second_length, kinds=None):
+    """Two entries that meet at e, and a burst whose first UW symbol is centred offset samples after e."""
+    e = cursor + first_length
+    freq = stream.rng.uniform(-0.03, 0.03)
+    # a centre before e lies in [e - 1, e)
+    uw, length, size = stream.burst(e if offset >= 0 else e - 1, modcod, 256, esn0, freq, offset % 1.0, seed)
+    first_kind, second_kind = kinds or (KIND_UNCHECKED, KIND_UNCHECKED)
+    stream.entry(cursor, modcod, size, length, first_kind, uw if first_kind == KIND_HIT else 0, 0,
+                 length=first_length)
+    stream.entry(e, modcod, size, length, second_kind, uw if second_kind == KIND_HIT else 0, 0,
+                 length=second_length)
+    return e + second_length + length + GUARD
+
+
+def abut(rng):
+    """Abutting apertures with the UW near their boundary, for the model comparison."""
+    stream = Stream(700000, rng)
+    cursor = 4096
+    seed = 3000
+    for esn0, modcods in ABUT_LEVELS:
+        offsets = list(ABUT_OFFSETS) + [float(v) for v in rng.uniform(-0.3, 0.3, 6)]
+        for offset in offsets:
+            modcod = int(rng.choice(modcods))
+            cursor = abutting(stream, cursor, seed, offset, esn0, modcod, int(rng.integers(8, 400)),
+                              int(rng.integers(8, 400)))
+            seed += 1
+    # an aperture of one candidate at e, and one of a few candidates after it
+    for offset in (0.15, 0.2, 0.25, -0.1):
+        e = cursor + 100
+        uw, length, size = stream.burst(e if offset >= 0 else e - 1, 10, 256, 16.0, 0.01, offset % 1.0, seed)
+        seed += 1
+        stream.entry(cursor, 10, size, length, KIND_UNCHECKED, length=100)
+        stream.entry(e, 10, size, length, KIND_UNCHECKED, length=1)
+        stream.entry(e + 1, 10, size, length, KIND_UNCHECKED, length=5)
+        cursor = e + 6 + length + GUARD
+    return stream, cursor + 1024, 0, 0
+
+
+def abut_truth(rng):
+    """Abutting apertures against the transmitted truth: a UW centred 0.15 to 0.25 after e goes to the
+    later entry at e, and one centred 0.3 before e to the earlier entry at e - 1."""
+    stream = Stream(400000, rng)
+    cursor = 4096
+    seed = 4000
+    for esn0, modcods in ABUT_LEVELS[:2]:
+        for trial in range(20):
+            offset = -0.3 if trial % 5 == 4 else float(rng.uniform(0.15, 0.25))
+            kinds = (KIND_HIT, KIND_MISS) if offset < 0 else (KIND_MISS, KIND_HIT)
+            cursor = abutting(stream, cursor, seed, offset, esn0, int(rng.choice(modcods)),
+                              int(rng.integers(8, 400)), int(rng.integers(8, 400)), kinds)
+            seed += 1
+    return stream, cursor + 1024, 0, 0
+
+
+# Gain moves as the block after which they fall, the step offset into the next block and the new
+# gain. The third falls into the skip of the second, the fourth is a 32nd of the gain and no move,
+# and the last clears a run of blocks refused after a rise that the floor cannot follow.
+GAIN_MOVES = ((9, 500, 128), (21, 300, 112), (22, 600, 96), (34, 200, 99), (36, 700, 100), (48, 100, 256),
+              (55, 300, 240))
+# the floor step of a sample follows its entry into the detector by about this many samples
+GAIN_LAG = 140
+
+
+def gain_move(rng):
+    """Noise whose level follows the AGC gain, stepped at set floor steps, with entries only at the end."""
+    blocks = 84
+    count = detect.SEGMENT_STEPS + blocks * detect.BLOCK_POWERS + 8192
+    stream = Stream(count, rng)
+    noise_i = stream.i.copy()
+    noise_q = stream.q.copy()
+    # with no occupancy the n-th block completes at a fixed step
+    done = [2 * detect.SEGMENT_STEPS - 1 + detect.BLOCK_POWERS * (n + 1) - detect.SEGMENT_STEPS
+            for n in range(blocks)]
+    gain = np.full(count, 256, dtype=np.int64)
+    for block, offset, value in GAIN_MOVES:
+        step = done[block] + offset
+        stream.gains.append((step, value))
+        gain[step + GAIN_LAG:] = value
+    stream.i = np.clip((noise_i * gain + 128) >> 8, -2048, 2047)
+    stream.q = np.clip((noise_q * gain + 128) >> 8, -2048, 2047)
+    cursor = done[-1] + 2000
+    cursor = noise_apertures(stream, cursor, 8, KIND_MISS)
+    uw, length, size = stream.burst(cursor + 40, 10, 256, 16.0, 0.01, 0.5, 5000)
+    stream.entry(cursor, 10, size, length, KIND_HIT, uw, 0)
+    return stream, uw + length + 1024, 0, 0
+
+
 def long(rng):
     stream = Stream(2800000, rng)
     cursor, seed = weak_bursts(stream, 4096, 2000, 5000)
@@ -248,7 +345,8 @@ def payload(rng, cases=PAYLOAD_CASES, repeat=1):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--scenario", default="unit",
-                        choices=("unit", "long", "payload", "payload_long", "payload_edge"))
+                        choices=("unit", "long", "payload", "payload_long", "payload_edge", "abut", "abut_truth",
+                                 "gain_move"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -256,7 +354,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     build = {"unit": unit, "long": long, "payload": payload,
              "payload_long": lambda generator: payload(generator, repeat=4),
-             "payload_edge": lambda generator: payload(generator, EDGE_CASES)}[args.scenario]
+             "payload_edge": lambda generator: payload(generator, EDGE_CASES), "abut": abut,
+             "abut_truth": abut_truth, "gain_move": gain_move}[args.scenario]
     stream, total, allowed_missed, allowed_false = build(rng)
     stream.i = stream.i[:total]
     stream.q = stream.q[:total]

@@ -7,6 +7,10 @@ module tb_detect;
   localparam MAX_CHECKS = 64;
   localparam MAX_LEVELS = 1024;
   localparam MAX_FLOOR_CHECKS = 65536;
+  localparam MAX_GAINS = 256;
+  localparam int UNITY_GAIN = 256;
+  // a gain change lands two clocks after the query of its step, clear of the step's own block
+  localparam GAIN_DELAY = 2;
   localparam RESULT_FIELDS = 11;
   localparam QUERY_TO_STEP = 5;
   localparam int AGC_LEAD = 192;
@@ -78,6 +82,7 @@ module tb_detect;
   logic [7:0] cfg_det_energy;
   logic [ERH_REF_WIDTH-1:0] det_ref;
   logic det_ref_ready;
+  logic [11:0] ing_gain;
 
   erh_detect u_dut (
       .clk(clk),
@@ -108,7 +113,7 @@ module tb_detect;
       .det_floor_time_valid(det_floor_time_valid),
       .plan_occupied(plan_occupied),
       .plan_agc_hold(plan_agc_hold),
-      .ing_gain(12'd256),
+      .ing_gain(ing_gain),
       .det_floor(det_floor),
       .det_ref(det_ref),
       .det_ref_ready(det_ref_ready),
@@ -168,6 +173,11 @@ module tb_detect;
   bit check_reference_seen[MAX_CHECKS];
   bit check_time_seen[MAX_CHECKS];
 
+  // AGC gain from the floor step of each change on
+  int gain_count;
+  int unsigned gain_step[MAX_GAINS];
+  int gain_value[MAX_GAINS];
+
   // floor against the noise level after settling
   int unsigned settle_time;
   bit settle_seen;
@@ -189,6 +199,10 @@ module tb_detect;
   int ref_check_count;
   longint ref_check_value[MAX_FLOOR_CHECKS];
   bit ref_check_ready[MAX_FLOOR_CHECKS];
+  // reference ready at a query: 0 or 1, or 2 when the model's last few steps hold both
+  int ready_check_count;
+  int unsigned ready_check_time[MAX_FLOOR_CHECKS];
+  int ready_check_code[MAX_FLOOR_CHECKS];
 
   int mode;
   int allowed_missed;
@@ -263,6 +277,7 @@ module tb_detect;
       spare_count = 0;
       check_count = 0;
       level_count = 0;
+      gain_count = 0;
       settle_seen = 1'b0;
       while (!$feof(
           fd
@@ -323,6 +338,15 @@ module tb_detect;
           check_time[check_count] = values[1];
           check_percent[check_count] = values[2];
           check_count++;
+        end else if (key == "gain") begin
+          code = $fscanf(fd, "%d %d\n", values[0], values[1]);
+          if (code != 2) stop_now("bad gain line");
+          if (gain_count >= MAX_GAINS) stop_now("too many gain lines");
+          if (gain_count > 0 && int'(values[0] - gain_step[gain_count-1]) <= 0)
+            stop_now("gain lines out of step order");
+          gain_step[gain_count]  = values[0];
+          gain_value[gain_count] = values[1];
+          gain_count++;
         end else if (key == "settle") begin
           code = $fscanf(fd, "%d\n", values[0]);
           if (code != 1) stop_now("bad settle line");
@@ -368,6 +392,7 @@ module tb_detect;
       expect_count = 0;
       floor_check_count = 0;
       ref_check_count = 0;
+      ready_check_count = 0;
       while (!$feof(
           fd
       )) begin
@@ -398,6 +423,13 @@ module tb_detect;
           for (int lag = 0; lag < FLOOR_WINDOW; lag++)
           floor_check_value[floor_check_count][lag] = floor_values[lag];
           floor_check_count++;
+        end else if (key == "readywin") begin
+          code = $fscanf(fd, "%d %d\n", floor_time, values[0]);
+          if (code != 2) stop_now("bad readywin line in the expected file");
+          if (ready_check_count >= MAX_FLOOR_CHECKS) stop_now("too many ready checks");
+          ready_check_time[ready_check_count] = floor_time;
+          ready_check_code[ready_check_count] = int'(values[0]);
+          ready_check_count++;
         end else if (key == "refblock") begin
           code = $fscanf(fd, "%d %d\n", values[0], values[1]);
           if (code != 2) stop_now("bad refblock line in the expected file");
@@ -438,6 +470,28 @@ module tb_detect;
       if (jitter != 0 && $urandom_range(0, 7) == 0) gap = gap + $urandom_range(1, 4);
       repeat (gap) @(posedge clk);
       next_sample++;
+    end
+  end
+
+  // AGC gain, changed a fixed delay after the query of its floor step
+  int next_gain;
+  int gain_countdown;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_gain <= 12'(UNITY_GAIN);
+      next_gain <= 0;
+      gain_countdown <= 0;
+    end else if (gain_countdown > 0) begin
+      gain_countdown <= gain_countdown - 1;
+      if (gain_countdown == 1) begin
+        ing_gain  <= 12'(gain_value[next_gain]);
+        next_gain <= next_gain + 1;
+      end
+    end else if (det_floor_time_valid && next_gain < gain_count &&
+                 int'(det_floor_time - gain_step[next_gain]) >= 0) begin
+      if (det_floor_time != gain_step[next_gain])
+        stop_now($sformatf("no floor query at gain step %0d", gain_step[next_gain]));
+      gain_countdown <= GAIN_DELAY;
     end
   end
 
@@ -659,6 +713,33 @@ module tb_detect;
     if (rst_n && det_agc_step && trace_fd != 0) begin
       if (!query_valid_pipe[QUERY_TO_STEP-1]) $fdisplay(trace_fd, "step none");
       else $fdisplay(trace_fd, "step %0d", query_time_pipe[QUERY_TO_STEP-1]);
+    end
+  end
+
+  // reference ready at sampled queries against the model's last few steps
+  int next_ready_check;
+  int ready_checked;
+  int ready_mismatch_count;
+  always @(posedge clk) begin
+    if (rst_n && det_floor_time_valid && mode == MODE_MODEL) begin
+      while (next_ready_check < ready_check_count &&
+             int'(det_floor_time - ready_check_time[next_ready_check]) > 0)
+      next_ready_check++;
+      if (next_ready_check < ready_check_count && det_floor_time == ready_check_time[next_ready_check]) begin
+        ready_checked++;
+        if (ready_check_code[next_ready_check] != 2 &&
+            int'(det_ref_ready) != ready_check_code[next_ready_check]) begin
+          ready_mismatch_count++;
+          if (ready_mismatch_count <= 10)
+            fail($sformatf(
+                 "reference ready %0d at query %0d, model %0d",
+                 det_ref_ready,
+                 det_floor_time,
+                 ready_check_code[next_ready_check]
+                 ));
+        end
+        next_ready_check++;
+      end
     end
   end
 
@@ -914,6 +995,11 @@ module tb_detect;
     ref_checked = 0;
     ref_extra = 0;
     ref_mismatch_count = 0;
+    next_ready_check = 0;
+    ready_checked = 0;
+    ready_mismatch_count = 0;
+    ready_check_count = 0;
+    gain_count = 0;
     expect_count = 0;
     floor_check_count = 0;
     next_level = 0;
@@ -1020,6 +1106,10 @@ module tb_detect;
         $display("reference after %0d of %0d model blocks, %0d mismatches, %0d more in the design",
                  ref_checked, ref_check_count, ref_mismatch_count, ref_extra);
         if (ref_checked < ref_check_count) fail("fewer reference blocks than the model");
+        $display("reference ready at %0d queries, %0d mismatches, %0d gain changes of %0d applied",
+                 ready_checked, ready_mismatch_count, next_gain, gain_count);
+        if (ready_check_count > 0 && ready_checked == 0) fail("no ready check was reached");
+        if (next_gain < gain_count) fail("not every gain change was applied");
       end
       default: begin
         for (int index = 0; index < level_count; index++)

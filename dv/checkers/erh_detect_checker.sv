@@ -151,6 +151,7 @@ module erh_detect_search_checker (
     input logic det_srch_keep,
     input logic det_srch_take,
     input logic det_srch_kept,
+    input logic det_srch_offer_valid,
     input logic det_srch_replay,
     input logic det_srch_replay_next,
     input logic [31:0] det_srch_peak_time,
@@ -165,9 +166,10 @@ module erh_detect_search_checker (
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_LATE = 3'd2;
 
-  // a candidate is kept only from the late wait, and only while no entry is held
-  assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |-> det_srch_state == STATE_LATE)
-  else $error("candidate kept outside the late wait");
+  // a candidate is kept only from the late wait for an offered entry, and only while no entry is held
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_srch_keep |-> det_srch_state == STATE_LATE && det_srch_offer_valid)
+  else $error("candidate kept outside the late wait or without an offered entry");
   assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept |-> det_srch_state == STATE_IDLE)
   else $error("kept candidate while an entry is held");
 

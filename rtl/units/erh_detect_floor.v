@@ -536,7 +536,14 @@ module erh_detect_floor (
       if (det_ref_ready) det_ref_level <= {2'b00, det_ref};
       else det_ref_level <= {1'b0, det_floor, 3'b000};
 
-      if (det_floor_block_done_s7 && det_ref_skipping) begin
+      // a move in the clock of a block wins over the block
+      if (det_ref_gain_moved) begin
+        det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
+        det_ref_full <= 1'b0;
+        det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
+        det_ref_gain <= ing_gain;
+        det_ref_skip <= REF_SKIP_BLOCKS;
+      end else if (det_floor_block_done_s7 && det_ref_skipping) begin
         det_ref_skip <= det_ref_skip - 1'b1;
       end else if (det_floor_block_done_s7) begin
         if (det_ref_accept) begin
@@ -555,13 +562,6 @@ module erh_detect_floor (
         end else begin
           det_ref_rejects <= det_ref_rejects + 1'b1;
         end
-      end
-      if (det_ref_gain_moved) begin
-        det_ref_fill <= {REF_FILL_WIDTH{1'b0}};
-        det_ref_full <= 1'b0;
-        det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
-        det_ref_gain <= ing_gain;
-        det_ref_skip <= REF_SKIP_BLOCKS;
       end
 
       if (det_floor_pass_valid) begin

@@ -121,8 +121,14 @@ module erh_detect_search (
   reg [QUIET_WIDTH-1:0] det_srch_quiet;
   reg [SW-1:0] det_srch_stat_prev;
 
-  // candidate e kept for the next entry after beating a peak on the aperture's last candidate
+  // entry offered by the plan, as registered in the clock before a candidate
+  reg det_srch_offer_valid;
+  reg [TW-1:0] det_srch_offer_start;
+  reg [ERH_APLEN_WIDTH-1:0] det_srch_offer_length;
+
+  // candidate e kept for the offered entry after beating a peak on the aperture's last candidate
   reg det_srch_kept;
+  reg det_srch_kept_last;
   reg det_srch_replay;
   reg det_srch_replay_miss;
 
@@ -168,22 +174,23 @@ module erh_detect_search (
       det_search_time, det_srch_end
   ));
 
-  // late wait
-  wire det_srch_late_beaten = det_floor_pass & (det_corr_cand_stat > det_srch_peak_stat);
+  // late wait, candidate e against the peak on e - 1 and the offered entry
+  // The offer compare starts from registers, so it settles before the statistic compare.
+  wire [TW-1:0] det_srch_offer_offset = det_search_time - det_srch_offer_start;
+  wire det_srch_offer_covers = det_srch_offer_valid &
+      (det_srch_offer_offset < {LENGTH_PAD, det_srch_offer_length});
+  wire det_srch_offer_last = (det_srch_offer_offset == {LENGTH_PAD, det_srch_offer_length} - TIME_ONE);
+  wire det_srch_handover = det_floor_pass & (det_corr_cand_stat > det_srch_peak_stat) &
+      det_srch_offer_covers;
   wire det_srch_keep = det_srch_cand & (det_srch_state == STATE_LATE) & ~det_srch_cut & ~det_srch_stale &
-      det_srch_late_beaten;
+      det_srch_handover;
 
-  // The kept candidate is judged against the offered entry in the clock that takes it, so that a
-  // candidate arriving in the next clock meets the peak already in place. Its result is the one
-  // it would give in that next clock.
+  // The kept candidate is judged in the clock that takes the offered entry, so that a candidate
+  // arriving in the next clock meets the peak already in place. Its result is the one it would
+  // give in that next clock. The offer covered e, so only the bound can leave it out.
   wire det_srch_take = (det_srch_state == STATE_IDLE) & plan_arm_valid & det_arm_ready;
   wire det_srch_replay_next = det_srch_take & det_srch_kept & ~det_srch_cand;
-  wire [TW-1:0] det_srch_kept_offset = det_search_time - plan_arm_start;
-  wire det_srch_kept_covered = (det_srch_kept_offset < {LENGTH_PAD, plan_arm_length}) &
-      (~det_bound_valid | ~time_before(
-      det_search_time, det_bound
-  ));
-  wire det_srch_kept_last = (det_srch_kept_offset == {LENGTH_PAD, plan_arm_length} - TIME_ONE);
+  wire det_srch_kept_covered = ~det_bound_valid | ~time_before(det_search_time, det_bound);
   wire det_srch_replay_wait = det_srch_replay_next & det_srch_kept_covered & det_srch_kept_last;
 
   reg det_srch_resolve;
@@ -222,7 +229,7 @@ module erh_detect_search (
           det_srch_resolve = 1'b1;
           det_srch_state_next = STATE_IDLE;
         end else if (det_srch_cand) begin
-          if (det_srch_late_beaten) begin
+          if (det_srch_handover) begin
             det_srch_resolve = 1'b1;
             det_srch_state_next = STATE_IDLE;
           end else begin
@@ -318,7 +325,11 @@ module erh_detect_search (
       det_srch_late <= {SW{1'b0}};
       det_srch_quiet <= {QUIET_WIDTH{1'b0}};
       det_srch_stat_prev <= {SW{1'b0}};
+      det_srch_offer_valid <= 1'b0;
+      det_srch_offer_start <= {TW{1'b0}};
+      det_srch_offer_length <= {ERH_APLEN_WIDTH{1'b0}};
       det_srch_kept <= 1'b0;
+      det_srch_kept_last <= 1'b0;
       det_srch_replay <= 1'b0;
       det_srch_replay_miss <= 1'b0;
       det_search_time <= {TW{1'b0}};
@@ -367,9 +378,18 @@ module erh_detect_search (
         det_srch_first <= 1'b0;
       end
 
+      // offer
+      det_srch_offer_valid <= plan_arm_valid;
+      det_srch_offer_start <= plan_arm_start;
+      det_srch_offer_length <= plan_arm_length;
+
       // kept candidate, dropped by the next candidate
-      if (det_srch_keep) det_srch_kept <= 1'b1;
-      else if (det_srch_cand | det_srch_take) det_srch_kept <= 1'b0;
+      if (det_srch_keep) begin
+        det_srch_kept <= 1'b1;
+        det_srch_kept_last <= det_srch_offer_last;
+      end else if (det_srch_cand | det_srch_take) begin
+        det_srch_kept <= 1'b0;
+      end
       det_srch_replay <= det_srch_replay_next;
       det_srch_replay_miss <= det_srch_replay_next & det_srch_kept_last & ~det_srch_kept_covered;
       if (det_srch_replay_next) det_srch_peak_bound <= det_search_time + {BLEN_PAD, plan_arm_burst_len};
@@ -413,7 +433,7 @@ module erh_detect_search (
       // a peak on the last candidate is declared only once candidate e fails to beat it
       if (det_srch_cand && det_srch_state == STATE_LATE && !det_srch_cut && !det_srch_stale) begin
         det_srch_late <= det_corr_cand_stat;
-        if (!det_srch_late_beaten) begin
+        if (!det_srch_handover) begin
           det_srch_last_valid <= 1'b1;
           det_srch_last_truncated <= 1'b0;
           det_srch_last_complete <= det_srch_peak_time + {BLEN_PAD, det_srch_burst_len} + COMPLETE_OFFSET;

@@ -27,6 +27,18 @@ module tb_erh_top;
   localparam int REF_SEGMENT = 32;
   localparam int REF_TAKE_REACH = 1500;
   localparam real NOMINAL_NOISE_RMS = 181.0;
+  localparam real FILTER_POWER_GAIN = 1.79;
+  localparam bit [31:0] FLOOR_INIT_RESET = 32'h0001_0000;
+  localparam int UNITY_GAIN = 256;
+  // two blocks completed after a gain move are skipped, then eight are taken
+  localparam int REF_SKIPPED = 2;
+  // the floor step behind the sample entering the block, as the detector chapter gives it, with room
+  // for the input FIFO either way
+  localparam int STEP_LAG_LOW = 50;
+  localparam int STEP_LAG_HIGH = 300;
+  // relative spread of a block mean of noise, and the spreads a block is held to
+  localparam real BLOCK_SPREAD = 0.043;
+  localparam real BLOCK_SPREADS = 4.0;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -131,6 +143,8 @@ module tb_erh_top;
   bit allow_failure = 0;
   int demand_outcome = -1;
   int demand_esn0_ref = -1;
+  bit demand_exact_uw = 0;
+  real esn0_ref_bound_db = 0.0;
   int model_report_file = 0;
 
   always @(posedge clk) cycle++;
@@ -154,6 +168,13 @@ module tb_erh_top;
   int snoop_prod = 0;
   bit [31:0] snr_ref_value = SNR_REF_RESET;
   bit front_moved = 0;
+  bit [31:0] floor_init_value = FLOOR_INIT_RESET;
+  int gain_in_force = UNITY_GAIN;
+  // AGC gain moves with the AGC disabled: sample count at the write, new gain, and the floor read
+  // after the write by the test that makes it
+  longint gain_move_time[$];
+  int gain_move_value[$];
+  longint gain_move_floor[$];
   real reset_noise_rms = 181.0;
   longint occupied_first[$];
   longint occupied_end[$];
@@ -210,6 +231,22 @@ module tb_erh_top;
     covering_unsure.push_back(0);
   endfunction
 
+  // A gain move is placed only with the AGC disabled, after the first block could have restarted the
+  // reference, and when it is more than a 32nd of the gain before it. Any other change leaves ESN0_REF
+  // open.
+  function automatic void note_gain(int value);
+    int difference;
+    difference = value > gain_in_force ? value - gain_in_force : gain_in_force - value;
+    if (front_moved || driver == null || driver.accepted < REF_BLOCK + 2 * REF_SEGMENT + STEP_LAG_HIGH
+        || difference <= gain_in_force >> 5) begin
+      front_moved = 1;
+    end else begin
+      gain_move_time.push_back(driver.accepted);
+      gain_move_value.push_back(value);
+    end
+    gain_in_force = value;
+  endfunction
+
   function automatic void snoop_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
     bit [31:0] value;
     if (addr >= ERH_REG_PLAN_BASE) begin
@@ -226,8 +263,9 @@ module tb_erh_top;
       ERH_REG_CTRL: if (strobe[0] && data[1]) front_moved = 1;
       ERH_REG_AGC_CTRL: begin
         value = merge(32'h0100_0008, data, strobe);
-        if (value[27:16] != 12'h100) front_moved = 1;
+        if (int'(value[27:16]) != gain_in_force) note_gain(int'(value[27:16]));
       end
+      ERH_REG_FLOOR_INIT: floor_init_value = merge(floor_init_value, data, strobe) & 32'h00ff_ffff;
       ERH_REG_DC_CTRL: if (strobe[0] && data[3:0] != 0) front_moved = 1;
       ERH_REG_PLAN_PROD: begin
         if (strobe[0]) begin
@@ -247,6 +285,11 @@ module tb_erh_top;
       foreach (snoop_words[n]) snoop_words[n] = 0;
       snr_ref_value = SNR_REF_RESET;
       front_moved = 0;
+      floor_init_value = FLOOR_INIT_RESET;
+      gain_in_force = UNITY_GAIN;
+      gain_move_time.delete();
+      gain_move_value.delete();
+      gain_move_floor.delete();
       reset_noise_rms = noise_rms;
       occupied_first.delete();
       occupied_end.delete();
@@ -421,6 +464,98 @@ module tb_erh_top;
       if (high[n] > reach) reach = high[n];
     end
     return latest;
+  endfunction
+
+  // Blocks completed at floor steps from after_step + 1 to by_step, stepping through the committed
+  // occupancy from reset. A segment closes every 32 unoccupied steps, the held one is added when the
+  // next closes, and an occupied step discards both, so a block completes with its 32nd added segment.
+  function automatic longint blocks_between(longint after_step, longint by_step);
+    longint low[$];
+    longint high[$];
+    longint step;
+    longint count;
+    int segment_steps;
+    bit held;
+    int added;
+    int span;
+    clipped_spans(occupied_first, occupied_end, by_step + 1, low, high);
+    count = 0;
+    segment_steps = 0;
+    held = 0;
+    added = 0;
+    span = 0;
+    for (step = 0; step <= by_step; step++) begin
+      while (span < low.size() && high[span] <= step) span++;
+      if (span < low.size() && low[span] <= step) begin
+        segment_steps = 0;
+        held = 0;
+        continue;
+      end
+      segment_steps++;
+      if (segment_steps < REF_SEGMENT) continue;
+      segment_steps = 0;
+      if (held) added++;
+      held = 1;
+      if (added < REF_BLOCK / REF_SEGMENT) continue;
+      added = 0;
+      if (step > after_step) count++;
+    end
+    return count;
+  endfunction
+
+  // ESN0_REF of a burst after an AGC gain move, -1 where it stays open. The move is seen at the
+  // detector while the floor step lags the write by STEP_LAG_LOW to STEP_LAG_HIGH samples, and the
+  // reference is taken between the UW and REF_TAKE_REACH samples after it. The reference holds eight
+  // block means once two blocks completed after the move have been skipped and eight more taken, and
+  // the blocks are taken while the floor read at the move lets a block of the new gain's noise through
+  // the gate of a reference that is not ready.
+  function automatic int esn0_ref_after_move(erh_expect want, output string reason);
+    int move;
+    longint uw;
+    longint early;
+    longint late;
+    real block_mean;
+    reason = "";
+    uw = want.burst.uw_time;
+    move = -1;
+    foreach (gain_move_time[n]) if (gain_move_time[n] <= uw + REF_TAKE_REACH) move = n;
+    if (move < 0) return -2;
+    if (gain_move_time[move] > uw - STEP_LAG_LOW) begin
+      reason = "gain move while the reference may be taken";
+      return -1;
+    end
+    if (move >= gain_move_floor.size()) begin
+      reason = "floor at the gain move not read";
+      return -1;
+    end
+    foreach (covering_first[m])
+      if (covering_unsure[m] || covering_first[m] != occupied_first[m] || covering_end[m] != occupied_end[m]) begin
+        reason = "occupancy after the gain move not sure";
+        return -1;
+      end
+    foreach (air_first[n]) begin
+      bit inside_one;
+      inside_one = 0;
+      foreach (occupied_first[m])
+        if (occupied_first[m] <= air_first[n] + REF_SEGMENT && occupied_end[m] >= air_end[n]) inside_one = 1;
+      if (!inside_one) begin
+        reason = "burst outside the occupancy";
+        return -1;
+      end
+    end
+    block_mean = noise_rms * noise_rms * FILTER_POWER_GAIN * (real'(gain_move_value[move]) / UNITY_GAIN) ** 2;
+    if (8.0 * block_mean * (1.0 + BLOCK_SPREADS * BLOCK_SPREAD) > 10.0 * real'(gain_move_floor[move])) begin
+      reason = "blocks after the gain move may fail the gate";
+      return -1;
+    end
+    early = blocks_between(gain_move_time[move] - STEP_LAG_LOW, uw);
+    late = blocks_between(gain_move_time[move] - STEP_LAG_HIGH, uw + REF_TAKE_REACH);
+    $display("UW %0d: %0d to %0d blocks completed after the gain move at sample %0d", uw, early, late,
+             gain_move_time[move]);
+    if (early >= REF_SKIPPED + REF_BLOCKS) return 1;
+    if (late < REF_SKIPPED + REF_BLOCKS) return 0;
+    reason = "eighth block after the skip near the first symbol";
+    return -1;
   endfunction
 
   // Failures are counted and $error is raised once at the end, because a run
@@ -671,6 +806,9 @@ module tb_erh_top;
           fail($sformatf("%s: UW time %0d, centre %.3f", tag, report.uw_time, want.burst.centre()));
         end
         if (report.metric == 0) fail($sformatf("%s: zero metric on a detection", tag));
+        if (demand_exact_uw && report.uw_time != want.burst.uw_time[31:0])
+          fail($sformatf("%s: UW time %0d, %0d expected for a centre at %.3f", tag, report.uw_time,
+                         want.burst.uw_time, want.burst.centre()));
       end
 
       if (!(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) || mismatch)
@@ -712,6 +850,13 @@ module tb_erh_top;
              want.burst.esn0_db + want.burst.power_db
              ));
       end
+      if (esn0_ref_bound_db > 0.0)
+        $display("%s: UW %0d, Es/N0 %.2f dB, ESN0_REF %0d", tag, report.uw_time, signed16(report.esn0) / 256.0,
+                 report.esn0_ref);
+      if (esn0_ref_bound_db > 0.0 && report.esn0_ref && want.burst.esn0_known
+          && !near(signed16(report.esn0) / 256.0, want.burst.esn0_db + want.burst.power_db, esn0_ref_bound_db))
+        fail($sformatf("%s: Es/N0 %.2f dB with ESN0_REF set, truth %.2f dB, bound %.2f dB", tag,
+                       signed16(report.esn0) / 256.0, want.burst.esn0_db + want.burst.power_db, esn0_ref_bound_db));
       if (!near(signed16(report.freq) / 65536.0, want.burst.freq, 0.005)) begin
         fail($sformatf(
              "%s: frequency %.4f, truth %.4f of the symbol rate",
@@ -781,10 +926,21 @@ module tb_erh_top;
       if (symbol < REF_BLOCKS * REF_BLOCK + REF_SEGMENT) return 0;
 
       // the first blocks pass the gate against the floor only when FLOOR_INIT suits the noise
-      if (front_moved || noise_rms != reset_noise_rms || noise_rms != NOMINAL_NOISE_RMS
-          || snr_ref_value != SNR_REF_RESET) begin
+      if (front_moved || noise_rms != reset_noise_rms || !floor_init_suits() || snr_ref_value != SNR_REF_RESET) begin
         reason = "front end, noise or SNR_REF off nominal";
         return -1;
+      end
+      if (gain_move_time.size() != 0) begin
+        int moved;
+        moved = esn0_ref_after_move(want, reason);
+        if (moved != -2) begin
+          if (moved == 1 && (longint'(snr_ref_value[11:0]) < (want.burst.uw_time + REF_TAKE_REACH
+              - last_block_by(start)) / REF_BLOCK)) begin
+            reason = "age may pass AGE_FULL";
+            return -1;
+          end
+          return moved;
+        end
       end
 
       if (reference_blocks(start) < REF_BLOCKS) begin
@@ -799,6 +955,15 @@ module tb_erh_top;
         return -1;
       end
       return 1;
+    endfunction
+
+    // FLOOR_INIT at its reset value with the nominal noise, or written within 10% of the noise's
+    // filter output power
+    function bit floor_init_suits();
+      real power;
+      power = noise_rms * noise_rms * FILTER_POWER_GAIN;
+      if (noise_rms == NOMINAL_NOISE_RMS) return 1;
+      return real'(floor_init_value) >= 0.9 * power && real'(floor_init_value) <= 1.1 * power;
     endfunction
 
     function void check_esn0_ref(erh_report report, erh_expect want, string tag);

@@ -1516,6 +1516,169 @@
       check_counters();
     endtask
 
+    // abutting apertures
+
+    localparam int ABUT_COMMIT_LEAD = 1500;
+    localparam real ABUT_MARGIN_DB = 8.0;
+    localparam real ABUT_NOISE_RMS = 40.0;
+
+    // Entry A ends at the boundary where entry B starts, and the burst's first UW symbol is centred
+    // offset samples after the boundary. Each entry is committed ABUT_COMMIT_LEAD samples before its
+    // START, A first, while the capture plays.
+    task abut_case(longint start, int first_length, int second_length, int first_modcod, int modcod, int kbits,
+                   real esn0_db, real freq, real offset, int terminal);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry first[$];
+      erh_entry second[$];
+      longint base;
+      longint boundary;
+      longint last_time;
+
+      base = driver.accepted;
+      boundary = start + first_length;
+      if (start - ABUT_COMMIT_LEAD < base) fail("test setup: entry A falls due before its capture plays");
+      burst = make_burst(modcod, kbits, esn0_db, freq, offset - $floor(offset));
+      last_time = boundary + second_length + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, boundary + longint'($floor(offset)));
+      first.push_back(entry_of(start, first_length, first_modcod, kbits, terminal));
+      second.push_back(entry_of(boundary, second_length, modcod, kbits, terminal + 1));
+      $display("case A %0d + %0d MODCOD %0d, B %0d + %0d MODCOD %0d, K %0d at %.1f dB, UW centred at %.3f",
+               start, first_length, first_modcod, boundary, second_length, modcod, kbits, esn0_db, burst.centre());
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      wait (driver.accepted >= start - ABUT_COMMIT_LEAD);
+      commit_entries(first, capture.bursts);
+      wait (driver.accepted >= boundary - ABUT_COMMIT_LEAD);
+      commit_entries(second, capture.bursts);
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // a random pair whose burst lies about 8 dB above its decoding threshold
+    task abut_random(real offset, int terminal);
+      int modcod;
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      abut_case(driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(2000)), 32 + int'(rng.below(600)),
+                32 + int'(rng.below(600)), offset < 0.0 ? modcod : int'(rng.below(ERH_MODCOD_COUNT)), modcod,
+                rng.coin() ? 256 : 512, traffic_threshold_db(modcod) + ABUT_MARGIN_DB, 0.04 * (rng.uniform() - 0.5),
+                offset, terminal);
+    endtask
+
+    // Noise of ABUT_NOISE_RMS a component from reset, FLOOR_INIT at its filter output power and CTRL
+    // enabling the block alone. A UW that starts at the boundary or after it belongs to B, one that
+    // starts before it to A, and either is reported at the sample before its centre.
+    task test_aperture_abut();
+      int floor_init;
+      noise_rms = ABUT_NOISE_RMS * $sqrt(2.0);
+      reset_and_forget();
+      floor_init = int'(2.0 * ABUT_NOISE_RMS * ABUT_NOISE_RMS * FILTER_POWER_GAIN);
+      host.write_ok(ERH_REG_FLOOR_INIT, 32'(floor_init));
+      enable_block();
+      demand_exact_uw = 1;
+      if (seed == 1) begin
+        abut_case(13006, 370, 262, 0, 11, 256, 21.2, 0.0199, 0.22, 16'h0ab0);
+      end else begin
+        for (int n = 0; n < 3; n++) abut_random(0.15 + 0.1 * rng.uniform(), 16'h0ab0 + 2 * n);
+      end
+      abut_random(-0.3, 16'h0abe);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
+    // Es/N0 across AGC gain moves
+
+    localparam real GAIN_NOISE_RMS = 60.0;
+    localparam int GAIN_FIRST_LEAD = 12000;
+    localparam int GAIN_FIRST_AFTER = 1500;
+    localparam int GAIN_SPACING = 4000;
+    localparam int GAIN_BURSTS = 6;
+    localparam real GAIN_ESN0_DB = 10.0;
+    // A report with ESN0_REF set is held to the 0.3 dB bias that the Es/N0 target allows plus four
+    // standard deviations of one estimate. For K = 256 at rate 1/2 (262 payload symbols) at 10 dB the
+    // mean power of the payload spreads by sqrt((2 / 10 + 1 / 100) / 262), which is 0.12 dB, and the
+    // reference's 1.1 % adds 0.05 dB, about 0.15 dB in all.
+    localparam real GAIN_ESN0_BOUND_DB = 0.3 + 4.0 * 0.15;
+    // the floor stays frozen by the bursts' crossings, which the rule for ESN0_REF relies on
+    localparam real GAIN_FLOOR_DRIFT = 0.05;
+
+    // writes GAIN_INIT with the AGC disabled and keeps the floor that the blocks after the move meet
+    task gain_move(int gain, output bit [31:0] floor_value);
+      host.write_ok(ERH_REG_AGC_CTRL, 32'(gain) << 16 | 32'h8);
+      host.read_ok(ERH_REG_FLOOR, floor_value);
+      gain_move_floor.push_back(longint'(floor_value));
+      $display("GAIN_INIT %0d at sample %0d, floor %0d", gain, driver.accepted, floor_value);
+    endtask
+
+    // bursts GAIN_SPACING apart, the first GAIN_FIRST_AFTER samples into the capture, each in its own aperture
+    task gain_bursts(int count, int modcod, int kbits, int lead);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint base;
+      longint start;
+      longint last_time;
+      int offset;
+
+      base = driver.accepted;
+      for (int n = 0; n < count; n++) begin
+        start = base + lead + GAIN_SPACING * n;
+        offset = 20 + int'(rng.below(80));
+        bursts.push_back(make_burst(modcod, kbits, GAIN_ESN0_DB, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+        bursts[n].uw_time = start + offset;
+        entries.push_back(entry_of(start, 128, modcod, kbits, 16'h0ac0 + n));
+      end
+      last_time = bursts[count-1].uw_time + bursts[count-1].length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      foreach (bursts[n]) place(capture, bursts[n], bursts[n].uw_time);
+      run_capture(capture, entries, last_time);
+    endtask
+
+    task check_gain_floor(bit [31:0] at_move, string phase);
+      bit [31:0] value;
+      host.read_ok(ERH_REG_FLOOR, value);
+      if (real'(value) > real'(at_move) * (1.0 + GAIN_FLOOR_DRIFT) || real'(value) < real'(at_move) * (1.0 - GAIN_FLOOR_DRIFT))
+        fail($sformatf("test setup: floor %0d after the bursts %s, %0d at the gain move", value, phase, at_move));
+    endtask
+
+    // A burst in noise long enough for a ready reference, then GAIN_INIT down 6 dB and back with the AGC
+    // disabled, six bursts after each write. A burst gets ESN0_REF only once two blocks after the move have
+    // been skipped and eight taken, and then its estimate holds the target.
+    task test_esn0_gain_move();
+      int checked_before;
+      bit [31:0] floor_value;
+      noise_rms = GAIN_NOISE_RMS * $sqrt(2.0);
+      reset_and_forget();
+      host.write_ok(ERH_REG_FLOOR_INIT, 32'(int'(2.0 * GAIN_NOISE_RMS * GAIN_NOISE_RMS * FILTER_POWER_GAIN)));
+      enable_block();
+      esn0_ref_bound_db = GAIN_ESN0_BOUND_DB;
+      checked_before = ref_checked;
+
+      demand_esn0_ref = 1;
+      gain_bursts(1, 1, 512, GAIN_FIRST_LEAD);
+      demand_esn0_ref = -1;
+
+      gain_move(128, floor_value);
+      gain_bursts(GAIN_BURSTS, 1, 256, GAIN_FIRST_AFTER);
+      check_gain_floor(floor_value, "at GAIN_INIT 128");
+      gain_move(256, floor_value);
+      gain_bursts(GAIN_BURSTS, 1, 256, GAIN_FIRST_AFTER);
+      check_gain_floor(floor_value, "at GAIN_INIT 256");
+
+      esn0_ref_bound_db = 0.0;
+      check_counters();
+      if (ref_checked - checked_before != 1 + 2 * GAIN_BURSTS)
+        fail($sformatf("ESN0_REF decided on %0d of %0d reports", ref_checked - checked_before, 1 + 2 * GAIN_BURSTS));
+    endtask
+
     // fade across one pilot block and margin symbols either side of it
 
     task fade_case(int modcod, int kbits, real esn0_db, int block, int margin, bit may_fail = 0);
@@ -2882,6 +3045,8 @@
         "margin_caps": test_margin_caps();
         "no_stop": test_no_stop();
         "aperture_edges": test_aperture_edges();
+        "aperture_abut": test_aperture_abut();
+        "esn0_gain_move": test_esn0_gain_move();
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();
         "fade_deep": test_fade_deep();

@@ -1182,20 +1182,21 @@ class TestApertureEdge(unittest.TestCase):
         self.assertEqual((first.detected, first.uw_time, first.resolved), (1, 250, 299))
         self.assertEqual(second.detected, 0)
 
-    def test_kept_candidate_outside_the_next_aperture(self):
-        # an entry that starts after e never sees it, and finds its own peak
+    def test_next_aperture_that_misses_e_declares(self):
+        # without an offered entry that covers e the peak at e - 1 is declared whatever S(e) is
         values = self.stat({299: 900, 300: 1000, 310: 700})
         first, second = search_results(values, (299, 300, 310), [(200, 100), (305, 100)])
-        self.assertEqual((first.detected, first.resolved), (0, 300))
-        self.assertEqual((second.detected, second.uw_time, second.early), (1, 310, 0))
+        self.assertEqual((first.detected, first.uw_time, first.late, first.resolved), (1, 299, 1000, 300))
+        self.assertEqual(second.detected, 0)
+        first, second, third = search_results(values, (299, 300, 310), [(200, 100), (250, 50), (300, 100)])
+        self.assertEqual((first.detected, first.uw_time), (1, 299))
 
-    def test_kept_candidate_dropped_when_the_next_entry_is_late(self):
-        # the entry taken after the resolution is late, so the one after it misses candidate e
-        values = self.stat({299: 900, 300: 1000, 320: 700})
-        results = search_results(values, (299, 300, 320), [(200, 100), (250, 50), (300, 100)])
-        self.assertEqual([(r.detected, r.reason) for r in results[:2]],
-                         [(0, "beaten after the aperture"), (0, "late")])
-        self.assertEqual((results[2].detected, results[2].uw_time), (1, 320))
+    def test_next_aperture_that_starts_before_e(self):
+        # an offered entry that overlaps the held one is bounded at e and still takes it
+        values = self.stat({299: 900, 300: 1000, 301: 400})
+        first, second = search_results(values, (299, 300, 301), [(200, 100), (290, 100)])
+        self.assertEqual(first.detected, 0)
+        self.assertEqual((second.detected, second.uw_time, second.early), (1, 300, 900))
 
     def test_kept_candidate_is_the_whole_next_aperture(self):
         # an aperture of one candidate at e is not late while e is kept, and waits for e + 1
@@ -1211,7 +1212,7 @@ class TestApertureEdge(unittest.TestCase):
     def test_no_next_entry(self):
         values = self.stat({299: 900, 300: 1000})
         (first,) = search_results(values, (299, 300), [(200, 100)])
-        self.assertEqual((first.detected, first.resolved), (0, 300))
+        self.assertEqual((first.detected, first.uw_time, first.resolved), (1, 299, 300))
 
 
 class TestDetector(unittest.TestCase):

@@ -649,8 +649,11 @@ class Search:
             if self.held is not None:
                 peak = self.peak
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
-                    if self.passed[cand] and int(self.s[cand]) > peak["s"]:
-                        # the peak on the last candidate is no maximum
+                    # The plan offers the next entry while this one is held, so a peak that candidate
+                    # e beats is left to that entry when its aperture covers e, and declared otherwise.
+                    offered = pending and self.entries[pending[-1]].start <= cand < (
+                        self.entries[pending[-1]].start + self.entries[pending[-1]].length)
+                    if offered and self.passed[cand] and int(self.s[cand]) > peak["s"]:
                         self.finish(cand, False, "beaten after the aperture")
                         kept = cand
                         self.arm_at = cand + ARM_LAG_IMMEDIATE

@@ -571,7 +571,11 @@ In every mode the testbench answers ``plan_agc_hold`` for every entry it
 commits, armed or not, and fails an AGC step for a sample whose hold it set.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
 handshakes, the input spacing, the order of resolution and that no AGC step
-follows a query whose hold was set.
+follows a query whose hold was set. A second checker in the same file is bound
+to ``erh_detect_search`` and checks the kept candidate: it is kept only from
+the late wait with an entry offered, its entry is resolved as not detected in
+its clock, ``det_search_time`` rests on it, and it is evaluated or dropped no
+later than the next candidate.
 
 ====================== ============================================================================
 test                   content

@@ -579,6 +579,13 @@ def cordic_phase(real, imag):
 # aperture search
 
 class Search:
+    """Aperture search over the armed entries, in order.
+
+    The next entry in order counts as offered by the plan at every candidate, which is how the unit
+    testbench presents it (from the clock after the previous take) and how the plan does once it has
+    validated the entry while the current one is searched.
+    """
+
     def __init__(self, stats, trace, entries, last, arrival_lag=ARRIVAL_LAG):
         self.s = stats.s
         self.dq_real = stats.dq_real

@@ -195,8 +195,14 @@ ABUT_OFFSETS = (-0.3, -0.25, -0.2, -0.1, -0.05, 0.0, 0.05, 0.1, 0.15, 0.18, 0.2,
 ABUT_LEVELS = ((16.0, (10, 7, 11)), (10.0, (1, 5, 6)), (4.0, (0,)), (2.0, (0,)))
 
 
-def abutting(stream, cursor, seed, offset, esn0, modcod, first_length, second_length, kinds=None):
-    """Two entries that meet at e, and a burst whose first UW symbol is centred offset samples after e."""
+# UW centres near the end e of an aperture whose next entry starts later, so that no offered entry covers e
+LONE_OFFSETS = (-0.1, -0.05, -0.02, 0.0, 0.1, 0.2)
+LONE_GAP = 20
+
+
+def abutting(stream, cursor, seed, offset, esn0, modcod, first_length, second_length, kinds=None, gap=0):
+    """Two entries, the second gap samples after the end e of the first, and a burst whose first UW
+    symbol is centred offset samples after e."""
     e = cursor + first_length
     freq = stream.rng.uniform(-0.03, 0.03)
     # a centre before e lies in [e - 1, e)
@@ -204,9 +210,9 @@ def abutting(stream, cursor, seed, offset, esn0, modcod, first_length, second_le
     first_kind, second_kind = kinds or (KIND_UNCHECKED, KIND_UNCHECKED)
     stream.entry(cursor, modcod, size, length, first_kind, uw if first_kind == KIND_HIT else 0, 0,
                  length=first_length)
-    stream.entry(e, modcod, size, length, second_kind, uw if second_kind == KIND_HIT else 0, 0,
+    stream.entry(e + gap, modcod, size, length, second_kind, uw if second_kind == KIND_HIT else 0, 0,
                  length=second_length)
-    return e + second_length + length + GUARD
+    return e + gap + second_length + length + GUARD
 
 
 def abut(rng):
@@ -221,6 +227,10 @@ def abut(rng):
             cursor = abutting(stream, cursor, seed, offset, esn0, modcod, int(rng.integers(8, 400)),
                               int(rng.integers(8, 400)))
             seed += 1
+        for offset in LONE_OFFSETS:
+            cursor = abutting(stream, cursor, seed, offset, esn0, int(rng.choice(modcods)), int(rng.integers(8, 400)),
+                              int(rng.integers(8, 400)), gap=LONE_GAP)
+            seed += 1
     # an aperture of one candidate at e, and one of a few candidates after it
     for offset in (0.15, 0.2, 0.25, -0.1):
         e = cursor + 100
@@ -230,12 +240,22 @@ def abut(rng):
         stream.entry(e, 10, size, length, KIND_UNCHECKED, length=1)
         stream.entry(e + 1, 10, size, length, KIND_UNCHECKED, length=5)
         cursor = e + 6 + length + GUARD
+    cursor = last_alone(stream, cursor, seed, KIND_UNCHECKED)
     return stream, cursor + 1024, 0, 0
+
+
+def last_alone(stream, cursor, seed, kind):
+    """The last entry of the stream, with a UW centred 0.02 sample before its end."""
+    e = cursor + 150
+    uw, length, size = stream.burst(e - 1, 1, 256, 10.0, 0.01, 0.98, seed)
+    stream.entry(cursor, 1, size, length, kind, uw if kind == KIND_HIT else 0, 0, length=150)
+    return e + length + GUARD
 
 
 def abut_truth(rng):
     """Abutting apertures against the transmitted truth: a UW centred 0.15 to 0.25 after e goes to the
-    later entry at e, and one centred 0.3 before e to the earlier entry at e - 1."""
+    later entry at e, and one centred 0.3 before e to the earlier entry at e - 1, as does one centred
+    just before e when the next entry starts later."""
     stream = Stream(400000, rng)
     cursor = 4096
     seed = 4000
@@ -246,6 +266,13 @@ def abut_truth(rng):
             cursor = abutting(stream, cursor, seed, offset, esn0, int(rng.choice(modcods)),
                               int(rng.integers(8, 400)), int(rng.integers(8, 400)), kinds)
             seed += 1
+        # without an entry at e a UW centred just before e stays with the entry that ends there
+        for offset in (-0.05, -0.02):
+            cursor = abutting(stream, cursor, seed, offset, esn0, int(rng.choice(modcods)),
+                              int(rng.integers(8, 400)), int(rng.integers(8, 400)), (KIND_HIT, KIND_MISS),
+                              gap=LONE_GAP)
+            seed += 1
+    cursor = last_alone(stream, cursor, seed, KIND_HIT)
     return stream, cursor + 1024, 0, 0
 
 

@@ -304,6 +304,12 @@ Test plan
    * - ``top_aperture_edges``, ``top_fade_pilot``, ``top_phase_noise``
      - UW on the first and last sample of 1, 2, 128 and 2,048-sample apertures, a 30 dB fade across a pilot block (fade flag set and an outcome that matches the payload), Wiener phase noise of 200 Hz to 1 kHz linewidth
      - top
+   * - ``top_aperture_abut*``
+     - two abutting entries committed 1,500 samples ahead of their START, the burst 8 dB above its decoding threshold with its first UW symbol centred 0.15 to 0.25 sample after the boundary (the later entry decodes it with UW_TIME on the boundary, the earlier one is not detected) or 0.3 before it (the earlier entry decodes it)
+     - top
+   * - ``top_esn0_gain_move``
+     - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
+     - top
    * - ``top_fade_erase``
      - QPSK 1/3 bursts with K = 1,024 at -1, 3 and 8 dB, each with a 30 dB fade of 56 symbols centred on pilot block 1, 2 or 3: every payload symbol whose erasure window lies inside the fade erased and none whose window lies clear of it, fade flag set, and the transmitted payload decoded at 3 and 8 dB
      - top
@@ -411,7 +417,12 @@ specification wherever that rule decides it without the model: 0 while
 SNR_REF.ENABLE is clear, 0 for a burst whose START lies before the noise
 after a reset can hold eight block means, and 1 where the unoccupied noise
 before START must already hold them, at the nominal noise and the reset
-SNR_REF with the AGC and DC removal untouched. A rejected entry whose report
+SNR_REF with the AGC and DC removal untouched. A FLOOR_INIT written within 10%
+of the noise's filter output power stands for the nominal noise. After an
+AGC_CTRL.GAIN_INIT move written with the AGC disabled, the rule counts the
+blocks completed from the move to the first symbol by stepping through the
+committed occupancy, skips two and asks for eight more, as the detector
+chapter gives it. A rejected entry whose report
 leaves after sample START has entered the block counts as occupied but is never
 taken to cover a burst, because the testbench cannot tell whether the floor had
 reached START by then. Other reports are left open and counted by reason.

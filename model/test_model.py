@@ -1115,6 +1115,24 @@ class TestNoiseReference(unittest.TestCase):
         self.assertEqual(trace.ref_clears, [blocks[5] + 100])
         self.assertEqual(trace.references[8][2], 8 * trace.references[8][1])
 
+    def test_move_at_a_block_step_wins(self):
+        # a move judged at the step that completes a block skips that block
+        blocks = [tau for tau, *_ in self.run_gain(np.full(self.stats.count, 256)).references]
+        gain = np.full(self.stats.count, 256)
+        gain[blocks[9]:] = 128
+        trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [blocks[9]])
+        for block in (9, 10):
+            self.assertEqual(trace.references[block][2], trace.references[8][2])
+        self.assertEqual(trace.references[11][2], 8 * trace.references[11][1])
+
+        # no move is judged before the first taken block sets the gain of the reference
+        gain = np.full(self.stats.count, 128)
+        gain[:blocks[0] // 2] = 256
+        trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [])
+        self.assertTrue(trace.references[7][3])
+
     def test_move_clears_the_run_of_refused_blocks(self):
         # a floor a quarter of the noise refuses every block while the reference is not ready
         config = detect.unit_config()

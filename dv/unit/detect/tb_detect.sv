@@ -277,7 +277,7 @@ module tb_detect;
       spare_count = 0;
       check_count = 0;
       level_count = 0;
-      gain_count = 0;
+      gain_count  = 0;
       settle_seen = 1'b0;
       while (!$feof(
           fd

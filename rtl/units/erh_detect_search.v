@@ -168,7 +168,8 @@ module erh_detect_search (
   wire det_srch_miss = det_srch_aperture_last & ~det_srch_peak_after;
 
   wire det_srch_cut = det_srch_end_event & ~time_before(ing_time, det_srch_start);
-  wire det_srch_stale = det_srch_first & ((det_srch_capture_end_valid & ~time_before(
+  // a replayed candidate that is the entry's last and lies below the bound leaves nothing to search
+  wire det_srch_stale = det_srch_replay_miss | det_srch_first & ((det_srch_capture_end_valid & ~time_before(
       det_srch_capture_end, det_srch_start
   )) | ~time_before(
       det_search_time, det_srch_end
@@ -209,7 +210,7 @@ module erh_detect_search (
         if (det_srch_take) det_srch_state_next = det_srch_replay_wait ? STATE_LATE : STATE_SEARCH;
       end
       STATE_SEARCH: begin
-        if (det_srch_cut | det_srch_stale | det_srch_replay_miss) begin
+        if (det_srch_cut | det_srch_stale) begin
           det_srch_resolve = 1'b1;
           det_srch_state_next = STATE_IDLE;
         end else if (det_srch_cand & det_srch_declare) begin
@@ -409,8 +410,7 @@ module erh_detect_search (
       end
 
       // running maximum
-      if (det_srch_cand && det_srch_state == STATE_SEARCH && !det_srch_stale && !det_srch_cut &&
-          !det_srch_replay_miss) begin
+      if (det_srch_cand && det_srch_state == STATE_SEARCH && !det_srch_stale && !det_srch_cut) begin
         det_srch_quiet <= det_srch_quiet_after;
         if (det_srch_new_max) begin
           det_srch_peak_valid <= 1'b1;

@@ -319,6 +319,7 @@ after the gain differs from it by more than ``G0 >> 5`` (about 3 %), the
 gain has moved. No move is judged before the first taken block after reset
 sets ``G0``. A move clears the count of taken blocks and the run of refused
 blocks, sets ``G0`` to the gain in force, and sets a skip count of two.
+The next move is judged against that gain from the clock after the move.
 ``det_ref_ready`` then falls. A block completed while the skip count is
 nonzero only decrements it, and is neither taken nor refused. After that,
 the next taken block restarts the average at the new gain and sets ``G0``
@@ -377,7 +378,8 @@ arrives. A kept candidate is evaluated for the offered entry as if it
 arrived in the clock after that entry is taken, with ``S(e - 1)`` as its
 early statistic. The entry is taken in the clock after the resolution,
 because it is already offered and ``det_arm_ready`` rises then, and
-candidates arrive at least four clocks apart. While the candidate is kept,
+candidates arrive at least four clocks apart. A kept candidate that no entry has
+taken when candidate ``e + 1`` arrives is dropped. While the candidate is kept,
 ``det_search_time`` stays at ``e``. A capture end that arrives while the
 candidate is kept is handled first, so an offered entry with
 ``start <= T`` is resolved as not detected by the capture-end rule below.
@@ -443,10 +445,12 @@ candidates near ``T`` would need samples of the next capture. The time ``T``
 is kept until ``det_search_time`` passes it, and an entry taken in that time
 with ``start <= T`` is resolved as not detected in the clock after it is
 taken. An entry whose last candidate has already been produced when it is
-taken is resolved as not detected in the same way.
+taken is resolved as not detected in the same way. A kept candidate counts
+as not yet produced.
 
 ``det_search_time`` is one past the last candidate evaluated, which is the
-earliest UW start whose statistic is not yet produced. The bound follows
+earliest UW start whose statistic is not yet produced, or the kept
+candidate. The bound follows
 these rules:
 
 ============================================== ==========================================
@@ -571,15 +575,21 @@ acts as the plan (arming, occupancy) and checks every result against the
 transmitted UW start. The same testbench runs in two more modes, chosen with a
 plusarg. With ``+mode=model`` every result field, the floor and the noise
 reference after every block are compared bit-exact with the model, and with ``+mode=noise`` the floor is compared with
-the noise level once it has settled after a change of noise. The bench holds
-the AGC gain at unity, so the restart on a gain drift is not exercised there.
+the noise level once it has settled after a change of noise. The bench drives
+``ing_gain`` from the stimulus, at unity unless a test moves it. A move is
+applied two clocks after the floor query of its step and is placed clear of
+any block completion, and with ``+mode=model`` ``det_ref_ready`` is also
+compared at sampled queries.
 In every mode the testbench answers ``plan_agc_hold`` for every entry it
 commits, armed or not, and fails an AGC step for a sample whose hold it set.
 ``dv/checkers/erh_detect_checker.sv`` is bound to the unit and checks the
 handshakes, the input spacing, the order of resolution and that no AGC step
-follows a query whose hold was set.
+follows a query whose hold was set. A second checker in the same file is bound
+to ``erh_detect_search`` and checks the kept candidate: it is kept only from
+the late wait with an entry offered, its entry is resolved as not detected in
+its clock, ``det_search_time`` rests on it, and it is evaluated or dropped no
+later than the next candidate.
 
-====================== ============================================================================
 test                   content
 ====================== ============================================================================
 ``detect_unit``        16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
@@ -600,6 +610,39 @@ test                   content
                        payload scenario and the windows just below the strong level
                        (``detect_model_payload_edge``)
 ====================== ============================================================================
+=======
+========================== ============================================================================
+test                       content
+========================== ============================================================================
+``detect_unit``            16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
+                           (exact sample and phase), 32 noise-only apertures, 24 QPSK 1/3 bursts at
+                           -1 dB with a 3% offset (one miss allowed), an unplanned 16 dB burst and a
+                           missed planned burst with the floor held within 10%, and two capture ends
+``detect_unit_jitter``     the same with another seed and uneven sample spacing
+``detect_target``          2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
+                           missed), and 5,000 noise-only apertures of 128 samples (at most 5 false
+                           alarms)
+``detect_target_2048``     5,000 noise-only apertures of 2,048 samples (at most 5 false alarms),
+                           16 to 64 samples apart, for entries of QPSK 1/3 K = 1,024 whose
+                           occupancy holds the floor unchanged from the first aperture on
+``detect_payload``         10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
+                           against the transmitted truth (``detect_payload_long`` and
+                           ``detect_payload_edge`` in the long tier)
+``detect_model_*``         descriptors, floor and noise reference against the model, including the
+                           payload scenario and the windows just below the strong level
+                           (``detect_model_payload_edge``)
+``detect_model_abut``      abutting apertures with the first UW symbol centred from 0.3 sample before
+                           to 0.3 after the boundary at 2 to 16 dB, apertures of one candidate at the
+                           boundary, and UWs just before the end of an aperture that no entry at the
+                           boundary follows, against the model (and ``_seed2`` with uneven spacing)
+``detect_abut``            the same against the truth: a UW centred 0.15 to 0.25 after the boundary
+                           is reported by the later entry at the boundary, one centred 0.3 before it
+                           by the earlier entry, and one centred 0.05 or 0.02 before the end of an
+                           aperture with no entry at the boundary by that aperture's entry
+``detect_model_gain_move`` seven gain steps in noise (down 6 dB, two moves within one skip, a change of
+                           exactly a 32nd that is no move, and a rise that the floor cannot follow)
+                           with the reference after every block and its ready flag against the model
+========================== ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed
 bursts and 2 false alarms. The top-level tests ``top_payload_in_next_aperture``

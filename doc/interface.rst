@@ -567,7 +567,7 @@ Late entries
 ~~~~~~~~~~~~
 
 The detector publishes its search time (the earliest UW start whose statistic
-it has not yet produced) and a lower bound on the next UW start. The bound is
+it has not yet produced, or a candidate it holds for the next entry) and a lower bound on the next UW start. The bound is
 the previous detected UW start plus that burst's length, or the end of the
 previous aperture when nothing was detected. When a capture ends while the bound
 lies beyond its last sample, the bound moves back to the first sample of the

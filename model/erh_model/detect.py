@@ -32,6 +32,8 @@ WINDOW_POWERS = BLOCK_POWERS * WINDOW_BLOCKS
 RELOAD_FACTOR = 71
 REF_FILL_FULL = 8
 REF_REJECT_LIMIT = 20
+# blocks completed after a gain move that may still hold powers at the old gain
+REF_SKIP_BLOCKS = 2
 # a noise change is followed by a reload within two windows of block powers
 ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
@@ -152,11 +154,26 @@ def read_stimulus(folder):
             entries.append(Entry(-1, start, length, 0, 0, burst_len, armed=False))
         elif words[0] == "floor":
             checks.append(tuple(int(v) for v in words[1:]))
-        elif words[0] not in ("settle", "level", "factor"):
+        elif words[0] not in ("settle", "level", "factor", "gain"):
             raise ValueError(f"{folder}/plan.txt: unknown line {line!r}")
     if config is None:
         raise ValueError(f"{folder}/plan.txt has no config line")
     return data[:, 0], data[:, 1], data[:, 2], config, entries, checks
+
+
+def read_gain(folder, count):
+    """AGC gain in force at each floor step, from the stimulus's gain lines, or None without them."""
+    moves = []
+    for line in (pathlib.Path(folder) / "plan.txt").read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "gain":
+            moves.append((int(words[1]), int(words[2])))
+    if not moves:
+        return None
+    gain = np.full(count, 256, dtype=np.int64)
+    for step, value in sorted(moves):
+        gain[max(0, step):] = value
+    return gain
 
 
 # matched filter, correlator and powers
@@ -313,7 +330,7 @@ class FloorTrace:
     crossed: np.ndarray = None
     # noise reference after each completed block: tau, block mean, Racc, ready
     references: list = None
-    # steps at which a gain drift cleared the count of taken blocks
+    # steps at which a gain move cleared the count of taken blocks
     ref_clears: list = None
 
 
@@ -336,8 +353,9 @@ class FloorState:
     racc: int = 0
     ref_fill: int = 0
     ref_rejects: int = 0
-    # AGC gain at the last restart of the reference
+    # AGC gain at the last restart of the reference or the last gain move
     ref_gain: int = None
+    ref_skip: int = 0
 
     @classmethod
     def reset(cls, floor_init, exact=True):
@@ -351,7 +369,9 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     With exact set, Facc carries 16 fraction bits and every shift rounds down
     as in the detector. Otherwise Facc is the floor itself in floating point,
     and stats holds the float statistic. gain, if given, is the AGC gain in
-    force at each step, which empties the noise reference when it drifts.
+    force at each step. A move of more than a 32nd from the gain of the last
+    restart or move empties the noise reference, and the next two completed
+    blocks are skipped.
     """
     count = stats.count
     s = stats.s[:count].tolist()
@@ -387,6 +407,7 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     ref_fill = state.ref_fill
     ref_rejects = state.ref_rejects
     ref_gain = state.ref_gain
+    ref_skip = state.ref_skip
     gain = None if gain is None else gain[:count].tolist()
 
     passed = [False] * count
@@ -399,9 +420,14 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     ref_clears = []
 
     for tau in range(count):
-        # gain drift from the reference's restart
-        if gain is not None and ref_fill and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
+        # gain move, also during the skip of an earlier one
+        # No gain is held before the first restart after reset, so no move is seen there.
+        moved = gain is not None and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5
+        if moved:
             ref_fill = 0
+            ref_rejects = 0
+            ref_gain = gain[tau]
+            ref_skip = REF_SKIP_BLOCKS
             ref_clears.append(tau)
 
         # crossing and freeze, threshold from two steps back
@@ -460,7 +486,11 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
 
         # noise reference, gated at 1.25 times itself or the floor before this step
         # a run of refused blocks ends only at a block at or below that level
-        if exact:
+        # a move at this step wins over the block, which leaves the skip count at two
+        if exact and ref_skip:
+            ref_skip -= 0 if moved else 1
+            references.append((tau, mean, racc, False))
+        elif exact:
             ready = ref_fill == REF_FILL_FULL
             ref_level = racc if ready else 8 * history[0]
             limit = ref_level + (ref_level >> 2) if ready else 10 * history[0]
@@ -507,6 +537,7 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     state.ref_fill = ref_fill
     state.ref_rejects = ref_rejects
     state.ref_gain = ref_gain
+    state.ref_skip = ref_skip
     dtype = np.int64 if exact else np.float64
     return FloorTrace(np.array(passed), np.array(floor, dtype=dtype), np.array(update), escapes,
                       np.array(level, dtype=dtype), np.array(crossings), references, ref_clears)
@@ -550,6 +581,13 @@ def cordic_phase(real, imag):
 # aperture search
 
 class Search:
+    """Aperture search over the armed entries, in order.
+
+    The next entry in order counts as offered by the plan at every candidate, which is how the unit
+    testbench presents it (from the clock after the previous take) and how the plan does once it has
+    validated the entry while the current one is searched.
+    """
+
     def __init__(self, stats, trace, entries, last, arrival_lag=ARRIVAL_LAG):
         self.s = stats.s
         self.dq_real = stats.dq_real
@@ -565,115 +603,144 @@ class Search:
         pending = list(range(len(self.entries)))
         pending.reverse()
         ends = list(self.capture_ends)
-        held = None
-        arm_at = 0
-        bound = None
+        self.held = None
+        self.peak = None
+        self.bound = None
+        self.last_burst = None
+        self.arm_at = 0
+        self.held_from = 0
         stored_end = None
-        last_burst = None
-        peak = None
+        # candidate e after a peak on e - 1 that it beat, kept for the next entry
+        kept = None
 
-        def finish(entry, cand, detected, reason, peak_state=None):
-            nonlocal bound
-            result = Result(entry.slot, modcod=entry.modcod, size=entry.size, burst_len=entry.burst_len,
-                            taken=held_from, resolved=cand, reason=reason)
-            if detected:
-                t = peak_state["t"]
-                result.detected = 1
-                result.uw_time = t & TIME_MASK
-                result.metric = int(self.s[t])
-                result.early = int(self.s[t - 1]) if t > 0 else 0
-                result.peak = int(self.s[t])
-                result.late = int(self.s[t + 1])
-                result.phase = cordic_phase(self.dq_real[t], self.dq_imag[t])
-                new_bound = t + entry.burst_len
-            else:
-                new_bound = entry.start + entry.length
-            if not (detected and peak_state.get("cut")):
-                if bound is None or new_bound > bound:
-                    bound = new_bound
-            self.results.append(result)
-
-        held_from = 0
         for cand in range(self.count + 1):
             # capture ends whose sample arrives before this candidate is evaluated
             while ends and ends[0] - self.arrival_lag < cand:
                 end = ends.pop(0)
-                if last_burst is not None and end < last_burst[0] + last_burst[1] + 15:
-                    bound = end + 1
-                    if peak is not None and peak.get("declared"):
-                        peak["cut"] = True
-                if held is not None and held.start <= end and not (peak and peak.get("declared")):
-                    finish(held, cand, False, "capture end")
-                    held = None
-                    peak = None
-                    arm_at = cand
+                if self.last_burst is not None and end < self.last_burst[0] + self.last_burst[1] + 15:
+                    self.bound = end + 1
+                    if self.peak is not None and self.peak.get("declared"):
+                        self.peak["cut"] = True
+                if self.held is not None and self.held.start <= end and not (
+                        self.peak and self.peak.get("declared")):
+                    self.finish(cand, False, "capture end")
+                    self.arm_at = cand
                 stored_end = end
 
             if cand == self.count:
                 break
 
             # take the next entry, resolving those that cannot be searched
-            while held is None and pending and arm_at <= cand:
+            # While a candidate is kept the search time stays on it, so it is not yet produced.
+            offer = kept
+            kept = None
+            while self.held is None and pending and self.arm_at <= cand:
                 entry = self.entries[pending.pop()]
-                held_from = cand
+                self.held_from = cand
+                search_time = cand if offer is None else offer
                 if stored_end is not None and entry.start <= stored_end:
-                    finish(entry, cand, False, "after capture end")
+                    self.results.append(self.result(entry, cand, False, "after capture end"))
+                    self.raise_bound(entry.start + entry.length)
+                    offer = None
                     continue
-                if entry.start + entry.length - 1 < cand:
-                    finish(entry, cand, False, "late")
+                if entry.start + entry.length - 1 < search_time:
+                    self.results.append(self.result(entry, cand, False, "late"))
+                    self.raise_bound(entry.start + entry.length)
+                    offer = None
                     continue
-                held = entry
-                peak = None
+                self.held = entry
+                self.peak = None
+                # the kept candidate goes only to the entry taken right after the resolution
+                if offer is not None:
+                    self.step(offer, cand)
+                offer = None
 
-            if held is not None:
-                entry = held
+            if self.held is not None:
+                peak = self.peak
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
-                    peak["declared"] = True
-                    last_burst = (peak["t"], entry.burst_len)
-                    finish(entry, cand, True, "late statistic", peak)
-                    held = None
-                    peak = None
-                    arm_at = cand + ARM_LAG_DETECTED
+                    # The plan offers the next entry while this one is held, so a peak that candidate
+                    # e beats is left to that entry when its aperture covers e, and declared otherwise.
+                    offered = pending and self.entries[pending[-1]].start <= cand < (
+                        self.entries[pending[-1]].start + self.entries[pending[-1]].length)
+                    if offered and self.passed[cand] and int(self.s[cand]) > peak["s"]:
+                        self.finish(cand, False, "beaten after the aperture")
+                        kept = cand
+                        self.arm_at = cand + ARM_LAG_IMMEDIATE
+                    else:
+                        self.declare(cand, "late statistic")
                 else:
-                    covered = entry.start <= cand < entry.start + entry.length
-                    if covered and bound is not None and cand < bound:
-                        covered = False
-                    if covered:
-                        value = int(self.s[cand])
-                        if self.passed[cand] and (peak is None or value > peak["s"]):
-                            peak = {"t": cand, "s": value, "quiet": 0}
-                        elif peak is not None:
-                            peak["quiet"] += 1
-                    last = cand == entry.start + entry.length - 1
-                    if peak is not None and (peak["quiet"] >= QUIET_RUN or last):
-                        if peak["t"] == cand:
-                            peak["wait_late"] = True
-                        else:
-                            peak["declared"] = True
-                            last_burst = (peak["t"], entry.burst_len)
-                            finish(entry, cand, True, "quiet run" if not last else "aperture end", peak)
-                            held = None
-                            peak = None
-                            arm_at = cand + ARM_LAG_DETECTED
-                    elif peak is None and last:
-                        finish(entry, cand, False, "no crossing")
-                        held = None
-                        arm_at = cand + ARM_LAG_IMMEDIATE
+                    self.step(cand, cand)
 
             # search time and the stored capture end
-            search_time = cand + 1
+            search_time = cand if kept is not None else cand + 1
             if stored_end is not None and search_time > stored_end:
                 stored_end = None
-            if bound is not None and search_time > bound:
-                bound = None
+            if self.bound is not None and search_time > self.bound:
+                self.bound = None
 
         return self.results
 
+    def step(self, cand, now):
+        """Rules 1 to 3 and 5 for candidate cand of the held entry, in the iteration of candidate now."""
+        entry = self.held
+        covered = entry.start <= cand < entry.start + entry.length
+        if covered and not (self.bound is not None and cand < self.bound):
+            value = int(self.s[cand])
+            if self.passed[cand] and (self.peak is None or value > self.peak["s"]):
+                self.peak = {"t": cand, "s": value, "quiet": 0}
+            elif self.peak is not None:
+                self.peak["quiet"] += 1
+        last = cand == entry.start + entry.length - 1
+        if self.peak is not None and (self.peak["quiet"] >= QUIET_RUN or last):
+            if self.peak["t"] == cand:
+                self.peak["wait_late"] = True
+            else:
+                self.declare(now, "quiet run" if not last else "aperture end")
+        elif self.peak is None and last:
+            self.finish(now, False, "no crossing")
+            self.arm_at = now + ARM_LAG_IMMEDIATE
 
-def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG):
+    def declare(self, cand, reason):
+        self.peak["declared"] = True
+        self.last_burst = (self.peak["t"], self.held.burst_len)
+        self.finish(cand, True, reason)
+        self.arm_at = cand + ARM_LAG_DETECTED
+
+    def raise_bound(self, value):
+        if self.bound is None or value > self.bound:
+            self.bound = value
+
+    def result(self, entry, cand, detected, reason, peak=None):
+        result = Result(entry.slot, modcod=entry.modcod, size=entry.size, burst_len=entry.burst_len,
+                        taken=self.held_from, resolved=cand, reason=reason)
+        if detected:
+            t = peak["t"]
+            result.detected = 1
+            result.uw_time = t & TIME_MASK
+            result.metric = int(self.s[t])
+            result.early = int(self.s[t - 1]) if t > 0 else 0
+            result.peak = int(self.s[t])
+            result.late = int(self.s[t + 1])
+            result.phase = cordic_phase(self.dq_real[t], self.dq_imag[t])
+        return result
+
+    def finish(self, cand, detected, reason):
+        """Resolve the held entry and move the bound."""
+        entry = self.held
+        peak = self.peak
+        self.results.append(self.result(entry, cand, detected, reason, peak))
+        if not detected:
+            self.raise_bound(entry.start + entry.length)
+        elif not peak.get("cut"):
+            self.raise_bound(peak["t"] + entry.burst_len)
+        self.held = None
+        self.peak = None
+
+
+def run_model(xi, xq, last, config, entries, arrival_lag=ARRIVAL_LAG, gain=None):
     stats = statistics(xi, xq)
     occupied = occupancy(entries, stats.count, config.occupancy_tail)
-    trace = run_floor(stats, config, occupied)
+    trace = run_floor(stats, config, occupied, gain=None if gain is None else gain[:stats.count])
     armed = [entry for entry in entries if entry.armed]
     results = Search(stats, trace, armed, last, arrival_lag).run()
     return stats, trace, results

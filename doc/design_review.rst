@@ -898,8 +898,7 @@ Aperture end and noise reference review
 ---------------------------------------
 
 The change to the detector's aperture search and noise reference was read
-against the requirements and the specification. Its RTL was not yet
-available. The change makes a peak on an aperture's last candidate beat the candidate
+against the requirements and the specification before its RTL was written. The change makes a peak on an aperture's last candidate beat the candidate
 after it, keeps that candidate for the next entry, and skips two blocks of the
 noise reference after an AGC gain move. The arming path was followed clock by
 clock through the plan ring, its entry store and the detector's search as
@@ -947,17 +946,13 @@ between discards such powers instead of delaying them.
        the change was never ready either, since it needs eight blocks
        without a move and the change raises that to ten.
      - major
-     - Proposed: judge a move on the gain averaged over each completed
-       block, against the average of the block that restarted the
-       reference, with a limit above the AGC's own jitter at every allowed
-       AGC setting, which the model must give. Carry the residual scale
-       error into the Es/N0 budget of the SNR chapter. The SNR chapter's
-       sentence that the estimate falls back only until new block means are
-       in must not stand while the AGC's jitter can restart the reference.
-     - A model run of the floor with the AGC step rule on noise at the reset
-       values and at SHIFT 6 to 10, which must show ``det_ref_ready`` high
-       within ten blocks and staying high. ``top_snr_sweep_qpsk`` with the
-       AGC enabled, where nine in ten bursts must carry ESN0_REF.
+     - Not fixed in this release. The proposal was to judge a move on the
+       gain averaged over each completed block, with a limit above the
+       AGC's own jitter, which changes the reference's design and needs its
+       own study. The rule before the change had the same fault, and it is
+       listed in the known issues (``esn0_ref_agc``).
+     - None. The figures come from the study above, which is not one of the
+       project's targets.
    * - 67
      - A kept candidate is lost when the next entry is not yet validated,
        and that entry is then rejected as late. Entry Z (START 10,000, APLEN
@@ -978,18 +973,14 @@ between discards such powers instead of delaying them.
        ``c + 11``, whose replay falls in the clock of candidate 10,102,
        which the rule "taken before candidate ``e + 1`` arrives" allows.
      - major
-     - Proposed: keep candidate ``e`` only when, in its clock, the plan
-       holds a validated entry whose aperture covers ``e``, and otherwise
-       declare the peak at ``e - 1`` as before the change. That entry is
-       then taken in the next clock, or a clock later when it starts before
-       ``e`` and the previous bound has lapsed, and the replay follows one
-       clock after the take, ahead of candidate ``e + 1``. The text must
-       give these take clocks from the plan's handshake, in place of "two
-       clocks after the resolution".
-     - A plan-and-detector test that places the case above with a rejected
-       entry between A and B, and with host writes in the clocks after Z
-       resolves. B must report the UW at 10,101, or A must declare it at
-       10,100, and no entry may be rejected as late.
+     - Taken. Candidate ``e`` is kept only when the plan offers, in the
+       clock before ``e``, an entry whose aperture covers ``e``, and the
+       peak at ``e - 1`` is declared otherwise. The offered entry is taken in
+       the clock after the resolution, and a kept candidate that no entry
+       has taken when ``e + 1`` arrives is dropped.
+     - ``detect_model_abut`` and ``detect_abut`` play an offered entry and a
+       missing one at the unit's ports. The chain through the plan with a
+       rejected entry between A and B is not tested.
    * - 68
      - A UW inside the aperture, centred within a few hundredths of a sample
        before ``e``, now makes the entry not detected, and it is lost when
@@ -1005,17 +996,14 @@ between discards such powers instead of delaying them.
        UW centred at ``e + 0.15`` at -1 dB is still declared by the entry in
        8 of 200 bursts.
      - major
-     - Proposed: the fix of finding 67, which keeps ``e`` only for a
-       validated entry that covers it, so that a UW near ``e`` goes to one
-       of the two entries and is never dropped. The interface
-       specification's Entry words paragraph must state that a UW centred
-       within a small fraction of a sample of ``START + APLEN`` may be taken
-       by either entry, with the model's figures, instead of "is left to
-       the next entry".
-     - ``top_aperture_edges`` with the UW at ``e - 0.05``, ``e - 0.02``,
-       ``e + 0.15`` and ``e + 0.25`` at -1, 10 and 16 dB, with and without
-       an entry that starts at ``e``. Every UW must be reported by one of
-       the entries.
+     - Taken with the fix of finding 67. The interface specification's Entry
+       words paragraph states that a UW centred within a small fraction of a
+       sample of ``START + APLEN`` can go to either entry.
+     - ``detect_abut``: UWs centred 0.05 and 0.02 sample before the end of
+       an aperture with no entry after it are reported by that entry, and
+       UWs 0.15 to 0.25 after a boundary by the later entry.
+       ``detect_model_abut`` compares the same cases with the model from 2
+       to 16 dB, and ``top_aperture_abut`` plays them at the ports.
    * - 69
      - The arming text claims that the next entry is ready when the current
        one resolves, so that no candidate is lost (interface specification,
@@ -1030,14 +1018,13 @@ between discards such powers instead of delaying them.
        an entry that starts at a kept ``e`` is taken one clock before
        ``e`` is replayed.
      - minor
-     - Proposed: the plan validates the entry after the armed one while the
-       armed one is searched (a second holding register behind the arm
-       register), so that a validated entry is offered in the clock after
-       every resolution. Otherwise the text must state the shortest
-       aperture and the earliest arming for which no candidate is lost.
-     - ``plan_rules`` or a plan-and-detector test with the chain Z, A, B
-       above and with APLEN 1 and 2 for A. B's first candidate must be
-       searched.
+     - Not fixed in this release, because it needs a second holding register
+       in the plan and was there before the change. The Detector
+       specification (section Aperture search) states that after apertures
+       of a few samples, or a rejected entry, the next entry may not yet be
+       offered, and the case is listed in the known issues
+       (``plan_arming_short_apertures``).
+     - None.
    * - 70
      - The noise reference's rule does not say what ``G0`` is between reset
        and the first taken block, and a move now has an effect there. A
@@ -1050,11 +1037,12 @@ between discards such powers instead of delaying them.
        a move only while the count of taken blocks is nonzero, which would
        in turn miss the move during the skip that the text asks for.
      - minor
-     - Proposed: state that no move is judged from reset until the first
-       taken block sets ``G0``, and that from then on a move is judged in
-       every clock, during the skip and before the restart block too.
-     - ``detect_model_seed1`` with the noise reference compared after every
-       block from reset, and ``top_esn0_ref_cold``.
+     - Taken. The text states that no move is judged before the first taken
+       block after reset sets ``G0``, and from then on in every clock but
+       the one after a move.
+     - ``detect_model_gain_move`` compares the reference and its ready flag
+       with the model after every block from reset. ``top_esn0_ref_cold``
+       and ``top_esn0_gain_move`` pass.
    * - 71
      - A move and a completed block can meet in one clock, and the text
        gives no order. The skip count is 1 after a first move, and a second
@@ -1063,12 +1051,10 @@ between discards such powers instead of delaying them.
        block, which holds up to about 220 steps of powers at the gain before
        the second move, restarts the reference.
      - minor
-     - Proposed: the move wins. The count is set to two, and the block of
-       that clock is neither taken nor refused nor counted against the
-       skip.
-     - A floor unit test that drives ``ing_gain`` to move in the clock of
-       each of the first three block completions after a move, compared
-       with the model.
+     - Taken. The move wins, in the RTL and in the model.
+     - The model's self-test places a move on a block's step. No RTL test
+       places a move in the clock of a block completion, because the unit
+       bench sets its gain steps clear of them.
    * - 72
      - The start edge paragraph says that a UW whose true start lies in
        ``[start - 1, start)`` is usually taken with the peak at
@@ -1078,12 +1064,13 @@ between discards such powers instead of delaying them.
        centred at ``start - 0.9`` in 33 of 100 at 10 dB. At
        ``start - 0.8`` it took 93 of 100.
      - minor
-     - Proposed: state that such a UW is taken only when candidate
-       ``start`` passes, with the model's figures by distance from START,
-       and change "up to one sample before START" in the Entry words
-       paragraph to the distance that the figures support.
-     - ``top_aperture_edges`` with UWs centred 0.2, 0.5, 0.8 and 0.95 sample
-       before START, each checked against the stated figures.
+     - Taken in part. The text says that such a UW is taken often, and more
+       rarely the closer it lies to ``start - 1``, because candidate
+       ``start`` then fails the energy test. The figures by distance were not
+       written into the specification.
+     - ``top_aperture_abut`` plays a UW centred 0.3 sample before a
+       boundary, which the earlier entry takes. No test plays a lone
+       aperture with the UW before START.
    * - 73
      - An entry taken after a capture end with START at or before it is
        resolved as not detected in the clock after it is taken, which is
@@ -1094,7 +1081,7 @@ between discards such powers instead of delaying them.
        ``e`` waits for candidate ``e + 1``, which needs samples of the next
        capture.
      - minor
-     - Proposed: the capture end wins. B is resolved as not detected and
-       the kept candidate is dropped.
-     - ``detect_unit`` with a capture end in each of the three clocks
-       between a resolution that keeps ``e`` and the replay.
+     - Taken. The capture end is handled first, and B is resolved as not
+       detected by the capture-end rule.
+     - None. No test places a capture end between a resolution that keeps
+       ``e`` and the replay.

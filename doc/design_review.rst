@@ -1085,3 +1085,52 @@ between discards such powers instead of delaying them.
        detected by the capture-end rule.
      - None. No test places a capture end between a resolution that keeps
        ``e`` and the replay.
+
+The RTL of the change was then read against the same text, beside the plan's
+arming code and the model, and the unit bench was run with stimulus placed
+for the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 74
+     - A gain move at the floor step that completes a block. The RTL sees
+       the move before that block reaches the reference, so the block is
+       the first one skipped, while the model let the move win over it and
+       restarted the average a block later. With the first move of the
+       gain stimulus placed on such a step the bench failed 27 reference
+       and 128 ready compares.
+     - major
+     - The model and the text follow the RTL. The text gives the clock in
+       which a block reaches the reference, and a move in that clock alone
+       wins over the block.
+     - ``detect_model_gain_move`` now places a move on a block's step.
+   * - 75
+     - An entry that starts before ``e`` is never offered while ``e`` is
+       searched, because the plan holds back an entry whose START lies
+       before the search time as late, while the model and the interface
+       text gave it the UW. Entry A (START 1,000, APLEN 128), entry B
+       (START 1,100, APLEN 128) and a UW centred near 1,128.3: the RTL
+       declares A at 1,127, and the model gave B the UW at 1,128.
+     - minor
+     - The model offers only an entry that starts at ``e``, and the
+       Detector specification and the Entry words paragraph say so.
+     - The model's self-test of an overlapping entry. No test plays the case
+       at the ports.
+   * - 76
+     - In the clock after a take, the registered offer still shows the
+       entry just taken. B (START ``e``, APLEN 1) is taken late with the
+       replay, so it waits for ``e + 1``, and if ``e + 1`` beats ``e`` in
+       the next clock, B hands its peak to itself and is not detected. The
+       take is late only when CTRL.ENABLE is low for the clocks after the
+       resolution.
+     - minor
+     - The offer is not judged in the clock after a take.
+     - The search checker fails a keep in that clock. No test withholds a
+       take.

@@ -324,8 +324,12 @@ The next move is judged against that gain from the clock after the move.
 nonzero only decrements it, and is neither taken nor refused. After that,
 the next taken block restarts the average at the new gain and sets ``G0``
 again. A move is also judged while the skip count is nonzero, and it sets
-the count to two again. A move in the clock that completes a block wins over
-that block. A steady AGC, or a disabled one, never restarts it.
+the count to two again. A completed block reaches the reference in the clock
+after ``det_floor_pass_valid`` of the step that completes it. A move in an
+earlier clock, which includes a gain change at that step, makes the block
+the first one skipped. A move in that clock wins over the block, which then
+neither counts against the skip nor is taken. A steady AGC, or a disabled one, never
+restarts it.
 
 Two blocks are skipped because a power reaches a block long after its
 samples were conditioned. The floor step of ``tau`` is made about 140
@@ -360,7 +364,8 @@ bound is valid, ``t >= det_bound``. For each of them:
    waits for candidate ``e``, which lies outside the aperture. ``S(e)`` is
    its late statistic. If ``e`` passes, ``S(e)`` is greater than the peak,
    and the plan offers an entry whose aperture covers ``e``, the peak is
-   left to that entry. The held entry is then not detected and is resolved
+   left to that entry. Such an entry starts at ``e``, because the plan
+   holds back an entry that starts before the search time as late. The held entry is then not detected and is resolved
    in the clock of candidate ``e``, and candidate ``e`` is kept for the
    offered entry. Otherwise the detection is declared with that late
    statistic.
@@ -639,8 +644,9 @@ test                       content
                            is reported by the later entry at the boundary, one centred 0.3 before it
                            by the earlier entry, and one centred 0.05 or 0.02 before the end of an
                            aperture with no entry at the boundary by that aperture's entry
-``detect_model_gain_move`` seven gain steps in noise (down 6 dB, two moves within one skip, a change of
-                           exactly a 32nd that is no move, and a rise that the floor cannot follow)
+``detect_model_gain_move`` eight gain steps in noise (down 6 dB, two moves within one skip, a change of
+                           exactly a 32nd that is no move, a rise that the floor cannot follow, and a
+                           move at the step that completes a block)
                            with the reference after every block and its ready flag against the model
 ========================== ============================================================================
 

@@ -492,7 +492,7 @@ offset bits    field      content
 The aperture holds the sample times at which the first UW sample may arrive,
 from START to ``START + APLEN - 1``. A UW whose first symbol is centred
 after ``START + APLEN`` is left to the next entry when that entry's
-aperture covers its start and the plan has validated that entry, and a UW
+aperture starts at ``START + APLEN`` and the plan has validated it, and a UW
 centred within a small fraction of a sample of ``START + APLEN`` can go to
 either entry (Detector specification, section Aperture search). A UW
 centred less than one sample before START may still be taken, with UW_TIME

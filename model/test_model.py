@@ -1116,15 +1116,15 @@ class TestNoiseReference(unittest.TestCase):
         self.assertEqual(trace.references[8][2], 8 * trace.references[8][1])
 
     def test_move_at_a_block_step_wins(self):
-        # a move judged at the step that completes a block wins over that block, and two more are skipped
+        # a move judged at the step that completes a block is seen before that block, the first one skipped
         blocks = [tau for tau, *_ in self.run_gain(np.full(self.stats.count, 256)).references]
         gain = np.full(self.stats.count, 256)
         gain[blocks[9]:] = 128
         trace = self.run_gain(gain)
         self.assertEqual(trace.ref_clears, [blocks[9]])
-        for block in (9, 10, 11):
+        for block in (9, 10):
             self.assertEqual(trace.references[block][2], trace.references[8][2])
-        self.assertEqual(trace.references[12][2], 8 * trace.references[12][1])
+        self.assertEqual(trace.references[11][2], 8 * trace.references[11][1])
 
         # no move is judged before the first taken block sets the gain of the reference
         gain = np.full(self.stats.count, 128)
@@ -1210,11 +1210,10 @@ class TestApertureEdge(unittest.TestCase):
         self.assertEqual((first.detected, first.uw_time), (1, 299))
 
     def test_next_aperture_that_starts_before_e(self):
-        # an offered entry that overlaps the held one is bounded at e and still takes it
+        # an entry that overlaps the held one is late for the plan while e is searched, so it is not offered
         values = self.stat({299: 900, 300: 1000, 301: 400})
         first, second = search_results(values, (299, 300, 301), [(200, 100), (290, 100)])
-        self.assertEqual(first.detected, 0)
-        self.assertEqual((second.detected, second.uw_time, second.early), (1, 300, 900))
+        self.assertEqual((first.detected, first.uw_time, first.late), (1, 299, 1000))
 
     def test_kept_candidate_is_the_whole_next_aperture(self):
         # an aperture of one candidate at e is not late while e is kept, and waits for e + 1

@@ -160,16 +160,19 @@ module erh_detect_search_checker (
     input logic det_res_valid,
     input logic det_res_detected,
     input logic det_bound_valid,
-    input logic [31:0] det_bound
+    input logic [31:0] det_bound,
+    input logic det_srch_first,
+    input logic det_srch_peak_valid,
+    input logic [31:0] plan_arm_start,
+    input logic [15:0] plan_arm_length
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_LATE = 3'd2;
 
-  // a candidate is kept only from the late wait for an offered entry, and only while no entry is held
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   det_srch_keep |-> det_srch_state == STATE_LATE && det_srch_offer_valid)
-  else $error("candidate kept outside the late wait or without an offered entry");
+  // a candidate is kept only while no entry is held, and never on the stale offer after a take
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |-> !det_srch_first)
+  else $error("candidate kept on the offer of the entry just taken");
   assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept |-> det_srch_state == STATE_IDLE)
   else $error("kept candidate while an entry is held");
 
@@ -179,8 +182,8 @@ module erh_detect_search_checker (
   assert property (@(posedge clk) disable iff (!rst_n) det_srch_keep |=> det_srch_kept && det_arm_ready)
   else $error("beaten peak did not keep its candidate for the next entry");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   det_srch_keep |=> det_bound_valid && !($signed(det_bound - det_srch_peak_time) > 0))
-  else $error("bound of the lost entry beyond the kept candidate");
+                   det_srch_keep |=> det_bound_valid && det_bound == det_srch_peak_time)
+  else $error("bound of the lost entry not on the kept candidate");
 
   // the search time rests on the kept candidate
   assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept |-> det_search_time == det_srch_peak_time)
@@ -191,8 +194,12 @@ module erh_detect_search_checker (
   else $error("kept candidate outlived the next candidate");
   assert property (@(posedge clk) disable iff (!rst_n) det_srch_kept && det_srch_take |=> !det_srch_kept)
   else $error("kept candidate outlived the take of the next entry");
-  assert property (@(posedge clk) disable iff (!rst_n) det_srch_replay_next |-> det_srch_kept && !det_srch_cand)
-  else $error("replay without a kept candidate or in a candidate's clock");
+  // the entry taken for a replay covers the kept candidate, which becomes its peak
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   det_srch_replay_next |-> (det_search_time - plan_arm_start) < {16'd0, plan_arm_length})
+  else $error("replay to an entry whose aperture does not cover the kept candidate");
+  assert property (@(posedge clk) disable iff (!rst_n) det_srch_replay_next |=> det_srch_peak_valid)
+  else $error("replayed candidate did not become the peak");
 
   // a replay moves the search time one past the kept candidate, unless a live candidate moves it on
   assert property (@(posedge clk) disable iff (!rst_n)

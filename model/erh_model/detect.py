@@ -422,8 +422,7 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     for tau in range(count):
         # gain move, also during the skip of an earlier one
         # No gain is held before the first restart after reset, so no move is seen there.
-        moved = gain is not None and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5
-        if moved:
+        if gain is not None and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
             ref_fill = 0
             ref_rejects = 0
             ref_gain = gain[tau]
@@ -486,9 +485,9 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
 
         # noise reference, gated at 1.25 times itself or the floor before this step
         # a run of refused blocks ends only at a block at or below that level
-        # a move at this step wins over the block, which leaves the skip count at two
+        # a move at this step is seen before the block, which is then the first one skipped
         if exact and ref_skip:
-            ref_skip -= 0 if moved else 1
+            ref_skip -= 1
             references.append((tau, mean, racc, False))
         elif exact:
             ready = ref_fill == REF_FILL_FULL
@@ -659,9 +658,9 @@ class Search:
                 peak = self.peak
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
                     # The plan offers the next entry while this one is held, so a peak that candidate
-                    # e beats is left to that entry when its aperture covers e, and declared otherwise.
-                    offered = pending and self.entries[pending[-1]].start <= cand < (
-                        self.entries[pending[-1]].start + self.entries[pending[-1]].length)
+                    # e beats is left to that entry when its aperture starts at e, and declared
+                    # otherwise. An entry that starts before e is late for the plan while e is searched.
+                    offered = pending and self.entries[pending[-1]].start == cand
                     if offered and self.passed[cand] and int(self.s[cand]) > peak["s"]:
                         self.finish(cand, False, "beaten after the aperture")
                         kept = cand

@@ -178,7 +178,8 @@ module erh_detect_search (
   // late wait, candidate e against the peak on e - 1 and the offered entry
   // The offer compare starts from registers, so it settles before the statistic compare.
   wire [TW-1:0] det_srch_offer_offset = det_search_time - det_srch_offer_start;
-  wire det_srch_offer_covers = det_srch_offer_valid &
+  // In the clock after a take the registered offer is still the entry just taken.
+  wire det_srch_offer_covers = det_srch_offer_valid & ~det_srch_first &
       (det_srch_offer_offset < {LENGTH_PAD, det_srch_offer_length});
   wire det_srch_offer_last = (det_srch_offer_offset == {LENGTH_PAD, det_srch_offer_length} - TIME_ONE);
   wire det_srch_handover = det_floor_pass & (det_corr_cand_stat > det_srch_peak_stat) &

@@ -281,7 +281,7 @@ def abut_truth(rng):
 # gain. The third falls into the skip of the second, the fourth is a 32nd of the gain and no move,
 # and the last clears a run of blocks refused after a rise that the floor cannot follow.
 GAIN_MOVES = ((9, 500, 128), (21, 300, 112), (22, 600, 96), (34, 200, 99), (36, 700, 100), (48, 100, 256),
-              (55, 300, 240))
+              (55, 300, 240), (66, 0, 216))
 # the floor step of a sample follows its entry into the detector by about this many samples
 GAIN_LAG = 140
 

@@ -1216,17 +1216,22 @@ run holds a bank for thousands of clocks, far beyond ``HOLD_MAX``. The checker
 is included by ``formal/llrbuf_props.f`` (the LLR buffer unit testbench) and
 by the top-level file list, so every top-level test runs it.
 
-Mutant equivalence
-------------------
+Mutants
+-------
 
-The table holds the rows of the draw script (``dv/mutants/draw.py``). The
-registered engine boundary of the decoder core rewrote the lines of M07
-(``iter_busy`` is now a register set with the state) and M09 (the write-back
-strobe now follows the return stage), and both rows were moved onto the
-registered form of the same fault on the same signal, killed by
-``iter_budget`` as before. Six faults of the mutant table are not detected by
-their tests. Four are proven equivalent to the original RTL and two are
-waived, each with its reason in ``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate test bugs,
+each a one-line change to the RTL with the test that must catch it.
+``make mutants`` applies every fault to a copy of the tree under
+``build/mutants/<id>`` and runs its test there, so the product RTL never
+contains one. A fault is killed when its test builds, runs and fails. A build
+error or a wall-clock time-out is no kill. The rows come from the draw script
+(``dv/mutants/draw.py``), and a later draw only adds rows with new numbers. A
+row leaves the table only when its fault does not build or its line is gone.
+``dv/mutants/reanchor.py`` moves a row to the line that now holds its text.
+
+Seven faults of the table are not detected by their tests. Five are proven
+equivalent to the original RTL and two are waived, each with its reason in
+``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
 repeats each proof, and ``make equiv`` runs every one of them. A proof that
 fails or does not finish fails the target. The faulty copy is made under
 ``build/equiv/<id>`` from the table's old and new text.
@@ -1243,6 +1248,9 @@ M22  reset value of                    eqy from the reset state,                
      ``val_aplen_long_s2`` set         ``erh_plan_ring``, ``MAX_K = 256``
 M26  ``<`` to ``<=`` on the lower      eqy from an arbitrary state,               equivalent
      gain limit of the AGC             ``erh_ingest``
+M32  tail input of the lanes below     eqy from the reset state,                  equivalent
+     the last all ones in              ``erh_iter_engines``, ``engines2``
+     ``erh_iter_engines``              build
 M16  reset value of                    waived                                     not proven
      ``det_corr_cand_s5`` set
 M24  reset value of the gather         waived                                     not proven
@@ -1281,6 +1289,31 @@ would be constant zero. A miter built the same way found M24 not equivalent,
 but only with decoder inputs that break the decoder's transfer rules
 (addresses out of order, data while the buffer is not ready), so M24 is waived
 with the reason given in the table.
+
+M32 drives the tail input of every lane below the last with ones instead of
+zeros. A SISO lane reads its tail input only while a tail step runs, and the
+lanes below the last have their tail enable tied low, so no tail step runs
+there. The proof is made at ``erh_iter_engines`` in the ``engines2`` build
+(``ENGINES = 2``, ``MAX_K = 6144``, ``LLR_WIDTH = 6``), the smallest build
+with a lane below the last, and the lane memories are kept as flip-flops. Both
+designs are reset by simulation (``sim -w``) as for M22. From an arbitrary
+start state the proof cannot close, because the tail step register of lane 0
+is then free and lets the differing tail input through. The tail registers of
+lane 0 (``siso_tail_q``, ``tail_step`` and ``siso_tail_enable_q``) are left
+unmatched, so they are proven together with the registers that read them.
+A tail step that is under way when the induction starts needs four clocks to
+leave the step register, so these partitions need more than the five clocks
+of the ``sat`` strategy, and abc pdr proves them without a depth bound. Only
+register outputs, memory words and ports are matched, and the names of all
+other wires are hidden in both designs (``rename -hide``), because eqy
+otherwise cut the unit into some 53,000 partitions. A copy with the tail
+enable of lane 0 tied high in both designs was run once by hand with the same
+job and failed at the tail term registers of lane 0, which shows that the
+unmatched registers are compared. The proof covers the two-engine build only.
+The seven lanes below the last of the default build are the same instance
+with the same tied enable, but that build has not been proven.
+In ``make equiv`` the M32 job took 5 min 3 s on one core, and all five proofs
+together took 11 min 6 s.
 
 Coverage
 --------

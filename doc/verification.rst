@@ -1311,7 +1311,8 @@ enable of lane 0 tied high in both designs was run once by hand with the same
 job and failed at the tail term registers of lane 0, which shows that the
 unmatched registers are compared. The proof covers the two-engine build only.
 The seven lanes below the last of the default build are the same instance
-with the same tied enable, but that build has not been proven.
+with the same tied enable, but ``make equiv`` does not prove that build,
+because eqy cuts it into four times as many partitions.
 In ``make equiv`` the M32 job took 5 min 3 s on one core, and all five proofs
 together took 11 min 6 s.
 

@@ -201,16 +201,16 @@ requirements. The reasons for every missed figure are in
        parameter set and testbench of a module apart, is 87.2 %
      - ``make coverage``
    * - slow-corner timing, default build
-     - 2,780 ps
-     - met by the synthesis estimate with 94 ps to spare, 535,686 cells, on
-       the release commit 22c0dbe
+     - 2,777 ps (360 MHz)
+     - met by the synthesis estimate with 0 ps to spare, 534,148 cells, on
+       the release commit 03f883a
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
-     - met by the synthesis estimate of the clock shortened to 2,500 ps with
-       67 ps to spare, on 22c0dbe; the ideal-clock report of ``make synth``
-       has 692 endpoints over 2,780 ps (worst -427.0 ps, 320 of them in
-       erh_sync) and 3,436 more over 2,500 ps, which the layout runs, not
+     - met by the synthesis estimate of the clock shortened to 2,497 ps with
+       5 ps to spare, on 03f883a; the ideal-clock report of ``make synth``
+       has 2,509 endpoints over 2,777 ps (worst -765.6 ps, 1,010 of them in
+       erh_sync) and 4,952 more over 2,497 ps, which the layout runs, not
        that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
@@ -1577,9 +1577,9 @@ in ``dv/checkers/erh_cover.sv``, were hit.
 Timing margin
 -------------
 
-The block must run at 360 MHz (2,780 ps) at the slow corner with 280 ps of
-margin. ``make synth`` synthesizes the default build at 2,780 ps, and
-``make synth-margin`` repeats it with the clock shortened to 2,500 ps. The
+The block must run at 360 MHz (2,777 ps) at the slow corner with 280 ps of
+margin. ``make synth`` synthesizes the default build at 2,777 ps, and
+``make synth-margin`` repeats it with the clock shortened to 2,497 ps. The
 margin is judged by the layout estimate of ``make synth-margin``. Both runs
 also time the netlist with ideal clocks, minimum cells and unbuffered fan-out,
 before any repair. Synthesis recovers area on every path until the estimate
@@ -1588,42 +1588,46 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the release commit (22c0dbe), beside ``make pnr``
+Both targets were run on the release commit (03f883a), beside ``make pnr``
 on the same machine.
 
 ========================================== ============================== ==============================
-figure                                     ``make synth`` (2,780 ps)      ``make synth-margin`` (2,500 ps)
+figure                                     ``make synth`` (2,777 ps)      ``make synth-margin`` (2,497 ps)
 ========================================== ============================== ==============================
-cells                                      535,686                        536,474
-registers                                  142,061                        142,061
-slack of the layout estimate               94 ps                          67 ps
-worst endpoint of the ideal-clock report   -427.0 ps (``erh_sync``)       -367.2 ps (``erh_snr``)
-endpoints late at the run's clock          692                            998
-endpoints late at 2,500 ps                 4,128                          998
+cells                                      534,148                        536,903
+registers                                  142,115                        142,115
+slack of the layout estimate               0 ps                           5 ps
+worst endpoint of the ideal-clock report   -765.6 ps (``erh_sync``)       -532.8 ps (``erh_sync``)
+endpoints late at the run's clock          2,509                          1,480
+endpoints late at 2,497 ps                 7,461                          1,480
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,780 ps by the layout estimate with 94 ps to spare, and
-``make synth-margin`` meets 2,500 ps with 67 ps, so the 280 ps margin is met
-by the estimate.
+``make synth`` meets 2,777 ps by the layout estimate with no slack to spare,
+and ``make synth-margin`` meets 2,497 ps with 5 ps, so the 280 ps margin is
+met by the estimate.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
-those over 2,780 ps with their worst slack and those between 2,500 and
-2,780 ps with their smallest slack at 2,780 ps. An endpoint is over 2,780 ps
+those over 2,777 ps with their worst slack and those between 2,497 and
+2,777 ps with their smallest slack at 2,777 ps. An endpoint is over 2,777 ps
 when its arrival passes the required time that the clock uncertainty and the
 setup time leave.
 
 ============== ============= =========== ================ ==============
-unit           over 2,780 ps worst slack 2,500 to 2,780   least slack
+unit           over 2,777 ps worst slack 2,497 to 2,777   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   320           -427.0 ps   1,466            1.4 ps
-``erh_snr``    176           -298.0 ps   574              1.1 ps
-``erh_detect`` 146           -315.3 ps   406              2.6 ps
-``erh_demap``  32            -197.3 ps   252              2.9 ps
-``erh_iter``   14            -115.2 ps   612              24.9 ps
-``erh_plan``   2             -75.8 ps    49               122.9 ps
-``erh_ingest`` 2             -6.7 ps     64               12.5 ps
-``erh_out``    0                         13               8.4 ps
+``erh_sync``   1,010         -765.6 ps   1,425            0.8 ps
+``erh_snr``    453           -483.3 ps   621              1.1 ps
+``erh_iter``   373           -363.5 ps   1,830            2.4 ps
+``erh_detect`` 340           -484.0 ps   375              0.1 ps
+``erh_demap``  195           -297.6 ps   287              1.8 ps
+``erh_plan``   103           -396.4 ps   221              34.8 ps
+``erh_out``    19            -270.9 ps   169              151.8 ps
+``erh_ingest`` 16            -327.0 ps   24               14.2 ps
 ============== ============= =========== ================ ==============
+
+On the previous release commit, whose RTL differs in the detector's search
+and noise reference alone, the same report had 692 endpoints over a clock of
+2,780 ps. The growth is spread over every unit and not held in the detector.
 
 The counts are readings of one netlist and not properties of a unit. Area
 recovery spreads over the whole design, so a change in one unit moves the late
@@ -1633,7 +1637,7 @@ Layout and netlist checks
 -------------------------
 
 ``make pnr`` synthesizes the design for ASAP7, places and routes it with the
-router under the OpenROAD flow scripts at the 2,780 ps clock, proves each
+router under the OpenROAD flow scripts at the 2,777 ps clock, proves each
 routed netlist equal to its RTL and runs the synthesized netlist of the default
 build in the simulator. It is not part of ``make ci``. The tool commands are
 kept in ``tools/``. The flow settings, the constraints, the layout scripts and
@@ -1716,7 +1720,7 @@ Constraints
 ============================================ ===============================================
 item                                         constraint
 ============================================ ===============================================
-``clk``                                      2,780 ps period, 50 ps uncertainty
+``clk``                                      2,777 ps period, 50 ps uncertainty
 every input but ``clk``                      input delay 800 ps maximum, 50 ps minimum
 every output                                 output delay 800 ps maximum, 50 ps minimum
 ``test_mode``                                false path, static during operation

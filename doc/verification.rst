@@ -216,17 +216,18 @@ requirements. The reasons for every missed figure are in
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
-     - 28 of 28 runs meet every check in one call on 22c0dbe; worst setup
-       30.2 ps at WC (sync_phase), worst hold 5.1 ps at BC (llrbuf)
+     - 28 of 28 runs meet every check in one call on the release commit
+       03f883a; worst setup 86.1 ps at WC (sync), worst hold 4.6 ps at BC
+       (iter)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on 22c0dbe
+     - all 28 routed netlists proven in both steps, on 03f883a
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of 22c0dbe (606,720 cells)
+     - both pass on the netlist of 03f883a (606,719 cells)
      - ``make gate``
 
 Test plan
@@ -1873,62 +1874,63 @@ run                   what is checked
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one call of ``make pnr`` on the release commit
-(22c0dbe), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+The figures below come from one call of ``make pnr`` for the release commit
+(03f883a), with three runs at a time (``PNR_JOBS=3``) and three threads each,
 on a shared 8-core machine on which ``make synth`` and ``make synth-margin``
-also ran. The call took 1,714 s, and every run recorded 22c0dbe with no
-uncommitted change. Placed cells include buffers, tie, tap and fill cells, and
-the area is that of the cells and macros. Slacks are in picoseconds after
-extraction of the routed layout.
+also ran. The call took 860 s. Each run records the commit it was started
+on with no uncommitted change. Commits were added during the call, so the
+runs recorded 03f883a, 31782f1 or a5aba57, whose RTL, constraints, flow
+settings and tool commands are the same. Placed cells include buffers, tie,
+tap and fill cells, and the area is that of the cells and macros. Slacks are
+in picoseconds after extraction of the routed layout.
 
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          22c0dbe 55,752  0      7,121      1117.5   1603.5   62.7    9.2     0   0        pass
-``iter``          22c0dbe 112,972 22     132,815    606.6    1298.2   65.7    5.7     0   0        pass
-``snr_calc``      22c0dbe 20,269  0      2,464      136.3    1452.8   67.8    8.7     0   0        pass
-``snr_erase``     22c0dbe 20,657  0      2,682      354.4    1590.3   76.7    8.5     0   0        pass
-``snr_known``     22c0dbe 9,737   0      1,205      160.3    1489.4   75.6    8.3     0   0        pass
-``snr``           22c0dbe 73,087  3      22,329     90.3     1168.4   72.4    6.7     0   0        pass
-``sync_freq``     22c0dbe 56,566  0      7,537      365.1    1563.1   73.1    7.0     0   0        pass
-``sync_timing``   22c0dbe 19,866  0      2,588      171.9    1485.8   73.5    8.7     0   0        pass
-``sync``          22c0dbe 64,739  5      39,722     36.2     1028.2   68.1    6.1     0   0        pass
-``sync_phase``    22c0dbe 35,467  1      20,310     30.2     1030.1   72.1    6.2     0   0        pass
-``detect_corr``   22c0dbe 38,191  0      5,309      485.8    1607.3   70.0    6.9     0   0        pass
-``detect``        22c0dbe 33,763  1      16,075     121.9    1062.0   74.1    8.4     0   0        pass
-``plan``          22c0dbe 42,866  2      5,850      452.1    1247.3   72.8    6.2     0   0        pass
-``demap``         22c0dbe 43,500  0      5,622      166.1    1162.9   73.0    8.5     0   0        pass
-``iter_stop``     22c0dbe 18,875  0      2,334      749.6    1376.1   77.1    8.8     0   0        pass
-``out``           22c0dbe 14,199  2      2,255      991.0    1483.5   77.7    9.3     0   0        pass
-``sync_release``  22c0dbe 18,891  1      5,318      1172.5   1617.6   49.2    7.1     0   0        pass
-``detect_floor``  22c0dbe 10,490  0      1,320      173.1    1118.9   75.6    8.5     0   0        pass
-``ingest``        22c0dbe 4,588   0      572        719.9    1352.0   64.4    8.9     0   0        pass
-``llrbuf``        22c0dbe 33,242  144    52,902     287.1    1165.5   66.5    5.1     0   0        pass
-``detect_mf``     22c0dbe 8,148   0      1,126      789.9    1505.6   74.5    9.6     0   0        pass
-``detect_search`` 22c0dbe 7,277   0      886        194.4    1107.0   55.8    9.2     0   0        pass
-``sync_prepass``  22c0dbe 7,103   0      917        250.0    745.6    73.3    7.9     0   0        pass
-``iter_cap``      22c0dbe 1,412   0      158        1609.7   1772.2   33.3    10.4    0   0        pass
-``qpp``           22c0dbe 1,169   0      149        1485.6   1715.7   32.2    9.0     0   0        pass
-``qpp_net_word``  22c0dbe 982     0      104        1602.0   1775.0   36.1    12.7    0   0        pass
-``qpp_net_ext``   22c0dbe 810     0      89         1708.9   1824.5   34.1    12.5    0   0        pass
-``qpp_net_llr``   22c0dbe 650     0      67         1693.3   1818.3   49.4    17.9    0   0        pass
+``siso``          03f883a 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          31782f1 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      03f883a 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     03f883a 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     31782f1 9,694   0      1,205      175.3    1469.7   73.1    8.4     0   0        pass
+``snr``           31782f1 74,982  3      22,532     162.0    1122.1   57.0    6.7     0   0        pass
+``sync_freq``     31782f1 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   31782f1 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          31782f1 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    a5aba57 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   31782f1 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        a5aba57 34,325  1      16,161     105.6    1058.2   73.5    8.1     0   0        pass
+``plan``          31782f1 45,535  2      6,025      436.9    1219.0   74.0    8.2     0   0        pass
+``demap``         31782f1 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     31782f1 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           31782f1 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  31782f1 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  31782f1 10,566  0      1,324      132.8    1072.4   69.2    9.4     0   0        pass
+``ingest``        31782f1 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        31782f1 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     31782f1 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` 31782f1 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  31782f1 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      31782f1 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           31782f1 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  31782f1 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   31782f1 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   31782f1 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``
-counts 28 of 28 runs as met. The smallest setup slack at WC is 30.2 ps
-(``sync_phase``) and the smallest hold slack at BC 5.1 ps (``llrbuf``).
+counts 28 of 28 runs as met. The smallest setup slack at WC is 86.1 ps
+(``sync``) and the smallest hold slack at BC 4.6 ps (``iter``).
 
 The ``iter`` die is about 656 um wide at 28 % utilization. Hold repair added
-29,169 buffers. After the clock tree the flow's own repair added 15,380 and
+28,443 buffers. After the clock tree the flow's own repair added 15,249 and
 stopped at its buffer limit short of the hold margin, ``syn/hold_repair.tcl``
-added 6,840, and the repair after global routing 6,949. These buffers make up
-about a quarter of the placed cells. Of these, 21,474 stand in chains of
-about 37 on the inputs of ``erh_iter``, because the minimum input delay of
-50 ps counts from the ideal clock, while the clock tree reaches the unit's
-registers 518 to 591 ps later at WC and 292 to 338 ps later at BC. It is
-balanced against the clock pins of the engines behind their gate, which lie
-about 180 ps earlier. Pass criteria does not count the buffers, and they are
-listed in the known issues.
+added 6,145, and the repair after global routing 7,049. These buffers make up
+about a quarter of the placed cells. On the previous release most of them
+were traced to the inputs of ``erh_iter``: the minimum input delay of 50 ps
+counts from the ideal clock, while the clock tree reaches the unit's
+registers 500 ps or more later at WC. This run was not traced again. Pass
+criteria does not count the buffers, and they are listed in the known
+issues.
 
 The timing model that each hard-block run writes gives these largest figures
 at the slow corner, in picoseconds from the clock pin of the block. A figure
@@ -1939,31 +1941,30 @@ inputs.
 =============== =============================== ==================================== =========
 run             input setup                     clock to output                      ``rst_n``
 =============== =============================== ==================================== =========
-``siso``        365.9 (``iter_alpha_init[75]``) 739.7 (``siso_alpha_edge[85]``)      736.1
-``snr_calc``    234.5 (``tap_dd_total[26]``)    692.9 (``ref_scale[7]``)             766.7
-``snr_erase``   281.6 (``snr_uw_noise[9]``)     671.4 (``ers_dec_last``)             483.3
-``snr_known``   253.6 (``sync_sym_q[4]``)       808.7 (``snr_block_valid_b``)        504.2
-``sync_freq``   386.7 (``fq_pilot_q[3]``)       695.1 (``fq_job_payload_start[15]``) 848.2
-``sync_timing`` 258.0 (``tim_cap_time[24]``)    741.5 (``tim_buffer_used[11]``)      303.0
-``detect_corr`` 331.2 (``det_mf_i[1]``)         678.3 (``det_corr_cand_stat[0]``)    760.1
+``siso``        337.9 (``iter_tail_enable``)    727.6 (``siso_beta_edge[56]``)       709.4
+``snr_calc``    222.0 (``fin_const[1]``)        702.3 (``ref_scale[11]``)            900.6
+``snr_erase``   269.2 (``snr_m4_power[13]``)    687.3 (``ers_dec_ptr[0]``)           463.9
+``snr_known``   268.7 (``snr_wr_ptr[3]``)       809.6 (``uw_pipe``)                  459.9
+``sync_freq``   366.4 (``fq_pilot_faded``)      706.8 (``fq_job_pilot_start[23]``)   475.5
+``sync_timing`` 285.5 (``tim_credit_count[0]``) 734.6 (``tim_read``)                 413.5
+``detect_corr`` 355.6 (``cfg_det_energy[2]``)   683.0 (``det_corr_cand_window[1]``)  736.3
 =============== =============================== ==================================== =========
 
 Every input figure is under the 800 ps input delay, the largest being
-386.7 ps (``fq_pilot_q`` of ``sync_freq``). Every output figure is under the
-800 ps output delay except one of ``snr_known``: ``snr_block_valid_b`` needs
-808.7 ps at the largest clock slew and load of its table. The register that
-drives it also enables registers inside the block, and so do those of
-``uw_pipe`` (798.3 ps) and ``snr_block_uw_r`` (760.2 ps). The output register
-of ``snr_block_coh_b``, which needed 820.5 ps while the products inside the
-block read it, now drives its pin alone and needs at most 597 ps. The ``snr``
-run, which times these outputs into their real loads, met setup at WC with
-90.3 ps. The figure of ``rst_n`` is the recovery of the reset tree inside the
+366.4 ps (``fq_pilot_faded`` of ``sync_freq``). Every output figure is under
+the 800 ps output delay except one of ``snr_known``: ``uw_pipe`` needs
+809.6 ps at the largest clock slew and load of its table. The register that
+drives it also enables registers inside the block, as do those of
+``snr_block_uw_b`` (744.2 ps) and ``snr_block_valid_b`` (721.4 ps). The
+output register of ``snr_block_coh_b`` drives its pin alone. The ``snr`` run,
+which times these outputs into their real loads, met setup at WC with
+162.0 ps. The figure of ``rst_n`` is the recovery of the reset tree inside the
 block, which the parent times against the rest of the period. Pins that a
 block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
-``make gate`` ran at the end of ``make pnr`` on 22c0dbe. The default build
-synthesized to 606,720 cells, 142,061 of them registers. Both runs passed.
-Every control output was known in all 414 judged clocks, and ``decode_k1024``
-decoded its burst to the transmitted payload. The synthesis took 139 s and the
-two simulations 103 s on the shared machine.
+``make gate`` ran at the end of ``make pnr`` on the release commit. The
+default build synthesized to 606,719 cells, 142,115 of them registers. Both
+runs passed. Every control output was known in all 414 judged clocks, and
+``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
+took 71 s and the two simulations 53 s on the shared machine.

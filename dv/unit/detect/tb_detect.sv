@@ -214,17 +214,19 @@ module tb_detect;
   int dump_fd;
   int trace_fd;
 
+  // failures are printed and raised once at the end, because the coverage build stops at its first $error
   task automatic fail(input string message);
     begin
       error_count++;
-      $error("%s", message);
+      $display("check failed: %s", message);
     end
   endtask
 
   task automatic stop_now(input string message);
     begin
-      $error("%s", message);
+      fail(message);
       $display("TEST FAILED");
+      $error("%0d checks failed", error_count);
       $finish;
     end
   endtask
@@ -1132,8 +1134,12 @@ module tb_detect;
                  unchecked_bursts);
       end
     endcase
-    if (error_count == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("%0d checks failed", error_count);
+    end
     $finish;
   end
 

@@ -109,7 +109,7 @@ requirements. The reasons for every missed figure are in
        2048 --apertures 75000 --per-alarm 1000"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
-     - none dropped, worst 45.96 us
+     - none dropped, worst 46.42 us on 6ba9894
      - ``make long`` (``top_throughput``)
    * - Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set, bursts alone and
        back to back
@@ -195,10 +195,11 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.0 % of the RTL's source lines (6,375 of 6,438, lcov), 91.6 % of
-       branch points (10,209 of 11,142, verilator_coverage), 27 of 27 cover
-       points, on 1f74cae (RTL of 22c0dbe); the tool's own line figure, which counts each
-       parameter set and testbench of a module apart, is 87.2 %
+     - 99.0 % of the RTL's source lines (6,414 of 6,477, lcov), 91.6 % of
+       branch points (10,237 of 11,170, verilator_coverage), 27 of 27 cover
+       points, on 6ba9894 (RTL of the release commit 03f883a); the tool's own
+       line figure, which counts each parameter set and testbench of a module
+       apart, is 87.2 %
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
@@ -1552,16 +1553,20 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on 1f74cae, whose RTL is that of the
-release commit 22c0dbe. 303 tests passed and none failed, and the listed known issues failed as listed, so their
-data are left out.
+over the ``unit`` and ``top`` tiers on 6ba9894, whose RTL is that of the
+release commit 03f883a. 311 tests passed, and the listed known issues failed
+as listed, so their data are left out, but for ``detect_target_2048``. Its
+bench then raised its first failed check with ``$error``, at which the
+coverage build stops before the verdict line, so the run failed it. The bench
+now prints each failed check and raises the count once at the end, and that
+test alone was run again in the coverage build, where it fails as listed.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,375 / 6,438    99.0       90       met
-line points         6,644 / 7,617    87.2       none     printed
-branches            10,209 / 11,142  91.6       90       met
+source lines (lcov) 6,414 / 6,477    99.0       90       met
+line points         6,651 / 7,623    87.2       none     printed
+branches            10,237 / 11,170  91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

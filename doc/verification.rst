@@ -197,7 +197,7 @@ requirements. The reasons for every missed figure are in
      - 90 % each
      - 99.0 % of the RTL's source lines (6,414 of 6,477, lcov), 91.6 % of
        branch points (10,237 of 11,170, verilator_coverage), 27 of 27 cover
-       points, on 6ba9894 (RTL of the release commit 03f883a); the tool's own
+       points, on de084d0 (RTL of the release commit 03f883a); the tool's own
        line figure, which counts each parameter set and testbench of a module
        apart, is 87.2 %
      - ``make coverage``
@@ -1553,13 +1553,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on 6ba9894, whose RTL is that of the
-release commit 03f883a. 311 tests passed, and the listed known issues failed
-as listed, so their data are left out, but for ``detect_target_2048``. Its
-bench then raised its first failed check with ``$error``, at which the
-coverage build stops before the verdict line, so the run failed it. The bench
-now prints each failed check and raises the count once at the end, and that
-test alone was run again in the coverage build, where it fails as listed.
+over the ``unit`` and ``top`` tiers on de084d0, whose RTL is that of the
+release commit 03f883a. 311 tests passed and none failed, and the listed known
+issues failed as listed, so their data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result

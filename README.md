@@ -93,7 +93,7 @@ simulations. The tool behind each step is named in `tools/README.rst`.
 | `make pnr` | unit-by-unit layout, routed-netlist equivalence and gate-level checks |
 | `make pnr-run RUN=name` | one layout run of `syn/runs.list` made again, with its summary line |
 | `make gate` | the gate-level runs of `make pnr` alone |
-| `make accuracy`, `make sync-study`, `make snr-study`, `make fade-study`, `make short-study`, `make frontend-loss`, `make dc-study`, `make dc-loss`, `make erase-decode` | model studies behind the accuracy, slip, Es/N0, fade flag, deep-fade, short-burst, front-end loss, DC removal and erasure figures |
+| `make accuracy`, `make false-alarms`, `make sync-study`, `make snr-study`, `make fade-study`, `make short-study`, `make frontend-loss`, `make dc-study`, `make dc-loss`, `make erase-decode` | model studies behind the accuracy, false-alarm, slip, Es/N0, fade flag, deep-fade, short-burst, front-end loss, DC removal and erasure figures |
 | `make fade-points`, `make frontend-points`, `make traffic-thresholds` | the Es/N0 points of the deep-fade and front-end loss tests and the decoding thresholds of the random traffic at each LLR width, written into testbench includes |
 
 A test listed in `dv/known_issues.list` carries its reason and, on indented

@@ -582,9 +582,9 @@ def cordic_phase(real, imag):
 class Search:
     """Aperture search over the armed entries, in order.
 
-    The next entry in order counts as offered by the plan at every candidate, which is how the unit
-    testbench presents it (from the clock after the previous take) and how the plan does once it has
-    validated the entry while the current one is searched.
+    The next entry in order counts as offered by the plan when it starts at the candidate after the
+    held aperture, which is how the unit testbench presents it and how the plan does once it has
+    validated the entry; an entry that starts earlier is held back by the plan as late.
     """
 
     def __init__(self, stats, trace, entries, last, arrival_lag=ARRIVAL_LAG):

@@ -316,8 +316,9 @@ down by 1/8 of the difference each. The gate and the end of the run take
 The reference must be in the scale of the AGC gain that the burst sees. The
 gain ``G0`` in force when the average last restarted is kept, and a clock
 after the gain differs from it by more than ``G0 >> 5`` (about 3 %), the
-gain has moved. No move is judged before the first taken block after reset
-sets ``G0``. A move clears the count of taken blocks and the run of refused
+gain has moved. Reset sets ``G0`` to 256, the reset value of the AGC gain,
+so a move is judged from the first clock after reset, also before the first
+block is taken. A move clears the count of taken blocks and the run of refused
 blocks, sets ``G0`` to the gain in force, and sets a skip count of two.
 The next move is judged against that gain from the clock after the move.
 ``det_ref_ready`` then falls. A block completed while the skip count is
@@ -391,11 +392,10 @@ candidate is kept is handled first, so an offered entry with
 
 Without an offered entry the peak at ``e - 1`` is declared whatever
 ``S(e)`` is, so a UW centred just before ``e`` is never lost to an entry that
-does not exist. An entry is offered only once the plan has validated it,
-which takes several clocks after the previous entry is taken. After entries
-of apertures of a few samples, or a rejected entry, the next one may not yet
-be offered at ``e``, and a UW that starts at ``e`` is then declared by the
-held entry as before this rule. Because ``S(e - 1)`` and ``S(e)`` straddle
+does not exist. The plan offers the next entry from the clock after the
+held one is taken (interface specification, section Late entries), so an
+entry that starts at ``e`` is offered when candidate ``e`` arrives, however
+short the held aperture is. Because ``S(e - 1)`` and ``S(e)`` straddle
 ``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
 go to either entry.
 
@@ -595,27 +595,6 @@ the late wait with an entry offered, its entry is resolved as not detected in
 its clock, ``det_search_time`` rests on it, and it is evaluated or dropped no
 later than the next candidate.
 
-test                   content
-====================== ============================================================================
-``detect_unit``        16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
-                       (exact sample and phase), 32 noise-only apertures, 24 QPSK 1/3 bursts at
-                       -1 dB with a 3% offset (one miss allowed), an unplanned 16 dB burst and a
-                       missed planned burst with the floor held within 10%, and two capture ends
-``detect_unit_jitter`` the same with another seed and uneven sample spacing
-``detect_target``      2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
-                       missed), and 5,000 noise-only apertures of 128 samples (at most 5 false
-                       alarms)
-``detect_target_2048`` 5,000 noise-only apertures of 2,048 samples (at most 5 false alarms),
-                       16 to 64 samples apart, for entries of QPSK 1/3 K = 1,024 whose
-                       occupancy holds the floor unchanged from the first aperture on
-``detect_payload``     10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
-                       against the transmitted truth (``detect_payload_long`` and
-                       ``detect_payload_edge`` in the long tier)
-``detect_model_*``     descriptors, floor and noise reference against the model, including the
-                       payload scenario and the windows just below the strong level
-                       (``detect_model_payload_edge``)
-====================== ============================================================================
-=======
 ========================== ============================================================================
 test                       content
 ========================== ============================================================================

@@ -492,7 +492,7 @@ offset bits    field      content
 The aperture holds the sample times at which the first UW sample may arrive,
 from START to ``START + APLEN - 1``. A UW whose first symbol is centred
 after ``START + APLEN`` is left to the next entry when that entry's
-aperture starts at ``START + APLEN`` and the plan has validated it, and a UW
+aperture starts at ``START + APLEN``, and a UW
 centred within a small fraction of a sample of ``START + APLEN`` can go to
 either entry (Detector specification, section Aperture search). A UW
 centred less than one sample before START may still be taken, with UW_TIME
@@ -581,13 +581,18 @@ by 2^30 samples or more. The late rule is applied once the previous entry has
 resolved. An entry must reach validation less than 2^31 samples (about 23 s at
 90 Msps) after its START, because an older START reads as a future one.
 
-Checks 1 to 6 of the next entry are made while the current one is still armed.
-The entry is offered to the detector as soon as it is not late against the
-bound then in force, so it can be armed in the clock after the current one
-resolves and no candidate is lost. Because the bound only moves forward, an
+Checks 1 to 6 are made ahead of the detector. Up to three entries that have
+passed them wait behind the armed one in ring order, and the plan starts the
+checks of the next committed entry whenever fewer than three wait or are being
+checked, one entry every three clocks at most. The first waiting entry is
+offered to the detector from the clock after the armed one is taken, as soon as
+it is not late against the bound then in force. The detector can therefore arm
+it in the clock after the current one resolves, and no candidate is lost
+however short the current aperture is. Because the bound only moves forward, an
 entry that is not late against the old bound is not late against the new one
 either. The late rejection itself waits until the detector has resolved the
-previous entry and published its new bound.
+previous entry and published its new bound, and the next waiting entry is
+offered in the clock after the rejection.
 
 Planned occupancy
 ~~~~~~~~~~~~~~~~~

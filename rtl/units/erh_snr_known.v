@@ -203,11 +203,22 @@ module erh_snr_known #(
   reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_i_s2;
   reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_q_s2;
 
+  // Every output that the block also reads has a kept copy for the inside, so that the output
+  // register drives its pin alone. The inside loads had pushed the clock-to-output time of the
+  // timing model past the output delay of the hard block.
+  (* keep *) reg snr_valid_read_s2;
+  (* keep *) reg [ERH_SYM_KIND_WIDTH-1:0] snr_kind_read_s2;
+  (* keep *) reg [ERH_SNR_POWER_WIDTH-1:0] snr_power_read_s2;
+
+  wire [ERH_SNR_POWER_WIDTH-1:0] snr_power_s1 = snr_i_sq_s1 + snr_q_sq_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_valid_s2 <= 1'b0;
+      snr_valid_read_s2 <= 1'b0;
     end else begin
       snr_valid_s2 <= snr_valid_s1;
+      snr_valid_read_s2 <= snr_valid_s1;
     end
   end
 
@@ -216,9 +227,11 @@ module erh_snr_known #(
       snr_first_s2 <= snr_first_s1;
       snr_last_s2 <= snr_last_s1;
       snr_kind_s2 <= snr_kind_s1;
+      snr_kind_read_s2 <= snr_kind_s1;
       snr_block_end_s2 <= snr_block_end_s1;
       snr_block_restart_s2 <= (snr_kind_s1 == ERH_SYM_UW) && snr_first_s1;
-      snr_power_s2 <= snr_i_sq_s1 + snr_q_sq_s1;
+      snr_power_s2 <= snr_power_s1;
+      snr_power_read_s2 <= snr_power_s1;
       snr_corr_i_s2 <= snr_i_signed + snr_q_signed;
       snr_corr_q_s2 <= snr_q_cross - snr_i_cross;
       snr_ptr_s2 <= snr_ptr_s1;
@@ -240,7 +253,7 @@ module erh_snr_known #(
       {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}} : snr_block_cq) +
       {{SUM_GROWTH{snr_corr_q_s2[ERH_SNR_TERM_WIDTH-1]}}, snr_corr_q_s2};
   wire [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_next = (snr_block_restart_s2 || snr_block_new ?
-      {ERH_SNR_BLOCK_POWER_WIDTH{1'b0}} : snr_block_power) + {{POWER_GROWTH{1'b0}}, snr_power_s2};
+      {ERH_SNR_BLOCK_POWER_WIDTH{1'b0}} : snr_block_power) + {{POWER_GROWTH{1'b0}}, snr_power_read_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,8 +261,8 @@ module erh_snr_known #(
       snr_block_cq <= {ERH_SNR_BLOCK_SUM_WIDTH{1'b0}};
       snr_block_power <= {ERH_SNR_BLOCK_POWER_WIDTH{1'b0}};
       snr_block_new <= 1'b1;
-    end else if (snr_valid_s2) begin
-      if (snr_kind_s2 != ERH_SYM_PAYLOAD) begin
+    end else if (snr_valid_read_s2) begin
+      if (snr_kind_read_s2 != ERH_SYM_PAYLOAD) begin
         snr_block_ci <= snr_block_ci_next;
         snr_block_cq <= snr_block_cq_next;
         snr_block_power <= snr_block_power_next;
@@ -282,7 +295,10 @@ module erh_snr_known #(
   reg [SQUARE_LOW_PRODUCT_WIDTH-1:0] snr_block_cq_low_s4;
   reg [SQUARE_HIGH_PRODUCT_WIDTH-1:0] snr_block_cq_high_s4;
   reg [ERH_SNR_BLOCK_POWER_WIDTH-1:0] snr_block_power_b;
-  // the products below read a copy, so that the register of the output pin drives the pin alone
+  (* keep *) reg snr_block_valid_read_b;
+  (* keep *) reg snr_block_uw_read_b;
+  (* keep *) reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_read_b;
+  (* keep *) reg [ERH_SNR_BLOCK_SQUARE_WIDTH-1:0] snr_block_ci_sq_read_b;
   (* keep *) reg [ERH_SNR_BLOCK_COH_WIDTH-1:0] snr_block_coh_read_b;
 
   always @(posedge clk or negedge rst_n) begin
@@ -290,10 +306,12 @@ module erh_snr_known #(
       snr_block_valid_s3 <= 1'b0;
       snr_block_valid_s4 <= 1'b0;
       snr_block_valid_b <= 1'b0;
+      snr_block_valid_read_b <= 1'b0;
     end else begin
-      snr_block_valid_s3 <= snr_valid_s2 && snr_block_end_s2;
+      snr_block_valid_s3 <= snr_valid_read_s2 && snr_block_end_s2;
       snr_block_valid_s4 <= snr_block_valid_s3;
       snr_block_valid_b <= snr_block_valid_s4;
+      snr_block_valid_read_b <= snr_block_valid_s4;
     end
   end
 
@@ -314,8 +332,8 @@ module erh_snr_known #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (snr_valid_s2 && snr_block_end_s2) begin
-      snr_block_uw_s3 <= (snr_kind_s2 == ERH_SYM_UW);
+    if (snr_valid_read_s2 && snr_block_end_s2) begin
+      snr_block_uw_s3 <= (snr_kind_read_s2 == ERH_SYM_UW);
       snr_block_ci_s3 <= snr_block_ci_next;
       snr_block_ci_abs_s3 <= snr_block_ci_abs;
       snr_block_cq_abs_s3 <= snr_block_cq_abs;
@@ -332,11 +350,14 @@ module erh_snr_known #(
     end
     if (snr_block_valid_s4) begin
       snr_block_uw_b <= snr_block_uw_s4;
+      snr_block_uw_read_b <= snr_block_uw_s4;
       snr_block_ci_b <= snr_block_ci_s4;
+      snr_block_ci_read_b <= snr_block_ci_s4;
       snr_block_power_b <= snr_block_power_s4;
       snr_block_coh_b <= snr_block_coh_sum[ERH_SNR_BLOCK_COH_WIDTH-1:0];
       snr_block_coh_read_b <= snr_block_coh_sum[ERH_SNR_BLOCK_COH_WIDTH-1:0];
       snr_block_ci_sq_b <= snr_block_ci_sq;
+      snr_block_ci_sq_read_b <= snr_block_ci_sq;
     end
   end
 
@@ -370,27 +391,34 @@ module erh_snr_known #(
   reg [FADE_PART_WIDTH-1:0] snr_fade_part_low;
   reg [FADE_PART_WIDTH-1:0] snr_fade_part_high;
   /* verilator lint_on UNUSEDSIGNAL */
+  (* keep *) reg uw_read_pipe;
+  (* keep *) reg [ERH_SNR_THRESHOLD_WIDTH-1:0] snr_fade_threshold_read;
 
-  wire snr_uw_block = snr_block_valid_b && snr_block_uw_b;
+  wire snr_uw_block = snr_block_valid_read_b && snr_block_uw_read_b;
   /* verilator lint_off UNUSEDSIGNAL */
   // the scaling keeps the upper bits
   wire [NOISE_FULL_WIDTH-1:0] uw_noise_full = {{ENERGY_SHIFT{1'b0}}, uw_noise_power, {ENERGY_SHIFT{1'b0}}} -
       {{ENERGY_SHIFT{1'b0}}, uw_noise_coh};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERH_SNR_THRESHOLD_WIDTH-1:0] snr_fade_threshold_next = {snr_fade_part_high, {LEVEL_PART_WIDTH{1'b0}}} +
+      {{LEVEL_PART_WIDTH{1'b0}}, snr_fade_part_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uw_pipe <= 1'b0;
+      uw_read_pipe <= 1'b0;
       uw_sum_pipe <= 1'b0;
     end else begin
       uw_pipe <= snr_uw_block;
-      uw_sum_pipe <= uw_pipe;
+      uw_read_pipe <= snr_uw_block;
+      uw_sum_pipe <= uw_read_pipe;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_fade_threshold <= {ERH_SNR_THRESHOLD_WIDTH{1'b0}};
+      snr_fade_threshold_read <= {ERH_SNR_THRESHOLD_WIDTH{1'b0}};
       snr_fade_part_low <= {FADE_PART_WIDTH{1'b0}};
       snr_fade_part_high <= {FADE_PART_WIDTH{1'b0}};
       uw_noise_power <= {NOISE_POWER_WIDTH{1'b0}};
@@ -404,9 +432,9 @@ module erh_snr_known #(
         uw_noise_coh <= snr_block_coh_read_b[UW_COH_WIDTH-1:0] * UW_NOISE_RECIPROCAL;
       end
       // the threshold is first needed by the pilot block after the uw, so its sum can wait a clock
-      if (uw_pipe) begin
-        snr_fade_threshold <= {snr_fade_part_high, {LEVEL_PART_WIDTH{1'b0}}} +
-            {{LEVEL_PART_WIDTH{1'b0}}, snr_fade_part_low};
+      if (uw_read_pipe) begin
+        snr_fade_threshold <= snr_fade_threshold_next;
+        snr_fade_threshold_read <= snr_fade_threshold_next;
         uw_noise <= (|uw_noise_full[NOISE_FULL_WIDTH-1:NOISE_TOP]) ? LIMIT_MAX :
             uw_noise_full[NOISE_SHIFT+:ERH_SNR_LIMIT_WIDTH];
       end
@@ -421,8 +449,11 @@ module erh_snr_known #(
 
   reg signed [ERH_SNR_BLOCK_SUM_WIDTH-1:0] snr_block_ci_r;
   reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual_r;
+  (* keep *) reg snr_block_valid_read_r;
+  (* keep *) reg snr_block_uw_read_r;
+  (* keep *) reg snr_block_faded_read_r;
 
-  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual = snr_block_uw_b ?
+  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_block_residual = snr_block_uw_read_b ?
       {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
       {{RESIDUAL_COH_PAD{1'b0}}, snr_block_coh_read_b} :
       {{RESIDUAL_POWER_PAD{1'b0}}, snr_block_power_b, {ENERGY_SHIFT{1'b0}}} -
@@ -431,18 +462,25 @@ module erh_snr_known #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_block_valid_r <= 1'b0;
+      snr_block_valid_read_r <= 1'b0;
     end else begin
-      snr_block_valid_r <= snr_block_valid_b;
+      snr_block_valid_r <= snr_block_valid_read_b;
+      snr_block_valid_read_r <= snr_block_valid_read_b;
     end
   end
 
+  wire snr_block_ci_not_positive = snr_block_ci_read_b <= $signed({ERH_SNR_BLOCK_SUM_WIDTH{1'b0}});
+  wire snr_block_ci_below_threshold = {snr_block_ci_sq_read_b, {ERH_SNR_FADE_TEST_SHIFT{1'b0}}} <
+      {{ERH_SNR_FADE_TEST_PAD{1'b0}}, snr_fade_threshold_read};
+  wire snr_block_faded = !snr_block_uw_read_b && (snr_block_ci_not_positive || snr_block_ci_below_threshold);
+
   always @(posedge clk) begin
-    if (snr_block_valid_b) begin
-      snr_block_uw_r <= snr_block_uw_b;
-      snr_block_faded_r <= !snr_block_uw_b &&
-          (snr_block_ci_b <= $signed({ERH_SNR_BLOCK_SUM_WIDTH{1'b0}}) ||
-          {snr_block_ci_sq_b, {ERH_SNR_FADE_TEST_SHIFT{1'b0}}} < {{ERH_SNR_FADE_TEST_PAD{1'b0}}, snr_fade_threshold});
-      snr_block_ci_r <= snr_block_ci_b;
+    if (snr_block_valid_read_b) begin
+      snr_block_uw_r <= snr_block_uw_read_b;
+      snr_block_uw_read_r <= snr_block_uw_read_b;
+      snr_block_faded_r <= snr_block_faded;
+      snr_block_faded_read_r <= snr_block_faded;
+      snr_block_ci_r <= snr_block_ci_read_b;
       snr_block_residual_r <= snr_block_residual;
     end
   end
@@ -453,29 +491,46 @@ module erh_snr_known #(
   localparam [ERH_SNR_COUNT_WIDTH-1:0] PILOT_COUNT = ERH_PILOT_SYMBOLS[ERH_SNR_COUNT_WIDTH-1:0];
   localparam CORR_GROWTH = ERH_SNR_CORR_WIDTH - ERH_SNR_BLOCK_SUM_WIDTH;
 
+  (* keep *) reg signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr_read;
+  (* keep *) reg [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy_read;
+  (* keep *) reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count_read;
+  (* keep *) reg [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof_read;
+
+  wire snr_da_load = snr_block_valid_read_r && (snr_block_uw_read_r || !snr_block_faded_read_r);
+  wire signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_block_corr = {
+    {CORR_GROWTH{snr_block_ci_r[SUM_SIGN]}}, snr_block_ci_r
+  };
+  wire signed [ERH_SNR_CORR_WIDTH-1:0] snr_da_corr_next = snr_block_uw_read_r ? snr_da_block_corr :
+      snr_da_corr_read + snr_da_block_corr;
+  wire [ERH_SNR_ENERGY_WIDTH-1:0] snr_da_energy_next = snr_block_uw_read_r ? snr_block_residual_r :
+      snr_da_energy_read + snr_block_residual_r;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_count_next = snr_block_uw_read_r ? UW_COUNT :
+      snr_da_count_read + PILOT_COUNT;
+  wire [ERH_SNR_COUNT_WIDTH-1:0] snr_da_dof_next = snr_block_uw_read_r ? UW_COUNT - 1'b1 :
+      snr_da_dof_read + PILOT_COUNT - 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_da_corr <= {ERH_SNR_CORR_WIDTH{1'b0}};
       snr_da_energy <= {ERH_SNR_ENERGY_WIDTH{1'b0}};
       snr_da_count <= {ERH_SNR_COUNT_WIDTH{1'b0}};
       snr_da_dof <= {ERH_SNR_COUNT_WIDTH{1'b0}};
+      snr_da_corr_read <= {ERH_SNR_CORR_WIDTH{1'b0}};
+      snr_da_energy_read <= {ERH_SNR_ENERGY_WIDTH{1'b0}};
+      snr_da_count_read <= {ERH_SNR_COUNT_WIDTH{1'b0}};
+      snr_da_dof_read <= {ERH_SNR_COUNT_WIDTH{1'b0}};
       snr_ref_start <= 1'b0;
     end else begin
-      snr_ref_start <= 1'b0;
-      if (snr_block_valid_r) begin
-        if (snr_block_uw_r) begin
-          snr_da_corr <= {{CORR_GROWTH{snr_block_ci_r[SUM_SIGN]}}, snr_block_ci_r};
-          snr_da_energy <= snr_block_residual_r;
-          snr_da_count <= UW_COUNT;
-          snr_da_dof <= UW_COUNT - 1'b1;
-          snr_ref_start <= 1'b1;
-        end else if (!snr_block_faded_r) begin
-          snr_da_corr <= snr_da_corr + {{CORR_GROWTH{snr_block_ci_r[SUM_SIGN]}}, snr_block_ci_r};
-          snr_da_energy <= snr_da_energy + snr_block_residual_r;
-          snr_da_count <= snr_da_count + PILOT_COUNT;
-          snr_da_dof <= snr_da_dof + PILOT_COUNT - 1'b1;
-          snr_ref_start <= 1'b1;
-        end
+      snr_ref_start <= snr_da_load;
+      if (snr_da_load) begin
+        snr_da_corr <= snr_da_corr_next;
+        snr_da_energy <= snr_da_energy_next;
+        snr_da_count <= snr_da_count_next;
+        snr_da_dof <= snr_da_dof_next;
+        snr_da_corr_read <= snr_da_corr_next;
+        snr_da_energy_read <= snr_da_energy_next;
+        snr_da_count_read <= snr_da_count_next;
+        snr_da_dof_read <= snr_da_dof_next;
       end
     end
   end

@@ -12,6 +12,7 @@ localparam ERH_SAMPLES_PER_SYMBOL = 2;
 localparam ERH_INPUT_FIFO_DEPTH = 8;
 localparam ERH_SAMPLE_BUS_WIDTH = 2 * ERH_SAMPLE_WIDTH;
 localparam ERH_GAIN_WIDTH = 12;
+localparam [ERH_GAIN_WIDTH-1:0] ERH_AGC_GAIN_RESET = 256;
 localparam ERH_AGC_HOLD_LEAD = 192;
 
 // detector

@@ -482,7 +482,6 @@ module erh_detect_floor (
   reg [REF_LIMIT_WIDTH-1:0] det_ref_level;
   reg [REF_REJECT_WIDTH-1:0] det_ref_rejects;
   reg [ERH_GAIN_WIDTH-1:0] det_ref_gain;
-  reg det_ref_gain_held;
   reg det_ref_gain_moved;
   reg [REF_SKIP_WIDTH-1:0] det_ref_skip;
 
@@ -504,7 +503,7 @@ module erh_detect_floor (
   wire det_ref_restart = (det_ref_fill == {REF_FILL_WIDTH{1'b0}}) | det_ref_refused_run;
   wire det_ref_accept = det_ref_refused_run | (det_ref_mean_scaled <= det_ref_limit);
 
-  // gain drift since the average restarted or the gain last moved
+  // gain drift since reset, the last restart of the average or the last move
   // Block means taken at another AGC gain would scale the noise estimate, so a drift of more than
   // 1/32 empties the average. The next two blocks are skipped because they can still hold powers
   // of samples conditioned at the old gain.
@@ -522,15 +521,14 @@ module erh_detect_floor (
       det_ref_limit <= {REF_LIMIT_WIDTH{1'b0}};
       det_ref_level <= {REF_LIMIT_WIDTH{1'b0}};
       det_ref_rejects <= {REF_REJECT_WIDTH{1'b0}};
-      det_ref_gain <= {ERH_GAIN_WIDTH{1'b0}};
-      det_ref_gain_held <= 1'b0;
+      // Reset to the reset value of the AGC gain, so that a gain change ahead of the first
+      // taken block is judged as a move like any later one.
+      det_ref_gain <= ERH_AGC_GAIN_RESET;
       det_ref_gain_moved <= 1'b0;
       det_ref_skip <= {REF_SKIP_WIDTH{1'b0}};
     end else begin
-      // No gain is held before the first restart after reset. The clock of a move is left out
-      // because its drift still reads the gain that the move replaces.
-      det_ref_gain_moved <= det_ref_gain_held && !det_ref_gain_moved &&
-          (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
+      // the clock of a move is left out because its drift still reads the gain it replaces
+      det_ref_gain_moved <= !det_ref_gain_moved && (det_ref_gain_drift > {5'd0, det_ref_gain[ERH_GAIN_WIDTH-1:5]});
       if (det_ref_ready) det_ref_limit <= {2'b00, det_ref} + {4'b0000, det_ref[ERH_REF_WIDTH-1:2]};
       else det_ref_limit <= {1'b0, det_floor, 3'b000} + {3'b000, det_floor, 1'b0};
       if (det_ref_ready) det_ref_level <= {2'b00, det_ref};
@@ -550,7 +548,6 @@ module erh_detect_floor (
           if (det_ref_restart) begin
             det_ref <= det_ref_mean_wide << REF_SHIFT;
             det_ref_gain <= ing_gain;
-            det_ref_gain_held <= 1'b1;
           end else begin
             det_ref <= det_ref - (det_ref >> REF_SHIFT) + det_ref_mean_wide;
           end

@@ -297,7 +297,7 @@ module erh_ingest (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain <= 12'h100;
+      gain <= ERH_AGC_GAIN_RESET;
     end else if (~cfg_agc_enable) begin
       gain <= cfg_agc_gain_init;
     end else if (step_s1) begin

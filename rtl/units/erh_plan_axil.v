@@ -183,7 +183,6 @@ module erh_plan_axil #(
   // reset values
   localparam [15:0] AGC_TARGET_RESET = 16'h0200;
   localparam [3:0] AGC_SHIFT_RESET = 4'd8;
-  localparam [11:0] AGC_GAIN_INIT_RESET = 12'h100;
   localparam [23:0] FLOOR_INIT_RESET = 24'h010000;
   localparam [15:0] DET_K_RESET = 16'h1F80;
   localparam [3:0] FLOOR_SHIFT_RESET = 4'd11;
@@ -415,7 +414,7 @@ module erh_plan_axil #(
       irq_enable <= {ERH_IRQ_WIDTH{1'b0}};
       cfg_agc_target <= AGC_TARGET_RESET;
       cfg_agc_shift <= AGC_SHIFT_RESET;
-      cfg_agc_gain_init <= AGC_GAIN_INIT_RESET;
+      cfg_agc_gain_init <= ERH_AGC_GAIN_RESET;
       cfg_dc_shift <= 4'd0;
       cfg_floor_init <= FLOOR_INIT_RESET;
       cfg_det_k <= DET_K_RESET;

@@ -1126,12 +1126,34 @@ class TestNoiseReference(unittest.TestCase):
             self.assertEqual(trace.references[block][2], trace.references[8][2])
         self.assertEqual(trace.references[11][2], 8 * trace.references[11][1])
 
-        # no move is judged before the first taken block sets the gain of the reference
+    def test_move_before_the_first_taken_block(self):
+        blocks = [tau for tau, *_ in self.run_gain(np.full(self.stats.count, 256)).references]
         gain = np.full(self.stats.count, 128)
         gain[:blocks[0] // 2] = 256
         trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [blocks[0] // 2])
+        for block in (0, 1):
+            self.assertEqual(trace.references[block][2:], (0, False))
+        self.assertEqual(trace.references[2][2], 8 * trace.references[2][1])
+        self.assertFalse(trace.references[8][3])
+        self.assertTrue(trace.references[9][3])
+
+        # a 32nd above the reset gain is no move, and the first taken block then holds that gain
+        gain = np.full(self.stats.count, 256)
+        gain[100:] = 264
+        gain[blocks[3] + 100:] = 272
+        trace = self.run_gain(gain)
         self.assertEqual(trace.ref_clears, [])
+        self.assertEqual(trace.references[0][2], 8 * trace.references[0][1])
         self.assertTrue(trace.references[7][3])
+
+        # one more is a move against the reset gain
+        gain = np.full(self.stats.count, 256)
+        gain[100:] = 264
+        gain[200:] = 265
+        trace = self.run_gain(gain)
+        self.assertEqual(trace.ref_clears, [200])
+        self.assertEqual(trace.references[2][2], 8 * trace.references[2][1])
 
     def test_move_clears_the_run_of_refused_blocks(self):
         # a floor a quarter of the noise refuses every block while the reference is not ready

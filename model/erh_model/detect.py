@@ -34,6 +34,8 @@ REF_FILL_FULL = 8
 REF_REJECT_LIMIT = 20
 # blocks completed after a gain move that may still hold powers at the old gain
 REF_SKIP_BLOCKS = 2
+# reset value of the AGC gain, and of the gain that the noise reference holds
+RESET_GAIN = 256
 # a noise change is followed by a reload within two windows of block powers
 ESCAPE_STEPS = 2 * WINDOW_POWERS
 APERTURE = 128
@@ -170,7 +172,7 @@ def read_gain(folder, count):
             moves.append((int(words[1]), int(words[2])))
     if not moves:
         return None
-    gain = np.full(count, 256, dtype=np.int64)
+    gain = np.full(count, RESET_GAIN, dtype=np.int64)
     for step, value in sorted(moves):
         gain[max(0, step):] = value
     return gain
@@ -353,8 +355,8 @@ class FloorState:
     racc: int = 0
     ref_fill: int = 0
     ref_rejects: int = 0
-    # AGC gain at the last restart of the reference or the last gain move
-    ref_gain: int = None
+    # AGC gain at reset, at the last restart of the reference or at the last gain move
+    ref_gain: int = RESET_GAIN
     ref_skip: int = 0
 
     @classmethod
@@ -370,8 +372,8 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     as in the detector. Otherwise Facc is the floor itself in floating point,
     and stats holds the float statistic. gain, if given, is the AGC gain in
     force at each step. A move of more than a 32nd from the gain of the last
-    restart or move empties the noise reference, and the next two completed
-    blocks are skipped.
+    restart or move, or from the reset gain before the first restart, empties
+    the noise reference, and the next two completed blocks are skipped.
     """
     count = stats.count
     s = stats.s[:count].tolist()
@@ -420,9 +422,8 @@ def run_floor(stats, config, occupied, state=None, exact=True, gain=None):
     ref_clears = []
 
     for tau in range(count):
-        # gain move, also during the skip of an earlier one
-        # No gain is held before the first restart after reset, so no move is seen there.
-        if gain is not None and ref_gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
+        # gain move, also during the skip of an earlier one and before the first taken block
+        if gain is not None and abs(gain[tau] - ref_gain) > ref_gain >> 5:
             ref_fill = 0
             ref_rejects = 0
             ref_gain = gain[tau]

@@ -595,39 +595,43 @@ the late wait with an entry offered, its entry is resolved as not detected in
 its clock, ``det_search_time`` rests on it, and it is evaluated or dropped no
 later than the next candidate.
 
-========================== ============================================================================
-test                       content
-========================== ============================================================================
-``detect_unit``            16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
-                           (exact sample and phase), 32 noise-only apertures, 24 QPSK 1/3 bursts at
-                           -1 dB with a 3% offset (one miss allowed), an unplanned 16 dB burst and a
-                           missed planned burst with the floor held within 10%, and two capture ends
-``detect_unit_jitter``     the same with another seed and uneven sample spacing
-``detect_target``          2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
-                           missed), and 5,000 noise-only apertures of 128 samples (at most 5 false
-                           alarms)
-``detect_target_2048``     5,000 noise-only apertures of 2,048 samples (at most 5 false alarms),
-                           16 to 64 samples apart, for entries of QPSK 1/3 K = 1,024 whose
-                           occupancy holds the floor unchanged from the first aperture on
-``detect_payload``         10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
-                           against the transmitted truth (``detect_payload_long`` and
-                           ``detect_payload_edge`` in the long tier)
-``detect_model_*``         descriptors, floor and noise reference against the model, including the
-                           payload scenario and the windows just below the strong level
-                           (``detect_model_payload_edge``)
-``detect_model_abut``      abutting apertures with the first UW symbol centred from 0.3 sample before
-                           to 0.3 after the boundary at 2 to 16 dB, apertures of one candidate at the
-                           boundary, and UWs just before the end of an aperture that no entry at the
-                           boundary follows, against the model (and ``_seed2`` with uneven spacing)
-``detect_abut``            the same against the truth: a UW centred 0.15 to 0.25 after the boundary
-                           is reported by the later entry at the boundary, one centred 0.3 before it
-                           by the earlier entry, and one centred 0.05 or 0.02 before the end of an
-                           aperture with no entry at the boundary by that aperture's entry
-``detect_model_gain_move`` eight gain steps in noise (down 6 dB, two moves within one skip, a change of
-                           exactly a 32nd that is no move, a rise that the floor cannot follow, and a
-                           move at the step that completes a block)
-                           with the reference after every block and its ready flag against the model
-========================== ============================================================================
+============================ ============================================================================
+test                         content
+============================ ============================================================================
+``detect_unit``              16APSK 3/4 bursts at 10 and 16 dB at every offset of a 128-sample aperture
+                             (exact sample and phase), 32 noise-only apertures, 24 QPSK 1/3 bursts at
+                             -1 dB with a 3% offset (one miss allowed), an unplanned 16 dB burst and a
+                             missed planned burst with the floor held within 10%, and two capture ends
+``detect_unit_jitter``       the same with another seed and uneven sample spacing
+``detect_target``            2,000 QPSK 1/3 bursts at -1 dB, 3% offset, random timing (at most 20
+                             missed), and 5,000 noise-only apertures of 128 samples (at most 5 false
+                             alarms)
+``detect_target_2048``       5,000 noise-only apertures of 2,048 samples (at most 5 false alarms),
+                             16 to 64 samples apart, for entries of QPSK 1/3 K = 1,024 whose
+                             occupancy holds the floor unchanged from the first aperture on
+``detect_payload``           10 and 16 dB payload ahead of a UW and alone, bursts with a blanked UW,
+                             against the transmitted truth (``detect_payload_long`` and
+                             ``detect_payload_edge`` in the long tier)
+``detect_model_*``           descriptors, floor and noise reference against the model, including the
+                             payload scenario and the windows just below the strong level
+                             (``detect_model_payload_edge``)
+``detect_model_abut``        abutting apertures with the first UW symbol centred from 0.3 sample before
+                             to 0.3 after the boundary at 2 to 16 dB, apertures of one candidate at the
+                             boundary, and UWs just before the end of an aperture that no entry at the
+                             boundary follows, against the model (and ``_seed2`` with uneven spacing)
+``detect_abut``              the same against the truth: a UW centred 0.15 to 0.25 after the boundary
+                             is reported by the later entry at the boundary, one centred 0.3 before it
+                             by the earlier entry, and one centred 0.05 or 0.02 before the end of an
+                             aperture with no entry at the boundary by that aperture's entry
+``detect_model_gain_move``   eight gain steps in noise (down 6 dB, two moves within one skip, a change of
+                             exactly a 32nd that is no move, a rise that the floor cannot follow, and a
+                             move at the step that completes a block)
+                             with the reference after every block and its ready flag against the model
+``detect_model_gain_reset*`` gain changes ahead of the first block after reset: 6 dB down after 400 floor
+                             steps, and in ``_up`` exactly a 32nd above the reset gain (no move), one
+                             more (a move), a 32nd above the gain of the restart (no move) and 6 dB up,
+                             with the reference after every block and its ready flag against the model
+============================ ============================================================================
 
 With ``DET_K`` at 8,064 and the signal test the target run gave 8 missed
 bursts and 2 false alarms. The top-level tests ``top_payload_in_next_aperture``

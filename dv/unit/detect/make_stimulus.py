@@ -286,28 +286,48 @@ GAIN_MOVES = ((9, 500, 128), (21, 300, 112), (22, 600, 96), (34, 200, 99), (36, 
 GAIN_LAG = 140
 
 
-def gain_move(rng):
-    """Noise whose level follows the AGC gain, stepped at set floor steps, with entries only at the end."""
-    blocks = 84
+def block_done(block):
+    """Floor step that completes a block when nothing is occupied."""
+    return detect.SEGMENT_STEPS - 1 + detect.BLOCK_POWERS * (block + 1)
+
+
+def gain_stream(rng, blocks, moves):
+    """Noise whose level follows the AGC gain, changed at the given floor steps, with entries only at the end."""
     count = detect.SEGMENT_STEPS + blocks * detect.BLOCK_POWERS + 8192
     stream = Stream(count, rng)
     noise_i = stream.i.copy()
     noise_q = stream.q.copy()
-    # with no occupancy the n-th block completes at a fixed step
-    done = [2 * detect.SEGMENT_STEPS - 1 + detect.BLOCK_POWERS * (n + 1) - detect.SEGMENT_STEPS
-            for n in range(blocks)]
-    gain = np.full(count, 256, dtype=np.int64)
-    for block, offset, value in GAIN_MOVES:
-        step = done[block] + offset
+    gain = np.full(count, detect.RESET_GAIN, dtype=np.int64)
+    for step, value in moves:
         stream.gains.append((step, value))
         gain[step + GAIN_LAG:] = value
     stream.i = np.clip((noise_i * gain + 128) >> 8, -2048, 2047)
     stream.q = np.clip((noise_q * gain + 128) >> 8, -2048, 2047)
-    cursor = done[-1] + 2000
+    cursor = block_done(blocks - 1) + 2000
     cursor = noise_apertures(stream, cursor, 8, KIND_MISS)
     uw, length, size = stream.burst(cursor + 40, 10, 256, 16.0, 0.01, 0.5, 5000)
     stream.entry(cursor, 10, size, length, KIND_HIT, uw, 0)
     return stream, uw + length + 1024, 0, 0
+
+
+def gain_move(rng):
+    return gain_stream(rng, 84, [(block_done(block) + offset, value) for block, offset, value in GAIN_MOVES])
+
+
+# Gain changes ahead of the first block, as floor steps and gains. The reference holds the reset
+# gain until then, so the first stream moves 6 dB down. In the second, 264 is exactly a 32nd above
+# the reset gain and no move, and 265 is a move up. The block taken after its skip holds 265, so
+# 273 is again no move, and 512 is a move that the floor cannot follow at once.
+GAIN_RESET_DOWN = ((400, 128),)
+GAIN_RESET_UP = ((300, 264), (700, 265), (block_done(4) + 300, 273), (block_done(12) + 300, 512))
+
+
+def gain_reset(rng):
+    return gain_stream(rng, 20, GAIN_RESET_DOWN)
+
+
+def gain_reset_up(rng):
+    return gain_stream(rng, 28, GAIN_RESET_UP)
 
 
 def long(rng):
@@ -388,7 +408,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--scenario", default="unit",
                         choices=("unit", "long", "payload", "payload_long", "payload_edge",
-                                 "longest_apertures", "abut", "abut_truth", "gain_move"))
+                                 "longest_apertures", "abut", "abut_truth", "gain_move", "gain_reset",
+                                 "gain_reset_up"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -398,7 +419,7 @@ def main():
              "payload_long": lambda generator: payload(generator, repeat=4),
              "payload_edge": lambda generator: payload(generator, EDGE_CASES),
              "longest_apertures": longest_apertures, "abut": abut, "abut_truth": abut_truth,
-             "gain_move": gain_move}[args.scenario]
+             "gain_move": gain_move, "gain_reset": gain_reset, "gain_reset_up": gain_reset_up}[args.scenario]
     stream, total, allowed_missed, allowed_false = build(rng)
     stream.i = stream.i[:total]
     stream.q = stream.q[:total]

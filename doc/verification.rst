@@ -328,6 +328,9 @@ Test plan
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top
+   * - ``top_esn0_gain_reset*``
+     - FLOOR_INIT at the noise after a reset and GAIN_INIT written 6 dB down with the AGC disabled after 142 to 1,462 samples of noise (823 in the first draw of seed 1), four noise draws per seed, then ten QPSK 1/2 bursts with K = 256 at 10 dB, 4,000 samples apart, each in a 50-sample aperture: ESN0_REF by the detector's rule of two skipped and eight taken blocks after the move, every report with ESN0_REF set within 0.9 dB of the channel Es/N0, and over those reports a mean error within the 0.3 dB bias plus four standard deviations of the mean and a standard deviation of at most 0.5 dB
+     - top
    * - ``top_fade_erase``
      - QPSK 1/3 bursts with K = 1,024 at -1, 3 and 8 dB, each with a 30 dB fade of 56 symbols centred on pilot block 1, 2 or 3: every payload symbol whose erasure window lies inside the fade erased and none whose window lies clear of it, fade flag set, and the transmitted payload decoded at 3 and 8 dB
      - top

@@ -1679,6 +1679,192 @@
         fail($sformatf("ESN0_REF decided on %0d of %0d reports", ref_checked - checked_before, 1 + 2 * GAIN_BURSTS));
     endtask
 
+    // Es/N0 after a gain move ahead of the first taken block
+
+    localparam int RESET_MOVE_APERTURE = 50;
+    localparam int RESET_MOVE_EARLIEST = 142;
+    localparam int RESET_MOVE_LATEST = 1462;
+    // the write of the first draw of seed 1, which leaves about three quarters of the first block at the old gain
+    localparam int RESET_MOVE_CASE = 823;
+    // The mean error over n reports with ESN0_REF set spreads by 0.12 dB / sqrt(n) from the payload power
+    // and by 0.05 dB / sqrt(draws) from the reference, which each draw shares between its reports. It is
+    // held to the 0.3 dB bias of the target plus four of those, and the spread of the errors to 0.5 dB.
+    localparam real RESET_MOVE_PAYLOAD_DB = 0.12;
+    localparam real RESET_MOVE_REFERENCE_DB = 0.05;
+    localparam real ESN0_BIAS_DB = 0.3;
+    localparam real ESN0_SPREAD_DB = 0.5;
+
+    int reset_move_bursts;
+    real reset_move_errors[$];
+    int reset_move_draw_set;
+    int reset_move_demanded;
+
+    // ESN0_REF of a burst after the move by the detector's rule, -1 where the floor step lag leaves it open.
+    // This rule holds only for a move down, whose blocks pass the gate against the floor that reset left.
+    function int reset_move_ref(erh_expect want, longint move_time);
+      longint uw;
+      longint age;
+      uw = want.burst.uw_time;
+      age = (uw + REF_TAKE_REACH - last_block_by(longint'(want.entry.start))) / REF_BLOCK;
+      if (age > longint'(snr_ref_value[11:0])) return -1;
+      if (blocks_between(move_time - STEP_LAG_LOW, uw) >= REF_SKIPPED + REF_BLOCKS) return 1;
+      if (blocks_between(move_time - STEP_LAG_HIGH, uw + REF_TAKE_REACH) < REF_SKIPPED + REF_BLOCKS) return 0;
+      return -1;
+    endfunction
+
+    // collect() with the Es/N0 error of every report that carries ESN0_REF
+    task reset_move_collect(longint move_time, bit decide);
+      erh_packet packet;
+      erh_report report;
+      erh_expect want;
+      int idle;
+      int rule;
+      real error;
+
+      idle = 0;
+      while (expected.size() != 0 && idle < REPORT_WAIT) begin
+        @(posedge clk);
+        if (!driver.busy) idle++;
+        while (u_sink.packets.size() != 0) begin
+          packet = u_sink.packets.pop_front();
+          log_packet(packet);
+          idle = 0;
+          checked_packets++;
+          report = new();
+          if (!report.parse(packet)) fail($sformatf("packet shape: %s", report.error));
+          if (expected.size() == 0) begin
+            fail($sformatf("packet without a committed entry: %s", report.text()));
+            continue;
+          end
+          want = expected.pop_front();
+          check_report(report, want);
+          log_chain_report(report);
+          log_model_report(report);
+          note_latency(packet, want);
+          if (want.burst == null || !(report.outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}))
+            continue;
+
+          error = signed16(report.esn0) / 256.0 - (want.burst.esn0_db + want.burst.power_db);
+          if (report.esn0_ref) begin
+            reset_move_errors.push_back(error);
+            reset_move_draw_set++;
+          end
+          rule = decide ? reset_move_ref(want, move_time) : -1;
+          if (rule == 1) reset_move_demanded++;
+          if (rule >= 0 && int'(report.esn0_ref) != rule)
+            fail($sformatf("slot %0d: ESN0_REF %0d with the UW %0d samples after the gain move, %0d expected",
+                           report.slot, report.esn0_ref, want.burst.uw_time - move_time, rule));
+        end
+      end
+      foreach (expected[n]) begin
+        bit [31:0] status_word;
+        if (expected[n].overdue) continue;
+        expected[n].overdue = 1;
+        host.read_ok(ERH_REG_STATUS, status_word);
+        fail($sformatf("report for slot %0d did not arrive within %0d idle cycles, STATUS %h",
+                       expected[n].entry.slot, REPORT_WAIT, status_word));
+      end
+    endtask
+
+    // noise alone up to the write, then the bursts, each in its own aperture
+    task reset_move_draw(int write_at, int gain);
+      erh_capture capture;
+      erh_burst bursts[$];
+      erh_entry entries[$];
+      longint move_time;
+      longint start;
+      longint last_time;
+
+      noise_rms = GAIN_NOISE_RMS * $sqrt(2.0);
+      reset_and_forget();
+      host.write_ok(ERH_REG_FLOOR_INIT, 32'(int'(2.0 * GAIN_NOISE_RMS * GAIN_NOISE_RMS * FILTER_POWER_GAIN)));
+      enable_block();
+      capture = make_capture(write_at, driver.accepted);
+      capture.finish();
+      driver.play(capture);
+      host.write_ok(ERH_REG_AGC_CTRL, 32'(gain) << 16 | 32'h8);
+      move_time = driver.accepted;
+
+      for (int n = 0; n < reset_move_bursts; n++) begin
+        start = move_time + GAIN_FIRST_AFTER + GAIN_SPACING * n;
+        bursts.push_back(make_burst(1, 256, GAIN_ESN0_DB, 0.02 * (rng.uniform() - 0.5), rng.uniform()));
+        bursts[n].uw_time = start + 5 + longint'(rng.below(RESET_MOVE_APERTURE - 10));
+        entries.push_back(entry_of(start, RESET_MOVE_APERTURE, 1, 256, 16'h0ad0 + n));
+      end
+      last_time = bursts[reset_move_bursts-1].uw_time + bursts[reset_move_bursts-1].length + TRAILER;
+      capture = make_capture(int'(last_time - move_time + 1), move_time);
+      foreach (bursts[n]) place(capture, bursts[n], bursts[n].uw_time);
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      commit_entries(entries, capture.bursts);
+      reset_move_draw_set = 0;
+      reset_move_demanded = 0;
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      reset_move_collect(move_time, gain < UNITY_GAIN);
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+      check_counters();
+
+      $display("GAIN_INIT %0d written after %0d samples: ESN0_REF set on %0d of %0d reports, %0d demanded by the rule",
+               gain, move_time, reset_move_draw_set, reset_move_bursts, reset_move_demanded);
+      if (gain < UNITY_GAIN && reset_move_demanded == 0)
+        fail("test setup: no burst after the gain move lies where ESN0_REF must be set");
+    endtask
+
+    // After a reset with FLOOR_INIT at the noise, GAIN_INIT is written with the AGC disabled while the first
+    // block is still being collected, in several noise draws. The reference must skip two blocks after the
+    // move, so every report with ESN0_REF set holds the Es/N0 target. A single report is held to the 0.3 dB
+    // bias plus four standard deviations of one estimate, about 0.15 dB at 10 dB, as in esn0_gain_move.
+    task test_esn0_gain_reset();
+      int gain;
+      int write_at;
+      real sum;
+      real squares;
+      real mean;
+      real spread;
+      real bound;
+      int count;
+      int draws;
+
+      if (!$value$plusargs("ERH_GAIN_INIT=%d", gain)) gain = 128;
+      if (!$value$plusargs("ERH_BURSTS=%d", reset_move_bursts)) reset_move_bursts = 10;
+      if (!$value$plusargs("ERH_DRAWS=%d", draws)) draws = 4;
+      esn0_ref_bound_db = GAIN_ESN0_BOUND_DB;
+      reset_move_errors.delete();
+      for (int draw = 0; draw < draws; draw++) begin
+        write_at = (seed == 1 && draw == 0) ? RESET_MOVE_CASE
+                   : RESET_MOVE_EARLIEST + int'(rng.below(RESET_MOVE_LATEST - RESET_MOVE_EARLIEST + 1));
+        reset_move_draw(write_at, gain);
+      end
+      esn0_ref_bound_db = 0.0;
+
+      count = reset_move_errors.size();
+      if (count < 2) begin
+        fail($sformatf("ESN0_REF set on %0d reports, too few for the Es/N0 target", count));
+        return;
+      end
+      sum = 0.0;
+      squares = 0.0;
+      foreach (reset_move_errors[n]) sum += reset_move_errors[n];
+      mean = sum / count;
+      foreach (reset_move_errors[n]) squares += (reset_move_errors[n] - mean) ** 2;
+      spread = $sqrt(squares / (count - 1));
+      bound = ESN0_BIAS_DB + 4.0 * $sqrt(RESET_MOVE_PAYLOAD_DB ** 2 / count
+                                         + RESET_MOVE_REFERENCE_DB ** 2 / draws);
+      $display("Es/N0 over %0d reports with ESN0_REF set: bias %.3f dB, bound %.3f dB, standard deviation %.3f dB",
+               count, mean, bound, spread);
+      if (mean > bound || mean < -bound)
+        fail($sformatf("Es/N0 bias %.3f dB over %0d reports with ESN0_REF set, bound %.3f dB", mean, count, bound));
+      if (spread > ESN0_SPREAD_DB)
+        fail($sformatf("Es/N0 standard deviation %.3f dB over %0d reports with ESN0_REF set, target %.1f dB",
+                       spread, count, ESN0_SPREAD_DB));
+    endtask
+
     // fade across one pilot block and margin symbols either side of it
 
     task fade_case(int modcod, int kbits, real esn0_db, int block, int margin, bit may_fail = 0);
@@ -3047,6 +3233,7 @@
         "aperture_edges": test_aperture_edges();
         "aperture_abut": test_aperture_abut();
         "esn0_gain_move": test_esn0_gain_move();
+        "esn0_gain_reset": test_esn0_gain_reset();
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();
         "fade_deep": test_fade_deep();

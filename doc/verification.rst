@@ -325,6 +325,12 @@ Test plan
    * - ``top_aperture_abut*``
      - two abutting entries committed 1,500 samples ahead of their START, the burst 8 dB above its decoding threshold with its first UW symbol centred 0.15 to 0.25 sample after the boundary (the later entry decodes it with UW_TIME on the boundary, the earlier one is not detected) or 0.3 before it (the earlier entry decodes it)
      - top
+   * - ``top_short_aperture``
+     - three abutting entries committed together 1,500 samples ahead, the middle one of one sample, with the UW centred 0.17 and 0.24 sample after the START of the last: only the last entry decodes it, with UW_TIME on its START and TIMING within 0.2 sample of the truth
+     - top
+   * - ``top_short_aperture_random*``
+     - eight random chains a seed on the default, two-engine and 2,048-bit builds, each an entry of 100 to 500 samples, one to three entries of one sample (or one of 2 to 6 samples, or one followed by an entry rejected for its MODCOD) and an entry of 100 to 300 samples with the UW centred 0.17 to 0.8 sample after its START, 8 dB above its decoding threshold: only the last entry decodes it, with UW_TIME on its START
+     - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top

@@ -144,6 +144,8 @@ module tb_erh_top;
   int demand_outcome = -1;
   int demand_esn0_ref = -1;
   bit demand_exact_uw = 0;
+  // TIMING against the true centre less the UW_TIME that demand_exact_uw demands, in samples
+  real demand_timing_bound = 0.0;
   real esn0_ref_bound_db = 0.0;
   int model_report_file = 0;
 
@@ -881,6 +883,10 @@ module tb_erh_top;
              want.burst.centre()
              ));
       end
+      if (demand_timing_bound > 0.0 && !near(signed16(report.timing), want.burst.delay * TIMING_UNIT,
+                                             demand_timing_bound * TIMING_UNIT))
+        fail($sformatf("%s: TIMING %0d, %.0f expected within %.0f for UW_TIME %0d", tag, $signed(report.timing),
+                       want.burst.delay * TIMING_UNIT, demand_timing_bound * TIMING_UNIT, want.burst.uw_time));
       if (report.fade && !want.burst.faded)
         fail($sformatf("%s: fade flag on a burst without fade", tag));
       if (!report.fade && want.burst.faded)

@@ -1594,6 +1594,129 @@
       check_counters();
     endtask
 
+    // short apertures
+
+    // the synchronizer's own bench holds its timing to 0.2 sample of the truth (synchronizer
+    // specification, section Verification), tighter than the 0.25 of the other directed tests
+    localparam real SHORT_TIMING_BOUND = 0.2;
+
+    task short_setup();
+      noise_rms = ABUT_NOISE_RMS * $sqrt(2.0);
+      reset_and_forget();
+      host.write_ok(ERH_REG_FLOOR_INIT, 32'(int'(2.0 * ABUT_NOISE_RMS * ABUT_NOISE_RMS * FILTER_POWER_GAIN)));
+      enable_block();
+    endtask
+
+    // The entries are committed with one PLAN_PROD write ABUT_COMMIT_LEAD samples before the first
+    // START, and the burst, in the format of the last entry, has its first UW symbol centred offset
+    // samples after that entry's START.
+    task short_chain(erh_entry entries[$], real esn0_db, real freq, real offset);
+      erh_capture capture;
+      erh_burst burst;
+      erh_entry last;
+      longint base;
+      longint last_time;
+      string line;
+
+      base = driver.accepted;
+      last = entries[entries.size()-1];
+      if (longint'(entries[0].start) - ABUT_COMMIT_LEAD < base)
+        fail("test setup: the first entry falls due before its capture plays");
+      burst = make_burst(int'(last.modcod), int'(last.kbits), esn0_db, freq, offset - $floor(offset));
+      last_time = longint'(last.start) + longint'(last.aplen) + burst.length + TRAILER;
+      capture = make_capture(int'(last_time - base + 1), base);
+      place(capture, burst, longint'(last.start) + longint'($floor(offset)));
+
+      line = "case";
+      foreach (entries[n])
+        line = {line, $sformatf(" %0d + %0d MODCOD %0d,", entries[n].start, entries[n].aplen, entries[n].modcod)};
+      $display("%s K %0d at %.1f dB, offset %.4f, UW centred at %.3f", line, last.kbits, esn0_db, freq,
+               burst.centre());
+
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      wait (driver.accepted >= longint'(entries[0].start) - ABUT_COMMIT_LEAD);
+      commit_entries(entries, capture.bursts);
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // Z, A and B abut, A of one sample, and the UW lies just after B's START
+    task test_short_aperture();
+      erh_entry entries[$];
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      short_setup();
+      entries.push_back(entry_of(12351, 249, 9, 256, 16'h0b00));
+      entries.push_back(entry_of(12600, 1, 10, 256, 16'h0b01));
+      entries.push_back(entry_of(12601, 264, 8, 256, 16'h0b02));
+      short_chain(entries, 19.0, -0.0217, 0.17);
+      check_counters();
+
+      short_setup();
+      entries.delete();
+      entries.push_back(entry_of(12299, 417, 6, 256, 16'h0b10));
+      entries.push_back(entry_of(12716, 1, 7, 256, 16'h0b11));
+      entries.push_back(entry_of(12717, 137, 5, 256, 16'h0b12));
+      short_chain(entries, 13.5, -0.0191, 0.24);
+      check_counters();
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    // Z of 100 to 500 samples, then A of one sample (kind 0), A of 2 to 6 samples (kind 1), A and an
+    // entry rejected for its MODCOD (kind 2) or two or three one-sample entries (kind 3), then B of 100
+    // to 300 samples with the burst 8 dB above its decoding threshold. The UW is centred 0.17 to 0.8
+    // sample after B's START, clear of the band around the boundary where either entry may take it.
+    task short_random(int kind, int terminal);
+      erh_entry entries[$];
+      longint start;
+      int kbits;
+      int modcod;
+      int shorts;
+
+      kbits = rng.coin() ? 256 : 512;
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      start = driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(2000));
+      entries.push_back(entry_of(start, 100 + int'(rng.below(401)), int'(rng.below(ERH_MODCOD_COUNT)), kbits,
+                                 terminal));
+      start += entries[0].aplen;
+
+      shorts = (kind == 3) ? 2 + int'(rng.below(2)) : 1;
+      for (int n = 0; n < shorts; n++) begin
+        entries.push_back(entry_of(start, (kind == 1) ? 2 + int'(rng.below(5)) : 1,
+                                   int'(rng.below(ERH_MODCOD_COUNT)), kbits, terminal + entries.size()));
+        start += entries[entries.size()-1].aplen;
+      end
+      if (kind == 2)
+        entries.push_back(entry_of(start, 1 + int'(rng.below(300)),
+                                   ERH_MODCOD_COUNT + int'(rng.below(16 - ERH_MODCOD_COUNT)), kbits,
+                                   terminal + entries.size()));
+
+      entries.push_back(entry_of(start, 100 + int'(rng.below(201)), modcod, kbits, terminal + entries.size()));
+      short_chain(entries, traffic_threshold_db(modcod) + ABUT_MARGIN_DB, 0.04 * (rng.uniform() - 0.5),
+                  0.17 + 0.63 * rng.uniform());
+    endtask
+
+    task test_short_aperture_random();
+      int triples;
+      if (!$value$plusargs("ERH_CASES=%d", triples)) triples = 8;
+      short_setup();
+      demand_exact_uw = 1;
+      for (int n = 0; n < triples; n++) short_random(n % 4, 16'h0b20 + 8 * n);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
     // Es/N0 across AGC gain moves
 
     localparam real GAIN_NOISE_RMS = 60.0;
@@ -3046,6 +3169,8 @@
         "no_stop": test_no_stop();
         "aperture_edges": test_aperture_edges();
         "aperture_abut": test_aperture_abut();
+        "short_aperture": test_short_aperture();
+        "short_aperture_random": test_short_aperture_random();
         "esn0_gain_move": test_esn0_gain_move();
         "fade_pilot": test_fade_pilot();
         "fade_erase": test_fade_erase();

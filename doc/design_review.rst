@@ -1018,13 +1018,12 @@ between discards such powers instead of delaying them.
        an entry that starts at a kept ``e`` is taken one clock before
        ``e`` is replayed.
      - minor
-     - Not fixed in this release, because it needs a second holding register
-       in the plan and was there before the change. The Detector
-       specification (section Aperture search) states that after apertures
-       of a few samples, or a rejected entry, the next entry may not yet be
-       offered, and the case is listed in the known issues
-       (``plan_arming_short_apertures``).
-     - None.
+     - The plan keeps up to three validated entries behind the armed one
+       and offers the next from the clock after a take (section Plan arming
+       review).
+     - ``top_short_aperture`` plays the case and a second one at the ports,
+       and ``top_short_aperture_random`` random runs on three builds.
+       ``plan_arming`` checks the offer clock after every take.
    * - 70
      - The noise reference's rule does not say what ``G0`` is between reset
        and the first taken block, and a move now has an effect there. A
@@ -1037,12 +1036,12 @@ between discards such powers instead of delaying them.
        a move only while the count of taken blocks is nonzero, which would
        in turn miss the move during the skip that the text asks for.
      - minor
-     - Taken. The text states that no move is judged before the first taken
-       block after reset sets ``G0``, and from then on in every clock but
-       the one after a move.
-     - ``detect_model_gain_move`` compares the reference and its ready flag
-       with the model after every block from reset. ``top_esn0_ref_cold``
-       and ``top_esn0_gain_move`` pass.
+     - Reset sets ``G0`` to 256, the AGC gain's reset value, and a move is
+       judged in every clock but the one after a move.
+     - ``detect_model_gain_move`` and ``detect_model_gain_reset`` compare
+       the reference and its ready flag with the model after every block
+       from reset. ``top_esn0_gain_reset`` writes GAIN_INIT before the
+       first block. ``top_esn0_ref_cold`` and ``top_esn0_gain_move`` pass.
    * - 71
      - A move and a completed block can meet in one clock, and the text
        gives no order. The skip count is 1 after a first move, and a second
@@ -1134,3 +1133,118 @@ for the cases below.
      - The offer is not judged in the clock after a take.
      - The search checker fails a keep in that clock. No test withholds a
        take.
+
+Plan arming review
+------------------
+
+The plan validated the next entry only after the detector had taken the one
+before it, so an entry behind an aperture of one sample was offered after its
+first candidate (findings 69 and 70 and the noise reference's reset gain were
+mended with it). The change puts up to three validated entries in a queue
+behind the armed one, with the head offered from the clock after a take. The
+change was read against the requirements and the specification before its
+RTL was written, and every case below was worked clock by clock through the
+plan ring, its entry store and the detector's search. No RTL of the change
+existed then. Findings are numbered on from the previous review.
+
+The two cases that showed the fault, and a run of one-sample apertures with
+no rejected entry between them, work out without a fault. So do two entries
+under check with the first one rejected, a pass in the clock of a take, a
+reset, and the ownership of an entry that waits in the queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 77
+     - With checks at one entry every three clocks, a rejected entry takes
+       a turn of the checks and adds nothing to the queue. In a run of
+       one-sample apertures A1 (12,600), A2 (12,601) and so on, each
+       followed by an entry with MODCOD 12, A7 reaches the head in the
+       clock of its only candidate, which is lost.
+     - major
+     - The checks take one entry per clock, with the order reference
+       forwarded from the entries ahead in the pipeline. The interface
+       specification (section Late entries) gives the number of rejected
+       entries that a run of one-sample apertures can carry.
+     - ``plan_arming`` (chains with rejected entries),
+       ``top_short_aperture_random`` (a one-sample aperture followed by an
+       entry with MODCOD 12 to 15).
+   * - 78
+     - Entries whose apertures lie inside an earlier one. Z (START 10,000,
+       APLEN 2,048, not detected), H (11,000, 100) and N (12,048, 1). After
+       Z misses on 12,047, H is taken and resolved as stale in its first
+       clock, and N is taken in the clock of its only candidate, which is
+       lost. With four such entries late against the new bound, N is
+       itself rejected as late.
+     - minor
+     - Not fixed. A stale entry still takes two clocks of the detector, and
+       retiring it in the plan needs a second resolver. The case needs
+       overlapping apertures, and it is listed in the known issues
+       (``plan_nested_stale_entries``).
+     - None.
+   * - 79
+     - The late rejection waited three clocks after ``det_res_valid``. The
+       bound's stale flag is cleared a clock after a new bound, so without
+       the wait an entry inside a just-detected burst is rejected as late
+       after more than 2^30 samples without a result. With the wait, the
+       entry after a late one loses candidates.
+     - minor
+     - A bound that changed in the previous clock counts as fresh, and the
+       late rejection is made in the clock after ``det_res_valid``,
+       one per clock for consecutive late entries.
+     - ``plan_arming`` (late entries after a result, in a row, and late
+       against the old bound only).
+   * - 80
+     - A late rejection of the head and a failed check in the same clock.
+       The single record writer takes the failed check, the late entry
+       never gets its record, and the report stream stops at it.
+     - critical
+     - A second record writer for late rejections.
+     - The plan checker asserts a record for every rejection in every plan
+       and top-level test. ``plan_arming`` (random rejections and late runs).
+   * - 81
+     - Host writes and reads of entry words, and the report release, came
+       ahead of the checks on the entry store's read port, so host traffic
+       could delay the next entry without limit.
+     - major
+     - The checks go ahead of host reads and the report release. An
+       occupancy read that has waited two clocks goes ahead of the checks.
+       The Host procedure states the commit lead that keeps an entry in
+       time.
+     - The plan checker bounds the occupancy read's wait.
+       ``plan_arming`` (random traffic with host accesses).
+   * - 82
+     - Late flags kept for places 0 and 1 and moved with their entries.
+       After two shifts in a row the entry from place 2, or one placed
+       straight from the checks, reaches the head with another entry's
+       flag, and an entry that is not late is rejected with reason 7.
+     - major
+     - The head's flag is loaded from the compare made for the entry that
+       becomes the head, whether it comes from place 1 or from the checks.
+     - The plan checker compares the head's flag with its own START.
+       ``plan_arming`` (consecutive late entries).
+   * - 83
+     - CTRL.ENABLE falls in the clock after the detector left candidate
+       ``e`` to the offered entry A. A is not taken, the kept candidate is
+       dropped, and A is later rejected as late, so no entry reports the
+       UW. The old RTL had the same fault.
+     - major
+     - An entry offered when ENABLE falls stays offered until the detector
+       takes it. The CTRL section says so.
+     - ``plan_arming`` (ENABLE cleared with entries waiting behind a held
+       one).
+   * - 84
+     - The text said that the bound only moves forward, that ENABLE stops
+       every check, and nothing about the clock of the values that the
+       late rule reads.
+     - minor
+     - The Late entries section says how far a capture end moves the bound
+       back and that the rule reads the previous clock's values. The CTRL
+       section says that a check already started completes.
+     - None, text only.

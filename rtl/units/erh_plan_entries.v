@@ -91,21 +91,23 @@ module erh_plan_entries (
 
   // read port arbitration
   // No read is granted in the write-back clock, to avoid reading a row while it is written.
+  // Validation goes ahead of the host read and the report release, which have no deadline,
+  // because the detector may be waiting for the next entry.
   wire read_open = ~merge_pending;
   wire host_rd_req = host_rd_en & ~host_rd_ready;
   wire merge_rd_grant = host_wr_en;
-  wire host_rd_grant = read_open & host_rd_req & ~host_wr_en;
-  assign release_rd_grant = read_open & release_rd_req & ~host_wr_en & ~host_rd_req;
-  assign val_rd_grant = read_open & val_rd_req & ~host_wr_en & ~host_rd_req & ~release_rd_req;
-  assign scan_rd_grant = read_open & scan_rd_req & ~host_wr_en & ~host_rd_req & ~release_rd_req &
-      ~val_rd_req;
+  assign val_rd_grant = read_open & val_rd_req & ~host_wr_en;
+  wire host_rd_grant = read_open & host_rd_req & ~host_wr_en & ~val_rd_req;
+  assign release_rd_grant = read_open & release_rd_req & ~host_wr_en & ~val_rd_req & ~host_rd_req;
+  assign scan_rd_grant = read_open & scan_rd_req & ~host_wr_en & ~val_rd_req & ~host_rd_req &
+      ~release_rd_req;
   wire ram_rd_en = merge_rd_grant | host_rd_grant | release_rd_grant | val_rd_grant | scan_rd_grant;
 
   always @(*) begin
     if (host_wr_en) ram_rd_addr = host_wr_slot;
+    else if (val_rd_req) ram_rd_addr = val_rd_slot;
     else if (host_rd_req) ram_rd_addr = host_rd_slot;
     else if (release_rd_req) ram_rd_addr = release_rd_slot;
-    else if (val_rd_req) ram_rd_addr = val_rd_slot;
     else ram_rd_addr = scan_rd_slot;
   end
 

@@ -127,14 +127,22 @@ module erh_plan_ring #(
   localparam LOOKUP_WIDTH = ERH_SIZE_WIDTH + 1;
   localparam MARGIN_WIDTH = ERH_APLEN_WIDTH + 1;
   localparam SPAN_WIDTH = MARGIN_WIDTH + 1;
-  localparam SETTLE_WIDTH = 2;
+  localparam QUEUE_DEPTH = 3;
+  localparam CLAIM_BITS = QUEUE_DEPTH + 4;
+  localparam CLAIM_WIDTH = 3;
+  localparam QUEUE_SLOT_BITS = QUEUE_DEPTH * ERH_SLOT_WIDTH;
+  localparam QUEUE_START_BITS = QUEUE_DEPTH * ERH_TIME_WIDTH;
+  localparam QUEUE_LENGTH_BITS = QUEUE_DEPTH * ERH_APLEN_WIDTH;
+  localparam QUEUE_MODCOD_BITS = QUEUE_DEPTH * ERH_MODCOD_WIDTH;
+  localparam QUEUE_SIZE_BITS = QUEUE_DEPTH * ERH_SIZE_WIDTH;
+  localparam QUEUE_BLEN_BITS = QUEUE_DEPTH * ERH_BLEN_WIDTH;
 
   localparam [PW-1:0] RING_FULL_COUNT = ERH_RING_DEPTH;
   localparam [ERH_APLEN_WIDTH-1:0] APERTURE_LIMIT = ERH_APERTURE_MAX;
   localparam integer MAX_K_VALUE = MAX_K;
   localparam [ERH_KBITS_WIDTH-1:0] MAX_K_BITS = MAX_K_VALUE[ERH_KBITS_WIDTH-1:0];
   localparam [MARGIN_WIDTH-1:0] OCCUPANCY_MARGIN = ERH_FILTER_TAIL + ERH_RRC_TAPS;
-  localparam [SETTLE_WIDTH-1:0] SETTLE_CLOCKS = 2'd3;
+  localparam [CLAIM_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
   localparam [TW-1:0] AGC_HOLD_LEAD = ERH_AGC_HOLD_LEAD;
   localparam [TW-1:0] TIME_HALF = {1'b1, {(TW - 1) {1'b0}}};
   localparam [TW-1:0] TIME_QUARTER = {2'b01, {(TW - 2) {1'b0}}};
@@ -186,6 +194,17 @@ module erh_plan_ring #(
     begin
       difference = a - b;
       time_later = (difference != {TW{1'b0}}) & ~difference[TW-1];
+    end
+  endfunction
+
+  function [CLAIM_WIDTH-1:0] count_claims;
+    input [CLAIM_BITS-1:0] claims;
+    integer index;
+    begin
+      count_claims = {CLAIM_WIDTH{1'b0}};
+      for (index = 0; index < CLAIM_BITS; index = index + 1) begin
+        count_claims = count_claims + {{(CLAIM_WIDTH - 1) {1'b0}}, claims[index]};
+      end
     end
   endfunction
 
@@ -273,51 +292,75 @@ module erh_plan_ring #(
     end
   end
 
-  // validation pipeline
-  reg                         val_s0;
-  reg                         val_s1;
-  reg                         val_s2;
-  reg                         val_s3;
-  reg  [  ERH_SLOT_WIDTH-1:0] val_slot;
-  reg  [              TW-1:0] val_start;
-  reg  [ ERH_APLEN_WIDTH-1:0] val_aplen;
-  reg  [ ERH_KBITS_WIDTH-1:0] val_kbits;
-  reg  [ERH_MODCOD_WIDTH-1:0] val_modcod;
-  reg                         val_modcod_bad_s2;
-  reg                         val_size_unlisted_s2;
-  reg                         val_size_above_s2;
-  reg                         val_aplen_zero_s2;
-  reg                         val_aplen_long_s2;
-  reg                         val_order_bad_s2;
-  reg  [  ERH_SIZE_WIDTH-1:0] val_size_s2;
-  reg  [ERH_REASON_WIDTH-1:0] val_reason_s3;
-  reg  [  ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
+  // validation pipeline, one store read per clock
+  reg val_s0;
+  reg val_s1;
+  reg val_s2;
+  reg val_s3;
+  reg [ERH_SLOT_WIDTH-1:0] val_slot_s0;
+  reg [ERH_SLOT_WIDTH-1:0] val_slot_s1;
+  reg [ERH_SLOT_WIDTH-1:0] val_slot_s2;
+  reg [ERH_SLOT_WIDTH-1:0] val_slot_s3;
+  reg [TW-1:0] val_start_s1;
+  reg [TW-1:0] val_start_s2;
+  reg [TW-1:0] val_start_s3;
+  reg [ERH_APLEN_WIDTH-1:0] val_aplen_s1;
+  reg [ERH_APLEN_WIDTH-1:0] val_aplen_s2;
+  reg [ERH_APLEN_WIDTH-1:0] val_aplen_s3;
+  reg [ERH_KBITS_WIDTH-1:0] val_kbits_s1;
+  reg [ERH_MODCOD_WIDTH-1:0] val_modcod_s1;
+  reg [ERH_MODCOD_WIDTH-1:0] val_modcod_s2;
+  reg [ERH_MODCOD_WIDTH-1:0] val_modcod_s3;
+  reg val_modcod_bad_s2;
+  reg val_size_unlisted_s2;
+  reg val_size_above_s2;
+  reg val_aplen_zero_s2;
+  reg val_aplen_long_s2;
+  reg val_order_bad_s2;
+  reg [ERH_SIZE_WIDTH-1:0] val_size_s2;
+  reg [ERH_SIZE_WIDTH-1:0] val_size_s3;
+  reg [ERH_REASON_WIDTH-1:0] val_reason_s3;
+  reg [ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
 
-  reg                         order_valid;
-  reg  [              TW-1:0] order_start;
-  reg                         order_stale;
-  reg                         order_compared;
-  reg                         order_outside;
+  reg order_valid;
+  reg [TW-1:0] order_start;
+  reg order_stale;
+  reg order_compared;
+  reg order_outside;
 
-  reg                         arm_full;
-  reg                         arm_fresh;
-  reg  [  ERH_SLOT_WIDTH-1:0] arm_slot;
-  reg  [              TW-1:0] arm_start;
-  reg  [ ERH_APLEN_WIDTH-1:0] arm_length;
-  reg  [ERH_MODCOD_WIDTH-1:0] arm_modcod;
-  reg  [  ERH_SIZE_WIDTH-1:0] arm_size;
-  reg  [  ERH_BLEN_WIDTH-1:0] arm_burst_len;
+  // queue of checked entries, place 0 offered to the detector
+  reg [QUEUE_DEPTH-1:0] queue_valid;
+  reg [QUEUE_SLOT_BITS-1:0] queue_slot;
+  reg [QUEUE_START_BITS-1:0] queue_start;
+  reg [QUEUE_LENGTH_BITS-1:0] queue_length;
+  reg [QUEUE_MODCOD_BITS-1:0] queue_modcod;
+  reg [QUEUE_SIZE_BITS-1:0] queue_size;
+  reg [QUEUE_BLEN_BITS-1:0] queue_burst_len;
+  reg arm_passed;
+  reg arm_held;
 
-  reg                         det_armed;
-  reg  [    SETTLE_WIDTH-1:0] settle_count;
+  reg det_armed;
 
-  wire                        val_busy = val_s0 | val_s1 | val_s2 | val_s3;
-  wire                        val_take = val_rd_grant;
-  wire [    LOOKUP_WIDTH-1:0] size_lookup = erh_size_lookup_valid_index(val_kbits);
-  wire                        val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
-  wire                        val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
+  wire [LOOKUP_WIDTH-1:0] size_lookup = erh_size_lookup_valid_index(val_kbits_s1);
+  wire val_take = val_rd_grant;
+  wire val_failed_s2 = val_modcod_bad_s2 | val_size_unlisted_s2 | val_size_above_s2 | val_aplen_zero_s2 |
+      val_aplen_long_s2 | val_order_bad_s2;
+  wire val_pass_s2 = val_s2 & ~val_failed_s2;
+  wire val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
+  wire val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
 
-  assign val_rd_req = cfg_enable & ~val_busy & ~arm_full & (issue_ptr != prod);
+  // An entry in s0 or s1 claims a place as if it passes. From s2 on its outcome is known, so a
+  // rejected entry frees its claim and the next read can start.
+  wire [CLAIM_WIDTH-1:0] queue_claimed = count_claims(
+      {queue_valid, val_s0, val_s1, val_pass_s2, val_pass_s3}
+  );
+
+  assign val_rd_req = cfg_enable & (issue_ptr != prod) & (queue_claimed < QUEUE_FULL);
+
+  // order reference of the entry in s1, forwarded from the passing entries ahead of it
+  wire order_after_s2 = time_later(val_start_s1, val_start_s2);
+  wire order_after_s3 = time_later(val_start_s1, val_start_s3);
+  wire order_after_start = time_later(val_start_s1, order_start);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,11 +369,20 @@ module erh_plan_ring #(
       val_s1 <= 1'b0;
       val_s2 <= 1'b0;
       val_s3 <= 1'b0;
-      val_slot <= {ERH_SLOT_WIDTH{1'b0}};
-      val_start <= {TW{1'b0}};
-      val_aplen <= {ERH_APLEN_WIDTH{1'b0}};
-      val_kbits <= {ERH_KBITS_WIDTH{1'b0}};
-      val_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
+      val_slot_s0 <= {ERH_SLOT_WIDTH{1'b0}};
+      val_slot_s1 <= {ERH_SLOT_WIDTH{1'b0}};
+      val_slot_s2 <= {ERH_SLOT_WIDTH{1'b0}};
+      val_slot_s3 <= {ERH_SLOT_WIDTH{1'b0}};
+      val_start_s1 <= {TW{1'b0}};
+      val_start_s2 <= {TW{1'b0}};
+      val_start_s3 <= {TW{1'b0}};
+      val_aplen_s1 <= {ERH_APLEN_WIDTH{1'b0}};
+      val_aplen_s2 <= {ERH_APLEN_WIDTH{1'b0}};
+      val_aplen_s3 <= {ERH_APLEN_WIDTH{1'b0}};
+      val_kbits_s1 <= {ERH_KBITS_WIDTH{1'b0}};
+      val_modcod_s1 <= {ERH_MODCOD_WIDTH{1'b0}};
+      val_modcod_s2 <= {ERH_MODCOD_WIDTH{1'b0}};
+      val_modcod_s3 <= {ERH_MODCOD_WIDTH{1'b0}};
       val_modcod_bad_s2 <= 1'b0;
       val_size_unlisted_s2 <= 1'b0;
       val_size_above_s2 <= 1'b0;
@@ -338,6 +390,7 @@ module erh_plan_ring #(
       val_aplen_long_s2 <= 1'b0;
       val_order_bad_s2 <= 1'b0;
       val_size_s2 <= {ERH_SIZE_WIDTH{1'b0}};
+      val_size_s3 <= {ERH_SIZE_WIDTH{1'b0}};
       val_reason_s3 <= ERH_REASON_NONE;
       val_burst_len_s3 <= {ERH_BLEN_WIDTH{1'b0}};
     end else begin
@@ -347,29 +400,43 @@ module erh_plan_ring #(
       val_s3 <= val_s2;
 
       if (val_take) begin
-        issue_ptr <= issue_ptr + 1'b1;
-        val_slot  <= issue_ptr[ERH_SLOT_WIDTH-1:0];
+        issue_ptr   <= issue_ptr + 1'b1;
+        val_slot_s0 <= issue_ptr[ERH_SLOT_WIDTH-1:0];
       end
+
+      // entry words
       if (val_s0) begin
-        val_start  <= entry_start;
-        val_aplen  <= entry_aplen;
-        val_kbits  <= entry_kbits;
-        val_modcod <= entry_modcod;
+        val_slot_s1   <= val_slot_s0;
+        val_start_s1  <= entry_start;
+        val_aplen_s1  <= entry_aplen;
+        val_kbits_s1  <= entry_kbits;
+        val_modcod_s1 <= entry_modcod;
       end
 
       // static checks
       if (val_s1) begin
-        val_modcod_bad_s2 <= ~erh_modcod_valid(val_modcod);
+        val_slot_s2 <= val_slot_s1;
+        val_start_s2 <= val_start_s1;
+        val_aplen_s2 <= val_aplen_s1;
+        val_modcod_s2 <= val_modcod_s1;
+        val_modcod_bad_s2 <= ~erh_modcod_valid(val_modcod_s1);
         val_size_unlisted_s2 <= ~size_lookup[LOOKUP_VALID_BIT];
-        val_size_above_s2 <= val_kbits > MAX_K_BITS;
-        val_aplen_zero_s2 <= val_aplen == {ERH_APLEN_WIDTH{1'b0}};
-        val_aplen_long_s2 <= val_aplen > APERTURE_LIMIT;
-        val_order_bad_s2 <= order_valid & ~time_later(val_start, order_start);
+        val_size_above_s2 <= val_kbits_s1 > MAX_K_BITS;
+        val_aplen_zero_s2 <= val_aplen_s1 == {ERH_APLEN_WIDTH{1'b0}};
+        val_aplen_long_s2 <= val_aplen_s1 > APERTURE_LIMIT;
         val_size_s2 <= size_lookup[ERH_SIZE_WIDTH-1:0];
+        if (val_pass_s2) val_order_bad_s2 <= ~order_after_s2;
+        else if (val_pass_s3) val_order_bad_s2 <= ~order_after_s3;
+        else val_order_bad_s2 <= order_valid & ~order_after_start;
       end
 
       // first failing check names the reason
       if (val_s2) begin
+        val_slot_s3   <= val_slot_s2;
+        val_start_s3  <= val_start_s2;
+        val_aplen_s3  <= val_aplen_s2;
+        val_modcod_s3 <= val_modcod_s2;
+        val_size_s3   <= val_size_s2;
         if (val_modcod_bad_s2) val_reason_s3 <= ERH_REASON_MODCOD;
         else if (val_size_unlisted_s2) val_reason_s3 <= ERH_REASON_SIZE_UNLISTED;
         else if (val_size_above_s2) val_reason_s3 <= ERH_REASON_SIZE_ABOVE_MAX;
@@ -378,7 +445,7 @@ module erh_plan_ring #(
         else if (val_order_bad_s2) val_reason_s3 <= ERH_REASON_ORDER;
         else val_reason_s3 <= ERH_REASON_NONE;
         val_burst_len_s3 <= (val_modcod_bad_s2 | val_size_unlisted_s2) ? {ERH_BLEN_WIDTH{1'b0}} : erh_burst_len(
-            val_modcod, val_size_s2
+            val_modcod_s2, val_size_s2
         );
       end
     end
@@ -400,7 +467,7 @@ module erh_plan_ring #(
       order_stale <= time_stale(det_search_time, order_start);
       if (val_pass_s3) begin
         order_valid <= 1'b1;
-        order_start <= val_start;
+        order_start <= val_start_s3;
         order_compared <= 1'b0;
         order_outside <= 1'b0;
       end else begin
@@ -416,26 +483,47 @@ module erh_plan_ring #(
   end
 
   // late check, every time compared against the search time to stay inside one half turn
-  reg late_vs_start_s1;
+  // The head's flag is loaded from the compare made for the entry that becomes the head, the
+  // next place on a shift or the passing entry in s3, so a new head can be offered at once.
   reg bound_open_s1;
   reg [TW-1:0] bound_seen;
   reg bound_stale;
-  wire arm_late = late_vs_start_s1 & ~bound_open_s1;
-  wire arm_offer = arm_full & arm_fresh & cfg_enable & ~arm_late;
+  wire bound_fresh = det_bound != bound_seen;
+  wire head_passed = time_later(det_search_time, queue_start[TW-1:0]);
+  wire next_passed = time_later(det_search_time, queue_start[2*TW-1:TW]);
+  wire val_passed_s3 = time_later(det_search_time, val_start_s3);
+
+  // head of the queue
+  // An entry offered when ENABLE falls stays offered until the detector takes it, because the
+  // detector may already have left a candidate to it.
+  wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
+  wire arm_late = arm_passed & ~bound_open_s1;
+  wire arm_offer = queue_valid[0] & ~arm_late & (cfg_enable | arm_held);
   wire arm_take = arm_offer & det_arm_ready;
-  wire        arm_reject_late = arm_full & arm_fresh & cfg_enable & arm_late & ~det_armed &
-      (settle_count == {SETTLE_WIDTH{1'b0}});
+  wire arm_reject_late = queue_valid[0] & arm_late & cfg_enable & ~det_armed;
+
+  // shift on a take or a rejection, a passing entry into the first free place after it
+  wire queue_leave = arm_take | arm_reject_late;
+  wire [QUEUE_DEPTH-1:0] valid_kept = queue_leave ? queue_valid >> 1 : queue_valid;
+  wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3}} & ~valid_kept & {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
+  wire [QUEUE_SLOT_BITS-1:0] slot_kept = queue_leave ? queue_slot >> ERH_SLOT_WIDTH : queue_slot;
+  wire [QUEUE_START_BITS-1:0] start_kept = queue_leave ? queue_start >> TW : queue_start;
+  wire [QUEUE_LENGTH_BITS-1:0] length_kept = queue_leave ? queue_length >> ERH_APLEN_WIDTH : queue_length;
+  wire [QUEUE_MODCOD_BITS-1:0] modcod_kept = queue_leave ? queue_modcod >> ERH_MODCOD_WIDTH : queue_modcod;
+  wire [QUEUE_SIZE_BITS-1:0] size_kept = queue_leave ? queue_size >> ERH_SIZE_WIDTH : queue_size;
+  wire [QUEUE_BLEN_BITS-1:0] burst_len_kept = queue_leave ? queue_burst_len >> ERH_BLEN_WIDTH : queue_burst_len;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_vs_start_s1 <= 1'b0;
       bound_open_s1 <= 1'b0;
       bound_seen <= {TW{1'b0}};
       bound_stale <= 1'b0;
     end else begin
-      late_vs_start_s1 <= time_later(det_search_time, arm_start);
-      bound_open_s1 <= det_bound_valid & ~bound_stale & ~time_later(det_search_time, det_bound);
-      if (det_bound != bound_seen) begin
+      // a bound published in this clock is fresh whatever the stale flag of the old one says
+      bound_open_s1 <= det_bound_valid & ~(bound_stale & ~bound_fresh) & ~time_later(
+          det_search_time, det_bound
+      );
+      if (bound_fresh) begin
         bound_seen  <= det_bound;
         bound_stale <= 1'b0;
       end else if (time_stale(det_search_time, det_bound)) begin
@@ -446,62 +534,61 @@ module erh_plan_ring #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_full <= 1'b0;
-      arm_fresh <= 1'b0;
-      arm_slot <= {ERH_SLOT_WIDTH{1'b0}};
-      arm_start <= {TW{1'b0}};
-      arm_length <= {ERH_APLEN_WIDTH{1'b0}};
-      arm_modcod <= {ERH_MODCOD_WIDTH{1'b0}};
-      arm_size <= {ERH_SIZE_WIDTH{1'b0}};
-      arm_burst_len <= {ERH_BLEN_WIDTH{1'b0}};
+      queue_valid <= {QUEUE_DEPTH{1'b0}};
+      queue_slot <= {QUEUE_SLOT_BITS{1'b0}};
+      queue_start <= {QUEUE_START_BITS{1'b0}};
+      queue_length <= {QUEUE_LENGTH_BITS{1'b0}};
+      queue_modcod <= {QUEUE_MODCOD_BITS{1'b0}};
+      queue_size <= {QUEUE_SIZE_BITS{1'b0}};
+      queue_burst_len <= {QUEUE_BLEN_BITS{1'b0}};
+      arm_passed <= 1'b0;
+      arm_held <= 1'b0;
       det_armed <= 1'b0;
-      settle_count <= {SETTLE_WIDTH{1'b0}};
     end else begin
-      if (val_pass_s3) begin
-        arm_full <= 1'b1;
-        arm_fresh <= 1'b0;
-        arm_slot <= val_slot;
-        arm_start <= val_start;
-        arm_length <= val_aplen;
-        arm_modcod <= val_modcod;
-        arm_size <= val_size_s2;
-        arm_burst_len <= val_burst_len_s3;
-      end else if (arm_take | arm_reject_late) begin
-        arm_full  <= 1'b0;
-        arm_fresh <= 1'b0;
-      end else if (arm_full) begin
-        arm_fresh <= 1'b1;
+      queue_valid <= valid_kept | queue_load;
+      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+        if (queue_load[i]) begin
+          queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= val_slot_s3;
+          queue_start[i*TW+:TW] <= val_start_s3;
+          queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= val_aplen_s3;
+          queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= val_modcod_s3;
+          queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= val_size_s3;
+          queue_burst_len[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] <= val_burst_len_s3;
+        end else begin
+          queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= slot_kept[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
+          queue_start[i*TW+:TW] <= start_kept[i*TW+:TW];
+          queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= length_kept[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH];
+          queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= modcod_kept[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH];
+          queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= size_kept[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH];
+          queue_burst_len[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] <= burst_len_kept[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH];
+        end
       end
+      if (queue_load[0]) arm_passed <= val_passed_s3;
+      else if (queue_leave) arm_passed <= next_passed;
+      else arm_passed <= head_passed;
+      arm_held <= arm_offer & ~det_arm_ready;
 
-      // the bound for the next entry is trusted a few clocks after a resolution
+      // the late rule waits for the result of the armed entry and its new bound
       if (arm_take) begin
         det_armed <= 1'b1;
       end else if (det_res_valid) begin
         det_armed <= 1'b0;
-      end
-      if (det_res_valid) begin
-        settle_count <= SETTLE_CLOCKS;
-      end else if (settle_count != {SETTLE_WIDTH{1'b0}}) begin
-        settle_count <= settle_count - 1'b1;
       end
     end
   end
 
   assign plan_arm_valid = arm_offer;
   assign plan_arm_slot = arm_slot;
-  assign plan_arm_start = arm_start;
-  assign plan_arm_length = arm_length;
-  assign plan_arm_modcod = arm_modcod;
-  assign plan_arm_size = arm_size;
-  assign plan_arm_burst_len = arm_burst_len;
+  assign plan_arm_start = queue_start[TW-1:0];
+  assign plan_arm_length = queue_length[ERH_APLEN_WIDTH-1:0];
+  assign plan_arm_modcod = queue_modcod[ERH_MODCOD_WIDTH-1:0];
+  assign plan_arm_size = queue_size[ERH_SIZE_WIDTH-1:0];
+  assign plan_arm_burst_len = queue_burst_len[ERH_BLEN_WIDTH-1:0];
   assign ring_armed = det_armed;
 
   // record writers, each for a different slot in one clock
-  wire                        reject_valid = val_reject_s3 | arm_reject_late;
-  wire [  ERH_SLOT_WIDTH-1:0] reject_slot = val_reject_s3 ? val_slot : arm_slot;
-  wire [ERH_REASON_WIDTH-1:0] reject_reason = val_reject_s3 ? val_reason_s3 : ERH_REASON_LATE;
-  reg                         release_wait;
-  wire                        release_take = release_rd_grant;
+  reg  release_wait;
+  wire release_take = release_rd_grant;
 
   assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot];
 
@@ -510,7 +597,8 @@ module erh_plan_ring #(
       rec_resolved <= {ERH_RING_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
-        if ((reject_valid & (reject_slot == i[ERH_SLOT_WIDTH-1:0])) |
+        if ((val_reject_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) |
+            (arm_reject_late & (arm_slot == i[ERH_SLOT_WIDTH-1:0])) |
             (det_res_valid & ~det_res_detected & (det_res_slot == i[ERH_SLOT_WIDTH-1:0])) |
             (sync_drop_valid & (sync_drop_slot == i[ERH_SLOT_WIDTH-1:0])) | (llr_res_valid & (llr_res_slot == i[ERH_SLOT_WIDTH-1:0]))) begin
           rec_resolved[i] <= 1'b1;
@@ -523,9 +611,15 @@ module erh_plan_ring #(
 
   always @(posedge clk) begin
     for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
-      if (reject_valid & (reject_slot == i[ERH_SLOT_WIDTH-1:0])) begin
+      if (val_reject_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= ERH_OUTCOME_REJECTED;
-        rec_reason[i]  <= reject_reason;
+        rec_reason[i]  <= val_reason_s3;
+        rec_uw_time[i] <= {TW{1'b0}};
+        rec_metric[i]  <= {ERH_METRIC_WIDTH{1'b0}};
+      end
+      if (arm_reject_late & (arm_slot == i[ERH_SLOT_WIDTH-1:0])) begin
+        rec_outcome[i] <= ERH_OUTCOME_REJECTED;
+        rec_reason[i]  <= ERH_REASON_LATE;
         rec_uw_time[i] <= {TW{1'b0}};
         rec_metric[i]  <= {ERH_METRIC_WIDTH{1'b0}};
       end

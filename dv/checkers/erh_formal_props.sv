@@ -299,8 +299,10 @@ module erh_plan_formal_props (
     input logic         llr_res_valid,
     input logic [  5:0] llr_res_slot,
     input logic         llr_res_truncated,
-    input logic         reject_valid,
-    input logic [  5:0] reject_slot,
+    input logic         val_reject_s3,
+    input logic [  5:0] val_slot_s3,
+    input logic         arm_reject_late,
+    input logic [  5:0] arm_slot,
     input logic         plan_rec_valid,
     input logic         out_rec_ready,
     input logic [160:0] plan_rec,
@@ -314,9 +316,13 @@ module erh_plan_formal_props (
     input logic         val_s1,
     input logic         val_s2,
     input logic         val_s3,
-    input logic [  5:0] val_slot,
-    input logic         arm_full,
-    input logic [  5:0] arm_slot,
+    input logic [  5:0] val_slot_s0,
+    input logic [  5:0] val_slot_s1,
+    input logic [  5:0] val_slot_s2,
+    input logic         val_pass_s2,
+    input logic         val_pass_s3,
+    input logic [  2:0] queue_valid,
+    input logic [ 17:0] queue_slot,
     input logic         det_armed
 );
 
@@ -372,7 +378,8 @@ module erh_plan_formal_props (
 
         if (committing[slot]) begin
           resolved[slot] <= 1'b0;
-        end else if (reject_valid && reject_slot == 6'(slot)) begin
+        end else if ((val_reject_s3 && val_slot_s3 == 6'(slot)) ||
+                     (arm_reject_late && arm_slot == 6'(slot))) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_REJECTED;
         end else if (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected) begin
@@ -455,21 +462,45 @@ module erh_plan_formal_props (
 
   plan_writers_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !reject_valid || !((det_res_valid && reject_slot == det_res_slot) ||
-                         (sync_drop_valid && reject_slot == sync_drop_slot) ||
-                         (llr_res_valid && reject_slot == llr_res_slot)))
+      !val_reject_s3 || !((det_res_valid && val_slot_s3 == det_res_slot) ||
+                          (sync_drop_valid && val_slot_s3 == sync_drop_slot) ||
+                          (llr_res_valid && val_slot_s3 == llr_res_slot) ||
+                          (arm_reject_late && val_slot_s3 == arm_slot)))
   else $error("plan: reject and another outcome for one entry in one clock");
 
+  plan_late_writer_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !arm_reject_late || !((det_res_valid && arm_slot == det_res_slot) ||
+                            (sync_drop_valid && arm_slot == sync_drop_slot) ||
+                            (llr_res_valid && arm_slot == llr_res_slot)))
+  else $error("plan: late reject and another outcome for one entry in one clock");
+
   // ring state that the unbounded proof relies on
-  wire       val_busy = val_s0 | val_s1 | val_s2 | val_s3;
   wire [6:0] released = release_ptr - ring_cons;
   wire [6:0] issued = issue_ptr - ring_cons;
+  wire [2:0] stages = 3'(val_s0) + 3'(val_s1) + 3'(val_s2) + 3'(val_s3);
+  wire [2:0] claimed = 3'(queue_valid[0]) + 3'(queue_valid[1]) + 3'(queue_valid[2]) + 3'(val_s0) + 3'(val_s1) +
+      3'(val_pass_s2) + 3'(val_pass_s3);
+  wire [5:0] stage_slot[0:3];
+  wire [3:0] stage_valid = {val_s3, val_s2, val_s1, val_s0};
 
-  function automatic logic issued_open(input logic [5:0] slot);
-    logic [6:0] offset;
-    offset = {1'b0, 6'(slot - ring_cons[5:0])};
-    return offset >= released && offset < issued;
-  endfunction
+  assign stage_slot[0] = val_slot_s0;
+  assign stage_slot[1] = val_slot_s1;
+  assign stage_slot[2] = val_slot_s2;
+  assign stage_slot[3] = val_slot_s3;
+
+  // per slot, so that the assertions below sample them
+  logic [6:0] slot_offset[0:SLOTS-1];
+  logic [SLOTS-1:0] slot_issued;
+  logic [SLOTS-1:0] slot_open;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_offset[slot] = {1'b0, 6'(6'(slot) - ring_cons[5:0])};
+      slot_issued[slot] = slot_offset[slot] >= released && slot_offset[slot] < issued;
+      slot_open[slot]   = slot_issued[slot] && !resolved[slot] && !detected[slot];
+    end
+  end
 
   ring_release_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -480,32 +511,45 @@ module erh_plan_formal_props (
   assert property (@(posedge clk) disable iff (!rst_n) released <= issued && issued <= pending)
   else $error("plan ring: release, issue and commit indices out of order");
 
-  ring_one_in_flight :
+  ring_claim_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(val_busy && arm_full) && (3'(val_s0) + 3'(val_s1) + 3'(val_s2) + 3'(val_s3)) <= 3'd1)
-  else $error("plan ring: more than one entry between issue and arming");
+      claimed <= 3'd3 && (!queue_valid[1] || queue_valid[0]) && (!queue_valid[2] || queue_valid[1]))
+  else $error("plan ring: queue and checks hold more than three entries that may wait");
 
   ring_armed_flag :
   assert property (@(posedge clk) disable iff (!rst_n) det_armed == armed)
   else $error("plan ring: armed flag does not match the detector handshake");
 
-  ring_validated_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      val_busy |-> val_slot == 6'(issue_ptr - 7'd1) && issued_open(
-      val_slot
-  ) && !resolved[val_slot] && !detected[val_slot] && (!armed || armed_slot != val_slot))
-  else $error("plan ring: entry in validation is not the last one issued, or already has a result");
+  // the stages hold the last entries issued, the youngest in s0
+  for (genvar stage = 0; stage < 4; stage++) begin : g_stage
+    wire [2:0] younger = stage == 0 ? 3'd0 : 3'($countones(stage_valid & ((4'd1 << stage) - 4'd1)));
 
-  ring_offered_open :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_full |-> issued_open(
-      arm_slot
-  ) && !resolved[arm_slot] && !detected[arm_slot] && (!armed || armed_slot != arm_slot))
-  else $error("plan ring: entry waiting to be armed is not open");
+    ring_stage_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_valid[stage] |-> stage_slot[stage] == 6'(issue_ptr - 7'd1 - 7'(younger)) &&
+        slot_open[stage_slot[stage]] && (!armed || armed_slot != stage_slot[stage]))
+    else
+      $error(
+          "plan ring: entry in check stage %0d is not the one issued, or already has a result",
+          stage
+      );
+  end
+
+  // the queue in ring order, ahead of the stages and behind the armed entry
+  for (genvar place = 0; place < 3; place++) begin : g_place
+    wire [5:0] slot = queue_slot[6*place+:6];
+    wire [5:0] slot_ahead = place == 0 ? armed_slot : queue_slot[6*place-6+:6];
+    wire ahead_valid = place == 0 ? armed : 1'b1;
+
+    ring_queued_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_valid[place] |-> slot_open[slot] && slot_offset[slot] < issued - 7'(stages) &&
+        (!ahead_valid || slot_offset[slot_ahead] < slot_offset[slot]))
+    else $error("plan ring: queued entry %0d is not open or out of ring order", place);
+  end
 
   ring_armed_open :
-  assert property (@(posedge clk) disable iff (!rst_n) armed |-> issued_open(
-      armed_slot
-  ) && !resolved[armed_slot] && !detected[armed_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> slot_open[armed_slot])
   else $error("plan ring: armed entry is not open");
 
   ring_record_released :
@@ -561,8 +605,10 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .llr_res_valid     (llr_res_valid),
     .llr_res_slot      (llr_res_slot),
     .llr_res_truncated (llr_res_truncated),
-    .reject_valid      (reject_valid),
-    .reject_slot       (reject_slot),
+    .val_reject_s3     (val_reject_s3),
+    .val_slot_s3       (val_slot_s3),
+    .arm_reject_late   (arm_reject_late),
+    .arm_slot          (arm_slot),
     .plan_rec_valid    (plan_rec_valid),
     .out_rec_ready     (out_rec_ready),
     .plan_rec          (plan_rec),
@@ -576,9 +622,13 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .val_s1            (val_s1),
     .val_s2            (val_s2),
     .val_s3            (val_s3),
-    .val_slot          (val_slot),
-    .arm_full          (arm_full),
-    .arm_slot          (arm_slot),
+    .val_slot_s0       (val_slot_s0),
+    .val_slot_s1       (val_slot_s1),
+    .val_slot_s2       (val_slot_s2),
+    .val_pass_s2       (val_pass_s2),
+    .val_pass_s3       (val_pass_s3),
+    .queue_valid       (queue_valid),
+    .queue_slot        (queue_slot),
     .det_armed         (det_armed)
 );
 

@@ -86,8 +86,11 @@ module erh_plan_checker (
   else $error("record changed before it was taken");
 
   // floor query answers move only two clocks after a query
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable({plan_occupied, plan_agc_hold}) |-> $past(det_floor_time_valid, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {plan_occupied, plan_agc_hold}
+  ) |-> $past(
+      det_floor_time_valid, 2
+  ))
   else $error("occupancy or AGC hold answer changed without a query two clocks before");
 
   // handshakes
@@ -127,3 +130,210 @@ module erh_plan_checker (
   else $error("armed entry is not committed");
 
 endmodule
+
+module erh_plan_ring_checker #(
+    parameter int QUEUE_DEPTH = 3
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      cfg_enable,
+    input logic [               6:0] issue_ptr,
+    input logic                      val_take,
+    input logic                      val_s0,
+    input logic                      val_s1,
+    input logic                      val_s2,
+    input logic                      val_s3,
+    input logic                      val_pass_s2,
+    input logic                      val_pass_s3,
+    input logic                      val_reject_s3,
+    input logic [               5:0] val_slot_s3,
+    input logic [               3:0] val_reason_s3,
+    input logic [   QUEUE_DEPTH-1:0] queue_valid,
+    input logic [ QUEUE_DEPTH*6-1:0] queue_slot,
+    input logic [QUEUE_DEPTH*32-1:0] queue_start,
+    input logic                      arm_passed,
+    input logic                      arm_late,
+    input logic                      arm_take,
+    input logic                      arm_reject_late,
+    input logic                      det_armed,
+    input logic                      det_arm_ready,
+    input logic [              31:0] det_search_time,
+    input logic                      plan_arm_valid,
+    input logic [               5:0] plan_arm_slot,
+    input logic [              63:0] rec_resolved,
+    input logic [               2:0] rec_outcome    [0:63],
+    input logic [               3:0] rec_reason     [0:63]
+);
+
+  `include "erh_defs.vh"
+
+  function automatic logic later(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] difference;
+    difference = a - b;
+    return difference != 32'd0 && !difference[31];
+  endfunction
+
+  function automatic int places(input logic [QUEUE_DEPTH-1:0] valid);
+    return $countones(valid);
+  endfunction
+
+  // slots in the order they were issued and checked, and the passed ones waiting
+  logic [6:0] checked;
+  logic [5:0] waiting[0:QUEUE_DEPTH];
+  int waiting_count;
+  logic started;
+
+  wire [3:0] in_flight = 4'(val_s0) + 4'(val_s1) + 4'(val_s2) + 4'(val_s3);
+  wire [3:0] claimed = 4'(places(
+      queue_valid
+  )) + 4'(val_s0) + 4'(val_s1) + 4'(val_pass_s2) + 4'(val_pass_s3);
+  wire queue_leave = arm_take || arm_reject_late;
+  wire [5:0] second_slot = queue_slot[11:6];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked <= 7'd0;
+      waiting_count <= 0;
+      started <= 1'b0;
+    end else begin
+      int count;
+      started <= 1'b1;
+      if (val_s3) checked <= checked + 7'd1;
+      count = waiting_count;
+      if (queue_leave && count > 0) begin
+        for (int index = 0; index < QUEUE_DEPTH; index++) waiting[index] <= waiting[index+1];
+        count--;
+      end
+      if (val_pass_s3) begin
+        waiting[count] <= val_slot_s3;
+        count++;
+      end
+      waiting_count <= count;
+    end
+  end
+
+  // checks in ring order, a read only while a place is free for every entry that may pass
+  ring_checked_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      7'(issue_ptr - checked) == 7'(in_flight) && (!val_s3 || val_slot_s3 == checked[5:0]))
+  else $error("plan ring: entry checked out of ring order");
+
+  ring_claims :
+  assert property (@(posedge clk) disable iff (!rst_n) claimed <= 4'(QUEUE_DEPTH))
+  else $error("plan ring: more entries queued or in the checks than the queue holds");
+
+  ring_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) val_take |-> claimed < 4'(QUEUE_DEPTH) && cfg_enable)
+  else $error("plan ring: entry read with no free place or with ENABLE 0");
+
+  // the queue: in ring order, nothing lost, duplicated or reordered
+  ring_queue_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((queue_valid + 1'b1) & queue_valid) == '0)
+  else $error("plan ring: gap in the queue");
+
+  ring_queue_model :
+  assert property (@(posedge clk) disable iff (!rst_n) places(queue_valid) == waiting_count)
+  else
+    $error(
+        "plan ring: %0d entries queued, %0d passed and not taken",
+        places(
+            queue_valid
+        ),
+        waiting_count
+    );
+
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_place
+    ring_queue_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_valid[place] |-> queue_slot[6*place+:6] == waiting[place])
+    else
+      $error(
+          "plan ring: place %0d holds slot %0d, %0d expected",
+          place,
+          queue_slot[6*place+:6],
+          waiting[place]
+      );
+  end
+
+  ring_leave_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_leave |-> queue_valid[0] && !(arm_take && arm_reject_late))
+  else $error("plan ring: take or rejection of an empty head");
+
+  // the head is judged on its own START
+  ring_head_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && queue_valid[0] |-> arm_passed == later(
+      $past(det_search_time), queue_start[31:0]
+  ))
+  else $error("plan ring: head judged late on a flag that is not its own");
+
+  ring_offer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_arm_valid |-> queue_valid[0] && plan_arm_slot == queue_slot[5:0] && !arm_late)
+  else $error("plan ring: head offered while late");
+
+  ring_reject_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_reject_late |-> arm_late && cfg_enable && !det_armed)
+  else
+    $error("plan ring: head rejected as late while an entry is armed, with ENABLE 0 or not late");
+
+  // the next entry is offered in the clock after a take or a rejection when it is not late
+  ring_next_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_leave && (queue_valid[1] || val_pass_s3) && cfg_enable |=>
+      queue_valid[0] && queue_slot[5:0] == $past(
+      queue_valid[1] ? second_slot : val_slot_s3
+  ) && (plan_arm_valid || arm_late || !cfg_enable))
+  else $error("plan ring: next entry not offered in the clock after the head left");
+
+  ring_passed_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      val_pass_s3 && !queue_valid[0] |=> queue_valid[0] && queue_slot[5:0] == $past(
+      val_slot_s3
+  ) && (plan_arm_valid || arm_late || !cfg_enable))
+  else $error("plan ring: entry passed into an empty queue and not offered in the next clock");
+
+  // an offer is withdrawn only when the head turns late, also when ENABLE falls
+  ring_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_arm_valid && !det_arm_ready |=> plan_arm_valid || arm_late)
+  else $error("plan ring: offer withdrawn with the head not late");
+
+  ring_armed_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_take |=> det_armed)
+  else $error("plan ring: take without the armed flag");
+
+  // every rejection leaves its record
+  ring_check_reject_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) val_reject_s3 |=> rec_resolved[$past(
+      val_slot_s3
+  )] && rec_outcome[$past(
+      val_slot_s3
+  )] == ERH_OUTCOME_REJECTED && rec_reason[$past(
+      val_slot_s3
+  )] == $past(
+      val_reason_s3
+  ))
+  else $error("plan ring: rejection at the checks without its record");
+
+  ring_late_reject_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_reject_late |=> rec_resolved[$past(
+      queue_slot[5:0]
+  )] && rec_outcome[$past(
+      queue_slot[5:0]
+  )] == ERH_OUTCOME_REJECTED && rec_reason[$past(
+      queue_slot[5:0]
+  )] == ERH_REASON_LATE)
+  else $error("plan ring: late rejection without its record");
+
+  ring_pass_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) val_pass_s3 |-> places(
+      queue_valid
+  ) - 32'(queue_leave) < QUEUE_DEPTH)
+  else $error("plan ring: entry passed with no free place");
+
+endmodule
+
+// bound here because the plan unit benches list this file but not the bind file
+bind erh_plan_ring erh_plan_ring_checker #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_ring_checker (.*);

@@ -81,7 +81,9 @@ Ordering and ownership
 ----------------------
 
 Plan entries are issued to the detector in ring order, one armed aperture at a
-time. The detector resolves every armed entry, detected or not, in issue order.
+time. Up to three validated entries wait in ``erh_plan`` behind the armed one,
+so that the next entry is offered from the clock after a take. The detector
+resolves every armed entry, detected or not, in issue order.
 A detected burst is handed to ``erh_sync``, which asks ``erh_llrbuf`` for a bank
 at the burst start. The answer is a bank in FILLING state or a drop. A filled
 bank becomes FULL, and the decoder takes FULL banks in fill order. After the
@@ -129,7 +131,7 @@ remain, each short:
 ======================================= ====================================================
 signal                                  reason
 ======================================= ====================================================
-``plan_arm_valid`` (plan to detector)   the AND of five register bits; a register would
+``plan_arm_valid`` (plan to detector)   an and-or of five register bits. A register would
                                         need the next values of CTRL.ENABLE and of the late
                                         check, or would move the arm by a clock
 ``out_hd_ready`` (output to decoder)    the state of the payload buffer's halves; the

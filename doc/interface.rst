@@ -363,9 +363,13 @@ bits  CTRL field   content
 1     AGC_ENABLE   1 lets the AGC loop adapt
 ===== ============ ======================================================
 
-While ENABLE is 0 no entry is validated or armed. Committed entries wait, and
-an entry already armed runs to its outcome. The other units run whatever the
-value of ENABLE.
+While ENABLE is 0 no entry is read for validation, no new entry is offered to
+the detector and no entry is rejected as late. Committed entries wait, and
+entries that have passed validation keep their places. An entry read before
+ENABLE fell finishes its checks, and its report can leave if it is rejected.
+An entry already offered to the detector when ENABLE falls is armed when the
+detector is ready, and an armed entry runs to its outcome. The other units run
+whatever the value of ENABLE.
 
 EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored
 as 16. The reset value of 16 passes extrinsics unscaled. The decoder carries
@@ -506,10 +510,12 @@ The host writes the four words of one or more free entries, then writes
 PLAN_PROD with the index one past the last of them. It learns of reports from
 the output stream and may read PLAN_CONS or take the REPORT interrupt to find
 free entries. Entries must be committed in aperture order, before the detector
-has passed their start. To keep the AGC gain constant over a burst, its entry
-must also be committed before sample ``START - 192`` enters the block
-(section Front-end conditioning). A later entry is searched normally, but the
-AGC may already have stepped on its first samples.
+has passed their start. An entry committed before sample ``START - 192``
+enters the block is offered to the detector before candidate START is
+evaluated, within the limits given in section Late entries, and the AGC gain
+stays constant over its burst (section Front-end conditioning). A later entry is
+searched from the clock in which it is offered, so its first candidates can be
+missed, and the AGC may already have stepped on its first samples.
 
 Refused writes
 ~~~~~~~~~~~~~~
@@ -567,32 +573,51 @@ Late entries
 ~~~~~~~~~~~~
 
 The detector publishes its search time (the earliest UW start whose statistic
-it has not yet produced, or a candidate it holds for the next entry) and a lower bound on the next UW start. The bound is
-the previous detected UW start plus that burst's length, or the end of the
-previous aperture when nothing was detected. When a capture ends while the bound
-lies beyond its last sample, the bound moves back to the first sample of the
-next capture, because a burst cut short by ``tlast`` occupies none of the
-samples after it. An entry is late, and rejected
-with reason 7, when the search time is later than its START and either no bound
-is in force or the search time is also later than the bound. This is the rule
-that the later of START and the bound has passed, with both times compared
-against the search time. A bound stops being in force when the search time is later than it
-by 2^30 samples or more. The late rule is applied once the previous entry has
-resolved. An entry must reach validation less than 2^31 samples (about 23 s at
-90 Msps) after its START, because an older START reads as a future one.
+it has not yet produced, or a candidate it holds for the next entry) and a
+lower bound on the next UW start. The bound is the previous detected UW start
+plus that burst's length, or the end of the previous aperture when nothing was
+detected. When a capture ends while the bound lies beyond its last sample, the
+bound moves back to the first sample of the next capture, because a burst cut
+short by ``tlast`` occupies none of the samples after it. An entry is late, and
+rejected with reason 7, when the search time is later than its START and
+either no bound is in force or the search time is also later than the bound.
+This is the rule that the later of START and the bound has passed, with both
+times compared against the search time. A bound stops being in force when the
+search time is later than it by 2^30 samples or more. The rule is judged on the
+search time and the bound of the previous clock, so an entry whose START the
+search time passed in that clock can still be armed. An entry must reach
+validation less than 2^31 samples (about 23 s at 90 Msps) after its START,
+because an older START reads as a future one.
 
-Checks 1 to 6 are made ahead of the detector. Up to three entries that have
-passed them wait behind the armed one in ring order, and the plan starts the
-checks of the next committed entry whenever fewer than three wait or are being
-checked, one entry every three clocks at most. The first waiting entry is
-offered to the detector from the clock after the armed one is taken, as soon as
-it is not late against the bound then in force. The detector can therefore arm
-it in the clock after the current one resolves, and no candidate is lost
-however short the current aperture is. Because the bound only moves forward, an
-entry that is not late against the old bound is not late against the new one
-either. The late rejection itself waits until the detector has resolved the
-previous entry and published its new bound, and the next waiting entry is
-offered in the clock after the rejection.
+Checks 1 to 6 are made ahead of the detector. Entries that pass them wait in
+ring order behind the armed entry, three at most. The plan reads the next
+committed entry for its checks in any clock in which fewer than three entries
+either wait or are under check and may still pass. An entry under check counts
+from the clock after its read. If it fails a check it stops counting in the
+third clock after its read, otherwise it counts until it is armed or rejected
+as late. The checks therefore take in up to one entry per clock. They read the
+entry words ahead of host reads and of the reads that build reports, but every
+host write of an entry word takes the entry words for two clocks.
+
+An entry that passes the checks is offered to the detector from the fifth clock
+after its read when no entry waits ahead of it, which for an entry committed
+into an idle plan is the sixth clock after its PLAN_PROD write is performed.
+Otherwise the first waiting entry is offered from the clock after the armed
+entry is taken, unless it is late. The detector can therefore arm it in the
+clock after the current entry resolves, and no candidate is lost however short
+the current aperture is. In a run of apertures of one sample each, the checks
+keep ahead of the detector while at most two rejected entries lie between
+consecutive entries of the run and no entry word is written while the run is
+checked.
+
+The late rejection of the first waiting entry waits until the armed entry has
+resolved and its new bound is in force, and is made in the clock after the
+result reaches the plan (``det_res_valid``). Consecutive late entries are
+rejected one per clock, and the next waiting entry is offered from the clock
+after each rejection. An entry that is not late against the bound in force
+before a result is not late after it either. A result only moves the bound
+forward, and a capture end moves it back no further than the sample after the
+capture's last sample, which the search time has not reached.
 
 Planned occupancy
 ~~~~~~~~~~~~~~~~~

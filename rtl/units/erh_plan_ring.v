@@ -246,6 +246,7 @@ module erh_plan_ring #(
   wire                          val_rd_req;
   wire                          val_rd_grant;
   wire                          scan_rd_req;
+  wire                          scan_urgent;
   wire                          scan_rd_grant;
   wire [    ERH_SLOT_WIDTH-1:0] release_slot = release_ptr[ERH_SLOT_WIDTH-1:0];
 
@@ -355,7 +356,7 @@ module erh_plan_ring #(
       {queue_valid, val_s0, val_s1, val_pass_s2, val_pass_s3}
   );
 
-  assign val_rd_req = cfg_enable & (issue_ptr != prod) & (queue_claimed < QUEUE_FULL);
+  assign val_rd_req = cfg_enable & (issue_ptr != prod) & (queue_claimed < QUEUE_FULL) & ~scan_urgent;
 
   // order reference of the entry in s1, forwarded from the passing entries ahead of it
   wire order_after_s2 = time_later(val_start_s1, val_start_s2);
@@ -590,7 +591,7 @@ module erh_plan_ring #(
   reg  release_wait;
   wire release_take = release_rd_grant;
 
-  assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot];
+  assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot] & ~scan_urgent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -683,7 +684,11 @@ module erh_plan_ring #(
   localparam [SCAN_STATE_WIDTH-1:0] SCAN_END = 3'd5;
   localparam [SCAN_STATE_WIDTH-1:0] SCAN_WAIT = 3'd6;
 
+  localparam SCAN_WAIT_WIDTH = 2;
+  localparam [SCAN_WAIT_WIDTH-1:0] SCAN_WAIT_LIMIT = 2'd2;
+
   reg [SCAN_STATE_WIDTH-1:0] scan_state;
+  reg [SCAN_WAIT_WIDTH-1:0] scan_wait;
   reg [TW-1:0] scan_start;
   reg [ERH_APLEN_WIDTH-1:0] scan_aplen;
   reg [ERH_KBITS_WIDTH-1:0] scan_kbits;
@@ -721,10 +726,15 @@ module erh_plan_ring #(
 
   assign scan_rd_req = (scan_state == SCAN_READ) & ~scan_behind;
 
+  // A scan read kept waiting for two clocks goes ahead of the checks and the report release, to
+  // bound the time the AGC hold is set while a START is read.
+  assign scan_urgent = scan_wait == SCAN_WAIT_LIMIT;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_ptr <= {PW{1'b0}};
       scan_state <= SCAN_IDLE;
+      scan_wait <= {SCAN_WAIT_WIDTH{1'b0}};
       scan_start <= {TW{1'b0}};
       scan_aplen <= {ERH_APLEN_WIDTH{1'b0}};
       scan_kbits <= {ERH_KBITS_WIDTH{1'b0}};
@@ -746,6 +756,11 @@ module erh_plan_ring #(
       plan_agc_hold <= 1'b0;
     end else begin
       query_s1 <= det_floor_time_valid;
+      if (scan_rd_req & ~scan_rd_grant) begin
+        if (~scan_urgent) scan_wait <= scan_wait + 1'b1;
+      end else begin
+        scan_wait <= {SCAN_WAIT_WIDTH{1'b0}};
+      end
       if (det_floor_time_valid) begin
         query_time <= det_floor_time;
       end

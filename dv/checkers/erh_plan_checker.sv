@@ -162,7 +162,11 @@ module erh_plan_ring_checker #(
     input logic [               5:0] plan_arm_slot,
     input logic [              63:0] rec_resolved,
     input logic [               2:0] rec_outcome    [0:63],
-    input logic [               3:0] rec_reason     [0:63]
+    input logic [               3:0] rec_reason     [0:63],
+    input logic                      scan_rd_req,
+    input logic                      scan_rd_grant,
+    input logic                      host_wr_en,
+    input logic                      host_rd_en
 );
 
   `include "erh_defs.vh"
@@ -332,6 +336,19 @@ module erh_plan_ring_checker #(
       queue_valid
   ) - 32'(queue_leave) < QUEUE_DEPTH)
   else $error("plan ring: entry passed with no free place");
+
+  // the occupancy scan waits at most two clocks for the checks and the report release
+  wire scan_kept_waiting = scan_rd_req && !scan_rd_grant && !host_wr_en && !host_rd_en && !host_wr_before;
+  logic host_wr_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_wr_before <= 1'b0;
+    else host_wr_before <= host_wr_en;
+  end
+
+  ring_scan_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) not (scan_kept_waiting [* 3]))
+  else $error("plan ring: occupancy read kept waiting by the checks or the report release");
 
 endmodule
 

@@ -596,8 +596,9 @@ either wait or are under check and may still pass. An entry under check counts
 from the clock after its read. If it fails a check it stops counting in the
 third clock after its read, otherwise it counts until it is armed or rejected
 as late. The checks therefore take in up to one entry per clock. They read the
-entry words ahead of host reads and of the reads that build reports, but every
-host write of an entry word takes the entry words for two clocks.
+entry words ahead of host reads and of the reads that build reports. Every
+host write of an entry word takes the entry words for two clocks, and a read
+for the planned occupancy that has waited two clocks goes ahead of the checks.
 
 An entry that passes the checks is offered to the detector from the fifth clock
 after its read when no entry waits ahead of it, which for an entry committed
@@ -606,7 +607,7 @@ Otherwise the first waiting entry is offered from the clock after the armed
 entry is taken, unless it is late. The detector can therefore arm it in the
 clock after the current entry resolves, and no candidate is lost however short
 the current aperture is. In a run of apertures of one sample each, the checks
-keep ahead of the detector while at most two rejected entries lie between
+keep ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
 checked.
 

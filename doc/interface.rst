@@ -600,14 +600,14 @@ entry words ahead of host reads and of the reads that build reports. Every
 host write of an entry word takes the entry words for two clocks, and a read
 for the planned occupancy that has waited two clocks goes ahead of the checks.
 
-An entry that passes the checks is offered to the detector from the fifth clock
-after its read when no entry waits ahead of it, which for an entry committed
-into an idle plan is the sixth clock after its PLAN_PROD write is performed.
-Otherwise the first waiting entry is offered from the clock after the armed
-entry is taken, unless it is late. The detector can therefore arm it in the
-clock after the current entry resolves, and no candidate is lost however short
-the current aperture is. In a run of apertures of one sample each, the checks
-keep ahead of the detector while at most one rejected entry lies between
+An entry that passes the checks and is not late is offered to the detector from
+the fifth clock after its read when no entry waits ahead of it, which for an
+entry committed into an idle plan is the sixth clock after its PLAN_PROD write
+is performed. Otherwise the first waiting entry is offered from the clock after
+the armed entry is taken, unless it is late. The detector can therefore arm it
+in the clock after the current entry resolves, and no candidate is lost however
+short the current aperture is. In a run of apertures of one sample each, the
+checks keep ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
 checked.
 

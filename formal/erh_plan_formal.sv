@@ -116,9 +116,11 @@ module erh_plan_formal #(
       .out_done_valid      (out_done_valid)
   );
 
-  // rejects are the plan's own outcome
-  wire              reject_valid = u_dut.reject_valid;
-  wire  [      5:0] reject_slot = u_dut.reject_slot;
+  // rejects are the plan's own outcome, at the checks and as late at the head of the queue
+  wire              check_reject = u_dut.val_reject_s3;
+  wire  [      5:0] check_slot = u_dut.val_slot_s3;
+  wire              late_reject = u_dut.arm_reject_late;
+  wire  [      5:0] late_slot = u_dut.arm_slot;
 
   wire  [      5:0] record_slot = plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
   wire  [      2:0] record_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
@@ -168,7 +170,7 @@ module erh_plan_formal #(
 
         if (committing[slot]) begin
           resolved[slot] <= 1'b0;
-        end else if (reject_valid && reject_slot == 6'(slot)) begin
+        end else if ((check_reject && check_slot == 6'(slot)) || (late_reject && late_slot == 6'(slot))) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_REJECTED;
         end else if (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected) begin
@@ -226,36 +228,56 @@ module erh_plan_formal #(
       assert (!plan_rec_valid || record_outcome == outcome[record_slot]);
       assert (!record_held_before || (plan_rec_valid && record_slot == record_slot_before &&
                                       record_outcome == record_outcome_before));
-      assert (!(reject_valid && det_res_valid && reject_slot == det_res_slot));
-      assert (!(reject_valid && sync_drop_valid && reject_slot == sync_drop_slot));
-      assert (!(reject_valid && llr_res_valid && reject_slot == llr_res_slot));
+      assert (!(check_reject && det_res_valid && check_slot == det_res_slot));
+      assert (!(check_reject && sync_drop_valid && check_slot == sync_drop_slot));
+      assert (!(check_reject && llr_res_valid && check_slot == llr_res_slot));
+      assert (!(check_reject && late_reject && check_slot == late_slot));
+      assert (!(late_reject && det_res_valid && late_slot == det_res_slot));
+      assert (!(late_reject && sync_drop_valid && late_slot == sync_drop_slot));
+      assert (!(late_reject && llr_res_valid && late_slot == llr_res_slot));
     end
   end
 
 
   // ring state that the proof relies on, itself proven
-  wire  [      6:0] release_ptr = u_dut.release_ptr;
-  wire  [      6:0] issue_ptr = u_dut.issue_ptr;
-  wire  [SLOTS-1:0] rec_resolved = u_dut.rec_resolved;
-  wire              val_busy = u_dut.val_busy;
-  wire              release_wait = u_dut.release_wait;
-  wire  [      5:0] val_slot = u_dut.val_slot;
-  wire              arm_full = u_dut.arm_full;
-  wire  [      5:0] arm_slot = u_dut.arm_slot;
-  wire  [      6:0] released = release_ptr - ring_cons;
-  wire  [      6:0] issued = issue_ptr - ring_cons;
-  logic [      6:0] slot_offset                        [0:SLOTS-1];
+  wire [6:0] release_ptr = u_dut.release_ptr;
+  wire [6:0] issue_ptr = u_dut.issue_ptr;
+  wire [SLOTS-1:0] rec_resolved = u_dut.rec_resolved;
+  wire release_wait = u_dut.release_wait;
+  wire [3:0] stage_valid = {u_dut.val_s3, u_dut.val_s2, u_dut.val_s1, u_dut.val_s0};
+  wire [5:0] stage_slot[0:3];
+  wire [2:0] queue_valid = u_dut.queue_valid;
+  wire [17:0] queue_slot = u_dut.queue_slot;
+  wire [6:0] released = release_ptr - ring_cons;
+  wire [6:0] issued = issue_ptr - ring_cons;
+  wire [2:0] stages = 3'($countones(stage_valid));
+  wire [2:0] claimed = 3'($countones(
+      queue_valid
+  )) + 3'(u_dut.val_s0) + 3'(u_dut.val_s1) + 3'(u_dut.val_pass_s2) + 3'(u_dut.val_pass_s3);
+  logic [6:0] slot_offset[0:SLOTS-1];
+  logic [SLOTS-1:0] slot_held;
 
+  assign stage_slot[0] = u_dut.val_slot_s0;
+  assign stage_slot[1] = u_dut.val_slot_s1;
+  assign stage_slot[2] = u_dut.val_slot_s2;
+  assign stage_slot[3] = u_dut.val_slot_s3;
+
+  // entries that the ring holds between issue and result
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_offset[slot] = {1'b0, 6'(6'(slot) - ring_cons[5:0])};
+      slot_held[slot]   = armed && armed_slot == 6'(slot);
+      for (int stage = 0; stage < 4; stage++) begin
+        if (stage_valid[stage] && stage_slot[stage] == 6'(slot)) slot_held[slot] = 1'b1;
+      end
+      for (int place = 0; place < 3; place++) begin
+        if (queue_valid[place] && queue_slot[6*place+:6] == 6'(slot)) slot_held[slot] = 1'b1;
+      end
     end
   end
 
   function automatic logic issued_open(input logic [5:0] slot);
-    logic [6:0] offset;
-    offset = {1'b0, 6'(slot - ring_cons[5:0])};
-    return offset >= released && offset < issued;
+    return slot_offset[slot] >= released && slot_offset[slot] < issued && !resolved[slot] && !detected[slot];
   endfunction
 
   always_comb begin
@@ -263,20 +285,29 @@ module erh_plan_formal #(
       assert (taken + {6'd0, plan_rec_valid} + {6'd0, release_wait} == release_ptr);
       assert (!(plan_rec_valid && release_wait));
       assert (released <= issued && issued <= pending);
-      assert (!(val_busy && arm_full));
-      assert ((u_dut.val_s0 + u_dut.val_s1 + u_dut.val_s2 + u_dut.val_s3) <= 3'd1);
+      assert (claimed <= 3'd3);
+      assert ((!queue_valid[1] || queue_valid[0]) && (!queue_valid[2] || queue_valid[1]));
       assert (u_dut.det_armed == armed);
-      if (val_busy) begin
-        assert (val_slot == 6'(issue_ptr - 7'd1) && issued_open(val_slot));
-        assert (!resolved[val_slot] && !detected[val_slot]);
-        assert (!armed || armed_slot != val_slot);
+      for (int stage = 0; stage < 4; stage++) begin
+        if (stage_valid[stage]) begin
+          assert (stage_slot[stage] == 6'(issue_ptr - 7'd1 - 7'($countones(
+              stage_valid & ((4'd1 << stage) - 4'd1)
+          ))));
+          assert (issued_open(stage_slot[stage]));
+        end
       end
-      if (arm_full) begin
-        assert (issued_open(arm_slot) && !resolved[arm_slot] && !detected[arm_slot]);
-        assert (!armed || armed_slot != arm_slot);
+      for (int place = 0; place < 3; place++) begin
+        if (queue_valid[place]) begin
+          assert (issued_open(queue_slot[6*place+:6]));
+          assert (slot_offset[queue_slot[6*place+:6]] < issued - 7'(stages));
+          if (place > 0)
+            assert (slot_offset[queue_slot[6*place-6+:6]] < slot_offset[queue_slot[6*place+:6]]);
+            else if (armed) assert (slot_offset[armed_slot] < slot_offset[queue_slot[5:0]]);
+        end
       end
       if (armed) begin
-        assert (issued_open(armed_slot) && !resolved[armed_slot] && !detected[armed_slot]);
+        assert (issued_open(armed_slot));
+        assert (slot_offset[armed_slot] < issued - 7'(stages));
       end
       if (plan_rec_valid || release_wait) begin
         assert (record_slot == 6'(release_ptr - 7'd1) && slot_offset[record_slot] < released);
@@ -287,6 +318,8 @@ module erh_plan_formal #(
           assert (rec_resolved[slot] == resolved[slot]);
           assert (!rec_resolved[slot] || u_dut.rec_outcome[slot] == outcome[slot]);
           assert (!(detected[slot] && resolved[slot]));
+          // nothing issued is lost on its way to a result
+          assert (resolved[slot] || detected[slot] || slot_held[slot]);
         end else begin
           assert (!rec_resolved[slot] && !detected[slot]);
         end

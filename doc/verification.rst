@@ -380,7 +380,7 @@ file                        bound to                            unit testbenches
 ``erh_iter_checker.sv``     ``erh_iter``                        decoder, cycle budget  yes
 ``erh_out_checker.sv``      ``erh_out``                                                yes
 ``erh_ram_1r1w_checker.sv`` ``erh_ram_1r1w``                    plan                   yes
-``erh_plan_checker.sv``     ``erh_plan``                        plan                   yes
+``erh_plan_checker.sv``     ``erh_plan``, ``erh_plan_ring``     plan                   yes
 ``erh_axil_checker.sv``     ``erh_plan``                        plan                   yes
 ``erh_formal_props.sv``     ``erh_llrbuf``, ``erh_plan_ring``   LLR buffer             yes
 =========================== =================================== ====================== =========
@@ -388,7 +388,9 @@ file                        bound to                            unit testbenches
 The top-level file list binds every checker, so every top-level test runs
 them on the build that its parameters select. The plan testbenches bind the
 plan and AXI4-Lite checkers from their own top modules, and
-``erh_plan_bind.sv`` binds them for the top level.
+``erh_plan_bind.sv`` binds them for the top level. The checker of the queue of
+validated entries is bound to ``erh_plan_ring`` in ``erh_plan_checker.sv``
+itself, so every file list that holds that file runs it.
 
 Two properties are narrower at the top level than in the unit testbenches,
 and the checker gives the reason beside each. The read and write of one row
@@ -1296,17 +1298,18 @@ a record waiting for ``out_rec_ready`` is held unchanged         slot and outcom
 a reject and another outcome never name one entry in one clock   record writers
 ================================================================ ===========================
 
-For the ordering task the reason code of the validation pipeline
-(``val_reason_s3``) and the late check (``arm_late``) are also replaced by
-free values in every clock. An entry can therefore pass validation, be
+For the ordering task the six check results of the validation pipeline
+(``val_modcod_bad_s2`` to ``val_order_bad_s2``) and the late check
+(``arm_late``) are also replaced by free values in every clock. An entry can therefore pass validation, be
 rejected, or turn late at any time, which includes every sequence the real
 checks produce. The entry words, the time comparisons and the size lookup
 then drive no property and are removed. The reach task keeps the real checks.
 
 The harness holds helper assertions on the ring state. They relate the
-release and issue indices, the validation pipeline, the entry waiting to be
-armed, the armed flag and the outcome flags and codes of every entry to the
-per-entry model. With them the assertions are inductive at depth 1, so the
+release and issue indices, the stages of the validation pipeline, the queue
+of validated entries, the armed flag and the outcome flags and codes of every
+entry to the per-entry model. One of them shows that every issued entry stays
+in a stage, in the queue or at the detector until it has a result. With them the assertions are inductive at depth 1, so the
 proof covers the wrap of the 7-bit indices and every ring occupancy. The
 inductive step is solved with bitwuzla, because yices had not finished it
 after 10 minutes and abc pdr had not converged after 18 minutes.

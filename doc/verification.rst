@@ -298,6 +298,9 @@ Test plan
    * - ``plan_hold``
      - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START and the report of the entry ahead at distances of 1 to 255 samples from the next START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
      - unit
+   * - ``plan_arming*``
+     - entries checked ahead of the detector and offered from the clock after the take of the one before, as soon as their checks had time (at most 8 clocks after the clock in which the start rule of the interface specification lets them begin), on chains of 12 to 20 entries with apertures of 1 to 5 samples resolved 4 to 8 clocks after each take, rejections of every reason between them, late entries alone and in runs with and without a bound in force (the next entry offered at the latest 3 clocks after the resolution, and 2 more for each further late entry), CTRL.ENABLE cleared with entries waiting and rejections waiting at the ring head, a reset with entries waiting and a write in the first clock after it, then 300 random entries, one report per entry in ring order throughout, across the wrap of the sample time on seed 2 and on the MAX_K = 2,048 build on seed 3
+     - unit
    * - ``plan_counters``
      - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half
      - unit

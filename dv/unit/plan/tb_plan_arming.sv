@@ -1,0 +1,1035 @@
+`timescale 1ns / 1ps
+module tb_plan_arming #(
+    parameter int MAX_K = 6144
+);
+  `include "erh_defs.vh"
+  `include "erh_regmap.vh"
+
+  localparam int MAX_ENTRIES = 1024;
+  localparam int NEVER = 1 << 30;
+  localparam int WAITING = 3;
+  localparam int CHECK_SPACING = 3;
+  // an entry must be offerable at the latest 8 clocks after the clock in which its checks may start
+  localparam int CHECK_CLOCKS = 8;
+  // a late rejection may take two clocks after the resolution or the rejection before it, and the
+  // next offer one more
+  localparam int LATE_STEP = 2;
+  localparam int RANDOM_ENTRIES = 300;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1.39 clk = ~clk;
+
+  logic awvalid = 0, awready, wvalid = 0, wready, bvalid, bready = 0;
+  logic [11:0] awaddr = 0, araddr = 0;
+  logic [31:0] wdata = 0, rdata;
+  logic [3:0] wstrb = 4'hf;
+  logic [1:0] bresp, rresp;
+  logic arvalid = 0, arready, rvalid, rready = 0;
+  logic irq;
+  logic cfg_agc_enable;
+  logic [15:0] cfg_agc_target, cfg_det_k, cfg_sync_timing, cfg_sync_phase;
+  logic [3:0] cfg_agc_shift, cfg_dc_shift, cfg_floor_shift;
+  logic [11:0] cfg_agc_gain_init;
+  logic [23:0] cfg_floor_init;
+  logic [7:0] cfg_floor_gate, cfg_det_energy, cfg_fade_level, cfg_ring_ratio;
+  logic [4:0] cfg_ext_scale, cfg_iter_cap;
+  logic plan_arm_valid, det_arm_ready = 0;
+  logic [5:0] plan_arm_slot;
+  logic [31:0] plan_arm_start;
+  logic [15:0] plan_arm_length, plan_arm_burst_len;
+  logic [3:0] plan_arm_modcod;
+  logic [4:0] plan_arm_size;
+  logic det_res_valid = 0;
+  logic [5:0] det_res_slot = 0;
+  logic [31:0] det_search_time = 0, det_bound = 0;
+  logic det_bound_valid = 0;
+  logic plan_occupied, plan_agc_hold;
+  logic plan_rec_valid, out_rec_ready = 0;
+  logic [160:0] plan_rec;
+  logic out_done_valid = 0;
+  logic [5:0] out_done_slot = 0;
+  logic [2:0] out_done_outcome = 0;
+  int errors = 0;
+  int seed = 1;
+
+  erh_plan #(.ENGINES(8), .MAX_K(MAX_K), .LLR_WIDTH(6)) dut (
+      .clk(clk), .rst_n(rst_n),
+      .s_axil_awvalid(awvalid), .s_axil_awready(awready), .s_axil_awaddr(awaddr), .s_axil_awprot(3'd0),
+      .s_axil_wvalid(wvalid), .s_axil_wready(wready), .s_axil_wdata(wdata), .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid), .s_axil_bready(bready), .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid), .s_axil_arready(arready), .s_axil_araddr(araddr), .s_axil_arprot(3'd0),
+      .s_axil_rvalid(rvalid), .s_axil_rready(rready), .s_axil_rdata(rdata), .s_axil_rresp(rresp),
+      .irq(irq),
+      .cfg_agc_enable(cfg_agc_enable), .cfg_agc_target(cfg_agc_target),
+      .cfg_agc_shift(cfg_agc_shift), .cfg_agc_gain_init(cfg_agc_gain_init), .cfg_dc_shift(cfg_dc_shift),
+      .cfg_floor_init(cfg_floor_init), .cfg_det_k(cfg_det_k),
+      .cfg_floor_shift(cfg_floor_shift), .cfg_floor_gate(cfg_floor_gate), .cfg_det_energy(cfg_det_energy),
+      .cfg_sync_timing(cfg_sync_timing), .cfg_sync_phase(cfg_sync_phase), .cfg_fade_level(cfg_fade_level),
+      .cfg_ring_ratio(cfg_ring_ratio), .cfg_ext_scale(cfg_ext_scale), .cfg_iter_cap(cfg_iter_cap),
+      .ing_time(32'd0), .ing_gain(12'h100), .ing_overrun_inc(1'b0), .ing_saturation_inc(1'b0),
+      .plan_arm_valid(plan_arm_valid), .det_arm_ready(det_arm_ready), .plan_arm_slot(plan_arm_slot),
+      .plan_arm_start(plan_arm_start), .plan_arm_length(plan_arm_length), .plan_arm_modcod(plan_arm_modcod),
+      .plan_arm_size(plan_arm_size), .plan_arm_burst_len(plan_arm_burst_len),
+      .det_res_valid(det_res_valid), .det_res_slot(det_res_slot), .det_res_detected(1'b0),
+      .det_res_uw_time(32'd0), .det_res_metric(32'd0), .det_bound(det_bound),
+      .det_bound_valid(det_bound_valid), .det_search_time(det_search_time), .det_floor_time(32'd0),
+      .det_floor_time_valid(1'b0), .plan_occupied(plan_occupied), .plan_agc_hold(plan_agc_hold),
+      .det_floor(24'h0),
+      .sync_drop_valid(1'b0), .sync_drop_slot(6'd0), .llr_res_valid(1'b0),
+      .llr_res_slot(6'd0), .llr_res_truncated(1'b0), .llr_bank_state(6'b000000),
+      .iter_busy(1'b0), .plan_rec_valid(plan_rec_valid), .out_rec_ready(out_rec_ready), .plan_rec(plan_rec),
+      .out_done_valid(out_done_valid), .out_done_slot(out_done_slot), .out_done_outcome(out_done_outcome));
+
+  bind erh_plan erh_plan_checker u_plan_checker (.*);
+  bind erh_plan erh_axil_checker u_axil_checker (.*);
+
+  int shown = 0;
+
+  function automatic void fail(input string message);
+    if (shown < 40) $display("check failed: %s", message);
+    shown++;
+    errors++;
+  endfunction
+
+  // missed offers are shown up to ten for each rule that required them
+  int missed_shown[5];
+
+  function automatic void fail_missed(input int rule, input string message);
+    if (missed_shown[rule] < 10) $display("check failed: %s", message);
+    missed_shown[rule]++;
+    errors++;
+  endfunction
+
+  `include "erh_plan_axil_tasks.svh"
+
+  // air interface tables
+  function automatic int block_size(input int index);
+    case (index)
+      0: return 256;     1: return 320;     2: return 384;     3: return 448;
+      4: return 512;     5: return 576;     6: return 640;     7: return 768;
+      8: return 896;     9: return 1024;    10: return 1152;   11: return 1280;
+      12: return 1408;   13: return 1536;   14: return 1792;   15: return 2048;
+      16: return 2304;   17: return 2560;   18: return 2816;   19: return 3072;
+      20: return 3328;   21: return 3584;   22: return 3840;   23: return 4096;
+      24: return 4352;   25: return 4608;   26: return 4864;   27: return 5120;
+      28: return 5376;   29: return 5632;   30: return 5888;   default: return 6144;
+    endcase
+  endfunction
+
+  function automatic int size_index(input int kbits);
+    for (int index = 0; index < 32; index++) if (block_size(index) == kbits) return index;
+    return -1;
+  endfunction
+
+  function automatic int kept(input int kbits, input int period, input int phase);
+    return (kbits - phase + period - 1) / period;
+  endfunction
+
+  function automatic int burst_samples(input int kbits, input int modcod);
+    int period;
+    int bits;
+    int coded;
+    int symbols;
+    bits = modcod < 5 ? 2 : modcod < 9 ? 3 : 4;
+    case (modcod)
+      0: period = 1;
+      1, 5: period = 2;
+      2, 6, 9: period = 4;
+      3, 7, 10: period = 6;
+      default: period = 8;
+    endcase
+    if (period == 1) coded = 3 * kbits + 12;
+    else coded = kbits + kept(kbits, period, 0) + kept(kbits, period, period / 2) + 12;
+    symbols = (coded + bits - 1) / bits;
+    return 2 * (64 + symbols + 8 * (symbols / 256));
+  endfunction
+
+  // sample times modulo 2^32
+  function automatic bit later(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] ahead;
+    ahead = a - b;
+    return ahead != 0 && !ahead[31];
+  endfunction
+
+  function automatic bit is_late(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid,
+                                 input logic [31:0] start);
+    return later(search, start) && (!bound_valid || later(search, bound));
+  endfunction
+
+  // entries in ring order since the last reset
+  logic [31:0] entry_start[MAX_ENTRIES];
+  logic [15:0] entry_length[MAX_ENTRIES];
+  logic [15:0] entry_kbits[MAX_ENTRIES];
+  logic [3:0] entry_modcod[MAX_ENTRIES];
+  logic [15:0] entry_terminal[MAX_ENTRIES];
+  logic [3:0] entry_reason[MAX_ENTRIES];
+  int entry_hold[MAX_ENTRIES];
+  logic [31:0] entry_end_search[MAX_ENTRIES];
+  logic [31:0] entry_end_bound[MAX_ENTRIES];
+  bit entry_end_bound_valid[MAX_ENTRIES];
+  int entry_mid_after[MAX_ENTRIES];
+  logic [31:0] entry_mid_search[MAX_ENTRIES];
+  int entry_commit[MAX_ENTRIES];
+  int entry_check[MAX_ENTRIES];
+  int entry_due[MAX_ENTRIES];
+  int entry_taken[MAX_ENTRIES];
+  int entry_resolved[MAX_ENTRIES];
+  int entry_gone[MAX_ENTRIES];
+  bit entry_late[MAX_ENTRIES];
+  bit entry_late_slow[MAX_ENTRIES];
+  bit entry_seen_late[MAX_ENTRIES];
+  bit entry_missed[MAX_ENTRIES];
+
+  // host side
+  int staged = 0;
+  bit reference_valid = 0;
+  logic [31:0] reference_start = 0;
+
+  // model, updated in the clock where each event is seen
+  int cycle = 0;
+  int committed = 0;
+  int reported = 0;
+  int done = 0;
+  bit enable = 0;
+  int enable_on = 0;
+  int enabled_upto = 0;
+  int next_check = 0;
+  int last_check = -NEVER;
+  int last_taken = -1;
+  int last_take_clock = -NEVER;
+  int last_resolution = 0;
+  int armed = -1;
+  int resolve_at = NEVER;
+  int mid_at = NEVER;
+  int late_next = -NEVER;
+  int late_floor = -NEVER;
+  int late_chain = 0;
+  int late_chain_from = 0;
+  bit bvalid_before = 0;
+  logic [31:0] search_before = 0, bound_before = 0;
+  bit bound_valid_before = 0;
+
+  // what the run has shown
+  int takes = 0;
+  int required_after_take = 0;
+  int met_after_take = 0;
+  int required_at_enable = 0;
+  int late_rejections = 0;
+  int check_rejections = 0;
+  int required_after_late = 0;
+  int enable_clears = 0;
+
+  task automatic model_reset();
+    committed = 0;
+    reported = 0;
+    done = 0;
+    enable = 0;
+    enable_on = 0;
+    enabled_upto = 0;
+    next_check = 0;
+    last_check = -NEVER;
+    last_taken = -1;
+    last_take_clock = -NEVER;
+    last_resolution = cycle;
+    armed = -1;
+    resolve_at = NEVER;
+    mid_at = NEVER;
+    late_next = -NEVER;
+    late_floor = -NEVER;
+    late_chain = 0;
+    bvalid_before = 0;
+  endtask
+
+  // next entry that passed checks 1 to 6 and is neither taken nor rejected as late
+  function automatic int waiting_after(input int index, input bit slow);
+    for (int next = index + 1; next < committed; next++)
+      if (entry_reason[next] == 0 && !(slow ? entry_late_slow[next] : entry_late[next])) return next;
+    return -1;
+  endfunction
+
+  function automatic bit resolved_by(input int clock);
+    return armed == -1 && last_resolution <= clock;
+  endfunction
+
+  function automatic int latest(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic observe_writes();
+    if (bvalid && !bvalid_before && bresp == 2'b00) begin
+      if (awaddr == ERH_REG_PLAN_PROD) begin
+        if (wdata[6:0] != 7'(staged % 128)) fail("PLAN_PROD written with an unexpected value");
+        while (committed < staged) begin
+          entry_commit[committed] = cycle;
+          committed++;
+        end
+      end else if (awaddr == ERH_REG_CTRL) begin
+        if (wdata[0] && !enable) enable_on = cycle;
+        if (!wdata[0] && enable) begin
+          // checks under way when ENABLE falls are taken as lost
+          for (int index = 0; index < next_check; index++)
+            if (entry_check[index] != NEVER && cycle < entry_due[index]) begin
+              for (int rest = index; rest < next_check; rest++) begin
+                entry_check[rest] = NEVER;
+                entry_due[rest] = NEVER;
+              end
+              next_check = index;
+              break;
+            end
+          last_check = -NEVER;
+          enable_clears++;
+        end
+        enable = wdata[0];
+      end
+    end
+    bvalid_before = bvalid;
+    if (enable) enabled_upto = committed;
+  endtask
+
+  task automatic resolve();
+    if (armed < 0) fail("resolution without an armed entry");
+    else begin
+      entry_resolved[armed] = cycle;
+      last_resolution = cycle;
+      armed = -1;
+      resolve_at = NEVER;
+      mid_at = NEVER;
+    end
+  endtask
+
+  // late rejections as early as the rule allows them, judged on the previous clock's search and bound
+  task automatic settle_late();
+    int next;
+    if (!enable || !resolved_by(cycle - 1)) return;
+    next = waiting_after(last_taken, 0);
+    while (next >= 0 && is_late(search_before, bound_before, bound_valid_before, entry_start[next])) begin
+      entry_late[next] = 1;
+      next = waiting_after(next, 0);
+    end
+  endtask
+
+  // late rejections as late as the bench allows them
+  task automatic settle_late_slow();
+    int next;
+    next = waiting_after(last_taken, 1);
+    if (!enable || !resolved_by(cycle) || next < 0 || cycle < late_next || cycle < entry_due[next]) return;
+    if (!is_late(det_search_time, det_bound, det_bound_valid, entry_start[next])) return;
+    entry_late_slow[next] = 1;
+    entry_gone[next] = cycle + LATE_STEP;
+    late_next = cycle + LATE_STEP;
+    late_floor = cycle + LATE_STEP + 1;
+    if (late_chain == 0) late_chain_from = last_resolution;
+    late_chain++;
+  endtask
+
+  function automatic bit offer_is(input int index);
+    return plan_arm_valid && plan_arm_slot == 6'(index % 64) && plan_arm_start == entry_start[index] &&
+        plan_arm_length == entry_length[index] && plan_arm_modcod == entry_modcod[index] &&
+        plan_arm_size == 5'(size_index(entry_kbits[index])) &&
+        plan_arm_burst_len == 16'(burst_samples(entry_kbits[index], entry_modcod[index]));
+  endfunction
+
+  task automatic check_offer();
+    int expected;
+    if (!plan_arm_valid) return;
+    expected = waiting_after(last_taken, 0);
+    if (!enable) fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0", plan_arm_slot, cycle));
+    if (expected < 0) begin
+      fail($sformatf("slot %0d offered in clock %0d with no entry waiting", plan_arm_slot, cycle));
+      return;
+    end
+    if (!offer_is(expected)) begin
+      for (int index = last_taken + 1; index < expected; index++)
+        if (entry_late[index] && plan_arm_slot == 6'(index % 64)) begin
+          fail($sformatf("slot %0d offered in clock %0d after it turned late", index % 64, cycle));
+          return;
+        end
+      fail($sformatf({"clock %0d: offered slot %0d start %h length %0d MODCOD %0d size %0d burst %0d, ",
+                      "expected slot %0d start %h length %0d MODCOD %0d size %0d burst %0d"},
+                     cycle, plan_arm_slot, plan_arm_start, plan_arm_length, plan_arm_modcod, plan_arm_size,
+                     plan_arm_burst_len, expected % 64, entry_start[expected], entry_length[expected],
+                     entry_modcod[expected], size_index(entry_kbits[expected]),
+                     burst_samples(entry_kbits[expected], entry_modcod[expected])));
+      return;
+    end
+    // an offer may stay up after it turns late, but only while the detector cannot take it
+    if (det_arm_ready && is_late(search_before, bound_before, bound_valid_before, entry_start[expected]))
+      fail($sformatf("slot %0d offered to a ready detector in clock %0d, late against the clock before",
+                     expected % 64, cycle));
+  endtask
+
+  // the entry that must be offered, and from which clock
+  task automatic require_offer();
+    int next;
+    int from;
+    int kind;
+    string rule;
+    next = waiting_after(last_taken, 1);
+    if (!enable || next < 0) return;
+    if (is_late(search_before, bound_before, bound_valid_before, entry_start[next])) return;
+    from = entry_due[next];
+    kind = 0;
+    rule = "its checks";
+    if (enable_on >= from) begin
+      from = enable_on;
+      kind = 1;
+      rule = "ENABLE set";
+    end
+    if (entry_seen_late[next] && last_resolution + 2 >= from) begin
+      from = last_resolution + 2;
+      kind = 2;
+      rule = "a new bound after it was late";
+    end
+    if (late_floor >= from) begin
+      from = late_floor;
+      kind = 3;
+      rule = $sformatf("%0d late rejections after the resolution in clock %0d", late_chain, late_chain_from);
+    end
+    if (last_take_clock + 1 >= from) begin
+      from = last_take_clock + 1;
+      kind = 4;
+      rule = $sformatf("the take of slot %0d", last_taken % 64);
+    end
+    if (cycle < from) return;
+    if (cycle == from) begin
+      if (from == last_take_clock + 1) required_after_take++;
+      else if (from == late_floor) required_after_late++;
+      else if (from == enable_on) required_at_enable++;
+    end
+    if (offer_is(next)) begin
+      if (cycle == from && from == last_take_clock + 1) met_after_take++;
+      return;
+    end
+    if (!entry_missed[next])
+      fail_missed(kind, $sformatf("slot %0d not offered in clock %0d, required from clock %0d by %s", next % 64, cycle,
+                                  from, rule));
+    entry_missed[next] = 1;
+  endtask
+
+  task automatic take();
+    int index;
+    index = waiting_after(last_taken, 0);
+    if (index < 0 || !offer_is(index)) begin
+      fail($sformatf("clock %0d: detector took slot %0d, which is not the waiting entry", cycle, plan_arm_slot));
+      index = -1;
+      for (int candidate = last_taken + 1; candidate < committed; candidate++)
+        if (6'(candidate % 64) == plan_arm_slot) begin
+          index = candidate;
+          break;
+        end
+      if (index < 0) return;
+    end
+    if (entry_taken[index] != NEVER) fail($sformatf("slot %0d armed twice", index % 64));
+    for (int skipped = last_taken + 1; skipped < index; skipped++)
+      if (entry_reason[skipped] == 0) begin
+        if (!entry_late[skipped]) fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
+        entry_late[skipped] = 1;
+        entry_late_slow[skipped] = 1;
+        entry_gone[skipped] = cycle;
+      end
+    entry_taken[index] = cycle;
+    last_taken = index;
+    last_take_clock = cycle;
+    armed = index;
+    resolve_at = cycle + entry_hold[index];
+    mid_at = entry_mid_after[index] > 0 && entry_mid_after[index] < entry_hold[index] ?
+        cycle + entry_mid_after[index] : NEVER;
+    late_next = -NEVER;
+    late_floor = -NEVER;
+    late_chain = 0;
+    takes++;
+  endtask
+
+  // checks start whenever fewer than three entries wait or are checked, three clocks apart
+  task automatic schedule_checks();
+    int count;
+    int from;
+    if (!enable || next_check >= committed) return;
+    if (entry_commit[next_check] > cycle || cycle < last_check + CHECK_SPACING) return;
+    count = 0;
+    from = next_check - WAITING < last_taken + 1 ? next_check - WAITING : last_taken + 1;
+    if (from < 0) from = 0;
+    for (int index = from; index < next_check; index++)
+      if (entry_reason[index] != 0) begin
+        if (cycle < entry_due[index]) count++;
+      end else if (index > last_taken && !(entry_late_slow[index] && cycle >= entry_gone[index])) count++;
+    if (count >= WAITING) return;
+    entry_check[next_check] = cycle;
+    entry_due[next_check] = cycle + CHECK_CLOCKS;
+    last_check = cycle;
+    next_check++;
+  endtask
+
+  task automatic check_record();
+    int index;
+    logic [2:0] outcome;
+    logic [3:0] reason;
+    logic [2:0] want_outcome;
+    logic [3:0] want_reason;
+    if (!(plan_rec_valid && out_rec_ready)) return;
+    index = reported;
+    reported++;
+    if (index >= committed) begin
+      fail($sformatf("record of slot %0d in clock %0d with no committed entry left", plan_rec[ERH_REC_SLOT_LSB+:6],
+                     cycle));
+      return;
+    end
+    outcome = plan_rec[ERH_REC_OUTCOME_LSB+:3];
+    reason = plan_rec[ERH_REC_REASON_LSB+:4];
+    if (plan_rec[ERH_REC_SLOT_LSB+:6] != 6'(index % 64) || plan_rec[ERH_REC_START_LSB+:32] != entry_start[index] ||
+        plan_rec[ERH_REC_APLEN_LSB+:16] != entry_length[index] ||
+        plan_rec[ERH_REC_TERMINAL_LSB+:16] != entry_terminal[index] ||
+        plan_rec[ERH_REC_KBITS_LSB+:16] != entry_kbits[index] || plan_rec[ERH_REC_MODCOD_LSB+:4] != entry_modcod[index])
+      fail($sformatf("record in clock %0d is slot %0d start %h, expected slot %0d start %h as committed", cycle,
+                     plan_rec[ERH_REC_SLOT_LSB+:6], plan_rec[ERH_REC_START_LSB+:32], index % 64, entry_start[index]));
+    if (entry_reason[index] != 0) begin
+      want_outcome = ERH_OUTCOME_REJECTED;
+      want_reason = entry_reason[index];
+      if (index >= enabled_upto)
+        fail($sformatf("slot %0d rejected with ENABLE 0 in every clock since its commit", index % 64));
+      check_rejections++;
+    end else if (entry_taken[index] != NEVER) begin
+      want_outcome = ERH_OUTCOME_NOT_DETECTED;
+      want_reason = ERH_REASON_NONE;
+      if (entry_resolved[index] >= cycle)
+        fail($sformatf("record of slot %0d in clock %0d before its resolution", index % 64, cycle));
+    end else begin
+      want_outcome = ERH_OUTCOME_REJECTED;
+      want_reason = ERH_REASON_LATE;
+      if (!entry_late[index]) begin
+        if (enable && resolved_by(cycle - 1) && waiting_after(last_taken, 0) == index &&
+            is_late(search_before, bound_before, bound_valid_before, entry_start[index]))
+          entry_late[index] = 1;
+        else fail($sformatf("slot %0d reported in clock %0d, neither armed nor late", index % 64, cycle));
+      end
+      late_rejections++;
+    end
+    if (outcome != want_outcome || reason != want_reason)
+      fail($sformatf("slot %0d outcome %0d reason %0d, expected %0d reason %0d", index % 64, outcome, reason,
+                     want_outcome, want_reason));
+  endtask
+
+  // detector, one entry at a time, resolved after its hold with the search time and bound it was given
+  task automatic drive_detector();
+    det_res_valid <= 0;
+    if (armed >= 0 && cycle + 1 == resolve_at) begin
+      det_res_valid <= 1;
+      det_res_slot <= 6'(armed % 64);
+      det_search_time <= entry_end_search[armed];
+      det_bound <= entry_end_bound[armed];
+      det_bound_valid <= entry_end_bound_valid[armed];
+    end else if (armed >= 0 && cycle + 1 == mid_at) begin
+      det_search_time <= entry_mid_search[armed];
+    end
+    det_arm_ready <= armed == -1;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+      det_arm_ready <= 0;
+      det_res_valid <= 0;
+    end else begin
+      observe_writes();
+      if (det_res_valid) resolve();
+      settle_late();
+      settle_late_slow();
+      check_offer();
+      require_offer();
+      begin
+        int next;
+        next = waiting_after(last_taken, 0);
+        if (next >= 0 && is_late(search_before, bound_before, bound_valid_before, entry_start[next]))
+          entry_seen_late[next] = 1;
+      end
+      if (plan_arm_valid && det_arm_ready) take();
+      schedule_checks();
+      check_record();
+      if (out_done_valid) done++;
+      drive_detector();
+    end
+    search_before = det_search_time;
+    bound_before = det_bound;
+    bound_valid_before = det_bound_valid;
+  end
+
+  // output side, with stalls
+  bit output_on = 1;
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed + 101);
+    forever begin
+      @(posedge clk);
+      out_done_valid <= 0;
+      out_rec_ready <= rst_n && output_on && $urandom_range(0, 3) != 0;
+      if (plan_rec_valid && out_rec_ready && rst_n) begin
+        logic [5:0] slot;
+        logic [2:0] outcome;
+        bit cut;
+        slot = plan_rec[ERH_REC_SLOT_LSB+:6];
+        outcome = plan_rec[ERH_REC_OUTCOME_LSB+:3];
+        cut = 0;
+        out_rec_ready <= 0;
+        repeat ($urandom_range(1, 4)) begin
+          @(posedge clk);
+          if (!rst_n) cut = 1;
+        end
+        if (!cut && rst_n) begin
+          out_done_valid <= 1;
+          out_done_slot <= slot;
+          out_done_outcome <= outcome;
+        end
+      end
+    end
+  end
+
+  // host
+  function automatic logic [3:0] checks_reason(input logic [31:0] start, input int length, input int kbits,
+                                               input int modcod);
+    if (modcod >= 12) return ERH_REASON_MODCOD;
+    if (size_index(kbits) < 0) return ERH_REASON_SIZE_UNLISTED;
+    if (kbits > MAX_K) return ERH_REASON_SIZE_ABOVE_MAX;
+    if (length == 0) return ERH_REASON_APLEN_ZERO;
+    if (length > ERH_APERTURE_MAX) return ERH_REASON_APLEN_LONG;
+    if (reference_valid && !later(start, reference_start)) return ERH_REASON_ORDER;
+    return ERH_REASON_NONE;
+  endfunction
+
+  task automatic stage(input logic [31:0] start, input int length, input int kbits, input int modcod,
+                       input int hold, output int index);
+    int slot;
+    while (staged - done >= 64) @(posedge clk);
+    index = staged;
+    slot = index % 64;
+    entry_start[index] = start;
+    entry_length[index] = 16'(length);
+    entry_kbits[index] = 16'(kbits);
+    entry_modcod[index] = 4'(modcod);
+    entry_terminal[index] = 16'(index) ^ 16'h5a00;
+    entry_reason[index] = checks_reason(start, length, kbits, modcod);
+    if (entry_reason[index] == 0) begin
+      reference_valid = 1;
+      reference_start = start;
+    end
+    entry_hold[index] = hold;
+    entry_end_search[index] = start + length;
+    entry_end_bound[index] = start + length;
+    entry_end_bound_valid[index] = 1;
+    entry_mid_after[index] = 0;
+    entry_mid_search[index] = 0;
+    entry_commit[index] = NEVER;
+    entry_check[index] = NEVER;
+    entry_due[index] = NEVER;
+    entry_taken[index] = NEVER;
+    entry_resolved[index] = NEVER;
+    entry_gone[index] = NEVER;
+    entry_late[index] = 0;
+    entry_late_slow[index] = 0;
+    entry_seen_late[index] = 0;
+    entry_missed[index] = 0;
+    write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16), start);
+    write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 4), 32'(length));
+    write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 8), {12'd0, 4'(modcod), 16'(kbits)});
+    write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 12), {16'd0, entry_terminal[index]});
+    staged++;
+  endtask
+
+  function automatic int valid_size();
+    return block_size($urandom_range(0, MAX_K >= 6144 ? 31 : 15));
+  endfunction
+
+  task automatic stage_valid(input logic [31:0] start, input int length, input int hold, output int index);
+    stage(start, length, valid_size(), $urandom_range(0, 11), hold, index);
+  endtask
+
+  task automatic commit();
+    write_reg(ERH_REG_PLAN_PROD, 32'(staged % 128));
+  endtask
+
+  task automatic set_enable(input bit value);
+    write_reg(ERH_REG_CTRL, {31'd0, value});
+  endtask
+
+  task automatic wait_settled();
+    int guard;
+    guard = 0;
+    while ((reported < staged || armed != -1) && guard < 40000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (reported < staged) fail($sformatf("%0d of %0d entries reported", reported, staged));
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic wait_taken(input int index);
+    int guard;
+    guard = 0;
+    while (entry_taken[index] == NEVER && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (entry_taken[index] == NEVER) fail($sformatf("slot %0d never armed", index % 64));
+  endtask
+
+  task automatic set_detector(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
+    @(posedge clk);
+    det_search_time <= search;
+    det_bound <= bound;
+    det_bound_valid <= bound_valid;
+    @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    @(posedge clk);
+    rst_n <= 0;
+    staged = 0;
+    reference_valid = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic expect_reg(input [11:0] address, input [31:0] expected, input string what);
+    logic [31:0] data;
+    read_reg(address, data);
+    if (data !== expected) fail($sformatf("%s reads %h, expected %h", what, data, expected));
+  endtask
+
+  // next START well ahead of everything planned
+  logic [31:0] plan_time;
+
+  function automatic logic [31:0] ahead(input int gap);
+    plan_time = plan_time + gap;
+    return plan_time;
+  endfunction
+
+  // scenarios
+  task automatic chain(input int count, input int first_hold);
+    int index;
+    for (int n = 0; n < count; n++)
+      stage_valid(ahead(200), $urandom_range(1, 5), n == 0 ? first_hold : $urandom_range(4, 8), index);
+    commit();
+    wait_settled();
+  endtask
+
+  task automatic chain_with_rejects();
+    int index;
+    stage_valid(ahead(200), 5, 60, index);
+    stage_valid(ahead(200), 3, 5, index);
+    stage(ahead(200), 4, 1024, 12, 5, index);
+    stage_valid(ahead(200), 1, 6, index);
+    stage(ahead(200), 4, 300, 3, 5, index);
+    stage_valid(ahead(200), 2, 4, index);
+    stage(ahead(200), 0, 512, 1, 5, index);
+    stage(ahead(200), 2049, 512, 1, 5, index);
+    stage_valid(ahead(200), 5, 8, index);
+    stage_valid(plan_time, 4, 5, index);
+    stage_valid(ahead(200), 4, 7, index);
+    stage(ahead(200), 4, 6400, 0, 5, index);
+    stage(ahead(200), 4, 256, 15, 5, index);
+    if (MAX_K < 6144) stage(ahead(200), 4, 4096, 2, 5, index);
+    stage_valid(ahead(200), 3, 4, index);
+    stage_valid(ahead(200), 3, 8, index);
+    stage_valid(plan_time - 50, 4, 5, index);
+    stage_valid(ahead(200), 1, 6, index);
+    stage(ahead(200), 65535, 384, 4, 5, index);
+    stage_valid(ahead(200), 5, 5, index);
+    stage_valid(ahead(200), 5, 4, index);
+    commit();
+    wait_settled();
+  endtask
+
+  task automatic late_entries();
+    int first;
+    int index;
+    logic [31:0] base;
+
+    // late at the resolution alone, then three in a row behind a search that moved while held
+    base = ahead(1000);
+    stage_valid(base, 100, 20, first);
+    entry_end_search[first] = base + 150;
+    stage_valid(base + 120, 8, 5, index);
+    stage_valid(base + 400, 8, 6, index);
+    base = ahead(1000);
+    stage_valid(base, 64, 14, first);
+    entry_end_search[first] = base + 300;
+    entry_mid_after[first] = 6;
+    entry_mid_search[first] = base + 300;
+    stage_valid(base + 100, 8, 5, index);
+    stage_valid(base + 150, 8, 5, index);
+    stage_valid(base + 299, 8, 5, index);
+    stage_valid(base + 300, 8, 6, index);
+    stage_valid(base + 600, 8, 5, index);
+
+    // no bound in force, and an entry out of order behind a late one
+    base = ahead(1200);
+    stage_valid(base, 10, 6, first);
+    entry_end_search[first] = base + 40;
+    entry_end_bound_valid[first] = 0;
+    stage_valid(base + 20, 4, 5, index);
+    stage_valid(base + 20, 4, 5, index);
+    stage_valid(base + 30, 4, 5, index);
+    stage_valid(base + 500, 4, 5, index);
+    plan_time = base + 500;
+    commit();
+    wait_settled();
+
+    // late against the bound in force while held, not against the new one
+    base = ahead(1000);
+    stage_valid(base, 2000, 40, first);
+    entry_mid_after[first] = 10;
+    entry_mid_search[first] = base + 500;
+    stage_valid(base + 300, 4, 6, index);
+    stage_valid(base + 2500, 4, 6, index);
+    plan_time = base + 2500;
+    commit();
+    wait_settled();
+
+    // late at the ring head with nothing armed
+    base = ahead(1000);
+    set_detector(base + 100, base + 50, 1);
+    stage_valid(base + 60, 4, 5, index);
+    stage_valid(base + 80, 4, 5, index);
+    stage_valid(base + 400, 4, 5, index);
+    plan_time = base + 400;
+    commit();
+    wait_settled();
+  endtask
+
+  task automatic enable_toggles();
+    int first;
+    int index;
+    logic [31:0] base;
+
+    // ENABLE cleared with three entries waiting behind a held one
+    stage_valid(ahead(500), 5, 150, first);
+    stage_valid(ahead(200), 4, 5, index);
+    stage_valid(ahead(200), 4, 6, index);
+    stage_valid(ahead(200), 4, 7, index);
+    stage(ahead(200), 4, 1024, 12, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    stage(ahead(200), 0, 1024, 2, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    commit();
+    wait_taken(first);
+    repeat (40) @(posedge clk);
+    set_enable(0);
+    stage_valid(ahead(200), 4, 5, index);
+    stage(ahead(200), 4, 300, 2, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    commit();
+    while (entry_resolved[first] == NEVER) @(posedge clk);
+    repeat (60) @(posedge clk);
+    set_enable(1);
+    wait_settled();
+
+    // rejections at the ring head wait for ENABLE
+    set_enable(0);
+    base = ahead(1000);
+    set_detector(base + 100, base + 50, 1);
+    stage(base + 10, 4, 1024, 13, 5, index);
+    stage_valid(base + 60, 4, 5, index);
+    stage_valid(base + 400, 4, 5, index);
+    plan_time = base + 400;
+    commit();
+    repeat (100) @(posedge clk);
+    if (reported != staged - 3) fail("a report left while ENABLE was 0");
+    set_enable(1);
+    wait_settled();
+  endtask
+
+  task automatic reset_with_entries();
+    int first;
+    int index;
+    int clocks;
+    stage_valid(ahead(500), 5, 300, first);
+    stage_valid(ahead(200), 4, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    stage(ahead(200), 0, 1024, 2, 5, index);
+    commit();
+    wait_taken(first);
+    repeat (40) @(posedge clk);
+
+    // the first write is presented in the first clock after the reset
+    @(posedge clk);
+    rst_n <= 0;
+    staged = 0;
+    reference_valid = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+    awvalid <= 1;
+    awaddr <= ERH_REG_PLAN_BASE;
+    wvalid <= 1;
+    wdata <= 32'h1234_5678;
+    wstrb <= 4'hf;
+    clocks = 0;
+    fork
+      begin
+        do begin
+          @(posedge clk);
+          clocks++;
+        end while (!awready);
+        awvalid <= 0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 0;
+      end
+    join
+    bready <= 1;
+    do @(posedge clk); while (!bvalid);
+    if (bresp !== 2'b00) fail($sformatf("first write after the reset answered %0d", bresp));
+    bready <= 0;
+    $display("first write after the reset taken %0d clocks after the release", clocks);
+    expect_reg(ERH_REG_PLAN_BASE, 32'h1234_5678, "entry 0 START written after the reset");
+    expect_reg(ERH_REG_PLAN_PROD, 32'd0, "PLAN_PROD after the reset");
+    expect_reg(ERH_REG_PLAN_CONS, 32'd0, "PLAN_CONS after the reset");
+    expect_reg(ERH_REG_PLAN_BASE + 12'h34, 32'd0, "entry 3 APLEN after the reset");
+
+    // nothing is offered until entries are committed again
+    set_enable(1);
+    repeat (100) @(posedge clk);
+    if (reported != 0) fail("a report left after the reset");
+    stage_valid(ahead(500), 4, 6, index);
+    stage_valid(ahead(200), 4, 5, index);
+    stage_valid(ahead(200), 4, 5, index);
+    commit();
+    wait_settled();
+  endtask
+
+  task automatic random_traffic(input int count);
+    logic [31:0] origin;
+    logic [31:0] search;
+    int previous;
+    bit previous_late;
+    int batch_first;
+    int made;
+    origin = seed % 2 == 1 ? 32'h0040_0000 : 32'hfffe_0000;
+    do_reset();
+    set_detector(origin, origin, 0);
+    set_enable(1);
+    plan_time = origin + 1000;
+    search = origin;
+    previous = -1;
+    previous_late = 0;
+    made = 0;
+    while (made < count) begin
+      int batch;
+      bit late_open;
+      batch = $urandom_range(1, 12);
+      batch_first = staged;
+      late_open = 0;
+      for (int n = 0; n < batch && made < count; n++) begin
+        int kind;
+        int index;
+        int hold;
+        int pick;
+        kind = $urandom_range(0, 99);
+        pick = $urandom_range(0, 9);
+        hold = pick == 0 ? $urandom_range(1, 3) : pick < 8 ? $urandom_range(4, 8) : $urandom_range(9, 80);
+        if (kind < 12) begin
+          case ($urandom_range(0, MAX_K < 6144 ? 4 : 3))
+            0: stage(plan_time + 7, 16, valid_size(), $urandom_range(12, 15), hold, index);
+            1: stage(plan_time + 7, 16, 256 + 64 * $urandom_range(0, 3) + 1, 1, hold, index);
+            2: stage(plan_time + 7, 0, valid_size(), 3, hold, index);
+            3: stage(plan_time + 7, $urandom_range(2049, 65535), valid_size(), 4, hold, index);
+            default: stage(plan_time + 7, 16, block_size($urandom_range(16, 31)), 5, hold, index);
+          endcase
+        end else if (kind < 17 && reference_valid) begin
+          stage_valid(reference_start - $urandom_range(0, 300), $urandom_range(1, 64), hold, index);
+        end else if (kind < 30 && !late_open && previous >= batch_first && !previous_late) begin
+          // the entry before ends its search past its own bound, and this one starts inside that gap
+          entry_end_search[previous] = entry_end_bound[previous] + $urandom_range(2, 300);
+          if ($urandom_range(0, 1) == 1) begin
+            entry_mid_after[previous] = $urandom_range(1, 20);
+            entry_mid_search[previous] = entry_end_search[previous];
+          end
+          search = entry_end_search[previous];
+          previous_late = 1;
+          stage_valid(reference_start + $urandom_range(1, search - reference_start - 1), $urandom_range(1, 64), hold,
+                      index);
+          late_open = reference_start + 1 != search;
+        end else if (kind < 45 && late_open) begin
+          stage_valid(reference_start + $urandom_range(1, search - reference_start - 1), $urandom_range(1, 64), hold,
+                      index);
+          late_open = reference_start + 1 != search;
+        end else begin
+          logic [31:0] start;
+          start = later(search, reference_start) ? search : reference_start + 1;
+          start = start + $urandom_range(0, 300);
+          stage_valid(start, $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(1, 2048), hold, index);
+          search = entry_end_search[index];
+          previous = index;
+          previous_late = 0;
+          late_open = 0;
+        end
+        plan_time = later(search, reference_start) ? search : reference_start;
+        made++;
+      end
+      commit();
+      if ($urandom_range(0, 7) == 0) begin
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+        set_enable(0);
+        repeat ($urandom_range(0, 60)) @(posedge clk);
+        set_enable(1);
+      end
+      if ($urandom_range(0, 5) == 0) begin
+        output_on = 0;
+        repeat ($urandom_range(10, 200)) @(posedge clk);
+        output_on = 1;
+      end
+      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 150) : 0) @(posedge clk);
+    end
+    wait_settled();
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    do_reset();
+    plan_time = 32'h0010_0000;
+    set_detector(plan_time, plan_time, 0);
+    set_enable(1);
+
+    // chains behind a long first search, and from an empty queue
+    chain(16, 60);
+    chain(12, 6);
+    chain(20, 40);
+    chain_with_rejects();
+    chain_with_rejects();
+    late_entries();
+    enable_toggles();
+    reset_with_entries();
+    random_traffic(RANDOM_ENTRIES);
+
+    $display("%0d takes, %0d offers required in the clock after a take, %0d of them made then",
+             takes, required_after_take, met_after_take);
+    $display("%0d offers required in the clock ENABLE was set, %0d check rejections, %0d late rejections",
+             required_at_enable, check_rejections, late_rejections);
+    $display("%0d offers required after late rejections", required_after_late);
+    if (required_after_take < 150) fail($sformatf("only %0d offers required in the clock after a take",
+                                                  required_after_take));
+    if (late_rejections < 20) fail($sformatf("only %0d late rejections", late_rejections));
+    if (check_rejections < 30) fail($sformatf("only %0d check rejections", check_rejections));
+    if (required_after_late < 10) fail($sformatf("only %0d offers required after late rejections",
+                                                 required_after_late));
+    if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $display("%0d checks failed", errors);
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (2000000) @(posedge clk);
+    $error("watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+endmodule

@@ -8,12 +8,10 @@ module tb_plan_arming #(
   localparam int MAX_ENTRIES = 1024;
   localparam int NEVER = 1 << 30;
   localparam int WAITING = 3;
-  localparam int CHECK_SPACING = 3;
-  // an entry must be offerable at the latest 8 clocks after the clock in which its checks may start
-  localparam int CHECK_CLOCKS = 8;
-  // a late rejection may take two clocks after the resolution or the rejection before it, and the
-  // next offer one more
-  localparam int LATE_STEP = 2;
+  localparam int CHECK_CLOCKS = 5;
+  // a late rejection that no result paces (ring head late with nothing armed, checks still running, ENABLE
+  // just set) has no specified clock, so it is allowed up to two clocks after the earliest one
+  localparam int LATE_ALLOWANCE = 2;
   localparam int RANDOM_ENTRIES = 300;
 
   logic clk = 0;
@@ -83,6 +81,7 @@ module tb_plan_arming #(
 
   bind erh_plan erh_plan_checker u_plan_checker (.*);
   bind erh_plan erh_axil_checker u_axil_checker (.*);
+  bind erh_plan_entries tb_plan_arming_probe u_arming_probe (.*);
 
   int shown = 0;
 
@@ -171,20 +170,28 @@ module tb_plan_arming #(
   int entry_mid_after[MAX_ENTRIES];
   logic [31:0] entry_mid_search[MAX_ENTRIES];
   int entry_commit[MAX_ENTRIES];
-  int entry_check[MAX_ENTRIES];
-  int entry_due[MAX_ENTRIES];
+  int entry_read[MAX_ENTRIES];
   int entry_taken[MAX_ENTRIES];
   int entry_resolved[MAX_ENTRIES];
   int entry_gone[MAX_ENTRIES];
+  int entry_gone_latest[MAX_ENTRIES];
   bit entry_late[MAX_ENTRIES];
-  bit entry_late_slow[MAX_ENTRIES];
-  bit entry_seen_late[MAX_ENTRIES];
   bit entry_missed[MAX_ENTRIES];
+  bit entry_read_missed[MAX_ENTRIES];
+  bit entry_early[MAX_ENTRIES];
 
   // host side
   int staged = 0;
   bit reference_valid = 0;
   logic [31:0] reference_start = 0;
+
+  // entry word port, mirrored by the probe bound into erh_plan_entries
+  logic probe_read = 0;
+  logic [5:0] probe_read_slot = 0;
+  logic probe_scan_request = 0;
+  logic probe_scan_grant = 0;
+  logic probe_host_write = 0;
+  bit scan_request_1 = 0, scan_request_2 = 0, host_write_1 = 0;
 
   // model, updated in the clock where each event is seen
   int cycle = 0;
@@ -193,32 +200,40 @@ module tb_plan_arming #(
   int done = 0;
   bit enable = 0;
   int enable_on = 0;
-  int enabled_upto = 0;
   int next_check = 0;
-  int last_check = -NEVER;
-  int last_taken = -1;
-  int last_take_clock = -NEVER;
+  int last_left = -1;
+  int last_left_clock = -NEVER;
+  int last_left_latest = -NEVER;
+  bit last_left_take = 0;
+  bit last_left_exact = 0;
   int last_resolution = 0;
   int armed = -1;
   int resolve_at = NEVER;
   int mid_at = NEVER;
-  int late_next = -NEVER;
-  int late_floor = -NEVER;
+  int unsure_until = -NEVER;
   int late_chain = 0;
   int late_chain_from = 0;
+  int offered_before = -1;
+  int held = -1;
   bit bvalid_before = 0;
   logic [31:0] search_before = 0, bound_before = 0;
   bit bound_valid_before = 0;
 
   // what the run has shown
   int takes = 0;
+  int reads = 0;
+  int excused_reads = 0;
   int required_after_take = 0;
   int met_after_take = 0;
+  int required_after_checks = 0;
   int required_at_enable = 0;
   int late_rejections = 0;
+  int exact_late_rejections = 0;
   int check_rejections = 0;
   int required_after_late = 0;
   int enable_clears = 0;
+  int held_at_clear = 0;
+  int held_takes = 0;
 
   task automatic model_reset();
     committed = 0;
@@ -226,34 +241,37 @@ module tb_plan_arming #(
     done = 0;
     enable = 0;
     enable_on = 0;
-    enabled_upto = 0;
     next_check = 0;
-    last_check = -NEVER;
-    last_taken = -1;
-    last_take_clock = -NEVER;
+    last_left = -1;
+    last_left_clock = -NEVER;
+    last_left_latest = -NEVER;
+    last_left_take = 0;
+    last_left_exact = 0;
     last_resolution = cycle;
     armed = -1;
     resolve_at = NEVER;
     mid_at = NEVER;
-    late_next = -NEVER;
-    late_floor = -NEVER;
+    unsure_until = -NEVER;
     late_chain = 0;
+    offered_before = -1;
+    held = -1;
     bvalid_before = 0;
   endtask
 
   // next entry that passed checks 1 to 6 and is neither taken nor rejected as late
-  function automatic int waiting_after(input int index, input bit slow);
+  function automatic int waiting_after(input int index);
     for (int next = index + 1; next < committed; next++)
-      if (entry_reason[next] == 0 && !(slow ? entry_late_slow[next] : entry_late[next])) return next;
+      if (entry_reason[next] == 0 && !entry_late[next]) return next;
     return -1;
   endfunction
 
-  function automatic bit resolved_by(input int clock);
-    return armed == -1 && last_resolution <= clock;
-  endfunction
-
-  function automatic int latest(input int a, input int b);
-    return a > b ? a : b;
+  // entries that wait or are under check and may still pass
+  function automatic int counted(input int clock);
+    int count;
+    count = 0;
+    for (int index = last_left + 1; index < next_check; index++)
+      if (entry_read[index] < clock && (entry_reason[index] == 0 || clock <= entry_read[index] + 2)) count++;
+    return count;
   endfunction
 
   task automatic observe_writes();
@@ -265,26 +283,53 @@ module tb_plan_arming #(
           committed++;
         end
       end else if (awaddr == ERH_REG_CTRL) begin
-        if (wdata[0] && !enable) enable_on = cycle;
+        if (wdata[0] && !enable) begin
+          enable_on = cycle;
+          held = -1;
+        end
         if (!wdata[0] && enable) begin
-          // checks under way when ENABLE falls are taken as lost
-          for (int index = 0; index < next_check; index++)
-            if (entry_check[index] != NEVER && cycle < entry_due[index]) begin
-              for (int rest = index; rest < next_check; rest++) begin
-                entry_check[rest] = NEVER;
-                entry_due[rest] = NEVER;
-              end
-              next_check = index;
-              break;
-            end
-          last_check = -NEVER;
+          held = offered_before;
+          if (held >= 0) held_at_clear++;
           enable_clears++;
         end
         enable = wdata[0];
       end
     end
     bvalid_before = bvalid;
-    if (enable) enabled_upto = committed;
+  endtask
+
+  // reads for the checks, in ring order, whenever fewer than three entries count
+  task automatic observe_read();
+    int count;
+    bit excused;
+    count = counted(cycle);
+    if (probe_read) begin
+      if (!enable) fail($sformatf("slot %0d read for its checks in clock %0d while ENABLE is 0", probe_read_slot, cycle));
+      if (next_check >= committed) begin
+        fail($sformatf("slot %0d read for its checks in clock %0d with no committed entry left", probe_read_slot,
+                       cycle));
+        return;
+      end
+      if (probe_read_slot != 6'(next_check % 64))
+        fail($sformatf("slot %0d read for its checks in clock %0d, slot %0d expected", probe_read_slot, cycle,
+                       next_check % 64));
+      else if (count >= WAITING)
+        fail($sformatf("slot %0d read for its checks in clock %0d with %0d entries waiting or under check",
+                       probe_read_slot, cycle, count));
+      entry_read[next_check] = cycle;
+      next_check++;
+      reads++;
+    end else if (enable && next_check < committed && count < WAITING) begin
+      // a host write takes the port for two clocks, and an occupancy read that waited two clocks goes first
+      excused = probe_host_write || host_write_1 || (probe_scan_grant && scan_request_1 && scan_request_2) ||
+          cycle <= unsure_until;
+      if (excused) excused_reads++;
+      else if (!entry_read_missed[next_check]) begin
+        fail_missed(0, $sformatf("slot %0d not read for its checks in clock %0d with %0d entries waiting or under check",
+                                 next_check % 64, cycle, count));
+        entry_read_missed[next_check] = 1;
+      end
+    end
   endtask
 
   task automatic resolve();
@@ -298,30 +343,39 @@ module tb_plan_arming #(
     end
   endtask
 
-  // late rejections as early as the rule allows them, judged on the previous clock's search and bound
+  // late rejection of the first waiting entry, judged on the previous clock's search and bound
   task automatic settle_late();
     int next;
-    if (!enable || !resolved_by(cycle - 1)) return;
-    next = waiting_after(last_taken, 0);
-    while (next >= 0 && is_late(search_before, bound_before, bound_valid_before, entry_start[next])) begin
-      entry_late[next] = 1;
-      next = waiting_after(next, 0);
+    bit exact;
+    int latest;
+    if (!enable || armed != -1 || last_resolution >= cycle) return;
+    next = waiting_after(last_left);
+    if (next < 0 || entry_read[next] >= cycle) return;
+    if (!is_late(search_before, bound_before, bound_valid_before, entry_start[next])) return;
+    exact = entry_read[next] + CHECK_CLOCKS <= cycle && enable_on < cycle &&
+        (cycle == last_resolution + 1 && last_left_take ||
+         !last_left_take && last_left_exact && cycle == last_left_clock + 1);
+    latest = exact ? cycle : latest_of(cycle + LATE_ALLOWANCE, last_left_latest + 1);
+    entry_late[next] = 1;
+    entry_gone[next] = cycle;
+    entry_gone_latest[next] = latest;
+    if (last_left_take) begin
+      late_chain = 0;
+      late_chain_from = last_resolution;
     end
+    late_chain++;
+    last_left = next;
+    last_left_clock = cycle;
+    last_left_latest = latest;
+    last_left_take = 0;
+    last_left_exact = exact;
+    if (exact) exact_late_rejections++;
+    else if (latest > unsure_until) unsure_until = latest;
   endtask
 
-  // late rejections as late as the bench allows them
-  task automatic settle_late_slow();
-    int next;
-    next = waiting_after(last_taken, 1);
-    if (!enable || !resolved_by(cycle) || next < 0 || cycle < late_next || cycle < entry_due[next]) return;
-    if (!is_late(det_search_time, det_bound, det_bound_valid, entry_start[next])) return;
-    entry_late_slow[next] = 1;
-    entry_gone[next] = cycle + LATE_STEP;
-    late_next = cycle + LATE_STEP;
-    late_floor = cycle + LATE_STEP + 1;
-    if (late_chain == 0) late_chain_from = last_resolution;
-    late_chain++;
-  endtask
+  function automatic int latest_of(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
 
   function automatic bit offer_is(input int index);
     return plan_arm_valid && plan_arm_slot == 6'(index % 64) && plan_arm_start == entry_start[index] &&
@@ -330,19 +384,49 @@ module tb_plan_arming #(
         plan_arm_burst_len == 16'(burst_samples(entry_kbits[index], entry_modcod[index]));
   endfunction
 
+  // earliest clock of an offer, and the clock by which it is due
+  task automatic offer_window(input int index, output int from, output int due, output int kind);
+    from = entry_read[index] + CHECK_CLOCKS;
+    due = from;
+    kind = 1;
+    if (enable_on > from) begin
+      from = enable_on;
+      due = from;
+      kind = 2;
+    end
+    if (last_left >= 0 && last_left_clock + 1 >= from) begin
+      from = last_left_clock + 1;
+      due = last_left_latest + 1;
+      kind = last_left_take ? 3 : 4;
+    end
+  endtask
+
   task automatic check_offer();
     int expected;
+    int from;
+    int due;
+    int kind;
+    if (!enable && held >= 0) begin
+      if (!offer_is(held)) fail($sformatf("slot %0d, offered when ENABLE fell, withdrawn in clock %0d", held % 64,
+                                          cycle));
+      return;
+    end
     if (!plan_arm_valid) return;
-    expected = waiting_after(last_taken, 0);
-    if (!enable) fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0", plan_arm_slot, cycle));
-    if (expected < 0) begin
+    if (!enable) begin
+      fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, not offered when it fell", plan_arm_slot,
+                     cycle));
+      return;
+    end
+    expected = waiting_after(last_left);
+    if (expected < 0 || entry_read[expected] == NEVER) begin
       fail($sformatf("slot %0d offered in clock %0d with no entry waiting", plan_arm_slot, cycle));
       return;
     end
     if (!offer_is(expected)) begin
-      for (int index = last_taken + 1; index < expected; index++)
+      for (int index = last_left + 1; index < expected; index++)
         if (entry_late[index] && plan_arm_slot == 6'(index % 64)) begin
-          fail($sformatf("slot %0d offered in clock %0d after it turned late", index % 64, cycle));
+          if (cycle > entry_gone_latest[index])
+            fail($sformatf("slot %0d offered in clock %0d after it turned late", index % 64, cycle));
           return;
         end
       fail($sformatf({"clock %0d: offered slot %0d start %h length %0d MODCOD %0d size %0d burst %0d, ",
@@ -352,6 +436,11 @@ module tb_plan_arming #(
                      entry_modcod[expected], size_index(entry_kbits[expected]),
                      burst_samples(entry_kbits[expected], entry_modcod[expected])));
       return;
+    end
+    offer_window(expected, from, due, kind);
+    if (cycle < from && !entry_early[expected]) begin
+      fail($sformatf("slot %0d offered in clock %0d, before clock %0d", expected % 64, cycle, from));
+      entry_early[expected] = 1;
     end
     // an offer may stay up after it turns late, but only while the detector cannot take it
     if (det_arm_ready && is_late(search_before, bound_before, bound_valid_before, entry_start[expected]))
@@ -363,57 +452,45 @@ module tb_plan_arming #(
   task automatic require_offer();
     int next;
     int from;
+    int due;
     int kind;
     string rule;
-    next = waiting_after(last_taken, 1);
-    if (!enable || next < 0) return;
+    next = waiting_after(last_left);
+    if (!enable || next < 0 || entry_read[next] == NEVER) return;
     if (is_late(search_before, bound_before, bound_valid_before, entry_start[next])) return;
-    from = entry_due[next];
-    kind = 0;
-    rule = "its checks";
-    if (enable_on >= from) begin
-      from = enable_on;
-      kind = 1;
-      rule = "ENABLE set";
-    end
-    if (entry_seen_late[next] && last_resolution + 2 >= from) begin
-      from = last_resolution + 2;
-      kind = 2;
-      rule = "a new bound after it was late";
-    end
-    if (late_floor >= from) begin
-      from = late_floor;
-      kind = 3;
-      rule = $sformatf("%0d late rejections after the resolution in clock %0d", late_chain, late_chain_from);
-    end
-    if (last_take_clock + 1 >= from) begin
-      from = last_take_clock + 1;
-      kind = 4;
-      rule = $sformatf("the take of slot %0d", last_taken % 64);
-    end
-    if (cycle < from) return;
-    if (cycle == from) begin
-      if (from == last_take_clock + 1) required_after_take++;
-      else if (from == late_floor) required_after_late++;
-      else if (from == enable_on) required_at_enable++;
+    offer_window(next, from, due, kind);
+    case (kind)
+      1: rule = $sformatf("its read in clock %0d", entry_read[next]);
+      2: rule = "ENABLE set";
+      3: rule = $sformatf("the take of slot %0d", last_left % 64);
+      default:
+        rule = $sformatf("%0d late rejections after the resolution in clock %0d", late_chain, late_chain_from);
+    endcase
+    if (cycle < due) return;
+    if (cycle == due) begin
+      if (kind == 1) required_after_checks++;
+      else if (kind == 2) required_at_enable++;
+      else if (kind == 3) required_after_take++;
+      else if (due == from) required_after_late++;
     end
     if (offer_is(next)) begin
-      if (cycle == from && from == last_take_clock + 1) met_after_take++;
+      if (cycle == due && kind == 3) met_after_take++;
       return;
     end
     if (!entry_missed[next])
       fail_missed(kind, $sformatf("slot %0d not offered in clock %0d, required from clock %0d by %s", next % 64, cycle,
-                                  from, rule));
+                                  due, rule));
     entry_missed[next] = 1;
   endtask
 
   task automatic take();
     int index;
-    index = waiting_after(last_taken, 0);
+    if (!enable && held >= 0) index = held;
+    else index = waiting_after(last_left);
     if (index < 0 || !offer_is(index)) begin
       fail($sformatf("clock %0d: detector took slot %0d, which is not the waiting entry", cycle, plan_arm_slot));
       index = -1;
-      for (int candidate = last_taken + 1; candidate < committed; candidate++)
+      for (int candidate = last_left + 1; candidate < committed; candidate++)
         if (6'(candidate % 64) == plan_arm_slot) begin
           index = candidate;
           break;
@@ -421,44 +498,30 @@ module tb_plan_arming #(
       if (index < 0) return;
     end
     if (entry_taken[index] != NEVER) fail($sformatf("slot %0d armed twice", index % 64));
-    for (int skipped = last_taken + 1; skipped < index; skipped++)
-      if (entry_reason[skipped] == 0) begin
-        if (!entry_late[skipped]) fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
+    for (int skipped = last_left + 1; skipped < index; skipped++)
+      if (entry_reason[skipped] == 0 && !entry_late[skipped]) begin
+        fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
         entry_late[skipped] = 1;
-        entry_late_slow[skipped] = 1;
         entry_gone[skipped] = cycle;
+        entry_gone_latest[skipped] = cycle;
       end
+    if (index == held) begin
+      if (!enable) held_takes++;
+      held = -1;
+    end
     entry_taken[index] = cycle;
-    last_taken = index;
-    last_take_clock = cycle;
+    entry_gone[index] = cycle;
+    entry_gone_latest[index] = cycle;
+    last_left = index;
+    last_left_clock = cycle;
+    last_left_latest = cycle;
+    last_left_take = 1;
+    last_left_exact = 1;
     armed = index;
     resolve_at = cycle + entry_hold[index];
     mid_at = entry_mid_after[index] > 0 && entry_mid_after[index] < entry_hold[index] ?
         cycle + entry_mid_after[index] : NEVER;
-    late_next = -NEVER;
-    late_floor = -NEVER;
-    late_chain = 0;
     takes++;
-  endtask
-
-  // checks start whenever fewer than three entries wait or are checked, three clocks apart
-  task automatic schedule_checks();
-    int count;
-    int from;
-    if (!enable || next_check >= committed) return;
-    if (entry_commit[next_check] > cycle || cycle < last_check + CHECK_SPACING) return;
-    count = 0;
-    from = next_check - WAITING < last_taken + 1 ? next_check - WAITING : last_taken + 1;
-    if (from < 0) from = 0;
-    for (int index = from; index < next_check; index++)
-      if (entry_reason[index] != 0) begin
-        if (cycle < entry_due[index]) count++;
-      end else if (index > last_taken && !(entry_late_slow[index] && cycle >= entry_gone[index])) count++;
-    if (count >= WAITING) return;
-    entry_check[next_check] = cycle;
-    entry_due[next_check] = cycle + CHECK_CLOCKS;
-    last_check = cycle;
-    next_check++;
   endtask
 
   task automatic check_record();
@@ -486,8 +549,8 @@ module tb_plan_arming #(
     if (entry_reason[index] != 0) begin
       want_outcome = ERH_OUTCOME_REJECTED;
       want_reason = entry_reason[index];
-      if (index >= enabled_upto)
-        fail($sformatf("slot %0d rejected with ENABLE 0 in every clock since its commit", index % 64));
+      if (entry_read[index] == NEVER || entry_read[index] + 2 >= cycle)
+        fail($sformatf("slot %0d reported rejected in clock %0d without its checks", index % 64, cycle));
       check_rejections++;
     end else if (entry_taken[index] != NEVER) begin
       want_outcome = ERH_OUTCOME_NOT_DETECTED;
@@ -497,12 +560,8 @@ module tb_plan_arming #(
     end else begin
       want_outcome = ERH_OUTCOME_REJECTED;
       want_reason = ERH_REASON_LATE;
-      if (!entry_late[index]) begin
-        if (enable && resolved_by(cycle - 1) && waiting_after(last_taken, 0) == index &&
-            is_late(search_before, bound_before, bound_valid_before, entry_start[index]))
-          entry_late[index] = 1;
-        else fail($sformatf("slot %0d reported in clock %0d, neither armed nor late", index % 64, cycle));
-      end
+      if (!entry_late[index] || entry_gone[index] >= cycle)
+        fail($sformatf("slot %0d reported in clock %0d, neither armed nor late", index % 64, cycle));
       late_rejections++;
     end
     if (outcome != want_outcome || reason != want_reason)
@@ -533,19 +592,17 @@ module tb_plan_arming #(
       det_res_valid <= 0;
     end else begin
       observe_writes();
+      observe_read();
       if (det_res_valid) resolve();
       settle_late();
-      settle_late_slow();
       check_offer();
       require_offer();
-      begin
-        int next;
-        next = waiting_after(last_taken, 0);
-        if (next >= 0 && is_late(search_before, bound_before, bound_valid_before, entry_start[next]))
-          entry_seen_late[next] = 1;
-      end
+      offered_before = -1;
       if (plan_arm_valid && det_arm_ready) take();
-      schedule_checks();
+      else if (plan_arm_valid) begin
+        offered_before = !enable && held >= 0 ? held : waiting_after(last_left);
+        if (offered_before >= 0 && !offer_is(offered_before)) offered_before = -1;
+      end
       check_record();
       if (out_done_valid) done++;
       drive_detector();
@@ -553,8 +610,10 @@ module tb_plan_arming #(
     search_before = det_search_time;
     bound_before = det_bound;
     bound_valid_before = det_bound_valid;
+    scan_request_2 = scan_request_1;
+    scan_request_1 = probe_scan_request;
+    host_write_1 = probe_host_write;
   end
-
   // output side, with stalls
   bit output_on = 1;
   initial begin
@@ -620,15 +679,15 @@ module tb_plan_arming #(
     entry_mid_after[index] = 0;
     entry_mid_search[index] = 0;
     entry_commit[index] = NEVER;
-    entry_check[index] = NEVER;
-    entry_due[index] = NEVER;
+    entry_read[index] = NEVER;
     entry_taken[index] = NEVER;
     entry_resolved[index] = NEVER;
     entry_gone[index] = NEVER;
+    entry_gone_latest[index] = NEVER;
     entry_late[index] = 0;
-    entry_late_slow[index] = 0;
-    entry_seen_late[index] = 0;
     entry_missed[index] = 0;
+    entry_read_missed[index] = 0;
+    entry_early[index] = 0;
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16), start);
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 4), 32'(length));
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 8), {12'd0, 4'(modcod), 16'(kbits)});
@@ -1005,18 +1064,29 @@ module tb_plan_arming #(
     reset_with_entries();
     random_traffic(RANDOM_ENTRIES);
 
+    $display("%0d reads for the checks, %0d clocks without a read excused by a host write or an occupancy read",
+             reads, excused_reads);
     $display("%0d takes, %0d offers required in the clock after a take, %0d of them made then",
              takes, required_after_take, met_after_take);
-    $display("%0d offers required in the clock ENABLE was set, %0d check rejections, %0d late rejections",
-             required_at_enable, check_rejections, late_rejections);
-    $display("%0d offers required after late rejections", required_after_late);
+    $display("%0d offers required in the fifth clock after the read, %0d in the clock ENABLE was set",
+             required_after_checks, required_at_enable);
+    $display("%0d check rejections, %0d late rejections, %0d of them in a clock fixed by a result",
+             check_rejections, late_rejections, exact_late_rejections);
+    $display("%0d offers required in the clock after a late rejection", required_after_late);
+    $display("%0d ENABLE clears, %0d with an entry offered, %0d such entries armed while ENABLE was 0",
+             enable_clears, held_at_clear, held_takes);
     if (required_after_take < 150) fail($sformatf("only %0d offers required in the clock after a take",
                                                   required_after_take));
+    if (required_after_checks < 20) fail($sformatf("only %0d offers required after the read",
+                                                   required_after_checks));
     if (late_rejections < 20) fail($sformatf("only %0d late rejections", late_rejections));
+    if (exact_late_rejections < 10) fail($sformatf("only %0d late rejections in a clock fixed by a result",
+                                                   exact_late_rejections));
     if (check_rejections < 30) fail($sformatf("only %0d check rejections", check_rejections));
     if (required_after_late < 10) fail($sformatf("only %0d offers required after late rejections",
                                                  required_after_late));
     if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
+    if (held_takes < 1) fail("no entry offered when ENABLE fell was armed while ENABLE was 0");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED");
@@ -1031,5 +1101,23 @@ module tb_plan_arming #(
     $error("watchdog");
     $display("TEST FAILED");
     $finish;
+  end
+endmodule
+
+// mirrors the entry word port of the plan into the testbench
+module tb_plan_arming_probe (
+    input logic host_wr_en,
+    input logic val_rd_req,
+    input logic val_rd_grant,
+    input logic [5:0] val_rd_slot,
+    input logic scan_rd_req,
+    input logic scan_rd_grant
+);
+  always @* begin
+    tb_plan_arming.probe_read = val_rd_req && val_rd_grant;
+    tb_plan_arming.probe_read_slot = val_rd_slot;
+    tb_plan_arming.probe_scan_request = scan_rd_req;
+    tb_plan_arming.probe_scan_grant = scan_rd_grant;
+    tb_plan_arming.probe_host_write = host_wr_en;
   end
 endmodule

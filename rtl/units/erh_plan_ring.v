@@ -495,8 +495,8 @@ module erh_plan_ring #(
   wire val_passed_s3 = time_later(det_search_time, val_start_s3);
 
   // head of the queue
-  // An entry offered when ENABLE falls stays offered until the detector takes it, because the
-  // detector may already have left a candidate to it.
+  // An entry offered when ENABLE falls is offered again whenever it is not late, until the
+  // detector takes it, because the detector may already have left a candidate to it.
   wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
   wire arm_late = arm_passed & ~bound_open_s1;
   wire arm_offer = queue_valid[0] & ~arm_late & (cfg_enable | arm_held);
@@ -567,7 +567,7 @@ module erh_plan_ring #(
       if (queue_load[0]) arm_passed <= val_passed_s3;
       else if (queue_leave) arm_passed <= next_passed;
       else arm_passed <= head_passed;
-      arm_held <= arm_offer & ~det_arm_ready;
+      arm_held <= queue_valid[0] & ~queue_leave & (arm_held | arm_offer);
 
       // the late rule waits for the result of the armed entry and its new bound
       if (arm_take) begin
@@ -728,7 +728,7 @@ module erh_plan_ring #(
 
   // A scan read kept waiting for two clocks goes ahead of the checks and the report release, to
   // bound the time the AGC hold is set while a START is read.
-  assign scan_urgent = scan_wait == SCAN_WAIT_LIMIT;
+  assign scan_urgent = scan_rd_req & (scan_wait == SCAN_WAIT_LIMIT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

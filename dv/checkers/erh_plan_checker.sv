@@ -304,6 +304,19 @@ module erh_plan_ring_checker #(
       plan_arm_valid && !det_arm_ready |=> plan_arm_valid || arm_late)
   else $error("plan ring: offer withdrawn with the head not late");
 
+  // an entry once offered is offered again whenever it is not late, until it leaves the head
+  logic ring_offer_owed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ring_offer_owed <= 1'b0;
+    else if (arm_take || arm_reject_late) ring_offer_owed <= 1'b0;
+    else if (plan_arm_valid) ring_offer_owed <= 1'b1;
+  end
+
+  ring_offer_owed_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_offer_owed && queue_valid[0] && !arm_late |-> plan_arm_valid)
+  else $error("plan ring: an entry offered before is not offered again once it is no longer late");
+
   ring_armed_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) arm_take |=> det_armed)
   else $error("plan ring: take without the armed flag");

@@ -24,8 +24,10 @@ clocks per input sample.
 - AXI4-Stream sample input with an 8-entry FIFO, overrun and saturation
   counters, DC removal and an AGC that adapts only on noise-floor samples and
   holds ahead of every committed aperture.
-- A 64-entry burst plan ring written over AXI4-Lite, validated at issue, with
-  one report per committed entry in ring order and an interrupt.
+- A 64-entry burst plan ring written over AXI4-Lite, validated ahead of the
+  detector with up to three entries waiting, so that the next aperture is
+  armed in the clock after the current one resolves, and one report per
+  committed entry in ring order and an interrupt.
 - Matched filter, segmented differential UW correlator, a noise floor that
   never learns from planned occupancy and recovers from a noise step, a signal
   test that keeps strong random payload from being declared, and a

@@ -50,6 +50,7 @@ module tb_plan_arming #(
   logic [2:0] out_done_outcome = 0;
   int errors = 0;
   int seed = 1;
+  bit enable_held = 0;
 
   erh_plan #(.ENGINES(8), .MAX_K(MAX_K), .LLR_WIDTH(6)) dut (
       .clk(clk), .rst_n(rst_n),
@@ -215,6 +216,7 @@ module tb_plan_arming #(
   int late_chain_from = 0;
   int offered_before = -1;
   int held = -1;
+  bit held_was_late = 0;
   bit bvalid_before = 0;
   logic [31:0] search_before = 0, bound_before = 0;
   bit bound_valid_before = 0;
@@ -234,6 +236,8 @@ module tb_plan_arming #(
   int enable_clears = 0;
   int held_at_clear = 0;
   int held_takes = 0;
+  int held_late_clocks = 0;
+  int held_late_takes = 0;
 
   task automatic model_reset();
     committed = 0;
@@ -255,6 +259,7 @@ module tb_plan_arming #(
     late_chain = 0;
     offered_before = -1;
     held = -1;
+    held_was_late = 0;
     bvalid_before = 0;
   endtask
 
@@ -289,6 +294,7 @@ module tb_plan_arming #(
         end
         if (!wdata[0] && enable) begin
           held = offered_before;
+          held_was_late = 0;
           if (held >= 0) held_at_clear++;
           enable_clears++;
         end
@@ -406,9 +412,26 @@ module tb_plan_arming #(
     int from;
     int due;
     int kind;
+    bit late;
+    // the held entry may drop out only while it is late, and a late one never goes to a ready detector
     if (!enable && held >= 0) begin
-      if (!offer_is(held)) fail($sformatf("slot %0d, offered when ENABLE fell, withdrawn in clock %0d", held % 64,
-                                          cycle));
+      late = is_late(search_before, bound_before, bound_valid_before, entry_start[held]);
+      if (late) begin
+        held_was_late = 1;
+        held_late_clocks++;
+      end
+      if (offer_is(held)) begin
+        if (late && det_arm_ready)
+          fail($sformatf("slot %0d, offered when ENABLE fell, offered to a ready detector in clock %0d while late",
+                         held % 64, cycle));
+      end else if (plan_arm_valid)
+        fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, slot %0d was offered when it fell",
+                       plan_arm_slot, cycle, held % 64));
+      else if (!late && !entry_missed[held]) begin
+        fail($sformatf("slot %0d, offered when ENABLE fell, not offered in clock %0d and not late", held % 64,
+                       cycle));
+        entry_missed[held] = 1;
+      end
       return;
     end
     if (!plan_arm_valid) return;
@@ -507,6 +530,7 @@ module tb_plan_arming #(
       end
     if (index == held) begin
       if (!enable) held_takes++;
+      if (!enable && held_was_late) held_late_takes++;
       held = -1;
     end
     entry_taken[index] = cycle;
@@ -899,6 +923,67 @@ module tb_plan_arming #(
     wait_settled();
   endtask
 
+  // Z holds the detector past the START of A, offered when ENABLE falls, and its result
+  // either moves the bound beyond the search time or leaves A late
+  task automatic held_turns_late(input int variant);
+    int z;
+    int a;
+    int b;
+    int clocks;
+    logic [31:0] base;
+    logic [31:0] bound;
+    bound = variant == 2 ? 1064 : 1063 + burst_samples(256, 0);
+
+    base = ahead(4000);
+    set_detector(base + 900, base + 900, 0);
+    stage(base + 1000, 64, 256, 0, 135, z);
+    entry_mid_after[z] = 60;
+    entry_mid_search[z] = base + 1065;
+    entry_end_search[z] = base + 1065;
+    entry_end_bound[z] = base + bound;
+    stage(base + 1064, 2000, 256, 0, 10, a);
+    stage_valid(base + 3100, 4, 5, b);
+    plan_time = base + 3100;
+    commit();
+    wait_taken(z);
+
+    repeat (10) @(posedge clk);
+    set_enable(0);
+    @(posedge clk);
+    if (held != a)
+      fail($sformatf("variant %0d: slot %0d not offered when ENABLE fell in clock %0d", variant, a % 64, cycle));
+
+    // A late behind the search time of Z
+    while (cycle < entry_taken[z] + 70) @(posedge clk);
+    if (armed != z || !is_late(det_search_time, det_bound, det_bound_valid, entry_start[a]))
+      fail($sformatf("variant %0d: slot %0d not late with slot %0d armed in clock %0d", variant, a % 64, z % 64,
+                     cycle));
+    if (variant == 3) begin
+      set_enable(1);
+      if (armed != z) fail($sformatf("variant 3: slot %0d resolved before ENABLE was set", z % 64));
+    end
+
+    clocks = 0;
+    while (entry_resolved[z] == NEVER && clocks < 200) begin
+      @(posedge clk);
+      clocks++;
+    end
+    repeat (40) @(posedge clk);
+    if (variant == 2) begin
+      if (entry_taken[a] != NEVER) fail($sformatf("variant 2: late slot %0d armed", a % 64));
+    end else if (entry_taken[a] == NEVER)
+      fail($sformatf("variant %0d: slot %0d not armed by clock %0d, expected in clock %0d after the result", variant,
+                     a % 64, cycle, entry_resolved[z] + 1));
+    else if (entry_taken[a] != entry_resolved[z] + 1)
+      fail($sformatf("variant %0d: slot %0d armed in clock %0d, expected in clock %0d after the result", variant,
+                     a % 64, entry_taken[a], entry_resolved[z] + 1));
+
+    if (variant != 3) set_enable(1);
+    wait_settled();
+    if (variant == 2 && !entry_late[a]) fail($sformatf("variant 2: slot %0d not rejected as late", a % 64));
+    if (entry_taken[b] == NEVER) fail($sformatf("variant %0d: slot %0d never armed", variant, b % 64));
+  endtask
+
   task automatic reset_with_entries();
     int first;
     int index;
@@ -1047,22 +1132,29 @@ module tb_plan_arming #(
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
+    enable_held = $test$plusargs("enable_held");
     process::self().srandom(seed);
     do_reset();
     plan_time = 32'h0010_0000;
     set_detector(plan_time, plan_time, 0);
     set_enable(1);
 
-    // chains behind a long first search, and from an empty queue
-    chain(16, 60);
-    chain(12, 6);
-    chain(20, 40);
-    chain_with_rejects();
-    chain_with_rejects();
-    late_entries();
-    enable_toggles();
-    reset_with_entries();
-    random_traffic(RANDOM_ENTRIES);
+    if (enable_held) begin
+      held_turns_late(1);
+      held_turns_late(2);
+      held_turns_late(3);
+    end else begin
+      // chains behind a long first search, and from an empty queue
+      chain(16, 60);
+      chain(12, 6);
+      chain(20, 40);
+      chain_with_rejects();
+      chain_with_rejects();
+      late_entries();
+      enable_toggles();
+      reset_with_entries();
+      random_traffic(RANDOM_ENTRIES);
+    end
 
     $display("%0d reads for the checks, %0d clocks without a read excused by a host write or an occupancy read",
              reads, excused_reads);
@@ -1075,18 +1167,25 @@ module tb_plan_arming #(
     $display("%0d offers required in the clock after a late rejection", required_after_late);
     $display("%0d ENABLE clears, %0d with an entry offered, %0d such entries armed while ENABLE was 0",
              enable_clears, held_at_clear, held_takes);
-    if (required_after_take < 150) fail($sformatf("only %0d offers required in the clock after a take",
-                                                  required_after_take));
-    if (required_after_checks < 20) fail($sformatf("only %0d offers required after the read",
-                                                   required_after_checks));
-    if (late_rejections < 20) fail($sformatf("only %0d late rejections", late_rejections));
-    if (exact_late_rejections < 10) fail($sformatf("only %0d late rejections in a clock fixed by a result",
-                                                   exact_late_rejections));
-    if (check_rejections < 30) fail($sformatf("only %0d check rejections", check_rejections));
-    if (required_after_late < 10) fail($sformatf("only %0d offers required after late rejections",
-                                                 required_after_late));
-    if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
-    if (held_takes < 1) fail("no entry offered when ENABLE fell was armed while ENABLE was 0");
+    $display("%0d clocks with that entry late while ENABLE was 0, %0d such entries armed after turning late",
+             held_late_clocks, held_late_takes);
+    if (enable_held) begin
+      if (held_late_takes < 1) fail("no entry offered when ENABLE fell was armed after turning late");
+      if (late_rejections < 1) fail("no late rejection after ENABLE returned");
+    end else begin
+      if (required_after_take < 150) fail($sformatf("only %0d offers required in the clock after a take",
+                                                    required_after_take));
+      if (required_after_checks < 20) fail($sformatf("only %0d offers required after the read",
+                                                     required_after_checks));
+      if (late_rejections < 20) fail($sformatf("only %0d late rejections", late_rejections));
+      if (exact_late_rejections < 10) fail($sformatf("only %0d late rejections in a clock fixed by a result",
+                                                     exact_late_rejections));
+      if (check_rejections < 30) fail($sformatf("only %0d check rejections", check_rejections));
+      if (required_after_late < 10) fail($sformatf("only %0d offers required after late rejections",
+                                                   required_after_late));
+      if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
+      if (held_takes < 1) fail("no entry offered when ENABLE fell was armed while ENABLE was 0");
+    end
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED");

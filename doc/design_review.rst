@@ -767,9 +767,7 @@ timing models of the release runs.
        ``erh_sync_freq`` is registered inside the block, ``tim_grant``
        included, with the latencies in the chapters.
      - ``make pnr`` on the release commit. The timing models give at most
-       386.7 ps of input setup. Every output needs at most 741.5 ps but
-       ``snr_block_valid_b`` of ``erh_snr_known`` (808.7 ps), listed as
-       ``pnr_block_outputs``.
+       366.4 ps of input setup, and every output needs at most 734.6 ps.
    * - 56
      - ``erh_iter`` missed setup by 92.6 ps at 30 % and global routing at
        40 %: an input path padded with hold buffers behind a clock tree of
@@ -889,10 +887,11 @@ timing models of the release runs.
        to ``snr_block_coh_b`` against the 800 ps output delay, because the
        multipliers inside the block read the same register.
      - minor
-     - A kept copy of the register serves the inside, and the output
-       register drives its pin alone (at most 597 ps). ``snr_block_valid_b``
-       still needs 808.7 ps for the same reason and is listed.
-     - ``make pnr`` on the release commit.
+     - Kept copies of the registers serve the inside, so every output
+       register of the block drives its pin alone, ``uw_pipe``,
+       ``snr_block_uw_b`` and ``snr_block_valid_b`` included.
+     - ``make pnr`` on the release commit: at most 651.7 ps on every output
+       of the block.
 
 Aperture end and noise reference review
 ---------------------------------------

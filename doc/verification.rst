@@ -218,17 +218,17 @@ requirements. The reasons for every missed figure are in
        slack at both corners
      - every run
      - 28 of 28 runs meet every check in one call on the release commit
-       03f883a; worst setup 86.1 ps at WC (sync), worst hold 4.6 ps at BC
+       3e32702; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
        (iter)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on 03f883a
+     - all 28 routed netlists proven in both steps, on 3e32702
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of 03f883a (606,719 cells)
+     - both pass on the netlist of 3e32702 (607,864 cells)
      - ``make gate``
 
 Test plan
@@ -1891,51 +1891,50 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one call of ``make pnr`` for the release commit
-(03f883a), with three runs at a time (``PNR_JOBS=3``) and three threads each,
-on a shared 8-core machine on which ``make synth`` and ``make synth-margin``
-also ran. The call took 860 s. Each run records the commit it was started
-on with no uncommitted change. Commits were added during the call, so the
-runs recorded 03f883a, 31782f1 or a5aba57, whose RTL, constraints, flow
-settings and tool commands are the same. Placed cells include buffers, tie,
+(3e32702), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+on a shared 8-core machine on which simulations and proofs also ran. The
+call took 32 minutes, 27 of them for the layout runs. Each run records the
+commit it was started on with no uncommitted change. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are
 in picoseconds after extraction of the routed layout.
 
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          03f883a 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
-``iter``          31782f1 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
-``snr_calc``      03f883a 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
-``snr_erase``     03f883a 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
-``snr_known``     31782f1 9,694   0      1,205      175.3    1469.7   73.1    8.4     0   0        pass
-``snr``           31782f1 74,982  3      22,532     162.0    1122.1   57.0    6.7     0   0        pass
-``sync_freq``     31782f1 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
-``sync_timing``   31782f1 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
-``sync``          31782f1 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
-``sync_phase``    a5aba57 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
-``detect_corr``   31782f1 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
-``detect``        a5aba57 34,325  1      16,161     105.6    1058.2   73.5    8.1     0   0        pass
-``plan``          31782f1 45,535  2      6,025      436.9    1219.0   74.0    8.2     0   0        pass
-``demap``         31782f1 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
-``iter_stop``     31782f1 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
-``out``           31782f1 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
-``sync_release``  31782f1 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
-``detect_floor``  31782f1 10,566  0      1,324      132.8    1072.4   69.2    9.4     0   0        pass
-``ingest``        31782f1 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
-``llrbuf``        31782f1 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
-``detect_mf``     31782f1 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
-``detect_search`` 31782f1 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
-``sync_prepass``  31782f1 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
-``iter_cap``      31782f1 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
-``qpp``           31782f1 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
-``qpp_net_word``  31782f1 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
-``qpp_net_ext``   31782f1 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
-``qpp_net_llr``   31782f1 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
+``siso``          3e32702 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          3e32702 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      3e32702 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     3e32702 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     3e32702 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
+``snr``           3e32702 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
+``sync_freq``     3e32702 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   3e32702 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          3e32702 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    3e32702 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   3e32702 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        3e32702 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
+``plan``          3e32702 44,310  2      6,046      338.2    1180.1   70.9    6.9     0   0        pass
+``demap``         3e32702 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     3e32702 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           3e32702 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  3e32702 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  3e32702 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
+``ingest``        3e32702 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        3e32702 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     3e32702 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` 3e32702 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  3e32702 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      3e32702 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           3e32702 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  3e32702 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   3e32702 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   3e32702 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``
-counts 28 of 28 runs as met. The smallest setup slack at WC is 86.1 ps
-(``sync``) and the smallest hold slack at BC 4.6 ps (``iter``).
+counts 28 of 28 runs as met. The smallest setup slack at WC is 38.4 ps
+(``snr``) and the smallest hold slack at BC 4.6 ps (``iter``). The ``snr``
+run times the outputs of its three hard blocks into their real loads.
 
 The ``iter`` die is about 656 um wide at 28 % utilization. Hold repair added
 28,443 buffers. After the clock tree the flow's own repair added 15,249 and
@@ -1960,27 +1959,24 @@ run             input setup                     clock to output                 
 ``siso``        337.9 (``iter_tail_enable``)    727.6 (``siso_beta_edge[56]``)       709.4
 ``snr_calc``    222.0 (``fin_const[1]``)        702.3 (``ref_scale[11]``)            900.6
 ``snr_erase``   269.2 (``snr_m4_power[13]``)    687.3 (``ers_dec_ptr[0]``)           463.9
-``snr_known``   268.7 (``snr_wr_ptr[3]``)       809.6 (``uw_pipe``)                  459.9
+``snr_known``   270.7 (``sync_sym_q[8]``)       651.7 (``snr_block_ci_b[14]``)       449.2
 ``sync_freq``   366.4 (``fq_pilot_faded``)      706.8 (``fq_job_pilot_start[23]``)   475.5
 ``sync_timing`` 285.5 (``tim_credit_count[0]``) 734.6 (``tim_read``)                 413.5
 ``detect_corr`` 355.6 (``cfg_det_energy[2]``)   683.0 (``det_corr_cand_window[1]``)  736.3
 =============== =============================== ==================================== =========
 
 Every input figure is under the 800 ps input delay, the largest being
-366.4 ps (``fq_pilot_faded`` of ``sync_freq``). Every output figure is under
-the 800 ps output delay except one of ``snr_known``: ``uw_pipe`` needs
-809.6 ps at the largest clock slew and load of its table. The register that
-drives it also enables registers inside the block, as do those of
-``snr_block_uw_b`` (744.2 ps) and ``snr_block_valid_b`` (721.4 ps). The
-output register of ``snr_block_coh_b`` drives its pin alone. The ``snr`` run,
-which times these outputs into their real loads, met setup at WC with
-162.0 ps. The figure of ``rst_n`` is the recovery of the reset tree inside the
+366.4 ps (``fq_pilot_faded`` of ``sync_freq``), and every output figure is
+under the 800 ps output delay, the largest being 734.6 ps (``tim_read`` of
+``sync_timing``). Inside ``erh_snr_known`` logic reads kept copies of the
+output registers, so each of those registers drives its pin alone.
+The figure of ``rst_n`` is the recovery of the reset tree inside the
 block, which the parent times against the rest of the period. Pins that a
 block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
 ``make gate`` ran at the end of ``make pnr`` on the release commit. The
-default build synthesized to 606,719 cells, 142,115 of them registers. Both
+default build synthesized to 607,864 cells, 142,632 of them registers. Both
 runs passed. Every control output was known in all 414 judged clocks, and
 ``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
-took 71 s and the two simulations 53 s on the shared machine.
+took 186 s and the two simulations 110 s on the shared machine.

@@ -109,7 +109,7 @@ requirements. The reasons for every missed figure are in
        2048 --apertures 75000 --per-alarm 1000"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
-     - none dropped, worst 46.42 us on 6ba9894
+     - none dropped, worst 46.42 us on 3e32702
      - ``make long`` (``top_throughput``)
    * - Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set, bursts alone and
        back to back
@@ -203,15 +203,15 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
-     - met by the synthesis estimate with 0 ps to spare, 534,148 cells, on
-       the release commit 03f883a
+     - met by the synthesis estimate with 16 ps to spare, 539,928 cells, on
+       the release commit 3e32702
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
      - met by the synthesis estimate of the clock shortened to 2,497 ps with
-       5 ps to spare, on 03f883a; the ideal-clock report of ``make synth``
-       has 2,509 endpoints over 2,777 ps (worst -765.6 ps, 1,010 of them in
-       erh_sync) and 4,952 more over 2,497 ps, which the layout runs, not
+       23 ps to spare, on 3e32702; the ideal-clock report of ``make synth``
+       has 1,824 endpoints over 2,777 ps (worst -589.3 ps, 989 of them in
+       erh_sync) and 5,635 more over 2,497 ps, which the layout runs, not
        that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
@@ -1605,22 +1605,22 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the release commit (03f883a), beside ``make pnr``
+Both targets were run on the release commit (3e32702), after ``make pnr``
 on the same machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,777 ps)      ``make synth-margin`` (2,497 ps)
 ========================================== ============================== ==============================
-cells                                      534,148                        536,903
-registers                                  142,115                        142,115
-slack of the layout estimate               0 ps                           5 ps
-worst endpoint of the ideal-clock report   -765.6 ps (``erh_sync``)       -532.8 ps (``erh_sync``)
-endpoints late at the run's clock          2,509                          1,480
-endpoints late at 2,497 ps                 7,461                          1,480
+cells                                      539,928                        539,197
+registers                                  142,632                        142,632
+slack of the layout estimate               16 ps                          23 ps
+worst endpoint of the ideal-clock report   -589.3 ps (``erh_sync``)       -586.6 ps (``erh_sync``)
+endpoints late at the run's clock          1,824                          1,366
+endpoints late at 2,497 ps                 7,459                          1,366
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,777 ps by the layout estimate with no slack to spare,
-and ``make synth-margin`` meets 2,497 ps with 5 ps, so the 280 ps margin is
+``make synth`` meets 2,777 ps by the layout estimate with 16 ps to spare,
+and ``make synth-margin`` meets 2,497 ps with 23 ps, so the 280 ps margin is
 met by the estimate.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
@@ -1632,19 +1632,15 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,777 ps worst slack 2,497 to 2,777   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   1,010         -765.6 ps   1,425            0.8 ps
-``erh_snr``    453           -483.3 ps   621              1.1 ps
-``erh_iter``   373           -363.5 ps   1,830            2.4 ps
-``erh_detect`` 340           -484.0 ps   375              0.1 ps
-``erh_demap``  195           -297.6 ps   287              1.8 ps
-``erh_plan``   103           -396.4 ps   221              34.8 ps
-``erh_out``    19            -270.9 ps   169              151.8 ps
-``erh_ingest`` 16            -327.0 ps   24               14.2 ps
+``erh_sync``   989           -589.3 ps   2,484            0.1 ps
+``erh_snr``    384           -416.4 ps   662              1.3 ps
+``erh_detect`` 202           -533.6 ps   447              0.0 ps
+``erh_iter``   119           -251.9 ps   1,628            0.0 ps
+``erh_demap``  109           -309.9 ps   327              1.7 ps
+``erh_out``    12            -136.4 ps   16               176.3 ps
+``erh_ingest`` 8             -403.7 ps   24               10.4 ps
+``erh_plan``   1             -238.6 ps   47               131.3 ps
 ============== ============= =========== ================ ==============
-
-On the previous release commit, whose RTL differs in the detector's search
-and noise reference alone, the same report had 692 endpoints over a clock of
-2,780 ps. The growth is spread over every unit and not held in the detector.
 
 The counts are readings of one netlist and not properties of a unit. Area
 recovery spreads over the whole design, so a change in one unit moves the late

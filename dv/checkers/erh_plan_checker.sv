@@ -351,8 +351,8 @@ module erh_plan_ring_checker #(
   else $error("plan ring: entry passed with no free place");
 
   // the occupancy scan waits at most two clocks for the checks and the report release
-  wire scan_kept_waiting = scan_rd_req && !scan_rd_grant && !host_wr_en && !host_rd_en && !host_wr_before;
   logic host_wr_before;
+  wire scan_kept_waiting = scan_rd_req && !scan_rd_grant && !host_wr_en && !host_rd_en && !host_wr_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) host_wr_before <= 1'b0;

@@ -233,14 +233,13 @@ module tb_erh_top;
     covering_unsure.push_back(0);
   endfunction
 
-  // A gain move is placed only with the AGC disabled, after the first block could have restarted the
-  // reference, and when it is more than a 32nd of the gain before it. Any other change leaves ESN0_REF
-  // open.
+  // A gain move is placed only with the AGC disabled and when it is more than a 32nd of the gain
+  // before it, from reset on, because reset holds the reset gain as the reference's gain. Any other
+  // change leaves ESN0_REF open.
   function automatic void note_gain(int value);
     int difference;
     difference = value > gain_in_force ? value - gain_in_force : gain_in_force - value;
-    if (front_moved || driver == null || driver.accepted < REF_BLOCK + 2 * REF_SEGMENT + STEP_LAG_HIGH
-        || difference <= gain_in_force >> 5) begin
+    if (front_moved || driver == null || difference <= gain_in_force >> 5) begin
       front_moved = 1;
     end else begin
       gain_move_time.push_back(driver.accepted);

@@ -1247,3 +1247,49 @@ reset, and the ownership of an entry that waits in the queue.
        back and that the rule reads the previous clock's values. The CTRL
        section says that a check already started completes.
      - None, text only.
+
+The RTL of the change was then read against the same text and the review
+above, with the real detector search bound to the plan ring in a separate
+bench, and the plan's arming testbench was brought to the clocks that the
+text now gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 85
+     - The offer held over ENABLE fell as soon as the head turned late. Z
+       (START 1,000, APLEN 64) declares its peak at 1,063 after candidate
+       1,064, A (START 1,064) is offered when ENABLE falls, and the search
+       time passes A's START before Z's result. Z's result brings the bound
+       1,987, so A is no longer late, but it is never offered again. When
+       ENABLE returns A is rejected as late and the UW at 2,050 is lost.
+     - major
+     - The hold lasts until the head leaves the queue, and the head is
+       offered whenever it is not late.
+     - ``plan_arming_enable_held`` plays the case and two variants. The
+       ring checker asserts the offer once the head is no longer late.
+   * - 86
+     - An occupancy read that had waited two clocks kept the entry words
+       from the checks in the clock after its request was withdrawn, so a
+       check read came a clock late.
+     - minor
+     - The occupancy read goes ahead only while it is requested.
+     - ``plan_arming`` requires a check read in every clock that the
+       counting rule allows.
+   * - 87
+     - The rule that counts every entry under check as passing lets a run
+       of one-sample apertures carry one rejected entry between two of its
+       entries. With two, 14 of 20 entries lost their candidate in the
+       bench with the real detector, and with three some were rejected as
+       late.
+     - minor
+     - Not changed. The interface specification (section Late entries)
+       states the limit of one. A deeper queue would raise it.
+     - ``top_short_aperture_random`` plays one rejected entry after a
+       one-sample aperture.

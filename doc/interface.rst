@@ -367,8 +367,9 @@ While ENABLE is 0 no entry is read for validation, no new entry is offered to
 the detector and no entry is rejected as late. Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
-An entry already offered to the detector when ENABLE falls is armed when the
-detector is ready, and an armed entry runs to its outcome. The other units run
+An entry already offered to the detector when ENABLE falls stays offered
+whenever it is not late, so it is armed once the detector is ready, and an
+armed entry runs to its outcome. The other units run
 whatever the value of ENABLE.
 
 EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored

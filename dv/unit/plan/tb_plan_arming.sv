@@ -361,7 +361,9 @@ module tb_plan_arming #(
     exact = entry_read[next] + CHECK_CLOCKS <= cycle && enable_on < cycle &&
         (cycle == last_resolution + 1 && last_left_take ||
          !last_left_take && last_left_exact && cycle == last_left_clock + 1);
-    latest = exact ? cycle : latest_of(cycle + LATE_ALLOWANCE, last_left_latest + 1);
+    // an entry still under check is rejected no earlier than the clock it could first be offered
+    latest = exact ? cycle : latest_of(latest_of(cycle, entry_read[next] + CHECK_CLOCKS) + LATE_ALLOWANCE,
+                                       last_left_latest + 1);
     entry_late[next] = 1;
     entry_gone[next] = cycle;
     entry_gone_latest[next] = latest;

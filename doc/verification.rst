@@ -195,11 +195,11 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.0 % of the RTL's source lines (6,414 of 6,477, lcov), 91.6 % of
-       branch points (10,237 of 11,170, verilator_coverage), 27 of 27 cover
-       points, on de084d0 (RTL of the release commit 03f883a); the tool's own
+     - 99.0 % of the RTL's source lines (6,479 of 6,542, lcov), 91.7 % of
+       branch points (10,608 of 11,568, verilator_coverage), 27 of 27 cover
+       points, on a392fb7 (RTL of the release commit 3e32702); the tool's own
        line figure, which counts each parameter set and testbench of a module
-       apart, is 87.2 %
+       apart, is 85.9 %
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
@@ -1568,28 +1568,21 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on de084d0, whose RTL is that of the
-release commit 03f883a. 311 tests passed and none failed, and the listed known
+over the ``unit`` and ``top`` tiers on a392fb7, whose RTL is that of the
+release commit 3e32702. 325 tests passed and none failed, and the listed known
 issues failed as listed, so their data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,414 / 6,477    99.0       90       met
-line points         6,651 / 7,623    87.2       none     printed
-branches            10,237 / 11,170  91.6       90       met
+source lines (lcov) 6,479 / 6,542    99.0       90       met
+line points         6,856 / 7,981    85.9       none     printed
+branches            10,608 / 11,568  91.7       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 
-In a run on the RTL before the last merge, two thirds of the missed line points were in the register block
-``erh_plan_axil``, whose read and write decode is elaborated under
-``erh_top`` at six parameter sets and in three unit testbenches of the
-planner. The top-level tests at the default parameters hit 101 of its 104
-points, but the other five builds hit 31 to 46 each and the planner
-testbenches 25 to 33, because their tests touch few registers. The design
-units with the most missed line points after it are ``erh_plan_ring`` (117 of
-168) and ``erh_snr_calc`` (252 of 279). All 27 cover points, which are placed
-in ``dv/checkers/erh_cover.sv``, were hit.
+All 27 cover points, which are placed in ``dv/checkers/erh_cover.sv``, were
+hit.
 
 Timing margin
 -------------

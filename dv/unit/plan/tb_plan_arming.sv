@@ -13,6 +13,7 @@ module tb_plan_arming #(
   // just set) has no specified clock, so it is allowed up to two clocks after the earliest one
   localparam int LATE_ALLOWANCE = 2;
   localparam int RANDOM_ENTRIES = 300;
+  localparam int STREAM_ENTRIES = 200;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -180,6 +181,11 @@ module tb_plan_arming #(
   bit entry_missed[MAX_ENTRIES];
   bit entry_read_missed[MAX_ENTRIES];
   bit entry_early[MAX_ENTRIES];
+  bit entry_retired[MAX_ENTRIES];
+  int entry_pass_seen[MAX_ENTRIES];
+  bit entry_unclear[MAX_ENTRIES];
+  logic [2:0] entry_outcome[MAX_ENTRIES];
+  logic [3:0] entry_reported_reason[MAX_ENTRIES];
 
   // host side
   int staged = 0;
@@ -193,6 +199,14 @@ module tb_plan_arming #(
   logic probe_scan_grant = 0;
   logic probe_host_write = 0;
   bit scan_request_1 = 0, scan_request_2 = 0, host_write_1 = 0;
+
+  // detector modes: a search time that jumps at results, or one that steps every four clocks
+  bit stream = 0;
+  int step_phase = 0;
+  bit detector_hold = 0;
+  logic [31:0] watch_search = 0;
+  bit watch_on = 0;
+  int watch_clock = 0;
 
   // model, updated in the clock where each event is seen
   int cycle = 0;
@@ -238,6 +252,14 @@ module tb_plan_arming #(
   int held_takes = 0;
   int held_late_clocks = 0;
   int held_late_takes = 0;
+  int retired_armed = 0;
+  int retired_open = 0;
+  int retired_checking = 0;
+  int retired_place[4];
+  int several_clocks = 0;
+  int late_passed = 0;
+  int required_after_retire = 0;
+  int held_back = 0;
 
   task automatic model_reset();
     committed = 0;
@@ -261,12 +283,31 @@ module tb_plan_arming #(
     held = -1;
     held_was_late = 0;
     bvalid_before = 0;
+    step_phase = 0;
+    watch_on = 0;
+    detector_hold = 0;
   endtask
 
-  // next entry that passed checks 1 to 6 and is neither taken nor rejected as late
+  function automatic logic [31:0] aperture_end(input int index);
+    return entry_start[index] + 32'(entry_length[index]);
+  endfunction
+
+  function automatic bit has_passed(input logic [31:0] search, input int index);
+    return !later(aperture_end(index), search);
+  endfunction
+
+  function automatic bit bound_open(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
+    return bound_valid && !later(search, bound);
+  endfunction
+
+  function automatic bit departed(input int index);
+    return entry_taken[index] != NEVER || entry_late[index] || entry_retired[index];
+  endfunction
+
+  // next entry that passed checks 1 to 6 and is neither taken, rejected as late nor resolved as passed
   function automatic int waiting_after(input int index);
     for (int next = index + 1; next < committed; next++)
-      if (entry_reason[next] == 0 && !entry_late[next]) return next;
+      if (entry_reason[next] == 0 && !entry_late[next] && !entry_retired[next]) return next;
     return -1;
   endfunction
 
@@ -274,8 +315,10 @@ module tb_plan_arming #(
   function automatic int counted(input int clock);
     int count;
     count = 0;
-    for (int index = last_left + 1; index < next_check; index++)
+    for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_retired[index] && entry_gone[index] < clock) continue;
       if (entry_read[index] < clock && (entry_reason[index] == 0 || clock <= entry_read[index] + 2)) count++;
+    end
     return count;
   endfunction
 
@@ -349,6 +392,51 @@ module tb_plan_arming #(
     end
   endtask
 
+  task automatic retire(input int index, input int first, input bit by_armed, input int place);
+    entry_retired[index] = 1;
+    entry_gone[index] = first;
+    entry_gone_latest[index] = cycle;
+    if (first < cycle) begin
+      retired_checking++;
+      if (cycle > unsure_until) unsure_until = cycle;
+    end
+    if (by_armed) retired_armed++;
+    else retired_open++;
+    if (place < 4) retired_place[place]++;
+  endtask
+
+  // waiting entries whose aperture the previous clock's search has passed
+  task automatic settle_passed();
+    bit armed_window;
+    bit open;
+    bit pass;
+    int place;
+    int count;
+    armed_window = armed != -1 || last_resolution == cycle;
+    open = bound_open(search_before, bound_before, bound_valid_before);
+    place = 0;
+    count = 0;
+    for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_reason[index] != 0 || departed(index) || entry_read[index] >= cycle) continue;
+      place++;
+      pass = enable && (armed_window || open) && has_passed(search_before, index);
+
+      // an entry under check may be judged from the clock after its read, and is judged from the fifth
+      if (pass && entry_pass_seen[index] == NEVER && entry_read[index] + CHECK_CLOCKS >= cycle)
+        entry_pass_seen[index] = cycle;
+      if (!pass && entry_pass_seen[index] != NEVER && !entry_unclear[index]) begin
+        fail($sformatf({"slot %0d could be resolved as passed while under check from clock %0d but not in clock %0d, ",
+                        "so the testbench cannot tell its outcome"}, index % 64, entry_pass_seen[index], cycle));
+        entry_unclear[index] = 1;
+      end
+      if (!pass || entry_read[index] + CHECK_CLOCKS > cycle) continue;
+
+      retire(index, entry_pass_seen[index] != NEVER ? entry_pass_seen[index] : cycle, armed_window, place);
+      count++;
+    end
+    if (count > 1) several_clocks++;
+  endtask
+
   // late rejection of the first waiting entry, judged on the previous clock's search and bound
   task automatic settle_late();
     int next;
@@ -367,6 +455,7 @@ module tb_plan_arming #(
     entry_late[next] = 1;
     entry_gone[next] = cycle;
     entry_gone_latest[next] = latest;
+    if (has_passed(search_before, next)) late_passed++;
     if (last_left_take) begin
       late_chain = 0;
       late_chain_from = last_resolution;
@@ -402,15 +491,27 @@ module tb_plan_arming #(
       due = from;
       kind = 2;
     end
-    if (last_left >= 0 && last_left_clock + 1 >= from) begin
-      from = last_left_clock + 1;
-      due = last_left_latest + 1;
-      kind = last_left_take ? 3 : 4;
+    if (last_left >= 0) begin
+      if (last_left_clock + 1 >= from) begin
+        from = last_left_clock + 1;
+        kind = last_left_take ? 3 : 4;
+      end
+      due = latest_of(due, last_left_latest + 1);
     end
+    for (int ahead = last_left + 1; ahead < index; ahead++)
+      if (entry_retired[ahead]) begin
+        if (entry_gone[ahead] + 1 >= from) begin
+          from = entry_gone[ahead] + 1;
+          kind = 5;
+        end
+        due = latest_of(due, entry_gone_latest[ahead] + 1);
+      end
+    due = latest_of(due, from);
   endtask
 
   task automatic check_offer();
     int expected;
+    bit waiting;
     int from;
     int due;
     int kind;
@@ -443,17 +544,23 @@ module tb_plan_arming #(
       return;
     end
     expected = waiting_after(last_left);
-    if (expected < 0 || entry_read[expected] == NEVER) begin
-      fail($sformatf("slot %0d offered in clock %0d with no entry waiting", plan_arm_slot, cycle));
-      return;
-    end
-    if (!offer_is(expected)) begin
-      for (int index = last_left + 1; index < expected; index++)
-        if (entry_late[index] && plan_arm_slot == 6'(index % 64)) begin
+    waiting = expected >= 0 && entry_read[expected] != NEVER;
+    if (!waiting || !offer_is(expected)) begin
+      // an entry that left in this clock may still be offered, unless the detector could take it
+      for (int index = latest_of(last_left - 3, 0); index < (expected < 0 ? committed : expected); index++)
+        if ((entry_late[index] || entry_retired[index]) && plan_arm_slot == 6'(index % 64)) begin
           if (cycle > entry_gone_latest[index])
-            fail($sformatf("slot %0d offered in clock %0d after it turned late", index % 64, cycle));
+            fail($sformatf("slot %0d offered in clock %0d after it %s", index % 64, cycle,
+                           entry_late[index] ? "turned late" : "was resolved as passed"));
+          else if (entry_retired[index] && det_arm_ready)
+            fail($sformatf("slot %0d offered to a ready detector in clock %0d, resolved as passed from clock %0d",
+                           index % 64, cycle, entry_gone[index]));
           return;
         end
+      if (!waiting) begin
+        fail($sformatf("slot %0d offered in clock %0d with no entry waiting", plan_arm_slot, cycle));
+        return;
+      end
       fail($sformatf({"clock %0d: offered slot %0d start %h length %0d MODCOD %0d size %0d burst %0d, ",
                       "expected slot %0d start %h length %0d MODCOD %0d size %0d burst %0d"},
                      cycle, plan_arm_slot, plan_arm_start, plan_arm_length, plan_arm_modcod, plan_arm_size,
@@ -488,6 +595,7 @@ module tb_plan_arming #(
       1: rule = $sformatf("its read in clock %0d", entry_read[next]);
       2: rule = "ENABLE set";
       3: rule = $sformatf("the take of slot %0d", last_left % 64);
+      5: rule = "the resolution of the entries ahead as passed";
       default:
         rule = $sformatf("%0d late rejections after the resolution in clock %0d", late_chain, late_chain_from);
     endcase
@@ -496,7 +604,9 @@ module tb_plan_arming #(
       if (kind == 1) required_after_checks++;
       else if (kind == 2) required_at_enable++;
       else if (kind == 3) required_after_take++;
-      else if (due == from) required_after_late++;
+      else if (kind == 5) begin
+        if (due == from) required_after_retire++;
+      end else if (due == from) required_after_late++;
     end
     if (offer_is(next)) begin
       if (cycle == due && kind == 3) met_after_take++;
@@ -523,8 +633,10 @@ module tb_plan_arming #(
       if (index < 0) return;
     end
     if (entry_taken[index] != NEVER) fail($sformatf("slot %0d armed twice", index % 64));
+    if (entry_retired[index]) fail($sformatf("slot %0d armed in clock %0d, resolved as passed from clock %0d",
+                                             index % 64, cycle, entry_gone[index]));
     for (int skipped = last_left + 1; skipped < index; skipped++)
-      if (entry_reason[skipped] == 0 && !entry_late[skipped]) begin
+      if (entry_reason[skipped] == 0 && !entry_late[skipped] && !entry_retired[skipped]) begin
         fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
         entry_late[skipped] = 1;
         entry_gone[skipped] = cycle;
@@ -544,8 +656,8 @@ module tb_plan_arming #(
     last_left_take = 1;
     last_left_exact = 1;
     armed = index;
-    resolve_at = cycle + entry_hold[index];
-    mid_at = entry_mid_after[index] > 0 && entry_mid_after[index] < entry_hold[index] ?
+    resolve_at = stream ? NEVER : cycle + entry_hold[index];
+    mid_at = !stream && entry_mid_after[index] > 0 && entry_mid_after[index] < entry_hold[index] ?
         cycle + entry_mid_after[index] : NEVER;
     takes++;
   endtask
@@ -572,12 +684,22 @@ module tb_plan_arming #(
         plan_rec[ERH_REC_KBITS_LSB+:16] != entry_kbits[index] || plan_rec[ERH_REC_MODCOD_LSB+:4] != entry_modcod[index])
       fail($sformatf("record in clock %0d is slot %0d start %h, expected slot %0d start %h as committed", cycle,
                      plan_rec[ERH_REC_SLOT_LSB+:6], plan_rec[ERH_REC_START_LSB+:32], index % 64, entry_start[index]));
+    entry_outcome[index] = outcome;
+    entry_reported_reason[index] = reason;
+    if (plan_rec[ERH_REC_UW_TIME_LSB+:32] != 0 || plan_rec[ERH_REC_METRIC_LSB+:32] != 0)
+      fail($sformatf("slot %0d reported in clock %0d with UW_TIME %h and METRIC %h, both zero expected", index % 64,
+                     cycle, plan_rec[ERH_REC_UW_TIME_LSB+:32], plan_rec[ERH_REC_METRIC_LSB+:32]));
     if (entry_reason[index] != 0) begin
       want_outcome = ERH_OUTCOME_REJECTED;
       want_reason = entry_reason[index];
       if (entry_read[index] == NEVER || entry_read[index] + 2 >= cycle)
         fail($sformatf("slot %0d reported rejected in clock %0d without its checks", index % 64, cycle));
       check_rejections++;
+    end else if (entry_retired[index]) begin
+      want_outcome = ERH_OUTCOME_NOT_DETECTED;
+      want_reason = ERH_REASON_NONE;
+      if (entry_gone[index] >= cycle)
+        fail($sformatf("record of slot %0d in clock %0d before its resolution as passed", index % 64, cycle));
     end else if (entry_taken[index] != NEVER) begin
       want_outcome = ERH_OUTCOME_NOT_DETECTED;
       want_reason = ERH_REASON_NONE;
@@ -595,20 +717,94 @@ module tb_plan_arming #(
                      want_outcome, want_reason));
   endtask
 
-  // detector, one entry at a time, resolved after its hold with the search time and bound it was given
+  // whether new detector outputs would let an entry under check be judged passed in one clock and not in a later one
+  function automatic bit splits_check(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid,
+                                      input bit still_armed);
+    bit passing;
+    bit still;
+    for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_reason[index] != 0 || departed(index) || entry_read[index] + CHECK_CLOCKS < cycle + 2) continue;
+      passing = entry_pass_seen[index] != NEVER ||
+          enable && has_passed(det_search_time, index) &&
+          (armed != -1 || bound_open(det_search_time, det_bound, det_bound_valid));
+      still = enable && has_passed(search, index) && (still_armed || bound_open(search, bound, bound_valid));
+      if (passing && !still) return 1;
+    end
+    return 0;
+  endfunction
+
+  // detector, one entry at a time, resolved after its hold with the search time and bound it was given, or in
+  // stream mode when its last candidate has been evaluated
   task automatic drive_detector();
+    logic [31:0] search;
+    logic [31:0] bound;
+    bit bound_valid;
+    bit result;
+    bit step;
+    bit mid;
     det_res_valid <= 0;
-    if (armed >= 0 && cycle + 1 == resolve_at) begin
+    det_arm_ready <= armed == -1;
+    search = det_search_time;
+    bound = det_bound;
+    bound_valid = det_bound_valid;
+    result = 0;
+    step = 0;
+    mid = 0;
+    if (stream) begin
+      step = step_phase == 3;
+      if (step) search = search + 1;
+      result = armed >= 0 && has_passed(search, armed);
+    end else if (armed >= 0 && cycle + 1 == resolve_at) begin
+      result = 1;
+      search = entry_end_search[armed];
+    end else if (armed >= 0 && cycle + 1 == mid_at) begin
+      mid = 1;
+      search = entry_mid_search[armed];
+    end
+    if (later(det_search_time, search)) search = det_search_time;
+    if (result) begin
+      bound = entry_end_bound[armed];
+      bound_valid = entry_end_bound_valid[armed];
+      if (bound_valid && det_bound_valid && later(det_bound, bound)) bound = det_bound;
+    end
+
+    if (!(step || result || mid)) begin
+      if (stream) step_phase++;
+      return;
+    end
+
+    // changes wait while the host clears ENABLE, and while they would leave a check undecided
+    if (detector_hold || splits_check(search, bound, bound_valid, armed >= 0 && !result)) begin
+      if (!detector_hold) held_back++;
+      if (resolve_at == cycle + 1) resolve_at++;
+      if (mid_at == cycle + 1) mid_at++;
+      return;
+    end
+
+    if (result) begin
       det_res_valid <= 1;
       det_res_slot <= 6'(armed % 64);
-      det_search_time <= entry_end_search[armed];
-      det_bound <= entry_end_bound[armed];
-      det_bound_valid <= entry_end_bound_valid[armed];
-    end else if (armed >= 0 && cycle + 1 == mid_at) begin
-      det_search_time <= entry_mid_search[armed];
     end
-    det_arm_ready <= armed == -1;
+    det_search_time <= search;
+    det_bound <= bound;
+    det_bound_valid <= bound_valid;
+    if (stream) step_phase = step ? 0 : step_phase + 1;
   endtask
+
+  // entries the search has passed, or may pass before a clear of ENABLE is in force, that are not yet judged
+  function automatic bit exposed();
+    logic [31:0] reach;
+    reach = det_search_time + 1;
+    if (!stream && armed >= 0) begin
+      if (later(entry_end_search[armed], reach)) reach = entry_end_search[armed];
+      if (mid_at != NEVER && later(entry_mid_search[armed], reach)) reach = entry_mid_search[armed];
+    end
+    for (int index = last_left + 1; index < committed; index++)
+      if (entry_reason[index] == 0 && !departed(index) &&
+          (entry_read[index] == NEVER || entry_read[index] + CHECK_CLOCKS + 1 >= cycle) && has_passed(reach, index))
+        return 1;
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     cycle++;
@@ -620,6 +816,7 @@ module tb_plan_arming #(
       observe_writes();
       observe_read();
       if (det_res_valid) resolve();
+      settle_passed();
       settle_late();
       check_offer();
       require_offer();
@@ -632,6 +829,7 @@ module tb_plan_arming #(
       check_record();
       if (out_done_valid) done++;
       drive_detector();
+      if (watch_on && watch_clock == NEVER && det_search_time == watch_search) watch_clock = cycle;
     end
     search_before = det_search_time;
     bound_before = det_bound;
@@ -714,6 +912,11 @@ module tb_plan_arming #(
     entry_missed[index] = 0;
     entry_read_missed[index] = 0;
     entry_early[index] = 0;
+    entry_retired[index] = 0;
+    entry_pass_seen[index] = NEVER;
+    entry_unclear[index] = 0;
+    entry_outcome[index] = 3'd7;
+    entry_reported_reason[index] = 4'd15;
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16), start);
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 4), 32'(length));
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 8), {12'd0, 4'(modcod), 16'(kbits)});
@@ -788,6 +991,46 @@ module tb_plan_arming #(
   function automatic logic [31:0] ahead(input int gap);
     plan_time = plan_time + gap;
     return plan_time;
+  endfunction
+
+  task automatic start_stream(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
+    set_detector(search, bound, bound_valid);
+    step_phase = 0;
+    stream = 1;
+  endtask
+
+  task automatic stop_stream();
+    stream = 0;
+    @(posedge clk);
+    if (later(det_search_time, plan_time)) plan_time = det_search_time;
+  endtask
+
+  task automatic wait_search(input logic [31:0] search);
+    int guard;
+    guard = 0;
+    while (later(search, det_search_time) && guard < 40000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (later(search, det_search_time)) fail($sformatf("search time never reached %h", search));
+  endtask
+
+  // the detector holds still from a clock in which no passed entry is left to judge until the clear is in force
+  task automatic clear_enable_quietly();
+    int guard;
+    guard = 0;
+    while (exposed() && guard < 4000) begin
+      @(posedge clk);
+      guard++;
+    end
+    detector_hold = 1;
+    set_enable(0);
+    @(posedge clk);
+    detector_hold = 0;
+  endtask
+
+  function automatic bit reported_as(input int index, input logic [2:0] outcome, input logic [3:0] reason);
+    return entry_outcome[index] == outcome && entry_reported_reason[index] == reason;
   endfunction
 
   // scenarios
@@ -986,6 +1229,165 @@ module tb_plan_arming #(
     if (entry_taken[b] == NEVER) fail($sformatf("variant %0d: slot %0d never armed", variant, b % 64));
   endtask
 
+  function automatic int gap_of(input int n, input int gap0, input int gap1, input int gap2);
+    return n == 0 ? gap0 : n == 1 ? gap1 : gap2;
+  endfunction
+
+  // Z ends at e and B starts there, behind entries inside Z that end the given number of samples before e
+  task automatic edge_chain(input int count, input int gap0, input int gap1, input int gap2, input bit claim);
+    int z;
+    int b;
+    int contained[3];
+    logic [31:0] base;
+    logic [31:0] boundary;
+    base = det_search_time + 120;
+    if (!later(base, reference_start)) base = reference_start + 1;
+    stage_valid(base, 64, 0, z);
+    boundary = base + 64;
+    for (int n = 0; n < count; n++)
+      stage_valid(base + 4 + 4 * n, 60 - 4 * n - gap_of(n, gap0, gap1, gap2), 0, contained[n]);
+    stage_valid(boundary, 8, 0, b);
+    watch_search = boundary;
+    watch_clock = NEVER;
+    watch_on = 1;
+    commit();
+    wait_settled();
+    watch_on = 0;
+
+    for (int n = 0; n < count; n++) begin
+      if (entry_taken[contained[n]] != NEVER)
+        fail($sformatf("slot %0d, ending %0d before the end of slot %0d, armed in clock %0d", contained[n] % 64,
+                       gap_of(n, gap0, gap1, gap2), z % 64, entry_taken[contained[n]]));
+      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+        fail($sformatf("slot %0d, contained slot %0d, reported with outcome %0d reason %0d, not detected expected",
+                       contained[n] % 64, z % 64, entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
+    end
+    // candidate e arrives three clocks after the search time shows e
+    if (watch_clock == NEVER) fail($sformatf("search time never showed %h", boundary));
+    else if (claim && entry_taken[b] == NEVER)
+      fail($sformatf("slot %0d, starting at %h behind %0d entries ending there or one sample before, never armed",
+                     b % 64, boundary, count));
+    else if (claim && entry_taken[b] > watch_clock + 2)
+      fail($sformatf({"slot %0d, starting at %h behind %0d entries ending there or one sample before, armed in ",
+                      "clock %0d, after the clock %0d before candidate %h arrives"}, b % 64, boundary, count,
+                     entry_taken[b], watch_clock + 2, boundary));
+    if (watch_clock != NEVER && entry_taken[b] != NEVER)
+      $display("edge chain of %0d: slot %0d armed %0d clocks after the search time showed its start", count, b % 64,
+               entry_taken[b] - watch_clock);
+  endtask
+
+  // place 2 resolved while place 1 stays offered, and entries contained the aperture of the one that follows
+  task automatic nested_out_of_order();
+    int z;
+    int contained[5];
+    int across;
+    int next;
+    logic [31:0] base;
+    base = det_search_time + 150;
+    if (!later(base, reference_start)) base = reference_start + 1;
+    stage_valid(base, 80, 0, z);
+    stage_valid(base + 5, 20, 0, contained[0]);
+    stage_valid(base + 10, 15, 0, contained[1]);
+    stage_valid(base + 30, 60, 0, across);
+    stage_valid(base + 40, 10, 0, contained[2]);
+    stage_valid(base + 60, 20, 0, contained[3]);
+    stage_valid(base + 85, 4, 0, contained[4]);
+    stage_valid(base + 90, 6, 0, next);
+    commit();
+    wait_settled();
+
+    foreach (contained[n]) begin
+      if (entry_taken[contained[n]] != NEVER)
+        fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", contained[n] % 64,
+                       entry_taken[contained[n]]));
+      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+        fail($sformatf("slot %0d reported with outcome %0d reason %0d, not detected expected", contained[n] % 64,
+                       entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
+    end
+    if (entry_taken[across] != entry_resolved[z] + 1)
+      fail($sformatf("slot %0d armed in clock %0d, expected in clock %0d after the result of slot %0d", across % 64,
+                     entry_taken[across], entry_resolved[z] + 1, z % 64));
+    if (entry_taken[next] == NEVER) fail($sformatf("slot %0d never armed", next % 64));
+  endtask
+
+  // X contained H passes while H is armed with ENABLE clear, and ENABLE returns once the search is past X and H
+  task automatic nested_enable(input bit bound_ahead);
+    int z;
+    int h;
+    int x;
+    int y;
+    logic [31:0] base;
+    base = det_search_time + 150;
+    if (!later(base, reference_start)) base = reference_start + 1;
+    stage_valid(base, 16, 0, z);
+    stage_valid(base + 16, 16, 0, h);
+    if (bound_ahead) entry_end_bound[h] = base + 160;
+    stage_valid(base + 20, 8, 0, x);
+    stage_valid(base + 200, 8, 0, y);
+    commit();
+    wait_taken(z);
+    set_enable(0);
+    wait_search(base + 40);
+    set_enable(1);
+    wait_settled();
+
+    if (entry_taken[h] == NEVER) fail($sformatf("slot %0d, offered when ENABLE fell, never armed", h % 64));
+    if (entry_taken[x] != NEVER) fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", x % 64,
+                                                entry_taken[x]));
+    if (bound_ahead && !reported_as(x, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+      fail($sformatf("slot %0d reported with outcome %0d reason %0d with the bound ahead, not detected expected",
+                     x % 64, entry_outcome[x], entry_reported_reason[x]));
+    if (!bound_ahead && !reported_as(x, ERH_OUTCOME_REJECTED, ERH_REASON_LATE))
+      fail($sformatf("slot %0d reported with outcome %0d reason %0d past the bound, rejected as late expected",
+                     x % 64, entry_outcome[x], entry_reported_reason[x]));
+    if (entry_taken[y] == NEVER) fail($sformatf("slot %0d never armed", y % 64));
+  endtask
+
+  // a bound ahead of the search, as after a detected burst, with entries that have passed coming from the checks
+  task automatic passed_at_checks();
+    int contained[3];
+    int armed_first;
+    int after;
+    logic [31:0] base;
+    base = ahead(1000);
+    set_detector(base + 500, base + 900, 1);
+    stage_valid(base + 100, 50, 5, contained[0]);
+    stage_valid(base + 200, 300, 5, contained[1]);
+    stage_valid(base + 450, 100, 8, armed_first);
+    stage_valid(base + 460, 20, 5, contained[2]);
+    stage_valid(base + 1000, 4, 5, after);
+    plan_time = base + 1000;
+    commit();
+    wait_settled();
+
+    foreach (contained[n]) begin
+      if (entry_taken[contained[n]] != NEVER)
+        fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", contained[n] % 64,
+                       entry_taken[contained[n]]));
+      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+        fail($sformatf("slot %0d reported with outcome %0d reason %0d, not detected expected", contained[n] % 64,
+                       entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
+    end
+    if (entry_taken[armed_first] == NEVER) fail($sformatf("slot %0d never armed", armed_first % 64));
+    if (entry_taken[after] == NEVER) fail($sformatf("slot %0d never armed", after % 64));
+  endtask
+
+  task automatic nested_entries();
+    logic [31:0] base;
+    base = ahead(200);
+    start_stream(base, base, 1);
+    edge_chain(2, 1, 0, 0, 1);
+    edge_chain(2, 0, 0, 0, 1);
+    edge_chain(2, 1, 1, 0, 1);
+    edge_chain(1, 0, 0, 0, 1);
+    edge_chain(3, 2, 1, 0, 0);
+    nested_out_of_order();
+    nested_enable(0);
+    nested_enable(1);
+    stop_stream();
+    passed_at_checks();
+  endtask
+
   task automatic reset_with_entries();
     int first;
     int index;
@@ -1046,11 +1448,30 @@ module tb_plan_arming #(
     wait_settled();
   endtask
 
+  // an entry contained the aperture of another, ending contained it, at its end, one sample before or past it
+  task automatic stage_inside(input int outer, input int hold, input int beyond, output int index);
+    logic [31:0] outer_end;
+    logic [31:0] start;
+    logic [31:0] last;
+    outer_end = aperture_end(outer);
+    start = reference_start + $urandom_range(1, outer_end - reference_start - 1);
+    case ($urandom_range(0, 9))
+      0, 1, 2, 3, 4: last = start + $urandom_range(1, outer_end - start);
+      5, 6: last = outer_end;
+      7: last = outer_end - 1 == start ? outer_end : outer_end - 1;
+      default: last = outer_end + $urandom_range(1, beyond);
+    endcase
+    if (last - start > ERH_APERTURE_MAX) last = start + ERH_APERTURE_MAX;
+    stage_valid(start, last - start, hold, index);
+  endtask
+
   task automatic random_traffic(input int count);
     logic [31:0] origin;
     logic [31:0] search;
     int previous;
     bit previous_late;
+    int outer;
+    int nested;
     int batch_first;
     int made;
     origin = seed % 2 == 1 ? 32'h0040_0000 : 32'hfffe_0000;
@@ -1068,6 +1489,8 @@ module tb_plan_arming #(
       batch = $urandom_range(1, 12);
       batch_first = staged;
       late_open = 0;
+      outer = -1;
+      nested = 0;
       for (int n = 0; n < batch && made < count; n++) begin
         int kind;
         int index;
@@ -1087,7 +1510,7 @@ module tb_plan_arming #(
         end else if (kind < 17 && reference_valid) begin
           stage_valid(reference_start - $urandom_range(0, 300), $urandom_range(1, 64), hold, index);
         end else if (kind < 30 && !late_open && previous >= batch_first && !previous_late) begin
-          // the entry before ends its search past its own bound, and this one starts inside that gap
+          // the entry before ends its search past its own bound, and this one starts contained that gap
           entry_end_search[previous] = entry_end_bound[previous] + $urandom_range(2, 300);
           if ($urandom_range(0, 1) == 1) begin
             entry_mid_after[previous] = $urandom_range(1, 20);
@@ -1095,6 +1518,7 @@ module tb_plan_arming #(
           end
           search = entry_end_search[previous];
           previous_late = 1;
+          outer = -1;
           stage_valid(reference_start + $urandom_range(1, search - reference_start - 1), $urandom_range(1, 64), hold,
                       index);
           late_open = reference_start + 1 != search;
@@ -1102,6 +1526,22 @@ module tb_plan_arming #(
           stage_valid(reference_start + $urandom_range(1, search - reference_start - 1), $urandom_range(1, 64), hold,
                       index);
           late_open = reference_start + 1 != search;
+        end else if (kind >= 45 && kind < 60 && outer >= 0 && later(aperture_end(outer), reference_start + 1)) begin
+          stage_inside(outer, hold, 40, index);
+          if (later(aperture_end(index), search)) search = aperture_end(index);
+          if (entry_mid_after[outer] == 0 && entry_hold[outer] > 2 && $urandom_range(0, 1) == 1) begin
+            entry_mid_after[outer] = $urandom_range(1, entry_hold[outer] - 1);
+            entry_mid_search[outer] = entry_start[outer] + $urandom_range(1, entry_length[outer]);
+          end
+          nested++;
+        end else if (kind >= 60 && kind < 66 && outer >= 0 && nested > 0) begin
+          stage_valid(aperture_end(outer), $urandom_range(1, 64), hold, index);
+          if (later(entry_end_search[index], search)) search = entry_end_search[index];
+          previous = index;
+          previous_late = 0;
+          late_open = 0;
+          outer = entry_length[index] >= 3 ? index : -1;
+          nested = 0;
         end else begin
           logic [31:0] start;
           start = later(search, reference_start) ? search : reference_start + 1;
@@ -1111,6 +1551,8 @@ module tb_plan_arming #(
           previous = index;
           previous_late = 0;
           late_open = 0;
+          outer = entry_length[index] >= 3 ? index : -1;
+          nested = 0;
         end
         plan_time = later(search, reference_start) ? search : reference_start;
         made++;
@@ -1118,7 +1560,7 @@ module tb_plan_arming #(
       commit();
       if ($urandom_range(0, 7) == 0) begin
         repeat ($urandom_range(0, 40)) @(posedge clk);
-        set_enable(0);
+        clear_enable_quietly();
         repeat ($urandom_range(0, 60)) @(posedge clk);
         set_enable(1);
       end
@@ -1130,6 +1572,85 @@ module tb_plan_arming #(
       repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 150) : 0) @(posedge clk);
     end
     wait_settled();
+  endtask
+
+  // entries planned as they come, a few apertures ahead of a search time that steps every four clocks
+  task automatic random_stream(input int count);
+    logic [31:0] origin;
+    int made;
+    origin = seed % 2 == 1 ? 32'h0080_0000 : 32'hffff_ff00;
+    do_reset();
+    start_stream(origin, origin, 0);
+    set_enable(1);
+    made = 0;
+    while (made < count) begin
+      int batch;
+      int outer;
+      int nested;
+      logic [31:0] cursor;
+      batch = $urandom_range(1, 8);
+      if ($urandom_range(0, 4) == 0) cursor = det_search_time - $urandom_range(0, 30);
+      else cursor = det_search_time + $urandom_range(40, 120);
+      if (reference_valid && !later(cursor, reference_start)) cursor = reference_start + 1;
+      outer = -1;
+      nested = 0;
+      for (int n = 0; n < batch && made < count; n++) begin
+        int kind;
+        int index;
+        kind = $urandom_range(0, 99);
+        if (kind < 8) begin
+          case ($urandom_range(0, 2))
+            0: stage(cursor, 16, valid_size(), $urandom_range(12, 15), 0, index);
+            1: stage(cursor, 0, valid_size(), 3, 0, index);
+            default: stage(reference_valid ? reference_start : cursor, 8, valid_size(), 2, 0, index);
+          endcase
+        end else if (kind < 50 && outer >= 0 && later(aperture_end(outer), reference_start + 1)) begin
+          stage_inside(outer, 0, 10, index);
+          nested++;
+        end else if (kind < 62 && outer >= 0 && nested > 0) begin
+          stage_valid(aperture_end(outer), $urandom_range(1, 24), 0, index);
+          outer = entry_length[index] >= 3 ? index : -1;
+          nested = 0;
+          cursor = aperture_end(index);
+        end else begin
+          logic [31:0] start;
+          start = cursor + $urandom_range(0, 12);
+          if (reference_valid && !later(start, reference_start)) start = reference_start + 1;
+          stage_valid(start, $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : $urandom_range(5, 40), 0, index);
+          outer = entry_length[index] >= 3 ? index : -1;
+          nested = 0;
+          cursor = aperture_end(index);
+        end
+        made++;
+      end
+      commit();
+      if ($urandom_range(0, 6) == 0) begin
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+        clear_enable_quietly();
+        repeat ($urandom_range(0, 120)) @(posedge clk);
+        set_enable(1);
+      end
+      repeat ($urandom_range(0, 2) == 0 ? $urandom_range(0, 200) : 0) @(posedge clk);
+    end
+    wait_settled();
+    stream = 0;
+  endtask
+
+  // what each random phase produced
+  int phase_counts[2][4];
+  int phase_from[4];
+  string phase_names[2] = '{"random traffic", "random stream traffic"};
+
+  task automatic random_phase(input int phase);
+    int now[4];
+    now = '{retired_armed, retired_open, several_clocks, late_passed};
+    if (phase > 0) begin
+      for (int n = 0; n < 4; n++) phase_counts[phase - 1][n] = now[n] - phase_from[n];
+      $display("%s: %0d entries resolved as passed with an entry armed, %0d with none armed, %0d clocks with two or more, %0d late rejections of passed entries",
+               phase_names[phase - 1], phase_counts[phase - 1][0], phase_counts[phase - 1][1],
+               phase_counts[phase - 1][2], phase_counts[phase - 1][3]);
+    end
+    phase_from = now;
   endtask
 
   initial begin
@@ -1154,8 +1675,13 @@ module tb_plan_arming #(
       chain_with_rejects();
       late_entries();
       enable_toggles();
+      nested_entries();
       reset_with_entries();
+      random_phase(0);
       random_traffic(RANDOM_ENTRIES);
+      random_phase(1);
+      random_stream(STREAM_ENTRIES);
+      random_phase(2);
     end
 
     $display("%0d reads for the checks, %0d clocks without a read excused by a host write or an occupancy read",
@@ -1171,6 +1697,13 @@ module tb_plan_arming #(
              enable_clears, held_at_clear, held_takes);
     $display("%0d clocks with that entry late while ENABLE was 0, %0d such entries armed after turning late",
              held_late_clocks, held_late_takes);
+    $display("%0d entries resolved as passed with an entry armed, %0d with the bound open and none armed, %0d under check",
+             retired_armed, retired_open, retired_checking);
+    $display("%0d of them at place 1, %0d at place 2, %0d at place 3, %0d clocks resolving two or more",
+             retired_place[1], retired_place[2], retired_place[3], several_clocks);
+    $display("%0d late rejections of entries whose aperture had passed, %0d offers required in the clock after a resolution",
+             late_passed, required_after_retire);
+    $display("%0d detector changes held back so that no entry under check is judged both ways", held_back);
     if (enable_held) begin
       if (held_late_takes < 1) fail("no entry offered when ENABLE fell was armed after turning late");
       if (late_rejections < 1) fail("no late rejection after ENABLE returned");
@@ -1187,6 +1720,22 @@ module tb_plan_arming #(
                                                    required_after_late));
       if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
       if (held_takes < 1) fail("no entry offered when ENABLE fell was armed while ENABLE was 0");
+      if (retired_place[2] < 3) fail($sformatf("only %0d entries resolved as passed at place 2", retired_place[2]));
+      if (retired_place[3] < 1) fail("no entry resolved as passed at place 3");
+      if (required_after_retire < 10) fail($sformatf("only %0d offers required after a resolution as passed",
+                                                     required_after_retire));
+      for (int phase = 0; phase < 2; phase++) begin
+        if (phase_counts[phase][0] < 5)
+          fail($sformatf("%s: only %0d entries resolved as passed with an entry armed", phase_names[phase],
+                         phase_counts[phase][0]));
+        if (phase_counts[phase][1] < 3)
+          fail($sformatf("%s: only %0d entries resolved as passed with none armed", phase_names[phase],
+                         phase_counts[phase][1]));
+        if (phase_counts[phase][2] < 1)
+          fail($sformatf("%s: no clock resolving two or more entries as passed", phase_names[phase]));
+        if (phase_counts[phase][3] < 1)
+          fail($sformatf("%s: no late rejection of an entry whose aperture had passed", phase_names[phase]));
+      end
     end
     if (errors == 0) $display("TEST PASSED");
     else begin

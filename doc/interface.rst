@@ -595,8 +595,8 @@ ring order behind the armed entry, three at most. The plan reads the next
 committed entry for its checks in any clock in which fewer than three entries
 either wait or are under check and may still pass. An entry under check counts
 from the clock after its read. If it fails a check it stops counting in the
-third clock after its read, otherwise it counts until it is armed or rejected
-as late. The checks therefore take in up to one entry per clock. They read the
+third clock after its read, otherwise it counts until it is armed, rejected
+as late or resolved with its aperture passed. The checks therefore take in up to one entry per clock. They read the
 entry words ahead of host reads and of the reads that build reports. Every
 host write of an entry word takes the entry words for two clocks, and a read
 for the planned occupancy that has waited two clocks goes ahead of the checks.
@@ -605,12 +605,33 @@ An entry that passes the checks and is not late is offered to the detector from
 the fifth clock after its read when no entry waits ahead of it, which for an
 entry committed into an idle plan is the sixth clock after its PLAN_PROD write
 is performed. Otherwise the first waiting entry is offered from the clock after
-the armed entry is taken, unless it is late. The detector can therefore arm it
-in the clock after the current entry resolves, and no candidate is lost however
-short the current aperture is. In a run of apertures of one sample each, the
-checks keep ahead of the detector while at most one rejected entry lies between
+the armed entry is taken, unless it is late.
+
+A waiting entry whose aperture has passed, because the search time is not
+before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
+as not detected without offering it, in the clock after the search time
+reaches ``START + APLEN``, while ENABLE is 1 and either an entry is armed or the
+waiting entry is not late. While an entry is armed a waiting entry cannot turn
+late, because the armed entry's result leaves a bound that the search time has
+not passed. Every waiting entry that meets this rule is resolved in the same
+clock, whatever its place, and the entries behind it move up in ring order, so
+the first waiting entry whose aperture has not passed is offered in the next
+clock unless it is late. Its report has outcome not detected with UW_TIME and
+METRIC zero. An entry nested inside an earlier aperture therefore takes no
+detector time.
+
+The detector can therefore arm the next entry in the clock after the current
+entry resolves, and no candidate is lost however short the current aperture is
+and whatever entries nested inside earlier apertures lie ahead, within two
+limits of the checks. In a run of apertures of one sample each, the checks keep
+ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
-checked.
+checked. An entry that starts where an earlier aperture ends, at sample ``e``,
+is offered before candidate ``e`` arrives while at most two of the entries
+waiting ahead of it have apertures that end at ``e - 1`` or ``e`` and no entry
+word is written while it waits for its checks. Such entries are resolved only
+in the second clock after candidate ``e - 2`` or ``e - 1``, and a third one
+would keep the entry at ``e`` out of the checks until it is too late.
 
 The late rejection of the first waiting entry waits until the armed entry has
 resolved and its new bound is in force, and is made in the clock after the

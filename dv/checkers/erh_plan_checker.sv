@@ -151,6 +151,11 @@ module erh_plan_ring_checker #(
     input logic [   QUEUE_DEPTH-1:0] queue_valid,
     input logic [ QUEUE_DEPTH*6-1:0] queue_slot,
     input logic [QUEUE_DEPTH*32-1:0] queue_start,
+    input logic [QUEUE_DEPTH*16-1:0] queue_length,
+    input logic [   QUEUE_DEPTH-1:0] queue_over,
+    input logic [   QUEUE_DEPTH-1:0] queue_retire,
+    input logic [   QUEUE_DEPTH-1:0] queue_leave,
+    input logic                      bound_open_s1,
     input logic                      arm_passed,
     input logic                      arm_late,
     input logic                      arm_take,
@@ -177,6 +182,12 @@ module erh_plan_ring_checker #(
     return difference != 32'd0 && !difference[31];
   endfunction
 
+  function automatic logic over(input logic [31:0] a, input logic [31:0] start, input logic [15:0] aplen);
+    logic [31:0] difference;
+    difference = a - start;
+    return !difference[31] && difference >= 32'(aplen);
+  endfunction
+
   function automatic int places(input logic [QUEUE_DEPTH-1:0] valid);
     return $countones(valid);
   endfunction
@@ -191,8 +202,7 @@ module erh_plan_ring_checker #(
   wire [3:0] claimed = 4'(places(
       queue_valid
   )) + 4'(val_s0) + 4'(val_s1) + 4'(val_pass_s2) + 4'(val_pass_s3);
-  wire queue_leave = arm_take || arm_reject_late;
-  wire [5:0] second_slot = queue_slot[11:6];
+  wire [QUEUE_DEPTH-1:0] queue_stay = queue_valid & ~queue_leave;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,10 +213,12 @@ module erh_plan_ring_checker #(
       int count;
       started <= 1'b1;
       if (val_s3) checked <= checked + 7'd1;
-      count = waiting_count;
-      if (queue_leave && count > 0) begin
-        for (int index = 0; index < QUEUE_DEPTH; index++) waiting[index] <= waiting[index+1];
-        count--;
+      count = 0;
+      for (int index = 0; index < waiting_count; index++) begin
+        if (!queue_leave[index]) begin
+          waiting[count] <= waiting[index];
+          count++;
+        end
       end
       if (val_pass_s3) begin
         waiting[count] <= val_slot_s3;
@@ -260,8 +272,33 @@ module erh_plan_ring_checker #(
   end
 
   ring_leave_with_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_leave |-> queue_valid[0] && !(arm_take && arm_reject_late))
-  else $error("plan ring: take or rejection of an empty head");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_leave & ~queue_valid) == '0 && queue_leave[0] == (arm_take || arm_reject_late || queue_retire[0]) &&
+      $onehot0({arm_take, arm_reject_late, queue_retire[0]}) && (queue_leave[QUEUE_DEPTH-1:1] == queue_retire[QUEUE_DEPTH-1:1]))
+  else $error("plan ring: an empty place leaves, or the head leaves two ways at once");
+
+  // a waiting entry whose aperture has passed is resolved while an entry is armed or while it is not late
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_over
+    ring_over_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started && queue_valid[place] |-> queue_over[place] == over(
+        $past(det_search_time), queue_start[32*place+:32], queue_length[16*place+:16]
+    ))
+    else $error("plan ring: place %0d judged passed on a flag that is not its own", place);
+
+    ring_retire_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_retire[place] == (queue_valid[place] && queue_over[place] && cfg_enable && (det_armed || bound_open_s1)))
+    else $error("plan ring: place %0d resolved against the rule, or left waiting with its aperture passed", place);
+
+    ring_retire_recorded :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_retire[place] |=> rec_resolved[$past(
+        queue_slot[6*place+:6]
+    )] && rec_outcome[$past(
+        queue_slot[6*place+:6]
+    )] == ERH_OUTCOME_NOT_DETECTED)
+    else $error("plan ring: passed entry at place %0d resolved without its record", place);
+  end
 
   // the head is judged on its own START
   ring_head_flag :
@@ -285,36 +322,34 @@ module erh_plan_ring_checker #(
   // the next entry is offered in the clock after a take or a rejection when it is not late
   ring_next_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_leave && (queue_valid[1] || val_pass_s3) && cfg_enable |=>
-      queue_valid[0] && queue_slot[5:0] == $past(
-      queue_valid[1] ? second_slot : val_slot_s3
-  ) && (plan_arm_valid || arm_late || !cfg_enable))
+      queue_leave[0] && (queue_stay != '0 || val_pass_s3) && cfg_enable |=>
+      queue_valid[0] && (plan_arm_valid || arm_late || queue_retire[0] || !cfg_enable))
   else $error("plan ring: next entry not offered in the clock after the head left");
 
   ring_passed_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
       val_pass_s3 && !queue_valid[0] |=> queue_valid[0] && queue_slot[5:0] == $past(
       val_slot_s3
-  ) && (plan_arm_valid || arm_late || !cfg_enable))
+  ) && (plan_arm_valid || arm_late || queue_retire[0] || !cfg_enable))
   else $error("plan ring: entry passed into an empty queue and not offered in the next clock");
 
-  // an offer is withdrawn only when the head turns late, also when ENABLE falls
+  // an offer is withdrawn only when the head turns late or passes, also when ENABLE falls
   ring_offer_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_arm_valid && !det_arm_ready |=> plan_arm_valid || arm_late)
+      plan_arm_valid && !det_arm_ready |=> plan_arm_valid || arm_late || queue_retire[0])
   else $error("plan ring: offer withdrawn with the head not late");
 
   // an entry once offered is offered again whenever it is not late, until it leaves the head
   logic ring_offer_owed;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ring_offer_owed <= 1'b0;
-    else if (arm_take || arm_reject_late) ring_offer_owed <= 1'b0;
+    else if (queue_leave[0]) ring_offer_owed <= 1'b0;
     else if (plan_arm_valid) ring_offer_owed <= 1'b1;
   end
 
   ring_offer_owed_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_offer_owed && queue_valid[0] && !arm_late |-> plan_arm_valid)
+      ring_offer_owed && queue_valid[0] && !arm_late && !queue_retire[0] |-> plan_arm_valid)
   else $error("plan ring: an entry offered before is not offered again once it is no longer late");
 
   ring_armed_after_take :
@@ -346,8 +381,8 @@ module erh_plan_ring_checker #(
 
   ring_pass_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) val_pass_s3 |-> places(
-      queue_valid
-  ) - 32'(queue_leave) < QUEUE_DEPTH)
+      queue_stay
+  ) < QUEUE_DEPTH)
   else $error("plan ring: entry passed with no free place");
 
   // the occupancy scan waits at most two clocks for the checks and the report release

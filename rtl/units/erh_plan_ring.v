@@ -197,6 +197,29 @@ module erh_plan_ring #(
     end
   endfunction
 
+  // every candidate of the aperture produced, a at or after start + aplen
+  function aperture_over;
+    input [TW-1:0] a;
+    input [TW-1:0] start;
+    input [ERH_APLEN_WIDTH-1:0] aplen;
+    reg [TW-1:0] difference;
+    begin
+      difference = a - start;
+      aperture_over = ~difference[TW-1] & (difference >= {{(TW - ERH_APLEN_WIDTH) {1'b0}}, aplen});
+    end
+  endfunction
+
+  function [CLAIM_WIDTH-1:0] count_places;
+    input [QUEUE_DEPTH-1:0] places;
+    integer index;
+    begin
+      count_places = {CLAIM_WIDTH{1'b0}};
+      for (index = 0; index < QUEUE_DEPTH; index = index + 1) begin
+        count_places = count_places + {{(CLAIM_WIDTH - 1) {1'b0}}, places[index]};
+      end
+    end
+  endfunction
+
   function [CLAIM_WIDTH-1:0] count_claims;
     input [CLAIM_BITS-1:0] claims;
     integer index;
@@ -337,6 +360,7 @@ module erh_plan_ring #(
   reg [QUEUE_MODCOD_BITS-1:0] queue_modcod;
   reg [QUEUE_SIZE_BITS-1:0] queue_size;
   reg [QUEUE_BLEN_BITS-1:0] queue_burst_len;
+  reg [QUEUE_DEPTH-1:0] queue_over;
   reg arm_passed;
   reg arm_held;
 
@@ -484,35 +508,100 @@ module erh_plan_ring #(
   end
 
   // late check, every time compared against the search time to stay inside one half turn
-  // The head's flag is loaded from the compare made for the entry that becomes the head, the
-  // next place on a shift or the passing entry in s3, so a new head can be offered at once.
+  // A waiting entry's flags are loaded from the compares made on the entry that moves into its
+  // place, so the head can be offered, rejected or resolved in the clock after it moves up.
   reg bound_open_s1;
   reg [TW-1:0] bound_seen;
   reg bound_stale;
+  reg [QUEUE_DEPTH-1:0] place_passed;
+  reg [QUEUE_DEPTH-1:0] place_over;
+  integer flag_place;
   wire bound_fresh = det_bound != bound_seen;
-  wire head_passed = time_later(det_search_time, queue_start[TW-1:0]);
-  wire next_passed = time_later(det_search_time, queue_start[2*TW-1:TW]);
   wire val_passed_s3 = time_later(det_search_time, val_start_s3);
+  wire val_over_s3 = aperture_over(det_search_time, val_start_s3, val_aplen_s3);
+
+  always @* begin
+    for (flag_place = 0; flag_place < QUEUE_DEPTH; flag_place = flag_place + 1) begin
+      place_passed[flag_place] = time_later(det_search_time, queue_start[flag_place*TW+:TW]);
+      place_over[flag_place] = aperture_over(det_search_time, queue_start[flag_place*TW+:TW],
+                                             queue_length[flag_place*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH]);
+    end
+  end
 
   // head of the queue
   // An entry offered when ENABLE falls is offered again whenever it is not late, until the
   // detector takes it, because the detector may already have left a candidate to it.
   wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
   wire arm_late = arm_passed & ~bound_open_s1;
-  wire arm_offer = queue_valid[0] & ~arm_late & (cfg_enable | arm_held);
+
+  // A waiting entry whose aperture has passed is resolved as not detected without an offer. While
+  // an entry is armed it cannot be late, because the armed entry's result leaves a bound no earlier
+  // than the search time, and otherwise it is resolved only when not late.
+  wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & queue_over &
+      {QUEUE_DEPTH{cfg_enable & (det_armed | bound_open_s1)}};
+
+  wire arm_offer = queue_valid[0] & ~arm_late & ~queue_retire[0] & (cfg_enable | arm_held);
   wire arm_take = arm_offer & det_arm_ready;
   wire arm_reject_late = queue_valid[0] & arm_late & cfg_enable & ~det_armed;
 
-  // shift on a take or a rejection, a passing entry into the first free place after it
-  wire queue_leave = arm_take | arm_reject_late;
-  wire [QUEUE_DEPTH-1:0] valid_kept = queue_leave ? queue_valid >> 1 : queue_valid;
+  // the staying entries pack down in ring order, a passing entry into the first free place after them
+  wire [QUEUE_DEPTH-1:0] queue_leave = queue_retire | {{(QUEUE_DEPTH - 1) {1'b0}}, arm_take | arm_reject_late};
+  wire [QUEUE_DEPTH-1:0] queue_stay = queue_valid & ~queue_leave;
+  reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] queue_move;
+  reg [QUEUE_DEPTH-1:0] valid_kept;
+  integer move_place;
+  integer move_source;
+  integer kept_place;
+  integer kept_source;
+
+  always @* begin
+    for (move_place = 0; move_place < QUEUE_DEPTH; move_place = move_place + 1) begin
+      for (move_source = 0; move_source < QUEUE_DEPTH; move_source = move_source + 1) begin
+        queue_move[move_place*QUEUE_DEPTH+move_source] = queue_stay[move_source] &
+            (count_places(queue_stay & ~({QUEUE_DEPTH{1'b1}} << move_source)) == move_place[CLAIM_WIDTH-1:0]);
+      end
+      valid_kept[move_place] = |queue_move[move_place*QUEUE_DEPTH+:QUEUE_DEPTH];
+    end
+  end
+
   wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3}} & ~valid_kept & {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
-  wire [QUEUE_SLOT_BITS-1:0] slot_kept = queue_leave ? queue_slot >> ERH_SLOT_WIDTH : queue_slot;
-  wire [QUEUE_START_BITS-1:0] start_kept = queue_leave ? queue_start >> TW : queue_start;
-  wire [QUEUE_LENGTH_BITS-1:0] length_kept = queue_leave ? queue_length >> ERH_APLEN_WIDTH : queue_length;
-  wire [QUEUE_MODCOD_BITS-1:0] modcod_kept = queue_leave ? queue_modcod >> ERH_MODCOD_WIDTH : queue_modcod;
-  wire [QUEUE_SIZE_BITS-1:0] size_kept = queue_leave ? queue_size >> ERH_SIZE_WIDTH : queue_size;
-  wire [QUEUE_BLEN_BITS-1:0] burst_len_kept = queue_leave ? queue_burst_len >> ERH_BLEN_WIDTH : queue_burst_len;
+
+  reg [QUEUE_SLOT_BITS-1:0] slot_kept;
+  reg [QUEUE_START_BITS-1:0] start_kept;
+  reg [QUEUE_LENGTH_BITS-1:0] length_kept;
+  reg [QUEUE_MODCOD_BITS-1:0] modcod_kept;
+  reg [QUEUE_SIZE_BITS-1:0] size_kept;
+  reg [QUEUE_BLEN_BITS-1:0] burst_len_kept;
+  reg head_passed_kept;
+  reg [QUEUE_DEPTH-1:0] over_kept;
+
+  always @* begin
+    slot_kept = {QUEUE_SLOT_BITS{1'b0}};
+    start_kept = {QUEUE_START_BITS{1'b0}};
+    length_kept = {QUEUE_LENGTH_BITS{1'b0}};
+    modcod_kept = {QUEUE_MODCOD_BITS{1'b0}};
+    size_kept = {QUEUE_SIZE_BITS{1'b0}};
+    burst_len_kept = {QUEUE_BLEN_BITS{1'b0}};
+    head_passed_kept = 1'b0;
+    over_kept = {QUEUE_DEPTH{1'b0}};
+    for (kept_place = 0; kept_place < QUEUE_DEPTH; kept_place = kept_place + 1) begin
+      for (kept_source = 0; kept_source < QUEUE_DEPTH; kept_source = kept_source + 1) begin
+        if (queue_move[kept_place*QUEUE_DEPTH+kept_source]) begin
+          slot_kept[kept_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] = queue_slot[kept_source*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
+          start_kept[kept_place*TW+:TW] = queue_start[kept_source*TW+:TW];
+          length_kept[kept_place*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] =
+              queue_length[kept_source*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH];
+          modcod_kept[kept_place*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] =
+              queue_modcod[kept_source*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH];
+          size_kept[kept_place*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] = queue_size[kept_source*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH];
+          burst_len_kept[kept_place*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] =
+              queue_burst_len[kept_source*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH];
+          if (kept_place == 0) head_passed_kept = place_passed[kept_source];
+          over_kept[kept_place] = place_over[kept_source];
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,6 +631,7 @@ module erh_plan_ring #(
       queue_modcod <= {QUEUE_MODCOD_BITS{1'b0}};
       queue_size <= {QUEUE_SIZE_BITS{1'b0}};
       queue_burst_len <= {QUEUE_BLEN_BITS{1'b0}};
+      queue_over <= {QUEUE_DEPTH{1'b0}};
       arm_passed <= 1'b0;
       arm_held <= 1'b0;
       det_armed <= 1'b0;
@@ -555,6 +645,7 @@ module erh_plan_ring #(
           queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= val_modcod_s3;
           queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= val_size_s3;
           queue_burst_len[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] <= val_burst_len_s3;
+          queue_over[i] <= val_over_s3;
         end else begin
           queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= slot_kept[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
           queue_start[i*TW+:TW] <= start_kept[i*TW+:TW];
@@ -562,12 +653,11 @@ module erh_plan_ring #(
           queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= modcod_kept[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH];
           queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= size_kept[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH];
           queue_burst_len[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] <= burst_len_kept[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH];
+          queue_over[i] <= over_kept[i];
         end
       end
-      if (queue_load[0]) arm_passed <= val_passed_s3;
-      else if (queue_leave) arm_passed <= next_passed;
-      else arm_passed <= head_passed;
-      arm_held <= queue_valid[0] & ~queue_leave & (arm_held | arm_offer);
+      arm_passed <= queue_load[0] ? val_passed_s3 : head_passed_kept;
+      arm_held <= queue_valid[0] & ~queue_leave[0] & (arm_held | arm_offer);
 
       // the late rule waits for the result of the armed entry and its new bound
       if (arm_take) begin
@@ -593,13 +683,28 @@ module erh_plan_ring #(
 
   assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot] & ~scan_urgent;
 
+  // slots of the waiting entries resolved in this clock
+  reg [ERH_RING_DEPTH-1:0] retire_hit;
+  integer retire_slot;
+  integer retire_place;
+
+  always @* begin
+    retire_hit = {ERH_RING_DEPTH{1'b0}};
+    for (retire_slot = 0; retire_slot < ERH_RING_DEPTH; retire_slot = retire_slot + 1) begin
+      for (retire_place = 0; retire_place < QUEUE_DEPTH; retire_place = retire_place + 1) begin
+        if (queue_retire[retire_place] && queue_slot[retire_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] == retire_slot[ERH_SLOT_WIDTH-1:0])
+          retire_hit[retire_slot] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_resolved <= {ERH_RING_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
         if ((val_reject_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) |
-            (arm_reject_late & (arm_slot == i[ERH_SLOT_WIDTH-1:0])) |
+            (arm_reject_late & (arm_slot == i[ERH_SLOT_WIDTH-1:0])) | retire_hit[i] |
             (det_res_valid & ~det_res_detected & (det_res_slot == i[ERH_SLOT_WIDTH-1:0])) |
             (sync_drop_valid & (sync_drop_slot == i[ERH_SLOT_WIDTH-1:0])) | (llr_res_valid & (llr_res_slot == i[ERH_SLOT_WIDTH-1:0]))) begin
           rec_resolved[i] <= 1'b1;
@@ -621,6 +726,12 @@ module erh_plan_ring #(
       if (arm_reject_late & (arm_slot == i[ERH_SLOT_WIDTH-1:0])) begin
         rec_outcome[i] <= ERH_OUTCOME_REJECTED;
         rec_reason[i]  <= ERH_REASON_LATE;
+        rec_uw_time[i] <= {TW{1'b0}};
+        rec_metric[i]  <= {ERH_METRIC_WIDTH{1'b0}};
+      end
+      if (retire_hit[i]) begin
+        rec_outcome[i] <= ERH_OUTCOME_NOT_DETECTED;
+        rec_reason[i]  <= ERH_REASON_NONE;
         rec_uw_time[i] <= {TW{1'b0}};
         rec_metric[i]  <= {ERH_METRIC_WIDTH{1'b0}};
       end

@@ -203,9 +203,9 @@ module erh_snr_known #(
   reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_i_s2;
   reg signed [ERH_SNR_TERM_WIDTH-1:0] snr_corr_q_s2;
 
-  // Every output that the block also reads has a kept copy for the inside, so that the output
-  // register drives its pin alone. The inside loads had pushed the clock-to-output time of the
-  // timing model past the output delay of the hard block.
+  // Keep a copy for the inside of every output that the block also reads, so that each output
+  // register drives its pin alone. Inside loads on an output register push the clock-to-output
+  // time of the timing model past the hard block's output delay.
   (* keep *) reg snr_valid_read_s2;
   (* keep *) reg [ERH_SYM_KIND_WIDTH-1:0] snr_kind_read_s2;
   (* keep *) reg [ERH_SNR_POWER_WIDTH-1:0] snr_power_read_s2;

@@ -364,7 +364,8 @@ bits  CTRL field   content
 ===== ============ ======================================================
 
 While ENABLE is 0 no entry is read for validation, no new entry is offered to
-the detector and no entry is rejected as late. Committed entries wait, and
+the detector, no entry is rejected as late and no waiting entry is resolved
+because its aperture has passed (section Late entries). Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
 An entry already offered to the detector when ENABLE falls stays offered
@@ -605,7 +606,8 @@ An entry that passes the checks and is not late is offered to the detector from
 the fifth clock after its read when no entry waits ahead of it, which for an
 entry committed into an idle plan is the sixth clock after its PLAN_PROD write
 is performed. Otherwise the first waiting entry is offered from the clock after
-the armed entry is taken, unless it is late.
+the armed entry is taken, unless it is late. An offered entry stays offered
+until it is taken, turns late or is resolved because its aperture has passed.
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
@@ -627,11 +629,13 @@ limits of the checks. In a run of apertures of one sample each, the checks keep
 ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
 checked. An entry that starts where an earlier aperture ends, at sample ``e``,
-is offered before candidate ``e`` arrives while at most two of the entries
-waiting ahead of it have apertures that end at ``e - 1`` or ``e`` and no entry
-word is written while it waits for its checks. Such entries are resolved only
-in the second clock after candidate ``e - 2`` or ``e - 1``, and a third one
-would keep the entry at ``e`` out of the checks until it is too late.
+is offered before candidate ``e`` arrives while every entry between the two
+ends no later than ``e``, at most two of them end at ``e - 1`` or ``e``, and no
+entry word is written while it waits for its checks. When a run of one-sample
+apertures begins at ``e``, at most one of them may end at ``e``. Entries that end at
+``e - 1`` or ``e`` are resolved only in the second clock after candidate
+``e - 2`` or ``e - 1``, and until then they keep later entries out of the
+checks.
 
 The late rejection of the first waiting entry waits until the armed entry has
 resolved and its new bound is in force, and is made in the clock after the

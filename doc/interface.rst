@@ -364,7 +364,8 @@ bits  CTRL field   content
 ===== ============ ======================================================
 
 While ENABLE is 0 no entry is read for validation, no new entry is offered to
-the detector and no entry is rejected as late. Committed entries wait, and
+the detector, no entry is rejected as late and no waiting entry is resolved
+because its aperture has passed (section Late entries). Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
 An entry already offered to the detector when ENABLE falls stays offered
@@ -595,8 +596,8 @@ ring order behind the armed entry, three at most. The plan reads the next
 committed entry for its checks in any clock in which fewer than three entries
 either wait or are under check and may still pass. An entry under check counts
 from the clock after its read. If it fails a check it stops counting in the
-third clock after its read, otherwise it counts until it is armed or rejected
-as late. The checks therefore take in up to one entry per clock. They read the
+third clock after its read, otherwise it counts until it is armed, rejected
+as late or resolved with its aperture passed. The checks therefore take in up to one entry per clock. They read the
 entry words ahead of host reads and of the reads that build reports. Every
 host write of an entry word takes the entry words for two clocks, and a read
 for the planned occupancy that has waited two clocks goes ahead of the checks.
@@ -605,12 +606,36 @@ An entry that passes the checks and is not late is offered to the detector from
 the fifth clock after its read when no entry waits ahead of it, which for an
 entry committed into an idle plan is the sixth clock after its PLAN_PROD write
 is performed. Otherwise the first waiting entry is offered from the clock after
-the armed entry is taken, unless it is late. The detector can therefore arm it
-in the clock after the current entry resolves, and no candidate is lost however
-short the current aperture is. In a run of apertures of one sample each, the
-checks keep ahead of the detector while at most one rejected entry lies between
+the armed entry is taken, unless it is late. An offered entry stays offered
+until it is taken, turns late or is resolved because its aperture has passed.
+
+A waiting entry whose aperture has passed, because the search time is not
+before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
+as not detected without offering it, in the clock after the search time
+reaches ``START + APLEN``, while ENABLE is 1 and either an entry is armed or the
+waiting entry is not late. While an entry is armed a waiting entry cannot turn
+late, because the armed entry's result leaves a bound that the search time has
+not passed. Every waiting entry that meets this rule is resolved in the same
+clock, whatever its place, and the entries behind it move up in ring order, so
+the first waiting entry whose aperture has not passed is offered in the next
+clock unless it is late. Its report has outcome not detected with UW_TIME and
+METRIC zero. An entry nested inside an earlier aperture therefore takes no
+detector time.
+
+The detector can therefore arm the next entry in the clock after the current
+entry resolves, and no candidate is lost however short the current aperture is
+and whatever entries nested inside earlier apertures lie ahead, within two
+limits of the checks. In a run of apertures of one sample each, the checks keep
+ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
-checked.
+checked. An entry that starts where an earlier aperture ends, at sample ``e``,
+is offered before candidate ``e`` arrives while every entry between the two
+ends no later than ``e``, at most two of them end at ``e - 1`` or ``e``, and no
+entry word is written while it waits for its checks. When a run of one-sample
+apertures begins at ``e``, at most one of them may end at ``e``. Entries that end at
+``e - 1`` or ``e`` are resolved only in the second clock after candidate
+``e - 2`` or ``e - 1``, and until then they keep later entries out of the
+checks.
 
 The late rejection of the first waiting entry waits until the armed entry has
 resolved and its new bound is in force, and is made in the clock after the

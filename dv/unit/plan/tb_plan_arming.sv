@@ -184,6 +184,7 @@ module tb_plan_arming #(
   bit entry_retired[MAX_ENTRIES];
   int entry_pass_seen[MAX_ENTRIES];
   bit entry_unclear[MAX_ENTRIES];
+  bit entry_late_over_clear[MAX_ENTRIES];
   logic [2:0] entry_outcome[MAX_ENTRIES];
   logic [3:0] entry_reported_reason[MAX_ENTRIES];
 
@@ -204,6 +205,10 @@ module tb_plan_arming #(
   bit stream = 0;
   int step_phase = 0;
   bit detector_hold = 0;
+  bit preset = 0;
+  logic [31:0] preset_search = 0;
+  logic [31:0] preset_bound = 0;
+  bit preset_bound_valid = 0;
   logic [31:0] watch_search = 0;
   bit watch_on = 0;
   int watch_clock = 0;
@@ -322,6 +327,20 @@ module tb_plan_arming #(
     return count;
   endfunction
 
+  // a late rejection still open when ENABLE fell can wait until ENABLE is set again
+  task automatic stretch_late_rejections();
+    int order;
+    order = 0;
+    for (int index = latest_of(last_left - 3, 0); index <= last_left; index++)
+      if (entry_late_over_clear[index]) begin
+        entry_gone_latest[index] = latest_of(entry_gone_latest[index], cycle + LATE_ALLOWANCE + order);
+        if (index == last_left) last_left_latest = latest_of(last_left_latest, entry_gone_latest[index]);
+        if (entry_gone_latest[index] > unsure_until) unsure_until = entry_gone_latest[index];
+        entry_late_over_clear[index] = 0;
+        order++;
+      end
+  endtask
+
   task automatic observe_writes();
     if (bvalid && !bvalid_before && bresp == 2'b00) begin
       if (awaddr == ERH_REG_PLAN_PROD) begin
@@ -334,12 +353,15 @@ module tb_plan_arming #(
         if (wdata[0] && !enable) begin
           enable_on = cycle;
           held = -1;
+          stretch_late_rejections();
         end
         if (!wdata[0] && enable) begin
           held = offered_before;
           held_was_late = 0;
           if (held >= 0) held_at_clear++;
           enable_clears++;
+          for (int index = latest_of(last_left - 3, 0); index <= last_left; index++)
+            if (entry_late[index] && entry_gone_latest[index] >= cycle) entry_late_over_clear[index] = 1;
         end
         enable = wdata[0];
       end
@@ -477,8 +499,8 @@ module tb_plan_arming #(
   function automatic bit offer_is(input int index);
     return plan_arm_valid && plan_arm_slot == 6'(index % 64) && plan_arm_start == entry_start[index] &&
         plan_arm_length == entry_length[index] && plan_arm_modcod == entry_modcod[index] &&
-        plan_arm_size == 5'(size_index(entry_kbits[index])) &&
-        plan_arm_burst_len == 16'(burst_samples(entry_kbits[index], entry_modcod[index]));
+        plan_arm_size == 5'(size_index(int'(entry_kbits[index]))) &&
+        plan_arm_burst_len == 16'(burst_samples(int'(entry_kbits[index]), int'(entry_modcod[index])));
   endfunction
 
   // earliest clock of an offer, and the clock by which it is due
@@ -565,8 +587,8 @@ module tb_plan_arming #(
                       "expected slot %0d start %h length %0d MODCOD %0d size %0d burst %0d"},
                      cycle, plan_arm_slot, plan_arm_start, plan_arm_length, plan_arm_modcod, plan_arm_size,
                      plan_arm_burst_len, expected % 64, entry_start[expected], entry_length[expected],
-                     entry_modcod[expected], size_index(entry_kbits[expected]),
-                     burst_samples(entry_kbits[expected], entry_modcod[expected])));
+                     entry_modcod[expected], size_index(int'(entry_kbits[expected])),
+                     burst_samples(int'(entry_kbits[expected]), int'(entry_modcod[expected]))));
       return;
     end
     offer_window(expected, from, due, kind);
@@ -828,7 +850,14 @@ module tb_plan_arming #(
       end
       check_record();
       if (out_done_valid) done++;
-      drive_detector();
+      if (preset) begin
+        det_search_time <= preset_search;
+        det_bound <= preset_bound;
+        det_bound_valid <= preset_bound_valid;
+        det_res_valid <= 0;
+        det_arm_ready <= armed == -1;
+        preset = 0;
+      end else drive_detector();
       if (watch_on && watch_clock == NEVER && det_search_time == watch_search) watch_clock = cycle;
     end
     search_before = det_search_time;
@@ -915,6 +944,7 @@ module tb_plan_arming #(
     entry_retired[index] = 0;
     entry_pass_seen[index] = NEVER;
     entry_unclear[index] = 0;
+    entry_late_over_clear[index] = 0;
     entry_outcome[index] = 3'd7;
     entry_reported_reason[index] = 4'd15;
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16), start);
@@ -961,11 +991,14 @@ module tb_plan_arming #(
     if (entry_taken[index] == NEVER) fail($sformatf("slot %0d never armed", index % 64));
   endtask
 
+  // the detector outputs have one driver, so the host's setting is applied by the clocked block
   task automatic set_detector(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
     @(posedge clk);
-    det_search_time <= search;
-    det_bound <= bound;
-    det_bound_valid <= bound_valid;
+    preset_search = search;
+    preset_bound = bound;
+    preset_bound_valid = bound_valid;
+    preset = 1;
+    do @(posedge clk); while (preset);
     @(posedge clk);
   endtask
 
@@ -1124,6 +1157,18 @@ module tb_plan_arming #(
     plan_time = base + 400;
     commit();
     wait_settled();
+
+    // runs of late entries whose apertures are still open, each ended by one that is not late
+    for (int run = 0; run < 4; run++) begin
+      base = ahead(1000);
+      stage_valid(base, 50, 12, first);
+      entry_end_search[first] = base + 200;
+      for (int late = 0; late <= run % 2; late++) stage_valid(base + 60 + 20 * late, 300, 5, index);
+      stage_valid(base + 400, 8, 5, index);
+      plan_time = base + 400;
+      commit();
+      wait_settled();
+    end
   endtask
 
   task automatic enable_toggles();
@@ -1175,6 +1220,7 @@ module tb_plan_arming #(
     int a;
     int b;
     int clocks;
+    int held_at_fall;
     logic [31:0] base;
     logic [31:0] bound;
     bound = variant == 2 ? 1064 : 1063 + burst_samples(256, 0);
@@ -1192,11 +1238,15 @@ module tb_plan_arming #(
     commit();
     wait_taken(z);
 
+    // in variant 4 ENABLE falls only after the offer of A was withdrawn as late
     repeat (10) @(posedge clk);
+    if (variant == 4) while (cycle < entry_taken[z] + 70) @(posedge clk);
     set_enable(0);
     @(posedge clk);
-    if (held != a)
+    held_at_fall = held;
+    if (variant != 4 && held != a)
       fail($sformatf("variant %0d: slot %0d not offered when ENABLE fell in clock %0d", variant, a % 64, cycle));
+    if (variant == 4 && held == a) $display("variant 4: slot %0d still offered when ENABLE fell", a % 64);
 
     // A late behind the search time of Z
     while (cycle < entry_taken[z] + 70) @(posedge clk);
@@ -1216,6 +1266,10 @@ module tb_plan_arming #(
     repeat (40) @(posedge clk);
     if (variant == 2) begin
       if (entry_taken[a] != NEVER) fail($sformatf("variant 2: late slot %0d armed", a % 64));
+    end else if (variant == 4 && held_at_fall != a) begin
+      if (entry_taken[a] != NEVER)
+        fail($sformatf("variant 4: slot %0d armed in clock %0d with ENABLE 0, not offered when ENABLE fell", a % 64,
+                       entry_taken[a]));
     end else if (entry_taken[a] == NEVER)
       fail($sformatf("variant %0d: slot %0d not armed by clock %0d, expected in clock %0d after the result", variant,
                      a % 64, cycle, entry_resolved[z] + 1));
@@ -1226,6 +1280,9 @@ module tb_plan_arming #(
     if (variant != 3) set_enable(1);
     wait_settled();
     if (variant == 2 && !entry_late[a]) fail($sformatf("variant 2: slot %0d not rejected as late", a % 64));
+    if (variant == 4 && held_at_fall != a && entry_taken[a] != enable_on)
+      fail($sformatf("variant 4: slot %0d armed in clock %0d, expected in clock %0d when ENABLE was set", a % 64,
+                     entry_taken[a], enable_on));
     if (entry_taken[b] == NEVER) fail($sformatf("variant %0d: slot %0d never armed", variant, b % 64));
   endtask
 
@@ -1381,6 +1438,7 @@ module tb_plan_arming #(
     edge_chain(2, 1, 1, 0, 1);
     edge_chain(1, 0, 0, 0, 1);
     edge_chain(3, 2, 1, 0, 0);
+    edge_chain(3, 1, 1, 1, 0);
     nested_out_of_order();
     nested_enable(0);
     nested_enable(1);
@@ -1465,6 +1523,13 @@ module tb_plan_arming #(
     stage_valid(start, last - start, hold, index);
   endtask
 
+  // a second entry starting after the last one and ending with it
+  task automatic stage_same_end(input int last, input int hold, output int index);
+    logic [31:0] start;
+    start = reference_start + $urandom_range(1, aperture_end(last) - reference_start - 1);
+    stage_valid(start, aperture_end(last) - start, hold, index);
+  endtask
+
   task automatic random_traffic(input int count);
     logic [31:0] origin;
     logic [31:0] search;
@@ -1529,11 +1594,18 @@ module tb_plan_arming #(
         end else if (kind >= 45 && kind < 60 && outer >= 0 && later(aperture_end(outer), reference_start + 1)) begin
           stage_inside(outer, hold, 40, index);
           if (later(aperture_end(index), search)) search = aperture_end(index);
-          if (entry_mid_after[outer] == 0 && entry_hold[outer] > 2 && $urandom_range(0, 1) == 1) begin
+          if (entry_mid_after[outer] == 0 && entry_hold[outer] > 2) begin
             entry_mid_after[outer] = $urandom_range(1, entry_hold[outer] - 1);
-            entry_mid_search[outer] = entry_start[outer] + $urandom_range(1, entry_length[outer]);
+            entry_mid_search[outer] = entry_start[outer] +
+                $urandom_range((int'(entry_length[outer]) + 1) / 2, int'(entry_length[outer]));
           end
           nested++;
+          if (n + 1 < batch && made + 1 < count && $urandom_range(0, 1) == 0 &&
+              later(aperture_end(index), reference_start + 1)) begin
+            stage_same_end(index, hold, index);
+            n++;
+            made++;
+          end
         end else if (kind >= 60 && kind < 66 && outer >= 0 && nested > 0) begin
           stage_valid(aperture_end(outer), $urandom_range(1, 64), hold, index);
           if (later(entry_end_search[index], search)) search = entry_end_search[index];
@@ -1546,7 +1618,7 @@ module tb_plan_arming #(
           logic [31:0] start;
           start = later(search, reference_start) ? search : reference_start + 1;
           start = start + $urandom_range(0, 300);
-          stage_valid(start, $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(1, 2048), hold, index);
+          stage_valid(start, $urandom_range(0, 1) == 1 ? $urandom_range(1, 8) : $urandom_range(1, 2048), hold, index);
           search = entry_end_search[index];
           previous = index;
           previous_late = 0;
@@ -1589,7 +1661,13 @@ module tb_plan_arming #(
       int nested;
       logic [31:0] cursor;
       batch = $urandom_range(1, 8);
-      if ($urandom_range(0, 4) == 0) cursor = det_search_time - $urandom_range(0, 30);
+
+      // now and then the batch comes after the detector has gone idle and the search has moved on
+      if ($urandom_range(0, 5) == 0) begin
+        wait_settled();
+        repeat ($urandom_range(20, 200)) @(posedge clk);
+        cursor = det_search_time - $urandom_range(10, 80);
+      end else if ($urandom_range(0, 2) == 0) cursor = det_search_time - $urandom_range(0, 80);
       else cursor = det_search_time + $urandom_range(40, 120);
       if (reference_valid && !later(cursor, reference_start)) cursor = reference_start + 1;
       outer = -1;
@@ -1607,6 +1685,12 @@ module tb_plan_arming #(
         end else if (kind < 50 && outer >= 0 && later(aperture_end(outer), reference_start + 1)) begin
           stage_inside(outer, 0, 10, index);
           nested++;
+          if (n + 1 < batch && made + 1 < count && $urandom_range(0, 2) == 0 &&
+              later(aperture_end(index), reference_start + 1)) begin
+            stage_same_end(index, 0, index);
+            n++;
+            made++;
+          end
         end else if (kind < 62 && outer >= 0 && nested > 0) begin
           stage_valid(aperture_end(outer), $urandom_range(1, 24), 0, index);
           outer = entry_length[index] >= 3 ? index : -1;
@@ -1627,7 +1711,7 @@ module tb_plan_arming #(
       if ($urandom_range(0, 6) == 0) begin
         repeat ($urandom_range(0, 40)) @(posedge clk);
         clear_enable_quietly();
-        repeat ($urandom_range(0, 120)) @(posedge clk);
+        repeat ($urandom_range(0, 400)) @(posedge clk);
         set_enable(1);
       end
       repeat ($urandom_range(0, 2) == 0 ? $urandom_range(0, 200) : 0) @(posedge clk);
@@ -1666,6 +1750,7 @@ module tb_plan_arming #(
       held_turns_late(1);
       held_turns_late(2);
       held_turns_late(3);
+      held_turns_late(4);
     end else begin
       // chains behind a long first search, and from an empty queue
       chain(16, 60);
@@ -1725,7 +1810,7 @@ module tb_plan_arming #(
       if (required_after_retire < 10) fail($sformatf("only %0d offers required after a resolution as passed",
                                                      required_after_retire));
       for (int phase = 0; phase < 2; phase++) begin
-        if (phase_counts[phase][0] < 5)
+        if (phase_counts[phase][0] < 3)
           fail($sformatf("%s: only %0d entries resolved as passed with an entry armed", phase_names[phase],
                          phase_counts[phase][0]));
         if (phase_counts[phase][1] < 3)

@@ -366,11 +366,10 @@ bound is valid, ``t >= det_bound``. For each of them:
    its late statistic. If ``e`` passes, ``S(e)`` is greater than the peak,
    and the plan offers an entry whose aperture covers ``e``, the peak is
    left to that entry. Such an entry starts at ``e``, because the plan
-   holds back an entry that starts before the search time as late, and
-   resolves an entry whose aperture has passed without offering it. The held entry is then not detected and is resolved
-   in the clock of candidate ``e``, and candidate ``e`` is kept for the
-   offered entry. Otherwise the detection is declared with that late
-   statistic.
+   holds back an entry that starts before the search time as late. The
+   held entry is then not detected and is resolved in the clock of
+   candidate ``e``, and candidate ``e`` is kept for the offered entry.
+   Otherwise the detection is declared with that late statistic.
 #. An aperture whose last candidate is evaluated without a peak is not
    detected.
 
@@ -394,11 +393,11 @@ candidate is kept is handled first, so an offered entry with
 Without an offered entry the peak at ``e - 1`` is declared whatever
 ``S(e)`` is, so a UW centred just before ``e`` is never lost to an entry that
 does not exist. The plan offers the next entry from the clock after the
-held one is taken and passes over entries nested inside the held aperture
-(interface specification, section Late entries), so an entry that starts at
-``e`` is offered when candidate ``e`` arrives, however short the held
-aperture is, within the limits given there. Because ``S(e - 1)`` and ``S(e)`` straddle
-``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
+held one is taken and resolves entries nested inside the held aperture
+without arming them (interface specification, section Late entries), so an
+entry that starts at ``e`` is offered when candidate ``e`` arrives, however
+short the held aperture is, within the limits given there. Because
+``S(e - 1)`` and ``S(e)`` straddle ``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
 go to either entry.
 
 The rule is not mirrored at the start of an aperture. A UW whose true start

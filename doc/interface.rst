@@ -611,16 +611,16 @@ until it is taken, turns late or is resolved because its aperture has passed.
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
-as not detected without offering it, in the clock after the search time
-reaches ``START + APLEN``, while ENABLE is 1 and either an entry is armed or the
-waiting entry is not late. While an entry is armed a waiting entry cannot turn
-late, because the armed entry's result leaves a bound that the search time has
-not passed. Every waiting entry that meets this rule is resolved in the same
-clock, whatever its place, and the entries behind it move up in ring order, so
-the first waiting entry whose aperture has not passed is offered in the next
-clock unless it is late. Its report has outcome not detected with UW_TIME and
-METRIC zero. An entry nested inside an earlier aperture therefore takes no
-detector time.
+as not detected without arming it, in any clock in which ENABLE is 1, the
+search time of the previous clock is not before ``START + APLEN``, and either
+an entry is armed or the waiting entry is not late. The bound is not consulted
+while an entry is armed, because the waiting entry's aperture then lies inside
+the armed entry's search or under the burst it detects. Every waiting entry
+that meets this rule is resolved in the same clock, whatever its place, and
+the entries behind it move up in ring order, so the first waiting entry whose
+aperture has not passed is offered in the next clock unless it is late. Its
+report has outcome not detected with UW_TIME and METRIC zero. An entry whose
+aperture has passed therefore takes no detector time.
 
 The detector can therefore arm the next entry in the clock after the current
 entry resolves, and no candidate is lost however short the current aperture is

@@ -182,10 +182,11 @@ module erh_plan_ring_checker #(
     return difference != 32'd0 && !difference[31];
   endfunction
 
+  // a not before start + aplen
   function automatic logic over(input logic [31:0] a, input logic [31:0] start, input logic [15:0] aplen);
     logic [31:0] difference;
-    difference = a - start;
-    return !difference[31] && difference >= 32'(aplen);
+    difference = a - (start + 32'(aplen));
+    return !difference[31];
   endfunction
 
   function automatic int places(input logic [QUEUE_DEPTH-1:0] valid);
@@ -296,7 +297,9 @@ module erh_plan_ring_checker #(
         queue_slot[6*place+:6]
     )] && rec_outcome[$past(
         queue_slot[6*place+:6]
-    )] == ERH_OUTCOME_NOT_DETECTED)
+    )] == ERH_OUTCOME_NOT_DETECTED && rec_reason[$past(
+        queue_slot[6*place+:6]
+    )] == ERH_REASON_NONE)
     else $error("plan ring: passed entry at place %0d resolved without its record", place);
   end
 

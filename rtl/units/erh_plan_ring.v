@@ -132,6 +132,7 @@ module erh_plan_ring #(
   localparam CLAIM_WIDTH = 3;
   localparam QUEUE_SLOT_BITS = QUEUE_DEPTH * ERH_SLOT_WIDTH;
   localparam QUEUE_START_BITS = QUEUE_DEPTH * ERH_TIME_WIDTH;
+  localparam QUEUE_END_BITS = QUEUE_DEPTH * ERH_TIME_WIDTH;
   localparam QUEUE_LENGTH_BITS = QUEUE_DEPTH * ERH_APLEN_WIDTH;
   localparam QUEUE_MODCOD_BITS = QUEUE_DEPTH * ERH_MODCOD_WIDTH;
   localparam QUEUE_SIZE_BITS = QUEUE_DEPTH * ERH_SIZE_WIDTH;
@@ -194,29 +195,6 @@ module erh_plan_ring #(
     begin
       difference = a - b;
       time_later = (difference != {TW{1'b0}}) & ~difference[TW-1];
-    end
-  endfunction
-
-  // every candidate of the aperture produced, a at or after start + aplen
-  function aperture_over;
-    input [TW-1:0] a;
-    input [TW-1:0] start;
-    input [ERH_APLEN_WIDTH-1:0] aplen;
-    reg [TW-1:0] difference;
-    begin
-      difference = a - start;
-      aperture_over = ~difference[TW-1] & (difference >= {{(TW - ERH_APLEN_WIDTH) {1'b0}}, aplen});
-    end
-  endfunction
-
-  function [CLAIM_WIDTH-1:0] count_places;
-    input [QUEUE_DEPTH-1:0] places;
-    integer index;
-    begin
-      count_places = {CLAIM_WIDTH{1'b0}};
-      for (index = 0; index < QUEUE_DEPTH; index = index + 1) begin
-        count_places = count_places + {{(CLAIM_WIDTH - 1) {1'b0}}, places[index]};
-      end
     end
   endfunction
 
@@ -331,6 +309,7 @@ module erh_plan_ring #(
   reg [ERH_APLEN_WIDTH-1:0] val_aplen_s1;
   reg [ERH_APLEN_WIDTH-1:0] val_aplen_s2;
   reg [ERH_APLEN_WIDTH-1:0] val_aplen_s3;
+  reg [TW-1:0] val_end_s3;
   reg [ERH_KBITS_WIDTH-1:0] val_kbits_s1;
   reg [ERH_MODCOD_WIDTH-1:0] val_modcod_s1;
   reg [ERH_MODCOD_WIDTH-1:0] val_modcod_s2;
@@ -356,6 +335,7 @@ module erh_plan_ring #(
   reg [QUEUE_DEPTH-1:0] queue_valid;
   reg [QUEUE_SLOT_BITS-1:0] queue_slot;
   reg [QUEUE_START_BITS-1:0] queue_start;
+  reg [QUEUE_END_BITS-1:0] queue_end;
   reg [QUEUE_LENGTH_BITS-1:0] queue_length;
   reg [QUEUE_MODCOD_BITS-1:0] queue_modcod;
   reg [QUEUE_SIZE_BITS-1:0] queue_size;
@@ -404,6 +384,7 @@ module erh_plan_ring #(
       val_aplen_s1 <= {ERH_APLEN_WIDTH{1'b0}};
       val_aplen_s2 <= {ERH_APLEN_WIDTH{1'b0}};
       val_aplen_s3 <= {ERH_APLEN_WIDTH{1'b0}};
+      val_end_s3 <= {TW{1'b0}};
       val_kbits_s1 <= {ERH_KBITS_WIDTH{1'b0}};
       val_modcod_s1 <= {ERH_MODCOD_WIDTH{1'b0}};
       val_modcod_s2 <= {ERH_MODCOD_WIDTH{1'b0}};
@@ -460,6 +441,7 @@ module erh_plan_ring #(
         val_slot_s3   <= val_slot_s2;
         val_start_s3  <= val_start_s2;
         val_aplen_s3  <= val_aplen_s2;
+        val_end_s3    <= val_start_s2 + {{(TW - ERH_APLEN_WIDTH) {1'b0}}, val_aplen_s2};
         val_modcod_s3 <= val_modcod_s2;
         val_size_s3   <= val_size_s2;
         if (val_modcod_bad_s2) val_reason_s3 <= ERH_REASON_MODCOD;
@@ -513,20 +495,19 @@ module erh_plan_ring #(
   reg bound_open_s1;
   reg [TW-1:0] bound_seen;
   reg bound_stale;
-  reg [QUEUE_DEPTH-1:0] place_passed;
-  reg [QUEUE_DEPTH-1:0] place_over;
-  integer flag_place;
   wire bound_fresh = det_bound != bound_seen;
   wire val_passed_s3 = time_later(det_search_time, val_start_s3);
-  wire val_over_s3 = aperture_over(det_search_time, val_start_s3, val_aplen_s3);
+  wire val_over_s3 = ~time_before(det_search_time, val_end_s3);
+  wire [QUEUE_DEPTH-1:0] place_passed;
+  wire [QUEUE_DEPTH-1:0] place_over;
 
-  always @* begin
-    for (flag_place = 0; flag_place < QUEUE_DEPTH; flag_place = flag_place + 1) begin
-      place_passed[flag_place] = time_later(det_search_time, queue_start[flag_place*TW+:TW]);
-      place_over[flag_place] = aperture_over(det_search_time, queue_start[flag_place*TW+:TW],
-                                             queue_length[flag_place*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH]);
+  genvar flag_place;
+  generate
+    for (flag_place = 0; flag_place < QUEUE_DEPTH; flag_place = flag_place + 1) begin : g_flag
+      assign place_passed[flag_place] = time_later(det_search_time, queue_start[flag_place*TW+:TW]);
+      assign place_over[flag_place] = ~time_before(det_search_time, queue_end[flag_place*TW+:TW]);
     end
-  end
+  endgenerate
 
   // head of the queue
   // An entry offered when ENABLE falls is offered again whenever it is not late, until the
@@ -534,9 +515,7 @@ module erh_plan_ring #(
   wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
   wire arm_late = arm_passed & ~bound_open_s1;
 
-  // A waiting entry whose aperture has passed is resolved as not detected without an offer. While
-  // an entry is armed it cannot be late, because the armed entry's result leaves a bound no earlier
-  // than the search time, and otherwise it is resolved only when not late.
+  // a passed aperture is resolved whatever the bound while an entry is armed, else only when not late
   wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & queue_over &
       {QUEUE_DEPTH{cfg_enable & (det_armed | bound_open_s1)}};
 
@@ -547,27 +526,35 @@ module erh_plan_ring #(
   // the staying entries pack down in ring order, a passing entry into the first free place after them
   wire [QUEUE_DEPTH-1:0] queue_leave = queue_retire | {{(QUEUE_DEPTH - 1) {1'b0}}, arm_take | arm_reject_late};
   wire [QUEUE_DEPTH-1:0] queue_stay = queue_valid & ~queue_leave;
-  reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] queue_move;
-  reg [QUEUE_DEPTH-1:0] valid_kept;
-  integer move_place;
-  integer move_source;
-  integer kept_place;
-  integer kept_source;
+  wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] queue_move;
+  wire [QUEUE_DEPTH-1:0] valid_kept;
+  wire [CLAIM_WIDTH-1:0] stay_below[0:QUEUE_DEPTH];
 
-  always @* begin
-    for (move_place = 0; move_place < QUEUE_DEPTH; move_place = move_place + 1) begin
-      for (move_source = 0; move_source < QUEUE_DEPTH; move_source = move_source + 1) begin
-        queue_move[move_place*QUEUE_DEPTH+move_source] = queue_stay[move_source] &
-            (count_places(queue_stay & ~({QUEUE_DEPTH{1'b1}} << move_source)) == move_place[CLAIM_WIDTH-1:0]);
-      end
-      valid_kept[move_place] = |queue_move[move_place*QUEUE_DEPTH+:QUEUE_DEPTH];
+  assign stay_below[0] = {CLAIM_WIDTH{1'b0}};
+
+  genvar move_place;
+  genvar move_source;
+  generate
+    for (move_source = 0; move_source < QUEUE_DEPTH; move_source = move_source + 1) begin : g_stay
+      assign stay_below[move_source+1] = stay_below[move_source] +
+          {{(CLAIM_WIDTH - 1) {1'b0}}, queue_stay[move_source]};
     end
-  end
+    for (move_place = 0; move_place < QUEUE_DEPTH; move_place = move_place + 1) begin : g_move
+      for (move_source = 0; move_source < QUEUE_DEPTH; move_source = move_source + 1) begin : g_source
+        assign queue_move[move_place*QUEUE_DEPTH+move_source] = queue_stay[move_source] &
+            (stay_below[move_source] == move_place);
+      end
+      assign valid_kept[move_place] = |queue_move[move_place*QUEUE_DEPTH+:QUEUE_DEPTH];
+    end
+  endgenerate
 
   wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3}} & ~valid_kept & {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
 
   reg [QUEUE_SLOT_BITS-1:0] slot_kept;
+  integer kept_place;
+  integer kept_source;
   reg [QUEUE_START_BITS-1:0] start_kept;
+  reg [QUEUE_END_BITS-1:0] end_kept;
   reg [QUEUE_LENGTH_BITS-1:0] length_kept;
   reg [QUEUE_MODCOD_BITS-1:0] modcod_kept;
   reg [QUEUE_SIZE_BITS-1:0] size_kept;
@@ -578,6 +565,7 @@ module erh_plan_ring #(
   always @* begin
     slot_kept = {QUEUE_SLOT_BITS{1'b0}};
     start_kept = {QUEUE_START_BITS{1'b0}};
+    end_kept = {QUEUE_END_BITS{1'b0}};
     length_kept = {QUEUE_LENGTH_BITS{1'b0}};
     modcod_kept = {QUEUE_MODCOD_BITS{1'b0}};
     size_kept = {QUEUE_SIZE_BITS{1'b0}};
@@ -589,6 +577,7 @@ module erh_plan_ring #(
         if (queue_move[kept_place*QUEUE_DEPTH+kept_source]) begin
           slot_kept[kept_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] = queue_slot[kept_source*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
           start_kept[kept_place*TW+:TW] = queue_start[kept_source*TW+:TW];
+          end_kept[kept_place*TW+:TW] = queue_end[kept_source*TW+:TW];
           length_kept[kept_place*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] =
               queue_length[kept_source*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH];
           modcod_kept[kept_place*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] =
@@ -627,6 +616,7 @@ module erh_plan_ring #(
       queue_valid <= {QUEUE_DEPTH{1'b0}};
       queue_slot <= {QUEUE_SLOT_BITS{1'b0}};
       queue_start <= {QUEUE_START_BITS{1'b0}};
+      queue_end <= {QUEUE_END_BITS{1'b0}};
       queue_length <= {QUEUE_LENGTH_BITS{1'b0}};
       queue_modcod <= {QUEUE_MODCOD_BITS{1'b0}};
       queue_size <= {QUEUE_SIZE_BITS{1'b0}};
@@ -641,6 +631,7 @@ module erh_plan_ring #(
         if (queue_load[i]) begin
           queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= val_slot_s3;
           queue_start[i*TW+:TW] <= val_start_s3;
+          queue_end[i*TW+:TW] <= val_end_s3;
           queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= val_aplen_s3;
           queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= val_modcod_s3;
           queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= val_size_s3;
@@ -649,6 +640,7 @@ module erh_plan_ring #(
         end else begin
           queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= slot_kept[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
           queue_start[i*TW+:TW] <= start_kept[i*TW+:TW];
+          queue_end[i*TW+:TW] <= end_kept[i*TW+:TW];
           queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= length_kept[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH];
           queue_modcod[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH] <= modcod_kept[i*ERH_MODCOD_WIDTH+:ERH_MODCOD_WIDTH];
           queue_size[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH] <= size_kept[i*ERH_SIZE_WIDTH+:ERH_SIZE_WIDTH];
@@ -692,8 +684,10 @@ module erh_plan_ring #(
     retire_hit = {ERH_RING_DEPTH{1'b0}};
     for (retire_slot = 0; retire_slot < ERH_RING_DEPTH; retire_slot = retire_slot + 1) begin
       for (retire_place = 0; retire_place < QUEUE_DEPTH; retire_place = retire_place + 1) begin
-        if (queue_retire[retire_place] && queue_slot[retire_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] == retire_slot[ERH_SLOT_WIDTH-1:0])
+        if (queue_retire[retire_place] &&
+            queue_slot[retire_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] == retire_slot[ERH_SLOT_WIDTH-1:0]) begin
           retire_hit[retire_slot] = 1'b1;
+        end
       end
     end
   end

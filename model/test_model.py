@@ -1228,8 +1228,29 @@ class TestApertureEdge(unittest.TestCase):
         first, second = search_results(values, (299, 300, 310), [(200, 100), (305, 100)])
         self.assertEqual((first.detected, first.uw_time, first.late, first.resolved), (1, 299, 1000, 300))
         self.assertEqual(second.detected, 0)
-        first, second, third = search_results(values, (299, 300, 310), [(200, 100), (250, 50), (300, 100)])
-        self.assertEqual((first.detected, first.uw_time), (1, 299))
+
+    def test_nested_entries_are_skipped_for_the_offer(self):
+        values = self.stat({299: 900, 300: 1000, 301: 400, 310: 700})
+        passed = (299, 300, 301, 310)
+        for nested in ([(250, 50)], [(220, 30), (250, 40)], [(201, 10), (230, 20), (260, 40)]):
+            results = search_results(values, passed, [(200, 100)] + nested + [(300, 100)])
+            first, last = results[0], results[-1]
+            self.assertEqual((first.detected, first.resolved, first.reason), (0, 300, "beaten after the aperture"))
+            for result in results[1:-1]:
+                self.assertEqual((result.detected, result.reason), (0, "aperture passed"))
+            self.assertEqual([result.slot for result in results], list(range(len(nested) + 2)))
+            self.assertEqual((last.detected, last.uw_time), (1, 300))
+            self.assertEqual((last.early, last.peak, last.late), (900, 1000, 400))
+
+    def test_entry_after_nested_entries_that_misses_e(self):
+        values = self.stat({299: 900, 300: 1000, 301: 400})
+        # starts after e
+        first, _, third = search_results(values, (299, 300, 301), [(200, 100), (250, 50), (305, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.late), (1, 299, 1000))
+        self.assertEqual(third.detected, 0)
+        # starts before e and overlaps the held aperture
+        first, _, _ = search_results(values, (299, 300, 301), [(200, 100), (250, 50), (290, 100)])
+        self.assertEqual((first.detected, first.uw_time, first.late), (1, 299, 1000))
 
     def test_next_aperture_that_starts_before_e(self):
         # an entry that overlaps the held one is late for the plan while e is searched, so it is not offered

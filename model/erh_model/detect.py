@@ -581,11 +581,13 @@ def cordic_phase(real, imag):
 # aperture search
 
 class Search:
-    """Aperture search over the armed entries, in order.
+    """Aperture search over the armed entries, in order, as the plan presents them.
 
-    The next entry in order counts as offered by the plan when it starts at the candidate after the
-    held aperture, which is how the unit testbench presents it and how the plan does once it has
-    validated the entry; an entry that starts earlier is held back by the plan as late.
+    An entry whose aperture has passed at the search time is resolved as not detected when it is
+    reached. For the candidate e after the held aperture, the plan offers the first later entry
+    whose aperture has not passed at e, and it counts as offered when it starts at e. An entry that
+    starts earlier is held back by the plan as late. The unit testbench offers every entry in turn,
+    so it presents entries as the plan does only while no aperture lies inside an earlier one.
     """
 
     def __init__(self, stats, trace, entries, last, arrival_lag=ARRIVAL_LAG):
@@ -638,19 +640,18 @@ class Search:
                 entry = self.entries[pending.pop()]
                 self.held_from = cand
                 search_time = cand if offer is None else offer
+                # the plan resolves a passed entry without offering it, and a kept candidate goes on
+                if entry.start + entry.length <= search_time:
+                    self.results.append(self.result(entry, cand, False, "aperture passed"))
+                    self.raise_bound(entry.start + entry.length)
+                    continue
                 if stored_end is not None and entry.start <= stored_end:
                     self.results.append(self.result(entry, cand, False, "after capture end"))
                     self.raise_bound(entry.start + entry.length)
                     offer = None
                     continue
-                if entry.start + entry.length - 1 < search_time:
-                    self.results.append(self.result(entry, cand, False, "late"))
-                    self.raise_bound(entry.start + entry.length)
-                    offer = None
-                    continue
                 self.held = entry
                 self.peak = None
-                # the kept candidate goes only to the entry taken right after the resolution
                 if offer is not None:
                     self.step(offer, cand)
                 offer = None
@@ -658,10 +659,12 @@ class Search:
             if self.held is not None:
                 peak = self.peak
                 if peak is not None and peak.get("wait_late") and cand == peak["t"] + 1:
-                    # The plan offers the next entry while this one is held, so a peak that candidate
-                    # e beats is left to that entry when its aperture starts at e, and declared
-                    # otherwise. An entry that starts before e is late for the plan while e is searched.
-                    offered = pending and self.entries[pending[-1]].start == cand
+                    # The plan offers the first entry whose aperture has not passed at e, and entries
+                    # inside the held aperture have all passed by then. A peak that candidate e beats
+                    # is left to that entry when it starts at e, and declared otherwise.
+                    following = next((self.entries[index] for index in reversed(pending)
+                                      if self.entries[index].start + self.entries[index].length > cand), None)
+                    offered = following is not None and following.start == cand
                     if offered and self.passed[cand] and int(self.s[cand]) > peak["s"]:
                         self.finish(cand, False, "beaten after the aperture")
                         kept = cand

@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model.erh_model import air, decoder, detect, front, snr_demap, sync, tx, vectors  # noqa: E402
+from model.erh_model import air, decoder, detect, front, plan, snr_demap, sync, tx, vectors  # noqa: E402
 import model.gen_tables as gen_tables  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -1316,6 +1316,60 @@ class TestDetector(unittest.TestCase):
         summary = detect.payload_summary(detect.payload_trials("weak", 40, seed=2, target_esn0=-1.0))
         self.assertEqual(summary["apertures"], 40)
         self.assertLessEqual(summary["missed_uw"], 2)
+
+
+def plan_entry(slot, start, aplen, commit_time, kbits=256, modcod=10):
+    return plan.Entry(slot, start, aplen, modcod, kbits, 0, commit_time)
+
+
+def plan_burst(uw_time, kbits=256, modcod=10):
+    return plan.Burst(uw_time, modcod, kbits, air.burst_length(kbits, modcod), 10.0, 0.0,
+                      np.zeros(kbits - air.CRC_WIDTH, dtype=np.int8))
+
+
+class TestPlanNested(unittest.TestCase):
+    NESTED = ([(11000, 100)], [(10500, 200), (11000, 100)], [(10001, 10), (11000, 100), (11900, 148)])
+
+    def predict_chain(self, entries, bursts):
+        model = plan.PlanModel()
+        outcomes = []
+        bounds = []
+        for entry in entries:
+            outcomes.append(model.predict(entry, bursts))
+            bounds.append(model.bound)
+        self.assertEqual(model.problems, [])
+        return outcomes, bounds
+
+    def test_chain_without_detection(self):
+        # Z at 10,000 for 2,048 samples, B at its end with the UW on its first candidate
+        burst = plan_burst(12048)
+        for nested in self.NESTED:
+            for length in (1, 200):
+                entries = ([plan_entry(0, 10000, 2048, 9000)]
+                           + [plan_entry(slot, start, aplen, 9000) for slot, (start, aplen) in enumerate(nested, 1)]
+                           + [plan_entry(len(nested) + 1, 12048, length, 9000)])
+                outcomes, bounds = self.predict_chain(entries, [burst])
+                self.assertEqual([o.outcome for o in outcomes[:-1]], [plan.NOT_DETECTED] * (len(nested) + 1))
+                self.assertEqual(bounds, [12048] * (len(nested) + 1) + [12048 + burst.length])
+                self.assertEqual((outcomes[-1].outcome, outcomes[-1].burst), (plan.DECODED, burst))
+
+    def test_chain_after_detection(self):
+        # a detection early in Z sets the bound past the first nested aperture
+        early = plan_burst(10050)
+        burst = plan_burst(12048)
+        entries = [plan_entry(0, 10000, 2048, 9000), plan_entry(1, 10100, 100, 9000),
+                   plan_entry(2, 11000, 100, 9000), plan_entry(3, 12048, 50, 9000)]
+        outcomes, bounds = self.predict_chain(entries, [early, burst])
+        self.assertEqual((outcomes[0].outcome, outcomes[0].burst), (plan.DECODED, early))
+        self.assertEqual([o.outcome for o in outcomes[1:3]], [plan.NOT_DETECTED] * 2)
+        self.assertEqual(bounds, [10050 + early.length, 10050 + early.length, 11100, 12048 + burst.length])
+        self.assertEqual((outcomes[3].outcome, outcomes[3].burst), (plan.DECODED, burst))
+
+    def test_nested_entry_committed_late(self):
+        model = plan.PlanModel()
+        self.assertEqual(model.predict(plan_entry(0, 10000, 2048, 9000), []).outcome, plan.NOT_DETECTED)
+        late = model.predict(plan_entry(1, 11000, 100, 12048 + model.late_margin + 1), [])
+        self.assertEqual((late.outcome, late.reason), (plan.REJECTED, plan.REASON_LATE))
 
 
 class TestFront(unittest.TestCase):

@@ -334,6 +334,12 @@ Test plan
    * - ``top_short_aperture_random*``
      - eight random chains a seed on the default, two-engine and 2,048-bit builds, each an entry of 100 to 500 samples, one to three entries of one sample (or one of 2 to 6 samples, or one followed by an entry rejected for its MODCOD) and an entry of 100 to 300 samples with the UW centred 0.17 to 0.8 sample after its START, 8 dB above its decoding threshold: only the last entry decodes it, with UW_TIME on its START
      - top
+   * - ``top_nested_entries``
+     - four chains committed together 1,500 samples ahead, each an entry Z, one or three entries whose apertures lie inside Z's and an entry B that starts at Z's end, with the UW centred 0.20 to 0.69 sample after B's START: every entry but B is not detected, and B decodes the burst with UW_TIME on its START and TIMING within 0.2 sample of the truth
+     - top
+   * - ``top_nested_entries_random*``
+     - eight random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 300 to 1,500 samples, one to three entries nested inside it (in half the chains ending 0 to 5 samples short of Z's end, at most two of them on its end or one sample short of it) and an entry B of one sample or 2 to 300 samples at Z's end, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B is not detected, and B decodes the burst with UW_TIME on its START
+     - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top

@@ -1717,6 +1717,139 @@
       check_counters();
     endtask
 
+    // entries nested inside an earlier aperture
+
+    // the plan model must give not detected to every entry of the chain but the last, which decodes
+    function void check_nested_prediction(int count);
+      for (int n = history.size() - count; n < history.size(); n++) begin
+        bit [2:0] intended;
+        intended = (n == history.size() - 1) ? ERH_OUTCOME_DECODED : ERH_OUTCOME_NOT_DETECTED;
+        if (history[n].outcome != intended)
+          fail($sformatf("test setup: the plan model gives slot %0d outcome %0d, the chain intends %0d",
+                         history[n].entry.slot, history[n].outcome, intended));
+      end
+    endfunction
+
+    task nested_case(erh_entry entries[$], real esn0_db, real freq, real offset);
+      short_setup();
+      short_chain(entries, esn0_db, freq, offset);
+      check_nested_prediction(entries.size());
+      check_counters();
+    endtask
+
+    // Z ends where B starts, and the entries between them lie wholly inside Z
+    task test_nested_entries();
+      erh_entry entries[$];
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      entries.push_back(entry_of(17512, 706, 3, 256, 16'h0c00));
+      entries.push_back(entry_of(17666, 42, 11, 256, 16'h0c01));
+      entries.push_back(entry_of(18218, 1, 2, 256, 16'h0c02));
+      nested_case(entries, 12.0, -0.0123, 0.58);
+
+      entries.delete();
+      entries.push_back(entry_of(15129, 1122, 1, 256, 16'h0c10));
+      entries.push_back(entry_of(15837, 7, 8, 256, 16'h0c11));
+      entries.push_back(entry_of(15878, 61, 7, 256, 16'h0c12));
+      entries.push_back(entry_of(15889, 68, 8, 256, 16'h0c13));
+      entries.push_back(entry_of(16251, 162, 0, 256, 16'h0c14));
+      nested_case(entries, 8.4, 0.0143, 0.66);
+
+      entries.delete();
+      entries.push_back(entry_of(12145, 1023, 8, 256, 16'h0c20));
+      entries.push_back(entry_of(12817, 23, 9, 256, 16'h0c21));
+      entries.push_back(entry_of(13168, 94, 7, 256, 16'h0c22));
+      nested_case(entries, 17.5, 0.0173, 0.20);
+
+      entries.delete();
+      entries.push_back(entry_of(22141, 1271, 10, 256, 16'h0c30));
+      entries.push_back(entry_of(22823, 98, 1, 256, 16'h0c31));
+      entries.push_back(entry_of(23412, 53, 9, 256, 16'h0c32));
+      nested_case(entries, 18.5, 0.0139, 0.69);
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    // Z of 300 to 1,500 samples, one to three entries nested inside it in START order, then B at Z's
+    // end with APLEN 1 or 2 to 300 and the burst 8 dB above its decoding threshold. In a tight chain
+    // the nested apertures end 0 to 5 samples short of Z's end, at most two of them on it or one
+    // sample short of it. The UW is centred 0.17 to 0.25 sample after B's START, or 0.35 to 0.8 with
+    // near_start clear.
+    task nested_random(bit tight, bit near_start, int terminal);
+      erh_entry entries[$];
+      longint starts[$];
+      longint first;
+      longint finish;
+      longint aperture_end;
+      int nested;
+      int edges;
+      int modcod;
+      int kbits;
+      int length;
+      real freq;
+      real offset;
+
+      first = driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(2000));
+      finish = first + 300 + longint'(rng.below(1201));
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      kbits = rng.coin() ? 256 : 512;
+      entries.push_back(entry_of(first, int'(finish - first), modcod, kbits, terminal));
+
+      // distinct STARTs from Z's START + 1 to Z's end - 9, in rising order
+      nested = 1 + int'(rng.below(3));
+      while (starts.size() < nested) begin
+        longint candidate;
+        int at;
+        bit taken;
+        candidate = first + 1 + longint'(rng.below(int'(finish - first) - 9));
+        taken = 0;
+        foreach (starts[n]) if (starts[n] == candidate) taken = 1;
+        if (taken) continue;
+        at = 0;
+        while (at < starts.size() && starts[at] < candidate) at++;
+        starts.insert(at, candidate);
+      end
+
+      edges = 0;
+      foreach (starts[n]) begin
+        if (tight) begin
+          aperture_end = finish - longint'(rng.below(6));
+          if (n == nested - 1 && edges < 2) aperture_end = finish - longint'(rng.below(2));
+          if (aperture_end >= finish - 1) begin
+            if (edges == 2) aperture_end = finish - 2 - longint'(rng.below(4));
+            else edges++;
+          end
+        end else begin
+          aperture_end = starts[n] + 1 + longint'(rng.below(int'(finish - 6 - starts[n])));
+        end
+        modcod = int'(rng.below(ERH_MODCOD_COUNT));
+        kbits = rng.coin() ? 256 : 512;
+        entries.push_back(entry_of(starts[n], int'(aperture_end - starts[n]), modcod, kbits,
+                                   terminal + entries.size()));
+      end
+
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      kbits = rng.coin() ? 256 : 512;
+      length = rng.coin() ? 1 : 2 + int'(rng.below(299));
+      entries.push_back(entry_of(finish, length, modcod, kbits, terminal + entries.size()));
+      freq = 0.04 * (rng.uniform() - 0.5);
+      offset = near_start ? 0.17 + 0.08 * rng.uniform() : 0.35 + 0.45 * rng.uniform();
+      short_chain(entries, traffic_threshold_db(modcod) + ABUT_MARGIN_DB, freq, offset);
+      check_nested_prediction(entries.size());
+    endtask
+
+    task test_nested_entries_random();
+      int chains;
+      if (!$value$plusargs("ERH_CASES=%d", chains)) chains = 8;
+      short_setup();
+      demand_exact_uw = 1;
+      for (int n = 0; n < chains; n++) nested_random(n % 2 == 1, (n / 2) % 2 == 0, 16'h0c40 + 8 * n);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
     // Es/N0 across AGC gain moves
 
     localparam real GAIN_NOISE_RMS = 60.0;
@@ -3357,6 +3490,8 @@
         "aperture_abut": test_aperture_abut();
         "short_aperture": test_short_aperture();
         "short_aperture_random": test_short_aperture_random();
+        "nested_entries": test_nested_entries();
+        "nested_entries_random": test_nested_entries_random();
         "esn0_gain_move": test_esn0_gain_move();
         "esn0_gain_reset": test_esn0_gain_reset();
         "fade_pilot": test_fade_pilot();

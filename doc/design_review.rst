@@ -1181,12 +1181,11 @@ reset, and the ownership of an entry that waits in the queue.
        clock, and N is taken in the clock of its only candidate, which is
        lost. With four such entries late against the new bound, N is
        itself rejected as late.
-     - minor
-     - Not fixed. A stale entry still takes two clocks of the detector, and
-       retiring it in the plan needs a second resolver. The case needs
-       overlapping apertures, and it is listed in the known issues
-       (``plan_nested_stale_entries``).
-     - None.
+     - major
+     - The plan resolves a waiting entry whose aperture has passed without
+       arming it (see Passed-aperture review below, findings 88 to 95).
+     - ``top_nested_entries``, ``top_nested_entries_random`` and its seeds
+       and builds, ``plan_arming``.
    * - 79
      - The late rejection waited three clocks after ``det_res_valid``. The
        bound's stale flag is cleared a clock after a new bound, so without
@@ -1293,3 +1292,130 @@ text now gives.
        states the limit of one. A deeper queue would raise it.
      - ``top_short_aperture_random`` plays one rejected entry after a
        one-sample aperture.
+
+Passed-aperture review
+----------------------
+
+Entries whose apertures lay inside an earlier one were offered, taken and
+resolved as stale by the detector, two clocks each, after the enclosing
+entry resolved (finding 78). The entry that starts where the enclosing
+aperture ends then lost its first candidate, or was rejected as late, and a
+peak on the enclosing aperture's last candidate was declared by that entry
+because no entry covering the next sample was offered. The change lets the
+plan resolve a waiting entry whose aperture has passed as not detected,
+without arming it, at any place of its queue. The rule was read against the
+specification, the plan ring and the detector's search before its RTL was
+written, and every case below was worked clock by clock. The four cases that
+showed the fault work out with the rule. So do the kept candidate (an entry
+that covers it has not passed), the record writers, which name different
+slots in every clock, and the packing of the queue for every pattern of
+leaving places.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 88
+     - Z (START 17,512, APLEN 706) holds H1 (17,666, 552) and H2 (17,900,
+       318), which both end where Z ends, at 18,218. B (18,218, 1) and B2
+       (18,219, 1) follow, with the UW at 18,219. H1, H2 and B fill the
+       queue, so B2 is read only after H1 and H2 are resolved in the second
+       clock after candidate 18,217, and it is offered four clocks too late
+       for candidate 18,219.
+     - major
+     - The interface specification (section Late entries) states the limit:
+       at most two entries ahead of the entry at ``e`` end at ``e - 1`` or
+       ``e``, and at most one at ``e`` when a run of one-sample apertures
+       begins there.
+     - ``top_nested_entries_random`` keeps within the limit. No test plays
+       the case beyond it.
+   * - 89
+     - An entry W (13,160, 20) between the nested H and B of the third case
+       covers ``e`` and starts before the search time, so it is late while
+       Z is armed and neither offered nor resolved. Z declares its peak on
+       ``e - 1`` and B's UW is lost, although the limit as first written
+       promised B its first candidate.
+     - minor
+     - The limit applies only while every entry between the two ends no
+       later than ``e``. An overlapping entry takes ``e`` by the aperture
+       search's own rule.
+     - None, text only.
+   * - 90
+     - The ring checker, the ordering proof and the specification assumed
+       that an offer is withdrawn only when the head turns late. A waiting
+       head inside a detected burst's bound passes while offered and is
+       resolved, so the offer drops.
+     - minor
+     - The specification says an offer lasts until the entry is taken,
+       turns late or is resolved with its aperture passed. The checker's
+       offer properties and the proof's record writers include the new
+       resolution.
+     - ``plan_arming``, ``make formal`` (ordering task).
+   * - 91
+     - ENABLE falls while Z is armed, from search time 13,000 to 14,500,
+       in the third case. The rule resolves H as not detected at 12,840 and
+       B is the offered head when ENABLE falls, so B is armed after Z. The
+       old rule rejected H and B as late once ENABLE returned.
+     - minor
+     - The new outcome stands. The specification says that nothing is
+       resolved while ENABLE is 0, and the model and the testbenches follow
+       the new rule.
+     - ``plan_arming_enable_held``.
+
+The RTL of the change was then read against the same text and run on copies
+of the tree with the unit benches, the ordering proof and synthesis of the
+plan unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 92
+     - The time compares were functions with static locals, called from a
+       combinational block. The proof front end turned their locals into
+       registers driving ``det_search_time`` and the queue's STARTs (128
+       warnings of conflicting drivers), so the ordering proof and the
+       equivalence proofs read a different circuit from the simulators.
+     - major
+     - The flags come from continuous assignments in a generate loop, and
+       the packing uses a running count of staying places.
+     - ``make formal``, ``make equiv``.
+   * - 93
+     - The passed-aperture flag subtracted START from the search time and
+       compared the difference with APLEN in one carry chain. It became the
+       plan unit's longest path and missed the synthesis estimate by 7 ps.
+     - minor
+     - Each entry carries ``START + APLEN`` from its last check stage, so
+       the flag needs one compare beside the START compare.
+     - ``make pnr`` (plan run), ``make synth``.
+   * - 94
+     - The specification said the entry is resolved without being offered
+       (the head can be offered first), that a waiting entry cannot turn
+       late while an entry is armed, and that a nested entry takes no
+       detector time (one whose aperture has not passed is still searched).
+     - minor
+     - The sentences now say without being armed, that the bound is not
+       consulted while an entry is armed, and that an entry whose aperture
+       has passed takes no detector time.
+     - None, text only.
+   * - 95
+     - With ENABLE 0, a held offer whose aperture has passed is taken and
+       resolved as stale with its end as the bound, below the search time.
+       If ENABLE returns in that clock, a waiting entry whose aperture has
+       passed is resolved as not detected, where the old rule rejected it
+       as late.
+     - minor
+     - Not changed. The rule resolves a passed entry whatever the bound
+       while an entry is armed, and either outcome reports an aperture that
+       was not searched.
+     - None.

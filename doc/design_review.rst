@@ -1365,7 +1365,7 @@ leaving places.
      - The new outcome stands. The specification says that nothing is
        resolved while ENABLE is 0, and the model and the testbenches follow
        the new rule.
-     - ``plan_arming_enable_held``.
+     - None.
 
 The RTL of the change was then read against the same text and run on copies
 of the tree with the unit benches, the ordering proof and synthesis of the

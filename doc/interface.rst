@@ -368,9 +368,9 @@ the detector, no entry is rejected as late and no waiting entry is resolved
 because its aperture has passed (section Late entries). Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
-An entry already offered to the detector when ENABLE falls stays offered
-whenever it is not late, so it is armed once the detector is ready, and an
-armed entry runs to its outcome. The other units run
+An entry that has been offered to the detector and still heads the queue
+when ENABLE falls is offered again whenever it is not late, so it is armed
+once the detector is ready, and an armed entry runs to its outcome. The other units run
 whatever the value of ENABLE.
 
 EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored
@@ -608,6 +608,9 @@ entry committed into an idle plan is the sixth clock after its PLAN_PROD write
 is performed. Otherwise the first waiting entry is offered from the clock after
 the armed entry is taken, unless it is late. An offered entry stays offered
 until it is taken, turns late or is resolved because its aperture has passed.
+A passed entry waits from the fifth clock after its read, and an entry counts
+as armed from the clock after the detector takes it to the clock in which its
+result reaches the plan (``det_res_valid``).
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it

@@ -368,9 +368,9 @@ the detector, no entry is rejected as late and no waiting entry is resolved
 because its aperture has passed (section Late entries). Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
-An entry already offered to the detector when ENABLE falls stays offered
-whenever it is not late, so it is armed once the detector is ready, and an
-armed entry runs to its outcome. The other units run
+An entry that has been offered to the detector and still heads the queue
+when ENABLE falls is offered again whenever it is not late, so it is armed
+once the detector is ready, and an armed entry runs to its outcome. The other units run
 whatever the value of ENABLE.
 
 EXT_SCALE takes bits 7:0 of the written data, and values above 16 are stored
@@ -608,19 +608,22 @@ entry committed into an idle plan is the sixth clock after its PLAN_PROD write
 is performed. Otherwise the first waiting entry is offered from the clock after
 the armed entry is taken, unless it is late. An offered entry stays offered
 until it is taken, turns late or is resolved because its aperture has passed.
+A passed entry waits from the fifth clock after its read, and an entry counts
+as armed from the clock after the detector takes it to the clock in which its
+result reaches the plan (``det_res_valid``).
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
-as not detected without offering it, in the clock after the search time
-reaches ``START + APLEN``, while ENABLE is 1 and either an entry is armed or the
-waiting entry is not late. While an entry is armed a waiting entry cannot turn
-late, because the armed entry's result leaves a bound that the search time has
-not passed. Every waiting entry that meets this rule is resolved in the same
-clock, whatever its place, and the entries behind it move up in ring order, so
-the first waiting entry whose aperture has not passed is offered in the next
-clock unless it is late. Its report has outcome not detected with UW_TIME and
-METRIC zero. An entry nested inside an earlier aperture therefore takes no
-detector time.
+as not detected without arming it, in any clock in which ENABLE is 1, the
+search time of the previous clock is not before ``START + APLEN``, and either
+an entry is armed or the waiting entry is not late. The bound is not consulted
+while an entry is armed, because the waiting entry's aperture then lies inside
+the armed entry's search or under the burst it detects. Every waiting entry
+that meets this rule is resolved in the same clock, whatever its place, and
+the entries behind it move up in ring order, so the first waiting entry whose
+aperture has not passed is offered in the next clock unless it is late. Its
+report has outcome not detected with UW_TIME and METRIC zero. An entry whose
+aperture has passed therefore takes no detector time.
 
 The detector can therefore arm the next entry in the clock after the current
 entry resolves, and no candidate is lost however short the current aperture is

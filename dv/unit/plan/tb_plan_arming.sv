@@ -182,8 +182,7 @@ module tb_plan_arming #(
   bit entry_read_missed[MAX_ENTRIES];
   bit entry_early[MAX_ENTRIES];
   bit entry_retired[MAX_ENTRIES];
-  int entry_pass_seen[MAX_ENTRIES];
-  bit entry_unclear[MAX_ENTRIES];
+  int entry_last_offer[MAX_ENTRIES];
   bit entry_late_over_clear[MAX_ENTRIES];
   logic [2:0] entry_outcome[MAX_ENTRIES];
   logic [3:0] entry_reported_reason[MAX_ENTRIES];
@@ -220,6 +219,7 @@ module tb_plan_arming #(
   int done = 0;
   bit enable = 0;
   int enable_on = 0;
+  int enable_off = 0;
   int next_check = 0;
   int last_left = -1;
   int last_left_clock = -NEVER;
@@ -233,7 +233,6 @@ module tb_plan_arming #(
   int unsure_until = -NEVER;
   int late_chain = 0;
   int late_chain_from = 0;
-  int offered_before = -1;
   int held = -1;
   bit held_was_late = 0;
   bit bvalid_before = 0;
@@ -259,12 +258,11 @@ module tb_plan_arming #(
   int held_late_takes = 0;
   int retired_armed = 0;
   int retired_open = 0;
-  int retired_checking = 0;
+  int retired_on_arrival = 0;
   int retired_place[4];
   int several_clocks = 0;
   int late_passed = 0;
   int required_after_retire = 0;
-  int held_back = 0;
 
   task automatic model_reset();
     committed = 0;
@@ -272,6 +270,7 @@ module tb_plan_arming #(
     done = 0;
     enable = 0;
     enable_on = 0;
+    enable_off = 0;
     next_check = 0;
     last_left = -1;
     last_left_clock = -NEVER;
@@ -284,7 +283,6 @@ module tb_plan_arming #(
     mid_at = NEVER;
     unsure_until = -NEVER;
     late_chain = 0;
-    offered_before = -1;
     held = -1;
     held_was_late = 0;
     bvalid_before = 0;
@@ -355,8 +353,11 @@ module tb_plan_arming #(
           held = -1;
           stretch_late_rejections();
         end
+        // the head entry is held over the clear if it was ever offered
         if (!wdata[0] && enable) begin
-          held = offered_before;
+          held = waiting_after(last_left);
+          if (held >= 0 && entry_last_offer[held] == NEVER) held = -1;
+          enable_off = cycle;
           held_was_late = 0;
           if (held >= 0) held_at_clear++;
           enable_clears++;
@@ -414,14 +415,11 @@ module tb_plan_arming #(
     end
   endtask
 
-  task automatic retire(input int index, input int first, input bit by_armed, input int place);
+  task automatic retire(input int index, input bit by_armed, input int place);
     entry_retired[index] = 1;
-    entry_gone[index] = first;
+    entry_gone[index] = cycle;
     entry_gone_latest[index] = cycle;
-    if (first < cycle) begin
-      retired_checking++;
-      if (cycle > unsure_until) unsure_until = cycle;
-    end
+    if (cycle == entry_read[index] + CHECK_CLOCKS) retired_on_arrival++;
     if (by_armed) retired_armed++;
     else retired_open++;
     if (place < 4) retired_place[place]++;
@@ -434,6 +432,7 @@ module tb_plan_arming #(
     bit pass;
     int place;
     int count;
+    // armed from the clock after the take through the clock of its result
     armed_window = armed != -1 || last_resolution == cycle;
     open = bound_open(search_before, bound_before, bound_valid_before);
     place = 0;
@@ -441,19 +440,13 @@ module tb_plan_arming #(
     for (int index = last_left + 1; index < next_check; index++) begin
       if (entry_reason[index] != 0 || departed(index) || entry_read[index] >= cycle) continue;
       place++;
+
+      // an entry under check is judged only once it waits, from the fifth clock after its read
+      if (entry_read[index] + CHECK_CLOCKS > cycle) continue;
       pass = enable && (armed_window || open) && has_passed(search_before, index);
+      if (!pass) continue;
 
-      // an entry under check may be judged from the clock after its read, and is judged from the fifth
-      if (pass && entry_pass_seen[index] == NEVER && entry_read[index] + CHECK_CLOCKS >= cycle)
-        entry_pass_seen[index] = cycle;
-      if (!pass && entry_pass_seen[index] != NEVER && !entry_unclear[index]) begin
-        fail($sformatf({"slot %0d could be resolved as passed while under check from clock %0d but not in clock %0d, ",
-                        "so the testbench cannot tell its outcome"}, index % 64, entry_pass_seen[index], cycle));
-        entry_unclear[index] = 1;
-      end
-      if (!pass || entry_read[index] + CHECK_CLOCKS > cycle) continue;
-
-      retire(index, entry_pass_seen[index] != NEVER ? entry_pass_seen[index] : cycle, armed_window, place);
+      retire(index, armed_window, place);
       count++;
     end
     if (count > 1) several_clocks++;
@@ -547,13 +540,13 @@ module tb_plan_arming #(
       end
       if (offer_is(held)) begin
         if (late && det_arm_ready)
-          fail($sformatf("slot %0d, offered when ENABLE fell, offered to a ready detector in clock %0d while late",
+          fail($sformatf("slot %0d, held over the clear of ENABLE, offered to a ready detector in clock %0d while late",
                          held % 64, cycle));
       end else if (plan_arm_valid)
-        fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, slot %0d was offered when it fell",
+        fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, slot %0d was held over the clear",
                        plan_arm_slot, cycle, held % 64));
       else if (!late && !entry_missed[held]) begin
-        fail($sformatf("slot %0d, offered when ENABLE fell, not offered in clock %0d and not late", held % 64,
+        fail($sformatf("slot %0d, held over the clear of ENABLE, not offered in clock %0d and not late", held % 64,
                        cycle));
         entry_missed[held] = 1;
       end
@@ -561,8 +554,8 @@ module tb_plan_arming #(
     end
     if (!plan_arm_valid) return;
     if (!enable) begin
-      fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, not offered when it fell", plan_arm_slot,
-                     cycle));
+      fail($sformatf("slot %0d offered in clock %0d while ENABLE is 0, no offered entry headed the queue when it fell",
+                     plan_arm_slot, cycle));
       return;
     end
     expected = waiting_after(last_left);
@@ -638,6 +631,13 @@ module tb_plan_arming #(
       fail_missed(kind, $sformatf("slot %0d not offered in clock %0d, required from clock %0d by %s", next % 64, cycle,
                                   due, rule));
     entry_missed[next] = 1;
+  endtask
+
+  task automatic note_offer();
+    int index;
+    if (!plan_arm_valid) return;
+    index = !enable && held >= 0 ? held : waiting_after(last_left);
+    if (index >= 0 && offer_is(index)) entry_last_offer[index] = cycle;
   endtask
 
   task automatic take();
@@ -739,22 +739,6 @@ module tb_plan_arming #(
                      want_outcome, want_reason));
   endtask
 
-  // whether new detector outputs would let an entry under check be judged passed in one clock and not in a later one
-  function automatic bit splits_check(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid,
-                                      input bit still_armed);
-    bit passing;
-    bit still;
-    for (int index = last_left + 1; index < next_check; index++) begin
-      if (entry_reason[index] != 0 || departed(index) || entry_read[index] + CHECK_CLOCKS < cycle + 2) continue;
-      passing = entry_pass_seen[index] != NEVER ||
-          enable && has_passed(det_search_time, index) &&
-          (armed != -1 || bound_open(det_search_time, det_bound, det_bound_valid));
-      still = enable && has_passed(search, index) && (still_armed || bound_open(search, bound, bound_valid));
-      if (passing && !still) return 1;
-    end
-    return 0;
-  endfunction
-
   // detector, one entry at a time, resolved after its hold with the search time and bound it was given, or in
   // stream mode when its last candidate has been evaluated
   task automatic drive_detector();
@@ -795,9 +779,8 @@ module tb_plan_arming #(
       return;
     end
 
-    // changes wait while the host clears ENABLE, and while they would leave a check undecided
-    if (detector_hold || splits_check(search, bound, bound_valid, armed >= 0 && !result)) begin
-      if (!detector_hold) held_back++;
+    // changes wait while the host clears ENABLE
+    if (detector_hold) begin
       if (resolve_at == cycle + 1) resolve_at++;
       if (mid_at == cycle + 1) mid_at++;
       return;
@@ -842,12 +825,8 @@ module tb_plan_arming #(
       settle_late();
       check_offer();
       require_offer();
-      offered_before = -1;
+      note_offer();
       if (plan_arm_valid && det_arm_ready) take();
-      else if (plan_arm_valid) begin
-        offered_before = !enable && held >= 0 ? held : waiting_after(last_left);
-        if (offered_before >= 0 && !offer_is(offered_before)) offered_before = -1;
-      end
       check_record();
       if (out_done_valid) done++;
       if (preset) begin
@@ -942,8 +921,7 @@ module tb_plan_arming #(
     entry_read_missed[index] = 0;
     entry_early[index] = 0;
     entry_retired[index] = 0;
-    entry_pass_seen[index] = NEVER;
-    entry_unclear[index] = 0;
+    entry_last_offer[index] = NEVER;
     entry_late_over_clear[index] = 0;
     entry_outcome[index] = 3'd7;
     entry_reported_reason[index] = 4'd15;
@@ -1213,14 +1191,13 @@ module tb_plan_arming #(
     wait_settled();
   endtask
 
-  // Z holds the detector past the START of A, offered when ENABLE falls, and its result
+  // Z holds the detector past the START of A, which heads the queue when ENABLE falls, and its result
   // either moves the bound beyond the search time or leaves A late
   task automatic held_turns_late(input int variant);
     int z;
     int a;
     int b;
     int clocks;
-    int held_at_fall;
     logic [31:0] base;
     logic [31:0] bound;
     bound = variant == 2 ? 1064 : 1063 + burst_samples(256, 0);
@@ -1243,10 +1220,12 @@ module tb_plan_arming #(
     if (variant == 4) while (cycle < entry_taken[z] + 70) @(posedge clk);
     set_enable(0);
     @(posedge clk);
-    held_at_fall = held;
-    if (variant != 4 && held != a)
-      fail($sformatf("variant %0d: slot %0d not offered when ENABLE fell in clock %0d", variant, a % 64, cycle));
-    if (variant == 4 && held == a) $display("variant 4: slot %0d still offered when ENABLE fell", a % 64);
+    if (held != a)
+      fail($sformatf("variant %0d: slot %0d not held over the clear of ENABLE in clock %0d", variant, a % 64,
+                     enable_off));
+    if (variant == 4 && entry_last_offer[a] + 1 >= enable_off)
+      fail($sformatf("variant 4: slot %0d still offered in clock %0d, ENABLE fell in clock %0d", a % 64,
+                     entry_last_offer[a], enable_off));
 
     // A late behind the search time of Z
     while (cycle < entry_taken[z] + 70) @(posedge clk);
@@ -1266,10 +1245,6 @@ module tb_plan_arming #(
     repeat (40) @(posedge clk);
     if (variant == 2) begin
       if (entry_taken[a] != NEVER) fail($sformatf("variant 2: late slot %0d armed", a % 64));
-    end else if (variant == 4 && held_at_fall != a) begin
-      if (entry_taken[a] != NEVER)
-        fail($sformatf("variant 4: slot %0d armed in clock %0d with ENABLE 0, not offered when ENABLE fell", a % 64,
-                       entry_taken[a]));
     end else if (entry_taken[a] == NEVER)
       fail($sformatf("variant %0d: slot %0d not armed by clock %0d, expected in clock %0d after the result", variant,
                      a % 64, cycle, entry_resolved[z] + 1));
@@ -1280,9 +1255,6 @@ module tb_plan_arming #(
     if (variant != 3) set_enable(1);
     wait_settled();
     if (variant == 2 && !entry_late[a]) fail($sformatf("variant 2: slot %0d not rejected as late", a % 64));
-    if (variant == 4 && held_at_fall != a && entry_taken[a] != enable_on)
-      fail($sformatf("variant 4: slot %0d armed in clock %0d, expected in clock %0d when ENABLE was set", a % 64,
-                     entry_taken[a], enable_on));
     if (entry_taken[b] == NEVER) fail($sformatf("variant %0d: slot %0d never armed", variant, b % 64));
   endtask
 
@@ -1778,19 +1750,19 @@ module tb_plan_arming #(
     $display("%0d check rejections, %0d late rejections, %0d of them in a clock fixed by a result",
              check_rejections, late_rejections, exact_late_rejections);
     $display("%0d offers required in the clock after a late rejection", required_after_late);
-    $display("%0d ENABLE clears, %0d with an entry offered, %0d such entries armed while ENABLE was 0",
+    $display("%0d ENABLE clears, %0d with an offered entry at the head, %0d such entries armed while ENABLE was 0",
              enable_clears, held_at_clear, held_takes);
     $display("%0d clocks with that entry late while ENABLE was 0, %0d such entries armed after turning late",
              held_late_clocks, held_late_takes);
-    $display("%0d entries resolved as passed with an entry armed, %0d with the bound open and none armed, %0d under check",
-             retired_armed, retired_open, retired_checking);
-    $display("%0d of them at place 1, %0d at place 2, %0d at place 3, %0d clocks resolving two or more",
-             retired_place[1], retired_place[2], retired_place[3], several_clocks);
+    $display("%0d entries resolved as passed with an entry armed, %0d with the bound open and none armed",
+             retired_armed, retired_open);
+    $display("%0d of them in the fifth clock after the read, %0d at place 1, %0d at place 2, %0d at place 3",
+             retired_on_arrival, retired_place[1], retired_place[2], retired_place[3]);
+    $display("%0d clocks resolving two or more", several_clocks);
     $display("%0d late rejections of entries whose aperture had passed, %0d offers required in the clock after a resolution",
              late_passed, required_after_retire);
-    $display("%0d detector changes held back so that no entry under check is judged both ways", held_back);
     if (enable_held) begin
-      if (held_late_takes < 1) fail("no entry offered when ENABLE fell was armed after turning late");
+      if (held_late_takes < 1) fail("no entry held over the clear of ENABLE was armed after turning late");
       if (late_rejections < 1) fail("no late rejection after ENABLE returned");
     end else begin
       if (required_after_take < 150) fail($sformatf("only %0d offers required in the clock after a take",
@@ -1804,7 +1776,7 @@ module tb_plan_arming #(
       if (required_after_late < 10) fail($sformatf("only %0d offers required after late rejections",
                                                    required_after_late));
       if (required_at_enable < 2) fail($sformatf("only %0d offers required at ENABLE", required_at_enable));
-      if (held_takes < 1) fail("no entry offered when ENABLE fell was armed while ENABLE was 0");
+      if (held_takes < 1) fail("no entry held over the clear of ENABLE was armed while ENABLE was 0");
       if (retired_place[2] < 3) fail($sformatf("only %0d entries resolved as passed at place 2", retired_place[2]));
       if (retired_place[3] < 1) fail("no entry resolved as passed at place 3");
       if (required_after_retire < 10) fail($sformatf("only %0d offers required after a resolution as passed",

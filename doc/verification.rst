@@ -109,7 +109,7 @@ requirements. The reasons for every missed figure are in
        2048 --apertures 75000 --per-alarm 1000"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
-     - none dropped, worst 46.42 us on 3e32702
+     - none dropped, worst 46.42 us on 7d4785a
      - ``make long`` (``top_throughput``)
    * - Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set, bursts alone and
        back to back
@@ -203,32 +203,32 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
-     - met by the synthesis estimate with 16 ps to spare, 539,928 cells, on
-       the release commit 3e32702
+     - met by the synthesis estimate with 44 ps to spare, 538,633 cells, on
+       the release commit 7d4785a
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
      - met by the synthesis estimate of the clock shortened to 2,497 ps with
-       23 ps to spare, on 3e32702; the ideal-clock report of ``make synth``
-       has 1,824 endpoints over 2,777 ps (worst -589.3 ps, 989 of them in
-       erh_sync) and 5,635 more over 2,497 ps, which the layout runs, not
+       39 ps to spare, on 7d4785a; the ideal-clock report of ``make synth``
+       has 741 endpoints over 2,777 ps (worst -557.3 ps, 312 of them in
+       erh_sync) and 3,207 more over 2,497 ps, which the layout runs, not
        that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
      - 28 of 28 runs meet every check in one call on the release commit
-       3e32702; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
+       7d4785a; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
        (iter)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on 3e32702
+     - all 28 routed netlists proven in both steps, on 7d4785a
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of 3e32702 (607,864 cells)
+     - both pass on the netlist of 7d4785a (609,359 cells)
      - ``make gate``
 
 Test plan
@@ -1604,22 +1604,22 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the release commit (3e32702), after ``make pnr``
+Both targets were run on the release commit (7d4785a), after ``make pnr``
 on the same machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,777 ps)      ``make synth-margin`` (2,497 ps)
 ========================================== ============================== ==============================
-cells                                      539,928                        539,197
-registers                                  142,632                        142,632
-slack of the layout estimate               16 ps                          23 ps
-worst endpoint of the ideal-clock report   -589.3 ps (``erh_sync``)       -586.6 ps (``erh_sync``)
-endpoints late at the run's clock          1,824                          1,366
-endpoints late at 2,497 ps                 7,459                          1,366
+cells                                      538,633                        540,674
+registers                                  142,763                        142,763
+slack of the layout estimate               44 ps                          39 ps
+worst endpoint of the ideal-clock report   -557.3 ps (``erh_detect``)     -670.8 ps (``erh_sync``)
+endpoints late at the run's clock          741                            1,404
+endpoints late at 2,497 ps                 3,948                          1,404
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,777 ps by the layout estimate with 16 ps to spare,
-and ``make synth-margin`` meets 2,497 ps with 23 ps, so the 280 ps margin is
+``make synth`` meets 2,777 ps by the layout estimate with 44 ps to spare,
+and ``make synth-margin`` meets 2,497 ps with 39 ps, so the 280 ps margin is
 met by the estimate.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
@@ -1631,14 +1631,13 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,777 ps worst slack 2,497 to 2,777   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   989           -589.3 ps   2,484            0.1 ps
-``erh_snr``    384           -416.4 ps   662              1.3 ps
-``erh_detect`` 202           -533.6 ps   447              0.0 ps
-``erh_iter``   119           -251.9 ps   1,628            0.0 ps
-``erh_demap``  109           -309.9 ps   327              1.7 ps
-``erh_out``    12            -136.4 ps   16               176.3 ps
-``erh_ingest`` 8             -403.7 ps   24               10.4 ps
-``erh_plan``   1             -238.6 ps   47               131.3 ps
+``erh_sync``   312           -490.0 ps   1,014            1.5 ps
+``erh_snr``    193           -288.7 ps   654              0.4 ps
+``erh_detect`` 123           -557.3 ps   367              2.0 ps
+``erh_demap``  69            -178.7 ps   300              0.1 ps
+``erh_iter``   42            -206.0 ps   840              0.4 ps
+``erh_ingest`` 2             -33.6 ps    22               20.0 ps
+``erh_plan``   0             none        10               68.9 ps
 ============== ============= =========== ================ ==============
 
 The counts are readings of one netlist and not properties of a unit. Area
@@ -1886,9 +1885,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one call of ``make pnr`` for the release commit
-(3e32702), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+(7d4785a), with three runs at a time (``PNR_JOBS=3``) and three threads each,
 on a shared 8-core machine on which simulations and proofs also ran. The
-call took 32 minutes, 27 of them for the layout runs. Each run records the
+call took 22 minutes, 19 of them for the layout runs. Each run records the
 commit it was started on with no uncommitted change. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are
 in picoseconds after extraction of the routed layout.
@@ -1896,34 +1895,34 @@ in picoseconds after extraction of the routed layout.
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          3e32702 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
-``iter``          3e32702 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
-``snr_calc``      3e32702 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
-``snr_erase``     3e32702 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
-``snr_known``     3e32702 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
-``snr``           3e32702 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
-``sync_freq``     3e32702 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
-``sync_timing``   3e32702 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
-``sync``          3e32702 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
-``sync_phase``    3e32702 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
-``detect_corr``   3e32702 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
-``detect``        3e32702 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
-``plan``          3e32702 44,310  2      6,046      338.2    1180.1   70.9    6.9     0   0        pass
-``demap``         3e32702 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
-``iter_stop``     3e32702 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
-``out``           3e32702 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
-``sync_release``  3e32702 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
-``detect_floor``  3e32702 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
-``ingest``        3e32702 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
-``llrbuf``        3e32702 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
-``detect_mf``     3e32702 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
-``detect_search`` 3e32702 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
-``sync_prepass``  3e32702 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
-``iter_cap``      3e32702 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
-``qpp``           3e32702 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
-``qpp_net_word``  3e32702 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
-``qpp_net_ext``   3e32702 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
-``qpp_net_llr``   3e32702 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
+``siso``          7d4785a 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          7d4785a 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      7d4785a 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     7d4785a 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     7d4785a 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
+``snr``           7d4785a 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
+``sync_freq``     7d4785a 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   7d4785a 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          7d4785a 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    7d4785a 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   7d4785a 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        7d4785a 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
+``plan``          7d4785a 48,862  2      6,492      373.3    1223.4   73.4    5.7     0   0        pass
+``demap``         7d4785a 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     7d4785a 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           7d4785a 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  7d4785a 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  7d4785a 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
+``ingest``        7d4785a 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        7d4785a 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     7d4785a 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` 7d4785a 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  7d4785a 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      7d4785a 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           7d4785a 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  7d4785a 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   7d4785a 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   7d4785a 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``
@@ -1971,7 +1970,7 @@ block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
 ``make gate`` ran at the end of ``make pnr`` on the release commit. The
-default build synthesized to 607,864 cells, 142,632 of them registers. Both
+default build synthesized to 609,359 cells, 142,763 of them registers. Both
 runs passed. Every control output was known in all 414 judged clocks, and
 ``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
-took 186 s and the two simulations 110 s on the shared machine.
+took 86 s and the two simulations 83 s on the shared machine.

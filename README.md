@@ -107,7 +107,7 @@ Known issues).
 
 Release 1.0. Each row names the commit it was measured on. The release RTL,
 constraints and flow settings are those of 7d4785a, and later commits change
-only testbenches, checkers, proof settings and documents. The verification
+only testbenches, checkers, the model, proof settings and documents. The verification
 chapter (section Results) gives every figure of the specification's goals, the
 studies behind them and the misses, and the known issues give the reason for
 each.

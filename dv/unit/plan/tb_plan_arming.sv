@@ -1325,18 +1325,20 @@ module tb_plan_arming #(
     commit();
     wait_settled();
 
-    foreach (contained[n]) begin
-      if (entry_taken[contained[n]] != NEVER)
-        fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", contained[n] % 64,
-                       entry_taken[contained[n]]));
-      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
-        fail($sformatf("slot %0d reported with outcome %0d reason %0d, not detected expected", contained[n] % 64,
-                       entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
-    end
+    foreach (contained[n]) expect_passed_unarmed(contained[n]);
     if (entry_taken[across] != entry_resolved[z] + 1)
       fail($sformatf("slot %0d armed in clock %0d, expected in clock %0d after the result of slot %0d", across % 64,
                      entry_taken[across], entry_resolved[z] + 1, z % 64));
     if (entry_taken[next] == NEVER) fail($sformatf("slot %0d never armed", next % 64));
+  endtask
+
+  // an entry whose aperture passed while it waited: never armed, reported as not detected
+  task automatic expect_passed_unarmed(input int entry);
+    if (entry_taken[entry] != NEVER)
+      fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", entry % 64, entry_taken[entry]));
+    if (!reported_as(entry, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+      fail($sformatf("slot %0d reported with outcome %0d reason %0d, not detected expected", entry % 64,
+                     entry_outcome[entry], entry_reported_reason[entry]));
   endtask
 
   // X contained H passes while H is armed with ENABLE clear, and ENABLE returns once the search is past X and H
@@ -1389,14 +1391,7 @@ module tb_plan_arming #(
     commit();
     wait_settled();
 
-    foreach (contained[n]) begin
-      if (entry_taken[contained[n]] != NEVER)
-        fail($sformatf("slot %0d armed in clock %0d after its aperture had passed", contained[n] % 64,
-                       entry_taken[contained[n]]));
-      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
-        fail($sformatf("slot %0d reported with outcome %0d reason %0d, not detected expected", contained[n] % 64,
-                       entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
-    end
+    foreach (contained[n]) expect_passed_unarmed(contained[n]);
     if (entry_taken[armed_first] == NEVER) fail($sformatf("slot %0d never armed", armed_first % 64));
     if (entry_taken[after] == NEVER) fail($sformatf("slot %0d never armed", after % 64));
   endtask

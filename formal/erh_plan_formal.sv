@@ -122,6 +122,14 @@ module erh_plan_formal #(
   wire              late_reject = u_dut.arm_reject_late;
   wire  [      5:0] late_slot = u_dut.arm_slot;
 
+  // waiting entries whose aperture has passed, resolved as not detected in any place of the queue
+  wire  [      2:0] retire = u_dut.queue_retire;
+  wire  [      5:0] retire_slot[0:2];
+
+  assign retire_slot[0] = u_dut.queue_slot[5:0];
+  assign retire_slot[1] = u_dut.queue_slot[11:6];
+  assign retire_slot[2] = u_dut.queue_slot[17:12];
+
   wire  [      5:0] record_slot = plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
   wire  [      2:0] record_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
   wire              record_taken = plan_rec_valid & out_rec_ready;
@@ -138,11 +146,16 @@ module erh_plan_formal #(
   logic [SLOTS-1:0] resolved;
   logic [      2:0] outcome                                                           [0:SLOTS-1];
   logic [SLOTS-1:0] committing;
+  logic [SLOTS-1:0] retired;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       committing[slot] = prod_written &&
           ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
+      retired[slot] = 1'b0;
+      for (int place = 0; place < 3; place++) begin
+        if (retire[place] && retire_slot[place] == 6'(slot)) retired[slot] = 1'b1;
+      end
     end
   end
 
@@ -173,7 +186,7 @@ module erh_plan_formal #(
         end else if ((check_reject && check_slot == 6'(slot)) || (late_reject && late_slot == 6'(slot))) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_REJECTED;
-        end else if (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected) begin
+        end else if (retired[slot] || (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected)) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_NOT_DETECTED;
         end else if (sync_drop_valid && sync_drop_slot == 6'(slot)) begin
@@ -235,6 +248,15 @@ module erh_plan_formal #(
       assert (!(late_reject && det_res_valid && late_slot == det_res_slot));
       assert (!(late_reject && sync_drop_valid && late_slot == sync_drop_slot));
       assert (!(late_reject && llr_res_valid && late_slot == llr_res_slot));
+      for (int place = 0; place < 3; place++) begin
+        if (retire[place]) begin
+          assert (!(check_reject && check_slot == retire_slot[place]));
+          assert (!(late_reject && late_slot == retire_slot[place]));
+          assert (!(det_res_valid && det_res_slot == retire_slot[place]));
+          assert (!(sync_drop_valid && sync_drop_slot == retire_slot[place]));
+          assert (!(llr_res_valid && llr_res_slot == retire_slot[place]));
+        end
+      end
     end
   end
 
@@ -340,6 +362,7 @@ module erh_plan_formal #(
       cover (plan_rec_valid && record_outcome == ERH_OUTCOME_REJECTED);
       cover (pending == 7'd64 && plan_rec_valid);
       cover (taken == 7'd2 && ring_cons == 7'd1);
+      cover (retire != 3'd0);
     end
   end
 

@@ -303,6 +303,7 @@ module erh_plan_formal_props (
     input logic [  5:0] val_slot_s3,
     input logic         arm_reject_late,
     input logic [  5:0] arm_slot,
+    input logic [  2:0] queue_retire,
     input logic         plan_rec_valid,
     input logic         out_rec_ready,
     input logic [160:0] plan_rec,
@@ -346,11 +347,16 @@ module erh_plan_formal_props (
   logic [SLOTS-1:0] resolved;
   logic [      2:0] outcome                                                           [0:SLOTS-1];
   logic [SLOTS-1:0] committing;
+  logic [SLOTS-1:0] retired;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       committing[slot] = prod_written &&
           ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
+      retired[slot] = 1'b0;
+      for (int place = 0; place < 3; place++) begin
+        if (queue_retire[place] && queue_slot[6*place+:6] == 6'(slot)) retired[slot] = 1'b1;
+      end
     end
   end
 
@@ -382,7 +388,7 @@ module erh_plan_formal_props (
                      (arm_reject_late && arm_slot == 6'(slot))) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_REJECTED;
-        end else if (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected) begin
+        end else if (retired[slot] || (det_res_valid && det_res_slot == 6'(slot) && !det_res_detected)) begin
           resolved[slot] <= 1'b1;
           outcome[slot]  <= ERH_OUTCOME_NOT_DETECTED;
         end else if (sync_drop_valid && sync_drop_slot == 6'(slot)) begin
@@ -474,6 +480,19 @@ module erh_plan_formal_props (
                             (sync_drop_valid && arm_slot == sync_drop_slot) ||
                             (llr_res_valid && arm_slot == llr_res_slot)))
   else $error("plan: late reject and another outcome for one entry in one clock");
+
+  for (genvar place = 0; place < 3; place++) begin : g_retire
+    wire [5:0] slot = queue_slot[6*place+:6];
+
+    plan_retire_writer_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !queue_retire[place] || !((val_reject_s3 && slot == val_slot_s3) ||
+                                  (arm_reject_late && slot == arm_slot) ||
+                                  (det_res_valid && slot == det_res_slot) ||
+                                  (sync_drop_valid && slot == sync_drop_slot) ||
+                                  (llr_res_valid && slot == llr_res_slot)))
+    else $error("plan: queued entry %0d resolved and given another outcome in one clock", place);
+  end
 
   // ring state that the unbounded proof relies on
   wire [6:0] released = release_ptr - ring_cons;
@@ -609,6 +628,7 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .val_slot_s3       (val_slot_s3),
     .arm_reject_late   (arm_reject_late),
     .arm_slot          (arm_slot),
+    .queue_retire      (queue_retire),
     .plan_rec_valid    (plan_rec_valid),
     .out_rec_ready     (out_rec_ready),
     .plan_rec          (plan_rec),

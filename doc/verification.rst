@@ -1202,13 +1202,13 @@ task                     unit           method                       result     
 ``llrbuf_own safety``    ``erh_llrbuf`` unbounded, abc pdr           PASS         16 s
 ``llrbuf_own progress``  ``erh_llrbuf`` unbounded, abc pdr           PASS         49 s
 ``llrbuf_own reach``     ``erh_llrbuf`` cover, depth 40              all reached  4 s
-``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         8 to 15 min
+``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         18 to 20 min
                                         depth 1, bitwuzla
 ``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  70 s
 ======================== ============== ============================ ============ ===========
 
 The run times were measured on a shared 8-core machine. ``plan_order order``
-needs about 5 minutes of processor time, nearly all of it in the inductive
+needs 17 to 20 minutes of processor time, nearly all of it in the inductive
 step.
 
 The cover tasks show that the constrained inputs still reach the states of
@@ -1307,21 +1307,36 @@ a record is handed over only once its entry has a final outcome
 written since it was last committed                              per-entry model
 the record carries the outcome its entry was given               per-entry model
 a record waiting for ``out_rec_ready`` is held unchanged         slot and outcome
-a reject and another outcome never name one entry in one clock   record writers
+no two outcomes are written for one entry in one clock           record writers
 ================================================================ ===========================
 
+Three outcomes are written inside the ring: the reject at the checks, the
+late reject at the head of the queue, and not detected for a waiting entry
+whose aperture has passed, which can leave from any place of the queue. The
+per-entry model takes these from the ring and the others from the results of
+the detector, the synchronizer and the LLR buffer.
+
 For the ordering task the six check results of the validation pipeline
-(``val_modcod_bad_s2`` to ``val_order_bad_s2``) and the late check
-(``arm_late``) are also replaced by free values in every clock. An entry can therefore pass validation, be
-rejected, or turn late at any time, which includes every sequence the real
-checks produce. The entry words, the time comparisons and the size lookup
-then drive no property and are removed. The reach task keeps the real checks.
+(``val_modcod_bad_s2`` to ``val_order_bad_s2``), the start flag of the head
+of the queue (``arm_passed``), the flag of an open bound (``bound_open_s1``)
+and the passed-aperture flags of the three queue places (``queue_over``) are
+also replaced by free values in every clock. An entry can therefore pass
+validation, be rejected, turn late or have its aperture pass at any time and
+in any place of the queue, which includes every sequence the real checks
+produce. The late check (``arm_late``) is kept as the start flag gated by the
+bound flag. A free late check could be raised while the bound is open, which
+the ring never does, and the head would then be rejected as late and resolved
+as not detected in the same clock. The entry words, the time comparisons and
+the size lookup then drive no property and are removed. The reach task keeps
+the real checks.
 
 The harness holds helper assertions on the ring state. They relate the
 release and issue indices, the stages of the validation pipeline, the queue
 of validated entries, the armed flag and the outcome flags and codes of every
-entry to the per-entry model. One of them shows that every issued entry stays
-in a stage, in the queue or at the detector until it has a result. With them the assertions are inductive at depth 1, so the
+entry to the per-entry model, and keep the queue packed and in ring order
+behind the armed entry, whichever places entries leave it from. One of them
+shows that every issued entry stays in a stage, in the queue or at the
+detector until it has a result. With them the assertions are inductive at depth 1, so the
 proof covers the wrap of the 7-bit indices and every ring occupancy. The
 inductive step is solved with bitwuzla, because yices had not finished it
 after 10 minutes and abc pdr had not converged after 18 minutes.

@@ -195,11 +195,11 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.0 % of the RTL's source lines (6,479 of 6,542, lcov), 91.7 % of
-       branch points (10,608 of 11,568, verilator_coverage), 27 of 27 cover
-       points, on a392fb7 (RTL of the release commit 3e32702); the tool's own
+     - 99.0 % of the RTL's source lines (6,515 of 6,578, lcov), 91.6 % of
+       branch points (10,571 of 11,536, verilator_coverage), 27 of 27 cover
+       points, on 59573cf (RTL of the release commit 7d4785a); the tool's own
        line figure, which counts each parameter set and testbench of a module
-       apart, is 85.9 %
+       apart, is 86.0 %
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
@@ -1208,14 +1208,16 @@ task                     unit           method                       result     
 ``llrbuf_own safety``    ``erh_llrbuf`` unbounded, abc pdr           PASS         16 s
 ``llrbuf_own progress``  ``erh_llrbuf`` unbounded, abc pdr           PASS         49 s
 ``llrbuf_own reach``     ``erh_llrbuf`` cover, depth 40              all reached  4 s
-``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         18 to 20 min
+``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         32 to 69 min
                                         depth 1, bitwuzla
-``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  70 s
+``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  1 to 5 min
 ======================== ============== ============================ ============ ===========
 
 The run times were measured on a shared 8-core machine. ``plan_order order``
-needs 17 to 20 minutes of processor time, nearly all of it in the inductive
-step.
+spends nearly all of its time in one query of the inductive step. It took
+32 min beside three other proofs and 69 min (49 min of processor time) beside
+the simulations of ``make ci``, on 59573cf. The same task with yices,
+boolector or abc pdr had not finished after 60 min.
 
 The cover tasks show that the constrained inputs still reach the states of
 interest. A contract that is too tight would make every assertion pass
@@ -1589,16 +1591,16 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on a392fb7, whose RTL is that of the
-release commit 3e32702. 325 tests passed and none failed, and the listed known
-issues failed as listed, so their data are left out.
+over the ``unit`` and ``top`` tiers on 59573cf, whose RTL is that of the
+release commit 7d4785a. 331 tests passed and none failed, and the 18 listed
+known issues of these tiers failed as listed, so their data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,479 / 6,542    99.0       90       met
-line points         6,856 / 7,981    85.9       none     printed
-branches            10,608 / 11,568  91.7       90       met
+source lines (lcov) 6,515 / 6,578    99.0       90       met
+line points         6,882 / 8,005    86.0       none     printed
+branches            10,571 / 11,536  91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/equiv/prove.sh [ID ...]   (default: every ID with a configuration here)
+# EQUIV_JOBS sets the partitions that eqy proves at once (4 by default).
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -80,10 +81,11 @@ PYTHON
   fi
 
   # only a full proof counts
-  if eqy -f -d "$work/eqy" "$config" > "$work/eqy.log" 2>&1 && [ -f "$work/eqy/PASS" ]; then
-    echo "$id: equivalent"
+  start=$(date +%s)
+  if eqy -f -j "${EQUIV_JOBS:-4}" -d "$work/eqy" "$config" > "$work/eqy.log" 2>&1 && [ -f "$work/eqy/PASS" ]; then
+    echo "$id: equivalent ($(($(date +%s) - start)) s)"
   else
-    echo "$id: not proven, see $work/eqy.log"
+    echo "$id: not proven ($(($(date +%s) - start)) s), see $work/eqy.log"
     tail -n 5 "$work/eqy.log"
     status=1
   fi

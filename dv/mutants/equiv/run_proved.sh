@@ -13,6 +13,7 @@ fi
 
 status=0
 count=0
+failed=0
 while IFS=$'\t' read -r id method command extra; do
   [ "$id" = id ] && continue
   [ -z "$id$method$command" ] && continue
@@ -34,6 +35,7 @@ while IFS=$'\t' read -r id method command extra; do
   echo "$id: $command"
   if ! bash -c "$command"; then
     echo "$id: FAILED"
+    failed=$((failed + 1))
     status=1
   fi
 done < "$table"
@@ -42,5 +44,6 @@ if [ $count -eq 0 ]; then
   echo "$table lists no proof"
   status=1
 fi
+echo "proofs of equivalent mutants: $((count - failed)) of $count passed"
 
 exit $status

@@ -1369,15 +1369,61 @@ by the top-level file list, so every top-level test runs it.
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate test bugs,
+The mutant table (``dv/mutants/mutants.tsv``) holds 35 deliberate test bugs,
 each a one-line change to the RTL with the test that must catch it.
 ``make mutants`` applies every fault to a copy of the tree under
 ``build/mutants/<id>`` and runs its test there, so the product RTL never
-contains one. A fault is killed when its test builds, runs and fails. A build
-error or a wall-clock time-out is no kill. The rows come from the draw script
-(``dv/mutants/draw.py``), and a later draw only adds rows with new numbers. A
-row leaves the table only when its fault does not build or its line is gone.
+contains one. A fault is killed when its test builds, runs and fails; a
+failure of the testbench's cycle watchdog counts, a build error or a
+wall-clock time-out does not. The target fails on a build error, a time-out,
+a row whose line no longer holds its old text, and a survivor that is neither
+proved nor waived, and its last lines give the counts of the whole table.
 ``dv/mutants/reanchor.py`` moves a row to the line that now holds its text.
+
+M01 to M32 came from the draw script (``dv/mutants/draw.py``), which draws
+the lines with ``shuf`` from a fixed seed and takes the fault from a fixed
+list of operators; M07 and M09 of that draw are now M33 and M34. A later draw
+only adds rows with new numbers, and a row should leave the table only when
+its fault does not build or its line is gone. Where a change to the RTL
+rewrote a row's line, the row followed the line that now does the same job:
+
+* M01: the decrement of the demapper's bit counter lost its sized constant
+  (``- 4'd1`` became ``- 1'b1``), and the fault follows (``+ 1'b1``).
+* M28: the busy flag of the phase stage moved with its text into
+  ``erh_sync_phase_jobs``.
+* M33, drawn as M07: the decoder core's busy flag was a comparison of the
+  state (``iter_state != STATE_IDLE``, fault ``==``). It is now a register set
+  at the take and cleared at the release, and no one line inverts it, so the
+  fault keeps it from being set (``iter_busy <= 1'b1`` becomes ``1'b0``).
+* M34, drawn as M09: the write-back strobe followed ``siso_out_valid`` and
+  now follows the return stage (``ret_valid``). The fault is the same ``==``
+  to ``!=`` on the half-iteration state.
+
+Seven rows were moved to a stronger test: M16 to M18 from
+the detector's unit test to its bit-exact model comparison, M19 and M21 from
+the SNR unit test to the bit-exact chain comparison, M20 to the SNR run
+without the detector's noise reference, and M29 from the synchronizer's unit
+test to its model comparison.
+
+Five rows left the table while their line, or the line that now does their
+job, was still in the RTL. They are back as the extra rows M33 to M37, with
+their first faults or, for M33 and M34, those faults on the lines that now do
+their jobs (above), and each is killed by its test:
+
+* M33 and M34, first M07 and M09. When the decoder core was restaged,
+  both rows were taken out as gone and two rows of unit ``iter`` were drawn in
+  their place (M31 and M32). The drawn pair was then taken out because M32
+  could not be proven in time, and M07 and M09 were put back on their new
+  lines. Later M31 and M32 came back, with M32 proven, and M07 and M09 were
+  taken out again because those lines were not the draw's.
+* M35, a row written by hand for the demapper's descriptor queue (the
+  descriptor written at the previous burst's tag), caught by
+  ``snr_demap_slots_close``. It was numbered M31 and was left out when two
+  lines of work that had both added an M31 were merged.
+* M36 and M37, two rows written by hand for the SNR unit's erasure (the limit
+  taken from the larger of the two thresholds, and the last allowed position
+  of a window one sample later), caught by ``snr_demap_chain_fade``. They were numbered M31 and
+  M32 and were taken out because they had not been drawn.
 
 Seven faults of the table are not detected by their tests. Five are proven
 equivalent to the original RTL and two are waived, each with its reason in
@@ -1399,8 +1445,8 @@ M22  reset value of                    eqy from the reset state,                
 M26  ``<`` to ``<=`` on the lower      eqy from an arbitrary state,               equivalent
      gain limit of the AGC             ``erh_ingest``
 M32  tail input of the lanes below     eqy from the reset state,                  equivalent
-     the last all ones in              ``erh_iter_engines``, ``engines2``
-     ``erh_iter_engines``              build
+     the last all ones in              ``erh_iter_engines``, default build
+     ``erh_iter_engines``
 M16  reset value of                    waived                                     not proven
      ``det_corr_cand_s5`` set
 M24  reset value of the gather         waived                                     not proven
@@ -1443,28 +1489,27 @@ with the reason given in the table.
 M32 drives the tail input of every lane below the last with ones instead of
 zeros. A SISO lane reads its tail input only while a tail step runs, and the
 lanes below the last have their tail enable tied low, so no tail step runs
-there. The proof is made at ``erh_iter_engines`` in the ``engines2`` build
-(``ENGINES = 2``, ``MAX_K = 6144``, ``LLR_WIDTH = 6``), the smallest build
-with a lane below the last, and the lane memories are kept as flip-flops. Both
-designs are reset by simulation (``sim -w``) as for M22. From an arbitrary
-start state the proof cannot close, because the tail step register of lane 0
-is then free and lets the differing tail input through. The tail registers of
-lane 0 (``siso_tail_q``, ``tail_step`` and ``siso_tail_enable_q``) are left
-unmatched, so they are proven together with the registers that read them.
-A tail step that is under way when the induction starts needs four clocks to
-leave the step register, so these partitions need more than the five clocks
-of the ``sat`` strategy, and abc pdr proves them without a depth bound. Only
-register outputs, memory words and ports are matched, and the names of all
-other wires are hidden in both designs (``rename -hide``), because eqy
-otherwise cut the unit into some 53,000 partitions. A copy with the tail
-enable of lane 0 tied high in both designs was run once by hand with the same
-job and failed at the tail term registers of lane 0, which shows that the
-unmatched registers are compared. The proof covers the two-engine build only.
-The seven lanes below the last of the default build are the same instance
-with the same tied enable, but ``make equiv`` does not prove that build,
-because eqy cuts it into four times as many partitions.
-In ``make equiv`` the M32 job took 5 min 3 s on one core, and all five proofs
-together took 11 min 6 s.
+there. The proof is made at ``erh_iter_engines`` in the default build
+(``ENGINES = 8``, ``MAX_K = 6144``, ``LLR_WIDTH = 6``), with the lane memories
+kept as flip-flops. Both designs are reset by simulation (``sim -w``) as for
+M22. From an arbitrary start state the proof cannot close, because the tail
+step registers of the lower lanes are then free and let the differing tail
+input through. The tail registers of lanes 0 to 6 (``siso_tail_q``,
+``tail_step`` and ``siso_tail_enable_q``) are left unmatched, so they are
+proven together with the registers that read them. A tail step that is under
+way when the induction starts needs four clocks to leave the step register,
+so these partitions need more than the five clocks of the ``sat`` strategy,
+and abc pdr proves them without a depth bound. Only register outputs, memory
+words and ports are matched, and the names of all other wires are hidden in
+both designs (``rename -hide``), because eqy otherwise cut even the
+``engines2`` build into some 53,000 partitions. The job can fail: a copy with the tail enable of
+lane 0 tied high in both designs, run by hand with the same job, failed at
+three tail term registers of lane 0 (``terms_g_a``, ``terms_g_b`` and
+``terms_g_ab``) in 9 min 42 s. The same job on the ``engines2`` build, which
+was the scope of this proof before, passed in 5 min on one core and is no
+longer run. ``prove.sh`` gives eqy four jobs (``EQUIV_JOBS``). In
+``make equiv`` on 1d31cff, run beside two other jobs of two cores each, the
+M32 job took 8 min 3 s, and all five proofs together took 11 min 20 s.
 
 Coverage
 --------

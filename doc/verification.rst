@@ -1410,8 +1410,8 @@ job, was still in the RTL. They are back as the extra rows M33 to M37, with
 their first faults or, for M33 and M34, those faults on the lines that now do
 their jobs (above), and each is killed by its test:
 
-* M33 and M34, first M07 and M09. When the decoder core was restaged,
-  both rows were taken out as gone and two rows of unit ``iter`` were drawn in
+* M33 and M34, first M07 and M09. When the decoder core was restaged, both
+  rows were taken out as gone and two rows of unit ``iter`` were drawn in
   their place (M31 and M32). The drawn pair was then taken out because M32
   could not be proven in time, and M07 and M09 were put back on their new
   lines. Later M31 and M32 came back, with M32 proven, and M07 and M09 were
@@ -1422,11 +1422,11 @@ their jobs (above), and each is killed by its test:
   lines of work that had both added an M31 were merged.
 * M36 and M37, two rows written by hand for the SNR unit's erasure (the limit
   taken from the larger of the two thresholds, and the last allowed position
-  of a window one sample later), caught by ``snr_demap_chain_fade``. They were numbered M31 and
-  M32 and were taken out because they had not been drawn.
+  of a window one sample later), caught by ``snr_demap_chain_fade``. They were
+  numbered M31 and M32 and were taken out because they had not been drawn.
 
-Seven faults of the table are not detected by their tests. Five are proven
-equivalent to the original RTL and two are waived, each with its reason in
+Seven faults of the table are not detected by their tests. Six are proven
+equivalent to the original RTL and one, M24, is waived with its reason in
 ``dv/mutants/waived.tsv``. ``dv/mutants/proved.tsv`` names the command that
 repeats each proof, and ``make equiv`` runs every one of them. A proof that
 fails or does not finish fails the target. The faulty copy is made under
@@ -1440,6 +1440,8 @@ M10  generate loop over ``lane <=      eqy from an arbitrary state, ``erh_qpp``,
 M13  reset value of ``dep_wr_addr``    miter from reset, ``erh_llrbuf``,          equivalent
      all ones                          ``ENGINES = 2``, ``MAX_K = 256``,
                                        ``LLR_WIDTH = 5``
+M16  reset value of                    eqy from the reset state,                  equivalent
+     ``det_corr_cand_s5`` set          ``erh_detect_corr``
 M22  reset value of                    eqy from the reset state,                  equivalent
      ``val_aplen_long_s2`` set         ``erh_plan_ring``, ``MAX_K = 256``
 M26  ``<`` to ``<=`` on the lower      eqy from an arbitrary state,               equivalent
@@ -1447,8 +1449,6 @@ M26  ``<`` to ``<=`` on the lower      eqy from an arbitrary state,             
 M32  tail input of the lanes below     eqy from the reset state,                  equivalent
      the last all ones in              ``erh_iter_engines``, default build
      ``erh_iter_engines``
-M16  reset value of                    waived                                     not proven
-     ``det_corr_cand_s5`` set
 M24  reset value of the gather         waived                                     not proven
      register of ``erh_out`` set
 ==== ================================= ========================================= ==========================
@@ -1486,6 +1486,23 @@ but only with decoder inputs that break the decoder's transfer rules
 (addresses out of order, data while the buffer is not ready), so M24 is waived
 with the reason given in the table.
 
+M16 sets the reset value of the candidate flag ``det_corr_cand_s5`` of the
+detector's correlator, which was waived until it was proven. The flag is
+loaded at ``det_corr_stage[4]`` and read only at ``det_corr_stage[6]`` and
+``det_corr_stage[8]``, so its reset value could reach an output only if a
+stage bit were set before the first load. The eqy job
+``dv/mutants/equiv/M16.eqy`` leaves both the flag and the stage shift
+register unmatched, so that every partition that reads the flag carries the
+whole stage register from its reset value; with the stage bits as free
+partition inputs the proof fails in its base case. Both designs are reset by
+simulation with the reset held over the simulated clock (``-rstlen 2``),
+because a release before that edge leaves ``det_corr_stage[1]`` undefined.
+The 35 partitions that carry the stage register need abc pdr. A copy in which
+``det_corr_pre_valid`` reads the flag without its stage gate, in both
+designs, failed the same job at that partition, which shows that the job can
+fail. The job took 6 min 34 s with four eqy jobs, 8 min 42 s on one core,
+and 9 min 7 s in the CI run on cc85f7a.
+
 M32 drives the tail input of every lane below the last with ones instead of
 zeros. A SISO lane reads its tail input only while a tail step runs, and the
 lanes below the last have their tail enable tied low, so no tail step runs
@@ -1509,7 +1526,8 @@ three tail term registers of lane 0 (``terms_g_a``, ``terms_g_b`` and
 was the scope of this proof before, passed in 5 min on one core and is no
 longer run. ``prove.sh`` gives eqy four jobs (``EQUIV_JOBS``). In
 ``make equiv`` on 1d31cff, run beside two other jobs of two cores each, the
-M32 job took 8 min 3 s, and all five proofs together took 11 min 20 s.
+M32 job took 8 min 3 s. In the CI run on cc85f7a, beside the simulations, it
+took 11 min 20 s, and the six proofs took 29 min 7 s in all.
 
 Coverage
 --------

@@ -1399,11 +1399,11 @@ rewrote a row's line, the row followed the line that now does the same job:
   now follows the return stage (``ret_valid``). The fault is the same ``==``
   to ``!=`` on the half-iteration state.
 
-Seven rows were moved to a stronger test: M16 to M18 from
-the detector's unit test to its bit-exact model comparison, M19 and M21 from
-the SNR unit test to the bit-exact chain comparison, M20 to the SNR run
-without the detector's noise reference, and M29 from the synchronizer's unit
-test to its model comparison.
+Seven rows were moved to a stronger test: M16 to M18 from the detector's unit
+test to its bit-exact model comparison, M19 and M21 from the SNR unit test to
+the bit-exact chain comparison, M20 to the SNR run without the detector's
+noise reference, and M29 from the synchronizer's unit test to its model
+comparison.
 
 Five rows left the table while their line, or the line that now does their
 job, was still in the RTL. They are back as the extra rows M33 to M37, with

@@ -305,7 +305,7 @@ Test plan
      - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half
      - unit
    * - ``top_*``
-     - whole block: decoding, back-to-back bursts with backpressure, rejects, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
+     - whole block: decoding, back-to-back bursts with backpressure, rejects, a rejected entry reported while the host holds back the response to its PLAN_PROD write, registers, resets, sample spacing, ``tlast``, drops, CRC failures, throughput, impairments
      - top, long
    * - ``top_llr_chain_*``
      - samples entering the detector against the front-end model run on the samples at the input port, and LLRs entering the LLR buffer inside ``erh_top`` against the model chain from the samples that entered the detector, and the noise reference that the SNR unit takes with each burst against the floor model on the same samples, on decodes, back-to-back bursts, drops, ``tlast``, impairments, pilot fades, the fade erasure, back-to-back bursts of three pilot blocks that keep all their symbols until their frequency choice at the largest FREQ_PILOTS (``top_llr_chain_hold_buffer``), 8PSK, 16APSK and LLR widths 5 and 7 (see Front-end conditioning)

@@ -181,8 +181,10 @@ module erh_top_checker (
 
   logic [                  11:0] pending_awaddr;
   logic [                  31:0] pending_wdata;
+  logic                          pending_wstrobe;
   logic                          pending_aw;
   logic                          pending_w;
+  logic                          pending_performed;
   logic [ERH_RING_PTR_WIDTH-1:0] produced;
   logic [ERH_RING_PTR_WIDTH-1:0] reported;
   int                            beat;
@@ -191,8 +193,10 @@ module erh_top_checker (
     if (!rst_n) begin
       pending_aw <= 0;
       pending_w <= 0;
+      pending_performed <= 0;
       pending_awaddr <= '0;
       pending_wdata <= '0;
+      pending_wstrobe <= 0;
       produced <= '0;
       reported <= '0;
       beat <= 0;
@@ -204,14 +208,24 @@ module erh_top_checker (
       if (s_axil_wvalid && s_axil_wready) begin
         pending_w <= 1;
         pending_wdata <= s_axil_wdata;
+        pending_wstrobe <= s_axil_wstrb[0];
       end
-      if (s_axil_bvalid && s_axil_bready) begin
-        pending_aw <= 0;
-        pending_w  <= 0;
-        if (pending_awaddr == ERH_REG_PLAN_PROD && s_axil_bresp == 2'b00) begin
+
+      // produced moves when bvalid rises, not at the response, because a PLAN_PROD write
+      // commits its entries when it is performed and the host may hold bready low for as long
+      // as it likes
+      if (s_axil_bvalid && !pending_performed) begin
+        pending_performed <= 1;
+        if (pending_awaddr == ERH_REG_PLAN_PROD && pending_wstrobe && s_axil_bresp == 2'b00) begin
           produced <= pending_wdata[ERH_RING_PTR_WIDTH-1:0];
         end
       end
+      if (s_axil_bvalid && s_axil_bready) begin
+        pending_aw <= 0;
+        pending_w <= 0;
+        pending_performed <= 0;
+      end
+
       if (m_axis_out_tvalid && m_axis_out_tready) begin
         beat <= m_axis_out_tlast ? 0 : beat + 1;
         if (beat == 1) begin

@@ -8,6 +8,7 @@ package erh_bfm_pkg;
 
     virtual erh_axil_if vif;
     int timeout_cycles = 4000;
+    // clocks that bready stays low after bvalid rises
     int bready_delay = 0;
     bit start_now = 0;
     int errors = 0;
@@ -44,6 +45,7 @@ package erh_bfm_pkg;
       bit address_done;
       bit data_done;
       int cycles;
+      int held;
 
       busy = 1;
       if (!start_now) @(posedge vif.clk);
@@ -57,6 +59,7 @@ package erh_bfm_pkg;
       address_done = 0;
       data_done = 0;
       cycles = 0;
+      held = 0;
       status = HOST_TIMED_OUT;
       while (cycles < timeout_cycles) begin
         @(posedge vif.clk);
@@ -73,7 +76,8 @@ package erh_bfm_pkg;
           data_done = 1;
           vif.wvalid <= 0;
         end
-        if (address_done && data_done && cycles > bready_delay) vif.bready <= 1;
+        if (vif.bvalid && !vif.bready) held++;
+        if (address_done && data_done && held >= bready_delay) vif.bready <= 1;
         if (vif.bvalid && vif.bready) begin
           if (!address_done || !data_done) begin
             $display("ERROR: write response before address and data at %h", addr);

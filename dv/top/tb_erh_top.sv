@@ -166,6 +166,7 @@ module tb_erh_top;
   bit [11:0] snoop_addr;
   bit [31:0] snoop_data;
   bit [3:0] snoop_strobe;
+  bit snoop_performed;
   bit [31:0] snoop_words[4*ERH_RING_DEPTH];
   int snoop_prod = 0;
   bit [31:0] snr_ref_value = SNR_REF_RESET;
@@ -283,6 +284,7 @@ module tb_erh_top;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_prod = 0;
+      snoop_performed = 0;
       foreach (snoop_words[n]) snoop_words[n] = 0;
       snr_ref_value = SNR_REF_RESET;
       front_moved = 0;
@@ -307,7 +309,13 @@ module tb_erh_top;
         snoop_data = axil.wdata;
         snoop_strobe = axil.wstrb;
       end
-      if (axil.bvalid && axil.bready && axil.bresp == 2'b00) snoop_write(snoop_addr, snoop_data, snoop_strobe);
+
+      // a write is in force from the clock bvalid rises, however long the host holds bready low
+      if (axil.bvalid && !snoop_performed) begin
+        snoop_performed = 1;
+        if (axil.bresp == 2'b00) snoop_write(snoop_addr, snoop_data, snoop_strobe);
+      end
+      if (axil.bvalid && axil.bready) snoop_performed = 0;
     end
   end
 

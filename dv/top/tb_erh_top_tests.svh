@@ -275,6 +275,97 @@
       check_counters();
     endtask
 
+    // The report of an entry rejected at once leaves while the host still holds bready low
+    // after its PLAN_PROD write, because the entries are committed when the write is performed.
+    task test_held_write_response();
+      localparam int HOLD = 15;
+      erh_capture capture;
+      erh_entry entry;
+      erh_expect prediction;
+      erh_report report;
+      longint base;
+      longint last_time;
+      int status;
+      int held;
+      int beats_held;
+      bit taken;
+      bit [1:0] response;
+
+      noise_rms = 40.0 * $sqrt(2.0);
+      u_sink.ready_percent = 100;
+      enable_block();
+      base = driver.accepted;
+      last_time = base + 2000;
+      capture = make_capture(int'(last_time - base + 1), base);
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+      repeat (400) @(posedge clk);
+
+      entry = entry_of(base + 1000, 128, 13, 256, 16'h0d0d);
+      entry.slot = next_slot % ERH_RING_DEPTH;
+      write_entry(entry, entry.slot);
+      next_slot++;
+
+      // response and report beats as sampled at each edge
+      fork
+        begin
+          host.bready_delay = HOLD;
+          host.write(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)), status);
+          host.bready_delay = 0;
+        end
+        begin
+          held = 0;
+          beats_held = 0;
+          do @(posedge clk); while (!axil.bvalid);
+          while (axil.bvalid && !axil.bready) begin
+            held++;
+            if (out_tvalid && out_tready) beats_held++;
+            @(posedge clk);
+          end
+          taken = axil.bvalid && axil.bready;
+          response = axil.bresp;
+        end
+      join
+      $display("write response held for %0d clocks, %0d report beats taken meanwhile", held, beats_held);
+
+      if (held != HOLD)
+        fail($sformatf("bready held low for %0d clocks after bvalid rose, %0d expected", held, HOLD));
+      if (!taken) fail("bvalid fell before bready rose");
+      if (response != 2'b00 || status != 0)
+        fail($sformatf("PLAN_PROD write answered %0d on the bus and %0d to the host, OKAY expected", response,
+                       status));
+      if (beats_held < ERH_REPORT_BEATS)
+        fail($sformatf("test setup: %0d report beats left while the response was held, %0d needed", beats_held,
+                       ERH_REPORT_BEATS));
+
+      entry.commit_time = driver.accepted;
+      prediction = model.predict(entry, capture.bursts, entry.commit_time);
+      if (prediction.outcome != ERH_OUTCOME_REJECTED || prediction.reason != ERH_REASON_MODCOD)
+        fail($sformatf("test setup: model gives outcome %0d reason %0d", prediction.outcome, prediction.reason));
+      expected.push_back(prediction);
+      history.push_back(prediction);
+      log_entry(prediction);
+
+      if (u_sink.packets.size() == 0) begin
+        fail("no report in the sink after the PLAN_PROD write");
+      end else begin
+        report = new();
+        if (!report.parse(u_sink.packets[0])) fail($sformatf("packet shape: %s", report.error));
+        if (report.slot != 6'(entry.slot) || report.outcome != ERH_OUTCOME_REJECTED
+            || report.reason != ERH_REASON_MODCOD)
+          fail($sformatf("report %s, slot %0d rejected with reason %0d expected", report.text(), entry.slot,
+                         ERH_REASON_MODCOD));
+      end
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      check_counters();
+    endtask
+
     // registers
 
     task expect_write(bit [11:0] addr, bit [31:0] data, int want, string what,
@@ -3468,6 +3559,7 @@
         "back_to_back": test_back_to_back();
         "noise_only": test_noise_only();
         "rejects": test_rejects();
+        "held_write_response": test_held_write_response();
         "registers": test_registers();
         "resets": test_resets(0);
         "spacing": test_spacing();

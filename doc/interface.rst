@@ -122,11 +122,15 @@ or the offset changes. SHIFT 13 to 15 lose less still but settle slowly.
 The AGC gain ``G`` is unsigned with 8 fraction bits (256 is unity). The output
 sample is ``z = sat12(floor((y * G + 128) / 256))``, where ``sat12`` limits to
 ``-2048`` and ``+2047``. While CTRL.AGC_ENABLE is 0 the gain follows
-AGC_CTRL.GAIN_INIT. While it is 1 the gain starts from the value it holds and
-takes one step each time the detector marks a sample as a noise-floor update,
-unless the AGC hold of that sample is set. The step reaches the gain about 140
-samples after the marked sample, so the hold covers the 192 samples ahead of
-every planned START.
+AGC_CTRL.GAIN_INIT. The detection and false-alarm figures hold with the noise
+at the detector input at or above 25 LSB rms per component. With the AGC
+disabled, GAIN_INIT must bring it there, because below that level the
+threshold and the statistic are too coarse and false alarms rise (about one
+noise aperture of 770 samples in five at 13 LSB rms). While CTRL.AGC_ENABLE
+is 1 the gain starts from the value it holds and takes one step each time the
+detector marks a sample as a noise-floor update, unless the AGC hold of that
+sample is set. The step reaches the gain about 140 samples after the marked
+sample, so the hold covers the 192 samples ahead of every planned START.
 
 The hold of a marked sample ``t`` is set when an owned plan entry that the plan
 has reached has a START from ``t + 1`` to ``t + 192``, that is

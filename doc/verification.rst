@@ -107,6 +107,18 @@ requirements. The reasons for every missed figure are in
        false-alarms FALSE_ALARMS_ARGS="--aperture 512 --apertures 300000
        --per-alarm 1000"``, ``make false-alarms FALSE_ALARMS_ARGS="--aperture
        2048 --apertures 75000 --per-alarm 1000"``
+   * - false alarms per noise-only aperture of 128 samples in the detector
+       model against the noise at the detector input, ``FLOOR_INIT`` at the
+       floor of that noise, 200,000 apertures a level
+     - at most 1e-3 from 25 LSB rms per component up (interface specification,
+       section Front-end conditioning)
+     - 2.25e-4 at 128, 2.45e-4 at 64, 2.4e-4 at 50, 2.75e-4 at 40, 2.95e-4 at 35, 3.3e-4 at
+       30 and 4.75e-4 at 25 LSB rms, then 9.2e-4 at 20, 2.47e-3 at 16 and
+       3.5e-2 at 13.2 LSB rms; apertures of 770 samples, 20,000 a level: 2.0e-3
+       at 25 and 0.18 at 13.2 LSB rms
+     - ``make false-alarms FALSE_ALARMS_ARGS="--apertures 200000 --noise-rms
+       N"``, ``make false-alarms FALSE_ALARMS_ARGS="--aperture 770 --apertures
+       20000 --noise-rms N"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
      - none dropped, worst 46.42 us on 7d4785a

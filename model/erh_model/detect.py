@@ -943,19 +943,21 @@ def false_alarms(apertures, config, seed=1, noise_rms=128.0, integer=True, apert
     return alarms, needed, floors, escapes
 
 
-def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=4000, aperture=APERTURE):
-    alarms, needed, floors, escapes = false_alarms(apertures, config, seed=seed, integer=integer,
-                                                   aperture=aperture)
+def alarm_report(apertures, config, seed=1, integer=True, apertures_per_alarm=4000, aperture=APERTURE,
+                 noise_rms=128.0):
+    alarms, needed, floors, escapes = false_alarms(apertures, config, seed=seed, noise_rms=noise_rms,
+                                                   integer=integer, aperture=aperture)
     count = int(alarms.sum())
     low, high = poisson_bounds(count)
     taps = rrc_taps()
-    noise_floor = 2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18
+    noise_floor = 2 * noise_rms ** 2 * float(np.sum(taps * taps)) / 2 ** 18
     ranked = np.sort(needed)[::-1]
     allowed = len(ranked) // apertures_per_alarm
     return {
         "path": "integer" if integer else "float",
         "seed": seed,
         "aperture": aperture,
+        "noise_rms": noise_rms,
         "apertures": len(alarms),
         "det_k": config.det_k,
         "false_alarms": count,
@@ -1193,6 +1195,7 @@ def main():
     alarm.add_argument("--det-energy", type=int, default=12)
     alarm.add_argument("--floor-shift", type=int, default=11)
     alarm.add_argument("--float", action="store_true", help="float statistic and floor")
+    alarm.add_argument("--noise-rms", type=float, default=128.0, help="noise per component at the detector input")
     study = commands.add_parser("payload", help="strong payload ahead of a UW, counted against the truth")
     study.add_argument("--trials", type=int, default=300)
     study.add_argument("--seed", type=int, default=1)
@@ -1215,12 +1218,13 @@ def main():
                   f"{row['hit_signal_ratio_min']:12.1f}")
     elif args.command == "alarms":
         taps = rrc_taps()
-        floor_init = int(round(2 * 128.0 ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
+        floor_init = int(round(2 * args.noise_rms ** 2 * float(np.sum(taps * taps)) / 2 ** 18))
         config = Config(floor_init, args.det_k, args.floor_shift, args.floor_gate, args.det_energy)
         if not 1 <= args.aperture <= 2048:
             parser.error("--aperture must be 1 to 2,048")
         report = alarm_report(args.apertures, config, seed=args.seed, integer=not args.float,
-                              apertures_per_alarm=args.per_alarm, aperture=args.aperture)
+                              apertures_per_alarm=args.per_alarm, aperture=args.aperture,
+                              noise_rms=args.noise_rms)
         for key, value in report.items():
             print(f"{key:24} {value:.6g}" if isinstance(value, float) else f"{key:24} {value}")
     elif args.command == "run":

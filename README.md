@@ -117,8 +117,8 @@ each.
 | decoder loss at FER 1e-2 against floating-point log-MAP, QPSK 1/3 and 16APSK 3/4, K = 1,024 and 6,144 | at most 0.25 dB | at most 0.090 dB, 2,000 bursts per point, in the model, which did not change for release 1.0 | `make accuracy` |
 | RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (59573cf) | `make test` (`dec_mix200`) |
 | missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (59573cf) | `make test` (`detect_target`) |
-| false alarms in 5,000 noise-only apertures of 128 samples | at most 5 | 2 (59573cf) | `make test` (`detect_target`) |
-| false alarms in 5,000 noise-only apertures of 2,048 samples, the longest aperture | at most 5 | missed: 18 (3.6 per 1,000) with `DET_K` at its reset value, which is set for 128-sample apertures (59573cf) | `make test` (`detect_target_2048`), `make false-alarms` |
+| false alarms in 5,000 noise-only apertures of 128 samples, noise at the detector input at 25 LSB rms per component or above (interface specification, section Front-end conditioning) | at most 5 | 2 (59573cf) | `make test` (`detect_target`) |
+| false alarms in 5,000 noise-only apertures of 2,048 samples, the longest aperture, noise as above | at most 5 | missed: 18 (3.6 per 1,000) with `DET_K` at its reset value, which is set for 128-sample apertures (59573cf) | `make test` (`detect_target_2048`), `make false-alarms` |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 46.42 us (7d4785a) | `make long` (`top_throughput`) |
 | Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain (worst -0.142 dB, 16APSK at 0 dB), every report with ESN0_REF set (7d4785a) | `make long` (`top_snr_sweep_*`) |
 | Es/N0 bias, -2 to 16 dB, without the detector's noise reference (ESN0_REF clear, as after a reset in back-to-back traffic) | within 0.3 dB | missed: 16APSK 0.28 to 0.32 dB low at 15 and 16 dB through the model chain (484fa5b); within 0.17 dB for QPSK and 16APSK in the SNR unit (484fa5b) | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |

@@ -396,7 +396,7 @@ does not exist. The plan offers the next entry from the clock after the
 held one is taken and resolves entries nested inside the held aperture
 without arming them (interface specification, section Late entries), so an
 entry that starts at ``e`` is offered when candidate ``e`` arrives, however
-short the held aperture is, within the limits given there. Because
+short the held aperture is, within the limit given there. Because
 ``S(e - 1)`` and ``S(e)`` straddle ``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
 go to either entry.
 

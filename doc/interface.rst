@@ -368,8 +368,9 @@ bits  CTRL field   content
 ===== ============ ======================================================
 
 While ENABLE is 0 no entry is read for validation, no new entry is offered to
-the detector, no entry is rejected as late and no waiting entry is resolved
-because its aperture has passed (section Late entries). Committed entries wait, and
+the detector, no entry is rejected as late, no waiting or shadowed entry is resolved
+because its aperture has passed, and no shadowed entry is read again (section
+Late entries). Committed entries wait, and
 entries that have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
 An entry that has been offered to the detector and still heads the queue
@@ -518,7 +519,7 @@ the output stream and may read PLAN_CONS or take the REPORT interrupt to find
 free entries. Entries must be committed in aperture order, before the detector
 has passed their start. An entry committed before sample ``START - 192``
 enters the block is offered to the detector before candidate START is
-evaluated, within the limits given in section Late entries, and the AGC gain
+evaluated, within the limit given in section Late entries, and the AGC gain
 stays constant over its burst (section Front-end conditioning). A later entry is
 searched from the clock in which it is offered, so its first candidates can be
 missed, and the AGC may already have stepped on its first samples.
@@ -595,16 +596,23 @@ search time passed in that clock can still be armed. An entry must reach
 validation less than 2^31 samples (about 23 s at 90 Msps) after its START,
 because an older START reads as a future one.
 
-Checks 1 to 6 are made ahead of the detector. Entries that pass them wait in
-ring order behind the armed entry, three at most. The plan reads the next
-committed entry for its checks in any clock in which fewer than three entries
-either wait or are under check and may still pass. An entry under check counts
-from the clock after its read. If it fails a check it stops counting in the
-third clock after its read, otherwise it counts until it is armed, rejected
-as late or resolved with its aperture passed. The checks therefore take in up to one entry per clock. They read the
-entry words ahead of host reads and of the reads that build reports. Every
-host write of an entry word takes the entry words for two clocks, and a read
-for the planned occupancy that has waited two clocks goes ahead of the checks.
+Checks 1 to 6 are made ahead of the detector. An entry that passes them is
+shadowed when its aperture ends no later than that of the entry it follows,
+which is the last waiting entry, or the armed entry (or the one taken in that
+clock) when none waits. Its aperture then lies inside the earlier one, which is
+searched first. A shadowed entry takes no place and is resolved with the
+entry it follows. The other entries that pass wait in ring order behind the
+armed entry, three at most, so the aperture ends of the waiting entries rise
+along the queue. The plan reads the next committed entry for its checks in
+any clock in which fewer than three entries either wait or are under check
+and may still pass. An entry under check counts from the clock after its
+read. If it fails a check it stops counting in the third clock after its
+read, and if it is shadowed in the fifth. Otherwise it counts until it is
+armed, rejected as late or resolved with its aperture passed. The checks
+therefore take in up to one entry per clock. They read the entry words ahead
+of host reads and of the reads that build reports. Every host write of an
+entry word takes the entry words for two clocks, and a read for the planned
+occupancy that has waited two clocks goes ahead of the checks.
 
 An entry that passes the checks and is not late is offered to the detector from
 the fifth clock after its read when no entry waits ahead of it, which for an
@@ -614,7 +622,9 @@ the armed entry is taken, unless it is late. An offered entry stays offered
 until it is taken, turns late or is resolved because its aperture has passed.
 A passed entry waits from the fifth clock after its read, and an entry counts
 as armed from the clock after the detector takes it to the clock in which its
-result reaches the plan (``det_res_valid``).
+result reaches the plan (``det_res_valid``). While entries shadowed by the
+armed entry are not resolved, the first waiting entry is neither offered nor
+rejected as late.
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
@@ -623,26 +633,40 @@ search time of the previous clock is not before ``START + APLEN``, and either
 an entry is armed or the waiting entry is not late. The bound is not consulted
 while an entry is armed, because the waiting entry's aperture then lies inside
 the armed entry's search or under the burst it detects. Every waiting entry
-that meets this rule is resolved in the same clock, whatever its place, and
-the entries behind it move up in ring order, so the first waiting entry whose
-aperture has not passed is offered in the next clock unless it is late. Its
-report has outcome not detected with UW_TIME and METRIC zero. An entry whose
-aperture has passed therefore takes no detector time.
+that meets this rule is resolved in the same clock, with the entries shadowed
+by it, and the entries behind it move up in ring order, so the first waiting
+entry whose aperture has not passed is offered in the next clock unless it is
+late. The entries shadowed by the armed entry are resolved by the same rule
+applied to the armed entry's ``START + APLEN``, all in one clock. The
+reports of resolved entries have outcome not detected with UW_TIME and METRIC
+zero. An entry whose aperture has passed therefore takes no detector time.
+
+The armed entry can leave before its aperture has passed: it detects a burst,
+a capture end resolves it, or it is resolved while ENABLE is 0. An entry
+rejected as late at the head leaves in the same way. The entries shadowed by
+such an entry are then read again, together with the waiting entries and
+those under check. In the first clock with ENABLE 1 and no entry armed in
+which they cannot be resolved, the plan drops all of them and reads again from
+the entry after the one that left. An entry read again that passed its checks
+before is not checked again, and one already resolved is passed over, so the
+reads take one clock per entry and the first entry read again is offered from
+the sixth clock after the drop. A detection before the aperture's end is
+declared 128 candidates after its UW at the earliest, its bound lies at least
+294 samples beyond the UW, and after a capture end the search waits for the samples of the next
+capture, so the entries read again are offered before their first candidate
+arrives.
 
 The detector can therefore arm the next entry in the clock after the current
-entry resolves, and no candidate is lost however short the current aperture is
-and whatever entries nested inside earlier apertures lie ahead, within two
-limits of the checks. In a run of apertures of one sample each, the checks keep
+entry resolves, and no candidate is lost however short the current aperture
+is and whatever entries nested inside earlier apertures lie ahead, within one
+limit of the checks. In a run of apertures of one sample each, the checks keep
 ahead of the detector while at most one rejected entry lies between
 consecutive entries of the run and no entry word is written while the run is
-checked. An entry that starts where an earlier aperture ends, at sample ``e``,
-is offered before candidate ``e`` arrives while every entry between the two
-ends no later than ``e``, at most two of them end at ``e - 1`` or ``e``, and no
-entry word is written while it waits for its checks. When a run of one-sample
-apertures begins at ``e``, at most one of them may end at ``e``. Entries that end at
-``e - 1`` or ``e`` are resolved only in the second clock after candidate
-``e - 2`` or ``e - 1``, and until then they keep later entries out of the
-checks.
+checked. An entry that starts where an earlier aperture ends, at sample
+``e``, with no entry between the two covering ``e``, is offered before
+candidate ``e`` arrives, because the entries between the two are shadowed or
+resolved and keep no place. They are resolved at the latest in the second
+clock after candidate ``e - 1``.
 
 The late rejection of the first waiting entry waits until the armed entry has
 resolved and its new bound is in force, and is made in the clock after the

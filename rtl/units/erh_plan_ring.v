@@ -131,6 +131,7 @@ module erh_plan_ring #(
   localparam CLAIM_BITS = QUEUE_DEPTH + 4;
   localparam CLAIM_WIDTH = 3;
   localparam QUEUE_SLOT_BITS = QUEUE_DEPTH * ERH_SLOT_WIDTH;
+  localparam QUEUE_PTR_BITS = QUEUE_DEPTH * PW;
   localparam QUEUE_START_BITS = QUEUE_DEPTH * ERH_TIME_WIDTH;
   localparam QUEUE_END_BITS = QUEUE_DEPTH * ERH_TIME_WIDTH;
   localparam QUEUE_LENGTH_BITS = QUEUE_DEPTH * ERH_APLEN_WIDTH;
@@ -295,14 +296,20 @@ module erh_plan_ring #(
   end
 
   // validation pipeline, one store read per clock
+  // After a rewind the entries up to redo_ptr are read again. They passed before, so they skip
+  // the checks, and those already resolved are dropped.
   reg val_s0;
   reg val_s1;
   reg val_s2;
   reg val_s3;
-  reg [ERH_SLOT_WIDTH-1:0] val_slot_s0;
-  reg [ERH_SLOT_WIDTH-1:0] val_slot_s1;
-  reg [ERH_SLOT_WIDTH-1:0] val_slot_s2;
-  reg [ERH_SLOT_WIDTH-1:0] val_slot_s3;
+  reg val_redo_s0;
+  reg val_redo_s1;
+  reg val_redo_s2;
+  reg val_redo_s3;
+  reg [PW-1:0] val_ptr_s0;
+  reg [PW-1:0] val_ptr_s1;
+  reg [PW-1:0] val_ptr_s2;
+  reg [PW-1:0] val_ptr_s3;
   reg [TW-1:0] val_start_s1;
   reg [TW-1:0] val_start_s2;
   reg [TW-1:0] val_start_s3;
@@ -325,6 +332,12 @@ module erh_plan_ring #(
   reg [ERH_REASON_WIDTH-1:0] val_reason_s3;
   reg [ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
 
+  reg [PW-1:0] checked_ptr;
+  reg [PW-1:0] redo_ptr;
+  reg redo_active;
+
+  wire [ERH_SLOT_WIDTH-1:0] val_slot_s3 = val_ptr_s3[ERH_SLOT_WIDTH-1:0];
+
   reg order_valid;
   reg [TW-1:0] order_start;
   reg order_stale;
@@ -333,7 +346,7 @@ module erh_plan_ring #(
 
   // queue of checked entries, place 0 offered to the detector
   reg [QUEUE_DEPTH-1:0] queue_valid;
-  reg [QUEUE_SLOT_BITS-1:0] queue_slot;
+  reg [QUEUE_PTR_BITS-1:0] queue_ptr;
   reg [QUEUE_START_BITS-1:0] queue_start;
   reg [QUEUE_END_BITS-1:0] queue_end;
   reg [QUEUE_LENGTH_BITS-1:0] queue_length;
@@ -344,15 +357,40 @@ module erh_plan_ring #(
   reg arm_passed;
   reg arm_held;
 
+  // shadowed entries, each behind the queued or armed entry whose aperture ends no earlier
+  reg [ERH_RING_DEPTH-1:0] shadow;
+  reg [QUEUE_DEPTH-1:0] shadow_place;
+  reg shadow_armed;
+
+  // the entry last taken or rejected as late at the head
   reg det_armed;
+  reg [PW-1:0] arm_ptr;
+  reg [TW-1:0] arm_end;
+  reg arm_over;
+
+  wire [QUEUE_SLOT_BITS-1:0] queue_slot;
+
+  genvar slot_place;
+  generate
+    for (slot_place = 0; slot_place < QUEUE_DEPTH; slot_place = slot_place + 1) begin : g_slot
+      assign queue_slot[slot_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] = queue_ptr[slot_place*PW+:ERH_SLOT_WIDTH];
+    end
+  endgenerate
+
+  wire rewind;
+  wire [PW-1:0] rewind_ptr = arm_ptr + 1'b1;
 
   wire [LOOKUP_WIDTH-1:0] size_lookup = erh_size_lookup_valid_index(val_kbits_s1);
   wire val_take = val_rd_grant;
   wire val_failed_s2 = val_modcod_bad_s2 | val_size_unlisted_s2 | val_size_above_s2 | val_aplen_zero_s2 |
       val_aplen_long_s2 | val_order_bad_s2;
-  wire val_pass_s2 = val_s2 & ~val_failed_s2;
-  wire val_pass_s3 = val_s3 & (val_reason_s3 == ERH_REASON_NONE);
-  wire val_reject_s3 = val_s3 & (val_reason_s3 != ERH_REASON_NONE);
+  wire val_pass_s2 = val_s2 & (val_redo_s2 | ~val_failed_s2);
+  wire val_first_pass_s2 = val_s2 & ~val_redo_s2 & ~val_failed_s2;
+  wire val_redo_open_s3 = ~rec_resolved[val_slot_s3];
+  wire val_pass_s3 = val_s3 & (val_redo_s3 ? val_redo_open_s3 : (val_reason_s3 == ERH_REASON_NONE));
+  wire val_first_pass_s3 = val_s3 & ~val_redo_s3 & (val_reason_s3 == ERH_REASON_NONE);
+  wire val_reject_s3 = val_s3 & ~val_redo_s3 & (val_reason_s3 != ERH_REASON_NONE);
+  wire [PW-1:0] checked_next = val_s3 ? val_ptr_s3 + 1'b1 : checked_ptr;
 
   // An entry in s0 or s1 claims a place as if it passes. From s2 on its outcome is known, so a
   // rejected entry frees its claim and the next read can start.
@@ -360,9 +398,9 @@ module erh_plan_ring #(
       {queue_valid, val_s0, val_s1, val_pass_s2, val_pass_s3}
   );
 
-  assign val_rd_req = cfg_enable & (issue_ptr != prod) & (queue_claimed < QUEUE_FULL) & ~scan_urgent;
+  assign val_rd_req = cfg_enable & (issue_ptr != prod) & (queue_claimed < QUEUE_FULL) & ~scan_urgent & ~rewind;
 
-  // order reference of the entry in s1, forwarded from the passing entries ahead of it
+  // order reference of the entry in s1, forwarded from the first passes ahead of it
   wire order_after_s2 = time_later(val_start_s1, val_start_s2);
   wire order_after_s3 = time_later(val_start_s1, val_start_s3);
   wire order_after_start = time_later(val_start_s1, order_start);
@@ -370,14 +408,21 @@ module erh_plan_ring #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_ptr <= {PW{1'b0}};
+      checked_ptr <= {PW{1'b0}};
+      redo_ptr <= {PW{1'b0}};
+      redo_active <= 1'b0;
       val_s0 <= 1'b0;
       val_s1 <= 1'b0;
       val_s2 <= 1'b0;
       val_s3 <= 1'b0;
-      val_slot_s0 <= {ERH_SLOT_WIDTH{1'b0}};
-      val_slot_s1 <= {ERH_SLOT_WIDTH{1'b0}};
-      val_slot_s2 <= {ERH_SLOT_WIDTH{1'b0}};
-      val_slot_s3 <= {ERH_SLOT_WIDTH{1'b0}};
+      val_redo_s0 <= 1'b0;
+      val_redo_s1 <= 1'b0;
+      val_redo_s2 <= 1'b0;
+      val_redo_s3 <= 1'b0;
+      val_ptr_s0 <= {PW{1'b0}};
+      val_ptr_s1 <= {PW{1'b0}};
+      val_ptr_s2 <= {PW{1'b0}};
+      val_ptr_s3 <= {PW{1'b0}};
       val_start_s1 <= {TW{1'b0}};
       val_start_s2 <= {TW{1'b0}};
       val_start_s3 <= {TW{1'b0}};
@@ -400,19 +445,41 @@ module erh_plan_ring #(
       val_reason_s3 <= ERH_REASON_NONE;
       val_burst_len_s3 <= {ERH_BLEN_WIDTH{1'b0}};
     end else begin
-      val_s0 <= val_take;
-      val_s1 <= val_s0;
-      val_s2 <= val_s1;
-      val_s3 <= val_s2;
+      checked_ptr <= checked_next;
+
+      // a rewind drops the entries in the checks and reads from the one after the armed entry
+      if (rewind) begin
+        val_s0 <= 1'b0;
+        val_s1 <= 1'b0;
+        val_s2 <= 1'b0;
+        val_s3 <= 1'b0;
+        issue_ptr <= rewind_ptr;
+        if (!(redo_active | val_redo_s0 | val_redo_s1 | val_redo_s2 | val_redo_s3)) begin
+          redo_ptr <= checked_next;
+          redo_active <= rewind_ptr != checked_next;
+        end else begin
+          redo_active <= rewind_ptr != redo_ptr;
+        end
+      end else begin
+        val_s0 <= val_take;
+        val_s1 <= val_s0;
+        val_s2 <= val_s1;
+        val_s3 <= val_s2;
+        if (val_take) begin
+          issue_ptr <= issue_ptr + 1'b1;
+          if (issue_ptr + 1'b1 == redo_ptr) redo_active <= 1'b0;
+        end
+      end
 
       if (val_take) begin
-        issue_ptr   <= issue_ptr + 1'b1;
-        val_slot_s0 <= issue_ptr[ERH_SLOT_WIDTH-1:0];
+        val_ptr_s0  <= issue_ptr;
+        val_redo_s0 <= redo_active;
       end
 
       // entry words
       if (val_s0) begin
-        val_slot_s1   <= val_slot_s0;
+        val_ptr_s1    <= val_ptr_s0;
+        val_redo_s1   <= val_redo_s0;
         val_start_s1  <= entry_start;
         val_aplen_s1  <= entry_aplen;
         val_kbits_s1  <= entry_kbits;
@@ -421,7 +488,8 @@ module erh_plan_ring #(
 
       // static checks
       if (val_s1) begin
-        val_slot_s2 <= val_slot_s1;
+        val_ptr_s2 <= val_ptr_s1;
+        val_redo_s2 <= val_redo_s1;
         val_start_s2 <= val_start_s1;
         val_aplen_s2 <= val_aplen_s1;
         val_modcod_s2 <= val_modcod_s1;
@@ -431,14 +499,15 @@ module erh_plan_ring #(
         val_aplen_zero_s2 <= val_aplen_s1 == {ERH_APLEN_WIDTH{1'b0}};
         val_aplen_long_s2 <= val_aplen_s1 > APERTURE_LIMIT;
         val_size_s2 <= size_lookup[ERH_SIZE_WIDTH-1:0];
-        if (val_pass_s2) val_order_bad_s2 <= ~order_after_s2;
-        else if (val_pass_s3) val_order_bad_s2 <= ~order_after_s3;
+        if (val_first_pass_s2) val_order_bad_s2 <= ~order_after_s2;
+        else if (val_first_pass_s3) val_order_bad_s2 <= ~order_after_s3;
         else val_order_bad_s2 <= order_valid & ~order_after_start;
       end
 
       // first failing check names the reason
       if (val_s2) begin
-        val_slot_s3   <= val_slot_s2;
+        val_ptr_s3    <= val_ptr_s2;
+        val_redo_s3   <= val_redo_s2;
         val_start_s3  <= val_start_s2;
         val_aplen_s3  <= val_aplen_s2;
         val_end_s3    <= val_start_s2 + {{(TW - ERH_APLEN_WIDTH) {1'b0}}, val_aplen_s2};
@@ -472,7 +541,7 @@ module erh_plan_ring #(
       order_outside <= 1'b0;
     end else begin
       order_stale <= time_stale(det_search_time, order_start);
-      if (val_pass_s3) begin
+      if (val_first_pass_s3) begin
         order_valid <= 1'b1;
         order_start <= val_start_s3;
         order_compared <= 1'b0;
@@ -500,32 +569,41 @@ module erh_plan_ring #(
   wire val_over_s3 = ~time_before(det_search_time, val_end_s3);
   wire [QUEUE_DEPTH-1:0] place_passed;
   wire [QUEUE_DEPTH-1:0] place_over;
+  wire [QUEUE_DEPTH-1:0] place_shadows;
 
   genvar flag_place;
   generate
     for (flag_place = 0; flag_place < QUEUE_DEPTH; flag_place = flag_place + 1) begin : g_flag
       assign place_passed[flag_place] = time_later(det_search_time, queue_start[flag_place*TW+:TW]);
       assign place_over[flag_place] = ~time_before(det_search_time, queue_end[flag_place*TW+:TW]);
+      assign place_shadows[flag_place] = ~time_later(val_end_s3, queue_end[flag_place*TW+:TW]);
     end
   endgenerate
 
+  wire armed_shadows = ~time_later(val_end_s3, arm_end);
+
   // head of the queue
   // An entry offered when ENABLE falls is offered again whenever it is not late, until the
-  // detector takes it, because the detector may already have left a candidate to it.
+  // detector takes it, because the detector may already have left a candidate to it. Shadowed
+  // entries ahead of the head keep it back until they are resolved.
   wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
   wire arm_late = arm_passed & ~bound_open_s1;
 
   // a passed aperture is resolved whatever the bound while an entry is armed, else only when not late
-  wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & queue_over &
-      {QUEUE_DEPTH{cfg_enable & (det_armed | bound_open_s1)}};
+  wire resolve_allowed = cfg_enable & (det_armed | bound_open_s1);
+  wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & queue_over & {QUEUE_DEPTH{resolve_allowed}};
+  wire shadow_armed_resolve = shadow_armed & arm_over & resolve_allowed;
 
-  wire arm_offer = queue_valid[0] & ~arm_late & ~queue_retire[0] & (cfg_enable | arm_held);
+  // Entries shadowed by the armed entry that can no longer be resolved with it are read again.
+  assign rewind = shadow_armed & cfg_enable & ~det_armed & ~shadow_armed_resolve;
+
+  wire arm_offer = queue_valid[0] & ~arm_late & ~queue_retire[0] & (cfg_enable | arm_held) & ~shadow_armed;
   wire arm_take = arm_offer & det_arm_ready;
-  wire arm_reject_late = queue_valid[0] & arm_late & cfg_enable & ~det_armed;
+  wire arm_reject_late = queue_valid[0] & arm_late & cfg_enable & ~det_armed & ~shadow_armed;
 
   // the staying entries pack down in ring order, a passing entry into the first free place after them
   wire [QUEUE_DEPTH-1:0] queue_leave = queue_retire | {{(QUEUE_DEPTH - 1) {1'b0}}, arm_take | arm_reject_late};
-  wire [QUEUE_DEPTH-1:0] queue_stay = queue_valid & ~queue_leave;
+  wire [QUEUE_DEPTH-1:0] queue_stay = queue_valid & ~queue_leave & {QUEUE_DEPTH{~rewind}};
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] queue_move;
   wire [QUEUE_DEPTH-1:0] valid_kept;
   wire [CLAIM_WIDTH-1:0] stay_below[0:QUEUE_DEPTH];
@@ -548,9 +626,48 @@ module erh_plan_ring #(
     end
   endgenerate
 
-  wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3}} & ~valid_kept & {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
+  // The last entry that stays, else the entry taken now or still armed, is the one a passing
+  // entry falls behind. Queued ends rise along the queue, so that entry's end is the latest.
+  reg tail_place_valid;
+  reg [QUEUE_DEPTH-1:0] tail_place;
+  reg tail_place_shadows;
+  reg [PW-1:0] stay_first_ptr;
+  reg stay_any;
+  integer tail_source;
+  integer tail_target;
 
-  reg [QUEUE_SLOT_BITS-1:0] slot_kept;
+  always @* begin
+    tail_place_valid = 1'b0;
+    tail_place = {QUEUE_DEPTH{1'b0}};
+    tail_place_shadows = 1'b0;
+    for (tail_source = 0; tail_source < QUEUE_DEPTH; tail_source = tail_source + 1) begin
+      if (queue_stay[tail_source]) begin
+        tail_place_valid = 1'b1;
+        for (tail_target = 0; tail_target < QUEUE_DEPTH; tail_target = tail_target + 1) begin
+          tail_place[tail_target] = queue_move[tail_target*QUEUE_DEPTH+tail_source];
+        end
+        tail_place_shadows = place_shadows[tail_source];
+      end
+    end
+    stay_any = 1'b0;
+    stay_first_ptr = {PW{1'b0}};
+    for (tail_source = QUEUE_DEPTH - 1; tail_source >= 0; tail_source = tail_source - 1) begin
+      if (queue_stay[tail_source]) begin
+        stay_any = 1'b1;
+        stay_first_ptr = queue_ptr[tail_source*PW+:PW];
+      end
+    end
+  end
+
+  wire tail_armed = ~tail_place_valid & (arm_take | det_armed & ~det_res_valid);
+  wire tail_armed_shadows = arm_take ? place_shadows[0] : armed_shadows;
+  wire val_shadow_s3 = val_pass_s3 & ~rewind &
+      (tail_place_valid ? tail_place_shadows : tail_armed & tail_armed_shadows & ~shadow_armed_resolve);
+
+  wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3 & ~val_shadow_s3 & ~rewind}} & ~valid_kept &
+      {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
+
+  reg [QUEUE_PTR_BITS-1:0] ptr_kept;
   integer kept_place;
   integer kept_source;
   reg [QUEUE_START_BITS-1:0] start_kept;
@@ -561,9 +678,10 @@ module erh_plan_ring #(
   reg [QUEUE_BLEN_BITS-1:0] burst_len_kept;
   reg head_passed_kept;
   reg [QUEUE_DEPTH-1:0] over_kept;
+  reg [QUEUE_DEPTH-1:0] shadow_kept;
 
   always @* begin
-    slot_kept = {QUEUE_SLOT_BITS{1'b0}};
+    ptr_kept = {QUEUE_PTR_BITS{1'b0}};
     start_kept = {QUEUE_START_BITS{1'b0}};
     end_kept = {QUEUE_END_BITS{1'b0}};
     length_kept = {QUEUE_LENGTH_BITS{1'b0}};
@@ -572,10 +690,11 @@ module erh_plan_ring #(
     burst_len_kept = {QUEUE_BLEN_BITS{1'b0}};
     head_passed_kept = 1'b0;
     over_kept = {QUEUE_DEPTH{1'b0}};
+    shadow_kept = {QUEUE_DEPTH{1'b0}};
     for (kept_place = 0; kept_place < QUEUE_DEPTH; kept_place = kept_place + 1) begin
       for (kept_source = 0; kept_source < QUEUE_DEPTH; kept_source = kept_source + 1) begin
         if (queue_move[kept_place*QUEUE_DEPTH+kept_source]) begin
-          slot_kept[kept_place*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] = queue_slot[kept_source*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
+          ptr_kept[kept_place*PW+:PW] = queue_ptr[kept_source*PW+:PW];
           start_kept[kept_place*TW+:TW] = queue_start[kept_source*TW+:TW];
           end_kept[kept_place*TW+:TW] = queue_end[kept_source*TW+:TW];
           length_kept[kept_place*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] =
@@ -587,6 +706,7 @@ module erh_plan_ring #(
               queue_burst_len[kept_source*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH];
           if (kept_place == 0) head_passed_kept = place_passed[kept_source];
           over_kept[kept_place] = place_over[kept_source];
+          shadow_kept[kept_place] = shadow_place[kept_source];
         end
       end
     end
@@ -611,10 +731,12 @@ module erh_plan_ring #(
     end
   end
 
+  wire [TW-1:0] arm_end_next = (arm_take | arm_reject_late) ? queue_end[TW-1:0] : arm_end;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid <= {QUEUE_DEPTH{1'b0}};
-      queue_slot <= {QUEUE_SLOT_BITS{1'b0}};
+      queue_ptr <= {QUEUE_PTR_BITS{1'b0}};
       queue_start <= {QUEUE_START_BITS{1'b0}};
       queue_end <= {QUEUE_END_BITS{1'b0}};
       queue_length <= {QUEUE_LENGTH_BITS{1'b0}};
@@ -622,14 +744,19 @@ module erh_plan_ring #(
       queue_size <= {QUEUE_SIZE_BITS{1'b0}};
       queue_burst_len <= {QUEUE_BLEN_BITS{1'b0}};
       queue_over <= {QUEUE_DEPTH{1'b0}};
+      shadow_place <= {QUEUE_DEPTH{1'b0}};
+      shadow_armed <= 1'b0;
       arm_passed <= 1'b0;
       arm_held <= 1'b0;
       det_armed <= 1'b0;
+      arm_ptr <= {PW{1'b0}};
+      arm_end <= {TW{1'b0}};
+      arm_over <= 1'b0;
     end else begin
       queue_valid <= valid_kept | queue_load;
       for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
         if (queue_load[i]) begin
-          queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= val_slot_s3;
+          queue_ptr[i*PW+:PW] <= val_ptr_s3;
           queue_start[i*TW+:TW] <= val_start_s3;
           queue_end[i*TW+:TW] <= val_end_s3;
           queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= val_aplen_s3;
@@ -638,7 +765,7 @@ module erh_plan_ring #(
           queue_burst_len[i*ERH_BLEN_WIDTH+:ERH_BLEN_WIDTH] <= val_burst_len_s3;
           queue_over[i] <= val_over_s3;
         end else begin
-          queue_slot[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH] <= slot_kept[i*ERH_SLOT_WIDTH+:ERH_SLOT_WIDTH];
+          queue_ptr[i*PW+:PW] <= ptr_kept[i*PW+:PW];
           queue_start[i*TW+:TW] <= start_kept[i*TW+:TW];
           queue_end[i*TW+:TW] <= end_kept[i*TW+:TW];
           queue_length[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH] <= length_kept[i*ERH_APLEN_WIDTH+:ERH_APLEN_WIDTH];
@@ -649,7 +776,17 @@ module erh_plan_ring #(
         end
       end
       arm_passed <= queue_load[0] ? val_passed_s3 : head_passed_kept;
-      arm_held <= queue_valid[0] & ~queue_leave[0] & (arm_held | arm_offer);
+      arm_held <= queue_valid[0] & ~queue_leave[0] & ~rewind & (arm_held | arm_offer);
+
+      // a place's shadowed entries move with it, and to the armed entry when it is taken or rejected
+      shadow_place <= shadow_kept | ({QUEUE_DEPTH{val_shadow_s3}} & tail_place);
+      if (rewind | shadow_armed_resolve) shadow_armed <= 1'b0;
+      else if (arm_take | arm_reject_late) shadow_armed <= shadow_place[0] | (val_shadow_s3 & tail_armed);
+      else if (val_shadow_s3 & tail_armed) shadow_armed <= 1'b1;
+
+      if (arm_take | arm_reject_late) arm_ptr <= queue_ptr[PW-1:0];
+      arm_end  <= arm_end_next;
+      arm_over <= ~time_before(det_search_time, arm_end_next);
 
       // the late rule waits for the result of the armed entry and its new bound
       if (arm_take) begin
@@ -669,6 +806,31 @@ module erh_plan_ring #(
   assign plan_arm_burst_len = queue_burst_len[ERH_BLEN_WIDTH-1:0];
   assign ring_armed = det_armed;
 
+  // shadowed entries resolved in this clock, all those ahead of the first entry that stays queued
+  wire shadow_resolve = shadow_armed_resolve | (|queue_retire);
+  wire [PW-1:0] shadow_limit = stay_first_ptr - cons;
+  reg [ERH_RING_DEPTH-1:0] shadow_hit;
+  integer shadow_slot;
+
+  always @* begin
+    for (shadow_slot = 0; shadow_slot < ERH_RING_DEPTH; shadow_slot = shadow_slot + 1) begin
+      shadow_hit[shadow_slot] = shadow[shadow_slot] & shadow_resolve &
+          (~stay_any | ({1'b0, shadow_slot[ERH_SLOT_WIDTH-1:0] - cons[ERH_SLOT_WIDTH-1:0]} < shadow_limit));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= {ERH_RING_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
+        if (rewind) shadow[i] <= 1'b0;
+        else if (val_shadow_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) shadow[i] <= 1'b1;
+        else if (shadow_hit[i]) shadow[i] <= 1'b0;
+      end
+    end
+  end
+
   // record writers, each for a different slot in one clock
   reg  release_wait;
   wire release_take = release_rd_grant;
@@ -681,7 +843,7 @@ module erh_plan_ring #(
   integer retire_place;
 
   always @* begin
-    retire_hit = {ERH_RING_DEPTH{1'b0}};
+    retire_hit = shadow_hit;
     for (retire_slot = 0; retire_slot < ERH_RING_DEPTH; retire_slot = retire_slot + 1) begin
       for (retire_place = 0; retire_place < QUEUE_DEPTH; retire_place = retire_place + 1) begin
         if (queue_retire[retire_place] &&

@@ -303,13 +303,15 @@ module erh_plan_formal_props (
     input logic [  5:0] val_slot_s3,
     input logic         arm_reject_late,
     input logic [  5:0] arm_slot,
-    input logic [  2:0] queue_retire,
+    input logic [ 63:0] retire_hit,
     input logic         plan_rec_valid,
     input logic         out_rec_ready,
     input logic [160:0] plan_rec,
     input logic         out_done_valid,
     input logic [  6:0] release_ptr,
     input logic [  6:0] issue_ptr,
+    input logic [  6:0] redo_ptr,
+    input logic         redo_active,
     input logic [ 63:0] rec_resolved,
     input logic [  2:0] rec_outcome       [0:63],
     input logic         release_wait,
@@ -320,6 +322,10 @@ module erh_plan_formal_props (
     input logic [  5:0] val_slot_s0,
     input logic [  5:0] val_slot_s1,
     input logic [  5:0] val_slot_s2,
+    input logic         val_redo_s0,
+    input logic         val_redo_s1,
+    input logic         val_redo_s2,
+    input logic         val_redo_s3,
     input logic         val_pass_s2,
     input logic         val_pass_s3,
     input logic [  2:0] queue_valid,
@@ -353,10 +359,7 @@ module erh_plan_formal_props (
     for (int slot = 0; slot < SLOTS; slot++) begin
       committing[slot] = prod_written &&
           ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
-      retired[slot] = 1'b0;
-      for (int place = 0; place < 3; place++) begin
-        if (queue_retire[place] && queue_slot[6*place+:6] == 6'(slot)) retired[slot] = 1'b1;
-      end
+      retired[slot] = retire_hit[slot];
     end
   end
 
@@ -481,27 +484,29 @@ module erh_plan_formal_props (
                             (llr_res_valid && arm_slot == llr_res_slot)))
   else $error("plan: late reject and another outcome for one entry in one clock");
 
-  for (genvar place = 0; place < 3; place++) begin : g_retire
-    wire [5:0] slot = queue_slot[6*place+:6];
-
+  // waiting and shadowed entries resolved with their aperture passed
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_retire
     plan_retire_writer_apart :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !queue_retire[place] || !((val_reject_s3 && slot == val_slot_s3) ||
-                                  (arm_reject_late && slot == arm_slot) ||
-                                  (det_res_valid && slot == det_res_slot) ||
-                                  (sync_drop_valid && slot == sync_drop_slot) ||
-                                  (llr_res_valid && slot == llr_res_slot)))
-    else $error("plan: queued entry %0d resolved and given another outcome in one clock", place);
+        !retire_hit[slot] || !((val_reject_s3 && 6'(slot) == val_slot_s3) ||
+                               (arm_reject_late && 6'(slot) == arm_slot) ||
+                               (det_res_valid && 6'(slot) == det_res_slot) ||
+                               (sync_drop_valid && 6'(slot) == sync_drop_slot) ||
+                               (llr_res_valid && 6'(slot) == llr_res_slot)))
+    else $error("plan: waiting entry %0d resolved and given another outcome in one clock", slot);
   end
 
   // ring state that the unbounded proof relies on
   wire [6:0] released = release_ptr - ring_cons;
-  wire [6:0] issued = issue_ptr - ring_cons;
+  // entries read again after a rewind count as issued up to the end of the earlier reads
+  wire [6:0] issue_offset = issue_ptr - ring_cons;
+  wire [6:0] issued = redo_active ? redo_ptr - ring_cons : issue_offset;
   wire [2:0] stages = 3'(val_s0) + 3'(val_s1) + 3'(val_s2) + 3'(val_s3);
   wire [2:0] claimed = 3'(queue_valid[0]) + 3'(queue_valid[1]) + 3'(queue_valid[2]) + 3'(val_s0) + 3'(val_s1) +
       3'(val_pass_s2) + 3'(val_pass_s3);
   wire [5:0] stage_slot[0:3];
   wire [3:0] stage_valid = {val_s3, val_s2, val_s1, val_s0};
+  wire [3:0] stage_redo = {val_redo_s3, val_redo_s2, val_redo_s1, val_redo_s0};
 
   assign stage_slot[0] = val_slot_s0;
   assign stage_slot[1] = val_slot_s1;
@@ -546,7 +551,8 @@ module erh_plan_formal_props (
     ring_stage_open :
     assert property (@(posedge clk) disable iff (!rst_n)
         stage_valid[stage] |-> stage_slot[stage] == 6'(issue_ptr - 7'd1 - 7'(younger)) &&
-        slot_open[stage_slot[stage]] && (!armed || armed_slot != stage_slot[stage]))
+        slot_issued[stage_slot[stage]] && (slot_open[stage_slot[stage]] || stage_redo[stage]) &&
+        (!armed || armed_slot != stage_slot[stage]))
     else
       $error(
           "plan ring: entry in check stage %0d is not the one issued, or already has a result",
@@ -562,7 +568,7 @@ module erh_plan_formal_props (
 
     ring_queued_open :
     assert property (@(posedge clk) disable iff (!rst_n)
-        queue_valid[place] |-> slot_open[slot] && slot_offset[slot] < issued - 7'(stages) &&
+        queue_valid[place] |-> slot_open[slot] && slot_offset[slot] < issue_offset - 7'(stages) &&
         (!ahead_valid || slot_offset[slot_ahead] < slot_offset[slot]))
     else $error("plan ring: queued entry %0d is not open or out of ring order", place);
   end
@@ -628,13 +634,15 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .val_slot_s3       (val_slot_s3),
     .arm_reject_late   (arm_reject_late),
     .arm_slot          (arm_slot),
-    .queue_retire      (queue_retire),
+    .retire_hit        (retire_hit),
     .plan_rec_valid    (plan_rec_valid),
     .out_rec_ready     (out_rec_ready),
     .plan_rec          (plan_rec),
     .out_done_valid    (out_done_valid),
     .release_ptr       (release_ptr),
     .issue_ptr         (issue_ptr),
+    .redo_ptr          (redo_ptr),
+    .redo_active       (redo_active),
     .rec_resolved      (rec_resolved),
     .rec_outcome       (rec_outcome),
     .release_wait      (release_wait),
@@ -642,9 +650,13 @@ bind erh_plan_ring erh_plan_formal_props u_plan_formal_props (
     .val_s1            (val_s1),
     .val_s2            (val_s2),
     .val_s3            (val_s3),
-    .val_slot_s0       (val_slot_s0),
-    .val_slot_s1       (val_slot_s1),
-    .val_slot_s2       (val_slot_s2),
+    .val_slot_s0       (val_ptr_s0[5:0]),
+    .val_slot_s1       (val_ptr_s1[5:0]),
+    .val_slot_s2       (val_ptr_s2[5:0]),
+    .val_redo_s0       (val_redo_s0),
+    .val_redo_s1       (val_redo_s1),
+    .val_redo_s2       (val_redo_s2),
+    .val_redo_s3       (val_redo_s3),
     .val_pass_s2       (val_pass_s2),
     .val_pass_s3       (val_pass_s3),
     .queue_valid       (queue_valid),

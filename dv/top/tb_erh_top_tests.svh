@@ -1941,6 +1941,202 @@
       check_counters();
     endtask
 
+    // entries crowding the end of an earlier aperture
+
+    // the plan model must reject every entry whose MODCOD is 12 or above for its MODCOD, decode the
+    // last entry and give not detected to every other entry of the chain
+    function void check_crowd_prediction(erh_entry entries[$]);
+      int first;
+      first = history.size() - entries.size();
+      foreach (entries[n]) begin
+        erh_expect want;
+        bit [2:0] intended;
+        bit [3:0] reason;
+        want = history[first + n];
+        reason = ERH_REASON_NONE;
+        if (n == entries.size() - 1) intended = ERH_OUTCOME_DECODED;
+        else if (entries[n].modcod >= ERH_MODCOD_COUNT) begin
+          intended = ERH_OUTCOME_REJECTED;
+          reason = ERH_REASON_MODCOD;
+        end else intended = ERH_OUTCOME_NOT_DETECTED;
+        if (want.outcome != intended || want.reason != reason)
+          fail($sformatf("test setup: the plan model gives slot %0d outcome %0d reason %0d, the chain intends %0d %0d",
+                         want.entry.slot, want.outcome, want.reason, intended, reason));
+      end
+    endfunction
+
+    task crowd_case(erh_entry entries[$], real esn0_db, real freq, real offset);
+      short_setup();
+      short_chain(entries, esn0_db, freq, offset);
+      check_crowd_prediction(entries);
+      check_counters();
+    endtask
+
+    // Z ends at e where B starts, and the entries between them end in the last samples of Z
+    task test_nested_crowd();
+      erh_entry entries[$];
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      // six nested entries ending at e - 2
+      entries.push_back(entry_of(12322, 753, 3, 256, 16'h0d00));
+      entries.push_back(entry_of(12417, 656, 5, 256, 16'h0d01));
+      entries.push_back(entry_of(12630, 443, 8, 256, 16'h0d02));
+      entries.push_back(entry_of(12852, 221, 8, 256, 16'h0d03));
+      entries.push_back(entry_of(12928, 145, 11, 256, 16'h0d04));
+      entries.push_back(entry_of(12939, 134, 5, 256, 16'h0d05));
+      entries.push_back(entry_of(13001, 72, 2, 256, 16'h0d06));
+      entries.push_back(entry_of(13075, 167, 2, 256, 16'h0d07));
+      crowd_case(entries, 12.0, -0.0238, 0.17);
+
+      // three nested entries ending at e - 2, four rejected for their MODCOD, B of one sample
+      entries.delete();
+      entries.push_back(entry_of(15999, 411, 0, 256, 16'h0d10));
+      entries.push_back(entry_of(16042, 366, 2, 256, 16'h0d11));
+      entries.push_back(entry_of(16066, 342, 8, 256, 16'h0d12));
+      entries.push_back(entry_of(16206, 202, 6, 256, 16'h0d13));
+      entries.push_back(entry_of(16222, 1, 13, 256, 16'h0d14));
+      entries.push_back(entry_of(16247, 1, 12, 256, 16'h0d15));
+      entries.push_back(entry_of(16294, 1, 12, 256, 16'h0d16));
+      entries.push_back(entry_of(16314, 1, 15, 256, 16'h0d17));
+      entries.push_back(entry_of(16410, 1, 11, 256, 16'h0d18));
+      crowd_case(entries, 21.2, -0.0287, 0.18);
+
+      // nested entries ending at e - 1, e and e - 1
+      entries.delete();
+      entries.push_back(entry_of(12158, 1223, 8, 256, 16'h0d20));
+      entries.push_back(entry_of(12605, 775, 10, 256, 16'h0d21));
+      entries.push_back(entry_of(12844, 537, 4, 256, 16'h0d22));
+      entries.push_back(entry_of(12880, 500, 7, 256, 16'h0d23));
+      entries.push_back(entry_of(13381, 68, 7, 256, 16'h0d24));
+      crowd_case(entries, 17.5, 0.0254, 0.21);
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    // count distinct STARTs from low to high in rising order
+    function void draw_starts(ref longint starts[$], input longint low, input longint high, input int count);
+      starts.delete();
+      if (high < low) return;
+      if (count > int'(high - low + 1)) count = int'(high - low + 1);
+      while (starts.size() < count) begin
+        longint candidate;
+        int at;
+        bit taken;
+        candidate = low + longint'(rng.below(int'(high - low + 1)));
+        taken = 0;
+        foreach (starts[n]) if (starts[n] == candidate) taken = 1;
+        if (taken) continue;
+        at = 0;
+        while (at < starts.size() && starts[at] < candidate) at++;
+        starts.insert(at, candidate);
+      end
+    endfunction
+
+    // Entries at the given STARTs that end from close - 12 to close. Style 0 draws the ends evenly,
+    // style 1 puts most of them on close - 2, close - 1 or close, and style 2 nests each entry inside
+    // the one before it.
+    function void add_crowd(ref erh_entry entries[$], input longint starts[$], input longint close,
+                            input int style, input int kbits, input int terminal);
+      longint previous;
+      previous = close - longint'(rng.below(3));
+      foreach (starts[n]) begin
+        longint aperture_end;
+        case (style)
+          1: aperture_end = (rng.below(4) != 0) ? close - longint'(rng.below(3)) : close - longint'(rng.below(13));
+          2: begin
+            aperture_end = previous - longint'(rng.below(int'(previous - (close - 12)) + 1));
+            previous = aperture_end;
+          end
+          default: aperture_end = close - longint'(rng.below(13));
+        endcase
+        entries.push_back(entry_of(starts[n], int'(aperture_end - starts[n]), int'(rng.below(ERH_MODCOD_COUNT)),
+                                   kbits, terminal + entries.size()));
+      end
+    endfunction
+
+    // Z of 400 to 1,500 samples ending at e with 0 to 12 entries nested inside it. Kinds 0, 1 and 2
+    // draw their ends in styles 0, 1 and 2 of add_crowd. Kind 3 adds W, which starts inside Z after the
+    // nested STARTs and ends 1 to 300 samples after e, with 1 to 12 entries nested inside W, and B
+    // then starts at the end of W. Up to four entries rejected for their MODCOD may follow, then B
+    // with APLEN 1 or 2 to 300 and its burst 8 dB above its decoding threshold.
+    task crowd_random(int kind, bit near_start, int terminal);
+      erh_entry entries[$];
+      longint starts[$];
+      longint first;
+      longint finish;
+      longint close;
+      longint lowest;
+      int kbits;
+      int modcod;
+      int count;
+      int length;
+      int abutted;
+      int edges;
+      real freq;
+      real offset;
+
+      kbits = rng.coin() ? 256 : 512;
+      first = driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(2000));
+      finish = first + 400 + longint'(rng.below(1101));
+      entries.push_back(entry_of(first, int'(finish - first), int'(rng.below(ERH_MODCOD_COUNT)), kbits, terminal));
+
+      count = (kind == 1) ? 3 + int'(rng.below(10)) : int'(rng.below(13));
+      draw_starts(starts, first + 1, finish - 13, count);
+      add_crowd(entries, starts, finish, (kind == 3) ? int'(rng.below(3)) : kind, kbits, terminal);
+      lowest = (starts.size() > 0) ? starts[starts.size()-1] + 1 : first + 1;
+      close = finish;
+      abutted = 0;
+
+      // W across Z's end
+      if (kind == 3) begin
+        longint inner;
+        inner = lowest + longint'(rng.below(int'(finish - lowest)));
+        close = finish + 1 + longint'(rng.below(300));
+        if (close < inner + 30) close = inner + 30;
+        abutted = entries.size();
+        entries.push_back(entry_of(inner, int'(close - inner), int'(rng.below(ERH_MODCOD_COUNT)), kbits,
+                                   terminal + entries.size()));
+        draw_starts(starts, inner + 1, close - 13, 1 + int'(rng.below(12)));
+        add_crowd(entries, starts, close, int'(rng.below(3)), kbits, terminal);
+        lowest = starts[starts.size()-1] + 1;
+      end
+
+      // entries rejected for their MODCOD
+      count = rng.coin() ? 0 : 1 + int'(rng.below(4));
+      draw_starts(starts, lowest, close - 1, count);
+      foreach (starts[n])
+        entries.push_back(entry_of(starts[n], rng.coin() ? 1 : 1 + int'(rng.below(int'(close - starts[n]))),
+                                   ERH_MODCOD_COUNT + int'(rng.below(16 - ERH_MODCOD_COUNT)), kbits,
+                                   terminal + entries.size()));
+
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      length = rng.coin() ? 1 : 2 + int'(rng.below(299));
+      entries.push_back(entry_of(close, length, modcod, kbits, terminal + entries.size()));
+      edges = 0;
+      for (int n = abutted + 1; n < entries.size() - 1; n++)
+        if (entries[n].modcod < ERH_MODCOD_COUNT
+            && longint'(entries[n].start) + longint'(entries[n].aplen) >= close - 1)
+          edges++;
+      $display("%0d entries between the aperture ending at %0d and B end at %0d or %0d", edges, close,
+               close - 1, close);
+      freq = 0.06 * (rng.uniform() - 0.5);
+      offset = near_start ? 0.17 + 0.08 * rng.uniform() : 0.35 + 0.45 * rng.uniform();
+      short_chain(entries, traffic_threshold_db(modcod) + ABUT_MARGIN_DB, freq, offset);
+      check_crowd_prediction(entries);
+    endtask
+
+    task test_nested_crowd_random();
+      int chains;
+      if (!$value$plusargs("ERH_CASES=%d", chains)) chains = 16;
+      short_setup();
+      demand_exact_uw = 1;
+      for (int n = 0; n < chains; n++) crowd_random(n % 4, (n / 4) % 2 == 0, 16'h0e00 + 32 * n);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
     // Es/N0 across AGC gain moves
 
     localparam real GAIN_NOISE_RMS = 60.0;
@@ -3584,6 +3780,8 @@
         "short_aperture_random": test_short_aperture_random();
         "nested_entries": test_nested_entries();
         "nested_entries_random": test_nested_entries_random();
+        "nested_crowd": test_nested_crowd();
+        "nested_crowd_random": test_nested_crowd_random();
         "esn0_gain_move": test_esn0_gain_move();
         "esn0_gain_reset": test_esn0_gain_reset();
         "fade_pilot": test_fade_pilot();

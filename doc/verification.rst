@@ -352,6 +352,12 @@ Test plan
    * - ``top_nested_entries_random*``
      - eight random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 300 to 1,500 samples, one to three entries nested inside it (in half the chains ending 0 to 5 samples short of Z's end, at most two of them on its end or one sample short of it) and an entry B of one sample or 2 to 300 samples at Z's end, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B is not detected, and B decodes the burst with UW_TIME on its START
      - top
+   * - ``top_nested_crowd``
+     - three chains, each after a reset and committed 1,500 samples ahead of Z: six entries nested inside Z that end two samples short of its end ahead of B (MODCOD 2 at 12.0 dB); three nested entries ending two samples short and four entries rejected for their MODCOD ahead of a one-sample B (MODCOD 11 at 21.2 dB); three nested entries ending on Z's end or one sample short of it ahead of B (MODCOD 7 at 17.5 dB); the UW centred 0.17 to 0.21 sample after B's START: every nested entry and Z not detected, the rejected ones with reason 1, and B decodes the burst with UW_TIME on its START and TIMING within 0.2 sample of the truth
+     - top
+   * - ``top_nested_crowd_random*``
+     - 16 random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 400 to 1,500 samples, up to 12 entries nested inside it (ends spread over the last 12 samples of Z, most of them on its last three samples, or each nested inside the one before), or an entry W across Z's end with entries nested inside W, then up to four entries rejected for their MODCOD and an entry B of one sample or 2 to 300 samples at the end of Z or W, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B not detected or rejected with its reason, and B decodes the burst with UW_TIME on its START
+     - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top

@@ -1328,12 +1328,10 @@ leaving places.
        clock after candidate 18,217, and it is offered four clocks too late
        for candidate 18,219.
      - major
-     - The interface specification (section Late entries) states the limit:
-       at most two entries ahead of the entry at ``e`` end at ``e - 1`` or
-       ``e``, and at most one at ``e`` when a run of one-sample apertures
-       begins there.
-     - ``top_nested_entries_random`` keeps within the limit. No test plays
-       the case beyond it.
+     - H1 and H2 are shadowed by Z and take no place, so B2 is read long
+       before ``e`` (Shadowed-entry review below).
+     - ``top_nested_crowd``, ``top_nested_crowd_random`` and its seeds and
+       builds, ``plan_arming``.
    * - 89
      - An entry W (13,160, 20) between the nested H and B of the third case
        covers ``e`` and starts before the search time, so it is late while
@@ -1341,9 +1339,9 @@ leaving places.
        ``e - 1`` and B's UW is lost, although the limit as first written
        promised B its first candidate.
      - minor
-     - The limit applies only while every entry between the two ends no
-       later than ``e``. An overlapping entry takes ``e`` by the aperture
-       search's own rule.
+     - The specification promises B its first candidate only while no
+       entry between the two covers ``e``. An overlapping entry takes ``e``
+       by the aperture search's own rule.
      - None, text only.
    * - 90
      - The ring checker, the ordering proof and the specification assumed
@@ -1419,3 +1417,74 @@ plan unit.
        while an entry is armed, and either outcome reports an aperture that
        was not searched.
      - None.
+
+Shadowed-entry review
+---------------------
+
+Entries nested inside an earlier aperture kept their places in the queue of
+three until the search time passed their ends, so the entry that starts
+where that aperture ends was read, checked and offered after its first
+candidate whenever more entries lay between than the queue cleared in time
+(six nested entries ending two samples short of ``e``, or three of them and
+four rejected entries). A deeper queue only moves the limit. The change
+shadows an entry whose aperture ends no later than that of the entry it
+follows: it takes no place and is resolved with that entry, and it is read
+again when that entry leaves before its aperture has passed. The rule was
+worked clock by clock against the specification, the plan ring and the
+detector's search before its RTL was written, and the cases below came out
+of that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 96
+     - Resolving the entries shadowed by the armed entry with its
+       not-detected result. A capture end resolves Z as not detected before
+       its end, and an entry shadowed by Z that starts in the next capture
+       would be reported not detected without a search.
+     - major
+     - The entries shadowed by the armed entry are resolved only once the
+       search time has reached its end. Otherwise they are read again.
+     - ``plan_arming`` (capture-end resolution with shadowed entries behind).
+   * - 97
+     - An entry shadowed by the armed entry in the clock in which the
+       armed entry's shadowed entries are resolved. Its bit is set after the
+       group is cleared and is never resolved, so its report holds every
+       later report back.
+     - major
+     - An entry is not shadowed by the armed entry in that clock. It is
+       queued and resolved in the next clock by the passed-aperture rule.
+     - ``plan_arming``, ring checker (every shadowed entry belongs to a
+       live group).
+   * - 98
+     - The entry a passing entry falls behind, taken from the queue as it
+       stands, can leave in the same clock. A shadowed entry behind a place
+       that retires would be left without a group.
+     - major
+     - The entry followed is the last place that stays, else the entry
+       taken in that clock, else the armed entry while its result has not
+       arrived.
+     - ``plan_arming``, ring checker.
+   * - 99
+     - Entries read again after a drop check their order against the
+       reference of later entries and are rejected with reason 6, and an
+       entry rejected before forwards its START to the next check.
+     - major
+     - Entries read again up to the end of the earlier reads skip the checks
+       and neither forward their START nor move the reference. Those
+       resolved before are passed over.
+     - ``plan_arming`` (detections and late rejections with shadowed
+       entries behind), ``make formal`` (ordering task).
+   * - 100
+     - A second drop while entries are still read again would set the end
+       of the earlier reads back to the second drop's point, and the entries
+       between would be checked a second time.
+     - minor
+     - The end of the earlier reads is kept while entries are read again.
+     - ``plan_arming`` (random chains with detections).

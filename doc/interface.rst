@@ -644,17 +644,19 @@ zero. An entry whose aperture has passed therefore takes no detector time.
 The armed entry can leave before its aperture has passed: it detects a burst,
 a capture end resolves it, or it is resolved while ENABLE is 0. An entry
 rejected as late at the head leaves in the same way. The entries shadowed by
-such an entry are then read again, together with the waiting entries and
-those under check. In the first clock with ENABLE 1 and no entry armed in
-which they cannot be resolved, the plan drops all of them and reads again from
-the entry after the one that left. An entry read again that passed its checks
-before is not checked again, and one already resolved is passed over, so the
-reads take one clock per entry and the first entry read again is offered from
-the sixth clock after the drop. A detection before the aperture's end is
-declared 128 candidates after its UW at the earliest, its bound lies at least
-294 samples beyond the UW, and after a capture end the search waits for the samples of the next
-capture, so the entries read again are offered before their first candidate
-arrives.
+such an entry are then read again, together with the waiting entries and those
+under check. In the first clock with ENABLE 1 and no entry armed in which they
+cannot be resolved, the plan drops all of them and reads again from the entry
+after the one that left. An entry read again that passed its checks before is
+not checked again, and one already resolved is passed over, so the reads take
+one clock per entry and the first entry read again is offered from the sixth
+clock after the drop. A detection before the aperture's end is declared 128
+candidates after its UW at the earliest, its bound lies at least 294 samples
+beyond the UW, and after a capture end the search waits for the samples of the
+next capture, so after either the entries read again are offered before their
+first candidate arrives. After a late rejection, or once ENABLE returns, an
+entry read again whose START the search time is about to reach can miss the
+candidates of its first two samples.
 
 The detector can therefore arm the next entry in the clock after the current
 entry resolves, and no candidate is lost however short the current aperture

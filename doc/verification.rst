@@ -1875,8 +1875,8 @@ hard block placement   the eight ``erh_siso`` blocks of ``erh_iter`` in two rows
                        between the memory columns, with channels of at least 15 um
                        (``syn/hard_block_place.tcl``), and the macro placer in the other
                        parents
-core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out`` and ``erh_plan``,
-                       28 % for ``erh_iter``
+core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out``, 28 % for
+                       ``erh_plan`` and ``erh_iter``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -1889,8 +1889,10 @@ which left short register paths of ``erh_iter_cap`` 15 ps short of hold at the
 fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 166.6 um tall and does not fit the core of its few cells at 40 %, so the run
 is at 12 %. ``erh_out`` left three spacing violations on M4 beside a macro pin
-at 40 %, and so did ``erh_plan`` (six), so both runs are at 30 % to give the
-router more room. ``erh_iter`` stopped in global routing at 40 % with the
+at 40 %, and so did ``erh_plan`` (six), so both runs were set to 30 % to give
+the router more room. With the shadowed entries of its plan ring ``erh_plan``
+again left six such violations at 30 %, beside the pins of its right memory
+column, and it routes clean at 28 %. ``erh_iter`` stopped in global routing at 40 % with the
 channels between its ``siso`` blocks short of tracks. At 30 % the release RTL
 left three violations on M4 at a pin of its extrinsic memory, and it routes
 clean at 28 %.

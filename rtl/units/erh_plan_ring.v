@@ -332,6 +332,7 @@ module erh_plan_ring #(
   reg [ERH_REASON_WIDTH-1:0] val_reason_s3;
   reg [ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
 
+  reg val_redo_open_s3;
   reg [PW-1:0] checked_ptr;
   reg [PW-1:0] redo_ptr;
   reg redo_active;
@@ -384,9 +385,10 @@ module erh_plan_ring #(
   wire val_take = val_rd_grant;
   wire val_failed_s2 = val_modcod_bad_s2 | val_size_unlisted_s2 | val_size_above_s2 | val_aplen_zero_s2 |
       val_aplen_long_s2 | val_order_bad_s2;
-  wire val_pass_s2 = val_s2 & (val_redo_s2 | ~val_failed_s2);
+  wire [ERH_SLOT_WIDTH-1:0] val_slot_s2 = val_ptr_s2[ERH_SLOT_WIDTH-1:0];
+  wire val_redo_open_s2 = ~rec_resolved[val_slot_s2] & ((val_ptr_s2 - cons) >= (release_ptr - cons));
+  wire val_pass_s2 = val_s2 & (val_redo_s2 ? val_redo_open_s2 : ~val_failed_s2);
   wire val_first_pass_s2 = val_s2 & ~val_redo_s2 & ~val_failed_s2;
-  wire val_redo_open_s3 = ~rec_resolved[val_slot_s3];
   wire val_pass_s3 = val_s3 & (val_redo_s3 ? val_redo_open_s3 : (val_reason_s3 == ERH_REASON_NONE));
   wire val_first_pass_s3 = val_s3 & ~val_redo_s3 & (val_reason_s3 == ERH_REASON_NONE);
   wire val_reject_s3 = val_s3 & ~val_redo_s3 & (val_reason_s3 != ERH_REASON_NONE);
@@ -419,6 +421,7 @@ module erh_plan_ring #(
       val_redo_s1 <= 1'b0;
       val_redo_s2 <= 1'b0;
       val_redo_s3 <= 1'b0;
+      val_redo_open_s3 <= 1'b0;
       val_ptr_s0 <= {PW{1'b0}};
       val_ptr_s1 <= {PW{1'b0}};
       val_ptr_s2 <= {PW{1'b0}};
@@ -508,6 +511,7 @@ module erh_plan_ring #(
       if (val_s2) begin
         val_ptr_s3    <= val_ptr_s2;
         val_redo_s3   <= val_redo_s2;
+        val_redo_open_s3 <= val_redo_open_s2;
         val_start_s3  <= val_start_s2;
         val_aplen_s3  <= val_aplen_s2;
         val_end_s3    <= val_start_s2 + {{(TW - ERH_APLEN_WIDTH) {1'b0}}, val_aplen_s2};
@@ -662,7 +666,11 @@ module erh_plan_ring #(
   wire tail_armed = ~tail_place_valid & (arm_take | det_armed & ~det_res_valid);
   wire tail_armed_shadows = arm_take ? place_shadows[0] : armed_shadows;
   wire val_shadow_s3 = val_pass_s3 & ~rewind &
-      (tail_place_valid ? tail_place_shadows : tail_armed & tail_armed_shadows & ~shadow_armed_resolve);
+      (tail_place_valid ? tail_place_shadows : tail_armed & tail_armed_shadows);
+
+  // shadowed by the armed entry in the clock its shadowed entries are resolved, so resolved with them
+  wire val_shadow_now_s3 = val_shadow_s3 & ~tail_place_valid & shadow_armed_resolve;
+  wire val_shadow_keep_s3 = val_shadow_s3 & ~val_shadow_now_s3;
 
   wire [QUEUE_DEPTH-1:0] queue_load = {QUEUE_DEPTH{val_pass_s3 & ~val_shadow_s3 & ~rewind}} & ~valid_kept &
       {valid_kept[QUEUE_DEPTH-2:0], 1'b1};
@@ -779,10 +787,10 @@ module erh_plan_ring #(
       arm_held <= queue_valid[0] & ~queue_leave[0] & ~rewind & (arm_held | arm_offer);
 
       // a place's shadowed entries move with it, and to the armed entry when it is taken or rejected
-      shadow_place <= shadow_kept | ({QUEUE_DEPTH{val_shadow_s3}} & tail_place);
+      shadow_place <= shadow_kept | ({QUEUE_DEPTH{val_shadow_keep_s3}} & tail_place);
       if (rewind | shadow_armed_resolve) shadow_armed <= 1'b0;
-      else if (arm_take | arm_reject_late) shadow_armed <= shadow_place[0] | (val_shadow_s3 & tail_armed);
-      else if (val_shadow_s3 & tail_armed) shadow_armed <= 1'b1;
+      else if (arm_take | arm_reject_late) shadow_armed <= shadow_place[0] | (val_shadow_keep_s3 & tail_armed);
+      else if (val_shadow_keep_s3 & tail_armed) shadow_armed <= 1'b1;
 
       if (arm_take | arm_reject_late) arm_ptr <= queue_ptr[PW-1:0];
       arm_end  <= arm_end_next;
@@ -825,7 +833,7 @@ module erh_plan_ring #(
     end else begin
       for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
         if (rewind) shadow[i] <= 1'b0;
-        else if (val_shadow_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) shadow[i] <= 1'b1;
+        else if (val_shadow_keep_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) shadow[i] <= 1'b1;
         else if (shadow_hit[i]) shadow[i] <= 1'b0;
       end
     end
@@ -844,6 +852,7 @@ module erh_plan_ring #(
 
   always @* begin
     retire_hit = shadow_hit;
+    retire_hit[val_slot_s3] = retire_hit[val_slot_s3] | val_shadow_now_s3;
     for (retire_slot = 0; retire_slot < ERH_RING_DEPTH; retire_slot = retire_slot + 1) begin
       for (retire_place = 0; retire_place < QUEUE_DEPTH; retire_place = retire_place + 1) begin
         if (queue_retire[retire_place] &&

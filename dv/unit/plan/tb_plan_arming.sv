@@ -9,11 +9,27 @@ module tb_plan_arming #(
   localparam int NEVER = 1 << 30;
   localparam int WAITING = 3;
   localparam int CHECK_CLOCKS = 5;
+  // clock after the read in which a failed or a shadowed entry stops counting
+  localparam int FAILED_CLOCKS = 3;
+  localparam int SHADOW_CLOCKS = 5;
   // a late rejection that no result paces (ring head late with nothing armed, checks still running, ENABLE
   // just set) has no specified clock, so it is allowed up to two clocks after the earliest one
   localparam int LATE_ALLOWANCE = 2;
   localparam int RANDOM_ENTRIES = 300;
   localparam int STREAM_ENTRIES = 200;
+  localparam int NESTED_ENTRIES = 500;
+  // a detection is declared after a quiet run of 128 candidates and resolved 17 clocks later
+  localparam int QUIET_RUN = 128;
+  localparam int PHASE_CLOCKS = 17;
+  localparam int SYNC_CLOCKS = 3;
+  // the search lags the last input sample by the UW span when a capture ends
+  localparam int CAPTURE_LAG = 60;
+
+  // why the entries behind a head were dropped and read again
+  localparam int BY_DETECTION = 1;
+  localparam int BY_CAPTURE = 2;
+  localparam int BY_LATE = 3;
+  localparam int BY_RESULT = 4;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -39,8 +55,11 @@ module tb_plan_arming #(
   logic [15:0] plan_arm_length, plan_arm_burst_len;
   logic [3:0] plan_arm_modcod;
   logic [4:0] plan_arm_size;
-  logic det_res_valid = 0;
+  logic det_res_valid = 0, det_res_detected = 0;
   logic [5:0] det_res_slot = 0;
+  logic [31:0] det_res_uw_time = 0, det_res_metric = 0;
+  logic sync_drop_valid = 0;
+  logic [5:0] sync_drop_slot = 0;
   logic [31:0] det_search_time = 0, det_bound = 0;
   logic det_bound_valid = 0;
   logic plan_occupied, plan_agc_hold;
@@ -71,12 +90,12 @@ module tb_plan_arming #(
       .plan_arm_valid(plan_arm_valid), .det_arm_ready(det_arm_ready), .plan_arm_slot(plan_arm_slot),
       .plan_arm_start(plan_arm_start), .plan_arm_length(plan_arm_length), .plan_arm_modcod(plan_arm_modcod),
       .plan_arm_size(plan_arm_size), .plan_arm_burst_len(plan_arm_burst_len),
-      .det_res_valid(det_res_valid), .det_res_slot(det_res_slot), .det_res_detected(1'b0),
-      .det_res_uw_time(32'd0), .det_res_metric(32'd0), .det_bound(det_bound),
+      .det_res_valid(det_res_valid), .det_res_slot(det_res_slot), .det_res_detected(det_res_detected),
+      .det_res_uw_time(det_res_uw_time), .det_res_metric(det_res_metric), .det_bound(det_bound),
       .det_bound_valid(det_bound_valid), .det_search_time(det_search_time), .det_floor_time(32'd0),
       .det_floor_time_valid(1'b0), .plan_occupied(plan_occupied), .plan_agc_hold(plan_agc_hold),
       .det_floor(24'h0),
-      .sync_drop_valid(1'b0), .sync_drop_slot(6'd0), .llr_res_valid(1'b0),
+      .sync_drop_valid(sync_drop_valid), .sync_drop_slot(sync_drop_slot), .llr_res_valid(1'b0),
       .llr_res_slot(6'd0), .llr_res_truncated(1'b0), .llr_bank_state(6'b000000),
       .iter_busy(1'b0), .plan_rec_valid(plan_rec_valid), .out_rec_ready(out_rec_ready), .plan_rec(plan_rec),
       .out_done_valid(out_done_valid), .out_done_slot(out_done_slot), .out_done_outcome(out_done_outcome));
@@ -94,7 +113,7 @@ module tb_plan_arming #(
   endfunction
 
   // missed offers are shown up to ten for each rule that required them
-  int missed_shown[5];
+  int missed_shown[7];
 
   function automatic void fail_missed(input int rule, input string message);
     if (missed_shown[rule] < 10) $display("check failed: %s", message);
@@ -183,12 +202,37 @@ module tb_plan_arming #(
   bit entry_early[MAX_ENTRIES];
   bit entry_retired[MAX_ENTRIES];
   int entry_last_offer[MAX_ENTRIES];
+  int entry_first_offer[MAX_ENTRIES];
   bit entry_late_over_clear[MAX_ENTRIES];
   logic [2:0] entry_outcome[MAX_ENTRIES];
   logic [3:0] entry_reported_reason[MAX_ENTRIES];
 
+  // queue places: an entry that passed waits, or lies in the aperture of the entry it follows
+  bit entry_arrived[MAX_ENTRIES];
+  int entry_follows[MAX_ENTRIES];
+  int entry_cleared[MAX_ENTRIES];
+  int entry_reads[MAX_ENTRIES];
+  bit entry_skip[MAX_ENTRIES];
+  bit entry_optional[MAX_ENTRIES];
+  int entry_drop_cause[MAX_ENTRIES];
+  int entry_dropped_at[MAX_ENTRIES];
+
+  // detector outcomes
+  bit entry_detect[MAX_ENTRIES];
+  logic [31:0] entry_uw[MAX_ENTRIES];
+  logic [31:0] entry_metric[MAX_ENTRIES];
+  bit entry_detected[MAX_ENTRIES];
+  bit entry_left_early[MAX_ENTRIES];
+  int entry_sync[MAX_ENTRIES];
+  bit entry_capture[MAX_ENTRIES];
+  logic [31:0] entry_capture_search[MAX_ENTRIES];
+  int entry_capture_gap[MAX_ENTRIES];
+  bit entry_by_capture[MAX_ENTRIES];
+  int entry_reach[MAX_ENTRIES];
+
   // host side
   int staged = 0;
+  logic [31:0] planned_bound = 0;
   bit reference_valid = 0;
   logic [31:0] reference_start = 0;
 
@@ -208,9 +252,20 @@ module tb_plan_arming #(
   logic [31:0] preset_search = 0;
   logic [31:0] preset_bound = 0;
   bit preset_bound_valid = 0;
-  logic [31:0] watch_search = 0;
-  bit watch_on = 0;
-  int watch_clock = 0;
+  int declare_at = NEVER;
+  bit capture_kept = 0;
+  logic [31:0] capture_time = 0;
+  int pause_until = 0;
+
+  // synchronizer drops of detected bursts, in detection order
+  int sync_slot[64];
+  int sync_at[64];
+  int sync_head = 0;
+  int sync_count = 0;
+
+  // entries that must be offered before the candidate at their START arrives
+  int claims[64];
+  int claim_count = 0;
 
   // model, updated in the clock where each event is seen
   int cycle = 0;
@@ -221,6 +276,7 @@ module tb_plan_arming #(
   int enable_on = 0;
   int enable_off = 0;
   int next_check = 0;
+  int high_read = 0;
   int last_left = -1;
   int last_left_clock = -NEVER;
   int last_left_latest = -NEVER;
@@ -238,6 +294,13 @@ module tb_plan_arming #(
   bit bvalid_before = 0;
   logic [31:0] search_before = 0, bound_before = 0;
   bit bound_valid_before = 0;
+  int drop_clock = -NEVER;
+  int drop_first = -1;
+  int stale_pointer = 0;
+  int stale_until = -NEVER;
+  bit miss_pending = 0;
+  int miss_index = 0;
+  int miss_count = 0;
 
   // what the run has shown
   int takes = 0;
@@ -261,8 +324,26 @@ module tb_plan_arming #(
   int retired_on_arrival = 0;
   int retired_place[4];
   int several_clocks = 0;
+  int resolved_now = 0;
   int late_passed = 0;
   int required_after_retire = 0;
+  int shadowed = 0;
+  int shadows_armed = 0;
+  int shadows_waiting = 0;
+  int shadows_left = 0;
+  int required_after_shadows = 0;
+  int drops = 0;
+  int drop_causes[5];
+  int dropped_entries = 0;
+  int reread_entries = 0;
+  int passed_over = 0;
+  int stale_reads = 0;
+  int required_after_drop = 0;
+  int rereads_in_time = 0;
+  int detections = 0;
+  int early_detections = 0;
+  int captures = 0;
+  int claims_met = 0;
 
   task automatic model_reset();
     committed = 0;
@@ -272,6 +353,7 @@ module tb_plan_arming #(
     enable_on = 0;
     enable_off = 0;
     next_check = 0;
+    high_read = 0;
     last_left = -1;
     last_left_clock = -NEVER;
     last_left_latest = -NEVER;
@@ -287,8 +369,17 @@ module tb_plan_arming #(
     held_was_late = 0;
     bvalid_before = 0;
     step_phase = 0;
-    watch_on = 0;
     detector_hold = 0;
+    declare_at = NEVER;
+    capture_kept = 0;
+    pause_until = 0;
+    sync_head = 0;
+    sync_count = 0;
+    claim_count = 0;
+    drop_clock = -NEVER;
+    drop_first = -1;
+    stale_until = -NEVER;
+    miss_pending = 0;
   endtask
 
   function automatic logic [31:0] aperture_end(input int index);
@@ -307,11 +398,30 @@ module tb_plan_arming #(
     return entry_taken[index] != NEVER || entry_late[index] || entry_retired[index];
   endfunction
 
-  // next entry that passed checks 1 to 6 and is neither taken, rejected as late nor resolved as passed
+  function automatic bit is_waiting(input int index);
+    return entry_reason[index] == 0 && entry_arrived[index] && entry_follows[index] < 0 && !departed(index);
+  endfunction
+
+  // next entry that passed checks 1 to 6, is not shadowed and is neither taken, rejected as late nor resolved
   function automatic int waiting_after(input int index);
     for (int next = index + 1; next < committed; next++)
-      if (entry_reason[next] == 0 && !entry_late[next] && !entry_retired[next]) return next;
+      if (entry_reason[next] == 0 && !entry_late[next] && !entry_retired[next] && entry_follows[next] < 0)
+        return next;
     return -1;
+  endfunction
+
+  function automatic int shadow_open(input int head);
+    if (head < 0) return -1;
+    for (int index = head + 1; index < next_check; index++)
+      if (entry_follows[index] == head && !entry_retired[index]) return index;
+    return -1;
+  endfunction
+
+  function automatic int next_to_read();
+    int index;
+    index = next_check;
+    while (index < committed && entry_skip[index]) index++;
+    return index;
   endfunction
 
   // entries that wait or are under check and may still pass
@@ -319,8 +429,14 @@ module tb_plan_arming #(
     int count;
     count = 0;
     for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_skip[index] || entry_read[index] == NEVER || entry_read[index] >= clock) continue;
+      if (entry_reason[index] != 0) begin
+        if (clock < entry_read[index] + FAILED_CLOCKS) count++;
+        continue;
+      end
       if (entry_retired[index] && entry_gone[index] < clock) continue;
-      if (entry_read[index] < clock && (entry_reason[index] == 0 || clock <= entry_read[index] + 2)) count++;
+      if (entry_follows[index] >= 0 && clock >= entry_read[index] + SHADOW_CLOCKS) continue;
+      count++;
     end
     return count;
   endfunction
@@ -373,33 +489,111 @@ module tb_plan_arming #(
   // reads for the checks, in ring order, whenever fewer than three entries count
   task automatic observe_read();
     int count;
+    int expected;
+    int after;
     bit excused;
     count = counted(cycle);
+    expected = next_to_read();
+    miss_pending = 0;
     if (probe_read) begin
       if (!enable) fail($sformatf("slot %0d read for its checks in clock %0d while ENABLE is 0", probe_read_slot, cycle));
-      if (next_check >= committed) begin
+
+      // the old checks may run on until a late rejection whose clock is not fixed drops them
+      if (cycle <= stale_until && stale_pointer < committed && probe_read_slot == 6'(stale_pointer % 64) &&
+          (expected >= committed || probe_read_slot != 6'(expected % 64))) begin
+        stale_pointer++;
+        stale_reads++;
+        return;
+      end
+      if (expected >= committed) begin
         fail($sformatf("slot %0d read for its checks in clock %0d with no committed entry left", probe_read_slot,
                        cycle));
         return;
       end
-      if (probe_read_slot != 6'(next_check % 64))
+
+      // after a drop an entry rejected or resolved before may be read again or passed over
+      if (probe_read_slot != 6'(expected % 64)) begin
+        after = expected;
+        while (after < committed && (entry_optional[after] || entry_skip[after]) &&
+               probe_read_slot != 6'(after % 64))
+          after++;
+        if (after < committed && after != expected && probe_read_slot == 6'(after % 64)) begin
+          for (int index = expected; index < after; index++)
+            if (entry_optional[index]) begin
+              entry_skip[index] = 1;
+              entry_optional[index] = 0;
+              passed_over++;
+            end
+          expected = after;
+        end
+      end
+      if (probe_read_slot != 6'(expected % 64))
         fail($sformatf("slot %0d read for its checks in clock %0d, slot %0d expected", probe_read_slot, cycle,
-                       next_check % 64));
+                       expected % 64));
       else if (count >= WAITING)
         fail($sformatf("slot %0d read for its checks in clock %0d with %0d entries waiting or under check",
                        probe_read_slot, cycle, count));
-      entry_read[next_check] = cycle;
-      next_check++;
+      entry_read[expected] = cycle;
+      entry_reads[expected]++;
+      if (entry_reads[expected] > 1) reread_entries++;
+      entry_optional[expected] = 0;
+      next_check = expected + 1;
+      if (next_check > high_read) high_read = next_check;
+      stale_until = -NEVER;
       reads++;
-    end else if (enable && next_check < committed && count < WAITING) begin
+    end else if (enable && expected < committed && count < WAITING) begin
       // a host write takes the port for two clocks, and an occupancy read that waited two clocks goes first
       excused = probe_host_write || host_write_1 || (probe_scan_grant && scan_request_1 && scan_request_2) ||
           cycle <= unsure_until;
       if (excused) excused_reads++;
-      else if (!entry_read_missed[next_check]) begin
-        fail_missed(0, $sformatf("slot %0d not read for its checks in clock %0d with %0d entries waiting or under check",
-                                 next_check % 64, cycle, count));
-        entry_read_missed[next_check] = 1;
+      else if (!entry_read_missed[expected]) begin
+        miss_pending = 1;
+        miss_index = expected;
+        miss_count = count;
+      end
+    end
+  endtask
+
+  // what the plan may have counted against the rule, for the message of a missed read
+  function automatic string miss_cause();
+    for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_reason[index] != 0 && entry_reads[index] > 1 && entry_read[index] + FAILED_CLOCKS == cycle)
+        return $sformatf(" (slot %0d, rejected by check %0d and read again after a drop in clock %0d)", index % 64,
+                         entry_reason[index], entry_read[index]);
+      if (entry_follows[index] >= 0 && entry_read[index] + SHADOW_CLOCKS == cycle)
+        return $sformatf(" (slot %0d, read in clock %0d, shadowed by slot %0d in this clock)", index % 64,
+                         entry_read[index], entry_follows[index] % 64);
+    end
+    return "";
+  endfunction
+
+  // the clock of a drop reads nothing for the checks
+  task automatic finish_read_check();
+    if (!miss_pending) return;
+    miss_pending = 0;
+    if (drop_clock == cycle) begin
+      excused_reads++;
+      return;
+    end
+    fail_missed(0, $sformatf("slot %0d not read for its checks in clock %0d with %0d entries waiting or under check%s",
+                             miss_index % 64, cycle, miss_count, miss_cause()));
+    entry_read_missed[miss_index] = 1;
+  endtask
+
+  // an entry that passed is judged in the fifth clock after its read against the queue as it stood
+  task automatic arrive();
+    int followed;
+    for (int index = last_left + 1; index < next_check; index++) begin
+      if (entry_reason[index] != 0 || entry_skip[index] || entry_arrived[index] || departed(index) ||
+          entry_read[index] == NEVER || entry_read[index] + CHECK_CLOCKS != cycle)
+        continue;
+      entry_arrived[index] = 1;
+      followed = -1;
+      for (int ahead = index - 1; ahead > last_left && followed < 0; ahead--) if (is_waiting(ahead)) followed = ahead;
+      if (followed < 0) followed = armed;
+      if (followed >= 0 && !later(aperture_end(index), aperture_end(followed))) begin
+        entry_follows[index] = followed;
+        shadowed++;
       end
     end
   endtask
@@ -408,6 +602,15 @@ module tb_plan_arming #(
     if (armed < 0) fail("resolution without an armed entry");
     else begin
       entry_resolved[armed] = cycle;
+      entry_left_early[armed] = !has_passed(det_search_time, armed);
+      if (det_res_detected) begin
+        entry_detected[armed] = 1;
+        detections++;
+        if (entry_left_early[armed]) early_detections++;
+        sync_slot[(sync_head + sync_count) % 64] = armed;
+        sync_at[(sync_head + sync_count) % 64] = cycle + SYNC_CLOCKS;
+        sync_count++;
+      end
       last_resolution = cycle;
       armed = -1;
       resolve_at = NEVER;
@@ -415,7 +618,85 @@ module tb_plan_arming #(
     end
   endtask
 
+  task automatic resolve_shadow(input int index, input int kind);
+    resolved_now++;
+    entry_retired[index] = 1;
+    entry_gone[index] = cycle;
+    entry_gone_latest[index] = cycle;
+    case (kind)
+      0: shadows_armed++;
+      1: shadows_waiting++;
+      default: shadows_left++;
+    endcase
+  endtask
+
+  task automatic clear_shadows(input int head, input int kind);
+    for (int index = head + 1; index < next_check; index++)
+      if (entry_follows[index] == head && !entry_retired[index]) resolve_shadow(index, kind);
+    entry_cleared[head] = cycle;
+  endtask
+
+  // everything behind the head that left goes back to the checks, from the entry after it
+  task automatic drop(input int cause);
+    int restart;
+    restart = last_left + 1;
+    drops++;
+    drop_causes[cause]++;
+    drop_clock = cycle;
+    stale_pointer = next_check;
+    stale_until = cycle;
+
+    // after a late rejection the first read again may also come one clock later
+    if (entry_late[last_left]) begin
+      stale_until = latest_of(entry_gone_latest[last_left], cycle + 1);
+      unsure_until = latest_of(unsure_until, cycle + 1);
+    end
+    for (int index = restart; index < high_read; index++) begin
+      if (entry_read[index] == NEVER && !entry_skip[index]) continue;
+
+      // rejected or resolved before, read again or passed over
+      if (entry_retired[index] || entry_reason[index] != 0) begin
+        entry_skip[index] = 0;
+        entry_optional[index] = 1;
+        continue;
+      end
+      entry_read[index] = NEVER;
+      entry_arrived[index] = 0;
+      entry_follows[index] = -1;
+      entry_drop_cause[index] = cause;
+      entry_dropped_at[index] = cycle;
+      entry_missed[index] = 0;
+      entry_read_missed[index] = 0;
+      entry_early[index] = 0;
+      dropped_entries++;
+    end
+    next_check = restart;
+    drop_first = next_to_read();
+  endtask
+
+  // entries shadowed by the armed entry, or by the head that has left
+  task automatic settle_shadows();
+    int head;
+    bit armed_window;
+    int cause;
+    head = last_left;
+    if (shadow_open(head) < 0) return;
+    armed_window = armed != -1 || last_resolution == cycle;
+    if (enable && has_passed(search_before, head) &&
+        (armed_window || bound_open(search_before, bound_before, bound_valid_before))) begin
+      clear_shadows(head, armed_window ? 0 : 2);
+      return;
+    end
+    if (!enable || armed_window) return;
+    cause = BY_RESULT;
+    if (entry_late[head]) cause = BY_LATE;
+    else if (entry_left_early[head] && entry_detected[head]) cause = BY_DETECTION;
+    else if (entry_left_early[head] && entry_by_capture[head]) cause = BY_CAPTURE;
+    drop(cause);
+  endtask
+
   task automatic retire(input int index, input bit by_armed, input int place);
+    resolved_now++;
     entry_retired[index] = 1;
     entry_gone[index] = cycle;
     entry_gone_latest[index] = cycle;
@@ -423,6 +704,7 @@ module tb_plan_arming #(
     if (by_armed) retired_armed++;
     else retired_open++;
     if (place < 4) retired_place[place]++;
+    clear_shadows(index, 1);
   endtask
 
   // waiting entries whose aperture the previous clock's search has passed
@@ -431,25 +713,23 @@ module tb_plan_arming #(
     bit open;
     bit pass;
     int place;
-    int count;
     // armed from the clock after the take through the clock of its result
     armed_window = armed != -1 || last_resolution == cycle;
     open = bound_open(search_before, bound_before, bound_valid_before);
     place = 0;
-    count = 0;
     for (int index = last_left + 1; index < next_check; index++) begin
-      if (entry_reason[index] != 0 || departed(index) || entry_read[index] >= cycle) continue;
+      if (entry_reason[index] != 0 || entry_follows[index] >= 0 || departed(index) || entry_read[index] == NEVER ||
+          entry_read[index] >= cycle)
+        continue;
       place++;
 
       // an entry under check is judged only once it waits, from the fifth clock after its read
-      if (entry_read[index] + CHECK_CLOCKS > cycle) continue;
+      if (!entry_arrived[index]) continue;
       pass = enable && (armed_window || open) && has_passed(search_before, index);
       if (!pass) continue;
 
       retire(index, armed_window, place);
-      count++;
     end
-    if (count > 1) several_clocks++;
   endtask
 
   // late rejection of the first waiting entry, judged on the previous clock's search and bound
@@ -457,16 +737,14 @@ module tb_plan_arming #(
     int next;
     bit exact;
     int latest;
-    if (!enable || armed != -1 || last_resolution >= cycle) return;
+    if (!enable || armed != -1 || last_resolution >= cycle || shadow_open(last_left) >= 0) return;
     next = waiting_after(last_left);
-    if (next < 0 || entry_read[next] >= cycle) return;
+    if (next < 0 || !entry_arrived[next]) return;
     if (!is_late(search_before, bound_before, bound_valid_before, entry_start[next])) return;
     exact = entry_read[next] + CHECK_CLOCKS <= cycle && enable_on < cycle &&
         (cycle == last_resolution + 1 && last_left_take ||
          !last_left_take && last_left_exact && cycle == last_left_clock + 1);
-    // an entry still under check is rejected no earlier than the clock it could first be offered
-    latest = exact ? cycle : latest_of(latest_of(cycle, entry_read[next] + CHECK_CLOCKS) + LATE_ALLOWANCE,
-                                       last_left_latest + 1);
+    latest = exact ? cycle : latest_of(cycle + LATE_ALLOWANCE, last_left_latest + 1);
     entry_late[next] = 1;
     entry_gone[next] = cycle;
     entry_gone_latest[next] = latest;
@@ -483,6 +761,9 @@ module tb_plan_arming #(
     last_left_exact = exact;
     if (exact) exact_late_rejections++;
     else if (latest > unsure_until) unsure_until = latest;
+
+    // its shadowed entries cannot be resolved, so everything behind it is dropped and read again
+    if (shadow_open(next) >= 0) drop(BY_LATE);
   endtask
 
   function automatic int latest_of(input int a, input int b);
@@ -496,11 +777,17 @@ module tb_plan_arming #(
         plan_arm_burst_len == 16'(burst_samples(int'(entry_kbits[index]), int'(entry_modcod[index])));
   endfunction
 
-  // earliest clock of an offer, and the clock by which it is due
+  // earliest clock of an offer, and the clock by which it is due, never while the head's shadows are open
   task automatic offer_window(input int index, output int from, output int due, output int kind);
     from = entry_read[index] + CHECK_CLOCKS;
     due = from;
     kind = 1;
+    if (shadow_open(last_left) >= 0) begin
+      from = NEVER;
+      due = NEVER;
+      kind = 6;
+      return;
+    end
     if (enable_on > from) begin
       from = enable_on;
       due = from;
@@ -512,9 +799,13 @@ module tb_plan_arming #(
         kind = last_left_take ? 3 : 4;
       end
       due = latest_of(due, last_left_latest + 1);
+      if (entry_cleared[last_left] + 1 >= from) begin
+        from = entry_cleared[last_left] + 1;
+        kind = 6;
+      end
     end
     for (int ahead = last_left + 1; ahead < index; ahead++)
-      if (entry_retired[ahead]) begin
+      if (entry_retired[ahead] && entry_follows[ahead] != last_left) begin
         if (entry_gone[ahead] + 1 >= from) begin
           from = entry_gone[ahead] + 1;
           kind = 5;
@@ -530,6 +821,7 @@ module tb_plan_arming #(
     int from;
     int due;
     int kind;
+    int open;
     bit late;
     // the held entry may drop out only while it is late, and a late one never goes to a ready detector
     if (!enable && held >= 0) begin
@@ -585,7 +877,12 @@ module tb_plan_arming #(
       return;
     end
     offer_window(expected, from, due, kind);
-    if (cycle < from && !entry_early[expected]) begin
+    open = shadow_open(last_left);
+    if (open >= 0 && !entry_early[expected]) begin
+      fail($sformatf("slot %0d offered in clock %0d while slot %0d, shadowed by slot %0d, is unresolved",
+                     expected % 64, cycle, open % 64, last_left % 64));
+      entry_early[expected] = 1;
+    end else if (cycle < from && !entry_early[expected]) begin
       fail($sformatf("slot %0d offered in clock %0d, before clock %0d", expected % 64, cycle, from));
       entry_early[expected] = 1;
     end
@@ -603,25 +900,30 @@ module tb_plan_arming #(
     int kind;
     string rule;
     next = waiting_after(last_left);
-    if (!enable || next < 0 || entry_read[next] == NEVER) return;
+    if (!enable || next < 0 || entry_read[next] == NEVER || !entry_arrived[next]) return;
     if (is_late(search_before, bound_before, bound_valid_before, entry_start[next])) return;
     offer_window(next, from, due, kind);
+    if (from == NEVER) return;
     case (kind)
       1: rule = $sformatf("its read in clock %0d", entry_read[next]);
       2: rule = "ENABLE set";
       3: rule = $sformatf("the take of slot %0d", last_left % 64);
       5: rule = "the resolution of the entries ahead as passed";
+      6: rule = $sformatf("the resolution of the entries shadowed by slot %0d", last_left % 64);
       default:
         rule = $sformatf("%0d late rejections after the resolution in clock %0d", late_chain, late_chain_from);
     endcase
     if (cycle < due) return;
     if (cycle == due) begin
-      if (kind == 1) required_after_checks++;
-      else if (kind == 2) required_at_enable++;
+      if (kind == 1) begin
+        required_after_checks++;
+        if (next == drop_first && due == entry_dropped_at[next] + CHECK_CLOCKS + 1) required_after_drop++;
+      end else if (kind == 2) required_at_enable++;
       else if (kind == 3) required_after_take++;
       else if (kind == 5) begin
         if (due == from) required_after_retire++;
-      end else if (due == from) required_after_late++;
+      end else if (kind == 6) required_after_shadows++;
+      else if (due == from) required_after_late++;
     end
     if (offer_is(next)) begin
       if (cycle == due && kind == 3) met_after_take++;
@@ -633,11 +935,24 @@ module tb_plan_arming #(
     entry_missed[next] = 1;
   endtask
 
+  // entries read again after a detection or a capture end are offered before their first candidate
   task automatic note_offer();
     int index;
+    logic [31:0] first;
     if (!plan_arm_valid) return;
     index = !enable && held >= 0 ? held : waiting_after(last_left);
-    if (index >= 0 && offer_is(index)) entry_last_offer[index] = cycle;
+    if (index < 0 || !offer_is(index)) return;
+    entry_last_offer[index] = cycle;
+    if (entry_first_offer[index] != NEVER) return;
+    entry_first_offer[index] = cycle;
+    if (entry_drop_cause[index] != BY_DETECTION && entry_drop_cause[index] != BY_CAPTURE) return;
+    first = entry_start[index];
+    if (det_bound_valid && later(det_bound, first)) first = det_bound;
+    if (later(det_search_time, first))
+      fail($sformatf("slot %0d, read again after a %s, first offered in clock %0d with the search at %h, past %h",
+                     index % 64, entry_drop_cause[index] == BY_DETECTION ? "detection" : "capture end", cycle,
+                     det_search_time, first));
+    else rereads_in_time++;
   endtask
 
   task automatic take();
@@ -659,8 +974,12 @@ module tb_plan_arming #(
                                              index % 64, cycle, entry_gone[index]));
     for (int skipped = last_left + 1; skipped < index; skipped++)
       if (entry_reason[skipped] == 0 && !entry_late[skipped] && !entry_retired[skipped]) begin
-        fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
-        entry_late[skipped] = 1;
+        if (entry_follows[skipped] >= 0)
+          fail($sformatf("slot %0d armed in clock %0d while slot %0d, shadowed by slot %0d, is unresolved", index % 64,
+                         cycle, skipped % 64, entry_follows[skipped] % 64));
+        else fail($sformatf("slot %0d passed over without a late rejection", skipped % 64));
+        entry_late[skipped] = entry_follows[skipped] < 0;
+        entry_retired[skipped] = entry_follows[skipped] >= 0;
         entry_gone[skipped] = cycle;
         entry_gone_latest[skipped] = cycle;
       end
@@ -690,6 +1009,8 @@ module tb_plan_arming #(
     logic [3:0] reason;
     logic [2:0] want_outcome;
     logic [3:0] want_reason;
+    logic [31:0] want_uw;
+    logic [31:0] want_metric;
     if (!(plan_rec_valid && out_rec_ready)) return;
     index = reported;
     reported++;
@@ -708,9 +1029,8 @@ module tb_plan_arming #(
                      plan_rec[ERH_REC_SLOT_LSB+:6], plan_rec[ERH_REC_START_LSB+:32], index % 64, entry_start[index]));
     entry_outcome[index] = outcome;
     entry_reported_reason[index] = reason;
-    if (plan_rec[ERH_REC_UW_TIME_LSB+:32] != 0 || plan_rec[ERH_REC_METRIC_LSB+:32] != 0)
-      fail($sformatf("slot %0d reported in clock %0d with UW_TIME %h and METRIC %h, both zero expected", index % 64,
-                     cycle, plan_rec[ERH_REC_UW_TIME_LSB+:32], plan_rec[ERH_REC_METRIC_LSB+:32]));
+    want_uw = 0;
+    want_metric = 0;
     if (entry_reason[index] != 0) begin
       want_outcome = ERH_OUTCOME_REJECTED;
       want_reason = entry_reason[index];
@@ -723,10 +1043,16 @@ module tb_plan_arming #(
       if (entry_gone[index] >= cycle)
         fail($sformatf("record of slot %0d in clock %0d before its resolution as passed", index % 64, cycle));
     end else if (entry_taken[index] != NEVER) begin
-      want_outcome = ERH_OUTCOME_NOT_DETECTED;
+      want_outcome = entry_detected[index] ? ERH_OUTCOME_DROPPED : ERH_OUTCOME_NOT_DETECTED;
       want_reason = ERH_REASON_NONE;
       if (entry_resolved[index] >= cycle)
         fail($sformatf("record of slot %0d in clock %0d before its resolution", index % 64, cycle));
+      if (entry_detected[index]) begin
+        want_uw = entry_uw[index];
+        want_metric = entry_metric[index];
+        if (entry_sync[index] >= cycle)
+          fail($sformatf("record of slot %0d in clock %0d before the drop of its burst", index % 64, cycle));
+      end
     end else begin
       want_outcome = ERH_OUTCOME_REJECTED;
       want_reason = ERH_REASON_LATE;
@@ -734,34 +1060,78 @@ module tb_plan_arming #(
         fail($sformatf("slot %0d reported in clock %0d, neither armed nor late", index % 64, cycle));
       late_rejections++;
     end
+    if (plan_rec[ERH_REC_UW_TIME_LSB+:32] != want_uw || plan_rec[ERH_REC_METRIC_LSB+:32] != want_metric)
+      fail($sformatf("slot %0d reported in clock %0d with UW_TIME %h and METRIC %h, %h and %h expected", index % 64,
+                     cycle, plan_rec[ERH_REC_UW_TIME_LSB+:32], plan_rec[ERH_REC_METRIC_LSB+:32], want_uw,
+                     want_metric));
     if (outcome != want_outcome || reason != want_reason)
       fail($sformatf("slot %0d outcome %0d reason %0d, expected %0d reason %0d", index % 64, outcome, reason,
                      want_outcome, want_reason));
   endtask
 
+  // detected bursts are dropped by the synchronizer a few clocks after their result
+  task automatic drive_sync();
+    sync_drop_valid <= 0;
+    if (sync_count == 0 || sync_at[sync_head] != cycle + 1) return;
+    sync_drop_valid <= 1;
+    sync_drop_slot <= 6'(sync_slot[sync_head] % 64);
+    entry_sync[sync_slot[sync_head]] = cycle + 1;
+    sync_head = (sync_head + 1) % 64;
+    sync_count--;
+  endtask
+
+  // a UW the detector can no longer see when the entry is taken, before the search or under the bound
+  task automatic check_uw(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
+    if (!entry_detect[armed]) return;
+    if (later(search, entry_uw[armed]) || (bound_valid && later(bound, entry_uw[armed])) ||
+        !later(aperture_end(armed), entry_uw[armed]) || later(entry_start[armed], entry_uw[armed]))
+      entry_detect[armed] = 0;
+  endtask
+
   // detector, one entry at a time, resolved after its hold with the search time and bound it was given, or in
-  // stream mode when its last candidate has been evaluated
+  // stream mode when its last candidate has been evaluated, its detection declared or its capture ended
   task automatic drive_detector();
     logic [31:0] search;
     logic [31:0] bound;
     bit bound_valid;
     bit result;
+    bit detected;
+    bit capture;
+    bit declare;
     bit step;
     bit mid;
     det_res_valid <= 0;
+    det_res_detected <= 0;
     det_arm_ready <= armed == -1;
     search = det_search_time;
     bound = det_bound;
     bound_valid = det_bound_valid;
     result = 0;
+    detected = 0;
+    capture = 0;
+    declare = 0;
     step = 0;
     mid = 0;
+    if (armed >= 0 && entry_taken[armed] == cycle) check_uw(det_search_time, det_bound, det_bound_valid);
     if (stream) begin
-      step = step_phase == 3;
+      step = step_phase >= 3 && cycle >= pause_until;
       if (step) search = search + 1;
-      result = armed >= 0 && has_passed(search, armed);
+      if (armed >= 0) begin
+        if (capture_kept && !later(entry_start[armed], capture_time)) result = 1;
+        else if (entry_capture[armed] && !later(entry_capture_search[armed], search)) begin
+          result = 1;
+          capture = 1;
+        end else if (declare_at != NEVER) begin
+          result = cycle + 1 == declare_at;
+          detected = result;
+        end else if (entry_detect[armed] &&
+                     (!later(entry_uw[armed] + QUIET_RUN + 1, search) || has_passed(search, armed)))
+          declare = 1;
+        else result = has_passed(search, armed);
+      end
     end else if (armed >= 0 && cycle + 1 == resolve_at) begin
       result = 1;
+      detected = entry_detect[armed];
       search = entry_end_search[armed];
     end else if (armed >= 0 && cycle + 1 == mid_at) begin
       mid = 1;
@@ -769,12 +1139,21 @@ module tb_plan_arming #(
     end
     if (later(det_search_time, search)) search = det_search_time;
     if (result) begin
-      bound = entry_end_bound[armed];
-      bound_valid = entry_end_bound_valid[armed];
-      if (bound_valid && det_bound_valid && later(det_bound, bound)) bound = det_bound;
+      if (detected) begin
+        bound = entry_uw[armed] + 32'(burst_samples(int'(entry_kbits[armed]), int'(entry_modcod[armed])));
+        bound_valid = 1;
+      end else if (capture) begin
+        bound = search + CAPTURE_LAG + 1;
+        bound_valid = 1;
+      end else begin
+        bound = entry_end_bound[armed];
+        bound_valid = entry_end_bound_valid[armed];
+      end
+      if (!capture && bound_valid && det_bound_valid && later(det_bound, bound)) bound = det_bound;
+      if (!capture && capture_kept && bound_valid && later(bound, capture_time)) bound = capture_time + 1;
     end
 
-    if (!(step || result || mid)) begin
+    if (!(step || result || mid || declare)) begin
       if (stream) step_phase++;
       return;
     end
@@ -783,12 +1162,26 @@ module tb_plan_arming #(
     if (detector_hold) begin
       if (resolve_at == cycle + 1) resolve_at++;
       if (mid_at == cycle + 1) mid_at++;
+      if (declare_at == cycle + 1) declare_at++;
       return;
     end
 
+    if (declare) declare_at = cycle + 1 + PHASE_CLOCKS;
+    if (capture) begin
+      capture_kept = 1;
+      capture_time = search + CAPTURE_LAG;
+      pause_until = cycle + entry_capture_gap[armed];
+      entry_by_capture[armed] = 1;
+      captures++;
+    end
+    if (capture_kept && later(search, capture_time)) capture_kept = 0;
     if (result) begin
       det_res_valid <= 1;
       det_res_slot <= 6'(armed % 64);
+      det_res_detected <= detected;
+      det_res_uw_time <= detected ? entry_uw[armed] : 32'd0;
+      det_res_metric <= detected ? entry_metric[armed] : 32'd0;
+      declare_at = NEVER;
     end
     det_search_time <= search;
     det_bound <= bound;
@@ -804,12 +1197,25 @@ module tb_plan_arming #(
       if (later(entry_end_search[armed], reach)) reach = entry_end_search[armed];
       if (mid_at != NEVER && later(entry_mid_search[armed], reach)) reach = entry_mid_search[armed];
     end
-    for (int index = last_left + 1; index < committed; index++)
-      if (entry_reason[index] == 0 && !departed(index) &&
-          (entry_read[index] == NEVER || entry_read[index] + CHECK_CLOCKS + 1 >= cycle) && has_passed(reach, index))
+    if (last_left >= 0 && armed != last_left && shadow_open(last_left) >= 0) return 1;
+    for (int index = last_left + 1; index < committed; index++) begin
+      if (entry_reason[index] != 0 || departed(index)) continue;
+      if (entry_follows[index] >= 0) begin
+        if (has_passed(reach, entry_follows[index])) return 1;
+        continue;
+      end
+      if ((entry_read[index] == NEVER || entry_read[index] + CHECK_CLOCKS + 1 >= cycle) && has_passed(reach, index))
         return 1;
+    end
     return 0;
   endfunction
+
+  // the clock in which the search time first shows the START of a claimed entry
+  task automatic watch_claims();
+    for (int n = 0; n < claim_count; n++)
+      if (entry_reach[claims[n]] == NEVER && !later(entry_start[claims[n]], det_search_time))
+        entry_reach[claims[n]] = cycle;
+  endtask
 
   always @(posedge clk) begin
     cycle++;
@@ -817,18 +1223,25 @@ module tb_plan_arming #(
       model_reset();
       det_arm_ready <= 0;
       det_res_valid <= 0;
+      sync_drop_valid <= 0;
     end else begin
+      resolved_now = 0;
       observe_writes();
+      arrive();
       observe_read();
       if (det_res_valid) resolve();
+      settle_shadows();
       settle_passed();
       settle_late();
+      if (resolved_now > 1) several_clocks++;
+      finish_read_check();
       check_offer();
       require_offer();
       note_offer();
       if (plan_arm_valid && det_arm_ready) take();
       check_record();
       if (out_done_valid) done++;
+      drive_sync();
       if (preset) begin
         det_search_time <= preset_search;
         det_bound <= preset_bound;
@@ -837,7 +1250,7 @@ module tb_plan_arming #(
         det_arm_ready <= armed == -1;
         preset = 0;
       end else drive_detector();
-      if (watch_on && watch_clock == NEVER && det_search_time == watch_search) watch_clock = cycle;
+      watch_claims();
     end
     search_before = det_search_time;
     bound_before = det_bound;
@@ -846,15 +1259,16 @@ module tb_plan_arming #(
     scan_request_1 = probe_scan_request;
     host_write_1 = probe_host_write;
   end
-  // output side, with stalls
+  // output side, with stalls, or at once in every clock while output_fast is set
   bit output_on = 1;
+  bit output_fast = 0;
   initial begin
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed + 101);
     forever begin
       @(posedge clk);
       out_done_valid <= 0;
-      out_rec_ready <= rst_n && output_on && $urandom_range(0, 3) != 0;
+      out_rec_ready <= rst_n && output_on && ($urandom_range(0, 3) != 0 || output_fast);
       if (plan_rec_valid && out_rec_ready && rst_n) begin
         logic [5:0] slot;
         logic [2:0] outcome;
@@ -863,7 +1277,7 @@ module tb_plan_arming #(
         outcome = plan_rec[ERH_REC_OUTCOME_LSB+:3];
         cut = 0;
         out_rec_ready <= 0;
-        repeat ($urandom_range(1, 4)) begin
+        repeat (output_fast ? 1 : $urandom_range(1, 4)) begin
           @(posedge clk);
           if (!rst_n) cut = 1;
         end
@@ -922,9 +1336,29 @@ module tb_plan_arming #(
     entry_early[index] = 0;
     entry_retired[index] = 0;
     entry_last_offer[index] = NEVER;
+    entry_first_offer[index] = NEVER;
     entry_late_over_clear[index] = 0;
     entry_outcome[index] = 3'd7;
     entry_reported_reason[index] = 4'd15;
+    entry_arrived[index] = 0;
+    entry_follows[index] = -1;
+    entry_cleared[index] = -NEVER;
+    entry_reads[index] = 0;
+    entry_skip[index] = 0;
+    entry_optional[index] = 0;
+    entry_drop_cause[index] = 0;
+    entry_dropped_at[index] = -NEVER;
+    entry_detect[index] = 0;
+    entry_uw[index] = 0;
+    entry_metric[index] = $urandom | 1;
+    entry_detected[index] = 0;
+    entry_left_early[index] = 0;
+    entry_sync[index] = NEVER;
+    entry_capture[index] = 0;
+    entry_capture_search[index] = 0;
+    entry_capture_gap[index] = 0;
+    entry_by_capture[index] = 0;
+    entry_reach[index] = NEVER;
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16), start);
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 4), 32'(length));
     write_reg(ERH_REG_PLAN_BASE + 12'(slot * 16 + 8), {12'd0, 4'(modcod), 16'(kbits)});
@@ -1006,6 +1440,7 @@ module tb_plan_arming #(
 
   task automatic start_stream(input logic [31:0] search, input logic [31:0] bound, input bit bound_valid);
     set_detector(search, bound, bound_valid);
+    planned_bound = search;
     step_phase = 0;
     stream = 1;
   endtask
@@ -1189,6 +1624,28 @@ module tb_plan_arming #(
     if (reported != staged - 3) fail("a report left while ENABLE was 0");
     set_enable(1);
     wait_settled();
+
+    // ENABLE falls after the take while the entry behind is under check, six rejections behind the armed one,
+    // so that entry is first offered when ENABLE returns
+    for (int round = 0; round < 2; round++) begin
+      stage_valid(ahead(500), 5, 60, first);
+      for (int n = 0; n < 6; n++) stage(ahead(20), 4, 1024, 12 + n % 4, 5, index);
+      stage_valid(ahead(200), 4, 5, index);
+      commit();
+      while (entry_taken[first] == NEVER) @(posedge clk);
+      set_enable(0);
+      @(posedge clk);
+      if (entry_read[index] == NEVER || entry_read[index] >= enable_off || entry_read[index] + CHECK_CLOCKS < enable_off)
+        fail($sformatf("slot %0d read in clock %0d, not under check when ENABLE fell in clock %0d", index % 64,
+                       entry_read[index], enable_off));
+      while (entry_resolved[first] == NEVER) @(posedge clk);
+      repeat (20) @(posedge clk);
+      set_enable(1);
+      wait_settled();
+      if (entry_first_offer[index] != enable_on)
+        fail($sformatf("slot %0d, under check when ENABLE fell, first offered in clock %0d, expected in clock %0d",
+                       index % 64, entry_first_offer[index], enable_on));
+    end
   endtask
 
   // Z holds the detector past the START of A, which heads the queue when ENABLE falls, and its result
@@ -1262,57 +1719,142 @@ module tb_plan_arming #(
     return n == 0 ? gap0 : n == 1 ? gap1 : gap2;
   endfunction
 
+  task automatic claim(input int index);
+    if (claim_count >= 64) fail("more than 64 claims open at once");
+    else begin
+      claims[claim_count] = index;
+      claim_count++;
+    end
+  endtask
+
+  // candidate e arrives three clocks after the search time shows e, so the offer is due by the second clock
+  task automatic check_claim(input int index, input string what);
+    if (entry_reach[index] == NEVER)
+      fail($sformatf("%s: search time never showed %h, the START of slot %0d", what, entry_start[index], index % 64));
+    else if (entry_first_offer[index] == NEVER)
+      fail($sformatf("%s: slot %0d, starting at %h, never offered", what, index % 64, entry_start[index]));
+    else if (entry_first_offer[index] > entry_reach[index] + 2)
+      fail($sformatf("%s: slot %0d, starting at %h, first offered in clock %0d, after the clock %0d before candidate %h arrives",
+                     what, index % 64, entry_start[index], entry_first_offer[index], entry_reach[index] + 2,
+                     entry_start[index]));
+    else if (entry_taken[index] == NEVER || entry_taken[index] > entry_reach[index] + 2)
+      fail($sformatf("%s: slot %0d, starting at %h, armed in clock %0d, offered in clock %0d to a ready detector",
+                     what, index % 64, entry_start[index], entry_taken[index], entry_first_offer[index]));
+    else claims_met++;
+  endtask
+
+  // the entries inside Z are resolved by the second clock after candidate e - 1, the clock after e shows
+  task automatic expect_cleared(input int z, input int b);
+    if (entry_cleared[z] == -NEVER || entry_reach[b] == NEVER || entry_cleared[z] > entry_reach[b] + 1)
+      fail($sformatf("entries inside slot %0d resolved in clock %0d, the search time showed its end in clock %0d", z % 64,
+                     entry_cleared[z], entry_reach[b]));
+  endtask
+
   // Z ends at e and B starts there, behind entries inside Z that end the given number of samples before e
-  task automatic edge_chain(input int count, input int gap0, input int gap1, input int gap2, input bit claim);
+  task automatic edge_chain(input int count, input int gap0, input int gap1, input int gap2);
     int z;
     int b;
     int contained[3];
     logic [31:0] base;
     logic [31:0] boundary;
-    base = det_search_time + 120;
+    base = det_search_time + 200 + 6 * (count + 2);
     if (!later(base, reference_start)) base = reference_start + 1;
     stage_valid(base, 64, 0, z);
     boundary = base + 64;
     for (int n = 0; n < count; n++)
       stage_valid(base + 4 + 4 * n, 60 - 4 * n - gap_of(n, gap0, gap1, gap2), 0, contained[n]);
     stage_valid(boundary, 8, 0, b);
-    watch_search = boundary;
-    watch_clock = NEVER;
-    watch_on = 1;
+    claim(b);
     commit();
     wait_settled();
-    watch_on = 0;
 
-    for (int n = 0; n < count; n++) begin
-      if (entry_taken[contained[n]] != NEVER)
-        fail($sformatf("slot %0d, ending %0d before the end of slot %0d, armed in clock %0d", contained[n] % 64,
-                       gap_of(n, gap0, gap1, gap2), z % 64, entry_taken[contained[n]]));
-      if (!reported_as(contained[n], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
-        fail($sformatf("slot %0d, contained slot %0d, reported with outcome %0d reason %0d, not detected expected",
-                       contained[n] % 64, z % 64, entry_outcome[contained[n]], entry_reported_reason[contained[n]]));
-    end
-    // candidate e arrives three clocks after the search time shows e
-    if (watch_clock == NEVER) fail($sformatf("search time never showed %h", boundary));
-    else if (claim && entry_taken[b] == NEVER)
-      fail($sformatf("slot %0d, starting at %h behind %0d entries ending there or one sample before, never armed",
-                     b % 64, boundary, count));
-    else if (claim && entry_taken[b] > watch_clock + 2)
-      fail($sformatf({"slot %0d, starting at %h behind %0d entries ending there or one sample before, armed in ",
-                      "clock %0d, after the clock %0d before candidate %h arrives"}, b % 64, boundary, count,
-                     entry_taken[b], watch_clock + 2, boundary));
-    if (watch_clock != NEVER && entry_taken[b] != NEVER)
+    for (int n = 0; n < count; n++) expect_passed_unarmed(contained[n]);
+    expect_cleared(z, b);
+    check_claim(b, $sformatf("edge chain of %0d", count));
+    if (entry_reach[b] != NEVER && entry_taken[b] != NEVER)
       $display("edge chain of %0d: slot %0d armed %0d clocks after the search time showed its start", count, b % 64,
-               entry_taken[b] - watch_clock);
+               entry_taken[b] - entry_reach[b]);
+    claim_count = 0;
   endtask
 
-  // place 2 resolved while place 1 stays offered, and entries contained the aperture of the one that follows
+  // as above with many entries inside Z, ending at e - 2, e - 1 and e in turn or all at e - 2, and entries
+  // rejected by check 1 spread among them
+  task automatic edge_nested(input int count, input int rejections, input bit all_early);
+    int z;
+    int b;
+    int index;
+    int made;
+    int nested[40];
+    logic [31:0] base;
+    logic [31:0] boundary;
+    base = det_search_time + 200 + 6 * (count + rejections + 2);
+    if (!later(base, reference_start)) base = reference_start + 1;
+    stage_valid(base, 64, 0, z);
+    boundary = base + 64;
+    made = 0;
+    for (int n = 0; n < count; n++) begin
+      while (made < rejections && (made + 1) * count <= n * (rejections + 1)) begin
+        stage(base + 1 + n, 8, valid_size(), 12 + made % 4, 0, index);
+        made++;
+      end
+      stage_valid(base + 1 + n, 63 - n - (all_early ? 2 : n % 3), 0, nested[n]);
+    end
+    while (made < rejections) begin
+      stage(boundary - 1, 8, valid_size(), 12 + made % 4, 0, index);
+      made++;
+    end
+    stage_valid(boundary, 8, 0, b);
+    claim(b);
+    commit();
+    wait_settled();
+
+    for (int n = 0; n < count; n++) expect_passed_unarmed(nested[n]);
+    expect_cleared(z, b);
+    check_claim(b, $sformatf("%0d entries nested in slot %0d with %0d rejections", count, z % 64, rejections));
+    if (entry_reach[b] != NEVER && entry_taken[b] != NEVER)
+      $display("%0d nested entries%s and %0d rejections: slot %0d armed %0d clocks after the search time showed its start",
+               count, all_early ? " ending at e - 2" : "", rejections, b % 64, entry_taken[b] - entry_reach[b]);
+    claim_count = 0;
+  endtask
+
+  // A starts inside Z and ends at f, the entries nested in A end near the end of Z or near f, and B starts at f
+  task automatic nested_in_waiting(input int count);
+    int z;
+    int across;
+    int b;
+    int nested[12];
+    logic [31:0] base;
+    logic [31:0] last;
+    base = det_search_time + 200 + 6 * (count + 3);
+    if (!later(base, reference_start)) base = reference_start + 1;
+    stage_valid(base, 64, 0, z);
+    stage_valid(base + 40, 64, 0, across);
+    for (int n = 0; n < count; n++) begin
+      last = n % 2 == 0 ? base + 64 - n % 3 : base + 104 - n % 3;
+      stage_valid(base + 41 + n, last - (base + 41 + n), 0, nested[n]);
+    end
+    stage_valid(base + 104, 8, 0, b);
+    claim(b);
+    commit();
+    wait_settled();
+
+    for (int n = 0; n < count; n++) expect_passed_unarmed(nested[n]);
+    if (entry_taken[across] != entry_resolved[z] + 1)
+      fail($sformatf("slot %0d armed in clock %0d, expected in clock %0d after the result of slot %0d", across % 64,
+                     entry_taken[across], entry_resolved[z] + 1, z % 64));
+    check_claim(b, $sformatf("%0d entries nested in slot %0d, which covers the end of slot %0d", count, across % 64,
+                             z % 64));
+    claim_count = 0;
+  endtask
+
+  // Z holds entries of its own, and the entry across its end holds entries that end before, at and after e
   task automatic nested_out_of_order();
     int z;
     int contained[5];
     int across;
     int next;
     logic [31:0] base;
-    base = det_search_time + 150;
+    base = det_search_time + 200;
     if (!later(base, reference_start)) base = reference_start + 1;
     stage_valid(base, 80, 0, z);
     stage_valid(base + 5, 20, 0, contained[0]);
@@ -1325,10 +1867,16 @@ module tb_plan_arming #(
     commit();
     wait_settled();
 
+    // the result comes with the search time at e, so the two entries inside Z are resolved in the next clock
     foreach (contained[n]) expect_passed_unarmed(contained[n]);
-    if (entry_taken[across] != entry_resolved[z] + 1)
-      fail($sformatf("slot %0d armed in clock %0d, expected in clock %0d after the result of slot %0d", across % 64,
-                     entry_taken[across], entry_resolved[z] + 1, z % 64));
+    if (entry_cleared[z] != entry_resolved[z] + 1)
+      fail($sformatf("entries shadowed by slot %0d resolved in clock %0d, expected in clock %0d after its result",
+                     z % 64, entry_cleared[z], entry_resolved[z] + 1));
+    if (entry_taken[across] != entry_cleared[z] + 1)
+      fail($sformatf("slot %0d armed in clock %0d, expected in clock %0d after the entries inside slot %0d", across % 64,
+                     entry_taken[across], entry_cleared[z] + 1, z % 64));
+    if (entry_cleared[across] == -NEVER)
+      fail($sformatf("entries shadowed by slot %0d never resolved with it", across % 64));
     if (entry_taken[next] == NEVER) fail($sformatf("slot %0d never armed", next % 64));
   endtask
 
@@ -1396,21 +1944,355 @@ module tb_plan_arming #(
     if (entry_taken[after] == NEVER) fail($sformatf("slot %0d never armed", after % 64));
   endtask
 
+  // a START the given distance ahead of the search, past the reference start and any bound in force
+  function automatic logic [31:0] fresh_start(input int distance);
+    logic [31:0] start;
+    start = det_search_time + distance;
+    if (det_bound_valid && later(det_bound + 1, start)) start = det_bound + 1;
+    if (!later(start, reference_start)) start = reference_start + 1;
+    return start;
+  endfunction
+
+  task automatic plan_detection(input int index, input logic [31:0] uw);
+    entry_detect[index] = 1;
+    entry_uw[index] = uw;
+    planned_bound = uw + 32'(burst_samples(int'(entry_kbits[index]), int'(entry_modcod[index])));
+  endtask
+
+  // a UW from this time on is not hidden under the bound of an earlier detection
+  function automatic bit beyond_bounds(input logic [31:0] start);
+    return later(start, planned_bound) && (!det_bound_valid || later(start, det_bound));
+  endfunction
+
+  task automatic expect_armed(input int index, input string what);
+    if (entry_taken[index] == NEVER) fail($sformatf("%s: slot %0d never armed", what, index % 64));
+  endtask
+
+  // the entries behind a head that left are dropped in the given clock and the first is offered six clocks later
+  task automatic expect_drop(input int first, input int clock, input int cause, input string what);
+    if (entry_drop_cause[first] != cause || entry_dropped_at[first] != clock)
+      fail($sformatf("%s: slot %0d dropped in clock %0d for cause %0d, expected in clock %0d for cause %0d", what,
+                     first % 64, entry_dropped_at[first], entry_drop_cause[first], clock, cause));
+    else if (entry_first_offer[first] != clock + CHECK_CLOCKS + 1)
+      fail($sformatf("%s: slot %0d, read again first, offered in clock %0d, expected in clock %0d", what, first % 64,
+                     entry_first_offer[first], clock + CHECK_CLOCKS + 1));
+  endtask
+
+  function automatic bit armed_in_order(input int first, input int second);
+    return entry_taken[first] != NEVER && entry_taken[second] != NEVER && entry_taken[first] < entry_taken[second];
+  endfunction
+
+  // Z detects a burst early in its aperture, and the entries inside Z, some past the burst's bound and one
+  // rejected by the checks, are read again
+  task automatic detected_with_shadows();
+    int z;
+    int index;
+    int w;
+    int w2;
+    int inner[6];
+    logic [31:0] base;
+    base = fresh_start(300);
+    stage(base, 1300, 256, 0, 0, z);
+    plan_detection(z, base + 100);
+    stage_valid(base + 260, 100, 0, inner[0]);
+    stage_valid(base + 400, 100, 0, inner[1]);
+    stage(base + 410, 8, 1024, 12, 0, index);
+    stage_valid(base + 420, 30, 0, inner[2]);
+    stage_valid(base + 1050, 100, 0, inner[3]);
+    stage_valid(base + 1060, 40, 0, inner[4]);
+    stage_valid(base + 1160, 100, 0, inner[5]);
+    stage_valid(base + 1300, 50, 0, w);
+    stage_valid(base + 1400, 8, 0, w2);
+    commit();
+    wait_settled();
+
+    // the burst of 924 samples puts the bound at base + 1024
+    if (!entry_detected[z]) fail($sformatf("detection: slot %0d not detected", z % 64));
+    else expect_drop(inner[0], entry_resolved[z] + 1, BY_DETECTION, "detection");
+    if (!armed_in_order(inner[0], inner[1]) || !armed_in_order(inner[1], inner[3]) ||
+        !armed_in_order(inner[3], inner[5]) || !armed_in_order(inner[5], w))
+      fail($sformatf("detection: slots %0d, %0d, %0d, %0d and %0d armed in clocks %0d, %0d, %0d, %0d and %0d",
+                     inner[0] % 64, inner[1] % 64, inner[3] % 64, inner[5] % 64, w % 64, entry_taken[inner[0]],
+                     entry_taken[inner[1]], entry_taken[inner[3]], entry_taken[inner[5]], entry_taken[w]));
+    expect_passed_unarmed(inner[2]);
+    expect_passed_unarmed(inner[4]);
+    expect_armed(w2, "detection");
+  endtask
+
+  // a capture end resolves Z before its aperture's end, with entries inside Z on both sides of the capture end
+  task automatic capture_with_shadows();
+    int z;
+    int w;
+    int inner[3];
+    logic [31:0] base;
+    base = fresh_start(300);
+    stage_valid(base, 800, 0, z);
+    entry_capture[z] = 1;
+    entry_capture_search[z] = base + 150;
+    entry_capture_gap[z] = 200;
+    stage_valid(base + 180, 100, 0, inner[0]);
+    stage_valid(base + 300, 100, 0, inner[1]);
+    stage_valid(base + 320, 40, 0, inner[2]);
+    stage_valid(base + 800, 20, 0, w);
+    commit();
+    wait_settled();
+
+    // the capture's last sample is base + 210
+    if (!entry_by_capture[z]) fail($sformatf("capture end: slot %0d not resolved by the capture end", z % 64));
+    else expect_drop(inner[0], entry_resolved[z] + 1, BY_CAPTURE, "capture end");
+    if (!armed_in_order(inner[0], inner[1]) || !armed_in_order(inner[1], w))
+      fail($sformatf("capture end: slots %0d, %0d and %0d armed in clocks %0d, %0d and %0d", inner[0] % 64,
+                     inner[1] % 64, w % 64, entry_taken[inner[0]], entry_taken[inner[1]], entry_taken[w]));
+    if (!reported_as(inner[0], ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+      fail($sformatf("capture end: slot %0d reported with outcome %0d reason %0d, not detected expected",
+                     inner[0] % 64, entry_outcome[inner[0]], entry_reported_reason[inner[0]]));
+    expect_passed_unarmed(inner[2]);
+  endtask
+
+  // W turns late at the result of Z, with two entries inside it, one late as well and one that starts after the search
+  task automatic late_with_shadows();
+    int z;
+    int w;
+    int w2;
+    int inner[2];
+    logic [31:0] base;
+    base = ahead(1000);
+    stage_valid(base, 64, 20, z);
+    entry_end_search[z] = base + 150;
+    stage_valid(base + 100, 150, 5, w);
+    stage_valid(base + 110, 20, 5, inner[0]);
+    stage_valid(base + 160, 80, 6, inner[1]);
+    stage_valid(base + 400, 8, 5, w2);
+    plan_time = base + 400;
+    commit();
+    wait_settled();
+
+    if (!reported_as(w, ERH_OUTCOME_REJECTED, ERH_REASON_LATE) || entry_gone[w] != entry_resolved[z] + 1)
+      fail($sformatf("late head: slot %0d reported with outcome %0d reason %0d, rejected as late in clock %0d expected",
+                     w % 64, entry_outcome[w], entry_reported_reason[w], entry_resolved[z] + 1));
+    if (entry_drop_cause[inner[0]] != BY_LATE || entry_dropped_at[inner[0]] != entry_resolved[z] + 1)
+      fail($sformatf("late head: slot %0d dropped in clock %0d for cause %0d, expected in clock %0d with the late rejection",
+                     inner[0] % 64, entry_dropped_at[inner[0]], entry_drop_cause[inner[0]], entry_resolved[z] + 1));
+    else if (entry_read[inner[0]] < entry_resolved[z] + 2 || entry_read[inner[0]] > entry_resolved[z] + 3)
+      fail($sformatf("late head: slot %0d read again in clock %0d, expected in clock %0d or %0d", inner[0] % 64,
+                     entry_read[inner[0]], entry_resolved[z] + 2, entry_resolved[z] + 3));
+    else $display("late head: slot %0d read again %0d clocks after the late rejection of slot %0d", inner[0] % 64,
+                  entry_read[inner[0]] - entry_gone[w], w % 64);
+    if (!reported_as(inner[0], ERH_OUTCOME_REJECTED, ERH_REASON_LATE))
+      fail($sformatf("late head: slot %0d reported with outcome %0d reason %0d, rejected as late expected",
+                     inner[0] % 64, entry_outcome[inner[0]], entry_reported_reason[inner[0]]));
+    expect_armed(inner[1], "late head");
+    expect_armed(w2, "late head");
+  endtask
+
+  // ENABLE falls while Z is armed with entries inside it, Z's result comes while ENABLE is 0, and ENABLE returns.
+  // Variant 1 detects at the end of Z with the bound beyond the search, variant 2 detects early in Z, and
+  // variant 3 resolves Z as not detected and ENABLE returns past its bound.
+  task automatic enable_with_shadows(input int variant);
+    int z;
+    int w;
+    int w2;
+    int inner[2];
+    logic [31:0] base;
+    base = fresh_start(250);
+    stage(base, 300, 256, 0, 0, z);
+    if (variant == 1) plan_detection(z, base + 250);
+    if (variant == 2) plan_detection(z, base + 20);
+    stage_valid(base + 150, 100, 0, inner[0]);
+    stage_valid(base + 260, 40, 0, inner[1]);
+    stage_valid(base + 400, 20, 0, w);
+    stage_valid(base + 600, 8, 0, w2);
+    commit();
+    wait_taken(z);
+    wait_search(base + (variant == 2 ? 100 : 200));
+    set_enable(0);
+    while (entry_resolved[z] == NEVER) @(posedge clk);
+    wait_search(base + (variant == 2 ? 200 : 320));
+    set_enable(1);
+    wait_settled();
+
+    case (variant)
+      1: begin
+        foreach (inner[n]) begin
+          expect_passed_unarmed(inner[n]);
+          if (entry_gone[inner[n]] != enable_on)
+            fail($sformatf("ENABLE variant 1: slot %0d resolved in clock %0d, expected in clock %0d when ENABLE was set",
+                           inner[n] % 64, entry_gone[inner[n]], enable_on));
+        end
+        if (entry_taken[w] != enable_on + 1)
+          fail($sformatf("ENABLE variant 1: slot %0d armed in clock %0d, expected in clock %0d", w % 64, entry_taken[w],
+                         enable_on + 1));
+      end
+      2: begin
+        expect_drop(inner[0], enable_on, BY_DETECTION, "ENABLE variant 2");
+        if (!armed_in_order(inner[0], inner[1]) || !armed_in_order(inner[1], w))
+          fail($sformatf("ENABLE variant 2: slots %0d, %0d and %0d armed in clocks %0d, %0d and %0d", inner[0] % 64,
+                         inner[1] % 64, w % 64, entry_taken[inner[0]], entry_taken[inner[1]], entry_taken[w]));
+      end
+      default: begin
+        if (entry_drop_cause[inner[0]] != BY_RESULT || entry_dropped_at[inner[0]] != enable_on)
+          fail($sformatf("ENABLE variant 3: slot %0d dropped in clock %0d for cause %0d, expected in clock %0d",
+                         inner[0] % 64, entry_dropped_at[inner[0]], entry_drop_cause[inner[0]], enable_on));
+        foreach (inner[n])
+          if (!reported_as(inner[n], ERH_OUTCOME_REJECTED, ERH_REASON_LATE))
+            fail($sformatf("ENABLE variant 3: slot %0d reported with outcome %0d reason %0d, rejected as late expected",
+                           inner[n] % 64, entry_outcome[inner[n]], entry_reported_reason[inner[n]]));
+        expect_armed(w, "ENABLE variant 3");
+      end
+    endcase
+    expect_armed(w2, $sformatf("ENABLE variant %0d", variant));
+  endtask
+
+  // an entry rejected by the checks lies behind Z when the entries after Z are dropped, and must never be armed
+  // nor reported twice. In variant 0 Z leaves early and the rejected entry starts after the search. In variant 1
+  // the search passes Z's bound and the entry inside Z is rejected as late once read again, after which the
+  // entry that next takes the rejected one's slot must be reported as armed. The reports leave at once, or
+  // wait until the entries have been read again.
+  task automatic rejected_read_again(input int variant, input bit hold_reports);
+    int z;
+    int x;
+    int held_in;
+    int w;
+    int index;
+    logic [31:0] base;
+    base = ahead(1000);
+    stage_valid(base, 100, 20, z);
+    if (variant == 0) begin
+      entry_end_search[z] = base + 50;
+      stage(base + 60, 4, 1024, 12, 5, x);
+      stage_valid(base + 70, 8, 5, held_in);
+    end else begin
+      entry_end_search[z] = base + 130;
+      stage_valid(base - 10, 1, 5, x);
+      stage_valid(base + 20, 8, 5, held_in);
+    end
+    stage_valid(base + 300, 50, 5, w);
+    plan_time = base + 300;
+
+    output_on = !hold_reports;
+    output_fast = !hold_reports;
+    commit();
+    while (entry_resolved[z] == NEVER) @(posedge clk);
+    repeat (20) @(posedge clk);
+    output_on = 1;
+    wait_settled();
+
+    if (entry_drop_cause[held_in] == 0) fail($sformatf("rejected read again: slot %0d never dropped", held_in % 64));
+    if (entry_taken[x] != NEVER)
+      fail($sformatf("rejected read again: slot %0d, rejected by check %0d, armed in clock %0d", x % 64, entry_reason[x],
+                     entry_taken[x]));
+    if (variant == 0) expect_armed(held_in, "rejected read again");
+    else if (!reported_as(held_in, ERH_OUTCOME_REJECTED, ERH_REASON_LATE))
+      fail($sformatf("rejected read again: slot %0d reported with outcome %0d reason %0d, rejected as late expected",
+                     held_in % 64, entry_outcome[held_in], entry_reported_reason[held_in]));
+    expect_armed(w, "rejected read again");
+
+    // the ring goes round once, committed in groups so that the slot is owned again before its report is due
+    output_fast = variant == 1 && !hold_reports;
+    if (variant == 1) begin
+      while (staged <= x + 64) begin
+        stage_valid(ahead(100), 4, 5, index);
+        if (staged % 8 == 0) commit();
+      end
+      commit();
+      wait_settled();
+      output_fast = 0;
+      if (!reported_as(x + 64, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+        fail($sformatf("rejected read again: slot %0d, committed again after the rejection, reported with outcome %0d reason %0d, not detected expected",
+                       x % 64, entry_outcome[x + 64], entry_reported_reason[x + 64]));
+    end
+  endtask
+
+  // the search passes the end of the armed Z before its result, as while a detection at its last candidate is
+  // resolved, and two entries inside Z, the second ending later, finish their checks in consecutive clocks
+  task automatic shadowed_on_arrival();
+    int z;
+    int first;
+    int second;
+    int index;
+    logic [31:0] base;
+    base = ahead(1000);
+    stage_valid(base, 100, 300, z);
+    entry_mid_after[z] = 5;
+    entry_mid_search[z] = base + 120;
+    commit();
+    wait_taken(z);
+    repeat (10) @(posedge clk);
+    stage_valid(base + 10, 20, 5, first);
+    stage_valid(base + 20, 40, 5, second);
+    for (int n = 0; n < 3; n++) stage_valid(base + 300 + 100 * n, 8, 5, index);
+    plan_time = base + 500;
+    commit();
+    wait_settled();
+
+    expect_passed_unarmed(first);
+    expect_passed_unarmed(second);
+    if (entry_follows[second] != z || entry_gone[second] != entry_read[second] + CHECK_CLOCKS)
+      fail($sformatf("shadowed on arrival: slot %0d not resolved with slot %0d in the fifth clock after its read",
+                     second % 64, z % 64));
+  endtask
+
+  // entries across the end of Z with rising ends, whose apertures the search passes while they wait, either
+  // while Z is held or at its result with the bound beyond the search, and the entry behind them offered next
+  task automatic passed_while_waiting(input bit at_result, input int run);
+    int z;
+    int after;
+    int across[3];
+    logic [31:0] base;
+    base = ahead(1000);
+    stage_valid(base, 64, 30, z);
+    for (int n = 0; n < run; n++) stage_valid(base + 10 + n, 60 + 10 * n, 5, across[n]);
+    stage_valid(base + 200, 8, 5, after);
+    entry_end_search[z] = base + 100;
+    if (at_result) entry_end_bound[z] = base + 150;
+    else begin
+      entry_mid_after[z] = 10;
+      entry_mid_search[z] = base + 100;
+    end
+    plan_time = base + 200;
+    commit();
+    wait_settled();
+
+    for (int n = 0; n < run; n++) begin
+      expect_passed_unarmed(across[n]);
+      if (entry_gone[across[n]] != entry_gone[across[0]])
+        fail($sformatf("slots %0d and %0d resolved as passed in clocks %0d and %0d, one clock expected", across[0] % 64,
+                       across[n] % 64, entry_gone[across[0]], entry_gone[across[n]]));
+    end
+    if (run < 3 && entry_first_offer[after] != entry_gone[across[0]] + 1)
+      fail($sformatf("slot %0d first offered in clock %0d, expected in clock %0d after the entries ahead were resolved",
+                     after % 64, entry_first_offer[after], entry_gone[across[0]] + 1));
+    expect_armed(after, "passed while waiting");
+  endtask
+
   task automatic nested_entries();
+    int counts[4] = '{3, 6, 12, 30};
     logic [31:0] base;
     base = ahead(200);
     start_stream(base, base, 1);
-    edge_chain(2, 1, 0, 0, 1);
-    edge_chain(2, 0, 0, 0, 1);
-    edge_chain(2, 1, 1, 0, 1);
-    edge_chain(1, 0, 0, 0, 1);
-    edge_chain(3, 2, 1, 0, 0);
-    edge_chain(3, 1, 1, 1, 0);
+    edge_chain(2, 1, 0, 0);
+    edge_chain(2, 0, 0, 0);
+    edge_chain(2, 1, 1, 0);
+    edge_chain(1, 0, 0, 0);
+    edge_chain(3, 2, 1, 0);
+    edge_chain(3, 1, 1, 1);
+    for (int n = 1; n < 4; n++) edge_nested(counts[n], 0, 0);
+    edge_nested(6, 0, 1);
+    foreach (counts[n]) edge_nested(counts[n], 4, 0);
+    nested_in_waiting(4);
+    nested_in_waiting(12);
     nested_out_of_order();
     nested_enable(0);
     nested_enable(1);
+    detected_with_shadows();
+    capture_with_shadows();
+    for (int variant = 1; variant <= 3; variant++) enable_with_shadows(variant);
     stop_stream();
     passed_at_checks();
+    late_with_shadows();
+    for (int n = 0; n < 4; n++) rejected_read_again(n % 2, n >= 2);
+    shadowed_on_arrival();
+    for (int n = 0; n < 6; n++) passed_while_waiting(n % 2 == 1, n < 4 ? 2 : 3);
   endtask
 
   task automatic reset_with_entries();
@@ -1573,6 +2455,43 @@ module tb_plan_arming #(
             n++;
             made++;
           end
+        end else if (kind >= 66 && kind < 80 && previous >= batch_first && previous == staged - 1 && !previous_late &&
+                     n + 1 < batch && made + 1 < count) begin
+          // entries across the end of the previous one, with rising ends and now and then one inside each, which
+          // the search passes before they are armed, while the previous one is held or at its result with its
+          // bound beyond the search
+          logic [31:0] last;
+          last = aperture_end(previous);
+          for (int run = $urandom_range(1, 6) / 2 + 1; run > 0 && n < batch && made < count; run--) begin
+            logic [31:0] start;
+            start = reference_start + $urandom_range(1, 4);
+            last = last + $urandom_range(1, 20);
+            if (!later(last, start)) last = start + 1;
+            stage_valid(start, last - start, hold, index);
+            if (last - start >= 3 && n + 1 < batch && made + 1 < count && $urandom_range(0, 1) == 0) begin
+              stage_valid(start + 1, $urandom_range(1, last - start - 1), hold, index);
+              n++;
+              made++;
+            end
+            n++;
+            made++;
+          end
+          n--;
+          made--;
+          if (entry_hold[previous] > 1 && $urandom_range(0, 1) == 0) begin
+            entry_mid_after[previous] = $urandom_range(1, entry_hold[previous] - 1);
+            entry_mid_search[previous] = last + $urandom_range(0, 10);
+            entry_end_search[previous] = entry_mid_search[previous];
+          end else begin
+            entry_end_search[previous] = last + $urandom_range(0, 10);
+            entry_end_bound[previous] = entry_end_search[previous] + $urandom_range(0, 200);
+          end
+          search = entry_end_search[previous];
+          previous = -1;
+          previous_late = 0;
+          late_open = 0;
+          outer = -1;
+          nested = 0;
         end else if (kind >= 60 && kind < 66 && outer >= 0 && nested > 0) begin
           stage_valid(aperture_end(outer), $urandom_range(1, 64), hold, index);
           if (later(entry_end_search[index], search)) search = entry_end_search[index];
@@ -1659,7 +2578,8 @@ module tb_plan_arming #(
             made++;
           end
         end else if (kind < 62 && outer >= 0 && nested > 0) begin
-          stage_valid(aperture_end(outer), $urandom_range(1, 24), 0, index);
+          stage_valid(aperture_end(outer), $urandom_range(0, 2) == 0 ? $urandom_range(1, 3) : $urandom_range(1, 24), 0,
+                      index);
           outer = entry_length[index] >= 3 ? index : -1;
           nested = 0;
           cursor = aperture_end(index);
@@ -1667,7 +2587,24 @@ module tb_plan_arming #(
           logic [31:0] start;
           start = cursor + $urandom_range(0, 12);
           if (reference_valid && !later(start, reference_start)) start = reference_start + 1;
-          stage_valid(start, $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : $urandom_range(5, 40), 0, index);
+
+          // a detection that no earlier bound hides puts the bound a short burst beyond its UW, and its result
+          // comes four samples after its last candidate, past the end of the short entries that may follow it
+          if (beyond_bounds(start) && later(start, det_search_time + 40) && $urandom_range(0, 1) == 0) begin
+            stage(start, $urandom_range(5, 40), 256, $urandom_range(9, 11), 0, index);
+            plan_detection(index, start + $urandom_range(0, entry_length[index] - 1));
+            if (n + 1 < batch && made + 1 < count) begin
+              logic [31:0] last;
+              last = aperture_end(index);
+              for (int run = $urandom_range(1, 3); run > 0 && n + 1 < batch && made + 1 < count; run--) begin
+                last = last + 1;
+                stage_valid(reference_start + 1, last - reference_start - 1, 0, index);
+                n++;
+                made++;
+              end
+            end
+          end else
+            stage_valid(start, $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : $urandom_range(5, 40), 0, index);
           outer = entry_length[index] >= 3 ? index : -1;
           nested = 0;
           cursor = aperture_end(index);
@@ -1687,19 +2624,140 @@ module tb_plan_arming #(
     stream = 0;
   endtask
 
+  task automatic stage_rejected(input logic [31:0] start, output int index);
+    case ($urandom_range(0, MAX_K < 6144 ? 5 : 4))
+      0: stage(start, 16, valid_size(), $urandom_range(12, 15), 0, index);
+      1: stage(start, 16, 256 + 64 * $urandom_range(0, 3) + 1, 1, 0, index);
+      2: stage(start, 0, valid_size(), 3, 0, index);
+      3: stage(start, $urandom_range(2049, 65535), valid_size(), 4, 0, index);
+      4: stage_valid(reference_start, 8, 0, index);
+      default: stage(start, 16, block_size($urandom_range(16, 31)), 5, 0, index);
+    endcase
+  endtask
+
+  // chains of apertures end to end, with up to 40 entries nested in each, rejections among them and detections
+  // early or late in the outer apertures, each chain committed at once a safe distance ahead of the search
+  task automatic random_nested(input int count);
+    logic [31:0] origin;
+    int made;
+    origin = seed % 2 == 1 ? 32'h00c0_0000 : 32'hffff_f000;
+    do_reset();
+    start_stream(origin, origin, 0);
+    set_enable(1);
+    made = 0;
+    while (made < count) begin
+      int outers;
+      int inner[4];
+      int rejects[4];
+      int length[4];
+      int outer_of[5];
+      int detection[4];
+      int nested_first[4];
+      int nested_last[4];
+      int total;
+      bit detected_ahead;
+      logic [31:0] cursor;
+      outers = $urandom_range(1, 3);
+      total = 1;
+      for (int k = 0; k < outers; k++) begin
+        case ($urandom_range(0, 3))
+          0: inner[k] = $urandom_range(0, 4);
+          1: inner[k] = $urandom_range(5, 15);
+          default: inner[k] = $urandom_range(16, 40);
+        endcase
+        rejects[k] = $urandom_range(0, 2) == 0 ? $urandom_range(1, 4) : 0;
+        if (total + inner[k] + rejects[k] + 1 > 58) inner[k] = latest_of(0, 58 - total - rejects[k] - 1);
+        length[k] = inner[k] + rejects[k] + $urandom_range(3, 80);
+        case ($urandom_range(0, 7))
+          0, 1: detection[k] = 0;
+          2: detection[k] = 1;
+          default: detection[k] = 2;
+        endcase
+        if (detection[k] == 0) length[k] += 150;
+        total += inner[k] + rejects[k] + 1;
+      end
+      wait_settled();
+      cursor = fresh_start(260 + 6 * total);
+
+      for (int k = 0; k < outers; k++) begin
+        int index;
+        int made_rejects;
+        logic [31:0] e;
+        logic [31:0] start;
+        logic [31:0] last;
+        // a detected outer entry carries one of the shortest bursts, 294 to 326 samples
+        e = cursor + length[k];
+        if (detection[k] < 2) stage(cursor, length[k], 256, $urandom_range(9, 11), 0, outer_of[k]);
+        else stage_valid(cursor, length[k], 0, outer_of[k]);
+        if (detection[k] == 0) plan_detection(outer_of[k], cursor + $urandom_range(0, length[k] - QUIET_RUN - 10));
+        if (detection[k] == 1) plan_detection(outer_of[k], e - $urandom_range(1, 3));
+        made_rejects = 0;
+        nested_first[k] = staged;
+        for (int n = 0; n < inner[k]; n++) begin
+          while (made_rejects < rejects[k] && (made_rejects + 1) * inner[k] <= n * (rejects[k] + 1)) begin
+            stage_rejected(cursor + 1 + n, index);
+            made_rejects++;
+          end
+          start = cursor + 1 + 32'(n * (length[k] - 2) / inner[k]);
+          if ($urandom_range(0, 9) < 6) begin
+            last = e - $urandom_range(0, 2);
+            if (!later(last, start)) last = start + 1;
+          end else last = start + $urandom_range(1, e - start);
+          stage_valid(start, last - start, 0, index);
+        end
+        while (made_rejects < rejects[k]) begin
+          stage_rejected(e - 1, index);
+          made_rejects++;
+        end
+        nested_last[k] = staged;
+        cursor = e;
+      end
+      stage_valid(cursor, $urandom_range(1, 40), 0, outer_of[outers]);
+
+      // an entry at the end of an outer aperture is claimed unless a detection lies ahead of it
+      detected_ahead = 0;
+      for (int k = 0; k < outers; k++) begin
+        detected_ahead |= entry_detect[outer_of[k]];
+        if (!detected_ahead) claim(outer_of[k + 1]);
+      end
+      commit();
+      for (int n = 0; n < claim_count; n++)
+        if (later(det_search_time + 192, entry_start[claims[n]]))
+          fail($sformatf("random nested chain: slot %0d committed %0d samples before its START", claims[n] % 64,
+                         entry_start[claims[n]] - det_search_time));
+      wait_settled();
+
+      for (int n = 0; n < claim_count; n++) check_claim(claims[n], "random nested chain");
+      claim_count = 0;
+      detected_ahead = 0;
+      for (int k = 0; k < outers; k++) begin
+        detected_ahead |= entry_left_early[outer_of[k]];
+        if (!detected_ahead)
+          for (int index = nested_first[k]; index < nested_last[k]; index++)
+            if (entry_reason[index] == 0) expect_passed_unarmed(index);
+      end
+      made += total;
+    end
+    wait_settled();
+    stream = 0;
+  endtask
+
   // what each random phase produced
-  int phase_counts[2][4];
-  int phase_from[4];
-  string phase_names[2] = '{"random traffic", "random stream traffic"};
+  int phase_counts[3][8];
+  int phase_from[8];
+  string phase_names[3] = '{"random traffic", "random stream traffic", "random nested chains"};
 
   task automatic random_phase(input int phase);
-    int now[4];
-    now = '{retired_armed, retired_open, several_clocks, late_passed};
+    int now[8];
+    now = '{retired_armed, retired_open, several_clocks, late_passed, shadowed, drops, early_detections, claims_met};
     if (phase > 0) begin
-      for (int n = 0; n < 4; n++) phase_counts[phase - 1][n] = now[n] - phase_from[n];
+      for (int n = 0; n < 8; n++) phase_counts[phase - 1][n] = now[n] - phase_from[n];
       $display("%s: %0d entries resolved as passed with an entry armed, %0d with none armed, %0d clocks with two or more, %0d late rejections of passed entries",
                phase_names[phase - 1], phase_counts[phase - 1][0], phase_counts[phase - 1][1],
                phase_counts[phase - 1][2], phase_counts[phase - 1][3]);
+      $display("%s: %0d entries shadowed, %0d drops, %0d detections before the aperture's end, %0d entries offered in time at an aperture's end",
+               phase_names[phase - 1], phase_counts[phase - 1][4], phase_counts[phase - 1][5],
+               phase_counts[phase - 1][6], phase_counts[phase - 1][7]);
     end
     phase_from = now;
   endtask
@@ -1734,6 +2792,8 @@ module tb_plan_arming #(
       random_phase(1);
       random_stream(STREAM_ENTRIES);
       random_phase(2);
+      random_nested(NESTED_ENTRIES);
+      random_phase(3);
     end
 
     $display("%0d reads for the checks, %0d clocks without a read excused by a host write or an occupancy read",
@@ -1756,6 +2816,18 @@ module tb_plan_arming #(
     $display("%0d clocks resolving two or more", several_clocks);
     $display("%0d late rejections of entries whose aperture had passed, %0d offers required in the clock after a resolution",
              late_passed, required_after_retire);
+    $display("%0d entries shadowed, resolved %0d with the armed entry, %0d with a waiting entry, %0d after the entry they follow left",
+             shadowed, shadows_armed, shadows_waiting, shadows_left);
+    $display("%0d offers required in the clock after the entries shadowed by the armed entry were resolved",
+             required_after_shadows);
+    $display("%0d drops, %0d after a detection, %0d after a capture end, %0d after a late rejection, %0d after another result",
+             drops, drop_causes[BY_DETECTION], drop_causes[BY_CAPTURE], drop_causes[BY_LATE], drop_causes[BY_RESULT]);
+    $display("%0d entries dropped, %0d reads of entries read before, %0d rejected or resolved entries passed over, %0d reads of the old checks after a drop",
+             dropped_entries, reread_entries, passed_over, stale_reads);
+    $display("%0d offers required in the sixth clock after a drop, %0d entries read again offered before their first candidate",
+             required_after_drop, rereads_in_time);
+    $display("%0d detections, %0d before the aperture's end, %0d capture ends, %0d entries offered in time at an aperture's end",
+             detections, early_detections, captures, claims_met);
     if (enable_held) begin
       if (held_late_takes < 1) fail("no entry held over the clear of ENABLE was armed after turning late");
       if (late_rejections < 1) fail("no late rejection after ENABLE returned");
@@ -1776,6 +2848,26 @@ module tb_plan_arming #(
       if (retired_place[3] < 1) fail("no entry resolved as passed at place 3");
       if (required_after_retire < 10) fail($sformatf("only %0d offers required after a resolution as passed",
                                                      required_after_retire));
+      if (shadows_armed < 5) fail($sformatf("only %0d entries resolved with the armed entry they follow", shadows_armed));
+      if (shadows_waiting < 3) fail($sformatf("only %0d entries resolved with the waiting entry they follow",
+                                              shadows_waiting));
+      if (shadows_left < 2) fail($sformatf("only %0d entries resolved after the entry they follow left", shadows_left));
+      if (required_after_shadows < 20) fail($sformatf("only %0d offers required after the resolution of shadowed entries",
+                                                      required_after_shadows));
+      if (drop_causes[BY_DETECTION] < 3) fail($sformatf("only %0d drops after a detection", drop_causes[BY_DETECTION]));
+      if (drop_causes[BY_CAPTURE] < 1) fail("no drop after a capture end");
+      if (drop_causes[BY_LATE] < 1) fail("no drop after a late rejection");
+      if (drop_causes[BY_RESULT] < 2) fail($sformatf("only %0d drops after a result with ENABLE 0 or the bound passed",
+                                                     drop_causes[BY_RESULT]));
+      if (required_after_drop < 3) fail($sformatf("only %0d offers required in the sixth clock after a drop",
+                                                  required_after_drop));
+      if (rereads_in_time < 5) fail($sformatf("only %0d entries read again after an early result offered",
+                                              rereads_in_time));
+      if (phase_counts[2][4] < 100) fail($sformatf("%s: only %0d entries shadowed", phase_names[2], phase_counts[2][4]));
+      if (phase_counts[2][6] < 2) fail($sformatf("%s: only %0d detections before the aperture's end", phase_names[2],
+                                                 phase_counts[2][6]));
+      if (phase_counts[2][7] < 5) fail($sformatf("%s: only %0d entries offered in time at an aperture's end",
+                                                 phase_names[2], phase_counts[2][7]));
       for (int phase = 0; phase < 2; phase++) begin
         if (phase_counts[phase][0] < 3)
           fail($sformatf("%s: only %0d entries resolved as passed with an entry armed", phase_names[phase],

@@ -623,8 +623,8 @@ until it is taken, turns late or is resolved because its aperture has passed.
 A passed entry waits from the fifth clock after its read, and an entry counts
 as armed from the clock after the detector takes it to the clock in which its
 result reaches the plan (``det_res_valid``). While entries shadowed by the
-armed entry are not resolved, the first waiting entry is neither offered nor
-rejected as late.
+entry last taken or rejected as late are neither resolved nor dropped, the
+first waiting entry is neither offered nor rejected as late.
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
@@ -645,12 +645,13 @@ The armed entry can leave before its aperture has passed: it detects a burst,
 a capture end resolves it, or it is resolved while ENABLE is 0. An entry
 rejected as late at the head leaves in the same way. The entries shadowed by
 such an entry are then read again, together with the waiting entries and those
-under check. In the first clock with ENABLE 1 and no entry armed in which they
-cannot be resolved, the plan drops all of them and reads again from the entry
-after the one that left. An entry read again that passed its checks before is
-not checked again, and one already resolved is passed over, so the reads take
-one clock per entry and the first entry read again is offered from the sixth
-clock after the drop. A detection before the aperture's end is declared 128
+under check. From the clock after it leaves, in the first clock with ENABLE 1
+and no entry armed in which they cannot be resolved, the plan drops all of
+them and reads again from the entry after the one that left. An entry read
+again that passed its checks before is not checked again, and one already
+resolved takes its read and is passed over, so the reads take one clock per
+entry and the first entry read again is offered from the sixth clock after the
+drop. A detection before the aperture's end is declared 128
 candidates after its UW at the earliest, its bound lies at least 294 samples
 beyond the UW, and after a capture end the search waits for the samples of the
 next capture, so after either the entries read again are offered before their
@@ -659,16 +660,17 @@ entry read again whose START the search time is about to reach can miss the
 candidates of its first two samples.
 
 The detector can therefore arm the next entry in the clock after the current
-entry resolves, and no candidate is lost however short the current aperture
-is and whatever entries nested inside earlier apertures lie ahead, within one
-limit of the checks. In a run of apertures of one sample each, the checks keep
-ahead of the detector while at most one rejected entry lies between
-consecutive entries of the run and no entry word is written while the run is
-checked. An entry that starts where an earlier aperture ends, at sample
-``e``, with no entry between the two covering ``e``, is offered before
-candidate ``e`` arrives, because the entries between the two are shadowed or
-resolved and keep no place. They are resolved at the latest in the second
-clock after candidate ``e - 1``.
+entry resolves, or in the second clock after it when entries that the current
+entry shadows are resolved with its result, and no candidate is lost however
+short the current aperture is and whatever entries nested inside earlier
+apertures lie ahead, within one limit of the checks. In a run of apertures of
+one sample each, the checks keep ahead of the detector while at most one
+rejected entry lies between consecutive entries of the run and no entry word
+is written while the run is checked. An entry that starts where an earlier
+aperture ends, at sample ``e``, with no entry between the two covering ``e``,
+is offered before candidate ``e`` arrives, because the entries between the two
+are shadowed or resolved and keep no place. They are resolved at the latest in
+the second clock after candidate ``e - 1``.
 
 The late rejection of the first waiting entry waits until the armed entry has
 resolved and its new bound is in force, and is made in the clock after the

@@ -1458,8 +1458,8 @@ of that reading.
        group is cleared and is never resolved, so its report holds every
        later report back.
      - major
-     - An entry is not shadowed by the armed entry in that clock. It is
-       queued and resolved in the next clock by the passed-aperture rule.
+     - Such an entry is resolved in that clock with the others (finding
+       102).
      - ``plan_arming``, ring checker (every shadowed entry belongs to a
        live group).
    * - 98
@@ -1488,3 +1488,36 @@ of that reading.
      - minor
      - The end of the earlier reads is kept while entries are read again.
      - ``plan_arming`` (random chains with detections).
+
+The RTL of the change was then run against the plan arming bench, brought up
+to the new text by an engineer who read the specification and not the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 101
+     - Z (START b, APLEN 100) is armed, X (b + 60, 4, MODCOD 12) is rejected
+       and S (b + 70, 8) is shadowed by Z. Z is resolved early, the reports
+       of Z and X leave, and the drop reads X again. Its resolved flag was
+       cleared with its report, so X passed, was offered with MODCOD 12 and
+       armed, and its slot later carried a second record.
+     - critical
+     - An entry read again whose report has left, or that is resolved, is
+       passed over. It stops counting in the third clock after its read, as
+       a rejected entry does.
+     - ``plan_arming`` (the directed case of a rejected entry between the
+       armed and the shadowed entries, and random traffic with drops).
+   * - 102
+     - An entry shadowed by the armed entry in the clock in which the entries
+       that entry shadows were resolved was queued instead (finding 97) and
+       counted one clock longer, so the next read came a clock late.
+     - minor
+     - Such an entry is resolved in that clock with the others.
+     - ``plan_arming`` (two entries inside Z finishing their checks in
+       consecutive clocks after the search time has passed Z's end).

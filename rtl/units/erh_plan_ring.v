@@ -332,6 +332,7 @@ module erh_plan_ring #(
   reg [ERH_REASON_WIDTH-1:0] val_reason_s3;
   reg [ERH_BLEN_WIDTH-1:0] val_burst_len_s3;
 
+  reg val_redo_open_s2;
   reg val_redo_open_s3;
   reg [PW-1:0] checked_ptr;
   reg [PW-1:0] redo_ptr;
@@ -385,8 +386,8 @@ module erh_plan_ring #(
   wire val_take = val_rd_grant;
   wire val_failed_s2 = val_modcod_bad_s2 | val_size_unlisted_s2 | val_size_above_s2 | val_aplen_zero_s2 |
       val_aplen_long_s2 | val_order_bad_s2;
-  wire [ERH_SLOT_WIDTH-1:0] val_slot_s2 = val_ptr_s2[ERH_SLOT_WIDTH-1:0];
-  wire val_redo_open_s2 = ~rec_resolved[val_slot_s2] & ((val_ptr_s2 - cons) >= (release_ptr - cons));
+  wire [ERH_SLOT_WIDTH-1:0] val_slot_s1 = val_ptr_s1[ERH_SLOT_WIDTH-1:0];
+  wire val_redo_open_s1 = ~rec_resolved[val_slot_s1] & ((val_ptr_s1 - cons) >= (release_ptr - cons));
   wire val_pass_s2 = val_s2 & (val_redo_s2 ? val_redo_open_s2 : ~val_failed_s2);
   wire val_first_pass_s2 = val_s2 & ~val_redo_s2 & ~val_failed_s2;
   wire val_pass_s3 = val_s3 & (val_redo_s3 ? val_redo_open_s3 : (val_reason_s3 == ERH_REASON_NONE));
@@ -421,6 +422,7 @@ module erh_plan_ring #(
       val_redo_s1 <= 1'b0;
       val_redo_s2 <= 1'b0;
       val_redo_s3 <= 1'b0;
+      val_redo_open_s2 <= 1'b0;
       val_redo_open_s3 <= 1'b0;
       val_ptr_s0 <= {PW{1'b0}};
       val_ptr_s1 <= {PW{1'b0}};
@@ -493,6 +495,7 @@ module erh_plan_ring #(
       if (val_s1) begin
         val_ptr_s2 <= val_ptr_s1;
         val_redo_s2 <= val_redo_s1;
+        val_redo_open_s2 <= val_redo_open_s1;
         val_start_s2 <= val_start_s1;
         val_aplen_s2 <= val_aplen_s1;
         val_modcod_s2 <= val_modcod_s1;

@@ -1458,8 +1458,8 @@ of that reading.
        group is cleared and is never resolved, so its report holds every
        later report back.
      - major
-     - Such an entry is resolved in that clock with the others (finding
-       102).
+     - Such an entry takes no place and is resolved in the next clock
+       (finding 102).
      - ``plan_arming``, ring checker (every shadowed entry belongs to a
        live group).
    * - 98
@@ -1518,6 +1518,7 @@ to the new text by an engineer who read the specification and not the RTL.
        that entry shadows were resolved was queued instead (finding 97) and
        counted one clock longer, so the next read came a clock late.
      - minor
-     - Such an entry is resolved in that clock with the others.
+     - Such an entry takes no place and is resolved in the next clock,
+       which also keeps its aperture compare off the record writes.
      - ``plan_arming`` (two entries inside Z finishing their checks in
        consecutive clocks after the search time has passed Z's end).

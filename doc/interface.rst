@@ -627,8 +627,8 @@ entry last taken or rejected as late are neither resolved nor dropped, the
 first waiting entry is neither offered nor rejected as late.
 
 A waiting entry whose aperture has passed, because the search time is not
-before ``START + APLEN``, can no longer yield a candidate. The plan resolves it
-as not detected without arming it, in any clock in which ENABLE is 1, the
+before ``START + APLEN``, can no longer yield a candidate. The plan resolves
+it as not detected without arming it, in any clock in which ENABLE is 1, the
 search time of the previous clock is not before ``START + APLEN``, and either
 an entry is armed or the waiting entry is not late. The bound is not consulted
 while an entry is armed, because the waiting entry's aperture then lies inside
@@ -637,7 +637,8 @@ that meets this rule is resolved in the same clock, with the entries shadowed
 by it, and the entries behind it move up in ring order, so the first waiting
 entry whose aperture has not passed is offered in the next clock unless it is
 late. The entries shadowed by the armed entry are resolved by the same rule
-applied to the armed entry's ``START + APLEN``, all in one clock. The
+applied to the armed entry's ``START + APLEN``, all in one clock. An entry
+that the armed entry shadows in that clock is resolved in the next. The
 reports of resolved entries have outcome not detected with UW_TIME and METRIC
 zero. An entry whose aperture has passed therefore takes no detector time.
 

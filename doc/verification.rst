@@ -1767,37 +1767,38 @@ are listed in ``syn/runs.list``, and every unit of the block is the top of at
 least one run. The hard blocks and the runs that hold them are listed first,
 and the small units after them. Make starts the hard blocks first, but defers
 a run that waits for its hard blocks until it has started every other run. The
-cells are those of synthesis, memory macros and hard blocks included, as the
-run's own cell statistics count them:
+cells are those of synthesis in the call of ``make pnr`` of Measured figures,
+memory macros and hard blocks included, as the run's own cell statistics count
+them:
 
 ================= ===================== ================================== ====== ===================================================
 run               top                   parameters                         cells  note
 ================= ===================== ================================== ====== ===================================================
-``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          37,544 hard block of ``iter``
-``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,537 holds eight ``siso``
-``snr_calc``      ``erh_snr_calc``                                         13,335 hard block of ``snr``
-``snr_erase``     ``erh_snr_erase``                                        13,329 hard block of ``snr``
-``snr_known``     ``erh_snr_known``                                        6,965  hard block of ``snr``
-``snr``           ``erh_snr``                                              37,524 holds ``snr_calc``, ``snr_erase`` and ``snr_known``
-``sync_freq``     ``erh_sync_freq``                                        38,373 hard block of ``sync`` and ``sync_phase``
-``sync_timing``   ``erh_sync_timing``                                      13,886 hard block of ``sync``
-``sync``          ``erh_sync``                                             37,589 holds ``sync_timing`` and ``sync_freq``
-``sync_phase``    ``erh_sync_phase``                                       20,473 holds ``sync_freq``
-``detect_corr``   ``erh_detect_corr``                                      27,958 hard block of ``detect``
-``detect``        ``erh_detect``                                           17,576 holds ``detect_corr``
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 26,409
-``demap``         ``erh_demap``         LLR_WIDTH=6                        32,311
-``iter_stop``     ``erh_iter_stop``     ENGINES=8                          16,345
-``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,351
-``sync_release``  ``erh_sync_release``                                     7,873
-``detect_floor``  ``erh_detect_floor``                                     7,419
-``ingest``        ``erh_ingest``                                           3,066
-``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,891
-``detect_mf``     ``erh_detect_mf``                                        5,700
-``detect_search`` ``erh_detect_search``                                    4,281
-``sync_prepass``  ``erh_sync_prepass``                                     5,591
+``siso``          ``erh_siso``          LLR_WIDTH=6, LANE_MAX=768          37,411 hard block of ``iter``
+``iter``          ``erh_iter``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,610 holds eight ``siso``
+``snr_calc``      ``erh_snr_calc``                                         13,336 hard block of ``snr``
+``snr_erase``     ``erh_snr_erase``                                        13,319 hard block of ``snr``
+``snr_known``     ``erh_snr_known``                                        7,745  hard block of ``snr``
+``snr``           ``erh_snr``                                              37,336 holds ``snr_calc``, ``snr_erase`` and ``snr_known``
+``sync_freq``     ``erh_sync_freq``                                        37,815 hard block of ``sync`` and ``sync_phase``
+``sync_timing``   ``erh_sync_timing``                                      13,870 hard block of ``sync``
+``sync``          ``erh_sync``                                             37,726 holds ``sync_timing`` and ``sync_freq``
+``sync_phase``    ``erh_sync_phase``                                       20,517 holds ``sync_freq``
+``detect_corr``   ``erh_detect_corr``                                      27,988 hard block of ``detect``
+``detect``        ``erh_detect``                                           17,387 holds ``detect_corr``
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,459
+``demap``         ``erh_demap``         LLR_WIDTH=6                        32,329
+``iter_stop``     ``erh_iter_stop``     ENGINES=8                          16,348
+``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,358
+``sync_release``  ``erh_sync_release``                                     7,885
+``detect_floor``  ``erh_detect_floor``                                     7,427
+``ingest``        ``erh_ingest``                                           3,075
+``llrbuf``        ``erh_llrbuf``        ENGINES=8, MAX_K=6144, LLR_WIDTH=6 4,931
+``detect_mf``     ``erh_detect_mf``                                        5,702
+``detect_search`` ``erh_detect_search``                                    4,646
+``sync_prepass``  ``erh_sync_prepass``                                     5,637
 ``iter_cap``      ``erh_iter_cap``                                         584
-``qpp``           ``erh_qpp``           ENGINES=8, MAX_K=6144              804
+``qpp``           ``erh_qpp``           ENGINES=8, MAX_K=6144              808
 ``qpp_net_word``  ``erh_qpp_net``       ENGINES=8, WIDTH=9, INVERSE=1      589
 ``qpp_net_ext``   ``erh_qpp_net``       ENGINES=8, WIDTH=8, INVERSE=0      473
 ``qpp_net_llr``   ``erh_qpp_net``       ENGINES=8, WIDTH=6, INVERSE=0      435
@@ -1985,9 +1986,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one call of ``make pnr`` for the release commit
-(7d4785a), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+(c14b8cb), with three runs at a time (``PNR_JOBS=3``) and three threads each,
 on a shared 8-core machine on which simulations and proofs also ran. The
-call took 22 minutes, 19 of them for the layout runs. Each run records the
+call took 12 minutes, 10 of them for the layout runs. Each run records the
 commit it was started on with no uncommitted change. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are
 in picoseconds after extraction of the routed layout.
@@ -1995,34 +1996,34 @@ in picoseconds after extraction of the routed layout.
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          7d4785a 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
-``iter``          7d4785a 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
-``snr_calc``      7d4785a 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
-``snr_erase``     7d4785a 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
-``snr_known``     7d4785a 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
-``snr``           7d4785a 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
-``sync_freq``     7d4785a 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
-``sync_timing``   7d4785a 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
-``sync``          7d4785a 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
-``sync_phase``    7d4785a 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
-``detect_corr``   7d4785a 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
-``detect``        7d4785a 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
-``plan``          7d4785a 48,862  2      6,492      373.3    1223.4   73.4    5.7     0   0        pass
-``demap``         7d4785a 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
-``iter_stop``     7d4785a 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
-``out``           7d4785a 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
-``sync_release``  7d4785a 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
-``detect_floor``  7d4785a 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
-``ingest``        7d4785a 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
-``llrbuf``        7d4785a 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
-``detect_mf``     7d4785a 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
-``detect_search`` 7d4785a 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
-``sync_prepass``  7d4785a 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
-``iter_cap``      7d4785a 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
-``qpp``           7d4785a 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
-``qpp_net_word``  7d4785a 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
-``qpp_net_ext``   7d4785a 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
-``qpp_net_llr``   7d4785a 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
+``siso``          c14b8cb 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          c14b8cb 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      c14b8cb 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     c14b8cb 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     c14b8cb 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
+``snr``           c14b8cb 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
+``sync_freq``     c14b8cb 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   c14b8cb 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          c14b8cb 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    c14b8cb 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   c14b8cb 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        c14b8cb 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
+``plan``          c14b8cb 50,832  2      6,667      173.7    1122.1   68.8    5.5     0   0        pass
+``demap``         c14b8cb 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     c14b8cb 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           c14b8cb 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  c14b8cb 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  c14b8cb 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
+``ingest``        c14b8cb 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        c14b8cb 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     c14b8cb 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` c14b8cb 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  c14b8cb 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      c14b8cb 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           c14b8cb 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  c14b8cb 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   c14b8cb 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   c14b8cb 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``
@@ -2070,7 +2071,7 @@ block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
 ``make gate`` ran at the end of ``make pnr`` on the release commit. The
-default build synthesized to 609,359 cells, 142,763 of them registers. Both
+default build synthesized to 611,047 cells, 142,899 of them registers. Both
 runs passed. Every control output was known in all 414 judged clocks, and
 ``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
-took 86 s and the two simulations 83 s on the shared machine.
+took 71 s and the two simulations 53 s on the shared machine.

@@ -361,6 +361,8 @@ module erh_plan_ring #(
 
   // shadowed entries, each behind the queued or armed entry whose aperture ends no earlier
   reg [ERH_RING_DEPTH-1:0] shadow;
+  reg shadow_now_valid;
+  reg [ERH_SLOT_WIDTH-1:0] shadow_now_slot;
   reg [QUEUE_DEPTH-1:0] shadow_place;
   reg shadow_armed;
 
@@ -638,8 +640,6 @@ module erh_plan_ring #(
   reg tail_place_valid;
   reg [QUEUE_DEPTH-1:0] tail_place;
   reg tail_place_shadows;
-  reg [PW-1:0] stay_first_ptr;
-  reg stay_any;
   integer tail_source;
   integer tail_target;
 
@@ -656,14 +656,6 @@ module erh_plan_ring #(
         tail_place_shadows = place_shadows[tail_source];
       end
     end
-    stay_any = 1'b0;
-    stay_first_ptr = {PW{1'b0}};
-    for (tail_source = QUEUE_DEPTH - 1; tail_source >= 0; tail_source = tail_source - 1) begin
-      if (queue_stay[tail_source]) begin
-        stay_any = 1'b1;
-        stay_first_ptr = queue_ptr[tail_source*PW+:PW];
-      end
-    end
   end
 
   wire tail_armed = ~tail_place_valid & (arm_take | det_armed & ~det_res_valid);
@@ -671,7 +663,8 @@ module erh_plan_ring #(
   wire val_shadow_s3 = val_pass_s3 & ~rewind &
       (tail_place_valid ? tail_place_shadows : tail_armed & tail_armed_shadows);
 
-  // shadowed by the armed entry in the clock its shadowed entries are resolved, so resolved with them
+  // shadowed by the armed entry in the clock its shadowed entries are resolved, so resolved in the
+  // next clock, which keeps the aperture compare off the path of the record writes
   wire val_shadow_now_s3 = val_shadow_s3 & ~tail_place_valid & shadow_armed_resolve;
   wire val_shadow_keep_s3 = val_shadow_s3 & ~val_shadow_now_s3;
 
@@ -818,22 +811,45 @@ module erh_plan_ring #(
   assign ring_armed = det_armed;
 
   // shadowed entries resolved in this clock, all those ahead of the first entry that stays queued
+  // The ring compares are made against every place from registers, so that only the choice of the
+  // first staying place lies on the path from the search time.
   wire shadow_resolve = shadow_armed_resolve | (|queue_retire);
-  wire [PW-1:0] shadow_limit = stay_first_ptr - cons;
+  wire [QUEUE_DEPTH-1:0] stay_seen;
+  wire [QUEUE_DEPTH-1:0] stay_first = queue_stay & ~{stay_seen[QUEUE_DEPTH-2:0], 1'b0};
+  reg [ERH_RING_DEPTH*QUEUE_DEPTH-1:0] slot_ahead;
   reg [ERH_RING_DEPTH-1:0] shadow_hit;
   integer shadow_slot;
+  integer ahead_place;
+
+  assign stay_seen[0] = queue_stay[0];
+
+  genvar seen_place;
+  generate
+    for (seen_place = 1; seen_place < QUEUE_DEPTH; seen_place = seen_place + 1) begin : g_seen
+      assign stay_seen[seen_place] = stay_seen[seen_place-1] | queue_stay[seen_place];
+    end
+  endgenerate
 
   always @* begin
     for (shadow_slot = 0; shadow_slot < ERH_RING_DEPTH; shadow_slot = shadow_slot + 1) begin
+      for (ahead_place = 0; ahead_place < QUEUE_DEPTH; ahead_place = ahead_place + 1) begin
+        slot_ahead[shadow_slot*QUEUE_DEPTH+ahead_place] =
+            {1'b0, shadow_slot[ERH_SLOT_WIDTH-1:0] - cons[ERH_SLOT_WIDTH-1:0]} <
+            (queue_ptr[ahead_place*PW+:PW] - cons);
+      end
       shadow_hit[shadow_slot] = shadow[shadow_slot] & shadow_resolve &
-          (~stay_any | ({1'b0, shadow_slot[ERH_SLOT_WIDTH-1:0] - cons[ERH_SLOT_WIDTH-1:0]} < shadow_limit));
+          (~stay_seen[QUEUE_DEPTH-1] | (|(stay_first & slot_ahead[shadow_slot*QUEUE_DEPTH+:QUEUE_DEPTH])));
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow <= {ERH_RING_DEPTH{1'b0}};
+      shadow_now_valid <= 1'b0;
+      shadow_now_slot <= {ERH_SLOT_WIDTH{1'b0}};
     end else begin
+      shadow_now_valid <= val_shadow_now_s3;
+      shadow_now_slot <= val_slot_s3;
       for (i = 0; i < ERH_RING_DEPTH; i = i + 1) begin
         if (rewind) shadow[i] <= 1'b0;
         else if (val_shadow_keep_s3 & (val_slot_s3 == i[ERH_SLOT_WIDTH-1:0])) shadow[i] <= 1'b1;
@@ -855,7 +871,7 @@ module erh_plan_ring #(
 
   always @* begin
     retire_hit = shadow_hit;
-    retire_hit[val_slot_s3] = retire_hit[val_slot_s3] | val_shadow_now_s3;
+    retire_hit[shadow_now_slot] = retire_hit[shadow_now_slot] | shadow_now_valid;
     for (retire_slot = 0; retire_slot < ERH_RING_DEPTH; retire_slot = retire_slot + 1) begin
       for (retire_place = 0; retire_place < QUEUE_DEPTH; retire_place = retire_place + 1) begin
         if (queue_retire[retire_place] &&

@@ -215,32 +215,32 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
-     - met by the synthesis estimate with 44 ps to spare, 538,633 cells, on
-       the release commit 7d4785a
+     - met by the synthesis estimate with 3 ps to spare, 540,332 cells, on
+       the release commit 098eb86
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
      - met by the synthesis estimate of the clock shortened to 2,497 ps with
-       39 ps to spare, on 7d4785a; the ideal-clock report of ``make synth``
-       has 741 endpoints over 2,777 ps (worst -557.3 ps, 312 of them in
-       erh_sync) and 3,207 more over 2,497 ps, which the layout runs, not
+       21 ps to spare, on 098eb86; the ideal-clock report of ``make synth``
+       has 1,604 endpoints over 2,777 ps (worst -519.4 ps, 717 of them in
+       erh_sync) and 4,066 more over 2,497 ps, which the layout runs, not
        that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
      - 28 of 28 runs meet every check in one call on the release commit
-       7d4785a; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
+       098eb86; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
        (iter)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on 7d4785a
+     - all 28 routed netlists proven in both steps, on 098eb86
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of 7d4785a (609,359 cells)
+     - both pass on the netlist of 098eb86 (612,431 cells)
      - ``make gate``
 
 Test plan
@@ -1702,23 +1702,27 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the release commit (7d4785a), after ``make pnr``
+Both targets were run on the release commit (098eb86), after ``make pnr``
 on the same machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,777 ps)      ``make synth-margin`` (2,497 ps)
 ========================================== ============================== ==============================
-cells                                      538,633                        540,674
-registers                                  142,763                        142,763
-slack of the layout estimate               44 ps                          39 ps
-worst endpoint of the ideal-clock report   -557.3 ps (``erh_detect``)     -670.8 ps (``erh_sync``)
-endpoints late at the run's clock          741                            1,404
-endpoints late at 2,497 ps                 3,948                          1,404
+cells                                      540,332                        542,542
+registers                                  142,907                        142,907
+slack of the layout estimate               3 ps                           21 ps
+worst endpoint of the ideal-clock report   -519.4 ps (``erh_sync``)       -631.2 ps (``erh_sync``)
+endpoints late at the run's clock          1,604                          1,919
+endpoints late at 2,497 ps                 5,670                          1,919
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,777 ps by the layout estimate with 44 ps to spare,
-and ``make synth-margin`` meets 2,497 ps with 39 ps, so the 280 ps margin is
-met by the estimate.
+``make synth`` meets 2,777 ps by the layout estimate with 3 ps to spare,
+and ``make synth-margin`` meets 2,497 ps with 21 ps, so the 280 ps margin is
+met by the estimate. The estimate moves by tens of picoseconds from one RTL
+change to the next, also outside the unit changed. On the commit before, whose
+plan ring lacked the shadowed entries, ``make synth`` met 2,777 ps with 44 ps,
+and an intermediate form of the change missed it by 4 ps on a path of the SNR
+calculator that the RTL change did not touch.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
 those over 2,777 ps with their worst slack and those between 2,497 and
@@ -1729,13 +1733,13 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,777 ps worst slack 2,497 to 2,777   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   312           -490.0 ps   1,014            1.5 ps
-``erh_snr``    193           -288.7 ps   654              0.4 ps
-``erh_detect`` 123           -557.3 ps   367              2.0 ps
-``erh_demap``  69            -178.7 ps   300              0.1 ps
-``erh_iter``   42            -206.0 ps   840              0.4 ps
-``erh_ingest`` 2             -33.6 ps    22               20.0 ps
-``erh_plan``   0             none        10               68.9 ps
+``erh_sync``   717           -519.4 ps   1,261            0.4 ps
+``erh_detect`` 347           -510.3 ps   409              1.2 ps
+``erh_snr``    312           -375.3 ps   476              0.7 ps
+``erh_demap``  150           -377.5 ps   339              1.7 ps
+``erh_iter``   60            -169.1 ps   1,390            2.3 ps
+``erh_ingest`` 18            -425.2 ps   23               49.1 ps
+``erh_plan``   0             none        168              28.3 ps
 ============== ============= =========== ================ ==============
 
 The counts are readings of one netlist and not properties of a unit. Area
@@ -1786,7 +1790,7 @@ run               top                   parameters                         cells
 ``sync_phase``    ``erh_sync_phase``                                       20,517 holds ``sync_freq``
 ``detect_corr``   ``erh_detect_corr``                                      27,988 hard block of ``detect``
 ``detect``        ``erh_detect``                                           17,387 holds ``detect_corr``
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 30,459
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 31,130
 ``demap``         ``erh_demap``         LLR_WIDTH=6                        32,329
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          16,348
 ``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,358
@@ -1986,9 +1990,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one call of ``make pnr`` for the release commit
-(c14b8cb), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+(098eb86), with three runs at a time (``PNR_JOBS=3``) and three threads each,
 on a shared 8-core machine on which simulations and proofs also ran. The
-call took 12 minutes, 10 of them for the layout runs. Each run records the
+call took 13 minutes, 12 of them for the layout runs. Each run records the
 commit it was started on with no uncommitted change. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are
 in picoseconds after extraction of the routed layout.
@@ -1996,34 +2000,34 @@ in picoseconds after extraction of the routed layout.
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          c14b8cb 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
-``iter``          c14b8cb 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
-``snr_calc``      c14b8cb 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
-``snr_erase``     c14b8cb 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
-``snr_known``     c14b8cb 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
-``snr``           c14b8cb 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
-``sync_freq``     c14b8cb 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
-``sync_timing``   c14b8cb 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
-``sync``          c14b8cb 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
-``sync_phase``    c14b8cb 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
-``detect_corr``   c14b8cb 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
-``detect``        c14b8cb 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
-``plan``          c14b8cb 50,832  2      6,667      173.7    1122.1   68.8    5.5     0   0        pass
-``demap``         c14b8cb 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
-``iter_stop``     c14b8cb 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
-``out``           c14b8cb 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
-``sync_release``  c14b8cb 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
-``detect_floor``  c14b8cb 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
-``ingest``        c14b8cb 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
-``llrbuf``        c14b8cb 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
-``detect_mf``     c14b8cb 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
-``detect_search`` c14b8cb 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
-``sync_prepass``  c14b8cb 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
-``iter_cap``      c14b8cb 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
-``qpp``           c14b8cb 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
-``qpp_net_word``  c14b8cb 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
-``qpp_net_ext``   c14b8cb 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
-``qpp_net_llr``   c14b8cb 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
+``siso``          098eb86 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          098eb86 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      098eb86 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     098eb86 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     098eb86 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
+``snr``           098eb86 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
+``sync_freq``     098eb86 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   098eb86 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          098eb86 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    098eb86 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   098eb86 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        098eb86 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
+``plan``          098eb86 48,342  2      6,502      383.3    1218.7   74.0    7.6     0   0        pass
+``demap``         098eb86 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     098eb86 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           098eb86 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  098eb86 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  098eb86 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
+``ingest``        098eb86 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        098eb86 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     098eb86 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` 098eb86 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  098eb86 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      098eb86 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           098eb86 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  098eb86 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   098eb86 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   098eb86 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``
@@ -2071,7 +2075,8 @@ block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
 ``make gate`` ran at the end of ``make pnr`` on the release commit. The
-default build synthesized to 611,047 cells, 142,899 of them registers. Both
+default build synthesized to 612,431 cells, 142,907 of them registers. Both
 runs passed. Every control output was known in all 414 judged clocks, and
-``decode_k1024`` decoded its burst to the transmitted payload. The synthesis
-took 71 s and the two simulations 53 s on the shared machine.
+``decode_k1024`` decoded its burst to the transmitted payload. The synthesis,
+made by the call of ``make pnr`` before on the same RTL, took 86 s, and the two
+simulations took 58 s on the shared machine.

@@ -106,8 +106,11 @@ Known issues).
 ## Measured results
 
 Release 1.0. Each row names the commit it was measured on. The release RTL,
-constraints and flow settings are those of 7d4785a, and later commits change
-only testbenches, checkers, the model, proof settings and documents. The verification
+constraints and flow settings are those of 098eb86, and later commits change
+only testbenches, checkers, the model, proof settings and documents. Rows
+measured on 7d4785a or 59573cf ran an RTL that differs from the release RTL
+only in the plan ring, where entries nested inside an earlier aperture now wait
+outside the queue, and they were not measured again. The verification
 chapter (section Results) gives every figure of the specification's goals, the
 studies behind them and the misses, and the known issues give the reason for
 each.
@@ -127,8 +130,8 @@ each.
 | line and branch coverage, unit and top tiers | 90 % each | 99.0 % of source lines (6,515 of 6,578), 91.6 % of branches (10,571 of 11,536), 27 of 27 cover points (59573cf) | `make coverage` |
 | mutants | 30, at most 2 waived | 35 rows: 28 killed, 6 proved equivalent, 1 waived (cc85f7a) | `make mutants`, `make equiv` |
 | proofs of bank ownership and report order | every proof passes | every proof passes (59573cf) | `make formal` |
-| slow-corner timing of the default build | 2,777 ps (360 MHz) with 280 ps of margin | met by the synthesis estimate with 44 ps, and 2,497 ps with 39 ps (7d4785a) | `make synth`, `make synth-margin` |
-| layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (7d4785a) | `make pnr` |
+| slow-corner timing of the default build | 2,777 ps (360 MHz) with 280 ps of margin | met by the synthesis estimate with 3 ps, and 2,497 ps with 21 ps (098eb86) | `make synth`, `make synth-margin` |
+| layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (098eb86) | `make pnr` |
 
 Layout. `make pnr` runs outside `make ci`. It synthesizes the block for
 ASAP7 unit by unit, and the router places and routes each unit under the

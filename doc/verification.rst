@@ -428,6 +428,25 @@ plan and AXI4-Lite checkers from their own top modules, and
 validated entries is bound to ``erh_plan_ring`` in ``erh_plan_checker.sv``
 itself, so every file list that holds that file runs it.
 
+The queue checker keeps a model of the reads, the four stages of the checks,
+the waiting entries with their aperture ends, the shadowed entries with the
+entry each one follows, the armed entry and the outcome of every slot, and
+compares the ring with it in every clock. It takes the check results, the
+passed-aperture flags and the bound from the ring, whose flags it checks
+against the search time, and decides alone which entry is shadowed, which
+shadowed entries are resolved, when a rewind falls and from which entry the
+reads resume. An entry shadowed by the armed entry in the clock in which the
+armed entry's group is resolved joins no group and must be resolved in the
+next clock. The checker also requires the aperture ends to rise along the
+queue and to lie beyond that of the armed entry while it is armed and entries
+shadowed by it wait. An entry queued after the armed entry's result may end
+earlier, and it must then be resolved no later than that group. Every
+shadowed entry must lie in the group of a waiting or armed entry whose flag is
+set. An entry read again passes only if it was committed and had no outcome
+when it reached the second stage, where the ring judges it, and every
+committed entry must stay in the checks, the queue, a group or at the
+detector until it has exactly one outcome.
+
 Two properties are narrower at the top level than in the unit testbenches,
 and the checker gives the reason beside each. The read and write of one row
 of ``erh_ram_1r1w`` in the same clock is checked only where the wrapper uses
@@ -1336,20 +1355,25 @@ a record waiting for ``out_rec_ready`` is held unchanged         slot and outcom
 no two outcomes are written for one entry in one clock           record writers
 ================================================================ ===========================
 
-Three outcomes are written inside the ring: the reject at the checks, the
-late reject at the head of the queue, and not detected for a waiting entry
-whose aperture has passed, which can leave from any place of the queue. The
-per-entry model takes these from the ring and the others from the results of
-the detector, the synchronizer and the LLR buffer.
+Four outcomes are written inside the ring: the reject at the checks, the
+late reject at the head of the queue, not detected for a waiting entry whose
+aperture has passed, which can leave from any place of the queue, and not
+detected for a shadowed entry resolved with the entry it follows
+(``shadow_hit``). The per-entry model takes these from the ring and the others
+from the results of the detector, the synchronizer and the LLR buffer.
 
 For the ordering task the six check results of the validation pipeline
 (``val_modcod_bad_s2`` to ``val_order_bad_s2``), the start flag of the head
-of the queue (``arm_passed``), the flag of an open bound (``bound_open_s1``)
-and the passed-aperture flags of the three queue places (``queue_over``) are
-also replaced by free values in every clock. An entry can therefore pass
-validation, be rejected, turn late or have its aperture pass at any time and
-in any place of the queue, which includes every sequence the real checks
-produce. The late check (``arm_late``) is kept as the start flag gated by the
+of the queue (``arm_passed``), the flag of an open bound (``bound_open_s1``),
+the passed-aperture flags of the three queue places (``queue_over``) and of
+the armed entry (``arm_over``), and the comparisons of a passing entry's
+aperture end with those of the waiting entries and the armed entry
+(``place_shadows``, ``armed_shadows``) are also replaced by free values in
+every clock. An entry can therefore pass validation, be rejected, be
+shadowed, turn late or have its aperture pass at any time and in any place of
+the queue, which includes every sequence the real checks produce. The aperture
+ends of the waiting entries then need not rise along the queue, and any place
+may have its aperture pass while the places ahead of it wait. The late check (``arm_late``) is kept as the start flag gated by the
 bound flag. A free late check could be raised while the bound is open, which
 the ring never does, and the head would then be rejected as late and resolved
 as not detected in the same clock. The entry words, the time comparisons and
@@ -1358,11 +1382,21 @@ the real checks.
 
 The harness holds helper assertions on the ring state. They relate the
 release and issue indices, the stages of the validation pipeline, the queue
-of validated entries, the armed flag and the outcome flags and codes of every
-entry to the per-entry model, and keep the queue packed and in ring order
-behind the armed entry, whichever places entries leave it from. One of them
-shows that every issued entry stays in a stage, in the queue or at the
-detector until it has a result. With them the assertions are inductive at depth 1, so the
+of validated entries, the shadowed entries, the armed flag and the outcome
+flags and codes of every entry to the per-entry model, and keep the queue
+packed and in ring order behind the armed entry, whichever places entries
+leave it from. Every shadowed entry is open, lies between the armed entry and
+the checks, and falls in a group whose flag is set, that of the armed entry
+up to the head of the queue or else that of the waiting entry it follows.
+After a rewind the entries behind ``redo_ptr`` are read again in ring order
+from the one after ``arm_ptr``, ahead of every entry read for the first time.
+An entry read again that has been released carries no other claim, and any
+other is open or already resolved. A stage keeps its redo flag when it
+empties and the ring reads the flags without their valid bits, so the
+assertions on ``redo_ptr`` and ``checked_ptr`` follow the same flags. One
+assertion shows that every entry read stays in a stage, in the queue, among
+the shadowed entries or at the detector until it has a result, unless it
+waits to be read again. With them the assertions are inductive at depth 1, so the
 proof covers the wrap of the 7-bit indices and every ring occupancy. The
 inductive step is solved with bitwuzla, because yices had not finished it
 after 10 minutes and abc pdr had not converged after 18 minutes.

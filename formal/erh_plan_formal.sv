@@ -130,6 +130,9 @@ module erh_plan_formal #(
   assign retire_slot[1] = u_dut.queue_slot[11:6];
   assign retire_slot[2] = u_dut.queue_slot[17:12];
 
+  // shadowed entries resolved with the entry they follow, also as not detected
+  wire  [     63:0] shadow_hit = u_dut.shadow_hit;
+
   wire  [      5:0] record_slot = plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
   wire  [      2:0] record_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
   wire              record_taken = plan_rec_valid & out_rec_ready;
@@ -152,7 +155,7 @@ module erh_plan_formal #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       committing[slot] = prod_written &&
           ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
-      retired[slot] = 1'b0;
+      retired[slot] = shadow_hit[slot];
       for (int place = 0; place < 3; place++) begin
         if (retire[place] && retire_slot[place] == 6'(slot)) retired[slot] = 1'b1;
       end
@@ -255,8 +258,14 @@ module erh_plan_formal #(
           assert (!(det_res_valid && det_res_slot == retire_slot[place]));
           assert (!(sync_drop_valid && sync_drop_slot == retire_slot[place]));
           assert (!(llr_res_valid && llr_res_slot == retire_slot[place]));
+          assert (!shadow_hit[retire_slot[place]]);
         end
       end
+      assert (!(check_reject && shadow_hit[check_slot]));
+      assert (!(late_reject && shadow_hit[late_slot]));
+      assert (!(det_res_valid && shadow_hit[det_res_slot]));
+      assert (!(sync_drop_valid && shadow_hit[sync_drop_slot]));
+      assert (!(llr_res_valid && shadow_hit[llr_res_slot]));
     end
   end
 
@@ -264,88 +273,179 @@ module erh_plan_formal #(
   // ring state that the proof relies on, itself proven
   wire [6:0] release_ptr = u_dut.release_ptr;
   wire [6:0] issue_ptr = u_dut.issue_ptr;
+  wire [6:0] arm_ptr = u_dut.arm_ptr;
+  wire [6:0] redo_ptr = u_dut.redo_ptr;
+  wire redo_active = u_dut.redo_active;
   wire [SLOTS-1:0] rec_resolved = u_dut.rec_resolved;
+  wire [SLOTS-1:0] shadow = u_dut.shadow;
+  wire shadow_armed = u_dut.shadow_armed;
+  wire [2:0] shadow_place = u_dut.shadow_place;
   wire release_wait = u_dut.release_wait;
   wire [3:0] stage_valid = {u_dut.val_s3, u_dut.val_s2, u_dut.val_s1, u_dut.val_s0};
-  wire [5:0] stage_slot[0:3];
+  wire [3:0] stage_redo = {u_dut.val_redo_s3, u_dut.val_redo_s2, u_dut.val_redo_s1, u_dut.val_redo_s0};
+  wire [6:0] stage_ptr[0:3];
   wire [2:0] queue_valid = u_dut.queue_valid;
+  wire [20:0] queue_ptr = u_dut.queue_ptr;
   wire [17:0] queue_slot = u_dut.queue_slot;
-  wire [6:0] released = release_ptr - ring_cons;
-  wire [6:0] issued = issue_ptr - ring_cons;
   wire [2:0] stages = 3'($countones(stage_valid));
   wire [2:0] claimed = 3'($countones(
       queue_valid
   )) + 3'(u_dut.val_s0) + 3'(u_dut.val_s1) + 3'(u_dut.val_pass_s2) + 3'(u_dut.val_pass_s3);
-  logic [6:0] slot_offset[0:SLOTS-1];
-  logic [SLOTS-1:0] slot_held;
 
-  assign stage_slot[0] = u_dut.val_slot_s0;
-  assign stage_slot[1] = u_dut.val_slot_s1;
-  assign stage_slot[2] = u_dut.val_slot_s2;
-  assign stage_slot[3] = u_dut.val_slot_s3;
+  // Entries up to redo_ptr have been checked once while entries behind it are read again, so the
+  // entries read so far end there and not at issue_ptr. A stage keeps its redo flag when it empties,
+  // and the ring reads the flags without their valid bits, so the proof does the same.
+  wire redo_flags = redo_active || stage_redo != 4'd0;
+  wire [6:0] reach_ptr = redo_active ? redo_ptr : issue_ptr;
+  wire [6:0] stage_base = issue_ptr - 7'(stages);
+  wire [6:0] released = release_ptr - ring_cons;
+  wire [6:0] reached = reach_ptr - ring_cons;
+  logic [6:0] slot_offset[0:SLOTS-1];
+  logic [6:0] slot_ptr[0:SLOTS-1];
+  logic [SLOTS-1:0] slot_queued;
+  logic [SLOTS-1:0] slot_held;
+  logic [SLOTS-1:0] slot_reread;
+
+  assign stage_ptr[0] = u_dut.val_ptr_s0;
+  assign stage_ptr[1] = u_dut.val_ptr_s1;
+  assign stage_ptr[2] = u_dut.val_ptr_s2;
+  assign stage_ptr[3] = u_dut.val_ptr_s3;
+
+  // ring pointer a lies after b, within one ring
+  function automatic logic after(input logic [6:0] a, input logic [6:0] b);
+    logic [6:0] difference;
+    difference = a - b;
+    return difference != 7'd0 && difference <= 7'd64;
+  endfunction
 
   // entries that the ring holds between issue and result
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_offset[slot] = {1'b0, 6'(6'(slot) - ring_cons[5:0])};
-      slot_held[slot]   = armed && armed_slot == 6'(slot);
-      for (int stage = 0; stage < 4; stage++) begin
-        if (stage_valid[stage] && stage_slot[stage] == 6'(slot)) slot_held[slot] = 1'b1;
-      end
+      slot_ptr[slot] = ring_cons + slot_offset[slot];
+      slot_queued[slot] = 1'b0;
       for (int place = 0; place < 3; place++) begin
-        if (queue_valid[place] && queue_slot[6*place+:6] == 6'(slot)) slot_held[slot] = 1'b1;
+        if (queue_valid[place] && queue_slot[6*place+:6] == 6'(slot)) slot_queued[slot] = 1'b1;
       end
+      slot_held[slot] = slot_queued[slot] || shadow[slot] || (armed && armed_slot == 6'(slot));
+      for (int stage = 0; stage < 4; stage++) begin
+        if (stage_valid[stage] && stage_ptr[stage] == slot_ptr[slot]) slot_held[slot] = 1'b1;
+      end
+      slot_reread[slot] = redo_active && after(slot_ptr[slot] + 7'd1, issue_ptr) && after(redo_ptr, slot_ptr[slot]);
     end
   end
 
   function automatic logic issued_open(input logic [5:0] slot);
-    return slot_offset[slot] >= released && slot_offset[slot] < issued && !resolved[slot] && !detected[slot];
+    return slot_offset[slot] >= released && slot_offset[slot] < reached && !resolved[slot] && !detected[slot];
   endfunction
 
   always_comb begin
     if (rst_n) begin
       assert (taken + {6'd0, plan_rec_valid} + {6'd0, release_wait} == release_ptr);
       assert (!(plan_rec_valid && release_wait));
-      assert (released <= issued && issued <= pending);
+      assert (released <= reached && reached <= pending);
       assert (claimed <= 3'd3);
       assert ((!queue_valid[1] || queue_valid[0]) && (!queue_valid[2] || queue_valid[1]));
       assert (u_dut.det_armed == armed);
+
+      // checks: consecutive entries, those read again ahead of those read for the first time
       for (int stage = 0; stage < 4; stage++) begin
         if (stage_valid[stage]) begin
-          assert (stage_slot[stage] == 6'(issue_ptr - 7'd1 - 7'($countones(
+          assert (stage_ptr[stage] == 7'(issue_ptr - 7'd1 - 7'($countones(
               stage_valid & ((4'd1 << stage) - 4'd1)
           ))));
-          assert (issued_open(stage_slot[stage]));
+          if (armed || shadow_armed) assert (after(stage_ptr[stage], arm_ptr));
+          if (stage_redo[stage]) begin
+            assert (after(redo_ptr, stage_ptr[stage]));
+            assert (((stage_valid & ~stage_redo) >> stage) == 4'd0);
+            // one that has been released is passed over, any other is still open or resolved
+            if (!after(release_ptr, stage_ptr[stage])) begin
+              assert (stage_ptr[stage] == slot_ptr[6'(stage_ptr[stage])]);
+              assert (!detected[6'(stage_ptr[stage])] && !shadow[6'(stage_ptr[stage])] &&
+                      !slot_queued[6'(stage_ptr[stage])]);
+              assert (!(armed && armed_slot == 6'(stage_ptr[stage])));
+            end
+          end else begin
+            assert (issued_open(6'(stage_ptr[stage])) && stage_ptr[stage] == slot_ptr[6'(stage_ptr[stage])]);
+            assert (!shadow[6'(stage_ptr[stage])]);
+            if (redo_flags) assert (!after(redo_ptr, stage_ptr[stage]));
+            // it has overwritten the flags of the stages it passed
+            assert ((stage_redo & ((4'd2 << stage) - 4'd1)) == 4'd0);
+          end
         end
       end
+      if (redo_active) begin
+        assert ((stage_valid & ~stage_redo) == 4'd0 && after(redo_ptr, issue_ptr));
+      end else if (redo_flags) begin
+        assert (issue_ptr - 7'($countones(stage_valid & ~stage_redo)) == redo_ptr);
+        if ((stage_valid & stage_redo) == 4'd0) assert (u_dut.checked_ptr == redo_ptr);
+      end else begin
+        assert (u_dut.checked_ptr == stage_base);
+      end
+
+      // queue in ring order behind the armed entry and ahead of the checks
       for (int place = 0; place < 3; place++) begin
         if (queue_valid[place]) begin
           assert (issued_open(queue_slot[6*place+:6]));
-          assert (slot_offset[queue_slot[6*place+:6]] < issued - 7'(stages));
-          if (place > 0)
-            assert (slot_offset[queue_slot[6*place-6+:6]] < slot_offset[queue_slot[6*place+:6]]);
-            else if (armed) assert (slot_offset[armed_slot] < slot_offset[queue_slot[5:0]]);
+          assert (queue_ptr[7*place+:7] == slot_ptr[queue_slot[6*place+:6]]);
+          assert (after(stage_base, queue_ptr[7*place+:7]));
+          assert (!shadow[queue_slot[6*place+:6]]);
+          if (armed || shadow_armed) assert (after(queue_ptr[7*place+:7], arm_ptr));
+          if (place > 0) assert (after(queue_ptr[7*place+:7], queue_ptr[7*place-7+:7]));
         end
       end
       if (armed) begin
         assert (issued_open(armed_slot));
-        assert (slot_offset[armed_slot] < issued - 7'(stages));
+        assert (arm_ptr == slot_ptr[armed_slot]);
+        assert (after(stage_base, arm_ptr));
+        assert (!shadow[armed_slot]);
       end
+
+      // Every shadowed entry is open, lies ahead of the checks and after arm_ptr, where a rewind
+      // reads again, and falls in a group whose flag is set: that of the armed entry up to the
+      // head, else that of the waiting entry it follows.
+      if (shadow_armed) assert (after(reach_ptr, arm_ptr) && after(stage_base, arm_ptr));
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (shadow[slot]) begin
+          assert (issued_open(6'(slot)));
+          assert (after(stage_base, slot_ptr[slot]));
+          if (armed || shadow_armed) assert (after(slot_ptr[slot], arm_ptr));
+          if (!queue_valid[0] || after(queue_ptr[6:0], slot_ptr[slot])) assert (shadow_armed);
+          for (int place = 0; place < 3; place++) begin
+            if (queue_valid[place] && after(slot_ptr[slot], queue_ptr[7*place+:7]) &&
+                (place == 2 || !queue_valid[place+1] || after(queue_ptr[7*place+7+:7], slot_ptr[slot])))
+              assert (shadow_place[place]);
+          end
+        end
+      end
+
       if (plan_rec_valid || release_wait) begin
         assert (record_slot == 6'(release_ptr - 7'd1) && slot_offset[record_slot] < released);
         assert (record_outcome == outcome[record_slot] && resolved[record_slot]);
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_offset[slot] >= released && slot_offset[slot] < issued) begin
+        if (slot_offset[slot] >= released && slot_offset[slot] < reached) begin
           assert (rec_resolved[slot] == resolved[slot]);
           assert (!rec_resolved[slot] || u_dut.rec_outcome[slot] == outcome[slot]);
           assert (!(detected[slot] && resolved[slot]));
-          // nothing issued is lost on its way to a result
-          assert (resolved[slot] || detected[slot] || slot_held[slot]);
+          // nothing read is lost on its way to a result, except entries waiting to be read again
+          assert (resolved[slot] || detected[slot] || slot_held[slot] || slot_reread[slot]);
         end else begin
           assert (!rec_resolved[slot] && !detected[slot]);
         end
-        if (slot_offset[slot] >= issued && slot_offset[slot] < pending) begin
+        // a burst is detected only for the armed entry, so every entry still waiting lies after it
+        if (detected[slot]) begin
+          assert (!after(slot_ptr[slot], arm_ptr));
+          for (int place = 0; place < 3; place++) begin
+            if (queue_valid[place]) assert (after(queue_ptr[7*place+:7], slot_ptr[slot]));
+          end
+          for (int stage = 0; stage < 4; stage++) begin
+            if (stage_valid[stage] && !after(release_ptr, stage_ptr[stage]))
+              assert (after(stage_ptr[stage], slot_ptr[slot]));
+          end
+        end
+        if (slot_reread[slot]) assert (!detected[slot] && !slot_held[slot]);
+        if (slot_offset[slot] >= reached && slot_offset[slot] < pending) begin
           assert (!resolved[slot]);
         end
         if (slot_offset[slot] < released) begin
@@ -363,6 +463,9 @@ module erh_plan_formal #(
       cover (pending == 7'd64 && plan_rec_valid);
       cover (taken == 7'd2 && ring_cons == 7'd1);
       cover (retire != 3'd0);
+      cover (shadow_hit != 64'd0);
+      cover (u_dut.rewind);
+      cover (u_dut.val_s3 && u_dut.val_redo_s3 && u_dut.val_pass_s3);
     end
   end
 

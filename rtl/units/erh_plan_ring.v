@@ -389,7 +389,7 @@ module erh_plan_ring #(
   wire val_failed_s2 = val_modcod_bad_s2 | val_size_unlisted_s2 | val_size_above_s2 | val_aplen_zero_s2 |
       val_aplen_long_s2 | val_order_bad_s2;
   wire [ERH_SLOT_WIDTH-1:0] val_slot_s1 = val_ptr_s1[ERH_SLOT_WIDTH-1:0];
-  wire val_redo_open_s1 = ~rec_resolved[val_slot_s1] & ((val_ptr_s1 - cons) >= (release_ptr - cons));
+  wire val_redo_open_s1 = ~rec_resolved[val_slot_s1] & ((val_ptr_s1 - release_ptr) < (prod - release_ptr));
   wire val_pass_s2 = val_s2 & (val_redo_s2 ? val_redo_open_s2 : ~val_failed_s2);
   wire val_first_pass_s2 = val_s2 & ~val_redo_s2 & ~val_failed_s2;
   wire val_pass_s3 = val_s3 & (val_redo_s3 ? val_redo_open_s3 : (val_reason_s3 == ERH_REASON_NONE));
@@ -600,7 +600,9 @@ module erh_plan_ring #(
 
   // a passed aperture is resolved whatever the bound while an entry is armed, else only when not late
   wire resolve_allowed = cfg_enable & (det_armed | bound_open_s1);
-  wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & queue_over & {QUEUE_DEPTH{resolve_allowed}};
+  // only a prefix retires, so a shadowed group never loses the entry it follows
+  wire [QUEUE_DEPTH-1:0] over_lead = queue_over & {over_lead[QUEUE_DEPTH-2:0], 1'b1};
+  wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & over_lead & {QUEUE_DEPTH{resolve_allowed}};
   wire shadow_armed_resolve = shadow_armed & arm_over & resolve_allowed;
 
   // Entries shadowed by the armed entry that can no longer be resolved with it are read again.
@@ -813,7 +815,7 @@ module erh_plan_ring #(
   // shadowed entries resolved in this clock, all those ahead of the first entry that stays queued
   // The ring compares are made against every place from registers, so that only the choice of the
   // first staying place lies on the path from the search time.
-  wire shadow_resolve = shadow_armed_resolve | (|queue_retire);
+  wire shadow_resolve = ~rewind & (shadow_armed_resolve | (|queue_retire));
   wire [QUEUE_DEPTH-1:0] stay_seen;
   wire [QUEUE_DEPTH-1:0] stay_first = queue_stay & ~{stay_seen[QUEUE_DEPTH-2:0], 1'b0};
   reg [ERH_RING_DEPTH*QUEUE_DEPTH-1:0] slot_ahead;

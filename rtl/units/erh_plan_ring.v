@@ -601,7 +601,17 @@ module erh_plan_ring #(
   // a passed aperture is resolved whatever the bound while an entry is armed, else only when not late
   wire resolve_allowed = cfg_enable & (det_armed | bound_open_s1);
   // only a prefix retires, so a shadowed group never loses the entry it follows
-  wire [QUEUE_DEPTH-1:0] over_lead = queue_over & {over_lead[QUEUE_DEPTH-2:0], 1'b1};
+  wire [QUEUE_DEPTH-1:0] over_lead;
+
+  assign over_lead[0] = queue_over[0];
+
+  genvar lead_place;
+  generate
+    for (lead_place = 1; lead_place < QUEUE_DEPTH; lead_place = lead_place + 1) begin : g_lead
+      assign over_lead[lead_place] = over_lead[lead_place-1] & queue_over[lead_place];
+    end
+  endgenerate
+
   wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & over_lead & {QUEUE_DEPTH{resolve_allowed}};
   wire shadow_armed_resolve = shadow_armed & arm_over & resolve_allowed;
 

@@ -599,8 +599,10 @@ because an older START reads as a future one.
 Checks 1 to 6 are made ahead of the detector. An entry that passes them is
 shadowed when its aperture ends no later than that of the entry it follows,
 which is the last waiting entry, or the armed entry (or the one taken in that
-clock) when none waits. Its aperture then lies inside the earlier one, which is
-searched first. A shadowed entry takes no place and is resolved with the
+clock) when none waits. In the clock in which the armed entry's result reaches
+the plan, an entry that passes while none waits follows the entry taken in that
+clock, and no entry when none is taken. Its aperture then lies inside the
+earlier one, which is searched first. A shadowed entry takes no place and is resolved with the
 entry it follows. The other entries that pass wait in ring order behind the
 armed entry, three at most, so the aperture ends of the waiting entries rise
 along the queue. The plan reads the next committed entry for its checks in
@@ -621,10 +623,10 @@ is performed. Otherwise the first waiting entry is offered from the clock after
 the armed entry is taken, unless it is late. An offered entry stays offered
 until it is taken, turns late or is resolved because its aperture has passed.
 A passed entry waits from the fifth clock after its read, and an entry counts
-as armed from the clock after the detector takes it to the clock in which its
-result reaches the plan (``det_res_valid``). While entries shadowed by the
-entry last taken or rejected as late are neither resolved nor dropped, the
-first waiting entry is neither offered nor rejected as late.
+as armed from the clock after the detector takes it up to and including the
+clock in which its result reaches the plan (``det_res_valid``). While entries
+shadowed by the entry last taken or rejected as late are neither resolved nor
+dropped, the first waiting entry is neither offered nor rejected as late.
 
 A waiting entry whose aperture has passed, because the search time is not
 before ``START + APLEN``, can no longer yield a candidate. The plan resolves

@@ -257,6 +257,12 @@ module tb_plan_arming #(
   logic [31:0] capture_time = 0;
   int pause_until = 0;
 
+  // the read of this entry fixes the clock of the armed entry's result, and the detector may be ready in it
+  int timed_entry = -1;
+  int timed_delay = 0;
+  int timed_read = NEVER;
+  bit ready_with_result = 0;
+
   // synchronizer drops of detected bursts, in detection order
   int sync_slot[64];
   int sync_at[64];
@@ -566,6 +572,14 @@ module tb_plan_arming #(
     end
     return "";
   endfunction
+
+  task automatic time_result();
+    if (timed_entry < 0 || !probe_read || entry_read[timed_entry] != cycle) return;
+    if (armed < 0) fail($sformatf("slot %0d read in clock %0d with no entry armed to time", timed_entry % 64, cycle));
+    else resolve_at = cycle + timed_delay;
+    timed_read = cycle;
+    timed_entry = -1;
+  endtask
 
   // the clock of a drop reads nothing for the checks
   task automatic finish_read_check();
@@ -1182,6 +1196,10 @@ module tb_plan_arming #(
       det_res_uw_time <= detected ? entry_uw[armed] : 32'd0;
       det_res_metric <= detected ? entry_metric[armed] : 32'd0;
       declare_at = NEVER;
+      if (ready_with_result) begin
+        det_arm_ready <= 1;
+        ready_with_result = 0;
+      end
     end
     det_search_time <= search;
     det_bound <= bound;
@@ -1229,6 +1247,7 @@ module tb_plan_arming #(
       observe_writes();
       arrive();
       observe_read();
+      time_result();
       if (det_res_valid) resolve();
       settle_shadows();
       settle_passed();
@@ -2265,6 +2284,221 @@ module tb_plan_arming #(
     expect_armed(after, "passed while waiting");
   endtask
 
+  // Z is resolved early while ENABLE is 0 with two entries inside it and two rejected by check 1 behind it. The
+  // reports of Z and the rejected entries leave, and with wrap set their slots are committed again before ENABLE
+  // returns. Without it the first rejected slot is written and left uncommitted.
+  task automatic released_read_again(input bit wrap);
+    int z;
+    int rejected[2];
+    int inner[2];
+    int w;
+    int index;
+    int drop_clock_seen;
+    int guard;
+    string name;
+    logic [31:0] base;
+    logic [11:0] free_slot;
+    name = wrap ? "released and committed again" : "released";
+    base = ahead(1000);
+    stage_valid(base, 400, 150, z);
+    entry_end_search[z] = base + 60;
+    stage(base + 20, 8, 1024, 12, 0, rejected[0]);
+    stage(base + 30, 8, 1024, 15, 0, rejected[1]);
+    stage_valid(base + 100, 50, 6, inner[0]);
+    stage_valid(base + 200, 60, 5, inner[1]);
+    stage_valid(base + 600, 20, 5, w);
+    plan_time = base + 600;
+    commit();
+    wait_taken(z);
+    while (entry_read[w] == NEVER || cycle <= entry_read[w] + CHECK_CLOCKS) @(posedge clk);
+    foreach (inner[n])
+      if (entry_follows[inner[n]] != z)
+        fail($sformatf("%s: slot %0d not shadowed by slot %0d when ENABLE falls", name, inner[n] % 64, z % 64));
+    set_enable(0);
+    if (entry_resolved[z] != NEVER)
+      fail($sformatf("%s: slot %0d resolved in clock %0d, before ENABLE fell", name, z % 64, entry_resolved[z]));
+    while (entry_resolved[z] == NEVER) @(posedge clk);
+
+    // only the reports ahead of the shadowed entries can leave
+    guard = 0;
+    while (done <= rejected[1] && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (30) @(posedge clk);
+    if (done != rejected[1] + 1)
+      fail($sformatf("%s: %0d reports finished with ENABLE 0, %0d expected", name, done, rejected[1] + 1));
+    expect_reg(ERH_REG_PLAN_CONS, 32'((rejected[1] + 1) % 128), $sformatf("%s: PLAN_CONS with ENABLE 0", name));
+
+    // the slots of the rejected entries hold new entries, one valid and one with APLEN 0
+    if (wrap) begin
+      while (staged <= rejected[1] + 64) begin
+        if (staged == rejected[0] + 64) stage_valid(ahead(200), 16, 6, index);
+        else if (staged == rejected[1] + 64) stage(ahead(200), 0, 1024, 3, 0, index);
+        else stage_valid(ahead(200), 4, 5, index);
+      end
+    end else begin
+      for (int n = 0; n < 3; n++) stage_valid(ahead(200), 4, 5, index);
+      free_slot = ERH_REG_PLAN_BASE + 12'((rejected[0] % 64) * 16);
+      write_reg(free_slot, plan_time + 100);
+      write_reg(free_slot + 12'd4, 32'd8);
+      write_reg(free_slot + 12'd8, {12'd0, 4'd1, 16'd1024});
+    end
+    commit();
+    repeat (20) @(posedge clk);
+    if (reported != rejected[1] + 1)
+      fail($sformatf("%s: %0d records released with ENABLE 0, %0d expected", name, reported, rejected[1] + 1));
+    set_enable(1);
+    wait_settled();
+
+    // passed over in one clock each, so the first entry inside Z is read in the third clock after the drop
+    drop_clock_seen = entry_dropped_at[inner[0]];
+    if (entry_drop_cause[inner[0]] != BY_RESULT || drop_clock_seen != enable_on)
+      fail($sformatf("%s: slot %0d dropped in clock %0d for cause %0d, expected in clock %0d when ENABLE was set",
+                     name, inner[0] % 64, drop_clock_seen, entry_drop_cause[inner[0]], enable_on));
+    else begin
+      foreach (rejected[n])
+        if (entry_reads[rejected[n]] != 2 || entry_read[rejected[n]] != drop_clock_seen + 1 + n)
+          fail($sformatf("%s: slot %0d read %0d times, last in clock %0d, expected read again once in clock %0d",
+                         name, rejected[n] % 64, entry_reads[rejected[n]], entry_read[rejected[n]],
+                         drop_clock_seen + 1 + n));
+      if (entry_read[inner[0]] != drop_clock_seen + 3 ||
+          entry_first_offer[inner[0]] != drop_clock_seen + 3 + CHECK_CLOCKS)
+        fail($sformatf("%s: slot %0d read again in clock %0d and offered in clock %0d, expected %0d and %0d", name,
+                       inner[0] % 64, entry_read[inner[0]], entry_first_offer[inner[0]], drop_clock_seen + 3,
+                       drop_clock_seen + 3 + CHECK_CLOCKS));
+    end
+    foreach (inner[n]) expect_armed(inner[n], name);
+    expect_armed(w, name);
+    if (!armed_in_order(inner[0], inner[1]) || !armed_in_order(inner[1], w))
+      fail($sformatf("%s: slots %0d, %0d and %0d armed in clocks %0d, %0d and %0d", name, inner[0] % 64,
+                     inner[1] % 64, w % 64, entry_taken[inner[0]], entry_taken[inner[1]], entry_taken[w]));
+    if (!wrap) return;
+
+    // the new entries in those slots are checked once, in ring order
+    for (index = z + 64; index <= rejected[1] + 64; index++)
+      if (entry_reads[index] != 1 || entry_read[index] <= entry_read[index - 1])
+        fail($sformatf("%s: slot %0d, committed again, read %0d times, last in clock %0d after clock %0d", name,
+                       index % 64, entry_reads[index], entry_read[index], entry_read[index - 1]));
+    if (!armed_in_order(w, z + 64) || !armed_in_order(z + 64, rejected[0] + 64))
+      fail($sformatf("%s: slots %0d and %0d, committed again, armed in clocks %0d and %0d", name, z % 64,
+                     rejected[0] % 64, entry_taken[z + 64], entry_taken[rejected[0] + 64]));
+    if (!reported_as(rejected[0] + 64, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+      fail($sformatf("%s: slot %0d, committed again, reported with outcome %0d reason %0d, not detected expected",
+                     name, rejected[0] % 64, entry_outcome[rejected[0] + 64],
+                     entry_reported_reason[rejected[0] + 64]));
+    if (!reported_as(rejected[1] + 64, ERH_OUTCOME_REJECTED, ERH_REASON_APLEN_ZERO))
+      fail($sformatf("%s: slot %0d, committed again with APLEN 0, reported with outcome %0d reason %0d", name,
+                     rejected[1] % 64, entry_outcome[rejected[1] + 64], entry_reported_reason[rejected[1] + 64]));
+  endtask
+
+  // X, inside the armed Z and with no entry waiting, passes its checks in the clock of Z's result (variants 0 to 3)
+  // or one clock before it (4 and 5). An entry passes in the fourth clock after its read and waits from the fifth.
+  // Z detects early in 0 and 4 and is not detected at its end otherwise, with the search past Z's bound in 2. In 3
+  // the detector is ready in the result clock and takes W, which waits behind Z.
+  task automatic passed_at_result(input int variant);
+    int z;
+    int w;
+    int x;
+    int y;
+    int result;
+    bit detected;
+    string name;
+    logic [31:0] base;
+    name = $sformatf("passed at the result, variant %0d", variant);
+    detected = variant == 0 || variant == 4;
+    base = ahead(1000);
+    w = -1;
+    if (detected) begin
+      stage(base, 1300, 256, 0, 400, z);
+      plan_detection(z, base + 100);
+      entry_end_search[z] = base + 260;
+    end else begin
+      stage_valid(base, 300, 400, z);
+      if (variant == 2) entry_end_search[z] = base + 350;
+    end
+    if (variant == 3) stage_valid(base + 200, 200, 6, w);
+    commit();
+    wait_taken(z);
+    if (w >= 0) begin
+      while (entry_first_offer[w] == NEVER && cycle < entry_taken[z] + 100) @(posedge clk);
+      if (entry_first_offer[w] == NEVER) fail($sformatf("%s: slot %0d never offered behind slot %0d", name, w % 64,
+                                                        z % 64));
+    end
+
+    if (detected) stage_valid(base + 400, 100, 6, x);
+    else stage_valid(base + 240, 60, 6, x);
+    stage_valid(detected ? base + 1400 : base + 500, 8, 5, y);
+    plan_time = entry_start[y];
+    timed_entry = x;
+    timed_read = NEVER;
+    timed_delay = variant >= 4 ? CHECK_CLOCKS : CHECK_CLOCKS - 1;
+    ready_with_result = variant == 3;
+    commit();
+    wait_settled();
+    timed_entry = -1;
+
+    result = entry_resolved[z];
+    if (timed_read == NEVER || result != timed_read + (variant >= 4 ? CHECK_CLOCKS : CHECK_CLOCKS - 1)) begin
+      fail($sformatf("%s: result of slot %0d in clock %0d, slot %0d first read in clock %0d", name, z % 64, result,
+                     x % 64, timed_read));
+      return;
+    end
+    if (detected != entry_detected[z])
+      fail($sformatf("%s: slot %0d detected %0d, expected %0d", name, z % 64, entry_detected[z], detected));
+    if (entry_reads[x] != (variant == 4 ? 2 : 1))
+      fail($sformatf("%s: slot %0d read %0d times", name, x % 64, entry_reads[x]));
+    case (variant)
+      0: begin
+        if (entry_follows[x] != -1 || entry_first_offer[x] != result + 1 || entry_taken[x] != result + 1)
+          fail($sformatf("%s: slot %0d follows %0d, offered in clock %0d and armed in clock %0d, expected no entry and clock %0d",
+                         name, x % 64, entry_follows[x], entry_first_offer[x], entry_taken[x], result + 1));
+        if (!reported_as(x, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE))
+          fail($sformatf("%s: slot %0d reported with outcome %0d reason %0d, not detected expected", name, x % 64,
+                         entry_outcome[x], entry_reported_reason[x]));
+        if (!armed_in_order(x, y)) fail($sformatf("%s: slot %0d not armed after slot %0d", name, y % 64, x % 64));
+      end
+      1, 2: begin
+        if (entry_follows[x] != -1 || entry_gone[x] != result + 1 || entry_taken[x] != NEVER ||
+            entry_first_offer[x] != NEVER || (variant == 1 ? !entry_retired[x] : !entry_late[x]))
+          fail($sformatf("%s: slot %0d follows %0d, offered in clock %0d, left in clock %0d, expected a place and %s in clock %0d",
+                         name, x % 64, entry_follows[x], entry_first_offer[x], entry_gone[x],
+                         variant == 1 ? "resolution as passed" : "late rejection", result + 1));
+        if ((variant == 1 && !reported_as(x, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE)) ||
+            (variant == 2 && !reported_as(x, ERH_OUTCOME_REJECTED, ERH_REASON_LATE)))
+          fail($sformatf("%s: slot %0d reported with outcome %0d reason %0d", name, x % 64, entry_outcome[x],
+                         entry_reported_reason[x]));
+        if (entry_first_offer[y] != result + 2)
+          fail($sformatf("%s: slot %0d first offered in clock %0d, expected in clock %0d", name, y % 64,
+                         entry_first_offer[y], result + 2));
+      end
+      3: begin
+        if (entry_taken[w] != result)
+          fail($sformatf("%s: slot %0d armed in clock %0d, expected with the result in clock %0d", name, w % 64,
+                         entry_taken[w], result));
+        if (entry_follows[x] != w || entry_taken[x] != NEVER || entry_first_offer[x] != NEVER ||
+            !entry_retired[x] || entry_gone[x] != entry_resolved[w] + 1)
+          fail($sformatf("%s: slot %0d follows %0d and left in clock %0d, expected shadowed by slot %0d and resolved in clock %0d",
+                         name, x % 64, entry_follows[x], entry_gone[x], w % 64, entry_resolved[w] + 1));
+        expect_passed_unarmed(x);
+      end
+      4: begin
+        expect_drop(x, result + 1, BY_DETECTION, name);
+        expect_armed(x, name);
+      end
+      default: begin
+        if (entry_follows[x] != z || !entry_retired[x] || entry_gone[x] != result + 1)
+          fail($sformatf("%s: slot %0d follows %0d and left in clock %0d, expected shadowed by slot %0d and resolved in clock %0d",
+                         name, x % 64, entry_follows[x], entry_gone[x], z % 64, result + 1));
+        expect_passed_unarmed(x);
+        if (entry_first_offer[y] != result + 2)
+          fail($sformatf("%s: slot %0d first offered in clock %0d, expected in clock %0d", name, y % 64,
+                         entry_first_offer[y], result + 2));
+      end
+    endcase
+    expect_armed(y, name);
+  endtask
+
   task automatic nested_entries();
     int counts[4] = '{3, 6, 12, 30};
     logic [31:0] base;
@@ -2293,6 +2527,21 @@ module tb_plan_arming #(
     for (int n = 0; n < 4; n++) rejected_read_again(n % 2, n >= 2);
     shadowed_on_arrival();
     for (int n = 0; n < 6; n++) passed_while_waiting(n % 2 == 1, n < 4 ? 2 : 3);
+  endtask
+
+  // from a reset, placed so that the slots committed again in the ring wrap case straddle the wrap of the 7-bit index
+  task automatic result_and_release();
+    int index;
+    do_reset();
+    plan_time = 32'h0020_0000;
+    set_detector(plan_time, plan_time, 0);
+    set_enable(1);
+    for (int variant = 0; variant < 6; variant++) passed_at_result(variant);
+    released_read_again(0);
+    while (staged % 64 != 62) stage_valid(ahead(200), 4, 5, index);
+    commit();
+    wait_settled();
+    released_read_again(1);
   endtask
 
   task automatic reset_with_entries();
@@ -2794,6 +3043,9 @@ module tb_plan_arming #(
       random_phase(2);
       random_nested(NESTED_ENTRIES);
       random_phase(3);
+
+      // last, so that the random phases draw as before
+      result_and_release();
     end
 
     $display("%0d reads for the checks, %0d clocks without a read excused by a host write or an occupancy read",

@@ -663,7 +663,8 @@ module erh_plan_ring_checker #(
 
     ring_retire_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        queue_retire[place] == (queue_valid[place] && queue_over[place] && cfg_enable && (det_armed || bound_open_s1)))
+        queue_retire[place] == (queue_valid[place] && queue_over[place] && cfg_enable && (det_armed || bound_open_s1) &&
+                                (place == 0 || queue_retire[place == 0 ? 0 : place-1])))
     else $error("plan ring: place %0d resolved against the rule, or left waiting with its aperture passed", place);
 
     ring_retire_recorded :

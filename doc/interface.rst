@@ -593,15 +593,18 @@ times compared against the search time. A bound stops being in force when the
 search time is later than it by 2^30 samples or more. The rule is judged on the
 search time and the bound of the previous clock, so an entry whose START the
 search time passed in that clock can still be armed. An entry must reach
-validation less than 2^31 samples (about 23 s at 90 Msps) after its START,
-because an older START reads as a future one.
+validation, and must be armed or resolved, less than 2^31 samples (about
+23 s at 90 Msps) after its START, because an older START reads as a future
+one. The host must therefore not hold ENABLE at 0 that long while entries
+wait.
 
 Checks 1 to 6 are made ahead of the detector. An entry that passes them is
 shadowed when its aperture ends no later than that of the entry it follows,
 which is the last waiting entry, or the armed entry (or the one taken in that
-clock) when none waits. In the clock in which the armed entry's result reaches
-the plan, an entry that passes while none waits follows the entry taken in that
-clock, and no entry when none is taken. Its aperture then lies inside the
+clock) when none waits. An entry passes its checks in the fourth clock after
+its read. In the clock in which the armed entry's result reaches the plan, an
+entry that passes while none waits follows the entry taken in that clock, and
+no entry when none is taken. Its aperture then lies inside the
 earlier one, which is searched first. A shadowed entry takes no place and is resolved with the
 entry it follows. The other entries that pass wait in ring order behind the
 armed entry, three at most, so the aperture ends of the waiting entries rise
@@ -652,7 +655,8 @@ under check. From the clock after it leaves, in the first clock with ENABLE 1
 and no entry armed in which they cannot be resolved, the plan drops all of
 them and reads again from the entry after the one that left. An entry read
 again that passed its checks before is not checked again, and one already
-resolved takes its read and is passed over, so the reads take one clock per
+resolved, or whose report has begun to leave, takes its read and is passed over
+and counts as an entry that fails a check, so the reads take one clock per
 entry and the first entry read again is offered from the sixth clock after the
 drop. A detection before the aperture's end is declared 128
 candidates after its UW at the earliest, its bound lies at least 294 samples

@@ -1522,3 +1522,47 @@ to the new text by an engineer who read the specification and not the RTL.
        which also keeps its aperture compare off the record writes.
      - ``plan_arming`` (two entries inside Z finishing their checks in
        consecutive clocks after the search time has passed Z's end).
+
+The queue checker and the ordering harness were then brought up to the change
+and run against its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 103
+     - Z is armed with a rejected entry X and shadowed entries behind it.
+       ENABLE falls, Z is resolved while it is 0, the reports of Z and X
+       leave and PLAN_CONS passes X, and the host commits X's slot again.
+       When ENABLE returns and X's old place is read again, the released
+       test, made against PLAN_CONS, took the wrapped index for an open
+       entry and passed the new contents of the slot, which were then read
+       a second time in their own turn.
+     - critical
+     - An entry read again counts as open only if its index lies between
+       the release index and PLAN_PROD and it has no outcome.
+     - Queue checker, ``plan_arming`` (entries read again whose reports have
+       left, with and without their slots committed again).
+   * - 104
+     - A drop in the clock in which a waiting entry retires. The staying
+       places are all cleared by the drop, so the shadow resolution saw no
+       staying place and resolved every shadowed entry as not detected,
+       also those of groups whose aperture had not passed.
+     - major
+     - No shadowed entry is resolved in the clock of a drop. They are all
+       read again.
+     - Queue checker, ``make formal`` (ordering task).
+   * - 105
+     - With the passed-aperture flags free, as in the ordering proof, a
+       place could retire while a place ahead of it stayed, and the entries
+       shadowed by the retiring place would fall into the group ahead. In
+       the RTL the aperture ends rise along the queue, so the case needs the
+       free flags.
+     - minor
+     - Only a prefix of the queue retires.
+     - ``make formal`` (ordering task).

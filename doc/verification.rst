@@ -1914,8 +1914,8 @@ hard block placement   the eight ``erh_siso`` blocks of ``erh_iter`` in two rows
                        between the memory columns, with channels of at least 15 um
                        (``syn/hard_block_place.tcl``), and the macro placer in the other
                        parents
-core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out``, 28 % for
-                       ``erh_plan`` and ``erh_iter``
+core utilization       40 %, 12 % for ``erh_sync_release``, 30 % for ``erh_out``, 26 % for
+                       ``erh_plan``, 28 % for ``erh_iter``
 placement density      0.55
 hold margin            10 ps
 hold repair            up to 50 % added buffers after the clock tree (``syn/hold_repair.tcl``)
@@ -1930,8 +1930,8 @@ fast corner. ``erh_sync_release`` holds a ``fakeram7_2048x39`` macro, which is
 is at 12 %. ``erh_out`` left three spacing violations on M4 beside a macro pin
 at 40 %, and so did ``erh_plan`` (six), so both runs were set to 30 % to give
 the router more room. With the shadowed entries of its plan ring ``erh_plan``
-again left six such violations at 30 %, beside the pins of its right memory
-column, and it routes clean at 28 %. ``erh_iter`` stopped in global routing at 40 % with the
+again left such violations beside the pins of its right memory column, six at
+30 %, three at 28 % and six at 27 %, and it routes clean at 26 %. ``erh_iter`` stopped in global routing at 40 % with the
 channels between its ``siso`` blocks short of tracks. At 30 % the release RTL
 left three violations on M4 at a pin of its extrinsic memory, and it routes
 clean at 28 %.

@@ -358,6 +358,9 @@ Test plan
    * - ``top_nested_crowd_random*``
      - 16 random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 400 to 1,500 samples, up to 12 entries nested inside it (ends spread over the last 12 samples of Z, most of them on its last three samples, or each nested inside the one before), or an entry W across Z's end with entries nested inside W, then up to four entries rejected for their MODCOD and an entry B of one sample or 2 to 300 samples at the end of Z or W, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B not detected or rejected with its reason, and B decodes the burst with UW_TIME on its START
      - top
+   * - ``top_nested_reread*``
+     - chains committed with one PLAN_PROD write 1,500 samples ahead of an entry Z of up to 2,048 samples that leaves before its aperture has passed, so that the plan reads the entries nested inside it again. Z either decodes a burst 1 to 150 samples after its START or is cut by a ``tlast`` inside its aperture, with the next capture following at once or up to 3,000 clocks later. The nested entries end inside Z's burst, on its bound or a sample either side of it, or across the capture end, and an entry N that starts 8 to 120 samples after the bound, or in the next capture, holds its own burst, followed by entries inside N, entries between N's end and Z's, and in half the chains one to four entries rejected for their MODCOD (most of them of one sample) among them. An entry B at Z's end holds the last burst, and every burst lies 8 dB above its decoding threshold. Every burst must be decoded by the entry it was placed in, with UW_TIME on the sample before its UW centre and the transmitted payload, and every other entry is not detected or rejected with reason 1. The directed test runs four chains after a reset with TIMING within 0.2 sample of the truth, and the random one 16 chains a seed on the default, two-engine and 2,048-bit builds
+     - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top

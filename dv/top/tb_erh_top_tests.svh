@@ -2137,6 +2137,358 @@
       check_counters();
     endtask
 
+    // entries read again behind an aperture that closes early
+
+    function erh_burst planned_burst(int modcod, int kbits, longint uw_time, real delay, real freq);
+      erh_burst burst;
+      burst = make_burst(modcod, kbits, traffic_threshold_db(modcod) + ABUT_MARGIN_DB, freq, delay);
+      burst.uw_time = uw_time;
+      return burst;
+    endfunction
+
+    // inserts the entry behind those with the same or an earlier START, with the burst it must decode
+    function void nest(ref erh_entry entries[$], ref erh_burst carried[$], input erh_entry entry,
+                       input erh_burst burst = null);
+      int at;
+      at = entries.size();
+      while (at > 0 && entries[at-1].start > entry.start) at--;
+      entries.insert(at, entry);
+      carried.insert(at, burst);
+    endfunction
+
+    function void predict_entry(erh_entry entry, erh_burst bursts[$]);
+      erh_expect prediction;
+      entry.commit_time = driver.accepted;
+      prediction = model.predict(entry, bursts, entry.commit_time);
+      if (model.problem != "") fail({"test setup: ", model.problem});
+      model.problem = "";
+      expected.push_back(prediction);
+      history.push_back(prediction);
+      log_entry(prediction);
+    endfunction
+
+    // The entries are committed with one PLAN_PROD write ABUT_COMMIT_LEAD samples before the first
+    // START. With cut at -1 every burst lies in one capture. Otherwise the first capture ends with
+    // tlast on sample cut and the next one starts gap clocks later.
+    task reread_chain(erh_entry entries[$], erh_burst carried[$], longint cut, int gap);
+      erh_capture first;
+      erh_capture second;
+      erh_burst early[$];
+      erh_burst bursts[$];
+      longint base;
+      longint last_time;
+      string line;
+
+      base = driver.accepted;
+      if (longint'(entries[0].start) - ABUT_COMMIT_LEAD < base)
+        fail("test setup: the first entry falls due before its capture plays");
+
+      // bursts in time order
+      last_time = 0;
+      foreach (entries[n]) begin
+        longint reach;
+        reach = longint'(entries[n].start) + longint'(entries[n].aplen) + TRAILER;
+        if (reach > last_time) last_time = reach;
+        if (carried[n] != null) begin
+          int at;
+          reach = carried[n].uw_time + carried[n].length + TRAILER;
+          if (reach > last_time) last_time = reach;
+          at = bursts.size();
+          while (at > 0 && bursts[at-1].uw_time > carried[n].uw_time) at--;
+          bursts.insert(at, carried[n]);
+        end
+      end
+
+      line = "case";
+      foreach (entries[n]) begin
+        line = {line, $sformatf(" %0d + %0d MODCOD %0d", entries[n].start, entries[n].aplen,
+                                entries[n].modcod)};
+        if (carried[n] != null)
+          line = {line, $sformatf(" (K %0d, UW centred at %.3f)", carried[n].k, carried[n].centre())};
+        line = {line, ","};
+      end
+      if (cut >= 0) line = {line, $sformatf(" tlast on %0d, next capture %0d clocks later", cut, gap)};
+      $display("%s", line);
+
+      if (cut < 0) begin
+        first = make_capture(int'(last_time - base + 1), base);
+        foreach (bursts[n]) place(first, bursts[n], bursts[n].uw_time);
+        early = bursts;
+        close_capture(first, last_time);
+      end else begin
+        first = make_capture(int'(cut - base + 1), base);
+        second = make_capture(int'(last_time - cut), cut + 1);
+        foreach (bursts[n]) begin
+          if (bursts[n].uw_time + bursts[n].length + ERH_FILTER_TAIL - 1 <= cut) begin
+            place(first, bursts[n], bursts[n].uw_time);
+            early.push_back(bursts[n]);
+          end else if (bursts[n].uw_time - RRC_HALF > cut) begin
+            place(second, bursts[n], bursts[n].uw_time);
+          end else begin
+            fail($sformatf("test setup: burst at %0d crosses tlast on %0d", bursts[n].uw_time, cut));
+          end
+        end
+        close_capture(first, cut);
+        close_capture(second, last_time);
+      end
+      model.capture_end = (cut < 0) ? last_time : cut;
+      log_event("capture_end", model.capture_end);
+
+      driver.busy = 1;
+      fork
+        begin
+          driver.play(first);
+          if (second != null) begin
+            driver.busy = 1;
+            repeat (gap) @(posedge clk);
+            driver.play(second);
+          end
+        end
+      join_none
+      wait (driver.accepted >= longint'(entries[0].start) - ABUT_COMMIT_LEAD);
+      foreach (entries[n]) begin
+        entries[n].slot = next_slot % ERH_RING_DEPTH;
+        write_entry(entries[n], entries[n].slot);
+        next_slot++;
+      end
+      host.write_ok(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)));
+
+      // The plan model does not close an aperture at tlast, so Z is judged on the bursts of its own
+      // capture and the entries behind it after the capture end has moved the bound back.
+      predict_entry(entries[0], early);
+      if (cut >= 0) begin
+        model.end_capture(cut);
+        log_event("capture_done", cut);
+        model.capture_end = last_time;
+        log_event("capture_end", last_time);
+      end
+      for (int n = 1; n < entries.size(); n++) predict_entry(entries[n], bursts);
+
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    // the plan model must give each burst to the entry it was planned for, reject the entries whose
+    // MODCOD is 12 or above for their MODCOD and find nothing for the others
+    function void check_reread_prediction(erh_entry entries[$], erh_burst carried[$]);
+      int first;
+      first = history.size() - entries.size();
+      foreach (entries[n]) begin
+        erh_expect want;
+        bit [2:0] intended;
+        bit [3:0] reason;
+        want = history[first + n];
+        reason = ERH_REASON_NONE;
+        if (entries[n].modcod >= ERH_MODCOD_COUNT) begin
+          intended = ERH_OUTCOME_REJECTED;
+          reason = ERH_REASON_MODCOD;
+        end else if (carried[n] != null) intended = ERH_OUTCOME_DECODED;
+        else intended = ERH_OUTCOME_NOT_DETECTED;
+        if (want.outcome != intended || want.reason != reason || want.burst != carried[n])
+          fail($sformatf("test setup: the plan model gives slot %0d outcome %0d reason %0d%s, the chain intends %0d %0d",
+                         want.entry.slot, want.outcome, want.reason,
+                         (want.burst != carried[n]) ? " with another burst" : "", intended, reason));
+      end
+    endfunction
+
+    task reread_case(erh_entry entries[$], erh_burst carried[$], longint cut, int gap, int terminal);
+      short_setup();
+      foreach (entries[n]) entries[n].terminal = 16'(terminal + n);
+      reread_chain(entries, carried, cut, gap);
+      check_reread_prediction(entries, carried);
+      check_counters();
+    endtask
+
+    // Z closes early by a detection or by tlast, and every entry inside it is read again
+    task test_nested_reread();
+      erh_entry entries[$];
+      erh_burst carried[$];
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      // Z decodes 37 samples into its aperture, whose bound is 12,919
+      nest(entries, carried, entry_of(12400, 2048, 3, 256), planned_burst(3, 256, 12437, 0.21, -0.0131));
+      nest(entries, carried, entry_of(12405, 100, 5, 256));
+      nest(entries, carried, entry_of(12410, 300, 8, 256));
+      nest(entries, carried, entry_of(12602, 317, 1, 256));
+      nest(entries, carried, entry_of(12800, 125, 11, 256));
+      nest(entries, carried, entry_of(12935, 300, 6, 256), planned_burst(6, 256, 12935, 0.19, 0.0172));
+      nest(entries, carried, entry_of(13000, 150, 9, 256));
+      nest(entries, carried, entry_of(13100, 135, 4, 256));
+      nest(entries, carried, entry_of(13400, 800, 2, 256));
+      nest(entries, carried, entry_of(14000, 446, 10, 256));
+      nest(entries, carried, entry_of(14448, 180, 7, 256), planned_burst(7, 256, 14448, 0.23, -0.0204));
+      reread_case(entries, carried, -1, 0, 16'h0f00);
+
+      // tlast on 13,000 inside Z, the next capture at once
+      entries.delete();
+      carried.delete();
+      nest(entries, carried, entry_of(12300, 2048, 0, 256));
+      nest(entries, carried, entry_of(12500, 541, 4, 256));
+      nest(entries, carried, entry_of(12950, 50, 2, 256));
+      nest(entries, carried, entry_of(13001, 40, 8, 256));
+      nest(entries, carried, entry_of(13041, 500, 5, 256), planned_burst(5, 256, 13041, 0.20, 0.0118));
+      nest(entries, carried, entry_of(13300, 241, 10, 256));
+      nest(entries, carried, entry_of(13600, 700, 3, 256));
+      nest(entries, carried, entry_of(14348, 200, 9, 256), planned_burst(9, 256, 14348, 0.23, -0.0157));
+      reread_case(entries, carried, 13000, 0, 16'h0f10);
+
+      // a detection with the bound on 16,886, one-sample entries rejected for their MODCOD among the
+      // nested ones and B of one sample
+      entries.delete();
+      carried.delete();
+      nest(entries, carried, entry_of(15600, 2048, 1, 512), planned_burst(1, 512, 15690, 0.62, 0.0093));
+      nest(entries, carried, entry_of(15601, 1, 13, 256));
+      nest(entries, carried, entry_of(15650, 200, 2, 256));
+      nest(entries, carried, entry_of(15700, 1, 12, 256));
+      nest(entries, carried, entry_of(15710, 1176, 7, 256));
+      nest(entries, carried, entry_of(16000, 1, 15, 256));
+      nest(entries, carried, entry_of(16300, 590, 3, 256));
+      nest(entries, carried, entry_of(16900, 300, 10, 256), planned_burst(10, 256, 16920, 0.45, -0.0166));
+      nest(entries, carried, entry_of(17000, 1, 14, 256));
+      nest(entries, carried, entry_of(17050, 150, 0, 256));
+      nest(entries, carried, entry_of(17300, 348, 8, 256));
+      nest(entries, carried, entry_of(17400, 1, 12, 256));
+      nest(entries, carried, entry_of(17648, 1, 11, 256), planned_burst(11, 256, 17648, 0.18, 0.0211));
+      reread_case(entries, carried, -1, 0, 16'h0f20);
+
+      // the same at a tlast on 13,200, the next capture 2,000 clocks later
+      entries.delete();
+      carried.delete();
+      nest(entries, carried, entry_of(12200, 1900, 6, 256));
+      nest(entries, carried, entry_of(12201, 1, 12, 256));
+      nest(entries, carried, entry_of(12300, 950, 9, 256));
+      nest(entries, carried, entry_of(13150, 1, 13, 256));
+      nest(entries, carried, entry_of(13201, 1, 14, 256));
+      nest(entries, carried, entry_of(13260, 400, 2, 512), planned_burst(2, 512, 13290, 0.55, -0.0122));
+      nest(entries, carried, entry_of(13300, 1, 15, 256));
+      nest(entries, carried, entry_of(13400, 260, 11, 256));
+      nest(entries, carried, entry_of(13700, 400, 4, 256));
+      nest(entries, carried, entry_of(14100, 300, 8, 256), planned_burst(8, 256, 14230, 0.20, 0.0147));
+      reread_case(entries, carried, 13200, 2000, 16'h0f30);
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    function real reread_delay(bit near_start);
+      return near_start ? 0.17 + 0.08 * rng.uniform() : 0.35 + 0.45 * rng.uniform();
+    endfunction
+
+    function int draw_below(longint limit);
+      return int'(rng.below(int'(limit)));
+    endfunction
+
+    // an entry of a random valid format that holds no burst
+    function erh_entry empty_entry(longint start, longint aperture_end);
+      return entry_of(start, int'(aperture_end - start), int'(rng.below(ERH_MODCOD_COUNT)), rng.coin() ? 256 : 512);
+    endfunction
+
+    // Z of up to 2,048 samples with its burst 1 to 150 samples after its START, or with no burst and
+    // cut by tlast (at_end). One to six entries inside Z end by N's START. N starts 8 to 120 samples
+    // after Z's bound, or in the next capture, and holds its own burst at its START or up to 40
+    // samples later. Up to three entries lie inside N and up to three more between N's end and Z's.
+    // With rejects set, one to four entries rejected for their MODCOD lie among them. B starts at
+    // Z's end and holds the last burst.
+    task reread_random(bit at_end, bit rejects, bit near_start, int terminal);
+      erh_entry entries[$];
+      erh_burst carried[$];
+      erh_burst burst;
+      longint starts[$];
+      longint first;
+      longint finish;
+      longint bound;
+      longint cut;
+      longint opening;
+      longint closing;
+      longint uw;
+      longint aperture_end;
+      int modcod;
+      int kbits;
+      int gap;
+
+      first = driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(2000));
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      kbits = rng.coin() ? 256 : 512;
+      cut = -1;
+      gap = 0;
+      if (!at_end) begin
+        uw = first + 1 + longint'(rng.below(150));
+        burst = planned_burst(modcod, kbits, uw, reread_delay(near_start), 0.04 * (rng.uniform() - 0.5));
+        bound = uw + burst.length;
+        finish = bound + 100 + longint'(draw_below(first + ERH_APERTURE_MAX - bound - 99));
+        nest(entries, carried, entry_of(first, int'(finish - first), modcod, kbits), burst);
+        opening = bound + 8 + longint'(draw_below((finish - bound - 50 < 113) ? finish - bound - 50 : 113));
+      end else begin
+        finish = first + 1200 + longint'(rng.below(849));
+        nest(entries, carried, entry_of(first, int'(finish - first), modcod, kbits));
+        cut = first + 20 + longint'(draw_below((finish - first) / 2));
+        bound = cut + 1;
+        opening = cut + 1 + (rng.coin() ? 0 : 20 + longint'(rng.below(150)));
+        if (opening > cut + 1) nest(entries, carried, empty_entry(cut + 1, cut + 2 + draw_below(opening - cut - 1)));
+        gap = rng.coin() ? 0 : int'(rng.below(3000));
+      end
+
+      // inside Z ahead of N, a third of them ending on the bound or a sample either side of it
+      draw_starts(starts, first + 1, at_end ? cut : opening - 1, 1 + int'(rng.below(6)));
+      foreach (starts[n]) begin
+        aperture_end = starts[n] + 1 + longint'(draw_below(opening - starts[n]));
+        if (rng.below(3) == 0 && bound > starts[n] + 1) aperture_end = bound - 1 + longint'(rng.below(3));
+        if (aperture_end > opening) aperture_end = opening;
+        nest(entries, carried, empty_entry(starts[n], aperture_end));
+      end
+
+      // N
+      uw = opening + (near_start ? 0 : longint'(rng.below(41)));
+      if (at_end && uw <= cut + RRC_HALF) uw = cut + RRC_HALF + 1;
+      closing = uw + 1 + longint'(draw_below(((finish - uw - 1 < 500) ? finish - uw - 1 : 500) + 1));
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      kbits = rng.coin() ? 256 : 512;
+      burst = planned_burst(modcod, kbits, uw, reread_delay(near_start), 0.04 * (rng.uniform() - 0.5));
+      nest(entries, carried, entry_of(opening, int'(closing - opening), modcod, kbits), burst);
+      bound = uw + burst.length;
+
+      // inside N, then between N's end and Z's
+      draw_starts(starts, opening + 1, closing - 1, int'(rng.below(4)));
+      foreach (starts[n])
+        nest(entries, carried, empty_entry(starts[n], starts[n] + 1 + draw_below(closing - starts[n])));
+      draw_starts(starts, closing, finish - 1, int'(rng.below(4)));
+      foreach (starts[n])
+        nest(entries, carried, empty_entry(starts[n], starts[n] + 1 + draw_below(finish - starts[n])));
+
+      if (rejects) begin
+        draw_starts(starts, first + 1, finish - 1, 1 + int'(rng.below(4)));
+        foreach (starts[n])
+          nest(entries, carried, entry_of(starts[n], rng.coin() ? 1 : 1 + int'(rng.below(300)),
+                                          ERH_MODCOD_COUNT + int'(rng.below(16 - ERH_MODCOD_COUNT)), 256));
+      end
+
+      // B, with its UW after N's burst where that burst runs past Z's end
+      if (bound <= finish) uw = finish + (near_start ? 0 : longint'(rng.below(41)));
+      else uw = bound + 8 + longint'(rng.below(60));
+      modcod = int'(rng.below(ERH_MODCOD_COUNT));
+      kbits = rng.coin() ? 256 : 512;
+      burst = planned_burst(modcod, kbits, uw, reread_delay(near_start), 0.04 * (rng.uniform() - 0.5));
+      nest(entries, carried, entry_of(finish, int'(uw - finish) + 1 + int'(rng.below(300)), modcod, kbits), burst);
+
+      foreach (entries[n]) entries[n].terminal = 16'(terminal + n);
+      reread_chain(entries, carried, cut, gap);
+      check_reread_prediction(entries, carried);
+    endtask
+
+    task test_nested_reread_random();
+      int chains;
+      if (!$value$plusargs("ERH_CASES=%d", chains)) chains = 16;
+      short_setup();
+      demand_exact_uw = 1;
+      for (int n = 0; n < chains; n++)
+        reread_random(n % 2 == 1, (n / 2) % 2 == 1, (n / 4) % 2 == 0, 16'h1000 + 32 * n);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
     // Es/N0 across AGC gain moves
 
     localparam real GAIN_NOISE_RMS = 60.0;
@@ -3782,6 +4134,8 @@
         "nested_entries_random": test_nested_entries_random();
         "nested_crowd": test_nested_crowd();
         "nested_crowd_random": test_nested_crowd_random();
+        "nested_reread": test_nested_reread();
+        "nested_reread_random": test_nested_reread_random();
         "esn0_gain_move": test_esn0_gain_move();
         "esn0_gain_reset": test_esn0_gain_reset();
         "fade_pilot": test_fade_pilot();

@@ -297,7 +297,7 @@ module erh_plan_ring #(
 
   // validation pipeline, one store read per clock
   // After a rewind the entries up to redo_ptr are read again. They passed before, so they skip
-  // the checks, and those already resolved are dropped.
+  // the checks, and those resolved or released meanwhile are passed over.
   reg val_s0;
   reg val_s1;
   reg val_s2;
@@ -366,7 +366,7 @@ module erh_plan_ring #(
   reg [QUEUE_DEPTH-1:0] shadow_place;
   reg shadow_armed;
 
-  // the entry last taken or rejected as late at the head
+  // armed flag, and the entry last taken or rejected as late at the head
   reg det_armed;
   reg [PW-1:0] arm_ptr;
   reg [TW-1:0] arm_end;
@@ -454,7 +454,7 @@ module erh_plan_ring #(
     end else begin
       checked_ptr <= checked_next;
 
-      // a rewind drops the entries in the checks and reads from the one after the armed entry
+      // a rewind drops the entries in the checks and reads from the one after the entry that left
       if (rewind) begin
         val_s0 <= 1'b0;
         val_s1 <= 1'b0;
@@ -594,7 +594,7 @@ module erh_plan_ring #(
   // head of the queue
   // An entry offered when ENABLE falls is offered again whenever it is not late, until the
   // detector takes it, because the detector may already have left a candidate to it. Shadowed
-  // entries ahead of the head keep it back until they are resolved.
+  // entries ahead of the head keep it back until they are resolved or dropped.
   wire [ERH_SLOT_WIDTH-1:0] arm_slot = queue_slot[ERH_SLOT_WIDTH-1:0];
   wire arm_late = arm_passed & ~bound_open_s1;
 
@@ -615,7 +615,7 @@ module erh_plan_ring #(
   wire [QUEUE_DEPTH-1:0] queue_retire = queue_valid & over_lead & {QUEUE_DEPTH{resolve_allowed}};
   wire shadow_armed_resolve = shadow_armed & arm_over & resolve_allowed;
 
-  // Entries shadowed by the armed entry that can no longer be resolved with it are read again.
+  // entries shadowed by the entry that left before its aperture passed are read again
   assign rewind = shadow_armed & cfg_enable & ~det_armed & ~shadow_armed_resolve;
 
   wire arm_offer = queue_valid[0] & ~arm_late & ~queue_retire[0] & (cfg_enable | arm_held) & ~shadow_armed;
@@ -823,22 +823,24 @@ module erh_plan_ring #(
   assign ring_armed = det_armed;
 
   // shadowed entries resolved in this clock, all those ahead of the first entry that stays queued
-  // The ring compares are made against every place from registers, so that only the choice of the
-  // first staying place lies on the path from the search time.
+  // The ring compares are made from registers. A take or a late rejection never falls in a clock
+  // of shadow resolution, so the staying places are found without them, which keeps
+  // det_arm_ready off the record writes.
   wire shadow_resolve = ~rewind & (shadow_armed_resolve | (|queue_retire));
+  wire [QUEUE_DEPTH-1:0] group_stay = queue_valid & ~queue_retire;
   wire [QUEUE_DEPTH-1:0] stay_seen;
-  wire [QUEUE_DEPTH-1:0] stay_first = queue_stay & ~{stay_seen[QUEUE_DEPTH-2:0], 1'b0};
+  wire [QUEUE_DEPTH-1:0] stay_first = group_stay & ~{stay_seen[QUEUE_DEPTH-2:0], 1'b0};
   reg [ERH_RING_DEPTH*QUEUE_DEPTH-1:0] slot_ahead;
   reg [ERH_RING_DEPTH-1:0] shadow_hit;
   integer shadow_slot;
   integer ahead_place;
 
-  assign stay_seen[0] = queue_stay[0];
+  assign stay_seen[0] = group_stay[0];
 
   genvar seen_place;
   generate
     for (seen_place = 1; seen_place < QUEUE_DEPTH; seen_place = seen_place + 1) begin : g_seen
-      assign stay_seen[seen_place] = stay_seen[seen_place-1] | queue_stay[seen_place];
+      assign stay_seen[seen_place] = stay_seen[seen_place-1] | group_stay[seen_place];
     end
   endgenerate
 
@@ -870,13 +872,14 @@ module erh_plan_ring #(
     end
   end
 
-  // record writers, each for a different slot in one clock
+  // release request
   reg  release_wait;
   wire release_take = release_rd_grant;
 
   assign release_rd_req = ~plan_rec_valid & ~release_wait & rec_resolved[release_slot] & ~scan_urgent;
 
-  // slots of the waiting entries resolved in this clock
+  // record writers, each for a different slot in one clock
+  // slots of the waiting and shadowed entries resolved in this clock
   reg [ERH_RING_DEPTH-1:0] retire_hit;
   integer retire_slot;
   integer retire_place;

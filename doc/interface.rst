@@ -368,10 +368,12 @@ bits  CTRL field   content
 ===== ============ ======================================================
 
 While ENABLE is 0 no entry is read for validation, no new entry is offered to
-the detector, no entry is rejected as late, no waiting or shadowed entry is resolved
-because its aperture has passed, and no shadowed entry is read again (section
-Late entries). Committed entries wait, and
-entries that have passed validation keep their places. An entry read before
+the detector, no entry is rejected as late, no waiting or shadowed entry is
+resolved because its aperture has passed, and no shadowed entry is read again
+(section Late entries). The one exception is an entry that the armed entry
+shadows in the clock in which its group is resolved, which is resolved in the
+next clock whatever ENABLE holds. Committed entries wait, and entries that
+have passed validation keep their places. An entry read before
 ENABLE fell finishes its checks, and its report can leave if it is rejected.
 An entry that has been offered to the detector and still heads the queue
 when ENABLE falls is offered again whenever it is not late, so it is armed
@@ -600,8 +602,8 @@ wait.
 
 Checks 1 to 6 are made ahead of the detector. An entry that passes them is
 shadowed when its aperture ends no later than that of the entry it follows,
-which is the last waiting entry, or the armed entry (or the one taken in that
-clock) when none waits. An entry passes its checks in the fourth clock after
+which is the last waiting entry that is not resolved in that clock, or the
+armed entry (or the one taken in that clock) when none waits. An entry passes its checks in the fourth clock after
 its read. In the clock in which the armed entry's result reaches the plan, an
 entry that passes while none waits follows the entry taken in that clock, and
 no entry when none is taken. Its aperture then lies inside the
@@ -667,7 +669,7 @@ entry read again whose START the search time is about to reach can miss the
 candidates of its first two samples.
 
 The detector can therefore arm the next entry in the clock after the current
-entry resolves, or in the second clock after it when entries that the current
+entry resolves, or in the third clock after it when entries that the current
 entry shadows are resolved with its result, and no candidate is lost however
 short the current aperture is and whatever entries nested inside earlier
 apertures lie ahead, within one limit of the checks. In a run of apertures of

@@ -1566,3 +1566,52 @@ and run against its RTL.
      - minor
      - Only a prefix of the queue retires.
      - ``make formal`` (ordering task).
+
+The ring was then read against the specification by an engineer who had not
+written it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 8 26 40
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 106
+     - ``det_arm_ready`` reached the write enables of all 64 records through
+       the take, the staying places and the shadow resolution, although a
+       take never falls in a clock of shadow resolution. Synthesized alone
+       with that input 800 ps into the clock, the unit had 971 late
+       endpoints in the ideal-clock report, 822 of them from that input.
+     - minor
+     - The staying places of the shadow resolution are found from the
+       places that do not retire. An equivalence run of the change against
+       the previous ring found the two equal.
+     - ``make synth``, ``make pnr`` (``plan``).
+   * - 107
+     - Z is armed with S shadowed and N waiting. Z misses on ``e - 1`` in
+       clock ``c``, its result arrives in ``c + 1``, S is resolved in
+       ``c + 2`` and N is taken in ``c + 3``, one clock later than the
+       specification said.
+     - cosmetic
+     - The specification gives the third clock. Candidate ``e`` arrives
+       after the offer, so nothing is lost.
+     - ``plan_arming`` (crowded nested entries).
+   * - 108
+     - An entry that the armed entry shadows in the clock its group is
+       resolved is resolved in the next clock even when ENABLE has fallen,
+       against the list of what ENABLE 0 stops.
+     - cosmetic
+     - The specification names the exception. Holding the entry instead
+       would leave it without a group.
+     - Queue checker.
+   * - 109
+     - "The last waiting entry" left open whether an entry resolved in that
+       clock still counts. The ring takes the last place that stays, and a
+       passing entry behind a retiring place takes a place of its own.
+     - cosmetic
+     - The specification says the last waiting entry not resolved in that
+       clock.
+     - ``plan_arming``, queue checker.

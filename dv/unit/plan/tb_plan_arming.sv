@@ -1083,6 +1083,17 @@ module tb_plan_arming #(
                      want_outcome, want_reason));
   endtask
 
+  // offers and records of one slot, counted while a case watches it
+  int watched = -1;
+  int watched_offers = 0;
+  int watched_records = 0;
+
+  task automatic watch_slot();
+    if (watched < 0) return;
+    if (plan_arm_valid && plan_arm_slot == 6'(watched % 64)) watched_offers++;
+    if (plan_rec_valid && out_rec_ready && plan_rec[ERH_REC_SLOT_LSB+:6] == 6'(watched % 64)) watched_records++;
+  endtask
+
   // detected bursts are dropped by the synchronizer a few clocks after their result
   task automatic drive_sync();
     sync_drop_valid <= 0;
@@ -1259,6 +1270,7 @@ module tb_plan_arming #(
       note_offer();
       if (plan_arm_valid && det_arm_ready) take();
       check_record();
+      watch_slot();
       if (out_done_valid) done++;
       drive_sync();
       if (preset) begin
@@ -1281,6 +1293,38 @@ module tb_plan_arming #(
   // output side, with stalls, or at once in every clock while output_fast is set
   bit output_on = 1;
   bit output_fast = 0;
+
+  // report whose last beat waits for the next read of its slot for the checks
+  int held_report = -1;
+  int held_report_delay = 0;
+  int held_report_read = NEVER;
+  int held_report_done = NEVER;
+
+  // the last beat is given in the low half of the clock, so it can fall in the clock of the read it waits for
+  task automatic hold_report(input logic [5:0] slot, output bit cut);
+    int after;
+    int clocks;
+    cut = 0;
+    after = -1;
+    clocks = 0;
+    held_report_read = NEVER;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        cut = 1;
+        break;
+      end
+      if (after < 0 && probe_read && probe_read_slot == slot) begin
+        after = 0;
+        held_report_read = cycle + 1;
+      end
+      if (after == held_report_delay || clocks == 1000) break;
+      if (after >= 0) after++;
+      clocks++;
+    end
+    held_report_done = cycle + 1;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed + 101);
@@ -1296,10 +1340,12 @@ module tb_plan_arming #(
         outcome = plan_rec[ERH_REC_OUTCOME_LSB+:3];
         cut = 0;
         out_rec_ready <= 0;
-        repeat (output_fast ? 1 : $urandom_range(1, 4)) begin
-          @(posedge clk);
-          if (!rst_n) cut = 1;
-        end
+        if (held_report >= 0 && slot == 6'(held_report % 64)) hold_report(slot, cut);
+        else
+          repeat (output_fast ? 1 : $urandom_range(1, 4)) begin
+            @(posedge clk);
+            if (!rst_n) cut = 1;
+          end
         if (!cut && rst_n) begin
           out_done_valid <= 1;
           out_done_slot <= slot;
@@ -2392,6 +2438,104 @@ module tb_plan_arming #(
                      rejected[1] % 64, entry_outcome[rejected[1] + 64], entry_reported_reason[rejected[1] + 64]));
   endtask
 
+  // the entries of released_read_again without the wrap, but the output has taken the records of Z and of the
+  // first rejected entry X and holds the last beat of X's report, so PLAN_CONS still points at X when ENABLE
+  // returns and the drop reads X again. X must be passed over. Its report ends the given number of clocks after
+  // that read, and with two rejected entries the second one's record is not taken before ENABLE returns.
+  task automatic leaving_read_again(input int delay, input int rejections);
+    int z;
+    int x;
+    int rejected[2];
+    int inner[2];
+    int w;
+    int dropped;
+    int guard;
+    string name;
+    logic [31:0] base;
+    name = $sformatf("report leaving with %0d rejected, last beat %0d clocks after the read", rejections, delay);
+    base = ahead(1000);
+    stage_valid(base, 400, 150, z);
+    entry_end_search[z] = base + 60;
+    for (int n = 0; n < rejections; n++) stage(base + 20 + 10 * n, 8, 1024, 12 + 3 * n, 0, rejected[n]);
+    x = rejected[0];
+    stage_valid(base + 100, 50, 6, inner[0]);
+    stage_valid(base + 200, 60, 5, inner[1]);
+    stage_valid(base + 600, 20, 5, w);
+    plan_time = base + 600;
+    held_report = x;
+    held_report_delay = delay;
+    held_report_read = NEVER;
+    held_report_done = NEVER;
+    commit();
+    wait_taken(z);
+    while (entry_read[w] == NEVER || cycle <= entry_read[w] + CHECK_CLOCKS) @(posedge clk);
+    set_enable(0);
+    if (entry_resolved[z] != NEVER)
+      fail($sformatf("%s: slot %0d resolved in clock %0d, before ENABLE fell", name, z % 64, entry_resolved[z]));
+    while (entry_resolved[z] == NEVER) @(posedge clk);
+
+    // Z's report finishes and X's record is taken
+    guard = 0;
+    while ((done < x || reported <= x) && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (30) @(posedge clk);
+    if (done != x || reported != x + 1)
+      fail($sformatf("%s: %0d reports finished and %0d records taken with ENABLE 0, %0d and %0d expected", name, done,
+                     reported, x, x + 1));
+    expect_reg(ERH_REG_PLAN_CONS, 32'(x % 128), $sformatf("%s: PLAN_CONS with ENABLE 0", name));
+    watched = x;
+    watched_offers = 0;
+    watched_records = 0;
+    set_enable(1);
+    wait_settled();
+    watched = -1;
+    held_report = -1;
+
+    if (held_report_read == NEVER || held_report_read != entry_read[x] ||
+        held_report_done != held_report_read + delay)
+      fail($sformatf("%s: report of slot %0d ended in clock %0d, the output saw its read in clock %0d, the model in clock %0d",
+                     name, x % 64, held_report_done, held_report_read, entry_read[x]));
+    if (watched_offers != 0 || watched_records != 0 || entry_taken[x] != NEVER)
+      fail($sformatf("%s: slot %0d offered in %0d clocks, armed in clock %0d and recorded %0d more times after ENABLE returned",
+                     name, x % 64, watched_offers, entry_taken[x], watched_records));
+    for (int n = 0; n < rejections; n++)
+      if (!reported_as(rejected[n], ERH_OUTCOME_REJECTED, ERH_REASON_MODCOD))
+        fail($sformatf("%s: slot %0d reported with outcome %0d reason %0d, rejected by check 1 expected", name,
+                       rejected[n] % 64, entry_outcome[rejected[n]], entry_reported_reason[rejected[n]]));
+
+    // one read for each rejected entry, then the first entry inside Z
+    dropped = entry_dropped_at[inner[0]];
+    if (entry_drop_cause[inner[0]] != BY_RESULT || dropped != enable_on)
+      fail($sformatf("%s: slot %0d dropped in clock %0d for cause %0d, expected in clock %0d when ENABLE was set",
+                     name, inner[0] % 64, dropped, entry_drop_cause[inner[0]], enable_on));
+    else begin
+      for (int n = 0; n < rejections; n++)
+        if (entry_reads[rejected[n]] != 2 || entry_read[rejected[n]] != dropped + 1 + n)
+          fail($sformatf("%s: slot %0d read %0d times, last in clock %0d, expected read again once in clock %0d",
+                         name, rejected[n] % 64, entry_reads[rejected[n]], entry_read[rejected[n]], dropped + 1 + n));
+      if (entry_read[inner[0]] != dropped + 1 + rejections ||
+          entry_first_offer[inner[0]] != dropped + 1 + rejections + CHECK_CLOCKS)
+        fail($sformatf("%s: slot %0d read again in clock %0d and offered in clock %0d, expected %0d and %0d", name,
+                       inner[0] % 64, entry_read[inner[0]], entry_first_offer[inner[0]], dropped + 1 + rejections,
+                       dropped + 1 + rejections + CHECK_CLOCKS));
+
+      // a rejected entry passed over stops counting in the third clock after its read, so no read is skipped
+      if (entry_read[inner[1]] != entry_read[inner[0]] + 1 || entry_read[w] != entry_read[inner[0]] + 2)
+        fail($sformatf("%s: slots %0d and %0d read again in clocks %0d and %0d, expected %0d and %0d", name,
+                       inner[1] % 64, w % 64, entry_read[inner[1]], entry_read[w], entry_read[inner[0]] + 1,
+                       entry_read[inner[0]] + 2));
+    end
+    foreach (inner[n]) expect_armed(inner[n], name);
+    expect_armed(w, name);
+    if (!armed_in_order(inner[0], inner[1]) || !armed_in_order(inner[1], w))
+      fail($sformatf("%s: slots %0d, %0d and %0d armed in clocks %0d, %0d and %0d", name, inner[0] % 64,
+                     inner[1] % 64, w % 64, entry_taken[inner[0]], entry_taken[inner[1]], entry_taken[w]));
+    $display("%s: slot %0d read again %0d clocks after the drop in clock %0d, its report ended in clock %0d", name,
+             x % 64, entry_read[x] - dropped, dropped, held_report_done);
+  endtask
+
   // X, inside the armed Z and with no entry waiting, passes its checks in the clock of Z's result (variants 0 to 3)
   // or one clock before it (4 and 5). An entry passes in the fourth clock after its read and waits from the fifth.
   // Z detects early in 0 and 4 and is not detected at its end otherwise, with the search past Z's bound in 2. In 3
@@ -2542,6 +2686,10 @@ module tb_plan_arming #(
     commit();
     wait_settled();
     released_read_again(1);
+    leaving_read_again(0, 1);
+    leaving_read_again(1, 1);
+    leaving_read_again(60, 1);
+    leaving_read_again(60, 2);
   endtask
 
   task automatic reset_with_entries();

@@ -1362,7 +1362,8 @@ Four outcomes are written inside the ring: the reject at the checks, the
 late reject at the head of the queue, not detected for a waiting entry whose
 aperture has passed, which can leave from any place of the queue, and not
 detected for a shadowed entry resolved with the entry it follows
-(``shadow_hit``). The per-entry model takes these from the ring and the others
+(``shadow_hit``, and ``shadow_now_valid`` one clock later for an entry
+shadowed by the armed entry as its group resolves). The per-entry model takes these from the ring and the others
 from the results of the detector, the synchronizer and the LLR buffer.
 
 For the ordering task the six check results of the validation pipeline
@@ -1376,8 +1377,8 @@ every clock. An entry can therefore pass validation, be rejected, be
 shadowed, turn late or have its aperture pass at any time and in any place of
 the queue, which includes every sequence the real checks produce. The aperture
 ends of the waiting entries then need not rise along the queue, and any place
-may have its aperture pass while the places ahead of it wait. The late check (``arm_late``) is kept as the start flag gated by the
-bound flag. A free late check could be raised while the bound is open, which
+may have its aperture pass while the places ahead of it wait. The late check
+(``arm_late``) is kept as the start flag gated by the bound flag. A free late check could be raised while the bound is open, which
 the ring never does, and the head would then be rejected as late and resolved
 as not detected in the same clock. The entry words, the time comparisons and
 the size lookup then drive no property and are removed. The reach task keeps
@@ -1390,16 +1391,20 @@ flags and codes of every entry to the per-entry model, and keep the queue
 packed and in ring order behind the armed entry, whichever places entries
 leave it from. Every shadowed entry is open, lies between the armed entry and
 the checks, and falls in a group whose flag is set, that of the armed entry
-up to the head of the queue or else that of the waiting entry it follows.
+up to the head of the queue or else that of the waiting entry it follows. An
+entry waiting in ``shadow_now_valid`` is open and held nowhere else, and no
+other outcome is written for it in that clock.
 After a rewind the entries behind ``redo_ptr`` are read again in ring order
 from the one after ``arm_ptr``, ahead of every entry read for the first time.
 An entry read again that has been released carries no other claim, and any
-other is open or already resolved. A stage keeps its redo flag when it
+other is open or already resolved. From the second stage on, its open flag
+(``val_redo_open_s2``, ``val_redo_open_s3``) is set while the entry is still
+open and clear once it is released or resolved. A stage keeps its redo flag when it
 empties and the ring reads the flags without their valid bits, so the
 assertions on ``redo_ptr`` and ``checked_ptr`` follow the same flags. One
 assertion shows that every entry read stays in a stage, in the queue, among
-the shadowed entries or at the detector until it has a result, unless it
-waits to be read again. With them the assertions are inductive at depth 1, so the
+the shadowed entries, in ``shadow_now_valid`` or at the detector until it has
+a result, unless it waits to be read again. With them the assertions are inductive at depth 1, so the
 proof covers the wrap of the 7-bit indices and every ring occupancy. The
 inductive step is solved with bitwuzla, because yices had not finished it
 after 10 minutes and abc pdr had not converged after 18 minutes.
@@ -1414,8 +1419,12 @@ Simulation copies
 
 ``dv/checkers/erh_formal_props.sv`` holds the properties above as concurrent
 assertions and the interface contract as assumptions, which the simulator
-checks like assertions. The helper assertions of the ring are included, and
-reach the registers inside ``erh_plan_ring`` through the bind. The fair
+checks like assertions. The helper assertions of the ring on the indices,
+the check stages, the queue, the armed entry and the outcome of every entry
+are included, and reach the registers inside ``erh_plan_ring`` through the
+bind. Those on the shadowed entries and the entries read again are not, and
+the queue checker of the plan ring checks those states against its own model
+instead (section Bound checkers). The fair
 decoder and the progress bound are left out, because the decoder of a real
 run holds a bank for thousands of clocks, far beyond ``HOLD_MAX``. The checker
 is included by ``formal/llrbuf_props.f`` (the LLR buffer unit testbench) and

@@ -130,8 +130,11 @@ module erh_plan_formal #(
   assign retire_slot[1] = u_dut.queue_slot[11:6];
   assign retire_slot[2] = u_dut.queue_slot[17:12];
 
-  // shadowed entries resolved with the entry they follow, also as not detected
+  // shadowed entries resolved with the entry they follow, also as not detected, and an entry that
+  // the checks pass as its group resolves, resolved in the next clock
   wire  [     63:0] shadow_hit = u_dut.shadow_hit;
+  wire              shadow_now = u_dut.shadow_now_valid;
+  wire  [      5:0] shadow_now_slot = u_dut.shadow_now_slot;
 
   wire  [      5:0] record_slot = plan_rec[ERH_REC_SLOT_LSB+:ERH_SLOT_WIDTH];
   wire  [      2:0] record_outcome = plan_rec[ERH_REC_OUTCOME_LSB+:ERH_OUTCOME_WIDTH];
@@ -155,7 +158,7 @@ module erh_plan_formal #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       committing[slot] = prod_written &&
           ({1'b0, 6'(slot - ring_prod[5:0])} < 7'(host_prod_wr_value - ring_prod));
-      retired[slot] = shadow_hit[slot];
+      retired[slot] = shadow_hit[slot] || (shadow_now && shadow_now_slot == 6'(slot));
       for (int place = 0; place < 3; place++) begin
         if (retire[place] && retire_slot[place] == 6'(slot)) retired[slot] = 1'b1;
       end
@@ -261,6 +264,17 @@ module erh_plan_formal #(
           assert (!shadow_hit[retire_slot[place]]);
         end
       end
+      if (shadow_now) begin
+        assert (!(check_reject && check_slot == shadow_now_slot));
+        assert (!(late_reject && late_slot == shadow_now_slot));
+        assert (!(det_res_valid && det_res_slot == shadow_now_slot));
+        assert (!(sync_drop_valid && sync_drop_slot == shadow_now_slot));
+        assert (!(llr_res_valid && llr_res_slot == shadow_now_slot));
+        assert (!shadow_hit[shadow_now_slot]);
+        for (int place = 0; place < 3; place++) begin
+          assert (!(retire[place] && retire_slot[place] == shadow_now_slot));
+        end
+      end
       assert (!(check_reject && shadow_hit[check_slot]));
       assert (!(late_reject && shadow_hit[late_slot]));
       assert (!(det_res_valid && shadow_hit[det_res_slot]));
@@ -306,6 +320,9 @@ module erh_plan_formal #(
   logic [SLOTS-1:0] slot_held;
   logic [SLOTS-1:0] slot_reread;
 
+  // the open flag of an entry read again, judged in s1 and carried to s2 and s3
+  wire [3:0] stage_open = {u_dut.val_redo_open_s3, u_dut.val_redo_open_s2, 2'b00};
+
   assign stage_ptr[0] = u_dut.val_ptr_s0;
   assign stage_ptr[1] = u_dut.val_ptr_s1;
   assign stage_ptr[2] = u_dut.val_ptr_s2;
@@ -327,7 +344,8 @@ module erh_plan_formal #(
       for (int place = 0; place < 3; place++) begin
         if (queue_valid[place] && queue_slot[6*place+:6] == 6'(slot)) slot_queued[slot] = 1'b1;
       end
-      slot_held[slot] = slot_queued[slot] || shadow[slot] || (armed && armed_slot == 6'(slot));
+      slot_held[slot] = slot_queued[slot] || shadow[slot] || (armed && armed_slot == 6'(slot)) ||
+          (shadow_now && shadow_now_slot == 6'(slot));
       for (int stage = 0; stage < 4; stage++) begin
         if (stage_valid[stage] && stage_ptr[stage] == slot_ptr[slot]) slot_held[slot] = 1'b1;
       end
@@ -358,6 +376,11 @@ module erh_plan_formal #(
           if (stage_redo[stage]) begin
             assert (after(redo_ptr, stage_ptr[stage]));
             assert (((stage_valid & ~stage_redo) >> stage) == 4'd0);
+            // from s2 on, its open flag says whether it is still open
+            if (stage >= 2) begin
+              if (stage_open[stage]) assert (issued_open(6'(stage_ptr[stage])));
+              else assert (after(release_ptr, stage_ptr[stage]) || resolved[6'(stage_ptr[stage])]);
+            end
             // one that has been released is passed over, any other is still open or resolved
             if (!after(release_ptr, stage_ptr[stage])) begin
               assert (stage_ptr[stage] == slot_ptr[6'(stage_ptr[stage])]);
@@ -419,6 +442,17 @@ module erh_plan_formal #(
         end
       end
 
+      // an entry shadowed as its group resolved waits one clock for its record, outside the queue
+      if (shadow_now) begin
+        assert (issued_open(shadow_now_slot));
+        assert (after(stage_base, slot_ptr[shadow_now_slot]));
+        assert (!shadow[shadow_now_slot] && !slot_queued[shadow_now_slot]);
+        assert (!(armed && armed_slot == shadow_now_slot));
+        for (int stage = 0; stage < 4; stage++) begin
+          assert (!(stage_valid[stage] && stage_ptr[stage] == slot_ptr[shadow_now_slot]));
+        end
+      end
+
       if (plan_rec_valid || release_wait) begin
         assert (record_slot == 6'(release_ptr - 7'd1) && slot_offset[record_slot] < released);
         assert (record_outcome == outcome[record_slot] && resolved[record_slot]);
@@ -465,6 +499,7 @@ module erh_plan_formal #(
       cover (retire != 3'd0);
       cover (shadow_hit != 64'd0);
       cover (u_dut.rewind);
+      cover (shadow_now);
       cover (u_dut.val_s3 && u_dut.val_redo_s3 && u_dut.val_pass_s3);
     end
   end

@@ -121,7 +121,7 @@ requirements. The reasons for every missed figure are in
        20000 --noise-rms N"``
    * - throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards
      - none dropped, last byte within 60 us
-     - none dropped, worst 46.42 us on 7d4785a
+     - none dropped, worst 46.42 us on 3f504c9
      - ``make long`` (``top_throughput``)
    * - Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set, bursts alone and
        back to back
@@ -215,32 +215,32 @@ requirements. The reasons for every missed figure are in
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
-     - met by the synthesis estimate with 3 ps to spare, 540,332 cells, on
-       the release commit 098eb86
+     - met by the synthesis estimate with 6 ps to spare, 540,005 cells, on
+       the release commit a1f95d2
      - ``make synth``
    * - 280 ps of margin at the slow corner
      - every path
      - met by the synthesis estimate of the clock shortened to 2,497 ps with
-       21 ps to spare, on 098eb86; the ideal-clock report of ``make synth``
-       has 1,604 endpoints over 2,777 ps (worst -519.4 ps, 717 of them in
-       erh_sync) and 4,066 more over 2,497 ps, which the layout runs, not
-       that report, sign off
+       3 ps to spare, on a1f95d2; the ideal-clock report of ``make synth``
+       has 1,876 endpoints over 2,777 ps (worst -670.2 ps in erh_detect, 898
+       of them in erh_sync) and 4,236 more over 2,497 ps, which the layout
+       runs, not that report, sign off
      - ``make synth``, ``make synth-margin``
    * - layout of every unit: all nets routed, no DRC, no negative setup or hold
        slack at both corners
      - every run
      - 28 of 28 runs meet every check in one call on the release commit
-       098eb86; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
+       a1f95d2; worst setup 38.4 ps at WC (snr), worst hold 4.6 ps at BC
        (iter)
      - ``make pnr``
    * - routed netlists equal to their RTL
      - every run
-     - all 28 routed netlists proven in both steps, on 098eb86
+     - all 28 routed netlists proven in both steps, on a1f95d2
      - ``make pnr``
    * - synthesized default netlist: ``decode_k1024``, and reset from an unknown
        state
      - pass, every control output known
-     - both pass on the netlist of 098eb86 (612,431 cells)
+     - both pass on the netlist of a1f95d2 (612,842 cells)
      - ``make gate``
 
 Test plan
@@ -1748,27 +1748,28 @@ counts as met. Its late endpoints are where the RTL leaves layout repair the
 most to do. Those of the demapper, the detector, the decoder and the output
 unit were pipelined or restructured in the RTL as the unit chapters describe.
 
-Both targets were run on the release commit (098eb86), after ``make pnr``
+Both targets were run on the release commit (a1f95d2), after ``make pnr``
 on the same machine.
 
 ========================================== ============================== ==============================
 figure                                     ``make synth`` (2,777 ps)      ``make synth-margin`` (2,497 ps)
 ========================================== ============================== ==============================
-cells                                      540,332                        542,542
+cells                                      540,005                        548,575
 registers                                  142,907                        142,907
-slack of the layout estimate               3 ps                           21 ps
-worst endpoint of the ideal-clock report   -519.4 ps (``erh_sync``)       -631.2 ps (``erh_sync``)
-endpoints late at the run's clock          1,604                          1,919
-endpoints late at 2,497 ps                 5,670                          1,919
+slack of the layout estimate               6 ps                           3 ps
+worst endpoint of the ideal-clock report   -670.2 ps (``erh_detect``)     -589.9 ps (``erh_sync``)
+endpoints late at the run's clock          1,876                          2,993
+endpoints late at 2,497 ps                 6,112                          2,993
 ========================================== ============================== ==============================
 
-``make synth`` meets 2,777 ps by the layout estimate with 3 ps to spare,
-and ``make synth-margin`` meets 2,497 ps with 21 ps, so the 280 ps margin is
+``make synth`` meets 2,777 ps by the layout estimate with 6 ps to spare,
+and ``make synth-margin`` meets 2,497 ps with 3 ps, so the 280 ps margin is
 met by the estimate. The estimate moves by tens of picoseconds from one RTL
-change to the next, also outside the unit changed. On the commit before, whose
-plan ring lacked the shadowed entries, ``make synth`` met 2,777 ps with 44 ps,
-and an intermediate form of the change missed it by 4 ps on a path of the SNR
-calculator that the RTL change did not touch.
+change to the next, also outside the unit changed. In the ideal-clock report
+of ``make synth-margin`` 811 endpoints of ``erh_plan`` are late at 2,497 ps
+(worst -214.4 ps), on paths from PLAN_CONS through the ring compares of the
+shadowed entries to the record writers. The ``plan`` layout run meets
+2,777 ps with 323.8 ps at WC.
 
 The late endpoints of the ``make synth`` report are listed by unit below,
 those over 2,777 ps with their worst slack and those between 2,497 and
@@ -1779,13 +1780,14 @@ setup time leave.
 ============== ============= =========== ================ ==============
 unit           over 2,777 ps worst slack 2,497 to 2,777   least slack
 ============== ============= =========== ================ ==============
-``erh_sync``   717           -519.4 ps   1,261            0.4 ps
-``erh_detect`` 347           -510.3 ps   409              1.2 ps
-``erh_snr``    312           -375.3 ps   476              0.7 ps
-``erh_demap``  150           -377.5 ps   339              1.7 ps
-``erh_iter``   60            -169.1 ps   1,390            2.3 ps
-``erh_ingest`` 18            -425.2 ps   23               49.1 ps
-``erh_plan``   0             none        168              28.3 ps
+``erh_sync``   898           -659.6 ps   1,170            0.4 ps
+``erh_snr``    424           -422.4 ps   567              0.3 ps
+``erh_detect`` 285           -670.2 ps   460              0.7 ps
+``erh_demap``  128           -336.4 ps   276              0.6 ps
+``erh_iter``   120           -366.0 ps   1,646            1.6 ps
+``erh_out``    18            -150.3 ps   1                270.8 ps
+``erh_ingest`` 2             -27.1 ps    14               10.3 ps
+``erh_plan``   1             -60.9 ps    102              38.7 ps
 ============== ============= =========== ================ ==============
 
 The counts are readings of one netlist and not properties of a unit. Area
@@ -2036,9 +2038,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one call of ``make pnr`` for the release commit
-(098eb86), with three runs at a time (``PNR_JOBS=3``) and three threads each,
+(a1f95d2), with three runs at a time (``PNR_JOBS=3``) and three threads each,
 on a shared 8-core machine on which simulations and proofs also ran. The
-call took 13 minutes, 12 of them for the layout runs. Each run records the
+call took 29 minutes, 26 of them for the layout runs. Each run records the
 commit it was started on with no uncommitted change. Placed cells include buffers, tie,
 tap and fill cells, and the area is that of the cells and macros. Slacks are
 in picoseconds after extraction of the routed layout.
@@ -2046,34 +2048,34 @@ in picoseconds after extraction of the routed layout.
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 run               commit  placed  macros area (um2) setup WC setup BC hold WC hold BC DRC unrouted equivalence
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
-``siso``          098eb86 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
-``iter``          098eb86 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
-``snr_calc``      098eb86 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
-``snr_erase``     098eb86 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
-``snr_known``     098eb86 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
-``snr``           098eb86 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
-``sync_freq``     098eb86 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
-``sync_timing``   098eb86 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
-``sync``          098eb86 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
-``sync_phase``    098eb86 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
-``detect_corr``   098eb86 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
-``detect``        098eb86 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
-``plan``          098eb86 48,342  2      6,502      383.3    1218.7   74.0    7.6     0   0        pass
-``demap``         098eb86 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
-``iter_stop``     098eb86 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
-``out``           098eb86 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
-``sync_release``  098eb86 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
-``detect_floor``  098eb86 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
-``ingest``        098eb86 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
-``llrbuf``        098eb86 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
-``detect_mf``     098eb86 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
-``detect_search`` 098eb86 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
-``sync_prepass``  098eb86 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
-``iter_cap``      098eb86 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
-``qpp``           098eb86 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
-``qpp_net_word``  098eb86 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
-``qpp_net_ext``   098eb86 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
-``qpp_net_llr``   098eb86 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
+``siso``          a1f95d2 55,893  0      7,128      1113.7   1619.5   68.5    5.3     0   0        pass
+``iter``          a1f95d2 112,310 22     132,539    661.6    1320.1   52.9    4.6     0   0        pass
+``snr_calc``      a1f95d2 20,559  0      2,450      151.3    1457.3   66.6    8.1     0   0        pass
+``snr_erase``     a1f95d2 20,621  0      2,676      374.4    1590.8   75.5    9.8     0   0        pass
+``snr_known``     a1f95d2 10,940  0      1,367      196.4    1488.7   72.5    9.1     0   0        pass
+``snr``           a1f95d2 74,852  3      22,869     38.4     1058.5   66.3    9.1     0   0        pass
+``sync_freq``     a1f95d2 56,721  0      7,532      260.6    1548.9   72.7    6.7     0   0        pass
+``sync_timing``   a1f95d2 19,895  0      2,598      258.0    1522.0   71.4    8.3     0   0        pass
+``sync``          a1f95d2 66,632  5      39,756     86.1     1064.6   74.2    8.8     0   0        pass
+``sync_phase``    a1f95d2 35,082  1      20,206     89.1     1056.7   73.5    7.5     0   0        pass
+``detect_corr``   a1f95d2 38,359  0      5,325      477.8    1600.3   67.3    7.2     0   0        pass
+``detect``        a1f95d2 34,504  1      16,184     112.8    1069.6   70.1    8.2     0   0        pass
+``plan``          a1f95d2 51,907  2      6,845      323.8    1194.3   71.4    6.6     0   0        pass
+``demap``         a1f95d2 43,600  0      5,613      133.8    1119.6   71.0    6.7     0   0        pass
+``iter_stop``     a1f95d2 18,851  0      2,337      584.8    1290.5   77.2    8.2     0   0        pass
+``out``           a1f95d2 13,589  2      2,186      1122.0   1544.4   75.4    9.2     0   0        pass
+``sync_release``  a1f95d2 18,819  1      5,321      1174.8   1607.2   59.9    7.1     0   0        pass
+``detect_floor``  a1f95d2 10,646  0      1,330      100.4    1084.8   67.0    9.7     0   0        pass
+``ingest``        a1f95d2 4,589   0      572        762.9    1365.6   52.1    8.0     0   0        pass
+``llrbuf``        a1f95d2 37,260  144    53,131     318.0    1198.5   81.1    11.1    0   0        pass
+``detect_mf``     a1f95d2 8,240   0      1,131      782.5    1466.8   74.6    9.3     0   0        pass
+``detect_search`` a1f95d2 7,983   0      973        207.2    1107.3   46.0    9.2     0   0        pass
+``sync_prepass``  a1f95d2 7,112   0      914        257.6    742.0    52.8    8.4     0   0        pass
+``iter_cap``      a1f95d2 1,412   0      158        1606.3   1769.1   33.5    10.9    0   0        pass
+``qpp``           a1f95d2 1,177   0      149        1459.7   1706.7   48.7    9.4     0   0        pass
+``qpp_net_word``  a1f95d2 985     0      104        1606.2   1775.6   35.8    12.0    0   0        pass
+``qpp_net_ext``   a1f95d2 746     0      84         1699.7   1820.5   45.4    15.4    0   0        pass
+``qpp_net_llr``   a1f95d2 650     0      67         1690.2   1815.2   49.3    17.8    0   0        pass
 ================= ======= ======= ====== ========== ======== ======== ======= ======= === ======== ===========
 
 Every run meets every check of Pass criteria, and the report of ``make pnr``

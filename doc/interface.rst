@@ -603,12 +603,12 @@ wait.
 Checks 1 to 6 are made ahead of the detector. An entry that passes them is
 shadowed when its aperture ends no later than that of the entry it follows,
 which is the last waiting entry that is not resolved in that clock, or the
-armed entry (or the one taken in that clock) when none waits. An entry passes its checks in the fourth clock after
-its read. In the clock in which the armed entry's result reaches the plan, an
-entry that passes while none waits follows the entry taken in that clock, and
-no entry when none is taken. Its aperture then lies inside the
-earlier one, which is searched first. A shadowed entry takes no place and is resolved with the
-entry it follows. The other entries that pass wait in ring order behind the
+armed entry (or the one taken in that clock) when none waits. Its aperture
+then lies inside the earlier one, which is searched first. A shadowed entry
+takes no place and is resolved with the entry it follows. An entry passes its
+checks in the fourth clock after its read. In the clock in which the armed
+entry's result reaches the plan, an entry that passes while none waits follows
+the entry taken in that clock, and no entry when none is taken. The other entries that pass wait in ring order behind the
 armed entry, three at most, so the aperture ends of the waiting entries rise
 along the queue. The plan reads the next committed entry for its checks in
 any clock in which fewer than three entries either wait or are under check

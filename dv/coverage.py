@@ -14,6 +14,10 @@ OUT = ROOT / "build" / "coverage"
 SCOPE = ("rtl/units/", "rtl/common/")
 TARGET = 90.0
 PLAN_COVER_POINTS = 27
+# Verilator inlines every task of the plan arming bench into its stimulus process, one function of
+# some 300,000 lines that takes over half an hour to compile at -O1 and about two minutes at -O0.
+UNOPTIMIZED_TOPS = {"tb_plan_arming"}
+
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal",
                    "dv/coverage.vlt"]
 TOTAL = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
@@ -61,7 +65,8 @@ def build(name, filelist, top, params, build_jobs):
                "-Mdir", str(folder), "--build-jobs", str(build_jobs)]
 
     # -O1 builds the top-level model in a fraction of the default -Os time and runs about as fast
-    command += ["--MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+    fast = "-O0" if top in UNOPTIMIZED_TOPS else "-O1"
+    command += ["--MAKEFLAGS", f"OPT_FAST={fast} OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
     start = time.time()
     with open(folder / "build.log", "w") as log:

@@ -207,9 +207,9 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.0 % of the RTL's source lines (6,515 of 6,578, lcov), 91.6 % of
-       branch points (10,571 of 11,536, verilator_coverage), 27 of 27 cover
-       points, on 59573cf (RTL of the release commit 7d4785a); the tool's own
+     - 99.1 % of the RTL's source lines (6,592 of 6,655, lcov), 91.6 % of
+       branch points (10,747 of 11,728, verilator_coverage), 27 of 27 cover
+       points, on 4d3b235 (RTL of the release commit a1f95d2); the tool's own
        line figure, which counts each parameter set and testbench of a module
        apart, is 86.0 %
      - ``make coverage``
@@ -1718,16 +1718,16 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on 59573cf, whose RTL is that of the
-release commit 7d4785a. 331 tests passed and none failed, and the 18 listed
+over the ``unit`` and ``top`` tiers on 4d3b235, whose RTL is that of the
+release commit a1f95d2. 343 tests passed and none failed, and the 19 listed
 known issues of these tiers failed as listed, so their data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
-source lines (lcov) 6,515 / 6,578    99.0       90       met
-line points         6,882 / 8,005    86.0       none     printed
-branches            10,571 / 11,536  91.6       90       met
+source lines (lcov) 6,592 / 6,655    99.1       90       met
+line points         6,968 / 8,101    86.0       none     printed
+branches            10,747 / 11,728  91.6       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

@@ -1248,16 +1248,19 @@ task                     unit           method                       result     
 ``llrbuf_own safety``    ``erh_llrbuf`` unbounded, abc pdr           PASS         16 s
 ``llrbuf_own progress``  ``erh_llrbuf`` unbounded, abc pdr           PASS         49 s
 ``llrbuf_own reach``     ``erh_llrbuf`` cover, depth 40              all reached  4 s
-``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         32 to 69 min
+``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         77 to 85 min
                                         depth 1, bitwuzla
-``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  1 to 5 min
+``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  2 min
 ======================== ============== ============================ ============ ===========
 
 The run times were measured on a shared 8-core machine. ``plan_order order``
-spends nearly all of its time in one query of the inductive step. It took
-32 min beside three other proofs and 69 min (49 min of processor time) beside
-the simulations of ``make ci``, on 59573cf. The same task with yices,
-boolector or abc pdr had not finished after 60 min.
+spends nearly all of its time in one query of the inductive step, which needs
+about an hour of processor time. It took 85 min (62 min of processor time)
+beside the other targets of ``make ci`` on 4d3b235, and 77 min (65 min)
+beside layout runs and simulations on the RTL before the last change of the
+ring, which left its logic equivalent. With the harness before the shadowed
+entries the same task with yices, boolector or abc pdr had not finished after
+60 min.
 
 The cover tasks show that the constrained inputs still reach the states of
 interest. A contract that is too tight would make every assertion pass

@@ -1272,7 +1272,7 @@ text now gives.
      - The hold lasts until the head leaves the queue, and the head is
        offered whenever it is not late.
      - ``plan_arming_enable_held`` plays the case and two variants. The
-       ring checker asserts the offer once the head is no longer late.
+       queue checker asserts the offer once the head is no longer late.
    * - 86
      - An occupancy read that had waited two clocks kept the entry words
        from the checks in the clock after its request was withdrawn, so a
@@ -1344,7 +1344,7 @@ leaving places.
        by the aperture search's own rule.
      - None, text only.
    * - 90
-     - The ring checker, the ordering proof and the specification assumed
+     - The queue checker, the ordering proof and the specification assumed
        that an offer is withdrawn only when the head turns late. A waiting
        head inside a detected burst's bound passes while offered and is
        resolved, so the offer drops.
@@ -1428,8 +1428,8 @@ candidate whenever more entries lay between than the queue cleared in time
 (six nested entries ending two samples short of ``e``, or three of them and
 four rejected entries). A deeper queue only moves the limit. The change
 shadows an entry whose aperture ends no later than that of the entry it
-follows: it takes no place and is resolved with that entry, and it is read
-again when that entry leaves before its aperture has passed. The rule was
+follows. Such an entry takes no place and is resolved with that entry. It is
+read again when that entry leaves before its aperture has passed. The rule was
 worked clock by clock against the specification, the plan ring and the
 detector's search before its RTL was written, and the cases below came out
 of that reading.
@@ -1458,9 +1458,9 @@ of that reading.
        group is cleared and is never resolved, so its report holds every
        later report back.
      - major
-     - Such an entry takes no place and is resolved in the next clock
-       (finding 102).
-     - ``plan_arming``, ring checker (every shadowed entry belongs to a
+     - The entry was first queued. Finding 102 replaced that, so it takes
+       no place and is resolved in the next clock.
+     - ``plan_arming``, queue checker (every shadowed entry belongs to a
        live group).
    * - 98
      - The entry a passing entry falls behind, taken from the queue as it
@@ -1470,7 +1470,7 @@ of that reading.
      - The entry followed is the last place that stays, else the entry
        taken in that clock, else the armed entry while its result has not
        arrived.
-     - ``plan_arming``, ring checker.
+     - ``plan_arming``, queue checker.
    * - 99
      - Entries read again after a drop check their order against the
        reference of later entries and are rejected with reason 6, and an
@@ -1490,7 +1490,7 @@ of that reading.
      - ``plan_arming`` (random chains with detections).
 
 The RTL of the change was then run against the plan arming bench, brought up
-to the new text by an engineer who read the specification and not the RTL.
+to the new text from the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -1512,7 +1512,8 @@ to the new text by an engineer who read the specification and not the RTL.
        passed over. It stops counting in the third clock after its read, as
        a rejected entry does.
      - ``plan_arming`` (the directed case of a rejected entry between the
-       armed and the shadowed entries, and random traffic with drops).
+       armed and the shadowed entries, and its random chains with early
+       detections).
    * - 102
      - An entry shadowed by the armed entry in the clock in which the entries
        that entry shadows were resolved was queued instead (finding 97) and
@@ -1567,8 +1568,7 @@ and run against its RTL.
      - Only a prefix of the queue retires.
      - ``make formal`` (ordering task).
 
-The ring was then read against the specification by an engineer who had not
-written it.
+The ring was then read once more against the specification.
 
 .. list-table::
    :header-rows: 1
@@ -1587,8 +1587,10 @@ written it.
        endpoints in the ideal-clock report, 822 of them from that input.
      - minor
      - The staying places of the shadow resolution are found from the
-       places that do not retire. An equivalence run of the change against
-       the previous ring found the two equal.
+       places that do not retire. That a take or a late rejection never
+       falls in a clock of shadow resolution rests on a reading of the ring,
+       and no equivalence run was made of the change. The report-order proof
+       and the plan tests passed on the changed ring.
      - ``make synth``, ``make pnr`` (``plan``).
    * - 107
      - Z is armed with S shadowed and N waiting. Z misses on ``e - 1`` in
@@ -1606,7 +1608,8 @@ written it.
      - cosmetic
      - The specification names the exception. Holding the entry instead
        would leave it without a group.
-     - Queue checker.
+     - No directed case. The queue checker checks the resolution wherever
+       it occurs.
    * - 109
      - "The last waiting entry" left open whether an entry resolved in that
        clock still counts. The ring takes the last place that stays, and a

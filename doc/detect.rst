@@ -395,8 +395,9 @@ Without an offered entry the peak at ``e - 1`` is declared whatever
 does not exist. The plan offers the next entry from the clock after the
 held one is taken and resolves entries nested inside the held aperture
 without arming them (interface specification, section Late entries), so an
-entry that starts at ``e`` is offered when candidate ``e`` arrives, however
-short the held aperture is, within the limit given there. Because
+entry that starts at ``e``, with no entry between the two covering ``e``, is
+offered before candidate ``e`` arrives, however short the held aperture is,
+within the limit given there. Because
 ``S(e - 1)`` and ``S(e)`` straddle ``e`` evenly, a UW centred within a small fraction of a sample of ``e`` can
 go to either entry.
 

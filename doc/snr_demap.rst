@@ -681,7 +681,8 @@ Every LLR of that run was within 0.54 LSB of the floating-point max-log value.
 ``top_snr_sweep_qpsk`` and ``top_snr_sweep_16apsk`` measure the report's
 Es/N0 of the two target bursts through the whole chain, with the detector's
 own reference, against the channel Es/N0, 100 bursts a point alone and back
-to back. The QPSK run gave a largest bias of 0.16 dB and a largest spread of
+to back. Their first runs, before the unit's own fade flag, gave for QPSK a
+largest bias of 0.16 dB and a largest spread of
 0.35 dB (both at -2 dB), and a spread of 0.03 to 0.09 dB from 8 to 16 dB,
 where the data-aided and decision-directed estimates alone had read 0.26 to
 0.40 dB low. The 16APSK run gave a largest bias of 0.19 dB (0 dB, stream) and
@@ -695,7 +696,9 @@ on 5 QPSK bursts more. Both tests look at the same 8-symbol pilot block, so
 neither alone could have removed the false flags. With the unit's own flag the
 same runs flagged 7 and 7 of 100 unfaded QPSK bursts at -2 dB, 2 and 2 at
 0 dB, 1 and 1 at 2 dB and none from 4 dB (alone and stream), and 12 and 15
-16APSK bursts at -2 dB, 6 and 2 at 0 dB and none from 2 dB.
+16APSK bursts at -2 dB, 6 and 2 at 0 dB and none from 2 dB. On the release
+RTL (3f504c9) both runs pass, with a largest bias of 0.142 dB and a largest
+spread of 0.33 dB (verification chapter, section Results).
 
 ``snr_demap_sweep`` with the unit's own flag raised it on unfaded bursts only
 at the low end: of 100 QPSK bursts 11 and 10 at -2 dB and 3 and 4 at 0 dB

@@ -201,7 +201,7 @@ requirements. The reasons for every missed figure are in
      - ``make sync-study``
    * - random top-level traffic
      - every seed passes
-     - 15 seeds per landing, 1 of them failing as listed, and 36 in the long
+     - 16 seeds per landing, 1 of them failing as listed, and 36 in the long
        tier, 3 of them failing as listed; DC offsets with removal on in the
        front-end seeds; every build covered
      - ``make test``, ``make long`` (``top_random_traffic_*``)
@@ -353,7 +353,7 @@ Test plan
      - eight random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 300 to 1,500 samples, one to three entries nested inside it (in half the chains ending 0 to 5 samples short of Z's end, at most two of them on its end or one sample short of it) and an entry B of one sample or 2 to 300 samples at Z's end, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B is not detected, and B decodes the burst with UW_TIME on its START
      - top
    * - ``top_nested_crowd``
-     - three chains, each after a reset and committed 1,500 samples ahead of Z: six entries nested inside Z that end two samples short of its end ahead of B (MODCOD 2 at 12.0 dB); three nested entries ending two samples short and four entries rejected for their MODCOD ahead of a one-sample B (MODCOD 11 at 21.2 dB); three nested entries ending on Z's end or one sample short of it ahead of B (MODCOD 7 at 17.5 dB); the UW centred 0.17 to 0.21 sample after B's START: every nested entry and Z not detected, the rejected ones with reason 1, and B decodes the burst with UW_TIME on its START and TIMING within 0.2 sample of the truth
+     - three chains, each after a reset and committed 1,500 samples ahead of Z. The first has six entries nested inside Z that end two samples short of its end ahead of B (MODCOD 2 at 12.0 dB). The second has three nested entries ending two samples short and four entries rejected for their MODCOD ahead of a one-sample B (MODCOD 11 at 21.2 dB). The third has three nested entries ending on Z's end or one sample short of it ahead of B (MODCOD 7 at 17.5 dB). The UW is centred 0.17 to 0.21 sample after B's START. Every nested entry and Z must be reported not detected, the rejected ones with reason 1, and B must decode the burst with UW_TIME on its START and TIMING within 0.2 sample of the truth
      - top
    * - ``top_nested_crowd_random*``
      - 16 random chains a seed on the default, two-engine and 2,048-bit builds, each an entry Z of 400 to 1,500 samples, up to 12 entries nested inside it (ends spread over the last 12 samples of Z, most of them on its last three samples, or each nested inside the one before), or an entry W across Z's end with entries nested inside W, then up to four entries rejected for their MODCOD and an entry B of one sample or 2 to 300 samples at the end of Z or W, with the UW centred 0.17 to 0.25 or 0.35 to 0.8 sample after B's START, 8 dB above its decoding threshold: every entry but B not detected or rejected with its reason, and B decodes the burst with UW_TIME on its START
@@ -380,7 +380,7 @@ Test plan
      - BUILD register and four short decodes, one CRC-failed, on each build other than the default
      - top
    * - ``top_random_traffic_*``
-     - random streams of planned bursts with invalid, late and empty entries, ``tlast`` cuts, backpressure and stalls that drop bursts, register rewrites, ENABLE toggles and a reset, every report, payload, counter and bank against the plan model and the transmitted payload, on some seeds with the formal properties or the LLR probe (see Random traffic)
+     - random streams of planned bursts with invalid, late and empty entries, ``tlast`` cuts, backpressure and stalls that drop bursts, register rewrites, ENABLE toggles and a reset, every report, payload, counter and bank against the plan model and the transmitted payload, on some seeds with the LLR probe, every seed with the simulation copies of the formal properties (see Random traffic)
      - top, long
 
 The cover points of the test plan are ``cover property`` statements in
@@ -697,15 +697,18 @@ have these limits:
 The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
-with ENABLE toggles, one with the simulation copies of the formal properties
-bound (``formal/top_props.f``) and one with the LLR probe, which compares every
+with ENABLE toggles, one built from ``formal/top_props.f`` and one with the
+LLR probe, which compares every
 synchronizer symbol and LLR with the model chain. Seven more seeds of 12 to
 16 bursts took 107 s in all: five with ``+ERH_FRONT`` (seeds 31 to 35), one of
 them with a reset and one with the LLR probe, and two with ``+ERH_OVERRUN``
 (seeds 44 and 45), one of them with a reset. The long tier runs 26 seeds of 40
 to 80 bursts over every build, fifteen of them dense, six with
-``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
-one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
+``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one built from
+``formal/top_props.f`` and one with the LLR probe. Since the top-level file
+list binds the simulation copies of the formal properties in every test, the
+seeds built from ``formal/top_props.f`` differ from the others only in their
+seeds. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
 613) were added because they failed in exploratory runs. Ten more long seeds
 (36 to 43, 46 and 47) run with ``+ERH_FRONT`` on every build except
 ``ENGINES = 4``, with ``+ERH_OVERRUN`` or with the LLR probe. A seed that
@@ -1159,8 +1162,9 @@ Python regular expression:
        expect slot 3: no fade flag on a burst faded across a pilot block$
        expect slot 4: no fade flag on a burst faded across a pilot block$
 
-A name that is not a test of ``dv/tests.list`` stands for a missed target or a
-missing feature. It has a reason and no ``expect`` line, and the runners do not
+A name that is not a test of ``dv/tests.list`` stands for a missed target, a
+missing feature, a limit of the tests or a failure seen on a seed outside the
+test list. It has a reason and no ``expect`` line, and the runners do not
 judge it. The list is read before any test runs, and the run stops with a
 message if an indented line is not ``expect`` with a pattern, a pattern does
 not compile, a name is listed twice, a name with ``expect`` lines is not a test
@@ -1258,9 +1262,8 @@ spends nearly all of its time in one query of the inductive step, which needs
 about an hour of processor time. It took 85 min (62 min of processor time)
 beside the other targets of ``make ci`` on 4d3b235, and 77 min (65 min)
 beside layout runs and simulations on the RTL before the last change of the
-ring, which left its logic equivalent. With the harness before the shadowed
-entries the same task with yices, boolector or abc pdr had not finished after
-60 min.
+ring (7c705ff). With the harness before the shadowed entries the same task
+with yices, boolector or abc pdr had not finished after 60 min.
 
 The cover tasks show that the constrained inputs still reach the states of
 interest. A contract that is too tight would make every assertion pass
@@ -1409,8 +1412,9 @@ assertion shows that every entry read stays in a stage, in the queue, among
 the shadowed entries, in ``shadow_now_valid`` or at the detector until it has
 a result, unless it waits to be read again. With them the assertions are inductive at depth 1, so the
 proof covers the wrap of the 7-bit indices and every ring occupancy. The
-inductive step is solved with bitwuzla, because yices had not finished it
-after 10 minutes and abc pdr had not converged after 18 minutes.
+inductive step is solved with bitwuzla. When the engine was chosen, on an
+earlier harness, yices had not finished it after 10 minutes and abc pdr had
+not converged after 18 minutes.
 
 The proof does not show that a resolved entry is released within a bounded
 time. The release competes with host accesses for the read port of the entry

@@ -26,8 +26,9 @@ clocks per input sample.
   holds ahead of every committed aperture.
 - A 64-entry burst plan ring written over AXI4-Lite, validated ahead of the
   detector with up to three entries waiting, so that the next aperture is
-  armed in the clock after the current one resolves, and one report per
-  committed entry in ring order and an interrupt.
+  armed in the clock after the current one resolves (the third clock when
+  entries nested inside it resolve with it), and one report per committed
+  entry in ring order and an interrupt.
 - Matched filter, segmented differential UW correlator, a noise floor that
   never learns from planned occupancy and recovers from a noise step, a signal
   test that keeps strong random payload from being declared, and a
@@ -121,9 +122,9 @@ each.
 | false alarms in 5,000 noise-only apertures of 2,048 samples, the longest aperture, noise as above | at most 5 | missed: 18 (3.6 per 1,000) with `DET_K` at its reset value, which is set for 128-sample apertures (4d3b235) | `make test` (`detect_target_2048`), `make false-alarms` |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 46.42 us (3f504c9) | `make long` (`top_throughput`) |
 | Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain (worst -0.142 dB, 16APSK at 0 dB), every report with ESN0_REF set (3f504c9) | `make long` (`top_snr_sweep_*`) |
-| Es/N0 bias, -2 to 16 dB, without the detector's noise reference (ESN0_REF clear, as after a reset in back-to-back traffic) | within 0.3 dB | missed: 16APSK 0.28 to 0.32 dB low at 15 and 16 dB through the model chain (484fa5b); within 0.17 dB for QPSK and 16APSK in the SNR unit (484fa5b) | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
+| Es/N0 bias, -2 to 16 dB, without the detector's noise reference (ESN0_REF clear, as after a reset in back-to-back traffic) | within 0.3 dB | missed: 16APSK 0.28 to 0.32 dB low at 15 and 16 dB through the model chain (484fa5b); within 0.16 dB for QPSK and 16APSK in the SNR unit (484fa5b) | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
 | Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set | at most 0.5 dB | at most 0.33 dB through the whole chain, at -2 dB, and 0.23 dB from 0 dB up (3f504c9) | `make long` (`top_snr_sweep_*`) |
-| Es/N0 standard deviation, -2 to 16 dB, without the detector's noise reference | at most 0.5 dB | missed: 0.70 to 0.79 dB at -2 dB and 0.54 to 0.56 dB for 16APSK at 0 dB in the SNR unit, at most 0.48 dB elsewhere (484fa5b); up to 0.64 dB for 16APSK 4/5 K = 256 from 8 to 16 dB through the model chain (484fa5b) | `make long` (`snr_demap_sweep_no_ref`), `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"` |
+| Es/N0 standard deviation, -2 to 16 dB, without the detector's noise reference | at most 0.5 dB | missed: 0.70 to 0.79 dB at -2 dB and 0.54 to 0.56 dB for 16APSK at 0 dB in the SNR unit, at most 0.48 dB elsewhere (484fa5b); up to 0.64 dB for 16APSK 4/5 K = 256 from 8 to 12 dB through the model chain (484fa5b) | `make long` (`snr_demap_sweep_no_ref`), `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"` |
 | line and branch coverage, unit and top tiers | 90 % each | 99.1 % of source lines (6,592 of 6,655), 91.6 % of branches (10,747 of 11,728), 27 of 27 cover points (4d3b235) | `make coverage` |
 | mutants | 30, at most 2 waived | 35 rows: 28 killed, 6 proved equivalent, 1 waived (c324697) | `make mutants`, `make equiv` |
 | proofs of bank ownership and report order | every proof passes | every proof passes (4d3b235) | `make formal` |

@@ -1828,7 +1828,9 @@ and the small units after them. Make starts the hard blocks first, but defers
 a run that waits for its hard blocks until it has started every other run. The
 cells are those of synthesis in the call of ``make pnr`` of Measured figures,
 memory macros and hard blocks included, as the run's own cell statistics count
-them:
+them. The figure of ``plan`` comes from the same synthesis step of that run
+made again alone on the same commit, because the call's statistics of that
+run were not kept:
 
 ================= ===================== ================================== ====== ===================================================
 run               top                   parameters                         cells  note
@@ -1845,7 +1847,7 @@ run               top                   parameters                         cells
 ``sync_phase``    ``erh_sync_phase``                                       20,517 holds ``sync_freq``
 ``detect_corr``   ``erh_detect_corr``                                      27,988 hard block of ``detect``
 ``detect``        ``erh_detect``                                           17,387 holds ``detect_corr``
-``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 31,130
+``plan``          ``erh_plan``          ENGINES=8, MAX_K=6144, LLR_WIDTH=6 31,123
 ``demap``         ``erh_demap``         LLR_WIDTH=6                        32,329
 ``iter_stop``     ``erh_iter_stop``     ENGINES=8                          16,348
 ``out``           ``erh_out``           ENGINES=8, MAX_K=6144              7,358

@@ -52,7 +52,7 @@ requirements. The reasons for every missed figure are in
      - every burst
      - every symbol and LLR of the top-level runs and random traffic seeds with
        the probe, and the noise reference of each of their bursts against the
-       floor model (144 of 144 in the top tier, 129 of 129 on four long seeds),
+       floor model (196 of 196 in the top tier, 129 of 129 on four long seeds),
        symbols of 19 synchronizer runs with and without the frequency hold
      - ``make test`` (``top_llr_chain_*``, ``sync_model_*``,
        ``top_random_traffic_*llr_chain*``), ``make long``
@@ -702,7 +702,9 @@ bound (``formal/top_props.f``) and one with the LLR probe, which compares every
 synchronizer symbol and LLR with the model chain. Seven more seeds of 12 to
 16 bursts took 107 s in all: five with ``+ERH_FRONT`` (seeds 31 to 35), one of
 them with a reset and one with the LLR probe, and two with ``+ERH_OVERRUN``
-(seeds 44 and 45), one of them with a reset. The long tier runs 26 seeds of 40
+(seeds 44 and 45), one of them with a reset. Seed 625 (43 s) runs like seed 35
+with the AGC drawn on, and the gain, which falls from 256 to 66, restarts the
+noise reference 36 times, the last of them a clock before a completed block. The long tier runs 26 seeds of 40
 to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one with the formal properties and
 one with the LLR probe. Seven of them (seeds 306, 317, 318, 411, 420, 612 and
@@ -787,6 +789,12 @@ and compares the result with the samples entering the detector:
   stream, so only that run is left out.
 * A test may list spans of samples in ``holds.txt`` beside the probe file.
   One gain must then explain every sample of each span.
+* The floor model behind the noise reference takes the plan's occupancy
+  answer of each floor step and the AGC gain of the clock in which that
+  step's block reaches the reference, three clocks after the answer. At one
+  sample per four clocks the gain step of the floor step before lands between
+  the two, and the detector judges that move before the block (Detector
+  specification, section Noise reference).
 * A setting that changes while samples are in the front end applies from one
   of the samples in flight. With the AGC disabled the check takes the first of
   them from which the new setting explains the next 512 conditioned samples,

@@ -94,10 +94,16 @@ module erh_llr_probe #(
   logic front_written = 0;
   logic was_reset = 0;
 
-  // the plan's occupancy answer of each floor step, two clocks after its query, and the gain and
-  // detector registers of that clock, each written where it changes
+  // the plan's occupancy answer of each floor step, two clocks after its query, and the detector
+  // registers of that clock, each written where it changes
+  // The gain is read three clocks later, in the clock in which the step's block reaches the noise
+  // reference. At one sample per four clocks the AGC step of the floor step before lands in
+  // between, and the reference judges its gain move before that block.
   logic [31:0] query_time[2];
   logic query_valid[2];
+  logic [31:0] answer_time[3];
+  logic answer_valid[3];
+  logic answer_occupied[3];
   logic [31:0] step_time;
   longint clocks = 0;
   longint step_clock = -1;
@@ -109,20 +115,31 @@ module erh_llr_probe #(
     if (!rst_n) begin
       query_valid[0] <= 0;
       query_valid[1] <= 0;
+      answer_valid <= '{default: 0};
     end else begin
       query_valid[0] <= det_floor_time_valid;
       query_time[0] <= det_floor_time;
       query_valid[1] <= query_valid[0];
       query_time[1] <= query_time[0];
+      answer_valid[0] <= query_valid[1];
+      answer_time[0] <= query_time[1];
+      answer_occupied[0] <= plan_occupied;
+      for (int stage = 1; stage < 3; stage++) begin
+        answer_valid[stage] <= answer_valid[stage-1];
+        answer_time[stage] <= answer_time[stage-1];
+        answer_occupied[stage] <= answer_occupied[stage-1];
+      end
     end
     if (dump != 0 && rst_n) begin
       clocks++;
+      if (answer_valid[2]) begin
+        line = $sformatf("%0d %0d", answer_occupied[2], ing_gain);
+        if (line != step_line) $fdisplay(dump, "floor %0d %s", answer_time[2], line);
+        step_line = line;
+      end
       if (query_valid[1]) begin
         step_time = query_time[1];
         step_clock = clocks;
-        line = $sformatf("%0d %0d", plan_occupied, ing_gain);
-        if (line != step_line) $fdisplay(dump, "floor %0d %s", step_time, line);
-        step_line = line;
         line = $sformatf("%0d %0d %0d %0d %0d", cfg_floor_init, cfg_det_k, cfg_floor_shift, cfg_floor_gate,
                          cfg_det_energy);
         if (line != config_line) $fdisplay(dump, "floor_cfg %0d %s", step_time, line);

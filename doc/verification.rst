@@ -201,7 +201,7 @@ requirements. The reasons for every missed figure are in
      - ``make sync-study``
    * - random top-level traffic
      - every seed passes
-     - 16 seeds per landing, 1 of them failing as listed, and 36 in the long
+     - 17 seeds per landing, 1 of them failing as listed, and 36 in the long
        tier, 3 of them failing as listed; DC offsets with removal on in the
        front-end seeds; every build covered
      - ``make test``, ``make long`` (``top_random_traffic_*``)
@@ -698,13 +698,13 @@ The top tier runs eight seeds of 10 to 16 bursts, which took 96 s in all, one
 core each, under ``make test``: two on the default build, one with a reset, one
 on the ``MAX_K = 2,048`` build, one with dense items and drawn spacing, one
 with ENABLE toggles, one built from ``formal/top_props.f`` and one with the
-LLR probe, which compares every
-synchronizer symbol and LLR with the model chain. Seven more seeds of 12 to
-16 bursts took 107 s in all: five with ``+ERH_FRONT`` (seeds 31 to 35), one of
-them with a reset and one with the LLR probe, and two with ``+ERH_OVERRUN``
-(seeds 44 and 45), one of them with a reset. Seed 625 (43 s) runs like seed 35
-with the AGC drawn on, and the gain, which falls from 256 to 66, restarts the
-noise reference 36 times, the last of them a clock before a completed block. The long tier runs 26 seeds of 40
+LLR probe, which compares every synchronizer symbol and LLR with the model
+chain. Seven more seeds of 12 to 16 bursts took 107 s in all: five with
+``+ERH_FRONT`` (seeds 31 to 35), one of them with a reset and one with the LLR
+probe, and two with ``+ERH_OVERRUN`` (seeds 44 and 45), one of them with a
+reset. Seed 625 (43 s) runs like seed 35 with the AGC drawn on. Its gain falls
+from 256 to 66 and restarts the noise reference 36 times, the last of them a
+clock before a completed block. The long tier runs 26 seeds of 40
 to 80 bursts over every build, fifteen of them dense, six with
 ``+ERH_TIGHT``, four with ``+ERH_TOGGLE``, one built from
 ``formal/top_props.f`` and one with the LLR probe. Since the top-level file

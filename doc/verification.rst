@@ -2139,9 +2139,11 @@ block, which the parent times against the rest of the period. Pins that a
 block does not read, and outputs that synthesis ties to a constant, have no
 arc in the model.
 
-``make gate`` ran at the end of ``make pnr`` on the release commit. The
-default build synthesized to 612,431 cells, 142,907 of them registers. Both
-runs passed. Every control output was known in all 414 judged clocks, and
-``decode_k1024`` decoded its burst to the transmitted payload. The synthesis,
-made by the call of ``make pnr`` before on the same RTL, took 86 s, and the two
-simulations took 58 s on the shared machine.
+``make gate`` ran at the end of ``make pnr`` on the release commit, and was
+made again alone on the same commit for the figures below, because the call's
+logs were not kept. The default build synthesized to 612,842 cells, 142,907
+of them registers. Both runs passed. Every control output was known in all
+414 judged clocks, and ``decode_k1024`` decoded its burst to the transmitted
+payload. Beside a CI run and other simulations on the shared machine, the
+synthesis took 1,391 s and the two simulations 615 s. On a machine without
+other work earlier calls took about 90 s and 60 s.

@@ -2145,5 +2145,5 @@ logs were not kept. The default build synthesized to 612,842 cells, 142,907
 of them registers. Both runs passed. Every control output was known in all
 414 judged clocks, and ``decode_k1024`` decoded its burst to the transmitted
 payload. Beside a CI run and other simulations on the shared machine, the
-synthesis took 1,391 s and the two simulations 615 s. On a machine without
-other work earlier calls took about 90 s and 60 s.
+synthesis took 1,391 s and the two simulations 615 s. The call on 098eb86,
+with less work beside it, took 86 s and 58 s.

@@ -2489,6 +2489,438 @@
       check_counters();
     endtask
 
+    // entries read again after ENABLE returns or after a late rejection at the head
+
+    // S(t) needs sample t + 139, so the search trails the input by at least that much. An entry whose
+    // START lies REREAD_LEAD samples ahead of that limit when ENABLE is set, or when PLAN_PROD is
+    // written into an idle plan, is still ahead of the search after the 20 or so clocks that the
+    // write, the drop, the reads again and up to three late rejections at the head take.
+    localparam int SEARCH_TRAIL = 139;
+    localparam int REREAD_LEAD = 5;
+    // the UW lies past the first two candidates, which an entry read again may miss
+    localparam int REREAD_UW_AFTER = 2;
+
+    erh_entry chain_entries[$];
+    erh_burst chain_bursts[$];
+    bit [2:0] chain_outcomes[$];
+    bit [3:0] chain_reasons[$];
+
+    function void chain_clear();
+      chain_entries.delete();
+      chain_bursts.delete();
+      chain_outcomes.delete();
+      chain_reasons.delete();
+    endfunction
+
+    function void chain_item(longint start, longint finish, int modcod, erh_burst burst, bit [2:0] outcome,
+                             bit [3:0] reason = ERH_REASON_NONE);
+      chain_entries.push_back(entry_of(start, int'(finish - start), modcod, 256));
+      chain_bursts.push_back(burst);
+      chain_outcomes.push_back(outcome);
+      chain_reasons.push_back(reason);
+    endfunction
+
+    // a burst whose UW the plan must not lose, REREAD_UW_AFTER samples after START
+    function erh_burst rearm_burst(int modcod, longint start, real delay, real freq);
+      return planned_burst(modcod, 256, start + REREAD_UW_AFTER, delay, freq);
+    endfunction
+
+    // the report that the plan rules give an entry whose chain the plan model cannot follow
+    function void expect_entry(erh_entry entry, erh_burst burst, bit [2:0] outcome, bit [3:0] reason);
+      erh_expect want;
+      want = new();
+      want.entry = entry;
+      want.burst = burst;
+      want.outcome = outcome;
+      want.reason = reason;
+      want.iterations = 0;
+      want.measured = (burst != null);
+      if (outcome inside {ERH_OUTCOME_DECODED, ERH_OUTCOME_CRC_FAILED}) begin
+        want.iter_cap = model.iter_cap;
+        want.iter_stop = model.iter_stop;
+        want.threshold = model.modcod_thresh[entry.modcod];
+        want.margins = model.margin_table;
+      end
+      expected.push_back(want);
+      history.push_back(want);
+      log_entry(want);
+    endfunction
+
+    function bit [31:0] chain_irq();
+      bit [31:0] causes;
+      causes = 32'(1 << ERH_IRQ_REPORT) | 32'(1 << ERH_IRQ_RING_EMPTY);
+      foreach (chain_outcomes[n]) begin
+        if (chain_outcomes[n] == ERH_OUTCOME_REJECTED) causes |= 32'(1 << ERH_IRQ_REJECTED);
+        if (chain_outcomes[n] == ERH_OUTCOME_CRC_FAILED) causes |= 32'(1 << ERH_IRQ_CRC_FAILED);
+        if (chain_outcomes[n] == ERH_OUTCOME_DROPPED) causes |= 32'(1 << ERH_IRQ_DROPPED);
+      end
+      return causes;
+    endfunction
+
+    // Every burst of the chain lies in one capture. The entry words are written ahead and PLAN_PROD
+    // once commit_at samples have entered. ENABLE is cleared at off_at, while an entry is armed, and
+    // set again at on_at, after it has resolved, unless they are negative. No entry from held on may
+    // report while ENABLE is 0.
+    task rearm_chain(longint commit_at, longint off_at, longint on_at, int held, int terminal);
+      erh_capture capture;
+      bit [31:0] status_word;
+      longint base;
+      longint last_time;
+      longint entered;
+      string line;
+
+      base = driver.accepted;
+      last_time = 0;
+      foreach (chain_entries[n]) begin
+        longint reach;
+        reach = longint'(chain_entries[n].start) + longint'(chain_entries[n].aplen) + TRAILER;
+        if (reach > last_time) last_time = reach;
+        if (chain_bursts[n] != null) begin
+          reach = chain_bursts[n].uw_time + chain_bursts[n].length + TRAILER;
+          if (reach > last_time) last_time = reach;
+        end
+      end
+      if (commit_at - 200 < base) fail("test setup: the chain is committed before its capture plays");
+      begin
+        longint clear;
+        clear = 0;
+        foreach (chain_bursts[n]) begin
+          if (chain_bursts[n] == null) continue;
+          if (chain_bursts[n].uw_time < clear)
+            fail($sformatf("test setup: the burst at %0d starts under the one before it", chain_bursts[n].uw_time));
+          clear = chain_bursts[n].uw_time + chain_bursts[n].length + 8;
+        end
+      end
+      capture = make_capture(int'(last_time - base + 1), base);
+      foreach (chain_bursts[n]) if (chain_bursts[n] != null) place(capture, chain_bursts[n], chain_bursts[n].uw_time);
+
+      line = "case";
+      foreach (chain_entries[n]) begin
+        line = {line, $sformatf(" %0d + %0d MODCOD %0d", chain_entries[n].start, chain_entries[n].aplen,
+                                chain_entries[n].modcod)};
+        if (chain_bursts[n] != null) line = {line, $sformatf(" (UW centred at %.3f)", chain_bursts[n].centre())};
+        line = {line, ","};
+      end
+      line = {line, $sformatf(" committed at %0d", commit_at)};
+      if (off_at >= 0) line = {line, $sformatf(", ENABLE cleared at %0d and set at %0d", off_at, on_at)};
+      $display("%s", line);
+
+      close_capture(capture, last_time);
+      model.capture_end = last_time;
+      log_event("capture_end", last_time);
+      driver.busy = 1;
+      fork
+        driver.play(capture);
+      join_none
+
+      // words ahead, PLAN_PROD on time
+      wait (driver.accepted >= commit_at - 100);
+      foreach (chain_entries[n]) begin
+        chain_entries[n].terminal = 16'(terminal + n);
+        chain_entries[n].slot = next_slot % ERH_RING_DEPTH;
+        write_entry(chain_entries[n], chain_entries[n].slot);
+        next_slot++;
+      end
+      if (driver.accepted >= commit_at) fail("test setup: entry words still written at the commit");
+      wait (driver.accepted >= commit_at);
+      host.write_ok(ERH_REG_PLAN_PROD, 32'(next_slot % (2 * ERH_RING_DEPTH)));
+      entered = driver.accepted;
+      if (entered > commit_at + 1) fail($sformatf("test setup: PLAN_PROD written with %0d samples entered", entered));
+      foreach (chain_entries[n]) begin
+        chain_entries[n].commit_time = entered;
+        expect_entry(chain_entries[n], chain_bursts[n], chain_outcomes[n], chain_reasons[n]);
+      end
+
+      if (off_at >= 0) begin
+        wait (driver.accepted >= off_at);
+        host.write_ok(ERH_REG_CTRL, 32'h0);
+        host.read_ok(ERH_REG_STATUS, status_word);
+        if (!status_word[8]) fail($sformatf("no entry armed when ENABLE is cleared, STATUS %h", status_word));
+
+        wait (driver.accepted >= on_at - 2);
+        host.read_ok(ERH_REG_STATUS, status_word);
+        if (status_word[8]) fail($sformatf("an entry armed while ENABLE is 0, STATUS %h", status_word));
+        if (u_sink.packets.size() > held)
+          fail($sformatf("%0d reports left while ENABLE is 0, at most %0d expected", u_sink.packets.size(), held));
+        wait (driver.accepted >= on_at);
+        host.write_ok(ERH_REG_CTRL, 32'h1);
+        entered = driver.accepted;
+        if (entered > on_at + 1) fail($sformatf("test setup: ENABLE set with %0d samples entered", entered));
+      end
+
+      collect();
+      wait_driver();
+      model.end_capture(last_time);
+      log_event("capture_done", last_time);
+    endtask
+
+    task rearm_case(longint commit_at, longint off_at, longint on_at, int held, int terminal);
+      bit [31:0] causes;
+      short_setup();
+      rearm_chain(commit_at, off_at, on_at, held, terminal);
+      check_counters();
+      causes = chain_irq();
+      host.expect_read(ERH_REG_IRQ_STATUS, causes, '1, "IRQ_STATUS after the chain");
+      host.write_ok(ERH_REG_IRQ_ENABLE, 32'(1 << ERH_IRQ_REJECTED));
+      repeat (2) @(posedge clk);
+      if (irq != causes[ERH_IRQ_REJECTED]) fail($sformatf("irq %0d with only REJECTED enabled", irq));
+      chain_clear();
+    endtask
+
+    // Z is armed when ENABLE is cleared and resolves by its result while ENABLE is 0, and the entries
+    // nested inside it are read again once ENABLE is set
+    task test_rearm_enable();
+      longint t0;
+      longint on_at;
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      // Z finds nothing, so its nested entries are late against its bound when read again, and E,
+      // the first entry after them, starts just ahead of the search
+      t0 = 12400;
+      on_at = t0 + 1180;
+      chain_clear();
+      chain_item(t0, t0 + 1000, 3, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 100, t0 + 300, 5, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 400, t0 + 700, 8, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 800, t0 + 1000, 2, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      begin
+        longint start;
+        start = on_at - SEARCH_TRAIL + REREAD_LEAD;
+        chain_item(start, start + 300, 9, rearm_burst(9, start, 0.21, 0.0137), ERH_OUTCOME_DECODED);
+      end
+      rearm_case(t0 - ABUT_COMMIT_LEAD, t0 - ABUT_COMMIT_LEAD + 100, on_at, 1, 16'h1200);
+
+      // Z decodes 40 samples into its aperture and ENABLE returns under its burst, whose bound is
+      // t0 + 708, so the entries read again are not late
+      t0 = 15600;
+      on_at = t0 + 420;
+      chain_item(t0, t0 + 2048, 1, planned_burst(1, 256, t0 + 40, 0.62, 0.0091), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 5, t0 + 30, 4, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 100, t0 + 400, 7, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 760, t0 + 1200, 6, planned_burst(6, 256, t0 + 790, 0.30, -0.0162), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 1300, t0 + 2000, 10, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 2048, t0 + 2348, 0, planned_burst(0, 256, t0 + 2060, 0.45, 0.0118), ERH_OUTCOME_DECODED);
+      rearm_case(t0 - ABUT_COMMIT_LEAD, t0 - ABUT_COMMIT_LEAD + 100, on_at, 1, 16'h1210);
+
+      // Z is offered behind A when ENABLE is cleared, so it is armed once A resolves and decodes its
+      // burst with ENABLE 0, and the entries nested inside it are read again under its bound, t0 + 992
+      t0 = 12300;
+      on_at = t0 + 1100;
+      chain_item(t0, t0 + 300, 7, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 400, t0 + 1400, 6, planned_burst(6, 256, t0 + 600, 0.35, 0.0152), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 450, t0 + 500, 2, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 1100, t0 + 1350, 8, rearm_burst(8, t0 + 1100, 0.24, -0.0117), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 1400, t0 + 1700, 11, planned_burst(11, 256, t0 + 1470, 0.55, 0.0205), ERH_OUTCOME_DECODED);
+      rearm_case(t0 - ABUT_COMMIT_LEAD, t0 - ABUT_COMMIT_LEAD + 100, on_at, 2, 16'h1220);
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    // Z heads the queue with entries nested inside it when it is rejected as late, and the nested
+    // entry whose START the search has not reached must still find its burst
+    task test_rearm_late();
+      longint t0;
+      longint now;
+      longint start;
+      demand_exact_uw = 1;
+      demand_timing_bound = SHORT_TIMING_BOUND;
+
+      // Z committed into an idle plan after the search has passed its START, with no bound in force
+      t0 = 12600;
+      now = t0 + 740;
+      start = now - SEARCH_TRAIL + REREAD_LEAD;
+      chain_clear();
+      chain_item(t0, t0 + 1200, 2, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 50, t0 + 150, 11, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 300, t0 + 650, 3, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(start, t0 + 1100, 8, rearm_burst(8, start, 0.20, -0.0148), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 1200, t0 + 1500, 5, planned_burst(5, 256, t0 + 1215, 0.50, 0.0171), ERH_OUTCOME_DECODED);
+      rearm_case(now, -1, -1, 0, 16'h1300);
+
+      // Z waits behind A when ENABLE is cleared, A resolves while ENABLE is 0, and Z is late against
+      // A's bound once ENABLE is set. The entry nested inside A keeps Z from being offered, because an
+      // offered entry that heads the queue when ENABLE falls would be armed once A resolves.
+      t0 = 12300;
+      now = t0 + 940;
+      start = now - SEARCH_TRAIL + REREAD_LEAD;
+      chain_item(t0, t0 + 300, 7, null, ERH_OUTCOME_NOT_DETECTED);
+      chain_item(t0 + 100, t0 + 250, 3, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 400, t0 + 1400, 4, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 450, t0 + 500, 0, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(t0 + 600, t0 + 900, 9, null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      chain_item(start, t0 + 1300, 6, rearm_burst(6, start, 0.22, 0.0126), ERH_OUTCOME_DECODED);
+      chain_item(t0 + 1400, t0 + 1700, 10, planned_burst(10, 256, t0 + 1410, 0.40, -0.0193), ERH_OUTCOME_DECODED);
+      rearm_case(t0 - ABUT_COMMIT_LEAD, t0 - ABUT_COMMIT_LEAD + 100, now, 1, 16'h1310);
+
+      demand_timing_bound = 0.0;
+      demand_exact_uw = 0;
+    endtask
+
+    function int any_modcod();
+      return int'(rng.below(ERH_MODCOD_COUNT));
+    endfunction
+
+    function erh_burst drawn_burst(int modcod, longint uw_time);
+      return planned_burst(modcod, 256, uw_time, reread_delay(rng.coin()), 0.04 * (rng.uniform() - 0.5));
+    endfunction
+
+    // entries at the given STARTs whose ends rise strictly up to limit, so that none lies inside another
+    function void add_rising(longint starts[$], longint limit, bit [2:0] outcome, bit [3:0] reason);
+      longint previous;
+      previous = 0;
+      foreach (starts[n]) begin
+        longint low;
+        longint high;
+        low = starts[n] + 1;
+        if (previous + 1 > low) low = previous + 1;
+        high = limit - longint'(starts.size() - 1 - n);
+        previous = low + longint'(rng.below(int'(high - low + 1)));
+        chain_item(starts[n], previous, any_modcod(), null, outcome, reason);
+      end
+    endfunction
+
+    // the burst lies at most 40 samples into the entry and after the bound of the burst before it
+    function void add_last(longint start, longint bound);
+      longint uw;
+      int modcod;
+      modcod = any_modcod();
+      uw = ((bound + 8 > start) ? bound + 8 : start) + longint'(rng.below(41));
+      chain_item(start, uw + 1 + longint'(rng.below(300)), modcod, drawn_burst(modcod, uw), ERH_OUTCOME_DECODED);
+    endfunction
+
+    function longint burst_bound();
+      for (int n = chain_bursts.size() - 1; n >= 0; n--)
+        if (chain_bursts[n] != null) return chain_bursts[n].uw_time + chain_bursts[n].length;
+      return 0;
+    endfunction
+
+    // Z of 800 to 2,048 samples ending at finish, the entries inside it that the search has passed when
+    // the plan reaches them again at now, rejected as late, and the entry whose START lies just ahead
+    // of the search, with its burst
+    function void late_inside(longint first, longint finish, longint now);
+      longint starts[$];
+      longint start;
+      longint close;
+      int modcod;
+      chain_item(first, finish, any_modcod(), null, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      start = now - SEARCH_TRAIL + REREAD_LEAD;
+      close = start + 3 + longint'(rng.below(int'((finish - start - 3 < 400) ? finish - start - 3 : 400) + 1));
+      draw_starts(starts, first + 1, now - 200, 1 + int'(rng.below(3)));
+      add_rising(starts, close - 1, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+      modcod = any_modcod();
+      chain_item(start, close, modcod, rearm_burst(modcod, start, reread_delay(rng.coin()), 0.04 * (rng.uniform() - 0.5)),
+                 ERH_OUTCOME_DECODED);
+    endfunction
+
+    // Kind 0: Z of 600 to 2,048 samples finds nothing and resolves while ENABLE is 0, one to four
+    // entries inside it are late when read again, and E starts 0 to 3 samples later than in the
+    // directed case. Kind 1: Z decodes a burst 1 to 150 samples into its aperture while ENABLE is 0,
+    // ENABLE returns under that burst, one to three entries under the bound find nothing, and one
+    // entry after the bound has its own burst. Kind 2: Z is committed into an idle plan after the
+    // search has passed its START. Kind 3: Z waits behind A, whose aperture holds one or two entries
+    // and ends while ENABLE is 0, and Z is late once ENABLE returns. B starts at Z's end, or at E's
+    // end in kind 0, and holds the last burst.
+    task rearm_random(int kind, int terminal);
+      longint starts[$];
+      longint first;
+      longint finish;
+      longint commit_at;
+      longint off_at;
+      longint on_at;
+      longint now;
+      int held;
+
+      chain_clear();
+      first = driver.accepted + ABUT_COMMIT_LEAD + 500 + longint'(rng.below(1000));
+      commit_at = first - ABUT_COMMIT_LEAD;
+      off_at = commit_at + 100;
+      held = 1;
+      case (kind)
+        0: begin
+          longint start;
+          int modcod;
+          finish = first + 600 + longint'(rng.below(1449));
+          chain_item(first, finish, any_modcod(), null, ERH_OUTCOME_NOT_DETECTED);
+          draw_starts(starts, first + 1, finish - 10, 1 + int'(rng.below(4)));
+          add_rising(starts, finish, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+          on_at = finish + 170 + longint'(rng.below(200));
+          start = on_at - SEARCH_TRAIL + REREAD_LEAD + longint'(rng.below(4));
+          modcod = any_modcod();
+          chain_item(start, start + 3 + longint'(rng.below(298)), modcod,
+                     rearm_burst(modcod, start, reread_delay(rng.coin()), 0.04 * (rng.uniform() - 0.5)),
+                     ERH_OUTCOME_DECODED);
+        end
+        1: begin
+          erh_burst burst;
+          longint uw;
+          longint bound;
+          longint start;
+          int modcod;
+          modcod = any_modcod();
+          uw = first + 1 + longint'(rng.below(150));
+          burst = drawn_burst(modcod, uw);
+          bound = uw + burst.length;
+          finish = first + ERH_APERTURE_MAX;
+          chain_item(first, finish, modcod, burst, ERH_OUTCOME_DECODED);
+          draw_starts(starts, first + 1, bound - 4, 1 + int'(rng.below(3)));
+          add_rising(starts, bound, ERH_OUTCOME_NOT_DETECTED, ERH_REASON_NONE);
+          start = bound + 8 + longint'(rng.below(100));
+          modcod = any_modcod();
+          begin
+            longint close;
+            longint at;
+            close = start + 3 + longint'(rng.below(int'((finish - start - 3 < 500) ? finish - start - 3 : 500) + 1));
+            at = start + longint'(rng.below(int'((close - start < 41) ? close - start : 41)));
+            chain_item(start, close, modcod, drawn_burst(modcod, at), ERH_OUTCOME_DECODED);
+          end
+          on_at = uw + 310 + longint'(rng.below(burst.length - 181));
+        end
+        2: begin
+          finish = first + 800 + longint'(rng.below(1249));
+          now = first + 300 + longint'(rng.below(int'(finish - first - 700)));
+          late_inside(first, finish, now);
+          commit_at = now;
+          off_at = -1;
+          on_at = -1;
+          held = 0;
+        end
+        default: begin
+          longint close;
+          close = first + 100 + longint'(rng.below(500));
+          chain_item(first, close, any_modcod(), null, ERH_OUTCOME_NOT_DETECTED);
+          draw_starts(starts, first + 1, close - 3, 1 + int'(rng.below(2)));
+          add_rising(starts, close, ERH_OUTCOME_REJECTED, ERH_REASON_LATE);
+          first = close + 50 + longint'(rng.below(200));
+          finish = first + 800 + longint'(rng.below(1249));
+          now = first + 300 + longint'(rng.below(int'(finish - first - 700)));
+          late_inside(first, finish, now);
+          on_at = now;
+        end
+      endcase
+      begin
+        erh_entry last;
+        last = chain_entries[chain_entries.size()-1];
+        if (longint'(last.start) + longint'(last.aplen) > finish) finish = longint'(last.start) + longint'(last.aplen);
+      end
+      add_last(finish, burst_bound());
+
+      host.write_ok(ERH_REG_IRQ_STATUS, 32'h3f);
+      rearm_chain(commit_at, off_at, on_at, held, terminal);
+      host.expect_read(ERH_REG_IRQ_STATUS, chain_irq(), '1, "IRQ_STATUS after the chain");
+    endtask
+
+    task test_rearm_random();
+      int chains;
+      if (!$value$plusargs("ERH_CASES=%d", chains)) chains = 8;
+      short_setup();
+      demand_exact_uw = 1;
+      for (int n = 0; n < chains; n++) rearm_random(n % 4, 16'h1400 + 16 * n);
+      demand_exact_uw = 0;
+      check_counters();
+    endtask
+
     // Es/N0 across AGC gain moves
 
     localparam real GAIN_NOISE_RMS = 60.0;
@@ -4136,6 +4568,9 @@
         "nested_crowd_random": test_nested_crowd_random();
         "nested_reread": test_nested_reread();
         "nested_reread_random": test_nested_reread_random();
+        "rearm_enable": test_rearm_enable();
+        "rearm_late": test_rearm_late();
+        "rearm_random": test_rearm_random();
         "esn0_gain_move": test_esn0_gain_move();
         "esn0_gain_reset": test_esn0_gain_reset();
         "fade_pilot": test_fade_pilot();

@@ -361,6 +361,15 @@ Test plan
    * - ``top_nested_reread*``
      - chains committed with one PLAN_PROD write 1,500 samples ahead of an entry Z of up to 2,048 samples that leaves before its aperture has passed, so that the plan reads the entries nested inside it again. Z either decodes a burst 1 to 150 samples after its START or is cut by a ``tlast`` inside its aperture, with the next capture following at once or up to 3,000 clocks later. The nested entries end inside Z's burst, on its bound or a sample either side of it, or across the capture end, and an entry N that starts 8 to 120 samples after the bound, or in the next capture, holds its own burst, followed by entries inside N, entries between N's end and Z's, and in half the chains one to four entries rejected for their MODCOD (most of them of one sample) among them. An entry B at Z's end holds the last burst, and every burst lies 8 dB above its decoding threshold. Every burst must be decoded by the entry it was placed in, with UW_TIME on the sample before its UW centre and the transmitted payload, and every other entry is not detected or rejected with reason 1. The directed test runs four chains after a reset with TIMING within 0.2 sample of the truth, and the random one 16 chains a seed on the default, two-engine and 2,048-bit builds
      - top
+   * - ``top_rearm_enable``
+     - three chains, each after a reset and committed 1,500 samples ahead of an entry Z with entries nested inside it that end no later than Z's end. CTRL.ENABLE is cleared 100 samples after the commit, while an entry is armed, and set again once it has resolved. When Z finds nothing, its three nested entries are rejected with reason 7 once ENABLE is set, because the search has passed Z's bound, and the next entry, whose START lies 134 samples behind the input when ENABLE is set, decodes a UW two samples after that START. When Z decodes a burst 40 samples into its aperture and ENABLE returns under that burst, the nested entries under the bound are not detected and the one beyond it decodes its own burst. An entry Z that is offered behind an entry A when ENABLE falls is armed once A resolves and decodes its burst with ENABLE still 0. Every burst is decoded with UW_TIME on the sample before its centre, TIMING within 0.2 sample of the truth and the transmitted payload. STATUS.ARMED is checked when ENABLE is cleared and again before it is set, together with the reports that have left by then, and the counters, IRQ_STATUS and ``irq`` with REJECTED enabled after each chain
+     - top
+   * - ``top_rearm_late``
+     - two chains in which an entry Z with entries nested inside it is rejected with reason 7 at the head of the queue. In the first, Z is committed into an idle plan 740 samples after its START. In the second, Z waits behind an entry A when ENABLE is cleared, A resolves with ENABLE 0, and the search passes Z's START before ENABLE is set. An entry nested inside A keeps Z from being offered there. The nested entries whose START the search has passed are rejected with reason 7 too, and the nested entry whose START lies 134 samples behind the input at the commit or when ENABLE is set decodes a UW two samples after that START. An entry at Z's end holds the last burst. The checks are those of ``top_rearm_enable``
+     - top
+   * - ``top_rearm_random*``
+     - eight random chains on each of two seeds, two of each kind of the directed tests: Z finding nothing while ENABLE is 0 with one to four entries inside it, Z decoding a burst 1 to 150 samples into its aperture while ENABLE is 0 with one to three entries under the bound and one beyond it with its own burst, Z committed late, and Z late behind an entry that holds one or two entries and resolves while ENABLE is 0. The entry after the drop starts up to 3 samples later than in the directed tests, an entry at the end of Z holds the last burst, and every burst lies 8 dB above its decoding threshold
+     - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)
      - top

@@ -368,7 +368,7 @@ Test plan
      - two chains in which an entry Z with entries nested inside it is rejected with reason 7 at the head of the queue. In the first, Z is committed into an idle plan 740 samples after its START. In the second, Z waits behind an entry A when ENABLE is cleared, A resolves with ENABLE 0, and the search passes Z's START before ENABLE is set. An entry nested inside A keeps Z from being offered there. The nested entries whose START the search has passed are rejected with reason 7 too, and the nested entry whose START lies 134 samples behind the input at the commit or when ENABLE is set decodes a UW two samples after that START. An entry at Z's end holds the last burst. The checks are those of ``top_rearm_enable``
      - top
    * - ``top_rearm_random*``
-     - eight random chains on each of two seeds, two of each kind of the directed tests: Z finding nothing while ENABLE is 0 with one to four entries inside it, Z decoding a burst 1 to 150 samples into its aperture while ENABLE is 0 with one to three entries under the bound and one beyond it with its own burst, Z committed late, and Z late behind an entry that holds one or two entries and resolves while ENABLE is 0. The entry after the drop starts up to 3 samples later than in the directed tests, an entry at the end of Z holds the last burst, and every burst lies 8 dB above its decoding threshold
+     - eight random chains a seed on the default, two-engine and 2,048-bit builds, two of each kind of the directed tests: Z finding nothing while ENABLE is 0 with one to four entries inside it, Z decoding a burst 1 to 150 samples into its aperture while ENABLE is 0 with one to three entries under the bound and one beyond it with its own burst, Z committed late, and Z late behind an entry that holds one or two entries and resolves while ENABLE is 0. The entry after the drop starts up to 3 samples later than in the directed tests, an entry at the end of Z holds the last burst, and every burst lies 8 dB above its decoding threshold
      - top
    * - ``top_esn0_gain_move``
      - GAIN_INIT down 6 dB and back with the AGC disabled, six QPSK 1/2 bursts at 10 dB after each write: ESN0_REF by the rule below and every report with ESN0_REF set within 0.9 dB of the channel Es/N0 (the target's 0.3 dB bias and four standard deviations of one estimate)

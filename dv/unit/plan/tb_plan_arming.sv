@@ -2926,6 +2926,53 @@ module tb_plan_arming #(
       end
       repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 150) : 0) @(posedge clk);
     end
+
+    // late rejections at a result, each with an entry behind it that is not late
+    for (int n = 0; n < 3; n++) begin
+      int first;
+      int index;
+      logic [31:0] base;
+      base = plan_time + 300;
+      stage_valid(base, 100, 20, first);
+      entry_end_search[first] = base + 150;
+      stage_valid(base + 120, 8, 5, index);
+      stage_valid(base + 400, 8, 6, index);
+      plan_time = base + 408;
+    end
+    commit();
+
+    // entries inside the armed one that the search passes before its result
+    for (int n = 0; n < 3; n++) begin
+      int first;
+      int index;
+      logic [31:0] base;
+      base = plan_time + 300;
+      stage_valid(base, 64, 12, first);
+      entry_mid_after[first] = 4;
+      entry_mid_search[first] = base + 64;
+      stage_valid(base + 10, 20, 5, index);
+      stage_valid(base + 30, 34, 5, index);
+      stage_valid(base + 200, 8, 5, index);
+      plan_time = base + 208;
+    end
+    commit();
+
+    // entries across the end of the armed one that the search passes before its result
+    for (int n = 0; n < 2; n++) begin
+      int first;
+      int index;
+      logic [31:0] base;
+      base = plan_time + 300;
+      stage_valid(base, 20, 12, first);
+      entry_mid_after[first] = 4;
+      entry_mid_search[first] = base + 60;
+      entry_end_search[first] = base + 60;
+      stage_valid(base + 5, 25, 5, index);
+      stage_valid(base + 10, 30, 5, index);
+      stage_valid(base + 200, 8, 5, index);
+      plan_time = base + 208;
+    end
+    commit();
     wait_settled();
   endtask
 
@@ -3017,6 +3064,49 @@ module tb_plan_arming #(
       end
       repeat ($urandom_range(0, 2) == 0 ? $urandom_range(0, 200) : 0) @(posedge clk);
     end
+
+    // detections at the end of a short aperture, with entries across its end that the search passes while it
+    // is armed and one beyond them
+    for (int n = 0; n < 2; n++) begin
+      int first;
+      int index;
+      logic [31:0] start;
+      logic [31:0] last;
+      wait_settled();
+      start = fresh_start(120);
+      if (!later(start, planned_bound)) start = planned_bound + 1;
+      stage(start, 20, 256, 9 + n, 0, first);
+      plan_detection(first, start + 15);
+      last = aperture_end(first);
+      for (int run = 0; run < 3; run++) begin
+        last = last + 1;
+        stage_valid(reference_start + 1, last - reference_start - 1, 0, index);
+      end
+      stage_valid(last + 40, 8, 0, index);
+      commit();
+
+      // entries behind the search time while the burst's bound is still ahead, with none armed
+      wait_settled();
+      wait_search(reference_start + 40);
+      if (bound_open(det_search_time + 40, det_bound, det_bound_valid)) begin
+        logic [31:0] base;
+        base = det_search_time - 30;
+        for (int k = 0; k < 3; k++) stage_valid(base + 8 * k, 4, 0, index);
+        stage_valid(det_search_time + 100, 8, 0, index);
+        commit();
+      end
+    end
+
+    // entries planned behind the search time with no bound in force, ahead of one that is not late
+    for (int n = 0; n < 2; n++) begin
+      int index;
+      wait_settled();
+      if (det_bound_valid) wait_search(det_bound + 20);
+      wait_search(reference_start + 40);
+      stage_valid(det_search_time - 12, 4, 0, index);
+      stage_valid(det_search_time + 200, 8, 0, index);
+      commit();
+    end
     wait_settled();
     stream = 0;
   endtask
@@ -3037,12 +3127,15 @@ module tb_plan_arming #(
   task automatic random_nested(input int count);
     logic [31:0] origin;
     int made;
+    int aimed;
     origin = seed % 2 == 1 ? 32'h00c0_0000 : 32'hffff_f000;
     do_reset();
     start_stream(origin, origin, 0);
     set_enable(1);
     made = 0;
-    while (made < count) begin
+    aimed = 0;
+    while (made < count || aimed < 4) begin
+      int aim;
       int outers;
       int inner[4];
       int rejects[4];
@@ -3054,7 +3147,11 @@ module tb_plan_arming #(
       int total;
       bit detected_ahead;
       logic [31:0] cursor;
-      outers = $urandom_range(1, 3);
+
+      // the last chains are aimed: two single apertures with entries inside and a detection early in them, then
+      // two runs of three apertures without detections, whose ends are claimed
+      aim = made < count ? 0 : aimed + 1;
+      outers = aim == 0 ? $urandom_range(1, 3) : aim <= 2 ? 1 : 3;
       total = 1;
       for (int k = 0; k < outers; k++) begin
         case ($urandom_range(0, 3))
@@ -3062,6 +3159,7 @@ module tb_plan_arming #(
           1: inner[k] = $urandom_range(5, 15);
           default: inner[k] = $urandom_range(16, 40);
         endcase
+        if (aim > 0 && inner[k] < 3) inner[k] = 3;
         rejects[k] = $urandom_range(0, 2) == 0 ? $urandom_range(1, 4) : 0;
         if (total + inner[k] + rejects[k] + 1 > 58) inner[k] = latest_of(0, 58 - total - rejects[k] - 1);
         length[k] = inner[k] + rejects[k] + $urandom_range(3, 80);
@@ -3070,6 +3168,7 @@ module tb_plan_arming #(
           2: detection[k] = 1;
           default: detection[k] = 2;
         endcase
+        if (aim > 0) detection[k] = aim <= 2 ? 0 : 2;
         if (detection[k] == 0) length[k] += 150;
         total += inner[k] + rejects[k] + 1;
       end
@@ -3133,7 +3232,8 @@ module tb_plan_arming #(
           for (int index = nested_first[k]; index < nested_last[k]; index++)
             if (entry_reason[index] == 0) expect_passed_unarmed(index);
       end
-      made += total;
+      if (aim > 0) aimed++;
+      else made += total;
     end
     wait_settled();
     stream = 0;

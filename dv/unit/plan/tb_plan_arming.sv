@@ -2957,18 +2957,36 @@ module tb_plan_arming #(
     end
     commit();
 
-    // entries across the end of the armed one that the search passes before its result
+    // entries across the end of the armed one, one with an entry inside, that the search passes before its result
     for (int n = 0; n < 2; n++) begin
       int first;
       int index;
       logic [31:0] base;
       base = plan_time + 300;
-      stage_valid(base, 20, 12, first);
-      entry_mid_after[first] = 4;
+      stage_valid(base, 20, 24, first);
+      entry_mid_after[first] = 16;
       entry_mid_search[first] = base + 60;
       entry_end_search[first] = base + 60;
       stage_valid(base + 5, 25, 5, index);
       stage_valid(base + 10, 30, 5, index);
+      stage_valid(base + 12, 26, 5, index);
+      stage_valid(base + 200, 8, 5, index);
+      plan_time = base + 208;
+    end
+    commit();
+
+    // the same passed by the result alone, with its bound beyond the search
+    for (int n = 0; n < 2; n++) begin
+      int first;
+      int index;
+      logic [31:0] base;
+      base = plan_time + 300;
+      stage_valid(base, 20, 24, first);
+      entry_end_search[first] = base + 60;
+      entry_end_bound[first] = base + 260;
+      stage_valid(base + 5, 25, 5, index);
+      stage_valid(base + 10, 30, 5, index);
+      stage_valid(base + 12, 26, 5, index);
       stage_valid(base + 200, 8, 5, index);
       plan_time = base + 208;
     end

@@ -311,7 +311,7 @@ Test plan
      - AGC hold for every owned entry in ring order against the rule of the interface specification, with CTRL.ENABLE 0 and toggled, an entry waiting while an earlier one is searched, STARTs 100 samples apart and out of time order, rejected entries reported before their START and the report of the entry ahead at distances of 1 to 255 samples from the next START, a commit inside the lead, a reset and the wrap of the sample time, then 300 random entries
      - unit
    * - ``plan_arming*``
-     - every read for the checks against the entry-word port of the plan, in ring order and in each clock in which fewer than three entries wait or are under check unless a host write or an occupancy read that waited two clocks takes the port, with a rejected entry counted for two clocks and a shadowed one for four, every entry that passes judged in the fifth clock after its read as waiting or as shadowed by the last waiting entry or the armed one, offers from the fifth clock after the read, from the clock after the take of the entry ahead, from the clock ENABLE is set, from the clock after a late rejection and from the clock after the entries shadowed by the armed entry are resolved, and never earlier, late rejections in the clock after the result and one per clock after it (two clocks of allowance where no result paces them), waiting entries whose aperture the search time has passed resolved as not detected in the clock after, with the entries they shadow, and those that finish their checks with it passed in the fifth clock after the read, at any place and several in one clock, while an entry is armed or while they are not late and never while ENABLE is 0, with their offers withdrawn and the next entry offered in the following clock, shadowed entries never offered and resolved with the entry they follow, or, when that entry leaves before its aperture has passed by a detection, a capture end, a result while ENABLE is 0 or a late rejection, dropped with every entry behind it in the first clock with ENABLE 1 and no entry armed, read again from the entry after it (entries rejected or resolved before may be read again or passed over) and the first of them offered in the sixth clock after the drop, where a drop that follows a late rejection is allowed in the clock of the rejection or the next, entries read again after a detection or a capture end offered before their first candidate, the entry that heads the queue when CTRL.ENABLE falls, if it was ever offered, offered again whenever it is not late, never offered late to a ready detector, and armed while ENABLE is 0 with no other offer, on chains of 12 to 20 entries with apertures of 1 to 5 samples resolved 4 to 8 clocks after each take, rejections of every reason between them, late entries alone and in runs with and without a bound in force, rejections waiting at the ring head, entries nested in earlier apertures behind a search time that steps one sample every four clocks, among them an entry starting at the end ``e`` of an aperture behind 1 to 30 entries inside it that end at ``e - 2``, ``e - 1`` and ``e``, with and without four entries rejected by check 1 between them, and behind entries inside a waiting entry that covers ``e``, which must be offered and armed by the clock before candidate ``e`` arrives, with the entries inside resolved as not detected by the clock after the search time shows ``e``, a detection early in an aperture with entries inside it on both sides of the burst's bound and a capture end inside an aperture, after which the entries inside are read again, offered in ring order and armed, a late rejection of a waiting entry with entries inside it, ENABLE cleared while entries wait inside the armed one, with a result detected at the end of the aperture, detected early or not detected while ENABLE is 0, entries rejected by the checks behind an entry that leaves early, which must never be armed nor reported twice, also after the ring has gone round, entries inside the armed one that finish their checks after the search has passed its end, nested entries that pass while ENABLE is 0, entries that reach the checks with their aperture passed under a bound ahead of the search time and entries across the end of the armed one that the search passes while they wait, a reset with entries waiting and a write in the first clock after it, then 300 random entries with nested ones, 200 more planned a few apertures ahead of the stepping search time with detections, and 500 in chains of one to three apertures end to end with up to 40 entries nested in each, check rejections among them and detections early or late in the apertures, each random phase closed by a few draws aimed at the events its floors count (late rejections at a result with an entry behind that is not late, entries inside and across the end of the armed entry, some holding an entry of their own, that the search passes before or at its result, detections at the end of a short aperture with entries across its end, entries planned behind the search with and without a bound in force, and chains with an early detection or with claimed aperture ends), one report per entry in ring order throughout, with the UW time and metric of every detected burst, across the wrap of the sample time on seed 2 and on the MAX_K = 2,048 build on seed 3. After a further reset, an entry inside the armed one that passes its checks in the clock in which the armed entry's result reaches the plan, with no entry waiting, must take a place and be offered from the next clock, and is armed there after an early detection, resolved as not detected after a result at the aperture's end and rejected as late after a result whose search time has passed the bound. When the detector takes a waiting entry in that clock, the entry must be shadowed by it, and an entry that passes one clock before the result is shadowed by the armed entry, dropped and read again after an early detection and resolved with it otherwise. Two entries rejected by check 1 behind an armed entry that is resolved early while ENABLE is 0 must take one read each and be passed over when ENABLE returns and the entries behind the armed one are read again, after their reports have left and their slots were either written and left uncommitted or committed again across the wrap of the 7-bit ring index, in which case the new entries in those slots are checked once, in ring order. The same entries are passed over with one read each when the first one's report has begun to leave but not finished as ENABLE returns, so that PLAN_CONS still points at it (its last beat in the clock of that read, one clock later or 60 clocks later, and with a second rejected entry whose record has not been taken). In ``plan_arming_enable_held`` ENABLE falls while the next entry (START 64 samples after that of the armed one, APLEN 2,000, MODCOD 0, K = 256) is offered, and the armed entry's search time then passes that START with no bound in force. Three cases follow: a result whose bound (a UW 63 samples after the armed START plus the burst length of 924) lies beyond the search time, after which the entry must be armed in the clock after the result with ENABLE still 0, a result that leaves it late, after which it must be rejected with reason 7 once ENABLE returns and the entry behind it offered, and ENABLE set while it is late ahead of a result that moves the bound, after which it must be armed in the clock after the result. In a fourth case ENABLE falls only after the offer was withdrawn as late, and the entry must again be armed in the clock after the result that moves the bound beyond the search time, with ENABLE still 0
+     - every read for the checks against the entry-word port of the plan, in ring order and in each clock in which fewer than three entries wait or are under check unless a host write or an occupancy read that waited two clocks takes the port, with a rejected entry counted for two clocks and a shadowed one for four, every entry that passes judged in the fifth clock after its read as waiting or as shadowed by the last waiting entry or the armed one, offers from the fifth clock after the read, from the clock after the take of the entry ahead, from the clock ENABLE is set, from the clock after a late rejection and from the clock after the entries shadowed by the armed entry are resolved, and never earlier, late rejections in the clock after the result and one per clock after it (two clocks of allowance where no result paces them), waiting entries whose aperture the search time has passed resolved as not detected in the clock after, with the entries they shadow, and those that finish their checks with it passed in the fifth clock after the read, at any place and several in one clock, while an entry is armed or while they are not late and never while ENABLE is 0, with their offers withdrawn and the next entry offered in the following clock, shadowed entries never offered and resolved with the entry they follow, or, when that entry leaves before its aperture has passed by a detection, a capture end, a result while ENABLE is 0 or a late rejection, dropped with every entry behind it in the first clock with ENABLE 1 and no entry armed, read again from the entry after it (entries rejected or resolved before take one read each and are not reported again) and the first of them offered in the sixth clock after the drop, where a drop that follows a late rejection is allowed in the clock of the rejection or the next, entries read again after a detection or a capture end offered before their first candidate, the entry that heads the queue when CTRL.ENABLE falls, if it was ever offered, offered again whenever it is not late, never offered late to a ready detector, and armed while ENABLE is 0 with no other offer, on chains of 12 to 20 entries with apertures of 1 to 5 samples resolved 4 to 8 clocks after each take, rejections of every reason between them, late entries alone and in runs with and without a bound in force, rejections waiting at the ring head, entries nested in earlier apertures behind a search time that steps one sample every four clocks, among them an entry starting at the end ``e`` of an aperture behind 1 to 30 entries inside it that end at ``e - 2``, ``e - 1`` and ``e``, with and without four entries rejected by check 1 between them, and behind entries inside a waiting entry that covers ``e``, which must be offered and armed by the clock before candidate ``e`` arrives, with the entries inside resolved as not detected by the clock after the search time shows ``e``, a detection early in an aperture with entries inside it on both sides of the burst's bound and a capture end inside an aperture, after which the entries inside are read again, offered in ring order and armed, a late rejection of a waiting entry with entries inside it, ENABLE cleared while entries wait inside the armed one, with a result detected at the end of the aperture, detected early or not detected while ENABLE is 0, entries rejected by the checks behind an entry that leaves early, which must never be armed nor reported twice, also after the ring has gone round, entries inside the armed one that finish their checks after the search has passed its end, nested entries that pass while ENABLE is 0, entries that reach the checks with their aperture passed under a bound ahead of the search time and entries across the end of the armed one that the search passes while they wait, a reset with entries waiting and a write in the first clock after it, then 300 random entries with nested ones, 200 more planned a few apertures ahead of the stepping search time with detections, and 500 in chains of one to three apertures end to end with up to 40 entries nested in each, check rejections among them and detections early or late in the apertures, each random phase closed by a few draws aimed at the events its floors count (late rejections at a result with an entry behind that is not late, entries inside and across the end of the armed entry, some holding an entry of their own, that the search passes before or at its result, detections at the end of a short aperture with entries across its end, entries planned behind the search with and without a bound in force, and chains with an early detection or with claimed aperture ends), one report per entry in ring order throughout, with the UW time and metric of every detected burst, across the wrap of the sample time on seed 2 and on the MAX_K = 2,048 build on seed 3. After a further reset, an entry inside the armed one that passes its checks in the clock in which the armed entry's result reaches the plan, with no entry waiting, must take a place and be offered from the next clock, and is armed there after an early detection, resolved as not detected after a result at the aperture's end and rejected as late after a result whose search time has passed the bound. When the detector takes a waiting entry in that clock, the entry must be shadowed by it, and an entry that passes one clock before the result is shadowed by the armed entry, dropped and read again after an early detection and resolved with it otherwise. Two entries rejected by check 1 behind an armed entry that is resolved early while ENABLE is 0 must take one read each and be passed over when ENABLE returns and the entries behind the armed one are read again, after their reports have left and their slots were either written and left uncommitted or committed again across the wrap of the 7-bit ring index, in which case the new entries in those slots are checked once, in ring order. The same entries are passed over with one read each when the first one's report has begun to leave but not finished as ENABLE returns, so that PLAN_CONS still points at it (its last beat in the clock of that read, one clock later or 60 clocks later, and with a second rejected entry whose record has not been taken). In ``plan_arming_enable_held`` ENABLE falls while the next entry (START 64 samples after that of the armed one, APLEN 2,000, MODCOD 0, K = 256) is offered, and the armed entry's search time then passes that START with no bound in force. Three cases follow: a result whose bound (a UW 63 samples after the armed START plus the burst length of 924) lies beyond the search time, after which the entry must be armed in the clock after the result with ENABLE still 0, a result that leaves it late, after which it must be rejected with reason 7 once ENABLE returns and the entry behind it offered, and ENABLE set while it is late ahead of a result that moves the bound, after which it must be armed in the clock after the result. In a fourth case ENABLE falls only after the offer was withdrawn as late, and the entry must again be armed in the clock after the result that moves the bound beyond the search time, with ENABLE still 0
      - unit
    * - ``plan_counters``
      - CNT_OVERRUN and CNT_SATURATION counted past 2^16 and 2^17 on random events, a clear while the lower half is full, and the registered wrap flag of every counter against its lower half

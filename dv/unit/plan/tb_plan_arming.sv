@@ -517,7 +517,7 @@ module tb_plan_arming #(
         return;
       end
 
-      // after a drop an entry rejected or resolved before may be read again or passed over
+      // after a drop an entry rejected or resolved before still takes its read, so a skipped read fails
       if (probe_read_slot != 6'(expected % 64)) begin
         after = expected;
         while (after < committed && (entry_optional[after] || entry_skip[after]) &&
@@ -529,6 +529,8 @@ module tb_plan_arming #(
               entry_skip[index] = 1;
               entry_optional[index] = 0;
               passed_over++;
+              fail($sformatf("slot %0d, %s before the drop, not read again, slot %0d read in clock %0d", index % 64,
+                             entry_reason[index] != 0 ? "rejected" : "resolved", probe_read_slot, cycle));
             end
           expected = after;
         end
@@ -3340,7 +3342,7 @@ module tb_plan_arming #(
              required_after_shadows);
     $display("%0d drops, %0d after a detection, %0d after a capture end, %0d after a late rejection, %0d after another result",
              drops, drop_causes[BY_DETECTION], drop_causes[BY_CAPTURE], drop_causes[BY_LATE], drop_causes[BY_RESULT]);
-    $display("%0d entries dropped, %0d reads of entries read before, %0d rejected or resolved entries passed over, %0d reads of the old checks after a drop",
+    $display("%0d entries dropped, %0d reads of entries read before, %0d rejected or resolved entries whose read was skipped, %0d reads of the old checks after a drop",
              dropped_entries, reread_entries, passed_over, stale_reads);
     $display("%0d offers required in the sixth clock after a drop, %0d entries read again offered before their first candidate",
              required_after_drop, rereads_in_time);

@@ -1457,7 +1457,7 @@ by the top-level file list, so every top-level test runs it.
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 35 deliberate test bugs,
+The mutant table (``dv/mutants/mutants.tsv``) holds 36 deliberate test bugs,
 each a one-line change to the RTL with the test that must catch it.
 ``make mutants`` applies every fault to a copy of the tree under
 ``build/mutants/<id>`` and runs its test there, so the product RTL never
@@ -1512,6 +1512,11 @@ their jobs (above), and each is killed by its test:
   taken from the larger of the two thresholds, and the last allowed position
   of a window one sample later), caught by ``snr_demap_chain_fade``. They were
   numbered M31 and M32 and were taken out because they had not been drawn.
+
+M38 was written by hand for the reads after a drop. Its copy skips the read
+of an entry already resolved, which the specification does not allow (an
+entry read again takes its read and is passed over). ``plan_arming`` catches
+it with its read check and the queue checker.
 
 Seven faults of the table are not detected by their tests. Six are proven
 equivalent to the original RTL and one, M24, is waived with its reason in

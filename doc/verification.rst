@@ -207,11 +207,11 @@ requirements. The reasons for every missed figure are in
      - ``make test``, ``make long`` (``top_random_traffic_*``)
    * - line and branch coverage, unit and top tiers
      - 90 % each
-     - 99.1 % of the RTL's source lines (6,592 of 6,655, lcov), 91.6 % of
-       branch points (10,747 of 11,728, verilator_coverage), 27 of 27 cover
-       points, on 4d3b235 (RTL of the release commit a1f95d2); the tool's own
+     - 99.1 % of the RTL's source lines (6,592 of 6,655, lcov), 91.7 % of
+       branch points (10,749 of 11,728, verilator_coverage), 27 of 27 cover
+       points, on 618c46d (RTL of the release commit a1f95d2); the tool's own
        line figure, which counts each parameter set and testbench of a module
-       apart, is 86.0 %
+       apart, is 86.1 %
      - ``make coverage``
    * - slow-corner timing, default build
      - 2,777 ps (360 MHz)
@@ -1620,7 +1620,10 @@ was the scope of this proof before, passed in 5 min on one core and is no
 longer run. ``prove.sh`` gives eqy four jobs (``EQUIV_JOBS``). In
 ``make equiv`` on 1d31cff, run beside two other jobs of two cores each, the
 M32 job took 8 min 3 s. In the CI run on cc85f7a, beside the simulations, it
-took 11 min 20 s, and the six proofs took 29 min 7 s in all.
+took 11 min 20 s, and the six proofs took 29 min 7 s in all. In a CI run on
+618c46d, beside the simulations, another CI run and other jobs, M22 (the plan
+ring of the release) took 332 s, M32 24 min 54 s, and the six proofs 53 min
+41 s in all.
 
 Coverage
 --------
@@ -1747,16 +1750,16 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on 4d3b235, whose RTL is that of the
-release commit a1f95d2. 343 tests passed and none failed, and the 19 listed
+over the ``unit`` and ``top`` tiers on 618c46d, whose RTL is that of the
+release commit a1f95d2. 351 tests passed and none failed, and the 19 listed
 known issues of these tiers failed as listed, so their data are left out.
 
 =================== ================ ========== ======== ========
 metric              covered / total  percent    target   result
 =================== ================ ========== ======== ========
 source lines (lcov) 6,592 / 6,655    99.1       90       met
-line points         6,968 / 8,101    86.0       none     printed
-branches            10,747 / 11,728  91.6       90       met
+line points         6,972 / 8,101    86.1       none     printed
+branches            10,749 / 11,728  91.7       90       met
 cover points        27 / 27          100        every    met
 =================== ================ ========== ======== ========
 

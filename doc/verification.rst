@@ -1269,15 +1269,17 @@ task                     unit           method                       result     
 ``llrbuf_own safety``    ``erh_llrbuf`` unbounded, abc pdr           PASS         16 s
 ``llrbuf_own progress``  ``erh_llrbuf`` unbounded, abc pdr           PASS         49 s
 ``llrbuf_own reach``     ``erh_llrbuf`` cover, depth 40              all reached  4 s
-``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         77 to 85 min
+``plan_order order``     ``erh_plan``   unbounded, k-induction,      PASS         77 to 131 min
                                         depth 1, bitwuzla
 ``plan_order reach``     ``erh_plan``   cover, depth 18              all reached  2 min
 ======================== ============== ============================ ============ ===========
 
 The run times were measured on a shared 8-core machine. ``plan_order order``
 spends nearly all of its time in one query of the inductive step, which needs
-about an hour of processor time. It took 85 min (62 min of processor time)
-beside the other targets of ``make ci`` on 4d3b235, and 77 min (65 min)
+one to two hours of processor time. It took 85 min (62 min of processor time)
+beside the other targets of ``make ci`` on 4d3b235, 131 min (111 min) in a
+CI run on 618c46d beside another CI run and other simulations, with the same
+query as on 4d3b235 (the harness and the RTL are unchanged), and 77 min (65 min)
 beside layout runs and simulations on the RTL before the last change of the
 ring (7c705ff). With the harness before the shadowed entries the same task
 with yices, boolector or abc pdr had not finished after 60 min.

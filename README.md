@@ -127,7 +127,7 @@ each.
 | Es/N0 standard deviation, -2 to 16 dB, without the detector's noise reference | at most 0.5 dB | missed: 0.70 to 0.79 dB at -2 dB and 0.54 to 0.56 dB for 16APSK at 0 dB in the SNR unit, at most 0.48 dB elsewhere (484fa5b); up to 0.64 dB for 16APSK 4/5 K = 256 from 8 to 12 dB through the model chain (484fa5b) | `make long` (`snr_demap_sweep_no_ref`), `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"` |
 | line and branch coverage, unit and top tiers | 90 % each | 99.1 % of source lines (6,592 of 6,655), 91.7 % of branches (10,749 of 11,728), 27 of 27 cover points (618c46d) | `make coverage` |
 | mutants | 30, at most 2 waived | 36 rows: 29 killed, 6 proved equivalent, 1 waived (618c46d) | `make mutants`, `make equiv` |
-| proofs of bank ownership and report order | every proof passes | every proof passes (4d3b235) | `make formal` |
+| proofs of bank ownership and report order | every proof passes | every proof passes (618c46d) | `make formal` |
 | slow-corner timing of the default build | 2,777 ps (360 MHz) with 280 ps of margin | met by the synthesis estimate with 6 ps, and 2,497 ps with 3 ps (a1f95d2) | `make synth`, `make synth-margin` |
 | layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (a1f95d2) | `make pnr` |
 

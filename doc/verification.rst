@@ -209,7 +209,7 @@ requirements. The reasons for every missed figure are in
      - 90 % each
      - 99.1 % of the RTL's source lines (6,592 of 6,655, lcov), 91.7 % of
        branch points (10,749 of 11,728, verilator_coverage), 27 of 27 cover
-       points, on 618c46d (RTL of the release commit a1f95d2); the tool's own
+       points, on c001960 (RTL of the release commit a1f95d2); the tool's own
        line figure, which counts each parameter set and testbench of a module
        apart, is 86.1 %
      - ``make coverage``
@@ -1278,7 +1278,7 @@ The run times were measured on a shared 8-core machine. ``plan_order order``
 spends nearly all of its time in one query of the inductive step, which needs
 one to two hours of processor time. It took 85 min (62 min of processor time)
 beside the other targets of ``make ci`` on 4d3b235, 131 min (111 min) in a
-CI run on 618c46d beside another CI run and other simulations, with the same
+CI run on c001960 beside another CI run and other simulations, with the same
 query as on 4d3b235 (the harness and the RTL are unchanged), and 77 min (65 min)
 beside layout runs and simulations on the RTL before the last change of the
 ring (7c705ff). With the harness before the shadowed entries the same task
@@ -1623,7 +1623,7 @@ longer run. ``prove.sh`` gives eqy four jobs (``EQUIV_JOBS``). In
 ``make equiv`` on 1d31cff, run beside two other jobs of two cores each, the
 M32 job took 8 min 3 s. In the CI run on cc85f7a, beside the simulations, it
 took 11 min 20 s, and the six proofs took 29 min 7 s in all. In a CI run on
-618c46d, beside the simulations, another CI run and other jobs, M22 (the plan
+c001960, beside the simulations, another CI run and other jobs, M22 (the plan
 ring of the release) took 332 s, M32 24 min 54 s, and the six proofs 53 min
 41 s in all.
 
@@ -1752,7 +1752,7 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage`` within ``make ci``
-over the ``unit`` and ``top`` tiers on 618c46d, whose RTL is that of the
+over the ``unit`` and ``top`` tiers on c001960, whose RTL is that of the
 release commit a1f95d2. 351 tests passed and none failed, and the 19 listed
 known issues of these tiers failed as listed, so their data are left out.
 

@@ -116,18 +116,18 @@ each.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | decoder loss at FER 1e-2 against floating-point log-MAP, QPSK 1/3 and 16APSK 3/4, K = 1,024 and 6,144 | at most 0.25 dB | at most 0.090 dB, 2,000 bursts per point, in the model, which did not change for release 1.0 | `make accuracy` |
-| RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (618c46d) | `make test` (`dec_mix200`) |
-| missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (618c46d) | `make test` (`detect_target`) |
-| false alarms in 5,000 noise-only apertures of 128 samples, noise at the detector input at 25 LSB rms per component or above (interface specification, section Front-end conditioning) | at most 5 | 2 (618c46d) | `make test` (`detect_target`) |
-| false alarms in 5,000 noise-only apertures of 2,048 samples, the longest aperture, noise as above | at most 5 | missed: 18 (3.6 per 1,000) with `DET_K` at its reset value, which is set for 128-sample apertures (618c46d) | `make test` (`detect_target_2048`), `make false-alarms` |
+| RTL decoder bit-exact to the model | 200 bursts | 200 of 200 (c001960) | `make test` (`dec_mix200`) |
+| missed detection at -1 dB, 3 % offset, random timing | at most 1 % of 2,000 | 8 (0.4 %) (c001960) | `make test` (`detect_target`) |
+| false alarms in 5,000 noise-only apertures of 128 samples, noise at the detector input at 25 LSB rms per component or above (interface specification, section Front-end conditioning) | at most 5 | 2 (c001960) | `make test` (`detect_target`) |
+| false alarms in 5,000 noise-only apertures of 2,048 samples, the longest aperture, noise as above | at most 5 | missed: 18 (3.6 per 1,000) with `DET_K` at its reset value, which is set for 128-sample apertures (c001960) | `make test` (`detect_target_2048`), `make false-alarms` |
 | throughput, 50 bursts of 16APSK 3/4, K = 6,144, 8-symbol guards | none dropped, last byte within 60 us | none dropped, worst 46.42 us (3f504c9) | `make long` (`top_throughput`) |
 | Es/N0 bias, -2 to 16 dB, reports with ESN0_REF set | within 0.3 dB | within 0.15 dB through the whole chain (worst -0.142 dB, 16APSK at 0 dB), every report with ESN0_REF set (3f504c9) | `make long` (`top_snr_sweep_*`) |
 | Es/N0 bias, -2 to 16 dB, without the detector's noise reference (ESN0_REF clear, as after a reset in back-to-back traffic) | within 0.3 dB | missed: 16APSK 0.28 to 0.32 dB low at 15 and 16 dB through the model chain (484fa5b); within 0.16 dB for QPSK and 16APSK in the SNR unit (484fa5b) | `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"`, `make long` (`snr_demap_sweep_no_ref`) |
 | Es/N0 standard deviation, -2 to 16 dB, reports with ESN0_REF set | at most 0.5 dB | at most 0.33 dB through the whole chain, at -2 dB, and 0.23 dB from 0 dB up (3f504c9) | `make long` (`top_snr_sweep_*`) |
 | Es/N0 standard deviation, -2 to 16 dB, without the detector's noise reference | at most 0.5 dB | missed: 0.70 to 0.79 dB at -2 dB and 0.54 to 0.56 dB for 16APSK at 0 dB in the SNR unit, at most 0.48 dB elsewhere (484fa5b); up to 0.64 dB for 16APSK 4/5 K = 256 from 8 to 12 dB through the model chain (484fa5b) | `make long` (`snr_demap_sweep_no_ref`), `make snr-study SNR_STUDY_ARGS="--chain --bursts 100"` |
-| line and branch coverage, unit and top tiers | 90 % each | 99.1 % of source lines (6,592 of 6,655), 91.7 % of branches (10,749 of 11,728), 27 of 27 cover points (618c46d) | `make coverage` |
-| mutants | 30, at most 2 waived | 36 rows: 29 killed, 6 proved equivalent, 1 waived (618c46d) | `make mutants`, `make equiv` |
-| proofs of bank ownership and report order | every proof passes | every proof passes (618c46d) | `make formal` |
+| line and branch coverage, unit and top tiers | 90 % each | 99.1 % of source lines (6,592 of 6,655), 91.7 % of branches (10,749 of 11,728), 27 of 27 cover points (c001960) | `make coverage` |
+| mutants | 30, at most 2 waived | 36 rows: 29 killed, 6 proved equivalent, 1 waived (c001960) | `make mutants`, `make equiv` |
+| proofs of bank ownership and report order | every proof passes | every proof passes (c001960) | `make formal` |
 | slow-corner timing of the default build | 2,777 ps (360 MHz) with 280 ps of margin | met by the synthesis estimate with 6 ps, and 2,497 ps with 3 ps (a1f95d2) | `make synth`, `make synth-margin` |
 | layout of every run, routed netlists equal to their RTL, gate-level runs | every run | 28 of 28 runs meet every check in one call, every routed netlist proven in both steps, both gate-level runs pass (a1f95d2) | `make pnr` |
 
